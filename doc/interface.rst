@@ -1,0 +1,1152 @@
+Jonkoping-RTU interface specification
+=====================================
+
+Jonkoping-RTU traverses two-level bounding volume hierarchies for four shader
+cores. A core sends a ray on its request port, the block walks the BVH that the
+ray's context points to, and the closest hit (or a miss) comes back on the
+core's result port. Rays from up to sixteen contexts are in flight at once, 256
+in total, and each context has its own configuration, quotas, cache ways and
+error state. Everything the block reads (nodes, triangles, instances and the
+spilled traversal stack) lives in system memory behind one AXI4 master.
+
+This document defines what is seen at the ports and in the registers. It is
+written so that a testbench and a reference model can be built from it alone.
+Where a rule says that an order is free, a test must accept every order.
+
+Ports
+-----
+
+The block has one clock and one synchronous active-low reset. Every input is
+sampled on the rising edge of ``clk``.
+
+.. list-table:: Clock, reset and interrupt
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 333 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, see `Interrupt`_
+
+Ray request ports
+~~~~~~~~~~~~~~~~~
+
+There are four request ports, one per core, packed into vectors. Port ``p``
+uses bit ``p`` of the valid and ready vectors and bits ``256p+255:256p`` of the
+data vector. A ray is two consecutive beats on one port. The block counts beats
+per port, so the first accepted beat after reset is beat 0 and beats alternate
+from then on.
+
+.. list-table:: Request ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_ray_valid``
+     - in
+     - 4
+     - Beat valid, one bit per port
+   * - ``s_ray_ready``
+     - out
+     - 4
+     - Beat accepted when valid and ready are both high
+   * - ``s_ray_data``
+     - in
+     - 1024
+     - Beat data, 256 bits per port
+
+.. list-table:: Request beat 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0, 63:32, 95:64
+     - Origin x, y, z (FP32)
+   * - 127:96, 159:128, 191:160
+     - Direction x, y, z (FP32)
+   * - 223:192
+     - tmin (FP32)
+   * - 255:224
+     - tmax (FP32)
+
+.. list-table:: Request beat 1
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - Tag, returned unchanged in every result of the ray
+   * - 35:32
+     - Context
+   * - 39:36
+     - Reserved, ignored
+   * - 47:40
+     - Ray flags
+   * - 55:48
+     - Instance mask
+   * - 255:56
+     - Reserved, ignored
+
+.. list-table:: Ray flags
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Meaning
+   * - 0
+     - FORCE_OPAQUE
+     - Every triangle is treated as opaque
+   * - 1
+     - FORCE_NON_OPAQUE
+     - Every triangle is treated as non-opaque
+   * - 2
+     - TERMINATE_ON_FIRST_HIT
+     - The first accepted hit finishes the ray
+   * - 3
+     - CULL_BACK
+     - Back-facing triangles are skipped
+   * - 4
+     - CULL_FRONT
+     - Front-facing triangles are skipped
+   * - 5
+     - CULL_OPAQUE
+     - Opaque triangles are skipped
+   * - 6
+     - CULL_NON_OPAQUE
+     - Non-opaque triangles are skipped
+   * - 7
+     - Reserved
+     - Must be zero
+
+Result ports
+~~~~~~~~~~~~
+
+There are four result ports, one per core. A result is two 128-bit beats, and
+``m_res_last`` is high on beat 1. The block holds a beat's data stable while
+valid is high and ready is low, and never withdraws valid.
+
+.. list-table:: Result ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_res_valid``
+     - out
+     - 4
+     - Beat valid, one bit per port
+   * - ``m_res_ready``
+     - in
+     - 4
+     - Beat taken when valid and ready are both high
+   * - ``m_res_last``
+     - out
+     - 4
+     - High on beat 1
+   * - ``m_res_data``
+     - out
+     - 512
+     - Beat data, 128 bits per port at ``128p+127:128p``
+
+.. list-table:: Result beat 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - Tag of the ray
+   * - 35:32
+     - Status, see `Status codes`_
+   * - 39:36
+     - Context of the ray
+   * - 40
+     - Front-facing (HIT and ANYHIT only)
+   * - 47:41
+     - Zero
+   * - 55:48
+     - Slot of the handle (ANYHIT only, zero otherwise)
+   * - 63:56
+     - Park sequence of the handle (ANYHIT only, zero otherwise)
+   * - 95:64
+     - t (FP32, HIT and ANYHIT only)
+   * - 127:96
+     - Primitive ID (HIT and ANYHIT only)
+
+.. list-table:: Result beat 1
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - u (FP32, HIT and ANYHIT only)
+   * - 63:32
+     - v (FP32, HIT and ANYHIT only)
+   * - 95:64
+     - Instance ID (HIT and ANYHIT only, 0xFFFFFFFF outside any instance)
+   * - 127:96
+     - Zero
+
+Fields marked as HIT and ANYHIT only are zero in every other result.
+
+Resume port
+~~~~~~~~~~~
+
+The resume port carries the shader's decision on an any-hit candidate. It is
+one 64-bit beat per resume.
+
+.. list-table:: Resume port
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_resume_valid``
+     - in
+     - 1
+     - Resume valid
+   * - ``s_resume_ready``
+     - out
+     - 1
+     - Resume accepted when valid and ready are both high
+   * - ``s_resume_data``
+     - in
+     - 64
+     - Resume word
+
+.. list-table:: Resume word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - Slot of the handle
+   * - 15:8
+     - Park sequence of the handle
+   * - 19:16
+     - Context
+   * - 21:20
+     - Decision: 0 ignore, 1 accept, 2 accept and terminate, 3 reserved
+   * - 31:22
+     - Reserved, ignored
+   * - 63:32
+     - Tag
+
+AXI master
+~~~~~~~~~~
+
+The AXI4 master has a 48-bit address, 256-bit data, a 6-bit ID and a 4-bit
+AxUSER that carries the context. Every transaction is one 64-byte record or
+stack block: ``AxLEN`` = 1, ``AxSIZE`` = 5, ``AxBURST`` = INCR, the address is
+64-byte aligned, ``AxLOCK`` = 0, ``AxCACHE`` = 0b0011, ``AxPROT`` = 0b010,
+``AxQOS`` = 0 and ``WSTRB`` is all ones. Beat 0 carries bytes 0 to 31 of the
+record.
+
+.. list-table:: AXI master
+   :header-rows: 1
+
+   * - Signals
+     - Description
+   * - ``m_axi_awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awlock``, ``awcache``, ``awprot``, ``awqos``, ``awuser``, ``awvalid``, ``awready``
+     - Write address (stack spills)
+   * - ``m_axi_wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``
+     - Write data
+   * - ``m_axi_bid``, ``bresp``, ``bvalid``, ``bready``
+     - Write response
+   * - ``m_axi_arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arlock``, ``arcache``, ``arprot``, ``arqos``, ``aruser``, ``arvalid``, ``arready``
+     - Read address (nodes, triangles, instances, stack fills)
+   * - ``m_axi_rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid``, ``rready``
+     - Read data
+
+Read IDs 0 to 31 belong to the 32 miss-status holding registers (MSHRs) of the
+node cache and IDs 32 to 39 to the eight stack-fill trackers. Each read ID has
+at most one read outstanding. Write IDs are the slot number modulo 32, so all
+spills of one slot use one ID, and one ID can have several writes
+outstanding. The slave may return responses of different IDs in any order and
+may interleave read beats of different IDs. Responses of one ID return in
+order, as AXI4 requires. ``m_axi_rready`` and ``m_axi_bready`` are high in
+every cycle outside reset, so the block never holds back a response.
+
+Write data of a spill follows its address in order. The block may present
+``WVALID`` before, with or after ``AWVALID``, as AXI4 allows.
+
+APB slave
+~~~~~~~~~
+
+The register port is APB3 with a 12-bit byte address and 32-bit data. Every
+access completes with zero wait states, so ``PREADY`` is high in the access
+phase outside reset. Registers are 32-bit words at addresses that are
+multiples of four.
+
+.. list-table:: APB slave
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1 each
+   * - ``s_apb_paddr``
+     - in
+     - 12
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+   * - ``s_apb_prdata``
+     - out
+     - 32
+   * - ``s_apb_pready``, ``s_apb_pslverr``
+     - out
+     - 1 each
+
+Reset
+~~~~~
+
+Reset ends at the first rising edge of ``clk`` at which ``rst_n`` is high.
+While ``rst_n`` is low, and in the cycle in which it is sampled high again,
+``s_ray_ready``, ``s_resume_ready``, ``s_apb_pready``, ``m_axi_rready`` and
+``m_axi_bready`` are low and every valid output (``m_res_valid``,
+``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``) is low. In the first
+cycle after reset ends, every request port, the resume port and APB are ready.
+
+A global reset returns every context to DISABLED with its registers at their
+reset values, drops every ray in flight without a result, and empties the
+cache. Outstanding AXI transactions are forgotten, so the system must reset
+the AXI interconnect together with the block. There is no other clock or reset
+domain.
+
+Rays and results
+----------------
+
+Every ray accepted on a request port returns exactly one final result on the
+same port with its tag. The final statuses are every status except ANYHIT. A
+ray whose any-hit candidate is reported gets one ANYHIT record per candidate
+before its final result.
+
+Results of different rays, on one port or on different ports, may return in
+any order. In particular an immediate result (INVALID, REJECTED, RETRY) can
+overtake the result of a ray accepted earlier on the same port.
+
+Status codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Returned when
+   * - 0
+     - HIT
+     - Traversal finished with a closest hit
+   * - 1
+     - MISS
+     - Traversal finished without a hit
+   * - 2
+     - ANYHIT
+     - A non-opaque candidate needs the shader's decision (not final)
+   * - 3
+     - RETRY
+     - The ray was not admitted for lack of room, see `Admission`_
+   * - 4
+     - REJECTED
+     - The ray's context is not RUNNING
+   * - 5
+     - INVALID
+     - The ray failed the checks of `Ray validity`_
+   * - 6
+     - MEM_ERROR
+     - A read that the ray waited for returned SLVERR or DECERR
+   * - 7
+     - STACK_OVERFLOW
+     - The ray's stack needed more than 32 spilled blocks
+   * - 8
+     - BVH_ERROR
+     - The ray reached a malformed node or instance
+   * - 9
+     - ABORTED
+     - The ray's context entered ERROR or was reset
+
+Ray validity
+~~~~~~~~~~~~
+
+A ray is INVALID when any of these holds:
+
+- an origin or direction component is infinite or NaN,
+- tmin or tmax is NaN,
+- tmin is below zero (-0 counts as zero),
+- tmin is greater than tmax,
+- the largest direction component magnitude is below 2^-100, which includes
+  a zero direction,
+- both FORCE_OPAQUE and FORCE_NON_OPAQUE are set, or flag bit 7 is set.
+
+tmax may be +inf. The validity checks come before the context checks, so an
+INVALID ray of a disabled context gets INVALID.
+
+Admission
+~~~~~~~~~
+
+Intake makes one admission decision per cycle, taking the ports in
+round-robin order. A valid ray of context ``c`` is REJECTED if ``c`` is not
+RUNNING. Otherwise it is admitted when all of these hold, and gets RETRY when
+any fails:
+
+- ``held(c) < max(c)``, where ``held(c)`` counts the slots that ``c`` holds,
+- at least one slot is free,
+- the free slots exceed ``reserved(c)``, the sum over every other RUNNING
+  context ``c'`` of ``max(0, min(c') - held(c'))``,
+- ``held(c) < min(c)``, or ``held(c) * W < 256 * weight(c)``, where ``W`` is
+  the sum of the weights of the RUNNING contexts.
+
+The last rule keeps each context's share of the slots in proportion to its
+weight, so that ready lists stay in proportion to the scheduling shares and
+age escalation stays rare under saturation. A slot is held from admission
+until the ray's final result has been accepted into the port's result queue
+and the slot has no spill write outstanding. The rules are evaluated on the
+counts at the start of the decision cycle, so two admissions in consecutive
+cycles see each other.
+
+A ray that is not admitted never waits at the head of its port's queue. Its
+RETRY, REJECTED or INVALID result is placed in the port's result queue. A port
+whose result queue is full stops taking request beats until a result is
+taken, so a core that stops taking results delays only its own port.
+
+Slot handles and any-hit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A slot handle is the slot number and an 8-bit park sequence. Each slot's
+sequence advances by one (modulo 256) at every admission into the slot and at
+every park, so an ANYHIT record's handle names one park of one ray.
+
+When a non-opaque triangle wins the compare (see `Hit commit`_), the ray is
+parked and an ANYHIT record is sent with the candidate's t, u, v, primitive
+ID, instance ID, front-facing bit and the handle. The ray does nothing more
+until a resume arrives. A resume matches when its slot holds a parked ray
+whose park sequence, context and tag equal the resume's. A resume that does
+not match, or carries the reserved decision 3, is dropped: the context named
+in the resume gets its RESUME_DROPS counter incremented and its RSM_MISMATCH
+event set. A matching resume acts as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decision
+     - Effect
+   * - Ignore
+     - The candidate is discarded and the ray continues with the next triangle
+       of its leaf
+   * - Accept
+     - The candidate becomes the ray's best hit and the ray continues with the
+       next triangle. Under TERMINATE_ON_FIRST_HIT it acts as accept and
+       terminate
+   * - Accept and terminate
+     - The candidate becomes the ray's best hit and the ray finishes with HIT
+
+A resume that is accepted on the port is matched against the state of the
+slot in the cycle it is taken. A second resume for the same handle finds the
+ray no longer parked and is dropped. The resume port accepts one resume per
+cycle outside reset.
+
+Memory formats
+--------------
+
+All records are 64 bytes, 64-byte aligned and little-endian. A BVH is a set of
+records addressed by 32-bit offsets in 64-byte units from the BVH's base
+address. The top-level BVH (TLAS) base is the context's root pointer, and a
+bottom-level BVH (BLAS) base comes from an instance record. The root node of a
+BVH sits at offset 0.
+
+Node
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0-11
+     - Origin x, y, z (FP32)
+   * - 12-14
+     - Scale exponents ex, ey, ez (8-bit, biased by 127)
+   * - 15
+     - Reserved
+   * - 16 + 6c to 21 + 6c
+     - Child c bounds: qlo x, y, z, qhi x, y, z (unsigned 8-bit)
+   * - 40 + c
+     - Child c meta: type in bits 1:0, triangle count minus one in bits 4:2,
+       bits 7:5 zero
+   * - 44-47
+     - Reserved
+   * - 48 + 4c
+     - Child c offset (32-bit)
+
+Child ``c``'s box on axis ``a`` is ``[N_a + qlo_a * 2^(e_a-127), N_a + qhi_a *
+2^(e_a-127)]``. The builder rounds the bounds outward, so the box contains
+everything below the child. The child types are 0 empty, 1 internal node, 2
+triangle leaf and 3 instance. A triangle leaf's offset names the first of its
+1 to 8 consecutive triangle records, and an instance child's offset names an
+instance record.
+
+Triangle
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0-11
+     - v0 x, y, z (FP32)
+   * - 12-23
+     - v1
+   * - 24-35
+     - v2
+   * - 36-39
+     - Primitive ID
+   * - 40
+     - Geometry flags: bit 0 opaque
+   * - 41-63
+     - Reserved
+
+Instance
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0-47
+     - World-to-object matrix, 12 FP32 words in row-major order, word ``4r+k``
+       is ``M[r][k]``
+   * - 48-55
+     - BLAS base address (64-bit, bits 5:0 and 63:48 zero)
+   * - 56-59
+     - Instance ID
+   * - 60
+     - Instance mask
+   * - 61
+     - Instance flags: bit 0 force opaque, bit 1 force non-opaque, bit 2
+       disable face culling, bit 3 flip facing
+   * - 62-63
+     - Reserved
+
+A node is malformed when a child meta byte has bits 7:5 set, or when a node in
+a BLAS has an instance child. An instance record is malformed when bits 5:0 or
+63:48 of its BLAS base are set. A ray that reaches a malformed record finishes
+with BVH_ERROR and its context keeps running.
+
+Stack entries and spill memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stack entry is 64 bits: the child offset in bits 31:0, a code in bits 35:32
+(0 internal node, 1 to 8 triangle leaf with that many triangles, 9 instance)
+and the entry distance in bits 63:36. The entry distance is an FP32 value
+rounded toward minus infinity to 19 mantissa bits and kept as sign, exponent
+and those 19 bits. It reads back as the FP32 value with the low four mantissa
+bits zero, which is never above the distance computed by the box test.
+
+Each ray keeps the top eight entries of its stack on chip. Deeper entries are
+spilled to memory in blocks of eight at ``spill base + slot * 2048 + block *
+64``, where block 0 holds the eight entries nearest the bottom of the stack and
+entry ``i`` of a block sits at byte ``8i``. A ray may spill at most 32 blocks.
+A push that would need block 33 finishes the ray with STACK_OVERFLOW. A block
+is written whole when the on-chip ring would overflow and read back whole when
+the ring is empty and blocks remain. The fill of a block is issued only when
+every spill write of the slot has received its response, so a fill never
+returns data older than the last spill of that block.
+
+Traversal
+---------
+
+Each ray is traversed on its own. The result of a ray depends only on the ray,
+its context's BVH and any-hit decisions, never on other rays or on memory
+timing, except for the statuses allowed after a context error (see
+`Errors`_). The reference model follows the steps below exactly.
+
+A ray holds a current node, a stack, a best hit, a culling distance and a
+space (world or object). After setup (see `Ray setup`_) the best hit is
+empty, the culling distance is tmax and the current node is the TLAS root.
+
+1. Box step. The current node's four children are box-tested (see `Box
+   test`_). Passing children are sorted by entry distance, ties by lower child
+   index. If none passes, go to the pop step. Otherwise the nearest becomes
+   the next item and the others are pushed, farthest first, each with its
+   type code and entry distance. The next item is processed by its type:
+   internal node (box step), triangle leaf (leaf step) or instance (instance
+   step).
+2. Leaf step. The leaf's triangles are taken in order of their records. Each
+   is tested (see `Triangle test`_) and committed (see `Hit commit`_). When a
+   committed hit finishes the ray (TERMINATE_ON_FIRST_HIT, or accept and
+   terminate), the ray finishes at once. After the last triangle, if the best
+   hit changed during the leaf, the culling distance is refreshed (see
+   `Culling distance`_). Then go to the pop step.
+3. Instance step (world space only). The instance record is read. If the
+   ray's instance mask AND the instance mask is zero, the instance is skipped
+   and the pop step follows. Otherwise the ray is transformed (see `Instance
+   transform`_), set up again in object space, the current stack depth is
+   recorded as the instance boundary, and the box step runs on the BLAS root.
+4. Pop step. Entries are popped from the top of the stack. An entry whose
+   entry distance is above the culling distance is dropped. The first entry
+   that is not dropped is processed by its type. In object space, a pop that
+   would go below the instance boundary first returns the ray to world space
+   (the world-space records are unchanged). When the stack is empty the ray
+   finishes.
+
+A ray finishes with HIT and the best hit's t, u, v (see `Finish`_), or with
+MISS when the best hit is empty.
+
+Arithmetic
+----------
+
+All arithmetic is IEEE 754 binary32 with subnormal inputs and outputs. There
+are no fused operations. Every NaN produced is the quiet NaN 0x7FC00000. The
+rounding modes are RNE (to nearest, ties to even), RD (toward minus infinity)
+and RU (toward plus infinity). Below, ``add``, ``sub``, ``mul`` and ``div``
+take the rounding mode as a suffix, ``mul_rd(a, b)`` for example, and every
+operation is one IEEE operation on the values shown. ``+-0`` compare equal.
+
+Ray setup
+~~~~~~~~~
+
+Setup runs once in world space and again in object space at each instance.
+Let ``o`` and ``d`` be the ray's origin and direction in that space.
+
+1. Each direction component that is subnormal is replaced by a zero of the
+   same sign. The flushed ``d`` is used everywhere below and in the box and
+   triangle tests.
+2. ``kz`` is the axis of the largest ``|d|`` (comparing the magnitudes'
+   bit patterns), the lowest index on ties. ``kx = (kz + 1) mod 3`` and ``ky =
+   (kx + 1) mod 3``. If ``d[kz]`` is negative, ``kx`` and ``ky`` are swapped.
+3. ``inv[i] = div_rne(1.0, d[i])`` for each axis, so a zero component gives
+   an infinity of the same sign.
+4. ``Sz = inv[kz]``, ``Sx = mul_rne(d[kx], Sz)``, ``Sy = mul_rne(d[ky], Sz)``.
+
+The box test uses ``o``, ``inv`` and tmin. The triangle test uses ``o``,
+``kx``, ``ky``, ``kz``, ``Sx``, ``Sy`` and ``Sz``.
+
+Box test
+~~~~~~~~
+
+The box test is conservative: it never drops a child whose box, widened by
+``delta`` below, is entered by the exact ray within ``[tmin, culling
+distance]``. Widening covers the error of ``inv`` and the error of the
+triangle test, so a triangle that the FP32 triangle test hits is never in a
+culled box.
+
+Per node and axis ``a`` (``s_a = 2^(e_a-127)``, exact):
+
+1. ``Dl_a = sub_rd(N_a, o_a)``, ``Dh_a = sub_ru(N_a, o_a)``.
+2. The widening ``delta`` is a power of two. For each axis let ``x_a`` be the
+   biased exponent field of ``Dh_a`` (taken as 1 when it is 0) and ``m_a =
+   max(x_a + 2, e_a + 9)``, so that ``|N_a - o_a| + 255 * s_a < 2^(m_a-127)``.
+   ``delta = 2^(k-127)`` with ``k = clamp(max(m_x, m_y, m_z) - 16, 1, 254)``.
+3. ``Wl_a = sub_rd(Dl_a, delta)``, ``Wh_a = add_ru(Dh_a, delta)``.
+4. If ``inv_a`` is finite: with ``P = Wl_a, Q = Wh_a`` when ``inv_a`` is
+   positive and ``P = Wh_a, Q = Wl_a`` when it is negative,
+   ``An_a = mul_rd(P, inv_a)``, ``Af_a = mul_ru(Q, inv_a)``,
+   ``Bn_a = mul_rd(s_a, inv_a)``, ``Bf_a = mul_ru(s_a, inv_a)``. The near
+   bound is ``qlo`` and the far bound ``qhi`` when ``inv_a`` is positive, and
+   the other way round when it is negative.
+5. If ``inv_a`` is infinite (``d_a`` is zero): ``An_a = Wl_a``,
+   ``Af_a = Wh_a``, ``Bn_a = Bf_a = s_a``, the near bound is ``qlo`` and the
+   far bound ``qhi``.
+
+Per child and axis, with ``qn`` and ``qf`` the near and far bounds converted
+exactly to FP32:
+
+6. ``near_a = add_rd(An_a, mul_rd(qn, Bn_a))``,
+   ``far_a = add_ru(Af_a, mul_ru(qf, Bf_a))``.
+7. For an axis with infinite ``inv_a``, the values are positions relative to
+   the origin. The axis fails the child unless ``near_a <= 0`` and
+   ``far_a >= 0``, and it then contributes ``near_a = -inf``,
+   ``far_a = +inf``.
+8. ``entry = max(near_x, near_y, near_z)`` and ``exit = min(far_x, far_y,
+   far_z)``, where a NaN operand is ignored by max and min (NaN arises from
+   ``0 * inf`` when ``Bn`` or ``Bf`` overflowed).
+9. The child passes when its type is not empty, no infinite axis failed it,
+   ``entry <= exit``, ``exit >= tmin`` and ``entry <= culling distance``.
+
+The entry distance pushed on the stack is ``entry`` rounded toward minus
+infinity to 19 mantissa bits.
+
+Triangle test
+~~~~~~~~~~~~~
+
+The triangle test is the watertight test of Woop, Benthin and Wald
+("Watertight Ray/Triangle Intersection", section 3) in FP32 without a
+double-precision fallback, with the tie-break below.
+
+1. ``A = v0 - o``, ``B = v1 - o``, ``C = v2 - o``, each component by
+   ``sub_rne``.
+2. ``Ax = sub_rne(A[kx], mul_rne(Sx, A[kz]))`` and ``Ay = sub_rne(A[ky],
+   mul_rne(Sy, A[kz]))``, and the same for ``B`` and ``C``.
+3. ``U = sub_rne(mul_rne(Cx, By), mul_rne(Cy, Bx))``,
+   ``V = sub_rne(mul_rne(Ax, Cy), mul_rne(Ay, Cx))``,
+   ``W = sub_rne(mul_rne(Bx, Ay), mul_rne(By, Ax))``.
+4. Tie-break. ``U`` belongs to the edge from ``v1`` to ``v2``, ``V`` to the
+   edge from ``v2`` to ``v0`` and ``W`` to the edge from ``v0`` to ``v1``. An
+   edge from ``P`` to ``Q`` (sheared 2D coordinates) is owned when ``Py <
+   Qy``, or ``Py == Qy`` and ``Qx < Px``. An edge function that is zero (of
+   either sign) counts as inside only if its edge is owned, and is then
+   compatible with either sign.
+5. The triangle is missed if an edge function is zero on an edge that is not
+   owned, or if one edge function is positive and another negative.
+6. ``det = add_rne(add_rne(U, V), W)``. The triangle is missed if ``det`` is
+   zero.
+7. ``Az = mul_rne(Sz, A[kz])``, ``Bz = mul_rne(Sz, B[kz])``,
+   ``Cz = mul_rne(Sz, C[kz])``, and
+   ``T = add_rne(add_rne(mul_rne(U, Az), mul_rne(V, Bz)), mul_rne(W, Cz))``.
+8. The triangle is missed if any of ``U``, ``V``, ``W``, ``det`` or ``T`` is
+   infinite or NaN.
+9. The triangle is front-facing when ``det > 0``, inverted by the instance's
+   flip facing flag. ``det > 0`` means that the ray travels against the normal
+   ``(v1 - v0) x (v2 - v0)``. The triangle is opaque by the first rule that
+   applies: ray FORCE_OPAQUE, ray FORCE_NON_OPAQUE, instance force opaque,
+   instance force non-opaque, and otherwise the geometry opaque flag.
+10. The triangle is skipped if CULL_BACK is set and it is back-facing, or
+    CULL_FRONT is set and it is front-facing, unless the instance disables
+    face culling. It is skipped if CULL_OPAQUE is set and it is opaque, or
+    CULL_NON_OPAQUE is set and it is not.
+
+A triangle that is not missed or skipped is a candidate ``(T, det, U, V)``.
+
+Why a closed mesh is hit once. The sheared coordinates of a vertex depend
+only on the vertex and the ray, so two triangles that share an edge compute
+bit-identical 2D end points for it, and an edge function that is exactly zero
+in one is exactly zero in the other. In a consistently wound mesh the shared
+edge runs from ``P`` to ``Q`` in one triangle and from ``Q`` to ``P`` in the
+other, and exactly one of the two directions is owned, because the rule
+compares the end points and does not round. A ray through the edge therefore
+counts as inside exactly one of them. At a shared vertex, take the edges
+around it in angular order. The owned directions form a half-open half plane
+of directions, so going around the vertex exactly one triangle has its
+incoming edge outside that half plane and its outgoing edge inside it, and
+only that triangle has both of its zero edges owned. This holds for
+front-facing and back-facing triangles alike. An edge whose end points
+coincide after shearing is owned by neither triangle.
+
+Hit commit
+~~~~~~~~~~
+
+A candidate's distance is ``t = T / det`` taken exactly. Commit compares
+candidates without dividing, by cross-multiplying the full 24-bit significands
+with signs and exponents handled separately, so every comparison below is
+exact:
+
+- the candidate is rejected if ``t < tmin``,
+- with an empty best hit, the candidate wins if ``t <= tmax``,
+- otherwise it wins if ``t`` is below the best hit's distance, or equal to it
+  with a lower primitive ID, or equal with the same primitive ID and a lower
+  instance ID.
+
+An opaque winner becomes the best hit ``(T, det, U, V, primitive ID, instance
+ID, front-facing)``. A non-opaque winner parks the ray and is reported as
+ANYHIT (see `Slot handles and any-hit`_), with ``t = div_rne(T, det)``,
+``u = div_rne(U, det)`` and ``v = div_rne(V, det)``. Under
+TERMINATE_ON_FIRST_HIT an opaque winner finishes the ray at once.
+
+Culling distance
+~~~~~~~~~~~~~~~~
+
+The culling distance starts at tmax. At the end of a leaf in which the best
+hit changed, ``q = div_rne(T, det)`` of the best hit, and the culling
+distance becomes the smaller of its old value and ``q`` raised by eight units
+in the last place: the FP32 value whose bit pattern is ``bits(|q|) + 8``,
+limited to +inf.
+
+The margin only has to cover the rounding of ``q``, which is at most half a
+unit in the last place, because the box test's widening already covers the
+error of the triangle test. Take a triangle whose computed candidate would
+beat the best hit. The triangle lies inside its child's box, and the FP32
+triangle test behaves like an exact test on a ray and triangle perturbed by
+at most about ``2^-20 * M``, where ``M`` bounds the coordinate distance
+between the origin and the box (the shear's cancellation dominates). The box
+test widens the box by ``delta >= 2^-16 * M`` and rounds outward, so the
+box's computed entry is at most the candidate's ``t``, which is at most the
+best hit's exact distance, which is at most ``q`` plus half a unit. Eight
+units leave a factor of sixteen. Because the stored entry distance is also
+rounded down, pop culling can only keep more than needed.
+
+Finish
+~~~~~~
+
+A ray that finishes with a best hit returns HIT with ``t = div_rne(T, det)``,
+``u = div_rne(U, det)``, ``v = div_rne(V, det)``, its primitive ID, instance ID
+and front-facing bit. ``u`` is the barycentric weight of ``v0`` and ``v`` the
+weight of ``v1``, so the hit point is ``u * v0 + v * v1 + (1 - u - v) * v2``.
+
+Instance transform
+~~~~~~~~~~~~~~~~~~
+
+With ``M`` the instance's matrix and ``o``, ``d`` the world-space ray:
+
+- ``o'[r] = add_rne(add_rne(add_rne(mul_rne(M[r][0], o[0]),
+  mul_rne(M[r][1], o[1])), mul_rne(M[r][2], o[2])), M[r][3])``,
+- ``d'[r] = add_rne(add_rne(mul_rne(M[r][0], d[0]), mul_rne(M[r][1], d[1])),
+  mul_rne(M[r][2], d[2]))``.
+
+``d'`` is not normalized, so t means the same in both spaces, and tmin, tmax,
+the culling distance and the best hit carry over unchanged. The instance is
+skipped if a component of ``o'`` or ``d'`` is infinite or NaN, or if the
+largest component magnitude of ``d'`` is below 2^-100.
+
+Checking against float64
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A float64 brute-force intersector over all triangles agrees with the block
+for a ray when both miss, or both hit with ``|t - t64| <= 2^-14 * (1 +
+|t64|)``. A disagreement is allowed only when the float64 hit point lies
+within ``2^-14 * E`` of an edge of either triangle involved, where ``E`` is
+the largest coordinate magnitude of the scene. Every other disagreement fails.
+
+Scheduling
+----------
+
+Setup, box and leaf issue each have a scheduler over the sixteen contexts.
+Each context has a first-in first-out list of ready rays for each, and each
+issue costs one unit of the context's deficit. The schedulers use deficit
+round robin with the context weights (1 to 15) as quanta.
+
+The guarantees that tests check are these:
+
+- Under saturation, where every active context always has a ready ray, each
+  context's share of box issue slots over every 10,000-cycle window is within
+  5% of ``weight(c) / W`` of the active weights.
+- A ready ray issues within ``ESC_AGE + 255`` cycles. ``ESC_AGE`` resets to
+  256, so the bound is 511 cycles.
+
+When the oldest list head of a scheduler has waited ``ESC_AGE`` cycles, it is
+issued ahead of the round-robin choice and charged to its context's deficit,
+and the context's ESCALATIONS counter advances. Apart from these guarantees
+the interleaving of contexts is free.
+
+Node cache and memory traffic
+-----------------------------
+
+The node cache holds 512 lines of 64 bytes in 64 sets of 8 ways. A line is
+tagged with its context and address, so two contexts never share a line even
+at equal addresses. A context allocates lines only in the ways of its way
+mask. The cache is non-blocking. A miss allocates one of 32 MSHRs, and later
+misses to the same line wait on that MSHR without another read. The cache
+never writes memory.
+
+Each context may hold at most ``AXICAP`` MSHRs (counted from allocation until
+the MSHR is freed) and, separately, at most ``AXICAP`` outstanding AXI
+transactions (reads and spill writes, counted from the address handshake until
+the last response). A ray whose miss cannot get an MSHR, an evictable way of
+its context or room under its cap waits on its context's miss-wait list and
+returns to its ready list when such a resource of its context is released.
+Each context has its own spill staging of one block. While it is full, that
+context's box issue is held back and nothing else is.
+
+Every AXI transaction carries the context it serves on AxUSER. Node, triangle
+and instance reads of a context are within that context's BVHs, and spill
+traffic is within its spill area. The order in which the block issues reads is
+free, and so is whether two rays that miss on one line cause one read or two,
+except that at most one read of a line is outstanding per context.
+
+Contexts
+--------
+
+Each context is in one of five states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Behaviour
+   * - DISABLED
+     - 0
+     - New rays get REJECTED. Root pointer and spill base may be written
+   * - RUNNING
+     - 1
+     - Rays are admitted under the quotas
+   * - DRAINING
+     - 2
+     - New rays get REJECTED, rays in flight (parked ones included) finish
+       normally. When none is left the context becomes DISABLED and the
+       DRAINED event is set
+   * - RESETTING
+     - 3
+     - New rays get REJECTED, every ray of the context finishes with ABORTED
+       at its next scheduling point and parked rays at once. When the context
+       holds no slot, no MSHR and no outstanding transaction, its cache lines
+       are invalidated by a 64-cycle sweep, then it becomes DISABLED and the
+       RESET_DONE event is set
+   * - ERROR
+     - 4
+     - Entered on an AXI error. New rays get REJECTED, and rays in flight
+       finish as `Errors`_ describes. Left only by the RESET command
+
+Commands are written to the context's CMD register. ENABLE moves DISABLED to
+RUNNING. DRAIN moves RUNNING to DRAINING. RESET moves RUNNING, DRAINING or
+ERROR to RESETTING. Any other command, or a command not allowed in the current
+state, is refused with PSLVERR and changes nothing.
+
+Weight, slot quotas, way mask and cap may be written in any state and take
+effect at the next decision that uses them. Lowering a quota below the current
+use takes nothing away, it only stops new allocations.
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - SLVERR or DECERR on a node, triangle or instance read
+     - Rays waiting on that line finish with MEM_ERROR. The line is not
+       installed. The context enters ERROR and its ERROR event is set
+   * - SLVERR or DECERR on a stack fill
+     - The ray finishes with MEM_ERROR. The context enters ERROR
+   * - SLVERR or DECERR on a spill write
+     - The context enters ERROR
+   * - Malformed node or instance
+     - The ray finishes with BVH_ERROR. The context keeps running
+
+The first AXI error of a context since its last reset is captured in
+ERR_INFO and ERR_ADDR (the transaction's address). Once a context is in ERROR,
+each of its rays in flight finishes with exactly one of: the result it would
+have had without the error, MEM_ERROR, or ABORTED. Which one depends on timing
+and is free. No other context sees the error, and no other context's rays or
+registers change.
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
+``IRQ_STATUS`` bit ``c`` is set while any bit of context ``c``'s EVENT
+register is set.
+
+Registers
+---------
+
+Unmapped addresses read as zero and a write to them, or to a read-only
+register, is refused with PSLVERR. A refused write changes nothing. Reads
+never fail.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - 0x4A525430
+     - Block identifier
+   * - 0x004
+     - ESC_AGE
+     - RW
+     - 256
+     - Escalation age in cycles, bits 9:0. A write of zero is refused
+   * - 0x008
+     - IRQ_STATUS
+     - RO
+     - 0
+     - Bit c: context c has an event
+   * - 0x00C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Bit c enables context c's interrupt
+   * - 0x010
+     - MIN_SUM
+     - RO
+     - 0
+     - Sum of the minimum slot quotas
+   * - 0x014
+     - CAP_SUM
+     - RO
+     - 32
+     - Sum of the AXI caps
+   * - 0x018
+     - FREE_SLOTS
+     - RO
+     - 256
+     - Free ray slots
+   * - 0x01C
+     - FREE_MSHRS
+     - RO
+     - 32
+     - Free MSHRs
+
+Context ``c``'s registers sit at ``0x100 + 0x40 * c``.
+
+.. list-table:: Context registers (offsets)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - CMD
+     - WO
+     - \-
+     - 1 ENABLE, 2 DRAIN, 3 RESET. Reads as zero
+   * - 0x04
+     - STATE
+     - RO
+     - 0
+     - Bits 2:0: state code
+   * - 0x08
+     - EVENT
+     - W1C
+     - 0
+     - Bit 0 ERROR, bit 1 DRAINED, bit 2 RSM_MISMATCH, bit 3 RESET_DONE
+   * - 0x0C
+     - ROOT_LO
+     - RW
+     - 0
+     - Root pointer bits 31:6 (bits 5:0 read as zero)
+   * - 0x10
+     - ROOT_HI
+     - RW
+     - 0
+     - Root pointer bits 47:32 in bits 15:0
+   * - 0x14
+     - SPILL_LO
+     - RW
+     - 0
+     - Spill base bits 31:11 (bits 10:0 read as zero)
+   * - 0x18
+     - SPILL_HI
+     - RW
+     - 0
+     - Spill base bits 47:32 in bits 15:0
+   * - 0x1C
+     - WEIGHT
+     - RW
+     - 1
+     - Bits 3:0, 1 to 15. A write of zero is refused
+   * - 0x20
+     - SLOTS
+     - RW
+     - max 256
+     - Minimum slots in bits 8:0, maximum slots in bits 24:16
+   * - 0x24
+     - WAYMASK
+     - RW
+     - 0xFF
+     - Bits 7:0, cache ways the context may allocate in
+   * - 0x28
+     - AXICAP
+     - RW
+     - 2
+     - Bits 5:0, cap on held MSHRs and on outstanding transactions
+   * - 0x2C
+     - ERR_INFO
+     - RO
+     - 0
+     - Bits 1:0 kind (0 none, 1 SLVERR, 2 DECERR), bit 2 set for a spill write
+   * - 0x30
+     - ERR_ADDR_LO
+     - RO
+     - 0
+     - Address of the first error, bits 31:0
+   * - 0x34
+     - ERR_ADDR_HI
+     - RO
+     - 0
+     - Address bits 47:32 in bits 15:0
+   * - 0x38
+     - IN_FLIGHT
+     - RO
+     - 0
+     - Slots held by the context
+   * - 0x3C
+     - RESUME_DROPS
+     - RO
+     - 0
+     - Resumes dropped for the context, wrapping at 2^32
+
+A write is refused with PSLVERR when it would make ROOT or SPILL change while
+the context is not DISABLED, make the minimum slots of all contexts sum over
+256, make the caps sum over 32, set a minimum above the maximum or a maximum
+above 256, set an empty way mask, or set a weight of zero. Writes of reserved
+bits are ignored.
+
+Context ``c``'s counters sit at ``0x800 + 0x10 * c``. They are read-only,
+wrap at 2^32 and are cleared by a global reset and when the context leaves
+RESETTING.
+
+.. list-table:: Context counters (offsets)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Description
+   * - 0x0
+     - RAYS_DONE
+     - Final results of admitted rays
+   * - 0x4
+     - BOX_ISSUES
+     - Box pipe issues
+   * - 0x8
+     - LEAF_ISSUES
+     - Triangle and instance issues
+   * - 0xC
+     - ESCALATIONS
+     - Issues by age escalation, all three schedulers
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - Rays on several ports in one cycle
+     - One admission per cycle, ports in round-robin order. Which port goes
+       first is free
+   * - Admission and a slot being freed in one cycle
+     - The freed slot is usable from the next cycle
+   * - A quota write and an admission in one cycle
+     - The admission uses the old value
+   * - A command and a ray of that context in one cycle
+     - The ray sees the old state
+   * - Two resumes for one handle
+     - The first matching one acts, the second is dropped
+   * - A resume and the context's reset
+     - A resume taken after the ray was aborted is dropped
+   * - Two rays missing on one line of one context
+     - One read, the second ray waits on the first one's MSHR. Whether a ray
+       that misses while the fill lands waits or retries is free
+   * - Equal addresses in two contexts
+     - Separate lines and separate reads, never shared
+   * - Spill and fill of one block of one slot
+     - The fill is issued only after every spill write of the slot has
+       responded
+   * - Write to EVENT and a new event in one cycle
+     - The new event stays set
+   * - An APB access and an internal counter update in one cycle
+     - The read returns the value before the update
+
+Protocol models
+---------------
+
+.. include:: protocol_models.rst

@@ -1,0 +1,244 @@
+`ifndef JRT_DEFS_VH
+`define JRT_DEFS_VH
+
+// Sizes
+`define JRT_NUM_PORTS        4
+`define JRT_PORT_W           2
+`define JRT_NUM_CTX          16
+`define JRT_CTX_W            4
+`define JRT_NUM_SLOTS        256
+`define JRT_SLOT_W           8
+`define JRT_SLOT_CNT_W       9
+`define JRT_SEQ_W            8
+`define JRT_TAG_W            32
+`define JRT_FP_W             32
+`define JRT_ADDR_W           48
+`define JRT_OFFSET_W         32
+`define JRT_ID32_W           32
+`define JRT_WEIGHT_W         4
+`define JRT_WAYS             8
+`define JRT_SETS             64
+`define JRT_SET_W            6
+`define JRT_LINE_W           512
+`define JRT_LINE_BYTES       64
+`define JRT_NUM_MSHR         32
+`define JRT_MSHR_W           5
+`define JRT_NUM_FILL_TRK     8
+`define JRT_CAP_W            6
+`define JRT_DIV_ENGINES      6
+`define JRT_DIV_TAG_W        12
+`define JRT_STACK_RING       8
+`define JRT_STACK_MAX_BLOCKS 32
+`define JRT_ESC_AGE_W        10
+`define JRT_ESC_AGE_RESET    10'd256
+
+// External widths
+`define JRT_REQ_W            256
+`define JRT_RES_W            128
+`define JRT_RESUME_W         64
+`define JRT_AXI_DATA_W       256
+`define JRT_AXI_STRB_W       32
+`define JRT_AXI_ID_W         6
+`define JRT_AXI_USER_W       4
+`define JRT_APB_ADDR_W       12
+`define JRT_APB_DATA_W       32
+
+// FP32
+`define JRT_RM_W             2
+`define JRT_RM_RNE           2'd0
+`define JRT_RM_RDN           2'd1
+`define JRT_RM_RUP           2'd2
+`define JRT_FP_QNAN          32'h7fc00000
+`define JRT_FP_ONE           32'h3f800000
+`define JRT_FP_PINF          32'h7f800000
+`define JRT_FP_NINF          32'hff800000
+`define JRT_FP_EXP_W         8
+`define JRT_FP_MAN_W         23
+`define JRT_FP_BIAS          127
+
+// Result status codes
+`define JRT_STATUS_W         4
+`define JRT_ST_HIT           4'd0
+`define JRT_ST_MISS          4'd1
+`define JRT_ST_ANYHIT        4'd2
+`define JRT_ST_RETRY         4'd3
+`define JRT_ST_REJECTED      4'd4
+`define JRT_ST_INVALID       4'd5
+`define JRT_ST_MEM_ERROR     4'd6
+`define JRT_ST_STACK_OVF     4'd7
+`define JRT_ST_BVH_ERROR     4'd8
+`define JRT_ST_ABORTED       4'd9
+
+// Ray flags (request beat 1)
+`define JRT_RFLAG_W          8
+`define JRT_RF_FORCE_OPAQUE  0
+`define JRT_RF_FORCE_NONOPQ  1
+`define JRT_RF_TERMINATE     2
+`define JRT_RF_CULL_BACK     3
+`define JRT_RF_CULL_FRONT    4
+`define JRT_RF_CULL_OPAQUE   5
+`define JRT_RF_CULL_NONOPQ   6
+
+// Request beat 0
+`define JRT_REQ0_ORG_X       31:0
+`define JRT_REQ0_ORG_Y       63:32
+`define JRT_REQ0_ORG_Z       95:64
+`define JRT_REQ0_DIR_X       127:96
+`define JRT_REQ0_DIR_Y       159:128
+`define JRT_REQ0_DIR_Z       191:160
+`define JRT_REQ0_TMIN        223:192
+`define JRT_REQ0_TMAX        255:224
+
+// Request beat 1
+`define JRT_REQ1_TAG         31:0
+`define JRT_REQ1_CTX         35:32
+`define JRT_REQ1_FLAGS       47:40
+`define JRT_REQ1_MASK        55:48
+
+// Result beat 0
+`define JRT_RES0_TAG         31:0
+`define JRT_RES0_STATUS      35:32
+`define JRT_RES0_CTX         39:36
+`define JRT_RES0_FRONT       40
+`define JRT_RES0_SLOT        55:48
+`define JRT_RES0_SEQ         63:56
+`define JRT_RES0_T           95:64
+`define JRT_RES0_PRIM        127:96
+
+// Result beat 1
+`define JRT_RES1_U           31:0
+`define JRT_RES1_V           63:32
+`define JRT_RES1_INST        95:64
+
+// Resume word
+`define JRT_RSM_SLOT         7:0
+`define JRT_RSM_SEQ          15:8
+`define JRT_RSM_CTX          19:16
+`define JRT_RSM_DECISION     21:20
+`define JRT_RSM_TAG          63:32
+`define JRT_DEC_IGNORE       2'd0
+`define JRT_DEC_ACCEPT       2'd1
+`define JRT_DEC_ACCEPT_TERM  2'd2
+
+// BVH node line (byte b sits at bits 8b+7:8b)
+`define JRT_NODE_ORG_X       31:0
+`define JRT_NODE_ORG_Y       63:32
+`define JRT_NODE_ORG_Z       95:64
+`define JRT_NODE_EXP_X       103:96
+`define JRT_NODE_EXP_Y       111:104
+`define JRT_NODE_EXP_Z       119:112
+`define JRT_NODE_BOUNDS_LSB  128
+`define JRT_NODE_BOUNDS_W    48
+`define JRT_NODE_META_LSB    320
+`define JRT_NODE_META_W      8
+`define JRT_NODE_OFFS_LSB    384
+`define JRT_NODE_CHILDREN    4
+`define JRT_CHILD_W          2
+
+// Child bounds bytes, relative to a child's 48-bit field
+`define JRT_QB_LO_X          7:0
+`define JRT_QB_LO_Y          15:8
+`define JRT_QB_LO_Z          23:16
+`define JRT_QB_HI_X          31:24
+`define JRT_QB_HI_Y          39:32
+`define JRT_QB_HI_Z          47:40
+
+// Child meta byte
+`define JRT_META_TYPE        1:0
+`define JRT_META_COUNT       4:2
+`define JRT_TYPE_W           2
+`define JRT_TYPE_EMPTY       2'd0
+`define JRT_TYPE_INTERNAL    2'd1
+`define JRT_TYPE_LEAF        2'd2
+`define JRT_TYPE_INSTANCE    2'd3
+
+// Triangle record
+`define JRT_TRI_V0           95:0
+`define JRT_TRI_V1           191:96
+`define JRT_TRI_V2           287:192
+`define JRT_TRI_PRIM         319:288
+`define JRT_TRI_FLAGS        327:320
+`define JRT_TRI_OPAQUE       320
+
+// Instance record (matrix word w = 4 * row + column at bits 32w+31:32w)
+`define JRT_INST_MATRIX      383:0
+`define JRT_INST_BLAS        447:384
+`define JRT_INST_ID          479:448
+`define JRT_INST_MASK        487:480
+`define JRT_INST_FLAGS       495:488
+`define JRT_IF_FORCE_OPAQUE  0
+`define JRT_IF_FORCE_NONOPQ  1
+`define JRT_IF_NO_CULL       2
+`define JRT_IF_FLIP          3
+
+// Stack entry
+`define JRT_STK_ENTRY_W      64
+`define JRT_STK_OFFSET       31:0
+`define JRT_STK_CODE         35:32
+`define JRT_STK_DIST         63:36
+`define JRT_STK_DIST_W       28
+`define JRT_STK_DIST_MAN_W   19
+`define JRT_CODE_W           4
+`define JRT_CODE_NODE        4'd0
+`define JRT_CODE_INSTANCE    4'd9
+
+// Context states
+`define JRT_CST_W            3
+`define JRT_CST_DISABLED     3'd0
+`define JRT_CST_RUNNING      3'd1
+`define JRT_CST_DRAINING     3'd2
+`define JRT_CST_RESETTING    3'd3
+`define JRT_CST_ERROR        3'd4
+
+// Context commands
+`define JRT_CMD_ENABLE       32'd1
+`define JRT_CMD_DRAIN        32'd2
+`define JRT_CMD_RESET        32'd3
+
+// Register map
+`define JRT_REG_ID           12'h000
+`define JRT_REG_ESC_AGE      12'h004
+`define JRT_REG_IRQ_STATUS   12'h008
+`define JRT_REG_IRQ_ENABLE   12'h00c
+`define JRT_REG_MIN_SUM      12'h010
+`define JRT_REG_CAP_SUM      12'h014
+`define JRT_REG_FREE_SLOTS   12'h018
+`define JRT_REG_FREE_MSHRS   12'h01c
+`define JRT_REG_CTX_BASE     12'h100
+`define JRT_REG_CTX_STRIDE   12'h040
+`define JRT_CREG_CMD         6'h00
+`define JRT_CREG_STATE       6'h04
+`define JRT_CREG_EVENT       6'h08
+`define JRT_CREG_ROOT_LO     6'h0c
+`define JRT_CREG_ROOT_HI     6'h10
+`define JRT_CREG_SPILL_LO    6'h14
+`define JRT_CREG_SPILL_HI    6'h18
+`define JRT_CREG_WEIGHT      6'h1c
+`define JRT_CREG_SLOTS       6'h20
+`define JRT_CREG_WAYMASK     6'h24
+`define JRT_CREG_AXICAP      6'h28
+`define JRT_CREG_ERR_INFO    6'h2c
+`define JRT_CREG_ERR_ADDR_LO 6'h30
+`define JRT_CREG_ERR_ADDR_HI 6'h34
+`define JRT_CREG_IN_FLIGHT   6'h38
+`define JRT_CREG_RSM_DROPS   6'h3c
+`define JRT_REG_CNT_BASE     12'h800
+`define JRT_REG_CNT_STRIDE   12'h010
+`define JRT_CNT_RAYS_DONE    4'h0
+`define JRT_CNT_BOX_ISSUES   4'h4
+`define JRT_CNT_LEAF_ISSUES  4'h8
+`define JRT_CNT_ESCALATIONS  4'hc
+`define JRT_ID_VALUE         32'h4a525430
+
+// Context event bits
+`define JRT_EV_ERROR         0
+`define JRT_EV_DRAINED       1
+`define JRT_EV_RSM_MISMATCH  2
+`define JRT_EV_RESET_DONE    3
+
+// AXI error kinds
+`define JRT_ERR_NONE         2'd0
+`define JRT_ERR_SLVERR       2'd1
+`define JRT_ERR_DECERR       2'd2
+
+`endif
