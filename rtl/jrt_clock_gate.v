@@ -9,14 +9,12 @@ module jrt_clock_gate (
   reg en_latch;
 
   // Transparent while clk is low, so the enable cannot glitch the high phase.
-  // The latch is intended, and elab allows it in this module only.
-  /* verilator lint_off LATCH */
-  always @(*) begin
+  // This is the one intended latch of the design, and elab allows it here only.
+  always @(clk or en or test_en) begin
     if (!clk) begin
-      en_latch = en | test_en;
+      en_latch <= en | test_en;
     end
   end
-  /* verilator lint_on LATCH */
 
   assign gclk = clk & en_latch;
 

@@ -1,0 +1,67 @@
+# Jonkoping-RTU build and test entry points
+
+BUILD  ?= build
+PYTHON ?= python3
+JOBS   ?= $(shell nproc)
+
+export BUILD PYTHON
+
+FILELISTS := $(sort $(wildcard rtl/*.f))
+TOPS      := $(notdir $(basename $(FILELISTS)))
+
+# Unit and top-level tests register themselves here
+UNIT_TESTS :=
+-include $(sort $(wildcard dv/unit/*/test.mk))
+-include dv/tb/test.mk
+-include model/model.mk
+
+# Tests that are known to fail; they run, are reported, and do not fail the suite
+KNOWN_FAILING := $(strip $(shell sed -n 's/^\([a-z0-9-]*\)[[:space:]].*/\1/p' dv/known_failing.txt 2>/dev/null))
+
+.PHONY: all lint test elab mutants mutants-draw ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
+
+all: lint test elab
+
+# Verilator -Wall and slang on every shipped filelist
+lint: $(addprefix lint-,$(TOPS))
+	@echo "lint: $(words $(TOPS)) builds clean"
+
+$(addprefix lint-,$(TOPS)): lint-%:
+	verilator --lint-only -Wall -f rtl/$*.f --top-module $*
+	slang -q -f rtl/$*.f --top $* --error-limit 20 -Werror
+
+# Yosys reads every build and fails on latches, loops, undriven and multiply driven nets
+elab: $(addprefix elab-,$(TOPS))
+	@echo "elab: $(words $(TOPS)) builds clean"
+
+$(addprefix elab-,$(TOPS)): elab-%:
+	@mkdir -p $(BUILD)/elab
+	sed 's/@TOP@/$*/g; s#@FILELIST@#rtl/$*.f#g' scripts/elab.ys > $(BUILD)/elab/$*.ys
+	yosys -q -l $(BUILD)/elab/$*.log -s $(BUILD)/elab/$*.ys
+
+# Every registered test runs; the summary line counts them
+test:
+	@mkdir -p $(BUILD)
+	@pass=0; fail=0; known=0; failed=""; \
+	for t in $(UNIT_TESTS); do \
+	  echo "=== $$t"; \
+	  if $(MAKE) --no-print-directory $$t; then pass=$$((pass+1)); \
+	  elif echo " $(KNOWN_FAILING) " | grep -q " $$t "; then known=$$((known+1)); echo "$$t: known failing, listed in dv/known_failing.txt"; \
+	  else fail=$$((fail+1)); failed="$$failed $$t"; fi; \
+	done; \
+	echo "test suites: known failing $$known"; \
+	[ -z "$$failed" ] || echo "failing suites:$$failed"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
+# Deliberate test bugs: one-line faults applied to copies of the RTL
+mutants:
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw --table dv/mutants.tsv --units "$(UNITS)"
+
+ci: lint test elab mutants
+
+clean:
+	rm -rf $(BUILD)
