@@ -1,0 +1,286 @@
+Jonkoping-RTU microarchitecture
+===============================
+
+A ray lives in one of 256 slots from admission to its result, and the slot
+number is what moves between units. The ray's data stays in the ray buffer,
+and each unit reads the fields it needs when the ray is issued to it. A slot is
+owned by exactly one unit at a time (intake, a setup list, setup, a ready list,
+a pipeline, an MSHR chain or miss-wait list, the stack, commit, a parked state
+or a result list), so no two units ever update the same ray. A ray has at most
+one node, one triangle or one divide group in flight.
+
+The block has one clock (``clk``, 3.0 ns) and one synchronous reset. APB runs
+on ``clk`` too, so there is no clock domain crossing.
+
+.. code-block:: text
+
+    ray req x4 --> intake --> setup lists --> setup <--> divider pool (6) <--> hit commit --> results x4
+                     |                          |                                  ^
+                 ctx table           ray buffer, ready lists, DWRR x3              |
+                     |               /                         \                   |
+                    APB       box scheduler               leaf scheduler           |
+                                   |                             |                 |
+                     node cache: box copy | leaf copy, 32 MSHRs ----------> AXI master
+                                   |                             |                 ^
+                              box pipe --> writeback        tri pipe --> commit    |
+                                              |             inst xform --> setup   |
+                                           stack (8-entry ring per ray) -----------+ spill, fill
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Job
+   * - Ray intake
+     - ``jrt_intake``
+     - Two-beat assembly and queues per port, validity checks, admission
+       against the quotas, slot allocation
+   * - Registers and contexts
+     - ``jrt_regs``, ``jrt_ctx_table``
+     - APB slave, context configuration and state machine, error capture,
+       drain and reset, counters, interrupt
+   * - Ray setup
+     - ``jrt_setup``
+     - Dominant axis and shear permutation, reciprocals, shear constants,
+       the traversal records for world and object space
+   * - Divider pool
+     - ``jrt_div_pool``, ``jrt_div_engine``, ``jrt_lzc``
+     - Six iterative FP32 dividers shared by setup and commit
+   * - Ray buffer and scheduling
+     - ``jrt_ray_buffer``, ``jrt_ready_lists``, ``jrt_sched``
+     - Ray arrays, per-slot control state, per-context lists, one DWRR
+       scheduler with age escalation for each of setup, box and leaf
+   * - Traversal stack
+     - ``jrt_stack``
+     - Per-ray eight-entry ring, pop culling, spill and fill of blocks
+   * - Node cache
+     - ``jrt_node_cache``, ``jrt_mshr``
+     - 32 KiB, 8 ways, two lookup ports, way partitioning, 32 MSHRs
+   * - AXI interface
+     - ``jrt_axi_master``
+     - ID mapping, per-context caps, response and error routing
+   * - Box test
+     - ``jrt_box_pipe``
+     - Dequantization, outward-rounded slab test, NaN-safe min and max, sort
+   * - Triangle test
+     - ``jrt_tri_pipe``
+     - Watertight FP32 test with the edge tie-break
+   * - Instance transform
+     - ``jrt_inst_xform``
+     - World-to-object transform, hands the ray back to setup
+   * - Hit commit
+     - ``jrt_hit_cmp``, ``jrt_hit_commit``
+     - Exact candidate compare, deferred division, any-hit parking, finish
+   * - Results
+     - ``jrt_result``
+     - Per-port result queues and lists, two-beat formatting
+
+Shared pieces are ``jrt_defs.vh`` (widths, fields, codes and states), the FP32
+primitives (``jrt_fp_add``, ``jrt_fp_mul``, ``jrt_fp_cmp``,
+``jrt_fp_minmax``), the RAM wrappers ``jrt_ram_sp`` and ``jrt_ram_1r1w``,
+``jrt_clock_gate`` and ``jrt_fifo``. Assertions sit in bound checkers under
+``rtl/sva/``, one file per unit, and are compiled only into simulation.
+
+Life of a ray
+-------------
+
+1. A core sends two beats. Intake checks the ray and answers INVALID,
+   REJECTED or RETRY at once where the specification says so. Otherwise it
+   allocates a slot from the free bitmap, writes beat 0 to REQ and the
+   control fields to the slot's flops, and puts the ray on its context's setup
+   list.
+2. The setup scheduler picks a context by DWRR. Setup reads REQ, finds the
+   axes, asks the divider pool for the three reciprocals, forms the shear
+   constants with two multiplies and writes the box, triangle and hit records.
+   Several rays are in setup at once, so the divider never waits on setup.
+   The ray then joins its box list at the root node.
+3. The box scheduler issues the ray. The node is looked up in the box copy of
+   the cache. On a hit, the node and the ray's box record go down the box
+   pipe. On a miss the ray waits on an MSHR chain, or on its context's
+   miss-wait list when no MSHR, way or cap room is left.
+4. Box writeback takes the sorted passing children. The nearest becomes the
+   next item and the rest are pushed. An internal node returns the ray to its
+   box list, a leaf or instance to its leaf list, and no passing child sends
+   it to the stack for a pop.
+5. The leaf scheduler issues one triangle per pick. The triangle line comes
+   from the leaf copy of the cache, and the ray's triangle record and best
+   hit are read with it. Commit compares the candidate with the best hit and
+   writes HIT if it wins. At the end of a leaf in which the best hit changed,
+   commit divides T by det and refreshes the culling distance.
+6. For an instance the leaf port reads the instance record, the transform
+   produces the object-space ray, and setup runs again in object mode. The
+   stack records its depth as the instance boundary.
+7. When the stack is empty, commit divides t, u and v for a hit and hands
+   HIT or MISS to the result list of the ray's port. The slot is freed when
+   the result is in that port's queue and the slot has no spill write
+   outstanding.
+
+Storage
+-------
+
+Single-port macros have no write mask, so fields written at different times
+live in different arrays. An array that an issue path reads every cycle is
+built from 1R1W macros, so its writers never take an issue cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Writers and readers
+   * - REQ
+     - 256 x 256, one port
+     - Intake writes, setup and the instance transform read
+   * - WBOX, OBOX
+     - 2 x 256 x 256, 1R1W
+     - Setup writes, box issue reads the one for the ray's space
+   * - WTRI, OTRI
+     - 2 x 256 x 256, 1R1W
+     - Setup writes, leaf issue reads. OTRI also holds the instance ID and
+       flags
+   * - HIT
+     - 256 x 256, 1R1W
+     - Setup initializes, commit writes, leaf issue and finish read
+   * - CAND
+     - 256 x 256, one port
+     - Commit writes at a park and reads at the resume
+   * - Culling distance
+     - 256 x 32 flops
+     - Commit writes, box issue, leaf issue and the stack read
+   * - Stack ring
+     - 8 banks of 256 x 64, 1R1W
+     - One push of up to three entries and one pop per cycle, spill reads
+       and fill writes all banks
+   * - Per-slot control
+     - flops
+     - State, context, port, tag, flags, space, next node, leaf position,
+       stack counters, instance boundary, BLAS base, park sequence
+   * - Link arrays
+     - 256 x 8 flops each
+     - Setup lists, box lists, leaf lists, MSHR chains and miss-wait lists.
+       A slot is on at most one list
+   * - Cache data
+     - 2 copies of 512 x 512, 1R1W
+     - The box port reads one copy and the leaf port the other. A fill writes
+       both
+   * - Cache tags
+     - 2 copies of 64 sets x 8 ways, 1R1W
+     - One copy per lookup port, written together at allocation
+   * - Cache line state
+     - flops
+     - Invalid, pending with MSHR number, valid, pin count owner,
+       not-recently-used bit
+   * - Read first beats
+     - 40 x 256 flops
+     - The first beat of each outstanding read, indexed by its RID
+
+Node cache
+----------
+
+Lines are 64 bytes and the set is address bits 11:6. A tag is the context and
+address bits 47:12, so equal addresses in two contexts are two lines. A miss
+chooses its victim only among ways in its context's mask that are invalid, or
+valid with no pin, not-recently-used first. With disjoint masks, one context
+never evicts another's line.
+
+The tag copies lag the line state by their read latency, so every lookup is
+also compared with the allocations not yet visible in the tag copies, and a
+victim just taken is excluded in the same set. A pending line holds its MSHR
+number, and a lookup that finds its tag pending chains the ray on that MSHR.
+There is no MSHR search.
+
+A primary miss needs a free MSHR, an evictable way and room under its
+context's cap. Otherwise the ray moves to its context's miss-wait list and
+returns to its ready list when the context frees an MSHR, a way or cap room,
+so a starved context does not burn issue slots on retries. The MSHR closes
+its chain before it walks it, and a lookup that would append to a closed chain
+sends its ray back to the ready list. The line stays pinned while the MSHR
+counts chained rays not yet issued again, and the count drops when such a ray
+issues, is aborted or fails.
+
+Read data may interleave between IDs, so the first beat of every read is kept
+in an entry indexed by its RID, one for each read that can be outstanding. The
+second beat completes the line in that cycle, which then writes both data
+copies and installs if the line is still pending on that MSHR. ``RREADY`` never
+waits for another burst.
+
+Traversal stack
+---------------
+
+Each ray has an eight-entry ring. A push that would overflow it first spills
+the oldest eight entries as one 64-byte write through its context's staging
+block, so the ring always holds the top of the stack. Every write of one slot
+uses the same AXI ID, and the slot counts its writes still awaiting a
+response. A pop from an empty ring with blocks in memory waits until that count
+is zero and then fills the top block. While a context's staging block is full,
+its box issue is held back, and no other context is affected.
+
+Scheduling
+----------
+
+Setup, box and leaf each have a FIFO list per context and a DWRR scheduler
+over the sixteen contexts with the context weights as quanta. Every issue
+costs one. Each source of enqueues has a skid buffer in front of an enqueue
+arbiter, and box writeback has a port of its own. Every list head carries the
+cycle at which it became ready. When the oldest head has waited ``ESC_AGE``
+cycles it is issued ahead of the DWRR choice. The oldest head is found a cycle
+ahead, excluding the context picked in the cycle before, so the pick stays one
+cycle deep. Box and leaf issue never stall, which gives the wait bound of
+``ESC_AGE + 255`` cycles.
+
+Admission keeps each context's slots in proportion to its weight, so under
+saturation the list lengths follow the weights and the waits of all contexts
+are about equal and below ``ESC_AGE``. Escalation is then the exception that
+it is meant to be, and the shares follow the weights.
+
+Budgets at the throughput target
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Demand at 0.8 box tests per cycle
+     - Capacity
+   * - Box pipe
+     - 0.8 per cycle
+     - 1 per cycle
+   * - Leaf port and triangle pipe
+     - about 0.3 per cycle
+     - 1 per cycle
+   * - Cache lookups
+     - one per box issue and one per triangle, each on its own copy
+     - 1 per cycle per copy
+   * - Stack
+     - one push or pop per box result, one pop per leaf
+     - 1 push and 1 pop per cycle
+   * - Divider
+     - about 6.5 divides per ray at 0.05 to 0.07 rays per cycle
+     - 0.67 per cycle
+   * - AXI read
+     - a few percent of lookups miss on the 350 KiB scene
+     - 32 bytes per cycle
+
+The divider saturates before the box pipe only when rays need fewer than
+about ten box tests each.
+
+Unit details
+------------
+
+The sections below give each unit's ports and timing as built.
+
+.. include:: arch/fp.rst
+.. include:: arch/div.rst
+.. include:: arch/box.rst
+.. include:: arch/tri.rst
+.. include:: arch/commit.rst
+.. include:: arch/intake.rst
+.. include:: arch/regs.rst
+.. include:: arch/result.rst
+.. include:: arch/sched.rst
+.. include:: arch/stack.rst
+.. include:: arch/ray_buffer.rst
