@@ -6,14 +6,14 @@ module jrt_top (
     input rst_n,
 
     // Ray requests, two beats per ray
-    input  [                 `JRT_NUM_PORTS-1:0] s_ray_valid,
-    output [                 `JRT_NUM_PORTS-1:0] s_ray_ready,
+    input  [           `JRT_NUM_PORTS-1:0] s_ray_valid,
+    output [           `JRT_NUM_PORTS-1:0] s_ray_ready,
     input  [`JRT_NUM_PORTS*`JRT_REQ_W-1:0] s_ray_data,
 
     // Results, two beats per result
-    output [                 `JRT_NUM_PORTS-1:0] m_res_valid,
-    input  [                 `JRT_NUM_PORTS-1:0] m_res_ready,
-    output [                 `JRT_NUM_PORTS-1:0] m_res_last,
+    output [           `JRT_NUM_PORTS-1:0] m_res_valid,
+    input  [           `JRT_NUM_PORTS-1:0] m_res_ready,
+    output [           `JRT_NUM_PORTS-1:0] m_res_last,
     output [`JRT_NUM_PORTS*`JRT_RES_W-1:0] m_res_data,
 
     // Any-hit resume

@@ -19,16 +19,15 @@ module jrt_fifo_chk #(
 
   // Output holds until taken
   output_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_valid && !m_ready |=> m_valid && $stable(m_data));
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(
+      m_data
+  ));
 
   full_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (m_count == DEPTH) |-> !s_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (m_count == DEPTH) |-> !s_ready);
 
   empty_not_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (m_count == 0) |-> !m_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) (m_count == 0) |-> !m_valid);
 
 endmodule
 
