@@ -48,6 +48,14 @@ TriResult tri_test(const uint8_t tri[64], const SetupRecord &ray,
 int compare_ratio(uint32_t t1, uint32_t det1, uint32_t t2, uint32_t det2);
 uint32_t cull_refresh(uint32_t old_cull, uint32_t q);
 
+// Stack form of an entry distance: rounded toward -inf to 19 mantissa bits
+uint32_t round_entry_rd19(uint32_t entry);
+// World-to-object transform of the instance record inst; false when the
+// instance is skipped for an infinite, NaN or too short transformed ray
+bool instance_transform(const uint8_t inst[64], const uint32_t org[3],
+                        const uint32_t dir[3], uint32_t org_out[3],
+                        uint32_t dir_out[3]);
+
 }  // namespace jrt
 
 #endif

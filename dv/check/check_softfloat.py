@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+"""Check the model's FP32 results against softfloatpy and exact fractions."""
+
+import argparse
+import struct
+import sys
+from fractions import Fraction
+
+import softfloatpy as sf
+
+MODES = {0: sf.RoundingMode.NEAR_EVEN, 1: sf.RoundingMode.MIN, 2: sf.RoundingMode.MAX}
+MODE_NAMES = {0: "rne", 1: "rd", 2: "ru"}
+OPS = {0: ("add", sf.f32_add), 1: ("sub", sf.f32_sub), 2: ("mul", sf.f32_mul), 3: ("div", sf.f32_div)}
+QUIET_NAN = 0x7FC00000
+
+
+def to_float32(bits):
+    return sf.Float32.from_bytes(struct.pack(">I", bits))
+
+
+def to_bits(value):
+    return struct.unpack(">I", value.to_bytes())[0]
+
+
+def is_nan(bits):
+    return (bits & 0x7FFFFFFF) > 0x7F800000
+
+
+def expected(op, mode, a, b):
+    sf.set_rounding_mode(MODES[mode])
+    result = to_bits(OPS[op][1](to_float32(a), to_float32(b)))
+    return QUIET_NAN if is_nan(result) else result
+
+
+def exact_value(bits):
+    sign = -1 if bits >> 31 else 1
+    field = (bits >> 23) & 0xFF
+    mant = bits & 0x7FFFFF
+    if field == 0xFF:
+        return None
+    if field == 0:
+        return sign * Fraction(mant, 1 << 149)
+    return sign * Fraction(mant | 0x800000) * Fraction(2) ** (field - 150)
+
+
+def check_ops(path, limit):
+    """Records of op, mode, a, b and the model's result."""
+    passed = failed = 0
+    counts = {}
+    data = open(path, "rb").read()
+    for offset in range(0, len(data), 20):
+        op, mode, a, b, got = struct.unpack_from("<5I", data, offset)
+        want = expected(op, mode, a, b)
+        key = (op, mode)
+        counts[key] = counts.get(key, 0) + 1
+        if want == got:
+            passed += 1
+            continue
+        failed += 1
+        if failed <= limit:
+            print(f"  {OPS[op][0]}_{MODE_NAMES[mode]}(0x{a:08x}, 0x{b:08x}): "
+                  f"expected 0x{want:08x}, got 0x{got:08x}")
+    return passed, failed, counts
+
+
+def check_ratios(path, limit):
+    """Records of T1, det1, T2, det2 and compare_ratio's answer."""
+    passed = failed = 0
+    data = open(path, "rb").read()
+    for offset in range(0, len(data), 20):
+        t1, d1, t2, d2, got = struct.unpack_from("<4Ii", data, offset)
+        left = exact_value(t1) / exact_value(d1)
+        if (t2 & 0x7FFFFFFF) == 0x7F800000:
+            positive = (t2 >> 31) == (d2 >> 31)
+            want = -1 if positive else 1
+        else:
+            right = exact_value(t2) / exact_value(d2)
+            want = (left > right) - (left < right)
+        if want == got:
+            passed += 1
+            continue
+        failed += 1
+        if failed <= limit:
+            print(f"  compare_ratio(0x{t1:08x}/0x{d1:08x}, 0x{t2:08x}/0x{d2:08x}): "
+                  f"expected {want}, got {got}")
+    return passed, failed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--ops", required=True)
+    parser.add_argument("--ratios", required=True)
+    parser.add_argument("--min-per-op", type=int, default=100000)
+    parser.add_argument("--seed", default="?")
+    args = parser.parse_args()
+
+    passed, failed, counts = check_ops(args.ops, 20)
+    short = [k for k in [(o, m) for o in OPS for m in MODES] if counts.get(k, 0) < args.min_per_op]
+    for op, mode in short:
+        print(f"  {OPS[op][0]}_{MODE_NAMES[mode]}: only {counts.get((op, mode), 0)} operands")
+        failed += 1
+    ratio_passed, ratio_failed = check_ratios(args.ratios, 20)
+    passed += ratio_passed
+    failed += ratio_failed
+    if failed:
+        print(f"softfloat: seed {args.seed}")
+    print(f"softfloat: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
