@@ -68,6 +68,8 @@ void check(const Vector& v, size_t index, const char* op, uint32_t expected, uin
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
+  // Keep running after an assertion fires so that the summary line is still printed
+  context->fatalOnError(false);
   const char* path = nullptr;
   for (int i = 1; i < argc; ++i) {
     if (argv[i][0] != '+') path = argv[i];
@@ -114,6 +116,10 @@ int main(int argc, char** argv) {
   }
 
   tb->final();
+  if (context->gotError()) {
+    std::printf("fp: FAIL assertion failures reported above\n");
+    ++failed;
+  }
   std::printf("fp: %ld passed, %ld failed\n", passed, failed);
   return failed ? 1 : 0;
 }
