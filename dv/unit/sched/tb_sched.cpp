@@ -1,0 +1,655 @@
+// Scheduler and ready-list unit test
+#include <verilated.h>
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_sched.h"
+
+namespace {
+
+constexpr int kContexts = 16;
+constexpr int kSlots = 256;
+constexpr int kSources = 3;
+constexpr int kPrioLane = kSources;  // lanes 0..2 are skid sources, 3 is the priority port
+constexpr int kWindow = 10000;
+
+int g_passed = 0;
+int g_failed = 0;
+uint32_t g_seed = 1;
+
+void check(bool ok, const std::string &name, const std::string &detail) {
+  if (ok) {
+    g_passed++;
+    std::printf("  pass %s: %s\n", name.c_str(), detail.c_str());
+  } else {
+    g_failed++;
+    std::printf("  FAIL %s (seed %u): %s\n", name.c_str(), g_seed, detail.c_str());
+  }
+}
+
+struct Bench {
+  Vtb_sched *top;
+  int64_t cycle = 0;
+
+  explicit Bench(VerilatedContext *context) : top(new Vtb_sched(context)) { idle(); }
+  ~Bench() {
+    top->final();
+    delete top;
+  }
+
+  void idle() {
+    top->s_prio_valid = 0;
+    top->s_enq_valid = 0;
+    top->m_pick_ready = 1;
+  }
+
+  void set_weights(const std::vector<int> &weight) {
+    uint64_t packed = 0;
+    for (int c = 0; c < kContexts; c++) {
+      packed |= uint64_t(weight[c] & 15) << (4 * c);
+    }
+    top->s_weight = packed;
+  }
+
+  void settle() {
+    top->clk = 0;
+    top->eval();
+  }
+
+  void clock() {
+    top->clk = 1;
+    top->eval();
+    cycle++;
+  }
+
+  void reset(int cycles) {
+    top->rst_n = 0;
+    idle();
+    for (int i = 0; i < cycles; i++) {
+      settle();
+      clock();
+    }
+    top->rst_n = 1;
+  }
+};
+
+// One ray per slot, owned by the testbench while it is not on a list
+struct Ray {
+  int ctx = 0;
+  bool listed = false;
+  int lane = 0;
+  int64_t present = 0;  // cycle of the enqueue handshake
+  int64_t seq = 0;      // enqueue order within its context and lane
+};
+
+struct Pending {
+  int64_t due;
+  int slot;
+};
+
+struct LoopConfig {
+  std::string name;
+  std::vector<int> weight;     // 0 marks an inactive context
+  std::vector<int> rays;       // rays owned by each context
+  int latency_min = 1;
+  int latency_max = 8;
+  bool prio_returns = false;   // returns through the priority port, first entries on any lane
+  int64_t start_stall = 0;     // cycles without picks while the first entries fill the lists
+  int esc_age = 256;
+  int64_t cycles = 42000;
+  int64_t warmup = 2000;
+  double pick_ready = 1.0;
+  std::vector<int> toggled;    // contexts whose eligibility flips at random
+  std::vector<int> measured;   // contexts whose waits are checked against the bound
+  int64_t reset_at = -1;       // cycle of a reset in mid-traffic
+};
+
+struct LoopResult {
+  std::vector<int> pick_ctx;   // per cycle, -1 for none
+  std::vector<int64_t> issues;
+  std::vector<int64_t> escalations;
+  int64_t max_wait = 0;        // over measured rays entered through the priority port
+  int64_t unsaturated = 0;     // cycles after warm-up with an active context not ready
+  int errors = 0;
+  std::string first_error;
+  int64_t escalated_young = 0; // escalated picks of a ray younger than ESC_AGE
+};
+
+// Closed loop: each picked ray comes back on some lane after a latency
+LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt19937 &rng) {
+  Bench bench(context);
+  LoopResult result;
+  result.issues.assign(kContexts, 0);
+  result.escalations.assign(kContexts, 0);
+  bench.reset(4);
+  bench.set_weights(config.weight);
+  bench.top->s_esc_age = config.esc_age;
+  uint16_t eligible = 0xffff;
+  bench.top->s_eligible = eligible;
+
+  std::vector<Ray> ray(kSlots);
+  std::vector<std::deque<int>> lane_queue(kSources + 1);
+  std::vector<std::vector<std::deque<int>>> order(kContexts,
+                                                  std::vector<std::deque<int>>(kSources + 1));
+  std::vector<Pending> pending;
+  std::vector<bool> measured(kContexts, false);
+  for (int c : config.measured) measured[c] = true;
+  std::vector<bool> active(kContexts, false);
+  int next_slot = 0;
+
+  auto error = [&](const std::string &text) {
+    if (result.errors == 0) result.first_error = text;
+    result.errors++;
+  };
+
+  auto choose_lane = [&](bool returning) {
+    if (returning && config.prio_returns) return kPrioLane;
+    return int(rng() % (kSources + 1));
+  };
+
+  auto start_rays = [&]() {
+    next_slot = 0;
+    for (int c = 0; c < kContexts; c++) {
+      active[c] = config.weight[c] > 0 && config.rays[c] > 0;
+      for (int r = 0; r < config.rays[c]; r++) {
+        int slot = next_slot++;
+        ray[slot] = Ray();
+        ray[slot].ctx = c;
+        lane_queue[choose_lane(false)].push_back(slot);
+      }
+    }
+  };
+
+  start_rays();
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int64_t seq = 0;
+
+  for (int64_t t = 0; t < config.cycles; t++) {
+    // Reset in mid-traffic: every ray returns to the testbench
+    if (t == config.reset_at) {
+      bench.reset(3);
+      for (auto &q : lane_queue) q.clear();
+      for (auto &per_ctx : order)
+        for (auto &q : per_ctx) q.clear();
+      pending.clear();
+      start_rays();
+      bench.settle();
+      bool clean = bench.top->m_ready == 0 && !bench.top->m_pick_valid &&
+                   bench.top->s_enq_ready == 7;
+      if (!clean) error("state after reset: ready " + std::to_string(bench.top->m_ready) +
+                        " pick " + std::to_string(bench.top->m_pick_valid) + " enq_ready " +
+                        std::to_string(bench.top->s_enq_ready));
+    }
+
+    // Returns that are due
+    for (size_t i = 0; i < pending.size();) {
+      if (pending[i].due <= t) {
+        lane_queue[choose_lane(true)].push_back(pending[i].slot);
+        pending[i] = pending.back();
+        pending.pop_back();
+      } else {
+        i++;
+      }
+    }
+
+    // Eligibility
+    for (int c : config.toggled) {
+      if (unit(rng) < 0.02) eligible ^= uint16_t(1u << c);
+    }
+    bench.top->s_eligible = eligible;
+
+    // Drive lanes
+    bench.top->s_prio_valid = !lane_queue[kPrioLane].empty();
+    if (bench.top->s_prio_valid) {
+      int slot = lane_queue[kPrioLane].front();
+      bench.top->s_prio_slot = slot;
+      bench.top->s_prio_ctx = ray[slot].ctx;
+    }
+    uint32_t valid = 0, slots = 0, ctxs = 0;
+    for (int s = 0; s < kSources; s++) {
+      if (!lane_queue[s].empty()) {
+        int slot = lane_queue[s].front();
+        valid |= 1u << s;
+        slots |= uint32_t(slot) << (8 * s);
+        ctxs |= uint32_t(ray[slot].ctx) << (4 * s);
+      }
+    }
+    bench.top->s_enq_valid = valid;
+    bench.top->s_enq_slot = slots;
+    bench.top->s_enq_ctx = ctxs;
+    bench.top->m_pick_ready = t >= config.start_stall && unit(rng) < config.pick_ready;
+    bench.settle();
+
+    // Saturation
+    if (t >= config.warmup && t >= config.start_stall) {
+      for (int c = 0; c < kContexts; c++) {
+        if (active[c] && !((bench.top->m_ready >> c) & 1)) {
+          result.unsaturated++;
+          break;
+        }
+      }
+    }
+
+    // Pick
+    int picked = -1;
+    if (bench.top->m_pick_valid && bench.top->m_pick_ready) {
+      int ctx = bench.top->m_pick_ctx;
+      int slot = bench.top->m_pick_slot;
+      picked = ctx;
+      result.issues[ctx]++;
+      bool escalated = bench.top->m_pick_escalated;
+      if (escalated) result.escalations[ctx]++;
+      Ray &r = ray[slot];
+      if (!r.listed || r.ctx != ctx) {
+        error("cycle " + std::to_string(t) + ": picked slot " + std::to_string(slot) + " ctx " +
+              std::to_string(ctx) + " not listed there (listed " + std::to_string(r.listed) +
+              ", ctx " + std::to_string(r.ctx) + ")");
+      } else {
+        auto &q = order[ctx][r.lane];
+        if (q.empty() || q.front() != slot) {
+          error("cycle " + std::to_string(t) + ": slot " + std::to_string(slot) +
+                " left ctx " + std::to_string(ctx) + " out of order on lane " +
+                std::to_string(r.lane));
+        } else {
+          q.pop_front();
+        }
+        // A priority entry linked no later than this ray must already be gone
+        if (r.lane != kPrioLane && !order[ctx][kPrioLane].empty() &&
+            ray[order[ctx][kPrioLane].front()].present <= r.present) {
+          error("cycle " + std::to_string(t) + ": slot " + std::to_string(slot) +
+                " overtook priority slot " + std::to_string(order[ctx][kPrioLane].front()));
+        }
+        if (r.lane == kPrioLane) {
+          int64_t wait = t - (r.present + 1);
+          if (escalated && wait < config.esc_age) result.escalated_young++;
+          if (measured[ctx] && r.present >= config.start_stall) {
+            result.max_wait = std::max(result.max_wait, wait);
+          }
+        }
+        r.listed = false;
+        int latency = config.latency_min +
+                      int(rng() % uint32_t(config.latency_max - config.latency_min + 1));
+        pending.push_back({t + latency, slot});
+      }
+    }
+    result.pick_ctx.push_back(picked);
+
+    // Enqueue handshakes
+    auto enqueue = [&](int lane) {
+      int slot = lane_queue[lane].front();
+      lane_queue[lane].pop_front();
+      Ray &r = ray[slot];
+      if (r.listed) error("slot " + std::to_string(slot) + " enqueued twice");
+      r.listed = true;
+      r.lane = lane;
+      r.present = t;
+      r.seq = seq++;
+      order[r.ctx][lane].push_back(slot);
+    };
+    if (bench.top->s_prio_valid) enqueue(kPrioLane);
+    for (int s = 0; s < kSources; s++) {
+      if (((valid & bench.top->s_enq_ready) >> s) & 1) enqueue(s);
+    }
+    bench.clock();
+  }
+
+  // Drain: nothing returns, every listed ray must come out once
+  for (auto &q : lane_queue) q.clear();
+  pending.clear();
+  bench.top->s_prio_valid = 0;
+  bench.top->s_enq_valid = 0;
+  bench.top->s_eligible = 0xffff;
+  bench.top->m_pick_ready = 1;
+  for (int t = 0; t < 2 * kSlots + 16; t++) {
+    bench.settle();
+    if (bench.top->m_pick_valid) {
+      int ctx = bench.top->m_pick_ctx;
+      int slot = bench.top->m_pick_slot;
+      Ray &r = ray[slot];
+      if (!r.listed || r.ctx != ctx) {
+        error("drain: slot " + std::to_string(slot) + " ctx " + std::to_string(ctx) +
+              " not listed there");
+      } else {
+        auto &q = order[ctx][r.lane];
+        if (q.empty() || q.front() != slot) error("drain: slot " + std::to_string(slot) +
+                                                  " out of order");
+        else q.pop_front();
+        r.listed = false;
+      }
+    }
+    bench.clock();
+  }
+  int left = 0;
+  for (const Ray &r : ray) left += r.listed ? 1 : 0;
+  if (left != 0) error("drain: " + std::to_string(left) + " rays never came out");
+  bench.settle();
+  if (bench.top->m_ready != 0) error("drain: lists still report ready rays");
+  return result;
+}
+
+std::vector<int> proportional_rays(const std::vector<int> &weight, int total) {
+  int sum = 0;
+  for (int w : weight) sum += w;
+  std::vector<int> rays(kContexts, 0);
+  for (int c = 0; c < kContexts; c++) {
+    if (weight[c] == 0) continue;
+    rays[c] = std::max(weight[c] + 1, (total * weight[c] + sum / 2) / sum);
+  }
+  return rays;
+}
+
+// Shares under saturation over sliding windows
+void test_shares(VerilatedContext *context, const std::string &name,
+                 const std::vector<int> &weight, int esc_age) {
+  std::mt19937 rng(g_seed);
+  LoopConfig config;
+  config.name = name;
+  config.weight = weight;
+  config.esc_age = esc_age;
+  config.rays = proportional_rays(weight, 128);
+  int total = 0;
+  for (int r : config.rays) total += r;
+  if (total > kSlots) {
+    check(false, "shares " + name, "configuration needs " + std::to_string(total) + " slots");
+    return;
+  }
+  LoopResult result = run_loop(context, config, rng);
+  check(result.errors == 0, "order " + name,
+        result.errors ? result.first_error : "no loss, duplication or reordering");
+  check(result.unsaturated == 0, "saturated " + name,
+        std::to_string(result.unsaturated) + " cycles with an active context not ready");
+
+  int weight_sum = 0;
+  for (int w : weight) weight_sum += w;
+  std::vector<int64_t> prefix(kContexts, 0);
+  std::vector<std::vector<int64_t>> count(kContexts);
+  double worst = 0.0;
+  std::string worst_text;
+  int64_t n = int64_t(result.pick_ctx.size());
+  std::vector<std::vector<int64_t>> cumulative(kContexts, std::vector<int64_t>(n + 1, 0));
+  for (int64_t t = 0; t < n; t++) {
+    for (int c = 0; c < kContexts; c++) {
+      cumulative[c][t + 1] = cumulative[c][t] + (result.pick_ctx[t] == c ? 1 : 0);
+    }
+  }
+  int windows = 0;
+  for (int64_t start = config.warmup; start + kWindow <= n; start += 500) {
+    windows++;
+    for (int c = 0; c < kContexts; c++) {
+      if (weight[c] == 0) continue;
+      double expected = double(kWindow) * weight[c] / weight_sum;
+      double got = double(cumulative[c][start + kWindow] - cumulative[c][start]);
+      double deviation = std::abs(got - expected) / expected;
+      if (deviation > worst) {
+        worst = deviation;
+        worst_text = "ctx " + std::to_string(c) + " window at " + std::to_string(start) +
+                     ": expected " + std::to_string(expected) + ", got " + std::to_string(got);
+      }
+    }
+  }
+  int64_t escalations = 0;
+  for (int64_t e : result.escalations) escalations += e;
+  char text[256];
+  std::snprintf(text, sizeof text,
+                "ESC_AGE %d, %d windows, worst deviation %.2f%% (%s), %lld escalations", esc_age,
+                windows, 100.0 * worst, worst_text.c_str(), (long long)escalations);
+  check(worst <= 0.05, "shares " + name, text);
+}
+
+// A head that has waited ESC_AGE cycles issues in that cycle and is charged
+void test_escalation(VerilatedContext *context) {
+  const int esc_age = 32;
+  Bench bench(context);
+  bench.reset(4);
+  std::vector<int> weight(kContexts, 0);
+  weight[0] = 1;
+  weight[1] = 1;
+  bench.set_weights(weight);
+  bench.top->s_esc_age = esc_age;
+  bench.top->s_eligible = 0xffff;
+
+  // Context 0: a burst of 40 rays on the priority port, then 6 that circulate.
+  // Context 1: 6 rays that circulate through skid source 0.
+  std::vector<int64_t> present(kSlots, -1);
+  std::vector<int> ctx_of(kSlots, -1);
+  std::deque<int> burst, source0, source1;
+  for (int i = 0; i < 40; i++) {
+    burst.push_back(i);
+    ctx_of[i] = 0;
+  }
+  for (int i = 40; i < 46; i++) ctx_of[i] = 0;
+  for (int i = 46; i < 52; i++) {
+    ctx_of[i] = 1;
+    source0.push_back(i);
+  }
+  std::vector<Pending> pending;
+  int64_t picks[2] = {0, 0};
+  int64_t escalated = 0, max_burst_wait = 0, young = 0, late = 0, dwrr_at_age = 0;
+  int errors = 0;
+  std::string first_error;
+  std::vector<bool> waiting(kSlots, false);
+
+  for (int64_t t = 0; t < 3000; t++) {
+    if (t == 40) {
+      for (int i = 40; i < 46; i++) source1.push_back(i);
+    }
+    for (size_t i = 0; i < pending.size();) {
+      if (pending[i].due <= t) {
+        (ctx_of[pending[i].slot] == 1 ? source0 : source1).push_back(pending[i].slot);
+        pending[i] = pending.back();
+        pending.pop_back();
+      } else {
+        i++;
+      }
+    }
+    bench.top->s_prio_valid = !burst.empty() && t < 40;
+    if (bench.top->s_prio_valid) {
+      bench.top->s_prio_slot = burst.front();
+      bench.top->s_prio_ctx = 0;
+    }
+    uint32_t valid = 0, slots = 0, ctxs = 0;
+    if (!source0.empty()) {
+      valid |= 1;
+      slots |= source0.front();
+      ctxs |= 1;
+    }
+    if (!source1.empty()) {
+      valid |= 2;
+      slots |= uint32_t(source1.front()) << 8;
+    }
+    bench.top->s_enq_valid = valid;
+    bench.top->s_enq_slot = slots;
+    bench.top->s_enq_ctx = ctxs;
+    bench.settle();
+
+    // The oldest burst ray that has reached ESC_AGE must be the pick
+    int64_t oldest_wait = -1;
+    for (int i = 0; i < 40; i++) {
+      if (waiting[i]) oldest_wait = std::max(oldest_wait, t - (present[i] + 1));
+    }
+    if (bench.top->m_pick_valid) {
+      int ctx = bench.top->m_pick_ctx;
+      int slot = bench.top->m_pick_slot;
+      picks[ctx & 1]++;
+      if (ctx_of[slot] != ctx || !waiting[slot]) {
+        if (errors++ == 0) first_error = "cycle " + std::to_string(t) + " slot " +
+                                         std::to_string(slot) + " not waiting in ctx " +
+                                         std::to_string(ctx);
+      }
+      waiting[slot] = false;
+      if (bench.top->m_pick_escalated) escalated++;
+      if (slot < 40) {
+        int64_t wait = t - (present[slot] + 1);
+        max_burst_wait = std::max(max_burst_wait, wait);
+        if (bench.top->m_pick_escalated && wait < esc_age) young++;
+        if (wait == esc_age && !bench.top->m_pick_escalated) dwrr_at_age++;
+      } else {
+        pending.push_back({t + 2 + int64_t(slot % 3), slot});
+      }
+      if (oldest_wait >= esc_age && !(slot < 40 && t - (present[slot] + 1) == oldest_wait)) {
+        late++;
+      }
+    } else if (oldest_wait >= esc_age) {
+      late++;
+    }
+
+    if (bench.top->s_prio_valid) {
+      int slot = burst.front();
+      burst.pop_front();
+      present[slot] = t;
+      waiting[slot] = true;
+    }
+    if ((valid & bench.top->s_enq_ready) & 1) {
+      waiting[source0.front()] = true;
+      source0.pop_front();
+    }
+    if (((valid & bench.top->s_enq_ready) >> 1) & 1) {
+      waiting[source1.front()] = true;
+      source1.pop_front();
+    }
+    bench.clock();
+  }
+
+  check(errors == 0, "escalation order", errors ? first_error : "every pick was a waiting ray");
+  check(escalated > 0 && young == 0 && late == 0 && max_burst_wait == esc_age,
+        "escalation at ESC_AGE",
+        std::to_string(escalated) + " escalated picks, none young (" + std::to_string(young) +
+            "), old heads passed over " + std::to_string(late) + ", largest burst wait " +
+            std::to_string(max_burst_wait) + " for ESC_AGE " + std::to_string(esc_age));
+  check(std::llabs(picks[0] - picks[1]) <= 2, "escalation charged",
+        "equal weights, " + std::to_string(picks[0]) + " issues for the escalated context and " +
+            std::to_string(picks[1]) + " for the other");
+}
+
+// No ready ray waits more than ESC_AGE + 255 cycles
+void test_wait_bound(VerilatedContext *context, const std::string &name, int esc_age,
+                     const std::vector<int> &weight, const std::vector<int> &rays,
+                     const std::vector<int> &toggled) {
+  std::mt19937 rng(g_seed + 7);
+  LoopConfig config;
+  config.name = name;
+  config.weight = weight;
+  config.rays = rays;
+  config.prio_returns = true;
+  config.start_stall = 300;
+  config.warmup = 300;
+  config.latency_min = 6;
+  config.latency_max = 6;
+  config.esc_age = esc_age;
+  config.cycles = 60000;
+  config.toggled = toggled;
+  for (int c = 0; c < kContexts; c++) {
+    if (std::find(toggled.begin(), toggled.end(), c) == toggled.end()) config.measured.push_back(c);
+  }
+  LoopResult result = run_loop(context, config, rng);
+  check(result.errors == 0, "order " + name,
+        result.errors ? result.first_error : "no loss, duplication or reordering");
+  int64_t escalations = 0;
+  for (int64_t e : result.escalations) escalations += e;
+  check(result.max_wait <= esc_age + 255 && result.escalated_young == 0, "wait bound " + name,
+        "largest wait " + std::to_string(result.max_wait) + " cycles, bound " +
+            std::to_string(esc_age + 255) + ", " + std::to_string(escalations) +
+            " escalations, " + std::to_string(result.escalated_young) + " of them young");
+}
+
+// Random traffic on every lane, stalls, eligibility changes and a reset
+void test_random_lists(VerilatedContext *context) {
+  std::mt19937 rng(g_seed + 13);
+  LoopConfig config;
+  config.name = "random";
+  config.weight.assign(kContexts, 0);
+  config.rays.assign(kContexts, 0);
+  int left = kSlots;
+  for (int c = 0; c < kContexts; c++) {
+    config.weight[c] = 1 + int(rng() % 15);
+    config.rays[c] = std::min(left, 1 + int(rng() % 30));
+    left -= config.rays[c];
+  }
+  config.latency_min = 0;
+  config.latency_max = 12;
+  config.esc_age = 24;
+  config.pick_ready = 0.8;
+  config.cycles = 40000;
+  config.reset_at = 17000;
+  for (int c = 0; c < kContexts; c += 3) config.toggled.push_back(c);
+  LoopResult result = run_loop(context, config, rng);
+  int64_t issues = 0, escalations = 0;
+  for (int c = 0; c < kContexts; c++) {
+    issues += result.issues[c];
+    escalations += result.escalations[c];
+  }
+  check(result.errors == 0, "random lists",
+        result.errors ? result.first_error
+                      : std::to_string(issues) + " issues, " + std::to_string(escalations) +
+                            " escalations, reset at cycle " + std::to_string(config.reset_at) +
+                            ", FIFO per source, nothing lost or duplicated");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  VerilatedContext context;
+  context.commandArgs(argc, argv);
+  const char *seed_arg = context.commandArgsPlusMatch("seed=");
+  if (seed_arg && *seed_arg) g_seed = uint32_t(std::strtoul(seed_arg + 6, nullptr, 10));
+  std::printf("sched: seed %u\n", g_seed);
+
+  // Share tests
+  std::vector<int> equal(kContexts, 1);
+  test_shares(&context, "equal", equal, 256);
+  std::vector<int> ramp(kContexts, 0);
+  for (int c = 0; c < kContexts; c++) ramp[c] = std::min(15, c + 1);
+  test_shares(&context, "ramp", ramp, 1023);
+  std::vector<int> four(kContexts, 0);
+  four[2] = 1;
+  four[5] = 3;
+  four[9] = 7;
+  four[14] = 15;
+  test_shares(&context, "four", four, 256);
+  std::vector<int> pair(kContexts, 0);
+  pair[0] = 15;
+  pair[15] = 1;
+  test_shares(&context, "pair", pair, 256);
+  std::vector<int> full(kContexts, 15);
+  test_shares(&context, "full", full, 256);
+  std::mt19937 weight_rng(g_seed + 3);
+  std::vector<int> random_weight(kContexts, 0);
+  for (int c = 0; c < kContexts; c++) random_weight[c] = 1 + int(weight_rng() % 15);
+  test_shares(&context, "random", random_weight, 1023);
+
+  test_escalation(&context);
+
+  // Wait bound: one light context holds most slots
+  std::vector<int> bound_weight(kContexts, 0);
+  std::vector<int> bound_rays(kContexts, 0);
+  bound_weight[0] = 1;
+  bound_rays[0] = 150;
+  for (int c = 1; c < kContexts; c++) {
+    bound_weight[c] = 1 + int(weight_rng() % 15);
+    bound_rays[c] = 7;
+  }
+  test_wait_bound(&context, "heavy 256", 256, bound_weight, bound_rays, {13, 14, 15});
+  test_wait_bound(&context, "heavy 100", 100, bound_weight, bound_rays, {13, 14, 15});
+  std::vector<int> two_weight(kContexts, 0);
+  std::vector<int> two_rays(kContexts, 0);
+  two_weight[3] = 1;
+  two_rays[3] = 240;
+  two_weight[4] = 15;
+  two_rays[4] = 16;
+  test_wait_bound(&context, "one context 256", 256, two_weight, two_rays, {});
+  test_wait_bound(&context, "one context 100", 100, two_weight, two_rays, {});
+  test_wait_bound(&context, "heavy 100 steady", 100, bound_weight, bound_rays, {});
+  test_wait_bound(&context, "heavy 8", 8, bound_weight, bound_rays, {13, 14, 15});
+
+  test_random_lists(&context);
+
+  std::printf("sched: %d passed, %d failed\n", g_passed, g_failed);
+  return g_failed == 0 ? 0 : 1;
+}

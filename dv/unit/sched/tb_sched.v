@@ -1,0 +1,66 @@
+// One list family with its scheduler, as the box issue path connects them
+`include "jrt_defs.vh"
+
+module tb_sched (
+    input clk,
+    input rst_n,
+
+    input                      s_prio_valid,
+    input  [  `JRT_SLOT_W-1:0] s_prio_slot,
+    input  [   `JRT_CTX_W-1:0] s_prio_ctx,
+    input  [              2:0] s_enq_valid,
+    output [              2:0] s_enq_ready,
+    input  [3*`JRT_SLOT_W-1:0] s_enq_slot,
+    input  [ 3*`JRT_CTX_W-1:0] s_enq_ctx,
+
+    input [              `JRT_NUM_CTX-1:0] s_eligible,
+    input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_weight,
+    input [            `JRT_ESC_AGE_W-1:0] s_esc_age,
+
+    output                    m_pick_valid,
+    input                     m_pick_ready,
+    output [  `JRT_CTX_W-1:0] m_pick_ctx,
+    output                    m_pick_escalated,
+    output [ `JRT_SLOT_W-1:0] m_pick_slot,
+    output [`JRT_NUM_CTX-1:0] m_ready
+);
+
+  wire [`JRT_NUM_CTX*11-1:0] head_age;
+
+  jrt_ready_lists #(
+      .NUM_SRC(3),
+      .AGE_W  (11)
+  ) u_lists (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_prio_valid(s_prio_valid),
+      .s_prio_slot (s_prio_slot),
+      .s_prio_ctx  (s_prio_ctx),
+      .s_enq_valid (s_enq_valid),
+      .s_enq_ready (s_enq_ready),
+      .s_enq_slot  (s_enq_slot),
+      .s_enq_ctx   (s_enq_ctx),
+      .s_deq_valid (m_pick_valid & m_pick_ready),
+      .s_deq_ctx   (m_pick_ctx),
+      .m_deq_slot  (m_pick_slot),
+      .m_ready     (m_ready),
+      .m_head_age  (head_age)
+  );
+
+  jrt_sched #(
+      .AGE_W(11)
+  ) u_sched (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_ready         (m_ready),
+      .s_eligible      (s_eligible),
+      .s_weight        (s_weight),
+      .s_head_age      (head_age),
+      .s_esc_age       (s_esc_age),
+      .m_pick_valid    (m_pick_valid),
+      .m_pick_ready    (m_pick_ready),
+      .m_pick_ctx      (m_pick_ctx),
+      .m_pick_escalated(m_pick_escalated)
+  );
+
+endmodule

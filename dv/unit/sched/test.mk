@@ -1,0 +1,21 @@
+# Scheduler and ready lists: shares, escalation, wait bound, list order, reset
+
+SCHED_DIR := $(BUILD)/sched
+SCHED_RTL := rtl/jrt_fifo.v rtl/jrt_ready_lists.v rtl/jrt_sched_first.v rtl/jrt_sched_rotate.v \
+             rtl/jrt_sched_oldest.v rtl/jrt_sched.v
+SCHED_SVA := rtl/sva/jrt_fifo_chk.sv rtl/sva/jrt_ready_lists_chk.sv rtl/sva/jrt_sched_chk.sv
+SCHED_TB  := dv/unit/sched/tb_sched.v dv/unit/sched/tb_sched.cpp
+
+UNIT_TESTS += test-sched
+
+.PHONY: test-sched
+
+$(SCHED_DIR)/Vtb_sched: $(SCHED_RTL) $(SCHED_SVA) $(SCHED_TB) rtl/jrt_defs.vh dv/unit/sched/test.mk
+	@mkdir -p $(SCHED_DIR)
+	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  -Irtl --top-module tb_sched -Mdir $(SCHED_DIR) -CFLAGS "-O1 -ffp-contract=off" \
+	  $(SCHED_RTL) $(SCHED_SVA) dv/unit/sched/tb_sched.v $(CURDIR)/dv/unit/sched/tb_sched.cpp \
+	  -o Vtb_sched >$(SCHED_DIR)/verilate.log
+
+test-sched: $(SCHED_DIR)/Vtb_sched
+	$(SCHED_DIR)/Vtb_sched +seed=1 +verilator+rand+reset+2 +verilator+seed+1

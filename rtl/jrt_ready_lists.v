@@ -1,0 +1,270 @@
+// Per-context FIFO ready lists of one family (setup, box or leaf), linked
+// through a 256-entry link array. Each skid-buffered source goes through a
+// round-robin enqueue arbiter, and the priority port (box writeback) has a lane
+// of its own, so up to two rays join the lists per cycle. Every head carries
+// its age, and the scheduler's pick dequeues one head per cycle.
+`include "jrt_defs.vh"
+
+module jrt_ready_lists #(
+    parameter NUM_SRC = 3,
+    parameter AGE_W   = 11
+) (
+    input clk,
+    input rst_n,
+
+    // Priority enqueue, never refused
+    input                   s_prio_valid,
+    input [`JRT_SLOT_W-1:0] s_prio_slot,
+    input [ `JRT_CTX_W-1:0] s_prio_ctx,
+
+    // Skid-buffered enqueue sources
+    input  [            NUM_SRC-1:0] s_enq_valid,
+    output [            NUM_SRC-1:0] s_enq_ready,
+    input  [NUM_SRC*`JRT_SLOT_W-1:0] s_enq_slot,
+    input  [ NUM_SRC*`JRT_CTX_W-1:0] s_enq_ctx,
+
+    // Dequeue by the scheduler's pick
+    input                    s_deq_valid,
+    input  [ `JRT_CTX_W-1:0] s_deq_ctx,
+    output [`JRT_SLOT_W-1:0] m_deq_slot,
+
+    // List state for the scheduler
+    output [      `JRT_NUM_CTX-1:0] m_ready,
+    output [`JRT_NUM_CTX*AGE_W-1:0] m_head_age
+);
+
+  localparam NUM_CTX = `JRT_NUM_CTX;
+  localparam CTX_W = `JRT_CTX_W;
+  localparam NUM_SLOTS = `JRT_NUM_SLOTS;
+  localparam SLOT_W = `JRT_SLOT_W;
+  localparam COUNT_W = `JRT_SLOT_CNT_W;
+  localparam ENTRY_W = SLOT_W + CTX_W;
+  localparam SRC_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+
+  integer i;
+  integer k;
+
+  // Cycle stamp
+  reg [AGE_W-1:0] now_reg;
+
+  // Skid buffers
+  wire [NUM_SRC-1:0] skid_valid;
+  reg [NUM_SRC-1:0] skid_take;
+  wire [NUM_SRC*ENTRY_W-1:0] skid_data;
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_SRC; g = g + 1) begin : g_skid
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The occupancy output is only watched by the FIFO checker
+      wire [1:0] count;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      jrt_fifo #(
+          .WIDTH  (ENTRY_W),
+          .DEPTH  (2),
+          .PTR_W  (1),
+          .COUNT_W(2)
+      ) u_skid (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(s_enq_valid[g]),
+          .s_ready(s_enq_ready[g]),
+          .s_data ({s_enq_ctx[g*CTX_W+:CTX_W], s_enq_slot[g*SLOT_W+:SLOT_W]}),
+          .m_valid(skid_valid[g]),
+          .m_ready(skid_take[g]),
+          .m_data (skid_data[g*ENTRY_W+:ENTRY_W]),
+          .m_count(count)
+      );
+    end
+  endgenerate
+
+  // Enqueue arbiter, round robin from the source after the last grant
+  reg [SRC_W-1:0] arb_pointer_reg;
+  reg arb_valid;
+  reg [SRC_W-1:0] arb_source;
+  reg [SRC_W-1:0] candidate;
+
+  always @(*) begin
+    arb_valid  = 1'b0;
+    arb_source = {SRC_W{1'b0}};
+    for (k = NUM_SRC - 1; k >= 0; k = k - 1) begin
+      if ({1'b0, arb_pointer_reg} + k[SRC_W:0] >= NUM_SRC[SRC_W:0]) begin
+        candidate = arb_pointer_reg + k[SRC_W-1:0] - NUM_SRC[SRC_W-1:0];
+      end else begin
+        candidate = arb_pointer_reg + k[SRC_W-1:0];
+      end
+      if (skid_valid[candidate]) begin
+        arb_valid  = 1'b1;
+        arb_source = candidate;
+      end
+    end
+    skid_take = {NUM_SRC{1'b0}};
+    skid_take[arb_source] = arb_valid;
+  end
+
+  wire [ENTRY_W-1:0] arb_entry = skid_data[arb_source*ENTRY_W+:ENTRY_W];
+  wire [ SLOT_W-1:0] arb_slot = arb_entry[SLOT_W-1:0];
+  wire [  CTX_W-1:0] arb_ctx = arb_entry[ENTRY_W-1:SLOT_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arb_pointer_reg <= {SRC_W{1'b0}};
+    end else if (arb_valid) begin
+      arb_pointer_reg <= (arb_source == NUM_SRC[SRC_W-1:0] - 1'b1) ? {SRC_W{1'b0}} : arb_source + 1'b1;
+    end
+  end
+
+  // List state
+  reg  [ SLOT_W-1:0] head_reg                                     [  0:NUM_CTX-1];
+  reg  [ SLOT_W-1:0] tail_reg                                     [  0:NUM_CTX-1];
+  reg  [ SLOT_W-1:0] next_reg                                     [  0:NUM_CTX-1];
+  reg  [  AGE_W-1:0] next_stamp_reg                               [  0:NUM_CTX-1];
+  reg  [  AGE_W-1:0] age_reg                                      [  0:NUM_CTX-1];
+  reg  [COUNT_W-1:0] count_reg                                    [  0:NUM_CTX-1];
+  reg  [ SLOT_W-1:0] head_next                                    [  0:NUM_CTX-1];
+  reg  [ SLOT_W-1:0] tail_next                                    [  0:NUM_CTX-1];
+  reg  [ SLOT_W-1:0] next_next                                    [  0:NUM_CTX-1];
+  reg  [  AGE_W-1:0] next_stamp_next                              [  0:NUM_CTX-1];
+  reg  [  AGE_W-1:0] age_next                                     [  0:NUM_CTX-1];
+  reg  [COUNT_W-1:0] count_next                                   [  0:NUM_CTX-1];
+  reg                last_valid_reg;
+  reg  [  CTX_W-1:0] last_ctx_reg;
+
+  // Link array, each entry holding the successor and the cycle it was linked
+  reg  [ SLOT_W-1:0] link_slot_reg                                [0:NUM_SLOTS-1];
+  reg  [  AGE_W-1:0] link_stamp_reg                               [0:NUM_SLOTS-1];
+
+  // Successor of the list dequeued last cycle
+  // The cached successor of that list moved to its head, so the new successor
+  // is read from the link array here, one read per cycle at a registered address.
+  wire [ SLOT_W-1:0] refresh_head = head_reg[last_ctx_reg];
+  wire [ SLOT_W-1:0] refresh_slot = link_slot_reg[refresh_head];
+  wire [  AGE_W-1:0] refresh_stamp = link_stamp_reg[refresh_head];
+
+  // Per-list update
+  reg                prio_hit;
+  reg                arb_hit;
+  reg  [        1:0] enq_count;
+  reg  [ SLOT_W-1:0] first_slot;
+  reg                dequeue;
+  reg                refreshing;
+  reg                empty;
+  reg                single;
+  reg  [ SLOT_W-1:0] successor;
+  reg  [  AGE_W-1:0] successor_stamp;
+
+  always @(*) begin
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      prio_hit = s_prio_valid & (s_prio_ctx == i[CTX_W-1:0]);
+      arb_hit = arb_valid & (arb_ctx == i[CTX_W-1:0]);
+      enq_count = {1'b0, prio_hit} + {1'b0, arb_hit};
+      first_slot = prio_hit ? s_prio_slot : arb_slot;
+      dequeue = s_deq_valid & (s_deq_ctx == i[CTX_W-1:0]);
+      refreshing = last_valid_reg & (last_ctx_reg == i[CTX_W-1:0]);
+      empty = (count_reg[i] == {COUNT_W{1'b0}});
+      single = (count_reg[i] == {{(COUNT_W - 1) {1'b0}}, 1'b1});
+      successor = refreshing ? refresh_slot : next_reg[i];
+      successor_stamp = refreshing ? refresh_stamp : next_stamp_reg[i];
+
+      head_next[i] = head_reg[i];
+      tail_next[i] = tail_reg[i];
+      next_next[i] = next_reg[i];
+      next_stamp_next[i] = next_stamp_reg[i];
+      age_next[i] = (age_reg[i] == AGE_MAX) ? AGE_MAX : age_reg[i] + 1'b1;
+      count_next[i] = count_reg[i] + {{(COUNT_W - 2) {1'b0}}, enq_count} -
+          {{(COUNT_W - 1) {1'b0}}, dequeue};
+
+      // Head and its age
+      if (dequeue && !empty && !single) begin
+        head_next[i] = successor;
+        age_next[i]  = now_reg - successor_stamp;
+      end else if ((empty || (dequeue && single)) && enq_count != 2'd0) begin
+        head_next[i] = first_slot;
+        age_next[i]  = {AGE_W{1'b0}};
+      end else if (empty || dequeue) begin
+        age_next[i] = {AGE_W{1'b0}};
+      end
+
+      // Cached successor of the head, refreshed next cycle after a dequeue
+      if (!dequeue) begin
+        if (empty && enq_count == 2'd2) begin
+          next_next[i] = arb_slot;
+          next_stamp_next[i] = now_reg;
+        end else if (single && enq_count != 2'd0) begin
+          next_next[i] = first_slot;
+          next_stamp_next[i] = now_reg;
+        end else if (refreshing && !empty && !single) begin
+          next_next[i] = refresh_slot;
+          next_stamp_next[i] = refresh_stamp;
+        end
+      end
+
+      // Tail
+      if (enq_count == 2'd2) begin
+        tail_next[i] = arb_slot;
+      end else if (enq_count == 2'd1) begin
+        tail_next[i] = first_slot;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        head_reg[i]       <= {SLOT_W{1'b0}};
+        tail_reg[i]       <= {SLOT_W{1'b0}};
+        next_reg[i]       <= {SLOT_W{1'b0}};
+        next_stamp_reg[i] <= {AGE_W{1'b0}};
+        age_reg[i]        <= {AGE_W{1'b0}};
+        count_reg[i]      <= {COUNT_W{1'b0}};
+      end
+      last_valid_reg <= 1'b0;
+      last_ctx_reg   <= {CTX_W{1'b0}};
+      now_reg        <= {AGE_W{1'b0}};
+    end else begin
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        head_reg[i]       <= head_next[i];
+        tail_reg[i]       <= tail_next[i];
+        next_reg[i]       <= next_next[i];
+        next_stamp_reg[i] <= next_stamp_next[i];
+        age_reg[i]        <= age_next[i];
+        count_reg[i]      <= count_next[i];
+      end
+      last_valid_reg <= s_deq_valid;
+      last_ctx_reg   <= s_deq_ctx;
+      now_reg        <= now_reg + 1'b1;
+    end
+  end
+
+  // Link writes
+  // A second ray for the same list in one cycle links behind the first.
+  wire prio_linked = s_prio_valid & (count_reg[s_prio_ctx] != {COUNT_W{1'b0}});
+  wire same_list = s_prio_valid & (s_prio_ctx == arb_ctx);
+  wire arb_linked = arb_valid & (same_list | (count_reg[arb_ctx] != {COUNT_W{1'b0}}));
+  wire [SLOT_W-1:0] arb_link_addr = same_list ? s_prio_slot : tail_reg[arb_ctx];
+
+  // The link array holds data only, read where a list says it is valid
+  always @(posedge clk) begin
+    if (prio_linked) begin
+      link_slot_reg[tail_reg[s_prio_ctx]]  <= s_prio_slot;
+      link_stamp_reg[tail_reg[s_prio_ctx]] <= now_reg;
+    end
+    if (arb_linked) begin
+      link_slot_reg[arb_link_addr]  <= arb_slot;
+      link_stamp_reg[arb_link_addr] <= now_reg;
+    end
+  end
+
+  // Outputs
+  assign m_deq_slot = head_reg[s_deq_ctx];
+
+  generate
+    for (g = 0; g < NUM_CTX; g = g + 1) begin : g_out
+      assign m_ready[g] = (count_reg[g] != {COUNT_W{1'b0}});
+      assign m_head_age[g*AGE_W+:AGE_W] = age_reg[g];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/jrt_sched_first.v
+rtl/jrt_sched_rotate.v
+rtl/jrt_sched_oldest.v
+rtl/jrt_sched.v

@@ -1,0 +1,202 @@
+// Deficit round-robin scheduler over the sixteen contexts, one pick per cycle.
+// A context spends one unit of deficit per issue and stays picked while it has
+// credit. When no ready context has credit left, every ready context gets its
+// weight back at once. The oldest list head is found a cycle ahead, and once it
+// has waited the escalation age it is issued ahead of the round-robin choice
+// and charged to its own context.
+`include "jrt_defs.vh"
+
+module jrt_sched #(
+    parameter AGE_W = 11
+) (
+    input clk,
+    input rst_n,
+
+    // Context state
+    input [              `JRT_NUM_CTX-1:0] s_ready,
+    input [              `JRT_NUM_CTX-1:0] s_eligible,
+    input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_weight,
+    input [        `JRT_NUM_CTX*AGE_W-1:0] s_head_age,
+    input [            `JRT_ESC_AGE_W-1:0] s_esc_age,
+
+    // Pick
+    output                  m_pick_valid,
+    input                   m_pick_ready,
+    output [`JRT_CTX_W-1:0] m_pick_ctx,
+    output                  m_pick_escalated
+);
+
+  localparam NUM_CTX = `JRT_NUM_CTX;
+  localparam CTX_W = `JRT_CTX_W;
+  localparam WEIGHT_W = `JRT_WEIGHT_W;
+  localparam DEFICIT_W = 6;
+  localparam [DEFICIT_W-1:0] DEFICIT_FLOOR = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+
+  integer                 i;
+
+  reg     [DEFICIT_W-1:0] deficit_reg                 [0:NUM_CTX-1];
+  reg     [DEFICIT_W-1:0] deficit_next                [0:NUM_CTX-1];
+  reg     [    CTX_W-1:0] pointer_reg;
+  reg                     last_valid_reg;
+  reg     [    CTX_W-1:0] last_ctx_reg;
+  reg                     first_valid_reg;
+  reg     [    CTX_W-1:0] first_ctx_reg;
+  reg     [    AGE_W-1:0] first_age_reg;
+  reg                     second_valid_reg;
+  reg     [    CTX_W-1:0] second_ctx_reg;
+  reg     [    AGE_W-1:0] second_age_reg;
+
+  // Credit per context
+  wire    [  NUM_CTX-1:0] want = s_ready & s_eligible;
+  reg     [  NUM_CTX-1:0] credit;
+  reg     [  NUM_CTX-1:0] refill_ok;
+  reg     [DEFICIT_W-1:0] refilled                    [0:NUM_CTX-1];
+
+  always @(*) begin
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      refilled[i] = deficit_reg[i] + {{(DEFICIT_W - WEIGHT_W) {1'b0}}, s_weight[i*WEIGHT_W+:WEIGHT_W]};
+      credit[i] = ~deficit_reg[i][DEFICIT_W-1] & (|deficit_reg[i]);
+      refill_ok[i] = ~refilled[i][DEFICIT_W-1] & (|refilled[i]);
+    end
+  end
+
+  // Round-robin choices
+  wire [NUM_CTX-1:0] credit_request = want & credit;
+  wire [NUM_CTX-1:0] refill_preferred = want & refill_ok;
+  wire [NUM_CTX-1:0] refill_request = (|refill_preferred) ? refill_preferred : want;
+  wire               any_credit = |credit_request;
+  wire               credit_valid;
+  wire [  CTX_W-1:0] credit_ctx;
+  wire               refill_valid;
+  wire [  CTX_W-1:0] refill_ctx;
+
+  jrt_sched_rotate u_credit_pick (
+      .s_request(credit_request),
+      .s_pointer(pointer_reg),
+      .m_valid  (credit_valid),
+      .m_index  (credit_ctx)
+  );
+
+  // A new round starts after the context that ended the last one, so no
+  // context gets two quanta back to back.
+  wire [CTX_W-1:0] pointer_after = pointer_reg + 1'b1;
+
+  jrt_sched_rotate u_refill_pick (
+      .s_request(refill_request),
+      .s_pointer(pointer_after),
+      .m_valid  (refill_valid),
+      .m_index  (refill_ctx)
+  );
+
+  wire             rr_valid = any_credit ? credit_valid : refill_valid;
+  wire [CTX_W-1:0] rr_ctx = any_credit ? credit_ctx : refill_ctx;
+
+  // Oldest heads for the next cycle
+  wire             tree_first_valid;
+  wire [CTX_W-1:0] tree_first_ctx;
+  wire [AGE_W-1:0] tree_first_age;
+  wire             tree_second_valid;
+  wire [CTX_W-1:0] tree_second_ctx;
+  wire [AGE_W-1:0] tree_second_age;
+
+  jrt_sched_oldest #(
+      .AGE_W(AGE_W)
+  ) u_oldest (
+      .s_valid       (want),
+      .s_age         (s_head_age),
+      .m_first_valid (tree_first_valid),
+      .m_first_ctx   (tree_first_ctx),
+      .m_first_age   (tree_first_age),
+      .m_second_valid(tree_second_valid),
+      .m_second_ctx  (tree_second_ctx),
+      .m_second_age  (tree_second_age)
+  );
+
+  // Escalation candidate
+  // The context picked last cycle has a new head, so its old head is dropped
+  // from the tree result and its new head age is compared on its own. A head
+  // whose context lost eligibility since is dropped the same way.
+  wire             first_ok = first_valid_reg & want[first_ctx_reg] &
+      ~(last_valid_reg & (first_ctx_reg == last_ctx_reg));
+  wire             second_ok = second_valid_reg & want[second_ctx_reg] &
+      ~(last_valid_reg & (second_ctx_reg == last_ctx_reg));
+  wire base_ok = first_ok | second_ok;
+  wire [CTX_W-1:0] base_ctx = first_ok ? first_ctx_reg : second_ctx_reg;
+  wire [AGE_W-1:0] base_age = first_ok ? first_age_reg : second_age_reg;
+  wire fresh_ok = last_valid_reg & want[last_ctx_reg];
+  wire [AGE_W-1:0] fresh_age = s_head_age[last_ctx_reg*AGE_W+:AGE_W];
+  wire [AGE_W-1:0] esc_age = {{(AGE_W - `JRT_ESC_AGE_W) {1'b0}}, s_esc_age};
+  wire base_old = base_ok & (base_age >= esc_age);
+  wire fresh_old = fresh_ok & (fresh_age >= esc_age);
+  wire fresh_wins = fresh_ok & (~base_ok | (fresh_age > base_age));
+  wire escalate = base_old | fresh_old;
+  wire [CTX_W-1:0] escalate_ctx = fresh_wins ? last_ctx_reg : base_ctx;
+
+  // Pick
+  wire take = m_pick_valid & m_pick_ready;
+
+  assign m_pick_valid     = escalate | rr_valid;
+  assign m_pick_ctx       = escalate ? escalate_ctx : rr_ctx;
+  assign m_pick_escalated = escalate;
+
+  // Deficit update
+  // A context without ready rays drops its credit but keeps a debt from
+  // escalations, so an escalated context pays for the issue it was given.
+  always @(*) begin
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      deficit_next[i] = deficit_reg[i];
+      if (!s_ready[i] && !deficit_reg[i][DEFICIT_W-1]) begin
+        deficit_next[i] = {DEFICIT_W{1'b0}};
+      end
+      if (take) begin
+        if (escalate) begin
+          if (escalate_ctx == i[CTX_W-1:0] && deficit_reg[i] != DEFICIT_FLOOR) begin
+            deficit_next[i] = deficit_reg[i] - 1'b1;
+          end
+        end else if (any_credit) begin
+          if (rr_ctx == i[CTX_W-1:0]) begin
+            deficit_next[i] = deficit_reg[i] - 1'b1;
+          end
+        end else if (want[i]) begin
+          deficit_next[i] = (rr_ctx == i[CTX_W-1:0]) ? refilled[i] - 1'b1 : refilled[i];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        deficit_reg[i] <= {DEFICIT_W{1'b0}};
+      end
+      pointer_reg      <= {CTX_W{1'b0}};
+      last_valid_reg   <= 1'b0;
+      last_ctx_reg     <= {CTX_W{1'b0}};
+      first_valid_reg  <= 1'b0;
+      first_ctx_reg    <= {CTX_W{1'b0}};
+      first_age_reg    <= {AGE_W{1'b0}};
+      second_valid_reg <= 1'b0;
+      second_ctx_reg   <= {CTX_W{1'b0}};
+      second_age_reg   <= {AGE_W{1'b0}};
+    end else begin
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        deficit_reg[i] <= deficit_next[i];
+      end
+      if (take && !escalate) begin
+        pointer_reg <= rr_ctx;
+      end
+      last_valid_reg   <= take;
+      last_ctx_reg     <= m_pick_ctx;
+
+      // Ages are stored as they will be next cycle
+      first_valid_reg  <= tree_first_valid;
+      first_ctx_reg    <= tree_first_ctx;
+      first_age_reg    <= (tree_first_age == AGE_MAX) ? AGE_MAX : tree_first_age + 1'b1;
+      second_valid_reg <= tree_second_valid;
+      second_ctx_reg   <= tree_second_ctx;
+      second_age_reg   <= (tree_second_age == AGE_MAX) ? AGE_MAX : tree_second_age + 1'b1;
+    end
+  end
+
+endmodule

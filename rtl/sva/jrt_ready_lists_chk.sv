@@ -1,0 +1,68 @@
+// Slot ownership and dequeue checks for jrt_ready_lists
+`include "jrt_defs.vh"
+
+module jrt_ready_lists_chk (
+    input                    clk,
+    input                    rst_n,
+    input                    s_prio_valid,
+    input [ `JRT_SLOT_W-1:0] s_prio_slot,
+    input                    arb_valid,
+    input [ `JRT_SLOT_W-1:0] arb_slot,
+    input                    s_deq_valid,
+    input [  `JRT_CTX_W-1:0] s_deq_ctx,
+    input [ `JRT_SLOT_W-1:0] m_deq_slot,
+    input [`JRT_NUM_CTX-1:0] m_ready
+);
+
+  // Shadow of the slots on any list of this family
+  reg [`JRT_NUM_SLOTS-1:0] listed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      listed_reg <= {`JRT_NUM_SLOTS{1'b0}};
+    end else begin
+      if (s_deq_valid) begin
+        listed_reg[m_deq_slot] <= 1'b0;
+      end
+      if (s_prio_valid) begin
+        listed_reg[s_prio_slot] <= 1'b1;
+      end
+      if (arb_valid) begin
+        listed_reg[arb_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // A slot is on at most one list
+  prio_slot_not_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_prio_valid |-> !listed_reg[s_prio_slot] || (s_deq_valid && m_deq_slot == s_prio_slot));
+
+  arb_slot_not_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_valid |-> !listed_reg[arb_slot] || (s_deq_valid && m_deq_slot == arb_slot));
+
+  lanes_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_prio_valid && arb_valid |-> s_prio_slot != arb_slot);
+
+  dequeue_from_ready_list :
+  assert property (@(posedge clk) disable iff (!rst_n) s_deq_valid |-> m_ready[s_deq_ctx]);
+
+  dequeued_slot_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) s_deq_valid |-> listed_reg[m_deq_slot]);
+
+endmodule
+
+bind jrt_ready_lists jrt_ready_lists_chk u_ready_lists_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_prio_valid(s_prio_valid),
+    .s_prio_slot (s_prio_slot),
+    .arb_valid   (arb_valid),
+    .arb_slot    (arb_slot),
+    .s_deq_valid (s_deq_valid),
+    .s_deq_ctx   (s_deq_ctx),
+    .m_deq_slot  (m_deq_slot),
+    .m_ready     (m_ready)
+);
