@@ -639,6 +639,18 @@ std::vector<Case> directed_cases() {
     c.node.set_origin(1, bits_of(-0.0f));
   }
 
+  // Near planes of -0 (x, an exact cancellation) and +0 (y, an underflow)
+  // as the largest, so the entry is a zero whose sign max must choose
+  {
+    Case &c = list.add("zero-sign-entry");
+    c.node = unit_node();
+    c.node.set_bounds(0, 0, 16, 48);
+    c.node.set_bounds(0, 1, 0, 48);
+    c.node.set_bounds(0, 2, 16, 48);
+    set_ray(c, 1.0f - std::ldexp(1.0f, -11), -(std::ldexp(1.0f, -11) + std::ldexp(1.0f, -30)), 2.0f,
+            1.0f, std::ldexp(1.0f, 126), 0.0f);
+  }
+
   // Culling distance and tmin exactly at the computed plane
   for (float limit : {1.0f, 2.0f, 3.0f, 5.0f, 7.0f, 9.0f}) {
     for (int which = 0; which < 2; which++) {
