@@ -65,3 +65,19 @@ ci: lint test elab mutants
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and slow-corner timing of one build (UNIT defaults to the top level)
+UNIT      ?= jrt_top
+FLOW_HOME ?= /opt/orfs/flow
+SYN_DIR    = $(abspath $(BUILD))/syn/$(UNIT)
+ORFS_ARGS  = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk JRT_ROOT=$(CURDIR) \
+             DESIGN_NAME=$(UNIT) WORK_HOME=$(SYN_DIR)
+
+.PHONY: synth
+synth:
+	@test -d $(FLOW_HOME) || { echo "synth: FLOW_HOME $(FLOW_HOME) is missing"; exit 1; }
+	$(MAKE) $(ORFS_ARGS) synth
+	LIBS="$$($(MAKE) -s $(ORFS_ARGS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	NETLIST=$(SYN_DIR)/results/asap7/$(UNIT)/base/1_2_yosys.v TOP=$(UNIT) SDC=$(CURDIR)/syn/constraint.sdc \
+	  sta -exit -no_init syn/sta.tcl | tee $(SYN_DIR)/timing_wc.txt
+	grep "Chip area" $(SYN_DIR)/reports/asap7/$(UNIT)/base/synth_stat.txt
