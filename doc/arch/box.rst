@@ -1,0 +1,209 @@
+Box test pipeline
+~~~~~~~~~~~~~~~~~
+
+``jrt_box_pipe`` tests the four children of one node against one ray per
+cycle, exactly in the operation order of the specification's box test, and
+returns the passing children sorted nearest first with their stack code, child
+offset and stack-format entry distance. It never stalls and has a fixed
+latency of 13 cycles, so a node presented in cycle ``n`` leaves in cycle
+``n + 13``. The only reset state on the way through is the valid bit, which
+travels with the data.
+
+The work splits into a per-axis part that is shared by the children and a
+per-child part. Per axis (``jrt_box_axis``) we form the offsets ``Dl`` and
+``Dh``, widen them by ``delta`` into ``P`` and ``Q`` (already swapped for a
+negative direction) and scale them by ``inv`` into ``An`` and ``Af``, while the
+steps ``Bn`` and ``Bf`` are formed alongside. Per child and axis
+(``jrt_box_slab``) the bound times the step is added to the base, giving the
+near and far plane distances. Per child (``jrt_box_child``) the entry and exit
+are taken, the pass decision is made and the entry is rounded to the stack
+format. ``jrt_box_sort`` orders the passing children.
+
+Pipeline
+^^^^^^^^
+
+Cycle ``k`` below is the cycle in which a value is in flops, counted from the
+cycle in which the node is presented (cycle 0). Every FP add and multiply uses
+the two-stage primitives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - Work
+   * - 0
+     - Operand preparation (step scale, reciprocal substitutions, near and
+       far bound selection, stack codes, malformed flag), input register
+   * - 1-2
+     - ``Dl = sub_rd(N, o)``, ``Dh = sub_ru(N, o)``, ``Bn = mul_rd(s, inv)``,
+       ``Bf = mul_ru(s, inv)``
+   * - 3
+     - ``delta`` from the exponents of ``Dh`` and ``e``, and ``P``/``Q``
+       selection
+   * - 4-5
+     - ``P``, ``Q`` = ``Dl`` or ``Dh`` widened by ``delta``
+   * - 5
+     - Bounds converted to FP32
+   * - 6-7
+     - ``An = mul_rd(P, inv)``, ``Af = mul_ru(Q, inv)``, and per child
+       ``mul_rd(qn, Bn)``, ``mul_ru(qf, Bf)``
+   * - 8-9
+     - ``near = add_rd(An, ...)``, ``far = add_ru(Af, ...)``
+   * - 10
+     - Axis checks for infinite ``inv``, NaN substitution, entry and exit
+       (two levels of ``jrt_fp_minmax``)
+   * - 11
+     - Pass compares, rounding of the entry to 19 mantissa bits, and the six
+       pairwise entry compares of the sort
+   * - 12
+     - Pass flags, ranks and lane steering
+   * - 13
+     - Outputs in flops
+
+The max/min, the compares and the sort each have a cycle of their own. In a
+synthesis of ``jrt_box_child`` alone at the ASAP7 slow corner (before
+placement), the cycle-10 path is the longest of this unit's own logic, at
+about 2.2 ns.
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and synchronous active-low reset
+   * - ``s_valid``
+     - in
+     - 1
+     - A node and ray are presented, one per cycle at most
+   * - ``s_tag``
+     - in
+     - ``TAG_W`` (16)
+     - Returned with the result
+   * - ``s_node``
+     - in
+     - ``JRT_LINE_W`` (512)
+     - The 64-byte node record, byte ``b`` at bits ``8b+7:8b``
+   * - ``s_org``
+     - in
+     - 96
+     - Ray origin, x in bits 31:0
+   * - ``s_inv``
+     - in
+     - 96
+     - Reciprocal direction from setup, x in bits 31:0
+   * - ``s_tmin``, ``s_tcull``
+     - in
+     - 32
+     - tmin and the culling distance
+   * - ``s_object``
+     - in
+     - 1
+     - The ray is in object space, so an instance child is malformed
+   * - ``m_valid``
+     - out
+     - 1
+     - Result of the node presented 13 cycles earlier
+   * - ``m_tag``
+     - out
+     - ``TAG_W``
+     - Tag of that node
+   * - ``m_child_valid``
+     - out
+     - 4
+     - One bit per lane, contiguous from lane 0, one lane per passing child
+   * - ``m_child_code``
+     - out
+     - 4 x ``JRT_CODE_W``
+     - Stack code per lane: 0 internal node, 1 to 8 triangle leaf with that
+       many triangles, 9 instance
+   * - ``m_child_offset``
+     - out
+     - 4 x ``JRT_OFFSET_W``
+     - Child offset per lane
+   * - ``m_child_dist``
+     - out
+     - 4 x ``JRT_STK_DIST_W``
+     - Entry distance per lane in the stack format (sign, exponent and 19
+       mantissa bits, rounded toward minus infinity)
+   * - ``m_malformed``
+     - out
+     - 1
+     - A meta byte has bits 7:5 set, or an instance child was met with
+       ``s_object`` high
+
+Lane 0 holds the nearest child. Lanes above the passing count read as zero in
+every field. A malformed node still has its children tested, and box writeback
+decides what to do with the flag. The inputs are registered at the entry,
+after the operand preparation of cycle 0, so they can come straight from a RAM
+macro's output.
+
+Notes
+^^^^^
+
+An axis whose reciprocal is infinite is fed 1.0 in its place. The multiplies
+by 1.0 are exact, so ``An = Wl``, ``Af = Wh`` and ``Bn = Bf = s`` as the
+specification asks, with the near bound ``qlo`` and the far bound ``qhi``,
+and no mux is needed after the multipliers. Such an axis checks
+``near <= 0`` and ``far >= 0`` and is then neutral in the max and min.
+
+A scale field of 255 gives ``s = 2^128``, which is not a binary32 value. We
+take the specification's "exact" at its word. The step is formed as
+``mul(2^127, 2 * inv)``, where the doubling is exact except in the top binade,
+where it saturates the way each rounding direction would, so ``Bn`` and
+``Bf`` are the correctly rounded ``2^128 * inv``. On an axis with infinite
+``inv`` the bound is doubled instead and the step held as ``2^127``. A scale
+field of 0 gives the subnormal ``2^-127``.
+
+A NaN plane distance (``0 * inf`` when a step overflowed for a zero bound) is
+replaced by minus infinity for the entry and plus infinity for the exit
+before the max and min, so a child whose near planes are all NaN gets an entry
+of minus infinity rather than NaN and is not culled. ``jrt_fp_minmax`` orders
+-0 below +0, so an entry made of both zeros is +0.
+
+``delta`` has ``k = max(m_x, m_y, m_z) - 16`` clamped below at 1. The largest
+possible ``m`` is 264, so the upper clamp at 254 never binds and is not built.
+
+The sort compares the six pairs of entries with ``jrt_fp_cmp`` (less or
+equal, which gives ties to the lower child index) in cycle 11. In cycle 12
+each passing child counts the passing children ahead of it and is steered to
+the lane of that rank.
+
+Verification
+^^^^^^^^^^^^
+
+``make test-box`` builds the pipe with its bound checker
+(``jrt_box_pipe_chk``: fixed latency, tag, contiguous lanes, codes in range,
+nondecreasing distances) and runs a C++ testbench from random initial state.
+It sends about 590 directed cases and 150,000 random ones, with idle cycles
+between nodes and a reset in mid-traffic now and then, followed by a node in
+the first cycle after it. Every result is checked three ways:
+
+- Conservativeness in exact rational arithmetic (GMP). Every non-empty child
+  whose exact box is met by the exact ray (exact ``1/d``) within
+  ``[tmin, tcull]`` must pass. The testbench also reports how many passing
+  children the exact test rejects, about 7% of the exactly entered ones on
+  the random set.
+- Bit-exact agreement with the reference model's ``setup`` and ``box_test``
+  in pass flags, order, codes, offsets and entry distances. A build without
+  the model kernels fails with "model kernels not available".
+- Codes and the malformed flag against the record format.
+
+The directed cases cover axis-parallel rays with zero components of either
+sign, origins on faces, edges and corners, rays that graze an edge or corner
+exactly (also with tmin or the culling distance at the touching point), step
+overflow with zero bounds on one to three axes, scale fields 0, 1, 254 and
+255, zero-extent boxes, empty children, every leaf count, malformed meta on
+each child, instance children in both spaces and equal entry distances.
+Random cases use node scales from ``2^-110`` to ``2^110``, coherent and random
+directions, origins inside and outside, and aim at points, faces and corners
+of a child box. ``make test-box-sweep`` runs a million random cases outside
+CI. A failure prints the case seed, the node and ray, and what was expected;
+``+case=<seed>`` reruns one case.
