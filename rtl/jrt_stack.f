@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/jrt_ram_1r1w.v
+rtl/jrt_fp_cmp.v
+rtl/jrt_stack.v
