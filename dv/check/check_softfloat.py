@@ -86,25 +86,59 @@ def check_ratios(path, limit):
     return passed, failed
 
 
+def check_divides(path, limit):
+    """Records of a, b, the model's quotient and the rounding mode, one per distinct divide."""
+    passed = failed = 0
+    data = open(path, "rb").read()
+    for offset in range(0, len(data), 16):
+        a, b, got, mode = struct.unpack_from("<4I", data, offset)
+        want = expected(3, mode, a, b)
+        if want == got:
+            passed += 1
+            continue
+        failed += 1
+        if failed <= limit:
+            print(f"  model divide div_{MODE_NAMES[mode]}(0x{a:08x}, 0x{b:08x}): "
+                  f"expected 0x{want:08x}, got 0x{got:08x}")
+    return passed, failed
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--ops", required=True)
-    parser.add_argument("--ratios", required=True)
+    parser.add_argument("--ops")
+    parser.add_argument("--ratios")
+    parser.add_argument("--divides", help="divides logged by a model run")
+    parser.add_argument("--min-divides", type=int, default=1000)
     parser.add_argument("--min-per-op", type=int, default=100000)
     parser.add_argument("--seed", default="?")
     args = parser.parse_args()
 
-    passed, failed, counts = check_ops(args.ops, 20)
-    short = [k for k in [(o, m) for o in OPS for m in MODES] if counts.get(k, 0) < args.min_per_op]
-    for op, mode in short:
-        print(f"  {OPS[op][0]}_{MODE_NAMES[mode]}: only {counts.get((op, mode), 0)} operands")
-        failed += 1
-    ratio_passed, ratio_failed = check_ratios(args.ratios, 20)
-    passed += ratio_passed
-    failed += ratio_failed
+    passed = failed = 0
+    name = "softfloat"
+    if args.ops:
+        passed, failed, counts = check_ops(args.ops, 20)
+        short = [k for k in [(o, m) for o in OPS for m in MODES] if counts.get(k, 0) < args.min_per_op]
+        for op, mode in short:
+            print(f"  {OPS[op][0]}_{MODE_NAMES[mode]}: only {counts.get((op, mode), 0)} operands")
+            failed += 1
+    if args.ratios:
+        ratio_passed, ratio_failed = check_ratios(args.ratios, 20)
+        passed += ratio_passed
+        failed += ratio_failed
+    if args.divides:
+        name = "divides"
+        divide_passed, divide_failed = check_divides(args.divides, 20)
+        if divide_passed + divide_failed < args.min_divides:
+            print(f"  only {divide_passed + divide_failed} divides logged")
+            failed += 1
+        passed += divide_passed
+        failed += divide_failed
+    if passed + failed == 0:
+        print("  nothing to check")
+        failed = 1
     if failed:
-        print(f"softfloat: seed {args.seed}")
-    print(f"softfloat: {passed} passed, {failed} failed")
+        print(f"{name}: seed {args.seed}")
+    print(f"{name}: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
 

@@ -444,7 +444,15 @@ void run_case(const Case &c, unsigned index) {
     fclose(out);
   }
   if (index == 0) {
+    // The saved image must predict the same results once loaded again
     image.memory.save(stem + ".image");
+    Memory loaded;
+    bool same = loaded.load(stem + ".image") && loaded.records() == image.memory.records();
+    Model reloaded(loaded);
+    for (size_t i = 0; same && i < rays.size(); i += 7) {
+      same = reloaded.predict(context, request(rays[i], uint32_t(i)), decide).final == results[i].final;
+    }
+    report(same, name + " image round trip");
     FILE *dump = fopen((stem + ".dump").c_str(), "w");
     if (dump) {
       fputs(dump_image(image).c_str(), dump);
