@@ -2,6 +2,7 @@
 // bit-exact agreement with the reference model's box test
 #include <gmpxx.h>
 
+#include <algorithm>
 #include <cfenv>
 #include <cinttypes>
 #include <cmath>
@@ -126,7 +127,7 @@ mpq_class exact_scale(int e) {
   return scale;
 }
 
-bool exact_enters(const Case &c, int child) {
+bool exact_enters(const Case &c, int child, const mpq_class &widen = mpq_class(0)) {
   mpq_class t_low = exact_value(c.tmin);
   bool high_open = (c.tcull == kPosInf);
   mpq_class t_high = high_open ? mpq_class(0) : exact_value(c.tcull);
@@ -134,8 +135,8 @@ bool exact_enters(const Case &c, int child) {
   for (int axis = 0; axis < 3; axis++) {
     mpq_class base = exact_value(c.node.origin(axis));
     mpq_class scale = exact_scale(c.node.exp(axis));
-    mpq_class low = base + scale * c.node.low(child, axis);
-    mpq_class high = base + scale * c.node.high(child, axis);
+    mpq_class low = base + scale * c.node.low(child, axis) - widen;
+    mpq_class high = base + scale * c.node.high(child, axis) + widen;
     if (low > high) return false;
     mpq_class o = exact_value(c.org[axis]);
     uint32_t d_bits = flush(c.dir[axis]);
@@ -154,6 +155,24 @@ bool exact_enters(const Case &c, int child) {
     }
   }
   return high_open || t_low <= t_high;
+}
+
+// The specification's widening delta, with Dh rounded up on the host FPU
+mpq_class spec_delta(const Case &c) {
+  int widest = 0;
+  std::fesetround(FE_UPWARD);
+  for (int axis = 0; axis < 3; axis++) {
+    volatile float node_origin = float_of(c.node.origin(axis));
+    volatile float ray_origin = float_of(c.org[axis]);
+    float offset = node_origin - ray_origin;
+    int field = int((bits_of(offset) >> 23) & 0xFF);
+    if (field == 0) field = 1;
+    int reach = std::max(field + 2, c.node.exp(axis) + 9);
+    widest = std::max(widest, reach);
+  }
+  std::fesetround(FE_TONEAREST);
+  int k = std::min(std::max(widest - 16, 1), 254);
+  return exact_scale(k);
 }
 
 // Independent expectations from the record format
@@ -212,6 +231,8 @@ struct Tally {
   long failed = 0;
   long exact_pass = 0;
   long extra_pass = 0;
+  long widened_drop = 0;
+  std::string widened_example;
   long model_cases = 0;
   bool model_missing_reported = false;
 };
@@ -248,6 +269,12 @@ std::string check(const Case &c, const Output &o, Tally &tally) {
       why += "child " + std::to_string(child) + " entered by the exact ray but culled; ";
     }
     if (!exact && rtl_pass[child]) tally.extra_pass++;
+    if (!exact && !rtl_pass[child] && exact_enters(c, child, spec_delta(c))) {
+      tally.widened_drop++;
+      if (tally.widened_example.empty()) {
+        tally.widened_example = describe(c) + "\n  child " + std::to_string(child);
+      }
+    }
   }
 
   // Bit-exact agreement with the reference model
@@ -517,6 +544,22 @@ std::vector<Case> directed_cases() {
         e.kind = "graze-corner-tmin";
         e.tmin = bits_of(4.0f);
       }
+    }
+  }
+
+  // Rays that touch the box widened by delta (2^-11 for the unit node) along
+  // an edge, entering on x and leaving on y at t = 8, with directions whose
+  // reciprocals round
+  for (int child = 0; child < 4; child++) {
+    const float widen = std::ldexp(1.0f, -11);
+    float point[3] = {1.0f + 2.0f * child - widen, 3.0f + 2.0f * child + widen, 2.0f + 2.0f * child};
+    for (int pick = 0; pick < 12; pick++) {
+      float dir[3] = {float(7 + 4 * pick) / 64.0f, float(45 - 3 * pick) / 64.0f,
+                      float(pick - 6) / 64.0f};
+      Case &c = list.add("graze-widened-edge");
+      c.node = unit_node();
+      set_ray(c, point[0] - 8 * dir[0], point[1] - 8 * dir[1], point[2] - 8 * dir[2], dir[0], dir[1],
+              dir[2]);
     }
   }
 
@@ -909,6 +952,12 @@ int main(int argc, char **argv) {
   std::printf("box: %ld children entered by the exact ray, %ld more passed (%.1f%% extra)\n",
               tally.exact_pass, tally.extra_pass,
               tally.exact_pass ? 100.0 * double(tally.extra_pass) / double(tally.exact_pass) : 0.0);
+  std::printf("box: %ld children culled although the exact ray meets their box widened by delta\n",
+              tally.widened_drop);
+  if (!tally.widened_example.empty()) {
+    std::printf("box: first such case (not counted as a failure)\n  %s\n",
+                tally.widened_example.c_str());
+  }
   std::printf("box: %ld cases compared with the model\n", tally.model_cases);
   std::printf("box: %ld passed, %ld failed\n", tally.cases - tally.failed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
