@@ -116,6 +116,22 @@ int main() {
   SetupRecord on_face = make_ray(0.0f, 0.5f, 0.5f, 0.0f, 1.0f, 0.0f);
   check(box_test(node, on_face, 0, kPosInf).passing == 1, "origin on box face");
 
+  // Scale field 255 is taken as an exact 2^128: a huge child box still passes
+  uint8_t huge[64];
+  make_node(huge, 0, 0, 1, 1);
+  for (int a = 0; a < 3; a++) huge[12 + a] = 255;
+  BoxResult wide = box_test(huge, slanted, 0, kPosInf);
+  check(wide.passing == 1 && wide.child[0].exit == kPosInf, "scale field 255");
+  BoxResult wide_axis = box_test(huge, inside, 0, kPosInf);
+  check(wide_axis.passing == 1, "scale field 255 with an infinite reciprocal");
+
+  // Both zeros give +0 in max, whatever the axis order
+  uint8_t flat[64];
+  make_node(flat, 0, 0, 64, 1);
+  SetupRecord corner = make_ray(0.0f, 0.0f, 0.0f, 1.0f, 1.0f, 1.0f);
+  BoxResult at_corner = box_test(flat, corner, 0, kPosInf);
+  check(at_corner.passing == 1 && fp_le(at_corner.child[0].entry, 0), "origin on a box corner");
+
   // Stack rounding
   check(round_entry_rd19(0x3F800001u) == 0x3F800000u, "rd19 positive");
   check(round_entry_rd19(0xBF800001u) == 0xBF800010u, "rd19 negative");

@@ -16,6 +16,8 @@ uint32_t load32(const uint8_t *bytes) {
 
 uint32_t magnitude(uint32_t a) { return a & 0x7FFFFFFFu; }
 
+constexpr uint32_t kTwo = 0x40000000u;
+
 // 2^(field-127) as FP32, exact for every field from 0 to 254
 uint32_t power_of_two(int field) {
   if (field >= 255) return kPosInf;
@@ -34,17 +36,23 @@ uint32_t from_byte(uint8_t q) {
   return (uint32_t(127 + lead) << 23) | mant;
 }
 
-// NaN-neutral max and min, keeping the earlier operand on a tie
+// NaN-neutral max and min that order -0 below +0, as IEEE 754-2019 maximum
+// and minimum do, so the sign of a zero entry does not depend on axis order
+bool ordered_below(uint32_t a, uint32_t b) {
+  if (fp_is_zero(a) && fp_is_zero(b)) return fp_sign(a) && !fp_sign(b);
+  return fp_lt(a, b);
+}
+
 uint32_t neutral_max(uint32_t a, uint32_t b) {
   if (fp_is_nan(a)) a = kNegInf;
   if (fp_is_nan(b)) b = kNegInf;
-  return fp_gt(b, a) ? b : a;
+  return ordered_below(a, b) ? b : a;
 }
 
 uint32_t neutral_min(uint32_t a, uint32_t b) {
   if (fp_is_nan(a)) a = kPosInf;
   if (fp_is_nan(b)) b = kPosInf;
-  return fp_lt(b, a) ? b : a;
+  return ordered_below(b, a) ? b : a;
 }
 
 struct Point2 {
@@ -140,8 +148,14 @@ BoxResult box_test(const uint8_t node[64], const SetupRecord &ray,
       uint32_t q = negative[a] ? wl : wh;
       an[a] = mul_rd(p, ray.inv[a]);
       af[a] = mul_ru(q, ray.inv[a]);
-      bn[a] = mul_rd(scale[a], ray.inv[a]);
-      bf[a] = mul_ru(scale[a], ray.inv[a]);
+      if (exponent[a] == 255) {
+        // 2^128 is no FP32 value, so scale in two exact-or-saturating steps
+        bn[a] = mul_rd(mul_rd(ray.inv[a], power_of_two(254)), kTwo);
+        bf[a] = mul_ru(mul_ru(ray.inv[a], power_of_two(254)), kTwo);
+      } else {
+        bn[a] = mul_rd(scale[a], ray.inv[a]);
+        bf[a] = mul_ru(scale[a], ray.inv[a]);
+      }
     } else {
       an[a] = wl;
       af[a] = wh;
@@ -159,8 +173,16 @@ BoxResult box_test(const uint8_t node[64], const SetupRecord &ray,
     for (int a = 0; a < 3; a++) {
       uint8_t qn = negative[a] ? bounds[3 + a] : bounds[a];
       uint8_t qf = negative[a] ? bounds[a] : bounds[3 + a];
-      near[a] = add_rd(an[a], mul_rd(from_byte(qn), bn[a]));
-      far[a] = add_ru(af[a], mul_ru(from_byte(qf), bf[a]));
+      if (infinite[a] && exponent[a] == 255) {
+        // Bound times 2^128 as doubled bound times 2^127, both exact until rounding
+        uint32_t doubled_near = mul_rne(from_byte(qn), kTwo);
+        uint32_t doubled_far = mul_rne(from_byte(qf), kTwo);
+        near[a] = add_rd(an[a], mul_rd(doubled_near, power_of_two(254)));
+        far[a] = add_ru(af[a], mul_ru(doubled_far, power_of_two(254)));
+      } else {
+        near[a] = add_rd(an[a], mul_rd(from_byte(qn), bn[a]));
+        far[a] = add_ru(af[a], mul_ru(from_byte(qf), bf[a]));
+      }
       if (infinite[a]) {
         if (!(fp_le(near[a], 0) && fp_ge(far[a], 0))) axis_failed = true;
         near[a] = kNegInf;
