@@ -836,14 +836,15 @@ void run(Bench &bench, std::vector<Case> &cases, uint64_t seed, Tally &tally, in
   std::deque<InFlight> in_flight;
   size_t next = 0;
   int reset_left = 0;
+  bool after_reset = true;
 
   bench.reset(true);
   for (int i = 0; i < 3; i++) bench.tick();
   bench.reset(false);
 
   while (next < cases.size() || !in_flight.empty()) {
-    // Reset now and then, dropping what is in flight, with traffic in the
-    // first cycle after it ends
+    // Reset now and then, dropping what is in flight. Nodes presented during
+    // reset must vanish, and a node always follows in the first cycle after it.
     if (reset_left == 0 && next < cases.size() && random.range(0, 4999) == 0) {
       reset_left = random.range(1, 3);
       for (const InFlight &entry : in_flight) cases.push_back(cases[entry.index]);
@@ -853,14 +854,17 @@ void run(Bench &bench, std::vector<Case> &cases, uint64_t seed, Tally &tally, in
     if (reset_left > 0) {
       bench.reset(true);
       reset_left--;
+      after_reset = true;
+      if (next < cases.size() && random.chance(50)) sent = &cases[next];
     } else {
       bench.reset(false);
-      if (next < cases.size() && !random.chance(12)) {
+      if (next < cases.size() && (after_reset || !random.chance(12))) {
         cases[next].tag = uint16_t(random.bits());
         sent = &cases[next];
         in_flight.push_back({next, bench.cycle()});
         next++;
       }
+      after_reset = false;
     }
     bench.drive(sent);
     bench.tick();
