@@ -182,23 +182,28 @@ Verification
 ``make test-box`` builds the pipe with its bound checker
 (``jrt_box_pipe_chk``: fixed latency, tag, contiguous lanes, codes in range,
 nondecreasing distances) and runs a C++ testbench from random initial state.
-It sends about 590 directed cases and 150,000 random ones, with idle cycles
-between nodes and a reset in mid-traffic now and then, followed by a node in
-the first cycle after it. Every result is checked three ways:
+It sends about 640 directed cases and 150,000 random ones, with idle cycles
+between nodes and a reset in mid-traffic now and then. Nodes presented during
+a reset must vanish, and a node always follows in the first cycle after it.
+Every result is checked three ways:
 
 - Conservativeness in exact rational arithmetic (GMP). Every non-empty child
   whose exact box is met by the exact ray (exact ``1/d``) within
   ``[tmin, tcull]`` must pass. The testbench also reports how many passing
   children the exact test rejects, about 7% of the exactly entered ones on
-  the random set.
-- Bit-exact agreement with the reference model's ``setup`` and ``box_test``
-  in pass flags, order, codes, offsets and entry distances. A build without
+  the random set. It also counts, without failing, the children culled
+  although the exact ray meets their box widened by ``delta``, which is the
+  stronger form the specification states. None has been seen.
+- Bit-exact agreement with the reference model's ``setup`` (the reciprocal
+  fed to the pipe) and ``box_test`` (pass flags, order, codes, offsets and
+  entry distances). A build without
   the model kernels fails with "model kernels not available".
 - Codes and the malformed flag against the record format.
 
 The directed cases cover axis-parallel rays with zero components of either
 sign, origins on faces, edges and corners, rays that graze an edge or corner
-exactly (also with tmin or the culling distance at the touching point), step
+exactly (also with tmin or the culling distance at the touching point, and
+along an edge of the box widened by ``delta``), an entry made of -0 and +0, step
 overflow with zero bounds on one to three axes, scale fields 0, 1, 254 and
 255, zero-extent boxes, empty children, every leaf count, malformed meta on
 each child, instance children in both spaces and equal entry distances.
