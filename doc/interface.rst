@@ -651,6 +651,12 @@ culled box.
 
 Per node and axis ``a`` (``s_a = 2^(e_a-127)``, exact):
 
+A scale field of 255 stands for ``2^128``, which has no FP32 value. For such an
+axis ``Bn_a = mul_rd(mul_rd(inv_a, 2^127), 2)`` and ``Bf_a = mul_ru(mul_ru(inv_a,
+2^127), 2)``, and on an axis with infinite ``inv_a`` the bound products of step
+6 are ``mul_rd(2q, 2^127)`` and ``mul_ru(2q, 2^127)``, where ``2q`` is exact.
+The builder never needs this scale, but the test is defined for every node.
+
 1. ``Dl_a = sub_rd(N_a, o_a)``, ``Dh_a = sub_ru(N_a, o_a)``.
 2. The widening ``delta`` is a power of two. For each axis let ``x_a`` be the
    biased exponent field of ``Dh_a`` (taken as 1 when it is 0) and ``m_a =
@@ -678,7 +684,8 @@ exactly to FP32:
    ``far_a = +inf``.
 8. ``entry = max(near_x, near_y, near_z)`` and ``exit = min(far_x, far_y,
    far_z)``, where a NaN operand is ignored by max and min (NaN arises from
-   ``0 * inf`` when ``Bn`` or ``Bf`` overflowed).
+   ``0 * inf`` when ``Bn`` or ``Bf`` overflowed), and -0 orders below +0, as
+   in the maximum and minimum operations of IEEE 754-2019.
 9. The child passes when its type is not empty, no infinite axis failed it,
    ``entry <= exit``, ``exit >= tmin`` and ``entry <= culling distance``.
 
