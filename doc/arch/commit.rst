@@ -1,0 +1,253 @@
+Hit commit
+~~~~~~~~~~
+
+``jrt_hit_commit`` takes the triangle pipe's result for one triangle per cycle,
+decides whether it beats the ray's best hit, writes HIT (or CAND for a
+non-opaque winner) and tells the ray buffer what the ray does next. Work that
+needs a divide becomes a job: the culling refresh at a leaf end, the finish of
+a ray and the any-hit record of a parked ray. Jobs wait in a table of
+``JOBS`` entries (32 by default) while the divider pool computes their
+quotients, and leave through the done port (refresh) or the result port
+(finish and any-hit).
+
+Compare
+^^^^^^^
+
+``jrt_hit_cmp`` compares ``T/det`` with the best hit's ``T/det`` (or with
+``tmax/1`` when the best is empty) and with ``tmin/1``. Each compare is a
+``jrt_hit_ratio``, which normalizes the four significands (subnormals
+included), forms the two cross products of 24 by 24 bits as two 24 by 12
+halves, adds the halves and compares the products with the exponent sums. The
+products of normalized significands lie in ``[2^46, 2^48)``, so an exponent
+gap of two or more decides without looking at the products. Zero and infinity
+are ranked separately and the signs are applied last, so ``+0`` and ``-0``
+are equal. The candidate wins when it is a candidate, is not below ``tmin``,
+and is either at most ``tmax`` (empty best) or below the best, or equal with a
+lower primitive ID, or equal with the same primitive ID and a lower instance
+ID. ``jrt_hit_cmp`` has a latency of 4 cycles and no state other than its
+valid chain, so consecutive items may belong to different rays.
+
+Decision
+^^^^^^^^
+
+In the cycle after the compare, the decision stage picks one of these
+outcomes. ``improved`` is the ray's best-improved-in-leaf bit or-ed with an
+opaque win.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case, first match
+     - HIT or CAND write
+     - Step
+     - Job
+   * - Non-opaque winner
+     - CAND
+     - WAIT
+     - ANYHIT (t, u, v)
+   * - Opaque winner under TERMINATE_ON_FIRST_HIT
+     - HIT
+     - WAIT
+     - FINISH (t, u, v)
+   * - Last triangle of the leaf and ``improved``
+     - HIT if opaque winner
+     - WAIT
+     - REFRESH (T/det of the new best)
+   * - Last triangle of the leaf
+     - HIT if opaque winner
+     - POP
+     - none
+   * - Otherwise
+     - HIT if opaque winner
+     - NEXT, with ``improved``
+     - none
+
+A resume enters the same decision stage as if it were a triangle that is
+opaque and wins (accept, accept and terminate) or loses (ignore), with the
+CAND record as the candidate. Accept and terminate counts as
+TERMINATE_ON_FIRST_HIT. The ray buffer matches the resume against the slot
+handle, context and tag before it reaches commit.
+
+The HIT and CAND writes, the step and the record all come from flops, 5
+cycles after the triangle is presented on ``s_tri_*``. The step kinds are 0
+NEXT (next triangle of the leaf), 1 POP (leaf end, no refresh, the ray goes to
+the stack) and 2 WAIT (the ray stays with commit until its job leaves).
+
+Jobs and divides
+^^^^^^^^^^^^^^^^
+
+A job holds the slot, the three numerators, ``det``, the IDs, the facing bit
+and the old culling distance. Quotients overwrite their numerators as they
+come back. Decision jobs take the lowest free entry and finish requests the
+highest, and each kind of job is queued once in its own FIFO. The issue stage
+takes one job at a time, alternating between the two FIFOs, and sends its one
+(REFRESH) or three (FINISH, ANYHIT) divides in the order t, u, v. The divide
+tag is ``{2'b0 padding, operand, job}`` with the operand (0 t, 1 u, 2 v) in
+bits ``JOB_W+1:JOB_W`` and the job in bits ``JOB_W-1:0``. Quotients may come
+back in any order and one per cycle is accepted without a ready.
+
+The culling refresh applies the specification's rule to the quotient ``q`` as
+it returns: ``bits(|q|) + 8``, limited to ``0x7F800000``, and the smaller of
+that and the old culling distance by an FP32 compare. A finish request with an
+empty best is a MISS job that needs no divide.
+
+A finished job waits until its output port takes it. Each port picks among
+its finished jobs round robin and holds its choice while valid is high and
+ready is low.
+
+Room
+^^^^
+
+A triangle in the tri pipe cannot wait, so leaf issue must reserve a job entry
+for it. ``m_room`` is high when an entry is free beyond the reservations, and
+``s_issue`` takes a reservation in the cycle a triangle is issued. The
+reservation is returned when the triangle reaches the decision stage, and
+turns into the job if the triangle needs one. Issue at the full rate of one
+triangle per cycle therefore needs ``JOBS`` above the issue-to-decision
+latency (about 25 cycles with the leaf read, the tri pipe and the compare).
+A resume needs two spare entries and a cycle with no compare output, and a
+finish request needs three spare entries, so the three can never together
+take more than there is.
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_room``
+     - out
+     - 1
+     - Leaf issue may issue a triangle this cycle
+   * - ``s_issue``
+     - in
+     - 1
+     - A triangle was issued (only when ``m_room`` is high)
+   * - ``s_tri_valid``
+     - in
+     - 1
+     - Triangle result, valid only
+   * - ``s_tri_slot``
+     - in
+     - 8
+     - Slot of the ray
+   * - ``s_tri_candidate``, ``s_tri_t``, ``s_tri_det``, ``s_tri_u``,
+       ``s_tri_v``, ``s_tri_prim``, ``s_tri_front``, ``s_tri_opaque``
+     - in
+     - 1 or 32
+     - The tri pipe outputs
+   * - ``s_tri_inst``
+     - in
+     - 32
+     - Instance ID, 0xFFFFFFFF outside any instance
+   * - ``s_tri_best_empty``, ``s_tri_best_t``, ``s_tri_best_det``,
+       ``s_tri_best_prim``, ``s_tri_best_inst``
+     - in
+     - 1 or 32
+     - The ray's best hit as read from HIT at leaf issue
+   * - ``s_tri_tmin``, ``s_tri_tmax``, ``s_tri_cull``
+     - in
+     - 32 each
+     - Ray distances and the current culling distance
+   * - ``s_tri_flags``
+     - in
+     - 8
+     - Ray flags (only TERMINATE_ON_FIRST_HIT is used)
+   * - ``s_tri_last``, ``s_tri_improved``
+     - in
+     - 1 each
+     - Last triangle of the leaf, best improved earlier in the leaf
+   * - ``s_rsm_valid``, ``s_rsm_ready``
+     - in, out
+     - 1 each
+     - Matched resume
+   * - ``s_rsm_slot``, ``s_rsm_decision``
+     - in
+     - 8, 2
+     - Slot and decision (0 ignore, 1 accept, 2 accept and terminate)
+   * - ``s_rsm_t`` to ``s_rsm_front``
+     - in
+     - 32 or 1
+     - The CAND record (T, det, U, V, primitive ID, instance ID, front)
+   * - ``s_rsm_best_t``, ``s_rsm_best_det``, ``s_rsm_cull``, ``s_rsm_flags``,
+       ``s_rsm_last``, ``s_rsm_improved``
+     - in
+     - 32, 8 or 1
+     - Ray state as for a triangle, with ``last`` for the parked triangle
+   * - ``s_fin_valid``, ``s_fin_ready``
+     - in, out
+     - 1 each
+     - Finish request from the stack
+   * - ``s_fin_slot``, ``s_fin_empty``, ``s_fin_t`` to ``s_fin_front``
+     - in
+     - 8, 1, 32 or 1
+     - Slot and the ray's HIT record
+   * - ``m_hit_valid``, ``m_cand_valid``
+     - out
+     - 1 each
+     - Write the record to HIT or to CAND, valid only
+   * - ``m_rec_slot``, ``m_rec_t`` to ``m_rec_front``
+     - out
+     - 8, 32 or 1
+     - The record (T, det, U, V, primitive ID, instance ID, front)
+   * - ``m_step_valid``, ``m_step_slot``, ``m_step_kind``,
+       ``m_step_improved``
+     - out
+     - 1, 8, 2, 1
+     - Next step of the ray, valid only, one per triangle or resume
+   * - ``m_div_valid``, ``m_div_ready``, ``m_div_a``, ``m_div_b``,
+       ``m_div_tag``
+     - out, in, out
+     - 1, 1, 32, 32, 12
+     - To ``s_commit_*`` of ``jrt_div_pool``
+   * - ``s_div_valid``, ``s_div_q``, ``s_div_tag``
+     - in
+     - 1, 32, 12
+     - From ``m_commit_*`` of ``jrt_div_pool``, no ready
+   * - ``m_done_valid``, ``m_done_ready``, ``m_done_slot``, ``m_done_cull``
+     - out, in, out
+     - 1, 1, 8, 32
+     - Leaf end after a refresh: write the culling distance, then pop
+   * - ``m_res_valid``, ``m_res_ready``, ``m_res_slot``, ``m_res_status``
+     - out, in, out
+     - 1, 1, 8, 4
+     - Result toward the result unit, status HIT, MISS or ANYHIT
+   * - ``m_res_t``, ``m_res_u``, ``m_res_v``, ``m_res_prim``, ``m_res_inst``,
+       ``m_res_front``
+     - out
+     - 32 or 1
+     - Result fields, zero for MISS
+
+An ANYHIT result means that the ray is parked. The result unit adds the tag,
+context and slot handle from the ray's control state.
+
+Status of any-hit
+^^^^^^^^^^^^^^^^^
+
+Parking (CAND write, three divides, ANYHIT result) and the resume path through
+the decision stage are built and run in the unit test, but nothing around
+commit uses them yet. The CAND array, the park sequence and the resume match
+live in the ray buffer, which is not written, so any-hit has not been run at
+the top level. A finish request or a resume can also wait for a long time
+while the leaf path keeps every job entry reserved or, for a resume, while a
+compare result arrives in every cycle. No bound on that wait has been shown.
+
+Verification
+^^^^^^^^^^^^
+
+``make test-commit`` runs 1,500 rounds of 8 to 47 rays. Each ray walks one to
+four leaves of one to eight crafted candidates through the module, with a fixed
+20-cycle path from ``s_issue`` to ``s_tri_valid``, a divider model with random
+acceptance and a latency of 9 to 20 cycles, random ready on the result and
+done ports, random resume decisions and one reset in mid-traffic. The
+candidates are small rationals in both signs, some scaled into the subnormal
+or the top exponent range, so equal distances, ``t`` exactly at ``tmin`` and
+``tmax``, negative ``t`` and empty bests are frequent. Expected wins come from
+exact ``__int128`` cross products in the testbench, and the culling refresh
+from the rule above. The testbench also checks ``jrt::compare_ratio`` of the
+reference model against its own exact order. ``make test-commit-sweep`` runs
+eight more seeds and is not part of CI.
