@@ -1,0 +1,23 @@
+# Register file and context table unit test
+
+BUILD ?= build
+
+REGS_BUILD := $(BUILD)/regs
+REGS_RTL := rtl/jrt_ctx_table.v rtl/jrt_regs.v
+REGS_SVA := rtl/sva/jrt_regs_chk.sv
+REGS_TB := dv/unit/regs/regs_tb.cpp
+REGS_SIM := $(REGS_BUILD)/obj/Vjrt_regs
+
+UNIT_TESTS += test-regs
+
+.PHONY: test-regs
+
+test-regs: $(REGS_SIM)
+	$(REGS_SIM) +verilator+rand+reset+2 +verilator+seed+1 +seed=1
+
+$(REGS_SIM): $(REGS_RTL) $(REGS_SVA) $(REGS_TB) rtl/jrt_defs.vh sw/include/jrt_regs.h dv/unit/regs/test.mk
+	@mkdir -p $(REGS_BUILD)
+	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  -Irtl --top-module jrt_regs -Mdir $(REGS_BUILD)/obj \
+	  -CFLAGS "-O1 -ffp-contract=off -I$(abspath sw/include)" \
+	  $(REGS_RTL) $(REGS_SVA) $(REGS_TB) >$(REGS_BUILD)/verilate.log

@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/jrt_ctx_table.v
+rtl/jrt_regs.v
