@@ -295,14 +295,13 @@ std::vector<Ray> make_rays(const Scene &scene, const Image &image, Random &rng, 
       Point from = scene_point(scene, rng, 1 + int(rng.below(3)));
       aim(ray, from, random_far(rng, radius));
     } else if (kind == "origin-face") {
-      // Origins on the quantized child box faces of root nodes
-      const auto &records = image.memory.records();
-      auto it = records.begin();
-      std::advance(it, rng.below(uint32_t(std::min<size_t>(records.size(), 64))));
-      const Record &node = it->second;
+      // Origins on the quantized child box faces of nodes
+      Record node;
+      image.memory.read(image.node_addresses[rng.below(uint32_t(image.node_addresses.size()))], node);
       int child = int(rng.below(4));
-      bool is_node = (node[40 + child] & 3) != 0 && (node[40 + child] & 0xE0) == 0;
+      bool is_node = (node[40 + child] & 3) != 0;
       Point from = random_far(rng, radius);
+      int face_axis = int(rng.below(3));
       if (is_node) {
         for (int a = 0; a < 3; a++) {
           uint32_t word = uint32_t(node[4 * a]) | (uint32_t(node[4 * a + 1]) << 8) |
@@ -311,6 +310,7 @@ std::vector<Ray> make_rays(const Scene &scene, const Image &image, Random &rng, 
           double scale = std::ldexp(1.0, int(node[12 + a]) - 127);
           uint8_t lo = node[16 + 6 * child + a], hi = node[16 + 6 * child + 3 + a];
           from.x[a] = origin + scale * (rng.below(2) ? lo : hi);
+          if (a != face_axis && rng.below(2)) from.x[a] = origin + scale * rng.range(lo, hi);
         }
       }
       Point target = scene_point(scene, rng, 0);

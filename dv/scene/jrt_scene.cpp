@@ -651,11 +651,13 @@ class Writer {
       store32(record.data() + 48 + 4 * c, target);
     }
     layout.records[offset] = record;
+    node_offsets.push_back(offset);
     image_.nodes++;
     return true;
   }
 
   Layout layout;
+  std::vector<uint32_t> node_offsets;
 
  private:
   void write_triangle(uint32_t index) {
@@ -703,6 +705,7 @@ bool write_bvh(std::vector<Item> items, const BuildOptions &options,
   for (size_t i = 0; i < writer.layout.records.size(); i++) {
     image.memory.write(base + 64 * i, writer.layout.records[i]);
   }
+  for (uint32_t offset : writer.node_offsets) image.node_addresses.push_back(base + 64 * uint64_t(offset));
   end = base + 64 * writer.layout.records.size();
   return true;
 }

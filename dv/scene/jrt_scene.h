@@ -57,6 +57,7 @@ struct Image {
   Memory memory;
   uint64_t root = 0;                  // TLAS base
   std::vector<uint64_t> blas_bases;
+  std::vector<uint64_t> node_addresses;
   unsigned nodes = 0;
   unsigned max_node_depth = 0;
   unsigned boxes_checked = 0;         // quantized boxes verified to contain their child
