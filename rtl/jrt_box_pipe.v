@@ -42,6 +42,7 @@ module jrt_box_pipe #(
   localparam DIST_W = `JRT_STK_DIST_W;
   localparam BOUNDS_W = `JRT_NODE_BOUNDS_W;
   localparam META_W = `JRT_NODE_META_W;
+  localparam META_USED_W = 5;
   localparam FP_MAX = 32'h7f7fffff;
   localparam FP_TWO_127 = 32'h7f000000;
   localparam FP_TWO_MINUS_127 = 32'h00400000;
@@ -88,7 +89,7 @@ module jrt_box_pipe #(
         bounds[`JRT_QB_HI_Z], bounds[`JRT_QB_HI_Y], bounds[`JRT_QB_HI_X]
       };
       assign occupied[child] = (child_type != `JRT_TYPE_EMPTY);
-      assign meta_bad[child] = (meta[META_W-1:5] != 3'd0);
+      assign meta_bad[child] = (meta[META_W-1:META_USED_W] != {(META_W - META_USED_W) {1'b0}});
       assign instance_child[child] = (child_type == `JRT_TYPE_INSTANCE);
       assign code[CODE_W*child+:CODE_W] = (child_type == `JRT_TYPE_LEAF) ?
           {1'b0, meta[`JRT_META_COUNT]} + 4'd1 :
