@@ -284,3 +284,4 @@ The sections below give each unit's ports and timing as built.
 .. include:: arch/sched.rst
 .. include:: arch/stack.rst
 .. include:: arch/ray_buffer.rst
+.. include:: arch/setup.rst
