@@ -156,6 +156,13 @@ on quantized child box faces, and random culling, opacity, mask and range
 settings. The any-hit decision in these runs is a hash of the primitive and
 instance IDs, so the brute-force loop can leave out the ignored candidates.
 
+Two kinds of ray are checked against the brute-force loop but not against
+float64. Rays under TERMINATE_ON_FIRST_HIT or accept and terminate need not
+return the closest hit. Rays that start on a box face of the axis scenes can
+start inside a triangle with ``tmin`` zero, where FP32 and float64 disagree
+about a hit at ``t`` near zero far from any edge. The float64 section allows
+no such disagreement, so these rays stay out of that check until it does.
+
 Readings of the specification
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -57,6 +57,8 @@ struct Ray {
   uint32_t flags = 0, mask = 0xFF;
   bool closest = true;   // the result is the closest hit, so brute force applies
   bool watertight = false;
+  // The float64 rule has no allowance for an origin on a face interior
+  bool float64 = true;
 };
 
 RayRequest request(const Ray &ray, uint32_t tag) {
@@ -313,6 +315,7 @@ std::vector<Ray> make_rays(const Scene &scene, const Image &image, Random &rng, 
           if (a != face_axis && rng.below(2)) from.x[a] = origin + scale * rng.range(lo, hi);
         }
       }
+      ray.float64 = scene.name != "axis";
       Point target = scene_point(scene, rng, 0);
       int flat = int(rng.below(3));
       aim(ray, from, target);
@@ -342,7 +345,7 @@ void write_rays(FILE *out, const std::vector<Ray> &rays, const std::vector<Predi
     for (uint32_t c : r.org) fprintf(out, " %08x", c);
     for (uint32_t c : r.dir) fprintf(out, " %08x", c);
     fprintf(out, " %08x %08x %u %u %d %u %08x %08x %08x %u %08x %d\n", r.tmin, r.tmax, r.flags,
-            r.mask, r.closest ? 1 : 0, f.status, f.t, f.u, f.v, f.primitive, f.instance,
+            r.mask, r.closest && r.float64 ? 1 : 0, f.status, f.t, f.u, f.v, f.primitive, f.instance,
             f.front ? 1 : 0);
   }
 }
