@@ -28,6 +28,7 @@ module jrt_intake (
 
     // Admitted ray, toward the ray buffer
     output                    m_adm_valid,
+    input                     m_adm_ready,
     output [ `JRT_SLOT_W-1:0] m_adm_slot,
     output [  `JRT_REQ_W-1:0] m_adm_req,
     output [  `JRT_TAG_W-1:0] m_adm_tag,
@@ -60,7 +61,10 @@ module jrt_intake (
   localparam CTXS = `JRT_NUM_CTX;
   localparam SLOTS = `JRT_NUM_SLOTS;
   localparam CNT_W = `JRT_SLOT_CNT_W;
-  localparam SETUP_DEPTH = 8;
+  localparam ADM_DEPTH = 4;
+  localparam SETUP_DEPTH = 4;
+  localparam ADM_W = `JRT_SLOT_W + `JRT_REQ_W + `JRT_TAG_W + `JRT_CTX_W + `JRT_PORT_W +
+                     `JRT_RFLAG_W + `JRT_WAYS;
 
   integer c;
   integer p;
@@ -199,41 +203,35 @@ module jrt_intake (
   reg s2_ok_after_reg;
   reg prev_admit_reg;
 
-  reg adm_valid_reg;
   reg imm_valid_reg;
-  reg [`JRT_SLOT_W-1:0] out_slot_reg;
-  reg [`JRT_REQ_W-1:0] out_req_reg;
   reg [`JRT_TAG_W-1:0] out_tag_reg;
   reg [`JRT_CTX_W-1:0] out_ctx_reg;
   reg [`JRT_PORT_W-1:0] out_port_reg;
-  reg [`JRT_RFLAG_W-1:0] out_flags_reg;
-  reg [`JRT_WAYS-1:0] out_mask_reg;
   reg [`JRT_STATUS_W-1:0] out_status_reg;
 
-  // Setup list queue
+  // Admission queue
   /* verilator lint_off UNUSEDSIGNAL */
   // Room is reserved at the port pick, so the checker only confirms it
-  wire setup_push_ready;
+  wire adm_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [3:0] setup_count;
+  wire [2:0] adm_count;
 
-  // Port pick, round-robin from the port after the last one taken. Room for the
-  // ray's setup enqueue is reserved here, counting every ray still in the
-  // pipeline, so the later stages never stall.
+  // Port pick, round-robin from the port after the last one taken. Room in the
+  // admission queue is reserved here for every ray still in the pipeline, so
+  // the later stages never stall.
   reg [`JRT_PORT_W-1:0] rr_reg;
   reg pick_valid;
   reg [`JRT_PORT_W-1:0] pick_port;
   reg [`JRT_PORT_W-1:0] candidate;
-  wire [             4:0] setup_pending = {1'b0, setup_count} + {4'd0, s1_valid_reg} +
-                                          {4'd0, s2_valid_reg} + {4'd0, adm_valid_reg};
-  wire setup_room = setup_pending < SETUP_DEPTH;
+  wire [3:0] adm_pending = {1'b0, adm_count} + {3'd0, s1_valid_reg} + {3'd0, s2_valid_reg};
+  wire adm_room = adm_pending < ADM_DEPTH;
 
   always @(*) begin
     pick_valid = 1'b0;
     pick_port  = rr_reg;
     for (p = PORTS; p >= 1; p = p - 1) begin
       candidate = rr_reg + p[`JRT_PORT_W-1:0];
-      if (port_valid[candidate] && imm_space[candidate] && setup_room) begin
+      if (port_valid[candidate] && imm_space[candidate] && adm_room) begin
         pick_valid = 1'b1;
         pick_port  = candidate;
       end
@@ -427,33 +425,18 @@ module jrt_intake (
   // Output stage
   always @(posedge clk) begin
     if (!rst_n) begin
-      adm_valid_reg <= 1'b0;
       imm_valid_reg <= 1'b0;
     end else begin
-      adm_valid_reg <= admit;
       imm_valid_reg <= s2_valid_reg & !admit;
     end
   end
 
   always @(posedge clk) begin
-    out_slot_reg   <= slot_pick;
-    out_req_reg    <= s2_req_reg;
     out_tag_reg    <= s2_tag_reg;
     out_ctx_reg    <= s2_ctx_reg;
     out_port_reg   <= s2_port_reg;
-    out_flags_reg  <= s2_flags_reg;
-    out_mask_reg   <= s2_mask_reg;
     out_status_reg <= refuse_status;
   end
-
-  assign m_adm_valid  = adm_valid_reg & rst_n;
-  assign m_adm_slot   = out_slot_reg;
-  assign m_adm_req    = out_req_reg;
-  assign m_adm_tag    = out_tag_reg;
-  assign m_adm_ctx    = out_ctx_reg;
-  assign m_adm_port   = out_port_reg;
-  assign m_adm_flags  = out_flags_reg;
-  assign m_adm_mask   = out_mask_reg;
 
   assign m_imm_valid  = imm_valid_reg & rst_n;
   assign m_imm_port   = out_port_reg;
@@ -461,19 +444,51 @@ module jrt_intake (
   assign m_imm_tag    = out_tag_reg;
   assign m_imm_ctx    = out_ctx_reg;
 
+  // Admitted rays wait here for the REQ write. A ray joins its setup list only
+  // once its REQ word is written, so setup never reads a stale request.
+  wire adm_valid;
+  wire adm_take;
+  wire setup_push_ready;
   wire setup_out_valid;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The admission queue already holds back while the setup queue is full
+  wire [2:0] setup_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jrt_fifo #(
+      .WIDTH  (ADM_W),
+      .DEPTH  (ADM_DEPTH),
+      .PTR_W  (2),
+      .COUNT_W(3)
+  ) u_adm_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(admit),
+      .s_ready(adm_push_ready),
+      .s_data({
+        slot_pick, s2_req_reg, s2_tag_reg, s2_ctx_reg, s2_port_reg, s2_flags_reg, s2_mask_reg
+      }),
+      .m_valid(adm_valid),
+      .m_ready(adm_take),
+      .m_data({m_adm_slot, m_adm_req, m_adm_tag, m_adm_ctx, m_adm_port, m_adm_flags, m_adm_mask}),
+      .m_count(adm_count)
+  );
+
+  assign m_adm_valid = adm_valid & setup_push_ready & rst_n;
+  assign adm_take    = m_adm_valid & m_adm_ready;
 
   jrt_fifo #(
       .WIDTH  (`JRT_SLOT_W + `JRT_CTX_W),
       .DEPTH  (SETUP_DEPTH),
-      .PTR_W  (3),
-      .COUNT_W(4)
+      .PTR_W  (2),
+      .COUNT_W(3)
   ) u_setup_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(adm_valid_reg),
+      .s_valid(adm_take),
       .s_ready(setup_push_ready),
-      .s_data ({out_ctx_reg, out_slot_reg}),
+      .s_data ({m_adm_ctx, m_adm_slot}),
       .m_valid(setup_out_valid),
       .m_ready(m_setup_ready),
       .m_data ({m_setup_ctx, m_setup_slot}),

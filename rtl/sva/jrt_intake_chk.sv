@@ -4,14 +4,15 @@ module jrt_intake_chk (
     input         rst_n,
     input         alive_reg,
     input [  3:0] s_ray_ready,
-    input         admit,
     input         slot_any,
     input [255:0] used_reg,
     input         free_take,
     input [  7:0] s_free_slot,
-    input         adm_valid_reg,
-    input         imm_valid_reg,
-    input         setup_push_ready,
+    input         admit,
+    input         m_adm_valid,
+    input         m_adm_ready,
+    input [  7:0] m_adm_slot,
+    input         adm_push_ready,
     input [  8:0] free_reg,
     input [143:0] held_count,
     input         m_setup_valid,
@@ -38,17 +39,20 @@ module jrt_intake_chk (
   free_of_used_slot :
   assert property (@(posedge clk) disable iff (!rst_n) free_take |-> used_reg[s_free_slot]);
 
-  setup_room_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) adm_valid_reg |-> setup_push_ready);
-
-  one_outcome_per_ray :
-  assert property (@(posedge clk) disable iff (!rst_n) !(adm_valid_reg && imm_valid_reg));
+  adm_room_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> adm_push_ready);
 
   free_count_matches_bitmap :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(~used_reg) == free_reg);
 
   held_counts_match :
   assert property (@(posedge clk) disable iff (!rst_n) held_total + {4'd0, free_reg} == 13'd256);
+
+  admission_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_adm_valid && !m_adm_ready |=> m_adm_valid && $stable(
+      m_adm_slot
+  ));
 
   setup_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -59,21 +63,22 @@ module jrt_intake_chk (
 endmodule
 
 bind jrt_intake jrt_intake_chk u_intake_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .alive_reg       (alive_reg),
-    .s_ray_ready     (s_ray_ready),
-    .admit           (admit),
-    .slot_any        (slot_any),
-    .used_reg        (used_reg),
-    .free_take       (free_take),
-    .s_free_slot     (s_free_slot),
-    .adm_valid_reg   (adm_valid_reg),
-    .imm_valid_reg   (imm_valid_reg),
-    .setup_push_ready(setup_push_ready),
-    .free_reg        (free_reg),
-    .held_count      (held_count),
-    .m_setup_valid   (m_setup_valid),
-    .m_setup_ready   (m_setup_ready),
-    .setup_data      ({m_setup_ctx, m_setup_slot})
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .alive_reg     (alive_reg),
+    .s_ray_ready   (s_ray_ready),
+    .admit         (admit),
+    .slot_any      (slot_any),
+    .used_reg      (used_reg),
+    .free_take     (free_take),
+    .s_free_slot   (s_free_slot),
+    .m_adm_valid   (m_adm_valid),
+    .m_adm_ready   (m_adm_ready),
+    .m_adm_slot    (m_adm_slot),
+    .adm_push_ready(adm_push_ready),
+    .free_reg      (free_reg),
+    .held_count    (held_count),
+    .m_setup_valid (m_setup_valid),
+    .m_setup_ready (m_setup_ready),
+    .setup_data    ({m_setup_ctx, m_setup_slot})
 );

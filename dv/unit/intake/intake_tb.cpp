@@ -133,6 +133,7 @@ class Bench {
 
   // Knobs
   double setup_ready_rate = 1.0;
+  double adm_ready_rate = 1.0;
   double imm_drain_rate = 1.0;
   bool imm_blocked[kPorts] = {false, false, false, false};
   double valid_rate = 1.0;
@@ -168,7 +169,11 @@ class Bench {
   void free_all() {
     free_rate = 1.0;
     free_after = 0;
-    while (!obs_slots_.empty() || !pending_frees_.empty()) step();
+    int n = 0;
+    while ((!obs_slots_.empty() || !decisions_.empty()) && n < 100000) {
+      step();
+      n++;
+    }
     for (int i = 0; i < 8; i++) step();
   }
 
@@ -199,6 +204,18 @@ class Bench {
   bool expect_ready_now = false;
 
  private:
+  // One decision, in decision order. Admissions are seen when the free slot
+  // count drops and are named when they leave the admission queue.
+  struct Decision {
+    long k;  // cycle in which an immediate result of the same decision would show
+    bool admit;
+    bool known;
+    uint32_t tag;
+    int slot;
+    int status;
+    int ctx_seen;
+  };
+
   std::unique_ptr<Vjrt_intake> top_;
   int seed_;
   long cycle_ = 0;
@@ -211,23 +228,28 @@ class Bench {
   std::deque<uint32_t> in_flight_[kPorts];  // sent, awaiting a decision, per port in order
   std::map<uint32_t, Ray> rays_;
 
-  std::deque<Config> history_;  // configuration by cycle, newest last
+  std::map<long, Config> history_;  // configuration by cycle
+  std::deque<Decision> decisions_;
 
   // Model counts
   int held_count_[kContexts] = {};
   int free_count_ = kSlots;
   std::map<int, long> held_since_;   // slot -> cycle admitted
   std::deque<std::pair<long, int>> pending_frees_;  // cycle driven, context
-  int obs_held_[kContexts] = {};
   std::map<int, int> obs_slots_;  // slot -> context as seen at the ports, without the model's lag
-  int obs_free_ = kSlots;
+
+  // Previous cycle's occupancy outputs and free
+  int prev_free_slots_ = kSlots;
+  int prev_held_[kContexts] = {};
+  int prev_free_ctx_ = -1;
 
   std::deque<std::pair<int, int>> setup_expected_;
   int imm_count_[kPorts] = {};
   int ready_seen_[kPorts] = {};
 
   void model_reset();
-  void decide(bool admitted_out, uint32_t tag, int slot, int status, const Config& cfg);
+  void decide(const Decision& d);
+  void process_decisions();
 };
 
 void Bench::model_reset() {
@@ -239,31 +261,55 @@ void Bench::model_reset() {
   }
   for (int c = 0; c < kContexts; c++) {
     held_count_[c] = 0;
-    obs_held_[c] = 0;
+    prev_held_[c] = 0;
   }
   free_count_ = kSlots;
-  obs_free_ = kSlots;
+  prev_free_slots_ = kSlots;
+  prev_free_ctx_ = -1;
   obs_slots_.clear();
   held_since_.clear();
   pending_frees_.clear();
   setup_expected_.clear();
+  decisions_.clear();
   rays_.clear();
 }
 
-void Bench::decide(bool admitted_out, uint32_t tag, int slot, int status, const Config& cfg) {
-  auto it = rays_.find(tag);
+void Bench::process_decisions() {
+  while (!decisions_.empty() && decisions_.front().known) {
+    decide(decisions_.front());
+    decisions_.pop_front();
+  }
+  // Keep the configuration the oldest open decision may still need
+  long keep = decisions_.empty() ? cycle_ - kConfigLag : decisions_.front().k - kConfigLag;
+  while (!history_.empty() && history_.begin()->first < keep - 2) history_.erase(history_.begin());
+}
+
+void Bench::decide(const Decision& d) {
+  auto it = rays_.find(d.tag);
   if (it == rays_.end()) {
-    check(false, "decision for unknown tag " + std::to_string(tag));
+    check(false, "decision for unknown tag " + std::to_string(d.tag));
     return;
   }
   const Ray r = it->second;
   rays_.erase(it);
   std::deque<uint32_t>& order = in_flight_[r.port];
-  check(!order.empty() && order.front() == tag,
-        "port " + std::to_string(r.port) + " decided tag " + std::to_string(tag) + " out of order");
-  if (!order.empty() && order.front() == tag) order.pop_front();
+  check(!order.empty() && order.front() == d.tag,
+        "port " + std::to_string(r.port) + " decided tag " + std::to_string(d.tag) + " out of order");
+  if (!order.empty() && order.front() == d.tag) order.pop_front();
+  if (d.admit) {
+    check(d.ctx_seen == r.ctx, "held count of context " + std::to_string(d.ctx_seen) +
+                                   " rose for a ray of context " + std::to_string(r.ctx));
+  }
 
-  // Expected outcome
+  // Counts and configuration as the decision saw them
+  while (!pending_frees_.empty() && pending_frees_.front().first <= d.k - kFreeLag) {
+    held_count_[pending_frees_.front().second]--;
+    free_count_++;
+    pending_frees_.pop_front();
+  }
+  auto cfg_it = history_.find(d.k - kConfigLag);
+  const Config& cfg = cfg_it != history_.end() ? cfg_it->second : history_.begin()->second;
+
   int expect = -1;  // -1 admit
   int c = r.ctx;
   if (spec_invalid(r)) {
@@ -284,29 +330,23 @@ void Bench::decide(bool admitted_out, uint32_t tag, int slot, int status, const 
     expect = ok ? -1 : JRT_ST_RETRY;
   }
 
-  int got = admitted_out ? -1 : status;
+  int got = d.admit ? -1 : d.status;
   char text[256];
   std::snprintf(text, sizeof text,
                 "tag %u port %d ctx %d state %d held %d free %d min %d max %d weight %d: expected %d got %d",
-                tag, r.port, c, cfg.state[c], held_count_[c], free_count_, cfg.min[c], cfg.max[c],
+                d.tag, r.port, c, cfg.state[c], held_count_[c], free_count_, cfg.min[c], cfg.max[c],
                 cfg.weight[c], expect, got);
   check(expect == got, text);
 
   decisions++;
   decisions_by_port[r.port]++;
   decision_ports.push_back(r.port);
-  if (admitted_out) {
+  if (d.admit) {
     admitted++;
-    check(obs_slots_.count(slot) == 0, "slot " + std::to_string(slot) + " allocated while held");
-    obs_slots_[slot] = c;
-    held_since_[slot] = cycle_;
     held_count_[c]++;
     free_count_--;
-    obs_held_[c]++;
-    obs_free_--;
-    setup_expected_.push_back({slot, c});
   } else {
-    status_count[status & 15]++;
+    status_count[d.status & 15]++;
   }
 }
 
@@ -314,8 +354,7 @@ void Bench::step() {
   Vjrt_intake& t = *top_;
 
   // Configuration for this cycle
-  history_.push_back(cfg_);
-  if (history_.size() > 16) history_.pop_front();
+  history_[cycle_] = cfg_;
   uint64_t states = 0;
   uint64_t weights = 0;
   for (int c = 0; c < kContexts; c++) {
@@ -358,7 +397,7 @@ void Bench::step() {
   // Slot release
   t.s_free_valid = 0;
   int free_slot = -1;
-  if (rst_n_ && !obs_slots_.empty() && unit(rng_) < free_rate) {
+  if (rst_n_ && rst_prev_ && !obs_slots_.empty() && unit(rng_) < free_rate) {
     std::vector<int> candidates;
     for (auto& kv : obs_slots_) {
       if (cycle_ - held_since_[kv.first] > free_after) candidates.push_back(kv.first);
@@ -370,7 +409,7 @@ void Bench::step() {
     }
   }
 
-  // Result side
+  // Result side and ray buffer side
   uint32_t space = 0;
   for (int p = 0; p < kPorts; p++) {
     if (imm_count_[p] <= kImmSpace) space |= 1u << p;
@@ -378,6 +417,8 @@ void Bench::step() {
   t.imm_space = space;
   int setup_ready = unit(rng_) < setup_ready_rate;
   t.m_setup_ready = setup_ready;
+  int adm_ready = unit(rng_) < adm_ready_rate;
+  t.m_adm_ready = adm_ready;
 
   t.clk = 0;
   t.eval();
@@ -390,9 +431,6 @@ void Bench::step() {
   if (expect_ready_now && rst_n_ && rst_prev_) {
     check(t.s_ray_ready == 0xF, "a port is not ready in the first cycle after reset");
     expect_ready_now = false;
-  }
-  if (!in_reset_window) {
-    check(t.m_adm_valid == 0 || t.m_imm_valid == 0, "admission and immediate result together");
   }
 
   // Beats taken
@@ -408,31 +446,31 @@ void Bench::step() {
     beat_[p] ^= 1;
   }
 
-  // Frees that the decision now leaving stage 2 could see
-  while (!pending_frees_.empty() && pending_frees_.front().first <= cycle_ - kFreeLag) {
-    held_count_[pending_frees_.front().second]--;
-    free_count_++;
-    pending_frees_.pop_front();
-  }
-
-  // Decision outputs
-  if (rst_n_ && (t.m_adm_valid || t.m_imm_valid)) {
-    const Config& used = history_.size() > kConfigLag ? history_[history_.size() - 1 - kConfigLag]
-                                                      : history_.front();
-    if (t.m_adm_valid) {
-      uint32_t tag = t.m_adm_tag;
-      auto it = rays_.find(tag);
-      if (it != rays_.end()) {
-        const Ray& r = it->second;
-        bool fields = t.m_adm_ctx == static_cast<uint32_t>(r.ctx) &&
-                      t.m_adm_port == static_cast<uint32_t>(r.port) &&
-                      t.m_adm_flags == static_cast<uint32_t>(r.flags) &&
-                      t.m_adm_mask == static_cast<uint32_t>(r.mask);
-        for (int w = 0; w < 8; w++) fields = fields && t.m_adm_req[w] == r.beat0[w];
-        check(fields, "admission fields of tag " + std::to_string(tag));
+  if (!in_reset_window) {
+    // An admission decided last cycle shows as one slot fewer and one more for its context
+    int free_now = static_cast<int>(t.free_slots);
+    int admits = prev_free_slots_ + (prev_free_ctx_ >= 0 ? 1 : 0) - free_now;
+    int held_total = 0;
+    int rose = -1;
+    int rises = 0;
+    for (int c = 0; c < kContexts; c++) {
+      int held = static_cast<int>(get_bits(t.held_count, 9 * c, 9));
+      held_total += held;
+      int delta = held - prev_held_[c] + (prev_free_ctx_ == c ? 1 : 0);
+      if (delta != 0) {
+        rose = c;
+        rises += delta;
       }
-      decide(true, tag, t.m_adm_slot, 0, used);
-    } else {
+      if (held != 0 && ((t.slots_idle >> c) & 1)) check(false, "slots_idle with slots held");
+      prev_held_[c] = held;
+    }
+    check(held_total + free_now == kSlots, "held counts and free slots do not add up to 256");
+    check(admits == rises && (admits == 0 || admits == 1),
+          "occupancy changed by " + std::to_string(admits) + " admissions");
+    prev_free_slots_ = free_now;
+    check(!(admits == 1 && t.m_imm_valid), "admission and immediate result in one cycle");
+    if (admits == 1) decisions_.push_back(Decision{cycle_, true, false, 0, -1, 0, rose});
+    if (t.m_imm_valid) {
       uint32_t tag = t.m_imm_tag;
       auto it = rays_.find(tag);
       if (it != rays_.end()) {
@@ -443,43 +481,65 @@ void Bench::step() {
         check(imm_count_[p] < kImmDepth, "immediate queue overflow on port " + std::to_string(p));
         imm_count_[p]++;
       }
-      decide(false, tag, -1, t.m_imm_status, used);
+      decisions_.push_back(Decision{cycle_, false, true, tag, -1, static_cast<int>(t.m_imm_status), -1});
     }
-  }
 
-  // Setup enqueue
-  if (rst_n_ && t.m_setup_valid && setup_ready) {
-    bool ok = !setup_expected_.empty() &&
-              setup_expected_.front().first == static_cast<int>(t.m_setup_slot) &&
-              setup_expected_.front().second == static_cast<int>(t.m_setup_ctx);
-    check(ok, "setup enqueue of slot " + std::to_string(t.m_setup_slot));
-    if (!setup_expected_.empty()) setup_expected_.pop_front();
-  }
-
-  // Occupancy outputs
-  if (rst_n_ && rst_prev_) {
-    std::string diff;
-    if (static_cast<int>(t.free_slots) != obs_free_) {
-      diff += " free " + std::to_string(t.free_slots) + " expected " + std::to_string(obs_free_);
-    }
-    for (int c = 0; c < kContexts; c++) {
-      int held = static_cast<int>(get_bits(t.held_count, 9 * c, 9));
-      if (held != obs_held_[c]) {
-        diff += " held[" + std::to_string(c) + "] " + std::to_string(held) + " expected " +
-                std::to_string(obs_held_[c]);
+    // Admission queue
+    if (t.m_adm_valid && adm_ready) {
+      uint32_t tag = t.m_adm_tag;
+      int slot = static_cast<int>(t.m_adm_slot);
+      auto it = rays_.find(tag);
+      if (it != rays_.end()) {
+        const Ray& r = it->second;
+        bool fields = t.m_adm_ctx == static_cast<uint32_t>(r.ctx) &&
+                      t.m_adm_port == static_cast<uint32_t>(r.port) &&
+                      t.m_adm_flags == static_cast<uint32_t>(r.flags) &&
+                      t.m_adm_mask == static_cast<uint32_t>(r.mask);
+        for (int w = 0; w < 8; w++) fields = fields && t.m_adm_req[w] == r.beat0[w];
+        check(fields, "admission fields of tag " + std::to_string(tag));
+        check(obs_slots_.count(slot) == 0, "slot " + std::to_string(slot) + " allocated while held");
+        obs_slots_[slot] = r.ctx;
+        held_since_[slot] = cycle_;
+        setup_expected_.push_back({slot, r.ctx});
       }
-      if (obs_held_[c] != 0 && ((t.slots_idle >> c) & 1)) diff += " idle[" + std::to_string(c) + "]";
+      bool named = false;
+      for (Decision& d : decisions_) {
+        if (d.admit && !d.known) {
+          d.known = true;
+          d.tag = tag;
+          d.slot = slot;
+          named = true;
+          break;
+        }
+      }
+      check(named, "admission of tag " + std::to_string(tag) + " left the queue before it was decided");
     }
-    check(diff.empty(), "occupancy outputs:" + diff);
+    process_decisions();
+
+    // Setup enqueue
+    if (t.m_setup_valid && setup_ready) {
+      bool ok = !setup_expected_.empty() &&
+                setup_expected_.front().first == static_cast<int>(t.m_setup_slot) &&
+                setup_expected_.front().second == static_cast<int>(t.m_setup_ctx);
+      check(ok, "setup enqueue of slot " + std::to_string(t.m_setup_slot));
+      if (!setup_expected_.empty()) setup_expected_.pop_front();
+    }
   }
 
-  // Release bookkeeping for the model
+  // Held counts against the model once nothing is in flight
+  if (!in_reset_window && decisions_.empty() && idle() && pending_frees_.empty()) {
+    bool ok = true;
+    for (int c = 0; c < kContexts; c++) ok = ok && prev_held_[c] == held_count_[c];
+    check(ok, "held counts differ from the model at rest");
+  }
+
+  // Release bookkeeping
+  prev_free_ctx_ = -1;
   if (free_slot >= 0) {
     int ctx = obs_slots_[free_slot];
     pending_frees_.push_back({cycle_, ctx});
-    obs_held_[ctx]--;
-    obs_free_++;
     obs_slots_.erase(free_slot);
+    prev_free_ctx_ = ctx;
   }
 
   // Immediate queues drain
@@ -860,6 +920,7 @@ void test_random(Bench& b, int cycles) {
   b.free_rate = 0.6;
   b.free_after = 30;
   b.setup_ready_rate = 0.7;
+  b.adm_ready_rate = 0.6;
   b.imm_drain_rate = 0.5;
   b.valid_rate = 0.8;
   int resets = 0;
@@ -884,6 +945,7 @@ void test_random(Bench& b, int cycles) {
   b.run_until_idle();
   b.check(resets > 0, "random: no reset was applied");
   b.setup_ready_rate = 1.0;
+  b.adm_ready_rate = 1.0;
   b.imm_drain_rate = 1.0;
   b.valid_rate = 1.0;
   quota_reset(b);
@@ -909,7 +971,7 @@ int main(int argc, char** argv) {
   test_reserve_churn(b);
   test_round_robin(b);
   test_blocked_port(b);
-  test_random(b, 20000);
+  test_random(b, 60000);
 
   std::printf("intake: %d passed, %d failed\n", b.passed, b.failed);
   return b.failed == 0 ? 0 : 1;
