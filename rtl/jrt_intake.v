@@ -44,7 +44,7 @@ module jrt_intake (
     output [ `JRT_CTX_W-1:0] m_setup_ctx,
 
     // Immediate results, toward the result ports
-    input  [`JRT_NUM_PORTS-1:0] imm_space,
+    input  [`JRT_NUM_PORTS-1:0] res_room,
     output                      m_imm_valid,
     output [   `JRT_PORT_W-1:0] m_imm_port,
     output [ `JRT_STATUS_W-1:0] m_imm_status,
@@ -231,7 +231,7 @@ module jrt_intake (
     pick_port  = rr_reg;
     for (p = PORTS; p >= 1; p = p - 1) begin
       candidate = rr_reg + p[`JRT_PORT_W-1:0];
-      if (port_valid[candidate] && imm_space[candidate] && adm_room) begin
+      if (port_valid[candidate] && res_room[candidate] && adm_room) begin
         pick_valid = 1'b1;
         pick_port  = candidate;
       end

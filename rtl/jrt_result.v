@@ -39,7 +39,7 @@ module jrt_result (
     input  [ `JRT_STATUS_W-1:0] s_imm_status,
     input  [    `JRT_TAG_W-1:0] s_imm_tag,
     input  [    `JRT_CTX_W-1:0] s_imm_ctx,
-    output [`JRT_NUM_PORTS-1:0] imm_space,
+    output [`JRT_NUM_PORTS-1:0] res_room,
 
     // Slot release
     input  [`JRT_NUM_SLOTS-1:0] spill_busy,
@@ -58,6 +58,7 @@ module jrt_result (
   localparam IMM_W = `JRT_TAG_W + `JRT_STATUS_W + `JRT_CTX_W;
   localparam IMM_DEPTH = 8;
   localparam IMM_SLACK = 4;
+  localparam LIST_LIMIT = 8;
   localparam MAIN_DEPTH = 2;
 
   // Stored record fields
@@ -283,8 +284,11 @@ module jrt_result (
           .m_count(imm_count[4*gp+:4])
       );
 
-      // Room for every immediate result that intake may already have decided
-      assign imm_space[gp] = imm_count[4*gp+:4] <= IMM_DEPTH - IMM_SLACK;
+      // Room for every immediate result that intake may already have decided. A
+      // port with a long list also closes, so a core that stops taking results
+      // stops getting new rays admitted and cannot take every slot.
+      assign res_room[gp] = (imm_count[4*gp+:4] <= IMM_DEPTH - IMM_SLACK) &&
+                            (count_reg[gp] < LIST_LIMIT);
 
       assign m_res_valid[gp] = out_valid_reg[gp] & rst_n;
       assign m_res_last[gp] = out_beat_reg[gp];

@@ -414,7 +414,7 @@ void Bench::step() {
   for (int p = 0; p < kPorts; p++) {
     if (imm_count_[p] <= kImmSpace) space |= 1u << p;
   }
-  t.imm_space = space;
+  t.res_room = space;
   int setup_ready = unit(rng_) < setup_ready_rate;
   t.m_setup_ready = setup_ready;
   int adm_ready = unit(rng_) < adm_ready_rate;

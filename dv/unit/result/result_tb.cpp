@@ -242,6 +242,7 @@ void Bench::step() {
   // Commit record
   t.s_com_valid = 0;
   int com_slot = -1;
+  int port = 0;
   Fields com{};
   if (rst_n_ && rst_prev_ && unit(rng_) < commit_rate) {
     std::vector<int> candidates;
@@ -252,9 +253,14 @@ void Bench::step() {
     }
     if (!candidates.empty()) {
       com_slot = candidates[rng_() % candidates.size()];
+      port = pick_port();
+      // Intake admits no new ray for a port without room
+      if (slots_[com_slot].state == SlotState::kFree && !((t.res_room >> port) & 1)) com_slot = -1;
+    }
+    if (com_slot >= 0) {
       Slot& s = slots_[com_slot];
       if (s.state == SlotState::kFree) {
-        s.port = pick_port();
+        s.port = port;
         s.ctx = static_cast<int>(rng_() % kContexts);
         s.tag = tag_counter_++;
         s.seq = static_cast<int>(rng_() & 0xFF);
@@ -380,7 +386,7 @@ void Bench::step() {
   // Intake side: decide now, present three cycles later
   if (rst_n_ && rst_prev_ && unit(rng_) < imm_rate) {
     int p = pick_port();
-    if ((t.imm_space >> p) & 1) {
+    if ((t.res_room >> p) & 1) {
       static const int statuses[] = {JRT_ST_RETRY, JRT_ST_REJECTED, JRT_ST_INVALID};
       Fields f{};
       f.port = p;
