@@ -38,6 +38,9 @@ struct Pending {
   uint64_t issue_cycle;
 };
 
+// Thrown to end the run once a bound-checker assertion has failed
+struct AssertionStop {};
+
 struct Requester {
   const char* name;
   bool valid = false;
@@ -50,8 +53,8 @@ struct Requester {
 
 class Bench {
  public:
-  Bench(Vjrt_div_pool* top, uint64_t seed, std::vector<Vector> vectors)
-      : top_(top), seed_(seed), rng_(seed), vectors_(std::move(vectors)) {
+  Bench(Vjrt_div_pool* top, uint64_t seed, std::vector<Vector> vectors, VerilatedContext* context)
+      : top_(top), context_(context), seed_(seed), rng_(seed), vectors_(std::move(vectors)) {
     requesters_[0].name = "setup";
     requesters_[1].name = "commit";
   }
@@ -117,6 +120,7 @@ class Bench {
   void ResetUnderTraffic();
 
   Vjrt_div_pool* top_;
+  VerilatedContext* context_;
   uint64_t seed_;
   std::mt19937_64 rng_;
   std::vector<Vector> vectors_;
@@ -177,6 +181,7 @@ int Bench::Cycle(bool saturate) {
 
   top_->clk = 1;
   top_->eval();
+  if (context_->gotError()) throw AssertionStop{};
 
   int accepted = 0;
   Requester* fired[2] = {setup_fire ? &requesters_[0] : nullptr, commit_fire ? &requesters_[1] : nullptr};
@@ -300,32 +305,36 @@ void Bench::ResetUnderTraffic() {
 }
 
 int Bench::Run() {
-  top_->clk = 0;
-  top_->rst_n = 0;
-  ResetCycles(4, false);
+  try {
+    top_->clk = 0;
+    top_->rst_n = 0;
+    ResetCycles(4, false);
 
-  // Directed cases, then a first share of the random ones
-  size_t directed = 0;
-  while (directed < vectors_.size() && vectors_[directed].kind == 0) ++directed;
-  requesters_[0].gap = 0.3;
-  requesters_[1].gap = 0.3;
-  while (next_ < directed) Cycle(false);
-  Drain();
+    // Directed cases, then a first share of the random ones
+    size_t directed = 0;
+    while (directed < vectors_.size() && vectors_[directed].kind == 0) ++directed;
+    requesters_[0].gap = 0.3;
+    requesters_[1].gap = 0.3;
+    while (next_ < directed) Cycle(false);
+    Drain();
 
-  size_t random_cases = vectors_.size() - directed;
-  size_t first_share = directed + random_cases / 3;
-  while (next_ < first_share) Traffic(1000);
-  Drain();
+    size_t random_cases = vectors_.size() - directed;
+    size_t first_share = directed + random_cases / 3;
+    while (next_ < first_share) Traffic(1000);
+    Drain();
 
-  Saturation();
-  Drain();
+    Saturation();
+    Drain();
 
-  ResetUnderTraffic();
+    ResetUnderTraffic();
 
-  while (next_ < vectors_.size()) Traffic(1000);
-  Drain();
+    while (next_ < vectors_.size()) Traffic(1000);
+    Drain();
 
-  Check(latency_seen_ && latency_ == kLatency, "latency differs from 11 cycles");
+    Check(latency_seen_ && latency_ == kLatency, "latency differs from 11 cycles");
+  } catch (const AssertionStop&) {
+    Fail("a bound-checker assertion failed, run ended");
+  }
   std::printf("div: latency %" PRIu64 " cycles from request accepted to result valid\n", latency_);
   std::printf("div: %" PRIu64 " vectors used, %" PRIu64 " cycles, setup %" PRIu64 " and commit %" PRIu64
               " requests\n",
@@ -355,6 +364,8 @@ std::vector<Vector> LoadVectors(const char* path) {
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
+  // Assertion failures are counted at the end instead of stopping the run
+  context->fatalOnError(false);
 
   const char* vectors_arg = context->commandArgsPlusMatch("vectors=");
   const char* seed_arg = context->commandArgsPlusMatch("seed=");
@@ -369,7 +380,7 @@ int main(int argc, char** argv) {
   }
 
   auto top = std::make_unique<Vjrt_div_pool>(context.get());
-  Bench bench(top.get(), seed, std::move(vectors));
+  Bench bench(top.get(), seed, std::move(vectors), context.get());
   int status = bench.Run();
   top->final();
   return status;
