@@ -1,0 +1,270 @@
+Ready lists and schedulers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Setup, box and leaf issue each pair one ``jrt_ready_lists`` with one
+``jrt_sched``. The lists hold the ready rays of each context in arrival order,
+and the scheduler picks one context per cycle by deficit round robin (DWRR),
+with an age escalation that bounds the wait of every ready ray. The pick
+dequeues that context's head in the same cycle, and the slot number goes to
+the issuing unit.
+
+Ready lists
+^^^^^^^^^^^
+
+Each family keeps sixteen FIFO lists linked through a 256-entry link array in
+flops. A context has a head, a tail, a count and a cached copy of the head's
+successor, so a dequeue never has to read the link array at an address that
+arrives late in the cycle. After a dequeue the new head is the cached
+successor, and in the next cycle we read the link array once, at the new head
+of the context dequeued last, to refill the cache. When the same context is
+picked again in that cycle, the value read goes straight to its head. Each link
+entry also holds the cycle stamp of the slot it points to, so the new head's
+age is known when it becomes the head.
+
+Rays join the lists on two lanes per cycle. The priority lane (box writeback)
+is never refused and links its ray in the cycle it is presented. Every other
+source has a two-entry skid buffer (``jrt_fifo``) in front of a round-robin
+arbiter that links one ray per cycle. When both lanes name the same context,
+the priority ray is linked first. A ray is pickable from the cycle after it is
+linked, and its age counts from that cycle.
+
+Each head carries an 11-bit age that saturates at 2047. It is loaded when the
+head changes and counts up every cycle. The stamps are taken modulo 2048, so a
+ray that waited more than 2048 cycles behind its head before reaching the head
+looks younger than it is. This can only happen to a context held back by its
+eligibility mask for that long, because every other ray issues within
+``ESC_AGE + 255`` cycles.
+
+DWRR
+^^^^
+
+A context is wanted when it has a ready ray and its eligibility bit is set.
+Each context has a signed deficit. The pick follows these rules:
+
+- While the context at the round-robin pointer is wanted and has credit
+  (deficit above zero), it is picked and its deficit drops by one.
+- Otherwise the first wanted context with credit after the pointer is picked,
+  and the pointer moves to it.
+- When no wanted context has credit, a new round starts: every wanted context
+  gets its weight added to its deficit, and the first wanted context after the
+  pointer whose new deficit is positive is picked and charged one.
+- A context with no ready ray loses its credit. A debt from escalations is
+  kept until it has been paid back.
+
+For example, with context 2 at weight 3 and context 7 at weight 1, both always
+ready, the picks run 2, 2, 2, 7, 2, 2, 2, 7 and so on. The deficit is six bits
+wide. Credit never exceeds 15, and a debt saturates at -32.
+
+Age escalation
+^^^^^^^^^^^^^^
+
+When the oldest wanted head has waited ``ESC_AGE`` cycles, it is picked ahead
+of the DWRR choice, its context's deficit drops by one, and
+``m_pick_escalated`` is asserted for the ESCALATIONS counter. The DWRR pointer
+does not move.
+
+Finding the oldest of sixteen heads and then picking does not fit one cycle,
+so a tree (``jrt_sched_oldest``) finds the two oldest wanted heads of
+different contexts a cycle ahead. In the pick cycle a candidate is dropped if
+its context was picked in the cycle before (its head has changed) or is no
+longer wanted. The first remaining candidate is compared with the current head
+of the context picked in the cycle before, which is the only head that the
+tree could not see. The older of the two is escalated if it has waited
+``ESC_AGE`` cycles.
+
+With this, every cycle in which the oldest wanted head has waited ``ESC_AGE``
+cycles issues that head, so a ray waits at most ``ESC_AGE`` cycles plus one
+cycle for each older ray, which is 255 at most. There are two exceptions, both
+caused by eligibility changes. A context whose eligibility rises joins the
+tree a cycle late, and if both tree candidates lose eligibility in the same
+cycle the escalation waits a cycle. Each such event can delay an old ray by one
+cycle.
+
+Timing
+^^^^^^
+
+The pick is combinational from registered state: the list counts and head
+ages, the eligibility mask and the deficits. Its deepest path is the
+round-robin choice, two trees of four-input priority encoders, in parallel
+with the escalation compare of one 16-to-1 age multiplexer and two 11-bit
+compares. The dequeue and the deficit update follow the pick in the same
+cycle. The oldest-head tree has four levels of two-pair merges and ends in
+flops.
+
+We synthesized ``jrt_sched`` alone (``make synth UNIT=jrt_sched``) and a box
+family of one ``jrt_ready_lists`` and one ``jrt_sched`` connected as in the
+unit testbench, both at the ASAP7 slow corner before placement. Inputs and
+outputs of ``jrt_sched`` alone are timed against the shared port budget of
+40 % of the cycle on each side, which leaves 0.6 ns for a path from an input
+to an output, so its port-to-port pick path is reported as failing there. The
+connected pair has no such port path, and its register-to-register paths are
+the ones that count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Longest path
+     - Slack at 3.0 ns
+   * - ``jrt_sched``
+     - 6,511
+     - Context inputs to ``m_pick_ctx``, 1.10 ns of logic. Deficit through
+       the pick back to the deficit, 1.47 ns
+     - 1.51 ns register to register
+   * - Lists and scheduler
+     - 46,909
+     - Head age through the oldest-head tree to its flops, 1.83 ns. The pick
+       and dequeue loop is shorter
+     - 1.15 ns
+
+Ports of jrt_ready_lists
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Parameters are ``NUM_SRC`` (skid-buffered sources, default 3) and ``AGE_W``
+(head age width, default 11).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and synchronous reset
+   * - ``s_prio_valid``
+     - in
+     - 1
+     - Priority enqueue, always accepted
+   * - ``s_prio_slot``, ``s_prio_ctx``
+     - in
+     - 8, 4
+     - Slot and context of the priority enqueue
+   * - ``s_enq_valid``, ``s_enq_ready``
+     - in, out
+     - ``NUM_SRC``
+     - Handshake per skid-buffered source
+   * - ``s_enq_slot``, ``s_enq_ctx``
+     - in
+     - ``8*NUM_SRC``, ``4*NUM_SRC``
+     - Slot and context per source
+   * - ``s_deq_valid``, ``s_deq_ctx``
+     - in
+     - 1, 4
+     - Dequeue of that context's head (the scheduler's taken pick)
+   * - ``m_deq_slot``
+     - out
+     - 8
+     - Head slot of ``s_deq_ctx``, combinational
+   * - ``m_ready``
+     - out
+     - 16
+     - Context has a ready ray
+   * - ``m_head_age``
+     - out
+     - ``16*AGE_W``
+     - Age of each head in cycles, zero for an empty list
+
+Ports of jrt_sched
+^^^^^^^^^^^^^^^^^^
+
+The parameter ``AGE_W`` must match the lists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and synchronous reset
+   * - ``s_ready``
+     - in
+     - 16
+     - Context has a ready ray (``m_ready`` of the lists)
+   * - ``s_eligible``
+     - in
+     - 16
+     - Context may issue this cycle. The box family clears a context's bit
+       while its spill staging is full
+   * - ``s_weight``
+     - in
+     - 64
+     - Weight of context ``c`` at bits ``4c+3:4c``, 1 to 15
+   * - ``s_head_age``
+     - in
+     - ``16*AGE_W``
+     - Head ages (``m_head_age`` of the lists)
+   * - ``s_esc_age``
+     - in
+     - 10
+     - ``ESC_AGE`` register
+   * - ``m_pick_valid``
+     - out
+     - 1
+     - A context is picked
+   * - ``m_pick_ready``
+     - in
+     - 1
+     - The issuing unit takes the pick this cycle. Box and leaf tie it high
+   * - ``m_pick_ctx``
+     - out
+     - 4
+     - Picked context
+   * - ``m_pick_escalated``
+     - out
+     - 1
+     - The pick is an escalation
+
+The lists' ``s_deq_valid`` is ``m_pick_valid & m_pick_ready`` and their
+``s_deq_ctx`` is ``m_pick_ctx``. The checkers ``jrt_sched_chk`` and
+``jrt_ready_lists_chk`` assert that a pick is always a wanted context, that
+the scheduler picks whenever a context is wanted, that an escalated head has
+waited ``ESC_AGE`` cycles, and that a slot is on at most one list of the
+family.
+
+Verification
+^^^^^^^^^^^^
+
+``make test-sched`` runs one list family with its scheduler (three skid
+sources and the priority lane) in a closed loop, in which every picked ray
+comes back after a random latency on a random lane. The testbench keeps its
+own record of every ray and checks every pick. It takes about 25 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Expected
+     - Measured (seed 1)
+   * - Shares under saturation, weight sets equal, 1 to 15 ramp, four
+       contexts, 15 against 1, all 15 and random, 10,000-cycle windows every
+       500 cycles
+     - Within 5 % of ``weight / sum``
+     - Worst 1.4 %
+   * - Escalation, one context with 40 rays arriving one per cycle against an
+       equal-weight neighbour, ``ESC_AGE`` 32
+     - A head that has waited 32 cycles is the pick in that cycle, and the
+       escalated context's issues match its neighbour's within 2
+     - Largest wait 32, 1500 against 1499 issues
+   * - Wait bound, one weight-1 context holding 150 slots, three contexts
+       toggling eligibility, ``ESC_AGE`` 256, 100 and 8
+     - At most ``ESC_AGE + 255``
+     - Largest waits 270, 249 and 249
+   * - Random traffic on all lanes, stalls, eligibility changes, a reset in
+       mid-traffic, then a full drain
+     - FIFO order per source, no ray lost or duplicated, empty lists after
+       reset and a ray accepted in the first cycle after it
+     - As expected
+
+The share sets with unequal weights run with ``ESC_AGE`` at 1023, because a
+weight-1 context needs two rays to stay saturated and those wait longer than
+256 cycles against a weight sum of 135. The equal, four-context, 15-against-1
+and all-15 sets run at 256. The all-15 set escalates on most picks at 256 and
+its shares still hold, because every escalation is charged.
