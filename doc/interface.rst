@@ -835,12 +835,15 @@ The guarantees that tests check are these:
 - Under saturation, where every active context always has a ready ray, each
   context's share of box issue slots over every 10,000-cycle window is within
   5% of ``weight(c) / W`` of the active weights.
-- A ready ray issues within ``ESC_AGE + 255`` cycles. ``ESC_AGE`` resets to
-  256, so the bound is 511 cycles.
+- A ready ray issues within ``ESC_AGE + 255`` cycles, unless its context is
+  held back from box issue because its spill staging is full. ``ESC_AGE``
+  resets to 256, so the bound is 511 cycles.
 
 When the oldest list head of a scheduler has waited ``ESC_AGE`` cycles, it is
 issued ahead of the round-robin choice and charged to its context's deficit,
-and the context's ESCALATIONS counter advances. Apart from these guarantees
+and the context's ESCALATIONS counter advances. A context whose list empties
+loses its positive deficit but keeps a debt from escalations, which is
+limited to 32 issues. Apart from these guarantees
 the interleaving of contexts is free.
 
 Node cache and memory traffic

@@ -241,4 +241,26 @@
 `define JRT_ERR_SLVERR       2'd1
 `define JRT_ERR_DECERR       2'd2
 
+// Per-slot control word of the ray buffer
+`define JRT_AGE_W            11
+`define JRT_CTL_W            148
+`define JRT_CTL_STATE        3:0
+`define JRT_CTL_CTX          7:4
+`define JRT_CTL_PORT         9:8
+`define JRT_CTL_TAG          41:10
+`define JRT_CTL_FLAGS        49:42
+`define JRT_CTL_MASK         57:50
+`define JRT_CTL_SPACE        58
+`define JRT_CTL_NEXT_OFFSET  90:59
+`define JRT_CTL_NEXT_CODE    94:91
+`define JRT_CTL_LEAF_INDEX   97:95
+`define JRT_CTL_BLAS         139:98
+`define JRT_CTL_SEQ          147:140
+
+// Commit's next step for a ray
+`define JRT_STEP_W           2
+`define JRT_STEP_NEXT        2'd0
+`define JRT_STEP_POP         2'd1
+`define JRT_STEP_WAIT        2'd2
+
 `endif
