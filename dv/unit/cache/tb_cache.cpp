@@ -1,0 +1,1481 @@
+// Node cache and AXI master testbench
+#include <verilated.h>
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vtb_cache.h"
+
+namespace {
+
+constexpr int kContexts = 16;
+constexpr int kSlots = 256;
+constexpr int kMshrs = 32;
+constexpr int kFillIds = 8;
+constexpr int kLatency = 6;
+constexpr int kCapW = 6;
+
+constexpr int kHit = 0;
+constexpr int kChained = 1;
+constexpr int kWait = 2;
+constexpr int kRetry = 3;
+
+constexpr int kDisabled = 0;
+constexpr int kRunning = 1;
+constexpr int kResetting = 3;
+
+constexpr int kOkay = 0;
+constexpr int kSlvErr = 2;
+constexpr int kDecErr = 3;
+
+constexpr uint64_t kSpillBase = 0x400000000000ull;
+
+using Line = std::array<uint32_t, 16>;
+
+uint32_t g_seed = 1;
+
+uint64_t mix64(uint64_t x) {
+  x += 0x9e3779b97f4a7c15ull;
+  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ull;
+  x = (x ^ (x >> 27)) * 0x94d049bb133111ebull;
+  return x ^ (x >> 31);
+}
+
+// Node memory as the system MMU would show it: the same address reads
+// differently in every context
+Line node_line(int ctx, uint64_t addr) {
+  Line line;
+  for (int i = 0; i < 16; i++) {
+    line[i] = uint32_t(mix64((uint64_t(ctx) << 56) ^ (addr << 4) ^ uint64_t(i)));
+  }
+  return line;
+}
+
+uint64_t key(int ctx, uint64_t addr) { return (uint64_t(ctx) << 48) | addr; }
+
+enum class RayState { Free, Ready, Pipe, Chained, Waiting };
+
+struct Ray {
+  int ctx = 0;
+  RayState state = RayState::Free;
+  uint64_t addr = 0;
+  bool leaf = false;
+  bool reissue = false;
+  int remaining = 0;
+  int64_t issued = 0;
+  int64_t ready_at = 0;
+  int waits = 0;
+};
+
+struct Read {
+  int id;
+  int ctx;
+  uint64_t addr;
+  int64_t ready_at;
+  int beats = 0;
+  int resp[2] = {kOkay, kOkay};
+};
+
+struct Write {
+  int id;
+  int ctx;
+  uint64_t addr;
+  Line data;
+  int64_t ready_at;
+  int resp = kOkay;
+  bool done = false;
+};
+
+struct ErrorReport {
+  int ctx;
+  int kind;
+  uint64_t addr;
+};
+
+struct SlaveConfig {
+  int latency_min = 1;
+  int latency_max = 24;
+  int ar_ready = 80;
+  int aw_ready = 80;
+  int w_ready = 80;
+  int r_valid = 90;
+  int b_valid = 80;
+  int error_rate = 0;  // per thousand reads
+  int write_error_rate = 0;
+  int hold_reads = 0;      // hold every read until this many are outstanding
+  int hold_timeout = 400;  // or until this many cycles passed
+  bool first_beats_first = false;
+  std::function<int(int, uint64_t)> error_for;  // forced error response for a node read
+};
+
+struct Pending {
+  int slot;
+  int64_t due;
+};
+
+class Bench {
+ public:
+  Vtb_cache *top;
+  std::mt19937_64 rng;
+  int64_t cycle = 0;
+  std::vector<std::string> failures;
+  int checks = 0;
+
+  // Context configuration
+  int mask[kContexts];
+  int cap[kContexts];
+  int state[kContexts];
+
+  // Rays
+  Ray rays[kSlots];
+  std::deque<Pending> expect[2];
+  std::vector<int> aborts;
+
+  // Slave
+  SlaveConfig slave;
+  std::vector<Read> reads;
+  std::deque<Write> writes;  // in address order
+  std::deque<std::pair<int, uint64_t>> aw_queue;
+  std::deque<std::pair<int, uint64_t>> aw_ctx_addr;
+  std::vector<std::array<uint32_t, 8>> w_beats;
+  int outstanding[kContexts];
+  int64_t hold_since = -1;
+  bool release_all = false;
+  std::map<uint64_t, int64_t> last_ok_fill;
+  std::map<uint64_t, int64_t> last_err_fill;
+  std::deque<ErrorReport> expect_rerr;
+  std::deque<ErrorReport> expect_werr;
+  int ar_count[kContexts];
+  std::set<uint64_t> must_miss;
+
+  // Events that can free an MSHR or change a context's resources, for the
+  // miss-wait check: a reissue of a chained ray, an abort, a MEM_ERROR
+  int last_state[kContexts] = {};
+  int last_mask[kContexts];
+  int last_cap[kContexts];
+  int64_t last_release = -1;
+  int settle_count = 0;
+  int config_count = 0;
+  int wait_runs[kContexts] = {};
+  bool last_replay_wait = false;
+  int last_replay_ctx = -1;
+  int prev_held[kContexts];
+
+  // Stack side
+  bool stack_traffic = false;
+  std::vector<int> stack_ctx;
+  bool wr_active = false;
+  int wr_slot = 0, wr_ctx = 0;
+  uint64_t wr_addr = 0;
+  Line wr_data{};
+  bool frd_active = false;
+  int frd_id = 0, frd_ctx = 0;
+  uint64_t frd_addr = 0;
+  bool fill_busy[kFillIds] = {};
+  int fill_ctx[kFillIds] = {};
+  uint64_t fill_addr[kFillIds] = {};
+  std::map<uint64_t, Line> spill_mem;
+  std::map<uint64_t, int> spill_inflight;
+  std::set<uint64_t> spill_poisoned;
+  std::deque<int> wr_order[32];
+  std::deque<std::pair<int, bool>> expect_wresp;
+  std::map<int, int> fill_resp_expected;  // fill id -> resp
+  int stack_writes_done = 0;
+  int stack_fills_done = 0;
+
+  // Scheduling knobs
+  int issue_rate = 70;
+  int replay_ready_rate = 90;
+  bool allow_issue = true;
+  std::function<void(Bench &)> before_cycle;
+
+  // Statistics
+  int hits = 0, chained = 0, waited = 0, retried = 0, mem_errors = 0, finished = 0;
+  int sweep_ctx = -1;
+  bool sweep_request = false;
+
+  explicit Bench(VerilatedContext *context, uint64_t seed) : top(new Vtb_cache(context)), rng(seed) {
+    for (int c = 0; c < kContexts; c++) {
+      mask[c] = 0xff;
+      cap[c] = 2;
+      state[c] = kDisabled;
+      outstanding[c] = 0;
+      ar_count[c] = 0;
+      prev_held[c] = 0;
+      last_mask[c] = -1;
+      last_cap[c] = -1;
+    }
+    reset();
+  }
+
+  ~Bench() {
+    top->final();
+    delete top;
+  }
+
+  int rand_int(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
+  bool chance(int percent) { return rand_int(0, 99) < percent; }
+
+  void fail(const std::string &what) {
+    if (failures.size() < 12) {
+      char text[64];
+      std::snprintf(text, sizeof text, "cycle %lld: ", (long long)cycle);
+      failures.push_back(text + what);
+    }
+  }
+
+  void check(bool ok, const std::string &what) {
+    checks++;
+    if (!ok) fail(what);
+  }
+
+  // Global reset, also of the slave, as the system resets the interconnect with the block
+  void reset() {
+    top->rst_n = 0;
+    idle_inputs();
+    for (int i = 0; i < 5; i++) {
+      top->clk = 0;
+      top->eval();
+      top->clk = 1;
+      top->eval();
+      cycle++;
+    }
+    top->clk = 0;
+    top->eval();
+    top->rst_n = 1;
+    reads.clear();
+    writes.clear();
+    aw_queue.clear();
+    aw_ctx_addr.clear();
+    w_beats.clear();
+    for (int c = 0; c < kContexts; c++) outstanding[c] = 0;
+    for (auto &r : rays) r = Ray();
+    expect[0].clear();
+    expect[1].clear();
+    expect_rerr.clear();
+    expect_werr.clear();
+    expect_wresp.clear();
+    for (auto &q : wr_order) q.clear();
+    wr_active = false;
+    frd_active = false;
+    for (int i = 0; i < kFillIds; i++) fill_busy[i] = false;
+    spill_inflight.clear();
+    fill_resp_expected.clear();
+    aborts.clear();
+    hold_since = -1;
+    release_all = false;
+  }
+
+  void idle_inputs() {
+    top->s_box_valid = 0;
+    top->s_leaf_valid = 0;
+    top->s_abort_valid = 0;
+    top->s_sweep_valid = 0;
+    top->s_frd_valid = 0;
+    top->s_wr_valid = 0;
+    top->m_replay_ready = 0;
+    top->m_fail_ready = 0;
+    top->m_axi_arready = 0;
+    top->m_axi_awready = 0;
+    top->m_axi_wready = 0;
+    top->m_axi_rvalid = 0;
+    top->m_axi_bvalid = 0;
+    apply_config();
+  }
+
+  void apply_config() {
+    uint64_t masks[2] = {0, 0};
+    uint64_t caps[2] = {0, 0};
+    uint64_t states = 0;
+    for (int c = 0; c < kContexts; c++) {
+      masks[c / 8] |= uint64_t(mask[c] & 0xff) << (8 * (c % 8));
+      int bit = c * kCapW;
+      uint64_t v = uint64_t(cap[c] & 63);
+      caps[bit / 64] |= v << (bit % 64);
+      if (bit % 64 > 64 - kCapW) caps[bit / 64 + 1] |= v >> (64 - bit % 64);
+      states |= uint64_t(state[c] & 7) << (3 * c);
+    }
+    top->s_ctx_way_mask[0] = uint32_t(masks[0]);
+    top->s_ctx_way_mask[1] = uint32_t(masks[0] >> 32);
+    top->s_ctx_way_mask[2] = uint32_t(masks[1]);
+    top->s_ctx_way_mask[3] = uint32_t(masks[1] >> 32);
+    top->s_ctx_cap[0] = uint32_t(caps[0]);
+    top->s_ctx_cap[1] = uint32_t(caps[0] >> 32);
+    top->s_ctx_cap[2] = uint32_t(caps[1]);
+    top->s_ctx_state = states;
+  }
+
+  int held(int c) {
+    int bit = c * kCapW;
+    uint64_t lo = uint64_t(top->m_ctx_held[bit / 32]);
+    if (bit / 32 + 1 < 3) lo |= uint64_t(top->m_ctx_held[bit / 32 + 1]) << 32;
+    return int((lo >> (bit % 32)) & 63);
+  }
+
+  // Rays
+  int alive(int ctx) {
+    int n = 0;
+    for (auto &r : rays)
+      if (r.state != RayState::Free && r.ctx == ctx) n++;
+    return n;
+  }
+
+  int alive_all() {
+    int n = 0;
+    for (auto &r : rays)
+      if (r.state != RayState::Free) n++;
+    return n;
+  }
+
+  void start_ray(int slot, int ctx, uint64_t addr, bool leaf, int lookups, int64_t at) {
+    Ray &r = rays[slot];
+    r = Ray();
+    r.ctx = ctx;
+    r.state = RayState::Ready;
+    r.addr = addr;
+    r.leaf = leaf;
+    r.remaining = lookups;
+    r.ready_at = at;
+  }
+
+  std::function<uint64_t(Bench &, int)> next_addr = [](Bench &b, int ctx) {
+    return 0x10000000ull + uint64_t(b.rand_int(0, 255)) * 64 + uint64_t(ctx & 1) * 0;
+  };
+
+  void drive_lookups() {
+    top->s_box_valid = 0;
+    top->s_leaf_valid = 0;
+    top->s_abort_valid = 0;
+
+    // Rays of a context that is being reset are dropped at their next pick
+    for (int s = 0; s < kSlots; s++) {
+      Ray &r = rays[s];
+      if (r.state == RayState::Ready && state[r.ctx] != kRunning && r.ready_at <= cycle) {
+        if (r.reissue) settle_count++;
+        top->s_abort_valid = 1;
+        top->s_abort_slot = s;
+        r.state = RayState::Free;
+        finished++;
+        break;
+      }
+    }
+    if (!allow_issue) return;
+    for (int port = 0; port < 2; port++) {
+      if (!chance(issue_rate)) continue;
+      int start = rand_int(0, kSlots - 1);
+      for (int k = 0; k < kSlots; k++) {
+        int s = (start + k) % kSlots;
+        Ray &r = rays[s];
+        if (r.state != RayState::Ready || r.leaf != (port == 1) || r.ready_at > cycle ||
+            state[r.ctx] != kRunning)
+          continue;
+        issue(s, port);
+        break;
+      }
+    }
+  }
+
+  void issue(int s, int port) {
+    Ray &r = rays[s];
+    if (port == 0) {
+      top->s_box_valid = 1;
+      top->s_box_slot = s;
+      top->s_box_ctx = r.ctx;
+      top->s_box_addr = r.addr;
+      top->s_box_reissue = r.reissue;
+    } else {
+      top->s_leaf_valid = 1;
+      top->s_leaf_slot = s;
+      top->s_leaf_ctx = r.ctx;
+      top->s_leaf_addr = r.addr;
+      top->s_leaf_reissue = r.reissue;
+    }
+    if (r.reissue) settle_count++;
+    r.state = RayState::Pipe;
+    r.issued = cycle;
+    expect[port].push_back({s, cycle + kLatency});
+  }
+
+  void take_result(int port) {
+    bool valid = port ? top->m_leaf_valid : top->m_box_valid;
+    if (!valid) {
+      if (!expect[port].empty() && expect[port].front().due <= cycle)
+        fail(std::string(port ? "leaf" : "box") + " result missing");
+      return;
+    }
+    int slot = port ? top->m_leaf_slot : top->m_box_slot;
+    int outcome = port ? top->m_leaf_outcome : top->m_box_outcome;
+    if (expect[port].empty()) {
+      fail("unexpected result");
+      return;
+    }
+    Pending p = expect[port].front();
+    expect[port].pop_front();
+    check(p.slot == slot && p.due == cycle, "result slot " + std::to_string(slot) + " expected slot " +
+                                                std::to_string(p.slot) + " at fixed latency");
+    Ray &r = rays[p.slot];
+    if (r.state != RayState::Pipe) {
+      fail("result for a ray not in the pipeline");
+      return;
+    }
+    if (r.reissue) {
+      check(outcome == kHit, "reissued chained ray of slot " + std::to_string(p.slot) +
+                                 " did not hit its pinned line (outcome " + std::to_string(outcome) + ")");
+    }
+    r.reissue = false;
+    if (outcome == kHit) {
+      hits++;
+      Line want = node_line(r.ctx, r.addr);
+      bool same = true;
+      for (int i = 0; i < 16; i++) {
+        uint32_t got = port ? top->m_leaf_data[i] : top->m_box_data[i];
+        if (got != want[i]) same = false;
+      }
+      char text[160];
+      std::snprintf(text, sizeof text, "hit data of context %d address %llx, slot %d", r.ctx,
+                    (unsigned long long)r.addr, p.slot);
+      check(same, text);
+      check(must_miss.count(key(r.ctx, r.addr)) == 0,
+            std::string("line survived its context's sweep: ") + text);
+      if (--r.remaining <= 0) {
+        r.state = RayState::Free;
+        finished++;
+      } else {
+        r.state = RayState::Ready;
+        r.addr = next_addr(*this, r.ctx);
+        r.leaf = chance(40);
+        r.ready_at = cycle + rand_int(1, 6);
+      }
+    } else if (outcome == kChained) {
+      chained++;
+      r.state = RayState::Chained;
+    } else if (outcome == kWait) {
+      waited++;
+      r.state = RayState::Waiting;
+      r.waits++;
+    } else {
+      retried++;
+      r.state = RayState::Ready;
+      r.ready_at = cycle + rand_int(1, 4);
+    }
+  }
+
+  void take_replay() {
+    if (!(top->m_replay_valid && top->m_replay_ready)) return;
+    int s = top->m_replay_slot;
+    Ray &r = rays[s];
+    bool was_chained = top->m_replay_chained;
+    char text[200];
+    std::snprintf(text, sizeof text, "replay of slot %d (context %d, chained %d, state %d)", s,
+                  int(top->m_replay_ctx), int(was_chained), int(r.state));
+    if (was_chained) {
+      check(r.state == RayState::Chained, std::string(text) + " not chained");
+      auto it = last_ok_fill.find(key(r.ctx, r.addr));
+      check(it != last_ok_fill.end() && it->second >= r.issued,
+            std::string(text) + " before its line was read");
+    } else {
+      check(r.state == RayState::Waiting, std::string(text) + " not waiting");
+      // Each run of miss-wait replays of one context comes from one wake-up,
+      // and every wake-up needs an event that can free an MSHR or change the
+      // context, so a waiting ray never loops
+      if (!(last_replay_wait && last_replay_ctx == r.ctx)) wait_runs[r.ctx]++;
+      check(wait_runs[r.ctx] <= settle_count + config_count + 2,
+            std::string(text) + " released with no MSHR able to have been freed");
+    }
+    last_replay_wait = !was_chained;
+    last_replay_ctx = r.ctx;
+    check(int(top->m_replay_ctx) == r.ctx, std::string(text) + " wrong context");
+    check(bool(top->m_replay_leaf) == r.leaf, std::string(text) + " wrong pipeline");
+    r.state = RayState::Ready;
+    r.reissue = was_chained;
+    r.ready_at = cycle + rand_int(1, 8);
+  }
+
+  void take_fail() {
+    if (!(top->m_fail_valid && top->m_fail_ready)) return;
+    int s = top->m_fail_slot;
+    Ray &r = rays[s];
+    check(r.state == RayState::Chained, "MEM_ERROR for a ray that is not chained, slot " + std::to_string(s));
+    check(int(top->m_fail_ctx) == r.ctx, "MEM_ERROR with the wrong context");
+    auto it = last_err_fill.find(key(r.ctx, r.addr));
+    check(it != last_err_fill.end() && it->second >= r.issued, "MEM_ERROR without a failed read of its line");
+    mem_errors++;
+    settle_count++;
+    r.state = RayState::Free;
+    finished++;
+  }
+
+  // AXI slave
+  void drive_slave() {
+    top->m_axi_arready = chance(slave.ar_ready);
+    top->m_axi_awready = chance(slave.aw_ready);
+    top->m_axi_wready = chance(slave.w_ready);
+
+    // Read data, beats of different IDs interleaved
+    top->m_axi_rvalid = 0;
+    if (slave.hold_reads > 0 && !release_all) {
+      if (hold_since < 0 && !reads.empty()) hold_since = cycle;
+      if (int(reads.size()) >= slave.hold_reads ||
+          (hold_since >= 0 && cycle - hold_since > slave.hold_timeout))
+        release_all = true;
+    }
+    if ((slave.hold_reads == 0 || release_all) && chance(slave.r_valid)) {
+      std::vector<int> ready;
+      bool any_first = false;
+      for (int i = 0; i < int(reads.size()); i++) {
+        if (reads[i].ready_at <= cycle || release_all) {
+          ready.push_back(i);
+          if (reads[i].beats == 0) any_first = true;
+        }
+      }
+      if (slave.first_beats_first && any_first) {
+        std::vector<int> firsts;
+        for (int i : ready)
+          if (reads[i].beats == 0) firsts.push_back(i);
+        ready = firsts;
+      }
+      if (!ready.empty()) {
+        Read &rd = reads[ready[rand_int(0, int(ready.size()) - 1)]];
+        Line line = line_for_read(rd);
+        top->m_axi_rvalid = 1;
+        top->m_axi_rid = rd.id;
+        top->m_axi_rlast = rd.beats == 1;
+        top->m_axi_rresp = rd.resp[rd.beats];
+        for (int i = 0; i < 8; i++) top->m_axi_rdata[i] = line[rd.beats * 8 + i];
+      }
+    }
+
+    // Write responses, oldest first within an ID
+    top->m_axi_bvalid = 0;
+    if (chance(slave.b_valid)) {
+      std::vector<int> ready;
+      std::set<int> seen;
+      for (int i = 0; i < int(writes.size()); i++) {
+        if (seen.count(writes[i].id)) continue;
+        seen.insert(writes[i].id);
+        if (writes[i].done && writes[i].ready_at <= cycle) ready.push_back(i);
+      }
+      if (!ready.empty()) {
+        Write &w = writes[ready[rand_int(0, int(ready.size()) - 1)]];
+        top->m_axi_bvalid = 1;
+        top->m_axi_bid = w.id;
+        top->m_axi_bresp = w.resp;
+      }
+    }
+  }
+
+  Line line_for_read(const Read &rd) {
+    if (rd.id >= kMshrs) {
+      auto it = spill_mem.find(key(rd.ctx, rd.addr));
+      if (it != spill_mem.end()) return it->second;
+      return node_line(rd.ctx, rd.addr);
+    }
+    return node_line(rd.ctx, rd.addr);
+  }
+
+  void sample_slave() {
+    // Read address
+    if (top->m_axi_arvalid && top->m_axi_arready) {
+      int id = top->m_axi_arid;
+      int ctx = top->m_axi_aruser;
+      uint64_t addr = top->m_axi_araddr;
+      check(top->m_axi_arlen == 1 && top->m_axi_arsize == 5 && top->m_axi_arburst == 1 &&
+                top->m_axi_arcache == 3 && top->m_axi_arprot == 2 && top->m_axi_arlock == 0 &&
+                top->m_axi_arqos == 0 && (addr & 63) == 0,
+            "read address attributes");
+      check(id < kMshrs + kFillIds, "read ID out of range");
+      for (auto &r : reads) check(r.id != id, "second read on ID " + std::to_string(id));
+      if (id < kMshrs) {
+        bool owner = false;
+        for (auto &r : rays)
+          if (r.state != RayState::Free && r.ctx == ctx && r.addr == addr &&
+              (r.state == RayState::Chained || r.state == RayState::Pipe))
+            owner = true;
+        check(owner, "node read for a line that no chained ray of context " + std::to_string(ctx) + " wants");
+        for (auto &r : reads)
+          check(!(r.id < kMshrs && r.ctx == ctx && r.addr == addr), "two reads of one line in one context");
+        ar_count[ctx]++;
+        must_miss.erase(key(ctx, addr));
+      } else {
+        int f = id - kMshrs;
+        check(fill_busy[f] && fill_ctx[f] == ctx && fill_addr[f] == addr, "stack fill read does not match its request");
+      }
+      Read rd;
+      rd.id = id;
+      rd.ctx = ctx;
+      rd.addr = addr;
+      rd.ready_at = cycle + rand_int(slave.latency_min, slave.latency_max);
+      int forced = (id < kMshrs && slave.error_for) ? slave.error_for(ctx, addr) : -1;
+      if (forced > 0) {
+        rd.resp[rand_int(0, 1)] = forced;
+      } else if (forced < 0 && rand_int(0, 999) < slave.error_rate) {
+        rd.resp[rand_int(0, 1)] = chance(50) ? kSlvErr : kDecErr;
+        if (chance(30)) rd.resp[0] = rd.resp[1] = kSlvErr;
+      }
+      reads.push_back(rd);
+      outstanding[ctx]++;
+      check(outstanding[ctx] <= cap[ctx], "context " + std::to_string(ctx) + " above its cap of outstanding transactions");
+    }
+
+    // Read data
+    if (top->m_axi_rvalid) {
+      check(top->m_axi_rready, "RREADY low outside reset");
+      for (int i = 0; i < int(reads.size()); i++) {
+        Read &rd = reads[i];
+        if (rd.id != int(top->m_axi_rid)) continue;
+        rd.beats++;
+        if (rd.beats == 2) {
+          bool error = (rd.resp[0] | rd.resp[1]) & 2;
+          if (error) {
+            bool dec = rd.resp[0] == kDecErr || rd.resp[1] == kDecErr;
+            expect_rerr.push_back({rd.ctx, dec ? 2 : 1, rd.addr});
+          }
+          if (rd.id < kMshrs) {
+            (error ? last_err_fill : last_ok_fill)[key(rd.ctx, rd.addr)] = cycle;
+          } else {
+            fill_resp_expected[rd.id - kMshrs] = error ? 1 : 0;
+          }
+          outstanding[rd.ctx]--;
+          reads.erase(reads.begin() + i);
+        }
+        break;
+      }
+    }
+
+    // Write address and data, paired in order
+    if (top->m_axi_awvalid && top->m_axi_awready) {
+      uint64_t addr = top->m_axi_awaddr;
+      int ctx = top->m_axi_awuser;
+      check(top->m_axi_awlen == 1 && top->m_axi_awsize == 5 && top->m_axi_awburst == 1 &&
+                top->m_axi_awcache == 3 && top->m_axi_awprot == 2 && (addr & 63) == 0,
+            "write address attributes");
+      aw_ctx_addr.push_back({ctx, addr});
+      aw_queue.push_back({int(top->m_axi_awid), addr});
+      outstanding[ctx]++;
+      check(outstanding[ctx] <= cap[ctx], "context " + std::to_string(ctx) + " above its cap with a write");
+    }
+    if (top->m_axi_wvalid && top->m_axi_wready) {
+      std::array<uint32_t, 8> beat;
+      for (int i = 0; i < 8; i++) beat[i] = top->m_axi_wdata[i];
+      check(bool(top->m_axi_wlast) == (w_beats.size() % 2 == 1), "WLAST on the wrong beat");
+      check(top->m_axi_wstrb == 0xffffffffu, "WSTRB not all ones");
+      w_beats.push_back(beat);
+    }
+    while (!aw_queue.empty() && w_beats.size() >= 2) {
+      Write w;
+      w.id = aw_queue.front().first;
+      w.ctx = aw_ctx_addr.front().first;
+      w.addr = aw_ctx_addr.front().second;
+      for (int i = 0; i < 8; i++) {
+        w.data[i] = w_beats[0][i];
+        w.data[8 + i] = w_beats[1][i];
+      }
+      w_beats.erase(w_beats.begin(), w_beats.begin() + 2);
+      aw_queue.pop_front();
+      aw_ctx_addr.pop_front();
+      w.ready_at = cycle + rand_int(slave.latency_min, slave.latency_max);
+      w.done = true;
+      if (rand_int(0, 999) < slave.write_error_rate) w.resp = chance(50) ? kSlvErr : kDecErr;
+      spill_mem[key(w.ctx, w.addr)] = w.data;
+      writes.push_back(w);
+    }
+
+    // Write response
+    if (top->m_axi_bvalid) {
+      check(top->m_axi_bready, "BREADY low outside reset");
+      for (auto it = writes.begin(); it != writes.end(); ++it) {
+        if (it->id != int(top->m_axi_bid)) continue;
+        if (it->resp & 2) {
+          expect_werr.push_back({it->ctx, it->resp == kDecErr ? 2 : 1, it->addr});
+          spill_poisoned.insert(key(it->ctx, it->addr));
+        }
+        if (wr_order[it->id].empty()) {
+          fail("write response with nothing outstanding on its ID");
+        } else {
+          expect_wresp.push_back({wr_order[it->id].front(), bool(it->resp & 2)});
+          wr_order[it->id].pop_front();
+        }
+        spill_inflight[key(it->ctx, it->addr)]--;
+        outstanding[it->ctx]--;
+        writes.erase(it);
+        break;
+      }
+    }
+  }
+
+  // Stack side of the AXI master
+  void drive_stack() {
+    if (!stack_traffic || stack_ctx.empty()) {
+      top->s_wr_valid = 0;
+      top->s_frd_valid = 0;
+      return;
+    }
+    if (!wr_active && chance(10)) {
+      wr_ctx = stack_ctx[rand_int(0, int(stack_ctx.size()) - 1)];
+      if (state[wr_ctx] == kRunning) {
+        wr_slot = rand_int(0, 63);
+        wr_addr = kSpillBase + uint64_t(wr_ctx) * 0x100000 + uint64_t(wr_slot) * 0x800 + uint64_t(rand_int(0, 3)) * 64;
+        bool busy = false;
+        for (int f = 0; f < kFillIds; f++)
+          if (fill_busy[f] && fill_ctx[f] == wr_ctx && fill_addr[f] == wr_addr) busy = true;
+        if (!busy) {
+          for (auto &w : wr_data) w = uint32_t(rng());
+          wr_active = true;
+        }
+      }
+    }
+    if (!frd_active && chance(8)) {
+      int f = rand_int(0, kFillIds - 1);
+      int ctx = stack_ctx[rand_int(0, int(stack_ctx.size()) - 1)];
+      if (!fill_busy[f] && state[ctx] == kRunning) {
+        // Only blocks whose writes have all responded, as the stack guarantees
+        std::vector<uint64_t> candidates;
+        for (auto &kv : spill_mem) {
+          if (int(kv.first >> 48) != ctx) continue;
+          if (spill_poisoned.count(kv.first) || spill_inflight[kv.first] > 0) continue;
+          if (wr_active && key(wr_ctx, wr_addr) == kv.first) continue;
+          candidates.push_back(kv.first);
+        }
+        if (!candidates.empty()) {
+          uint64_t k = candidates[rand_int(0, int(candidates.size()) - 1)];
+          frd_active = true;
+          frd_id = f;
+          frd_ctx = ctx;
+          frd_addr = k & ((1ull << 48) - 1);
+        }
+      }
+    }
+    top->s_wr_valid = wr_active;
+    top->s_wr_slot = wr_slot;
+    top->s_wr_ctx = wr_ctx;
+    top->s_wr_addr = wr_addr;
+    for (int i = 0; i < 16; i++) top->s_wr_data[i] = wr_data[i];
+    top->s_frd_valid = frd_active;
+    top->s_frd_id = frd_id;
+    top->s_frd_ctx = frd_ctx;
+    top->s_frd_addr = frd_addr;
+  }
+
+  void sample_stack() {
+    if (top->s_wr_valid && top->s_wr_ready) {
+      wr_order[wr_slot % 32].push_back(wr_slot);
+      spill_inflight[key(wr_ctx, wr_addr)]++;
+      wr_active = false;
+    }
+    if (top->s_frd_valid && top->s_frd_ready) {
+      fill_busy[frd_id] = true;
+      fill_ctx[frd_id] = frd_ctx;
+      fill_addr[frd_id] = frd_addr;
+      frd_active = false;
+    }
+    if (top->m_wresp_valid) {
+      if (expect_wresp.empty()) {
+        fail("unexpected write response");
+      } else {
+        auto e = expect_wresp.front();
+        expect_wresp.pop_front();
+        check(int(top->m_wresp_slot) == e.first && bool(top->m_wresp_error) == e.second,
+              "write response slot " + std::to_string(top->m_wresp_slot) + " expected " + std::to_string(e.first));
+        stack_writes_done++;
+      }
+    }
+    if (top->m_sfill_valid) {
+      int f = top->m_sfill_id;
+      check(fill_busy[f], "fill response for an idle tracker");
+      auto it = fill_resp_expected.find(f);
+      bool error = it != fill_resp_expected.end() && it->second;
+      check(bool(top->m_sfill_error) == error, "fill response error flag");
+      if (!error) {
+        Line want = spill_mem[key(fill_ctx[f], fill_addr[f])];
+        bool same = true;
+        for (int i = 0; i < 16; i++)
+          if (top->m_sfill_data[i] != want[i]) same = false;
+        check(same, "stack fill data");
+      }
+      fill_resp_expected.erase(f);
+      fill_busy[f] = false;
+      stack_fills_done++;
+    }
+  }
+
+  void sample_errors() {
+    if (top->m_err_valid & 1) {
+      if (expect_rerr.empty()) {
+        fail("unexpected read error report");
+      } else {
+        ErrorReport e = expect_rerr.front();
+        expect_rerr.pop_front();
+        uint64_t addr = (uint64_t(top->m_err_addr[1] & 0xffff) << 32) | top->m_err_addr[0];
+        check(int(top->m_err_ctx & 15) == e.ctx && int(top->m_err_kind & 3) == e.kind && addr == e.addr &&
+                  !(top->m_err_write & 1),
+              "read error report");
+      }
+    }
+    if (top->m_err_valid & 2) {
+      if (expect_werr.empty()) {
+        fail("unexpected write error report");
+      } else {
+        ErrorReport e = expect_werr.front();
+        expect_werr.pop_front();
+        uint64_t addr = (uint64_t(top->m_err_addr[1]) >> 16) | (uint64_t(top->m_err_addr[2]) << 16);
+        check(int((top->m_err_ctx >> 4) & 15) == e.ctx && int((top->m_err_kind >> 2) & 3) == e.kind &&
+                  (addr & ((1ull << 48) - 1)) == e.addr && (top->m_err_write & 2),
+              "write error report");
+      }
+    }
+  }
+
+  void sample_status() {
+    for (int c = 0; c < kContexts; c++) {
+      if (mask[c] != last_mask[c] || cap[c] != last_cap[c] || state[c] != last_state[c]) config_count++;
+      last_state[c] = state[c];
+      last_mask[c] = mask[c];
+      last_cap[c] = cap[c];
+    }
+    bool released = false;
+    for (int c = 0; c < kContexts; c++) {
+      int h = held(c);
+      check(h <= cap[c] || cap[c] == 0, "context " + std::to_string(c) + " holds " + std::to_string(h) +
+                                            " MSHRs above its cap");
+      if (h < prev_held[c]) released = true;
+      prev_held[c] = h;
+    }
+    if (released) last_release = cycle;
+  }
+
+  void step() {
+    if (before_cycle) before_cycle(*this);
+    apply_config();
+    drive_lookups();
+    drive_slave();
+    drive_stack();
+    top->m_replay_ready = chance(replay_ready_rate);
+    top->m_fail_ready = chance(replay_ready_rate);
+    top->s_sweep_valid = sweep_request;
+    top->s_sweep_ctx = sweep_ctx < 0 ? 0 : sweep_ctx;
+    sweep_request = false;
+    top->clk = 0;
+    top->eval();
+
+    take_result(0);
+    take_result(1);
+    take_replay();
+    take_fail();
+    sample_slave();
+    sample_stack();
+    sample_errors();
+    sample_status();
+
+    top->clk = 1;
+    top->eval();
+    cycle++;
+    top->clk = 0;
+    top->eval();
+  }
+
+  bool quiet() {
+    if (alive_all() != 0 || !reads.empty() || !writes.empty() || wr_active || frd_active) return false;
+    for (int f = 0; f < kFillIds; f++)
+      if (fill_busy[f]) return false;
+    return true;
+  }
+
+  // Run until every ray has finished and the memory side is idle
+  bool drain(int64_t limit) {
+    int64_t end = cycle + limit;
+    bool old = stack_traffic;
+    stack_traffic = false;
+    while (cycle < end) {
+      step();
+      if (quiet()) {
+        for (int i = 0; i < 20; i++) step();
+        stack_traffic = old;
+        return true;
+      }
+    }
+    stack_traffic = old;
+    fail("watchdog: " + std::to_string(alive_all()) + " rays and " + std::to_string(reads.size()) +
+         " reads still outstanding");
+    return false;
+  }
+
+  void check_idle() {
+    check(top->m_free_mshrs == kMshrs, "free MSHRs " + std::to_string(top->m_free_mshrs) + " after the drain");
+    for (int c = 0; c < kContexts; c++) {
+      check(held(c) == 0, "context " + std::to_string(c) + " still holds MSHRs");
+    }
+    check(expect_rerr.empty() && expect_werr.empty(), "error reports missing");
+    check(expect_wresp.empty(), "write responses missing");
+  }
+};
+
+// Test registry
+struct Result {
+  int passed = 0;
+  int failed = 0;
+};
+
+Result g_result;
+
+void report(const std::string &name, Bench &b, const std::string &detail) {
+  if (b.failures.empty()) {
+    g_result.passed++;
+    std::printf("  pass %s: %s (%d checks)\n", name.c_str(), detail.c_str(), b.checks);
+  } else {
+    g_result.failed++;
+    std::printf("  FAIL %s (seed %u): %s\n", name.c_str(), g_seed, detail.c_str());
+    for (auto &f : b.failures) std::printf("    %s\n", f.c_str());
+  }
+}
+
+uint64_t set_addr(int set, int tag) { return 0x20000000ull + uint64_t(tag) * 4096 + uint64_t(set) * 64; }
+
+// Random traffic from several contexts with their own masks and caps
+void test_random(VerilatedContext *context, const std::string &name, uint64_t seed, int cycles, bool errors,
+                 bool stack) {
+  Bench b(context, seed);
+  const int ctxs[5] = {0, 3, 5, 9, 14};
+  const int masks[5] = {0x0f, 0x30, 0xc0, 0x3c, 0x81};
+  const int caps[5] = {8, 6, 6, 6, 6};
+  int ws[kContexts];
+  for (int i = 0; i < 5; i++) {
+    b.mask[ctxs[i]] = masks[i];
+    b.cap[ctxs[i]] = caps[i];
+    b.state[ctxs[i]] = kRunning;
+    ws[ctxs[i]] = 40 + 60 * i;
+  }
+  b.slave.error_rate = errors ? 25 : 0;
+  b.slave.write_error_rate = errors ? 20 : 0;
+  b.stack_traffic = stack;
+  b.stack_ctx = {0, 3, 9};
+  b.next_addr = [ws](Bench &bench, int ctx) {
+    // Equal addresses in different contexts on purpose
+    return set_addr(bench.rand_int(0, 63), bench.rand_int(0, ws[ctx] / 16));
+  };
+  int64_t end = b.cycle + cycles;
+  int started = 0;
+  while (b.cycle < end) {
+    for (int s = 0; s < 96; s++) {
+      if (b.rays[s].state == RayState::Free && b.chance(20)) {
+        int c = ctxs[b.rand_int(0, 4)];
+        b.start_ray(s, c, b.next_addr(b, c), b.chance(40), b.rand_int(1, 12), b.cycle + 1);
+        started++;
+      }
+    }
+    b.step();
+  }
+  b.drain(20000);
+  b.check_idle();
+  char text[200];
+  std::snprintf(text, sizeof text, "%d rays, %d hits, %d chained, %d waits, %d retries, %d MEM_ERROR, %d spills, %d fills",
+                started, b.hits, b.chained, b.waited, b.retried, b.mem_errors, b.stack_writes_done,
+                b.stack_fills_done);
+  report(name, b, text);
+}
+
+// DR01: back-to-back misses to one line, from one port and from both
+void test_dr01_same_line(VerilatedContext *context) {
+  Bench b(context, 101);
+  b.state[0] = kRunning;
+  b.cap[0] = 8;
+  b.slave.latency_min = b.slave.latency_max = 30;
+  b.slave.ar_ready = 100;
+  b.allow_issue = false;
+  uint64_t line = set_addr(7, 3);
+  int slot = 0;
+  // Pattern per cycle: box only, both ports, leaf only
+  for (int round = 0; round < 3; round++) {
+    uint64_t addr = line + uint64_t(round) * 4096 * 4;
+    for (int t = 0; t < 6; t++) {
+      b.drive_lookups();
+      if (round != 2) {
+        b.start_ray(slot, 0, addr, false, 1, b.cycle);
+        b.issue(slot++, 0);
+      }
+      if (round != 0) {
+        b.start_ray(slot, 0, addr, true, 1, b.cycle);
+        b.issue(slot++, 1);
+      }
+      b.apply_config();
+      b.drive_slave();
+      b.top->m_replay_ready = 1;
+      b.top->m_fail_ready = 1;
+      b.top->clk = 0;
+      b.top->eval();
+      b.take_result(0);
+      b.take_result(1);
+      b.take_replay();
+      b.sample_slave();
+      b.sample_status();
+      b.top->clk = 1;
+      b.top->eval();
+      b.cycle++;
+      b.top->s_box_valid = 0;
+      b.top->s_leaf_valid = 0;
+    }
+  }
+  b.allow_issue = true;
+  b.drain(3000);
+  b.check(b.ar_count[0] == 3, "expected one read per line, saw " + std::to_string(b.ar_count[0]));
+  b.check_idle();
+  report("dr01-one-line", b, std::to_string(slot) + " rays on 3 lines, " + std::to_string(b.ar_count[0]) + " reads");
+}
+
+// DR01: two lines of one set under a one-way mask, a cycle apart and in one cycle
+void test_dr01_one_way(VerilatedContext *context) {
+  Bench b(context, 102);
+  b.state[0] = kRunning;
+  b.mask[0] = 0x10;
+  b.cap[0] = 8;
+  b.state[1] = kRunning;
+  b.mask[1] = 0xef;
+  b.cap[1] = 8;
+  b.slave.latency_min = 5;
+  b.slave.latency_max = 25;
+  b.allow_issue = false;
+  int slot = 0;
+  for (int round = 0; round < 40; round++) {
+    int set = round % 64;
+    uint64_t p = set_addr(set, 1 + round);
+    uint64_t q = set_addr(set, 2 + round);
+    bool same_cycle = round % 2;
+    for (int t = 0; t < 2; t++) {
+      b.drive_lookups();
+      if (t == 0) {
+        b.start_ray(slot, 0, p, false, 1, b.cycle);
+        b.issue(slot++, 0);
+        if (same_cycle) {
+          b.start_ray(slot, 0, q, true, 1, b.cycle);
+          b.issue(slot++, 1);
+        }
+      } else if (!same_cycle) {
+        b.start_ray(slot, 0, q, false, 1, b.cycle);
+        b.issue(slot++, 0);
+      }
+      b.apply_config();
+      b.drive_slave();
+      b.top->m_replay_ready = 1;
+      b.top->m_fail_ready = 1;
+      b.top->clk = 0;
+      b.top->eval();
+      b.take_result(0);
+      b.take_result(1);
+      b.take_replay();
+      b.sample_slave();
+      b.sample_status();
+      b.top->clk = 1;
+      b.top->eval();
+      b.cycle++;
+    }
+    slot %= 200;
+    b.allow_issue = true;
+    b.drain(2000);
+    b.allow_issue = false;
+  }
+  b.check_idle();
+  report("dr01-one-way", b, "40 pairs, " + std::to_string(b.waited) + " waits, " + std::to_string(b.retried) + " retries");
+}
+
+// DR02: fills landing in the cycle of a secondary-miss lookup, by latency sweep
+void test_dr02(VerilatedContext *context) {
+  Bench b(context, 103);
+  b.state[2] = kRunning;
+  b.cap[2] = 8;
+  b.slave.ar_ready = 100;
+  b.slave.r_valid = 100;
+  b.allow_issue = false;
+  int total = 0;
+  for (int latency = 0; latency <= 16; latency++) {
+    b.slave.latency_min = b.slave.latency_max = latency;
+    uint64_t addr = set_addr(latency, 50 + latency);
+    for (int t = 0; t < 30; t++) {
+      b.drive_lookups();
+      b.start_ray(t * 2, 2, addr, false, 1, b.cycle);
+      b.issue(t * 2, 0);
+      b.start_ray(t * 2 + 1, 2, addr, true, 1, b.cycle);
+      b.issue(t * 2 + 1, 1);
+      total += 2;
+      b.apply_config();
+      b.drive_slave();
+      b.top->m_replay_ready = 1;
+      b.top->m_fail_ready = 1;
+      b.top->clk = 0;
+      b.top->eval();
+      b.take_result(0);
+      b.take_result(1);
+      b.take_replay();
+      b.sample_slave();
+      b.sample_status();
+      b.top->clk = 1;
+      b.top->eval();
+      b.cycle++;
+    }
+    b.top->s_box_valid = 0;
+    b.top->s_leaf_valid = 0;
+    b.allow_issue = true;
+    b.drain(3000);
+    b.allow_issue = false;
+  }
+  b.check_idle();
+  report("dr02-latency-sweep", b, std::to_string(total) + " lookups over latencies 0..16, " +
+                                      std::to_string(b.chained) + " chained, " + std::to_string(b.retried) +
+                                      " retried");
+}
+
+// DR03: a read error while other lines of the context have chained rays
+void test_dr03(VerilatedContext *context) {
+  Bench b(context, 104);
+  b.state[4] = kRunning;
+  b.cap[4] = 12;
+  b.state[6] = kRunning;
+  b.cap[6] = 4;
+  b.slave.latency_min = 20;
+  b.slave.latency_max = 80;
+  uint64_t bad = set_addr(9, 1);
+  b.slave.error_for = [bad](int ctx, uint64_t addr) { return (ctx == 4 && addr == bad) ? kSlvErr : 0; };
+  b.next_addr = [](Bench &bench, int) { return set_addr(bench.rand_int(0, 15), bench.rand_int(0, 3)); };
+  for (int round = 0; round < 4; round++) {
+    for (int s = 0; s < 120; s++) {
+      int ctx = s < 100 ? 4 : 6;
+      uint64_t addr = (s % 5 == 0 && ctx == 4) ? bad : set_addr(s % 16, s % 3);
+      b.start_ray(s, ctx, addr, s % 2, 3, b.cycle + s / 4);
+    }
+    b.drain(20000);
+  }
+  b.check(b.mem_errors > 0, "no ray saw MEM_ERROR");
+  b.check_idle();
+  report("dr03-error-with-chains", b, std::to_string(b.mem_errors) + " MEM_ERROR, all MSHRs free afterwards");
+}
+
+// All 40 read IDs outstanding, first beats of every read before any second beat
+void test_all_ids(VerilatedContext *context) {
+  Bench b(context, 105);
+  // The caps here sum over 32 on purpose, to reach every read ID at once
+  b.state[0] = kRunning;
+  b.cap[0] = 16;
+  b.state[1] = kRunning;
+  b.cap[1] = 16;
+  b.state[2] = kRunning;
+  b.cap[2] = 8;
+  b.slave.hold_reads = 40;
+  b.slave.hold_timeout = 600;
+  b.slave.first_beats_first = true;
+  b.slave.ar_ready = 100;
+  b.stack_traffic = false;
+  // Spill blocks of context 2 that the fills read back
+  for (int f = 0; f < kFillIds; f++) {
+    uint64_t addr = kSpillBase + 0x200000 + uint64_t(f) * 64;
+    Line l;
+    for (auto &w : l) w = uint32_t(b.rng());
+    b.spill_mem[key(2, addr)] = l;
+  }
+  for (int s = 0; s < 32; s++) {
+    b.start_ray(s, s < 16 ? 0 : 1, set_addr(s, 7), s % 2, 1, b.cycle + s / 2);
+  }
+  int fills = 0;
+  int64_t end = b.cycle + 4000;
+  int max_reads = 0;
+  while (b.cycle < end) {
+    b.top->s_frd_valid = 0;
+    if (fills < kFillIds) {
+      b.frd_active = true;
+      b.frd_id = fills;
+      b.frd_ctx = 2;
+      b.frd_addr = kSpillBase + 0x200000 + uint64_t(fills) * 64;
+    }
+    b.stack_traffic = false;
+    // Drive the fill request by hand
+    b.apply_config();
+    b.drive_lookups();
+    b.drive_slave();
+    b.top->s_wr_valid = 0;
+    b.top->s_frd_valid = b.frd_active;
+    b.top->s_frd_id = b.frd_id;
+    b.top->s_frd_ctx = b.frd_ctx;
+    b.top->s_frd_addr = b.frd_addr;
+    b.top->m_replay_ready = 1;
+    b.top->m_fail_ready = 1;
+    b.top->clk = 0;
+    b.top->eval();
+    b.take_result(0);
+    b.take_result(1);
+    b.take_replay();
+    b.take_fail();
+    b.sample_slave();
+    if (b.top->s_frd_valid && b.top->s_frd_ready) fills++;
+    b.sample_stack();
+    b.sample_errors();
+    b.sample_status();
+    b.top->clk = 1;
+    b.top->eval();
+    b.cycle++;
+    max_reads = std::max(max_reads, int(b.reads.size()));
+    if (b.quiet() && fills == kFillIds) break;
+  }
+  b.check(max_reads == 40, "only " + std::to_string(max_reads) + " reads were outstanding at once");
+  b.check(b.stack_fills_done == kFillIds, "stack fills missing");
+  b.drain(2000);
+  b.check_idle();
+  report("all-ids-interleaved", b, std::to_string(max_reads) + " reads outstanding, first beats first");
+}
+
+// A context at its cap waits on its miss-wait list while another keeps hitting
+void test_cap_wait(VerilatedContext *context) {
+  Bench b(context, 106);
+  b.state[0] = kRunning;
+  b.cap[0] = 2;
+  b.mask[0] = 0x0f;
+  b.state[1] = kRunning;
+  b.cap[1] = 8;
+  b.mask[1] = 0xf0;
+  b.slave.latency_min = 40;
+  b.slave.latency_max = 60;
+  // Warm context 1 on one line per set
+  for (int s = 0; s < 64; s++) b.start_ray(s, 1, set_addr(s, 0), s % 2, 1, b.cycle + s);
+  b.drain(5000);
+  int warm_reads = b.ar_count[1];
+  b.next_addr = [](Bench &bench, int ctx) {
+    return ctx == 1 ? set_addr(bench.rand_int(0, 63), 0) : set_addr(bench.rand_int(0, 63), 1 + bench.rand_int(0, 9));
+  };
+  int box_hits_before = b.hits;
+  for (int s = 0; s < 60; s++) b.start_ray(s, 0, b.next_addr(b, 0), s % 2, 2, b.cycle);
+  int victim_lookups = 0;
+  int64_t end = b.cycle + 6000;
+  while (b.cycle < end && b.alive(0) > 0) {
+    // Context 1 looks up every cycle on the box port
+    for (int s = 200; s < 216; s++)
+      if (b.rays[s].state == RayState::Free) b.start_ray(s, 1, b.next_addr(b, 1), false, 1, b.cycle);
+    b.step();
+    if (b.top->s_box_valid && b.top->s_box_ctx == 1) victim_lookups++;
+  }
+  int max_waits = 0;
+  b.drain(10000);
+  for (auto &r : b.rays) max_waits = std::max(max_waits, r.waits);
+  b.check(b.waited > 0, "no ray of the capped context waited");
+  b.check(b.ar_count[1] == warm_reads, "the hitting context missed after its warm-up");
+  b.check_idle();
+  report("cap-miss-wait", b, std::to_string(b.waited) + " waits, " + std::to_string(victim_lookups) +
+                                 " lookups of the other context, " + std::to_string(b.hits - box_hits_before) +
+                                 " hits");
+}
+
+// Disjoint masks: a victim's warm lines survive aggressors that thrash
+void test_isolation(VerilatedContext *context) {
+  Bench b(context, 107);
+  b.state[5] = kRunning;
+  b.mask[5] = 0x01;
+  b.cap[5] = 4;
+  for (int c = 6; c < 9; c++) {
+    b.state[c] = kRunning;
+    b.mask[c] = 0xfe;
+    b.cap[c] = 9;
+  }
+  b.slave.error_rate = 0;
+  b.next_addr = [](Bench &bench, int ctx) {
+    return ctx == 5 ? set_addr(bench.rand_int(0, 63), 0) : set_addr(bench.rand_int(0, 63), bench.rand_int(0, 40));
+  };
+  for (int s = 0; s < 64; s++) b.start_ray(s, 5, set_addr(s, 0), s % 2, 1, b.cycle + s);
+  b.drain(5000);
+  int64_t end = b.cycle + 20000;
+  while (b.cycle < end) {
+    for (int s = 0; s < 128; s++) {
+      if (b.rays[s].state == RayState::Free && b.chance(30)) {
+        int c = s < 16 ? 5 : 6 + s % 3;
+        b.start_ray(s, c, b.next_addr(b, c), b.chance(50), 4, b.cycle + 1);
+      }
+    }
+    b.step();
+  }
+  b.drain(20000);
+  b.check(b.ar_count[5] == 64, "victim context read " + std::to_string(b.ar_count[5]) + " lines, expected 64");
+  b.check_idle();
+  report("isolation-disjoint-masks", b, "victim reads " + std::to_string(b.ar_count[5]) + ", aggressor reads " +
+                                            std::to_string(b.ar_count[6] + b.ar_count[7] + b.ar_count[8]));
+}
+
+// Repeated context resets under traffic
+void test_context_reset(VerilatedContext *context) {
+  Bench b(context, 108);
+  const int ctxs[4] = {1, 2, 10, 11};
+  for (int c : ctxs) {
+    b.state[c] = kRunning;
+    b.cap[c] = 8;
+    b.mask[c] = 0xff;
+  }
+  b.slave.error_rate = 10;
+  b.stack_traffic = true;
+  b.stack_ctx = {1, 2, 10, 11};
+  b.next_addr = [](Bench &bench, int) { return set_addr(bench.rand_int(0, 63), bench.rand_int(0, 6)); };
+  std::set<uint64_t> used[kContexts];
+  int resets = 0;
+  int phase = 0;  // 0 running, 1 aborting, 2 sweeping, 3 disabled
+  int target = 0;
+  int64_t phase_at = b.cycle;
+  int64_t end = b.cycle + 40000;
+  while (b.cycle < end) {
+    for (int s = 0; s < 128; s++) {
+      if (b.rays[s].state == RayState::Free && b.chance(25)) {
+        int c = ctxs[b.rand_int(0, 3)];
+        if (b.state[c] != kRunning) continue;
+        uint64_t a = b.next_addr(b, c);
+        used[c].insert(a);
+        b.start_ray(s, c, a, b.chance(40), b.rand_int(1, 6), b.cycle + 1);
+      }
+    }
+    int c = ctxs[target];
+    if (phase == 0 && b.cycle - phase_at > 1500) {
+      b.state[c] = kResetting;
+      phase = 1;
+      phase_at = b.cycle;
+    } else if (phase == 1) {
+      bool stack_idle = !(b.wr_active && b.wr_ctx == c) && !(b.frd_active && b.frd_ctx == c);
+      for (int f = 0; f < kFillIds; f++)
+        if (b.fill_busy[f] && b.fill_ctx[f] == c) stack_idle = false;
+      for (auto &w : b.writes)
+        if (w.ctx == c) stack_idle = false;
+      if (b.alive(c) == 0 && stack_idle && ((b.top->m_ctx_quiet >> c) & 1) && ((b.top->m_ctx_idle >> c) & 1) &&
+          !b.top->m_sweep_busy) {
+        b.sweep_request = true;
+        b.sweep_ctx = c;
+        phase = 2;
+      } else if (b.cycle - phase_at > 5000) {
+        int st[5] = {0, 0, 0, 0, 0};
+        for (auto &r : b.rays)
+          if (r.state != RayState::Free && r.ctx == c) st[int(r.state)]++;
+        char text[200];
+        std::snprintf(text, sizeof text, "context %d never became quiet after its reset: rays %d/%d/%d/%d, stack idle %d, quiet %d, idle %d, held %d",
+                      c, st[1], st[2], st[3], st[4], int(stack_idle), int((b.top->m_ctx_quiet >> c) & 1),
+                      int((b.top->m_ctx_idle >> c) & 1), b.held(c));
+        b.fail(text);
+        phase = 2;
+      }
+    } else if (phase == 2 && b.cycle > phase_at + 2 && !b.top->m_sweep_busy && !b.sweep_request) {
+      b.state[c] = kDisabled;
+      for (uint64_t a : used[c]) b.must_miss.insert(key(c, a));
+      used[c].clear();
+      phase = 3;
+      phase_at = b.cycle;
+      resets++;
+    } else if (phase == 3 && b.cycle - phase_at > 100) {
+      b.state[c] = kRunning;
+      phase = 0;
+      target = (target + 1) % 4;
+      phase_at = b.cycle;
+    }
+    b.step();
+  }
+  for (int c : ctxs) b.state[c] = kRunning;
+  b.drain(20000);
+  b.check(resets >= 8, "only " + std::to_string(resets) + " resets completed");
+  b.check_idle();
+  report("context-reset-under-traffic", b, std::to_string(resets) + " resets, " + std::to_string(b.hits) +
+                                               " hits, " + std::to_string(b.mem_errors) + " MEM_ERROR");
+}
+
+// Global reset in mid-traffic, then lookups and requests in the first cycle after it
+void test_global_reset(VerilatedContext *context) {
+  Bench b(context, 109);
+  b.state[3] = kRunning;
+  b.cap[3] = 10;
+  b.stack_traffic = true;
+  b.stack_ctx = {3};
+  b.next_addr = [](Bench &bench, int) { return set_addr(bench.rand_int(0, 63), bench.rand_int(0, 3)); };
+  for (int round = 0; round < 3; round++) {
+    for (int i = 0; i < 800; i++) {
+      for (int s = 0; s < 64; s++)
+        if (b.rays[s].state == RayState::Free && b.chance(20))
+          b.start_ray(s, 3, b.next_addr(b, 3), b.chance(50), 3, b.cycle + 1);
+      b.step();
+    }
+    // While in reset nothing may be offered or taken
+    b.top->rst_n = 0;
+    b.idle_inputs();
+    b.top->m_axi_arready = 1;
+    b.top->m_axi_awready = 1;
+    b.top->m_axi_wready = 1;
+    for (int i = 0; i < 4; i++) {
+      b.top->clk = 0;
+      b.top->eval();
+      // The reset is synchronous, so outputs fall after its first edge
+      if (i > 0)
+      b.check(!b.top->m_axi_arvalid && !b.top->m_axi_awvalid && !b.top->m_axi_wvalid && !b.top->m_axi_rready &&
+                  !b.top->m_axi_bready && !b.top->m_replay_valid && !b.top->m_fail_valid && !b.top->m_box_valid,
+              "outputs active in reset");
+      b.top->clk = 1;
+      b.top->eval();
+      b.cycle++;
+    }
+    b.top->rst_n = 1;
+    b.top->clk = 0;
+    b.top->eval();
+    b.check(!b.top->m_axi_rready && !b.top->m_axi_bready, "ready before reset ended");
+    b.reads.clear();
+    b.writes.clear();
+    b.aw_queue.clear();
+    b.aw_ctx_addr.clear();
+    b.w_beats.clear();
+    for (int c = 0; c < kContexts; c++) b.outstanding[c] = 0;
+    for (auto &r : b.rays) r = Ray();
+    b.expect[0].clear();
+    b.expect[1].clear();
+    b.expect_rerr.clear();
+    b.expect_werr.clear();
+    b.expect_wresp.clear();
+    for (auto &q : b.wr_order) q.clear();
+    b.wr_active = false;
+    b.frd_active = false;
+    for (int f = 0; f < kFillIds; f++) b.fill_busy[f] = false;
+    b.spill_inflight.clear();
+    b.spill_poisoned.clear();
+    b.spill_mem.clear();
+    b.fill_resp_expected.clear();
+    for (int c = 0; c < kContexts; c++) b.prev_held[c] = 0;
+    // A lookup in the very first cycle
+    b.start_ray(0, 3, set_addr(1, 1), false, 2, b.cycle);
+    b.start_ray(1, 3, set_addr(1, 1), true, 2, b.cycle);
+    b.issue_rate = 100;
+  }
+  b.drain(5000);
+  b.check_idle();
+  report("global-reset", b, "three resets in mid-traffic, lookups in the first cycle after each");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  VerilatedContext *context = new VerilatedContext;
+  context->commandArgs(argc, argv);
+  context->randReset(2);
+  const char *arg = context->commandArgsPlusMatch("seed=");
+  if (arg && *arg) g_seed = uint32_t(std::strtoul(arg + 6, nullptr, 10));
+  int cycles = 60000;
+  const char *len = context->commandArgsPlusMatch("cycles=");
+  if (len && *len) cycles = std::atoi(len + 8);
+
+  std::printf("cache testbench, seed %u\n", g_seed);
+  test_dr01_same_line(context);
+  test_dr01_one_way(context);
+  test_dr02(context);
+  test_dr03(context);
+  test_all_ids(context);
+  test_cap_wait(context);
+  test_isolation(context);
+  test_context_reset(context);
+  test_global_reset(context);
+  test_random(context, "random-no-errors", g_seed * 7 + 1, cycles, false, true);
+  test_random(context, "random-with-errors", g_seed * 7 + 2, cycles, true, true);
+
+  std::printf("cache: %d passed, %d failed\n", g_result.passed, g_result.failed);
+  delete context;
+  return g_result.failed == 0 ? 0 : 1;
+}

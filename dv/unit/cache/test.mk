@@ -1,0 +1,27 @@
+# Node cache and AXI master: directed cases from the design review and random traffic
+
+CACHE_DIR := $(BUILD)/cache
+CACHE_RTL := $(filter-out +incdir+%,$(shell cat rtl/jrt_node_cache.f rtl/jrt_axi_master.f | sort -u))
+CACHE_SVA := rtl/sva/jrt_fifo_chk.sv rtl/sva/jrt_node_cache_chk.sv rtl/sva/jrt_axi_master_chk.sv
+CACHE_TB  := dv/unit/cache/tb_cache.v dv/unit/cache/tb_cache.cpp
+CACHE_CYCLES ?= 60000
+
+UNIT_TESTS += test-cache
+
+.PHONY: test-cache test-cache-long
+
+$(CACHE_DIR)/Vtb_cache: $(CACHE_RTL) $(CACHE_SVA) $(CACHE_TB) rtl/jrt_defs.vh rtl/jrt_node_cache.f \
+    rtl/jrt_axi_master.f dv/unit/cache/test.mk
+	@mkdir -p $(CACHE_DIR)
+	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  -Irtl --top-module tb_cache -Mdir $(CACHE_DIR) -CFLAGS "-O1 -ffp-contract=off" \
+	  $(CACHE_RTL) $(CACHE_SVA) dv/unit/cache/tb_cache.v $(CURDIR)/dv/unit/cache/tb_cache.cpp \
+	  -o Vtb_cache >$(CACHE_DIR)/verilate.log
+
+test-cache: $(CACHE_DIR)/Vtb_cache
+	$(CACHE_DIR)/Vtb_cache +seed=1 +cycles=$(CACHE_CYCLES) +verilator+rand+reset+2 +verilator+seed+1
+
+# Longer random run on other seeds, kept out of CI
+test-cache-long: $(CACHE_DIR)/Vtb_cache
+	$(CACHE_DIR)/Vtb_cache +seed=2 +cycles=400000 +verilator+rand+reset+2 +verilator+seed+2
+	$(CACHE_DIR)/Vtb_cache +seed=3 +cycles=400000 +verilator+rand+reset+2 +verilator+seed+3

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/jrt_ram_1r1w.v
+rtl/jrt_axi_write.v
+rtl/jrt_axi_master.v

@@ -1,0 +1,292 @@
+// The 32 miss-status holding registers of the node cache. An MSHR is taken
+// by a primary miss, sends its read, and is closed by the fill. It counts the
+// rays on its chain that have not been issued again, and it is released, with
+// its line's pin, once its chain has been walked and the count is zero. Each
+// context's held MSHRs are counted here against its cap.
+`include "jrt_defs.vh"
+
+module jrt_mshr (
+    input clk,
+    input rst_n,
+
+    // Free MSHR for the next allocation
+    output                   m_free_valid,
+    output [`JRT_MSHR_W-1:0] m_free_id,
+    output [ `JRT_CAP_W-1:0] m_free_count,
+
+    // Allocation
+    input                   s_alloc_valid,
+    input [`JRT_MSHR_W-1:0] s_alloc_id,
+    input [ `JRT_CTX_W-1:0] s_alloc_ctx,
+    input [`JRT_ADDR_W-7:0] s_alloc_line,
+    input [            2:0] s_alloc_way,
+
+    // Rays joining a chain
+    input [              1:0] s_inc_valid,
+    input [2*`JRT_MSHR_W-1:0] s_inc_id,
+
+    // Chained rays issued again or aborted
+    input [              2:0] s_dec_valid,
+    input [3*`JRT_MSHR_W-1:0] s_dec_id,
+
+    // Fill
+    input                    s_fill_valid,
+    input  [`JRT_MSHR_W-1:0] s_fill_id,
+    output [ `JRT_SET_W-1:0] m_fill_set,
+    output [            2:0] m_fill_way,
+
+    // Chain walk finished
+    input                   s_walk_done_valid,
+    input [`JRT_MSHR_W-1:0] s_walk_done_id,
+    input                   s_walk_done_error,
+
+    // Release of an MSHR and its pin
+    output                  m_release_valid,
+    output [`JRT_CTX_W-1:0] m_release_ctx,
+    output [`JRT_SET_W-1:0] m_release_set,
+    output [           2:0] m_release_way,
+
+    // MSHR state for the lookups and the chain walker
+    output [   `JRT_NUM_MSHR-1:0] m_closed,
+    output [`JRT_NUM_MSHR*`JRT_CTX_W-1:0] m_ctx,
+    output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_held,
+
+    // Read requests to the AXI master
+    output reg                    m_rd_valid,
+    input                         m_rd_ready,
+    output reg [ `JRT_MSHR_W-1:0] m_rd_id,
+    output reg [  `JRT_CTX_W-1:0] m_rd_ctx,
+    output reg [ `JRT_ADDR_W-1:0] m_rd_addr,
+    input      [`JRT_NUM_CTX-1:0] s_rd_room
+);
+
+  localparam NUM = `JRT_NUM_MSHR;
+  localparam ID_W = `JRT_MSHR_W;
+  localparam CTX_W = `JRT_CTX_W;
+  localparam NUM_CTX = `JRT_NUM_CTX;
+  localparam CAP_W = `JRT_CAP_W;
+  localparam LINE_W = `JRT_ADDR_W - 6;
+  localparam SET_W = `JRT_SET_W;
+  localparam COUNT_W = `JRT_SLOT_CNT_W;
+
+  integer               i;
+  integer               k;
+
+  reg     [    NUM-1:0] busy_reg;
+  reg     [    NUM-1:0] closed_reg;
+  reg     [    NUM-1:0] walked_reg;
+  reg     [    NUM-1:0] request_reg;
+  reg     [COUNT_W-1:0] count_reg               [    0:NUM-1];
+  reg     [  CTX_W-1:0] ctx_reg                 [    0:NUM-1];
+  reg     [ LINE_W-1:0] line_reg                [    0:NUM-1];
+  reg     [        2:0] way_reg                 [    0:NUM-1];
+  reg     [  CAP_W-1:0] held_reg                [0:NUM_CTX-1];
+  reg     [    NUM-1:0] rotate_reg;
+
+  // Lowest free MSHR
+  wire    [    NUM-1:0] free_vector = ~busy_reg;
+  reg     [   ID_W-1:0] free_id;
+
+  always @(*) begin
+    free_id = {ID_W{1'b0}};
+    for (i = NUM - 1; i >= 0; i = i - 1) begin
+      if (free_vector[i]) begin
+        free_id = i[ID_W-1:0];
+      end
+    end
+  end
+
+  assign m_free_valid = |free_vector;
+  assign m_free_id    = free_id;
+
+  reg [CAP_W-1:0] free_count_reg;
+  reg [CAP_W-1:0] free_count;
+
+  always @(*) begin
+    free_count = {CAP_W{1'b0}};
+    for (i = 0; i < NUM; i = i + 1) begin
+      free_count = free_count + {{(CAP_W - 1) {1'b0}}, free_vector[i]};
+    end
+  end
+
+  assign m_free_count = free_count_reg;
+
+  // Release: the lowest walked MSHR whose count is zero
+  reg [ NUM-1:0] releasable;
+  reg [ID_W-1:0] release_id;
+
+  always @(*) begin
+    for (i = 0; i < NUM; i = i + 1) begin
+      releasable[i] = busy_reg[i] && walked_reg[i] && count_reg[i] == {COUNT_W{1'b0}};
+    end
+    release_id = {ID_W{1'b0}};
+    for (i = NUM - 1; i >= 0; i = i - 1) begin
+      if (releasable[i]) begin
+        release_id = i[ID_W-1:0];
+      end
+    end
+  end
+
+  wire release_valid = |releasable;
+
+  assign m_release_valid = release_valid;
+  assign m_release_ctx   = ctx_reg[release_id];
+  assign m_release_set   = line_reg[release_id][SET_W-1:0];
+  assign m_release_way   = way_reg[release_id];
+
+  assign m_fill_set      = line_reg[s_fill_id][SET_W-1:0];
+  assign m_fill_way      = way_reg[s_fill_id];
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM; g = g + 1) begin : g_out
+      assign m_ctx[g*CTX_W+:CTX_W] = ctx_reg[g];
+    end
+    for (g = 0; g < NUM_CTX; g = g + 1) begin : g_held
+      assign m_held[g*CAP_W+:CAP_W] = held_reg[g];
+    end
+  endgenerate
+
+  assign m_closed = closed_reg;
+
+  // Chain count changes per MSHR
+  reg [COUNT_W-1:0] delta_up  [0:NUM-1];
+  reg [COUNT_W-1:0] delta_down[0:NUM-1];
+
+  always @(*) begin
+    for (i = 0; i < NUM; i = i + 1) begin
+      delta_up[i]   = {COUNT_W{1'b0}};
+      delta_down[i] = {COUNT_W{1'b0}};
+      for (k = 0; k < 2; k = k + 1) begin
+        if (s_inc_valid[k] && s_inc_id[k*ID_W+:ID_W] == i[ID_W-1:0]) begin
+          delta_up[i] = delta_up[i] + 1'b1;
+        end
+      end
+      for (k = 0; k < 3; k = k + 1) begin
+        if (s_dec_valid[k] && s_dec_id[k*ID_W+:ID_W] == i[ID_W-1:0]) begin
+          delta_down[i] = delta_down[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Per-MSHR state
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg   <= {NUM{1'b0}};
+      closed_reg <= {NUM{1'b0}};
+      walked_reg <= {NUM{1'b0}};
+      for (i = 0; i < NUM; i = i + 1) begin
+        count_reg[i] <= {COUNT_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < NUM; i = i + 1) begin
+        if (s_alloc_valid && s_alloc_id == i[ID_W-1:0]) begin
+          busy_reg[i]   <= 1'b1;
+          closed_reg[i] <= 1'b0;
+          walked_reg[i] <= 1'b0;
+          count_reg[i]  <= {COUNT_W{1'b0}};
+        end else begin
+          count_reg[i] <= count_reg[i] + delta_up[i] - delta_down[i];
+          if (release_valid && release_id == i[ID_W-1:0]) begin
+            busy_reg[i] <= 1'b0;
+          end
+          if (s_fill_valid && s_fill_id == i[ID_W-1:0]) begin
+            closed_reg[i] <= 1'b1;
+          end
+          // Every ray of a failed chain has completed with MEM_ERROR
+          if (s_walk_done_valid && s_walk_done_id == i[ID_W-1:0]) begin
+            walked_reg[i] <= 1'b1;
+            if (s_walk_done_error) begin
+              count_reg[i] <= {COUNT_W{1'b0}};
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_alloc_valid) begin
+      ctx_reg[s_alloc_id]  <= s_alloc_ctx;
+      line_reg[s_alloc_id] <= s_alloc_line;
+      way_reg[s_alloc_id]  <= s_alloc_way;
+    end
+  end
+
+  // Held MSHRs per context
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        held_reg[i] <= {CAP_W{1'b0}};
+      end
+      free_count_reg <= {CAP_W{1'b0}};
+    end else begin
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        case ({
+          s_alloc_valid && s_alloc_ctx == i[CTX_W-1:0],
+          release_valid && ctx_reg[release_id] == i[CTX_W-1:0]
+        })
+          2'b10:   held_reg[i] <= held_reg[i] + 1'b1;
+          2'b01:   held_reg[i] <= held_reg[i] - 1'b1;
+          default: held_reg[i] <= held_reg[i];
+        endcase
+      end
+      free_count_reg <= free_count;
+    end
+  end
+
+  // Read requests: one offer per cycle, round robin among MSHRs whose
+  // context has room. An offer that is not taken returns to the pending set,
+  // so a context at its cap never blocks the others.
+  reg [NUM-1:0] eligible;
+  reg [NUM-1:0] pick;
+  reg [NUM-1:0] after;
+
+  always @(*) begin
+    for (i = 0; i < NUM; i = i + 1) begin
+      eligible[i] = request_reg[i] && s_rd_room[ctx_reg[i]];
+    end
+    after = eligible & ~(rotate_reg | (rotate_reg - 1'b1));
+    pick  = first_bit((|after) ? after : eligible);
+  end
+
+  reg [ID_W-1:0] pick_id;
+
+  always @(*) begin
+    pick_id = {ID_W{1'b0}};
+    for (i = 0; i < NUM; i = i + 1) begin
+      if (pick[i]) begin
+        pick_id = pick_id | i[ID_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      request_reg <= {NUM{1'b0}};
+      rotate_reg  <= {{(NUM - 1) {1'b0}}, 1'b1};
+      m_rd_valid  <= 1'b0;
+    end else begin
+      request_reg <= (request_reg & ~pick) |
+                     ((m_rd_valid && !m_rd_ready) ? (32'd1 << m_rd_id) : {NUM{1'b0}}) |
+                     (s_alloc_valid ? (32'd1 << s_alloc_id) : {NUM{1'b0}});
+      m_rd_valid <= |pick;
+      if (|pick) begin
+        rotate_reg <= pick;
+      end
+    end
+    m_rd_id   <= pick_id;
+    m_rd_ctx  <= ctx_reg[pick_id];
+    m_rd_addr <= {line_reg[pick_id], 6'd0};
+  end
+
+  function [NUM-1:0] first_bit;
+    input [NUM-1:0] vector;
+    begin
+      first_bit = vector & (~vector + 1'b1);
+    end
+  endfunction
+
+endmodule

@@ -1,0 +1,139 @@
+// Allocation, chain and line invariants of jrt_node_cache
+`include "jrt_defs.vh"
+
+module jrt_node_cache_chk (
+    input clk,
+    input rst_n,
+
+    input [ `JRT_NUM_CTX*`JRT_WAYS-1:0] s_ctx_way_mask,
+    input [`JRT_NUM_CTX*`JRT_CAP_W-1:0] s_ctx_cap,
+    input [`JRT_NUM_CTX*`JRT_CAP_W-1:0] held,
+
+    input                   alloc_valid,
+    input [ `JRT_CTX_W-1:0] alloc_ctx,
+    input [`JRT_ADDR_W-7:0] alloc_line,
+    input [            2:0] alloc_way,
+    input                   free_valid,
+    input                   alloc_q_valid_reg,
+    input [ `JRT_SET_W-1:0] alloc_q_set_reg,
+    input [            2:0] alloc_q_way_reg,
+
+    input [1:0] p3_valid,
+    input [1:0] p3_reissue,
+    input [1:0] owed,
+
+    input s_fill_valid,
+    input s_fill_error,
+    input fill_install,
+
+    input [`JRT_SETS*`JRT_WAYS-1:0] line_valid,
+    input [`JRT_SETS*`JRT_WAYS-1:0] line_pending,
+    input [`JRT_SETS*`JRT_WAYS-1:0] line_pin,
+
+    input                    m_sweep_busy,
+    input                    s_sweep_valid,
+    input [  `JRT_CTX_W-1:0] s_sweep_ctx,
+    input [`JRT_NUM_CTX-1:0] m_ctx_quiet
+);
+
+  localparam WAYS = `JRT_WAYS;
+  localparam SET_W = `JRT_SET_W;
+  localparam LINE_W = `JRT_ADDR_W - 6;
+  localparam TAG_W = `JRT_CTX_W + LINE_W - SET_W;
+  localparam LINES = `JRT_SETS * WAYS;
+
+  wire [SET_W-1:0] alloc_set = alloc_line[SET_W-1:0];
+  wire [TAG_W-1:0] alloc_tag = {alloc_ctx, alloc_line[LINE_W-1:SET_W]};
+
+  // Allocation only in the context's mask, on an unpinned way, under the cap
+  alloc_in_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> s_ctx_way_mask[alloc_ctx*WAYS+alloc_way]);
+
+  alloc_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !line_pin[{
+    alloc_set, alloc_way
+  }]);
+
+  alloc_under_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> held[alloc_ctx*`JRT_CAP_W+:`JRT_CAP_W] < s_ctx_cap[alloc_ctx*`JRT_CAP_W+:`JRT_CAP_W]);
+
+  alloc_has_mshr :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_valid);
+
+  // A victim just taken is never taken again by the next allocation
+  alloc_not_repeated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && alloc_q_valid_reg |-> {alloc_set, alloc_way} != {alloc_q_set_reg, alloc_q_way_reg});
+
+  // The reissue flag agrees with the cache's record of replayed rays
+  reissue_box_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) p3_valid[0] |-> p3_reissue[0] == owed[0]);
+
+  reissue_leaf_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) p3_valid[1] |-> p3_reissue[1] == owed[1]);
+
+  // A good fill always finds its line pending
+  fill_installs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_fill_valid && !s_fill_error |-> fill_install);
+
+  // A sweep starts only for a quiet context and never overlaps another
+  sweep_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_sweep_valid |-> !m_sweep_busy && m_ctx_quiet[s_sweep_ctx]);
+
+  // Shadow tags: a line is never present twice in a set
+  reg [TAG_W-1:0] shadow_tag[0:LINES-1];
+  integer w;
+
+  always @(posedge clk) begin
+    if (rst_n && alloc_valid) begin
+      for (w = 0; w < WAYS; w = w + 1) begin
+        if (w[2:0] != alloc_way && (line_valid[{alloc_set, w[2:0]}] || line_pending[{alloc_set, w[2:0]}])) begin
+          line_unique :
+          assert (shadow_tag[{alloc_set, w[2:0]}] != alloc_tag)
+          else
+            $error(
+                "line %h of context %0d allocated twice in set %0d",
+                alloc_line,
+                alloc_ctx,
+                alloc_set
+            );
+        end
+      end
+      shadow_tag[{alloc_set, alloc_way}] <= alloc_tag;
+    end
+  end
+
+endmodule
+
+bind jrt_node_cache jrt_node_cache_chk u_node_cache_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_ctx_way_mask   (s_ctx_way_mask),
+    .s_ctx_cap        (s_ctx_cap),
+    .held             (held),
+    .alloc_valid      (alloc_valid),
+    .alloc_ctx        (alloc_ctx),
+    .alloc_line       (alloc_line),
+    .alloc_way        (alloc_way),
+    .free_valid       (free_valid),
+    .alloc_q_valid_reg(alloc_q_valid_reg),
+    .alloc_q_set_reg  (alloc_q_set_reg),
+    .alloc_q_way_reg  (alloc_q_way_reg),
+    .p3_valid         (p3_valid),
+    .p3_reissue       (p3_reissue),
+    .owed             (owed[1:0]),
+    .s_fill_valid     (s_fill_valid),
+    .s_fill_error     (s_fill_error),
+    .fill_install     (fill_install),
+    .line_valid       (u_lines.valid_reg),
+    .line_pending     (u_lines.pending_reg),
+    .line_pin         (u_lines.pin_reg),
+    .m_sweep_busy     (m_sweep_busy),
+    .s_sweep_valid    (s_sweep_valid),
+    .s_sweep_ctx      (s_sweep_ctx),
+    .m_ctx_quiet      (m_ctx_quiet)
+);
