@@ -1,5 +1,5 @@
 Divider
-=======
+~~~~~~~
 
 The divider pool (``jrt_div_pool``) holds six identical FP32 engines
 (``jrt_div_engine``) and shares them between ray setup and hit commit. Every
@@ -9,7 +9,7 @@ cycles of recurrence per divide and takes a new divide in the last of them, so
 six engines sustain 6/9 = 0.67 divides per cycle.
 
 Engine pipeline
----------------
+^^^^^^^^^^^^^^^
 
 A divide passes through three stages.
 
@@ -43,7 +43,7 @@ of the previous one. The latency is exactly 11 cycles for every operand class,
 including the special operands that skip the recurrence.
 
 Unpack and normalization
-~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^
 
 Subnormal significands are normalized by ``jrt_lzc``, the fast leading-one
 normalizer of "Radix-8/4/2 integer divider with fast normalizer", section
@@ -59,7 +59,7 @@ the recurrence starts from ``w[0] = x / 2``, so the 26 quotient bits it
 produces approximate ``x / (2d)`` in (1/4, 1).
 
 Recurrence
-~~~~~~~~~~
+^^^^^^^^^^
 
 Each radix-8 step computes ``w[j+1] = 8 w[j] - q d`` with the digit ``q = 4
 q_high + q_low``, where both parts are in {-2..2} and the digit is kept in
@@ -165,7 +165,7 @@ or carries a special operand. The unpack registers have their own gate,
 enabled only in the cycle a divide is accepted.
 
 Rounding
-~~~~~~~~
+^^^^^^^^
 
 The round stage adds the two residual vectors once. A negative final residual
 selects ``QM`` as the truncated quotient, and a nonzero residual sets the
@@ -182,7 +182,7 @@ normal, and the largest normal that rounds up becomes infinity. A biased
 exponent of 255 or more gives infinity directly.
 
 Special operands
-~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^
 
 Zero, infinity and NaN operands skip the recurrence and keep the 11-cycle
 latency. The sign of every zero and infinity result is the exclusive OR of the
@@ -205,7 +205,7 @@ operand signs.
 A subnormal operand is never flushed.
 
 Pool
-----
+^^^^
 
 At most one divide is accepted per cycle. When both requesters are valid the
 one that was not granted last is taken, so under saturation each requester
@@ -222,6 +222,9 @@ take a result in every cycle.
 Both request ports are held not ready while ``rst_n`` is low and in the cycle
 in which it is first sampled high, and are ready in the following cycle. A
 reset drops every divide in flight without a result.
+
+Ports
+^^^^^
 
 .. list-table:: ``jrt_div_pool`` ports
    :header-rows: 1
@@ -259,8 +262,8 @@ reset drops every divide in flight without a result.
      - 32, 12
      - Quotient and tag
    * - ``s_commit_*``, ``m_commit_*``
-     - 
-     - 
+     - in, out
+     - as setup
      - Same for hit commit
    * - ``m_busy``
      - out
@@ -273,7 +276,7 @@ requester (``s_valid``, ``s_ready``, ``s_a``, ``s_b``, ``s_tag``,
 one ``m_busy`` bit.
 
 Verification
-------------
+^^^^^^^^^^^^
 
 ``make test-div`` runs the Verilator testbench in ``dv/unit/div`` on the pool
 with the bound checker ``jrt_div_pool_chk`` and random initial state. Expected
@@ -296,7 +299,7 @@ every engine after a dispatch, the fixed latency, and at most one result per
 cycle.
 
 Implementation
---------------
+^^^^^^^^^^^^^^
 
 One engine synthesizes with Yosys to 2,324 generic cells. In the OpenROAD
 flow (``syn/div``, ASAP7, slow corner, 3.0 ns) it maps to 2,685 cells
