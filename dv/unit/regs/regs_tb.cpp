@@ -871,6 +871,8 @@ void test_random(Bench& b, int ops) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  // A failing assertion is reported and counted rather than stopping the run
+  Verilated::fatalOnError(false);
   int seed = 1;
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::atoi(argv[i] + 6);
@@ -882,6 +884,7 @@ int main(int argc, char** argv) {
   test_lifecycle(b);
   test_events(b);
   test_random(b, 20000);
+  b.check(!Verilated::threadContextp()->gotError(), "an assertion of the bound checker failed");
   std::printf("regs: %d passed, %d failed\n", b.passed, b.failed);
   return b.failed == 0 ? 0 : 1;
 }

@@ -549,6 +549,8 @@ void test_reset(Bench& b, int rounds) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  // A failing assertion is reported and counted rather than stopping the run
+  Verilated::fatalOnError(false);
   int seed = 1;
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::atoi(argv[i] + 6);
@@ -565,6 +567,7 @@ int main(int argc, char** argv) {
   test_full_rate(b);
   test_reset(b, 4);
 
+  b.check(!Verilated::threadContextp()->gotError(), "an assertion of the bound checker failed");
   std::printf("result: %d passed, %d failed\n", b.passed, b.failed);
   return b.failed == 0 ? 0 : 1;
 }
