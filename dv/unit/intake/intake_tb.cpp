@@ -279,6 +279,15 @@ void Bench::process_decisions() {
     decide(decisions_.front());
     decisions_.pop_front();
   }
+  // With nothing open, releases old enough for any later decision are applied now
+  if (decisions_.empty()) {
+    while (!pending_frees_.empty() && pending_frees_.front().first <= cycle_ - kFreeLag) {
+      held_count_[pending_frees_.front().second]--;
+      free_count_++;
+      pending_frees_.pop_front();
+    }
+  }
+
   // Keep the configuration the oldest open decision may still need
   long keep = decisions_.empty() ? cycle_ - kConfigLag : decisions_.front().k - kConfigLag;
   while (!history_.empty() && history_.begin()->first < keep - 2) history_.erase(history_.begin());
