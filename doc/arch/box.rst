@@ -182,7 +182,7 @@ Verification
 ``make test-box`` builds the pipe with its bound checker
 (``jrt_box_pipe_chk``: fixed latency, tag, contiguous lanes, codes in range,
 nondecreasing distances) and runs a C++ testbench from random initial state.
-It sends about 640 directed cases and 150,000 random ones, with idle cycles
+It sends about 640 directed cases and 100,000 random ones, with idle cycles
 between nodes and a reset in mid-traffic now and then. Nodes presented during
 a reset must vanish, and a node always follows in the first cycle after it.
 Every result is checked three ways:

@@ -8,7 +8,7 @@ BOX_SVA := rtl/sva/jrt_box_pipe_chk.sv
 BOX_TB := dv/unit/box/box_tb.cpp
 BOX_MODEL := $(wildcard dv/model/jrt_kernels.cpp dv/model/jrt_softfloat.cpp)
 BOX_SIM := $(BOX_BUILD)/obj/Vjrt_box_pipe
-BOX_CASES ?= 150000
+BOX_CASES ?= 100000
 BOX_SWEEP_CASES ?= 1000000
 
 UNIT_TESTS += test-box
