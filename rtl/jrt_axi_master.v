@@ -58,12 +58,12 @@ module jrt_axi_master (
     output [`JRT_SLOT_W-1:0] m_wresp_slot,
     output                   m_wresp_error,
 
-    // Error reports, lane 0 for reads and lane 1 for writes
-    output [              1:0] m_err_valid,
-    output [ 2*`JRT_CTX_W-1:0] m_err_ctx,
-    output [              3:0] m_err_kind,
-    output [              1:0] m_err_write,
-    output [2*`JRT_ADDR_W-1:0] m_err_addr,
+    // Error reports, at most one per cycle
+    output                   m_err_valid,
+    output [ `JRT_CTX_W-1:0] m_err_ctx,
+    output [            1:0] m_err_kind,
+    output                   m_err_write,
+    output [`JRT_ADDR_W-1:0] m_err_addr,
 
     // Outstanding transactions per context
     output [           `JRT_NUM_CTX-1:0] m_ctx_room,
@@ -369,11 +369,23 @@ module jrt_axi_master (
   assign m_axi_awqos   = 4'd0;
   assign m_axi_wstrb   = {`JRT_AXI_STRB_W{1'b1}};
 
-  assign m_err_valid   = {m_wresp_valid && m_wresp_error, rerr_valid_reg};
-  assign m_err_ctx     = {wresp_ctx, rerr_ctx_reg};
-  assign m_err_kind    = {wresp_kind, rerr_kind_reg};
-  assign m_err_write   = 2'b10;
-  assign m_err_addr    = {wresp_addr, rerr_addr_reg};
+  jrt_axi_error u_error (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_read_valid (rerr_valid_reg),
+      .s_read_ctx   (rerr_ctx_reg),
+      .s_read_kind  (rerr_kind_reg),
+      .s_read_addr  (rerr_addr_reg),
+      .s_write_valid(m_wresp_valid && m_wresp_error),
+      .s_write_ctx  (wresp_ctx),
+      .s_write_kind (wresp_kind),
+      .s_write_addr (wresp_addr),
+      .m_valid      (m_err_valid),
+      .m_ctx        (m_err_ctx),
+      .m_kind       (m_err_kind),
+      .m_write      (m_err_write),
+      .m_addr       (m_err_addr)
+  );
 
   // Counts rise at acceptance and fall at the last response
   always @(posedge clk) begin

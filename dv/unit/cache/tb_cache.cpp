@@ -97,7 +97,7 @@ struct Write {
 };
 
 struct ErrorReport {
-  int ctx;
+  bool write;
   int kind;
   uint64_t addr;
 };
@@ -153,8 +153,9 @@ class Bench {
   bool release_all = false;
   std::map<uint64_t, int64_t> last_ok_fill;
   std::map<uint64_t, int64_t> last_err_fill;
-  std::deque<ErrorReport> expect_rerr;
-  std::deque<ErrorReport> expect_werr;
+  std::deque<ErrorReport> expect_err[kContexts];
+  int err_reports[kContexts] = {};
+  int err_injected[kContexts] = {};
   int ar_count[kContexts];
   std::set<uint64_t> must_miss;
 
@@ -262,8 +263,7 @@ class Bench {
     for (auto &r : rays) r = Ray();
     expect[0].clear();
     expect[1].clear();
-    expect_rerr.clear();
-    expect_werr.clear();
+    for (auto &q : expect_err) q.clear();
     expect_wresp.clear();
     for (auto &q : wr_order) q.clear();
     wr_active = false;
@@ -638,7 +638,8 @@ class Bench {
           bool error = (rd.resp[0] | rd.resp[1]) & 2;
           if (error) {
             bool dec = rd.resp[0] == kDecErr || rd.resp[1] == kDecErr;
-            expect_rerr.push_back({rd.ctx, dec ? 2 : 1, rd.addr});
+            expect_err[rd.ctx].push_back({false, dec ? 2 : 1, rd.addr});
+            err_injected[rd.ctx]++;
           }
           if (rd.id < kMshrs) {
             (error ? last_err_fill : last_ok_fill)[key(rd.ctx, rd.addr)] = cycle;
@@ -696,7 +697,8 @@ class Bench {
       for (auto it = writes.begin(); it != writes.end(); ++it) {
         if (it->id != int(top->m_axi_bid)) continue;
         if (it->resp & 2) {
-          expect_werr.push_back({it->ctx, it->resp == kDecErr ? 2 : 1, it->addr});
+          expect_err[it->ctx].push_back({true, it->resp == kDecErr ? 2 : 1, it->addr});
+          err_injected[it->ctx]++;
           spill_poisoned.insert(key(it->ctx, it->addr));
         }
         if (wr_order[it->id].empty()) {
@@ -808,31 +810,27 @@ class Bench {
     }
   }
 
+  // Every report names an error that happened, in order per context, and the
+  // first error of a context is always reported; later ones may be merged
   void sample_errors() {
-    if (top->m_err_valid & 1) {
-      if (expect_rerr.empty()) {
-        fail("unexpected read error report");
-      } else {
-        ErrorReport e = expect_rerr.front();
-        expect_rerr.pop_front();
-        uint64_t addr = (uint64_t(top->m_err_addr[1] & 0xffff) << 32) | top->m_err_addr[0];
-        check(int(top->m_err_ctx & 15) == e.ctx && int(top->m_err_kind & 3) == e.kind && addr == e.addr &&
-                  !(top->m_err_write & 1),
-              "read error report");
+    if (!top->m_err_valid) return;
+    int ctx = top->m_err_ctx;
+    ErrorReport got{bool(top->m_err_write), int(top->m_err_kind), uint64_t(top->m_err_addr)};
+    auto &q = expect_err[ctx];
+    int match = -1;
+    for (int i = 0; i < int(q.size()); i++) {
+      if (q[i].write == got.write && q[i].kind == got.kind && q[i].addr == got.addr) {
+        match = i;
+        break;
       }
     }
-    if (top->m_err_valid & 2) {
-      if (expect_werr.empty()) {
-        fail("unexpected write error report");
-      } else {
-        ErrorReport e = expect_werr.front();
-        expect_werr.pop_front();
-        uint64_t addr = (uint64_t(top->m_err_addr[1]) >> 16) | (uint64_t(top->m_err_addr[2]) << 16);
-        check(int((top->m_err_ctx >> 4) & 15) == e.ctx && int((top->m_err_kind >> 2) & 3) == e.kind &&
-                  (addr & ((1ull << 48) - 1)) == e.addr && (top->m_err_write & 2),
-              "write error report");
-      }
-    }
+    char text[160];
+    std::snprintf(text, sizeof text, "error report context %d write %d kind %d address %llx", ctx, int(got.write),
+                  got.kind, (unsigned long long)got.addr);
+    check(match >= 0, std::string(text) + " matches no failed response");
+    check(match <= 0 || err_reports[ctx] > 0, std::string(text) + " is not the context's first error");
+    if (match >= 0) q.erase(q.begin(), q.begin() + match + 1);
+    err_reports[ctx]++;
   }
 
   void sample_status() {
@@ -914,7 +912,8 @@ class Bench {
     for (int c = 0; c < kContexts; c++) {
       check(held(c) == 0, "context " + std::to_string(c) + " still holds MSHRs");
     }
-    check(expect_rerr.empty() && expect_werr.empty(), "error reports missing");
+    for (int c = 0; c < kContexts; c++)
+      check(err_injected[c] == 0 || err_reports[c] > 0, "no error report for context " + std::to_string(c));
     check(expect_wresp.empty(), "write responses missing");
   }
 };
@@ -926,8 +925,14 @@ struct Result {
 };
 
 Result g_result;
+VerilatedContext *g_context = nullptr;
 
 void report(const std::string &name, Bench &b, const std::string &detail) {
+  VerilatedContext *context = g_context;
+  if (context->gotError()) {
+    b.failures.push_back("an assertion of a bound checker failed");
+    context->gotError(false);
+  }
   if (b.failures.empty()) {
     g_result.passed++;
     std::printf("  pass %s: %s (%d checks)\n", name.c_str(), detail.c_str(), b.checks);
@@ -1428,8 +1433,7 @@ void test_global_reset(VerilatedContext *context) {
     for (auto &r : b.rays) r = Ray();
     b.expect[0].clear();
     b.expect[1].clear();
-    b.expect_rerr.clear();
-    b.expect_werr.clear();
+    for (auto &q : b.expect_err) q.clear();
     b.expect_wresp.clear();
     for (auto &q : b.wr_order) q.clear();
     b.wr_active = false;
@@ -1454,8 +1458,11 @@ void test_global_reset(VerilatedContext *context) {
 
 int main(int argc, char **argv) {
   VerilatedContext *context = new VerilatedContext;
+  g_context = context;
   context->commandArgs(argc, argv);
   context->randReset(2);
+  // A failing assertion is reported and counted rather than stopping the run
+  context->fatalOnError(false);
   const char *arg = context->commandArgsPlusMatch("seed=");
   if (arg && *arg) g_seed = uint32_t(std::strtoul(arg + 6, nullptr, 10));
   int cycles = 60000;
