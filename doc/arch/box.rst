@@ -190,8 +190,10 @@ Every result is checked three ways:
 - Conservativeness in exact rational arithmetic (GMP). Every non-empty child
   whose exact box is met by the exact ray (exact ``1/d``) within
   ``[tmin, tcull]`` must pass. The testbench also reports how many passing
-  children the exact test rejects, about 7% of the exactly entered ones on
-  the random set. It also counts, without failing, the children culled
+  children the exact test rejects. On random nodes without extreme fields
+  that is about 7% of the exactly entered ones. A scale field near 255 makes
+  ``delta`` huge on every axis, and with those nodes included it is about
+  22%. It also counts, without failing, the children culled
   although the exact ray meets their box widened by ``delta``, which is the
   stronger form the specification states. None has been seen.
 - Bit-exact agreement with the reference model's ``setup`` (the reciprocal
@@ -207,8 +209,10 @@ along an edge of the box widened by ``delta``), an entry made of -0 and +0, step
 overflow with zero bounds on one to three axes, scale fields 0, 1, 254 and
 255, zero-extent boxes, empty children, every leaf count, malformed meta on
 each child, instance children in both spaces and equal entry distances.
-Random cases use node scales from ``2^-110`` to ``2^110``, coherent and random
-directions, origins inside and outside, and aim at points, faces and corners
-of a child box. ``make test-box-sweep`` runs a million random cases outside
+Random cases use node scales from ``2^-110`` to ``2^110``, now and then a
+scale field of 0, 1, 254 or 255 or a node origin of the largest magnitude,
+coherent and random directions with an occasional subnormal component,
+origins inside and outside, and aim at points, faces and corners of a child
+box. ``make test-box-sweep`` runs a million random cases outside
 CI. A failure prints the case seed, the node and ray, and what was expected;
 ``+case=<seed>`` reruns one case.

@@ -231,6 +231,8 @@ struct Tally {
   long failed = 0;
   long exact_pass = 0;
   long extra_pass = 0;
+  long ordinary_exact_pass = 0;
+  long ordinary_extra_pass = 0;
   long widened_drop = 0;
   std::string widened_example;
   long model_cases = 0;
@@ -264,7 +266,10 @@ std::string check(const Case &c, const Output &o, Tally &tally) {
   for (int child = 0; child < 4; child++) {
     if (c.node.type(child) == 0) continue;
     bool exact = exact_enters(c, child);
+    bool ordinary = c.kind == "random" || c.kind == "random-coherent";
     tally.exact_pass += exact;
+    if (ordinary) tally.ordinary_exact_pass += exact;
+    if (ordinary && !exact && rtl_pass[child]) tally.ordinary_extra_pass++;
     if (exact && !rtl_pass[child]) {
       why += "child " + std::to_string(child) + " entered by the exact ray but culled; ";
     }
@@ -329,7 +334,8 @@ struct Random {
 };
 
 // Node with random children around a centre and a scale exponent
-void random_node(Random &random, Node &node, int scale_exp) {
+bool random_node(Random &random, Node &node, int scale_exp) {
+  bool extreme = false;
   for (int axis = 0; axis < 3; axis++) {
     int e = scale_exp - 8 + random.range(-2, 2) + 127;
     if (e < 0) e = 0;
@@ -337,6 +343,16 @@ void random_node(Random &random, Node &node, int scale_exp) {
     node.set_exp(axis, e);
     float origin = random.around(scale_exp + random.range(-1, 1));
     node.set_origin(axis, bits_of(origin));
+    // Scale fields and origins at the ends of the range now and then
+    if (random.chance(2)) {
+      const int extremes[] = {0, 1, 254, 255};
+      node.set_exp(axis, extremes[random.range(0, 3)]);
+      extreme = true;
+    }
+    if (random.chance(1)) {
+      node.set_origin(axis, kMaxFloat | (random.chance(50) ? 0x80000000u : 0));
+      extreme = true;
+    }
   }
   for (int child = 0; child < 4; child++) {
     for (int axis = 0; axis < 3; axis++) {
@@ -352,6 +368,7 @@ void random_node(Random &random, Node &node, int scale_exp) {
     node.set_meta(child, meta);
     node.set_offset(child, (uint32_t(random.bits()) & ~3u) | uint32_t(child));
   }
+  return extreme;
 }
 
 // Exact position of a box corner when it is a binary32 value, else rounded
@@ -389,6 +406,7 @@ void random_ray(Random &random, Case &c, int scale_exp, const float *coherent) {
     }
     if (random.chance(4)) dir = 0.0f;
     if (random.chance(1)) dir = -0.0f;
+    if (random.chance(1)) dir = std::ldexp(random.around(0), -126);
     c.dir[axis] = bits_of(dir);
   }
   if ((c.dir[0] & 0x7FFFFFFF) == 0 && (c.dir[1] & 0x7FFFFFFF) == 0 &&
@@ -414,6 +432,13 @@ void random_ray(Random &random, Case &c, int scale_exp, const float *coherent) {
   }
   if (random.chance(5)) {
     for (int axis = 0; axis < 3; axis++) c.org[axis] = bits_of(random.around(scale_exp + 2));
+  }
+  // Intake admits finite origins only, so an aim point past the range is
+  // pulled back to the largest value
+  for (int axis = 0; axis < 3; axis++) {
+    if ((c.org[axis] & 0x7F800000u) == 0x7F800000u) {
+      c.org[axis] = (c.org[axis] & 0x80000000u) | kMaxFloat;
+    }
   }
   finish_ray(c);
 
@@ -749,7 +774,7 @@ std::vector<Case> random_cases(uint64_t group_seed, int count) {
     bool coherent = random.chance(50);
     float base_dir[3] = {0.6f, -0.3f, 0.74f};
     c.kind = coherent ? "random-coherent" : "random";
-    random_node(random, c.node, scale_exp);
+    if (random_node(random, c.node, scale_exp)) c.kind += "-extreme";
     random_ray(random, c, scale_exp, coherent ? base_dir : nullptr);
     c.tag = 0;
     cases.push_back(c);
@@ -956,6 +981,11 @@ int main(int argc, char **argv) {
   std::printf("box: %ld children entered by the exact ray, %ld more passed (%.1f%% extra)\n",
               tally.exact_pass, tally.extra_pass,
               tally.exact_pass ? 100.0 * double(tally.extra_pass) / double(tally.exact_pass) : 0.0);
+  std::printf("box: on random nodes without extreme fields, %ld entered, %ld more passed (%.1f%% extra)\n",
+              tally.ordinary_exact_pass, tally.ordinary_extra_pass,
+              tally.ordinary_exact_pass
+                  ? 100.0 * double(tally.ordinary_extra_pass) / double(tally.ordinary_exact_pass)
+                  : 0.0);
   std::printf("box: %ld children culled although the exact ray meets their box widened by delta\n",
               tally.widened_drop);
   if (!tally.widened_example.empty()) {
