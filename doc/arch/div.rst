@@ -301,8 +301,15 @@ cycle.
 Implementation
 ^^^^^^^^^^^^^^
 
-One engine synthesizes with Yosys to 2,324 generic cells. In the OpenROAD
-flow (``syn/div``, ASAP7, slow corner, 3.0 ns) it maps to 2,685 cells
-(357 square microns, 286 flip-flops). After floorplanning, with ideal clocks,
-the recurrence step takes 1.48 ns and the unpack stage 1.59 ns, and the worst
-setup slack is +0.87 ns, on the clock-gate enable latches.
+One engine synthesizes with Yosys (``read_slang``, ``synth``) to 2,324
+generic cells. The OpenROAD flow settings in ``syn/div`` run one engine at the
+ASAP7 slow corner with a 3.0 ns clock::
+
+   make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/div/config.mk WORK_HOME=$PWD/build/syn-div place
+
+It maps to 2,685 cells (357 square microns, 286 flip-flops). After global and
+detailed placement, with wire parasitics estimated from placement and ideal
+clocks, the recurrence step takes 1.80 ns and the unpack stage 1.89 ns. The
+worst setup slack is +0.85 ns, on the enables of the clock-gate latches, the
+worst flip-flop to flip-flop slack is +1.10 ns, and the worst hold slack is
++28 ps. Clock tree synthesis and routing were not run for the engine alone.
