@@ -154,13 +154,14 @@ specification asks, with the near bound ``qlo`` and the far bound ``qhi``,
 and no mux is needed after the multipliers. Such an axis checks
 ``near <= 0`` and ``far >= 0`` and is then neutral in the max and min.
 
-A scale field of 255 gives ``s = 2^128``, which is not a binary32 value. We
-take the specification's "exact" at its word. The step is formed as
-``mul(2^127, 2 * inv)``, where the doubling is exact except in the top binade,
-where it saturates the way each rounding direction would, so ``Bn`` and
-``Bf`` are the correctly rounded ``2^128 * inv``. On an axis with infinite
-``inv`` the bound is doubled instead and the step held as ``2^127``. A scale
-field of 0 gives the subnormal ``2^-127``.
+A scale field of 255 stands for ``2^128``, which is not a binary32 value. The
+specification forms ``Bn`` and ``Bf`` with two multiplies there. We double
+``inv`` on its bit pattern in cycle 0 instead (exact, except in the top
+binade, where it saturates the way each rounding direction would) and
+multiply by ``2^127``. Both give the correctly rounded ``2^128 * inv``, so the
+results are the same and one multiplier serves every scale. On an axis with
+infinite ``inv`` the bound is doubled and the step held as ``2^127``, as the
+specification states. A scale field of 0 gives the subnormal ``2^-127``.
 
 A NaN plane distance (``0 * inf`` when a step overflowed for a zero bound) is
 replaced by minus infinity for the entry and plus infinity for the exit
