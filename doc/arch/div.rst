@@ -305,7 +305,7 @@ One engine synthesizes with Yosys (``read_slang``, ``synth``) to 2,324
 generic cells. The OpenROAD flow settings in ``syn/div`` run one engine at the
 ASAP7 slow corner with a 3.0 ns clock::
 
-   make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/div/config.mk WORK_HOME=$PWD/build/syn-div place
+   make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/div/config.mk WORK_HOME=$PWD/build/div/orfs place
 
 It maps to 2,685 cells (357 square microns, 286 flip-flops). After global and
 detailed placement, with wire parasitics estimated from placement and ideal
