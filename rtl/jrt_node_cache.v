@@ -57,11 +57,9 @@ module jrt_node_cache (
     input                   s_abort_valid,
     input [`JRT_SLOT_W-1:0] s_abort_slot,
 
-    // Context sweep
-    input                   s_sweep_valid,
-    input  [`JRT_CTX_W-1:0] s_sweep_ctx,
-    output                  m_sweep_busy,
-    output                  m_sweep_done,
+    // Context sweeps
+    input  [`JRT_NUM_CTX-1:0] s_sweep_req,
+    output [`JRT_NUM_CTX-1:0] m_sweep_done,
 
     // Status for the register block
     output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_held,
@@ -515,9 +513,7 @@ module jrt_node_cache (
       .s_touch_valid  (p3_valid & is_hit),
       .s_touch_set    ({p3_line[LINE_W+:SET_W], p3_line[0+:SET_W]}),
       .s_touch_way    (hit_way),
-      .s_sweep_valid  (s_sweep_valid),
-      .s_sweep_ctx    (s_sweep_ctx),
-      .m_sweep_busy   (m_sweep_busy),
+      .s_sweep_req    (s_sweep_req),
       .m_sweep_done   (m_sweep_done)
   );
 

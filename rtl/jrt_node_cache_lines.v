@@ -41,11 +41,9 @@ module jrt_node_cache_lines (
     input [2*`JRT_SET_W-1:0] s_touch_set,
     input [             5:0] s_touch_way,
 
-    // Context sweep
-    input                   s_sweep_valid,
-    input  [`JRT_CTX_W-1:0] s_sweep_ctx,
-    output                  m_sweep_busy,
-    output                  m_sweep_done
+    // Context sweeps, one context at a time
+    input  [`JRT_NUM_CTX-1:0] s_sweep_req,
+    output [`JRT_NUM_CTX-1:0] m_sweep_done
 );
 
   localparam WAYS = `JRT_WAYS;
@@ -55,6 +53,8 @@ module jrt_node_cache_lines (
   localparam MSHR_W = `JRT_MSHR_W;
   localparam CTX_W = `JRT_CTX_W;
   localparam [LINES-1:0] LINE_ONE = {{(LINES - 1) {1'b0}}, 1'b1};
+  localparam NUM_CTX = `JRT_NUM_CTX;
+  localparam [NUM_CTX-1:0] CTX_ONE = {{(NUM_CTX - 1) {1'b0}}, 1'b1};
 
   integer              i;
   integer              s;
@@ -168,7 +168,18 @@ module jrt_node_cache_lines (
     end
   end
 
-  // Sweep, one set per cycle
+  // Sweep, one set per cycle, lowest requesting context first
+  reg [CTX_W-1:0] sweep_pick;
+
+  always @(*) begin
+    sweep_pick = {CTX_W{1'b0}};
+    for (i = NUM_CTX - 1; i >= 0; i = i - 1) begin
+      if (s_sweep_req[i]) begin
+        sweep_pick = i[CTX_W-1:0];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       sweep_busy_reg <= 1'b0;
@@ -179,14 +190,14 @@ module jrt_node_cache_lines (
       if (&sweep_set_reg) begin
         sweep_busy_reg <= 1'b0;
       end
-    end else if (s_sweep_valid) begin
+    end else if (|s_sweep_req) begin
       sweep_busy_reg <= 1'b1;
       sweep_set_reg  <= {SET_W{1'b0}};
-      sweep_ctx_reg  <= s_sweep_ctx;
+      sweep_ctx_reg  <= sweep_pick;
     end
   end
 
-  assign m_sweep_busy = sweep_busy_reg;
-  assign m_sweep_done = sweep_busy_reg && (&sweep_set_reg);
+  assign m_sweep_done = (sweep_busy_reg && (&sweep_set_reg)) ? (CTX_ONE << sweep_ctx_reg) :
+                                                               {NUM_CTX{1'b0}};
 
 endmodule

@@ -30,9 +30,7 @@ module jrt_node_cache_chk (
     input [`JRT_SETS*`JRT_WAYS-1:0] line_pending,
     input [`JRT_SETS*`JRT_WAYS-1:0] line_pin,
 
-    input                    m_sweep_busy,
-    input                    s_sweep_valid,
-    input [  `JRT_CTX_W-1:0] s_sweep_ctx,
+    input [`JRT_NUM_CTX-1:0] s_sweep_req,
     input [`JRT_NUM_CTX-1:0] m_ctx_quiet
 );
 
@@ -79,10 +77,9 @@ module jrt_node_cache_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_fill_valid && !s_fill_error |-> fill_install);
 
-  // A sweep starts only for a quiet context and never overlaps another
+  // A sweep is requested only for a quiet context
   sweep_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_sweep_valid |-> !m_sweep_busy && m_ctx_quiet[s_sweep_ctx]);
+  assert property (@(posedge clk) disable iff (!rst_n) (s_sweep_req & ~m_ctx_quiet) == '0);
 
   // Shadow tags: a line is never present twice in a set
   reg [TAG_W-1:0] shadow_tag[0:LINES-1];
@@ -132,8 +129,6 @@ bind jrt_node_cache jrt_node_cache_chk u_node_cache_chk (
     .line_valid       (u_lines.valid_reg),
     .line_pending     (u_lines.pending_reg),
     .line_pin         (u_lines.pin_reg),
-    .m_sweep_busy     (m_sweep_busy),
-    .s_sweep_valid    (s_sweep_valid),
-    .s_sweep_ctx      (s_sweep_ctx),
+    .s_sweep_req      (s_sweep_req),
     .m_ctx_quiet      (m_ctx_quiet)
 );

@@ -202,8 +202,8 @@ class Bench {
 
   // Statistics
   int hits = 0, chained = 0, waited = 0, retried = 0, mem_errors = 0, finished = 0;
-  int sweep_ctx = -1;
-  bool sweep_request = false;
+  int sweep_req = 0;
+  int sweep_done = 0;
 
   explicit Bench(VerilatedContext *context, uint64_t seed) : top(new Vtb_cache(context)), rng(seed) {
     for (int c = 0; c < kContexts; c++) {
@@ -280,7 +280,7 @@ class Bench {
     top->s_box_valid = 0;
     top->s_leaf_valid = 0;
     top->s_abort_valid = 0;
-    top->s_sweep_valid = 0;
+    top->s_sweep_req = 0;
     top->s_frd_valid = 0;
     top->s_wr_valid = 0;
     top->m_replay_ready = 0;
@@ -859,9 +859,7 @@ class Bench {
     drive_stack();
     top->m_replay_ready = chance(replay_ready_rate);
     top->m_fail_ready = chance(replay_ready_rate);
-    top->s_sweep_valid = sweep_request;
-    top->s_sweep_ctx = sweep_ctx < 0 ? 0 : sweep_ctx;
-    sweep_request = false;
+    top->s_sweep_req = sweep_req;
     top->clk = 0;
     top->eval();
 
@@ -873,6 +871,8 @@ class Bench {
     sample_stack();
     sample_errors();
     sample_status();
+    check((top->m_sweep_done & ~sweep_req) == 0, "sweep done for a context that did not ask");
+    sweep_done |= top->m_sweep_done;
 
     top->clk = 1;
     top->eval();
@@ -1348,11 +1348,12 @@ void test_context_reset(VerilatedContext *context) {
         if (b.fill_busy[f] && b.fill_ctx[f] == c) stack_idle = false;
       for (auto &w : b.writes)
         if (w.ctx == c) stack_idle = false;
-      if (b.alive(c) == 0 && stack_idle && ((b.top->m_ctx_quiet >> c) & 1) && ((b.top->m_ctx_idle >> c) & 1) &&
-          !b.top->m_sweep_busy) {
-        b.sweep_request = true;
-        b.sweep_ctx = c;
+      // The register block asks for the sweep once the context is idle
+      if (b.alive(c) == 0 && stack_idle && ((b.top->m_ctx_quiet >> c) & 1) && ((b.top->m_ctx_idle >> c) & 1)) {
+        b.sweep_req |= 1 << c;
+        b.sweep_done &= ~(1 << c);
         phase = 2;
+        phase_at = b.cycle;
       } else if (b.cycle - phase_at > 5000) {
         int st[5] = {0, 0, 0, 0, 0};
         for (auto &r : b.rays)
@@ -1362,9 +1363,12 @@ void test_context_reset(VerilatedContext *context) {
                       c, st[1], st[2], st[3], st[4], int(stack_idle), int((b.top->m_ctx_quiet >> c) & 1),
                       int((b.top->m_ctx_idle >> c) & 1), b.held(c));
         b.fail(text);
+        b.sweep_req |= 1 << c;
         phase = 2;
       }
-    } else if (phase == 2 && b.cycle > phase_at + 2 && !b.top->m_sweep_busy && !b.sweep_request) {
+    } else if (phase == 2 && ((b.sweep_done >> c) & 1)) {
+      b.check(b.cycle - phase_at >= 64, "sweep shorter than 64 cycles");
+      b.sweep_req &= ~(1 << c);
       b.state[c] = kDisabled;
       for (uint64_t a : used[c]) b.must_miss.insert(key(c, a));
       used[c].clear();
