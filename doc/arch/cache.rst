@@ -1,0 +1,334 @@
+Node cache
+~~~~~~~~~~
+
+``jrt_node_cache`` holds 512 lines of 64 bytes in 64 sets of 8 ways and
+serves two lookup ports, box and leaf, one lookup per cycle each. Every port
+has its own copy of the tags (eight 64 x 40 ``jrt_ram_1r1w`` macros, one per
+way) and of the data (one 512 x 512 macro), so a port never waits for the
+other port or for a fill. Allocations write both tag copies, and fills write
+both data copies through the macros' write ports. The line state (valid,
+pending, pinned, owning context, MSHR number and a not-recently-used bit) lives
+in flops in ``jrt_node_cache_lines``, the 32 MSHRs in ``jrt_mshr`` and the ray
+lists in ``jrt_node_cache_lists``. The module list is ``rtl/jrt_node_cache.f``.
+
+A tag is the context and address bits 47:12, and the set is address bits 11:6.
+Equal addresses in two contexts are therefore two different lines.
+
+Lookup pipeline
+^^^^^^^^^^^^^^^
+
+A lookup presented in cycle ``n`` returns its outcome in cycle ``n + 6``,
+always, on either port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Work
+   * - P0
+     - ``n + 1``
+     - Request register, read of the port's tag copy
+   * - P1
+     - ``n + 2``
+     - Eight tag compares, bypass compare with the allocation of cycle ``n + 1``
+   * - P2
+     - ``n + 3``
+     - Line state of the set, bypass compare with the allocation of cycle
+       ``n + 2``, hit and pending vectors, first and second victim choice
+   * - P3
+     - ``n + 4``
+     - Decision: hit, chain, allocation (one per cycle over both ports),
+       miss-wait or retry. The allocation writes the line state, both tag
+       copies and the MSHR in this cycle
+   * - P4
+     - ``n + 5``
+     - Data copy read for a hit, append of the ray to its chain or miss-wait
+       list
+   * - P5
+     - ``n + 6``
+     - Outcome, slot and line data on ``m_box_*`` or ``m_leaf_*``
+
+The tag copy of a lookup is read in P0 and cannot show allocations made from
+that cycle on. Line state read in P2 shows allocations up to the cycle before.
+So the allocations of P0 and P1 are compared with the lookup's set and tag in
+P1 and P2 and override the stale way: a way taken since the tag read matches
+only if the new tag is the lookup's own. The allocation made in P2 (by the
+other port, deciding in its P3) is compared in P3. If it is the lookup's own
+line, the lookup becomes a secondary miss on that new MSHR. If it took the
+lookup's first victim, the second victim, chosen in P2 with the first one
+excluded, is used instead. Two allocations in a row never take the same way,
+which the checker asserts.
+
+For example, rays A and B of a context with a one-way mask miss lines P and Q
+of set 5 in cycles 10 and 11. A allocates way 4 in cycle 14. B reads its line
+state in cycle 14, before A's allocation is visible, and picks way 4. In cycle
+15 B sees that way 4 was just taken, has no second victim, and goes to its
+context's miss-wait list. When P's MSHR is released, B is replayed, misses
+again and evicts P.
+
+Outcomes
+^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Outcome
+     - Meaning
+   * - 0
+     - HIT
+     - The line is valid. ``m_*_data`` holds the 64-byte line, byte 0 in bits
+       7:0
+   * - 1
+     - CHAINED
+     - The ray waits on an MSHR chain, as a primary miss that took a new MSHR
+       or as a secondary miss on a pending line. The cache owns the ray until
+       it is replayed or failed
+   * - 2
+     - MISS_WAIT
+     - A primary miss found no free MSHR, no evictable way in its context's
+       mask, or no room under its context's cap. The ray waits on its
+       context's miss-wait list and the cache owns it until it is replayed
+   * - 3
+     - RETRY
+     - The ray must go back to its ready list now. This happens when the
+       other port won the allocation of the cycle, or when the line's chain
+       was closed by a fill after the line state was read
+
+Only one allocation is made per cycle. When both ports want one, the ports
+take turns, and the loser gets RETRY rather than MISS_WAIT: its miss found
+every resource it needs, and in the next attempt it usually finds the line
+pending and chains. The consumer of the outcome puts a RETRY ray back on the
+ready list of its pipeline.
+
+Allocation and victims
+^^^^^^^^^^^^^^^^^^^^^^
+
+A primary miss takes the lowest free MSHR. Its victim is a way of the
+context's mask that is not pinned, which means invalid, or valid with no MSHR
+holding it. Among those, ways whose not-recently-used bit is clear come first,
+and the lowest way wins a tie. Hits and allocations set the bit, and when all
+eight bits of a set would be set, only the bits set in that cycle stay. With
+disjoint masks one context therefore never evicts another's line.
+
+A context may hold at most ``AXICAP`` MSHRs, counted from allocation to
+release (``m_ctx_held``). The count of outstanding AXI transactions is kept
+separately by the AXI master, which holds back a read of a context at its cap
+without blocking other contexts.
+
+Chains, replay and pins
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Every MSHR has a chain of rays, linked through a 256-entry link array that is
+shared with the miss-wait lists (a slot is on at most one list). The primary
+ray is the first on the chain. A fill closes the chain in its own cycle, and a
+lookup that reaches P3 after that gets RETRY instead of appending, so no ray is
+appended to a chain that has already been walked. A single walker takes one
+closed chain or woken miss-wait list at a time and hands out one ray per
+cycle, in chain order, to the replay queue (``m_replay_*``), or after a failed
+read to the MEM_ERROR queue (``m_fail_*``). Both queues are four deep, and the
+walker waits while its queue is full.
+
+The MSHR counts the rays on its chain that have not been issued again. Each
+ray replayed from a chain is marked in the cache as owing a reissue. Its next
+lookup, or an abort of the slot on ``s_abort_*``, clears the mark and
+decrements the count. When the chain has been walked and the count is zero,
+the MSHR is released together with the pin of its line, one release per
+cycle. Until then the line cannot be evicted, so a reissued chained ray always
+hits.
+
+Every ray replayed with ``m_replay_chained`` set must either be looked up
+again with ``s_*_reissue`` set or be reported on ``s_abort_*``. Otherwise its
+MSHR is never released.
+
+Miss-wait lists
+^^^^^^^^^^^^^^^
+
+Each context has one miss-wait list. A list is handed to the walker, whole,
+when one of these happens while the list has rays or a ray is about to join
+it:
+
+- an MSHR of the context is released,
+- any MSHR is released and the context waited for a free MSHR or a way,
+- the context's way mask or cap changes,
+- the context is neither RUNNING nor DRAINING, so that the scheduler can
+  abort its rays.
+
+A released ray looks up again, and if the resource is gone once more it waits
+again. It never retries without such an event.
+
+Fills and errors
+^^^^^^^^^^^^^^^^
+
+A fill (``s_fill_*``) carries the MSHR number, the line and an error flag. A
+good fill writes both data copies and makes the line valid, but only if the
+line is still pending on that MSHR. A failed fill installs nothing and returns
+the line to invalid, and every ray on the chain goes to the MEM_ERROR queue.
+The MSHR is then released as soon as the walk ends. A fill for a context that
+is being reset is handled the same way. Its rays are replayed and aborted by
+the scheduler.
+
+Context sweep
+^^^^^^^^^^^^^
+
+``m_ctx_quiet[c]`` is high while context ``c`` holds no MSHR, has no ray on
+its miss-wait list or in the walker, and has no lookup in P0 to P4. The
+register block raises ``s_sweep_req[c]`` when the context is RESETTING, holds
+no slot, is quiet here and has nothing outstanding in the AXI master. The
+cache then invalidates the context's lines, one set per cycle, and pulses
+``m_sweep_done[c]`` in the 64th cycle. Requests of several contexts are
+served one after the other, lowest context first.
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and synchronous reset
+   * - ``s_box_valid``, ``s_box_slot``, ``s_box_ctx``, ``s_box_addr``,
+       ``s_box_reissue``
+     - in
+     - 1, 8, 4, 48, 1
+     - Box lookup. The address is 64-byte aligned. ``reissue`` is set on the
+       first lookup of a ray after a replay with ``m_replay_chained``
+   * - ``m_box_valid``, ``m_box_slot``, ``m_box_outcome``, ``m_box_data``
+     - out
+     - 1, 8, 2, 512
+     - Box outcome, six cycles after the lookup
+   * - ``s_leaf_*``, ``m_leaf_*``
+     - in, out
+     - as box
+     - Leaf lookup and outcome
+   * - ``s_ctx_way_mask``
+     - in
+     - 128
+     - Way mask of context ``c`` at ``8c+7:8c``
+   * - ``s_ctx_cap``
+     - in
+     - 96
+     - AXICAP of context ``c`` at ``6c+5:6c``
+   * - ``s_ctx_state``
+     - in
+     - 48
+     - State of context ``c`` at ``3c+2:3c``
+   * - ``m_replay_valid``, ``m_replay_ready``
+     - out, in
+     - 1, 1
+     - Replay queue handshake
+   * - ``m_replay_slot``, ``m_replay_ctx``, ``m_replay_leaf``,
+       ``m_replay_chained``
+     - out
+     - 8, 4, 1, 1
+     - Ray to return to its ready list, its pipeline (leaf when set), and
+       whether it owes its MSHR a reissue
+   * - ``m_fail_valid``, ``m_fail_ready``, ``m_fail_slot``, ``m_fail_ctx``
+     - out, in, out, out
+     - 1, 1, 8, 4
+     - Ray of a failed read, to finish with MEM_ERROR
+   * - ``s_abort_valid``, ``s_abort_slot``
+     - in
+     - 1, 8
+     - Ray dropped by the scheduler instead of being issued. Ignored unless
+       the ray owes a reissue
+   * - ``s_sweep_req``, ``m_sweep_done``
+     - in, out
+     - 16, 16
+     - Sweep request per context and the done pulse
+   * - ``m_ctx_held``
+     - out
+     - 96
+     - MSHRs held by context ``c`` at ``6c+5:6c``
+   * - ``m_ctx_quiet``
+     - out
+     - 16
+     - Context holds nothing in the cache
+   * - ``m_free_mshrs``
+     - out
+     - 6
+     - Free MSHRs, for FREE_MSHRS, one cycle late
+   * - ``m_rd_valid``, ``m_rd_ready``, ``m_rd_id``, ``m_rd_ctx``,
+       ``m_rd_addr``
+     - out, in, out, out, out
+     - 1, 1, 5, 4, 48
+     - Read request of an MSHR to the AXI master. ``m_rd_valid`` is an offer
+       for one cycle: a request that is not taken goes back to the pending
+       set and is offered again later
+   * - ``s_rd_room``
+     - in
+     - 16
+     - Contexts below their cap of outstanding transactions. Only their MSHRs
+       are offered
+   * - ``s_fill_valid``, ``s_fill_id``, ``s_fill_data``, ``s_fill_error``
+     - in
+     - 1, 5, 512, 1
+     - Completed read of an MSHR. One fill per cycle at most, never refused
+
+The block combines ``m_ctx_quiet`` with the AXI master's ``m_ctx_idle`` to
+form the register block's ``mem_idle``.
+
+Timing
+^^^^^^
+
+The eight-way compare, the victim choice and the allocation bypass each have
+a stage of their own, so P3 only combines registered vectors: one 46-bit
+compare with the previous allocation, a 16-way cap lookup, the port
+arbitration and the write enables of the allocation. The chain append and the
+count increment wait until P4. A fill reaches the data copies in the cycle it
+arrives. A lookup reads its data copy at most two cycles after an allocation
+that its line-state read could not show, and a fill reaches a line at least
+seven cycles after the line's allocation. A hit on a line that the other port
+evicts meanwhile therefore still reads the old, correct data.
+
+Checker
+^^^^^^^
+
+``jrt_node_cache_chk`` asserts that every allocation is in the context's mask,
+on an unpinned way, under the cap and with a free MSHR, that two consecutive
+allocations never take the same way, that the reissue flag agrees with the
+cache's record, that a good fill always finds its line pending, that a sweep
+is asked only for a quiet context, and, with a shadow copy of the tags, that a
+line is never present twice in a set.
+
+Verification
+^^^^^^^^^^^^
+
+``make test-cache`` runs ``dv/unit/cache`` with the cache and the AXI master
+connected as in the block, against a C++ AXI slave with random latency,
+out-of-order responses between IDs, read beats interleaved between IDs, random
+``ARREADY``, ``AWREADY`` and ``WREADY``, and injected SLVERR and DECERR. The
+memory model returns different data for every context at the same address, as
+the system MMU would. The testbench acts as scheduler and stack and checks:
+
+- every hit returns its own context's data for its address, at the fixed
+  latency,
+- every chained ray is replayed or failed exactly once, only after a read of
+  its line ended, and a reissued chained ray always hits,
+- a miss-wait list is released only after an event that can free an MSHR or
+  change the context,
+- ``AxUSER`` names a context with a chained ray on that line, at most one read
+  of a line is outstanding per context, and no context exceeds its cap, in
+  held MSHRs or in outstanding transactions,
+- every error report matches a failed response, and the first error of each
+  context is reported,
+- all 32 MSHRs are free after every drain.
+
+Directed cases cover back-to-back misses to one line from one and both ports
+(one read per line), two lines of one set under a one-way mask, fills landing
+in the cycle of a secondary lookup over memory latencies 0 to 16, a read error
+while other lines of the context have chained rays, all 40 read IDs
+outstanding with every first beat sent before any second beat (with caps
+above the legal sum to reach 40), a context at its cap waiting while another
+keeps hitting, disjoint masks under three aggressors (the victim reads each of
+its 64 lines once), repeated context resets under traffic (after each sweep no
+line of the context hits before it is read again), and global resets in
+mid-traffic with lookups in the first cycle after them. ``make
+test-cache-long`` runs the random part for 400,000 cycles on two more seeds.
