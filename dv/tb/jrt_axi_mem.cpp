@@ -70,7 +70,13 @@ void AxiMem::error_on_read(uint32_t ctx, unsigned nth, uint32_t resp) {
   nth_resp_[ctx & 15] = resp;
 }
 
+// Each kind of violation is reported once, at its first cycle
 void AxiMem::violation(const std::string &text) {
+  std::string kind;
+  for (char c : text) {
+    if (c < '0' || c > '9') kind += c;
+  }
+  if (!violation_kinds_.insert(kind).second) return;
   char prefix[48];
   snprintf(prefix, sizeof prefix, "cycle %" PRIu64 ": ", cycle_);
   if (violations.size() < 200) violations.push_back(prefix + text);
@@ -134,6 +140,7 @@ AxiMem::Write *AxiMem::write_head(uint32_t id) {
 }
 
 void AxiMem::reset() {
+  violation_kinds_.clear();
   reads_.clear();
   writes_.clear();
   wbeats_.clear();

@@ -192,6 +192,7 @@ class AxiMem {
   unsigned ctx_outstanding_[16] = {};
   std::set<std::pair<uint32_t, uint64_t>> lines_;   // (ctx, address) reads outstanding
 
+  std::set<std::string> violation_kinds_;
   std::vector<AxiErrorRule> rules_;
   unsigned random_error_[16] = {};
   uint32_t random_resp_[16] = {};

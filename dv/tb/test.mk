@@ -18,3 +18,36 @@ $(HARNESS_BUILD)/axi_mem_test: $(HARNESS_MODEL) dv/tb/jrt_axi_mem.cpp dv/tb/jrt_
 
 test-axi-model: $(HARNESS_BUILD)/axi_mem_test
 	$(HARNESS_BUILD)/axi_mem_test 1
+
+# Top level: the filelist gives the RTL, and every unit in it brings its bound checker
+TOP_RTL := $(filter %.v,$(shell cat rtl/jrt_top.f))
+TOP_SVA := $(wildcard $(patsubst rtl/%.v,rtl/sva/%_chk.sv,$(TOP_RTL)))
+TOP_TB := dv/tb/jrt_bench.cpp dv/tb/jrt_top_tests.cpp dv/tb/jrt_axi_mem.cpp
+TOP_LIB := $(HARNESS_MODEL) dv/scene/jrt_scene.cpp
+TOP_SIM := $(HARNESS_BUILD)/obj/Vjrt_top
+TOP_RUN := $(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+1
+
+UNIT_TESTS += test-top
+
+TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume
+
+.PHONY: test-top measure-throughput $(addprefix test-top-,$(TOP_TESTS))
+
+$(TOP_SIM): $(TOP_RTL) $(TOP_SVA) $(TOP_TB) $(TOP_LIB) $(HARNESS_HDRS) rtl/jrt_defs.vh rtl/jrt_top.f \
+    sw/include/jrt_regs.h dv/tb/test.mk
+	@mkdir -p $(HARNESS_BUILD)
+	verilator --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+	  -Irtl --top-module jrt_top -Mdir $(HARNESS_BUILD)/obj \
+	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/scene -I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include" \
+	  $(TOP_RTL) $(TOP_SVA) $(addprefix $(CURDIR)/,$(TOP_TB) $(TOP_LIB)) >$(HARNESS_BUILD)/verilate.log
+
+# Short version of every top-level test
+test-top: $(TOP_SIM)
+	$(TOP_RUN) +test=all +short
+
+$(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(TOP_SIM)
+	$(TOP_RUN) +test=$*
+
+# Box tests per cycle on the 4,096-triangle grid, kept out of CI
+measure-throughput: $(TOP_SIM)
+	$(TOP_RUN) +test=throughput

@@ -1,0 +1,1058 @@
+// Top-level tests of jrt_top against the reference model
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "jrt_bench.h"
+#include "jrt_regs.h"
+#include "jrt_softfloat.h"
+
+using namespace jrt;
+
+namespace {
+
+int g_argc = 0;
+char **g_argv = nullptr;
+bool g_short = false;
+
+unsigned scaled(unsigned full, unsigned brief) { return g_short ? brief : full; }
+
+uint32_t bits(double value) { return fp_bits(float(value)); }
+
+uint64_t scene_base(unsigned ctx) { return 0x1000000000ull + 0x100000000ull * ctx; }
+uint64_t spill_base(unsigned ctx) { return 0x8000000000ull + 0x1000000ull * ctx; }
+
+// A scene loaded for one or more contexts, with what the ray generators need
+struct World {
+  Scene scene;
+  Image image;
+  uint64_t root = 0;
+};
+
+struct Point {
+  double x[3];
+};
+
+Point on_triangle(const Triangle &t, Random &rng, int where) {
+  double a = rng.unit(), b = rng.unit();
+  if (a + b > 1) {
+    a = 1 - a;
+    b = 1 - b;
+  }
+  if (where == 1) b = 0;
+  if (where == 2) a = 1, b = 0;
+  if (where == 3) a = 0.5, b = 0;
+  Point p;
+  for (int i = 0; i < 3; i++) p.x[i] = (1 - a - b) * t.v[0][i] + a * t.v[1][i] + b * t.v[2][i];
+  return p;
+}
+
+Point far_point(Random &rng, double radius) {
+  Point p;
+  for (double &c : p.x) c = rng.range(-radius, radius);
+  return p;
+}
+
+Point target_point(const World &w, Random &rng, int where) {
+  if (!w.scene.world.empty() && (w.scene.instances.empty() || rng.below(2))) {
+    return on_triangle(w.scene.world[rng.below(uint32_t(w.scene.world.size()))], rng, where);
+  }
+  return far_point(rng, 0.8 * w.scene.extent());
+}
+
+void aim(uint32_t org[3], uint32_t dir[3], const Point &from, const Point &to) {
+  for (int i = 0; i < 3; i++) {
+    org[i] = bits(from.x[i]);
+    dir[i] = bits(to.x[i] - from.x[i]);
+  }
+}
+
+enum class Style { kRandom, kEdges, kAxis, kOriginEdge, kOriginFace, kPrimary };
+
+// One ray of the given style at a world; flags and ranges vary when mixed is set
+RayRequest make_ray(const World &w, Random &rng, Style style, uint32_t ctx, bool mixed,
+                    unsigned index = 0, unsigned count = 1) {
+  uint32_t org[3], dir[3];
+  uint32_t tmin = 0, tmax = kPosInf, flags = 0, mask = 0xFF;
+  double radius = 1.5 * w.scene.extent() + 1;
+  switch (style) {
+    case Style::kRandom:
+      aim(org, dir, far_point(rng, radius), target_point(w, rng, 0));
+      break;
+    case Style::kEdges:
+      aim(org, dir, far_point(rng, radius), target_point(w, rng, 1 + int(rng.below(3))));
+      break;
+    case Style::kAxis: {
+      Point to = target_point(w, rng, int(rng.below(4)));
+      Point from = to;
+      int axis = int(rng.below(3));
+      from.x[axis] += rng.below(2) ? radius : -radius;
+      aim(org, dir, from, to);
+      for (int a = 0; a < 3; a++) {
+        if (a == axis) continue;
+        uint32_t roll = rng.below(6);
+        if (roll == 0) dir[a] = 0x80000000u;                  // -0
+        if (roll == 1) dir[a] = 1u + rng.below(0x7FFFFF);     // subnormal, flushed to zero
+        if (roll == 2) dir[a] = bits(rng.range(-0.3, 0.3));  // one zero axis only
+      }
+      break;
+    }
+    case Style::kOriginEdge:
+      aim(org, dir, target_point(w, rng, 1 + int(rng.below(3))), far_point(rng, radius));
+      break;
+    case Style::kOriginFace: {
+      Point from = far_point(rng, radius);
+      if (!w.image.node_addresses.empty()) {
+        Record node;
+        w.image.memory.read(w.image.node_addresses[rng.below(uint32_t(w.image.node_addresses.size()))], node);
+        int child = int(rng.below(4));
+        int face = int(rng.below(3));
+        if ((node[40 + child] & 3) != 0) {
+          for (int a = 0; a < 3; a++) {
+            uint32_t word = uint32_t(node[4 * a]) | (uint32_t(node[4 * a + 1]) << 8) |
+                            (uint32_t(node[4 * a + 2]) << 16) | (uint32_t(node[4 * a + 3]) << 24);
+            double scale = std::ldexp(1.0, int(node[12 + a]) - 127);
+            uint8_t lo = node[16 + 6 * child + a], hi = node[16 + 6 * child + 3 + a];
+            from.x[a] = fp_value(word) + scale * (rng.below(2) ? lo : hi);
+            if (a != face && rng.below(2)) from.x[a] = fp_value(word) + scale * rng.range(lo, hi);
+          }
+        }
+      }
+      aim(org, dir, from, target_point(w, rng, 0));
+      if (rng.below(2)) {
+        int flat = int(rng.below(3));
+        dir[flat] = 0;
+        if (dir[(flat + 1) % 3] == 0 && dir[(flat + 2) % 3] == 0) dir[(flat + 1) % 3] = kOne;
+      }
+      break;
+    }
+    case Style::kPrimary: {
+      unsigned width = unsigned(std::sqrt(double(count)));
+      if (width == 0) width = 1;
+      unsigned x = index % width, y = (index / width) % width;
+      Point eye{{0.0, -22.0, 14.0}};
+      Point look{{-16.0 + 32.0 * (x + 0.5) / width, -8.0 + 16.0 * (y + 0.5) / width, 0.0}};
+      aim(org, dir, eye, look);
+      break;
+    }
+  }
+  if (mixed) {
+    uint32_t roll = rng.below(20);
+    if (roll == 0) flags |= JRT_RAY_CULL_BACK;
+    if (roll == 1) flags |= JRT_RAY_CULL_FRONT;
+    if (roll == 2) flags |= JRT_RAY_FORCE_OPAQUE;
+    if (roll == 3) flags |= JRT_RAY_FORCE_NON_OPAQUE;
+    if (roll == 4) flags |= JRT_RAY_CULL_OPAQUE;
+    if (roll == 5) flags |= JRT_RAY_CULL_NON_OPAQUE;
+    if (roll == 6) mask = 1u << rng.below(8);
+    if (roll == 7) flags |= JRT_RAY_TERMINATE;
+    if (roll == 8) tmin = bits(rng.range(0.0, 10.0));
+    if (roll == 9) tmax = bits(rng.range(0.5, 3.0));
+  }
+  return RayRequest::make(org, dir, tmin, tmax, 0, ctx, flags, mask);
+}
+
+// Scenes for up to seven contexts; context 6 shares context 0's image
+struct SceneSpec {
+  SceneKind kind;
+  unsigned triangles;
+  unsigned depth;
+  bool chain;
+  bool mixed;
+  unsigned leaf;
+};
+
+std::vector<World> load_worlds(Bench &b, const std::vector<SceneSpec> &specs, uint64_t seed) {
+  std::vector<World> worlds(specs.size());
+  for (unsigned c = 0; c < specs.size(); c++) {
+    SceneOptions so;
+    so.kind = specs[c].kind;
+    so.seed = seed + c;
+    so.triangles = specs[c].triangles;
+    so.depth = specs[c].depth;
+    so.mixed_opacity = specs[c].mixed;
+    BuildOptions bo;
+    bo.chain = specs[c].chain;
+    bo.max_leaf = specs[c].leaf;
+    worlds[c].scene = make_scene(so);
+    worlds[c].root = b.load_scene(worlds[c].scene, bo, scene_base(c), 1u << c, &worlds[c].image);
+  }
+  return worlds;
+}
+
+std::vector<ContextSetup> context_setups(Bench &b, const std::vector<World> &worlds, bool random_quotas) {
+  std::vector<ContextSetup> setups(kContexts);
+  unsigned active = unsigned(worlds.size());
+  unsigned spare = 32 - (kContexts - active);
+  for (unsigned c = 0; c < active; c++) {
+    ContextSetup &s = setups[c];
+    s.active = true;
+    s.root = worlds[c].root;
+    s.spill = spill_base(c);
+    s.cap = spare / active + (c < spare % active ? 1 : 0);
+    if (random_quotas) {
+      s.weight = 1 + b.rng.below(15);
+      s.min_slots = b.rng.below(24);
+      s.max_slots = 32 + b.rng.below(225);
+      s.waymask = (0x3u << (2 * (c % 4))) | (b.rng.below(2) ? 0xFFu : 0u);
+    }
+  }
+  return setups;
+}
+
+const std::vector<SceneSpec> kStandard = {
+    {SceneKind::kSoup, 384, 0, false, true, 4},      {SceneKind::kInstanced, 0, 0, false, true, 4},
+    {SceneKind::kGrid, 0, 0, false, false, 8},       {SceneKind::kClosed, 0, 0, false, false, 2},
+    {SceneKind::kDeep, 0, 60, true, false, 1},       {SceneKind::kAxisBoxes, 0, 0, false, false, 3},
+};
+
+// Every test starts from reset with its scenes loaded and contexts enabled
+bool bring_up(Bench &b, std::vector<World> &worlds, const std::vector<SceneSpec> &specs,
+              bool random_quotas = true) {
+  worlds = load_worlds(b, specs, b.seed);
+  b.global_reset(10);
+  return b.configure(context_setups(b, worlds, random_quotas));
+}
+
+const Style kStyles[] = {Style::kRandom, Style::kEdges, Style::kAxis, Style::kOriginEdge, Style::kOriginFace};
+
+void send_mix(Bench &b, const std::vector<World> &worlds, unsigned count, bool mixed_flags) {
+  for (unsigned i = 0; i < count; i++) {
+    uint32_t ctx = b.rng.below(uint32_t(worlds.size()));
+    Style style = kStyles[b.rng.below(5)];
+    RayRequest ray = make_ray(worlds[ctx], b.rng, style, ctx, mixed_flags);
+    b.send(b.rng.below(kPorts), ray, b.rng.below(4), b.rng.below(4 * count));
+  }
+}
+
+// Random rays on random scenes across contexts with different weights and quotas
+int test_random(uint64_t seed) {
+  Bench b("top-random", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  if (bring_up(b, worlds, kStandard)) {
+    b.axi.config.read_latency_max = 60;
+    send_mix(b, worlds, scaled(4000, 400), true);
+    b.wait_all_done();
+    b.check_quiet(true);
+    printf("  %u rays, %" PRIu64 " retries, %u ANYHIT, %" PRIu64 " reads, %" PRIu64 " writes\n",
+           b.checked_rays, b.retries_total, b.anyhits_total, b.axi.stats.reads, b.axi.stats.writes);
+  }
+  return b.finish();
+}
+
+// An integer cube of 2n cells per edge, wound outward, with random diagonals
+Scene integer_cube(int n, Random &rng) {
+  Scene scene;
+  scene.name = "cube";
+  scene.convex_closed = true;
+  uint32_t id = 0;
+  for (int axis = 0; axis < 3; axis++) {
+    int u = (axis + 1) % 3, w = (axis + 2) % 3;
+    for (int side = -1; side <= 1; side += 2) {
+      for (int i = -n; i < n; i++) {
+        for (int j = -n; j < n; j++) {
+          float corner[4][3];
+          const int du[4] = {0, 1, 1, 0}, dw[4] = {0, 0, 1, 1};
+          for (int k = 0; k < 4; k++) {
+            corner[k][axis] = float(side * n);
+            corner[k][u] = float(i + du[k]);
+            corner[k][w] = float(j + dw[k]);
+          }
+          int split = int(rng.below(2));
+          int tris[2][3] = {{0, 1, 2}, {0, 2, 3}};
+          if (split) {
+            int other[2][3] = {{0, 1, 3}, {1, 2, 3}};
+            memcpy(tris, other, sizeof tris);
+          }
+          for (auto &t : tris) {
+            Triangle tri;
+            int order[3] = {t[0], t[1], t[2]};
+            if (side < 0) std::swap(order[1], order[2]);
+            for (int v = 0; v < 3; v++) {
+              for (int a = 0; a < 3; a++) tri.v[v][a] = corner[order[v]][a];
+            }
+            tri.primitive = id++;
+            tri.opaque = true;
+            scene.world.push_back(tri);
+          }
+        }
+      }
+    }
+  }
+  return scene;
+}
+
+// Closed meshes: rays through shared edges and vertices hit exactly once going in
+int test_watertight(uint64_t seed) {
+  Bench b("top-watertight", seed, g_argc, g_argv);
+  std::vector<World> worlds = load_worlds(
+      b, {{SceneKind::kClosed, 0, 0, false, false, 2}, {SceneKind::kClosed, 0, 0, false, false, 3}}, seed * 2);
+  World cube;
+  cube.scene = integer_cube(2, b.rng);
+  cube.root = b.load_scene(cube.scene, BuildOptions(), scene_base(2), 1u << 2, &cube.image);
+  worlds.push_back(cube);
+  b.global_reset(10);
+  if (b.configure(context_setups(b, worlds, true))) {
+    std::vector<uint32_t> ignore_tags, opaque_tags;
+    unsigned count = scaled(1500, 200);
+    for (unsigned i = 0; i < count; i++) {
+      uint32_t ctx = b.rng.below(3);
+      const World &w = worlds[ctx];
+      uint32_t org[3], dir[3];
+      if (ctx == 2) {
+        // Exact: integer target on an edge or vertex, power-of-two dominant direction
+        int target[3];
+        for (int a = 0; a < 3; a++) target[a] = int(b.rng.below(5)) - 2;
+        int face = int(b.rng.below(3));
+        target[face] = b.rng.below(2) ? 2 : -2;
+        int d[3];
+        for (int a = 0; a < 3; a++) d[a] = int(b.rng.below(3)) - 1;
+        d[face] = target[face] > 0 ? -4 : 4;
+        for (int a = 0; a < 3; a++) {
+          if (a != face && std::abs(target[a]) == 2 && d[a] * target[a] >= 0) d[a] = target[a] > 0 ? -1 : 1;
+          org[a] = bits(double(target[a] - 3 * d[a]));
+          dir[a] = bits(double(d[a]));
+        }
+      } else {
+        // Through a vertex or an edge point from outside, toward the inside
+        const Triangle &t = w.scene.world[b.rng.below(uint32_t(w.scene.world.size()))];
+        Point target = on_triangle(t, b.rng, 1 + int(b.rng.below(3)));
+        Point center{{0, 0, 0}};
+        for (const auto &tri : w.scene.world) {
+          for (const auto &v : tri.v) {
+            for (int a = 0; a < 3; a++) center.x[a] += v[a] / (3.0 * double(w.scene.world.size()));
+          }
+        }
+        Point from;
+        double radius = 1.5 * w.scene.extent() + 1;
+        for (int a = 0; a < 3; a++) {
+          double out = target.x[a] - center.x[a];
+          from.x[a] = target.x[a] + (out + b.rng.range(-0.05, 0.05)) * radius;
+        }
+        aim(org, dir, from, target);
+      }
+      bool non_opaque = b.rng.below(2);
+      RayRequest ray = RayRequest::make(org, dir, 0, kPosInf, 0, ctx,
+                                        non_opaque ? JRT_RAY_FORCE_NON_OPAQUE : 0, 0xFF);
+      uint32_t tag = b.send(b.rng.below(kPorts), ray, non_opaque ? kIgnoreAll : kAcceptAll, b.rng.below(2 * count));
+      (non_opaque ? ignore_tags : opaque_tags).push_back(tag);
+    }
+    b.wait_all_done();
+
+    // Independent of the model: two crossings, one entering and one leaving
+    unsigned twice = 0;
+    for (uint32_t tag : ignore_tags) {
+      const auto &records = b.anyhits_by_tag[tag];
+      unsigned front = 0;
+      for (const auto &r : records) front += r.front ? 1 : 0;
+      bool ok = records.size() == 2 && front == 1 && records[0].primitive != records[1].primitive;
+      if (!ok && !b.dead()) {
+        b.fail("tag " + std::to_string(tag) + " crossed the closed mesh " + std::to_string(records.size()) +
+               " times with " + std::to_string(front) + " front-facing, expected 2 and 1");
+      }
+      twice += ok;
+    }
+    b.expect(b.dead() || twice == ignore_tags.size(), "every non-opaque ray crosses the mesh twice");
+    unsigned hits = 0;
+    for (uint32_t tag : opaque_tags) hits += b.final_by_tag.count(tag) && b.final_by_tag[tag] == kHit;
+    b.expect(b.dead() || hits == opaque_tags.size(),
+             std::to_string(opaque_tags.size() - hits) + " opaque rays into the closed mesh missed it");
+    b.check_quiet(true);
+  }
+  return b.finish();
+}
+
+// One ray style over a set of scenes
+int test_styles(const char *name, uint64_t seed, const std::vector<SceneSpec> &specs,
+                const std::vector<Style> &styles, unsigned full, unsigned brief) {
+  Bench b(name, seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  if (bring_up(b, worlds, specs)) {
+    unsigned count = scaled(full, brief);
+    for (unsigned i = 0; i < count; i++) {
+      uint32_t ctx = b.rng.below(uint32_t(worlds.size()));
+      Style style = styles[b.rng.below(uint32_t(styles.size()))];
+      RayRequest ray = make_ray(worlds[ctx], b.rng, style, ctx, b.rng.below(3) == 0);
+      b.send(b.rng.below(kPorts), ray, b.rng.below(4), b.rng.below(2 * count));
+    }
+    b.wait_all_done();
+    b.check_quiet(true);
+  }
+  return b.finish();
+}
+
+int test_axis(uint64_t seed) {
+  return test_styles("top-axis", seed,
+                     {{SceneKind::kAxisBoxes, 0, 0, false, false, 2}, {SceneKind::kSoup, 256, 0, false, true, 4},
+                      {SceneKind::kGrid, 0, 0, false, false, 4}, {SceneKind::kInstanced, 0, 0, false, true, 4}},
+                     {Style::kAxis}, 2000, 250);
+}
+
+int test_origins(uint64_t seed) {
+  return test_styles("top-origins", seed,
+                     {{SceneKind::kAxisBoxes, 0, 0, false, false, 2}, {SceneKind::kSoup, 256, 0, false, false, 4},
+                      {SceneKind::kClosed, 0, 0, false, false, 2}, {SceneKind::kGrid, 0, 0, false, false, 4}},
+                     {Style::kOriginEdge, Style::kOriginFace}, 2000, 250);
+}
+
+// Rays whose tags are checked for one exact final status after the run
+struct Expectation {
+  uint32_t tag;
+  uint32_t status;
+  std::string what;
+};
+
+void check_statuses(Bench &b, const std::vector<Expectation> &list) {
+  for (const auto &e : list) {
+    auto found = b.final_by_tag.find(e.tag);
+    uint32_t got = found == b.final_by_tag.end() ? 0xFF : found->second;
+    b.expect(got == e.status, e.what + ": expected " + status_name(e.status) + ", got " +
+                                  (got == 0xFF ? std::string("no result") : status_name(got)));
+  }
+}
+
+// RETRY on quotas and full slots, REJECTED in every other state, INVALID for every rule
+int test_admission(uint64_t seed) {
+  Bench b("top-admission", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  std::vector<Expectation> expect;
+  bool ok = bring_up(b, worlds,
+                     {{SceneKind::kSoup, 256, 0, false, false, 4}, {SceneKind::kGrid, 0, 0, false, false, 4},
+                      {SceneKind::kSoup, 128, 0, false, false, 2}, {SceneKind::kClosed, 0, 0, false, false, 2}},
+                     false);
+  auto valid_ray = [&](uint32_t ctx) { return make_ray(worlds[ctx % 4], b.rng, Style::kRandom, ctx, false); };
+  if (ok) {
+    // INVALID, one ray per rule, on a running and on a disabled context
+    const uint32_t nan = kQuietNan, inf = kPosInf;
+    struct Rule {
+      const char *what;
+      std::function<void(RayRequest &)> edit;
+      bool invalid;
+    };
+    std::vector<Rule> rules = {
+        {"origin +inf", [&](RayRequest &r) { r.beat0[0] = inf; }, true},
+        {"origin NaN", [&](RayRequest &r) { r.beat0[1] = 0x7FA00001u; }, true},
+        {"direction -inf", [&](RayRequest &r) { r.beat0[5] = kNegInf; }, true},
+        {"direction NaN", [&](RayRequest &r) { r.beat0[3] = nan; }, true},
+        {"tmin NaN", [&](RayRequest &r) { r.beat0[6] = nan; }, true},
+        {"tmax NaN", [&](RayRequest &r) { r.beat0[7] = 0xFFC00000u; }, true},
+        {"tmin negative", [&](RayRequest &r) { r.beat0[6] = 0x80000001u; }, true},
+        {"tmin -inf", [&](RayRequest &r) { r.beat0[6] = kNegInf; }, true},
+        {"tmin above tmax", [&](RayRequest &r) { r.beat0[6] = bits(2.0); r.beat0[7] = bits(1.0); }, true},
+        {"zero direction", [&](RayRequest &r) { r.beat0[3] = 0; r.beat0[4] = 0x80000000u; r.beat0[5] = 0; }, true},
+        {"direction below 2^-100", [&](RayRequest &r) { r.beat0[3] = (27u << 23) - 1; r.beat0[4] = 0; r.beat0[5] = 5; }, true},
+        {"both force flags", [&](RayRequest &r) { r.beat1[1] |= (JRT_RAY_FORCE_OPAQUE | JRT_RAY_FORCE_NON_OPAQUE) << 8; }, true},
+        {"flag bit 7", [&](RayRequest &r) { r.beat1[1] |= 0x80u << 8; }, true},
+        {"tmin -0 is valid", [&](RayRequest &r) { r.beat0[6] = 0x80000000u; }, false},
+        {"tmin equal tmax is valid", [&](RayRequest &r) { r.beat0[6] = r.beat0[7] = bits(3.0); }, false},
+        {"direction 2^-100 is valid", [&](RayRequest &r) { r.beat0[3] = 27u << 23; r.beat0[4] = 0; r.beat0[5] = 0; }, false},
+    };
+    for (uint32_t ctx : {0u, 7u}) {
+      for (const auto &rule : rules) {
+        RayRequest r = valid_ray(ctx);
+        rule.edit(r);
+        uint32_t tag = b.send(b.rng.below(kPorts), r);
+        uint32_t want = rule.invalid ? kInvalid : (ctx == 7 ? kRejected : 0xFE);
+        if (want != 0xFE) expect.push_back({tag, want, std::string(rule.what) + " on context " + std::to_string(ctx)});
+      }
+    }
+    b.wait_all_done();
+
+    // RETRY at the maximum: context 0 may hold four slots while memory is slow
+    bool slverr = false;
+    b.max_retries = 20000;
+    b.apb_write(JRT_CTX_REG(0, JRT_CREG_SLOTS), JRT_SLOTS(0, 4), slverr);
+    b.axi.config.read_latency_min = 300;
+    b.axi.config.read_latency_max = 400;
+    uint64_t before = b.retries_total;
+    uint32_t most = 0;
+    for (unsigned i = 0; i < 24; i++) b.send(i % kPorts, valid_ray(0));
+    for (unsigned i = 0; i < 20 && !b.dead(); i++) {
+      uint32_t held = 0;
+      if (b.apb_read(JRT_CTX_REG(0, JRT_CREG_IN_FLIGHT), held)) most = std::max(most, held);
+      b.run(100);
+    }
+    b.wait_all_done();
+    b.expect(b.dead() || b.retries_total > before, "no RETRY with the context at its maximum slots");
+    b.expect(most <= 4, "IN_FLIGHT " + std::to_string(most) + " above the maximum of 4");
+
+    // RETRY with every slot in use: only context 1 runs, so its weight share is all 256
+    for (uint32_t c : {0u, 2u, 3u}) b.command(c, JRT_CMD_DRAIN);
+    for (uint32_t c : {0u, 2u, 3u}) b.wait_state(c, JRT_STATE_DISABLED, 20000);
+    before = b.retries_total;
+    uint32_t fewest = 256;
+    for (unsigned i = 0; i < 400; i++) b.send(i % kPorts, valid_ray(1), kAcceptAll, i / 8);
+    for (unsigned i = 0; i < 30 && !b.dead(); i++) {
+      uint32_t free_slots = 256;
+      if (b.apb_read(JRT_REG_FREE_SLOTS, free_slots)) fewest = std::min(fewest, free_slots);
+      b.run(50);
+    }
+    b.wait_all_done();
+    b.expect(b.dead() || (fewest == 0 && b.retries_total > before),
+             "slots never all in use or no RETRY then (fewest free " + std::to_string(fewest) + ")");
+
+    // Slots reserved for another context's minimum
+    b.command(2, JRT_CMD_ENABLE);
+    b.apb_write(JRT_CTX_REG(2, JRT_CREG_SLOTS), JRT_SLOTS(200, 256), slverr);
+    b.expect(!slverr, "SLOTS write of minimum 200");
+    uint32_t peak = 0;
+    for (unsigned i = 0; i < 200; i++) b.send(i % kPorts, valid_ray(1), kAcceptAll, i / 8);
+    for (unsigned i = 0; i < 20 && !b.dead(); i++) {
+      uint32_t held = 0;
+      if (b.apb_read(JRT_CTX_REG(1, JRT_CREG_IN_FLIGHT), held)) peak = std::max(peak, held);
+      b.run(50);
+    }
+    b.wait_all_done();
+    b.expect(peak <= 56, "context 1 held " + std::to_string(peak) + " slots past the 200 reserved");
+    b.apb_write(JRT_CTX_REG(2, JRT_CREG_SLOTS), JRT_SLOTS(0, 256), slverr);
+    b.axi.config.read_latency_min = 2;
+    b.axi.config.read_latency_max = 40;
+
+    // REJECTED in DISABLED (context 0 after its drain), DRAINING, RESETTING and ERROR
+    for (unsigned i = 0; i < 8; i++) {
+      expect.push_back({b.send(i % kPorts, valid_ray(0)), kRejected, "ray of a disabled context"});
+    }
+    b.command(0, JRT_CMD_ENABLE);
+    b.command(3, JRT_CMD_ENABLE);
+    b.axi.config.read_latency_min = 3000;
+    b.axi.config.read_latency_max = 3000;
+    for (unsigned i = 0; i < 8; i++) b.send(i % kPorts, valid_ray(0));
+    for (unsigned i = 0; i < 8; i++) b.send(i % kPorts, valid_ray(3));
+    b.run(300);
+    b.command(0, JRT_CMD_DRAIN);
+    b.command(3, JRT_CMD_RESET);
+    uint32_t s0 = 0, s3 = 0;
+    b.apb_read(JRT_CTX_REG(0, JRT_CREG_STATE), s0);
+    b.apb_read(JRT_CTX_REG(3, JRT_CREG_STATE), s3);
+    b.expect(s0 == JRT_STATE_DRAINING, "context 0 not DRAINING with rays in flight");
+    b.expect(s3 == JRT_STATE_RESETTING, "context 3 not RESETTING with reads outstanding");
+    for (unsigned i = 0; i < 8; i++) {
+      expect.push_back({b.send(i % kPorts, valid_ray(0)), kRejected, "ray of a draining context"});
+      expect.push_back({b.send(i % kPorts, valid_ray(3)), kRejected, "ray of a resetting context"});
+    }
+    b.axi.error_on_read(2, 1, kRespSlvErr);
+    b.axi.config.read_latency_min = 2;
+    b.axi.config.read_latency_max = 40;
+    b.send(0, valid_ray(2));
+    b.wait_state(2, JRT_STATE_ERROR, 20000);
+    for (unsigned i = 0; i < 8; i++) {
+      expect.push_back({b.send(i % kPorts, valid_ray(2)), kRejected, "ray of a context in ERROR"});
+    }
+    b.wait_all_done();
+    b.wait_state(0, JRT_STATE_DISABLED, 20000);
+    b.wait_state(3, JRT_STATE_DISABLED, 20000);
+    check_statuses(b, expect);
+  }
+  return b.finish();
+}
+
+// One result port stalls for a long time while the other three keep completing
+int test_backpressure(uint64_t seed) {
+  Bench b("top-backpressure", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  if (bring_up(b, worlds, {kStandard[0], kStandard[1], kStandard[2], kStandard[3]})) {
+    const uint32_t stalled = 2;
+    for (unsigned p = 0; p < kPorts; p++) b.sink_ready_pct[p] = 40 + 20 * p;
+    uint64_t stall = scaled(40000, 15000);
+    b.sink_stall_until[stalled] = b.cycle + stall;
+    unsigned count = scaled(1600, 300);
+    for (unsigned i = 0; i < count; i++) {
+      uint32_t ctx = b.rng.below(4);
+      b.send(i % kPorts, make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false), kAcceptAll, i / 4);
+    }
+    bool others = b.run_until(
+        [&]() { return b.open_on_port(0) + b.open_on_port(1) + b.open_on_port(3) == 0; }, stall,
+        "the unstalled ports");
+    b.expect(!others || b.cycle < b.sink_stall_until[stalled],
+             "the other ports finished only after the stalled port was released");
+    b.expect(b.dead() || b.open_on_port(stalled) > 0, "the stalled port had nothing pending");
+    b.wait_all_done();
+    b.check_quiet(true);
+  }
+  return b.finish();
+}
+
+// AXI errors in some contexts while the others run unaffected
+int test_errors(uint64_t seed) {
+  Bench b("top-errors", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  if (bring_up(b, worlds, {kStandard[0], kStandard[1], kStandard[2], kStandard[4]})) {
+    bool written = false;
+    b.apb_write(JRT_REG_IRQ_ENABLE, 0x2u, written);
+    b.axi.error_on_read(1, 30, kRespSlvErr);
+    AxiErrorRule decerr;
+    decerr.low = worlds[2].image.node_addresses.size() > 3 ? worlds[2].image.node_addresses[3] : worlds[2].root;
+    decerr.high = decerr.low + 64;
+    decerr.resp = kRespDecErr;
+    decerr.ctx_mask = 1u << 2;
+    decerr.remaining = 1;
+    b.axi.add_error_rule(decerr);
+    AxiErrorRule spill;
+    spill.low = spill_base(3);
+    spill.high = spill_base(3) + 256 * 2048;
+    spill.reads = false;
+    spill.writes = true;
+    spill.ctx_mask = 1u << 3;
+    spill.remaining = 1;
+    b.axi.add_error_rule(spill);
+
+    unsigned count = scaled(2400, 400);
+    for (unsigned i = 0; i < count; i++) {
+      uint32_t ctx = b.rng.below(4);
+      Style style = ctx == 3 ? Style::kAxis : Style::kRandom;
+      b.send(b.rng.below(kPorts), make_ray(worlds[ctx], b.rng, style, ctx, false), kMixed, b.rng.below(3 * count));
+    }
+    b.wait_all_done();
+
+    // Error registers of each context against the first error it was sent
+    const uint32_t kinds[4] = {JRT_ERR_NONE, JRT_ERR_SLVERR, JRT_ERR_DECERR, JRT_ERR_SLVERR};
+    for (uint32_t c = 0; c < 4 && !b.dead(); c++) {
+      const AxiErrorEvent *first = nullptr;
+      for (const auto &e : b.axi.error_log) {
+        if (e.ctx == c && !first) first = &e;
+      }
+      uint32_t state = 0, event = 0, info = 0, lo = 0, hi = 0;
+      b.apb_read(JRT_CTX_REG(c, JRT_CREG_STATE), state);
+      b.apb_read(JRT_CTX_REG(c, JRT_CREG_EVENT), event);
+      b.apb_read(JRT_CTX_REG(c, JRT_CREG_ERR_INFO), info);
+      b.apb_read(JRT_CTX_REG(c, JRT_CREG_ERR_ADDR_LO), lo);
+      b.apb_read(JRT_CTX_REG(c, JRT_CREG_ERR_ADDR_HI), hi);
+      std::string who = "context " + std::to_string(c);
+      if (c == 0 || !first) {
+        b.expect(c == 0 || c == 3, who + " was never sent its error");
+        if (c == 3 && !first) printf("  context 3 made no spill write, so its write error was not exercised\n");
+        b.expect(state == JRT_STATE_RUNNING && event == 0 && info == 0, who + " changed without an error");
+        continue;
+      }
+      uint32_t want_info = kinds[c] | (first->write ? 4u : 0u);
+      b.expect(state == JRT_STATE_ERROR, who + " not in ERROR");
+      b.expect((event & JRT_EVENT_ERROR) != 0, who + " ERROR event not set");
+      b.expect(info == want_info, who + " ERR_INFO " + std::to_string(info) + ", expected " + std::to_string(want_info));
+      b.expect(lo == uint32_t(first->address) && hi == uint32_t(first->address >> 32),
+               who + " ERR_ADDR differs from the first error's address");
+    }
+    uint32_t irq_status = 0;
+    b.apb_read(JRT_REG_IRQ_STATUS, irq_status);
+    b.expect((irq_status & 0x1u) == 0 && (irq_status & 0x2u) != 0, "IRQ_STATUS " + std::to_string(irq_status));
+
+    // Context 1 recovers through RESET and runs again
+    b.command(1, JRT_CMD_RESET);
+    b.wait_state(1, JRT_STATE_DISABLED, 50000);
+    uint32_t event = 0;
+    b.apb_read(JRT_CTX_REG(1, JRT_CREG_EVENT), event);
+    b.expect((event & JRT_EVENT_RESET_DONE) != 0, "RESET_DONE not set after the reset of context 1");
+    bool slverr = false;
+    b.apb_write(JRT_CTX_REG(1, JRT_CREG_EVENT), event, slverr);
+    b.command(1, JRT_CMD_ENABLE);
+    for (unsigned i = 0; i < scaled(300, 50); i++) {
+      uint32_t ctx = i % 2 ? 0 : 1;
+      b.send(b.rng.below(kPorts), make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false), kMixed, i);
+    }
+    b.wait_all_done();
+    b.check_quiet(false);
+  }
+  return b.finish();
+}
+
+// A global reset in mid-traffic, then requests, a resume and APB in the first cycle after it
+int test_reset(uint64_t seed) {
+  Bench b("top-reset", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  if (bring_up(b, worlds, {kStandard[0], kStandard[1], kStandard[4]})) {
+    for (unsigned round = 0; round < 2 && !b.dead(); round++) {
+      for (unsigned i = 0; i < scaled(800, 150); i++) {
+        uint32_t ctx = b.rng.below(3);
+        b.send(b.rng.below(kPorts), make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, true), kMixed, i / 2);
+      }
+      b.run(300 + b.rng.below(400));
+      b.expect(b.open_rays() > 0, "rays in flight before the global reset");
+
+      b.global_reset(5 + b.rng.below(5), true, [&]() { b.apb_prime(JRT_REG_ID, false, 0); });
+      std::vector<Expectation> expect;
+      for (uint32_t p = 0; p < kPorts; p++) {
+        expect.push_back({b.send(p, make_ray(worlds[0], b.rng, Style::kRandom, p % 3, false)), kRejected,
+                          "ray in the first cycle after reset"});
+      }
+      RayRequest bad = make_ray(worlds[0], b.rng, Style::kRandom, 1, false);
+      bad.beat0[6] = kQuietNan;
+      b.queue_bad_resume(uint64_t(0x2A) | (uint64_t(0x55) << 8) | (uint64_t(0) << 16) |
+                         (uint64_t(JRT_DECISION_ACCEPT) << 20) | (uint64_t(0xDEAD) << 32));
+      uint32_t id = 0;
+      bool slverr = false;
+      b.apb_finish(id, slverr);
+      b.expect(id == JRT_ID_VALUE && !slverr, "ID read in the first cycle after reset");
+      expect.push_back({b.send(0, bad), kInvalid, "invalid ray right after reset"});
+      b.wait_all_done();
+      check_statuses(b, expect);
+
+      // Registers are back at their reset values
+      uint32_t value = 0;
+      b.apb_read(JRT_REG_FREE_SLOTS, value);
+      b.expect(value == 256, "FREE_SLOTS after reset");
+      for (uint32_t c = 0; c < 3; c++) {
+        b.apb_read(JRT_CTX_REG(c, JRT_CREG_STATE), value);
+        b.expect(value == JRT_STATE_DISABLED, "context state after reset");
+        b.apb_read(JRT_CNT_REG(c, JRT_CNT_RAYS_DONE), value);
+        b.expect(value == 0, "RAYS_DONE after reset");
+        b.apb_read(JRT_CTX_REG(c, JRT_CREG_ROOT_LO), value);
+        b.expect(value == 0, "ROOT_LO after reset");
+      }
+      if (!b.configure(context_setups(b, worlds, true))) break;
+    }
+    for (unsigned i = 0; i < scaled(600, 100); i++) {
+      uint32_t ctx = b.rng.below(3);
+      b.send(b.rng.below(kPorts), make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, true), kMixed, i);
+    }
+    b.wait_all_done();
+    b.check_quiet(true);
+  }
+  return b.finish();
+}
+
+// Register reset values and refused writes, through the header's addresses
+int test_registers(uint64_t seed) {
+  Bench b("top-registers", seed, g_argc, g_argv);
+  b.global_reset(10);
+  auto read_is = [&](uint32_t address, uint32_t want, const std::string &what) {
+    uint32_t value = 0;
+    if (!b.apb_read(address, value)) return;
+    char text[160];
+    snprintf(text, sizeof text, "%s at 0x%03x reads 0x%08x, expected 0x%08x", what.c_str(), address, value, want);
+    b.expect(value == want, text);
+  };
+  auto write = [&](uint32_t address, uint32_t data, bool refused, const std::string &what) {
+    bool slverr = false;
+    if (!b.apb_write(address, data, slverr)) return;
+    char text[160];
+    snprintf(text, sizeof text, "%s: write 0x%08x to 0x%03x %s", what.c_str(), data, address,
+             refused ? "accepted, expected PSLVERR" : "refused");
+    b.expect(slverr == refused, text);
+  };
+
+  // Reset values
+  read_is(JRT_REG_ID, JRT_ID_VALUE, "ID");
+  read_is(JRT_REG_ESC_AGE, 256, "ESC_AGE");
+  read_is(JRT_REG_IRQ_STATUS, 0, "IRQ_STATUS");
+  read_is(JRT_REG_IRQ_ENABLE, 0, "IRQ_ENABLE");
+  read_is(JRT_REG_MIN_SUM, 0, "MIN_SUM");
+  read_is(JRT_REG_CAP_SUM, 32, "CAP_SUM");
+  read_is(JRT_REG_FREE_SLOTS, 256, "FREE_SLOTS");
+  read_is(JRT_REG_FREE_MSHRS, 32, "FREE_MSHRS");
+  for (uint32_t c = 0; c < kContexts && !b.dead(); c++) {
+    std::string who = "context " + std::to_string(c) + " ";
+    read_is(JRT_CTX_REG(c, JRT_CREG_CMD), 0, who + "CMD");
+    read_is(JRT_CTX_REG(c, JRT_CREG_STATE), JRT_STATE_DISABLED, who + "STATE");
+    read_is(JRT_CTX_REG(c, JRT_CREG_EVENT), 0, who + "EVENT");
+    read_is(JRT_CTX_REG(c, JRT_CREG_ROOT_LO), 0, who + "ROOT_LO");
+    read_is(JRT_CTX_REG(c, JRT_CREG_ROOT_HI), 0, who + "ROOT_HI");
+    read_is(JRT_CTX_REG(c, JRT_CREG_SPILL_LO), 0, who + "SPILL_LO");
+    read_is(JRT_CTX_REG(c, JRT_CREG_SPILL_HI), 0, who + "SPILL_HI");
+    read_is(JRT_CTX_REG(c, JRT_CREG_WEIGHT), 1, who + "WEIGHT");
+    read_is(JRT_CTX_REG(c, JRT_CREG_SLOTS), JRT_SLOTS(0, 256), who + "SLOTS");
+    read_is(JRT_CTX_REG(c, JRT_CREG_WAYMASK), 0xFF, who + "WAYMASK");
+    read_is(JRT_CTX_REG(c, JRT_CREG_AXICAP), 2, who + "AXICAP");
+    read_is(JRT_CTX_REG(c, JRT_CREG_ERR_INFO), 0, who + "ERR_INFO");
+    read_is(JRT_CTX_REG(c, JRT_CREG_ERR_ADDR_LO), 0, who + "ERR_ADDR_LO");
+    read_is(JRT_CTX_REG(c, JRT_CREG_ERR_ADDR_HI), 0, who + "ERR_ADDR_HI");
+    read_is(JRT_CTX_REG(c, JRT_CREG_IN_FLIGHT), 0, who + "IN_FLIGHT");
+    read_is(JRT_CTX_REG(c, JRT_CREG_RESUME_DROPS), 0, who + "RESUME_DROPS");
+    read_is(JRT_CNT_REG(c, JRT_CNT_RAYS_DONE), 0, who + "RAYS_DONE");
+    read_is(JRT_CNT_REG(c, JRT_CNT_BOX_ISSUES), 0, who + "BOX_ISSUES");
+    read_is(JRT_CNT_REG(c, JRT_CNT_LEAF_ISSUES), 0, who + "LEAF_ISSUES");
+    read_is(JRT_CNT_REG(c, JRT_CNT_ESCALATIONS), 0, who + "ESCALATIONS");
+  }
+
+  // Read-only and unmapped addresses refuse writes and change nothing
+  const uint32_t read_only[] = {JRT_REG_ID, JRT_REG_IRQ_STATUS, JRT_REG_MIN_SUM, JRT_REG_CAP_SUM,
+                                JRT_REG_FREE_SLOTS, JRT_REG_FREE_MSHRS,
+                                JRT_CTX_REG(4, JRT_CREG_STATE), JRT_CTX_REG(4, JRT_CREG_ERR_INFO),
+                                JRT_CTX_REG(4, JRT_CREG_ERR_ADDR_LO), JRT_CTX_REG(4, JRT_CREG_ERR_ADDR_HI),
+                                JRT_CTX_REG(4, JRT_CREG_IN_FLIGHT), JRT_CTX_REG(4, JRT_CREG_RESUME_DROPS),
+                                JRT_CNT_REG(4, JRT_CNT_RAYS_DONE), JRT_CNT_REG(4, JRT_CNT_BOX_ISSUES),
+                                JRT_CNT_REG(4, JRT_CNT_LEAF_ISSUES), JRT_CNT_REG(4, JRT_CNT_ESCALATIONS)};
+  for (uint32_t address : read_only) write(address, 0x5A5A5A5Au, true, "read-only register");
+  read_is(JRT_REG_ID, JRT_ID_VALUE, "ID after a refused write");
+  read_is(JRT_REG_CAP_SUM, 32, "CAP_SUM after a refused write");
+  read_is(JRT_CTX_REG(4, JRT_CREG_STATE), JRT_STATE_DISABLED, "STATE after a refused write");
+  const uint32_t unmapped[] = {0x020, 0x0FC, 0x500, 0x7FC, 0x900, 0xFFC};
+  for (uint32_t address : unmapped) {
+    write(address, 0xFFFFFFFFu, true, "unmapped address");
+    read_is(address, 0, "unmapped address");
+  }
+
+  // Field masks: reserved bits are ignored and read back as zero
+  write(JRT_CTX_REG(5, JRT_CREG_ROOT_LO), 0x1234567Fu, false, "ROOT_LO");
+  read_is(JRT_CTX_REG(5, JRT_CREG_ROOT_LO), 0x12345640u, "ROOT_LO bits 5:0");
+  write(JRT_CTX_REG(5, JRT_CREG_ROOT_HI), 0xABCD1234u, false, "ROOT_HI");
+  read_is(JRT_CTX_REG(5, JRT_CREG_ROOT_HI), 0x1234u, "ROOT_HI bits 15:0");
+  write(JRT_CTX_REG(5, JRT_CREG_SPILL_LO), 0x87654FFFu, false, "SPILL_LO");
+  read_is(JRT_CTX_REG(5, JRT_CREG_SPILL_LO), 0x87654800u, "SPILL_LO bits 10:0");
+  write(JRT_CTX_REG(5, JRT_CREG_SPILL_HI), 0xFFFF00FFu, false, "SPILL_HI");
+  read_is(JRT_CTX_REG(5, JRT_CREG_SPILL_HI), 0x00FFu, "SPILL_HI bits 15:0");
+  write(JRT_CTX_REG(5, JRT_CREG_WEIGHT), 0xF7u, false, "WEIGHT");
+  read_is(JRT_CTX_REG(5, JRT_CREG_WEIGHT), 7, "WEIGHT bits 3:0");
+  write(JRT_CTX_REG(5, JRT_CREG_WAYMASK), 0x1234u, false, "WAYMASK");
+  read_is(JRT_CTX_REG(5, JRT_CREG_WAYMASK), 0x34u, "WAYMASK bits 7:0");
+  write(JRT_REG_ESC_AGE, 0xFC00u | 100u, false, "ESC_AGE");
+  read_is(JRT_REG_ESC_AGE, 100, "ESC_AGE bits 9:0");
+  write(JRT_REG_IRQ_ENABLE, 0xFFFF0000u, false, "IRQ_ENABLE");
+  read_is(JRT_REG_IRQ_ENABLE, 0, "IRQ_ENABLE bits 15:0");
+
+  // Refused values
+  write(JRT_REG_ESC_AGE, 0, true, "ESC_AGE of zero");
+  read_is(JRT_REG_ESC_AGE, 100, "ESC_AGE after a refused write");
+  write(JRT_CTX_REG(6, JRT_CREG_WEIGHT), 0, true, "weight of zero");
+  write(JRT_CTX_REG(6, JRT_CREG_WEIGHT), 0x10, true, "weight of zero in bits 3:0");
+  read_is(JRT_CTX_REG(6, JRT_CREG_WEIGHT), 1, "WEIGHT after refused writes");
+  write(JRT_CTX_REG(6, JRT_CREG_WAYMASK), 0, true, "empty way mask");
+  write(JRT_CTX_REG(6, JRT_CREG_WAYMASK), 0xF00, true, "empty way mask in bits 7:0");
+  read_is(JRT_CTX_REG(6, JRT_CREG_WAYMASK), 0xFF, "WAYMASK after refused writes");
+  write(JRT_CTX_REG(6, JRT_CREG_SLOTS), JRT_SLOTS(10, 5), true, "minimum above maximum");
+  write(JRT_CTX_REG(6, JRT_CREG_SLOTS), JRT_SLOTS(0, 257), true, "maximum above 256");
+  read_is(JRT_CTX_REG(6, JRT_CREG_SLOTS), JRT_SLOTS(0, 256), "SLOTS after refused writes");
+  write(JRT_CTX_REG(6, JRT_CREG_SLOTS), JRT_SLOTS(200, 256), false, "minimum of 200");
+  write(JRT_CTX_REG(7, JRT_CREG_SLOTS), JRT_SLOTS(56, 256), false, "minimum sum of exactly 256");
+  write(JRT_CTX_REG(8, JRT_CREG_SLOTS), JRT_SLOTS(1, 256), true, "minimum sum over 256");
+  read_is(JRT_REG_MIN_SUM, 256, "MIN_SUM");
+  read_is(JRT_CTX_REG(8, JRT_CREG_SLOTS), JRT_SLOTS(0, 256), "SLOTS after a refused minimum");
+  write(JRT_CTX_REG(6, JRT_CREG_AXICAP), 3, true, "cap sum over 32");
+  write(JRT_CTX_REG(7, JRT_CREG_AXICAP), 1, false, "lower cap");
+  write(JRT_CTX_REG(6, JRT_CREG_AXICAP), 3, false, "cap sum of exactly 32");
+  read_is(JRT_REG_CAP_SUM, 32, "CAP_SUM");
+  write(JRT_CTX_REG(6, JRT_CREG_AXICAP), 0x43, false, "cap with reserved bits");
+  read_is(JRT_CTX_REG(6, JRT_CREG_AXICAP), 3, "AXICAP bits 5:0");
+
+  // Commands allowed only from their states
+  write(JRT_CTX_REG(9, JRT_CREG_CMD), JRT_CMD_DRAIN, true, "DRAIN while DISABLED");
+  write(JRT_CTX_REG(9, JRT_CREG_CMD), JRT_CMD_RESET, true, "RESET while DISABLED");
+  write(JRT_CTX_REG(9, JRT_CREG_CMD), 0, true, "command 0");
+  write(JRT_CTX_REG(9, JRT_CREG_CMD), 4, true, "command 4");
+  read_is(JRT_CTX_REG(9, JRT_CREG_STATE), JRT_STATE_DISABLED, "STATE after refused commands");
+  write(JRT_CTX_REG(9, JRT_CREG_CMD), JRT_CMD_ENABLE, false, "ENABLE while DISABLED");
+  read_is(JRT_CTX_REG(9, JRT_CREG_STATE), JRT_STATE_RUNNING, "STATE after ENABLE");
+  write(JRT_CTX_REG(9, JRT_CREG_CMD), JRT_CMD_ENABLE, true, "ENABLE while RUNNING");
+  write(JRT_CTX_REG(9, JRT_CREG_ROOT_LO), 0x1000u, true, "ROOT_LO while RUNNING");
+  write(JRT_CTX_REG(9, JRT_CREG_SPILL_HI), 0x1u, true, "SPILL_HI while RUNNING");
+  read_is(JRT_CTX_REG(9, JRT_CREG_ROOT_LO), 0, "ROOT_LO after a refused write");
+  write(JRT_CTX_REG(9, JRT_CREG_WEIGHT), 9, false, "WEIGHT while RUNNING");
+  write(JRT_CTX_REG(9, JRT_CREG_WAYMASK), 0x0F, false, "WAYMASK while RUNNING");
+
+  // A drain with nothing in flight ends at once and raises the interrupt once enabled
+  write(JRT_CTX_REG(9, JRT_CREG_CMD), JRT_CMD_DRAIN, false, "DRAIN while RUNNING");
+  b.set_belief(9, JRT_STATE_DRAINING);
+  b.wait_state(9, JRT_STATE_DISABLED, 5000);
+  read_is(JRT_CTX_REG(9, JRT_CREG_EVENT), JRT_EVENT_DRAINED, "EVENT after a drain");
+  read_is(JRT_REG_IRQ_STATUS, 1u << 9, "IRQ_STATUS after a drain");
+  b.run(4);
+  write(JRT_REG_IRQ_ENABLE, 1u << 9, false, "IRQ_ENABLE");
+  b.run(4);
+  uint32_t status = 0;
+  b.apb_read(JRT_REG_IRQ_STATUS, status);
+  b.run(2);
+  b.check_quiet(false);
+  write(JRT_CTX_REG(9, JRT_CREG_EVENT), JRT_EVENT_ERROR, false, "EVENT write of a clear bit");
+  read_is(JRT_CTX_REG(9, JRT_CREG_EVENT), JRT_EVENT_DRAINED, "EVENT after writing another bit");
+  write(JRT_CTX_REG(9, JRT_CREG_EVENT), JRT_EVENT_DRAINED, false, "EVENT write-one-to-clear");
+  read_is(JRT_CTX_REG(9, JRT_CREG_EVENT), 0, "EVENT after clearing");
+  read_is(JRT_REG_IRQ_STATUS, 0, "IRQ_STATUS after clearing");
+  b.check_quiet(false);
+  return b.finish();
+}
+
+// Drain and context reset under traffic, with rays parked for any-hit
+int test_drain(uint64_t seed) {
+  Bench b("top-drain", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  std::vector<SceneSpec> specs = {kStandard[0], kStandard[1], kStandard[2], kStandard[4]};
+  specs[1].mixed = true;
+  if (bring_up(b, worlds, specs)) {
+    b.resume_delay_max = 1500;
+    for (unsigned round = 0; round < 2 && !b.dead(); round++) {
+      unsigned count = scaled(1600, 300);
+      for (unsigned i = 0; i < count; i++) {
+        uint32_t ctx = b.rng.below(4);
+        uint32_t flags = ctx == 1 ? JRT_RAY_FORCE_NON_OPAQUE : 0;
+        RayRequest ray = make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false);
+        ray.beat1[1] |= flags << 8;
+        b.send(b.rng.below(kPorts), ray, kMixed, i / 2);
+      }
+      b.run(scaled(3000, 1000));
+      b.command(2, JRT_CMD_DRAIN);
+      b.command(1, JRT_CMD_RESET);
+      b.wait_state(2, JRT_STATE_DISABLED, 400000);
+      b.wait_state(1, JRT_STATE_DISABLED, 400000);
+      uint32_t event = 0, value = 0;
+      b.apb_read(JRT_CTX_REG(2, JRT_CREG_EVENT), event);
+      b.expect((event & JRT_EVENT_DRAINED) != 0, "DRAINED not set after the drain");
+      b.apb_read(JRT_CTX_REG(1, JRT_CREG_EVENT), event);
+      b.expect((event & JRT_EVENT_RESET_DONE) != 0, "RESET_DONE not set after the context reset");
+      for (uint32_t off : {JRT_CNT_RAYS_DONE, JRT_CNT_BOX_ISSUES, JRT_CNT_LEAF_ISSUES, JRT_CNT_ESCALATIONS}) {
+        b.apb_read(JRT_CNT_REG(1, off), value);
+        b.expect(value == 0, "counter " + std::to_string(off) + " of the reset context is " + std::to_string(value));
+      }
+      b.apb_read(JRT_CTX_REG(1, JRT_CREG_IN_FLIGHT), value);
+      b.expect(value == 0, "IN_FLIGHT of the reset context");
+      b.wait_all_done();
+      bool slverr = false;
+      b.apb_write(JRT_CTX_REG(1, JRT_CREG_EVENT), 0xF, slverr);
+      b.apb_write(JRT_CTX_REG(2, JRT_CREG_EVENT), 0xF, slverr);
+      b.command(1, JRT_CMD_ENABLE);
+      b.command(2, JRT_CMD_ENABLE);
+    }
+    b.resume_delay_max = 20;
+    for (unsigned i = 0; i < scaled(400, 100); i++) {
+      uint32_t ctx = b.rng.below(4);
+      b.send(b.rng.below(kPorts), make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false), kMixed, i);
+    }
+    b.wait_all_done();
+    b.check_quiet(false);
+  }
+  return b.finish();
+}
+
+// Stale, duplicated and mismatched resumes are dropped and counted (DR05)
+int test_resume(uint64_t seed) {
+  Bench b("top-resume", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  std::vector<SceneSpec> specs = {kStandard[1], kStandard[0]};
+  specs[0].mixed = specs[1].mixed = true;
+  if (bring_up(b, worlds, specs)) {
+    b.abuse.duplicate_pct = 30;
+    b.abuse.stale_pct = 40;
+    b.abuse.wrong_tag_pct = 15;
+    b.abuse.wrong_ctx_pct = 15;
+    b.abuse.reserved_pct = 15;
+    unsigned count = scaled(1200, 200);
+    for (unsigned i = 0; i < count; i++) {
+      uint32_t ctx = b.rng.below(2);
+      RayRequest ray = make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false);
+      ray.beat1[1] |= JRT_RAY_FORCE_NON_OPAQUE << 8;
+      b.send(b.rng.below(kPorts), ray, b.rng.below(2) ? kMixed : kIgnoreAll, i / 2);
+    }
+    b.wait_all_done();
+    b.check_quiet(true);
+    b.abuse = ResumeAbuse();
+
+    // Parked rays aborted by a context reset, then the same tags parked again in new rays
+    b.resume_delay_max = 4000;
+    std::vector<uint32_t> tags;
+    for (unsigned i = 0; i < scaled(200, 60); i++) {
+      RayRequest ray = make_ray(worlds[0], b.rng, Style::kRandom, 0, false);
+      ray.beat1[1] |= JRT_RAY_FORCE_NON_OPAQUE << 8;
+      tags.push_back(b.send(i % kPorts, ray, kAcceptAll, i));
+    }
+    unsigned before = b.anyhits_total;
+    b.run_until([&]() { return b.anyhits_total > before + 10; }, 200000, "rays to park");
+    b.command(0, JRT_CMD_RESET);
+    b.wait_state(0, JRT_STATE_DISABLED, 200000);
+    b.run_until([&]() { return b.open_rays() == 0; }, 200000, "the aborted rays");
+    bool slverr = false;
+    b.apb_write(JRT_CTX_REG(0, JRT_CREG_EVENT), 0xF, slverr);
+    b.command(0, JRT_CMD_ENABLE);
+    b.resume_delay_max = 20;
+    for (uint32_t tag : tags) {
+      RayRequest ray = make_ray(worlds[0], b.rng, Style::kRandom, 0, false);
+      ray.beat1[1] |= JRT_RAY_FORCE_NON_OPAQUE << 8;
+      b.send(tag % kPorts, ray, kMixed, 0, tag);
+    }
+    b.wait_all_done();
+    b.check_quiet(false);
+  }
+  return b.finish();
+}
+
+// Box tests per cycle on coherent primary rays over the 4,096-triangle grid with a warm cache
+int measure_throughput(uint64_t seed) {
+  Bench b("measure-throughput", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  bool ok = bring_up(b, worlds, {{SceneKind::kGrid, 0, 0, false, false, 4}}, false);
+  if (ok) {
+    bool slverr = false;
+    b.apb_write(JRT_CTX_REG(0, JRT_CREG_WEIGHT), 15, slverr);
+    b.sink_ready_pct[0] = b.sink_ready_pct[1] = b.sink_ready_pct[2] = b.sink_ready_pct[3] = 100;
+    b.gap_max = 0;
+    b.axi.config.read_latency_max = 20;
+    const unsigned rays = 16384;
+    for (unsigned i = 0; i < rays; i++) b.send(i % kPorts, make_ray(worlds[0], b.rng, Style::kPrimary, 0, false, i, rays));
+    ok = b.wait_all_done(50000000);
+  }
+  uint32_t box0 = 0, leaf0 = 0, box1 = 0, leaf1 = 0;
+  uint64_t start = 0, reads0 = 0, divides = 0;
+  if (ok) {
+    ok = b.apb_read(JRT_CNT_REG(0, JRT_CNT_BOX_ISSUES), box0) && b.apb_read(JRT_CNT_REG(0, JRT_CNT_LEAF_ISSUES), leaf0);
+    start = b.cycle;
+    reads0 = b.axi.stats.reads;
+    const unsigned rays = 16384;
+    for (unsigned i = 0; i < rays && ok; i++) {
+      uint32_t tag = b.send(i % kPorts, make_ray(worlds[0], b.rng, Style::kPrimary, 0, false, i, rays));
+      divides += b.divides_by_tag[tag];
+    }
+    ok = ok && b.wait_all_done(50000000);
+    ok = ok && b.apb_read(JRT_CNT_REG(0, JRT_CNT_BOX_ISSUES), box1) && b.apb_read(JRT_CNT_REG(0, JRT_CNT_LEAF_ISSUES), leaf1);
+  }
+  if (!ok || b.dead()) {
+    printf("measure-throughput: no figure, the design did not complete the warm-up and measured passes\n");
+    b.fail("throughput not measured");
+    return b.finish();
+  }
+  uint64_t cycles = b.last_status_cycle > start ? b.last_status_cycle - start : 1;
+  double box_rate = double(uint32_t(box1 - box0)) / double(cycles);
+  uint64_t lookups = uint64_t(uint32_t(box1 - box0)) + uint32_t(leaf1 - leaf0);
+  double miss_rate = lookups ? double(b.axi.stats.reads - reads0) / double(lookups) : 0;
+  double divider = double(divides) / (double(cycles) * 6.0 / 9.0);
+  printf("measure-throughput: %.3f box tests per cycle over %" PRIu64 " cycles (target 0.8), divider utilization %.2f, miss rate %.4f\n",
+         box_rate, cycles, divider, miss_rate);
+  b.expect(box_rate >= 0.8, "box-test rate below 0.8 per cycle");
+  return b.finish();
+}
+
+struct Test {
+  const char *name;
+  int (*run)(uint64_t);
+  uint64_t seed;
+};
+
+const Test kTests[] = {
+    {"random", test_random, 11},         {"watertight", test_watertight, 12},
+    {"axis", test_axis, 13},             {"origins", test_origins, 14},
+    {"admission", test_admission, 15},   {"backpressure", test_backpressure, 16},
+    {"errors", test_errors, 17},         {"reset", test_reset, 18},
+    {"registers", test_registers, 19},   {"drain", test_drain, 20},
+    {"resume", test_resume, 21},
+};
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  g_argc = argc;
+  g_argv = argv;
+  std::string which = "all";
+  uint64_t seed = 0;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+test=", 0) == 0) which = arg.substr(6);
+    if (arg.rfind("+seed=", 0) == 0) seed = strtoull(arg.c_str() + 6, nullptr, 0);
+    if (arg == "+short") g_short = true;
+  }
+  if (which == "throughput") return measure_throughput(seed ? seed : 1);
+
+  int passed = 0, failed = 0;
+  bool known = false;
+  for (const auto &t : kTests) {
+    if (which != "all" && which != t.name) continue;
+    known = true;
+    int rc = t.run(seed ? seed : t.seed);
+    (rc == 0 ? passed : failed)++;
+  }
+  if (!known) {
+    printf("unknown test %s\n", which.c_str());
+    return 2;
+  }
+  if (which == "all") printf("top: %d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
