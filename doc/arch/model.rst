@@ -158,8 +158,8 @@ instance IDs, so the brute-force loop can leave out the ignored candidates.
 
 Two kinds of ray are checked against the brute-force loop but not against
 float64. Rays under TERMINATE_ON_FIRST_HIT or accept and terminate need not
-return the closest hit. Rays that start on a box face of the axis scenes can
-start inside a triangle with ``tmin`` zero, where FP32 and float64 disagree
+return the closest hit. Axis-parallel and box-face rays in scenes whose faces
+lie on coordinate planes often start inside a triangle with ``tmin`` zero, where FP32 and float64 disagree
 about a hit at ``t`` near zero far from any edge. The float64 section allows
 no such disagreement, so these rays stay out of that check until it does.
 

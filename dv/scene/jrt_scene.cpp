@@ -277,6 +277,7 @@ Scene make_scene(const SceneOptions &options) {
         Vec lo{-double(1 + rng.below(4)), -double(1 + rng.below(4)), -double(1 + rng.below(4))};
         Vec hi{double(1 + rng.below(4)), double(1 + rng.below(4)), double(1 + rng.below(4))};
         scene.world = subdivided_box(lo, hi, cells);
+        scene.axis_aligned = true;
       } else {
         scene.world = icosphere(1 + rng.below(2), random_point(rng, 1.0), rng.range(1.0, 4.0));
       }
@@ -284,6 +285,7 @@ Scene make_scene(const SceneOptions &options) {
     }
     case SceneKind::kAxisBoxes: {
       scene.name = "axis";
+      scene.axis_aligned = true;
       const unsigned ones[3] = {1, 1, 1};
       for (int b = 0; b < 12; b++) {
         Vec lo{double(int(rng.below(16)) - 8), double(int(rng.below(16)) - 8),

@@ -32,6 +32,7 @@ struct Scene {
   std::vector<std::vector<Triangle>> blases;
   std::vector<Instance> instances;
   bool convex_closed = false;   // world is one closed convex mesh
+  bool axis_aligned = false;    // every face lies on a coordinate plane
   double extent() const;        // largest coordinate magnitude in world space
 };
 

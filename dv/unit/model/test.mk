@@ -57,8 +57,10 @@ test-model: $(MODEL_TOOLS)
 test-model-long: $(MODEL_TOOLS)
 	@fail=0; for seed in $(MODEL_SEEDS); do \
 	  dir=$(MODEL_DIR)/long/$$seed; rm -rf $$dir; mkdir -p $$dir; \
-	  $(MODEL_DIR)/jrt_model_check $$seed $$dir | tail -n 1 || fail=1; \
-	  $(PYTHON) dv/check/check_float64.py --dir $$dir --seed $$seed --show 0 | tail -n 1 || fail=1; \
+	  $(MODEL_DIR)/jrt_model_check $$seed $$dir > $$dir/traversal.log || fail=1; \
+	  tail -n 1 $$dir/traversal.log; \
+	  $(PYTHON) dv/check/check_float64.py --dir $$dir --seed $$seed --show 0 > $$dir/float64.log || fail=1; \
+	  grep FAIL $$dir/float64.log; tail -n 1 $$dir/float64.log; \
 	  $(PYTHON) dv/check/check_softfloat.py --divides $$dir/divides.bin --seed $$seed || fail=1; \
 	done; \
 	if [ $$fail -eq 0 ]; then echo "model-long: 1 passed, 0 failed"; else echo "model-long: 0 passed, 1 failed"; exit 1; fi
