@@ -624,7 +624,7 @@ class Bench {
       }
       reads.push_back(rd);
       outstanding[ctx]++;
-      check(outstanding[ctx] <= cap[ctx], "context " + std::to_string(ctx) + " above its cap of outstanding transactions");
+      check(outstanding[ctx] <= recent_cap(ctx), "context " + std::to_string(ctx) + " above its cap of outstanding transactions");
     }
 
     // Read data
@@ -663,7 +663,7 @@ class Bench {
       aw_ctx_addr.push_back({ctx, addr});
       aw_queue.push_back({int(top->m_axi_awid), addr});
       outstanding[ctx]++;
-      check(outstanding[ctx] <= cap[ctx], "context " + std::to_string(ctx) + " above its cap with a write");
+      check(outstanding[ctx] <= recent_cap(ctx), "context " + std::to_string(ctx) + " above its cap with a write");
     }
     if (top->m_axi_wvalid && top->m_axi_wready) {
       std::array<uint32_t, 8> beat;
@@ -833,7 +833,17 @@ class Bench {
     err_reports[ctx]++;
   }
 
+  // A transaction taken under the old cap may reach the bus a few cycles
+  // after the cap was lowered
+  int cap_history[kContexts][8] = {};
+  int recent_cap(int c) {
+    int m = cap[c];
+    for (int i = 0; i < 8; i++) m = std::max(m, cap_history[c][i]);
+    return m;
+  }
+
   void sample_status() {
+    for (int c = 0; c < kContexts; c++) cap_history[c][cycle % 8] = cap[c];
     for (int c = 0; c < kContexts; c++) {
       if (mask[c] != last_mask[c] || cap[c] != last_cap[c] || state[c] != last_state[c]) config_count++;
       last_state[c] = state[c];
@@ -842,9 +852,10 @@ class Bench {
     }
     bool released = false;
     for (int c = 0; c < kContexts; c++) {
+      // A lowered cap takes nothing away, it only stops new allocations
       int h = held(c);
-      check(h <= cap[c] || cap[c] == 0, "context " + std::to_string(c) + " holds " + std::to_string(h) +
-                                            " MSHRs above its cap");
+      check(h <= cap[c] || h <= prev_held[c], "context " + std::to_string(c) + " holds " + std::to_string(h) +
+                                                  " MSHRs above its cap");
       if (h < prev_held[c]) released = true;
       prev_held[c] = h;
     }
@@ -1274,6 +1285,30 @@ void test_cap_wait(VerilatedContext *context) {
                                  " hits");
 }
 
+// Cap and mask written while rays wait: the waiting rays are released
+void test_config_change(VerilatedContext *context) {
+  Bench b(context, 110);
+  b.state[7] = kRunning;
+  b.cap[7] = 1;
+  b.mask[7] = 0x0f;
+  b.slave.latency_min = 30;
+  b.slave.latency_max = 50;
+  b.next_addr = [](Bench &bench, int) { return set_addr(bench.rand_int(0, 63), bench.rand_int(0, 5)); };
+  for (int s = 0; s < 48; s++) b.start_ray(s, 7, b.next_addr(b, 7), s % 2, 3, b.cycle);
+  for (int i = 0; i < 300; i++) b.step();
+  int waits_before = b.waited;
+  b.cap[7] = 6;
+  for (int i = 0; i < 600; i++) b.step();
+  b.mask[7] = 0x01;
+  for (int i = 0; i < 600; i++) b.step();
+  b.cap[7] = 2;
+  b.mask[7] = 0xc0;
+  b.drain(20000);
+  b.check(waits_before > 0, "no ray waited before the cap was raised");
+  b.check_idle();
+  report("config-change", b, std::to_string(b.waited) + " waits across cap and mask writes");
+}
+
 // Disjoint masks: a victim's warm lines survive aggressors that thrash
 void test_isolation(VerilatedContext *context) {
   Bench b(context, 107);
@@ -1480,6 +1515,7 @@ int main(int argc, char **argv) {
   test_dr03(context);
   test_all_ids(context);
   test_cap_wait(context);
+  test_config_change(context);
   test_isolation(context);
   test_context_reset(context);
   test_global_reset(context);
