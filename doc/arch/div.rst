@@ -313,3 +313,11 @@ clocks, the recurrence step takes 1.80 ns and the unpack stage 1.89 ns. The
 worst setup slack is +0.85 ns, on the enables of the clock-gate latches, the
 worst flip-flop to flip-flop slack is +1.10 ns, and the worst hold slack is
 +28 ps. Clock tree synthesis and routing were not run for the engine alone.
+
+The whole pool, run through synthesis and floorplanning with the same
+settings and ``DESIGN_NAME`` set to ``jrt_div_pool``, maps to 14,016 cells.
+Its longest path to a flip-flop runs from a request valid through the
+arbitration into an engine's unpack registers and takes 1.78 ns. The worst
+setup slack is +0.31 ns, from the request valid to the enable latch of an
+engine's unpack clock gate, measured against the latch's opening edge without
+time borrowing.

@@ -1,5 +1,4 @@
-// Testbench for jrt_div_pool: quotients against softfloat vectors, tags,
-// latency, reset under traffic, saturation throughput and fairness.
+// Testbench for the divider pool
 
 #include <cinttypes>
 #include <cstdio>
