@@ -467,7 +467,7 @@ Memory formats
 
 All records are 64 bytes, 64-byte aligned and little-endian. A BVH is a set of
 records addressed by 32-bit offsets in 64-byte units from the BVH's base
-address. The top-level BVH (TLAS) base is the context's root pointer, and a
+address. The sum of base and ``64 * offset`` wraps at 48 bits. The top-level BVH (TLAS) base is the context's root pointer, and a
 bottom-level BVH (BLAS) base comes from an instance record. The root node of a
 BVH sits at offset 0.
 
@@ -585,7 +585,10 @@ empty, the culling distance is tmax and the current node is the TLAS root.
 
 1. Box step. The current node's four children are box-tested (see `Box
    test`_). Passing children are sorted by entry distance, ties by lower child
-   index. If none passes, go to the pop step. Otherwise the nearest becomes
+   index. The sort uses the entry distance before its rounding to the stack
+   format. A node with a malformed child meta byte finishes the ray with
+   BVH_ERROR when it is tested, whichever children pass. If none passes, go
+   to the pop step. Otherwise the nearest becomes
    the next item and the others are pushed, farthest first, each with its
    type code and entry distance. The next item is processed by its type:
    internal node (box step), triangle leaf (leaf step) or instance (instance
@@ -596,8 +599,9 @@ empty, the culling distance is tmax and the current node is the TLAS root.
    terminate), the ray finishes at once. After the last triangle, if the best
    hit changed during the leaf, the culling distance is refreshed (see
    `Culling distance`_). Then go to the pop step.
-3. Instance step (world space only). The instance record is read. If the
-   ray's instance mask AND the instance mask is zero, the instance is skipped
+3. Instance step (world space only). The instance record is read. A
+   malformed record finishes the ray with BVH_ERROR before the mask is
+   tested. If the ray's instance mask AND the instance mask is zero, the instance is skipped
    and the pop step follows. Otherwise the ray is transformed (see `Instance
    transform`_), set up again in object space, the current stack depth is
    recorded as the instance boundary, and the box step runs on the BLAS root.
@@ -760,7 +764,7 @@ exact:
 - with an empty best hit, the candidate wins if ``t <= tmax``,
 - otherwise it wins if ``t`` is below the best hit's distance, or equal to it
   with a lower primitive ID, or equal with the same primitive ID and a lower
-  instance ID.
+  instance ID. A triangle outside any instance has instance ID 0xFFFFFFFF.
 
 An opaque winner becomes the best hit ``(T, det, U, V, primitive ID, instance
 ID, front-facing)``. A non-opaque winner parks the ray and is reported as
@@ -801,7 +805,8 @@ weight of ``v1``, so the hit point is ``u * v0 + v * v1 + (1 - u - v) * v2``.
 Instance transform
 ~~~~~~~~~~~~~~~~~~
 
-With ``M`` the instance's matrix and ``o``, ``d`` the world-space ray:
+With ``M`` the instance's matrix and ``o``, ``d`` the world-space ray as the
+request gave it (before the subnormal flush of setup):
 
 - ``o'[r] = add_rne(add_rne(add_rne(mul_rne(M[r][0], o[0]),
   mul_rne(M[r][1], o[1])), mul_rne(M[r][2], o[2])), M[r][3])``,
@@ -818,9 +823,11 @@ Checking against float64
 
 A float64 brute-force intersector over all triangles agrees with the block
 for a ray when both miss, or both hit with ``|t - t64| <= 2^-14 * (1 +
-|t64|)``. A disagreement is allowed only when the float64 hit point lies
-within ``2^-14 * E`` of an edge of either triangle involved, where ``E`` is
-the largest coordinate magnitude of the scene. Every other disagreement fails.
+|t64|)``. Let ``E`` be the largest coordinate magnitude of the scene and of
+the ray's origin. A disagreement is allowed only when the float64 hit point
+lies within ``2^-14 * E`` of an edge of either triangle involved, or within
+``2^-14 * E`` of the ray's origin (a ray that starts on a surface). Every
+other disagreement fails.
 
 Scheduling
 ----------
