@@ -1,10 +1,12 @@
 // Result ports: per-port result lists, queues and two-beat formatting.
-// Records from hit commit are written to a 256-entry array by slot and linked
-// onto their port's list, so a ray whose port is backed up waits there without
-// holding up commit or any other port. One list head per cycle is read into a
-// two-entry port queue. Immediate results from intake have a queue of their own
-// per port, and a final result frees its slot once it is queued and the slot has
-// no spill write outstanding.
+// Records from hit commit are written to a record array and linked onto their
+// port's list, so a ray whose port is backed up waits there without holding up
+// commit or any other port. Each slot has two entries, one for an ANYHIT record
+// and one for its final result, because a parked ray can be aborted while its
+// ANYHIT record still waits. One list head per cycle is read into a two-entry
+// port queue. Immediate results from intake have a queue of their own per port,
+// and a final result frees its slot once it is queued and the slot has no spill
+// write outstanding.
 `include "jrt_defs.vh"
 
 module jrt_result (
@@ -53,7 +55,9 @@ module jrt_result (
   localparam PORTS = `JRT_NUM_PORTS;
   localparam SLOTS = `JRT_NUM_SLOTS;
   localparam SLOT_W = `JRT_SLOT_W;
-  localparam CNT_W = `JRT_SLOT_CNT_W;
+  localparam ENTRY_W = SLOT_W + 1;
+  localparam ENTRIES = 2 * SLOTS;
+  localparam LIST_W = ENTRY_W + 1;
   localparam REC_W = 2 * `JRT_RES_W;
   localparam IMM_W = `JRT_TAG_W + `JRT_STATUS_W + `JRT_CTX_W;
   localparam IMM_DEPTH = 8;
@@ -87,7 +91,7 @@ module jrt_result (
   end
 
   // Record array
-  wire append = s_com_valid & s_com_ready;
+  wire take = s_com_valid & s_com_ready;
   wire [STORE_W-1:0] store_word = {
     s_com_inst,
     s_com_v,
@@ -101,30 +105,41 @@ module jrt_result (
     s_com_tag
   };
   reg pop_valid;
-  reg [SLOT_W-1:0] pop_slot;
+  reg [ENTRY_W-1:0] pop_entry;
   wire [STORE_W-1:0] read_word;
 
-  assign s_com_ready = alive_reg & rst_n;
+  wire com_anyhit = s_com_status == `JRT_ST_ANYHIT;
+  wire [ENTRY_W-1:0] com_entry = {!com_anyhit, s_com_slot};
+
+  // A second ANYHIT record of a slot can only follow a resume that guessed a
+  // handle not yet delivered. While the first record is still listed, the new
+  // one replaces it in place, so no core can pile up records or stall commit.
+  // It is held back only in the cycle in which that entry is popped.
+  reg [SLOTS-1:0] anyhit_listed_reg;
+  wire replace = com_anyhit & anyhit_listed_reg[s_com_slot];
+  wire append = take & !replace;
+
+  assign s_com_ready = alive_reg & rst_n & !(replace & pop_valid & (pop_entry == com_entry));
 
   jrt_ram_1r1w #(
-      .DEPTH (SLOTS),
+      .DEPTH (ENTRIES),
       .WIDTH (STORE_W),
-      .ADDR_W(SLOT_W)
+      .ADDR_W(ENTRY_W)
   ) u_records (
       .clk    (clk),
-      .s_we   (append),
-      .s_waddr(s_com_slot),
+      .s_we   (take),
+      .s_waddr(com_entry),
       .s_wdata(store_word),
       .s_re   (pop_valid),
-      .s_raddr(pop_slot),
+      .s_raddr(pop_entry),
       .m_rdata(read_word)
   );
 
   // Port lists, linked through one array by slot
-  reg  [     SLOT_W-1:0] link_reg       [0:SLOTS-1];
-  reg  [     SLOT_W-1:0] head_reg       [0:PORTS-1];
-  reg  [     SLOT_W-1:0] tail_reg       [0:PORTS-1];
-  reg  [      CNT_W-1:0] count_reg      [0:PORTS-1];
+  reg  [    ENTRY_W-1:0] link_reg       [0:ENTRIES-1];
+  reg  [    ENTRY_W-1:0] head_reg       [  0:PORTS-1];
+  reg  [    ENTRY_W-1:0] tail_reg       [  0:PORTS-1];
+  reg  [     LIST_W-1:0] count_reg      [  0:PORTS-1];
 
   // Port queues
   /* verilator lint_off UNUSEDSIGNAL */
@@ -153,7 +168,7 @@ module jrt_result (
 
   always @(*) begin
     for (p = 0; p < PORTS; p = p + 1) begin
-      pop_ok[p] = (count_reg[p] != {CNT_W{1'b0}}) &&
+      pop_ok[p] = (count_reg[p] != {LIST_W{1'b0}}) &&
                   ({1'b0, main_count[2*p+:2]} + {2'd0, read_valid_reg && read_port_reg == p[`JRT_PORT_W-1:0]} < MAIN_DEPTH);
     end
     pop_valid = 1'b0;
@@ -165,7 +180,7 @@ module jrt_result (
         pop_port  = candidate;
       end
     end
-    pop_slot = head_reg[pop_port];
+    pop_entry = head_reg[pop_port];
   end
 
   // A record appended to a list that this cycle's pop empties becomes the new head
@@ -173,15 +188,15 @@ module jrt_result (
     if (!rst_n) begin
       pop_rr_reg <= {`JRT_PORT_W{1'b0}};
       for (p = 0; p < PORTS; p = p + 1) begin
-        count_reg[p] <= {CNT_W{1'b0}};
+        count_reg[p] <= {LIST_W{1'b0}};
       end
     end else begin
       if (pop_valid) begin
         pop_rr_reg <= pop_port;
       end
       for (p = 0; p < PORTS; p = p + 1) begin
-        count_reg[p] <= count_reg[p] + {{(CNT_W - 1) {1'b0}}, append && s_com_port == p[`JRT_PORT_W-1:0]} -
-                        {{(CNT_W - 1) {1'b0}}, pop_valid && pop_port == p[`JRT_PORT_W-1:0]};
+        count_reg[p] <= count_reg[p] + {{(LIST_W - 1) {1'b0}}, append && s_com_port == p[`JRT_PORT_W-1:0]} -
+                        {{(LIST_W - 1) {1'b0}}, pop_valid && pop_port == p[`JRT_PORT_W-1:0]};
       end
     end
   end
@@ -192,15 +207,28 @@ module jrt_result (
         head_reg[p] <= link_reg[head_reg[p]];
       end
       if (append && s_com_port == p[`JRT_PORT_W-1:0]) begin
-        tail_reg[p] <= s_com_slot;
-        if (count_reg[p] == {CNT_W{1'b0}} ||
-            (count_reg[p] == {{(CNT_W - 1) {1'b0}}, 1'b1} && pop_valid && pop_port == p[`JRT_PORT_W-1:0])) begin
-          head_reg[p] <= s_com_slot;
+        tail_reg[p] <= com_entry;
+        if (count_reg[p] == {LIST_W{1'b0}} ||
+            (count_reg[p] == {{(LIST_W - 1) {1'b0}}, 1'b1} && pop_valid && pop_port == p[`JRT_PORT_W-1:0])) begin
+          head_reg[p] <= com_entry;
         end
       end
     end
-    if (append && count_reg[s_com_port] != {CNT_W{1'b0}}) begin
-      link_reg[tail_reg[s_com_port]] <= s_com_slot;
+    if (append && count_reg[s_com_port] != {LIST_W{1'b0}}) begin
+      link_reg[tail_reg[s_com_port]] <= com_entry;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      anyhit_listed_reg <= {SLOTS{1'b0}};
+    end else begin
+      if (pop_valid && !pop_entry[SLOT_W]) begin
+        anyhit_listed_reg[pop_entry[SLOT_W-1:0]] <= 1'b0;
+      end
+      if (append && com_anyhit) begin
+        anyhit_listed_reg[s_com_slot] <= 1'b1;
+      end
     end
   end
 
@@ -215,7 +243,7 @@ module jrt_result (
 
   always @(posedge clk) begin
     read_port_reg <= pop_port;
-    read_slot_reg <= pop_slot;
+    read_slot_reg <= pop_entry[SLOT_W-1:0];
   end
 
   wire [`JRT_STATUS_W-1:0] read_status = read_word[F_STATUS+:`JRT_STATUS_W];

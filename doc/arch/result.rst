@@ -3,20 +3,32 @@ Result ports
 
 ``jrt_result`` turns records from hit commit and immediate results from
 intake into the two-beat results of the four result ports. A commit record
-(final result or ANYHIT) is written into a 256-entry record array at its
-slot and linked onto its port's result list. Each cycle one list head, from a
+(final result or ANYHIT) is written into a record array and linked onto its
+port's result list. Each cycle one list head, from a
 port whose queue has room, is read, formatted and placed in that port's
 two-entry queue. Intake's INVALID, REJECTED and RETRY results go into a
 separate eight-entry queue per port. Each port has an output register that
 holds one result for its two beats and takes from the two queues in turn.
 
-A slot has at most one record in the unit at a time, because a parked ray
-waits for a resume that the shader sends only after it has seen the ANYHIT
-record. The lists are singly linked through a 256 x 8 link array in flops,
-with a head, a tail and a count per port, so a record is appended and another
-popped in the same cycle without a search. A ray whose port is backed up waits
-on its list, which delays neither commit (``s_com_ready`` is always high
-outside reset) nor any other port.
+The array has two entries per slot, one for an ANYHIT record and one for the
+final result, so entry ``256f + s`` belongs to slot ``s`` with ``f`` set for a
+final result. Normally a slot has one record in the unit, because a parked
+ray waits for a resume that the shader sends only after it has seen the
+ANYHIT record. A parked ray can however be aborted (context reset or error)
+while its ANYHIT record still waits on a blocked port, and its final result
+then takes the second entry behind it on the same list. The lists are singly
+linked through a 512 x 9 link array in flops, with a head, a tail and a count
+per port, so a record is appended and another popped in the same cycle
+without a search. A ray whose port is backed up waits on its list, which
+delays neither commit nor any other port.
+
+A second ANYHIT record of one slot while the first is still listed can only
+come from a resume that guessed a handle the shader had not yet received.
+The new record then replaces the listed one in place, so the earlier
+candidate, already decided by that resume, is not reported. This keeps a core
+that stops taking results from piling up records or stalling commit. The only
+time ``s_com_ready`` is low outside reset is the one cycle in which such a
+replacement would hit the entry being popped.
 
 Formatting and order
 ^^^^^^^^^^^^^^^^^^^^
@@ -25,7 +37,7 @@ Beat 0 is ``m_res_data[128p+127:128p]`` with ``m_res_last`` low and beat 1
 follows with it high. The unit zeros the fields that the specification marks
 as HIT and ANYHIT only for every other status, and fills slot and park
 sequence only for ANYHIT, so commit does not have to clean them. The record
-array is a ``jrt_ram_1r1w`` of 256 x 209 bits (tag, status, context,
+array is a ``jrt_ram_1r1w`` of 512 x 209 bits (tag, status, context,
 front-facing bit, park sequence, t, primitive ID, u, v, instance ID).
 
 Commit records of one port leave in the order they were appended, and
@@ -79,7 +91,9 @@ Ports
    * - ``s_com_valid``, ``s_com_ready``
      - in, out
      - 1
-     - Commit record handshake. Ready is high outside reset
+     - Commit record handshake. Ready is high outside reset except for the
+       replacement case above, and depends on ``s_com_slot`` and
+       ``s_com_status``
    * - ``s_com_slot``, ``s_com_port``, ``s_com_status``
      - in
      - 8, 2, 4
@@ -129,8 +143,8 @@ in ``n + 2`` at the earliest. A port delivers one result every two cycles, and
 the list pop serves one record per cycle for all ports together. A final
 record's slot is released in ``n + 4`` at the earliest.
 
-``jrt_result_chk`` asserts that a slot is never appended while it is on a
-list, that a pop takes a listed slot, that neither queue overflows, that a
+``jrt_result_chk`` asserts that an entry is never appended while it is on a
+list, that a pop takes a listed entry, that neither queue overflows, that a
 beat is held while it is not taken, that beat 1 follows beat 0, and that
 ``rays_done`` pulses for at most one context per cycle.
 
@@ -155,6 +169,11 @@ ten seconds.
      - Pass
    * - ANYHIT records with their handle, followed by further ANYHIT or final
        records of the same ray after the earlier one was delivered
+     - Pass
+   * - A final result (abort) or a second ANYHIT record (guessed resume) of
+       a ray whose ANYHIT record is still waiting: the final result never
+       overtakes it, and a replaced record is either delivered before the
+       replacement or not at all, which happens at least once
      - Pass
    * - Every slot released once, only after its final record, never while
        its spill-busy bit was high in the cycle before

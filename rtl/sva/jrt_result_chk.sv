@@ -7,9 +7,9 @@ module jrt_result_chk (
     input [  3:0] m_res_last,
     input [511:0] m_res_data,
     input         append,
-    input [  7:0] s_com_slot,
+    input [  8:0] com_entry,
     input         pop_valid,
-    input [  7:0] pop_slot,
+    input [  8:0] pop_entry,
     input         imm_push,
     input [  1:0] s_imm_port,
     input [  3:0] imm_ready,
@@ -19,23 +19,23 @@ module jrt_result_chk (
     input [ 15:0] rays_done
 );
 
-  // Slots on a list, kept here to catch a record appended twice
-  reg [255:0] listed_reg;
+  // Entries on a list, kept here to catch a record appended twice
+  reg [511:0] listed_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      listed_reg <= 256'd0;
+      listed_reg <= 512'd0;
     end else begin
-      if (pop_valid) listed_reg[pop_slot] <= 1'b0;
-      if (append) listed_reg[s_com_slot] <= 1'b1;
+      if (pop_valid) listed_reg[pop_entry] <= 1'b0;
+      if (append) listed_reg[com_entry] <= 1'b1;
     end
   end
 
   append_once :
-  assert property (@(posedge clk) disable iff (!rst_n) append |-> !listed_reg[s_com_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) append |-> !listed_reg[com_entry]);
 
   pop_listed :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> listed_reg[pop_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> listed_reg[pop_entry]);
 
   imm_room :
   assert property (@(posedge clk) disable iff (!rst_n) imm_push |-> imm_ready[s_imm_port]);
@@ -74,9 +74,9 @@ bind jrt_result jrt_result_chk u_result_chk (
     .m_res_last    (m_res_last),
     .m_res_data    (m_res_data),
     .append        (append),
-    .s_com_slot    (s_com_slot),
+    .com_entry     (com_entry),
     .pop_valid     (pop_valid),
-    .pop_slot      (pop_slot),
+    .pop_entry     (pop_entry),
     .imm_push      (s_imm_valid && alive_reg),
     .s_imm_port    (s_imm_port),
     .imm_ready     (imm_ready),

@@ -80,6 +80,7 @@ struct Expected {
   int slot;  // -1 for an immediate result
   bool final;
   long generation;
+  bool optional;  // an ANYHIT record that a later one of its ray may replace
 };
 
 class Bench {
@@ -115,6 +116,7 @@ class Bench {
   long outputs[kPorts] = {};
   long finals_sent = 0;
   long frees_seen = 0;
+  long replaced = 0;
 
   void step();
 
@@ -128,7 +130,9 @@ class Bench {
 
   bool drained() const {
     for (int p = 0; p < kPorts; p++) {
-      if (!expected_[p].empty()) return false;
+      for (const Expected& e : expected_[p]) {
+        if (!e.optional) return false;
+      }
     }
     for (const Slot& s : slots_) {
       if (s.state != SlotState::kFree && s.state != SlotState::kParked) return false;
@@ -147,6 +151,18 @@ class Bench {
       n++;
     }
     check(drained(), "results still outstanding after " + std::to_string(limit) + " cycles");
+    // Replaced ANYHIT records that were never delivered
+    for (int p = 0; p < kPorts; p++) {
+      std::vector<Expected>& list = expected_[p];
+      for (size_t i = 0; i < list.size();) {
+        if (list[i].optional) {
+          replaced++;
+          list.erase(list.begin() + static_cast<long>(i));
+        } else {
+          i++;
+        }
+      }
+    }
     commit_rate = saved_commit;
     imm_rate = saved_imm;
   }
@@ -160,7 +176,9 @@ class Bench {
     int n = 0;
     while (n < 20000) {
       bool parked = false;
-      for (const Slot& s : slots_) parked = parked || s.state == SlotState::kParked;
+      for (const Slot& s : slots_) {
+        parked = parked || s.state == SlotState::kParked || s.state == SlotState::kAnyhitOut;
+      }
       if (!parked) break;
       step();
       n++;
@@ -189,6 +207,8 @@ class Bench {
   int rst_prev_ = 0;
   uint32_t tag_counter_ = 100;
   bool finish_parked_ = false;
+  bool offer_valid_ = false;
+  Fields offer_{};
 
   Slot slots_[kSlots];
   int freed_early_[kPorts] = {};
@@ -216,6 +236,7 @@ class Bench {
       prev_stall_[p] = false;
     }
     imm_schedule_.clear();
+    offer_valid_ = false;
     for (int c = 0; c < kContexts; c++) {
       done_counts_[c] = 0;
       final_counts_[c] = 0;
@@ -239,65 +260,44 @@ void Bench::step() {
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   t.rst_n = rst_n_;
 
-  // Commit record
-  t.s_com_valid = 0;
-  int com_slot = -1;
-  int port = 0;
-  Fields com{};
-  if (rst_n_ && rst_prev_ && unit(rng_) < commit_rate) {
+  // Commit record, held until taken
+  if (!offer_valid_ && rst_n_ && rst_prev_ && unit(rng_) < commit_rate) {
     std::vector<int> candidates;
     for (int s = 0; s < kSlots; s++) {
-      bool parked_ready = slots_[s].state == SlotState::kParked && (finish_parked_ || rng_() % 4 == 0);
-      bool fresh = slots_[s].state == SlotState::kFree && !finish_parked_;
-      if (fresh || parked_ready) candidates.push_back(s);
+      const Slot& slot = slots_[s];
+      bool parked_ready = slot.state == SlotState::kParked && (finish_parked_ || rng_() % 4 == 0);
+      bool fresh = slot.state == SlotState::kFree && !finish_parked_;
+      bool waiting = slot.state == SlotState::kAnyhitOut && !finish_parked_ && rng_() % 16 == 0;
+      if (fresh || parked_ready || waiting) candidates.push_back(s);
     }
-    if (!candidates.empty()) {
-      com_slot = candidates[rng_() % candidates.size()];
-      port = pick_port();
-      // Intake admits no new ray for a port without room
-      if (slots_[com_slot].state == SlotState::kFree && !((t.res_room >> port) & 1)) com_slot = -1;
-    }
-    if (com_slot >= 0) {
-      Slot& s = slots_[com_slot];
+    int chosen = candidates.empty() ? -1 : candidates[rng_() % candidates.size()];
+    int port = pick_port();
+    // Intake admits no new ray for a port without room
+    if (chosen >= 0 && slots_[chosen].state == SlotState::kFree && !((t.res_room >> port) & 1)) chosen = -1;
+    if (chosen >= 0) {
+      Slot& s = slots_[chosen];
+      static const int finals[] = {JRT_ST_HIT, JRT_ST_MISS, JRT_ST_MEM_ERROR, JRT_ST_STACK_OVERFLOW,
+                                   JRT_ST_BVH_ERROR, JRT_ST_ABORTED};
+      int status = (!finish_parked_ && unit(rng_) < anyhit_rate) ? JRT_ST_ANYHIT : finals[rng_() % 6];
       if (s.state == SlotState::kFree) {
         s.port = port;
         s.ctx = static_cast<int>(rng_() % kContexts);
         s.tag = tag_counter_++;
         s.seq = static_cast<int>(rng_() & 0xFF);
         s.generation = ++generation_;
+      } else if (s.state == SlotState::kAnyhitOut) {
+        // Aborted while parked, or a resume that guessed the handle
+        status = (rng_() & 1) ? JRT_ST_ABORTED : JRT_ST_ANYHIT;
+        s.seq = (s.seq + 1) & 0xFF;
       } else {
         s.seq = (s.seq + 1) & 0xFF;
       }
-      static const int finals[] = {JRT_ST_HIT, JRT_ST_MISS, JRT_ST_MEM_ERROR, JRT_ST_STACK_OVERFLOW,
-                                   JRT_ST_BVH_ERROR, JRT_ST_ABORTED};
-      com.slot = com_slot;
-      com.port = s.port;
-      com.tag = s.tag;
-      com.ctx = s.ctx;
-      com.seq = s.seq;
-      com.status = (!finish_parked_ && unit(rng_) < anyhit_rate) ? JRT_ST_ANYHIT : finals[rng_() % 6];
-      com.front = static_cast<int>(rng_() & 1);
-      com.t = rng_();
-      com.prim = rng_();
-      com.u = rng_();
-      com.v = rng_();
-      com.inst = rng_() % 3 == 0 ? 0xFFFFFFFFu : rng_();
-      t.s_com_valid = 1;
-      t.s_com_slot = com_slot;
-      t.s_com_port = com.port;
-      t.s_com_status = com.status;
-      t.s_com_tag = com.tag;
-      t.s_com_ctx = com.ctx;
-      t.s_com_seq = com.seq;
-      t.s_com_front = com.front;
-      t.s_com_t = com.t;
-      t.s_com_prim = com.prim;
-      t.s_com_u = com.u;
-      t.s_com_v = com.v;
-      t.s_com_inst = com.inst;
+      offer_ = Fields{chosen, s.port, status, s.tag, s.ctx, s.seq, static_cast<int>(rng_() & 1),
+                      rng_(), rng_(), rng_(), rng_(), rng_() % 3 == 0 ? 0xFFFFFFFFu : rng_()};
+      offer_valid_ = true;
     }
   }
-  if (expect_commit_ready && rst_n_ && rst_prev_ && com_slot < 0) {
+  if (expect_commit_ready && rst_n_ && rst_prev_ && !offer_valid_) {
     // The first cycle after reset always carries a record
     int slot = static_cast<int>(rng_() % kSlots);
     Slot& s = slots_[slot];
@@ -305,21 +305,25 @@ void Bench::step() {
     s.ctx = 3;
     s.tag = tag_counter_++;
     s.generation = ++generation_;
-    com = Fields{slot, s.port, JRT_ST_MISS, s.tag, s.ctx, 0, 0, 1, 2, 3, 4, 5};
-    com_slot = slot;
-    t.s_com_valid = 1;
-    t.s_com_slot = slot;
+    offer_ = Fields{slot, s.port, JRT_ST_MISS, s.tag, s.ctx, 0, 0, 1, 2, 3, 4, 5};
+    offer_valid_ = true;
+  }
+  t.s_com_valid = offer_valid_;
+  const Fields com = offer_;
+  int com_slot = offer_valid_ ? com.slot : -1;
+  if (offer_valid_) {
+    t.s_com_slot = com.slot;
     t.s_com_port = com.port;
     t.s_com_status = com.status;
     t.s_com_tag = com.tag;
     t.s_com_ctx = com.ctx;
-    t.s_com_seq = 0;
-    t.s_com_front = 0;
-    t.s_com_t = 1;
-    t.s_com_prim = 2;
-    t.s_com_u = 3;
-    t.s_com_v = 4;
-    t.s_com_inst = 5;
+    t.s_com_seq = com.seq;
+    t.s_com_front = com.front;
+    t.s_com_t = com.t;
+    t.s_com_prim = com.prim;
+    t.s_com_u = com.u;
+    t.s_com_v = com.v;
+    t.s_com_inst = com.inst;
   }
 
   // Immediate result due this cycle
@@ -356,14 +360,26 @@ void Bench::step() {
     check(t.m_res_valid == 0 && t.s_com_ready == 0 && t.m_free_valid == 0,
           "valid or ready output high in reset or the cycle reset is released");
   } else {
-    check(t.s_com_ready == 1, "commit not ready");
+    // Only a second ANYHIT record of a slot whose first one still waits may be held back
+    bool may_wait = com_slot >= 0 && com.status == JRT_ST_ANYHIT &&
+                    slots_[com_slot].state == SlotState::kAnyhitOut;
+    check(com_slot < 0 || t.s_com_ready == 1 || may_wait,
+          "commit not ready for slot " + std::to_string(com_slot) + " status " +
+              std::to_string(com.status) + " state " +
+              std::to_string(com_slot >= 0 ? static_cast<int>(slots_[com_slot].state) : -1));
     if (expect_commit_ready) expect_commit_ready = false;
   }
 
   // Commit taken
   if (com_slot >= 0 && t.s_com_ready) {
+    offer_valid_ = false;
     Slot& s = slots_[com_slot];
-    Expected e{format(com), com_slot, com.status != JRT_ST_ANYHIT, s.generation};
+    Expected e{format(com), com_slot, com.status != JRT_ST_ANYHIT, s.generation, false};
+    if (!e.final && s.state == SlotState::kAnyhitOut) {
+      for (Expected& other : expected_[com.port]) {
+        if (other.slot == com_slot && other.generation == s.generation && !other.final) other.optional = true;
+      }
+    }
     expected_[com.port].push_back(e);
     s.state = e.final ? SlotState::kFinalOut : SlotState::kAnyhitOut;
     if (e.final) {
@@ -379,7 +395,7 @@ void Bench::step() {
     Record r{};
     r[0] = f.tag;
     r[1] = static_cast<uint32_t>(f.status) | (static_cast<uint32_t>(f.ctx) << 4);
-    expected_[f.port].push_back(Expected{r, -1, true, 0});
+    expected_[f.port].push_back(Expected{r, -1, true, 0, false});
     imm_schedule_.erase(due);
   }
 
@@ -436,12 +452,22 @@ void Bench::step() {
     if (e.slot >= 0) {
       Slot& s = slots_[e.slot];
       bool current = s.generation == e.generation;
+      int anyhit_left = 0;
+      for (const Expected& other : list) {
+        if (other.slot == e.slot && other.generation == e.generation && !other.final && !other.optional) {
+          anyhit_left++;
+        }
+      }
+      if (e.final) {
+        check(anyhit_left == 0, "final result of slot " + std::to_string(e.slot) +
+                                    " overtook its ANYHIT record");
+      }
       if (e.final && current && s.state == SlotState::kFinalOut) {
         s.state = SlotState::kAwaitFree;
       } else if (e.final) {
         // freed while it waited in the port queue
         freed_early_[p]--;
-      } else {
+      } else if (current && s.state == SlotState::kAnyhitOut && anyhit_left == 0) {
         s.state = SlotState::kParked;
       }
     }
@@ -567,6 +593,7 @@ int main(int argc, char** argv) {
   test_full_rate(b);
   test_reset(b, 4);
 
+  b.check(b.replaced > 0, "no ANYHIT record was replaced in place");
   b.check(!Verilated::threadContextp()->gotError(), "an assertion of the bound checker failed");
   std::printf("result: %d passed, %d failed\n", b.passed, b.failed);
   return b.failed == 0 ? 0 : 1;
