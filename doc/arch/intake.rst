@@ -191,6 +191,13 @@ and an admission is on ``m_adm_*`` from the same cycle. Held counts and
 ``free_slots`` change in the cycle after stage 2. The pipeline decides one ray
 per cycle, and each port delivers at most one ray every two cycles.
 
+In a synthesis of ``jrt_intake`` alone at the ASAP7 slow corner (``make synth
+UNIT=jrt_intake``, before placement), all paths meet 3.0 ns with the
+constraint file's 40% input and output delays. The longest register path is
+stage 1's quota check at about 1.2 ns, and the longest input path is a
+release on ``s_free_slot`` through the slot's context to the held counts, at
+about 1.1 ns after the input delay.
+
 ``jrt_intake_chk`` asserts that an admission always finds a free slot, that a
 release names a held slot, that the room reserved in the admission queue is
 there, that the held counts and free slots add up to 256 and match the bitmap,

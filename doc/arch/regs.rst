@@ -199,6 +199,12 @@ Ports
 ``wr_offset`` and ``wr_data`` and returns events, error capture, resume drops
 and counters as flat vectors for the read multiplexer.
 
+In a synthesis of ``jrt_regs`` alone at the ASAP7 slow corner (``make synth
+UNIT=jrt_regs``, before placement), all paths meet 3.0 ns. The tightest is
+the IN_FLIGHT input through the read multiplexer to ``s_apb_prdata``, with
+about 0.2 ns to spare between the 40% input and output delays, and the
+longest register path (decode to a context register) takes about 1.1 ns.
+
 ``jrt_regs_chk`` asserts that PREADY is low in reset, that PSLVERR comes only
 with a write access, that the access-phase address equals the captured one,
 that MIN_SUM and CAP_SUM equal the sums of the context fields and stay within

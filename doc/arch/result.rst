@@ -143,6 +143,11 @@ in ``n + 2`` at the earliest. A port delivers one result every two cycles, and
 the list pop serves one record per cycle for all ports together. A final
 record's slot is released in ``n + 4`` at the earliest.
 
+``make synth UNIT=jrt_result`` stops at the memory check, because the
+record array is above the flow's limit for arrays built from flops and the
+synthesis configuration does not map ``jrt_ram_1r1w`` to the PDK's
+register-file macros yet. Its timing has therefore not been measured.
+
 ``jrt_result_chk`` asserts that an entry is never appended while it is on a
 list, that a pop takes a listed entry, that neither queue overflows, that a
 beat is held while it is not taken, that beat 1 follows beat 0, and that
