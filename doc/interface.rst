@@ -689,7 +689,9 @@ exactly to FP32:
 8. ``entry = max(near_x, near_y, near_z)`` and ``exit = min(far_x, far_y,
    far_z)``, where a NaN operand is ignored by max and min (NaN arises from
    ``0 * inf`` when ``Bn`` or ``Bf`` overflowed), and -0 orders below +0, as
-   in the maximum and minimum operations of IEEE 754-2019.
+   in the maximum and minimum operations of IEEE 754-2019. If every operand
+   of the max is NaN, entry is -inf, and if every operand of the min is NaN,
+   exit is +inf.
 9. The child passes when its type is not empty, no infinite axis failed it,
    ``entry <= exit``, ``exit >= tmin`` and ``entry <= culling distance``.
 

@@ -14,7 +14,7 @@ import tempfile
 UNITS = {
     "fp": (2, [r"jrt_fp_\w+\.v"], "test-fp"),
     "div": (3, [r"jrt_lzc\.v", r"jrt_div_\w+\.v"], "test-div"),
-    "box": (3, [r"jrt_box_\w+\.v"], "test-box"),
+    "box": (3, [r"jrt_box_(pipe|axis|slab|child|sort|delay)\.v"], "test-box"),
     "tri": (2, [r"jrt_tri_\w+\.v"], "test-tri"),
     "commit": (2, [r"jrt_hit_\w+\.v"], "test-commit"),
     "intake": (2, [r"jrt_intake\w*\.v"], "test-intake"),
