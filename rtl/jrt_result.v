@@ -135,7 +135,7 @@ module jrt_result (
       .m_rdata(read_word)
   );
 
-  // Port lists, linked through one array by slot
+  // Port lists, linked through one array by entry
   reg  [    ENTRY_W-1:0] link_reg       [0:ENTRIES-1];
   reg  [    ENTRY_W-1:0] head_reg       [  0:PORTS-1];
   reg  [    ENTRY_W-1:0] tail_reg       [  0:PORTS-1];

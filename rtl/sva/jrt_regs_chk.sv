@@ -16,7 +16,8 @@ module jrt_regs_chk (
     input [143:0] ctx_max,
     input [ 95:0] ctx_cap,
     input [ 63:0] ctx_weight,
-    input [127:0] ctx_waymask
+    input [127:0] ctx_waymask,
+    input [ 47:0] ctx_state
 );
 
   integer        c;
@@ -32,7 +33,8 @@ module jrt_regs_chk (
       min_total = min_total + {4'd0, ctx_min[9*c+:9]};
       cap_total = cap_total + {7'd0, ctx_cap[6*c+:6]};
       fields_ok = fields_ok && ctx_min[9*c+:9] <= ctx_max[9*c+:9] && ctx_max[9*c+:9] <= 9'd256 &&
-                  ctx_weight[4*c+:4] != 4'd0 && ctx_waymask[8*c+:8] != 8'd0;
+                  ctx_weight[4*c+:4] != 4'd0 && ctx_waymask[8*c+:8] != 8'd0 &&
+                  ctx_state[3*c+:3] <= 3'd4;
     end
   end
 
@@ -76,5 +78,6 @@ bind jrt_regs jrt_regs_chk u_regs_chk (
     .ctx_max      (ctx_max),
     .ctx_cap      (ctx_cap),
     .ctx_weight   (ctx_weight),
-    .ctx_waymask  (ctx_waymask)
+    .ctx_waymask  (ctx_waymask),
+    .ctx_state    (ctx_state)
 );
