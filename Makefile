@@ -81,4 +81,4 @@ synth:
 	NETLIST=$(SYN_DIR)/results/asap7/$(UNIT)/base/1_2_yosys.v TOP=$(UNIT) SDC=$(CURDIR)/syn/constraint.sdc \
 	  sta -exit -no_init syn/sta.tcl | tee $(SYN_DIR)/timing_wc.txt
 	grep "Chip area" $(SYN_DIR)/reports/asap7/$(UNIT)/base/synth_stat.txt
-	grep -E "^worst slack|^tns" $(SYN_DIR)/timing_wc.txt
+	grep -E "^worst|^tns" $(SYN_DIR)/timing_wc.txt

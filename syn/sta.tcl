@@ -10,3 +10,8 @@ report_checks -path_delay min -digits 1
 report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -digits 1
+
+# Flip-flop endpoints alone, so latch time borrowing in the clock-gate model is not the headline
+set flops [all_registers -edge_triggered -data_pins]
+set worst_path [find_timing_paths -path_delay max -to $flops]
+puts "worst flop slack max [format %.1f [get_property $worst_path slack]]"

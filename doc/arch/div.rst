@@ -301,23 +301,24 @@ cycle.
 Implementation
 ^^^^^^^^^^^^^^
 
-One engine synthesizes with Yosys (``read_slang``, ``synth``) to 2,324
-generic cells. The OpenROAD flow settings in ``syn/div`` run one engine at the
-ASAP7 slow corner with a 3.0 ns clock::
+``make synth UNIT=jrt_div_engine`` and ``make synth UNIT=jrt_div_pool`` run the
+stock flow's synthesis with the project's one configuration and time the
+netlist at the slow corner with a 3.0 ns clock, before placement.
 
-   make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/div/config.mk WORK_HOME=$PWD/build/div/orfs place
+.. list-table::
+   :header-rows: 1
 
-It maps to 2,685 cells (357 square microns, 286 flip-flops). After global and
-detailed placement, with wire parasitics estimated from placement and ideal
-clocks, the recurrence step takes 1.80 ns and the unpack stage 1.89 ns. The
-worst setup slack is +0.85 ns, on the enables of the clock-gate latches, the
-worst flip-flop to flip-flop slack is +1.10 ns, and the worst hold slack is
-+28 ps. Clock tree synthesis and routing were not run for the engine alone.
+   * - Build
+     - Area (um^2)
+     - Worst setup slack to a flip-flop (ps)
+   * - ``jrt_div_engine``
+     - 357
+     - +273.2
+   * - ``jrt_div_pool``
+     - 1947
+     - +588.6
 
-The whole pool, run through synthesis and floorplanning with the same
-settings and ``DESIGN_NAME`` set to ``jrt_div_pool``, maps to 14,016 cells.
-Its longest path to a flip-flop runs from a request valid through the
-arbitration into an engine's unpack registers and takes 1.78 ns. The worst
-setup slack is +0.31 ns, from the request valid to the enable latch of an
-engine's unpack clock gate, measured against the latch's opening edge without
-time borrowing.
+The pool's overall worst slack reads 0.0 ps because the clock-gate model is
+a latch, and the path from ``rst_n`` to the enable latch borrows time from it.
+The clock-gating check itself has +1171 ps. In implementation the wrapper is
+the PDK's integrated clock gate. No placement or routing has been run.
