@@ -1,0 +1,371 @@
+// Box issue and box writeback. A ray picked by the box scheduler has its node
+// address formed from the control state, is looked up in the box copy of the
+// node cache and, on a hit, goes down the box pipe with its box record, which
+// is read from WBOX or OBOX one cycle before the line arrives. Writeback makes
+// the nearest passing child the next item, pushes the others and sends the
+// ray to its box list, its leaf queue, the pop queue or a final status.
+`include "jrt_defs.vh"
+
+module jrt_box_ctrl #(
+    parameter CACHE_LATENCY = 6,
+    parameter TAG_W         = 12
+) (
+    input clk,
+    input rst_n,
+
+    // Box scheduler pick
+    input                   s_pick_valid,
+    input [`JRT_SLOT_W-1:0] s_pick_slot,
+
+    // Control state read
+    output [`JRT_SLOT_W-1:0] m_ctl_rd_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Box issue needs only the context, space, next node and BLAS base
+    input  [ `JRT_CTL_W-1:0] s_ctl_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Context configuration
+    input [`JRT_NUM_CTX*`JRT_ADDR_W-1:0] s_ctx_root,
+    input [ `JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
+
+    // Box lookup port of the node cache
+    output                   m_look_valid,
+    output [`JRT_SLOT_W-1:0] m_look_slot,
+    output [ `JRT_CTX_W-1:0] m_look_ctx,
+    output [`JRT_ADDR_W-1:0] m_look_addr,
+    output                   m_look_reissue,
+    input                    s_look_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The slot is carried here as well and only compared by the checker
+    input  [`JRT_SLOT_W-1:0] s_look_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [            1:0] s_look_outcome,
+    input  [`JRT_LINE_W-1:0] s_look_data,
+
+    // Chained ray handed back by the cache, owes its MSHR a lookup
+    input                   s_owed_valid,
+    input [`JRT_SLOT_W-1:0] s_owed_slot,
+
+    // Box record and culling distance reads
+    output                   m_rec_valid,
+    output                   m_rec_object,
+    output [`JRT_SLOT_W-1:0] m_rec_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Bits above tmin are spare
+    input  [ `JRT_REQ_W-1:0] s_rec_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output [`JRT_SLOT_W-1:0] m_cull_slot,
+    input  [  `JRT_FP_W-1:0] s_cull,
+
+    // Box pipe
+    output                   m_pipe_valid,
+    output [      TAG_W-1:0] m_pipe_tag,
+    output [`JRT_LINE_W-1:0] m_pipe_node,
+    output [           95:0] m_pipe_org,
+    output [           95:0] m_pipe_inv,
+    output [           31:0] m_pipe_tmin,
+    output [           31:0] m_pipe_tcull,
+    output                   m_pipe_object,
+
+    input                         s_res_valid,
+    input [            TAG_W-1:0] s_res_tag,
+    input [                  3:0] s_res_child_valid,
+    input [    4*`JRT_CODE_W-1:0] s_res_child_code,
+    input [  4*`JRT_OFFSET_W-1:0] s_res_child_offset,
+    input [4*`JRT_STK_DIST_W-1:0] s_res_child_dist,
+    input                         s_res_malformed,
+
+    // Stack push
+    output                          m_push_valid,
+    output [       `JRT_SLOT_W-1:0] m_push_slot,
+    output [                   1:0] m_push_count,
+    output [3*`JRT_STK_ENTRY_W-1:0] m_push_entries,
+    input                           s_push_overflow,
+
+    // Next item into the control state
+    output                   m_ctl_wr_valid,
+    output [`JRT_SLOT_W-1:0] m_ctl_wr_slot,
+    output [            6:0] m_ctl_wr_fields,
+    output [ `JRT_CTL_W-1:0] m_ctl_wr_data,
+
+    // Box list priority lane
+    output                   m_prio_valid,
+    output [`JRT_SLOT_W-1:0] m_prio_slot,
+    output [ `JRT_CTX_W-1:0] m_prio_ctx,
+
+    // Retry on the box queue, leaf items on the leaf queue, pops
+    output                   m_retry_valid,
+    output [`JRT_SLOT_W-1:0] m_retry_slot,
+    output                   m_leaf_valid,
+    output [`JRT_SLOT_W-1:0] m_leaf_slot,
+    output                   m_pop_valid,
+    output [`JRT_SLOT_W-1:0] m_pop_slot,
+
+    // Final statuses: aborts at the lookup result, errors at writeback
+    output                     m_abort_valid,
+    output [  `JRT_SLOT_W-1:0] m_abort_slot,
+    output                     m_end_valid,
+    output [  `JRT_SLOT_W-1:0] m_end_slot,
+    output [`JRT_STATUS_W-1:0] m_end_status,
+
+    // Box issues per context
+    output [`JRT_NUM_CTX-1:0] m_cnt_box
+);
+
+  localparam SLOT_W = `JRT_SLOT_W;
+  localparam CTX_W = `JRT_CTX_W;
+  localparam ADDR_W = `JRT_ADDR_W;
+  localparam NUM_SLOTS = `JRT_NUM_SLOTS;
+  localparam CODE_W = `JRT_CODE_W;
+  localparam OFFSET_W = `JRT_OFFSET_W;
+  localparam DIST_W = `JRT_STK_DIST_W;
+  localparam ENTRY_W = `JRT_STK_ENTRY_W;
+
+  localparam [1:0] OUT_HIT = 2'd0;
+  localparam [1:0] OUT_RETRY = 2'd3;
+
+  localparam [6:0] FIELDS_NEXT = 7'b0011000;
+
+  integer i;
+
+  // A: picked slot
+  reg a_valid_reg;
+  reg [SLOT_W-1:0] a_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_valid_reg <= 1'b0;
+    end else begin
+      a_valid_reg <= s_pick_valid;
+    end
+    a_slot_reg <= s_pick_slot;
+  end
+
+  // B: control state of the ray
+  assign m_ctl_rd_slot = a_slot_reg;
+
+  wire [CTX_W-1:0] ctl_ctx = s_ctl_rd_data[`JRT_CTL_CTX];
+  wire ctl_space = s_ctl_rd_data[`JRT_CTL_SPACE];
+  wire [OFFSET_W-1:0] ctl_offset = s_ctl_rd_data[`JRT_CTL_NEXT_OFFSET];
+  wire [ADDR_W-7:0] ctl_blas = s_ctl_rd_data[`JRT_CTL_BLAS];
+
+  reg b_valid_reg;
+  reg [SLOT_W-1:0] b_slot_reg;
+  reg [CTX_W-1:0] b_ctx_reg;
+  reg b_space_reg;
+  reg [OFFSET_W-1:0] b_offset_reg;
+  reg [ADDR_W-1:0] b_base_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= a_valid_reg;
+    end
+    b_slot_reg   <= a_slot_reg;
+    b_ctx_reg    <= ctl_ctx;
+    b_space_reg  <= ctl_space;
+    b_offset_reg <= ctl_offset;
+    b_base_reg   <= ctl_space ? {ctl_blas, 6'b0} : s_ctx_root[ctl_ctx*ADDR_W+:ADDR_W];
+  end
+
+  // C: node address and the owed flag
+  reg [NUM_SLOTS-1:0] owed_reg;
+
+  reg c_valid_reg;
+  reg [SLOT_W-1:0] c_slot_reg;
+  reg [CTX_W-1:0] c_ctx_reg;
+  reg c_space_reg;
+  reg [ADDR_W-1:0] c_addr_reg;
+  reg c_reissue_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c_valid_reg <= 1'b0;
+    end else begin
+      c_valid_reg <= b_valid_reg;
+    end
+    c_slot_reg    <= b_slot_reg;
+    c_ctx_reg     <= b_ctx_reg;
+    c_space_reg   <= b_space_reg;
+    c_addr_reg    <= b_base_reg + {{(ADDR_W - OFFSET_W - 6) {1'b0}}, b_offset_reg, 6'b0};
+    c_reissue_reg <= owed_reg[b_slot_reg];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_reg <= {NUM_SLOTS{1'b0}};
+    end else begin
+      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+        if (c_valid_reg && c_slot_reg == i[SLOT_W-1:0]) begin
+          owed_reg[i] <= 1'b0;
+        end
+        if (s_owed_valid && s_owed_slot == i[SLOT_W-1:0]) begin
+          owed_reg[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign m_look_valid   = c_valid_reg;
+  assign m_look_slot    = c_slot_reg;
+  assign m_look_ctx     = c_ctx_reg;
+  assign m_look_addr    = c_addr_reg;
+  assign m_look_reissue = c_reissue_reg;
+
+  reg [`JRT_NUM_CTX-1:0] cnt_box;
+
+  always @(*) begin
+    cnt_box = {`JRT_NUM_CTX{1'b0}};
+    cnt_box[c_ctx_reg] = c_valid_reg;
+  end
+
+  assign m_cnt_box = cnt_box;
+
+  // Lookup delay line, stage k holds the lookup of k cycles ago
+  reg [CACHE_LATENCY:1] d_valid_reg;
+  reg [SLOT_W-1:0] d_slot_reg[1:CACHE_LATENCY];
+  reg [CTX_W-1:0] d_ctx_reg[1:CACHE_LATENCY];
+  reg [CACHE_LATENCY:1] d_space_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      d_valid_reg <= {CACHE_LATENCY{1'b0}};
+    end else begin
+      d_valid_reg <= {d_valid_reg[CACHE_LATENCY-1:1], c_valid_reg};
+    end
+    d_slot_reg[1] <= c_slot_reg;
+    d_ctx_reg[1]  <= c_ctx_reg;
+    d_space_reg   <= {d_space_reg[CACHE_LATENCY-1:1], c_space_reg};
+    for (i = 2; i <= CACHE_LATENCY; i = i + 1) begin
+      d_slot_reg[i] <= d_slot_reg[i-1];
+      d_ctx_reg[i]  <= d_ctx_reg[i-1];
+    end
+  end
+
+  // Record read one cycle ahead of the line
+  localparam PRE = CACHE_LATENCY - 1;
+
+  assign m_rec_valid  = d_valid_reg[PRE];
+  assign m_rec_object = d_space_reg[PRE];
+  assign m_rec_slot   = d_slot_reg[PRE];
+  assign m_cull_slot  = d_slot_reg[PRE];
+
+  reg [31:0] cull_reg;
+
+  always @(posedge clk) begin
+    cull_reg <= s_cull;
+  end
+
+  // R: lookup result
+  wire [SLOT_W-1:0] r_slot = d_slot_reg[CACHE_LATENCY];
+  wire [CTX_W-1:0] r_ctx = d_ctx_reg[CACHE_LATENCY];
+  wire r_space = d_space_reg[CACHE_LATENCY];
+  wire [`JRT_CST_W-1:0] r_state = s_ctx_state[r_ctx*`JRT_CST_W+:`JRT_CST_W];
+  wire r_stopped = r_state != `JRT_CST_RUNNING && r_state != `JRT_CST_DRAINING;
+  wire r_hit = s_look_valid && s_look_outcome == OUT_HIT;
+  wire r_retry = s_look_valid && s_look_outcome == OUT_RETRY;
+
+  assign m_pipe_valid  = r_hit && !r_stopped;
+  assign m_pipe_tag    = {r_ctx, r_slot};
+  assign m_pipe_node   = s_look_data;
+  assign m_pipe_org    = s_rec_data[95:0];
+  assign m_pipe_inv    = s_rec_data[191:96];
+  assign m_pipe_tmin   = s_rec_data[223:192];
+  assign m_pipe_tcull  = cull_reg;
+  assign m_pipe_object = r_space;
+
+  assign m_abort_valid = (r_hit || r_retry) && r_stopped;
+  assign m_abort_slot  = r_slot;
+  assign m_retry_valid = r_retry && !r_stopped;
+  assign m_retry_slot  = r_slot;
+
+  // W0: writeback, the pushes go out at once
+  wire [SLOT_W-1:0] w_slot = s_res_tag[SLOT_W-1:0];
+  wire [CTX_W-1:0] w_ctx = s_res_tag[SLOT_W+:CTX_W];
+  wire w_none = !s_res_child_valid[0];
+  wire [1:0] w_push_count = {
+    s_res_child_valid[2], s_res_child_valid[3] | (s_res_child_valid[1] & ~s_res_child_valid[2])
+  };
+
+  // Entry k is lane n-1-k, so the farthest child is deepest
+  reg [3*ENTRY_W-1:0] w_entries;
+  reg [ENTRY_W-1:0] lane_entry[0:3];
+
+  always @(*) begin
+    for (i = 0; i < 4; i = i + 1) begin
+      lane_entry[i] = {
+        s_res_child_dist[i*DIST_W+:DIST_W],
+        s_res_child_code[i*CODE_W+:CODE_W],
+        s_res_child_offset[i*OFFSET_W+:OFFSET_W]
+      };
+    end
+    w_entries = {3 * ENTRY_W{1'b0}};
+    case (w_push_count)
+      2'd1: w_entries[0+:ENTRY_W] = lane_entry[1];
+      2'd2: w_entries[0+:2*ENTRY_W] = {lane_entry[1], lane_entry[2]};
+      2'd3: w_entries = {lane_entry[1], lane_entry[2], lane_entry[3]};
+      default: w_entries = {3 * ENTRY_W{1'b0}};
+    endcase
+  end
+
+  assign m_push_valid   = s_res_valid && !s_res_malformed && w_push_count != 2'd0;
+  assign m_push_slot    = w_slot;
+  assign m_push_count   = w_push_count;
+  assign m_push_entries = w_entries;
+
+  // W1: route the ray
+  reg w1_valid_reg;
+  reg [SLOT_W-1:0] w1_slot_reg;
+  reg [CTX_W-1:0] w1_ctx_reg;
+  reg w1_malformed_reg;
+  reg w1_none_reg;
+  reg w1_overflow_reg;
+  reg [CODE_W-1:0] w1_code_reg;
+  reg [OFFSET_W-1:0] w1_offset_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w1_valid_reg <= 1'b0;
+    end else begin
+      w1_valid_reg <= s_res_valid;
+    end
+    w1_slot_reg      <= w_slot;
+    w1_ctx_reg       <= w_ctx;
+    w1_malformed_reg <= s_res_malformed;
+    w1_none_reg      <= w_none;
+    w1_overflow_reg  <= m_push_valid && s_push_overflow;
+    w1_code_reg      <= s_res_child_code[0+:CODE_W];
+    w1_offset_reg    <= s_res_child_offset[0+:OFFSET_W];
+  end
+
+  wire w1_error = w1_malformed_reg || w1_overflow_reg;
+  wire w1_next = w1_valid_reg && !w1_error && !w1_none_reg;
+  wire w1_node = w1_code_reg == `JRT_CODE_NODE;
+
+  reg [`JRT_CTL_W-1:0] next_data;
+
+  always @(*) begin
+    next_data = {`JRT_CTL_W{1'b0}};
+    next_data[`JRT_CTL_NEXT_OFFSET] = w1_offset_reg;
+    next_data[`JRT_CTL_NEXT_CODE] = w1_code_reg;
+  end
+
+  assign m_ctl_wr_valid  = w1_next;
+  assign m_ctl_wr_slot   = w1_slot_reg;
+  assign m_ctl_wr_fields = FIELDS_NEXT;
+  assign m_ctl_wr_data   = next_data;
+
+  assign m_prio_valid    = w1_next && w1_node;
+  assign m_prio_slot     = w1_slot_reg;
+  assign m_prio_ctx      = w1_ctx_reg;
+  assign m_leaf_valid    = w1_next && !w1_node;
+  assign m_leaf_slot     = w1_slot_reg;
+  assign m_pop_valid     = w1_valid_reg && !w1_error && w1_none_reg;
+  assign m_pop_slot      = w1_slot_reg;
+
+  assign m_end_valid     = w1_valid_reg && w1_error;
+  assign m_end_slot      = w1_slot_reg;
+  assign m_end_status    = w1_malformed_reg ? `JRT_ST_BVH_ERROR : `JRT_ST_STACK_OVF;
+
+endmodule

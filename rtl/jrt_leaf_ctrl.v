@@ -1,0 +1,548 @@
+// Leaf issue, triangle hand-off to commit and commit's next steps. A ray picked
+// by the leaf scheduler looks up the record of its current triangle or instance
+// in the leaf copy of the node cache. Hit lines wait in a short line queue,
+// whose room is reserved at the pick, so the cache result never waits. A
+// triangle leaves the queue only with a job entry reserved in commit, and its
+// best hit is read from HIT one cycle before the tri pipe result reaches
+// commit. Instance records go to the instance path.
+`include "jrt_defs.vh"
+
+module jrt_leaf_ctrl #(
+    parameter CACHE_LATENCY = 6,
+    parameter TRI_LATENCY   = 18,
+    parameter TRI_TAG_W     = 82
+) (
+    input clk,
+    input rst_n,
+
+    // Leaf scheduler pick
+    input                    s_pick_valid,
+    output                   s_pick_ready,
+    input  [`JRT_SLOT_W-1:0] s_pick_slot,
+
+    // Control state read at issue
+    output [`JRT_SLOT_W-1:0] m_ctl_rd_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Leaf issue needs only some fields of the record
+    input  [ `JRT_CTL_W-1:0] s_ctl_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Context configuration
+    input [`JRT_NUM_CTX*`JRT_ADDR_W-1:0] s_ctx_root,
+    input [ `JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
+
+    // Leaf lookup port of the node cache
+    output                   m_look_valid,
+    output [`JRT_SLOT_W-1:0] m_look_slot,
+    output [ `JRT_CTX_W-1:0] m_look_ctx,
+    output [`JRT_ADDR_W-1:0] m_look_addr,
+    output                   m_look_reissue,
+    input                    s_look_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The slot is carried here as well and only compared by the checker
+    input  [`JRT_SLOT_W-1:0] s_look_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [            1:0] s_look_outcome,
+    input  [`JRT_LINE_W-1:0] s_look_data,
+
+    // Chained ray handed back by the cache
+    input                   s_owed_valid,
+    input [`JRT_SLOT_W-1:0] s_owed_slot,
+
+    // tmin of each slot, written at world setup
+    input                   s_tmin_wr_valid,
+    input [`JRT_SLOT_W-1:0] s_tmin_wr_slot,
+    input [  `JRT_FP_W-1:0] s_tmin_wr_data,
+
+    // Triangle record read
+    output                   m_tri_rd_valid,
+    output                   m_tri_rd_object,
+    output [`JRT_SLOT_W-1:0] m_tri_rd_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Bits above the instance ID are spare
+    input  [ `JRT_REQ_W-1:0] s_tri_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Tri pipe
+    output                    m_pipe_valid,
+    output [   TRI_TAG_W-1:0] m_pipe_tag,
+    output [ `JRT_LINE_W-1:0] m_pipe_tri,
+    output [            95:0] m_pipe_org,
+    output [             5:0] m_pipe_axes,
+    output [            95:0] m_pipe_shear,
+    output [`JRT_RFLAG_W-1:0] m_pipe_ray_flags,
+    output [             7:0] m_pipe_inst_flags,
+
+    input                 s_res_valid,
+    input [TRI_TAG_W-1:0] s_res_tag,
+    input                 s_res_candidate,
+    input [         31:0] s_res_t,
+    input [         31:0] s_res_det,
+    input [         31:0] s_res_u,
+    input [         31:0] s_res_v,
+    input [         31:0] s_res_prim,
+    input                 s_res_front,
+    input                 s_res_opaque,
+
+    // Best hit read one cycle before the pipe result
+    output                   m_hit_rd_valid,
+    output [`JRT_SLOT_W-1:0] m_hit_rd_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the best-hit fields of the record are compared
+    input  [ `JRT_REQ_W-1:0] s_hit_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output [`JRT_SLOT_W-1:0] m_cull_slot,
+    input  [  `JRT_FP_W-1:0] s_cull,
+
+    // Hit commit
+    input                     s_room,
+    output                    m_issue,
+    output                    m_tri_valid,
+    output [ `JRT_SLOT_W-1:0] m_tri_slot,
+    output                    m_tri_candidate,
+    output [            31:0] m_tri_t,
+    output [            31:0] m_tri_det,
+    output [            31:0] m_tri_u,
+    output [            31:0] m_tri_v,
+    output [            31:0] m_tri_prim,
+    output [            31:0] m_tri_inst,
+    output                    m_tri_front,
+    output                    m_tri_opaque,
+    output                    m_tri_best_empty,
+    output [            31:0] m_tri_best_t,
+    output [            31:0] m_tri_best_det,
+    output [            31:0] m_tri_best_prim,
+    output [            31:0] m_tri_best_inst,
+    output [            31:0] m_tri_tmin,
+    output [            31:0] m_tri_tmax,
+    output [            31:0] m_tri_cull,
+    output [`JRT_RFLAG_W-1:0] m_tri_flags,
+    output                    m_tri_last,
+    output                    m_tri_improved,
+
+    // Commit's next step
+    input                    s_step_valid,
+    input  [`JRT_SLOT_W-1:0] s_step_slot,
+    input  [`JRT_STEP_W-1:0] s_step_kind,
+    input                    s_step_improved,
+    output [`JRT_SLOT_W-1:0] m_step_ctl_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A step needs only the context and the leaf position
+    input  [ `JRT_CTL_W-1:0] s_step_ctl_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Leaf end after a culling refresh
+    input                    s_done_valid,
+    output                   s_done_ready,
+    input  [`JRT_SLOT_W-1:0] s_done_slot,
+    input  [  `JRT_FP_W-1:0] s_done_cull,
+    output                   m_cull_wr_valid,
+    output [`JRT_SLOT_W-1:0] m_cull_wr_slot,
+    output [  `JRT_FP_W-1:0] m_cull_wr_data,
+
+    // Next triangle of the leaf on the leaf list priority lane
+    output                   m_prio_valid,
+    output [`JRT_SLOT_W-1:0] m_prio_slot,
+    output [ `JRT_CTX_W-1:0] m_prio_ctx,
+    output                   m_ctl_wr_valid,
+    output [`JRT_SLOT_W-1:0] m_ctl_wr_slot,
+    output [            6:0] m_ctl_wr_fields,
+    output [ `JRT_CTL_W-1:0] m_ctl_wr_data,
+
+    // Retries, pops at a leaf end, aborts
+    output                   m_retry_valid,
+    output [`JRT_SLOT_W-1:0] m_retry_slot,
+    output                   m_pop_valid,
+    output [`JRT_SLOT_W-1:0] m_pop_slot,
+    output                   m_done_pop_valid,
+    output [`JRT_SLOT_W-1:0] m_done_pop_slot,
+    output                   m_abort_valid,
+    output [`JRT_SLOT_W-1:0] m_abort_slot,
+
+    // Instance records toward the instance path
+    output                   m_inst_valid,
+    input                    m_inst_ready,
+    output [`JRT_SLOT_W-1:0] m_inst_slot,
+    output [            7:0] m_inst_mask,
+    output [`JRT_LINE_W-1:0] m_inst_line,
+
+    // Leaf issues per context
+    output [`JRT_NUM_CTX-1:0] m_cnt_leaf
+);
+
+  localparam SLOT_W = `JRT_SLOT_W;
+  localparam CTX_W = `JRT_CTX_W;
+  localparam ADDR_W = `JRT_ADDR_W;
+  localparam NUM_SLOTS = `JRT_NUM_SLOTS;
+  localparam CODE_W = `JRT_CODE_W;
+  localparam OFFSET_W = `JRT_OFFSET_W;
+  localparam LINE_W = `JRT_LINE_W;
+  localparam FLAGS_W = `JRT_RFLAG_W;
+
+  localparam [1:0] OUT_HIT = 2'd0;
+  localparam [1:0] OUT_RETRY = 2'd3;
+
+  localparam [6:0] FIELDS_LEAF = 7'b0010000;
+
+  // Line queue entry: line, slot, context, space, instance, last, improved, flags, mask
+  localparam QUEUE_DEPTH = 8;
+  localparam QUEUE_W = LINE_W + SLOT_W + CTX_W + 4 + FLAGS_W + 8;
+  localparam CREDIT_W = 4;
+
+  integer i;
+
+  // Line queue room, taken at the pick and returned when the lookup ends or
+  // the line leaves the queue
+  reg [CREDIT_W-1:0] credit_reg;
+  wire credit_take;
+  wire [1:0] credit_back;
+
+  assign s_pick_ready = credit_reg != {CREDIT_W{1'b0}};
+  assign credit_take  = s_pick_valid && s_pick_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_reg <= QUEUE_DEPTH[CREDIT_W-1:0];
+    end else begin
+      credit_reg <= credit_reg - {{(CREDIT_W - 1) {1'b0}}, credit_take} +
+                    {{(CREDIT_W - 1) {1'b0}}, credit_back[0]} +
+                    {{(CREDIT_W - 1) {1'b0}}, credit_back[1]};
+    end
+  end
+
+  // A: picked slot
+  reg a_valid_reg;
+  reg [SLOT_W-1:0] a_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_valid_reg <= 1'b0;
+    end else begin
+      a_valid_reg <= credit_take;
+    end
+    a_slot_reg <= s_pick_slot;
+  end
+
+  // B: leaf position and record index
+  reg [NUM_SLOTS-1:0] improved_reg;
+
+  assign m_ctl_rd_slot = a_slot_reg;
+
+  wire [CTX_W-1:0] ctl_ctx = s_ctl_rd_data[`JRT_CTL_CTX];
+  wire ctl_space = s_ctl_rd_data[`JRT_CTL_SPACE];
+  wire [OFFSET_W-1:0] ctl_offset = s_ctl_rd_data[`JRT_CTL_NEXT_OFFSET];
+  wire [CODE_W-1:0] ctl_code = s_ctl_rd_data[`JRT_CTL_NEXT_CODE];
+  wire [2:0] ctl_index = s_ctl_rd_data[`JRT_CTL_LEAF_INDEX];
+  wire [ADDR_W-7:0] ctl_blas = s_ctl_rd_data[`JRT_CTL_BLAS];
+
+  reg b_valid_reg;
+  reg [SLOT_W-1:0] b_slot_reg;
+  reg [CTX_W-1:0] b_ctx_reg;
+  reg b_space_reg;
+  reg b_inst_reg;
+  reg b_last_reg;
+  reg b_improved_reg;
+  reg [FLAGS_W-1:0] b_flags_reg;
+  reg [7:0] b_mask_reg;
+  reg [OFFSET_W-1:0] b_record_reg;
+  reg [ADDR_W-1:0] b_base_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= a_valid_reg;
+    end
+    b_slot_reg     <= a_slot_reg;
+    b_ctx_reg      <= ctl_ctx;
+    b_space_reg    <= ctl_space;
+    b_inst_reg     <= ctl_code == `JRT_CODE_INSTANCE;
+    b_last_reg     <= {1'b0, ctl_index} + 4'd1 == ctl_code;
+    b_improved_reg <= improved_reg[a_slot_reg] && ctl_index != 3'd0;
+    b_flags_reg    <= s_ctl_rd_data[`JRT_CTL_FLAGS];
+    b_mask_reg     <= s_ctl_rd_data[`JRT_CTL_MASK];
+    b_record_reg   <= ctl_offset + {{(OFFSET_W - 3) {1'b0}}, ctl_index};
+    b_base_reg     <= ctl_space ? {ctl_blas, 6'b0} : s_ctx_root[ctl_ctx*ADDR_W+:ADDR_W];
+  end
+
+  // C: record address
+  reg [NUM_SLOTS-1:0] owed_reg;
+
+  reg c_valid_reg;
+  reg [SLOT_W-1:0] c_slot_reg;
+  reg [CTX_W-1:0] c_ctx_reg;
+  reg [ADDR_W-1:0] c_addr_reg;
+  reg c_reissue_reg;
+  reg [SLOT_W+FLAGS_W+8+4-1:0] c_side_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c_valid_reg <= 1'b0;
+    end else begin
+      c_valid_reg <= b_valid_reg;
+    end
+    c_slot_reg <= b_slot_reg;
+    c_ctx_reg <= b_ctx_reg;
+    c_addr_reg <= b_base_reg + {{(ADDR_W - OFFSET_W - 6) {1'b0}}, b_record_reg, 6'b0};
+    c_reissue_reg <= owed_reg[b_slot_reg];
+    c_side_reg <= {
+      b_mask_reg, b_flags_reg, b_improved_reg, b_last_reg, b_inst_reg, b_space_reg, b_slot_reg
+    };
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_reg <= {NUM_SLOTS{1'b0}};
+    end else begin
+      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+        if (c_valid_reg && c_slot_reg == i[SLOT_W-1:0]) begin
+          owed_reg[i] <= 1'b0;
+        end
+        if (s_owed_valid && s_owed_slot == i[SLOT_W-1:0]) begin
+          owed_reg[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign m_look_valid   = c_valid_reg;
+  assign m_look_slot    = c_slot_reg;
+  assign m_look_ctx     = c_ctx_reg;
+  assign m_look_addr    = c_addr_reg;
+  assign m_look_reissue = c_reissue_reg;
+
+  reg [`JRT_NUM_CTX-1:0] cnt_leaf;
+
+  always @(*) begin
+    cnt_leaf = {`JRT_NUM_CTX{1'b0}};
+    cnt_leaf[c_ctx_reg] = c_valid_reg;
+  end
+
+  assign m_cnt_leaf = cnt_leaf;
+
+  // Lookup delay line
+  localparam SIDE_W = SLOT_W + FLAGS_W + 8 + 4;
+
+  reg [CACHE_LATENCY:1] d_valid_reg;
+  reg [SIDE_W-1:0] d_side_reg[1:CACHE_LATENCY];
+  reg [CTX_W-1:0] d_ctx_reg[1:CACHE_LATENCY];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      d_valid_reg <= {CACHE_LATENCY{1'b0}};
+    end else begin
+      d_valid_reg <= {d_valid_reg[CACHE_LATENCY-1:1], c_valid_reg};
+    end
+    d_side_reg[1] <= c_side_reg;
+    d_ctx_reg[1]  <= c_ctx_reg;
+    for (i = 2; i <= CACHE_LATENCY; i = i + 1) begin
+      d_side_reg[i] <= d_side_reg[i-1];
+      d_ctx_reg[i]  <= d_ctx_reg[i-1];
+    end
+  end
+
+  // R: lookup result
+  wire [SIDE_W-1:0] r_side = d_side_reg[CACHE_LATENCY];
+  wire [SLOT_W-1:0] r_slot = r_side[SLOT_W-1:0];
+  wire [CTX_W-1:0] r_ctx = d_ctx_reg[CACHE_LATENCY];
+  wire [`JRT_CST_W-1:0] r_state = s_ctx_state[r_ctx*`JRT_CST_W+:`JRT_CST_W];
+  wire r_stopped = r_state != `JRT_CST_RUNNING && r_state != `JRT_CST_DRAINING;
+  wire r_hit = s_look_valid && s_look_outcome == OUT_HIT;
+  wire r_retry = s_look_valid && s_look_outcome == OUT_RETRY;
+  wire r_push = r_hit && !r_stopped;
+
+  assign m_abort_valid  = (r_hit || r_retry) && r_stopped;
+  assign m_abort_slot   = r_slot;
+  assign m_retry_valid  = r_retry && !r_stopped;
+  assign m_retry_slot   = r_slot;
+  assign credit_back[0] = d_valid_reg[CACHE_LATENCY] && !r_push;
+
+  // Line queue
+  wire queue_valid;
+  wire queue_ready;
+  wire [QUEUE_W-1:0] queue_head;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The count is not needed, room is tracked by the credits
+  jrt_fifo #(
+      .WIDTH  (QUEUE_W),
+      .DEPTH  (QUEUE_DEPTH),
+      .PTR_W  (3),
+      .COUNT_W(4)
+  ) u_line_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(r_push),
+      .s_ready(),
+      .s_data ({s_look_data, r_ctx, r_side}),
+      .m_valid(queue_valid),
+      .m_ready(queue_ready),
+      .m_data (queue_head),
+      .m_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire [SLOT_W-1:0] q_slot = queue_head[SLOT_W-1:0];
+  wire q_space = queue_head[SLOT_W];
+  wire q_inst = queue_head[SLOT_W+1];
+  wire q_last = queue_head[SLOT_W+2];
+  wire q_improved = queue_head[SLOT_W+3];
+  wire [FLAGS_W-1:0] q_flags = queue_head[SLOT_W+4+:FLAGS_W];
+  wire [7:0] q_mask = queue_head[SLOT_W+4+FLAGS_W+:8];
+  wire [LINE_W-1:0] q_line = queue_head[QUEUE_W-1-:LINE_W];
+
+  wire tri_take = queue_valid && !q_inst && s_room;
+  wire inst_take = queue_valid && q_inst && m_inst_ready;
+
+  assign queue_ready     = tri_take || inst_take;
+  assign credit_back[1]  = queue_ready;
+
+  assign m_inst_valid    = queue_valid && q_inst;
+  assign m_inst_slot     = q_slot;
+  assign m_inst_mask     = q_mask;
+  assign m_inst_line     = q_line;
+
+  // T0: triangle record and tmin reads
+  assign m_issue         = tri_take;
+  assign m_tri_rd_valid  = tri_take;
+  assign m_tri_rd_object = q_space;
+  assign m_tri_rd_slot   = q_slot;
+
+  wire [31:0] tmin_rdata;
+
+  jrt_ram_1r1w #(
+      .DEPTH (NUM_SLOTS),
+      .WIDTH (32),
+      .ADDR_W(SLOT_W)
+  ) u_tmin (
+      .clk    (clk),
+      .s_we   (s_tmin_wr_valid),
+      .s_waddr(s_tmin_wr_slot),
+      .s_wdata(s_tmin_wr_data),
+      .s_re   (tri_take),
+      .s_raddr(q_slot),
+      .m_rdata(tmin_rdata)
+  );
+
+  reg t1_valid_reg;
+  reg [SLOT_W-1:0] t1_slot_reg;
+  reg t1_last_reg;
+  reg t1_improved_reg;
+  reg [FLAGS_W-1:0] t1_flags_reg;
+  reg [LINE_W-1:0] t1_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t1_valid_reg <= 1'b0;
+    end else begin
+      t1_valid_reg <= tri_take;
+    end
+    t1_slot_reg     <= q_slot;
+    t1_last_reg     <= q_last;
+    t1_improved_reg <= q_improved;
+    t1_flags_reg    <= q_flags;
+    t1_line_reg     <= q_line;
+  end
+
+  // T1: into the tri pipe
+  wire [31:0] t1_inst_id = s_tri_rd_data[237:206];
+
+  assign m_pipe_valid = t1_valid_reg;
+  assign m_pipe_tag = {
+    t1_flags_reg, t1_inst_id, tmin_rdata, t1_improved_reg, t1_last_reg, t1_slot_reg
+  };
+  assign m_pipe_tri = t1_line_reg;
+  assign m_pipe_org = s_tri_rd_data[95:0];
+  assign m_pipe_shear = s_tri_rd_data[191:96];
+  assign m_pipe_axes = s_tri_rd_data[197:192];
+  assign m_pipe_inst_flags = s_tri_rd_data[205:198];
+  assign m_pipe_ray_flags = t1_flags_reg;
+
+  // Slot delay beside the pipe for the HIT read
+  reg [TRI_LATENCY-1:1] h_valid_reg;
+  reg [SLOT_W-1:0] h_slot_reg[1:TRI_LATENCY-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      h_valid_reg <= {(TRI_LATENCY - 1) {1'b0}};
+    end else begin
+      h_valid_reg <= {h_valid_reg[TRI_LATENCY-2:1], t1_valid_reg};
+    end
+    h_slot_reg[1] <= t1_slot_reg;
+    for (i = 2; i < TRI_LATENCY; i = i + 1) begin
+      h_slot_reg[i] <= h_slot_reg[i-1];
+    end
+  end
+
+  assign m_hit_rd_valid = h_valid_reg[TRI_LATENCY-1];
+  assign m_hit_rd_slot  = h_slot_reg[TRI_LATENCY-1];
+
+  // Commit input, with the best hit that was just read
+  wire [SLOT_W-1:0] e_slot = s_res_tag[SLOT_W-1:0];
+
+  assign m_cull_slot      = e_slot;
+
+  assign m_tri_valid      = s_res_valid;
+  assign m_tri_slot       = e_slot;
+  assign m_tri_last       = s_res_tag[SLOT_W];
+  assign m_tri_improved   = s_res_tag[SLOT_W+1];
+  assign m_tri_tmin       = s_res_tag[SLOT_W+2+:32];
+  assign m_tri_inst       = s_res_tag[SLOT_W+34+:32];
+  assign m_tri_flags      = s_res_tag[SLOT_W+66+:FLAGS_W];
+  assign m_tri_candidate  = s_res_candidate;
+  assign m_tri_t          = s_res_t;
+  assign m_tri_det        = s_res_det;
+  assign m_tri_u          = s_res_u;
+  assign m_tri_v          = s_res_v;
+  assign m_tri_prim       = s_res_prim;
+  assign m_tri_front      = s_res_front;
+  assign m_tri_opaque     = s_res_opaque;
+  assign m_tri_best_t     = s_hit_rd_data[31:0];
+  assign m_tri_best_det   = s_hit_rd_data[63:32];
+  assign m_tri_best_prim  = s_hit_rd_data[159:128];
+  assign m_tri_best_inst  = s_hit_rd_data[191:160];
+  assign m_tri_best_empty = s_hit_rd_data[193];
+  assign m_tri_tmax       = s_hit_rd_data[31:0];
+  assign m_tri_cull       = s_cull;
+
+  // Commit steps: the next triangle goes straight back to the leaf list
+  wire step_next = s_step_valid && s_step_kind == `JRT_STEP_NEXT;
+  wire [2:0] step_index = s_step_ctl_data[`JRT_CTL_LEAF_INDEX];
+
+  assign m_step_ctl_slot = s_step_slot;
+
+  reg [`JRT_CTL_W-1:0] step_data;
+
+  always @(*) begin
+    step_data = {`JRT_CTL_W{1'b0}};
+    step_data[`JRT_CTL_LEAF_INDEX] = step_index + 3'd1;
+  end
+
+  assign m_prio_valid    = step_next;
+  assign m_prio_slot     = s_step_slot;
+  assign m_prio_ctx      = s_step_ctl_data[`JRT_CTL_CTX];
+  assign m_ctl_wr_valid  = step_next;
+  assign m_ctl_wr_slot   = s_step_slot;
+  assign m_ctl_wr_fields = FIELDS_LEAF;
+  assign m_ctl_wr_data   = step_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      improved_reg <= {NUM_SLOTS{1'b0}};
+    end else if (step_next) begin
+      improved_reg[s_step_slot] <= s_step_improved;
+    end
+  end
+
+  assign m_pop_valid      = s_step_valid && s_step_kind == `JRT_STEP_POP;
+  assign m_pop_slot       = s_step_slot;
+
+  // Refreshed culling distance, then the pop
+  assign s_done_ready     = 1'b1;
+  assign m_cull_wr_valid  = s_done_valid;
+  assign m_cull_wr_slot   = s_done_slot;
+  assign m_cull_wr_data   = s_done_cull;
+  assign m_done_pop_valid = s_done_valid;
+  assign m_done_pop_slot  = s_done_slot;
+
+endmodule

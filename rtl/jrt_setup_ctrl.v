@@ -1,0 +1,236 @@
+// Setup issue and setup writeback. A ray picked by the setup scheduler reads
+// its request from REQ and waits in the world queue, whose room is reserved at
+// the pick. World and object-space rays take turns into jrt_setup. Writeback
+// stores the box and triangle records of the ray's space, initializes the best
+// hit and culling distance in world space, and puts the ray on its box list.
+`include "jrt_defs.vh"
+
+module jrt_setup_ctrl #(
+    parameter SETUP_TAG_W = 81
+) (
+    input clk,
+    input rst_n,
+
+    // Setup scheduler pick
+    input                    s_pick_valid,
+    output                   s_pick_ready,
+    input  [`JRT_SLOT_W-1:0] s_pick_slot,
+
+    // REQ read
+    output                   m_req_valid,
+    input                    m_req_ready,
+    output [`JRT_SLOT_W-1:0] m_req_slot,
+    input                    s_req_valid,
+    input  [ `JRT_REQ_W-1:0] s_req_data,
+
+    // Object-space rays from the instance path
+    input                    s_obj_valid,
+    output                   s_obj_ready,
+    input  [`JRT_SLOT_W-1:0] s_obj_slot,
+    input  [           95:0] s_obj_org,
+    input  [           95:0] s_obj_dir,
+    input  [           31:0] s_obj_tmin,
+    input  [           31:0] s_obj_inst_id,
+    input  [            7:0] s_obj_inst_flags,
+
+    // jrt_setup
+    output                   m_setup_valid,
+    input                    m_setup_ready,
+    output [SETUP_TAG_W-1:0] m_setup_tag,
+    output [           95:0] m_setup_org,
+    output [           95:0] m_setup_dir,
+
+    input                    s_setup_valid,
+    output                   s_setup_ready,
+    input  [SETUP_TAG_W-1:0] s_setup_tag,
+    input  [           95:0] s_setup_org,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The records keep the reciprocals and shear constants, not the direction
+    input  [           95:0] s_setup_dir,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [           95:0] s_setup_inv,
+    input  [            5:0] s_setup_axes,
+    input  [           95:0] s_setup_shear,
+
+    // Record writes
+    output                   m_box_wr_valid,
+    output                   m_box_wr_object,
+    output [`JRT_SLOT_W-1:0] m_box_wr_slot,
+    output [ `JRT_REQ_W-1:0] m_box_wr_data,
+    output                   m_tri_wr_valid,
+    output                   m_tri_wr_object,
+    output [`JRT_SLOT_W-1:0] m_tri_wr_slot,
+    output [ `JRT_REQ_W-1:0] m_tri_wr_data,
+    output                   m_hit_init_valid,
+    input                    m_hit_init_ready,
+    output [`JRT_SLOT_W-1:0] m_hit_init_slot,
+    output [ `JRT_REQ_W-1:0] m_hit_init_data,
+    output                   m_cull_init_valid,
+    output [`JRT_SLOT_W-1:0] m_cull_init_slot,
+    output [  `JRT_FP_W-1:0] m_cull_init_data,
+    output                   m_tmin_wr_valid,
+    output [`JRT_SLOT_W-1:0] m_tmin_wr_slot,
+    output [  `JRT_FP_W-1:0] m_tmin_wr_data,
+
+    // Box list enqueue
+    output                   m_enq_valid,
+    input                    m_enq_ready,
+    output [`JRT_SLOT_W-1:0] m_enq_slot,
+    output [ `JRT_CTX_W-1:0] m_enq_ctx,
+    output [`JRT_SLOT_W-1:0] m_ctl_rd_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the context is needed for the enqueue
+    input  [ `JRT_CTL_W-1:0] s_ctl_rd_data
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam SLOT_W = `JRT_SLOT_W;
+  localparam WORLD_DEPTH = 4;
+  localparam WORLD_W = SLOT_W + 192 + 64;
+  localparam CREDIT_W = 3;
+
+  // World queue room, taken at the pick and returned as the ray enters setup
+  reg [CREDIT_W-1:0] credit_reg;
+  wire credit_take = s_pick_valid && s_pick_ready;
+  wire credit_back;
+
+  assign s_pick_ready = credit_reg != {CREDIT_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_reg <= WORLD_DEPTH[CREDIT_W-1:0];
+    end else begin
+      credit_reg <= credit_reg - {{(CREDIT_W - 1) {1'b0}}, credit_take} +
+                    {{(CREDIT_W - 1) {1'b0}}, credit_back};
+    end
+  end
+
+  // Picked slots wait for their REQ read
+  wire pick_q_valid;
+  wire [SLOT_W-1:0] pick_q_slot;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Room is tracked by the credits
+  jrt_fifo #(
+      .WIDTH  (SLOT_W),
+      .DEPTH  (WORLD_DEPTH),
+      .PTR_W  (2),
+      .COUNT_W(3)
+  ) u_pick_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(credit_take),
+      .s_ready(),
+      .s_data (s_pick_slot),
+      .m_valid(pick_q_valid),
+      .m_ready(m_req_ready),
+      .m_data (pick_q_slot),
+      .m_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign m_req_valid = pick_q_valid;
+  assign m_req_slot  = pick_q_slot;
+
+  reg [SLOT_W-1:0] read_slot_reg;
+
+  always @(posedge clk) begin
+    if (m_req_valid && m_req_ready) begin
+      read_slot_reg <= pick_q_slot;
+    end
+  end
+
+  // World queue: slot, origin, direction, tmin, tmax
+  wire world_valid;
+  wire world_ready;
+  wire [WORLD_W-1:0] world_head;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  jrt_fifo #(
+      .WIDTH  (WORLD_W),
+      .DEPTH  (WORLD_DEPTH),
+      .PTR_W  (2),
+      .COUNT_W(3)
+  ) u_world_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_req_valid),
+      .s_ready(),
+      .s_data ({s_req_data[255:0], read_slot_reg}),
+      .m_valid(world_valid),
+      .m_ready(world_ready),
+      .m_data (world_head),
+      .m_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign credit_back = world_valid && world_ready;
+
+  wire [SLOT_W-1:0] world_slot = world_head[SLOT_W-1:0];
+  wire [95:0] world_org = world_head[SLOT_W+:96];
+  wire [95:0] world_dir = world_head[SLOT_W+96+:96];
+  wire [31:0] world_tmin = world_head[SLOT_W+192+:32];
+  wire [31:0] world_tmax = world_head[SLOT_W+224+:32];
+
+  // World and object rays take turns
+  reg favor_obj_reg;
+  wire pick_obj = s_obj_valid && (!world_valid || favor_obj_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      favor_obj_reg <= 1'b0;
+    end else if (m_setup_valid && m_setup_ready) begin
+      favor_obj_reg <= !pick_obj;
+    end
+  end
+
+  assign m_setup_valid = world_valid || s_obj_valid;
+  assign world_ready = m_setup_ready && !pick_obj;
+  assign s_obj_ready = m_setup_ready && pick_obj;
+  assign m_setup_org = pick_obj ? s_obj_org : world_org;
+  assign m_setup_dir = pick_obj ? s_obj_dir : world_dir;
+  assign m_setup_tag = pick_obj ? {1'b1, s_obj_slot, s_obj_tmin, s_obj_inst_id, s_obj_inst_flags} :
+                                  {1'b0, world_slot, world_tmin, world_tmax, 8'h00};
+
+  // Writeback
+  wire [SLOT_W-1:0] w_slot = s_setup_tag[SETUP_TAG_W-2-:SLOT_W];
+  wire w_object = s_setup_tag[SETUP_TAG_W-1];
+  wire [31:0] w_tmin = s_setup_tag[40+:32];
+  wire [31:0] w_second = s_setup_tag[8+:32];
+  wire [7:0] w_inst_flags = w_object ? s_setup_tag[7:0] : 8'h00;
+  wire [31:0] w_inst_id = w_object ? w_second : 32'hffffffff;
+  wire [31:0] w_tmax = w_second;
+
+  wire w_room = w_object || m_hit_init_ready;
+  wire w_take = s_setup_valid && w_room && m_enq_ready;
+
+  assign s_setup_ready = w_room && m_enq_ready;
+
+  assign m_box_wr_valid = w_take;
+  assign m_box_wr_object = w_object;
+  assign m_box_wr_slot = w_slot;
+  assign m_box_wr_data = {32'h0, w_tmin, s_setup_inv, s_setup_org};
+  assign m_tri_wr_valid = w_take;
+  assign m_tri_wr_object = w_object;
+  assign m_tri_wr_slot = w_slot;
+  assign m_tri_wr_data = {18'h0, w_inst_id, w_inst_flags, s_setup_axes, s_setup_shear, s_setup_org};
+
+  // Empty best hit: T = tmax over det = 1.0, so commit's reference is tmax
+  assign m_hit_init_valid = s_setup_valid && !w_object && m_enq_ready;
+  assign m_hit_init_slot = w_slot;
+  assign m_hit_init_data = {
+    62'h0, 1'b1, 1'b0, 32'hffffffff, 32'h0, 32'h0, 32'h0, `JRT_FP_ONE, w_tmax
+  };
+  assign m_cull_init_valid = w_take && !w_object;
+  assign m_cull_init_slot = w_slot;
+  assign m_cull_init_data = w_tmax;
+  assign m_tmin_wr_valid = w_take && !w_object;
+  assign m_tmin_wr_slot = w_slot;
+  assign m_tmin_wr_data = w_tmin;
+
+  assign m_ctl_rd_slot = w_slot;
+  assign m_enq_valid = s_setup_valid && w_room;
+  assign m_enq_slot = w_slot;
+  assign m_enq_ctx = s_ctl_rd_data[`JRT_CTL_CTX];
+
+endmodule
