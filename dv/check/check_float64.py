@@ -209,13 +209,17 @@ def check_case(scene_path, rays_path, limit):
                 passed += 1
                 continue
 
-            # Disagreement: allowed only near an edge of a triangle involved
+            # Disagreement: allowed only near an edge of a triangle involved, or near
+            # the origin of a ray that starts on a surface
+            near = TOLERANCE * max(extent, float(np.max(np.abs(ray["org"]))))
             distances = []
             if best is not None:
                 distances.append(edge_distance(best[3], best[4], ray))
             if status == HIT:
                 group, index = find_triangle(groups, model_prim, model_inst)
                 distances.append(edge_distance(group, index, ray) if group else float("inf"))
+            for t_hit in ([best[0]] if best is not None else []) + ([model_t] if status == HIT else []):
+                distances.append(abs(t_hit) * float(np.linalg.norm(ray["dir"])))
             ok = min(distances) <= near
             model_text = f"HIT t {model_t:.9g} prim {model_prim} inst {model_inst:#x}" if status == HIT else "MISS"
             float64_text = f"HIT t {best[0]:.9g} prim {best[1]} inst {best[2]:#x}" if best else "MISS"
@@ -225,8 +229,8 @@ def check_case(scene_path, rays_path, limit):
             else:
                 failed += 1
             if (not ok) or allowed <= limit:
-                print(f"  {name} ray {fields[1]} {'allowed near edge' if ok else 'FAIL'}: "
-                      f"model {model_text}, float64 {float64_text}, edge distance {min(distances):.3g} "
+                print(f"  {name} ray {fields[1]} {'allowed near an edge or the origin' if ok else 'FAIL'}: "
+                      f"model {model_text}, float64 {float64_text}, distance {min(distances):.3g} "
                       f"(limit {near:.3g}) org {' '.join(fields[2:5])} dir {' '.join(fields[5:8])} "
                       f"tmin {fields[8]} tmax {fields[9]} flags {fields[10]} mask {fields[11]}")
     return passed, failed, allowed
@@ -250,7 +254,7 @@ def main():
     if not cases:
         print("float64: no cases found")
         total_failed += 1
-    print(f"float64: {len(cases)} cases, {total_allowed} allowed disagreements near edges")
+    print(f"float64: {len(cases)} cases, {total_allowed} allowed disagreements near edges or origins")
     if total_failed:
         print(f"float64: seed {args.seed}")
     print(f"float64: {total_passed} passed, {total_failed} failed")

@@ -57,7 +57,6 @@ struct Ray {
   uint32_t flags = 0, mask = 0xFF;
   bool closest = true;   // the result is the closest hit, so brute force applies
   bool watertight = false;
-  // The float64 rule has no allowance for an origin on a face interior
   bool float64 = true;
 };
 
@@ -287,7 +286,6 @@ std::vector<Ray> make_rays(const Scene &scene, const Image &image, Random &rng, 
       double step = rng.below(2) ? radius : -radius;
       from.x[axis] -= step;
       aim(ray, from, target);
-      ray.float64 = !scene.axis_aligned;
       if (rng.below(3) == 0) {
         int other = (axis + 1 + int(rng.below(2))) % 3;
         ray.dir[other] = bits(rng.range(-0.5, 0.5));
@@ -316,7 +314,6 @@ std::vector<Ray> make_rays(const Scene &scene, const Image &image, Random &rng, 
           if (a != face_axis && rng.below(2)) from.x[a] = origin + scale * rng.range(lo, hi);
         }
       }
-      ray.float64 = !scene.axis_aligned;
       Point target = scene_point(scene, rng, 0);
       int flat = int(rng.below(3));
       aim(ray, from, target);
