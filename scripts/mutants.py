@@ -26,7 +26,7 @@ UNITS = {
     "setup": (1, [r"jrt_setup\w*\.v"], "test-setup"),
     "cache": (3, [r"jrt_node_cache\w*\.v", r"jrt_mshr\w*\.v"], "test-cache"),
     "axi": (1, [r"jrt_axi_\w+\.v"], "test-cache"),
-    "inst": (1, [r"jrt_inst_\w+\.v"], "test-inst"),
+    "inst": (1, [r"jrt_inst_xform\.v"], "test-inst"),
 }
 
 # Fixed operator list: (name, pattern, replacement)
