@@ -36,15 +36,15 @@ module jrt_axi_error (
   integer                   i;
 
   reg     [    NUM_CTX-1:0] pending_reg;
-  reg     [            1:0] kind_reg                                                  [0:NUM_CTX-1];
+  reg     [            1:0] kind_reg                                       [0:NUM_CTX-1];
   reg     [    NUM_CTX-1:0] write_reg;
-  reg     [`JRT_ADDR_W-1:0] addr_reg                                                  [0:NUM_CTX-1];
+  reg     [`JRT_ADDR_W-1:0] addr_reg                                       [0:NUM_CTX-1];
   reg     [    NUM_CTX-1:0] rotate_reg;
 
   // Round-robin pick among pending reports
-  wire    [    NUM_CTX-1:0] after = pending_reg & ~(rotate_reg | (rotate_reg - 1'b1));
+  wire    [    NUM_CTX-1:0] after = pending_reg & ~at_or_below(rotate_reg);
   wire    [    NUM_CTX-1:0] candidates = (|after) ? after : pending_reg;
-  wire    [    NUM_CTX-1:0] pick = candidates & (~candidates + 1'b1);
+  wire    [    NUM_CTX-1:0] pick = lowest_bit(candidates);
   reg     [      CTX_W-1:0] pick_ctx;
 
   always @(*) begin
@@ -92,5 +92,34 @@ module jrt_axi_error (
       addr_reg[s_write_ctx]  <= s_write_addr;
     end
   end
+
+
+  // Lowest set bit, with a log-depth prefix OR
+  function automatic [NUM_CTX-1:0] lowest_bit;
+    input [NUM_CTX-1:0] vector;
+    reg [NUM_CTX-1:0] below;
+    integer step;
+    begin
+      below = vector;
+      for (step = 1; step < NUM_CTX; step = step * 2) begin
+        below = below | (below << step);
+      end
+      lowest_bit = vector & ~(below << 1);
+    end
+  endfunction
+
+  // Bits at and below a one-hot position
+  function automatic [NUM_CTX-1:0] at_or_below;
+    input [NUM_CTX-1:0] onehot;
+    reg [NUM_CTX-1:0] spread;
+    integer step;
+    begin
+      spread = onehot;
+      for (step = 1; step < NUM_CTX; step = step * 2) begin
+        spread = spread | (spread >> step);
+      end
+      at_or_below = spread;
+    end
+  endfunction
 
 endmodule

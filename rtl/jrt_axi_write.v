@@ -69,21 +69,22 @@ module jrt_axi_write (
 
   // Trackers
   reg     [     NUM-1:0] busy_reg;
-  reg     [  SLOT_W-1:0] slot_reg        [0:NUM-1];
-  reg     [   CTX_W-1:0] ctx_reg         [0:NUM-1];
-  reg     [  LINE_W-1:0] line_reg        [0:NUM-1];
-  reg     [   TRK_W-1:0] next_reg        [0:NUM-1];
-  reg     [   TRK_W-1:0] head_reg        [0:NUM-1];
-  reg     [   TRK_W-1:0] tail_reg        [0:NUM-1];
+  reg     [  SLOT_W-1:0] slot_reg                           [0:NUM-1];
+  reg     [   CTX_W-1:0] ctx_reg                            [0:NUM-1];
+  reg     [  LINE_W-1:0] line_reg                           [0:NUM-1];
+  reg     [   TRK_W-1:0] next_reg                           [0:NUM-1];
+  reg     [   TRK_W-1:0] head_reg                           [0:NUM-1];
+  reg     [   TRK_W-1:0] tail_reg                           [0:NUM-1];
   reg     [     NUM-1:0] filled_reg;
 
+  wire    [     NUM-1:0] free_first = lowest_bit(~busy_reg);
   reg     [   TRK_W-1:0] free_id;
 
   always @(*) begin
     free_id = {TRK_W{1'b0}};
-    for (i = NUM - 1; i >= 0; i = i - 1) begin
-      if (!busy_reg[i]) begin
-        free_id = i[TRK_W-1:0];
+    for (i = 0; i < NUM; i = i + 1) begin
+      if (free_first[i]) begin
+        free_id = free_id | i[TRK_W-1:0];
       end
     end
   end
@@ -215,5 +216,21 @@ module jrt_axi_write (
       end
     end
   end
+
+
+  // Lowest set bit, with a log-depth prefix OR
+  function automatic [NUM-1:0] lowest_bit;
+    input [NUM-1:0] vector;
+    reg [NUM-1:0] below;
+    integer step;
+    begin
+      below = vector;
+      for (step = 1; step < NUM; step = step * 2) begin
+        below = below | (below << step);
+      end
+      lowest_bit = vector & ~(below << 1);
+    end
+  endfunction
+
 
 endmodule

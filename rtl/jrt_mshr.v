@@ -76,22 +76,23 @@ module jrt_mshr (
   reg     [    NUM-1:0] closed_reg;
   reg     [    NUM-1:0] walked_reg;
   reg     [    NUM-1:0] request_reg;
-  reg     [COUNT_W-1:0] count_reg               [    0:NUM-1];
-  reg     [  CTX_W-1:0] ctx_reg                 [    0:NUM-1];
-  reg     [ LINE_W-1:0] line_reg                [    0:NUM-1];
-  reg     [        2:0] way_reg                 [    0:NUM-1];
-  reg     [  CAP_W-1:0] held_reg                [0:NUM_CTX-1];
+  reg     [COUNT_W-1:0] count_reg                            [    0:NUM-1];
+  reg     [  CTX_W-1:0] ctx_reg                              [    0:NUM-1];
+  reg     [ LINE_W-1:0] line_reg                             [    0:NUM-1];
+  reg     [        2:0] way_reg                              [    0:NUM-1];
+  reg     [  CAP_W-1:0] held_reg                             [0:NUM_CTX-1];
   reg     [    NUM-1:0] rotate_reg;
 
   // Lowest free MSHR
   wire    [    NUM-1:0] free_vector = ~busy_reg;
+  wire    [    NUM-1:0] free_first = lowest_bit(free_vector);
   reg     [   ID_W-1:0] free_id;
 
   always @(*) begin
     free_id = {ID_W{1'b0}};
-    for (i = NUM - 1; i >= 0; i = i - 1) begin
-      if (free_vector[i]) begin
-        free_id = i[ID_W-1:0];
+    for (i = 0; i < NUM; i = i + 1) begin
+      if (free_first[i]) begin
+        free_id = free_id | i[ID_W-1:0];
       end
     end
   end
@@ -113,16 +114,18 @@ module jrt_mshr (
 
   // Release: the lowest walked MSHR whose count is zero
   reg [ NUM-1:0] releasable;
+  reg [ NUM-1:0] release_first;
   reg [ID_W-1:0] release_id;
 
   always @(*) begin
     for (i = 0; i < NUM; i = i + 1) begin
       releasable[i] = busy_reg[i] && walked_reg[i] && count_reg[i] == {COUNT_W{1'b0}};
     end
+    release_first = lowest_bit(releasable);
     release_id = {ID_W{1'b0}};
-    for (i = NUM - 1; i >= 0; i = i - 1) begin
-      if (releasable[i]) begin
-        release_id = i[ID_W-1:0];
+    for (i = 0; i < NUM; i = i + 1) begin
+      if (release_first[i]) begin
+        release_id = release_id | i[ID_W-1:0];
       end
     end
   end
@@ -248,8 +251,8 @@ module jrt_mshr (
     for (i = 0; i < NUM; i = i + 1) begin
       eligible[i] = request_reg[i] && s_rd_room[ctx_reg[i]];
     end
-    after = eligible & ~(rotate_reg | (rotate_reg - 1'b1));
-    pick  = first_bit((|after) ? after : eligible);
+    after = eligible & ~at_or_below(rotate_reg);
+    pick  = lowest_bit((|after) ? after : eligible);
   end
 
   reg [ID_W-1:0] pick_id;
@@ -282,10 +285,33 @@ module jrt_mshr (
     m_rd_addr <= {line_reg[pick_id], 6'd0};
   end
 
-  function [NUM-1:0] first_bit;
+
+
+  // Lowest set bit, with a log-depth prefix OR
+  function automatic [NUM-1:0] lowest_bit;
     input [NUM-1:0] vector;
+    reg [NUM-1:0] below;
+    integer step;
     begin
-      first_bit = vector & (~vector + 1'b1);
+      below = vector;
+      for (step = 1; step < NUM; step = step * 2) begin
+        below = below | (below << step);
+      end
+      lowest_bit = vector & ~(below << 1);
+    end
+  endfunction
+
+  // Bits at and below a one-hot position
+  function automatic [NUM-1:0] at_or_below;
+    input [NUM-1:0] onehot;
+    reg [NUM-1:0] spread;
+    integer step;
+    begin
+      spread = onehot;
+      for (step = 1; step < NUM; step = step * 2) begin
+        spread = spread | (spread >> step);
+      end
+      at_or_below = spread;
     end
   endfunction
 

@@ -105,9 +105,9 @@ module jrt_node_cache_lists (
   endgenerate
 
   // Walker picks among closed chains and woken miss-wait lists
-  wire [ LISTS-1:0] after = pending_reg & ~(rotate_reg | (rotate_reg - 1'b1));
+  wire [ LISTS-1:0] after = pending_reg & ~at_or_below(rotate_reg);
   wire [ LISTS-1:0] candidates = (|after) ? after : pending_reg;
-  wire [ LISTS-1:0] pick = candidates & (~candidates + 1'b1);
+  wire [ LISTS-1:0] pick = lowest_bit(candidates);
   reg  [LIST_W-1:0] pick_id;
 
   always @(*) begin
@@ -315,5 +315,34 @@ module jrt_node_cache_lists (
   assign m_wait_busy = filled_reg[LISTS-1:NUM_MSHR] | pending_reg[LISTS-1:NUM_MSHR] |
                        (walk_on_ctx ? ({{(NUM_CTX - 1) {1'b0}}, 1'b1} << list_reg[CTX_W-1:0]) :
                                       {NUM_CTX{1'b0}});
+
+
+  // Lowest set bit, with a log-depth prefix OR
+  function automatic [LISTS-1:0] lowest_bit;
+    input [LISTS-1:0] vector;
+    reg [LISTS-1:0] below;
+    integer step;
+    begin
+      below = vector;
+      for (step = 1; step < LISTS; step = step * 2) begin
+        below = below | (below << step);
+      end
+      lowest_bit = vector & ~(below << 1);
+    end
+  endfunction
+
+  // Bits at and below a one-hot position
+  function automatic [LISTS-1:0] at_or_below;
+    input [LISTS-1:0] onehot;
+    reg [LISTS-1:0] spread;
+    integer step;
+    begin
+      spread = onehot;
+      for (step = 1; step < LISTS; step = step * 2) begin
+        spread = spread | (spread >> step);
+      end
+      at_or_below = spread;
+    end
+  endfunction
 
 endmodule
