@@ -347,11 +347,15 @@ module jrt_node_cache (
     end
   end
 
-  // One allocation per cycle; the loser retries from its ready list
+  // One allocation per cycle. A loser that missed the same line chains on the
+  // winner's new MSHR, and a loser with another line retries from its ready list.
   reg favor_leaf_reg;
   wire grant_leaf = want_alloc[1] && (!want_alloc[0] || favor_leaf_reg);
   wire grant_box = want_alloc[0] && !grant_leaf;
   wire [1:0] grant = {grant_leaf, grant_box};
+  wire same_line = p3_ctx[0+:CTX_W] == p3_ctx[CTX_W+:CTX_W] &&
+                   p3_line[0+:LINE_W] == p3_line[LINE_W+:LINE_W];
+  wire [1:0] join_winner = want_alloc & ~grant & {grant_box, grant_leaf} & {2{same_line}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -381,7 +385,7 @@ module jrt_node_cache (
       end else if (chain_hit[i]) begin
         outcome[i] = chain_closed[i] ? OUT_RETRY : OUT_CHAINED;
         append[i]  = p3_valid[i] && !chain_closed[i];
-      end else if (grant[i]) begin
+      end else if (grant[i] || join_winner[i]) begin
         outcome[i] = OUT_CHAINED;
         append[i] = 1'b1;
         append_list[i*LIST_W+:LIST_W] = {1'b0, free_id};

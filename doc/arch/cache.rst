@@ -93,13 +93,14 @@ Outcomes
    * - 3
      - RETRY
      - The ray must go back to its ready list now. This happens when the
-       other port won the allocation of the cycle, or when the line's chain
-       was closed by a fill after the line state was read
+       other port won the allocation of the cycle for another line, or when
+       the line's chain was closed by a fill after the line state was read
 
 Only one allocation is made per cycle. When both ports want one, the ports
-take turns, and the loser gets RETRY rather than MISS_WAIT: its miss found
-every resource it needs, and in the next attempt it usually finds the line
-pending and chains. The consumer of the outcome puts a RETRY ray back on the
+take turns. A loser that missed the same line as the winner chains on the
+winner's new MSHR, so two rays missing one line cause one read. A loser with
+another line gets RETRY rather than MISS_WAIT, because its miss found every
+resource it needs. The consumer of the outcome puts a RETRY ray back on the
 ready list of its pipeline.
 
 Allocation and victims

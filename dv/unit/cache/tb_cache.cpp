@@ -717,12 +717,8 @@ class Bench {
 
   // Stack side of the AXI master
   void drive_stack() {
-    if (!stack_traffic || stack_ctx.empty()) {
-      top->s_wr_valid = 0;
-      top->s_frd_valid = 0;
-      return;
-    }
-    if (!wr_active && chance(10)) {
+    bool start = stack_traffic && !stack_ctx.empty();
+    if (start && !wr_active && chance(10)) {
       wr_ctx = stack_ctx[rand_int(0, int(stack_ctx.size()) - 1)];
       if (state[wr_ctx] == kRunning) {
         wr_slot = rand_int(0, 63);
@@ -736,7 +732,7 @@ class Bench {
         }
       }
     }
-    if (!frd_active && chance(8)) {
+    if (start && !frd_active && chance(8)) {
       int f = rand_int(0, kFillIds - 1);
       int ctx = stack_ctx[rand_int(0, int(stack_ctx.size()) - 1)];
       if (!fill_busy[f] && state[ctx] == kRunning) {
@@ -913,8 +909,13 @@ class Bench {
       }
     }
     stack_traffic = old;
-    fail("watchdog: " + std::to_string(alive_all()) + " rays and " + std::to_string(reads.size()) +
-         " reads still outstanding");
+    int fills = 0;
+    for (int f = 0; f < kFillIds; f++) fills += fill_busy[f];
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "watchdog: %d rays, %d reads, %d writes, %d fills outstanding, write request %d, fill request %d",
+                  alive_all(), int(reads.size()), int(writes.size()), fills, int(wr_active), int(frd_active));
+    fail(text);
     return false;
   }
 
@@ -1043,6 +1044,7 @@ void test_dr01_same_line(VerilatedContext *context) {
   b.allow_issue = true;
   b.drain(3000);
   b.check(b.ar_count[0] == 3, "expected one read per line, saw " + std::to_string(b.ar_count[0]));
+  b.check(b.chained == slot, "every ray should wait on its line's MSHR, " + std::to_string(b.retried) + " retried");
   b.check_idle();
   report("dr01-one-line", b, std::to_string(slot) + " rays on 3 lines, " + std::to_string(b.ar_count[0]) + " reads");
 }
