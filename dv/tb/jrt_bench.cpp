@@ -351,9 +351,13 @@ bool Bench::run_until(const std::function<bool()> &done, uint64_t limit, const s
     if (done()) return true;
     step();
     if (cycle - last_progress_ > watchdog_limit) {
+      unsigned queued = 0;
+      for (const auto &d : ports_) queued += unsigned(d.queue.size()) + (d.active ? 1 : 0);
       printf("WATCHDOG %s seed %" PRIu64 ": no progress at any port for %" PRIu64
-             " cycles at cycle %" PRIu64 " while waiting for %s (%u rays open, %zu resumes queued)\n",
-             name.c_str(), seed, watchdog_limit, cycle, what.c_str(), open_rays_, resumes_.size());
+             " cycles at cycle %" PRIu64 " while waiting for %s (%u rays open, %u not yet accepted,"
+             " %zu resumes queued, AXI %s)\n",
+             name.c_str(), seed, watchdog_limit, cycle, what.c_str(), open_rays_, queued, resumes_.size(),
+             axi.idle() ? "idle" : "waiting");
       failed_++;
       dead_ = true;
       return false;
@@ -598,6 +602,7 @@ RayRequest Bench::make_ray(const uint32_t org[3], const uint32_t dir[3], uint32_
 
 uint32_t Bench::send(uint32_t port, const RayRequest &request, uint32_t policy, uint64_t delay,
                      uint32_t forced_tag) {
+  if (dead_) return 0;
   uint32_t tag = forced_tag ? forced_tag : next_tag_++;
   auto previous = rays_.find(tag);
   if (previous != rays_.end() && previous->second.stage != 2) {
@@ -755,7 +760,7 @@ void Bench::final_result(uint32_t port, RayInfo &ray, const ResultRecord &record
       ray.stage = 0;
       ray.anyhits = 0;
       ray.generation = ++generation_;
-      ports_[ray.port].queue.push_back({tag, cycle + 1 + rng.below(64)});
+      ports_[ray.port].queue.push_back({tag, cycle + 1 + rng.below(256)});
       return;
     }
   }

@@ -101,6 +101,7 @@ class Bench {
   void fail(const std::string &what);
   int finish();
   bool dead() const { return dead_; }
+  unsigned failures() const { return failed_; }
 
   // Knobs
   unsigned gap_max = 3;              // idle cycles between request beats

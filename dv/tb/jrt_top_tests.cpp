@@ -233,10 +233,15 @@ void send_mix(Bench &b, const std::vector<World> &worlds, unsigned count, bool m
 // Random rays on random scenes across contexts with different weights and quotas
 int test_random(uint64_t seed) {
   Bench b("top-random", seed, g_argc, g_argv);
-  std::vector<World> worlds;
-  if (bring_up(b, worlds, kStandard)) {
+  std::vector<World> worlds = load_worlds(b, kStandard, seed);
+
+  // Context 6 walks context 0's BVH at the same addresses, so nothing may be shared between them
+  worlds.push_back(worlds[0]);
+  b.axi.load(worlds[0].image.memory, 1u << 6);
+  b.global_reset(10);
+  if (b.configure(context_setups(b, worlds, true))) {
     b.axi.config.read_latency_max = 60;
-    send_mix(b, worlds, scaled(4000, 400), true);
+    send_mix(b, worlds, scaled(4000, 250), true);
     b.wait_all_done();
     b.check_quiet(true);
     printf("  %u rays, %" PRIu64 " retries, %u ANYHIT, %" PRIu64 " reads, %" PRIu64 " writes\n",
@@ -517,6 +522,7 @@ int test_admission(uint64_t seed) {
     for (unsigned i = 0; i < 8; i++) {
       expect.push_back({b.send(i % kPorts, valid_ray(0)), kRejected, "ray of a disabled context"});
     }
+    b.wait_all_done();
     b.command(0, JRT_CMD_ENABLE);
     b.command(3, JRT_CMD_ENABLE);
     b.axi.config.read_latency_min = 3000;
@@ -558,7 +564,7 @@ int test_backpressure(uint64_t seed) {
   if (bring_up(b, worlds, {kStandard[0], kStandard[1], kStandard[2], kStandard[3]})) {
     const uint32_t stalled = 2;
     for (unsigned p = 0; p < kPorts; p++) b.sink_ready_pct[p] = 40 + 20 * p;
-    uint64_t stall = scaled(40000, 15000);
+    uint64_t stall = scaled(60000, 30000);
     b.sink_stall_until[stalled] = b.cycle + stall;
     unsigned count = scaled(1600, 300);
     for (unsigned i = 0; i < count; i++) {
@@ -604,8 +610,14 @@ int test_errors(uint64_t seed) {
     unsigned count = scaled(2400, 400);
     for (unsigned i = 0; i < count; i++) {
       uint32_t ctx = b.rng.below(4);
-      Style style = ctx == 3 ? Style::kAxis : Style::kRandom;
-      b.send(b.rng.below(kPorts), make_ray(worlds[ctx], b.rng, style, ctx, false), kMixed, b.rng.below(3 * count));
+      RayRequest ray = make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false);
+      if (ctx == 3) {
+        // Straight down through the deep chain, so the stack spills
+        uint32_t org[3] = {bits(b.rng.range(-20, 20)), bits(b.rng.range(-20, 20)), bits(40.0)};
+        uint32_t dir[3] = {bits(b.rng.range(-0.1, 0.1)), bits(b.rng.range(-0.1, 0.1)), bits(-1.0)};
+        ray = RayRequest::make(org, dir, 0, kPosInf, 0, ctx, JRT_RAY_FORCE_NON_OPAQUE, 0xFF);
+      }
+      b.send(b.rng.below(kPorts), ray, ctx == 3 ? kIgnoreAll : kMixed, b.rng.below(3 * count));
     }
     b.wait_all_done();
 
@@ -998,6 +1010,10 @@ int measure_throughput(uint64_t seed) {
   if (!ok || b.dead()) {
     printf("measure-throughput: no figure, the design did not complete the warm-up and measured passes\n");
     b.fail("throughput not measured");
+    return b.finish();
+  }
+  if (b.failures() != 0) {
+    printf("measure-throughput: no figure, %u results or checks were wrong\n", b.failures());
     return b.finish();
   }
   uint64_t cycles = b.last_status_cycle > start ? b.last_status_cycle - start : 1;

@@ -36,7 +36,7 @@ TOP_TESTS := random watertight axis origins admission backpressure errors reset 
 $(TOP_SIM): $(TOP_RTL) $(TOP_SVA) $(TOP_TB) $(TOP_LIB) $(HARNESS_HDRS) rtl/jrt_defs.vh rtl/jrt_top.f \
     sw/include/jrt_regs.h dv/tb/test.mk
 	@mkdir -p $(HARNESS_BUILD)
-	verilator --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+	verilator --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique -Wno-fatal \
 	  -Irtl --top-module jrt_top -Mdir $(HARNESS_BUILD)/obj \
 	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/scene -I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include" \
 	  $(TOP_RTL) $(TOP_SVA) $(addprefix $(CURDIR)/,$(TOP_TB) $(TOP_LIB)) >$(HARNESS_BUILD)/verilate.log

@@ -1,0 +1,190 @@
+Top-level testbench
+~~~~~~~~~~~~~~~~~~~
+
+The top-level testbench drives every port of ``jrt_top`` from C++ under
+Verilator and checks every result against the reference model. It is built
+from the specification, the register header and the port list alone, so it
+treats the block as a black box. Every run uses ``--assert``, random initial
+state (``+verilator+rand+reset+2``) and fixed seeds.
+
+Structure
+^^^^^^^^^
+
+The bench advances one clock at a time. In each cycle it drives all inputs
+with the clock low, evaluates, samples every handshake and checks the outputs,
+and then raises the clock. The pieces below live in ``dv/tb``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``jrt_bench.h``, ``jrt_bench.cpp``
+     - Ray request drivers, result sinks, resume driver, APB driver,
+       interrupt monitor, watchdog and scoreboard
+   * - ``jrt_axi_mem.h``, ``jrt_axi_mem.cpp``
+     - AXI slave memory model with its protocol, isolation and ordering checks
+   * - ``jrt_axi_mem_test.cpp``
+     - Self-test of the memory model (``make test-axi-model``)
+   * - ``jrt_top_tests.cpp``
+     - The top-level tests and their ``main``
+   * - ``test.mk``
+     - Make targets
+
+Each request port has its own driver. It sends a ray as two beats, holds valid
+until the beat is taken, and leaves random gaps between beats and between rays.
+Each result sink takes beats with a per-port ready probability, and a test can
+stall one port for a long window. The sink checks that a beat is held stable
+while it is not taken, that valid is never withdrawn, and that
+``m_res_last`` is high on beat 1 only. The APB driver takes every address and
+field from ``sw/include/jrt_regs.h`` and fails an access whose ``PREADY`` is
+low in its access phase.
+
+The memory model holds the scene images as a sparse map of 64-byte records,
+each with the contexts that own it. Reads and writes get random latency, so
+responses of different IDs come back out of order, while responses of one ID
+keep their order. Read beats of different IDs interleave, and AR, AW and W see
+random backpressure. SLVERR and DECERR can be injected by address range, on
+the n-th read of a context, or at random per context. Spill writes are stored
+when their response is sent, so a fill that overtook its spill would read old
+data. The model flags every transfer that breaks a rule of the specification:
+
+* ``AxLEN``, ``AxSIZE``, ``AxBURST``, ``AxLOCK``, ``AxCACHE``, ``AxPROT``,
+  ``AxQOS`` and 64-byte alignment,
+* ``WSTRB`` all ones and ``WLAST`` on the second beat only,
+* valid held with a stable payload until its handshake,
+* ``RREADY`` and ``BREADY`` high outside reset, nothing valid in reset,
+* read IDs 0 to 39 with one read outstanding each, and write IDs equal to the
+  slot modulo 32,
+* at most one read of a line outstanding per context,
+* no more transactions outstanding per context than its ``AXICAP``,
+* every read inside a BVH or the spill area of the context on ``AxUSER``,
+  and every write inside that context's spill area,
+* no fill of a block that was never spilled, and no fill while a spill write
+  of the same slot awaits its response.
+
+Scoreboard
+^^^^^^^^^^
+
+When a test queues a ray, the scoreboard asks the reference model for its
+ANYHIT records and its final record, using the context's root pointer and the
+test's any-hit policy. The same policy answers each ANYHIT record on the
+resume port, so the model and the bench agree on every decision. Every ray
+must return exactly one final result with its own tag, on its own port, and
+with its own context. ANYHIT records are compared in order with the model's
+candidates, ignoring the slot and park sequence, which only the block knows.
+
+The bench keeps a history of what it believes each context's state to be. It
+updates the history at every command it writes, at every error response the
+memory sends, and at every STATE read. The final statuses a ray may return
+follow from the states its context passed through between the ray's
+acceptance and its result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Context state seen
+     - Statuses allowed
+   * - RUNNING
+     - The predicted one, RETRY
+   * - DISABLED
+     - REJECTED
+   * - DRAINING
+     - The predicted one, REJECTED
+   * - RESETTING
+     - The predicted one, REJECTED, ABORTED
+   * - ERROR
+     - The predicted one, REJECTED, ABORTED, MEM_ERROR
+
+An invalid ray must return INVALID whatever the state. A predicted status must
+match the model in every field, and any other status must carry zeros in every
+hit field. A RETRY sends the ray again after a random delay, which is what a
+shader would do.
+
+A watchdog ends a test when no handshake happens at any port for 20,000
+cycles while the test waits for something. It prints a ``WATCHDOG`` line with
+the test, seed, cycle and what was pending, and the test fails. A deliberate
+stall of a result sink counts as progress. Every test ends with
+``<name>: N passed, M failed`` and exits non-zero on a failure, and every
+failure prints the seed, the ray, the expected and the received record.
+
+Tests
+^^^^^
+
+``make test-top`` runs a short version of every test below in one process
+and ends with ``top: N passed, M failed``, counting tests. Each test also has
+its own target, ``make test-top-<name>``, which runs the full version.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``random``
+     - Six scenes in six contexts with random weights, slot quotas, way masks
+       and caps, a seventh context sharing the first one's BVH, random ray
+       styles, flags and any-hit policies
+   * - ``watertight``
+     - Closed meshes, including an integer cube where rays pass exactly
+       through edges and vertices. Every opaque ray must hit, and every
+       non-opaque ray whose candidates are all ignored must report exactly two
+       crossings, one front-facing
+   * - ``axis``
+     - Axis-parallel rays, with -0 and subnormal direction components
+   * - ``origins``
+     - Origins on quantized box faces and on triangle edges and vertices
+   * - ``admission``
+     - INVALID for each validity rule and the valid boundary cases, RETRY at
+       a context's maximum, with all 256 slots in use and against another
+       context's reserved minimum, REJECTED in DISABLED, DRAINING, RESETTING
+       and ERROR
+   * - ``backpressure``
+     - One result port stalled for a long window while the other three finish
+       their rays
+   * - ``errors``
+     - SLVERR mid-traversal in one context, DECERR on one node in another and
+       an error on a spill write in a third, with ERR_INFO, ERR_ADDR, EVENT,
+       IRQ_STATUS, recovery through RESET, and an untouched fourth context
+   * - ``reset``
+     - Global reset in mid-traffic with random inputs during reset, then rays
+       on every port, a resume and an APB read in the first cycle after reset
+   * - ``registers``
+     - Reset values of every register, refused writes (read-only, unmapped,
+       illegal values and sums, commands in the wrong state, root and spill
+       changes while running), field masks, EVENT write-one-to-clear and the
+       interrupt
+   * - ``drain``
+     - Drain of one context and reset of another with rays parked for
+       any-hit, under traffic, twice, then normal traffic
+   * - ``resume``
+     - Duplicated, stale, wrong-tag, wrong-context and reserved-decision
+       resumes with RESUME_DROPS checked exactly, then parked rays aborted by
+       a context reset and their tags reused by new rays that park, while the
+       late resumes for the old candidates arrive
+
+At the end of most tests the bench waits for the memory to go quiet and reads
+FREE_SLOTS (256), FREE_MSHRS (32), IN_FLIGHT (0), RESUME_DROPS (within the
+range the bench counted) and RAYS_DONE (the number of admitted rays it saw
+finish), and compares ``irq`` with IRQ_STATUS and IRQ_ENABLE.
+
+``make measure-throughput`` is kept out of CI. It renders the 4,096-triangle
+grid with a 128 x 128 pinhole camera twice, and over the second pass it
+reports box tests per cycle from the BOX_ISSUES counter read over APB at the
+start and end, divider utilization (the divides the model performs for those
+rays over 6/9 divides per cycle) and the miss rate (AXI reads over box and
+leaf issues). It fails below 0.8 box tests per cycle. When the block does not
+finish both passes, or any result is wrong, it prints that no figure was
+measured and fails.
+
+Adding a test
+^^^^^^^^^^^^^
+
+A test is a function in ``jrt_top_tests.cpp`` that builds a ``Bench``, loads
+its scenes with ``load_worlds`` (or ``Bench::load_scene``), resets and
+configures the contexts, queues rays with ``Bench::send`` and waits with
+``Bench::wait_all_done``. Expected values always come from the model through
+``send``. A test that needs one exact status per ray records the tags and
+checks them with ``check_statuses`` after the run. Add the function to
+``kTests`` with its seed and its name to ``TOP_TESTS`` in ``test.mk``, and
+scale its ray count with ``scaled(full, short)`` so that ``make test-top``
+stays short. Test inputs written by hand go in ``dv/tests/cases``.
