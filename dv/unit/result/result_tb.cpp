@@ -199,6 +199,35 @@ class Bench {
 
   long cycle() const { return cycle_; }
 
+  // Directed records: a new ray on a port, then records of it offered until taken
+  int start_ray(int port) {
+    for (int slot = 0; slot < kSlots; slot++) {
+      Slot& s = slots_[slot];
+      if (s.state != SlotState::kFree) continue;
+      s.port = port;
+      s.ctx = static_cast<int>(rng_() % kContexts);
+      s.tag = tag_counter_++;
+      s.seq = static_cast<int>(rng_() & 0xFF);
+      s.generation = ++generation_;
+      s.state = SlotState::kParked;  // owned by the test until its first record
+      return slot;
+    }
+    return -1;
+  }
+
+  void offer(int slot, int status) {
+    Slot& s = slots_[slot];
+    s.seq = (s.seq + 1) & 0xFF;
+    offer_ = Fields{slot, s.port, status, s.tag, s.ctx, s.seq, 1, rng_(), rng_(), rng_(), rng_(), rng_()};
+    offer_valid_ = true;
+    int n = 0;
+    while (offer_valid_ && n < 100) {
+      step();
+      n++;
+    }
+    check(!offer_valid_, "directed record of slot " + std::to_string(slot) + " not taken");
+  }
+
  private:
   std::unique_ptr<Vjrt_result> top_;
   int seed_;
@@ -541,6 +570,34 @@ void test_backpressure(Bench& b) {
   b.check_done_counts();
 }
 
+// A guessed resume's ANYHIT record replaces the one still waiting on a blocked port
+void test_replace(Bench& b) {
+  b.finish_parked();
+  double saved_commit = b.commit_rate;
+  double saved_imm = b.imm_rate;
+  b.commit_rate = 0.0;
+  b.imm_rate = 0.0;
+  b.ready_rate[2] = 0.0;
+  int ahead[3];
+  for (int& slot : ahead) {
+    slot = b.start_ray(2);
+    b.offer(slot, JRT_ST_MISS);
+  }
+  int parked = b.start_ray(2);
+  b.offer(parked, JRT_ST_ANYHIT);
+  for (int i = 0; i < 10; i++) b.step();
+  long before = b.replaced;
+  b.offer(parked, JRT_ST_ANYHIT);
+  for (int i = 0; i < 10; i++) b.step();
+  b.ready_rate[2] = 1.0;
+  b.drain();
+  b.check(b.replaced == before + 1, "the waiting ANYHIT record was not replaced");
+  b.commit_rate = saved_commit;
+  b.imm_rate = saved_imm;
+  b.finish_parked();
+  b.check_done_counts();
+}
+
 // Every port at full speed: one result per two cycles
 void test_full_rate(Bench& b) {
   b.commit_rate = 0.0;
@@ -590,6 +647,7 @@ int main(int argc, char** argv) {
   for (int p = 0; p < kPorts; p++) b.ready_rate[p] = 1.0;
   test_traffic(b, 5000);
   test_backpressure(b);
+  test_replace(b);
   test_full_rate(b);
   test_reset(b, 4);
 
