@@ -328,7 +328,9 @@ in the cycle of a secondary lookup over memory latencies 0 to 16, a read error
 while other lines of the context have chained rays, all 40 read IDs
 outstanding with every first beat sent before any second beat (with caps
 above the legal sum to reach 40), a context at its cap waiting while another
-keeps hitting, disjoint masks under three aggressors (the victim reads each of
+keeps hitting, cap and mask writes while rays wait, a context reset while its
+rays wait for a way that another context pins, disjoint masks under three
+aggressors (the victim reads each of
 its 64 lines once), repeated context resets under traffic (after each sweep no
 line of the context hits before it is read again), and global resets in
 mid-traffic with lookups in the first cycle after them. ``make

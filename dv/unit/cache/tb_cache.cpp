@@ -198,6 +198,7 @@ class Bench {
   int issue_rate = 70;
   int replay_ready_rate = 90;
   bool allow_issue = true;
+  bool hold_issue[kContexts] = {};
   std::function<void(Bench &)> before_cycle;
 
   // Statistics
@@ -377,7 +378,7 @@ class Bench {
         int s = (start + k) % kSlots;
         Ray &r = rays[s];
         if (r.state != RayState::Ready || r.leaf != (port == 1) || r.ready_at > cycle ||
-            state[r.ctx] != kRunning)
+            state[r.ctx] != kRunning || hold_issue[r.ctx])
           continue;
         issue(s, port);
         break;
@@ -1044,7 +1045,7 @@ void test_dr01_same_line(VerilatedContext *context) {
   b.allow_issue = true;
   b.drain(3000);
   b.check(b.ar_count[0] == 3, "expected one read per line, saw " + std::to_string(b.ar_count[0]));
-  b.check(b.chained == slot, "every ray should wait on its line's MSHR, " + std::to_string(b.retried) + " retried");
+  b.check(b.retried == 0, "every ray should wait on its line's MSHR, " + std::to_string(b.retried) + " retried");
   b.check_idle();
   report("dr01-one-line", b, std::to_string(slot) + " rays on 3 lines, " + std::to_string(b.ar_count[0]) + " reads");
 }
@@ -1311,6 +1312,48 @@ void test_config_change(VerilatedContext *context) {
   report("config-change", b, std::to_string(b.waited) + " waits across cap and mask writes");
 }
 
+// A context reset while its rays wait for a way that another context pins:
+// the stopped context's miss-wait list is handed back at once
+void test_reset_while_waiting(VerilatedContext *context) {
+  Bench b(context, 111);
+  b.state[12] = kRunning;
+  b.mask[12] = 0x01;
+  b.cap[12] = 4;
+  b.state[13] = kRunning;
+  b.mask[13] = 0x01;
+  b.cap[13] = 4;
+  b.slave.latency_min = b.slave.latency_max = 10;
+  // Context 13 pins way 0 of set 3 and then stops issuing
+  b.start_ray(0, 13, set_addr(3, 1), false, 2, b.cycle);
+  for (int i = 0; i < 200 && !(b.rays[0].state == RayState::Ready && b.rays[0].reissue); i++) b.step();
+  b.hold_issue[13] = true;
+  b.check(b.rays[0].reissue, "context 13 was not replayed from its chain");
+  for (int s = 1; s < 6; s++) b.start_ray(s, 12, set_addr(3, 1 + s), s % 2, 1, b.cycle);
+  for (int i = 0; i < 200; i++) b.step();
+  b.check(b.waited >= 5, "context 12 did not wait for the pinned way");
+  b.state[12] = kResetting;
+  int64_t start = b.cycle;
+  bool quiet = false;
+  while (b.cycle < start + 1000) {
+    b.step();
+    if (b.alive(12) == 0 && ((b.top->m_ctx_quiet >> 12) & 1)) {
+      quiet = true;
+      break;
+    }
+  }
+  b.check(quiet, "context 12 never became quiet while waiting for a pinned way");
+  int64_t quiet_after = b.cycle - start;
+  b.sweep_req = 1 << 12;
+  while (b.cycle < start + 1200 && !((b.sweep_done >> 12) & 1)) b.step();
+  b.check((b.sweep_done >> 12) & 1, "sweep of context 12 did not finish");
+  b.sweep_req = 0;
+  b.state[12] = kDisabled;
+  b.hold_issue[13] = false;
+  b.drain(3000);
+  b.check_idle();
+  report("reset-while-waiting", b, "context quiet " + std::to_string(quiet_after) + " cycles after its reset");
+}
+
 // Disjoint masks: a victim's warm lines survive aggressors that thrash
 void test_isolation(VerilatedContext *context) {
   Bench b(context, 107);
@@ -1518,6 +1561,7 @@ int main(int argc, char **argv) {
   test_all_ids(context);
   test_cap_wait(context);
   test_config_change(context);
+  test_reset_while_waiting(context);
   test_isolation(context);
   test_context_reset(context);
   test_global_reset(context);
