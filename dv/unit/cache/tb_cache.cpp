@@ -164,7 +164,6 @@ class Bench {
   int last_state[kContexts] = {};
   int last_mask[kContexts];
   int last_cap[kContexts];
-  int64_t last_release = -1;
   int settle_count = 0;
   int config_count = 0;
   int wait_runs[kContexts] = {};
@@ -349,8 +348,8 @@ class Bench {
     r.ready_at = at;
   }
 
-  std::function<uint64_t(Bench &, int)> next_addr = [](Bench &b, int ctx) {
-    return 0x10000000ull + uint64_t(b.rand_int(0, 255)) * 64 + uint64_t(ctx & 1) * 0;
+  std::function<uint64_t(Bench &, int)> next_addr = [](Bench &b, int) {
+    return 0x10000000ull + uint64_t(b.rand_int(0, 255)) * 64;
   };
 
   void drive_lookups() {
@@ -847,16 +846,13 @@ class Bench {
       last_mask[c] = mask[c];
       last_cap[c] = cap[c];
     }
-    bool released = false;
     for (int c = 0; c < kContexts; c++) {
       // A lowered cap takes nothing away, it only stops new allocations
       int h = held(c);
       check(h <= cap[c] || h <= prev_held[c], "context " + std::to_string(c) + " holds " + std::to_string(h) +
                                                   " MSHRs above its cap");
-      if (h < prev_held[c]) released = true;
       prev_held[c] = h;
     }
-    if (released) last_release = cycle;
   }
 
   void step() {
