@@ -135,28 +135,29 @@ module jrt_intake (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (c = 0; c < CTXS; c = c + 1) begin
-        state1_reg[c]  <= `JRT_CST_DISABLED;
-        weight1_reg[c] <= {`JRT_WEIGHT_W{1'b0}};
-        min1_reg[c]    <= {CNT_W{1'b0}};
-        max1_reg[c]    <= {CNT_W{1'b0}};
-        weight2_reg[c] <= {`JRT_WEIGHT_W{1'b0}};
-        min2_reg[c]    <= {CNT_W{1'b0}};
-        max2_reg[c]    <= {CNT_W{1'b0}};
+        state1_reg[c] <= `JRT_CST_DISABLED;
       end
       run2_reg        <= {CTXS{1'b0}};
       weight_sum2_reg <= 8'd0;
     end else begin
       for (c = 0; c < CTXS; c = c + 1) begin
-        state1_reg[c]  <= cfg_state[c*`JRT_CST_W+:`JRT_CST_W];
-        weight1_reg[c] <= cfg_weight[c*`JRT_WEIGHT_W+:`JRT_WEIGHT_W];
-        min1_reg[c]    <= cfg_min[c*CNT_W+:CNT_W];
-        max1_reg[c]    <= cfg_max[c*CNT_W+:CNT_W];
-        weight2_reg[c] <= weight1_reg[c];
-        min2_reg[c]    <= min1_reg[c];
-        max2_reg[c]    <= max1_reg[c];
+        state1_reg[c] <= cfg_state[c*`JRT_CST_W+:`JRT_CST_W];
       end
       run2_reg        <= run1;
       weight_sum2_reg <= weight_sum1;
+    end
+  end
+
+  // Quota copies are reloaded in every cycle and read only by decisions, the
+  // first of which comes several cycles after reset, so they have no reset
+  always @(posedge clk) begin
+    for (c = 0; c < CTXS; c = c + 1) begin
+      weight1_reg[c] <= cfg_weight[c*`JRT_WEIGHT_W+:`JRT_WEIGHT_W];
+      min1_reg[c]    <= cfg_min[c*CNT_W+:CNT_W];
+      max1_reg[c]    <= cfg_max[c*CNT_W+:CNT_W];
+      weight2_reg[c] <= weight1_reg[c];
+      min2_reg[c]    <= min1_reg[c];
+      max2_reg[c]    <= max1_reg[c];
     end
   end
 
