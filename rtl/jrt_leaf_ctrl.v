@@ -166,6 +166,9 @@ module jrt_leaf_ctrl #(
     output [            7:0] m_inst_mask,
     output [`JRT_LINE_W-1:0] m_inst_line,
 
+    // Improved flags, kept for parked rays
+    output [`JRT_NUM_SLOTS-1:0] m_improved,
+
     // Leaf issues per context
     output [`JRT_NUM_CTX-1:0] m_cnt_leaf
 );
@@ -534,6 +537,7 @@ module jrt_leaf_ctrl #(
     end
   end
 
+  assign m_improved       = improved_reg;
   assign m_pop_valid      = s_step_valid && s_step_kind == `JRT_STEP_POP;
   assign m_pop_slot       = s_step_slot;
 

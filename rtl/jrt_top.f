@@ -59,4 +59,5 @@ rtl/jrt_leaf_ctrl.v
 rtl/jrt_inst_ctrl.v
 rtl/jrt_pop_ctrl.v
 rtl/jrt_finish_ctrl.v
+rtl/jrt_resume_ctrl.v
 rtl/jrt_top.v

@@ -92,12 +92,12 @@ module jrt_top (
   localparam AGE_W = `JRT_AGE_W;
   localparam STATUS_W = `JRT_STATUS_W;
   localparam NUM_CTL_WR = 6;
-  localparam NUM_CTL_RD = 7;
+  localparam NUM_CTL_RD = 9;
   localparam SETUP_TAG_W = 81;
   localparam BOX_TAG_W = 12;
   localparam TRI_TAG_W = 82;
   localparam XF_TAG_W = 40;
-  localparam NUM_END = 5;
+  localparam NUM_END = 6;
   localparam [STATUS_W-1:0] ST_MEM_ERROR = `JRT_ST_MEM_ERROR;
   localparam [STATUS_W-1:0] ST_BVH_ERROR = `JRT_ST_BVH_ERROR;
   localparam [STATUS_W-1:0] ST_ABORTED = `JRT_ST_ABORTED;
@@ -131,7 +131,7 @@ module jrt_top (
   wire [1:0] err_kind;
   wire err_write;
   wire [`JRT_ADDR_W-1:0] err_addr;
-  reg [NUM_CTX-1:0] rsm_drop_reg;
+  wire [NUM_CTX-1:0] rsm_drop;
   wire [NUM_CTX-1:0] rays_done;
   wire [NUM_CTX-1:0] cnt_box;
   wire [NUM_CTX-1:0] cnt_leaf;
@@ -160,7 +160,7 @@ module jrt_top (
       .err_kind     (err_kind),
       .err_write    (err_write),
       .err_addr     (err_addr),
-      .rsm_drop     (rsm_drop_reg),
+      .rsm_drop     (rsm_drop),
       .cnt_rays_done(rays_done),
       .cnt_box      (cnt_box),
       .cnt_leaf     (cnt_leaf),
@@ -232,10 +232,11 @@ module jrt_top (
   wire [31:0] rec_inst;
   wire rec_front;
   wire [REC_W-1:0] cand_wdata;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The parked candidate is read back once resumes are matched
+  wire cand_rd_valid;
+  wire [SLOT_W-1:0] cand_rd_slot;
+  wire [SLOT_W-1:0] cull_rsm_slot;
+  wire tri_out_valid;
   wire [REC_W-1:0] cand_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire cull_init_valid;
   wire [SLOT_W-1:0] cull_init_slot;
@@ -311,9 +312,9 @@ module jrt_top (
       .m_hit_leaf_valid  (hit_leaf_rvalid),
       .m_hit_finish_valid(hit_finish_rvalid),
       .m_hit_data        (hit_rdata),
-      .s_cand_valid      (cand_valid),
+      .s_cand_valid      (cand_valid || cand_rd_valid),
       .s_cand_write      (cand_valid),
-      .s_cand_slot       (rec_slot),
+      .s_cand_slot       (cand_valid ? rec_slot : cand_rd_slot),
       .s_cand_wdata      (cand_wdata),
       .m_cand_rdata      (cand_rdata),
       .s_cull_init_valid (cull_init_valid),
@@ -324,7 +325,7 @@ module jrt_top (
       .s_cull_wr_data    (cull_wr_data),
       .s_cull_box_slot   (cull_box_slot),
       .m_cull_box        (cull_box),
-      .s_cull_leaf_slot  (cull_leaf_slot),
+      .s_cull_leaf_slot  (tri_out_valid ? cull_leaf_slot : cull_rsm_slot),
       .m_cull_leaf       (cull_leaf),
       .s_cull_stack_slot (cull_stack_slot),
       .m_cull_stack      (cull_stack),
@@ -444,8 +445,12 @@ module jrt_top (
   wire [SLOT_W-1:0] leaf_q_slot;
   wire [SLOT_W-1:0] setup_wb_rd_slot;
   wire [SLOT_W-1:0] finish_rd_slot;
+  wire [SLOT_W-1:0] match_rd_slot;
+  wire [SLOT_W-1:0] park_rd_slot;
 
   assign ctl_rd_slot = {
+    park_rd_slot,
+    match_rd_slot,
     finish_rd_slot,
     setup_wb_rd_slot,
     leaf_q_slot,
@@ -462,6 +467,8 @@ module jrt_top (
   wire [CTL_W-1:0] leaf_q_ctl = ctl_rd_data[4*CTL_W+:CTL_W];
   wire [CTL_W-1:0] setup_wb_ctl = ctl_rd_data[5*CTL_W+:CTL_W];
   wire [CTL_W-1:0] finish_ctl = ctl_rd_data[6*CTL_W+:CTL_W];
+  wire [CTL_W-1:0] match_ctl = ctl_rd_data[7*CTL_W+:CTL_W];
+  wire [CTL_W-1:0] park_ctl = ctl_rd_data[8*CTL_W+:CTL_W];
 
   // Stack
   wire push_valid;
@@ -1183,7 +1190,6 @@ module jrt_top (
   wire [95:0] tri_pipe_shear;
   wire [`JRT_RFLAG_W-1:0] tri_pipe_ray_flags;
   wire [7:0] tri_pipe_inst_flags;
-  wire tri_out_valid;
   wire [TRI_TAG_W-1:0] tri_out_tag;
   wire tri_out_candidate;
   wire [31:0] tri_out_t;
@@ -1235,6 +1241,7 @@ module jrt_top (
   wire leaf_abort_valid;
   wire [SLOT_W-1:0] leaf_abort_slot;
 
+  wire [NUM_SLOTS-1:0] leaf_improved;
   wire inst_valid;
   wire inst_ready;
   wire [SLOT_W-1:0] inst_slot;
@@ -1351,6 +1358,7 @@ module jrt_top (
       .m_inst_slot      (inst_slot),
       .m_inst_mask      (inst_mask),
       .m_inst_line      (inst_line),
+      .m_improved       (leaf_improved),
       .m_cnt_leaf       (cnt_leaf)
   );
 
@@ -1400,10 +1408,23 @@ module jrt_top (
   wire [31:0] res_prim;
   wire [31:0] res_inst;
   wire res_front;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Resumes are not matched yet, so the commit resume port stays idle
+  wire rsm_valid;
   wire rsm_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOT_W-1:0] rsm_slot;
+  wire [1:0] rsm_decision;
+  wire [31:0] rsm_t;
+  wire [31:0] rsm_det;
+  wire [31:0] rsm_u;
+  wire [31:0] rsm_v;
+  wire [31:0] rsm_prim;
+  wire [31:0] rsm_inst;
+  wire rsm_front;
+  wire [31:0] rsm_best_t;
+  wire [31:0] rsm_best_det;
+  wire [31:0] rsm_cull;
+  wire [`JRT_RFLAG_W-1:0] rsm_flags;
+  wire rsm_last;
+  wire rsm_improved;
 
   jrt_hit_commit u_commit (
       .clk             (clk),
@@ -1432,23 +1453,23 @@ module jrt_top (
       .s_tri_flags     (com_tri_flags),
       .s_tri_last      (com_tri_last),
       .s_tri_improved  (com_tri_improved),
-      .s_rsm_valid     (1'b0),
+      .s_rsm_valid     (rsm_valid),
       .s_rsm_ready     (rsm_ready),
-      .s_rsm_slot      ({SLOT_W{1'b0}}),
-      .s_rsm_decision  (2'd0),
-      .s_rsm_t         (32'h0),
-      .s_rsm_det       (32'h0),
-      .s_rsm_u         (32'h0),
-      .s_rsm_v         (32'h0),
-      .s_rsm_prim      (32'h0),
-      .s_rsm_inst      (32'h0),
-      .s_rsm_front     (1'b0),
-      .s_rsm_best_t    (32'h0),
-      .s_rsm_best_det  (32'h0),
-      .s_rsm_cull      (32'h0),
-      .s_rsm_flags     ({`JRT_RFLAG_W{1'b0}}),
-      .s_rsm_last      (1'b0),
-      .s_rsm_improved  (1'b0),
+      .s_rsm_slot      (rsm_slot),
+      .s_rsm_decision  (rsm_decision),
+      .s_rsm_t         (rsm_t),
+      .s_rsm_det       (rsm_det),
+      .s_rsm_u         (rsm_u),
+      .s_rsm_v         (rsm_v),
+      .s_rsm_prim      (rsm_prim),
+      .s_rsm_inst      (rsm_inst),
+      .s_rsm_front     (rsm_front),
+      .s_rsm_best_t    (rsm_best_t),
+      .s_rsm_best_det  (rsm_best_det),
+      .s_rsm_cull      (rsm_cull),
+      .s_rsm_flags     (rsm_flags),
+      .s_rsm_last      (rsm_last),
+      .s_rsm_improved  (rsm_improved),
       .s_fin_valid     (fin_valid),
       .s_fin_ready     (fin_ready),
       .s_fin_slot      (fin_slot),
@@ -1638,6 +1659,47 @@ module jrt_top (
       .m_pending      (pop_pending)
   );
 
+  // Parked rays and resumes
+  wire queued_rsm_valid;
+  wire queued_rsm_ready;
+  wire [SLOT_W-1:0] queued_rsm_slot;
+  wire [1:0] queued_rsm_decision;
+  wire queued_rsm_last;
+  wire queued_rsm_improved;
+  wire queued_rsm_terminate;
+  wire park_abort_valid;
+  wire [SLOT_W-1:0] park_abort_slot;
+  wire [NUM_SLOTS-1:0] parked;
+  wire [NUM_SLOTS-1:0] rsm_pending;
+
+  jrt_resume_ctrl u_resume_ctrl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_resume_valid (s_resume_valid),
+      .s_resume_ready (s_resume_ready),
+      .s_resume_data  (s_resume_data),
+      .m_match_rd_slot(match_rd_slot),
+      .s_match_rd_data(match_ctl),
+      .s_park_valid   (cand_valid),
+      .s_park_slot    (rec_slot),
+      .m_park_rd_slot (park_rd_slot),
+      .s_park_rd_data (park_ctl),
+      .s_improved     (leaf_improved),
+      .s_ctx_state    (ctx_state),
+      .m_drop         (rsm_drop),
+      .m_abort_valid  (park_abort_valid),
+      .m_abort_slot   (park_abort_slot),
+      .m_rsm_valid    (queued_rsm_valid),
+      .m_rsm_ready    (queued_rsm_ready),
+      .m_rsm_slot     (queued_rsm_slot),
+      .m_rsm_decision (queued_rsm_decision),
+      .m_rsm_last     (queued_rsm_last),
+      .m_rsm_improved (queued_rsm_improved),
+      .m_rsm_terminate(queued_rsm_terminate),
+      .m_parked       (parked),
+      .m_pending      (rsm_pending)
+  );
+
   // Finish and results
   wire com_valid;
   wire com_ready;
@@ -1663,11 +1725,42 @@ module jrt_top (
       .rst_n(rst_n),
       .s_fin_valid(fin_set_valid),
       .s_fin_slot(fin_set_slot),
+      .s_rsm_valid(queued_rsm_valid),
+      .s_rsm_ready(queued_rsm_ready),
+      .s_rsm_slot(queued_rsm_slot),
+      .s_rsm_decision(queued_rsm_decision),
+      .s_rsm_last(queued_rsm_last),
+      .s_rsm_improved(queued_rsm_improved),
+      .s_rsm_terminate(queued_rsm_terminate),
       .m_hit_rd_valid(hit_finish_valid),
       .m_hit_rd_ready(hit_finish_ready),
       .m_hit_rd_slot(hit_finish_slot),
       .s_hit_rd_valid(hit_finish_rvalid),
       .s_hit_rd_data(hit_rdata),
+      .m_cand_rd_valid(cand_rd_valid),
+      .m_cand_rd_slot(cand_rd_slot),
+      .s_cand_busy(cand_valid),
+      .s_cand_rdata(cand_rdata),
+      .m_cull_slot(cull_rsm_slot),
+      .s_cull_free(!tri_out_valid),
+      .s_cull(cull_leaf),
+      .m_rsm_valid(rsm_valid),
+      .m_rsm_ready(rsm_ready),
+      .m_rsm_slot(rsm_slot),
+      .m_rsm_decision(rsm_decision),
+      .m_rsm_t(rsm_t),
+      .m_rsm_det(rsm_det),
+      .m_rsm_u(rsm_u),
+      .m_rsm_v(rsm_v),
+      .m_rsm_prim(rsm_prim),
+      .m_rsm_inst(rsm_inst),
+      .m_rsm_front(rsm_front),
+      .m_rsm_best_t(rsm_best_t),
+      .m_rsm_best_det(rsm_best_det),
+      .m_rsm_cull(rsm_cull),
+      .m_rsm_flags(rsm_flags),
+      .m_rsm_last(rsm_last),
+      .m_rsm_improved(rsm_improved),
       .m_fin_valid(fin_valid),
       .m_fin_ready(fin_ready),
       .m_fin_slot(fin_slot),
@@ -1679,9 +1772,20 @@ module jrt_top (
       .m_fin_prim(fin_prim),
       .m_fin_inst(fin_inst),
       .m_fin_front(fin_front),
-      .s_end_valid({fail_valid, inst_end_valid, leaf_abort_valid, box_end_valid, box_abort_valid}),
-      .s_end_slot({fail_slot, inst_end_slot, leaf_abort_slot, box_end_slot, box_abort_slot}),
-      .s_end_status({ST_MEM_ERROR, ST_BVH_ERROR, ST_ABORTED, box_end_status, ST_ABORTED}),
+      .s_end_valid({
+        park_abort_valid,
+        fail_valid,
+        inst_end_valid,
+        leaf_abort_valid,
+        box_end_valid,
+        box_abort_valid
+      }),
+      .s_end_slot({
+        park_abort_slot, fail_slot, inst_end_slot, leaf_abort_slot, box_end_slot, box_abort_slot
+      }),
+      .s_end_status({
+        ST_ABORTED, ST_MEM_ERROR, ST_BVH_ERROR, ST_ABORTED, box_end_status, ST_ABORTED
+      }),
       .s_res_valid(res_valid),
       .s_res_ready(res_ready),
       .s_res_slot(res_slot),
@@ -1745,27 +1849,9 @@ module jrt_top (
       .rays_done   (rays_done)
   );
 
-  // Resumes are accepted and dropped until parked rays are matched
-  reg alive_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      alive_reg    <= 1'b0;
-      rsm_drop_reg <= {NUM_CTX{1'b0}};
-    end else begin
-      alive_reg    <= 1'b1;
-      rsm_drop_reg <= {NUM_CTX{1'b0}};
-      if (s_resume_valid && s_resume_ready) begin
-        rsm_drop_reg[s_resume_data[`JRT_RSM_CTX]] <= 1'b1;
-      end
-    end
-  end
-
-  assign s_resume_ready = alive_reg && rst_n;
-
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_resume = &{1'b0, s_resume_data[`JRT_RESUME_W-1:20], s_resume_data[15:0],
-                         hit_leaf_rvalid, box_q_ctl[`JRT_CTL_W-1:8], box_q_ctl[3:0],
+  // Status vectors are read by the bound checker only
+  wire unused_status = &{1'b0, hit_leaf_rvalid, parked, rsm_pending, box_q_ctl[`JRT_CTL_W-1:8], box_q_ctl[3:0],
                          leaf_q_ctl[`JRT_CTL_W-1:8], leaf_q_ctl[3:0],
                          box_q_pending, leaf_q_pending, pop_pending, fin_pending, end_pending};
   /* verilator lint_on UNUSEDSIGNAL */

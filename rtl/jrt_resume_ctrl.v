@@ -1,0 +1,189 @@
+// Parked rays and resumes. A ray parks when commit writes its candidate to
+// CAND, and we keep what its resume will need (context, last triangle,
+// improved flag, TERMINATE_ON_FIRST_HIT). A resume is matched against the
+// slot's parked flag, context, park sequence and tag in the cycle it is taken,
+// and a matching one puts the ray on the resume queue. Parked rays of a
+// context in ERROR or RESETTING end with ABORTED at once, one per cycle.
+`include "jrt_defs.vh"
+
+module jrt_resume_ctrl (
+    input clk,
+    input rst_n,
+
+    // Resume port
+    input                      s_resume_valid,
+    output                     s_resume_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Bits 31:22 are reserved
+    input  [`JRT_RESUME_W-1:0] s_resume_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Control state of the resumed slot
+    output [`JRT_SLOT_W-1:0] m_match_rd_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A resume compares only the tag and the park sequence
+    input  [ `JRT_CTL_W-1:0] s_match_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Park, with the control state of the parking slot
+    input                       s_park_valid,
+    input  [   `JRT_SLOT_W-1:0] s_park_slot,
+    output [   `JRT_SLOT_W-1:0] m_park_rd_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the context, flags and leaf position are kept
+    input  [    `JRT_CTL_W-1:0] s_park_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [`JRT_NUM_SLOTS-1:0] s_improved,
+
+    // Context states
+    input [`JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
+
+    // Dropped resumes by the context named in them
+    output [`JRT_NUM_CTX-1:0] m_drop,
+
+    // Parked rays of a stopped context
+    output                   m_abort_valid,
+    output [`JRT_SLOT_W-1:0] m_abort_slot,
+
+    // Matched resumes toward commit
+    output                   m_rsm_valid,
+    input                    m_rsm_ready,
+    output [`JRT_SLOT_W-1:0] m_rsm_slot,
+    output [            1:0] m_rsm_decision,
+    output                   m_rsm_last,
+    output                   m_rsm_improved,
+    output                   m_rsm_terminate,
+
+    // Parked slots and waiting resumes, for the checkers
+    output [`JRT_NUM_SLOTS-1:0] m_parked,
+    output [`JRT_NUM_SLOTS-1:0] m_pending
+);
+
+  localparam NUM_SLOTS = `JRT_NUM_SLOTS;
+  localparam NUM_CTX = `JRT_NUM_CTX;
+  localparam SLOT_W = `JRT_SLOT_W;
+  localparam CTX_W = `JRT_CTX_W;
+
+  integer i;
+
+  reg alive_reg;
+  reg [NUM_SLOTS-1:0] parked_reg;
+  reg [CTX_W-1:0] ctx_reg[0:NUM_SLOTS-1];
+  reg [NUM_SLOTS-1:0] last_reg;
+  reg [NUM_SLOTS-1:0] improved_reg;
+  reg [NUM_SLOTS-1:0] terminate_reg;
+  reg [1:0] decision_reg[0:NUM_SLOTS-1];
+  reg [NUM_CTX-1:0] drop_reg;
+
+  // The resume port is ready from the first cycle after reset
+  assign s_resume_ready = alive_reg && rst_n;
+
+  // Match in the cycle the resume is taken
+  wire take = s_resume_valid && s_resume_ready;
+  wire [SLOT_W-1:0] r_slot = s_resume_data[`JRT_RSM_SLOT];
+  wire [`JRT_SEQ_W-1:0] r_seq = s_resume_data[`JRT_RSM_SEQ];
+  wire [CTX_W-1:0] r_ctx = s_resume_data[`JRT_RSM_CTX];
+  wire [1:0] r_decision = s_resume_data[`JRT_RSM_DECISION];
+  wire [`JRT_TAG_W-1:0] r_tag = s_resume_data[`JRT_RSM_TAG];
+
+  assign m_match_rd_slot = r_slot;
+
+  wire match = parked_reg[r_slot] && ctx_reg[r_slot] == r_ctx &&
+               s_match_rd_data[`JRT_CTL_SEQ] == r_seq && s_match_rd_data[`JRT_CTL_TAG] == r_tag &&
+               r_decision != 2'd3;
+  wire resume = take && match;
+
+  // Parked rays of stopped contexts, taken when no resume is matched
+  reg [NUM_CTX-1:0] stopped;
+  reg [NUM_SLOTS-1:0] doomed;
+  reg [`JRT_CST_W-1:0] state_c;
+
+  always @(*) begin
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      state_c = s_ctx_state[i*`JRT_CST_W+:`JRT_CST_W];
+      stopped[i] = state_c != `JRT_CST_RUNNING && state_c != `JRT_CST_DRAINING;
+    end
+    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+      doomed[i] = parked_reg[i] && stopped[ctx_reg[i]];
+    end
+  end
+
+  wire doomed_any;
+  wire [SLOT_W-1:0] doomed_slot;
+
+  jrt_intake_pick u_doomed (
+      .s_bits (doomed),
+      .m_any  (doomed_any),
+      .m_index(doomed_slot)
+  );
+
+  wire abort = doomed_any && !resume;
+
+  assign m_abort_valid  = abort;
+  assign m_abort_slot   = doomed_slot;
+
+  // Park
+  assign m_park_rd_slot = s_park_slot;
+
+  wire [2:0] park_index = s_park_rd_data[`JRT_CTL_LEAF_INDEX];
+  wire [`JRT_CODE_W-1:0] park_code = s_park_rd_data[`JRT_CTL_NEXT_CODE];
+  wire park_terminate = (s_park_rd_data[`JRT_CTL_FLAGS] & (8'd1 << `JRT_RF_TERMINATE)) != 8'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alive_reg  <= 1'b0;
+      parked_reg <= {NUM_SLOTS{1'b0}};
+      drop_reg   <= {NUM_CTX{1'b0}};
+    end else begin
+      alive_reg <= 1'b1;
+      drop_reg  <= {NUM_CTX{1'b0}};
+      if (take && !match) begin
+        drop_reg[r_ctx] <= 1'b1;
+      end
+      if (resume) begin
+        parked_reg[r_slot] <= 1'b0;
+      end
+      if (abort) begin
+        parked_reg[doomed_slot] <= 1'b0;
+      end
+      if (s_park_valid) begin
+        parked_reg[s_park_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_park_valid) begin
+      ctx_reg[s_park_slot]       <= s_park_rd_data[`JRT_CTL_CTX];
+      last_reg[s_park_slot]      <= {1'b0, park_index} + 4'd1 == park_code;
+      improved_reg[s_park_slot]  <= s_improved[s_park_slot] && park_index != 3'd0;
+      terminate_reg[s_park_slot] <= park_terminate;
+    end
+    if (resume) begin
+      decision_reg[r_slot] <= r_decision;
+    end
+  end
+
+  assign m_drop = drop_reg;
+
+  // Resume queue
+  jrt_slot_queue #(
+      .NUM_SET(1)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_set_valid(resume),
+      .s_set_slot (r_slot),
+      .m_valid    (m_rsm_valid),
+      .m_ready    (m_rsm_ready),
+      .m_slot     (m_rsm_slot),
+      .m_pending  (m_pending)
+  );
+
+  assign m_rsm_decision  = decision_reg[m_rsm_slot];
+  assign m_rsm_last      = last_reg[m_rsm_slot];
+  assign m_rsm_improved  = improved_reg[m_rsm_slot];
+  assign m_rsm_terminate = terminate_reg[m_rsm_slot];
+  assign m_parked        = parked_reg;
+
+endmodule

@@ -1,0 +1,62 @@
+// Box issue: the cache answers every lookup in order at its fixed latency
+`include "jrt_defs.vh"
+
+module jrt_box_ctrl_chk #(
+    parameter CACHE_LATENCY = 6
+) (
+    input                   clk,
+    input                   rst_n,
+    input                   s_look_valid,
+    input [`JRT_SLOT_W-1:0] s_look_slot,
+    input [CACHE_LATENCY:1] d_valid_reg,
+    input [`JRT_SLOT_W-1:0] r_slot,
+    input                   s_res_valid,
+    input                   m_push_valid,
+    input [            1:0] m_push_count,
+    input                   m_prio_valid,
+    input                   m_leaf_valid,
+    input                   m_pop_valid,
+    input                   m_end_valid,
+    input                   w1_valid_reg
+);
+
+  result_at_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) s_look_valid == d_valid_reg[CACHE_LATENCY]);
+
+  result_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) s_look_valid |-> s_look_slot == r_slot);
+
+  push_count_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_push_valid |-> m_push_count != 2'd0 && s_res_valid);
+
+  // Every writeback sends its ray to exactly one place
+  one_destination :
+  assert property (@(posedge clk) disable iff (!rst_n) w1_valid_reg |-> $onehot(
+      {m_prio_valid, m_leaf_valid, m_pop_valid, m_end_valid}
+  ));
+
+  no_destination_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !w1_valid_reg |-> !(m_prio_valid || m_leaf_valid || m_pop_valid || m_end_valid));
+
+endmodule
+
+bind jrt_box_ctrl jrt_box_ctrl_chk #(
+    .CACHE_LATENCY(CACHE_LATENCY)
+) u_box_ctrl_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_look_valid(s_look_valid),
+    .s_look_slot (s_look_slot),
+    .d_valid_reg (d_valid_reg),
+    .r_slot      (r_slot),
+    .s_res_valid (s_res_valid),
+    .m_push_valid(m_push_valid),
+    .m_push_count(m_push_count),
+    .m_prio_valid(m_prio_valid),
+    .m_leaf_valid(m_leaf_valid),
+    .m_pop_valid (m_pop_valid),
+    .m_end_valid (m_end_valid),
+    .w1_valid_reg(w1_valid_reg)
+);

@@ -1,0 +1,64 @@
+// Finish: handshakes toward commit and the result unit, final statuses only
+`include "jrt_defs.vh"
+
+module jrt_finish_ctrl_chk #(
+    parameter NUM_END = 6
+) (
+    input                             clk,
+    input                             rst_n,
+    input [              NUM_END-1:0] s_end_valid,
+    input [NUM_END*`JRT_STATUS_W-1:0] s_end_status,
+    input                             m_fin_valid,
+    input                             m_fin_ready,
+    input [          `JRT_SLOT_W-1:0] m_fin_slot,
+    input                             m_com_valid,
+    input                             m_com_ready,
+    input [        `JRT_STATUS_W-1:0] m_com_status,
+    input                             s_hit_rd_valid,
+    input                             read_busy_reg
+);
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_END; g = g + 1) begin : g_end
+      end_status_final :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        s_end_valid[g] |->
+          s_end_status[g*`JRT_STATUS_W+:`JRT_STATUS_W] != `JRT_ST_HIT &&
+          s_end_status[g*`JRT_STATUS_W+:`JRT_STATUS_W] != `JRT_ST_MISS &&
+          s_end_status[g*`JRT_STATUS_W+:`JRT_STATUS_W] != `JRT_ST_ANYHIT);
+    end
+  endgenerate
+
+  fin_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_fin_valid && !m_fin_ready |=> m_fin_valid && $stable(
+      m_fin_slot
+  ));
+
+  com_held :
+  assert property (@(posedge clk) disable iff (!rst_n) m_com_valid && !m_com_ready |=> m_com_valid);
+
+  com_status_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_com_valid |-> m_com_status <= 4'd9);
+
+  hit_read_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) s_hit_rd_valid |-> read_busy_reg);
+endmodule
+
+bind jrt_finish_ctrl jrt_finish_ctrl_chk #(
+    .NUM_END(NUM_END)
+) u_finish_ctrl_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_end_valid   (s_end_valid),
+    .s_end_status  (s_end_status),
+    .m_fin_valid   (m_fin_valid),
+    .m_fin_ready   (m_fin_ready),
+    .m_fin_slot    (m_fin_slot),
+    .m_com_valid   (m_com_valid),
+    .m_com_ready   (m_com_ready),
+    .m_com_status  (m_com_status),
+    .s_hit_rd_valid(s_hit_rd_valid),
+    .read_busy_reg (read_busy_reg)
+);

@@ -1,0 +1,66 @@
+// Leaf issue: line queue room, lookup order and the best-hit read
+`include "jrt_defs.vh"
+
+module jrt_leaf_ctrl_chk #(
+    parameter CACHE_LATENCY = 6
+) (
+    input                   clk,
+    input                   rst_n,
+    input [            3:0] credit_reg,
+    input                   s_look_valid,
+    input [`JRT_SLOT_W-1:0] s_look_slot,
+    input [CACHE_LATENCY:1] d_valid_reg,
+    input [`JRT_SLOT_W-1:0] r_slot,
+    input                   m_hit_rd_valid,
+    input [`JRT_SLOT_W-1:0] m_hit_rd_slot,
+    input                   s_res_valid,
+    input [`JRT_SLOT_W-1:0] e_slot,
+    input                   m_issue,
+    input                   s_room,
+    input                   s_step_valid,
+    input [`JRT_STEP_W-1:0] s_step_kind
+);
+
+  credit_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_reg <= 4'd8);
+
+  result_at_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) s_look_valid == d_valid_reg[CACHE_LATENCY]);
+
+  result_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) s_look_valid |-> s_look_slot == r_slot);
+
+  // The best hit read meets the triangle of the same ray
+  hit_read_meets_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_hit_rd_valid |=> s_res_valid && e_slot == $past(
+      m_hit_rd_slot
+  ));
+
+  issue_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) m_issue |-> s_room);
+
+  step_kind_known :
+  assert property (@(posedge clk) disable iff (!rst_n) s_step_valid |-> s_step_kind != 2'd3);
+
+endmodule
+
+bind jrt_leaf_ctrl jrt_leaf_ctrl_chk #(
+    .CACHE_LATENCY(CACHE_LATENCY)
+) u_leaf_ctrl_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .credit_reg    (credit_reg),
+    .s_look_valid  (s_look_valid),
+    .s_look_slot   (s_look_slot),
+    .d_valid_reg   (d_valid_reg),
+    .r_slot        (r_slot),
+    .m_hit_rd_valid(m_hit_rd_valid),
+    .m_hit_rd_slot (m_hit_rd_slot),
+    .s_res_valid   (s_res_valid),
+    .e_slot        (e_slot),
+    .m_issue       (m_issue),
+    .s_room        (s_room),
+    .s_step_valid  (s_step_valid),
+    .s_step_kind   (s_step_kind)
+);

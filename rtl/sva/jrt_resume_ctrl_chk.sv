@@ -1,0 +1,46 @@
+// Parked rays and resumes: a park names a slot that is not parked, and a
+// matched resume leaves the parked state in the cycle it is taken
+`include "jrt_defs.vh"
+
+module jrt_resume_ctrl_chk (
+    input                      clk,
+    input                      rst_n,
+    input                      s_park_valid,
+    input [   `JRT_SLOT_W-1:0] s_park_slot,
+    input                      resume,
+    input [   `JRT_SLOT_W-1:0] r_slot,
+    input                      abort,
+    input [   `JRT_SLOT_W-1:0] doomed_slot,
+    input [`JRT_NUM_SLOTS-1:0] parked_reg,
+    input                      s_resume_ready
+);
+
+  park_unparked :
+  assert property (@(posedge clk) disable iff (!rst_n) s_park_valid |-> !parked_reg[s_park_slot]);
+
+  resume_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) resume |=> !parked_reg[$past(r_slot)]);
+
+  abort_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> parked_reg[doomed_slot]);
+
+  abort_not_resumed :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !resume);
+
+  ready_after_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_resume_ready);
+
+endmodule
+
+bind jrt_resume_ctrl jrt_resume_ctrl_chk u_resume_ctrl_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_park_valid  (s_park_valid),
+    .s_park_slot   (s_park_slot),
+    .resume        (resume),
+    .r_slot        (r_slot),
+    .abort         (abort),
+    .doomed_slot   (doomed_slot),
+    .parked_reg    (parked_reg),
+    .s_resume_ready(s_resume_ready)
+);
