@@ -288,8 +288,8 @@ APB slave
 ~~~~~~~~~
 
 The register port is APB3 with a 12-bit byte address and 32-bit data. Every
-access completes with zero wait states, so ``PREADY`` is high in the access
-phase outside reset. Registers are 32-bit words at addresses that are
+access completes with zero wait states, so ``PREADY`` is high in every cycle
+outside reset, whatever ``PSEL`` and ``PENABLE`` are. Registers are 32-bit words at addresses that are
 multiples of four.
 
 .. list-table:: APB slave
@@ -321,7 +321,7 @@ Reset ends at the first rising edge of ``clk`` at which ``rst_n`` is high.
 While ``rst_n`` is low, and in the cycle in which it is sampled high again,
 ``s_ray_ready``, ``s_resume_ready``, ``s_apb_pready``, ``m_axi_rready`` and
 ``m_axi_bready`` are low and every valid output (``m_res_valid``,
-``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``) is low. In the first
+``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``) and ``irq`` are low. In the first
 cycle after reset ends, every request port, the resume port and APB are ready.
 
 A global reset returns every context to DISABLED with its registers at their
@@ -921,7 +921,10 @@ state, is refused with PSLVERR and changes nothing.
 
 Weight, slot quotas, way mask and cap may be written in any state and take
 effect at the next decision that uses them. Lowering a quota below the current
-use takes nothing away, it only stops new allocations.
+use takes nothing away, it only stops new allocations, so outstanding
+transactions can exceed a lowered cap until they complete. A cap of zero is
+allowed, and a context with a cap of zero keeps its missing rays waiting until
+the cap is raised.
 
 Errors
 ~~~~~~
@@ -1120,7 +1123,8 @@ RESETTING.
      - Description
    * - 0x0
      - RAYS_DONE
-     - Final results of admitted rays
+     - Final results of admitted rays, counted when the result enters the
+       port's result queue
    * - 0x4
      - BOX_ISSUES
      - Box pipe issues
@@ -1146,15 +1150,18 @@ Where requests meet
      - The freed slot is usable from the next cycle
    * - A quota write and an admission in one cycle
      - The admission uses the old value
-   * - A command and a ray of that context in one cycle
-     - The ray sees the old state
+   * - A command and a ray of that context
+     - The ray sees the state at its admission decision, which can come some
+       cycles after its last beat was taken, so a ray sent before a DRAIN,
+       RESET or an error can still get REJECTED
    * - Two resumes for one handle
      - The first matching one acts, the second is dropped
    * - A resume and the context's reset
      - A resume taken after the ray was aborted is dropped
    * - Two rays missing on one line of one context
-     - One read, the second ray waits on the first one's MSHR. Whether a ray
-       that misses while the fill lands waits or retries is free
+     - At most one read of the line is outstanding for the context. The
+       second ray waits on the first one's MSHR, and whether a ray that misses
+       while the fill lands waits or reads again is free
    * - Equal addresses in two contexts
      - Separate lines and separate reads, never shared
    * - Spill and fill of one block of one slot
