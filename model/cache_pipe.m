@@ -1,0 +1,560 @@
+-- Node cache lookup pipeline of Jonkoping-RTU, one rule firing per clock cycle
+
+const
+  NUM_RAYS: 3;
+  NUM_ADDRS: 2;
+  NUM_WAYS: 2;
+  NUM_MSHRS: 2;
+  LOOKUPS: 2;
+  MAX_ERRORS: 1;
+
+type
+  ray_t: 0..NUM_RAYS - 1;
+  ray_pick_t: 0..NUM_RAYS;
+  addr_t: 0..NUM_ADDRS - 1;
+  way_t: 0..NUM_WAYS - 1;
+  mshr_t: 0..NUM_MSHRS - 1;
+  mshr_pick_t: 0..NUM_MSHRS;
+  count_t: 0..NUM_RAYS;
+  left_t: 0..LOOKUPS;
+
+  port_t: enum {BOX, LEAF};
+  stage_t: enum {STAGE_1, STAGE_2};
+  line_state_t: enum {L_INVALID, L_PENDING, L_VALID};
+  mshr_state_t: enum {M_FREE, M_READING, M_WALKING, M_HELD};
+  ray_loc_t: enum {R_READY, R_PIPE, R_CHAINED, R_MISS_WAIT, R_DONE};
+  outcome_t: enum {O_NONE, O_HIT, O_SECONDARY, O_LATE, O_PRIMARY, O_RETRY, O_WAIT};
+
+  -- the line state flops; tag is the tag copy contents, written at allocation
+  line_rec: record
+    state: line_state_t;
+    pinned: boolean;
+    mshr: mshr_t;
+    tag: addr_t;
+    data: addr_t;
+  end;
+
+  mshr_rec: record
+    state: mshr_state_t;
+    failed: boolean;
+    addr: addr_t;
+    way: way_t;
+    count: count_t;
+    chain: array [ray_t] of boolean;
+  end;
+
+  -- a lookup in flight carries the tag copy it read at issue
+  stage_rec: record
+    valid: boolean;
+    ray: ray_t;
+    snap: array [way_t] of addr_t;
+  end;
+
+  alloc_rec: record
+    valid: boolean;
+    way: way_t;
+    addr: addr_t;
+    mshr: mshr_t;
+  end;
+
+  ray_rec: record
+    loc: ray_loc_t;
+    port: port_t;
+    left: left_t;
+    owes: boolean;
+    owed: mshr_t;
+  end;
+
+  decision_rec: record
+    outcome: outcome_t;
+    ray: ray_t;
+    way: way_t;
+    mshr: mshr_t;
+  end;
+
+var
+  lines: array [way_t] of line_rec;
+  mshrs: array [mshr_t] of mshr_rec;
+  pipe: array [port_t] of array [stage_t] of stage_rec;
+  alloc_1: alloc_rec;
+  alloc_2: alloc_rec;
+  rays: array [ray_t] of ray_rec;
+  errors: 0..MAX_ERRORS;
+
+-- rays 0 and 1 start on the same line, ray 2 on the other line of the set
+function addr_of(r: ray_t; left: left_t): addr_t;
+begin
+  if r = 0 then
+    if left = 2 then return 0; else return 1; end;
+  elsif r = 1 then
+    return 0;
+  else
+    if left = 2 then return 1; else return 0; end;
+  end;
+end;
+
+function evictable(w: way_t): boolean;
+begin
+  return lines[w].state = L_INVALID | (lines[w].state = L_VALID & !lines[w].pinned);
+end;
+
+function free_mshr_exists(): boolean;
+begin
+  return exists m: mshr_t do mshrs[m].state = M_FREE endexists;
+end;
+
+function first_free_mshr(): mshr_t;
+begin
+  for m: mshr_t do
+    if mshrs[m].state = M_FREE then
+      return m;
+    end;
+  end;
+  error "no free MSHR";
+end;
+
+function closing(m: mshr_t; fill: mshr_pick_t): boolean;
+begin
+  return mshrs[m].state != M_READING | fill = m;
+end;
+
+function owing(m: mshr_t): count_t;
+var
+  n: count_t;
+begin
+  n := 0;
+  for r: ray_t do
+    if mshrs[m].chain[r] then
+      n := n + 1;
+    elsif rays[r].owes then
+      if rays[r].owed = m then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function all_done(): boolean;
+begin
+  return (forall r: ray_t do rays[r].loc = R_DONE endforall)
+       & (forall m: mshr_t do mshrs[m].state = M_FREE endforall)
+       & (forall w: way_t do !lines[w].pinned endforall);
+end;
+
+-- The lookup at stage 2 compares the tag copy it read two cycles ago, and
+-- the allocations made since (alloc_1, alloc_2, and the same-cycle
+-- allocation of the box port for the leaf port), newest first. A way
+-- taken by any of those is excluded from the tag copy compare. An invalid
+-- way keeps its old tag after a read error, so its match is ignored.
+function decide(p: port_t; fill: mshr_pick_t; same: alloc_rec; victim: way_t;
+                slot_taken: boolean): decision_rec;
+var
+  d: decision_rec;
+  r: ray_t;
+  a: addr_t;
+  found: boolean;
+  w: way_t;
+begin
+  d.outcome := O_NONE;
+  if !pipe[p][STAGE_2].valid then
+    return d;
+  end;
+  r := pipe[p][STAGE_2].ray;
+  a := addr_of(r, rays[r].left);
+  d.ray := r;
+  found := false;
+
+  if same.valid & same.addr = a then
+    d.outcome := O_SECONDARY;
+    d.mshr := same.mshr;
+    return d;
+  end;
+  if alloc_1.valid & alloc_1.addr = a then
+    found := true;
+    w := alloc_1.way;
+    cover "lookup matches the allocation of the cycle before" true;
+  elsif alloc_2.valid & alloc_2.addr = a then
+    found := true;
+    w := alloc_2.way;
+    cover "lookup matches the allocation of two cycles before" true;
+  else
+    for v: way_t do
+      if !isundefined(pipe[p][STAGE_2].snap[v]) then
+        if pipe[p][STAGE_2].snap[v] = a & lines[v].state != L_INVALID
+           & !(alloc_1.valid & alloc_1.way = v)
+           & !(alloc_2.valid & alloc_2.way = v) then
+          found := true;
+          w := v;
+        end;
+      end;
+    end;
+  end;
+  if found & same.valid then
+    if same.way = w then
+      found := false;
+    end;
+  end;
+
+  if found then
+    if lines[w].state = L_VALID then
+      assert lines[w].tag = a & lines[w].data = a "lookup sees another line's data";
+      d.outcome := O_HIT;
+      d.way := w;
+      return d;
+    elsif lines[w].state = L_PENDING then
+      assert lines[w].tag = a "lookup chains on another line's MSHR";
+      if closing(lines[w].mshr, fill) then
+        d.outcome := O_LATE;
+      else
+        d.outcome := O_SECONDARY;
+        d.mshr := lines[w].mshr;
+      end;
+      return d;
+    end;
+  end;
+
+  -- primary miss: one allocation per cycle, and the box port goes first
+  if slot_taken then
+    d.outcome := O_RETRY;
+  elsif free_mshr_exists() & (exists v: way_t do evictable(v) endexists) then
+    d.outcome := O_PRIMARY;
+    d.way := victim;
+    d.mshr := first_free_mshr();
+  else
+    d.outcome := O_WAIT;
+  end;
+  return d;
+end;
+
+procedure clear_stage(p: port_t; s: stage_t);
+begin
+  pipe[p][s].valid := false;
+  undefine pipe[p][s].ray;
+  for w: way_t do
+    undefine pipe[p][s].snap[w];
+  end;
+end;
+
+procedure clear_alloc(var e: alloc_rec);
+begin
+  e.valid := false;
+  undefine e.way;
+  undefine e.addr;
+  undefine e.mshr;
+end;
+
+startstate
+begin
+  for w: way_t do
+    lines[w].state := L_INVALID;
+    lines[w].pinned := false;
+    undefine lines[w].mshr;
+    undefine lines[w].tag;
+    undefine lines[w].data;
+  end;
+  for m: mshr_t do
+    mshrs[m].state := M_FREE;
+    mshrs[m].failed := false;
+    undefine mshrs[m].addr;
+    undefine mshrs[m].way;
+    mshrs[m].count := 0;
+    for r: ray_t do
+      mshrs[m].chain[r] := false;
+    end;
+  end;
+  for p: port_t do
+    for s: stage_t do
+      clear_stage(p, s);
+    end;
+  end;
+  clear_alloc(alloc_1);
+  clear_alloc(alloc_2);
+  for r: ray_t do
+    rays[r].loc := R_READY;
+    undefine rays[r].port;
+    rays[r].left := LOOKUPS;
+    rays[r].owes := false;
+    undefine rays[r].owed;
+  end;
+  errors := 0;
+end;
+
+-- One clock cycle. box and leaf pick the ray each scheduler issues
+-- (NUM_RAYS for none), fill picks the MSHR whose last read beat lands
+-- (NUM_MSHRS for none), victim is the way a primary miss takes.
+ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; victim: way_t do
+  rule "cycle"
+    (box = NUM_RAYS | (rays[box].loc = R_READY
+                       & (isundefined(rays[box].port) | rays[box].port = BOX)))
+  & (leaf = NUM_RAYS | (rays[leaf].loc = R_READY & leaf != box
+                        & (isundefined(rays[leaf].port) | rays[leaf].port = LEAF)))
+  & (fill = NUM_MSHRS | mshrs[fill].state = M_READING)
+  & (fill != NUM_MSHRS | !bad)
+  & (!bad | errors < MAX_ERRORS)
+  ==>
+  var
+    none: alloc_rec;
+    same: alloc_rec;
+    box_d: decision_rec;
+    leaf_d: decision_rec;
+    d: decision_rec;
+    p: port_t;
+    r: ray_t;
+    m: mshr_t;
+    w: way_t;
+    walk_found: boolean;
+    walk_mshr: mshr_t;
+    walk_ray: ray_t;
+    released: boolean;
+    next_1: array [port_t] of stage_rec;
+  begin
+    -- decide both stage-2 lookups on the flops as they stand
+    clear_alloc(none);
+    box_d := decide(BOX, fill, none, victim, false);
+    clear_alloc(same);
+    if box_d.outcome = O_PRIMARY then
+      same.valid := true;
+      same.way := box_d.way;
+      same.addr := addr_of(box_d.ray, rays[box_d.ray].left);
+      same.mshr := box_d.mshr;
+    end;
+    leaf_d := decide(LEAF, fill, same, victim, box_d.outcome = O_PRIMARY);
+
+    -- the victim choice only counts for a primary miss
+    if box_d.outcome = O_PRIMARY | leaf_d.outcome = O_PRIMARY then
+      assume evictable(victim);
+    else
+      assume victim = 0;
+    end;
+
+    -- the chain walker moves one ray per cycle
+    walk_found := false;
+    for n: mshr_t do
+      if !walk_found & mshrs[n].state = M_WALKING then
+        for q: ray_t do
+          if !walk_found & mshrs[n].chain[q] then
+            walk_found := true;
+            walk_mshr := n;
+            walk_ray := q;
+          end;
+        end;
+      end;
+    end;
+
+    -- stage-2 outcomes
+    for k: 0..1 do
+      if k = 0 then d := box_d; p := BOX; else d := leaf_d; p := LEAF; end;
+      if d.outcome != O_NONE then
+        r := d.ray;
+        switch d.outcome
+        case O_HIT:
+          rays[r].left := rays[r].left - 1;
+          if rays[r].left = 0 then
+            rays[r].loc := R_DONE;
+            undefine rays[r].port;
+          else
+            rays[r].loc := R_READY;
+            undefine rays[r].port;
+          end;
+        case O_SECONDARY:
+          m := d.mshr;
+          assert mshrs[m].state = M_READING "append to a chain that is no longer open";
+          cover "secondary miss found through the allocation bypass"
+            k = 1 & same.valid;
+          mshrs[m].chain[r] := true;
+          mshrs[m].count := mshrs[m].count + 1;
+          rays[r].loc := R_CHAINED;
+        case O_LATE, O_RETRY:
+          cover "late append sent to the ready list" d.outcome = O_LATE;
+          cover "leaf miss retries behind a box allocation" d.outcome = O_RETRY;
+          rays[r].loc := R_READY;
+        case O_PRIMARY:
+          m := d.mshr;
+          w := d.way;
+          mshrs[m].state := M_READING;
+          mshrs[m].failed := false;
+          mshrs[m].addr := addr_of(r, rays[r].left);
+          mshrs[m].way := w;
+          mshrs[m].count := 1;
+          mshrs[m].chain[r] := true;
+          lines[w].state := L_PENDING;
+          lines[w].pinned := false;
+          lines[w].mshr := m;
+          lines[w].tag := addr_of(r, rays[r].left);
+          undefine lines[w].data;
+          rays[r].loc := R_CHAINED;
+        case O_WAIT:
+          rays[r].loc := R_MISS_WAIT;
+        endswitch;
+      end;
+    end;
+
+    -- last read beat: install only while still pending on that MSHR, then close the chain
+    released := false;
+    if fill != NUM_MSHRS then
+      w := mshrs[fill].way;
+      assert lines[w].state = L_PENDING & lines[w].mshr = fill
+           "fill finds its line no longer pending on its MSHR";
+      assert lines[w].tag = mshrs[fill].addr "fill installs under another tag";
+      if bad then
+        errors := errors + 1;
+        mshrs[fill].failed := true;
+        lines[w].state := L_INVALID;
+        undefine lines[w].mshr;
+        released := true;
+      else
+        lines[w].state := L_VALID;
+        lines[w].pinned := true;
+        lines[w].data := mshrs[fill].addr;
+      end;
+      mshrs[fill].state := M_WALKING;
+    end;
+
+    -- walk step
+    if walk_found then
+      mshrs[walk_mshr].chain[walk_ray] := false;
+      if mshrs[walk_mshr].failed then
+        mshrs[walk_mshr].count := mshrs[walk_mshr].count - 1;
+        rays[walk_ray].loc := R_DONE;
+        undefine rays[walk_ray].port;
+      else
+        rays[walk_ray].loc := R_READY;
+        rays[walk_ray].owes := true;
+        rays[walk_ray].owed := walk_mshr;
+      end;
+    end;
+    for n: mshr_t do
+      if mshrs[n].state = M_WALKING & !(exists q: ray_t do mshrs[n].chain[q] endexists)
+         & !(fill = n) then
+        mshrs[n].state := M_HELD;
+      end;
+    end;
+
+    -- issue: read the tag copy and release the owed chain count
+    for k: 0..1 do
+      if k = 0 then p := BOX; else p := LEAF; end;
+      next_1[p].valid := false;
+      undefine next_1[p].ray;
+      for v: way_t do
+        undefine next_1[p].snap[v];
+      end;
+    end;
+    for k: 0..1 do
+      if (k = 0 & box != NUM_RAYS) | (k = 1 & leaf != NUM_RAYS) then
+        if k = 0 then r := box; p := BOX; else r := leaf; p := LEAF; end;
+        next_1[p].valid := true;
+        next_1[p].ray := r;
+        for v: way_t do
+          if !isundefined(lines[v].tag) then
+            next_1[p].snap[v] := lines[v].tag;
+          end;
+        end;
+        rays[r].loc := R_PIPE;
+        rays[r].port := p;
+        if rays[r].owes then
+          m := rays[r].owed;
+          mshrs[m].count := mshrs[m].count - 1;
+          rays[r].owes := false;
+          undefine rays[r].owed;
+        end;
+      end;
+    end;
+
+    -- free MSHRs whose walk is done and whose rays have all issued again
+    for n: mshr_t do
+      if mshrs[n].state = M_HELD & mshrs[n].count = 0 then
+        w := mshrs[n].way;
+        if lines[w].pinned then
+          if lines[w].mshr = n then
+            lines[w].pinned := false;
+            undefine lines[w].mshr;
+          end;
+        end;
+        mshrs[n].state := M_FREE;
+        mshrs[n].failed := false;
+        undefine mshrs[n].addr;
+        undefine mshrs[n].way;
+        released := true;
+      end;
+    end;
+
+    -- a release wakes the miss-wait list, including rays that join it this cycle
+    cover "release in the cycle a ray joins the miss-wait list"
+      released & (box_d.outcome = O_WAIT | leaf_d.outcome = O_WAIT);
+    if released then
+      for q: ray_t do
+        if rays[q].loc = R_MISS_WAIT then
+          rays[q].loc := R_READY;
+        end;
+      end;
+    end;
+
+    -- advance the pipeline and the allocation history
+    for k: 0..1 do
+      if k = 0 then p := BOX; else p := LEAF; end;
+      pipe[p][STAGE_2] := pipe[p][STAGE_1];
+      pipe[p][STAGE_1] := next_1[p];
+    end;
+    alloc_2 := alloc_1;
+    clear_alloc(alloc_1);
+    for k: 0..1 do
+      if k = 0 then d := box_d; else d := leaf_d; end;
+      if d.outcome = O_PRIMARY then
+        alloc_1.valid := true;
+        alloc_1.way := d.way;
+        alloc_1.addr := addr_of(d.ray, rays[d.ray].left);
+        alloc_1.mshr := d.mshr;
+      end;
+    end;
+  end;
+endruleset;
+
+-- ownership: every ray is in exactly one place
+
+invariant "ray in exactly one place"
+  forall r: ray_t do
+    (rays[r].loc = R_CHAINED) = (exists m: mshr_t do mshrs[m].chain[r] endexists)
+  & (rays[r].loc = R_PIPE)
+      = (exists p: port_t do exists s: stage_t do
+           pipe[p][s].valid & pipe[p][s].ray = r endexists endexists)
+  & (forall m: mshr_t do forall n: mshr_t do
+       m = n | !mshrs[m].chain[r] | !mshrs[n].chain[r] endforall endforall)
+  & (forall p: port_t do forall s: stage_t do forall q: port_t do forall t: stage_t do
+       (p = q & s = t) | !(pipe[p][s].valid & pipe[p][s].ray = r)
+       | !(pipe[q][t].valid & pipe[q][t].ray = r)
+     endforall endforall endforall endforall)
+  endforall;
+
+invariant "no ray on a chain that has been walked"
+  forall m: mshr_t do forall r: ray_t do
+    !mshrs[m].chain[r] | mshrs[m].state = M_READING | mshrs[m].state = M_WALKING
+  endforall endforall;
+
+invariant "one line per tag in the set"
+  forall v: way_t do forall w: way_t do
+    v = w | lines[v].state = L_INVALID | lines[w].state = L_INVALID
+  | lines[v].tag != lines[w].tag
+  endforall endforall;
+
+invariant "one MSHR per line"
+  forall m: mshr_t do forall n: mshr_t do
+    m = n | mshrs[m].state = M_FREE | mshrs[n].state = M_FREE
+  | mshrs[m].failed | mshrs[n].failed
+  | (mshrs[m].addr != mshrs[n].addr & mshrs[m].way != mshrs[n].way)
+  endforall endforall;
+
+invariant "MSHR count matches its chain and owing rays"
+  forall m: mshr_t do
+    mshrs[m].count = owing(m)
+  endforall;
+
+invariant "pending lines belong to a reading MSHR"
+  forall w: way_t do
+    lines[w].state != L_PENDING
+    | (mshrs[lines[w].mshr].state = M_READING & mshrs[lines[w].mshr].way = w
+     & mshrs[lines[w].mshr].addr = lines[w].tag)
+  endforall;
+
+liveness "every ray finishes and every MSHR and pin is freed"
+  all_done();
