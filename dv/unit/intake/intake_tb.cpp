@@ -142,6 +142,7 @@ class Bench {
 
   // Outcome counts since the last clear
   int admitted = 0;
+  int admitted_seen = 0;  // admissions decided, named or not
   int status_count[16] = {};
   int decisions_by_port[kPorts] = {};
   long decisions = 0;
@@ -149,6 +150,7 @@ class Bench {
 
   void clear_counts() {
     admitted = 0;
+    admitted_seen = 0;
     decisions = 0;
     decision_ports.clear();
     for (int& n : status_count) n = 0;
@@ -478,7 +480,10 @@ void Bench::step() {
           "occupancy changed by " + std::to_string(admits) + " admissions");
     prev_free_slots_ = free_now;
     check(!(admits == 1 && t.m_imm_valid), "admission and immediate result in one cycle");
-    if (admits == 1) decisions_.push_back(Decision{cycle_, true, false, 0, -1, 0, rose});
+    if (admits == 1) {
+      decisions_.push_back(Decision{cycle_, true, false, 0, -1, 0, rose});
+      admitted_seen++;
+    }
     if (t.m_imm_valid) {
       uint32_t tag = t.m_imm_tag;
       auto it = rays_.find(tag);
@@ -868,6 +873,26 @@ void test_round_robin(Bench& b) {
   quota_reset(b);
 }
 
+// The REQ write stalls: at most four admissions wait, and nothing is lost
+void test_adm_backpressure(Bench& b) {
+  quota_reset(b);
+  b.cfg_.state[0] = JRT_STATE_RUNNING;
+  settle(b);
+  b.free_rate = 1.0;
+  b.free_after = 5;
+  for (int i = 0; i < 400; i++) b.send(plain_ray(b, b.rng_, i % kPorts, 0));
+  b.adm_ready_rate = 0.0;
+  for (int i = 0; i < 200; i++) b.step();
+  b.check(b.admitted_seen <= 4, "admissions decided while the REQ write stalled: " +
+                                    std::to_string(b.admitted_seen));
+  b.adm_ready_rate = 0.2;
+  for (int i = 0; i < 500; i++) b.step();
+  b.adm_ready_rate = 1.0;
+  b.run_until_idle();
+  b.check(b.admitted == 400, "REQ write stall: " + std::to_string(b.admitted) + " of 400 admitted");
+  quota_reset(b);
+}
+
 // A port whose immediate queue is full stops alone
 void test_blocked_port(Bench& b) {
   quota_reset(b);
@@ -982,6 +1007,7 @@ int main(int argc, char** argv) {
   test_reserve_churn(b);
   test_round_robin(b);
   test_blocked_port(b);
+  test_adm_backpressure(b);
   test_random(b, 60000);
 
   b.check(!Verilated::threadContextp()->gotError(), "an assertion of the bound checker failed");
