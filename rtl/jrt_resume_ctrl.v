@@ -1,9 +1,10 @@
-// Parked rays and resumes. A ray parks when commit writes its candidate to
-// CAND, and we keep what its resume will need (context, last triangle,
-// improved flag, TERMINATE_ON_FIRST_HIT). A resume is matched against the
-// slot's parked flag, context, park sequence and tag in the cycle it is taken,
-// and a matching one puts the ray on the resume queue. Parked rays of a
-// context in ERROR or RESETTING end with ABORTED at once, one per cycle.
+// Parked rays and resumes. When commit writes a candidate to CAND we keep what
+// the ray's resume will need (context, last triangle, improved flag,
+// TERMINATE_ON_FIRST_HIT), and the ray counts as parked once its ANYHIT record
+// has left commit. A resume is matched against the slot's parked flag,
+// context, park sequence and tag in the cycle it is taken, and a matching one
+// puts the ray on the resume queue. Parked rays of a context in ERROR or
+// RESETTING end with ABORTED at once, one per cycle.
 `include "jrt_defs.vh"
 
 module jrt_resume_ctrl (
@@ -26,8 +27,13 @@ module jrt_resume_ctrl (
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Park, with the control state of the parking slot
-    input                       s_park_valid,
-    input  [   `JRT_SLOT_W-1:0] s_park_slot,
+    input                   s_park_valid,
+    input [`JRT_SLOT_W-1:0] s_park_slot,
+
+    // ANYHIT record handed to the result unit, the ray is parked from here
+    input                   s_parked_valid,
+    input [`JRT_SLOT_W-1:0] s_parked_slot,
+
     output [   `JRT_SLOT_W-1:0] m_park_rd_slot,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the context, flags and leaf position are kept
@@ -146,8 +152,8 @@ module jrt_resume_ctrl (
       if (abort) begin
         parked_reg[doomed_slot] <= 1'b0;
       end
-      if (s_park_valid) begin
-        parked_reg[s_park_slot] <= 1'b1;
+      if (s_parked_valid) begin
+        parked_reg[s_parked_slot] <= 1'b1;
       end
     end
   end

@@ -1659,6 +1659,25 @@ module jrt_top (
       .m_pending      (pop_pending)
   );
 
+  // Finish and results
+  wire com_valid;
+  wire com_ready;
+  wire [SLOT_W-1:0] com_slot;
+  wire [`JRT_PORT_W-1:0] com_port;
+  wire [STATUS_W-1:0] com_status;
+  wire [`JRT_TAG_W-1:0] com_tag;
+  wire [CTX_W-1:0] com_ctx;
+  wire [`JRT_SEQ_W-1:0] com_seq;
+  wire com_front;
+  wire [31:0] com_t;
+  wire [31:0] com_prim;
+  wire [31:0] com_u;
+  wire [31:0] com_v;
+  wire [31:0] com_inst;
+  wire [NUM_SLOTS-1:0] fin_pending;
+  wire [NUM_SLOTS-1:0] end_pending;
+
+
   // Parked rays and resumes
   wire queued_rsm_valid;
   wire queued_rsm_ready;
@@ -1682,6 +1701,8 @@ module jrt_top (
       .s_match_rd_data(match_ctl),
       .s_park_valid   (cand_valid),
       .s_park_slot    (rec_slot),
+      .s_parked_valid (com_valid && com_ready && com_status == `JRT_ST_ANYHIT),
+      .s_parked_slot  (com_slot),
       .m_park_rd_slot (park_rd_slot),
       .s_park_rd_data (park_ctl),
       .s_improved     (leaf_improved),
@@ -1699,24 +1720,6 @@ module jrt_top (
       .m_parked       (parked),
       .m_pending      (rsm_pending)
   );
-
-  // Finish and results
-  wire com_valid;
-  wire com_ready;
-  wire [SLOT_W-1:0] com_slot;
-  wire [`JRT_PORT_W-1:0] com_port;
-  wire [STATUS_W-1:0] com_status;
-  wire [`JRT_TAG_W-1:0] com_tag;
-  wire [CTX_W-1:0] com_ctx;
-  wire [`JRT_SEQ_W-1:0] com_seq;
-  wire com_front;
-  wire [31:0] com_t;
-  wire [31:0] com_prim;
-  wire [31:0] com_u;
-  wire [31:0] com_v;
-  wire [31:0] com_inst;
-  wire [NUM_SLOTS-1:0] fin_pending;
-  wire [NUM_SLOTS-1:0] end_pending;
 
   jrt_finish_ctrl #(
       .NUM_END(NUM_END)

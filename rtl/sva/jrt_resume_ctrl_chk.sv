@@ -1,12 +1,12 @@
-// Parked rays and resumes: a park names a slot that is not parked, and a
+// Parked rays and resumes: a ray parks only when it is not parked, and a
 // matched resume leaves the parked state in the cycle it is taken
 `include "jrt_defs.vh"
 
 module jrt_resume_ctrl_chk (
     input                      clk,
     input                      rst_n,
-    input                      s_park_valid,
-    input [   `JRT_SLOT_W-1:0] s_park_slot,
+    input                      s_parked_valid,
+    input [   `JRT_SLOT_W-1:0] s_parked_slot,
     input                      resume,
     input [   `JRT_SLOT_W-1:0] r_slot,
     input                      abort,
@@ -16,7 +16,8 @@ module jrt_resume_ctrl_chk (
 );
 
   park_unparked :
-  assert property (@(posedge clk) disable iff (!rst_n) s_park_valid |-> !parked_reg[s_park_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_parked_valid |-> !parked_reg[s_parked_slot]);
 
   resume_leaves :
   assert property (@(posedge clk) disable iff (!rst_n) resume |=> !parked_reg[$past(r_slot)]);
@@ -35,8 +36,8 @@ endmodule
 bind jrt_resume_ctrl jrt_resume_ctrl_chk u_resume_ctrl_chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .s_park_valid  (s_park_valid),
-    .s_park_slot   (s_park_slot),
+    .s_parked_valid(s_parked_valid),
+    .s_parked_slot (s_parked_slot),
     .resume        (resume),
     .r_slot        (r_slot),
     .abort         (abort),
