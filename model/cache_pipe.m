@@ -23,7 +23,7 @@ type
   line_state_t: enum {L_INVALID, L_PENDING, L_VALID};
   mshr_state_t: enum {M_FREE, M_READING, M_WALKING, M_HELD};
   ray_loc_t: enum {R_READY, R_PIPE, R_CHAINED, R_MISS_WAIT, R_DONE};
-  outcome_t: enum {O_NONE, O_HIT, O_SECONDARY, O_LATE, O_PRIMARY, O_RETRY, O_WAIT};
+  outcome_t: enum {O_NONE, O_HIT, O_SECONDARY, O_PRIMARY, O_RETRY, O_WAIT};
 
   -- the line state flops; tag is the tag copy contents, written at allocation
   line_rec: record
@@ -48,6 +48,16 @@ type
     valid: boolean;
     ray: ray_t;
     snap: array [way_t] of addr_t;
+  end;
+
+  -- stage 3 applies what stage 2 decided, one cycle later
+  late_rec: record
+    valid: boolean;
+    ray: ray_t;
+    outcome: outcome_t;
+    way: way_t;
+    mshr: mshr_t;
+    woken: boolean;
   end;
 
   alloc_rec: record
@@ -76,6 +86,7 @@ var
   lines: array [way_t] of line_rec;
   mshrs: array [mshr_t] of mshr_rec;
   pipe: array [port_t] of array [stage_t] of stage_rec;
+  stage_3: array [port_t] of late_rec;
   alloc_1: alloc_rec;
   alloc_2: alloc_rec;
   rays: array [ray_t] of ray_rec;
@@ -113,11 +124,6 @@ begin
   error "no free MSHR";
 end;
 
-function closing(m: mshr_t; fill: mshr_pick_t): boolean;
-begin
-  return mshrs[m].state != M_READING | fill = m;
-end;
-
 function owing(m: mshr_t): count_t;
 var
   n: count_t;
@@ -138,6 +144,7 @@ end;
 function all_done(): boolean;
 begin
   return (forall r: ray_t do rays[r].loc = R_DONE endforall)
+       & (forall p: port_t do !stage_3[p].valid endforall)
        & (forall m: mshr_t do mshrs[m].state = M_FREE endforall)
        & (forall w: way_t do !lines[w].pinned endforall);
 end;
@@ -147,7 +154,7 @@ end;
 -- allocation of the box port for the leaf port), newest first. A way
 -- taken by any of those is excluded from the tag copy compare. An invalid
 -- way keeps its old tag after a read error, so its match is ignored.
-function decide(p: port_t; fill: mshr_pick_t; same: alloc_rec; victim: way_t;
+function decide(p: port_t; same: alloc_rec; victim: way_t;
                 slot_taken: boolean): decision_rec;
 var
   d: decision_rec;
@@ -198,18 +205,14 @@ begin
 
   if found then
     if lines[w].state = L_VALID then
-      assert lines[w].tag = a & lines[w].data = a "lookup sees another line's data";
+      assert lines[w].tag = a "lookup hits another line";
       d.outcome := O_HIT;
       d.way := w;
       return d;
     elsif lines[w].state = L_PENDING then
       assert lines[w].tag = a "lookup chains on another line's MSHR";
-      if closing(lines[w].mshr, fill) then
-        d.outcome := O_LATE;
-      else
-        d.outcome := O_SECONDARY;
-        d.mshr := lines[w].mshr;
-      end;
+      d.outcome := O_SECONDARY;
+      d.mshr := lines[w].mshr;
       return d;
     end;
   end;
@@ -234,6 +237,16 @@ begin
   for w: way_t do
     undefine pipe[p][s].snap[w];
   end;
+end;
+
+procedure clear_late(var e: late_rec);
+begin
+  e.valid := false;
+  undefine e.ray;
+  undefine e.outcome;
+  undefine e.way;
+  undefine e.mshr;
+  e.woken := false;
 end;
 
 procedure clear_alloc(var e: alloc_rec);
@@ -270,6 +283,9 @@ begin
   end;
   clear_alloc(alloc_1);
   clear_alloc(alloc_2);
+  for p: port_t do
+    clear_late(stage_3[p]);
+  end;
   for r: ray_t do
     rays[r].loc := R_READY;
     undefine rays[r].port;
@@ -311,7 +327,7 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
   begin
     -- decide both stage-2 lookups on the flops as they stand
     clear_alloc(none);
-    box_d := decide(BOX, fill, none, victim, false);
+    box_d := decide(BOX, none, victim, false);
     clear_alloc(same);
     if box_d.outcome = O_PRIMARY then
       same.valid := true;
@@ -319,7 +335,7 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
       same.addr := addr_of(box_d.ray, rays[box_d.ray].left);
       same.mshr := box_d.mshr;
     end;
-    leaf_d := decide(LEAF, fill, same, victim, box_d.outcome = O_PRIMARY);
+    leaf_d := decide(LEAF, same, victim, box_d.outcome = O_PRIMARY);
 
     -- the victim choice only counts for a primary miss
     if box_d.outcome = O_PRIMARY | leaf_d.outcome = O_PRIMARY then
@@ -342,32 +358,67 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
       end;
     end;
 
-    -- stage-2 outcomes
+    -- stage 3: data read for a hit, chain append, miss-wait join
+    released := false;
     for k: 0..1 do
-      if k = 0 then d := box_d; p := BOX; else d := leaf_d; p := LEAF; end;
-      if d.outcome != O_NONE then
-        r := d.ray;
-        switch d.outcome
+      if k = 0 then p := BOX; else p := LEAF; end;
+      if stage_3[p].valid then
+        r := stage_3[p].ray;
+        switch stage_3[p].outcome
         case O_HIT:
+          w := stage_3[p].way;
+          assert lines[w].data = addr_of(r, rays[r].left) "lookup sees another line's data";
           rays[r].left := rays[r].left - 1;
           if rays[r].left = 0 then
             rays[r].loc := R_DONE;
-            undefine rays[r].port;
           else
             rays[r].loc := R_READY;
-            undefine rays[r].port;
           end;
+          undefine rays[r].port;
         case O_SECONDARY:
-          m := d.mshr;
-          assert mshrs[m].state = M_READING "append to a chain that is no longer open";
-          cover "secondary miss found through the allocation bypass"
-            k = 1 & same.valid;
-          mshrs[m].chain[r] := true;
-          mshrs[m].count := mshrs[m].count + 1;
-          rays[r].loc := R_CHAINED;
-        case O_LATE, O_RETRY:
-          cover "late append sent to the ready list" d.outcome = O_LATE;
-          cover "leaf miss retries behind a box allocation" d.outcome = O_RETRY;
+          m := stage_3[p].mshr;
+          if mshrs[m].state = M_READING then
+            mshrs[m].chain[r] := true;
+            mshrs[m].count := mshrs[m].count + 1;
+            rays[r].loc := R_CHAINED;
+          else
+            -- the chain closed after the line state was read
+            cover "late append sent to the ready list" true;
+            rays[r].loc := R_READY;
+          end;
+        case O_WAIT:
+          if stage_3[p].woken then
+            cover "ray woken on its way to the miss-wait list" true;
+            rays[r].loc := R_READY;
+          else
+            rays[r].loc := R_MISS_WAIT;
+          end;
+        endswitch;
+      end;
+    end;
+
+    -- stage 2: allocation now, everything else one cycle later
+    for k: 0..1 do
+      if k = 0 then d := box_d; p := BOX; else d := leaf_d; p := LEAF; end;
+      clear_late(stage_3[p]);
+      if d.outcome != O_NONE then
+        r := d.ray;
+        switch d.outcome
+        case O_HIT, O_SECONDARY, O_WAIT:
+          if d.outcome = O_SECONDARY then
+            cover "secondary miss found through the allocation bypass" k = 1 & same.valid;
+          end;
+          stage_3[p].valid := true;
+          stage_3[p].ray := r;
+          stage_3[p].outcome := d.outcome;
+          if d.outcome = O_HIT then
+            stage_3[p].way := d.way;
+          end;
+          if d.outcome = O_SECONDARY then
+            stage_3[p].mshr := d.mshr;
+          end;
+        case O_RETRY:
+          cover "leaf miss retries behind a box allocation" true;
           rays[r].loc := R_READY;
         case O_PRIMARY:
           m := d.mshr;
@@ -382,16 +433,12 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
           lines[w].pinned := false;
           lines[w].mshr := m;
           lines[w].tag := addr_of(r, rays[r].left);
-          undefine lines[w].data;
           rays[r].loc := R_CHAINED;
-        case O_WAIT:
-          rays[r].loc := R_MISS_WAIT;
         endswitch;
       end;
     end;
 
     -- last read beat: install only while still pending on that MSHR, then close the chain
-    released := false;
     if fill != NUM_MSHRS then
       w := mshrs[fill].way;
       assert lines[w].state = L_PENDING & lines[w].mshr = fill
@@ -480,12 +527,18 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
     end;
 
     -- a release wakes the miss-wait list, including rays that join it this cycle
-    cover "release in the cycle a ray joins the miss-wait list"
-      released & (box_d.outcome = O_WAIT | leaf_d.outcome = O_WAIT);
     if released then
       for q: ray_t do
         if rays[q].loc = R_MISS_WAIT then
           rays[q].loc := R_READY;
+        end;
+      end;
+      for k: 0..1 do
+        if k = 0 then p := BOX; else p := LEAF; end;
+        if stage_3[p].valid then
+          if stage_3[p].outcome = O_WAIT then
+            stage_3[p].woken := true;
+          end;
         end;
       end;
     end;
@@ -516,14 +569,20 @@ invariant "ray in exactly one place"
   forall r: ray_t do
     (rays[r].loc = R_CHAINED) = (exists m: mshr_t do mshrs[m].chain[r] endexists)
   & (rays[r].loc = R_PIPE)
-      = (exists p: port_t do exists s: stage_t do
-           pipe[p][s].valid & pipe[p][s].ray = r endexists endexists)
+      = (exists p: port_t do (stage_3[p].valid & stage_3[p].ray = r)
+         | exists s: stage_t do pipe[p][s].valid & pipe[p][s].ray = r endexists endexists)
   & (forall m: mshr_t do forall n: mshr_t do
        m = n | !mshrs[m].chain[r] | !mshrs[n].chain[r] endforall endforall)
   & (forall p: port_t do forall s: stage_t do forall q: port_t do forall t: stage_t do
        (p = q & s = t) | !(pipe[p][s].valid & pipe[p][s].ray = r)
        | !(pipe[q][t].valid & pipe[q][t].ray = r)
      endforall endforall endforall endforall)
+  & (forall p: port_t do forall q: port_t do
+       !(stage_3[p].valid & stage_3[p].ray = r)
+     | (p = q & !(exists s: stage_t do pipe[q][s].valid & pipe[q][s].ray = r endexists))
+     | (p != q & !(stage_3[q].valid & stage_3[q].ray = r)
+        & !(exists s: stage_t do pipe[q][s].valid & pipe[q][s].ray = r endexists))
+     endforall endforall)
   endforall;
 
 invariant "no ray on a chain that has been walked"
