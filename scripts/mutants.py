@@ -228,14 +228,14 @@ def run_one(row, build):
     return row, "survived", ""
 
 
-def run(table, build, jobs):
+def run(table, build, jobs, only=()):
     rows = read_table(table)
     if not rows:
         print("mutants: the table is empty")
         print("0 passed, 1 failed")
         return 1
     os.makedirs(build, exist_ok=True)
-    active = [row for row in rows if not row["waiver"]]
+    active = [row for row in rows if not row["waiver"] and (not only or row["id"] in only)]
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
         for row, status, detail in pool.map(lambda r: run_one(r, build), active):
@@ -259,11 +259,12 @@ def main():
     parser.add_argument("--units", default="")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--ids", default="", help="run only these rows")
     args = parser.parse_args()
     if args.action == "draw":
         draw(args.table, args.units.split())
         return 0
-    return run(args.table, args.build, max(1, args.jobs // 2))
+    return run(args.table, args.build, max(1, args.jobs // 2), args.ids.split())
 
 
 if __name__ == "__main__":

@@ -1,17 +1,20 @@
 // Slot ownership and dequeue checks for jrt_ready_lists
 `include "jrt_defs.vh"
 
-module jrt_ready_lists_chk (
-    input                    clk,
-    input                    rst_n,
-    input                    s_prio_valid,
-    input [ `JRT_SLOT_W-1:0] s_prio_slot,
-    input                    arb_valid,
-    input [ `JRT_SLOT_W-1:0] arb_slot,
-    input                    s_deq_valid,
-    input [  `JRT_CTX_W-1:0] s_deq_ctx,
-    input [ `JRT_SLOT_W-1:0] m_deq_slot,
-    input [`JRT_NUM_CTX-1:0] m_ready
+module jrt_ready_lists_chk #(
+    parameter AGE_W = 11
+) (
+    input                          clk,
+    input                          rst_n,
+    input                          s_prio_valid,
+    input [       `JRT_SLOT_W-1:0] s_prio_slot,
+    input                          arb_valid,
+    input [       `JRT_SLOT_W-1:0] arb_slot,
+    input                          s_deq_valid,
+    input [        `JRT_CTX_W-1:0] s_deq_ctx,
+    input [       `JRT_SLOT_W-1:0] m_deq_slot,
+    input [      `JRT_NUM_CTX-1:0] m_ready,
+    input [`JRT_NUM_CTX*AGE_W-1:0] m_head_age
 );
 
   // Shadow of the slots on any list of this family
@@ -52,9 +55,21 @@ module jrt_ready_lists_chk (
   dequeued_slot_listed :
   assert property (@(posedge clk) disable iff (!rst_n) s_deq_valid |-> listed_reg[m_deq_slot]);
 
+  // An empty list reports age zero
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < `JRT_NUM_CTX; ctx = ctx + 1) begin : g_age
+      empty_list_age_zero :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !m_ready[ctx] |-> m_head_age[ctx*AGE_W+:AGE_W] == 0);
+    end
+  endgenerate
+
 endmodule
 
-bind jrt_ready_lists jrt_ready_lists_chk u_ready_lists_chk (
+bind jrt_ready_lists jrt_ready_lists_chk #(
+    .AGE_W(AGE_W)
+) u_ready_lists_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .s_prio_valid(s_prio_valid),
@@ -64,5 +79,6 @@ bind jrt_ready_lists jrt_ready_lists_chk u_ready_lists_chk (
     .s_deq_valid (s_deq_valid),
     .s_deq_ctx   (s_deq_ctx),
     .m_deq_slot  (m_deq_slot),
-    .m_ready     (m_ready)
+    .m_ready     (m_ready),
+    .m_head_age  (m_head_age)
 );

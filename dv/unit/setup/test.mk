@@ -4,6 +4,7 @@ SETUP_DIR := $(BUILD)/setup
 SETUP_SRCS := dv/unit/setup/tb_setup.cpp dv/model/jrt_kernels.cpp dv/model/jrt_softfloat.cpp
 
 $(SETUP_DIR)/Vtb_setup: $(SETUP_SRCS) dv/unit/setup/tb_setup.v $(wildcard rtl/*.v rtl/sva/*.sv)
+	@mkdir -p $(@D)
 	verilator --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Irtl -Idv/model --top-module tb_setup -Mdir $(SETUP_DIR) \
 	  -CFLAGS "-O1 -ffp-contract=off -I$(CURDIR)/dv/model" \
