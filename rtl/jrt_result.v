@@ -412,6 +412,6 @@ module jrt_result (
     end
   end
 
-  assign rays_done = done_reg;
+  assign rays_done = done_reg & {`JRT_NUM_CTX{rst_n}};
 
 endmodule

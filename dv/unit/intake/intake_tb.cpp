@@ -438,6 +438,8 @@ void Bench::step() {
   bool in_reset_window = !rst_n_ || !rst_prev_;
   if (in_reset_window) {
     check(t.s_ray_ready == 0, "s_ray_ready high in reset or the cycle reset is released");
+    check(t.m_adm_valid == 0 && t.m_imm_valid == 0 && t.m_setup_valid == 0,
+          "valid output high in reset or the cycle reset is released");
   }
   if (expect_ready_now && rst_n_ && rst_prev_) {
     check(t.s_ray_ready == 0xF, "a port is not ready in the first cycle after reset");

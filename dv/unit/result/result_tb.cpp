@@ -199,6 +199,8 @@ class Bench {
 
   long cycle() const { return cycle_; }
 
+  uint32_t word() { return static_cast<uint32_t>(rng_()); }
+
   // Directed records: a new ray on a port, then records of it offered until taken
   int start_ray(int port) {
     for (int slot = 0; slot < kSlots; slot++) {
@@ -218,7 +220,7 @@ class Bench {
   void offer(int slot, int status) {
     Slot& s = slots_[slot];
     s.seq = (s.seq + 1) & 0xFF;
-    offer_ = Fields{slot, s.port, status, s.tag, s.ctx, s.seq, 1, rng_(), rng_(), rng_(), rng_(), rng_()};
+    offer_ = Fields{slot, s.port, status, s.tag, s.ctx, s.seq, 1, word(), word(), word(), word(), word()};
     offer_valid_ = true;
     int n = 0;
     while (offer_valid_ && n < 100) {
@@ -322,7 +324,7 @@ void Bench::step() {
         s.seq = (s.seq + 1) & 0xFF;
       }
       offer_ = Fields{chosen, s.port, status, s.tag, s.ctx, s.seq, static_cast<int>(rng_() & 1),
-                      rng_(), rng_(), rng_(), rng_(), rng_() % 3 == 0 ? 0xFFFFFFFFu : rng_()};
+                      word(), word(), word(), word(), rng_() % 3 == 0 ? 0xFFFFFFFFu : word()};
       offer_valid_ = true;
     }
   }
@@ -386,7 +388,7 @@ void Bench::step() {
 
   bool in_reset_window = !rst_n_ || !rst_prev_;
   if (in_reset_window) {
-    check(t.m_res_valid == 0 && t.s_com_ready == 0 && t.m_free_valid == 0,
+    check(t.m_res_valid == 0 && t.s_com_ready == 0 && t.m_free_valid == 0 && t.rays_done == 0,
           "valid or ready output high in reset or the cycle reset is released");
   } else {
     // Only a second ANYHIT record of a slot whose first one still waits may be held back
