@@ -23,7 +23,7 @@ UNITS = {
     "sched": (3, [r"jrt_sched\w*\.v", r"jrt_ready_lists\w*\.v"], "test-sched"),
     "stack": (2, [r"jrt_stack\w*\.v"], "test-stack"),
     "ray_buffer": (1, [r"jrt_ray_buffer\w*\.v"], "test-top"),
-    "setup": (1, [r"jrt_setup\w*\.v"], "test-setup"),
+    "setup": (1, [r"jrt_setup(_axes|_pick)?\.v"], "test-setup"),
     "cache": (3, [r"jrt_node_cache\w*\.v", r"jrt_mshr\w*\.v"], "test-cache"),
     "axi": (1, [r"jrt_axi_\w+\.v"], "test-cache"),
     "inst": (1, [r"jrt_inst_xform\.v"], "test-inst"),
