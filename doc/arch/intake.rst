@@ -246,6 +246,12 @@ It runs in under a second after a build of about ten seconds.
    * - A port whose immediate queue is never drained stops, the other three
        ports finish their 300 rays
      - Pass
+   * - REQ write refused for 200 cycles: at most four admissions decided
+       meanwhile, all 400 rays admitted afterwards in order
+     - Pass
+   * - Admission, immediate result and setup outputs low in reset and in the
+       cycle in which it is released
+     - Pass
    * - 60,000 cycles of random rays, configuration changes, releases and
        backpressure, with a global reset every 5,000 cycles followed by a ray
        on every port in the first cycle after it

@@ -127,7 +127,8 @@ Ports
    * - ``rays_done``
      - out
      - 16
-     - One-cycle pulse per final result of an admitted ray, by context
+     - One-cycle pulse per final result of an admitted ray, by context, low
+       while ``rst_n`` is low
 
 Commit gives only the slot, status and hit fields. The top level reads the
 tag, context, port and park sequence from the slot's control state in the
@@ -193,5 +194,6 @@ ten seconds.
    * - ``rays_done`` pulses against the final records sent, per context
      - Pass
    * - Four global resets in mid-traffic, each followed by a record in the
-       first cycle after it
+       first cycle after it, with every valid output, ``s_com_ready`` and
+       ``rays_done`` low in reset and in the cycle in which it is released
      - Pass
