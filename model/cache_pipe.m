@@ -323,6 +323,8 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
     walk_mshr: mshr_t;
     walk_ray: ray_t;
     released: boolean;
+    walk_ends: array [mshr_t] of boolean;
+    members: count_t;
     next_1: array [port_t] of stage_rec;
   begin
     -- decide both stage-2 lookups on the flops as they stand
@@ -344,7 +346,18 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
       assume victim = 0;
     end;
 
-    -- the chain walker moves one ray per cycle
+    -- the chain walker moves one ray per cycle and sees the chain as it
+    -- stood at the start of the cycle, so an append in the cycle of its
+    -- last step is not walked
+    for n: mshr_t do
+      members := 0;
+      for q: ray_t do
+        if mshrs[n].chain[q] then
+          members := members + 1;
+        end;
+      end;
+      walk_ends[n] := members <= 1;
+    end;
     walk_found := false;
     for n: mshr_t do
       if !walk_found & mshrs[n].state = M_WALKING then
@@ -471,10 +484,9 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
         rays[walk_ray].owed := walk_mshr;
       end;
     end;
-    for n: mshr_t do
-      if mshrs[n].state = M_WALKING & !(exists q: ray_t do mshrs[n].chain[q] endexists)
-         & !(fill = n) then
-        mshrs[n].state := M_HELD;
+    if walk_found then
+      if walk_ends[walk_mshr] then
+        mshrs[walk_mshr].state := M_HELD;
       end;
     end;
 
