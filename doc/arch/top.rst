@@ -1,0 +1,280 @@
+Top level and traversal control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``jrt_top`` instantiates every unit once and joins them through six small
+control modules. Each control module owns one hand-off of the life of a ray,
+so that a ray slot is always in one of a few well-defined places: a setup,
+box or leaf list, a pipeline stage, a slot queue, an MSHR chain or miss-wait
+list, commit, or a result list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``jrt_setup_ctrl``
+     - Setup issue (REQ read, world queue), the turn between world and
+       object-space rays into ``jrt_setup``, and setup writeback (WBOX or
+       OBOX, WTRI or OTRI, the empty best hit, the culling distance, the box
+       list)
+   * - ``jrt_box_ctrl``
+     - Box issue (node address, box copy of the cache, box record), the box
+       pipe input, and box writeback (next item, pushes, pop requests,
+       STACK_OVERFLOW and BVH_ERROR)
+   * - ``jrt_leaf_ctrl``
+     - Leaf issue of one record per pick (leaf copy of the cache, line
+       queue), the tri pipe input, the best-hit read for commit, and commit's
+       next steps and culling refreshes
+   * - ``jrt_inst_ctrl``
+     - Instance step (REQ read, instance transform, object queue, control
+       state and stack boundary of a ray entering a BLAS)
+   * - ``jrt_pop_ctrl``
+     - Pop queue, stack pops and the routing of their results
+   * - ``jrt_finish_ctrl``
+     - Finish queue (HIT read, commit finish request), resumes toward commit
+       (HIT and CAND reads), the end queue of rays that finish without
+       commit, and the merge into ``jrt_result``
+   * - ``jrt_resume_ctrl``
+     - Parked rays, resume matching, RESUME_DROPS events, the resume queue
+       and the ABORTED end of parked rays of a stopped context
+   * - ``jrt_slot_queue``
+     - The slot queue used by all of the above
+
+Slot queues
+^^^^^^^^^^^
+
+Several hand-offs have sources without a ready signal (the stack's pop
+result, commit's next step, the cache's replay port) or several sources in
+one cycle. We put a ``jrt_slot_queue`` in front of each such destination. It
+is a 256-bit set of waiting slots, and any number of sources may add a slot
+in a cycle. A slot is in one place at a time, so its own bit is the room
+reserved for it and a source never waits. One slot per cycle leaves through a
+registered valid/ready output, picked from the slots above the last pick
+first, so no slot waits behind a stream of lower-numbered ones. The block
+has six: box queue, leaf queue, pop queue, finish queue, end queue and
+resume queue.
+
+Box path
+^^^^^^^^
+
+The box scheduler's pick is never refused. The box control then takes these
+steps, counted from the pick in cycle 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 1
+     - Control state read (context, space, next node, BLAS base), base address
+       chosen from the root pointer or the BLAS base
+   * - 2
+     - Node address, base plus offset times 64
+   * - 3
+     - Lookup in the box copy of the node cache
+   * - 8
+     - WBOX or OBOX read, culling distance registered
+   * - 9
+     - Lookup result. A hit enters the box pipe with the box record
+   * - 22
+     - Box pipe result, pushes to the stack
+   * - 23
+     - Next item: an internal node goes back to the box list on the priority
+       lane, a leaf or instance to the leaf queue, no passing child to the pop
+       queue
+
+A lookup that the cache answers with RETRY goes to the box queue. A chained or
+waiting ray belongs to the cache until it is replayed, and the replay puts it
+on the box or leaf queue. A replayed chained ray owes its MSHR one lookup, so
+the control keeps a per-slot owed bit and sets the reissue flag on that
+lookup. A lookup result of a context that is in ERROR or RESETTING ends the
+ray with ABORTED instead.
+
+Writeback pushes the other passing children farthest first, so lane ``n - 1``
+is entry 0 of the push. The stack refuses a push past eight entries, and the
+ray then ends with STACK_OVERFLOW in the next cycle. A malformed node ends the
+ray with BVH_ERROR and pushes nothing.
+
+Leaf path
+^^^^^^^^^
+
+A leaf pick reads the control state, forms the address of triangle ``index``
+of the leaf (or of the instance record) and looks it up in the leaf copy of
+the cache. Hit lines wait in an eight-entry line queue, and the leaf
+scheduler picks only while the queue has room for every lookup in flight, so
+the cache result never waits. A triangle leaves the queue only in a cycle in
+which commit has a free job entry (``m_room``), and its reservation
+(``s_issue``) is taken in that cycle. WTRI or OTRI and the ray's tmin are read
+as it leaves, and it enters the tri pipe one cycle later.
+
+The tri pipe tag carries the slot, the last-triangle and improved flags,
+tmin, the instance ID and the ray flags. Seventeen cycles later the control
+reads the ray's best hit from HIT, so that the record arrives at commit with
+the tri pipe result. Commit's step NEXT sends the ray back to its leaf list on
+the priority lane with its leaf index advanced and its improved flag stored,
+POP sends it to the pop queue, and a culling refresh (done port) writes the
+culling distance and sends it to the pop queue.
+
+An instance record goes to the instance control, which handles one record at a
+time. It reads the world ray from REQ, passes the record through the
+instance transform and, if the instance is entered, writes the object space,
+the BLAS base and the BLAS root into the control state, marks the stack
+boundary and queues the object ray for setup. Room in the object queue is
+taken when a record is accepted, because the transform has no ready. A
+skipped instance goes to the pop queue and a malformed one ends with
+BVH_ERROR.
+
+Records
+^^^^^^^
+
+The record formats are private to the control modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Bits
+   * - WBOX, OBOX
+     - Origin 95:0, reciprocals 191:96, tmin 223:192
+   * - WTRI, OTRI
+     - Origin 95:0, shear constants 191:96, axes 197:192, instance flags
+       205:198, instance ID 237:206 (0xFFFFFFFF and flags 0 in world space)
+   * - HIT, CAND
+     - T 31:0, det 63:32, U 95:64, V 127:96, primitive ID 159:128, instance
+       ID 191:160, front-facing 192, empty 193
+
+The empty best hit written at world setup holds ``T = tmax`` and ``det =
+1.0``, which is exactly commit's reference for an empty best, so its ``tmax``
+input is taken from the HIT record. The tri records have no room for tmin, so
+the leaf control keeps a 256 x 32 tmin array of its own, written at world
+setup and read with WTRI.
+
+Control state
+^^^^^^^^^^^^^
+
+The ray buffer's control state has six write lanes and nine read lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Write
+     - Read
+   * - 0
+     - Admission (owner, state, space, next node at the root, leaf index,
+       sequence)
+     - Box issue
+   * - 1
+     - Box writeback (next node, leaf index)
+     - Leaf issue
+   * - 2
+     - Pop result (next node, leaf index, world space when crossing the
+       boundary)
+     - Commit step (context, leaf index)
+   * - 3
+     - Commit step NEXT (leaf index)
+     - Box queue enqueue (context)
+   * - 4
+     - Instance entry (space, next node, leaf index, BLAS base)
+     - Leaf queue enqueue (context)
+   * - 5
+     - Park (sequence)
+     - Setup writeback (context)
+   * - 6
+     -
+     - Result (owner fields and sequence)
+   * - 7
+     -
+     - Resume match (tag and sequence)
+   * - 8
+     -
+     - Park (context, flags and leaf position)
+
+Finish and results
+^^^^^^^^^^^^^^^^^^
+
+A pop that finds the stack empty puts the ray on the finish queue. The finish
+control reads HIT and hands the record to commit, which divides t, u and v
+for a hit and answers with HIT or MISS. Rays that end without commit
+(MEM_ERROR from the cache's fail port, ABORTED, STACK_OVERFLOW and
+BVH_ERROR) wait on the end queue with their status. Commit's results and the
+end queue take turns into ``jrt_result``, which releases the slot once the
+final record is in its port queue.
+
+Any-hit and resumes
+^^^^^^^^^^^^^^^^^^^
+
+When commit writes a non-opaque winner to CAND, the park advances the slot's
+park sequence and the resume control keeps what the resume will need: the
+context, whether the parked triangle is the last of its leaf, the ray's
+improved flag and TERMINATE_ON_FIRST_HIT. The ray counts as parked only once
+its ANYHIT record has left commit for the result unit, because until then
+commit still owns a job for it.
+
+A resume is matched in the cycle it is taken, against the parked flag, the
+context, the park sequence and the tag of the slot, and the resume port is
+ready in every cycle outside reset. A matched resume clears the parked flag at
+once, so a second resume for the same handle is dropped, and puts the ray on
+the resume queue. A resume that does not match, or carries decision 3, pulses
+``rsm_drop`` for the context named in it. The finish control reads HIT and
+CAND for a queued resume, the CAND read waiting for a cycle in which commit
+does not write CAND. It then waits for a cycle in which the tri pipe has no
+result, borrows the leaf port of the culling distance array, and hands the
+resume to commit.
+
+Parked rays of a context in ERROR or RESETTING end with ABORTED, one per
+cycle, in a cycle with no matched resume.
+
+Interfaces without a ready
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every other hand-off is valid/ready. These have no ready, and their room is
+reserved as listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Room
+   * - Node cache lookup results (fixed latency of 6)
+     - Box: the box pipe never stalls. Leaf: line queue credits taken at the
+       pick
+   * - Box and tri pipe results
+     - Writeback goes to the stack, the priority lane of a list, or a slot
+       queue
+   * - Cache replay and fail ports (ready tied high)
+     - Slot queues
+   * - Commit steps, done and result ports
+     - Priority lane of the leaf list, pop queue, ``jrt_result`` (ready high
+       outside reset)
+   * - Stack pop results
+     - Slot queues
+   * - Instance transform results
+     - Object queue credits taken when the record is accepted
+   * - REQ read data
+     - World queue credits taken at the setup pick, the single instance
+       register
+
+The leaf scheduler is held while the line queue credits are used up, and the
+setup scheduler while the world queue credits are. Both are short waits behind
+pipelines that always drain, but they are not covered by the scheduler's own
+wait bound.
+
+Checkers
+^^^^^^^^
+
+Each control module has a bound checker. ``jrt_top_chk`` keeps a shadow of
+the held slots from admission to release and asserts that a held slot is in
+at most one of the six queues and the parked set, that every queued, parked
+or picked slot is held and in no queue, and that a released slot is in no
+queue.
+``jrt_slot_queue_chk`` asserts that a slot joins a queue only when it is not
+already there.
+
+Known limitations
+^^^^^^^^^^^^^^^^^
+
+- Stack spill and fill are not built, so a push past eight entries ends the
+  ray with STACK_OVERFLOW, and the spill bases are not used.
+- The spill staging eligibility of the box scheduler is not used, because
+  there is no spill staging.
