@@ -324,9 +324,18 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
     walk_ray: ray_t;
     released: boolean;
     walk_ends: array [mshr_t] of boolean;
+    tag_read: array [way_t] of addr_t;
     members: count_t;
     next_1: array [port_t] of stage_rec;
   begin
+    -- a tag copy read returns the contents before this cycle's allocation
+    for v: way_t do
+      undefine tag_read[v];
+      if !isundefined(lines[v].tag) then
+        tag_read[v] := lines[v].tag;
+      end;
+    end;
+
     -- decide both stage-2 lookups on the flops as they stand
     clear_alloc(none);
     box_d := decide(BOX, none, victim, false);
@@ -505,8 +514,8 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
         next_1[p].valid := true;
         next_1[p].ray := r;
         for v: way_t do
-          if !isundefined(lines[v].tag) then
-            next_1[p].snap[v] := lines[v].tag;
+          if !isundefined(tag_read[v]) then
+            next_1[p].snap[v] := tag_read[v];
           end;
         end;
         rays[r].loc := R_PIPE;
