@@ -470,6 +470,12 @@ Bench::Outcome Bench::cycle(const Bus& bus, int rst_n) {
 
   t.clk = 1;
   t.eval();
+  if (Verilated::threadContextp()->gotError()) {
+    // A failed assertion ends the run here, so its report is the last one
+    check(false, "an assertion of the bound checker failed");
+    std::printf("regs: %d passed, %d failed\n", passed, failed);
+    std::exit(1);
+  }
 
   // Model update for this edge
   if (!rst_n) {

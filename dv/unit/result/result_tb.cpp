@@ -529,6 +529,12 @@ void Bench::step() {
 
   t.clk = 1;
   t.eval();
+  if (Verilated::threadContextp()->gotError()) {
+    // A failed assertion ends the run here, so its report is the last one
+    check(false, "an assertion of the bound checker failed");
+    std::printf("result: %d passed, %d failed\n", passed, failed);
+    std::exit(1);
+  }
   if (!rst_n_) {
     model_reset();
     for (int s = 0; s < kSlots; s++) busy_prev_[s] = false;
