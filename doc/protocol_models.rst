@@ -1,0 +1,297 @@
+Node cache and stack protocol models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The node cache, its MSHRs and the stack spill and fill traffic are checked by
+two Murphi models at the smallest sizes at which requests collide. The message
+model (``model/cache_msg.m``) follows rays, lines, MSHRs, chains, pins, AXI
+transactions and context resets one event at a time. The pipeline model
+(``model/cache_pipe.m``) follows the lookup pipeline of both ports cycle by
+cycle. ``make model`` translates both with rumur, compiles the verifiers with
+``cc -O2 -mcx16`` and runs them in ``build/model/``. It fails if a model
+violates a property, reaches a state with no successor other than the all-done
+state, leaves a cover point unreached or runs past five minutes. The target is
+not part of CI.
+
+Message model
+^^^^^^^^^^^^^
+
+Each rule of the message model is one event: an admission, a box issue with
+its lookup, a box writeback, a spill or fill request, one AXI read beat or
+write response, a context command or a step of the reset. A message that the
+receiving state does not expect is an assertion failure, for example a read
+beat for an MSHR that is not reading or a write response for a slot with no
+spill outstanding. The slave returns responses of different IDs in any order
+and interleaves the read beats of different IDs. Every first beat has its own
+entry indexed by RID, so ``RREADY`` never drops and the slave is never made
+to wait.
+
+.. list-table:: Message model size
+   :header-rows: 1
+
+   * - Item
+     - Model
+   * - Contexts
+     - 2, each with cap 1 (the caps sum to the number of MSHRs)
+   * - Way masks
+     - Context 0 owns way 0, context 1 owns ways 0 and 1
+   * - Ray slots
+     - 3, with 4 admissions in a run, so one slot is used twice, by either
+       context
+   * - Lines
+     - 2 addresses in one set of 2 ways, so 4 tags compete for the set
+   * - MSHRs, fill trackers
+     - 2 and 1
+   * - Ray program
+     - 2 box lookups, each followed by a push or a pop, at any address
+   * - Stack
+     - A ring of one entry standing for eight and one block in memory
+   * - Faults
+     - At most one AXI error (node read, fill read or spill write) and one
+       context reset with its sweep and a later ENABLE
+
+A spilled block carries the version number of its spill and the life of the
+slot that wrote it. The fill compares what memory returns with the last
+version the ray spilled. Each line records the context, tenant and address of
+the data its fill brought, and every hit compares them with the lookup.
+
+.. list-table:: Message model checks
+   :header-rows: 1
+
+   * - Property
+     - Check
+   * - Ownership
+     - Every allocated ray is in exactly one of a ready list, the box pipe, one
+       MSHR chain, a miss-wait list, the stack wait, one fill tracker or the
+       finished state
+   * - Data
+     - A hit returns the data of its own context, tenant and address. A fill
+       returns the last block the ray spilled, never an older one
+   * - Order
+     - A fill is issued only after every spill write of its slot has
+       responded, and the fill comparison above fails if it overtakes one
+   * - Counts
+     - MSHR counts equal chained plus owing rays. Held MSHRs and outstanding
+       transactions match the tables and never exceed the cap. One line per
+       tag in the set. A pending or pinned line belongs to a live MSHR of its
+       tag
+   * - Isolation
+     - A chain, a read beat, a write response and an error reach only the
+       context on the transaction's AxUSER. A DISABLED context holds no line,
+       MSHR, slot, staging block or transaction
+   * - Deadlock
+     - Every reachable state has a successor or is the all-done state, in
+       which every ray has finished and every MSHR and pin is free
+
+Pipeline model
+^^^^^^^^^^^^^^
+
+One rule firing of the pipeline model is one clock cycle. The box and leaf
+schedulers may each issue one ray, the last read beat of any reading MSHR may
+land, and a primary miss may take any evictable way. A lookup reads the tag
+copy when it issues and decides two cycles later, so its tag copy lags the
+line state by two cycles. At the decision it compares the copy with the
+allocations made since, reads the line state flops and, for a primary miss,
+allocates the line, the MSHR and the tag copies in that cycle. The data read
+of a hit, the append of a secondary miss and the join of the miss-wait list
+happen one cycle after the decision. A fill installs only if the line is still
+pending on its MSHR and closes the chain in its own cycle. The walker starts
+in the next cycle and returns one ray per cycle. A failed read invalidates the
+line and the walker finishes its rays with MEM_ERROR.
+
+.. list-table:: Pipeline model size
+   :header-rows: 1
+
+   * - Item
+     - Model
+   * - Ports
+     - Box and leaf, one lookup each per cycle, one allocation per cycle with
+       the box port first
+   * - Rays
+     - 3, each with 2 lookups on either port. Rays 0 and 1 start on line A,
+       ray 2 on line B, and the second lookups are B, A and A
+   * - Lines, ways, MSHRs
+     - 2 lines of one set, 2 ways, 2 MSHRs, one context
+   * - Faults
+     - At most one failed read
+
+.. list-table:: Pipeline model checks
+   :header-rows: 1
+
+   * - Property
+     - Check
+   * - Allocation
+     - No two valid or pending ways of the set hold one tag, and no two live
+       MSHRs share a line or a way
+   * - Fill
+     - A fill lands on a line still pending on its own MSHR and under the tag
+       it was requested for. A hit reads the data of its own line
+   * - Chains
+     - No ray stays on a chain that has been walked. Every ray is in exactly
+       one place (ready list, pipeline stage, chain, miss-wait list or
+       finished). MSHR counts equal chained plus owing rays
+   * - Deadlock
+     - From every reachable state the all-done state (every ray finished,
+       every MSHR free, no pin) can still be reached
+
+Cover points in both models make the run fail unless the collisions of
+interest occur, for example read beats interleaved between IDs, a way release
+that wakes a miss of the other context, a ray that finishes with its spill
+outstanding, a slot reused after a spill, a late append and a release in the
+cycle a ray is on its way to the miss-wait list.
+
+What the models leave out
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+- The message model has no leaf port. Leaf misses use the same MSHRs and
+  chains as box misses, and the pipeline model has both ports.
+- The message model does not run rumur's liveness pass. At the size above the
+  pass did not finish within five minutes, so only the deadlock form is
+  checked there. The pipeline model checks the liveness form.
+- Victims are chosen freely among evictable ways, which covers every
+  not-recently-used state.
+- Write IDs equal the slot in the message model, and a slot has at most one
+  spill in flight (one block). Slots that share an ID modulo 32 and several
+  writes on one ID are not modelled.
+- STACK_OVERFLOW needs a second block and is not reached. Drain, parked rays
+  and register writes of caps and masks are left out.
+- The pipeline model has no caps, contexts, sweep or AXI channel. A fill is the
+  arrival of a last beat, in any cycle after the allocation. The data read of
+  a hit sees the data copy before any fill write of the same cycle.
+- The RTL pipeline is deeper than the two-cycle lag taken here. Its bypass
+  must cover every allocation made from the cycle of its tag read on, which is
+  the rule the model checks at its own depth.
+
+Results
+^^^^^^^
+
+Both models pass. The figures are from ``make model`` on an eight-core
+machine shared with other jobs, so the times vary with load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+   * - Message model
+     - MSG_STATES
+     - MSG_RULES
+     - MSG_TIME
+   * - Pipeline model
+     - PIPE_STATES
+     - PIPE_RULES
+     - PIPE_TIME
+
+The first version of the pipeline model compared the tag copy without the line
+state, as the plan describes the lookup. It found that a read error leaves the
+failed tag in both tag copies (case 8 below). A later lookup of that line
+matched the invalid way, took it for a miss while the line was valid in
+another way, and allocated it a second time. Every other rule below was
+settled while the models were written, and each was confirmed by a run with
+the rule taken out, which gives the counterexample listed with it.
+
+Rules
+^^^^^
+
+These rules follow from the models and bind the RTL.
+
+#. Held MSHRs and outstanding AXI transactions are counted separately, each
+   against the context's cap. An MSHR counts from allocation until it is
+   freed, and a transaction from its address handshake until its last
+   response.
+#. A ray whose next box writeback may spill (its ring holds six or more
+   entries, and a writeback pushes up to three) is issued to the box pipe only
+   while its context's spill staging is empty and not reserved. Its issue
+   reserves the staging until its writeback, so box writeback never finds the
+   staging full.
+#. A way that becomes evictable (its pin is released or its line is
+   invalidated) wakes the miss-wait list of every context whose way mask
+   contains that way, not only that of the context that released it.
+#. A stack fill is issued only while its context is RUNNING, and fill data
+   that returns after the context has left RUNNING is discarded. In both cases
+   the ray finishes with ABORTED. A failed spill write leaves the block in
+   memory stale, so its fill must not be used.
+#. A slot's outstanding spill count rises when its block enters the spill
+   staging, not when the write is sent, and the slot is freed only when that
+   count is zero. A write response is routed by its ID to the slot and so to
+   the slot's context.
+#. A node fill for a RESETTING context installs nothing, returns the line to
+   invalid, and finishes its chained rays with ABORTED as the walker hands
+   them out. The MSHR is then freed like any other.
+#. When a context enters ERROR or RESETTING, its miss-wait list is handed
+   whole to the walker, and the scheduler aborts the rays when it picks them.
+   The models show that every waiting ray is woken by a later release anyway,
+   so this rule only shortens the reset.
+#. A lookup compares its tag copy and also the allocations made from the cycle
+   of its tag read up to the cycle before its decision, and the other port's
+   allocation in its decision cycle, newest first. A match with one of those
+   allocations is a secondary miss on its MSHR (or a hit once filled). A way
+   taken by any of them is excluded from the tag copy compare.
+#. A tag copy match counts only on a way whose line state is not invalid,
+   because a failed read leaves its tag in both copies.
+#. Only one line is allocated per cycle and the box port goes first. A leaf
+   lookup that misses the box port's new line in that cycle chains on the new
+   MSHR. A leaf primary miss on another line gets RETRY and goes back to its
+   ready list, never to the miss-wait list.
+#. A secondary miss appends to its chain after the line state was read. If
+   the MSHR is no longer reading by then (its fill has landed), the ray goes
+   back to its ready list. The walk of a chain starts in the cycle after its
+   fill.
+#. A release wakes the rays on the miss-wait list and also every ray whose
+   lookup has decided to join it but has not yet joined. Removing this rule
+   gave no counterexample at the pipeline model's size, because a later
+   release always came, but nothing in the design guarantees one in general.
+
+Counterexample cases
+^^^^^^^^^^^^^^^^^^^^
+
+Each case is the shortest trace a model gives when the rule is taken out, and
+each becomes a directed test of the cache testbench.
+
+#. Separate counts (rule 1). Context 0 has cap 1. Ray A misses line P and
+   takes an MSHR, ray B chains on it, and the fill returns both to the ready
+   list still owing the MSHR. Ray C of the same context pushes past a full
+   ring, so its block waits in the staging buffer and box issue of context 0
+   is held back. With one combined count the MSHR fills the cap, the spill
+   write cannot start, A and B cannot issue to free the MSHR, and context 0
+   deadlocks.
+#. Staging reservation (rule 2). Two rays of one context, each with a full
+   ring, are issued to the box pipe back to back while the staging is empty.
+   Both writebacks push, the first spill takes the staging, and the second
+   writeback finds it full with nowhere to put its block.
+#. Wake across contexts (rule 3). A ray of context 1 misses and takes way 0,
+   the only way of context 0. Two rays of context 0 miss, find no evictable
+   way and join the miss-wait list. Context 1's read fails and its line
+   returns to invalid. If only context 1's list is woken, context 0's rays
+   wait forever.
+#. Fill after a spill error (rule 4). A ray spills its block, the write gets
+   SLVERR and the context enters ERROR. The ray pops, its ring is empty, and
+   the fill returns the block that was never written. Without the rule the
+   ray can finish with a normal status computed from stale stack entries.
+#. Fill before its spill (rule 5, and the fill order the specification
+   states). A ray spills a block and at once pops back into it. If the fill
+   does not wait for the spill's response, memory still holds the old block
+   and the fill returns it.
+#. Slot freed with a spill outstanding (rule 5). A ray of context 0 spills, the
+   write is sent, context 0 is reset and the ray is aborted in the stack wait.
+   If the slot is freed at once, it can be given to a ray of context 1 before
+   the write response arrives, and the response and any SLVERR on it are
+   routed to context 1.
+#. Bypass window (rule 8). Rays A and B look up line P two cycles apart. A
+   allocates P in the cycle in which B reads its tag copy, so the copy does
+   not show it. If only the allocation of the cycle before the decision is
+   compared, B allocates P a second time in the other way. If the compare is
+   made but the way taken is not excluded from the tag copy compare, a lookup
+   of the line that way held before matches the stale tag and chains on the
+   new line's MSHR.
+#. Stale tag after a read error (rule 9). Ray A misses line P, which is
+   allocated in way 0, and the read fails, so way 0 is invalid but both tag
+   copies still hold P. Ray B then allocates P in way 1 and its fill makes it
+   valid. Ray C looks up P, matches both ways, takes way 0 as a miss and
+   allocates P again.
+#. Late append (rule 11). Ray A misses line P and allocates it. Ray B, one
+   cycle behind on the same port, reads P as pending through the bypass, and
+   in that cycle P's fill lands. In the next cycle the walker hands out A and
+   ends the walk, and B's append lands on a chain that has been walked. B is
+   never issued again.
