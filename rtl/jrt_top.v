@@ -1,4 +1,6 @@
-// Jonkoping-RTU top level
+// Jonkoping-RTU top level. Every unit is instantiated once, and the traversal
+// control modules join them: they move ray slots between the ready lists, the
+// node cache, the pipelines, the stack, commit and the result unit.
 `include "jrt_defs.vh"
 
 module jrt_top (
@@ -1852,11 +1854,17 @@ module jrt_top (
       .rays_done   (rays_done)
   );
 
+  // The queue enqueues need only the context of the control state, and the
+  // best-hit read of leaf issue has a fixed latency, so its valid is not used
   /* verilator lint_off UNUSEDSIGNAL */
-  // Status vectors are read by the bound checker only
-  wire unused_status = &{1'b0, hit_leaf_rvalid, parked, rsm_pending, box_q_ctl[`JRT_CTL_W-1:8], box_q_ctl[3:0],
-                         leaf_q_ctl[`JRT_CTL_W-1:8], leaf_q_ctl[3:0],
-                         box_q_pending, leaf_q_pending, pop_pending, fin_pending, end_pending};
+  wire unused_ctl = &{1'b0, hit_leaf_rvalid, box_q_ctl[CTL_W-1:8], box_q_ctl[3:0],
+                      leaf_q_ctl[CTL_W-1:8], leaf_q_ctl[3:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Queue and park sets are read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_sets = &{1'b0, parked, rsm_pending, box_q_pending, leaf_q_pending, pop_pending,
+                       fin_pending, end_pending};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
