@@ -314,6 +314,8 @@ module jrt_node_cache (
   reg                 victim_ok;
   reg  [   CAP_W-1:0] held_p;
   reg  [   CAP_W-1:0] cap_p;
+  reg  [   CST_W-1:0] state_p;
+  reg                 live;
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
@@ -339,9 +341,12 @@ module jrt_node_cache (
       cap_p = s_ctx_cap[ctx_p*CAP_W+:CAP_W];
       room[i] = held_p < cap_p;
 
-      want_alloc[i] = p3_valid[i] && !is_hit[i] && !chain_hit[i] && room[i] && free_valid &&
-                      victim_ok;
-      wait_miss[i] = p3_valid[i] && !is_hit[i] && !chain_hit[i] &&
+      // A context that is neither running nor draining starts no read
+      state_p = s_ctx_state[ctx_p*CST_W+:CST_W];
+      live = state_p == `JRT_CST_RUNNING || state_p == `JRT_CST_DRAINING;
+      want_alloc[i] = p3_valid[i] && live && !is_hit[i] && !chain_hit[i] && room[i] &&
+                      free_valid && victim_ok;
+      wait_miss[i] = p3_valid[i] && live && !is_hit[i] && !chain_hit[i] &&
                      !(room[i] && free_valid && victim_ok);
       wait_global[i] = !free_valid || !victim_ok;
     end
@@ -433,8 +438,13 @@ module jrt_node_cache (
   };
   assign inc_id = {p4_list_reg[LIST_W+:MSHR_W], p4_list_reg[0+:MSHR_W]};
 
+  // A fill for a context that is being reset installs nothing, and its rays
+  // go back to the scheduler owing nothing, which aborts them
+  wire [CTX_W-1:0] fill_ctx = mshr_ctx[s_fill_id*CTX_W+:CTX_W];
+  wire fill_discard = s_fill_valid && s_ctx_state[fill_ctx*CST_W+:CST_W] == `JRT_CST_RESETTING;
+
   // Data copies
-  wire              fill_install;
+  wire fill_install;
   wire [DATA_W-1:0] rdata_box;
   wire [DATA_W-1:0] rdata_leaf;
 
@@ -509,7 +519,7 @@ module jrt_node_cache (
       .s_fill_set     (fill_set),
       .s_fill_way     (fill_way),
       .s_fill_mshr    (s_fill_id),
-      .s_fill_error   (s_fill_error),
+      .s_fill_error   (s_fill_error || fill_discard),
       .m_fill_install (fill_install),
       .s_release_valid(release_valid),
       .s_release_set  (release_set),
@@ -592,6 +602,7 @@ module jrt_node_cache (
       .s_close_valid    (s_fill_valid),
       .s_close_id       (s_fill_id),
       .s_close_error    (s_fill_error),
+      .s_close_discard  (fill_discard),
       .s_wake           (wake),
       .s_mshr_ctx       (mshr_ctx),
       .s_owed_slot      ({s_abort_slot, p3_slot}),

@@ -20,6 +20,7 @@ module jrt_node_cache_lists (
     input                   s_close_valid,
     input [`JRT_MSHR_W-1:0] s_close_id,
     input                   s_close_error,
+    input                   s_close_discard,
 
     // Miss-wait lists to release
     input [`JRT_NUM_CTX-1:0] s_wake,
@@ -93,6 +94,7 @@ module jrt_node_cache_lists (
   reg     [  SLOT_W-1:0] last_reg;
   reg     [   LISTS-1:0] pending_reg;
   reg     [NUM_MSHR-1:0] error_reg;
+  reg     [NUM_MSHR-1:0] discard_reg;
   reg     [   LISTS-1:0] rotate_reg;
 
   // Replayed-ray lookups
@@ -124,6 +126,8 @@ module jrt_node_cache_lists (
   wire walk_mshr = (list_reg < NUM_MSHR);
   wire [MSHR_W-1:0] walk_mshr_id = list_reg[MSHR_W-1:0];
   wire walk_error = walk_mshr && error_reg[walk_mshr_id];
+  wire walk_discard = walk_mshr && discard_reg[walk_mshr_id];
+  wire walk_owed = walk_mshr && !walk_error && !walk_discard;
   wire [ CTX_W-1:0] walk_ctx = walk_mshr ? s_mshr_ctx[walk_mshr_id*CTX_W+:CTX_W] :
                                            list_reg[CTX_W-1:0];
 
@@ -151,7 +155,7 @@ module jrt_node_cache_lists (
       .rst_n  (rst_n),
       .s_valid(emit && !walk_error),
       .s_ready(replay_ready),
-      .s_data ({walk_mshr, leaf_reg[cursor_reg], walk_ctx, cursor_reg}),
+      .s_data ({walk_owed, leaf_reg[cursor_reg], walk_ctx, cursor_reg}),
       .m_valid(m_replay_valid),
       .m_ready(m_replay_ready),
       .m_data ({m_replay_chained, m_replay_leaf, m_replay_ctx, m_replay_slot}),
@@ -207,7 +211,7 @@ module jrt_node_cache_lists (
       endcase
     end
     m_walk_done_id    <= walk_mshr_id;
-    m_walk_done_error <= walk_error;
+    m_walk_done_error <= walk_error || walk_discard;
     if (walk_start) begin
       list_reg <= pick_id;
     end
@@ -224,12 +228,14 @@ module jrt_node_cache_lists (
     if (!rst_n) begin
       pending_reg <= {LISTS{1'b0}};
       error_reg   <= {NUM_MSHR{1'b0}};
+      discard_reg <= {NUM_MSHR{1'b0}};
     end else begin
       pending_reg <= (pending_reg & ~(walk_start ? pick : {LISTS{1'b0}})) |
                      {s_wake, {NUM_MSHR{1'b0}}} |
                      (s_close_valid ? ({{(LISTS - 1) {1'b0}}, 1'b1} << s_close_id) : {LISTS{1'b0}});
       if (s_close_valid) begin
-        error_reg[s_close_id] <= s_close_error;
+        error_reg[s_close_id]   <= s_close_error && !s_close_discard;
+        discard_reg[s_close_id] <= s_close_discard;
       end
     end
   end
@@ -297,14 +303,14 @@ module jrt_node_cache_lists (
           owed_reg[s_settle_slot[i*SLOT_W+:SLOT_W]] <= 1'b0;
         end
       end
-      if (emit && walk_mshr && !walk_error) begin
+      if (emit && walk_owed) begin
         owed_reg[cursor_reg] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (emit && walk_mshr && !walk_error) begin
+    if (emit && walk_owed) begin
       owner_reg[cursor_reg] <= walk_mshr_id;
     end
   end

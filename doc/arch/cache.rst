@@ -93,11 +93,14 @@ Outcomes
    * - 3
      - RETRY
      - The ray must go back to its ready list now. This happens when the
-       other port won the allocation of the cycle for another line, or when
-       the line's chain was closed by a fill after the line state was read
+       other port won the allocation of the cycle for another line, when the
+       line's chain was closed by a fill after the line state was read, or
+       when a context that is neither RUNNING nor DRAINING misses, because
+       such a context starts no read
 
 Only one allocation is made per cycle. When both ports want one, the ports
-take turns. A loser that missed the same line as the winner chains on the
+take turns, so a stream of box misses cannot keep the leaf port from
+allocating. A loser that missed the same line as the winner chains on the
 winner's new MSHR, so two rays missing one line cause one read. A loser with
 another line gets RETRY rather than MISS_WAIT, because its miss found every
 resource it needs. The consumer of the outcome puts a RETRY ray back on the
@@ -148,10 +151,12 @@ Miss-wait lists
 
 Each context has one miss-wait list. A list is handed to the walker, whole,
 when one of these happens while the list has rays or a ray is about to join
-it:
+it (a ray whose decision in P3 is MISS_WAIT joins in P4):
 
 - an MSHR of the context is released,
-- any MSHR is released and the context waited for a free MSHR or a way,
+- any MSHR is released and the context waited for a free MSHR or a way
+  (a released MSHR is the only event that makes a way evictable again, so
+  this covers every context whose mask holds the way),
 - the context's way mask or cap changes,
 - the context is neither RUNNING nor DRAINING, so that the scheduler can
   abort its rays.
@@ -166,9 +171,14 @@ A fill (``s_fill_*``) carries the MSHR number, the line and an error flag. A
 good fill writes both data copies and makes the line valid, but only if the
 line is still pending on that MSHR. A failed fill installs nothing and returns
 the line to invalid, and every ray on the chain goes to the MEM_ERROR queue.
-The MSHR is then released as soon as the walk ends. A fill for a context that
-is being reset is handled the same way. Its rays are replayed and aborted by
-the scheduler.
+The MSHR is then released as soon as the walk ends.
+
+A fill for a context that is RESETTING is discarded whatever its response. It
+installs nothing and returns the line to invalid, and its rays go to the
+replay queue with ``m_replay_chained`` low, so they owe nothing and the
+scheduler aborts them at their pick. The MSHR is released when the walk ends.
+A lookup of such a context that misses gets RETRY, so no read of it starts
+after its reset began.
 
 Context sweep
 ^^^^^^^^^^^^^
@@ -333,5 +343,43 @@ rays wait for a way that another context pins, disjoint masks under three
 aggressors (the victim reads each of
 its 64 lines once), repeated context resets under traffic (after each sweep no
 line of the context hits before it is read again), and global resets in
-mid-traffic with lookups in the first cycle after them. ``make
+mid-traffic with lookups in the first cycle after them.
+
+The counterexamples of the protocol models that concern the cache and the AXI
+master are directed cases as well:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model case
+     - Test
+   * - Separate counts
+     - ``model-separate-counts``: a context at its cap of held MSHRs, whose
+       replayed rays are held back, still gets its spill write out
+   * - Wake across contexts
+     - ``model-wake-across-contexts``: two rays of context 0 wait for the only
+       way of their mask, which context 1 holds, and are woken when context
+       1's read fails
+   * - Fill before its spill, slot freed with a spill outstanding
+     - ``model-write-routing``: spills of slots sharing a write ID, from four
+       contexts, with failing responses, each routed back to its slot in order.
+       The ordering itself is the stack's rule, and the testbench's stack side
+       keeps it
+   * - Bypass window
+     - ``dr01-one-line`` and ``dr01-one-way``
+   * - Stale tag after a read error
+     - ``model-stale-tag``: a failed read leaves its tag in way 0, the line is
+       then installed in way 1, and later lookups hit without another read
+   * - Late append
+     - ``dr02-latency-sweep``
+   * - Release on the way to the miss-wait list
+     - ``model-release-on-join``: the release of an MSHR is swept across the
+       decision cycle of a waiting ray, with the only other MSHR held, and the
+       ray must be woken by that release
+   * - Fill for a context in reset
+     - ``reset-discards-fill``: the discarded fill hands its six rays back,
+       and later lookups of the stopped context neither hit nor read
+
+The staging reservation and the fill after a spill error are rules of the
+stack unit and have no part in the cache or the AXI master. ``make
 test-cache-long`` runs the random part for 400,000 cycles on two more seeds.

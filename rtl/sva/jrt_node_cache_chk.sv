@@ -24,6 +24,7 @@ module jrt_node_cache_chk (
 
     input s_fill_valid,
     input s_fill_error,
+    input fill_discard,
     input fill_install,
 
     input [`JRT_SETS*`JRT_WAYS-1:0] line_valid,
@@ -75,7 +76,7 @@ module jrt_node_cache_chk (
   // A good fill always finds its line pending
   fill_installs :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_fill_valid && !s_fill_error |-> fill_install);
+      s_fill_valid && !s_fill_error && !fill_discard |-> fill_install);
 
   // A sweep is requested only for a quiet context
   sweep_quiet :
@@ -125,6 +126,7 @@ bind jrt_node_cache jrt_node_cache_chk u_node_cache_chk (
     .owed             (owed[1:0]),
     .s_fill_valid     (s_fill_valid),
     .s_fill_error     (s_fill_error),
+    .fill_discard     (fill_discard),
     .fill_install     (fill_install),
     .line_valid       (u_lines.valid_reg),
     .line_pending     (u_lines.pending_reg),

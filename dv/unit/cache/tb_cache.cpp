@@ -198,10 +198,15 @@ class Bench {
   int replay_ready_rate = 90;
   bool allow_issue = true;
   bool hold_issue[kContexts] = {};
+  // Rays of a stopped context may still be looked up and are then aborted
+  // at their result, as the traversal control of the block does
+  bool issue_stopped = false;
+  int64_t stop_cycle[kContexts] = {};
   std::function<void(Bench &)> before_cycle;
 
   // Statistics
-  int hits = 0, chained = 0, waited = 0, retried = 0, mem_errors = 0, finished = 0;
+  int hits = 0, chained = 0, waited = 0, retried = 0, mem_errors = 0, finished = 0, discarded = 0;
+  int stopped_lookups = 0;
   int sweep_req = 0;
   int sweep_done = 0;
 
@@ -360,7 +365,8 @@ class Bench {
     // Rays of a context that is being reset are dropped at their next pick
     for (int s = 0; s < kSlots; s++) {
       Ray &r = rays[s];
-      if (r.state == RayState::Ready && state[r.ctx] != kRunning && r.ready_at <= cycle) {
+      if (r.state == RayState::Ready && state[r.ctx] != kRunning && r.ready_at <= cycle &&
+          !(issue_stopped && (s & 1))) {
         if (r.reissue) settle_count++;
         top->s_abort_valid = 1;
         top->s_abort_slot = s;
@@ -376,9 +382,10 @@ class Bench {
       for (int k = 0; k < kSlots; k++) {
         int s = (start + k) % kSlots;
         Ray &r = rays[s];
-        if (r.state != RayState::Ready || r.leaf != (port == 1) || r.ready_at > cycle ||
-            state[r.ctx] != kRunning || hold_issue[r.ctx])
+        if (r.state != RayState::Ready || r.leaf != (port == 1) || r.ready_at > cycle || hold_issue[r.ctx] ||
+            (state[r.ctx] != kRunning && !issue_stopped))
           continue;
+        if (state[r.ctx] != kRunning) stopped_lookups++;
         issue(s, port);
         break;
       }
@@ -447,7 +454,10 @@ class Bench {
       check(same, text);
       check(must_miss.count(key(r.ctx, r.addr)) == 0,
             std::string("line survived its context's sweep: ") + text);
-      if (--r.remaining <= 0) {
+      if (state[r.ctx] != kRunning) {
+        r.state = RayState::Free;
+        finished++;
+      } else if (--r.remaining <= 0) {
         r.state = RayState::Free;
         finished++;
       } else {
@@ -463,6 +473,10 @@ class Bench {
       waited++;
       r.state = RayState::Waiting;
       r.waits++;
+    } else if (state[r.ctx] != kRunning) {
+      retried++;
+      r.state = RayState::Free;
+      finished++;
     } else {
       retried++;
       r.state = RayState::Ready;
@@ -483,6 +497,10 @@ class Bench {
       auto it = last_ok_fill.find(key(r.ctx, r.addr));
       check(it != last_ok_fill.end() && it->second >= r.issued,
             std::string(text) + " before its line was read");
+    } else if (r.state == RayState::Chained) {
+      // A fill for a context in reset installs nothing and hands its rays back owing nothing
+      check(state[r.ctx] == kResetting, std::string(text) + " chained ray handed back without a reset");
+      discarded++;
     } else {
       check(r.state == RayState::Waiting, std::string(text) + " not waiting");
       // Each run of miss-wait replays of one context comes from one wake-up,
@@ -602,6 +620,13 @@ class Bench {
               (r.state == RayState::Chained || r.state == RayState::Pipe))
             owner = true;
         check(owner, "node read for a line that no chained ray of context " + std::to_string(ctx) + " wants");
+        if (state[ctx] != kRunning) {
+          bool early = false;
+          for (auto &r : rays)
+            if (r.state != RayState::Free && r.ctx == ctx && r.addr == addr && r.issued + 4 < stop_cycle[ctx])
+              early = true;
+          check(early, "context " + std::to_string(ctx) + " started a read after it stopped");
+        }
         for (auto &r : reads)
           check(!(r.id < kMshrs && r.ctx == ctx && r.addr == addr), "two reads of one line in one context");
         ar_count[ctx]++;
@@ -842,6 +867,7 @@ class Bench {
     for (int c = 0; c < kContexts; c++) cap_history[c][cycle % 8] = cap[c];
     for (int c = 0; c < kContexts; c++) {
       if (mask[c] != last_mask[c] || cap[c] != last_cap[c] || state[c] != last_state[c]) config_count++;
+      if (state[c] != kRunning && last_state[c] == kRunning) stop_cycle[c] = cycle;
       last_state[c] = state[c];
       last_mask[c] = mask[c];
       last_cap[c] = cap[c];
@@ -1350,6 +1376,198 @@ void test_reset_while_waiting(VerilatedContext *context) {
   report("reset-while-waiting", b, "context quiet " + std::to_string(quiet_after) + " cycles after its reset");
 }
 
+// Protocol model case: held MSHRs and outstanding transactions are separate
+// counts. Context 0 (cap 1) holds an MSHR for two replayed rays that it does
+// not issue yet, and its spill write must still go out.
+void test_separate_counts(VerilatedContext *context) {
+  Bench b(context, 112);
+  b.state[0] = kRunning;
+  b.cap[0] = 1;
+  b.slave.latency_min = b.slave.latency_max = 8;
+  uint64_t p = set_addr(4, 2);
+  b.start_ray(0, 0, p, false, 2, b.cycle);
+  b.start_ray(1, 0, p, true, 2, b.cycle);
+  for (int i = 0; i < 200 && !(b.rays[0].reissue && b.rays[1].reissue); i++) b.step();
+  b.hold_issue[0] = true;
+  b.check(b.held(0) == 1, "the replayed rays do not hold their MSHR");
+  b.stack_ctx = {0};
+  b.spill_mem.clear();
+  b.wr_active = true;
+  b.wr_slot = 9;
+  b.wr_ctx = 0;
+  b.wr_addr = kSpillBase + 0x900;
+  for (auto &w : b.wr_data) w = uint32_t(b.rng());
+  int64_t start = b.cycle;
+  int64_t taken = -1;
+  while (b.cycle < start + 300 && b.stack_writes_done == 0) {
+    b.step();
+    if (taken < 0 && !b.wr_active) taken = b.cycle - start;
+  }
+  int64_t answered = b.cycle - start;
+  b.check(b.stack_writes_done == 1, "the spill write of a context holding its cap of MSHRs never went out");
+  b.hold_issue[0] = false;
+  b.drain(2000);
+  b.check_idle();
+  report("model-separate-counts", b, "spill taken after " + std::to_string(taken) + " cycles and answered after " +
+                                         std::to_string(answered) + " while the cap's MSHR was held");
+}
+
+// Protocol model case: a way freed by one context wakes the waiting rays of
+// another context whose mask holds that way, here after a failed read
+void test_wake_across(VerilatedContext *context) {
+  Bench b(context, 113);
+  b.state[0] = kRunning;
+  b.mask[0] = 0x01;
+  b.cap[0] = 2;
+  b.state[1] = kRunning;
+  b.mask[1] = 0x01;
+  b.cap[1] = 2;
+  b.slave.latency_min = b.slave.latency_max = 40;
+  uint64_t bad = set_addr(6, 1);
+  b.slave.error_for = [bad](int ctx, uint64_t addr) { return (ctx == 1 && addr == bad) ? kDecErr : 0; };
+  b.start_ray(0, 1, bad, false, 1, b.cycle);
+  for (int i = 0; i < 10; i++) b.step();
+  b.start_ray(1, 0, set_addr(6, 2), false, 1, b.cycle);
+  b.start_ray(2, 0, set_addr(6, 3), true, 1, b.cycle);
+  for (int i = 0; i < 20; i++) b.step();
+  b.check(b.waited >= 2, "context 0 did not wait for the way that context 1 holds");
+  b.drain(2000);
+  b.check(b.mem_errors == 1, "context 1's ray did not fail");
+  b.check_idle();
+  report("model-wake-across-contexts", b, std::to_string(b.waited) + " waits, woken by the other context's failed read");
+}
+
+// Protocol model case: a read error leaves the failed tag in both tag copies.
+// A later lookup must not take the invalid way for a miss while the line is
+// valid in another way.
+void test_stale_tag(VerilatedContext *context) {
+  Bench b(context, 114);
+  b.state[2] = kRunning;
+  b.mask[2] = 0x03;
+  b.cap[2] = 4;
+  b.slave.latency_min = b.slave.latency_max = 6;
+  uint64_t p = set_addr(11, 4);
+  int failures_left = 1;
+  b.slave.error_for = [p, &failures_left](int ctx, uint64_t addr) {
+    if (ctx == 2 && addr == p && failures_left > 0) {
+      failures_left--;
+      return kSlvErr;
+    }
+    return 0;
+  };
+  b.start_ray(0, 2, p, false, 1, b.cycle);
+  b.drain(1000);
+  b.start_ray(1, 2, p, false, 1, b.cycle);
+  b.drain(1000);
+  int reads = b.ar_count[2];
+  for (int s = 2; s < 10; s++) b.start_ray(s, 2, p, s % 2, 1, b.cycle + s);
+  b.drain(1000);
+  b.check(reads == 2 && b.ar_count[2] == 2, "line read again after it was installed: " + std::to_string(b.ar_count[2]) + " reads");
+  b.check(b.mem_errors == 1, "the first read did not fail its ray");
+  b.check_idle();
+  report("model-stale-tag", b, std::to_string(b.ar_count[2]) + " reads, " + std::to_string(b.hits) + " hits");
+}
+
+// Protocol model case: an MSHR is released in the cycle a ray decides to
+// wait, one cycle before it joins the miss-wait list. The ray must still be
+// woken. The release time is swept across the decision.
+void test_release_on_join(VerilatedContext *context) {
+  Bench b(context, 115);
+  b.state[3] = kRunning;
+  b.mask[3] = 0xff;
+  b.cap[3] = 2;
+  b.slave.latency_min = b.slave.latency_max = 4;
+  b.slave.ar_ready = 100;
+  b.slave.r_valid = 100;
+  b.issue_rate = 100;
+  int rounds = 0;
+  for (int offset = -4; offset <= 8; offset++) {
+    // Rays 0 and 1 take both MSHRs of the cap and are held once replayed
+    b.start_ray(0, 3, set_addr(20, 1 + rounds), false, 1, b.cycle);
+    b.start_ray(1, 3, set_addr(21, 1 + rounds), true, 1, b.cycle);
+    b.hold_issue[3] = false;
+    for (int i = 0; i < 100 && !(b.rays[0].state == RayState::Chained && b.rays[1].state == RayState::Chained); i++)
+      b.step();
+    b.hold_issue[3] = true;
+    for (int i = 0; i < 100 && !(b.rays[0].reissue && b.rays[1].reissue); i++) b.step();
+    b.check(b.held(3) == 2, "rays 0 and 1 do not hold both MSHRs of the cap");
+    b.rays[1].ready_at = b.cycle + 1000000;
+    // Ray 2 misses a third line on the leaf port while ray 0's reissue on
+    // the box port frees its MSHR; its decision lands 4 + offset cycles later
+    int64_t now = b.cycle + 1;
+    b.rays[0].ready_at = now;
+    b.start_ray(2, 3, set_addr(22, 1 + rounds), true, 1, now + 1 + offset);
+    b.hold_issue[3] = false;
+    for (int i = 0; i < 40; i++) b.step();
+    // Ray 1 still holds the other MSHR, so only ray 0's release can wake ray 2
+    b.check(b.rays[2].state != RayState::Waiting,
+            "ray 2 missed the release at offset " + std::to_string(offset) + " and still waits");
+    b.rays[1].ready_at = b.cycle;
+    b.drain(2000);
+    rounds++;
+  }
+  b.check(b.waited >= 5, "too few rays waited across the release: " + std::to_string(b.waited));
+  b.check_idle();
+  report("model-release-on-join", b, std::to_string(rounds) + " release offsets, " + std::to_string(b.waited) + " waits");
+}
+
+// Protocol model case, AXI part: write responses return by ID to the slot
+// that wrote, in order per ID, even when slots of one ID belong to
+// different contexts and one write fails
+void test_write_routing(VerilatedContext *context) {
+  Bench b(context, 116);
+  for (int c = 0; c < 4; c++) {
+    b.state[c] = kRunning;
+    b.cap[c] = 8;
+  }
+  b.slave.latency_min = 5;
+  b.slave.latency_max = 40;
+  b.slave.write_error_rate = 200;
+  const int slots[6] = {5, 37, 69, 101, 6, 38};
+  int sent = 0;
+  int64_t end = b.cycle + 3000;
+  while (b.cycle < end && (sent < 24 || !b.expect_wresp.empty() || !b.writes.empty())) {
+    if (!b.wr_active && sent < 24) {
+      b.wr_active = true;
+      b.wr_slot = slots[sent % 6];
+      b.wr_ctx = sent % 4;
+      b.wr_addr = kSpillBase + uint64_t(b.wr_ctx) * 0x100000 + uint64_t(b.wr_slot) * 0x800 + uint64_t(sent % 3) * 64;
+      for (auto &w : b.wr_data) w = uint32_t(b.rng());
+      sent++;
+    }
+    b.step();
+  }
+  b.drain(2000);
+  b.check(b.stack_writes_done == 24, "only " + std::to_string(b.stack_writes_done) + " write responses");
+  b.check_idle();
+  report("model-write-routing", b, "24 spills on shared IDs from four contexts");
+}
+
+// A fill for a context in reset installs nothing, and a later lookup of that
+// context starts no read
+void test_reset_discard(VerilatedContext *context) {
+  Bench b(context, 117);
+  b.state[4] = kRunning;
+  b.cap[4] = 4;
+  b.issue_stopped = true;
+  b.slave.latency_min = b.slave.latency_max = 60;
+  uint64_t p = set_addr(30, 3);
+  for (int s = 0; s < 6; s++) b.start_ray(s, 4, p, s % 2, 2, b.cycle + s);
+  for (int i = 0; i < 30; i++) b.step();
+  b.check(b.ar_count[4] == 1, "expected one read of the line");
+  b.state[4] = kResetting;
+  b.drain(2000);
+  b.check(b.discarded == 6, std::to_string(b.discarded) + " rays handed back by the discarded fill");
+  // Lookups of the stopped context after the discarded fill must miss without reading
+  for (int s = 0; s < 4; s++) b.start_ray(s, 4, p, s % 2, 1, b.cycle);
+  int hits = b.hits;
+  b.drain(2000);
+  b.check(b.hits == hits, "the discarded fill was installed");
+  b.check(b.ar_count[4] == 1, "a stopped context started a read");
+  b.check_idle();
+  report("reset-discards-fill", b, std::to_string(b.discarded) + " rays handed back, " + std::to_string(b.stopped_lookups) + " stopped lookups");
+}
+
 // Disjoint masks: a victim's warm lines survive aggressors that thrash
 void test_isolation(VerilatedContext *context) {
   Bench b(context, 107);
@@ -1396,6 +1614,7 @@ void test_context_reset(VerilatedContext *context) {
   b.slave.error_rate = 10;
   b.stack_traffic = true;
   b.stack_ctx = {1, 2, 10, 11};
+  b.issue_stopped = true;
   b.next_addr = [](Bench &bench, int) { return set_addr(bench.rand_int(0, 63), bench.rand_int(0, 6)); };
   std::set<uint64_t> used[kContexts];
   int resets = 0;
@@ -1557,6 +1776,12 @@ int main(int argc, char **argv) {
   test_all_ids(context);
   test_cap_wait(context);
   test_config_change(context);
+  test_separate_counts(context);
+  test_wake_across(context);
+  test_stale_tag(context);
+  test_release_on_join(context);
+  test_write_routing(context);
+  test_reset_discard(context);
   test_reset_while_waiting(context);
   test_isolation(context);
   test_context_reset(context);
