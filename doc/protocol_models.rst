@@ -175,13 +175,13 @@ machine shared with other jobs, so the times vary with load.
      - Rules fired
      - Time
    * - Message model
-     - MSG_STATES
-     - MSG_RULES
-     - MSG_TIME
+     - 2,473,675
+     - 11,958,303
+     - 125 s
    * - Pipeline model
-     - PIPE_STATES
-     - PIPE_RULES
-     - PIPE_TIME
+     - 341,557
+     - 1,069,659
+     - 72 s, liveness pass included
 
 The first version of the pipeline model compared the tag copy without the line
 state, as the plan describes the lookup. It found that a read error leaves the

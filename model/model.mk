@@ -17,7 +17,7 @@ $(addprefix model-,$(MODEL_NAMES)): model-%:
 	@start=$$(date +%s); \
 	if timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$* > $(MODEL_BUILD)/$*.log 2>&1 \
 	   && grep -q "No error found" $(MODEL_BUILD)/$*.log; then \
-	  echo "$*: $$(grep -E 'states, .* rules fired' $(MODEL_BUILD)/$*.log | tail -1 | sed 's/^[[:space:]]*//'), $$(( $$(date +%s) - start )) s wall"; \
+	  echo "$*: $$(grep -E 'states, .* rules fired' $(MODEL_BUILD)/$*.log | tail -1 | sed 's/^[[:space:]]*//; s/\.$$//'), $$(( $$(date +%s) - start )) s wall"; \
 	else \
 	  grep -v -e 'further liveness' -e 'states explored in' $(MODEL_BUILD)/$*.log | tail -60; \
 	  echo "$*: FAILED (see $(MODEL_BUILD)/$*.log)"; \
