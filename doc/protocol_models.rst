@@ -187,9 +187,11 @@ The first version of the pipeline model compared the tag copy without the line
 state, as the plan describes the lookup. It found that a read error leaves the
 failed tag in both tag copies (case 8 below). A later lookup of that line
 matched the invalid way, took it for a miss while the line was valid in
-another way, and allocated it a second time. Every other rule below was
-settled while the models were written, and each was confirmed by a run with
-the rule taken out, which gives the counterexample listed with it.
+another way, and allocated it a second time. The other rules below were
+settled while the models were written. Rules 1 to 5, 8 and 11 were each
+confirmed by a run with the rule taken out, which gives the counterexample
+listed with it. Rules 7 and 12 gave no counterexample without them, and rules
+6 and 10 were not run without them.
 
 Rules
 ^^^^^
