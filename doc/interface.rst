@@ -871,8 +871,10 @@ transactions (reads and spill writes, counted from the address handshake until
 the last response). A ray whose miss cannot get an MSHR, an evictable way of
 its context or room under its cap waits on its context's miss-wait list and
 returns to its ready list when such a resource of its context is released.
-Each context has its own spill staging of one block. While it is full, that
-context's box issue is held back and nothing else is.
+Each context has its own spill staging of one block. A ray whose next box
+writeback may spill (its ring holds six or more entries) issues only while its
+context's staging is empty and not reserved, and its issue reserves the
+staging until its writeback. Only that context's box issue is held back.
 
 Every AXI transaction carries the context it serves on AxUSER. Node, triangle
 and instance reads of a context are within that context's BVHs, and spill
@@ -905,7 +907,9 @@ Each context is in one of five states.
    * - RESETTING
      - 3
      - New rays get REJECTED, every ray of the context finishes with ABORTED
-       at its next scheduling point and parked rays at once. When the context
+       at its next scheduling point and parked rays at once. Node fills that
+       return for the context install nothing and finish their waiting rays
+       with ABORTED. When the context
        holds no slot, no MSHR and no outstanding transaction, its cache lines
        are invalidated by a 64-cycle sweep, then it becomes DISABLED and the
        RESET_DONE event is set
@@ -943,6 +947,10 @@ Errors
      - The context enters ERROR
    * - Malformed node or instance
      - The ray finishes with BVH_ERROR. The context keeps running
+
+A stack fill is issued only while the ray's context is RUNNING or DRAINING.
+Fill data that returns after the context has entered ERROR or RESETTING is
+discarded and the ray finishes with ABORTED.
 
 The first AXI error of a context since its last reset is captured in
 ERR_INFO and ERR_ADDR (the transaction's address). Once a context is in ERROR,
