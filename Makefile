@@ -39,13 +39,17 @@ $(addprefix elab-,$(TOPS)): elab-%:
 	sed 's/@TOP@/$*/g; s#@FILELIST@#rtl/$*.f#g' scripts/elab.ys > $(BUILD)/elab/$*.ys
 	yosys -q -l $(BUILD)/elab/$*.log -s $(BUILD)/elab/$*.ys
 
-# Every registered test runs; the summary line counts them
+# Every registered test runs, several at a time; the summary line counts them
+TEST_JOBS ?= 4
+
 test:
-	@mkdir -p $(BUILD)
+	@mkdir -p $(BUILD)/logs
+	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; echo $$? > $(BUILD)/logs/{}.rc'
 	@pass=0; fail=0; known=0; failed=""; \
 	for t in $(UNIT_TESTS); do \
-	  echo "=== $$t"; \
-	  if $(MAKE) --no-print-directory $$t; then pass=$$((pass+1)); \
+	  echo "=== $$t"; cat $(BUILD)/logs/$$t.log; \
+	  if [ "$$(cat $(BUILD)/logs/$$t.rc 2>/dev/null)" = 0 ]; then pass=$$((pass+1)); \
 	  elif echo " $(KNOWN_FAILING) " | grep -q " $$t "; then known=$$((known+1)); echo "$$t: known failing, listed in dv/known_failing.txt"; \
 	  else fail=$$((fail+1)); failed="$$failed $$t"; fi; \
 	done; \
