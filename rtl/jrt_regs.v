@@ -71,18 +71,14 @@ module jrt_regs (
     end
   end
 
-  // Setup-phase capture
+  // Setup-phase capture. Both load in every cycle, reset included, and are used
+  // only in an access cycle, which never comes before the first load.
   reg [`JRT_APB_ADDR_W-1:0] addr_reg;
   reg [         DATA_W-1:0] wdata_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      addr_reg  <= {`JRT_APB_ADDR_W{1'b0}};
-      wdata_reg <= {DATA_W{1'b0}};
-    end else begin
-      addr_reg  <= s_apb_paddr;
-      wdata_reg <= s_apb_pwdata;
-    end
+    addr_reg  <= s_apb_paddr;
+    wdata_reg <= s_apb_pwdata;
   end
 
   wire access = s_apb_psel & s_apb_penable & alive_reg & rst_n;
