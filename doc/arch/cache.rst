@@ -58,7 +58,9 @@ other port, deciding in its P3) is compared in P3. If it is the lookup's own
 line, the lookup becomes a secondary miss on that new MSHR. If it took the
 lookup's first victim, the second victim, chosen in P2 with the first one
 excluded, is used instead. Two allocations in a row never take the same way,
-which the checker asserts.
+which the checker asserts. A tag match counts only where the line state is
+valid (a hit) or pending (a secondary miss), because a failed read leaves its
+tag in both copies while its way is invalid.
 
 For example, rays A and B of a context with a one-way mask miss lines P and Q
 of set 5 in cycles 10 and 11. A allocates way 4 in cycle 14. B reads its line
