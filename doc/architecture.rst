@@ -285,3 +285,6 @@ The sections below give each unit's ports and timing as built.
 .. include:: arch/stack.rst
 .. include:: arch/ray_buffer.rst
 .. include:: arch/setup.rst
+.. include:: arch/cache.rst
+.. include:: arch/axi.rst
+.. include:: arch/top.rst

@@ -219,8 +219,10 @@ These rules follow from the models and bind the RTL.
    count is zero. A write response is routed by its ID to the slot and so to
    the slot's context.
 #. A node fill for a RESETTING context installs nothing, returns the line to
-   invalid, and finishes its chained rays with ABORTED as the walker hands
-   them out. The MSHR is then freed like any other.
+   invalid, and its chained rays finish with ABORTED. The cache hands them out
+   through the replay queue, marked as owing the MSHR nothing, and the
+   scheduler aborts them when it picks them. The MSHR is then freed like any
+   other.
 #. When a context enters ERROR or RESETTING, its miss-wait list is handed
    whole to the walker, and the scheduler aborts the rays when it picks them.
    The models show that every waiting ray is woken by a later release anyway,
@@ -232,14 +234,18 @@ These rules follow from the models and bind the RTL.
    taken by any of them is excluded from the tag copy compare.
 #. A tag copy match counts only on a way whose line state is not invalid,
    because a failed read leaves its tag in both copies.
-#. Only one line is allocated per cycle and the box port goes first. A leaf
-   lookup that misses the box port's new line in that cycle chains on the new
-   MSHR. A leaf primary miss on another line gets RETRY and goes back to its
-   ready list, never to the miss-wait list.
+#. Only one line is allocated per cycle. The model gives the box port
+   priority, and the RTL lets the two ports take turns, so box misses cannot
+   starve leaf allocations. The model's argument holds for either order. A
+   lookup that misses the other port's new line in that cycle chains on the
+   new MSHR. A primary miss on another line that loses the turn gets RETRY and
+   goes back to its ready list, never to the miss-wait list.
 #. A secondary miss appends to its chain after the line state was read. If
    the MSHR is no longer reading by then (its fill has landed), the ray goes
    back to its ready list. The walk of a chain starts in the cycle after its
-   fill.
+   fill. The RTL starts the walk two cycles after the fill, so an append
+   decided in the cycle of the fill still joins the chain and is walked. The
+   specification leaves this choice free.
 #. A release wakes the rays on the miss-wait list and also every ray whose
    lookup has decided to join it but has not yet joined. Removing this rule
    gave no counterexample at the pipeline model's size, because a later
