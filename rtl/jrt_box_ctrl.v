@@ -13,9 +13,10 @@ module jrt_box_ctrl #(
     input clk,
     input rst_n,
 
-    // Box scheduler pick
-    input                   s_pick_valid,
-    input [`JRT_SLOT_W-1:0] s_pick_slot,
+    // Box scheduler pick, held while a chained ray is reissued
+    input                    s_pick_valid,
+    output                   s_pick_ready,
+    input  [`JRT_SLOT_W-1:0] s_pick_slot,
 
     // Control state read
     output [`JRT_SLOT_W-1:0] m_ctl_rd_slot,
@@ -42,9 +43,9 @@ module jrt_box_ctrl #(
     input  [            1:0] s_look_outcome,
     input  [`JRT_LINE_W-1:0] s_look_data,
 
-    // Chained ray handed back by the cache, owes its MSHR a lookup
-    input                   s_owed_valid,
-    input [`JRT_SLOT_W-1:0] s_owed_slot,
+    // Chained ray handed back by the cache, reissued ahead of the scheduler
+    input                   s_reissue_valid,
+    input [`JRT_SLOT_W-1:0] s_reissue_slot,
 
     // Box record and culling distance reads
     output                   m_rec_valid,
@@ -115,7 +116,6 @@ module jrt_box_ctrl #(
   localparam SLOT_W = `JRT_SLOT_W;
   localparam CTX_W = `JRT_CTX_W;
   localparam ADDR_W = `JRT_ADDR_W;
-  localparam NUM_SLOTS = `JRT_NUM_SLOTS;
   localparam CODE_W = `JRT_CODE_W;
   localparam OFFSET_W = `JRT_OFFSET_W;
   localparam DIST_W = `JRT_STK_DIST_W;
@@ -128,17 +128,42 @@ module jrt_box_ctrl #(
 
   integer i;
 
+  // Chained rays hold a pinned line and an MSHR until they look up again, so
+  // they go ahead of the scheduler rather than to the tail of their list
+  wire reissue_q_valid;
+  wire [SLOT_W-1:0] reissue_q_slot;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The set of waiting slots is only for the checkers
+  jrt_slot_queue #(
+      .NUM_SET(1)
+  ) u_reissue_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_set_valid(s_reissue_valid),
+      .s_set_slot (s_reissue_slot),
+      .m_valid    (reissue_q_valid),
+      .m_ready    (1'b1),
+      .m_slot     (reissue_q_slot),
+      .m_pending  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign s_pick_ready = !reissue_q_valid;
+
   // A: picked slot
   reg a_valid_reg;
+  reg a_reissue_reg;
   reg [SLOT_W-1:0] a_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       a_valid_reg <= 1'b0;
     end else begin
-      a_valid_reg <= s_pick_valid;
+      a_valid_reg <= s_pick_valid || reissue_q_valid;
     end
-    a_slot_reg <= s_pick_slot;
+    a_reissue_reg <= reissue_q_valid;
+    a_slot_reg    <= reissue_q_valid ? reissue_q_slot : s_pick_slot;
   end
 
   // B: control state of the ray
@@ -150,6 +175,7 @@ module jrt_box_ctrl #(
   wire [ADDR_W-7:0] ctl_blas = s_ctl_rd_data[`JRT_CTL_BLAS];
 
   reg b_valid_reg;
+  reg b_reissue_reg;
   reg [SLOT_W-1:0] b_slot_reg;
   reg [CTX_W-1:0] b_ctx_reg;
   reg b_space_reg;
@@ -162,6 +188,7 @@ module jrt_box_ctrl #(
     end else begin
       b_valid_reg <= a_valid_reg;
     end
+    b_reissue_reg <= a_reissue_reg;
     b_slot_reg   <= a_slot_reg;
     b_ctx_reg    <= ctl_ctx;
     b_space_reg  <= ctl_space;
@@ -169,8 +196,7 @@ module jrt_box_ctrl #(
     b_base_reg   <= ctl_space ? {ctl_blas, 6'b0} : s_ctx_root[ctl_ctx*ADDR_W+:ADDR_W];
   end
 
-  // C: node address and the owed flag
-  reg [NUM_SLOTS-1:0] owed_reg;
+  // C: node address
 
   reg c_valid_reg;
   reg [SLOT_W-1:0] c_slot_reg;
@@ -189,22 +215,7 @@ module jrt_box_ctrl #(
     c_ctx_reg     <= b_ctx_reg;
     c_space_reg   <= b_space_reg;
     c_addr_reg    <= b_base_reg + {{(ADDR_W - OFFSET_W - 6) {1'b0}}, b_offset_reg, 6'b0};
-    c_reissue_reg <= owed_reg[b_slot_reg];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      owed_reg <= {NUM_SLOTS{1'b0}};
-    end else begin
-      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-        if (c_valid_reg && c_slot_reg == i[SLOT_W-1:0]) begin
-          owed_reg[i] <= 1'b0;
-        end
-        if (s_owed_valid && s_owed_slot == i[SLOT_W-1:0]) begin
-          owed_reg[i] <= 1'b1;
-        end
-      end
-    end
+    c_reissue_reg <= b_reissue_reg;
   end
 
   assign m_look_valid   = c_valid_reg;

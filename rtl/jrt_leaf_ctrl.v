@@ -45,9 +45,9 @@ module jrt_leaf_ctrl #(
     input  [            1:0] s_look_outcome,
     input  [`JRT_LINE_W-1:0] s_look_data,
 
-    // Chained ray handed back by the cache
-    input                   s_owed_valid,
-    input [`JRT_SLOT_W-1:0] s_owed_slot,
+    // Chained ray handed back by the cache, reissued ahead of the scheduler
+    input                   s_reissue_valid,
+    input [`JRT_SLOT_W-1:0] s_reissue_slot,
 
     // tmin of each slot, written at world setup
     input                   s_tmin_wr_valid,
@@ -200,8 +200,33 @@ module jrt_leaf_ctrl #(
   wire credit_take;
   wire [1:0] credit_back;
 
-  assign s_pick_ready = credit_reg != {CREDIT_W{1'b0}};
-  assign credit_take  = s_pick_valid && s_pick_ready;
+  // Chained rays hold a pinned line and an MSHR until they look up again, so
+  // they go ahead of the scheduler rather than to the tail of their list
+  wire reissue_q_valid;
+  wire reissue_take;
+  wire [SLOT_W-1:0] reissue_q_slot;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The set of waiting slots is only for the checkers
+  jrt_slot_queue #(
+      .NUM_SET(1)
+  ) u_reissue_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_set_valid(s_reissue_valid),
+      .s_set_slot (s_reissue_slot),
+      .m_valid    (reissue_q_valid),
+      .m_ready    (reissue_take),
+      .m_slot     (reissue_q_slot),
+      .m_pending  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire has_credit = credit_reg != {CREDIT_W{1'b0}};
+
+  assign reissue_take = reissue_q_valid && has_credit;
+  assign s_pick_ready = has_credit && !reissue_q_valid;
+  assign credit_take  = (s_pick_valid && s_pick_ready) || reissue_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -215,6 +240,7 @@ module jrt_leaf_ctrl #(
 
   // A: picked slot
   reg a_valid_reg;
+  reg a_reissue_reg;
   reg [SLOT_W-1:0] a_slot_reg;
 
   always @(posedge clk) begin
@@ -223,7 +249,8 @@ module jrt_leaf_ctrl #(
     end else begin
       a_valid_reg <= credit_take;
     end
-    a_slot_reg <= s_pick_slot;
+    a_reissue_reg <= reissue_take;
+    a_slot_reg    <= reissue_take ? reissue_q_slot : s_pick_slot;
   end
 
   // B: leaf position and record index
@@ -239,6 +266,7 @@ module jrt_leaf_ctrl #(
   wire [ADDR_W-7:0] ctl_blas = s_ctl_rd_data[`JRT_CTL_BLAS];
 
   reg b_valid_reg;
+  reg b_reissue_reg;
   reg [SLOT_W-1:0] b_slot_reg;
   reg [CTX_W-1:0] b_ctx_reg;
   reg b_space_reg;
@@ -256,6 +284,7 @@ module jrt_leaf_ctrl #(
     end else begin
       b_valid_reg <= a_valid_reg;
     end
+    b_reissue_reg  <= a_reissue_reg;
     b_slot_reg     <= a_slot_reg;
     b_ctx_reg      <= ctl_ctx;
     b_space_reg    <= ctl_space;
@@ -269,7 +298,6 @@ module jrt_leaf_ctrl #(
   end
 
   // C: record address
-  reg [NUM_SLOTS-1:0] owed_reg;
 
   reg c_valid_reg;
   reg [SLOT_W-1:0] c_slot_reg;
@@ -287,25 +315,10 @@ module jrt_leaf_ctrl #(
     c_slot_reg <= b_slot_reg;
     c_ctx_reg <= b_ctx_reg;
     c_addr_reg <= b_base_reg + {{(ADDR_W - OFFSET_W - 6) {1'b0}}, b_record_reg, 6'b0};
-    c_reissue_reg <= owed_reg[b_slot_reg];
+    c_reissue_reg <= b_reissue_reg;
     c_side_reg <= {
       b_mask_reg, b_flags_reg, b_improved_reg, b_last_reg, b_inst_reg, b_space_reg, b_slot_reg
     };
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      owed_reg <= {NUM_SLOTS{1'b0}};
-    end else begin
-      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-        if (c_valid_reg && c_slot_reg == i[SLOT_W-1:0]) begin
-          owed_reg[i] <= 1'b0;
-        end
-        if (s_owed_valid && s_owed_slot == i[SLOT_W-1:0]) begin
-          owed_reg[i] <= 1'b1;
-        end
-      end
-    end
   end
 
   assign m_look_valid   = c_valid_reg;

@@ -736,14 +736,16 @@ module jrt_top (
   jrt_slot_queue #(
       .NUM_SET(3)
   ) u_box_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_set_valid({replay_valid && !replay_leaf, pop_box_valid, box_retry_valid}),
-      .s_set_slot ({replay_slot, pop_box_slot, box_retry_slot}),
-      .m_valid    (box_q_valid),
-      .m_ready    (box_enq_ready[1]),
-      .m_slot     (box_q_slot),
-      .m_pending  (box_q_pending)
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_set_valid({
+        replay_valid && !replay_leaf && !replay_chained, pop_box_valid, box_retry_valid
+      }),
+      .s_set_slot({replay_slot, pop_box_slot, box_retry_slot}),
+      .m_valid(box_q_valid),
+      .m_ready(box_enq_ready[1]),
+      .m_slot(box_q_slot),
+      .m_pending(box_q_pending)
   );
 
   wire box_leaf_valid;
@@ -761,7 +763,12 @@ module jrt_top (
   ) u_leaf_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .s_set_valid({replay_valid && replay_leaf, pop_leaf_valid, leaf_retry_valid, box_leaf_valid}),
+      .s_set_valid({
+        replay_valid && replay_leaf && !replay_chained,
+        pop_leaf_valid,
+        leaf_retry_valid,
+        box_leaf_valid
+      }),
       .s_set_slot({replay_slot, pop_leaf_slot, leaf_retry_slot, box_leaf_slot}),
       .m_valid(leaf_q_valid),
       .m_ready(leaf_q_ready),
@@ -776,6 +783,7 @@ module jrt_top (
   wire [NUM_CTX-1:0] box_list_ready;
   wire [NUM_CTX*AGE_W-1:0] box_head_age;
   wire box_pick_valid;
+  wire box_pick_ready;
   wire [CTX_W-1:0] box_pick_ctx;
   wire box_pick_esc;
   wire [SLOT_W-1:0] box_pick_slot;
@@ -793,7 +801,7 @@ module jrt_top (
       .s_enq_ready (box_enq_ready),
       .s_enq_slot  ({box_q_slot, box_enq_slot}),
       .s_enq_ctx   ({box_q_ctl[`JRT_CTL_CTX], box_enq_ctx}),
-      .s_deq_valid (box_pick_valid),
+      .s_deq_valid (box_pick_valid && box_pick_ready),
       .s_deq_ctx   (box_pick_ctx),
       .m_deq_slot  (box_pick_slot),
       .m_ready     (box_list_ready),
@@ -811,7 +819,7 @@ module jrt_top (
       .s_head_age      (box_head_age),
       .s_esc_age       (esc_age),
       .m_pick_valid    (box_pick_valid),
-      .m_pick_ready    (1'b1),
+      .m_pick_ready    (box_pick_ready),
       .m_pick_ctx      (box_pick_ctx),
       .m_pick_escalated(box_pick_esc)
   );
@@ -870,7 +878,7 @@ module jrt_top (
       cnt_esc[2*i+:2] =
           {1'b0, setup_pick_valid && setup_pick_ready && setup_pick_esc &&
                  setup_pick_ctx == i[CTX_W-1:0]} +
-          {1'b0, box_pick_valid && box_pick_esc && box_pick_ctx == i[CTX_W-1:0]} +
+          {1'b0, box_pick_valid && box_pick_ready && box_pick_esc && box_pick_ctx == i[CTX_W-1:0]} +
           {1'b0, leaf_pick_valid && leaf_pick_ready && leaf_pick_esc &&
                  leaf_pick_ctx == i[CTX_W-1:0]};
     end
@@ -1098,6 +1106,7 @@ module jrt_top (
       .clk               (clk),
       .rst_n             (rst_n),
       .s_pick_valid      (box_pick_valid),
+      .s_pick_ready      (box_pick_ready),
       .s_pick_slot       (box_pick_slot),
       .m_ctl_rd_slot     (box_issue_rd_slot),
       .s_ctl_rd_data     (box_issue_ctl),
@@ -1112,8 +1121,8 @@ module jrt_top (
       .s_look_slot       (box_res_slot),
       .s_look_outcome    (box_res_outcome),
       .s_look_data       (box_res_data),
-      .s_owed_valid      (replay_valid && !replay_leaf && replay_chained),
-      .s_owed_slot       (replay_slot),
+      .s_reissue_valid   (replay_valid && !replay_leaf && replay_chained),
+      .s_reissue_slot    (replay_slot),
       .m_rec_valid       (box_rd_valid),
       .m_rec_object      (box_rd_object),
       .m_rec_slot        (box_rd_slot),
@@ -1271,8 +1280,8 @@ module jrt_top (
       .s_look_slot      (leaf_res_slot),
       .s_look_outcome   (leaf_res_outcome),
       .s_look_data      (leaf_res_data),
-      .s_owed_valid     (replay_valid && replay_leaf && replay_chained),
-      .s_owed_slot      (replay_slot),
+      .s_reissue_valid  (replay_valid && replay_leaf && replay_chained),
+      .s_reissue_slot   (replay_slot),
       .s_tmin_wr_valid  (tmin_wr_valid),
       .s_tmin_wr_slot   (tmin_wr_slot),
       .s_tmin_wr_data   (tmin_wr_data),

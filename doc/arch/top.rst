@@ -57,7 +57,8 @@ resume queue.
 Box path
 ^^^^^^^^
 
-The box scheduler's pick is never refused. The box control then takes these
+The box scheduler's pick is taken in every cycle in which no chained ray is
+reissued. The box control then takes these
 steps, counted from the pick in cycle 0:
 
 .. list-table::
@@ -84,10 +85,12 @@ steps, counted from the pick in cycle 0:
        queue
 
 A lookup that the cache answers with RETRY goes to the box queue. A chained or
-waiting ray belongs to the cache until it is replayed, and the replay puts it
-on the box or leaf queue. A replayed chained ray owes its MSHR one lookup, so
-the control keeps a per-slot owed bit and sets the reissue flag on that
-lookup. A lookup result of a context that is in ERROR or RESETTING ends the
+waiting ray belongs to the cache until it is replayed. A ray replayed from the
+miss-wait list goes to the box or leaf queue and from there to the tail of its
+list. A ray replayed from an MSHR chain keeps its line pinned and its MSHR
+held until it looks up again, so it goes to a reissue queue in its box or leaf
+control instead and is issued ahead of the scheduler, with the reissue flag
+set on its lookup. The scheduler's pick is held in such a cycle. A lookup result of a context that is in ERROR or RESETTING ends the
 ray with ABORTED instead.
 
 Writeback pushes the other passing children farthest first, so lane ``n - 1``
@@ -255,8 +258,11 @@ reserved as listed.
      - World queue credits taken at the setup pick, the single instance
        register
 
-The leaf scheduler is held while the line queue credits are used up, and the
-setup scheduler while the world queue credits are. Both are short waits behind
+The leaf scheduler is held while the line queue credits are used up or a
+chained ray is reissued, the box scheduler while a chained ray is reissued,
+and the setup scheduler while the world queue credits are used up. A
+reissue is not charged to the context's deficit, because the ray was charged
+when it was first picked. Both are short waits behind
 pipelines that always drain, but they are not covered by the scheduler's own
 wait bound.
 

@@ -100,7 +100,7 @@ bind jrt_top jrt_top_chk u_top_chk (
     .end_pending     (end_pending),
     .parked          (parked),
     .rsm_pending     (rsm_pending),
-    .box_pick_valid  (box_pick_valid),
+    .box_pick_valid  (box_pick_valid && box_pick_ready),
     .box_pick_slot   (box_pick_slot),
     .leaf_pick_valid (leaf_pick_valid),
     .leaf_pick_ready (leaf_pick_ready),
