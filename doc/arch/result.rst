@@ -188,6 +188,9 @@ ten seconds.
        300 results on each other port, at most three of its slots released
        ahead of delivery
      - Pass
+   * - One port loaded with commit records and immediate results together:
+       no immediate result waits more than 48 cycles
+     - Pass
    * - Immediate results only, one offered every cycle to a random port:
        over 1,800 accepted in 2,000 cycles
      - Pass

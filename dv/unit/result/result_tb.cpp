@@ -81,6 +81,7 @@ struct Expected {
   bool final;
   long generation;
   bool optional;  // an ANYHIT record that a later one of its ray may replace
+  long since;     // cycle the record or result was taken
 };
 
 class Bench {
@@ -117,6 +118,7 @@ class Bench {
   long finals_sent = 0;
   long frees_seen = 0;
   long replaced = 0;
+  long imm_wait_max = 0;  // longest wait of an immediate result, taken to delivered
 
   void step();
 
@@ -405,7 +407,7 @@ void Bench::step() {
   if (com_slot >= 0 && t.s_com_ready) {
     offer_valid_ = false;
     Slot& s = slots_[com_slot];
-    Expected e{format(com), com_slot, com.status != JRT_ST_ANYHIT, s.generation, false};
+    Expected e{format(com), com_slot, com.status != JRT_ST_ANYHIT, s.generation, false, cycle_};
     if (!e.final && s.state == SlotState::kAnyhitOut) {
       for (Expected& other : expected_[com.port]) {
         if (other.slot == com_slot && other.generation == s.generation && !other.final) other.optional = true;
@@ -426,7 +428,7 @@ void Bench::step() {
     Record r{};
     r[0] = f.tag;
     r[1] = static_cast<uint32_t>(f.status) | (static_cast<uint32_t>(f.ctx) << 4);
-    expected_[f.port].push_back(Expected{r, -1, true, 0, false});
+    expected_[f.port].push_back(Expected{r, -1, true, 0, false, cycle_});
     imm_schedule_.erase(due);
   }
 
@@ -480,6 +482,7 @@ void Bench::step() {
     passed++;
     Expected e = list[i];
     list.erase(list.begin() + static_cast<long>(i));
+    if (e.slot < 0) imm_wait_max = std::max(imm_wait_max, cycle_ - e.since);
     if (e.slot >= 0) {
       Slot& s = slots_[e.slot];
       bool current = s.generation == e.generation;
@@ -606,6 +609,23 @@ void test_replace(Bench& b) {
   b.check_done_counts();
 }
 
+// Commit records and immediate results on one busy port take turns
+void test_mixed_port(Bench& b) {
+  b.finish_parked();
+  for (int p = 0; p < kPorts; p++) b.port_weight[p] = (p == 0) ? 1 : 0;
+  b.commit_rate = 1.0;
+  b.imm_rate = 0.5;
+  b.imm_wait_max = 0;
+  for (int i = 0; i < 3000; i++) b.step();
+  b.finish_parked();
+  b.check(b.imm_wait_max <= 48, "an immediate result waited " + std::to_string(b.imm_wait_max) +
+                                    " cycles behind commit records");
+  for (int p = 0; p < kPorts; p++) b.port_weight[p] = 1;
+  b.commit_rate = 0.5;
+  b.imm_rate = 0.3;
+  b.check_done_counts();
+}
+
 // Every port at full speed: one result per two cycles
 void test_full_rate(Bench& b) {
   b.commit_rate = 0.0;
@@ -656,6 +676,7 @@ int main(int argc, char** argv) {
   test_traffic(b, 5000);
   test_backpressure(b);
   test_replace(b);
+  test_mixed_port(b);
   test_full_rate(b);
   test_reset(b, 4);
 
