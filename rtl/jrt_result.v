@@ -183,7 +183,7 @@ module jrt_result (
     pop_entry = head_reg[pop_port];
   end
 
-  // A record appended to a list that this cycle's pop empties becomes the new head
+  // List counts
   always @(posedge clk) begin
     if (!rst_n) begin
       pop_rr_reg <= {`JRT_PORT_W{1'b0}};
@@ -201,6 +201,7 @@ module jrt_result (
     end
   end
 
+  // A record appended to a list that this cycle's pop empties becomes the new head
   always @(posedge clk) begin
     for (p = 0; p < PORTS; p = p + 1) begin
       if (pop_valid && pop_port == p[`JRT_PORT_W-1:0]) begin
