@@ -915,8 +915,9 @@ Each context is in one of five states.
        RESET_DONE event is set
    * - ERROR
      - 4
-     - Entered on an AXI error. New rays get REJECTED, and rays in flight
-       finish as `Errors`_ describes. Left only by the RESET command
+     - Entered from RUNNING or DRAINING on an AXI error. New rays get
+       REJECTED, and rays in flight finish as `Errors`_ describes. Left only
+       by the RESET command
 
 Commands are written to the context's CMD register. ENABLE moves DISABLED to
 RUNNING. DRAIN moves RUNNING to DRAINING. RESET moves RUNNING, DRAINING or
@@ -953,7 +954,10 @@ Fill data that returns after the context has entered ERROR or RESETTING is
 discarded and the ray finishes with ABORTED.
 
 The first AXI error of a context since its last reset is captured in
-ERR_INFO and ERR_ADDR (the transaction's address). Once a context is in ERROR,
+ERR_INFO and ERR_ADDR (the transaction's address). Errors reported while the
+context is RESETTING or DISABLED are ignored, and ERR_INFO and ERR_ADDR are
+cleared when the context leaves RESETTING. RESUME_DROPS is cleared only by a
+global reset. Once a context is in ERROR,
 each of its rays in flight finishes with exactly one of: the result it would
 have had without the error, MEM_ERROR, or ABORTED. Which one depends on timing
 and is free. No other context sees the error, and no other context's rays or
@@ -969,8 +973,9 @@ register is set.
 Registers
 ---------
 
-Unmapped addresses read as zero and a write to them, or to a read-only
-register, is refused with PSLVERR. A refused write changes nothing. Reads
+Unmapped addresses, which include every address with ``PADDR[1:0]`` not
+zero, read as zero and a write to them, or to a read-only register, is
+refused with PSLVERR. A refused write changes nothing. Reads
 never fail.
 
 .. list-table:: Global registers
@@ -1179,6 +1184,14 @@ Where requests meet
      - The new event stays set
    * - An APB access and an internal counter update in one cycle
      - The read returns the value before the update
+   * - A command, an AXI error and a drain or reset completion of one
+       context in one cycle
+     - The command acts first, then the error, then the completion
+   * - A resume that matches before its ANYHIT record has been taken by the
+       core
+     - The ray continues, and if it parks again before the record is taken,
+       the new ANYHIT record replaces the waiting one, so the core sees only
+       the newer candidate
 
 Protocol models
 ---------------
