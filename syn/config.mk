@@ -6,7 +6,7 @@ export VERILOG_INCLUDE_DIRS = $(JRT_ROOT)/rtl
 export SDC_FILE            = $(JRT_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND  = slang
-export SYNTH_ARGS          = -noabc
+export SYNTH_ARGS          = -noabc -nofsm
 export ADDER_MAP_FILE      =
 
 export CORNER              = WC
