@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/jrt_intake_pick.v
+rtl/jrt_slot_queue.v
