@@ -139,20 +139,25 @@ def mutate(text, operator_index):
 
 def draw(table, units):
     rows = read_table(table)
-    drawn = {row["unit"] for row in rows}
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     unit_names = list(UNITS)
     for unit in units:
         if unit not in UNITS:
             sys.exit(f"mutants: unknown unit {unit}")
-        if unit in drawn:
-            print(f"mutants: {unit} already drawn, rows are kept")
-            continue
         share = UNITS[unit][0]
         extra_control = 1 if (share % 2 and unit_names.index(unit) % 2 == 0) else 0
         want = {"control": share // 2 + extra_control}
         want["data"] = share - want["control"]
-        pool = candidates(unit)
+        # A unit is topped up to its share; rows already drawn count and keep their lines
+        used = set()
+        for row in rows:
+            if row["unit"] == unit:
+                want[row["kind"]] = max(0, want[row["kind"]] - 1)
+                used.add(f"{row['file']}:{row['line']}")
+        if not any(want.values()):
+            print(f"mutants: {unit} already has its share")
+            continue
+        pool = [(p, n, k) for p, n, k in candidates(unit) if f"{p}:{n}" not in used]
         if not pool:
             sys.exit(f"mutants: no candidate lines for {unit}")
         keyed = {f"{p}:{n}:{k}": (p, n, k) for p, n, k in pool}
