@@ -1,17 +1,24 @@
-// Per-ray traversal stack, eight entries per slot in eight RAM banks. Entry i
-// of a slot's stack sits in bank i mod 8 at the slot's address, so a push of up
-// to three entries writes three banks and a pop reads all eight at once. The pop
-// drops every entry above the culling distance in the same step and returns the
-// topmost one left, and reports when it crossed the slot's instance boundary.
+// Per-ray traversal stack. The top eight entries of each ray live in eight RAM
+// banks, entry i of the stack in bank i mod 8, and deeper entries are spilled
+// to memory in blocks of eight through jrt_spill. A push that overflows the
+// ring reads the old entries in its own cycle, so the block is assembled one
+// cycle later, and a pop that empties the ring with blocks left hands the ray
+// to jrt_spill, which fills the top block back and returns the ray for a new pop.
 `include "jrt_defs.vh"
 
 module jrt_stack (
     input clk,
     input rst_n,
 
+    // Context configuration and AXI room
+    input [ `JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
+    input [`JRT_NUM_CTX*`JRT_ADDR_W-1:0] s_ctx_spill,
+    input [            `JRT_NUM_CTX-1:0] s_ctx_room,
+
     // Slot allocation, empties the stack
     input                   s_init_valid,
     input [`JRT_SLOT_W-1:0] s_init_slot,
+    input [ `JRT_CTX_W-1:0] s_init_ctx,
 
     // Push, entry 0 deepest
     input                           s_push_valid,
@@ -25,16 +32,63 @@ module jrt_stack (
     input [`JRT_SLOT_W-1:0] s_mark_slot,
 
     // Pop with culling
-    input                   s_pop_valid,
-    input [`JRT_SLOT_W-1:0] s_pop_slot,
-    input [  `JRT_FP_W-1:0] s_pop_cull,
+    input                    s_pop_valid,
+    output                   s_pop_ready,
+    input  [`JRT_SLOT_W-1:0] s_pop_slot,
+    input  [  `JRT_FP_W-1:0] s_pop_cull,
 
     // Pop result, two cycles after the request
     output                        m_pop_valid,
     output [     `JRT_SLOT_W-1:0] m_pop_slot,
     output                        m_pop_found,
     output [`JRT_STK_ENTRY_W-1:0] m_pop_entry,
-    output                        m_pop_to_world
+    output                        m_pop_to_world,
+
+    // Ray whose top block is back in the ring, to pop again
+    output reg                   m_repop_valid,
+    output reg [`JRT_SLOT_W-1:0] m_repop_slot,
+
+    // Ray ended by a fill (ABORTED or MEM_ERROR)
+    output                     m_end_valid,
+    output [  `JRT_SLOT_W-1:0] m_end_slot,
+    output [`JRT_STATUS_W-1:0] m_end_status,
+
+    // Spill staging rule of box issue
+    output [`JRT_NUM_SLOTS-1:0] m_deep,
+    output [  `JRT_NUM_CTX-1:0] m_deep_ok,
+    input                       s_reserve_valid,
+    input  [   `JRT_SLOT_W-1:0] s_reserve_slot,
+    input                       s_release_valid,
+    input  [   `JRT_SLOT_W-1:0] s_release_slot,
+
+    // Slots with spill writes awaiting a response
+    output [`JRT_NUM_SLOTS-1:0] m_spill_busy,
+
+    // Spill and fill traffic per context
+    output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_spills,
+    output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_fills,
+
+    // AXI master: stack fills
+    output                   m_frd_valid,
+    input                    m_frd_ready,
+    output [            2:0] m_frd_id,
+    output [ `JRT_CTX_W-1:0] m_frd_ctx,
+    output [`JRT_ADDR_W-1:0] m_frd_addr,
+    input                    s_sfill_valid,
+    input  [            2:0] s_sfill_id,
+    input  [`JRT_LINE_W-1:0] s_sfill_data,
+    input                    s_sfill_error,
+
+    // AXI master: spill writes
+    output                   m_wr_valid,
+    input                    m_wr_ready,
+    output [`JRT_SLOT_W-1:0] m_wr_slot,
+    output [ `JRT_CTX_W-1:0] m_wr_ctx,
+    output [`JRT_ADDR_W-1:0] m_wr_addr,
+    output [`JRT_LINE_W-1:0] m_wr_data,
+    input                    s_wresp_valid,
+    input  [`JRT_SLOT_W-1:0] s_wresp_slot,
+    input                    s_wresp_error
 );
 
   localparam NUM_SLOTS = `JRT_NUM_SLOTS;
@@ -42,45 +96,89 @@ module jrt_stack (
   localparam RING = `JRT_STACK_RING;
   localparam BANK_W = 3;
   localparam DEPTH_W = 4;
+  localparam BLOCK_W = 6;
+  localparam ABS_W = 9;
   localparam ENTRY_W = `JRT_STK_ENTRY_W;
   localparam FP_W = `JRT_FP_W;
+  localparam LINE_W = `JRT_LINE_W;
+
+  localparam [BLOCK_W-1:0] MAX_BLOCKS = `JRT_STACK_MAX_BLOCKS;
 
   integer i;
 
-  // Per-slot depth and instance boundary
+  // Per-slot ring depth, spilled blocks and instance boundary (absolute depth)
   reg [DEPTH_W-1:0] depth_reg[0:NUM_SLOTS-1];
-  reg [DEPTH_W-1:0] boundary_reg[0:NUM_SLOTS-1];
+  reg [BLOCK_W-1:0] blocks_reg[0:NUM_SLOTS-1];
+  reg [ABS_W-1:0] boundary_reg[0:NUM_SLOTS-1];
   reg [NUM_SLOTS-1:0] boundary_active_reg;
 
-  // Push
-  // With no spill the ring holds the whole stack, so a push past eight
-  // entries is refused and the ray ends with STACK_OVERFLOW.
-  wire [DEPTH_W-1:0] push_depth = depth_reg[s_push_slot];
-  wire [DEPTH_W-1:0] push_new_depth = push_depth + {{(DEPTH_W - 2) {1'b0}}, s_push_count};
-  wire push_overflow = push_new_depth > RING[DEPTH_W-1:0];
-  wire push_ok = s_push_valid & ~push_overflow;
+  generate
+    genvar s;
+    for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_deep
+      assign m_deep[s] = depth_reg[s] >= 4'd6;
+    end
+  endgenerate
 
-  assign m_push_overflow = s_push_valid & push_overflow;
+  // Push
+  // A push past eight entries spills the block that holds the oldest ring
+  // entries. Only a push that would need block 33 is refused.
+  wire [DEPTH_W-1:0] push_depth = depth_reg[s_push_slot];
+  wire [BLOCK_W-1:0] push_blocks = blocks_reg[s_push_slot];
+  wire [DEPTH_W-1:0] push_sum = push_depth + {{(DEPTH_W - 2) {1'b0}}, s_push_count};
+  wire push_spill = push_sum > RING[DEPTH_W-1:0];
+  wire push_overflow = push_spill && push_blocks == MAX_BLOCKS;
+  wire push_ok = s_push_valid && !push_overflow;
+  wire spill_go = push_ok && push_spill;
+  wire [DEPTH_W-1:0] push_new_depth = push_spill ? {1'b0, push_sum[BANK_W-1:0]} : push_sum;
+
+  assign m_push_overflow = s_push_valid && push_overflow;
+
+  // The spill reads every bank in the push cycle, so a pop waits a cycle
+  assign s_pop_ready = !spill_go;
+  wire pop_take = s_pop_valid && !spill_go;
+
+  // Landing fill from jrt_spill, written bank by bank around the pushes
+  wire land_valid;
+  wire [SLOT_W-1:0] land_slot;
+  wire [LINE_W-1:0] land_data;
+  reg [RING-1:0] land_left_reg;
 
   // Bank writes
-  reg [RING-1:0] bank_we;
-  reg [ENTRY_W-1:0] bank_wdata[0:RING-1];
+  // A push writes bank i with entry (i - depth) mod 8. In a spilling push the
+  // entries that go to the block land above the new depth and are never read.
+  reg [RING-1:0] push_we;
+  reg [RING-1:0] land_we;
+  reg [ENTRY_W-1:0] push_wdata[0:RING-1];
   reg [BANK_W-1:0] bank_offset;
 
   always @(*) begin
     for (i = 0; i < RING; i = i + 1) begin
       bank_offset = i[BANK_W-1:0] - push_depth[BANK_W-1:0];
-      bank_we[i]  = push_ok & ({1'b0, bank_offset} < {2'b0, s_push_count});
+      push_we[i]  = push_ok && ({1'b0, bank_offset} < {2'b0, s_push_count});
+      land_we[i]  = land_valid && land_left_reg[i] && !push_we[i];
       case (bank_offset)
-        3'd0:    bank_wdata[i] = s_push_entries[0+:ENTRY_W];
-        3'd1:    bank_wdata[i] = s_push_entries[ENTRY_W+:ENTRY_W];
-        default: bank_wdata[i] = s_push_entries[2*ENTRY_W+:ENTRY_W];
+        3'd0:    push_wdata[i] = s_push_entries[0+:ENTRY_W];
+        3'd1:    push_wdata[i] = s_push_entries[ENTRY_W+:ENTRY_W];
+        default: push_wdata[i] = s_push_entries[2*ENTRY_W+:ENTRY_W];
       endcase
+    end
+  end
+
+  wire land_done = land_valid && ((land_left_reg & ~land_we) == {RING{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      land_left_reg <= {RING{1'b1}};
+    end else if (land_done) begin
+      land_left_reg <= {RING{1'b1}};
+    end else begin
+      land_left_reg <= land_left_reg & ~land_we;
     end
   end
 
   // Banks
   wire [ENTRY_W-1:0] bank_rdata[0:RING-1];
+  wire [SLOT_W-1:0] read_addr = spill_go ? s_push_slot : s_pop_slot;
 
   genvar g;
   generate
@@ -91,37 +189,78 @@ module jrt_stack (
           .ADDR_W(SLOT_W)
       ) u_bank (
           .clk    (clk),
-          .s_we   (bank_we[g]),
-          .s_waddr(s_push_slot),
-          .s_wdata(bank_wdata[g]),
-          .s_re   (s_pop_valid),
-          .s_raddr(s_pop_slot),
+          .s_we   (push_we[g] || land_we[g]),
+          .s_waddr(push_we[g] ? s_push_slot : land_slot),
+          .s_wdata(push_we[g] ? push_wdata[g] : land_data[g*ENTRY_W+:ENTRY_W]),
+          .s_re   (pop_take || spill_go),
+          .s_raddr(read_addr),
           .m_rdata(bank_rdata[g])
       );
     end
   endgenerate
+
+  // Spill assembly, one cycle after the push
+  // Banks below the old depth come from the read, which returns the words as
+  // they were before the push wrote them. The rest are the pushed entries.
+  reg                 spill_valid_reg;
+  reg [   SLOT_W-1:0] spill_slot_reg;
+  reg [  DEPTH_W-1:0] spill_depth_reg;
+  reg [          4:0] spill_block_reg;
+  reg [2*ENTRY_W-1:0] spill_entries_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spill_valid_reg <= 1'b0;
+    end else begin
+      spill_valid_reg <= spill_go;
+    end
+    if (spill_go) begin
+      spill_slot_reg    <= s_push_slot;
+      spill_depth_reg   <= push_depth;
+      spill_block_reg   <= push_blocks[4:0];
+      spill_entries_reg <= s_push_entries[0+:2*ENTRY_W];
+    end
+  end
+
+  reg [LINE_W-1:0] spill_data;
+  reg [BANK_W-1:0] spill_offset;
+
+  always @(*) begin
+    for (i = 0; i < RING; i = i + 1) begin
+      spill_offset = i[BANK_W-1:0] - spill_depth_reg[BANK_W-1:0];
+      if (i[DEPTH_W-1:0] < spill_depth_reg) begin
+        spill_data[i*ENTRY_W+:ENTRY_W] = bank_rdata[i];
+      end else if (spill_offset == 3'd0) begin
+        spill_data[i*ENTRY_W+:ENTRY_W] = spill_entries_reg[0+:ENTRY_W];
+      end else begin
+        spill_data[i*ENTRY_W+:ENTRY_W] = spill_entries_reg[ENTRY_W+:ENTRY_W];
+      end
+    end
+  end
 
   // Pop, stage 1: slot state beside the bank read
   reg               read_valid_reg;
   reg [ SLOT_W-1:0] read_slot_reg;
   reg [   FP_W-1:0] read_cull_reg;
   reg [DEPTH_W-1:0] read_depth_reg;
-  reg [DEPTH_W-1:0] read_boundary_reg;
+  reg [BLOCK_W-1:0] read_blocks_reg;
+  reg [  ABS_W-1:0] read_boundary_reg;
   reg               read_boundary_active_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       read_valid_reg <= 1'b0;
     end else begin
-      read_valid_reg <= s_pop_valid;
+      read_valid_reg <= pop_take;
     end
   end
 
   always @(posedge clk) begin
-    if (s_pop_valid) begin
+    if (pop_take) begin
       read_slot_reg            <= s_pop_slot;
       read_cull_reg            <= s_pop_cull;
       read_depth_reg           <= depth_reg[s_pop_slot];
+      read_blocks_reg          <= blocks_reg[s_pop_slot];
       read_boundary_reg        <= boundary_reg[s_pop_slot];
       read_boundary_active_reg <= boundary_active_reg[s_pop_slot];
     end
@@ -171,9 +310,12 @@ module jrt_stack (
     end
   end
 
+  // A ring culled empty with blocks left waits for a fill and answers nothing
+  wire pop_fill = !top_found && read_blocks_reg != {BLOCK_W{1'b0}};
+  wire pop_answer = read_valid_reg && !pop_fill;
   wire [DEPTH_W-1:0] pop_new_depth = top_found ? {1'b0, top_index} : {DEPTH_W{1'b0}};
-  wire pop_to_world = read_boundary_active_reg &
-      (~top_found | ({1'b0, top_index} < read_boundary_reg));
+  wire [ABS_W-1:0] top_position = {read_blocks_reg, top_index};
+  wire pop_to_world = read_boundary_active_reg && (!top_found || top_position < read_boundary_reg);
 
   // Pop result
   reg result_valid_reg;
@@ -186,7 +328,7 @@ module jrt_stack (
     if (!rst_n) begin
       result_valid_reg <= 1'b0;
     end else begin
-      result_valid_reg <= read_valid_reg;
+      result_valid_reg <= pop_answer;
     end
   end
 
@@ -205,30 +347,113 @@ module jrt_stack (
   assign m_pop_entry    = result_entry_reg;
   assign m_pop_to_world = result_to_world_reg;
 
+  // Spill staging, write path, fills
+  // Block 32 wraps to zero in five bits, and its fill reads block 31
+  wire [SLOT_W-1:0] fill_look_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The top bit is set only for block 32, which the low bits already name
+  wire [BLOCK_W-1:0] fill_look_count = blocks_reg[fill_look_slot];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [4:0] fill_look_blocks = fill_look_count[4:0];
+
+  jrt_spill u_spill (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_ctx_state    (s_ctx_state),
+      .s_ctx_spill    (s_ctx_spill),
+      .s_ctx_room     (s_ctx_room),
+      .s_init_valid   (s_init_valid),
+      .s_init_slot    (s_init_slot),
+      .s_init_ctx     (s_init_ctx),
+      .s_spill_valid  (spill_valid_reg),
+      .s_spill_slot   (spill_slot_reg),
+      .s_spill_block  (spill_block_reg),
+      .s_spill_data   (spill_data),
+      .s_fill_valid   (read_valid_reg && pop_fill),
+      .s_fill_slot    (read_slot_reg),
+      .m_look_slot    (fill_look_slot),
+      .s_look_blocks  (fill_look_blocks),
+      .m_land_valid   (land_valid),
+      .m_land_slot    (land_slot),
+      .m_land_data    (land_data),
+      .s_land_done    (land_done),
+      .m_end_valid    (m_end_valid),
+      .m_end_slot     (m_end_slot),
+      .m_end_status   (m_end_status),
+      .m_deep_ok      (m_deep_ok),
+      .s_reserve_valid(s_reserve_valid),
+      .s_reserve_slot (s_reserve_slot),
+      .s_release_valid(s_release_valid),
+      .s_release_slot (s_release_slot),
+      .m_spill_busy   (m_spill_busy),
+      .m_ctx_spills   (m_ctx_spills),
+      .m_ctx_fills    (m_ctx_fills),
+      .m_frd_valid    (m_frd_valid),
+      .m_frd_ready    (m_frd_ready),
+      .m_frd_id       (m_frd_id),
+      .m_frd_ctx      (m_frd_ctx),
+      .m_frd_addr     (m_frd_addr),
+      .s_sfill_valid  (s_sfill_valid),
+      .s_sfill_id     (s_sfill_id),
+      .s_sfill_data   (s_sfill_data),
+      .s_sfill_error  (s_sfill_error),
+      .m_wr_valid     (m_wr_valid),
+      .m_wr_ready     (m_wr_ready),
+      .m_wr_slot      (m_wr_slot),
+      .m_wr_ctx       (m_wr_ctx),
+      .m_wr_addr      (m_wr_addr),
+      .m_wr_data      (m_wr_data),
+      .s_wresp_valid  (s_wresp_valid),
+      .s_wresp_slot   (s_wresp_slot),
+      .s_wresp_error  (s_wresp_error)
+  );
+
+  // The filled ray pops again from its new top
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_repop_valid <= 1'b0;
+    end else begin
+      m_repop_valid <= land_done;
+    end
+    m_repop_slot <= land_slot;
+  end
+
   // Slot state updates
+  wire [ABS_W-1:0] mark_depth = {blocks_reg[s_mark_slot], 3'b000} +
+      {{(ABS_W - DEPTH_W) {1'b0}}, depth_reg[s_mark_slot]};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < NUM_SLOTS; i = i + 1) begin
         depth_reg[i]    <= {DEPTH_W{1'b0}};
-        boundary_reg[i] <= {DEPTH_W{1'b0}};
+        blocks_reg[i]   <= {BLOCK_W{1'b0}};
+        boundary_reg[i] <= {ABS_W{1'b0}};
       end
       boundary_active_reg <= {NUM_SLOTS{1'b0}};
     end else begin
       if (push_ok) begin
         depth_reg[s_push_slot] <= push_new_depth;
+        if (push_spill) begin
+          blocks_reg[s_push_slot] <= push_blocks + 1'b1;
+        end
       end
       if (read_valid_reg) begin
         depth_reg[read_slot_reg] <= pop_new_depth;
-        if (pop_to_world) begin
+        if (pop_answer && pop_to_world) begin
           boundary_active_reg[read_slot_reg] <= 1'b0;
         end
       end
+      if (land_done) begin
+        depth_reg[land_slot]  <= RING[DEPTH_W-1:0];
+        blocks_reg[land_slot] <= blocks_reg[land_slot] - 1'b1;
+      end
       if (s_mark_valid) begin
-        boundary_reg[s_mark_slot]        <= depth_reg[s_mark_slot];
+        boundary_reg[s_mark_slot]        <= mark_depth;
         boundary_active_reg[s_mark_slot] <= 1'b1;
       end
       if (s_init_valid) begin
         depth_reg[s_init_slot]           <= {DEPTH_W{1'b0}};
+        blocks_reg[s_init_slot]          <= {BLOCK_W{1'b0}};
         boundary_active_reg[s_init_slot] <= 1'b0;
       end
     end

@@ -12,12 +12,21 @@ module jrt_stack_chk (
     input                   s_mark_valid,
     input [`JRT_SLOT_W-1:0] s_mark_slot,
     input                   s_pop_valid,
+    input                   s_pop_ready,
     input [`JRT_SLOT_W-1:0] s_pop_slot,
     input                   read_valid_reg,
     input [`JRT_SLOT_W-1:0] read_slot_reg,
     input [            3:0] read_depth_reg,
-    input [            3:0] read_boundary_reg,
-    input                   read_boundary_active_reg
+    input [            5:0] read_blocks_reg,
+    input [            8:0] read_boundary_reg,
+    input                   read_boundary_active_reg,
+    input                   spill_go,
+    input                   land_valid,
+    input [`JRT_SLOT_W-1:0] land_slot,
+    input                   m_pop_valid,
+    input                   m_repop_valid,
+    input [`JRT_SLOT_W-1:0] m_repop_slot,
+    input [`JRT_SLOT_W-1:0] m_pop_slot
 );
 
   push_count_legal :
@@ -50,13 +59,44 @@ module jrt_stack_chk (
                        !(s_mark_valid && s_mark_slot == read_slot_reg) &&
                        !(s_init_valid && s_init_slot == read_slot_reg));
 
+  // A ray whose block is landing belongs to the stack
+  no_request_while_landing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    land_valid |-> !(s_push_valid && s_push_slot == land_slot) &&
+                   !(s_pop_valid && s_pop_slot == land_slot) &&
+                   !(s_mark_valid && s_mark_slot == land_slot) &&
+                   !(s_init_valid && s_init_slot == land_slot) &&
+                   !(read_valid_reg && read_slot_reg == land_slot));
+
+  // A pop waits only in the cycle of a spilling push
+  pop_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) !s_pop_ready |-> spill_go);
+
+  // A pop request is held until taken
+  pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_pop_valid && !s_pop_ready |=> s_pop_valid && $stable(
+      s_pop_slot
+  ));
+
   depth_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
     read_valid_reg |-> read_depth_reg <= `JRT_STACK_RING);
 
-  boundary_below_depth :
+  blocks_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    read_valid_reg && read_boundary_active_reg |-> read_boundary_reg <= read_depth_reg);
+    read_valid_reg |-> read_blocks_reg <= `JRT_STACK_MAX_BLOCKS);
+
+  // A pop that culls past the boundary into fills reports the crossing with
+  // its final result, so only the range of the boundary is fixed
+  boundary_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_valid_reg && read_boundary_active_reg |-> read_boundary_reg <= 9'd264);
+
+  // A ray leaves the stack by one way in a cycle
+  one_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_pop_valid && m_repop_valid |-> m_pop_slot != m_repop_slot);
 
 endmodule
 
@@ -71,10 +111,19 @@ bind jrt_stack jrt_stack_chk u_stack_chk (
     .s_mark_valid            (s_mark_valid),
     .s_mark_slot             (s_mark_slot),
     .s_pop_valid             (s_pop_valid),
+    .s_pop_ready             (s_pop_ready),
     .s_pop_slot              (s_pop_slot),
     .read_valid_reg          (read_valid_reg),
     .read_slot_reg           (read_slot_reg),
     .read_depth_reg          (read_depth_reg),
+    .read_blocks_reg         (read_blocks_reg),
     .read_boundary_reg       (read_boundary_reg),
-    .read_boundary_active_reg(read_boundary_active_reg)
+    .read_boundary_active_reg(read_boundary_active_reg),
+    .spill_go                (spill_go),
+    .land_valid              (land_valid),
+    .land_slot               (land_slot),
+    .m_pop_valid             (m_pop_valid),
+    .m_repop_valid           (m_repop_valid),
+    .m_repop_slot            (m_repop_slot),
+    .m_pop_slot              (m_pop_slot)
 );

@@ -1,6 +1,8 @@
-// Traversal stack unit test against a C++ stack model
+// Traversal stack unit test against a C++ stack model and an AXI slave model
 #include <verilated.h>
 
+#include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -8,16 +10,26 @@
 #include <cstring>
 #include <deque>
 #include <limits>
+#include <map>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
-#include "Vjrt_stack.h"
+#include "Vtb_stack.h"
 
 namespace {
 
 constexpr int kSlots = 256;
 constexpr int kRing = 8;
+constexpr int kMaxBlocks = 32;
+constexpr int kCtx = 16;
+constexpr int kRunning = 1;
+constexpr int kDraining = 2;
+constexpr int kResetting = 3;
+constexpr int kError = 4;
+constexpr int kStMemError = 6;
+constexpr int kStAborted = 9;
 
 int g_passed = 0;
 int g_failed = 0;
@@ -65,11 +77,43 @@ uint64_t make_entry(uint32_t offset, uint32_t code, uint32_t distance_bits) {
 
 float entry_distance(uint64_t entry) { return as_float(uint32_t(entry >> 36) << 4); }
 
-// Reference stack of one slot
+void set_field(uint32_t *words, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) {
+      words[bit / 32] |= mask;
+    } else {
+      words[bit / 32] &= ~mask;
+    }
+  }
+}
+
+uint64_t get_field(const uint32_t *words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+using Block = std::array<uint64_t, 8>;
+
+// Reference stack of one slot: the whole stack, unbounded, and the ring and
+// block split that the specification fixes for the memory traffic
 struct SlotModel {
   std::vector<uint64_t> entries;
   bool boundary_active = false;
   int boundary = 0;
+  int ring = 0;
+  int ctx = 0;
+  int spills_out = 0;      // spilled blocks whose write has not responded
+  bool spill_failed = false;
+  int wait = 0;            // 0 none, 1 waiting for a fill, 2 fill read taken
+  uint32_t cull = 0;
+  bool fill_error = false;
+  int blocks() const { return int(entries.size() - ring) / kRing; }
 };
 
 struct PopResult {
@@ -99,17 +143,93 @@ PopResult model_pop(SlotModel &model, int slot, float cull) {
   return result;
 }
 
+// One spill write as the slave sees it
+struct Write {
+  int id = 0;
+  uint64_t addr = 0;
+  int user = 0;
+  bool have_aw = false;
+  std::array<uint32_t, 16> data{};
+  int beats = 0;
+  int64_t due = 0;
+  bool error = false;
+  int slot = -1;
+};
+
+struct Read {
+  int id = 0;
+  uint64_t addr = 0;
+  int slot = -1;
+  int64_t due = 0;
+  int beat = 0;
+  bool error = false;
+  std::array<uint32_t, 16> data{};
+};
+
 struct Bench {
-  Vjrt_stack *top;
+  Vtb_stack *top;
+  std::mt19937 rng;
   std::vector<SlotModel> model;
   std::deque<std::pair<int64_t, PopResult>> expected;  // due cycle, result
+  std::vector<PopResult> final_result;                 // per slot, for pops that fill
+  std::vector<bool> final_pending;
+  std::deque<std::pair<int, uint32_t>> pop_queue;      // slot, cull
+  bool pop_staged = false;
+  int staged_slot = 0;
+  uint32_t staged_cull = 0;
+  std::vector<std::deque<std::pair<int, Block>>> spill_expect;  // per slot: block, data
   int64_t cycle = 0;
   int errors = 0;
   int64_t pops_checked = 0;
+  int64_t spills_checked = 0;
+  int64_t fills_checked = 0;
   std::string first_error;
 
-  explicit Bench(VerilatedContext *context) : top(new Vjrt_stack(context)), model(kSlots) {
+  // Configuration
+  std::array<int, kCtx> ctx_state{};
+  std::array<uint64_t, kCtx> spill_base{};
+  std::array<int, kCtx> cap{};
+
+  // AXI slave
+  std::map<uint64_t, std::array<uint32_t, 16>> memory;
+  std::deque<Write> aw_queue;                    // addresses waiting for data
+  std::deque<std::array<uint32_t, 16>> w_queue;  // data waiting for an address
+  std::array<uint32_t, 16> w_current{};
+  int w_beat = 0;
+  std::vector<Write> b_pending;
+  std::array<int64_t, 64> b_last{};
+  std::vector<Read> r_pending;
+  std::set<int> r_ids;
+  std::set<uint64_t> write_error_addr;
+  std::set<uint64_t> read_error_addr;
+  int b_delay_min = 1, b_delay_max = 40;
+  int r_delay_min = 2, r_delay_max = 30;
+  double aw_ready_rate = 0.7, w_ready_rate = 0.7, ar_ready_rate = 0.7;
+  std::vector<int64_t> b_cycles;  // cycles with a write response sent, per slot via map
+  std::map<int, int64_t> last_b_cycle;
+  std::vector<std::pair<int, int>> ends;    // slot, status
+  std::vector<int> err_ctx_write;           // context of each write error report
+  std::vector<int> err_ctx_read;
+  int64_t fill_reads = 0;
+  int64_t max_fill_wait = 0;
+  std::vector<int64_t> fill_ar_cycle;
+  std::vector<int64_t> cull_until = std::vector<int64_t>(kSlots, -1);
+
+  explicit Bench(VerilatedContext *context, uint32_t seed)
+      : top(new Vtb_stack(context)),
+        rng(seed),
+        model(kSlots),
+        final_result(kSlots),
+        final_pending(kSlots, false),
+        spill_expect(kSlots),
+        fill_ar_cycle(kSlots, 0) {
+    for (int c = 0; c < kCtx; c++) {
+      ctx_state[c] = kRunning;
+      spill_base[c] = ((uint64_t(rng()) << 16) ^ rng()) & 0xfffffffff800ull;
+      cap[c] = 8;
+    }
     idle();
+    drive_config();
   }
   ~Bench() {
     top->final();
@@ -117,7 +237,17 @@ struct Bench {
   }
 
   void error(const std::string &text) {
-    if (errors++ == 0) first_error = text;
+    if (errors++ == 0) first_error = "cycle " + std::to_string(cycle) + ": " + text;
+  }
+
+  void drive_config() {
+    uint64_t state = 0;
+    for (int c = 0; c < kCtx; c++) state |= uint64_t(ctx_state[c] & 7) << (3 * c);
+    top->s_ctx_state = state;
+    for (int c = 0; c < kCtx; c++) {
+      set_field(top->s_ctx_spill.data(), 48 * c, 48, spill_base[c]);
+      set_field(top->s_ctx_cap.data(), 6 * c, 6, uint64_t(cap[c]));
+    }
   }
 
   void idle() {
@@ -125,11 +255,30 @@ struct Bench {
     top->s_push_valid = 0;
     top->s_mark_valid = 0;
     top->s_pop_valid = 0;
+    top->s_reserve_valid = 0;
+    top->s_release_valid = 0;
+  }
+
+  void clear_slave() {
+    memory.clear();
+    aw_queue.clear();
+    w_queue.clear();
+    w_beat = 0;
+    b_pending.clear();
+    b_last.fill(0);
+    r_pending.clear();
+    r_ids.clear();
+    last_b_cycle.clear();
   }
 
   void reset(int cycles) {
     top->rst_n = 0;
     idle();
+    top->m_axi_awready = 0;
+    top->m_axi_wready = 0;
+    top->m_axi_bvalid = 0;
+    top->m_axi_arready = 0;
+    top->m_axi_rvalid = 0;
     for (int i = 0; i < cycles; i++) {
       top->clk = 0;
       top->eval();
@@ -138,17 +287,257 @@ struct Bench {
     }
     top->rst_n = 1;
     for (auto &slot : model) slot = SlotModel();
+    for (auto &queue : spill_expect) queue.clear();
+    std::fill(final_pending.begin(), final_pending.end(), false);
     expected.clear();
+    pop_queue.clear();
+    pop_staged = false;
+    clear_slave();
   }
 
-  // Compare the pop result of this cycle, then clock
+  // Block address of a slot's block in its context's spill area
+  uint64_t block_addr(int slot, int block) const {
+    return (spill_base[model[slot].ctx] + uint64_t(slot) * 2048 + uint64_t(block) * 64) &
+           0xffffffffffffull;
+  }
+
+  bool decode(uint64_t addr, int ctx, int &slot, int &block) const {
+    uint64_t offset = (addr - spill_base[ctx]) & 0xffffffffffffull;
+    slot = int(offset >> 11);
+    block = int((offset >> 6) & 31);
+    return offset < uint64_t(kSlots) * 2048 && (addr & 63) == 0;
+  }
+
+  bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; }
+  int between(int lo, int hi) { return lo + int(rng() % uint32_t(hi - lo + 1)); }
+
+  // Slave outputs for this cycle, before the design is evaluated
+  void slave_drive() {
+    top->m_axi_awready = chance(aw_ready_rate);
+    top->m_axi_wready = chance(w_ready_rate);
+    top->m_axi_arready = chance(ar_ready_rate);
+
+    // One response of any ID, the oldest of its own ID
+    top->m_axi_bvalid = 0;
+    std::vector<int> ready_b;
+    for (size_t i = 0; i < b_pending.size(); i++) {
+      if (b_pending[i].due > cycle) continue;
+      bool oldest = true;
+      for (size_t j = 0; j < b_pending.size(); j++) {
+        if (j != i && b_pending[j].id == b_pending[i].id && b_pending[j].due < b_pending[i].due) {
+          oldest = false;
+        }
+      }
+      if (oldest) ready_b.push_back(int(i));
+    }
+    b_send = -1;
+    if (!ready_b.empty()) {
+      b_send = ready_b[rng() % ready_b.size()];
+      top->m_axi_bvalid = 1;
+      top->m_axi_bid = b_pending[b_send].id;
+      top->m_axi_bresp = b_pending[b_send].error ? 2 : 0;
+    }
+
+    // One read beat of any due read, so beats of different IDs interleave
+    top->m_axi_rvalid = 0;
+    std::vector<int> ready_r;
+    for (size_t i = 0; i < r_pending.size(); i++) {
+      if (r_pending[i].due <= cycle) ready_r.push_back(int(i));
+    }
+    r_send = -1;
+    if (!ready_r.empty()) {
+      r_send = ready_r[rng() % ready_r.size()];
+      Read &read = r_pending[r_send];
+      top->m_axi_rvalid = 1;
+      top->m_axi_rid = read.id;
+      top->m_axi_rlast = read.beat == 1;
+      top->m_axi_rresp = read.error ? 2 : 0;
+      for (int w = 0; w < 8; w++) top->m_axi_rdata[w] = read.data[8 * read.beat + w];
+    }
+  }
+  int b_send = -1;
+  int r_send = -1;
+
+  // Handshakes of this cycle, after the design is evaluated
+  void slave_sample() {
+    if (top->m_axi_awvalid && top->m_axi_awready) {
+      Write write;
+      write.id = top->m_axi_awid;
+      write.addr = top->m_axi_awaddr;
+      write.user = top->m_axi_awuser;
+      write.have_aw = true;
+      if (top->m_axi_awlen != 1 || top->m_axi_awsize != 5 || top->m_axi_awburst != 1) {
+        error("write burst shape len " + std::to_string(top->m_axi_awlen));
+      }
+      aw_queue.push_back(write);
+    }
+    if (top->m_axi_wvalid && top->m_axi_wready) {
+      for (int w = 0; w < 8; w++) w_current[8 * w_beat + w] = top->m_axi_wdata[w];
+      if (bool(top->m_axi_wlast) != (w_beat == 1)) error("WLAST on beat " + std::to_string(w_beat));
+      w_beat ^= 1;
+      if (w_beat == 0) w_queue.push_back(w_current);
+    }
+    while (!aw_queue.empty() && !w_queue.empty()) {
+      Write write = aw_queue.front();
+      aw_queue.pop_front();
+      write.data = w_queue.front();
+      w_queue.pop_front();
+      complete_write(write);
+    }
+    if (b_send >= 0) {
+      if (!top->m_axi_bready) error("BREADY low");
+      respond_write(b_pending[b_send]);
+      b_pending.erase(b_pending.begin() + b_send);
+    }
+    if (top->m_axi_arvalid && top->m_axi_arready) accept_read();
+    if (r_send >= 0) {
+      if (!top->m_axi_rready) error("RREADY low");
+      Read &read = r_pending[r_send];
+      read.beat++;
+      if (read.beat == 2) {
+        r_ids.erase(read.id);
+        r_pending.erase(r_pending.begin() + r_send);
+      }
+    }
+  }
+
+  void complete_write(Write &write) {
+    int slot, block;
+    if (!decode(write.addr, write.user, slot, block)) {
+      error("write " + hex(write.addr) + " outside context " + std::to_string(write.user) +
+            "'s spill area");
+      return;
+    }
+    write.slot = slot;
+    if (write.id != slot % 32) {
+      error("write of slot " + std::to_string(slot) + " on ID " + std::to_string(write.id));
+    }
+    if (model[slot].ctx != write.user) {
+      error("write of slot " + std::to_string(slot) + " with AWUSER " + std::to_string(write.user));
+    }
+    auto &queue = spill_expect[slot];
+    if (queue.empty()) {
+      error("unexpected write of slot " + std::to_string(slot) + " block " + std::to_string(block));
+    } else {
+      auto want = queue.front();
+      queue.pop_front();
+      bool same = want.first == block;
+      for (int i = 0; i < 8; i++) {
+        uint64_t got = uint64_t(write.data[2 * i]) | (uint64_t(write.data[2 * i + 1]) << 32);
+        if (got != want.second[i]) same = false;
+      }
+      if (!same) {
+        error("slot " + std::to_string(slot) + " wrote block " + std::to_string(block) +
+              ", expected block " + std::to_string(want.first) + " with entry 0 " +
+              hex(want.second[0]) + ", got " +
+              hex(uint64_t(write.data[0]) | (uint64_t(write.data[1]) << 32)));
+      }
+      spills_checked++;
+    }
+    write.error = write_error_addr.count(write.addr) != 0;
+    if (write.error) write_error_addr.erase(write.addr);
+    int64_t due = cycle + between(b_delay_min, b_delay_max);
+    due = std::max(due, b_last[write.id] + 1);
+    b_last[write.id] = due;
+    write.due = due;
+    b_pending.push_back(write);
+  }
+
+  // The write lands in memory with its response
+  void respond_write(const Write &write) {
+    if (!write.error) memory[write.addr] = write.data;
+    if (write.slot >= 0) {
+      SlotModel &slot = model[write.slot];
+      slot.spills_out--;
+      if (write.error) slot.spill_failed = true;
+      last_b_cycle[write.slot] = cycle;
+    }
+  }
+
+  void accept_read() {
+    Read read;
+    read.id = top->m_axi_arid;
+    read.addr = top->m_axi_araddr;
+    int user = top->m_axi_aruser;
+    if (read.id < 32 || read.id > 39) error("fill on read ID " + std::to_string(read.id));
+    if (r_ids.count(read.id)) error("read ID " + std::to_string(read.id) + " reused");
+    r_ids.insert(read.id);
+    if (top->m_axi_arlen != 1) error("read burst length");
+    int slot, block;
+    if (!decode(read.addr, user, slot, block)) {
+      error("fill " + hex(read.addr) + " outside context " + std::to_string(user) +
+            "'s spill area");
+      return;
+    }
+    read.slot = slot;
+    SlotModel &model_slot = model[slot];
+    std::string where = "slot " + std::to_string(slot) + " block " + std::to_string(block);
+    if (model_slot.ctx != user) error("fill of " + where + " with ARUSER " + std::to_string(user));
+    if (model_slot.wait != 1) error("fill of " + where + " that is not waiting for one");
+    if (block != model_slot.blocks() - 1) {
+      error("fill of " + where + ", top block is " + std::to_string(model_slot.blocks() - 1));
+    }
+    if (model_slot.spills_out != 0) {
+      error("fill of " + where + " overtakes " + std::to_string(model_slot.spills_out) +
+            " spill writes");
+    }
+    if (model_slot.spill_failed) error("fill of " + where + " after its spill write failed");
+    if (ctx_state[user] != kRunning && ctx_state[user] != kDraining) {
+      error("fill of " + where + " for a stopped context");
+    }
+    model_slot.wait = 2;
+    fill_reads++;
+    max_fill_wait = std::max(max_fill_wait, cycle - fill_ar_cycle[slot]);
+    read.error = read_error_addr.count(read.addr) != 0;
+    if (read.error) {
+      read_error_addr.erase(read.addr);
+      model_slot.fill_error = true;
+    }
+    auto it = memory.find(read.addr);
+    if (it != memory.end()) {
+      read.data = it->second;
+    } else if (!read.error) {
+      error("fill of " + where + " that memory never received");
+    }
+    read.due = cycle + between(r_delay_min, r_delay_max);
+    r_pending.push_back(read);
+  }
+
+  // Compare the outputs of this cycle, then clock
   void step() {
+    if (!pop_staged && !pop_queue.empty()) {
+      pop_staged = true;
+      staged_slot = pop_queue.front().first;
+      staged_cull = pop_queue.front().second;
+      pop_queue.pop_front();
+    }
+    top->s_pop_valid = pop_staged;
+    top->s_pop_slot = staged_slot;
+    top->s_pop_cull = staged_cull;
+    drive_config();
+    slave_drive();
     top->clk = 0;
     top->eval();
+
+    if (std::getenv("STACK_TRACE")) {
+      std::printf("%lld push %d/%d ovf %d pop %d/%d rdy %d res %d/%d f%d repop %d/%d end %d aw %d "
+                  "w %d b %d ar %d r %d\n",
+                  (long long)cycle, top->s_push_valid, top->s_push_slot, top->m_push_overflow,
+                  top->s_pop_valid, top->s_pop_slot, top->s_pop_ready, top->m_pop_valid,
+                  top->m_pop_slot, top->m_pop_found, top->m_repop_valid, top->m_repop_slot,
+                  top->m_end_valid, top->m_axi_awvalid && top->m_axi_awready,
+                  top->m_axi_wvalid && top->m_axi_wready, top->m_axi_bvalid,
+                  top->m_axi_arvalid && top->m_axi_arready, top->m_axi_rvalid);
+    }
+    if (pop_staged && top->s_pop_ready) {
+      accept_pop(staged_slot, staged_cull);
+      pop_staged = false;
+    }
     bool due = !expected.empty() && expected.front().first == cycle;
     if (top->m_pop_valid != due) {
-      error("cycle " + std::to_string(cycle) + ": pop valid " + std::to_string(top->m_pop_valid) +
-            ", expected " + std::to_string(due));
+      error("pop valid " + std::to_string(top->m_pop_valid) + ", expected " +
+            std::to_string(due) + (top->m_pop_valid ? " slot " + std::to_string(top->m_pop_slot)
+                                                      : std::string()));
     }
     if (due) {
       const PopResult &want = expected.front().second;
@@ -156,20 +545,105 @@ struct Bench {
                   top->m_pop_to_world == want.to_world &&
                   (!want.found || top->m_pop_entry == want.entry);
       if (!same) {
-        error("cycle " + std::to_string(cycle) + " slot " + std::to_string(want.slot) +
-              ": expected found " + std::to_string(want.found) + " entry " + hex(want.entry) +
-              " to_world " + std::to_string(want.to_world) + ", got slot " +
-              std::to_string(top->m_pop_slot) + " found " + std::to_string(top->m_pop_found) +
-              " entry " + hex(top->m_pop_entry) + " to_world " +
-              std::to_string(top->m_pop_to_world));
+        error("slot " + std::to_string(want.slot) + ": expected found " +
+              std::to_string(want.found) + " entry " + hex(want.entry) + " to_world " +
+              std::to_string(want.to_world) + ", got slot " + std::to_string(top->m_pop_slot) +
+              " found " + std::to_string(top->m_pop_found) + " entry " +
+              hex(top->m_pop_entry) + " to_world " + std::to_string(top->m_pop_to_world));
       }
       pops_checked++;
       expected.pop_front();
     }
+    if (top->m_repop_valid) landed(top->m_repop_slot);
+    if (top->m_end_valid) ended(top->m_end_slot, top->m_end_status);
+    if (top->m_err_valid) {
+      if (top->m_err_write) {
+        err_ctx_write.push_back(top->m_err_ctx);
+      } else {
+        err_ctx_read.push_back(top->m_err_ctx);
+      }
+    }
+    slave_sample();
+
     top->clk = 1;
     top->eval();
     cycle++;
     idle();
+  }
+
+  void accept_pop(int slot, uint32_t cull_bits) {
+    SlotModel &m = model[slot];
+    cull_until[slot] = cycle + 1;
+    float cull = as_float(cull_bits);
+    if (m.wait != 0) error("pop of slot " + std::to_string(slot) + " while it waits for a fill");
+    if (!final_pending[slot]) {
+      SlotModel copy = m;
+      final_result[slot] = model_pop(copy, slot, cull);
+    }
+    // Ring entries from the top, as the specification splits the stack
+    int base = int(m.entries.size()) - m.ring;
+    bool in_ring = false;
+    for (int p = int(m.entries.size()) - 1; p >= base; p--) {
+      if (!(cull < entry_distance(m.entries[p]))) {
+        in_ring = true;
+        break;
+      }
+    }
+    int blocks = m.blocks();
+    if (in_ring || blocks == 0) {
+      PopResult result = model_pop(m, slot, cull);
+      if (final_pending[slot]) {
+        const PopResult &first = final_result[slot];
+        if (first.found != result.found || first.entry != result.entry ||
+            first.to_world != result.to_world) {
+          error("slot " + std::to_string(slot) + ": ring model and unbounded model disagree");
+        }
+      }
+      m.ring = int(m.entries.size()) - blocks * kRing;
+      final_pending[slot] = false;
+      expected.push_back({cycle + 2, result});
+    } else {
+      m.entries.resize(size_t(blocks * kRing));
+      m.ring = 0;
+      m.wait = 1;
+      m.cull = cull_bits;
+      final_pending[slot] = true;
+      fill_ar_cycle[slot] = cycle;
+    }
+  }
+
+  void landed(int slot) {
+    SlotModel &m = model[slot];
+    if (m.wait != 2 || m.fill_error) {
+      error("slot " + std::to_string(slot) + " popped again without a good fill");
+      return;
+    }
+    if (ctx_state[m.ctx] != kRunning && ctx_state[m.ctx] != kDraining) {
+      error("slot " + std::to_string(slot) + " filled for a stopped context");
+    }
+    m.wait = 0;
+    m.ring = kRing;
+    fills_checked++;
+    pop_queue.push_front({slot, m.cull});
+  }
+
+  void ended(int slot, int status) {
+    SlotModel &m = model[slot];
+    ends.push_back({slot, status});
+    bool stopped = ctx_state[m.ctx] != kRunning && ctx_state[m.ctx] != kDraining;
+    bool allowed = m.wait != 0 &&
+                   ((status == kStMemError && (m.fill_error || m.spill_failed)) ||
+                    (status == kStAborted && stopped));
+    if (!allowed) {
+      error("slot " + std::to_string(slot) + " ended with status " + std::to_string(status) +
+            " (wait " + std::to_string(m.wait) + ", fill error " + std::to_string(m.fill_error) +
+            ", spill failed " + std::to_string(m.spill_failed) + ", stopped " +
+            std::to_string(stopped) + ")");
+    }
+    m.wait = 0;
+    m.entries.clear();
+    m.ring = 0;
+    final_pending[slot] = false;
   }
 
   // Requests are staged for the next step
@@ -184,26 +658,33 @@ struct Bench {
     }
     top->clk = 0;
     top->eval();
-    SlotModel &slot_model = model[slot];
-    bool overflow = slot_model.entries.size() + entries.size() > size_t(kRing);
+    SlotModel &m = model[slot];
+    int count = int(entries.size());
+    bool spill = m.ring + count > kRing;
+    bool overflow = spill && m.blocks() == kMaxBlocks;
     if (top->m_push_overflow != overflow) {
-      error("cycle " + std::to_string(cycle) + " slot " + std::to_string(slot) + ": push of " +
-            std::to_string(entries.size()) + " at depth " +
-            std::to_string(slot_model.entries.size()) + ", overflow " +
-            std::to_string(top->m_push_overflow) + ", expected " + std::to_string(overflow));
+      error("slot " + std::to_string(slot) + ": push of " + std::to_string(count) +
+            " at ring depth " + std::to_string(m.ring) + " with " + std::to_string(m.blocks()) +
+            " blocks, overflow " + std::to_string(top->m_push_overflow) + ", expected " +
+            std::to_string(overflow));
     }
     if (!overflow) {
-      for (uint64_t entry : entries) slot_model.entries.push_back(entry);
+      int block = m.blocks();
+      for (uint64_t entry : entries) m.entries.push_back(entry);
+      if (spill) {
+        Block data;
+        for (int i = 0; i < 8; i++) data[i] = m.entries[size_t(block * kRing + i)];
+        spill_expect[slot].push_back({block, data});
+        m.spills_out++;
+        m.ring = m.ring + count - kRing;
+      } else {
+        m.ring += count;
+      }
     }
     return overflow;
   }
 
-  void pop(int slot, uint32_t cull_bits) {
-    top->s_pop_valid = 1;
-    top->s_pop_slot = slot;
-    top->s_pop_cull = cull_bits;
-    expected.push_back({cycle + 2, model_pop(model[slot], slot, as_float(cull_bits))});
-  }
+  void pop(int slot, uint32_t cull_bits) { pop_queue.push_back({slot, cull_bits}); }
 
   void mark(int slot) {
     top->s_mark_valid = 1;
@@ -212,23 +693,120 @@ struct Bench {
     model[slot].boundary = int(model[slot].entries.size());
   }
 
-  void init(int slot) {
+  void init(int slot, int ctx = 0) {
     top->s_init_valid = 1;
     top->s_init_slot = slot;
-    model[slot] = SlotModel();
+    top->s_init_ctx = ctx;
+    SlotModel fresh;
+    fresh.ctx = ctx;
+    fresh.spills_out = model[slot].spills_out;
+    model[slot] = fresh;
+    final_pending[slot] = false;
+  }
+
+  void reserve(int slot) {
+    top->s_reserve_valid = 1;
+    top->s_reserve_slot = slot;
+  }
+
+  void release(int slot) {
+    top->s_release_valid = 1;
+    top->s_release_slot = slot;
+  }
+
+  bool deep(int slot) {
+    top->clk = 0;
+    top->eval();
+    return (top->m_deep[slot / 32] >> (slot % 32)) & 1;
+  }
+
+  bool deep_ok(int ctx) {
+    top->clk = 0;
+    top->eval();
+    return (top->m_deep_ok >> ctx) & 1;
+  }
+
+  bool spill_busy(int slot) {
+    top->clk = 0;
+    top->eval();
+    return (top->m_spill_busy[slot / 32] >> (slot % 32)) & 1;
+  }
+
+  // A push that may spill: wait for the staging, reserve it, push with the release
+  bool push_reserved(int slot, const std::vector<uint64_t> &entries, int limit = 5000) {
+    int ctx = model[slot].ctx;
+    if (deep(slot) != (model[slot].ring >= 6)) {
+      error("slot " + std::to_string(slot) + " deep flag " + std::to_string(deep(slot)) +
+            " at ring depth " + std::to_string(model[slot].ring));
+    }
+    if (model[slot].ring >= 6) {
+      int waited = 0;
+      while (!deep_ok(ctx)) {
+        step();
+        if (++waited > limit) {
+          error("staging of context " + std::to_string(ctx) + " never free");
+          return false;
+        }
+      }
+      reserve(slot);
+      step();
+      if (deep_ok(ctx)) error("context " + std::to_string(ctx) + " staging free after reserve");
+      release(slot);
+    }
+    return push(slot, entries);
+  }
+
+  // Run until every pop has answered and every fill has landed or ended
+  bool settle(int limit = 20000, bool writes = false) {
+    for (int i = 0; i < limit; i++) {
+      bool busy = pop_staged || !pop_queue.empty() || !expected.empty();
+      for (auto &m : model) busy |= m.wait != 0;
+      if (writes) {
+        busy |= !b_pending.empty() || !r_pending.empty();
+        for (auto &queue : spill_expect) busy |= !queue.empty();
+      }
+      if (!busy) {
+        for (int k = 0; k < 4; k++) step();
+        return true;
+      }
+      step();
+    }
+    error("stack did not settle");
+    return false;
+  }
+
+  // Pop until the slot is empty, with an infinite culling distance
+  int pop_all(int slot) {
+    int count = 0;
+    while (!model[slot].entries.empty()) {
+      pop(slot, 0x7f800000u);
+      if (!settle()) break;
+      count++;
+    }
+    pop(slot, 0x7f800000u);
+    settle();
+    return count;
   }
 
   void drain() {
     for (int i = 0; i < 3; i++) step();
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; i++) step();
   }
 };
 
 const uint32_t kPlusInf = 0x7f800000u;
 const uint32_t kMinusInf = 0xff800000u;
 
+std::string summary(const Bench &bench, const std::string &text) {
+  return bench.errors ? bench.first_error : text;
+}
+
 // Pushes of one to three entries, popped back in order
 void test_three_entry_pushes(VerilatedContext *context) {
-  Bench bench(context);
+  Bench bench(context, g_seed);
   bench.reset(3);
   std::vector<uint64_t> all;
   for (int i = 0; i < 8; i++) {
@@ -249,44 +827,129 @@ void test_three_entry_pushes(VerilatedContext *context) {
   }
   bench.drain();
   check(bench.errors == 0 && bench.pops_checked == 9, "three-entry pushes",
-        bench.errors ? bench.first_error
-                     : "3 + 3 + 2 entries popped back top first, then an empty pop");
+        summary(bench, "3 + 3 + 2 entries popped back top first, then an empty pop"));
 }
 
-// The ninth entry overflows and leaves the stack as it was
-void test_overflow(VerilatedContext *context) {
-  Bench bench(context);
+// The ninth entry spills the first eight as block 0, and popping reads it back
+void test_ninth_entry(VerilatedContext *context) {
+  Bench bench(context, g_seed + 1);
   bench.reset(3);
   auto entry = [](int i) { return make_entry(i, 0, round_down_19(as_bits(float(i)))); };
-  int overflows = 0;
-  bench.init(9);
+  bench.init(9, 2);
   bench.step();
   bench.push(9, {entry(1), entry(2), entry(3)});
   bench.step();
   bench.push(9, {entry(4), entry(5), entry(6)});
   bench.step();
-  overflows += bench.push(9, {entry(7), entry(8), entry(9)});  // depth 6 + 3
+  bench.push_reserved(9, {entry(7), entry(8)});
   bench.step();
-  overflows += !bench.push(9, {entry(7), entry(8)});           // depth 6 + 2 fits
+  int overflows = bench.push_reserved(9, {entry(9)});
   bench.step();
-  overflows += bench.push(9, {entry(10)});                     // ninth entry
+  bench.settle(20000, true);
+  bool one_block = bench.spills_checked == 1 && bench.model[9].ring == 1;
+  int popped = bench.pop_all(9);
+  check(bench.errors == 0 && overflows == 0 && one_block && popped == 9 &&
+            bench.fills_checked == 1,
+        "ninth entry spills",
+        summary(bench, "eight entries written as block 0 at the spill base of context 2, "
+                       "nine pops through one fill"));
+}
+
+// Pushes of one to three entries onto rings of six to eight entries
+void test_boundary_pushes(VerilatedContext *context) {
+  Bench bench(context, g_seed + 2);
+  bench.reset(3);
+  int cases = 0;
+  const int slot = 77;
+  for (int depth = 6; depth <= 8; depth++) {
+    for (int count = 1; count <= 3; count++) {
+      for (int below = 0; below <= 2; below++) {
+        bench.init(slot, 5);
+        bench.step();
+        int value = 1;
+        auto fresh = [&]() {
+          value++;
+          return make_entry(0x100 * depth + value, value % 10, round_down_19(as_bits(float(value))));
+        };
+        // Each block below: the ring up to eight, then one entry that spills it
+        auto push_to = [&](int ring) {
+          while (bench.model[slot].ring < ring) {
+            int n = std::min(ring - bench.model[slot].ring, 1 + int(bench.rng() % 3));
+            std::vector<uint64_t> entries;
+            for (int i = 0; i < n; i++) entries.push_back(fresh());
+            bench.push_reserved(slot, entries);
+            bench.step();
+          }
+        };
+        for (int b = 0; b < below; b++) {
+          push_to(8);
+          bench.push_reserved(slot, {fresh()});
+          bench.step();
+        }
+        push_to(depth);
+        bench.settle();
+        bool at_depth = bench.model[slot].ring == depth && bench.model[slot].blocks() == below;
+        if (!at_depth) bench.error("stack not built to the case");
+        std::vector<uint64_t> entries;
+        for (int i = 0; i < count; i++) {
+          entries.push_back(make_entry(0x9000 + value, 3, round_down_19(as_bits(float(value)))));
+          value++;
+        }
+        bench.push_reserved(slot, entries);
+        bench.step();
+        bench.settle();
+        bench.pop_all(slot);
+        bench.settle(20000, true);
+        cases++;
+      }
+    }
+  }
+  check(bench.errors == 0 && cases == 27, "pushes across the ring boundary",
+        summary(bench, std::to_string(cases) + " stacks with 0 to 2 blocks below, rings of 6 "
+                       "to 8, pushes of 1 to 3, " + std::to_string(bench.spills_checked) +
+                       " blocks written, " + std::to_string(bench.fills_checked) + " filled"));
+}
+
+// 32 blocks and a full ring, then the push that needs block 33 is refused
+void test_overflow(VerilatedContext *context) {
+  Bench bench(context, g_seed + 3);
+  bench.reset(3);
+  const int slot = 130;
+  bench.init(slot, 7);
   bench.step();
-  bench.pop(9, kPlusInf);
+  int value = 0;
+  auto next = [&]() {
+    value++;
+    return make_entry(uint32_t(value), uint32_t(value % 10), round_down_19(as_bits(float(value))));
+  };
+  int overflows = 0;
+  while (bench.model[slot].blocks() < kMaxBlocks || bench.model[slot].ring < kRing) {
+    int n = 1 + int(bench.rng() % 3);
+    if (bench.model[slot].blocks() == kMaxBlocks) n = std::min(n, kRing - bench.model[slot].ring);
+    std::vector<uint64_t> entries;
+    for (int i = 0; i < n; i++) entries.push_back(next());
+    overflows += bench.push_reserved(slot, entries);
+    bench.step();
+  }
+  bench.settle();
+  size_t full = bench.model[slot].entries.size();
+  int refused = 0;
+  refused += bench.push_reserved(slot, {next()});
   bench.step();
+  refused += bench.push_reserved(slot, {next(), next(), next()});
   bench.step();
-  bench.push(9, {entry(11)});                                  // back to eight
-  bench.step();
-  overflows += bench.push(9, {entry(12)});
-  bench.step();
-  bench.drain();
-  check(bench.errors == 0 && overflows == 4, "overflow at the ninth entry",
-        bench.errors ? bench.first_error
-                     : "pushes to 9 entries refused, to 8 accepted, top unchanged after refusal");
+  bench.settle();
+  int popped = bench.pop_all(slot);
+  check(bench.errors == 0 && overflows == 0 && refused == 2 && full == 264 && popped == 264 &&
+            bench.fills_checked == 32,
+        "32 blocks then overflow",
+        summary(bench, "264 entries held (32 blocks and the ring), pushes needing block 33 "
+                       "refused, all 264 popped back through 32 fills"));
 }
 
 // Culling distances equal to, and one unit above and below, the entry distance
 void test_cull_boundary(VerilatedContext *context) {
-  Bench bench(context);
+  Bench bench(context, g_seed + 5);
   bench.reset(3);
   std::mt19937 rng(g_seed + 5);
   std::vector<uint32_t> sources = {0x3f800000u, 0x3f800001u, 0x3f80000fu, 0x3f800010u,
@@ -338,15 +1001,14 @@ void test_cull_boundary(VerilatedContext *context) {
   check(rounding_errors == 0, "distance rounding",
         std::to_string(sources.size()) + " distances rounded toward minus infinity to 19 bits");
   check(bench.errors == 0, "pop culling at the rounding boundary",
-        bench.errors ? bench.first_error
-                     : std::to_string(cases) +
+        summary(bench, std::to_string(cases) +
                            " pops with the culling distance equal, one FP32 unit and one 19-bit "
-                           "unit above and below the entry distance");
+                           "unit above and below the entry distance"));
 }
 
 // Instance boundary: pops above it stay in object space, the first one below returns to world
 void test_boundary(VerilatedContext *context) {
-  Bench bench(context);
+  Bench bench(context, g_seed + 6);
   bench.reset(3);
   auto entry = [](int i, float distance) {
     return make_entry(i, 0, round_down_19(as_bits(distance)));
@@ -375,20 +1037,352 @@ void test_boundary(VerilatedContext *context) {
   bench.step();
   bench.step();
   bench.drain();
-  check(bench.errors == 0 && bench.pops_checked == 4, "instance boundary",
-        bench.errors ? bench.first_error
-                     : "object pops keep the boundary, the crossing pop returns to world");
+  bool ring_ok = bench.errors == 0 && bench.pops_checked == 4;
+
+  // The same with the boundary in a spilled block: world entries 0 to 9,
+  // object entries 10 to 19, and a pop that culls the object ring and block 1
+  bench.init(slot, 3);
+  bench.step();
+  int value = 0;
+  for (int i = 0; i < 10; i++) {
+    bench.push_reserved(slot, {entry(++value, 1.0f)});
+    bench.step();
+  }
+  bench.mark(slot);
+  bench.step();
+  for (int i = 0; i < 10; i++) {
+    bench.push_reserved(slot, {entry(++value, 9.0f)});
+    bench.step();
+  }
+  bench.settle();
+  bench.pop(slot, as_bits(5.0f));
+  bench.settle();
+  bool crossed = bench.model[slot].entries.size() == 9 && !bench.model[slot].boundary_active;
+  bench.pop_all(slot);
+  check(ring_ok && crossed && bench.errors == 0, "instance boundary",
+        summary(bench, "object pops keep the boundary, the crossing pop returns to world, also "
+                       "when the crossing pop fills two blocks"));
 }
 
-// Random pushes, pops, marks and inits over all slots, with a reset in mid-traffic
-void test_random(VerilatedContext *context) {
-  Bench bench(context);
+// Stage reservation and the deep flag
+void test_reservation(VerilatedContext *context) {
+  Bench bench(context, g_seed + 7);
   bench.reset(3);
-  std::mt19937 rng(g_seed + 11);
+  const int slot = 40, other = 41;
+  bench.init(slot, 4);
+  bench.step();
+  bench.init(other, 4);
+  bench.step();
+  auto entry = [](int i) { return make_entry(i, 1, round_down_19(as_bits(float(i)))); };
+  bench.push(slot, {entry(1), entry(2), entry(3)});
+  bench.step();
+  bench.push(slot, {entry(4), entry(5)});
+  bench.step();
+  bool shallow = !bench.deep(slot) && bench.deep_ok(4);
+  bench.push(slot, {entry(6)});
+  bench.step();
+  bool deep = bench.deep(slot);
+  bench.reserve(slot);
+  bench.step();
+  bool held = !bench.deep_ok(4) && bench.deep_ok(5);
+  bench.release(other);  // not the reserving slot
+  bench.step();
+  bool still = !bench.deep_ok(4);
+  bench.release(slot);   // writeback without a push
+  bench.step();
+  bool freed = bench.deep_ok(4);
+  // A spilling push keeps the staging busy until the AXI master takes the write,
+  // which a context at a cap of zero holds back
+  bench.cap[4] = 0;
+  bench.reserve(slot);
+  bench.step();
+  bench.release(slot);
+  bench.push(slot, {entry(7), entry(8), entry(9)});
+  bench.step();
+  bool busy_after = !bench.deep_ok(4);
+  for (int i = 0; i < 30; i++) bench.step();
+  bool staged = !bench.deep_ok(4);
+  bench.cap[4] = 8;
+  int waited = 0;
+  while (!bench.deep_ok(4) && waited < 100) {
+    bench.step();
+    waited++;
+  }
+  bench.settle();
+  bench.pop_all(slot);
+  check(bench.errors == 0 && shallow && deep && held && still && freed && busy_after && staged &&
+            waited < 100,
+        "staging reservation",
+        summary(bench, "deep flag at six entries, reserve holds only its context, release by "
+                       "the reserving slot only, a staged block holds the staging until sent"));
+}
+
+// A spill at exactly eight entries while a fill of the same context is pending
+void test_spill_during_fill(VerilatedContext *context) {
+  Bench bench(context, g_seed + 8);
+  bench.reset(3);
+  const int a = 12, b = 44;  // one write ID
+  bench.init(a, 6);
+  bench.step();
+  bench.init(b, 6);
+  bench.step();
+  int value = 0;
+  auto entry = [&]() {
+    value++;
+    return make_entry(uint32_t(value), 0, round_down_19(as_bits(float(value))));
+  };
+  // Slot a: nine entries, so block 0 is in memory, then pop into it
+  for (int i = 0; i < 3; i++) {
+    bench.push_reserved(a, {entry(), entry(), entry()});
+    bench.step();
+  }
+  bench.settle();
+  bench.r_delay_min = 200;
+  bench.r_delay_max = 200;
+  bench.pop(a, kPlusInf);
+  bench.run(10);
+  bench.pop(a, kPlusInf);
+  // Slot b: exactly eight entries, then a push of one while a's fill is out
+  for (int i = 0; i < 4; i++) {
+    bench.push_reserved(b, {entry(), entry()});
+    bench.step();
+  }
+  int guard = 0;
+  while (bench.model[a].wait != 2 && guard++ < 1000) bench.step();
+  bool pending = bench.model[a].wait == 2 && bench.model[b].ring == 8;
+  bench.push_reserved(b, {entry()});
+  bench.step();
+  bench.r_delay_min = 2;
+  bench.r_delay_max = 30;
+  bench.settle();
+  bench.pop_all(a);
+  bench.pop_all(b);
+  check(bench.errors == 0 && pending && bench.spills_checked == 2 && bench.fills_checked == 2,
+        "spill at eight entries during a fill",
+        summary(bench, "slot 44 spills block 0 while slot 12 of the same context and write ID "
+                       "waits 200 cycles for its fill, both stacks pop back whole"));
+}
+
+// Depth oscillating around eight with slow, reordered write responses
+void test_oscillate(VerilatedContext *context) {
+  Bench bench(context, g_seed + 9);
+  bench.reset(3);
+  bench.b_delay_min = 20;
+  bench.b_delay_max = 300;
+  std::vector<int> slots = {3, 35, 67, 8, 9};  // three slots share write ID 3
+  int value = 0;
+  auto entry = [&]() {
+    value++;
+    return make_entry(uint32_t(value), uint32_t(value % 10), round_down_19(as_bits(float(value))));
+  };
+  for (size_t i = 0; i < slots.size(); i++) {
+    bench.init(slots[i], int(i % 3));
+    bench.step();
+    for (int k = 0; k < 4; k++) {
+      bench.push(slots[i], {entry(), entry()});
+      bench.step();
+    }
+  }
+  int64_t rounds = 0;
+  for (int round = 0; round < 40; round++) {
+    for (int slot : slots) {
+      // Up past eight and down again, so each round spills and fills
+      bench.push_reserved(slot, {entry()});
+      bench.step();
+      bench.pop(slot, kPlusInf);
+      bench.settle();
+      bench.pop(slot, kPlusInf);
+      bench.settle();
+      bench.push_reserved(slot, {entry()});
+      bench.step();
+      rounds++;
+    }
+  }
+  bench.settle();
+  for (int slot : slots) bench.pop_all(slot);
+  check(bench.errors == 0 && bench.fills_checked >= 200 && bench.spills_checked >= 200,
+        "depth oscillating around eight",
+        summary(bench, std::to_string(rounds) + " rounds over 5 slots (3 on one write ID), "
+                       "write responses delayed 20 to 300 cycles and reordered between IDs, " +
+                       std::to_string(bench.spills_checked) + " spills, " +
+                       std::to_string(bench.fills_checked) +
+                       " fills, none issued before its slot's responses"));
+}
+
+// A slot reused by another context while the previous ray's spill is outstanding
+void test_slot_reuse(VerilatedContext *context) {
+  Bench bench(context, g_seed + 10);
+  bench.reset(3);
+  const int slot = 5;
+  int value = 0;
+  auto entry = [&]() {
+    value++;
+    return make_entry(uint32_t(value), 0, round_down_19(as_bits(float(value))));
+  };
+  bench.init(slot, 1);
+  bench.step();
+  bench.b_delay_min = 400;
+  bench.b_delay_max = 400;
+  for (int i = 0; i < 3; i++) {
+    bench.push_reserved(slot, {entry(), entry(), entry()});
+    bench.step();
+  }
+  // The old write fails, which belongs to context 1 only
+  bench.write_error_addr.insert(bench.block_addr(slot, 0));
+  int64_t ended = bench.cycle;
+  bool busy_held = true;
+  while (bench.model[slot].spills_out > 0 && bench.cycle - ended < 2000) {
+    bench.step();
+    if (bench.model[slot].spills_out > 0 && bench.cycle - ended > 10) {
+      busy_held &= bench.spill_busy(slot);
+    }
+  }
+  int lag = 0;
+  while (bench.spill_busy(slot) && lag < 20) {
+    bench.step();
+    lag++;
+  }
+  bench.b_delay_min = 1;
+  bench.b_delay_max = 40;
+  bench.init(slot, 2);
+  bench.step();
+  for (int i = 0; i < 4; i++) {
+    bench.push_reserved(slot, {entry(), entry(), entry()});
+    bench.step();
+  }
+  bench.settle();
+  int popped = bench.pop_all(slot);
+  for (int i = 0; i < 40; i++) bench.step();
+  bool error_routed = bench.err_ctx_write.size() == 1 && bench.err_ctx_write[0] == 1;
+  check(bench.errors == 0 && busy_held && lag < 6 && popped == 12 && error_routed &&
+            bench.ends.empty(),
+        "slot reused after an outstanding spill",
+        summary(bench, "slot 5 stays busy for 400 cycles until its failed write responds, the "
+                       "error goes to context 1, the next ray of context 2 spills and fills "
+                       "normally"));
+}
+
+// A failed fill read and a failed spill write
+void test_errors(VerilatedContext *context) {
+  Bench bench(context, g_seed + 11);
+  bench.reset(3);
+  const int read_slot = 20, write_slot = 21;
+  int value = 0;
+  auto entry = [&]() {
+    value++;
+    return make_entry(uint32_t(value), 0, round_down_19(as_bits(float(value))));
+  };
+  bench.init(read_slot, 8);
+  bench.step();
+  bench.init(write_slot, 9);
+  bench.step();
+  bench.read_error_addr.insert(bench.block_addr(read_slot, 0));
+  bench.write_error_addr.insert(bench.block_addr(write_slot, 0));
+  for (int i = 0; i < 3; i++) {
+    bench.push_reserved(read_slot, {entry(), entry(), entry()});
+    bench.step();
+    bench.push_reserved(write_slot, {entry(), entry(), entry()});
+    bench.step();
+  }
+  bench.settle();
+  for (int i = 0; i < 2; i++) {
+    bench.pop(read_slot, kPlusInf);
+    bench.pop(write_slot, kPlusInf);
+    bench.settle();
+  }
+  for (int i = 0; i < 40; i++) bench.step();
+  int read_end = -1, write_end = -1;
+  for (auto &e : bench.ends) {
+    if (e.first == read_slot) read_end = e.second;
+    if (e.first == write_slot) write_end = e.second;
+  }
+  bool reports = bench.err_ctx_read.size() == 1 && bench.err_ctx_read[0] == 8 &&
+                 bench.err_ctx_write.size() == 1 && bench.err_ctx_write[0] == 9;
+  check(bench.errors == 0 && read_end == kStMemError && write_end == kStMemError && reports &&
+            bench.fill_reads == 1,
+        "fill read error and spill write error",
+        summary(bench, "SLVERR on a fill ends its ray with MEM_ERROR, SLVERR on a spill is "
+                       "reported for its context and its stale block is never read"));
+}
+
+// Contexts that leave RUNNING with a fill outstanding or waiting
+void test_context_stop(VerilatedContext *context) {
+  Bench bench(context, g_seed + 12);
+  bench.reset(3);
+  const int reading = 60, waiting = 61, draining = 62;
+  int value = 0;
+  auto entry = [&]() {
+    value++;
+    return make_entry(uint32_t(value), 0, round_down_19(as_bits(float(value))));
+  };
+  bench.init(reading, 10);
+  bench.step();
+  bench.init(waiting, 11);
+  bench.step();
+  bench.init(draining, 12);
+  bench.step();
+  for (int i = 0; i < 3; i++) {
+    bench.push_reserved(reading, {entry(), entry(), entry()});
+    bench.step();
+    bench.push_reserved(draining, {entry(), entry(), entry()});
+    bench.step();
+  }
+  bench.settle();
+  // The fill of slot 60 is issued and held by the slave
+  bench.r_delay_min = 300;
+  bench.r_delay_max = 300;
+  bench.pop(reading, kPlusInf);
+  bench.run(10);
+  bench.pop(reading, kPlusInf);
+  int guard = 0;
+  while (bench.model[reading].wait != 2 && guard++ < 500) bench.step();
+  bool issued = bench.model[reading].wait == 2;
+  bench.ctx_state[10] = kResetting;
+  // Slot 61 spills with a slow response, then waits for its fill
+  bench.b_delay_min = 200;
+  bench.b_delay_max = 200;
+  for (int i = 0; i < 3; i++) {
+    bench.push_reserved(waiting, {entry(), entry(), entry()});
+    bench.step();
+  }
+  for (int i = 0; i < 20; i++) bench.step();
+  bench.pop(waiting, kPlusInf);
+  bench.run(10);
+  bench.pop(waiting, kPlusInf);
+  for (int i = 0; i < 10; i++) bench.step();
+  bench.ctx_state[11] = kError;
+  // A draining context keeps filling
+  bench.ctx_state[12] = kDraining;
+  bench.r_delay_min = 2;
+  bench.r_delay_max = 30;
+  int reads_before = int(bench.fill_reads);
+  bench.settle();
+  int popped = bench.pop_all(draining);
+  for (int i = 0; i < 20; i++) bench.step();
+  int reading_end = -1, waiting_end = -1;
+  for (auto &e : bench.ends) {
+    if (e.first == reading) reading_end = e.second;
+    if (e.first == waiting) waiting_end = e.second;
+  }
+  check(bench.errors == 0 && issued && reading_end == kStAborted && waiting_end == kStAborted &&
+            popped == 9 && bench.fill_reads == reads_before + 1,
+        "context leaving RUNNING",
+        summary(bench, "fill data returning to a RESETTING context is dropped and the ray "
+                       "ABORTED, a waiting ray of a context in ERROR is ABORTED without a "
+                       "read, a DRAINING context still fills"));
+}
+
+// Random pushes, pops, marks, reservations and inits, with a reset in mid-traffic
+void test_random(VerilatedContext *context, int64_t cycles) {
+  Bench bench(context, g_seed + 13);
+  bench.reset(3);
+  std::mt19937 &rng = bench.rng;
   std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const int used_slots = 24;
   std::vector<int64_t> busy_until(kSlots, -1);
-  int64_t pushes = 0, overflows = 0, marks = 0, resets = 0;
-  const int64_t cycles = 200000;
+  std::vector<int> reserved_slot(kCtx, -1);    // slot holding the context's reservation
+  std::vector<int64_t> push_at(kSlots, -1);    // cycle of a reserved slot's writeback
+  int64_t pushes = 0, overflows = 0, marks = 0, resets = 0, inits = 0;
   // A small pool of distances so that culls land on and around entry values
   std::vector<uint32_t> pool;
   for (int i = 0; i < 64; i++) {
@@ -397,38 +1391,87 @@ void test_random(VerilatedContext *context) {
   }
   pool.push_back(kPlusInf);
   pool.push_back(0x80000000u);
+  for (int s = 0; s < used_slots; s++) {
+    bench.init(s, s % 5);
+    bench.step();
+  }
 
   for (int64_t t = 0; t < cycles; t++) {
     if (t == cycles / 2) {
       bench.reset(2);
       std::fill(busy_until.begin(), busy_until.end(), -1);
+      std::fill(reserved_slot.begin(), reserved_slot.end(), -1);
+      std::fill(push_at.begin(), push_at.end(), -1);
       resets++;
+      for (int s = 0; s < used_slots; s++) {
+        bench.init(s, (s + 1) % 5);
+        bench.step();
+      }
     }
     std::vector<int> used;
+    auto free_slot = [&](int slot) {
+      if (busy_until[slot] >= bench.cycle || push_at[slot] >= 0) return false;
+      if (bench.cull_until[slot] >= bench.cycle) return false;
+      if (bench.model[slot].wait != 0 || bench.final_pending[slot]) return false;
+      if (bench.pop_staged && bench.staged_slot == slot) return false;
+      for (auto &p : bench.pop_queue) {
+        if (p.first == slot) return false;
+      }
+      for (int u : used) {
+        if (u == slot) return false;
+      }
+      return true;
+    };
     auto pick_slot = [&](int &slot) {
       for (int tries = 0; tries < 8; tries++) {
-        int candidate = int(rng() % 24);  // few slots, so stacks grow
-        if (busy_until[candidate] >= bench.cycle) continue;
-        bool taken = false;
-        for (int u : used) taken |= u == candidate;
-        if (taken) continue;
+        int candidate = int(rng() % used_slots);
+        if (!free_slot(candidate)) continue;
         slot = candidate;
         used.push_back(candidate);
         return true;
       }
       return false;
     };
-    int slot;
-    if (unit(rng) < 0.55 && pick_slot(slot)) {
-      int count = 1 + int(rng() % 3);
+    auto entries_of = [&](int count) {
       std::vector<uint64_t> entries;
       for (int i = 0; i < count; i++) {
         entries.push_back(make_entry(rng(), rng() % 10, pool[rng() % pool.size()]));
       }
-      overflows += bench.push(slot, entries);
-      pushes++;
+      return entries;
+    };
+    // Writebacks of reserved rays
+    bool pushed = false;
+    for (int c = 0; c < kCtx && !pushed; c++) {
+      int slot = reserved_slot[c];
+      if (slot < 0 || push_at[slot] > bench.cycle) continue;
+      bench.release(slot);
+      if (unit(rng) < 0.9) {
+        overflows += bench.push(slot, entries_of(1 + int(rng() % 3)));
+        pushes++;
+      }
+      pushed = true;
+      used.push_back(slot);
+      reserved_slot[c] = -1;
+      push_at[slot] = -1;
     }
+    int slot;
     if (unit(rng) < 0.5 && pick_slot(slot)) {
+      SlotModel &m = bench.model[slot];
+      if (m.ring >= 6) {
+        // Deep: issue only with a free staging, which the issue reserves
+        if (reserved_slot[m.ctx] < 0 && bench.deep_ok(m.ctx)) {
+          if (!bench.deep(slot)) bench.error("slot " + std::to_string(slot) + " not deep");
+          bench.reserve(slot);
+          reserved_slot[m.ctx] = slot;
+          push_at[slot] = bench.cycle + 1 + int(rng() % 6);
+        }
+      } else if (!pushed) {
+        if (bench.deep(slot)) bench.error("slot " + std::to_string(slot) + " deep");
+        overflows += bench.push(slot, entries_of(1 + int(rng() % 3)));
+        pushes++;
+      }
+    }
+    if (unit(rng) < 0.45 && bench.pop_queue.empty() && !bench.pop_staged && pick_slot(slot)) {
       uint32_t cull;
       double r = unit(rng);
       if (r < 0.2) {
@@ -442,34 +1485,47 @@ void test_random(VerilatedContext *context) {
         cull = as_bits(float(unit(rng) * 100.0 - 10.0));
       }
       bench.pop(slot, cull);
-      busy_until[slot] = bench.cycle + 1;
+      busy_until[slot] = bench.cycle + 2;
     }
     if (unit(rng) < 0.05 && pick_slot(slot)) {
       bench.mark(slot);
       marks++;
     }
-    if (unit(rng) < 0.01 && pick_slot(slot)) bench.init(slot);
+    // A new ray in a slot only once its spill writes have responded
+    if (unit(rng) < 0.004 && pick_slot(slot) && !bench.spill_busy(slot) &&
+        bench.model[slot].spills_out == 0) {
+      bench.init(slot, int(rng() % 5));
+      inits++;
+    }
     bench.step();
   }
-  bench.drain();
-  check(bench.errors == 0, "random push and pop",
-        bench.errors ? bench.first_error
-                     : std::to_string(pushes) + " pushes (" + std::to_string(overflows) +
+  for (int c = 0; c < kCtx; c++) {
+    if (reserved_slot[c] >= 0) bench.release(reserved_slot[c]);
+  }
+  bench.step();
+  bench.settle();
+  check(bench.errors == 0 && bench.fills_checked > 100,
+        "random push and pop",
+        summary(bench, std::to_string(pushes) + " pushes (" + std::to_string(overflows) +
                            " overflows), " + std::to_string(bench.pops_checked) + " pops, " +
-                           std::to_string(marks) + " marks, " + std::to_string(resets) +
-                           " reset in mid-traffic");
+                           std::to_string(bench.spills_checked) + " spills, " +
+                           std::to_string(bench.fills_checked) + " fills (longest wait " +
+                           std::to_string(bench.max_fill_wait) + " cycles), " +
+                           std::to_string(marks) + " marks, " + std::to_string(inits) +
+                           " new rays, " + std::to_string(resets) + " reset in mid-traffic"));
 }
 
 // The first cycle after reset accepts a push and a pop
 void test_after_reset(VerilatedContext *context) {
-  Bench bench(context);
+  Bench bench(context, g_seed + 14);
   bench.reset(3);
   bench.push(3, {make_entry(7, 0, kMinusInf)});
   bench.step();
   bench.reset(2);
   bench.top->clk = 0;
   bench.top->eval();
-  bool quiet = !bench.top->m_pop_valid;
+  bool quiet = !bench.top->m_pop_valid && !bench.top->m_repop_valid && !bench.top->m_end_valid &&
+               !bench.top->m_axi_awvalid && !bench.top->m_axi_arvalid && bench.top->s_pop_ready;
   bench.push(4, {make_entry(8, 1, as_bits(1.0f))});
   bench.pop(3, kPlusInf);  // slot 3 was emptied by the reset
   bench.step();
@@ -479,8 +1535,8 @@ void test_after_reset(VerilatedContext *context) {
   bench.step();
   bench.drain();
   check(quiet && bench.errors == 0 && bench.pops_checked == 2, "first cycle after reset",
-        bench.errors ? bench.first_error
-                     : "no pop result after reset, stacks empty, push and pop accepted at once");
+        summary(bench, "no pop result or AXI request after reset, stacks empty, push and pop "
+                       "accepted at once"));
 }
 
 }  // namespace
@@ -490,13 +1546,24 @@ int main(int argc, char **argv) {
   context.commandArgs(argc, argv);
   const char *seed_arg = context.commandArgsPlusMatch("seed=");
   if (seed_arg && *seed_arg) g_seed = uint32_t(std::strtoul(seed_arg + 6, nullptr, 10));
+  int64_t cycles = 150000;
+  const char *cycles_arg = context.commandArgsPlusMatch("cycles=");
+  if (cycles_arg && *cycles_arg) cycles = std::strtoll(cycles_arg + 8, nullptr, 10);
   std::printf("stack: seed %u\n", g_seed);
 
   test_three_entry_pushes(&context);
+  test_ninth_entry(&context);
+  test_boundary_pushes(&context);
   test_overflow(&context);
   test_cull_boundary(&context);
   test_boundary(&context);
-  test_random(&context);
+  test_reservation(&context);
+  test_spill_during_fill(&context);
+  test_oscillate(&context);
+  test_slot_reuse(&context);
+  test_errors(&context);
+  test_context_stop(&context);
+  test_random(&context, cycles);
   test_after_reset(&context);
 
   std::printf("stack: %d passed, %d failed\n", g_passed, g_failed);

@@ -1,19 +1,22 @@
-# Traversal stack: push and pop against a C++ stack model, pop culling, overflow, reset
+# Traversal stack: push, pop, spill and fill against a C++ stack model and AXI slave model
 
 STACK_DIR := $(BUILD)/stack
-STACK_RTL := rtl/jrt_ram_1r1w.v rtl/jrt_fp_cmp.v rtl/jrt_stack.v
-STACK_SVA := rtl/sva/jrt_stack_chk.sv
+STACK_RTL := $(filter %.v,$(shell cat rtl/jrt_stack.f)) rtl/jrt_axi_write.v rtl/jrt_axi_error.v \
+  rtl/jrt_axi_master.v
+STACK_SVA := rtl/sva/jrt_stack_chk.sv rtl/sva/jrt_spill_chk.sv rtl/sva/jrt_axi_master_chk.sv
+STACK_TB := dv/unit/stack/tb_stack.v dv/unit/stack/tb_stack.cpp
 
 UNIT_TESTS += test-stack
 
 .PHONY: test-stack
 
-$(STACK_DIR)/Vjrt_stack: $(STACK_RTL) $(STACK_SVA) dv/unit/stack/tb_stack.cpp rtl/jrt_defs.vh dv/unit/stack/test.mk
+$(STACK_DIR)/Vtb_stack: $(STACK_RTL) $(STACK_SVA) $(STACK_TB) rtl/jrt_stack.f rtl/jrt_defs.vh \
+  dv/unit/stack/test.mk
 	@mkdir -p $(STACK_DIR)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Irtl --top-module jrt_stack -Mdir $(STACK_DIR) -CFLAGS "-O1 -ffp-contract=off" \
-	  $(STACK_RTL) $(STACK_SVA) $(CURDIR)/dv/unit/stack/tb_stack.cpp \
-	  -o Vjrt_stack >$(STACK_DIR)/verilate.log
+	  -Irtl --top-module tb_stack -Mdir $(STACK_DIR) -CFLAGS "-O1 -ffp-contract=off" \
+	  $(STACK_RTL) $(STACK_SVA) dv/unit/stack/tb_stack.v $(CURDIR)/dv/unit/stack/tb_stack.cpp \
+	  -o Vtb_stack >$(STACK_DIR)/verilate.log
 
-test-stack: $(STACK_DIR)/Vjrt_stack
-	$(STACK_DIR)/Vjrt_stack +seed=1 +verilator+rand+reset+2 +verilator+seed+1
+test-stack: $(STACK_DIR)/Vtb_stack
+	$(STACK_DIR)/Vtb_stack +seed=1 +verilator+rand+reset+2 +verilator+seed+1
