@@ -219,6 +219,19 @@ class Bench {
     return -1;
   }
 
+  // Directed immediate result, presented in the next cycle as intake would
+  void offer_immediate(int port) {
+    Fields f{};
+    f.port = port;
+    f.status = JRT_ST_RETRY;
+    f.tag = tag_counter_++;
+    f.ctx = static_cast<int>(rng_() % kContexts);
+    imm_schedule_[cycle_] = f;
+    step();
+  }
+
+  int room() const { return static_cast<int>(top_->res_room); }
+
   void offer(int slot, int status) {
     Slot& s = slots_[slot];
     s.seq = (s.seq + 1) & 0xFF;
@@ -609,6 +622,57 @@ void test_replace(Bench& b) {
   b.check_done_counts();
 }
 
+// Room toward intake at the limits of both queues, on a blocked port. The port
+// holds three results in its output register and queue, so records sent beyond
+// those wait on the list, and immediate results beyond the first one wait in
+// the immediate queue.
+void test_room(Bench& b) {
+  b.finish_parked();
+  double saved_commit = b.commit_rate;
+  double saved_imm = b.imm_rate;
+  b.commit_rate = 0.0;
+  b.imm_rate = 0.0;
+  constexpr int kPort = 3;
+  constexpr int kListLimit = 8;
+  constexpr int kImmOpen = 4;
+  auto expect_room = [&b](const std::string& when, int expected) {
+    for (int i = 0; i < 8; i++) b.step();
+    int got = (b.room() >> kPort) & 1;
+    b.check(got == expected, "res_room of port " + std::to_string(kPort) + " with " + when + ": expected " +
+                                 std::to_string(expected) + " got " + std::to_string(got));
+    b.check((b.room() | (1 << kPort)) == 0xF, "res_room of an idle port low with " + when);
+  };
+
+  // Records on the list only
+  b.ready_rate[kPort] = 0.0;
+  expect_room("nothing waiting", 1);
+  for (int n = 1; n <= kPortQueue + kListLimit; n++) {
+    int slot = b.start_ray(kPort);
+    b.offer(slot, JRT_ST_MISS);
+    int listed = std::max(0, n - kPortQueue);
+    expect_room(std::to_string(listed) + " records listed", listed < kListLimit ? 1 : 0);
+  }
+  b.ready_rate[kPort] = 1.0;
+  b.drain();
+  expect_room("the list drained", 1);
+
+  // Immediate results only
+  b.ready_rate[kPort] = 0.0;
+  for (int n = 1; n <= kImmOpen + 3; n++) {
+    b.offer_immediate(kPort);
+    int queued = n - 1;
+    expect_room(std::to_string(queued) + " immediate results queued", queued <= kImmOpen ? 1 : 0);
+  }
+  b.ready_rate[kPort] = 1.0;
+  b.drain();
+  expect_room("the immediate queue drained", 1);
+
+  b.commit_rate = saved_commit;
+  b.imm_rate = saved_imm;
+  b.finish_parked();
+  b.check_done_counts();
+}
+
 // Commit records and immediate results on one busy port take turns
 void test_mixed_port(Bench& b) {
   b.finish_parked();
@@ -676,6 +740,7 @@ int main(int argc, char** argv) {
   test_traffic(b, 5000);
   test_backpressure(b);
   test_replace(b);
+  test_room(b);
   test_mixed_port(b);
   test_full_rate(b);
   test_reset(b, 4);
