@@ -331,8 +331,31 @@ module jrt_spill (
   wire ret_end = s_sfill_valid && (s_sfill_error || !ret_running);
   wire ret_keep = s_sfill_valid && !ret_end;
 
-  // An end of a returning fill goes first, a stopped waiting ray is picked again
-  wire p1_end = p1_valid_reg && (!p1_running || failed_reg[p1_slot_reg]) && !ret_end;
+  // A tracker still waiting for the AXI master when its context stops is
+  // never issued, because a fill goes out only for a running context
+  reg stop_any;
+  reg [TRK_W-1:0] stop_trk;
+  reg [CST_W-1:0] trk_cst;
+  reg [NUM_TRK-1:0] trk_running;
+
+  always @(*) begin
+    stop_any = 1'b0;
+    stop_trk = {TRK_W{1'b0}};
+    trk_cst  = {CST_W{1'b0}};
+    for (i = NUM_TRK - 1; i >= 0; i = i - 1) begin
+      trk_cst = s_ctx_state[trk_ctx_reg[i]*CST_W+:CST_W];
+      trk_running[i] = trk_cst == `JRT_CST_RUNNING || trk_cst == `JRT_CST_DRAINING;
+      if (trk_state_reg[i] == TRK_ISSUE && !trk_running[i]) begin
+        stop_any = 1'b1;
+        stop_trk = i[TRK_W-1:0];
+      end
+    end
+  end
+
+  // Ends in order: a returning fill, a stopped tracker, then a waiting ray,
+  // which is simply picked again later
+  wire stop_end = stop_any && !ret_end;
+  wire p1_end = p1_valid_reg && (!p1_running || failed_reg[p1_slot_reg]) && !ret_end && !stop_any;
   wire p1_alloc = p1_valid_reg && p1_running && !failed_reg[p1_slot_reg] && s_ctx_room[p1_ctx] &&
       trk_free_any && !ctx_issuing;
 
@@ -340,11 +363,14 @@ module jrt_spill (
     if (!rst_n) begin
       m_end_valid <= 1'b0;
     end else begin
-      m_end_valid <= ret_end || p1_end;
+      m_end_valid <= ret_end || stop_end || p1_end;
     end
     if (ret_end) begin
       m_end_slot   <= trk_slot_reg[ret_trk];
       m_end_status <= s_sfill_error ? `JRT_ST_MEM_ERROR : `JRT_ST_ABORTED;
+    end else if (stop_any) begin
+      m_end_slot   <= trk_slot_reg[stop_trk];
+      m_end_status <= `JRT_ST_ABORTED;
     end else begin
       m_end_slot   <= p1_slot_reg;
       m_end_status <= p1_running ? `JRT_ST_MEM_ERROR : `JRT_ST_ABORTED;
@@ -359,7 +385,7 @@ module jrt_spill (
     offer_any = 1'b0;
     offer_trk = {TRK_W{1'b0}};
     for (i = NUM_TRK - 1; i >= 0; i = i - 1) begin
-      if (trk_state_reg[i] == TRK_ISSUE && s_ctx_room[trk_ctx_reg[i]]) begin
+      if (trk_state_reg[i] == TRK_ISSUE && s_ctx_room[trk_ctx_reg[i]] && trk_running[i]) begin
         offer_any = 1'b1;
         offer_trk = i[TRK_W-1:0];
       end
@@ -435,6 +461,9 @@ module jrt_spill (
       end
       if (land_valid_reg && s_land_done) begin
         trk_state_reg[land_trk_reg] <= TRK_FREE;
+      end
+      if (stop_end) begin
+        trk_state_reg[stop_trk] <= TRK_FREE;
       end
       if (p1_alloc) begin
         trk_state_reg[trk_free_index] <= TRK_ISSUE;

@@ -421,16 +421,17 @@ struct Bench {
     } else {
       auto want = queue.front();
       queue.pop_front();
-      bool same = want.first == block;
-      for (int i = 0; i < 8; i++) {
+      int differ = want.first == block ? -1 : 0;
+      for (int i = 0; i < 8 && differ < 0; i++) {
         uint64_t got = uint64_t(write.data[2 * i]) | (uint64_t(write.data[2 * i + 1]) << 32);
-        if (got != want.second[i]) same = false;
+        if (got != want.second[i]) differ = i;
       }
-      if (!same) {
+      if (differ >= 0) {
+        uint64_t got = uint64_t(write.data[2 * differ]) |
+                       (uint64_t(write.data[2 * differ + 1]) << 32);
         error("slot " + std::to_string(slot) + " wrote block " + std::to_string(block) +
-              ", expected block " + std::to_string(want.first) + " with entry 0 " +
-              hex(want.second[0]) + ", got " +
-              hex(uint64_t(write.data[0]) | (uint64_t(write.data[1]) << 32)));
+              ", expected block " + std::to_string(want.first) + " with entry " +
+              std::to_string(differ) + " " + hex(want.second[differ]) + ", got " + hex(got));
       }
       spills_checked++;
     }
@@ -1372,6 +1373,53 @@ void test_context_stop(VerilatedContext *context) {
                        "read, a DRAINING context still fills"));
 }
 
+// A fill held at the AXI master's busy read address when its context stops
+void test_stop_before_issue(VerilatedContext *context) {
+  Bench bench(context, g_seed + 15);
+  bench.reset(3);
+  const int first = 90, second = 91;
+  int value = 0;
+  auto entry = [&]() {
+    value++;
+    return make_entry(uint32_t(value), 0, round_down_19(as_bits(float(value))));
+  };
+  bench.init(first, 13);
+  bench.step();
+  bench.init(second, 14);
+  bench.step();
+  for (int i = 0; i < 3; i++) {
+    bench.push_reserved(first, {entry(), entry(), entry()});
+    bench.step();
+    bench.push_reserved(second, {entry(), entry(), entry()});
+    bench.step();
+  }
+  bench.settle(20000, true);
+  bench.pop(first, kPlusInf);
+  bench.pop(second, kPlusInf);
+  bench.run(10);
+  // The first fill takes the read address register and the slave holds it
+  bench.ar_ready_rate = 0.0;
+  bench.pop(first, kPlusInf);
+  bench.run(20);
+  bench.pop(second, kPlusInf);
+  bench.run(20);
+  bool held = bench.model[second].wait == 1 && bench.fill_reads == 0;
+  bench.ctx_state[14] = kError;
+  bench.run(10);
+  bench.ar_ready_rate = 0.7;
+  bench.settle();
+  int popped = bench.pop_all(first);
+  int second_end = -1;
+  for (auto &e : bench.ends) {
+    if (e.first == second) second_end = e.second;
+  }
+  check(bench.errors == 0 && held && second_end == kStAborted && bench.fill_reads == 1 &&
+            popped == 7,
+        "context stopping before its fill is issued",
+        summary(bench, "a fill waiting behind a busy read address is dropped when its context "
+                       "enters ERROR and the ray ABORTED, the other context's fill completes"));
+}
+
 // Random pushes, pops, marks, reservations and inits, with a reset in mid-traffic
 void test_random(VerilatedContext *context, int64_t cycles) {
   Bench bench(context, g_seed + 13);
@@ -1546,7 +1594,7 @@ int main(int argc, char **argv) {
   context.commandArgs(argc, argv);
   const char *seed_arg = context.commandArgsPlusMatch("seed=");
   if (seed_arg && *seed_arg) g_seed = uint32_t(std::strtoul(seed_arg + 6, nullptr, 10));
-  int64_t cycles = 150000;
+  int64_t cycles = 400000;
   const char *cycles_arg = context.commandArgsPlusMatch("cycles=");
   if (cycles_arg && *cycles_arg) cycles = std::strtoll(cycles_arg + 8, nullptr, 10);
   std::printf("stack: seed %u\n", g_seed);
@@ -1563,6 +1611,7 @@ int main(int argc, char **argv) {
   test_slot_reuse(&context);
   test_errors(&context);
   test_context_stop(&context);
+  test_stop_before_issue(&context);
   test_random(&context, cycles);
   test_after_reset(&context);
 
