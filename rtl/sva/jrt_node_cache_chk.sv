@@ -31,6 +31,10 @@ module jrt_node_cache_chk (
     input [`JRT_SETS*`JRT_WAYS-1:0] line_pending,
     input [`JRT_SETS*`JRT_WAYS-1:0] line_pin,
 
+    input                    s_box_valid,
+    input [  `JRT_CTX_W-1:0] s_box_ctx,
+    input                    s_leaf_valid,
+    input [  `JRT_CTX_W-1:0] s_leaf_ctx,
     input [`JRT_NUM_CTX-1:0] s_sweep_req,
     input [`JRT_NUM_CTX-1:0] m_ctx_quiet
 );
@@ -82,6 +86,33 @@ module jrt_node_cache_chk (
   sweep_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) (s_sweep_req & ~m_ctx_quiet) == '0);
 
+  // A lookup keeps its context from reading quiet while it is in P0 to P3
+  localparam [`JRT_NUM_CTX-1:0] CTX_ONE = {{(`JRT_NUM_CTX - 1) {1'b0}}, 1'b1};
+  localparam LOOKUP_STAGES = 4;
+
+  wire [`JRT_NUM_CTX-1:0] lookup_new = (s_box_valid ? (CTX_ONE << s_box_ctx) : '0) |
+                                       (s_leaf_valid ? (CTX_ONE << s_leaf_ctx) : '0);
+  reg [`JRT_NUM_CTX-1:0] lookup_stage_reg[0:LOOKUP_STAGES-1];
+  reg [`JRT_NUM_CTX-1:0] lookup_busy;
+  integer s;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (s = 0; s < LOOKUP_STAGES; s = s + 1) lookup_stage_reg[s] <= '0;
+    end else begin
+      lookup_stage_reg[0] <= lookup_new;
+      for (s = 1; s < LOOKUP_STAGES; s = s + 1) lookup_stage_reg[s] <= lookup_stage_reg[s-1];
+    end
+  end
+
+  always @(*) begin
+    lookup_busy = '0;
+    for (s = 0; s < LOOKUP_STAGES; s = s + 1) lookup_busy = lookup_busy | lookup_stage_reg[s];
+  end
+
+  lookup_not_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) (lookup_busy & m_ctx_quiet) == '0);
+
   // Shadow tags: a line is never present twice in a set
   reg [TAG_W-1:0] shadow_tag[0:LINES-1];
   integer w;
@@ -131,6 +162,10 @@ bind jrt_node_cache jrt_node_cache_chk u_node_cache_chk (
     .line_valid       (u_lines.valid_reg),
     .line_pending     (u_lines.pending_reg),
     .line_pin         (u_lines.pin_reg),
+    .s_box_valid      (s_box_valid),
+    .s_box_ctx        (s_box_ctx),
+    .s_leaf_valid     (s_leaf_valid),
+    .s_leaf_ctx       (s_leaf_ctx),
     .s_sweep_req      (s_sweep_req),
     .m_ctx_quiet      (m_ctx_quiet)
 );
