@@ -8,7 +8,7 @@
 
 module jrt_box_ctrl #(
     parameter CACHE_LATENCY = 6,
-    parameter TAG_W         = 12
+    parameter TAG_W         = 13
 ) (
     input clk,
     input rst_n,
@@ -46,6 +46,15 @@ module jrt_box_ctrl #(
     // Chained ray handed back by the cache, reissued ahead of the scheduler
     input                   s_reissue_valid,
     input [`JRT_SLOT_W-1:0] s_reissue_slot,
+
+    // Spill staging: a ray deep enough to spill may issue only while its
+    // context's staging block is free, and holds it until its writeback
+    input  [`JRT_NUM_SLOTS-1:0] s_deep,
+    input  [  `JRT_NUM_CTX-1:0] s_deep_ok,
+    output                      m_reserve_valid,
+    output [   `JRT_SLOT_W-1:0] m_reserve_slot,
+    output                      m_release_valid,
+    output [   `JRT_SLOT_W-1:0] m_release_slot,
 
     // Box record and culling distance reads
     output                   m_rec_valid,
@@ -174,7 +183,15 @@ module jrt_box_ctrl #(
   wire [OFFSET_W-1:0] ctl_offset = s_ctl_rd_data[`JRT_CTL_NEXT_OFFSET];
   wire [ADDR_W-7:0] ctl_blas = s_ctl_rd_data[`JRT_CTL_BLAS];
 
+  wire a_deep = s_deep[a_slot_reg];
+  wire a_ok = s_deep_ok[ctl_ctx];
+
+  assign m_reserve_valid = a_valid_reg && a_deep && a_ok;
+  assign m_reserve_slot  = a_slot_reg;
+
   reg b_valid_reg;
+  reg b_held_reg;
+  reg b_reserved_reg;
   reg b_reissue_reg;
   reg [SLOT_W-1:0] b_slot_reg;
   reg [CTX_W-1:0] b_ctx_reg;
@@ -189,6 +206,8 @@ module jrt_box_ctrl #(
       b_valid_reg <= a_valid_reg;
     end
     b_reissue_reg <= a_reissue_reg;
+    b_held_reg    <= a_deep && !a_ok;
+    b_reserved_reg <= a_deep && a_ok;
     b_slot_reg   <= a_slot_reg;
     b_ctx_reg    <= ctl_ctx;
     b_space_reg  <= ctl_space;
@@ -202,6 +221,8 @@ module jrt_box_ctrl #(
   reg [SLOT_W-1:0] c_slot_reg;
   reg [CTX_W-1:0] c_ctx_reg;
   reg c_space_reg;
+  reg c_held_reg;
+  reg c_reserved_reg;
   reg [ADDR_W-1:0] c_addr_reg;
   reg c_reissue_reg;
 
@@ -211,11 +232,13 @@ module jrt_box_ctrl #(
     end else begin
       c_valid_reg <= b_valid_reg;
     end
-    c_slot_reg    <= b_slot_reg;
-    c_ctx_reg     <= b_ctx_reg;
-    c_space_reg   <= b_space_reg;
-    c_addr_reg    <= b_base_reg + {{(ADDR_W - OFFSET_W - 6) {1'b0}}, b_offset_reg, 6'b0};
-    c_reissue_reg <= b_reissue_reg;
+    c_slot_reg     <= b_slot_reg;
+    c_ctx_reg      <= b_ctx_reg;
+    c_space_reg    <= b_space_reg;
+    c_held_reg     <= b_held_reg;
+    c_reserved_reg <= b_reserved_reg;
+    c_addr_reg     <= b_base_reg + {{(ADDR_W - OFFSET_W - 6) {1'b0}}, b_offset_reg, 6'b0};
+    c_reissue_reg  <= b_reissue_reg;
   end
 
   assign m_look_valid   = c_valid_reg;
@@ -238,6 +261,8 @@ module jrt_box_ctrl #(
   reg [SLOT_W-1:0] d_slot_reg[1:CACHE_LATENCY];
   reg [CTX_W-1:0] d_ctx_reg[1:CACHE_LATENCY];
   reg [CACHE_LATENCY:1] d_space_reg;
+  reg [CACHE_LATENCY:1] d_held_reg;
+  reg [CACHE_LATENCY:1] d_reserved_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -248,6 +273,8 @@ module jrt_box_ctrl #(
     d_slot_reg[1] <= c_slot_reg;
     d_ctx_reg[1]  <= c_ctx_reg;
     d_space_reg   <= {d_space_reg[CACHE_LATENCY-1:1], c_space_reg};
+    d_held_reg    <= {d_held_reg[CACHE_LATENCY-1:1], c_held_reg};
+    d_reserved_reg <= {d_reserved_reg[CACHE_LATENCY-1:1], c_reserved_reg};
     for (i = 2; i <= CACHE_LATENCY; i = i + 1) begin
       d_slot_reg[i] <= d_slot_reg[i-1];
       d_ctx_reg[i]  <= d_ctx_reg[i-1];
@@ -277,8 +304,13 @@ module jrt_box_ctrl #(
   wire r_hit = s_look_valid && s_look_outcome == OUT_HIT;
   wire r_retry = s_look_valid && s_look_outcome == OUT_RETRY;
 
-  assign m_pipe_valid  = r_hit && !r_stopped;
-  assign m_pipe_tag    = {r_ctx, r_slot};
+  // A ray held back by the staging rule still looks up, so that a reissued
+  // chained ray settles its MSHR, and then retries
+  wire r_held = d_held_reg[CACHE_LATENCY];
+  wire r_reserved = d_reserved_reg[CACHE_LATENCY];
+
+  assign m_pipe_valid  = r_hit && !r_stopped && !r_held;
+  assign m_pipe_tag    = {r_reserved, r_ctx, r_slot};
   assign m_pipe_node   = s_look_data;
   assign m_pipe_org    = s_rec_data[95:0];
   assign m_pipe_inv    = s_rec_data[191:96];
@@ -288,7 +320,7 @@ module jrt_box_ctrl #(
 
   assign m_abort_valid = (r_hit || r_retry) && r_stopped;
   assign m_abort_slot  = r_slot;
-  assign m_retry_valid = r_retry && !r_stopped;
+  assign m_retry_valid = (r_retry || (r_hit && r_held)) && !r_stopped;
   assign m_retry_slot  = r_slot;
 
   // W0: writeback, the pushes go out at once
@@ -329,6 +361,7 @@ module jrt_box_ctrl #(
   reg w1_valid_reg;
   reg [SLOT_W-1:0] w1_slot_reg;
   reg [CTX_W-1:0] w1_ctx_reg;
+  reg w1_reserved_reg;
   reg w1_malformed_reg;
   reg w1_none_reg;
   reg w1_overflow_reg;
@@ -343,6 +376,7 @@ module jrt_box_ctrl #(
     end
     w1_slot_reg      <= w_slot;
     w1_ctx_reg       <= w_ctx;
+    w1_reserved_reg  <= s_res_tag[SLOT_W+CTX_W];
     w1_malformed_reg <= s_res_malformed;
     w1_none_reg      <= w_none;
     w1_overflow_reg  <= m_push_valid && s_push_overflow;
@@ -375,8 +409,29 @@ module jrt_box_ctrl #(
   assign m_pop_valid     = w1_valid_reg && !w1_error && w1_none_reg;
   assign m_pop_slot      = w1_slot_reg;
 
-  assign m_end_valid     = w1_valid_reg && w1_error;
-  assign m_end_slot      = w1_slot_reg;
-  assign m_end_status    = w1_malformed_reg ? `JRT_ST_BVH_ERROR : `JRT_ST_STACK_OVF;
+  // Staging releases: at the lookup result for a ray that does not enter the
+  // pipe, at writeback for one that does
+  wire r_release = d_valid_reg[CACHE_LATENCY] && r_reserved && !m_pipe_valid;
+  wire w1_release = w1_valid_reg && w1_reserved_reg;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The set of waiting slots is only for the checkers
+  jrt_slot_queue #(
+      .NUM_SET(2)
+  ) u_release_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_set_valid({w1_release, r_release}),
+      .s_set_slot ({w1_slot_reg, r_slot}),
+      .m_valid    (m_release_valid),
+      .m_ready    (1'b1),
+      .m_slot     (m_release_slot),
+      .m_pending  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign m_end_valid  = w1_valid_reg && w1_error;
+  assign m_end_slot   = w1_slot_reg;
+  assign m_end_status = w1_malformed_reg ? `JRT_ST_BVH_ERROR : `JRT_ST_STACK_OVF;
 
 endmodule

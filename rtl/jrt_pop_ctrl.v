@@ -1,5 +1,5 @@
 // Pop step. Rays that need a pop wait in a slot queue, and one per cycle is
-// popped with its current culling distance. The stack answers two cycles
+// popped with its current culling distance when the stack takes it. The stack answers two cycles
 // later: a kept entry becomes the ray's next item and sends it to its box or
 // leaf queue, and an empty stack sends it to the finish queue.
 `include "jrt_defs.vh"
@@ -16,6 +16,7 @@ module jrt_pop_ctrl #(
 
     // Stack pop
     output                   m_pop_valid,
+    input                    m_pop_ready,
     output [`JRT_SLOT_W-1:0] m_pop_slot,
     output [  `JRT_FP_W-1:0] m_pop_cull,
     output [`JRT_SLOT_W-1:0] m_cull_slot,
@@ -62,7 +63,7 @@ module jrt_pop_ctrl #(
       .s_set_valid(s_set_valid),
       .s_set_slot (s_set_slot),
       .m_valid    (q_valid),
-      .m_ready    (1'b1),
+      .m_ready    (m_pop_ready),
       .m_slot     (q_slot),
       .m_pending  (m_pending)
   );

@@ -96,10 +96,10 @@ module jrt_top (
   localparam NUM_CTL_WR = 6;
   localparam NUM_CTL_RD = 9;
   localparam SETUP_TAG_W = 81;
-  localparam BOX_TAG_W = 12;
+  localparam BOX_TAG_W = 13;
   localparam TRI_TAG_W = 82;
   localparam XF_TAG_W = 40;
-  localparam NUM_END = 6;
+  localparam NUM_END = 7;
   localparam [STATUS_W-1:0] ST_MEM_ERROR = `JRT_ST_MEM_ERROR;
   localparam [STATUS_W-1:0] ST_BVH_ERROR = `JRT_ST_BVH_ERROR;
   localparam [STATUS_W-1:0] ST_ABORTED = `JRT_ST_ABORTED;
@@ -114,10 +114,7 @@ module jrt_top (
   wire [NUM_CTX*`JRT_WAYS-1:0] ctx_waymask;
   wire [NUM_CTX*`JRT_CAP_W-1:0] ctx_cap;
   wire [NUM_CTX*`JRT_ADDR_W-1:0] ctx_root;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Spill bases are read once stack spilling is built
   wire [NUM_CTX*`JRT_ADDR_W-1:0] ctx_spill;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_CTX-1:0] sweep_req;
   wire [`JRT_ESC_AGE_W-1:0] esc_age;
 
@@ -489,11 +486,50 @@ module jrt_top (
   wire [`JRT_STK_ENTRY_W-1:0] pop_entry;
   wire pop_to_world;
 
+  wire pop_ready;
+  wire repop_valid;
+  wire [SLOT_W-1:0] repop_slot;
+  wire stack_end_valid;
+  wire [SLOT_W-1:0] stack_end_slot;
+  wire [STATUS_W-1:0] stack_end_status;
+  wire [NUM_SLOTS-1:0] stack_deep;
+  wire [NUM_CTX-1:0] stack_deep_ok;
+  wire reserve_valid;
+  wire [SLOT_W-1:0] reserve_slot;
+  wire release_valid;
+  wire [SLOT_W-1:0] release_slot;
+  wire [NUM_SLOTS-1:0] spill_busy;
+  wire [NUM_CTX-1:0] axi_room;
+  wire frd_valid;
+  wire frd_ready;
+  wire [2:0] frd_id;
+  wire [CTX_W-1:0] frd_ctx;
+  wire [`JRT_ADDR_W-1:0] frd_addr;
+  wire sfill_valid;
+  wire [2:0] sfill_id;
+  wire [`JRT_LINE_W-1:0] sfill_data;
+  wire sfill_error;
+  wire wr_valid;
+  wire wr_ready;
+  wire [SLOT_W-1:0] wr_slot;
+  wire [CTX_W-1:0] wr_ctx;
+  wire [`JRT_ADDR_W-1:0] wr_addr;
+  wire [`JRT_LINE_W-1:0] wr_data;
+  wire wresp_valid;
+  wire [SLOT_W-1:0] wresp_slot;
+  wire wresp_error;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Spill and fill counts per context are for the registers of a later release
   jrt_stack u_stack (
       .clk            (clk),
       .rst_n          (rst_n),
+      .s_ctx_state    (ctx_state),
+      .s_ctx_spill    (ctx_spill),
+      .s_ctx_room     (axi_room),
       .s_init_valid   (adm_take),
       .s_init_slot    (adm_slot),
+      .s_init_ctx     (adm_ctx),
       .s_push_valid   (push_valid),
       .s_push_slot    (push_slot),
       .s_push_count   (push_count),
@@ -502,14 +538,48 @@ module jrt_top (
       .s_mark_valid   (mark_valid),
       .s_mark_slot    (mark_slot),
       .s_pop_valid    (pop_valid),
+      .s_pop_ready    (pop_ready),
       .s_pop_slot     (pop_slot),
       .s_pop_cull     (pop_cull),
       .m_pop_valid    (pop_rvalid),
       .m_pop_slot     (pop_rslot),
       .m_pop_found    (pop_found),
       .m_pop_entry    (pop_entry),
-      .m_pop_to_world (pop_to_world)
+      .m_pop_to_world (pop_to_world),
+      .m_repop_valid  (repop_valid),
+      .m_repop_slot   (repop_slot),
+      .m_end_valid    (stack_end_valid),
+      .m_end_slot     (stack_end_slot),
+      .m_end_status   (stack_end_status),
+      .m_deep         (stack_deep),
+      .m_deep_ok      (stack_deep_ok),
+      .s_reserve_valid(reserve_valid),
+      .s_reserve_slot (reserve_slot),
+      .s_release_valid(release_valid),
+      .s_release_slot (release_slot),
+      .m_spill_busy   (spill_busy),
+      .m_ctx_spills   (),
+      .m_ctx_fills    (),
+      .m_frd_valid    (frd_valid),
+      .m_frd_ready    (frd_ready),
+      .m_frd_id       (frd_id),
+      .m_frd_ctx      (frd_ctx),
+      .m_frd_addr     (frd_addr),
+      .s_sfill_valid  (sfill_valid),
+      .s_sfill_id     (sfill_id),
+      .s_sfill_data   (sfill_data),
+      .s_sfill_error  (sfill_error),
+      .m_wr_valid     (wr_valid),
+      .m_wr_ready     (wr_ready),
+      .m_wr_slot      (wr_slot),
+      .m_wr_ctx       (wr_ctx),
+      .m_wr_addr      (wr_addr),
+      .m_wr_data      (wr_data),
+      .s_wresp_valid  (wresp_valid),
+      .s_wresp_slot   (wresp_slot),
+      .s_wresp_error  (wresp_error)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Setup lists and scheduler
   wire [NUM_CTX-1:0] setup_list_ready;
@@ -914,7 +984,6 @@ module jrt_top (
   wire [`JRT_MSHR_W-1:0] rd_id;
   wire [CTX_W-1:0] rd_ctx;
   wire [`JRT_ADDR_W-1:0] rd_addr;
-  wire [NUM_CTX-1:0] rd_room;
   wire fill_valid;
   wire [`JRT_MSHR_W-1:0] fill_id;
   wire [`JRT_LINE_W-1:0] fill_data;
@@ -968,23 +1037,13 @@ module jrt_top (
       .m_rd_id         (rd_id),
       .m_rd_ctx        (rd_ctx),
       .m_rd_addr       (rd_addr),
-      .s_rd_room       (rd_room),
+      .s_rd_room       (axi_room),
       .s_fill_valid    (fill_valid),
       .s_fill_id       (fill_id),
       .s_fill_data     (fill_data),
       .s_fill_error    (fill_error)
   );
   /* verilator lint_on PINCONNECTEMPTY */
-
-  wire sfill_valid;
-  wire [2:0] sfill_id;
-  wire [`JRT_LINE_W-1:0] sfill_data;
-  wire sfill_error;
-  wire wresp_valid;
-  wire [SLOT_W-1:0] wresp_slot;
-  wire wresp_error;
-  wire frd_ready;
-  wire wr_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Outstanding counts are for the registers of a later release
@@ -997,17 +1056,17 @@ module jrt_top (
       .s_crd_id         (rd_id),
       .s_crd_ctx        (rd_ctx),
       .s_crd_addr       (rd_addr),
-      .s_frd_valid      (1'b0),
+      .s_frd_valid      (frd_valid),
       .s_frd_ready      (frd_ready),
-      .s_frd_id         (3'd0),
-      .s_frd_ctx        ({CTX_W{1'b0}}),
-      .s_frd_addr       ({`JRT_ADDR_W{1'b0}}),
-      .s_wr_valid       (1'b0),
+      .s_frd_id         (frd_id),
+      .s_frd_ctx        (frd_ctx),
+      .s_frd_addr       (frd_addr),
+      .s_wr_valid       (wr_valid),
       .s_wr_ready       (wr_ready),
-      .s_wr_slot        ({SLOT_W{1'b0}}),
-      .s_wr_ctx         ({CTX_W{1'b0}}),
-      .s_wr_addr        ({`JRT_ADDR_W{1'b0}}),
-      .s_wr_data        ({`JRT_LINE_W{1'b0}}),
+      .s_wr_slot        (wr_slot),
+      .s_wr_ctx         (wr_ctx),
+      .s_wr_addr        (wr_addr),
+      .s_wr_data        (wr_data),
       .m_cfill_valid    (fill_valid),
       .m_cfill_id       (fill_id),
       .m_cfill_data     (fill_data),
@@ -1024,7 +1083,7 @@ module jrt_top (
       .m_err_kind       (err_kind),
       .m_err_write      (err_write),
       .m_err_addr       (err_addr),
-      .m_ctx_room       (rd_room),
+      .m_ctx_room       (axi_room),
       .m_ctx_idle       (axi_idle),
       .m_ctx_outstanding(),
       .m_axi_awid       (m_axi_awid),
@@ -1068,12 +1127,6 @@ module jrt_top (
       .m_axi_rready     (m_axi_rready)
   );
   /* verilator lint_on PINCONNECTEMPTY */
-
-  // Stack spills and fills are not built, so their responses never come
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_stack_axi = &{1'b0, frd_ready, wr_ready, sfill_valid, sfill_id, sfill_data,
-                            sfill_error, wresp_valid, wresp_slot, wresp_error};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Box issue, box pipe and writeback
   wire box_pipe_valid;
@@ -1123,6 +1176,12 @@ module jrt_top (
       .s_look_data       (box_res_data),
       .s_reissue_valid   (replay_valid && !replay_leaf && replay_chained),
       .s_reissue_slot    (replay_slot),
+      .s_deep            (stack_deep),
+      .s_deep_ok         (stack_deep_ok),
+      .m_reserve_valid   (reserve_valid),
+      .m_reserve_slot    (reserve_slot),
+      .m_release_valid   (release_valid),
+      .m_release_slot    (release_slot),
       .m_rec_valid       (box_rd_valid),
       .m_rec_object      (box_rd_object),
       .m_rec_slot        (box_rd_slot),
@@ -1641,33 +1700,34 @@ module jrt_top (
   wire [SLOT_W-1:0] fin_set_slot;
 
   jrt_pop_ctrl #(
-      .NUM_SET(4)
+      .NUM_SET(5)
   ) u_pop_ctrl (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_set_valid    ({inst_pop_valid, done_pop_valid, step_pop_valid, box_pop_valid}),
-      .s_set_slot     ({inst_pop_slot, done_pop_slot, step_pop_slot, box_pop_slot}),
-      .m_pop_valid    (pop_valid),
-      .m_pop_slot     (pop_slot),
-      .m_pop_cull     (pop_cull),
-      .m_cull_slot    (cull_stack_slot),
-      .s_cull         (cull_stack),
-      .s_res_valid    (pop_rvalid),
-      .s_res_slot     (pop_rslot),
-      .s_res_found    (pop_found),
-      .s_res_entry    (pop_entry),
-      .s_res_to_world (pop_to_world),
-      .m_ctl_wr_valid (pop_ctl_valid),
-      .m_ctl_wr_slot  (pop_ctl_slot),
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_set_valid({repop_valid, inst_pop_valid, done_pop_valid, step_pop_valid, box_pop_valid}),
+      .s_set_slot({repop_slot, inst_pop_slot, done_pop_slot, step_pop_slot, box_pop_slot}),
+      .m_pop_valid(pop_valid),
+      .m_pop_ready(pop_ready),
+      .m_pop_slot(pop_slot),
+      .m_pop_cull(pop_cull),
+      .m_cull_slot(cull_stack_slot),
+      .s_cull(cull_stack),
+      .s_res_valid(pop_rvalid),
+      .s_res_slot(pop_rslot),
+      .s_res_found(pop_found),
+      .s_res_entry(pop_entry),
+      .s_res_to_world(pop_to_world),
+      .m_ctl_wr_valid(pop_ctl_valid),
+      .m_ctl_wr_slot(pop_ctl_slot),
       .m_ctl_wr_fields(pop_ctl_fields),
-      .m_ctl_wr_data  (pop_ctl_data),
-      .m_box_valid    (pop_box_valid),
-      .m_box_slot     (pop_box_slot),
-      .m_leaf_valid   (pop_leaf_valid),
-      .m_leaf_slot    (pop_leaf_slot),
-      .m_fin_valid    (fin_set_valid),
-      .m_fin_slot     (fin_set_slot),
-      .m_pending      (pop_pending)
+      .m_ctl_wr_data(pop_ctl_data),
+      .m_box_valid(pop_box_valid),
+      .m_box_slot(pop_box_slot),
+      .m_leaf_valid(pop_leaf_valid),
+      .m_leaf_slot(pop_leaf_slot),
+      .m_fin_valid(fin_set_valid),
+      .m_fin_slot(fin_set_slot),
+      .m_pending(pop_pending)
   );
 
   // Finish and results
@@ -1787,6 +1847,7 @@ module jrt_top (
       .m_fin_inst(fin_inst),
       .m_fin_front(fin_front),
       .s_end_valid({
+        stack_end_valid,
         park_abort_valid,
         fail_valid,
         inst_end_valid,
@@ -1795,10 +1856,22 @@ module jrt_top (
         box_abort_valid
       }),
       .s_end_slot({
-        park_abort_slot, fail_slot, inst_end_slot, leaf_abort_slot, box_end_slot, box_abort_slot
+        stack_end_slot,
+        park_abort_slot,
+        fail_slot,
+        inst_end_slot,
+        leaf_abort_slot,
+        box_end_slot,
+        box_abort_slot
       }),
       .s_end_status({
-        ST_ABORTED, ST_MEM_ERROR, ST_BVH_ERROR, ST_ABORTED, box_end_status, ST_ABORTED
+        stack_end_status,
+        ST_ABORTED,
+        ST_MEM_ERROR,
+        ST_BVH_ERROR,
+        ST_ABORTED,
+        box_end_status,
+        ST_ABORTED
       }),
       .s_res_valid(res_valid),
       .s_res_ready(res_ready),
@@ -1857,7 +1930,7 @@ module jrt_top (
       .s_imm_tag   (imm_tag),
       .s_imm_ctx   (imm_ctx),
       .res_room    (res_room),
-      .spill_busy  ({NUM_SLOTS{1'b0}}),
+      .spill_busy  (spill_busy),
       .m_free_valid(free_valid),
       .m_free_slot (free_slot),
       .rays_done   (rays_done)

@@ -94,9 +94,19 @@ set on its lookup. The scheduler's pick is held in such a cycle. A lookup result
 ray with ABORTED instead.
 
 Writeback pushes the other passing children farthest first, so lane ``n - 1``
-is entry 0 of the push. The stack refuses a push past eight entries, and the
-ray then ends with STACK_OVERFLOW in the next cycle. A malformed node ends the
-ray with BVH_ERROR and pushes nothing.
+is entry 0 of the push. The stack refuses a push that would need a 33rd
+spilled block, and the ray then ends with STACK_OVERFLOW in the next cycle. A
+malformed node ends the ray with BVH_ERROR and pushes nothing.
+
+A push can spill only through its context's staging block. The stack marks
+every slot deep enough that its next push may spill (``m_deep``) and every
+context whose staging block is free (``m_deep_ok``). When a deep ray is
+picked, box issue reserves its context's staging block (``s_reserve``) if it is
+free. Otherwise the ray still looks up its node, so that a reissued chained
+ray settles its MSHR, and is then sent back to the box queue. The
+reservation is released (``s_release``, through a small slot queue) at the
+lookup result of a ray that does not enter the box pipe, and at writeback of
+one that does.
 
 Leaf path
 ^^^^^^^^^
@@ -193,6 +203,16 @@ The ray buffer's control state has six write lanes and nine read lanes.
      -
      - Park (context, flags and leaf position)
 
+Pops and fills
+^^^^^^^^^^^^^^
+
+The pop queue issues one pop per cycle while the stack is ready. A pop that
+empties the ring with blocks left in memory has no pop result. The stack
+fills the top block and hands the ray back on ``m_repop``, which puts it on
+the pop queue again, or ends it on ``m_end`` (ABORTED or MEM_ERROR), which
+puts it on the end queue. The stack's ``m_spill_busy`` holds back the release
+of a slot in the result unit while its spill writes await their responses.
+
 Finish and results
 ^^^^^^^^^^^^^^^^^^
 
@@ -277,10 +297,43 @@ queue.
 ``jrt_slot_queue_chk`` asserts that a slot joins a queue only when it is not
 already there.
 
+Verification
+^^^^^^^^^^^^
+
+``make lint-jrt_top`` and ``make elab-jrt_top`` are clean, and the top-level
+testbench (``make test-top``, short versions of every test, seed 1) was run
+with every bound checker. The results below are from that run. The build needs
+the $past depth warning (TICKCOUNT) of the box and tri pipe checkers waived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - random, watertight, axis, origins, admission, backpressure, reset,
+       registers, drain, resume
+     - Pass
+   * - errors
+     - In the short version the read of the context 2 node that carries the
+       injected DECERR never happens, so that error is not exercised and the
+       test reports it. The full version reaches it (it was last run before
+       spill and fill were added, and then failed only on STACK_OVERFLOW)
+
+``make synth UNIT=jrt_slot_queue`` gives 520 square microns and a worst setup
+slack of +1.42 ns at the slow corner before placement. The other control
+modules have not been synthesized on their own.
+
+The throughput measurement (``make measure-throughput``, run before spill and
+fill were connected) gives 0.32 box tests per cycle against the target of
+0.8. With all 256 slots held by one
+context, most leaf lookups end on the miss-wait list, and every MSHR release
+replays the whole list, so the leaf port spends most of its cycles on lookups
+that wait again.
+
 Known limitations
 ^^^^^^^^^^^^^^^^^
 
-- Stack spill and fill are not built, so a push past eight entries ends the
-  ray with STACK_OVERFLOW, and the spill bases are not used.
-- The spill staging eligibility of the box scheduler is not used, because
-  there is no spill staging.
+- The box scheduler's eligibility input is not used. A context whose staging
+  block is busy keeps being picked, and its deep rays go back to the box
+  queue until the block is free.
+- The box rate is below its target, see above.

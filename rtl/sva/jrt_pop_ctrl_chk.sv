@@ -1,10 +1,11 @@
-// Pop step: each pop is answered two cycles later for the same slot
+// Pop step: a pop result answers the pop of two cycles before
 `include "jrt_defs.vh"
 
 module jrt_pop_ctrl_chk (
     input                   clk,
     input                   rst_n,
     input                   m_pop_valid,
+    input                   m_pop_ready,
     input [`JRT_SLOT_W-1:0] m_pop_slot,
     input                   s_res_valid,
     input [`JRT_SLOT_W-1:0] s_res_slot,
@@ -13,9 +14,11 @@ module jrt_pop_ctrl_chk (
     input                   m_fin_valid
 );
 
+  // A pop that needs a fill has no result here, the ray comes back later
   result_follows_pop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_pop_valid |=> ##1 s_res_valid && s_res_slot == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) s_res_valid |-> $past(
+      m_pop_valid && m_pop_ready, 2
+  ) && s_res_slot == $past(
       m_pop_slot, 2
   ));
 
@@ -30,6 +33,7 @@ bind jrt_pop_ctrl jrt_pop_ctrl_chk u_pop_ctrl_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .m_pop_valid (m_pop_valid),
+    .m_pop_ready (m_pop_ready),
     .m_pop_slot  (m_pop_slot),
     .s_res_valid (s_res_valid),
     .s_res_slot  (s_res_slot),
