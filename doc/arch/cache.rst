@@ -186,7 +186,9 @@ Context sweep
 ^^^^^^^^^^^^^
 
 ``m_ctx_quiet[c]`` is high while context ``c`` holds no MSHR, has no ray on
-its miss-wait list or in the walker, and has no lookup in P0 to P4. The
+its miss-wait list or in the walker, and has no lookup in P0 to P3 and none
+appending to a chain or miss-wait list in P4. A hit or RETRY in P4 changes no
+line state, so it does not keep the context busy. The
 register block raises ``s_sweep_req[c]`` when the context is RESETTING, holds
 no slot, is quiet here and has nothing outstanding in the AXI master. The
 cache then invalidates the context's lines, one set per cycle, and pulses
@@ -308,8 +310,9 @@ Checker
 on an unpinned way, under the cap and with a free MSHR, that two consecutive
 allocations never take the same way, that the reissue flag agrees with the
 cache's record, that a good fill always finds its line pending, that a sweep
-is asked only for a quiet context, and, with a shadow copy of the tags, that a
-line is never present twice in a set.
+is asked only for a quiet context, that no context reads quiet while one of
+its lookups is in P0 to P3, and, with a shadow copy of the tags, that a line
+is never present twice in a set.
 
 Verification
 ^^^^^^^^^^^^
