@@ -328,6 +328,7 @@ void Bench::sample_outputs() {
 }
 
 void Bench::step() {
+  if (on_cycle) on_cycle();
   drive_inputs();
   top_->eval();
   sample_outputs();
@@ -774,6 +775,7 @@ void Bench::final_result(uint32_t port, RayInfo &ray, const ResultRecord &record
   if (record.status != kRetry && record.status != kRejected && record.status != kInvalid) {
     rays_done[ray.ctx]++;
   }
+  if (on_final) on_final(tag, record.status, ray.accepted);
 }
 
 bool Bench::wait_all_done(uint64_t limit) {

@@ -103,6 +103,11 @@ class Bench {
   bool dead() const { return dead_; }
   unsigned failures() const { return failed_; }
 
+  // Hooks for measurements: one call at the start of every cycle, and one at
+  // every final result with the cycle in which the ray's last beat was taken
+  std::function<void()> on_cycle;
+  std::function<void(uint32_t tag, uint32_t status, uint64_t accepted)> on_final;
+
   // Knobs
   unsigned gap_max = 3;              // idle cycles between request beats
   unsigned sink_ready_pct[kPorts] = {80, 80, 80, 80};

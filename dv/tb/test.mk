@@ -51,3 +51,32 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(TOP_SIM)
 # Box tests per cycle on the 4,096-triangle grid, kept out of CI
 measure-throughput: $(TOP_SIM)
 	$(TOP_RUN) +test=throughput
+
+# Fair share, isolation and bounded wait, kept out of CI, and the share and isolation
+# smoke tests. They build their own model, under a lock because two of them can run at once.
+MEASURE_TB := dv/tb/jrt_bench.cpp dv/tb/jrt_measure.cpp dv/tb/jrt_axi_mem.cpp
+MEASURE_SIM := $(HARNESS_BUILD)/measure/Vjrt_top
+MEASURE_RUN := $(MEASURE_SIM) +verilator+rand+reset+2 +verilator+seed+1
+MEASURE_BUILD := flock $(HARNESS_BUILD)/measure.lock $(MAKE) --no-print-directory $(MEASURE_SIM)
+
+UNIT_TESTS += test-top-share test-top-isolation
+
+.PHONY: measure-fairness measure-isolation measure-wait test-top-share test-top-isolation
+
+$(MEASURE_SIM): $(TOP_RTL) $(TOP_SVA) $(MEASURE_TB) $(TOP_LIB) $(HARNESS_HDRS) rtl/jrt_defs.vh rtl/jrt_top.f \
+    sw/include/jrt_regs.h dv/tb/test.mk
+	@mkdir -p $(HARNESS_BUILD)
+	verilator --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique -Wno-fatal \
+	  -Irtl --top-module jrt_top -Mdir $(HARNESS_BUILD)/measure \
+	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/scene -I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include" \
+	  $(TOP_RTL) $(TOP_SVA) $(addprefix $(CURDIR)/,$(MEASURE_TB) $(TOP_LIB)) >$(HARNESS_BUILD)/verilate_measure.log
+
+measure-fairness measure-isolation measure-wait: measure-%:
+	@mkdir -p $(HARNESS_BUILD)
+	$(MEASURE_BUILD)
+	$(MEASURE_RUN) +test=$*
+
+test-top-share test-top-isolation: test-top-%:
+	@mkdir -p $(HARNESS_BUILD)
+	$(MEASURE_BUILD)
+	$(MEASURE_RUN) +test=$(if $(filter isolation,$*),isolation-smoke,share)
