@@ -409,7 +409,7 @@ checks every spill write (address, ID ``slot mod 32``, AxUSER and data
 against the block the specification predicts) and every fill (address, ID,
 that it is the slot's top block, that no spill write of the slot is still
 unanswered, and that the context is running). Every result is compared with
-the unbounded model. The build takes about ten seconds and the run about six.
+the unbounded model. The build takes about ten seconds and the run about nine.
 
 .. list-table::
    :header-rows: 1
@@ -457,6 +457,10 @@ the unbounded model. The build takes about ten seconds and the run about six.
    * - 400,000 cycles of random pushes, pops, marks, reservations and new
        rays on 24 slots of five contexts, with a reset in mid-traffic
      - Pass, about 20,000 spills and fills
+   * - 200,000 cycles of the same with 1% of spill writes and fills failing
+       and four contexts stopping (ERROR, RESETTING, DRAINING) in
+       mid-traffic, every end checked against the statuses allowed
+     - Pass, about 200 MEM_ERROR and 15 ABORTED ends
    * - Push and pop in the first cycle after reset
      - Pass
 

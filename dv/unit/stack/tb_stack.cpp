@@ -214,6 +214,11 @@ struct Bench {
   int64_t max_fill_wait = 0;
   std::vector<int64_t> fill_ar_cycle;
   std::vector<int64_t> cull_until = std::vector<int64_t>(kSlots, -1);
+  std::array<int, kCtx> state_before{};       // states driven in the previous cycle
+  std::array<int64_t, kCtx> stop_cycle{};     // first cycle of the current stop
+  std::vector<int64_t> last_beat = std::vector<int64_t>(kSlots, 0);
+  bool ar_seen = false;
+  double write_error_rate = 0.0, read_error_rate = 0.0;
 
   explicit Bench(VerilatedContext *context, uint32_t seed)
       : top(new Vtb_stack(context)),
@@ -225,6 +230,7 @@ struct Bench {
         fill_ar_cycle(kSlots, 0) {
     for (int c = 0; c < kCtx; c++) {
       ctx_state[c] = kRunning;
+      state_before[c] = kRunning;
       spill_base[c] = ((uint64_t(rng()) << 16) ^ rng()) & 0xfffffffff800ull;
       cap[c] = 8;
     }
@@ -389,11 +395,24 @@ struct Bench {
       respond_write(b_pending[b_send]);
       b_pending.erase(b_pending.begin() + b_send);
     }
-    if (top->m_axi_arvalid && top->m_axi_arready) accept_read();
+    // A fill is issued by the master in the cycle before ARVALID rises
+    if (top->m_axi_arvalid && !ar_seen) {
+      int user = top->m_axi_aruser;
+      if (state_before[user] != kRunning && state_before[user] != kDraining) {
+        error("fill issued for context " + std::to_string(user) + " in state " +
+              std::to_string(state_before[user]));
+      }
+      ar_seen = true;
+    }
+    if (top->m_axi_arvalid && top->m_axi_arready) {
+      accept_read();
+      ar_seen = false;
+    }
     if (r_send >= 0) {
       if (!top->m_axi_rready) error("RREADY low");
       Read &read = r_pending[r_send];
       read.beat++;
+      if (read.beat == 2 && read.slot >= 0) last_beat[read.slot] = cycle;
       if (read.beat == 2) {
         r_ids.erase(read.id);
         r_pending.erase(r_pending.begin() + r_send);
@@ -483,9 +502,6 @@ struct Bench {
             " spill writes");
     }
     if (model_slot.spill_failed) error("fill of " + where + " after its spill write failed");
-    if (ctx_state[user] != kRunning && ctx_state[user] != kDraining) {
-      error("fill of " + where + " for a stopped context");
-    }
     model_slot.wait = 2;
     fill_reads++;
     max_fill_wait = std::max(max_fill_wait, cycle - fill_ar_cycle[slot]);
@@ -568,6 +584,12 @@ struct Bench {
 
     top->clk = 1;
     top->eval();
+    for (int c = 0; c < kCtx; c++) {
+      bool was = state_before[c] == kRunning || state_before[c] == kDraining;
+      bool now = ctx_state[c] == kRunning || ctx_state[c] == kDraining;
+      if (was && !now) stop_cycle[c] = cycle;
+      state_before[c] = ctx_state[c];
+    }
     cycle++;
     idle();
   }
@@ -610,6 +632,7 @@ struct Bench {
       m.cull = cull_bits;
       final_pending[slot] = true;
       fill_ar_cycle[slot] = cycle;
+      if (chance(read_error_rate)) read_error_addr.insert(block_addr(slot, blocks - 1));
     }
   }
 
@@ -619,7 +642,9 @@ struct Bench {
       error("slot " + std::to_string(slot) + " popped again without a good fill");
       return;
     }
-    if (ctx_state[m.ctx] != kRunning && ctx_state[m.ctx] != kDraining) {
+    // The stack looks at the context two cycles after the last read beat
+    bool stopped = ctx_state[m.ctx] != kRunning && ctx_state[m.ctx] != kDraining;
+    if (stopped && stop_cycle[m.ctx] <= last_beat[slot] + 2) {
       error("slot " + std::to_string(slot) + " filled for a stopped context");
     }
     m.wait = 0;
@@ -677,6 +702,7 @@ struct Bench {
         for (int i = 0; i < 8; i++) data[i] = m.entries[size_t(block * kRing + i)];
         spill_expect[slot].push_back({block, data});
         m.spills_out++;
+        if (chance(write_error_rate)) write_error_addr.insert(block_addr(slot, block));
         m.ring = m.ring + count - kRing;
       } else {
         m.ring += count;
@@ -1421,8 +1447,14 @@ void test_stop_before_issue(VerilatedContext *context) {
 }
 
 // Random pushes, pops, marks, reservations and inits, with a reset in mid-traffic
-void test_random(VerilatedContext *context, int64_t cycles) {
-  Bench bench(context, g_seed + 13);
+void test_random(VerilatedContext *context, int64_t cycles, bool faults) {
+  Bench bench(context, g_seed + (faults ? 16 : 13));
+  if (faults) {
+    bench.write_error_rate = 0.01;
+    bench.read_error_rate = 0.01;
+  }
+  std::vector<bool> needs_init(kSlots, false);
+  size_t ends_seen = 0;
   bench.reset(3);
   std::mt19937 &rng = bench.rng;
   std::uniform_real_distribution<double> unit(0.0, 1.0);
@@ -1445,8 +1477,17 @@ void test_random(VerilatedContext *context, int64_t cycles) {
   }
 
   for (int64_t t = 0; t < cycles; t++) {
+    if (faults && t == cycles / 4) bench.ctx_state[3] = kError;
+    if (faults && t == 3 * cycles / 8) bench.ctx_state[4] = kResetting;
+    if (faults && t == 3 * cycles / 4) {
+      bench.ctx_state[1] = kDraining;
+      bench.ctx_state[2] = kError;
+    }
     if (t == cycles / 2) {
       bench.reset(2);
+      bench.ctx_state.fill(kRunning);
+      std::fill(needs_init.begin(), needs_init.end(), false);
+      ends_seen = bench.ends.size();
       std::fill(busy_until.begin(), busy_until.end(), -1);
       std::fill(reserved_slot.begin(), reserved_slot.end(), -1);
       std::fill(push_at.begin(), push_at.end(), -1);
@@ -1461,6 +1502,7 @@ void test_random(VerilatedContext *context, int64_t cycles) {
       if (busy_until[slot] >= bench.cycle || push_at[slot] >= 0) return false;
       if (bench.cull_until[slot] >= bench.cycle) return false;
       if (bench.model[slot].wait != 0 || bench.final_pending[slot]) return false;
+      if (needs_init[slot]) return false;
       if (bench.pop_staged && bench.staged_slot == slot) return false;
       for (auto &p : bench.pop_queue) {
         if (p.first == slot) return false;
@@ -1540,27 +1582,53 @@ void test_random(VerilatedContext *context, int64_t cycles) {
       marks++;
     }
     // A new ray in a slot only once its spill writes have responded
+    auto running = [&]() {
+      for (;;) {
+        int ctx = int(rng() % 5);
+        if (bench.ctx_state[ctx] == kRunning || bench.ctx_state[ctx] == kDraining) return ctx;
+      }
+    };
     if (unit(rng) < 0.004 && pick_slot(slot) && !bench.spill_busy(slot) &&
         bench.model[slot].spills_out == 0) {
-      bench.init(slot, int(rng() % 5));
+      bench.init(slot, running());
       inits++;
+    } else {
+      for (int s = 0; s < used_slots; s++) {
+        if (!needs_init[s] || bench.spill_busy(s) || bench.model[s].spills_out != 0) continue;
+        bool clash = false;
+        for (int u : used) clash |= u == s;
+        if (clash || bench.cull_until[s] >= bench.cycle) continue;
+        bench.init(s, running());
+        needs_init[s] = false;
+        inits++;
+        break;
+      }
     }
     bench.step();
+    while (ends_seen < bench.ends.size()) needs_init[bench.ends[ends_seen++].first] = true;
   }
   for (int c = 0; c < kCtx; c++) {
     if (reserved_slot[c] >= 0) bench.release(reserved_slot[c]);
   }
   bench.step();
   bench.settle();
-  check(bench.errors == 0 && bench.fills_checked > 100,
-        "random push and pop",
+  int mem_errors = 0, aborts = 0;
+  for (auto &e : bench.ends) {
+    mem_errors += e.second == kStMemError;
+    aborts += e.second == kStAborted;
+  }
+  check(bench.errors == 0 && bench.fills_checked > 100 && (!faults || (mem_errors && aborts)),
+        faults ? "random with errors and stopping contexts" : "random push and pop",
         summary(bench, std::to_string(pushes) + " pushes (" + std::to_string(overflows) +
                            " overflows), " + std::to_string(bench.pops_checked) + " pops, " +
                            std::to_string(bench.spills_checked) + " spills, " +
                            std::to_string(bench.fills_checked) + " fills (longest wait " +
                            std::to_string(bench.max_fill_wait) + " cycles), " +
                            std::to_string(marks) + " marks, " + std::to_string(inits) +
-                           " new rays, " + std::to_string(resets) + " reset in mid-traffic"));
+                           " new rays, " + std::to_string(resets) + " reset in mid-traffic" +
+                           (faults ? ", " + std::to_string(mem_errors) + " MEM_ERROR and " +
+                                         std::to_string(aborts) + " ABORTED ends"
+                                   : std::string())));
 }
 
 // The first cycle after reset accepts a push and a pop
@@ -1612,7 +1680,8 @@ int main(int argc, char **argv) {
   test_errors(&context);
   test_context_stop(&context);
   test_stop_before_issue(&context);
-  test_random(&context, cycles);
+  test_random(&context, cycles, false);
+  test_random(&context, cycles / 2, true);
   test_after_reset(&context);
 
   std::printf("stack: %d passed, %d failed\n", g_passed, g_failed);
