@@ -476,8 +476,14 @@ At most one tracker per context may wait for the AXI master. A context whose
 cap is lowered to zero while its tracker waits keeps that tracker until the
 cap is raised, and eight such contexts would hold every tracker.
 
-Synthesis and timing of the stack have not been run. The flow configuration
-does not yet map the stack's RAMs to macros, so ``make synth UNIT=jrt_stack``
-stops at the memory size limit. The longest paths we expect are the fill
-decision (slot to context, context to spill base, then a 37-bit add) and the
-push's depth lookup feeding ``s_pop_ready``.
+``jrt_spill`` was synthesized alone with the flow's default settings except
+that its two small RAMs were allowed to become flops (15,000 um2 of cells).
+At the slow corner the worst path into a flop has 698 ps of slack. It runs
+from ``s_spill_slot`` through the slot's context to the spill counts. The
+only failing path is the port-to-port path from ``s_spill_slot`` to
+``m_deep_ok``, which the unit constraints give 0.6 ns. Inside ``jrt_stack`` it
+starts at a register, so it has 1.8 ns. ``jrt_stack`` itself has not been
+synthesized, because the flow configuration does not yet map its 256 x 64
+banks to macros and ``make synth UNIT=jrt_stack`` stops at the memory size
+limit. Its longest path is expected to be the push's depth lookup, which
+feeds ``s_pop_ready``, the read address and the bank write enables.
