@@ -45,7 +45,7 @@ module jrt_stack (
     output                        m_pop_to_world,
 
     // Ray whose top block is back in the ring, to pop again
-    output reg                   m_repop_valid,
+    output                       m_repop_valid,
     output reg [`JRT_SLOT_W-1:0] m_repop_slot,
 
     // Ray ended by a fill (ABORTED or MEM_ERROR)
@@ -134,7 +134,7 @@ module jrt_stack (
   assign m_push_overflow = s_push_valid && push_overflow;
 
   // The spill reads every bank in the push cycle, so a pop waits a cycle
-  assign s_pop_ready = !spill_go;
+  assign s_pop_ready = rst_n && !spill_go;
   wire pop_take = s_pop_valid && !spill_go;
 
   // Landing fill from jrt_spill, written bank by bank around the pushes
@@ -341,13 +341,16 @@ module jrt_stack (
     end
   end
 
-  assign m_pop_valid    = result_valid_reg;
+  assign m_pop_valid    = result_valid_reg && rst_n;
   assign m_pop_slot     = result_slot_reg;
   assign m_pop_found    = result_found_reg;
   assign m_pop_entry    = result_entry_reg;
   assign m_pop_to_world = result_to_world_reg;
 
   // Spill staging, write path, fills
+  wire end_valid;
+  wire frd_valid;
+  wire wr_valid;
   // Block 32 wraps to zero in five bits, and its fill reads block 31
   wire [SLOT_W-1:0] fill_look_slot;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -377,7 +380,7 @@ module jrt_stack (
       .m_land_slot    (land_slot),
       .m_land_data    (land_data),
       .s_land_done    (land_done),
-      .m_end_valid    (m_end_valid),
+      .m_end_valid    (end_valid),
       .m_end_slot     (m_end_slot),
       .m_end_status   (m_end_status),
       .m_deep_ok      (m_deep_ok),
@@ -388,7 +391,7 @@ module jrt_stack (
       .m_spill_busy   (m_spill_busy),
       .m_ctx_spills   (m_ctx_spills),
       .m_ctx_fills    (m_ctx_fills),
-      .m_frd_valid    (m_frd_valid),
+      .m_frd_valid    (frd_valid),
       .m_frd_ready    (m_frd_ready),
       .m_frd_id       (m_frd_id),
       .m_frd_ctx      (m_frd_ctx),
@@ -397,7 +400,7 @@ module jrt_stack (
       .s_sfill_id     (s_sfill_id),
       .s_sfill_data   (s_sfill_data),
       .s_sfill_error  (s_sfill_error),
-      .m_wr_valid     (m_wr_valid),
+      .m_wr_valid     (wr_valid),
       .m_wr_ready     (m_wr_ready),
       .m_wr_slot      (m_wr_slot),
       .m_wr_ctx       (m_wr_ctx),
@@ -409,14 +412,22 @@ module jrt_stack (
   );
 
   // The filled ray pops again from its new top
+  reg repop_valid_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_repop_valid <= 1'b0;
+      repop_valid_reg <= 1'b0;
     end else begin
-      m_repop_valid <= land_done;
+      repop_valid_reg <= land_done;
     end
     m_repop_slot <= land_slot;
   end
+
+  // Valid outputs stay low from the first cycle of reset
+  assign m_repop_valid = repop_valid_reg && rst_n;
+  assign m_end_valid   = end_valid && rst_n;
+  assign m_frd_valid   = frd_valid && rst_n;
+  assign m_wr_valid    = wr_valid && rst_n;
 
   // Slot state updates
   wire [ABS_W-1:0] mark_depth = {blocks_reg[s_mark_slot], 3'b000} +

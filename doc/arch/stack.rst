@@ -223,7 +223,8 @@ Ports
      - in
      - 1
      - Clock and synchronous reset. Reset empties every stack, staging
-       block, count and tracker
+       block, count and tracker. Every valid output and ``s_pop_ready`` are
+       low from the first cycle of reset
    * - ``s_ctx_state``
      - in
      - 48

@@ -205,8 +205,6 @@ struct Bench {
   int b_delay_min = 1, b_delay_max = 40;
   int r_delay_min = 2, r_delay_max = 30;
   double aw_ready_rate = 0.7, w_ready_rate = 0.7, ar_ready_rate = 0.7;
-  std::vector<int64_t> b_cycles;  // cycles with a write response sent, per slot via map
-  std::map<int, int64_t> last_b_cycle;
   std::vector<std::pair<int, int>> ends;    // slot, status
   std::vector<int> err_ctx_write;           // context of each write error report
   std::vector<int> err_ctx_read;
@@ -274,7 +272,6 @@ struct Bench {
     b_last.fill(0);
     r_pending.clear();
     r_ids.clear();
-    last_b_cycle.clear();
   }
 
   void reset(int cycles) {
@@ -288,6 +285,9 @@ struct Bench {
     for (int i = 0; i < cycles; i++) {
       top->clk = 0;
       top->eval();
+      if (top->m_pop_valid || top->m_repop_valid || top->m_end_valid || top->s_pop_ready) {
+        error("a valid or ready output is high in reset cycle " + std::to_string(i));
+      }
       top->clk = 1;
       top->eval();
     }
@@ -470,7 +470,6 @@ struct Bench {
       SlotModel &slot = model[write.slot];
       slot.spills_out--;
       if (write.error) slot.spill_failed = true;
-      last_b_cycle[write.slot] = cycle;
     }
   }
 
