@@ -28,8 +28,9 @@ uint64_t spill_base(unsigned ctx) { return 0x8000000000ull + 0x1000000ull * ctx;
 
 const char *verdict(bool met) { return met ? "PASS" : "MISS"; }
 
-// Rays aimed at a point on a random triangle, or at a random point of the scene's volume
-enum class Aim { kTriangle, kVolume };
+// Rays aimed at a point on a random triangle, at a random point of the scene's volume,
+// or from outside the scene away from it, which takes one box step
+enum class Aim { kTriangle, kVolume, kAway };
 
 struct Stream {
   unsigned ctx = 0;
@@ -69,8 +70,15 @@ RayRequest random_ray(const Stream &s, Random &rng) {
       c = 1 - c;
     }
     for (int i = 0; i < 3; i++) to[i] = (1 - a - c) * t.v[0][i] + a * t.v[1][i] + c * t.v[2][i];
-  } else {
+  } else if (s.aim == Aim::kVolume) {
     for (double &c : to) c = rng.range(-0.8 * extent, 0.8 * extent);
+  } else {
+    double length = std::sqrt(from[0] * from[0] + from[1] * from[1] + from[2] * from[2]);
+    double scale = (radius + 2 * extent) / std::max(length, 1.0);
+    for (int i = 0; i < 3; i++) {
+      from[i] *= scale;
+      to[i] = 2 * from[i];
+    }
   }
   uint32_t org[3], dir[3];
   for (int i = 0; i < 3; i++) {
@@ -475,78 +483,207 @@ int isolation(uint64_t seed) {
 
 int isolation_smoke(uint64_t seed) { return isolation_run(seed, true, true, 32, 3000).valid ? 0 : 1; }
 
-// Bounded wait: a weight-1 context with a long ready list against three of weight 15
-int wait_bound(uint64_t seed) {
-  Bench b("measure-wait", seed, g_argc, g_argv);
+// Bounded wait: a weight-1 context with a long ready list against three of weight 15.
+// Its box issues are sampled every second cycle, and the latency of each of its rays
+// less the ray's own box steps and triangle tests bounds the sum of that ray's waits.
+struct WaitRun {
+  bool valid = false;
+  uint64_t longest_gap = 0;
+  uint64_t worst_excess = 0;
+  uint64_t rises = 0;
+  uint32_t escalations = 0;
+  uint32_t held = 0;
+  unsigned rays = 0;
+};
+
+WaitRun wait_run(uint64_t seed, Aim victim_aim, Aim others_aim, bool loaded, const char *label) {
+  Bench b(std::string("measure-wait-") + label, seed, g_argc, g_argv);
   prepare(b);
   const unsigned victim = 3;
   std::vector<Stream> streams;
-  for (unsigned c = 0; c < 4; c++) streams.push_back(load_stream(b, c, 96, 2, Aim::kVolume, seed + c));
+  for (unsigned c = 0; c < 4; c++) {
+    streams.push_back(load_stream(b, c, 96, 2, c == victim ? victim_aim : others_aim, seed + c));
+  }
   b.global_reset(10);
   std::vector<ContextSetup> setups = setups_for(streams);
   for (unsigned c = 0; c < 4; c++) setups[c].waymask = 0x3u << (2 * c);
   for (unsigned c = 0; c < 3; c++) setups[c].weight = 15;
   setups[victim].weight = 1;
   setups[victim].min_slots = 48;
-  if (!b.configure(setups) || !raise_caps(b, streams)) return no_figure(b, "the contexts could not be configured");
+  WaitRun out;
+  if (!b.configure(setups) || !raise_caps(b, streams)) {
+    b.finish();
+    return out;
+  }
 
   Feeder feeder(b);
-  saturate(feeder, streams, setups, 46);
+  if (loaded) {
+    saturate(feeder, streams, setups, 46);
+  } else {
+    feeder.add_lane(streams[victim], {0}, 1);
+  }
   b.on_cycle = [&feeder]() { feeder.tick(); };
-
-  // Latency of the victim's rays less their box steps and triangle tests
   bool sampling = false;
-  uint64_t worst_excess = 0;
-  unsigned victim_rays = 0;
   b.on_final = [&](uint32_t tag, uint32_t status, uint64_t accepted) {
     feeder.finished(tag);
     if (!sampling || feeder.context_of[tag] != victim || (status != kHit && status != kMiss)) return;
     uint64_t latency = b.cycle - accepted;
     uint64_t service = feeder.service[tag];
-    worst_excess = std::max(worst_excess, latency > service ? latency - service : 0);
-    victim_rays++;
+    out.worst_excess = std::max(out.worst_excess, latency > service ? latency - service : 0);
+    out.rays++;
   };
 
   b.run(20000);
-  uint32_t escalations0 = 0, escalations1 = 0, held0 = 0, held1 = 0;
+  uint32_t escalations0 = 0, escalations1 = 0;
   bool ok = b.apb_read(JRT_CNT_REG(victim, JRT_CNT_ESCALATIONS), escalations0);
-  ok = ok && b.apb_read(JRT_CTX_REG(victim, JRT_CREG_IN_FLIGHT), held0);
 
-  // BOX_ISSUES of the victim read back to back, every second cycle
+  // The issue behind a changed value came after the previous read and before this one
   sampling = true;
   const unsigned samples = 50000;
   uint32_t last_value = 0;
-  uint64_t last_rise = 0, longest = 0, rises = 0;
-  uint64_t previous_read = 0;
+  uint64_t last_rise = 0, previous_read = 0;
   for (unsigned i = 0; i < samples && ok; i++) {
     uint64_t at = b.cycle;
     uint32_t value = 0;
     ok = b.apb_read(JRT_CNT_REG(victim, JRT_CNT_BOX_ISSUES), value);
     if (i > 0 && value != last_value) {
-      // The issue came after the previous read and before this one
-      if (rises > 0 && previous_read > last_rise) longest = std::max(longest, previous_read - last_rise);
+      if (out.rises > 0 && previous_read > last_rise) out.longest_gap = std::max(out.longest_gap, previous_read - last_rise);
       last_rise = at;
-      rises++;
+      out.rises++;
     }
     last_value = value;
     previous_read = at;
   }
   sampling = false;
-  ok = ok && b.apb_read(JRT_CTX_REG(victim, JRT_CREG_IN_FLIGHT), held1);
+  ok = ok && b.apb_read(JRT_CTX_REG(victim, JRT_CREG_IN_FLIGHT), out.held);
   ok = ok && b.apb_read(JRT_CNT_REG(victim, JRT_CNT_ESCALATIONS), escalations1);
-  if (!ok || !settle(b, false)) return no_figure(b, "the run did not finish cleanly");
-  if (rises < 2) return no_figure(b, "the weight-1 context issued fewer than two box steps while sampled");
+  out.escalations = escalations1 - escalations0;
+  out.valid = ok && settle(b, false) && out.rises >= 2 && out.rays > 0;
+  printf("  %s rays: %" PRIu64 " box issue changes over %u samples, %u escalations, %u slots held, %u rays finished, "
+         "longest stretch without a box issue %" PRIu64 " cycles, largest latency less service %" PRIu64 " cycles\n",
+         label, out.rises, samples, out.escalations, out.held, out.rays, out.longest_gap, out.worst_excess);
+  b.finish();
+  return out;
+}
 
-  printf("  weight-1 context held %u and %u slots, %" PRIu64 " box issue changes seen over %u samples, "
-         "%u escalations, %u of its rays finished while sampled\n",
-         held0, held1, rises, samples, escalations1 - escalations0, victim_rays);
-  printf("  largest latency less box steps and triangle tests of one of its rays %" PRIu64
-         " cycles (an upper bound on the sum of that ray's waits)\n",
-         worst_excess);
-  printf("measure-wait: longest stretch without a box issue of the weight-1 context %" PRIu64
-         " cycles (a lower bound on its longest wait, target %" PRIu64 "): %s\n",
-         longest, kWaitTarget, verdict(longest <= kWaitTarget));
-  b.expect(longest <= kWaitTarget, "a stretch without a box issue is longer than the wait bound");
+// Three cases: long rays everywhere, which fills the box pipe and gives the lower
+// bound; one-step victim rays against long rays, which bounds the victim's waits in
+// all its lists together; and one-step rays everywhere, which loads only the divider
+// and so bounds the setup list's wait on its own.
+int wait_bound(uint64_t seed) {
+  WaitRun deep = wait_run(seed, Aim::kVolume, Aim::kVolume, true, "long");
+  WaitRun mixed = deep.valid ? wait_run(seed, Aim::kAway, Aim::kVolume, true, "one-step") : WaitRun();
+  WaitRun setup = mixed.valid ? wait_run(seed, Aim::kAway, Aim::kAway, true, "setup-bound") : WaitRun();
+  WaitRun alone = setup.valid ? wait_run(seed, Aim::kAway, Aim::kAway, false, "unloaded") : WaitRun();
+  if (!deep.valid || !mixed.valid || !setup.valid || !alone.valid) {
+    printf("measure-wait: no figure, a run did not finish cleanly or the weight-1 context did not progress\n");
+    printf("measure-wait: 0 passed, 1 failed\n");
+    return 1;
+  }
+  uint64_t lower = deep.longest_gap;
+  uint64_t upper = mixed.worst_excess;
+  bool shown = upper <= kWaitTarget;
+  bool broken = lower > kWaitTarget;
+
+  // A one-step ray waits in two lists. Beyond its idle latency, more than twice the
+  // bound means one of them took longer, unless the fixed path itself slowed down.
+  uint64_t beyond_idle = setup.worst_excess > alone.worst_excess ? setup.worst_excess - alone.worst_excess : 0;
+  bool likely = beyond_idle > 2 * kWaitTarget;
+  printf("  one-step rays with only the divider loaded spent up to %" PRIu64
+         " cycles beyond their box step, and %" PRIu64 " cycles on an idle unit\n",
+         setup.worst_excess, alone.worst_excess);
+  printf("measure-wait: the weight-1 context's box list went at least %" PRIu64
+         " cycles without an issue, and a one-step ray spent at most %" PRIu64
+         " cycles waiting in all its lists together (target %" PRIu64 " per list): %s\n",
+         lower, upper, kWaitTarget,
+         shown    ? "PASS"
+         : broken ? "MISS"
+         : likely ? "MISS, the bound is not shown and the setup list very likely exceeds it"
+                  : "MISS, the bound is not shown");
+  printf("measure-wait: %u passed, %u failed\n", shown ? 1u : 0u, shown ? 0u : 1u);
+  return shown ? 0 : 1;
+}
+
+// Primary rays of a 128 x 128 pinhole camera over the grid, as measure-throughput sends them
+RayRequest primary_ray(unsigned index) {
+  const unsigned width = 128;
+  unsigned x = index % width, y = (index / width) % width;
+  const double eye[3] = {0.0, -22.0, 14.0};
+  const double look[3] = {-16.0 + 32.0 * (x + 0.5) / width, -8.0 + 16.0 * (y + 0.5) / width, 0.0};
+  uint32_t org[3], dir[3];
+  for (int i = 0; i < 3; i++) {
+    org[i] = fp_bits(float(eye[i]));
+    dir[i] = fp_bits(float(look[i] - eye[i]));
+  }
+  return RayRequest::make(org, dir, 0, kPosInf, 0, 0, 0, 0xFF);
+}
+
+// Throughput on the grid with the rays paced at the slot count instead of queued all at
+// once, so that no ray comes back with RETRY. Two passes, the second one measured.
+int throughput_paced(uint64_t seed) {
+  Bench b("measure-throughput-paced", seed, g_argc, g_argv);
+  prepare(b);
+  SceneOptions scene_options;
+  scene_options.kind = SceneKind::kGrid;
+  scene_options.seed = seed;
+  Scene scene = make_scene(scene_options);
+  BuildOptions build;
+  build.max_leaf = 4;
+  uint64_t root = b.load_scene(scene, build, scene_base(0), 1);
+  b.global_reset(10);
+  std::vector<ContextSetup> setups(kContexts);
+  setups[0].active = true;
+  setups[0].root = root;
+  setups[0].spill = spill_base(0);
+  setups[0].weight = 15;
+  setups[0].cap = 17;
+  if (!b.configure(setups)) return no_figure(b, "the context could not be configured");
+
+  const unsigned rays = 16384, open_limit = 248;
+  Model model(b.memory);
+  ContextConfig config;
+  config.root = root;
+  config.spill_base = spill_base(0);
+  unsigned sent = 0, open = 0, pass_end = 0;
+  uint64_t steps = 0, divides = 0;
+  bool measured = false;
+  b.on_cycle = [&]() {
+    while (sent < pass_end && open < open_limit) {
+      RayRequest ray = primary_ray(sent % rays);
+      uint32_t tag = b.send(sent % kPorts, ray, kAcceptAll);
+      if (measured) {
+        steps += model.predict(config, ray).box_steps;
+        divides += b.divides_by_tag[tag];
+      }
+      sent++;
+      open++;
+    }
+  };
+  b.on_final = [&](uint32_t, uint32_t, uint64_t) { open--; };
+
+  pass_end = rays;
+  bool ok = b.wait_all_done(20000000);
+  uint32_t box0 = 0, box1 = 0;
+  ok = ok && b.apb_read(JRT_CNT_REG(0, JRT_CNT_BOX_ISSUES), box0);
+  uint64_t start = b.cycle;
+  uint64_t reads0 = b.axi.stats.reads;
+  uint64_t retries0 = b.retries_total;
+  measured = true;
+  pass_end = 2 * rays;
+  ok = ok && b.run_until([&]() { return sent == pass_end && b.all_done(); }, 20000000, "the measured pass");
+  ok = ok && b.apb_read(JRT_CNT_REG(0, JRT_CNT_BOX_ISSUES), box1);
+  if (!ok || !settle(b, false)) return no_figure(b, "the run did not finish cleanly");
+  uint64_t cycles = b.last_status_cycle > start ? b.last_status_cycle - start : 1;
+  double tests = double(steps) / double(cycles);
+  double issues = double(uint32_t(box1 - box0)) / double(cycles);
+  double divider = double(divides) / (double(cycles) * 6.0 / 9.0);
+  printf("  %u rays in %" PRIu64 " cycles, %.2f box steps and %.2f divides per ray in the model, %.3f box issues per "
+         "cycle, %" PRIu64 " reads, %" PRIu64 " retries\n",
+         rays, cycles, double(steps) / rays, double(divides) / rays, issues, b.axi.stats.reads - reads0,
+         b.retries_total - retries0);
+  printf("measure-throughput-paced: %.3f box-node tests per cycle, divider utilization %.2f (target 0.8): %s\n", tests,
+         divider, verdict(tests >= 0.8));
+  b.expect(tests >= 0.8, "box-node tests per cycle below 0.8");
   return b.finish();
 }
 
@@ -567,6 +704,7 @@ int main(int argc, char **argv) {
   if (which == "isolation") return isolation(seed ? seed : 33);
   if (which == "isolation-smoke") return isolation_smoke(seed ? seed : 34);
   if (which == "wait") return wait_bound(seed ? seed : 35);
+  if (which == "throughput-paced") return throughput_paced(seed ? seed : 1);
   printf("unknown measurement %s\n", which.c_str());
   return 2;
 }

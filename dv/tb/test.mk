@@ -61,7 +61,7 @@ MEASURE_BUILD := flock $(HARNESS_BUILD)/measure.lock $(MAKE) --no-print-director
 
 UNIT_TESTS += test-top-share test-top-isolation
 
-.PHONY: measure-fairness measure-isolation measure-wait test-top-share test-top-isolation
+.PHONY: measure-fairness measure-isolation measure-wait measure-throughput-paced test-top-share test-top-isolation
 
 $(MEASURE_SIM): $(TOP_RTL) $(TOP_SVA) $(MEASURE_TB) $(TOP_LIB) $(HARNESS_HDRS) rtl/jrt_defs.vh rtl/jrt_top.f \
     sw/include/jrt_regs.h dv/tb/test.mk
@@ -71,7 +71,7 @@ $(MEASURE_SIM): $(TOP_RTL) $(TOP_SVA) $(MEASURE_TB) $(TOP_LIB) $(HARNESS_HDRS) r
 	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/scene -I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include" \
 	  $(TOP_RTL) $(TOP_SVA) $(addprefix $(CURDIR)/,$(MEASURE_TB) $(TOP_LIB)) >$(HARNESS_BUILD)/verilate_measure.log
 
-measure-fairness measure-isolation measure-wait: measure-%:
+measure-fairness measure-isolation measure-wait measure-throughput-paced: measure-%:
 	@mkdir -p $(HARNESS_BUILD)
 	$(MEASURE_BUILD)
 	$(MEASURE_RUN) +test=$*
