@@ -65,24 +65,3 @@ same latency. The object ray, the skip decision (mask miss, a non-finite
 component, or a direction below 2^-100), the malformed flag for a bad BLAS
 base, and the BLAS base, instance ID and flags leave nine cycles after the ray
 is taken (``make test-inst`` compares every field with the reference model).
-
-Synthesis at the slow corner before placement (``make synth UNIT=...``):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Area (um^2)
-     - Worst setup slack (ps)
-   * - ``jrt_setup``
-     - 4626
-     - +573.5
-   * - ``jrt_inst_xform``
-     - 7353
-     - +140.6
-   * - ``jrt_fp_mul``
-     - 558
-     - +321.7
-   * - ``jrt_fp_add``
-     - 206
-     - +442.5

@@ -66,12 +66,35 @@ with rumur and is not part of CI.
 
 ## Measured results
 
-No figure has been measured at the top level yet.
+Each figure names the make target that measured it.
+
+| Figure | Value | Target |
+|---|---|---|
+| Divider pool, sustained divides per cycle with six engines | 0.667 (6/9), requesters 50.00% each | `make test-div` |
+| Ray setup with the real divider, rays per cycle | 0.222 | `make test-setup` |
+| Scheduler unit, worst share error over 10,000-cycle windows | 1.4% of the weight share | `make test-sched` |
+| Scheduler unit, largest wait at ESC_AGE 256 (bound 511) | 270 cycles | `make test-sched` |
+| Message protocol model | 2,473,675 states, 141 s | `make model` |
+| Pipeline protocol model | 341,557 states, 65 s | `make model` |
+
+Synthesis with the stock flow at the ASAP7 slow corner and a 3.0 ns clock,
+before placement, with 40% of the cycle outside every port
+(`make synth UNIT=<build>`):
+
+| Build | Area (um^2) | Worst setup slack to a flip-flop (ps) |
+|---|---|---|
+| `jrt_fp_add` | 206 | +442.5 |
+| `jrt_fp_mul` | 558 | +321.7 |
+| `jrt_div_engine` | 357 | +273.2 |
+| `jrt_div_pool` | 1,947 | +588.6 |
+| `jrt_setup` | 4,626 | +573.5 |
+| `jrt_inst_xform` | 7,353 | +140.6 |
+| `jrt_box_pipe` | 19,734 | +1,020.3 |
+| `jrt_tri_pipe` | 14,472 | +1,146.5 |
+| `jrt_hit_commit` | 10,615 | +486.2 |
+
+The top-level targets of the requirements (throughput, fair sharing,
+isolation and bounded wait) have no figure yet; see the known issues.
 
 ## Known issues
 
-See the list below; each line names the missing piece or failing test and
-the reason.
-
-- The top level is a port shell: the units are not yet connected, so no ray
-  is accepted.
