@@ -458,9 +458,10 @@ the unbounded model. The build takes about ten seconds and the run about nine.
    * - 400,000 cycles of random pushes, pops, marks, reservations and new
        rays on 24 slots of five contexts, with a reset in mid-traffic
      - Pass, about 20,000 spills and fills
-   * - 200,000 cycles of the same with 1% of spill writes and fills failing
-       and four contexts stopping (ERROR, RESETTING, DRAINING) in
-       mid-traffic, every end checked against the statuses allowed
+   * - 200,000 cycles of the same with caps of 1 to 3, a slower slave, 1% of
+       spill writes and fills failing and four contexts stopping (ERROR,
+       RESETTING, DRAINING) in mid-traffic, every end checked against the
+       statuses allowed
      - Pass, about 200 MEM_ERROR and 15 ABORTED ends
    * - Push and pop in the first cycle after reset
      - Pass

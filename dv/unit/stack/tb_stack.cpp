@@ -1451,6 +1451,11 @@ void test_random(VerilatedContext *context, int64_t cycles, bool faults) {
   if (faults) {
     bench.write_error_rate = 0.01;
     bench.read_error_rate = 0.01;
+    // Small caps and a slow slave, so offers meet contexts at their cap
+    for (int c = 0; c < kCtx; c++) bench.cap[c] = 1 + int(bench.rng() % 3);
+    bench.aw_ready_rate = 0.4;
+    bench.w_ready_rate = 0.5;
+    bench.ar_ready_rate = 0.5;
   }
   std::vector<bool> needs_init(kSlots, false);
   size_t ends_seen = 0;
