@@ -395,7 +395,8 @@ landing. ``jrt_spill_chk`` asserts that a spill always finds its staging
 empty, that a reservation is taken only when allowed, that every write
 response belongs to a counted spill and no count passes 32, that a fill is
 decided only when its slot has no spill write outstanding, that fill requests
-and responses belong to trackers in the right state, and that a landing block
+and responses belong to trackers in the right state, that a write offer is
+held until taken unless its context loses its room, and that a landing block
 is held until written.
 
 Verification

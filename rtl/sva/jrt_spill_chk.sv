@@ -24,6 +24,8 @@ module jrt_spill_chk (
     input                    m_wr_valid,
     input                    m_wr_ready,
     input                    offer_full,
+    input                    offer_room,
+    input [  `JRT_CTX_W-1:0] offer_ctx,
     input                    m_end_valid,
     input                    m_land_valid,
     input                    s_land_done,
@@ -62,6 +64,13 @@ module jrt_spill_chk (
   write_offer_staged :
   assert property (@(posedge clk) disable iff (!rst_n) m_wr_valid |-> offer_full);
 
+  // An offered write stays until taken, or until its context loses its room
+  write_offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_wr_valid && !m_wr_ready && offer_room |=> m_wr_valid && $stable(
+      offer_ctx
+  ));
+
   landing_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_land_valid && !s_land_done |=> m_land_valid);
@@ -95,6 +104,8 @@ bind jrt_spill jrt_spill_chk u_spill_chk (
     .m_wr_valid     (m_wr_valid),
     .m_wr_ready     (m_wr_ready),
     .offer_full     (stage_full_reg[offer_ctx_reg]),
+    .offer_room     (s_ctx_room[offer_ctx_reg]),
+    .offer_ctx      (offer_ctx_reg),
     .m_end_valid    (m_end_valid),
     .m_land_valid   (m_land_valid),
     .s_land_done    (s_land_done),
