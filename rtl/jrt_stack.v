@@ -37,7 +37,7 @@ module jrt_stack (
     input  [`JRT_SLOT_W-1:0] s_pop_slot,
     input  [  `JRT_FP_W-1:0] s_pop_cull,
 
-    // Pop result, two cycles after the request
+    // Pop result, two cycles after the pop is taken
     output                        m_pop_valid,
     output [     `JRT_SLOT_W-1:0] m_pop_slot,
     output                        m_pop_found,
