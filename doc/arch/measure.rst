@@ -139,7 +139,7 @@ runs the fairness setup for one window after 5,000 cycles and holds it to the
 same 5%. ``make test-top-isolation`` warms a victim of 16 triangles on ways 0
 to 3 alone, checks that it then reads nothing from memory for 4,000 cycles,
 starts the three aggressors on ways 4 to 7 and checks that over the next
-5,000 cycles the victim still reads nothing, keeps finishing rays, and that
+5,000 cycles the victim still reads nothing and keeps finishing rays, and that
 the aggressors do miss. Both end with the idle checks of the other tests
 (FREE_SLOTS, FREE_MSHRS, IN_FLIGHT, RAYS_DONE). Each runs in about ten
 seconds once built.

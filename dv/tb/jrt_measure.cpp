@@ -1,4 +1,4 @@
-// Fair-share, isolation and bounded-wait measurements of jrt_top, and their smoke tests
+// Fair-share, isolation, bounded-wait and paced throughput measurements of jrt_top, and two smoke tests
 #include <algorithm>
 #include <cinttypes>
 #include <cmath>
@@ -400,13 +400,14 @@ IsolationRun isolation_run(uint64_t seed, bool aggressors, bool smoke, unsigned 
     victim.finished(tag);
     others.finished(tag);
   };
-  uint64_t solo_reads = 0;
+  uint64_t solo_reads = 0, shared_from = 0;
   if (smoke) {
     // Warm the victim's lines alone and check that a solo phase reads nothing
     b.run(4000);
     uint64_t before = b.axi.stats.reads_by_ctx[0];
     b.run(4000);
     solo_reads = b.axi.stats.reads_by_ctx[0] - before;
+    shared_from = b.axi.stats.reads_by_ctx[0];
     others.set_running(true);
     b.run(2000);
   } else {
@@ -414,8 +415,8 @@ IsolationRun isolation_run(uint64_t seed, bool aggressors, bool smoke, unsigned 
     b.run(20000);
   }
   uint32_t done0 = 0, done1 = 0, box0 = 0, box1 = 0, held[4] = {};
-  uint64_t reads0 = b.axi.stats.reads_by_ctx[0];
-  uint64_t others0 = b.axi.stats.reads - reads0;
+  uint64_t reads0 = smoke ? shared_from : b.axi.stats.reads_by_ctx[0];
+  uint64_t others0 = b.axi.stats.reads - b.axi.stats.reads_by_ctx[0];
   uint64_t start = b.cycle;
   bool ok = b.apb_read(JRT_CNT_REG(0, JRT_CNT_RAYS_DONE), done0) && b.apb_read(JRT_CNT_REG(0, JRT_CNT_BOX_ISSUES), box0);
   measuring = true;
@@ -662,7 +663,7 @@ int throughput_paced(uint64_t seed) {
   b.on_final = [&](uint32_t, uint32_t, uint64_t) { open--; };
 
   pass_end = rays;
-  bool ok = b.wait_all_done(20000000);
+  bool ok = b.run_until([&]() { return sent == pass_end && b.all_done(); }, 20000000, "the warm-up pass");
   uint32_t box0 = 0, box1 = 0;
   ok = ok && b.apb_read(JRT_CNT_REG(0, JRT_CNT_BOX_ISSUES), box0);
   uint64_t start = b.cycle;
