@@ -58,19 +58,18 @@ First review
      - One AXI ID for all writes of a slot, a fill waits until the slot has no
        spill outstanding, staging freed once its data is sent, a slot freed
        only after its spill responses
-     - The message protocol model (``make model``, its fill-overtakes-spill
-       and freed-slot cases). Not yet run: spill and fill are not built, so
-       the stack tests of depth oscillating around eight with reordered
-       write responses, and slot reuse with a spill outstanding, do not exist
-       yet
+     - ``make test-stack`` (depth oscillating around eight, slot reused
+       after an outstanding spill, fills waiting for delayed and reordered
+       write responses, with the real AXI master) and the message protocol
+       model (``make model``)
    * - DR05
      - A stale resume for an aborted parked ray matches a new ray with the
        same tag that parked in the same slot
      - Serious
      - The handle carries an 8-bit park sequence that advances at every
        admission and park, and a resume must match handle, context and tag
-     - ``make test-top-resume`` sends stale and duplicated resumes. It is in
-       the known-failing list, so DR05 is not yet shown at the top level
+     - ``make test-top-resume`` (stale and duplicated resumes after a reset
+       and after a second park)
    * - DR06
      - A whole leaf issued as one run is cut by a mid-leaf miss or park, loses
        an opaque winner found earlier in the leaf, and stretches the leaf wait
@@ -136,13 +135,15 @@ First review
      - The specification lists the allowed statuses, and the model checks
        membership
      - The reference model gives the allowed set, and ``make test-top-errors``
-       checks membership. It is in the known-failing list
+       checks membership. The short run in CI makes no spill write in the
+       context that has the write error, so the spill error is exercised only
+       by ``make test-stack``
    * - DR14
      - There is nowhere to keep a parked candidate
      - Minor
      - The CAND array
-     - ``make test-commit`` (park, accept, later opaque winners). Not yet run
-       at the top level
+     - ``make test-commit`` (park, accept, later opaque winners) and ``make
+       test-top-resume``
    * - DR15
      - The tag copies would need several writes per cycle
      - Minor
@@ -203,8 +204,11 @@ own words with what was done about it.
      - Held MSHRs and outstanding transactions are counted separately against
        the cap, and each context has its own staging block that holds back
        only its own box issue
-     - The message protocol model (``make model``, combined-count and
-       staging cases). Not yet run in RTL: spill is not built
+     - ``make test-stack`` (staging reservation, caps) and the message
+       protocol model (``make model``, combined-count and staging cases). The
+       top level lets a deep ray whose staging is busy take its issue slot and
+       return to its list instead of holding it back, which is listed in the
+       known issues
    * - SR3
      - A ray crossing a shared edge just inside L is given to R by the FP32
        tie-break, and R's box is culled because the slab test widens only for
@@ -214,8 +218,9 @@ own words with what was done about it.
        the node's coordinate distance from the origin, which covers the
        triangle test's error
      - ``make test-box`` checks in exact arithmetic that no entered box is
-       culled, and ``make test-tri`` that closed-mesh edges and vertices are
-       hit once. ``make test-top-watertight`` is in the known-failing list
+       culled, ``make test-tri`` that closed-mesh edges and vertices are hit
+       once, and ``make test-top-watertight`` the same through the whole
+       block
    * - SR4
      - A line allocated behind a context reset sweep survives, and the next
        tenant chains on a freed MSHR or reads the old tenant's node

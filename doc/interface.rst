@@ -1140,10 +1140,11 @@ RESETTING.
        port's result queue
    * - 0x4
      - BOX_ISSUES
-     - Box pipe issues
+     - Box issue slots given to the context, each lookup counted whether its
+       node hits or misses in the cache
    * - 0x8
      - LEAF_ISSUES
-     - Triangle and instance issues
+     - Leaf issue slots (triangles and instances), counted the same way
    * - 0xC
      - ESCALATIONS
      - Issues by age escalation, all three schedulers

@@ -210,8 +210,9 @@ These rules follow from the models and bind the RTL.
 #. A way that becomes evictable (its pin is released or its line is
    invalidated) wakes the miss-wait list of every context whose way mask
    contains that way, not only that of the context that released it.
-#. A stack fill is issued only while its context is RUNNING, and fill data
-   that returns after the context has left RUNNING is discarded. In both cases
+#. A stack fill is issued only while its context is RUNNING or DRAINING (the
+   model has no DRAINING state), and fill data that returns after the context
+   has entered ERROR or RESETTING is discarded. In both cases
    the ray finishes with ABORTED. A failed spill write leaves the block in
    memory stale, so its fill must not be used.
 #. A slot's outstanding spill count rises when its block enters the spill

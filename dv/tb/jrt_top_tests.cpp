@@ -592,7 +592,8 @@ int test_errors(uint64_t seed) {
     b.apb_write(JRT_REG_IRQ_ENABLE, 0x2u, written);
     b.axi.error_on_read(1, 30, kRespSlvErr);
     AxiErrorRule decerr;
-    decerr.low = worlds[2].image.node_addresses.size() > 3 ? worlds[2].image.node_addresses[3] : worlds[2].root;
+    // The root is read by every ray of a cold context, so the error is sent in the short run too
+    decerr.low = worlds[2].root;
     decerr.high = decerr.low + 64;
     decerr.resp = kRespDecErr;
     decerr.ctx_mask = 1u << 2;
