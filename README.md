@@ -33,7 +33,8 @@ FP32 digit-recurrence divider. It is written in Verilog-2005 for one clock at
 - Deferred division with exact candidate compares
 
 The specification is `doc/interface.rst`, the microarchitecture
-`doc/architecture.rst`, and the review record `doc/design_review.rst`. The
+`doc/architecture.rst`, the verification plan `doc/verification.rst`, and the
+review record `doc/design_review.rst`. The
 register header for software is `sw/include/jrt_regs.h`.
 
 ## Layout
