@@ -127,9 +127,11 @@ rays then return RETRY about once per cycle, and after the first 20,000 cycles
 the block finishes about one ray per 95 cycles while counting 31 box issues
 and 65 leaf issues per finished ray, against the model's 6.1 box steps and 5.6
 triangle tests. ``make measure-throughput-paced`` sends the same rays over the
-same scene, but keeps at most 248 of them open, so that none is refused. It
-takes the model's box steps of the measured pass over its cycles as the
-figure, and also prints the BOX_ISSUES rate.
+same scene, but keeps at most 256 of them open. All slots stay held and no ray
+is refused, and the block then finishes a ray every 10.3 cycles with 6.2 box
+issues per ray, so the refused rays, not the full slots, cause the slowdown.
+The paced measurement takes the model's box steps of the measured pass over
+its cycles as the figure, and also prints the BOX_ISSUES rate.
 
 Smoke tests
 ^^^^^^^^^^^
@@ -147,8 +149,9 @@ seconds once built.
 Results
 ^^^^^^^
 
-These figures were measured before the traversal stack spilled to memory at
-the top level.
+These figures were measured with stack spill and fill in place, although no
+measured ray needs them. ``make measure-throughput`` was last run before they
+were added.
 
 .. list-table::
    :header-rows: 1
@@ -171,7 +174,7 @@ the top level.
      - 5%
      - PASS
    * - ``measure-isolation``
-     - 97.8% with four rays open (64.4% with 32), no victim read in either
+     - 97.4% with four rays open (65.8% with 32), no victim read in either
      - 90%
      - PASS
    * - ``measure-wait``

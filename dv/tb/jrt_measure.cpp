@@ -640,7 +640,7 @@ int throughput_paced(uint64_t seed) {
   setups[0].cap = 17;
   if (!b.configure(setups)) return no_figure(b, "the context could not be configured");
 
-  const unsigned rays = 16384, open_limit = 248;
+  const unsigned rays = 16384, open_limit = 256;
   Model model(b.memory);
   ContextConfig config;
   config.root = root;
