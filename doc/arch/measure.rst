@@ -192,7 +192,7 @@ per cycle for this scene.
 
 The one-step rays with only the divider loaded waited about 1,090 cycles
 beyond their idle latency, in the setup and box lists together, with the box
-pipe busy a quarter of the time. That is more than twice the bound, so the
+pipe busy in about a fifth of the cycles. That is more than twice the bound, so the
 setup list very likely exceeded it. It matches the slots over the setup rate
 (256 rays over 0.222 per cycle is 1,150 cycles). Admission lets a context's
 rays fill its slots whatever the setup rate, so once the divider is the busy
