@@ -1,0 +1,34 @@
+// Read-data valids of the shared HIT read port of jrt_ray_buffer
+module jrt_ray_buffer_chk (
+    input clk,
+    input rst_n,
+    input s_hit_leaf_valid,
+    input s_hit_finish_valid,
+    input m_hit_leaf_valid,
+    input m_hit_finish_valid
+);
+
+  // Leaf issue owns the read port, finish gets the cycles it leaves
+  leaf_data_follows_read :
+  assert property (@(posedge clk) disable iff (!rst_n) m_hit_leaf_valid == $past(
+      s_hit_leaf_valid && rst_n
+  ));
+
+  finish_data_follows_read :
+  assert property (@(posedge clk) disable iff (!rst_n) m_hit_finish_valid == $past(
+      s_hit_finish_valid && !s_hit_leaf_valid && rst_n
+  ));
+
+  one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(m_hit_leaf_valid && m_hit_finish_valid));
+
+endmodule
+
+bind jrt_ray_buffer jrt_ray_buffer_chk u_ray_buffer_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_hit_leaf_valid  (s_hit_leaf_valid),
+    .s_hit_finish_valid(s_hit_finish_valid),
+    .m_hit_leaf_valid  (m_hit_leaf_valid),
+    .m_hit_finish_valid(m_hit_finish_valid)
+);
