@@ -94,8 +94,70 @@ before placement, with 40% of the cycle outside every port
 | `jrt_tri_pipe` | 14,472 | +1,146.5 |
 | `jrt_hit_commit` | 10,615 | +486.2 |
 
-The top-level targets of the requirements (throughput, fair sharing,
-isolation and bounded wait) have no figure yet; see the known issues.
+Top-level targets of the requirements, measured through the ports against
+the reference model (each a make target outside CI; `doc/arch/measure.rst`
+explains each figure):
+
+| Target | Figure | Required | Make target |
+|---|---|---|---|
+| Throughput, coherent primary rays, 4,096 triangles, warm cache | 0.594 box tests per cycle, divider utilization 1.00 | at least 0.8 | `make measure-throughput-paced` |
+| Throughput with every ray of a pass queued at once | 0.320 box issues per cycle | at least 0.8 | `make measure-throughput` |
+| Fair sharing, weights 1, 2, 3, 6, 10,000-cycle windows | largest deviation 0.04% of the share | within 5% | `make measure-fairness` |
+| Isolation, victim on disjoint ways against three aggressors | 97.4% of its solo rate | at least 90% | `make measure-isolation` |
+| Bounded wait | one-step rays waited up to 1,247 cycles in the lists | 512 cycles | `make measure-wait` |
 
 ## Known issues
 
+Each line names the missing piece, failing test or missed target and the
+reason.
+
+- Throughput misses its target: 0.594 box tests per cycle against 0.8
+  (`make measure-throughput-paced`). The grid's rays need 6.87 divides each,
+  so the divider's 6/9 divides per cycle caps the scene at 0.595 box steps
+  per cycle. Two attempts were made (chained rays reissued ahead of the
+  schedulers, and pacing the requests); the remedy is more divider capacity
+  or fewer divides per ray.
+- With every ray of a pass queued at once, RETRY churn brings throughput
+  down to 0.320 box issues per cycle (`make measure-throughput`). Each MSHR
+  release hands a context's whole miss-wait list back, and most of those rays
+  miss and wait again, which keeps the leaf port busy.
+- The bounded-wait target is missed (`make measure-wait`): when the divider
+  is the busy resource, admission lets a context fill its slots faster than
+  setup can serve them, and rays wait in the setup list for over 1,000 cycles.
+  The scheduler's own bound holds in its unit test (270 cycles at ESC_AGE
+  256, `make test-sched`).
+- A deep ray whose context's spill staging is busy takes its box issue slot
+  and returns to its list, where the specification holds the context's box
+  issue back. Results are unaffected, but those issue slots count against the
+  context. The leaf and setup schedulers also pause while their queue credits
+  are used up or a chained ray is reissued, and the wait bound does not cover
+  these pauses.
+- Coverage and formal targets are not built yet. Every unit now runs at the
+  top level, so CI should add them next; until then CI runs lint, test, elab
+  and the mutants.
+- `make synth` of the whole design and `make pnr` have not been run. The RAM
+  wrappers are not yet mapped to the PDK's macros, so every build with an
+  array over 4,096 bits (result, stack, ray buffer, node cache and the top
+  level) stops at the flow's memory limit. The unit figures above are before
+  placement, and the traversal control modules have not been synthesized.
+  Synthesis of `jrt_box_pipe` takes 39 minutes.
+- The per-slot owner checker covers the six slot queues and the parked set,
+  but not the reissue and release queues, the pipelines or the stack's
+  fill-wait state.
+- The short errors test in CI makes no spill write in the context with the
+  write error, so the spill write error is exercised only by `make test-stack`.
+- A stack fill's data is written into the ring only in cycles when pushes
+  leave its banks free, so a stream of pushes to the same bank could delay it
+  without a stated bound. At most one fill tracker per context waits for the
+  AXI master, and eight contexts with a cap of zero would hold all eight.
+- In commit, a finish needs three spare job entries and a resume a cycle
+  without a compare result, and no bound on their wait under sustained
+  one-triangle-per-cycle issue has been shown.
+- The scheduler unit test measures shares with ESC_AGE 1023 for weight sets
+  summing to 135, because a weight-1 context holding two rays waits past 256
+  cycles there. Shares at ESC_AGE 256 with such weights are not measured.
+- The message protocol model has no liveness pass (only deadlock freedom),
+  and both models run at the smallest sizes that `doc/protocol_models.rst`
+  lists.
+- Scenes use the host C library's sin and cos, so a generated scene is
+  reproducible only with the same library.
