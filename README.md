@@ -114,9 +114,9 @@ reason.
 - Throughput misses its target: 0.594 box tests per cycle against 0.8
   (`make measure-throughput-paced`). The grid's rays need 6.87 divides each,
   so the divider's 6/9 divides per cycle caps the scene at 0.595 box steps
-  per cycle. Two attempts were made (chained rays reissued ahead of the
-  schedulers, and pacing the requests); the remedy is more divider capacity
-  or fewer divides per ray.
+  per cycle. One design change has been tried (chained rays reissued ahead
+  of the schedulers), and the remedy is more divider capacity or fewer
+  divides per ray.
 - With every ray of a pass queued at once, RETRY churn brings throughput
   down to 0.320 box issues per cycle (`make measure-throughput`). Each MSHR
   release hands a context's whole miss-wait list back, and most of those rays
