@@ -150,8 +150,7 @@ Results
 ^^^^^^^
 
 These figures were measured with stack spill and fill in place, although no
-measured ray needs them. ``make measure-throughput`` was last run before they
-were added.
+measured ray needs them.
 
 .. list-table::
    :header-rows: 1
