@@ -103,7 +103,7 @@ explains each figure):
 | Throughput, coherent primary rays, 4,096 triangles, warm cache | 0.594 box tests per cycle, divider utilization 1.00 | at least 0.8 | `make measure-throughput-paced` |
 | Throughput with every ray of a pass queued at once | 0.320 box issues per cycle | at least 0.8 | `make measure-throughput` |
 | Fair sharing, weights 1, 2, 3, 6, 10,000-cycle windows | largest deviation 0.04% of the share | within 5% | `make measure-fairness` |
-| Isolation, victim on disjoint ways against three aggressors | 97.4% of its solo rate | at least 90% | `make measure-isolation` |
+| Isolation, victim on disjoint ways against three aggressors | 97.4% of its solo rate with 4 victim rays open, 65.8% with 32 open | at least 90% | `make measure-isolation` |
 | Bounded wait | one-step rays waited up to 1,247 cycles in the lists | 512 cycles | `make measure-wait` |
 
 ## Known issues
@@ -118,9 +118,18 @@ reason.
   of the schedulers), and the remedy is more divider capacity or fewer
   divides per ray.
 - With every ray of a pass queued at once, RETRY churn brings throughput
-  down to 0.320 box issues per cycle (`make measure-throughput`). Each MSHR
-  release hands a context's whole miss-wait list back, and most of those rays
-  miss and wait again, which keeps the leaf port busy.
+  down to 0.320 box issues per cycle (`make measure-throughput`), with 31 box
+  and 65 leaf issues per finished ray against the model's 6.1 box steps. The
+  same rays kept at 256 open run normally. The cause is not yet found. One
+  candidate is that each MSHR release hands a context's whole miss-wait list
+  back, and most of those rays miss and wait again.
+- Isolation meets its target only at a light victim load: with 32 victim
+  rays open the victim alone uses 95% of the divider, and it keeps 65.8% of
+  its solo rate against three aggressors (`make measure-isolation`).
+- A minimum slot quota above a context's weighted share of the slots lets
+  age escalation override the weights (a weight-1 context with 48 minimum
+  slots against three weight-15 contexts got about one box issue in 8 instead
+  of one in 46). The specification does not yet say what the shares are then.
 - The bounded-wait target is missed (`make measure-wait`): when the divider
   is the busy resource, admission lets a context fill its slots faster than
   setup can serve them, and rays wait in the setup list for over 1,000 cycles.
