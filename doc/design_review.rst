@@ -93,8 +93,9 @@ First review
      - Serious
      - 1R1W arrays on every issue path and one data copy per lookup port
      - ``make test-sched`` reports the largest wait (270 cycles at
-       ``ESC_AGE`` 256). Not yet run: the top-level saturation test and the
-       formal bounded-wait proof
+       ``ESC_AGE`` 256). ``make measure-wait`` misses the bound in the setup
+       list when the divider is the busy resource (a known issue). Not yet
+       run: the formal bounded-wait proof
    * - DR09
      - MSHRs held for replay after their transaction completes let three
        aggressors hold 48 MSHRs' worth, and spill buffers held until the write
@@ -155,14 +156,16 @@ First review
      - Minor
      - The budget counts streaming misses and the throughput test reports the
        miss rate
-     - ``make measure-throughput`` reports the miss rate. No figure yet
+     - ``make measure-throughput`` reports a miss rate of 0.061 on the
+       4,096-triangle scene
    * - DR17
      - A victim's miss may queue behind aggressor read beats
      - Minor
      - None. The victim's warm working set rarely misses, the isolation test
        measures it, and a per-context read rate limit is the remedy if the
        target is missed
-     - Not yet run: isolation test
+     - ``make measure-isolation``: the victim read no memory with the
+       aggressors running and kept 97.4% of its solo rate at four open rays
    * - DR18
      - Escalation does not fit the one-cycle pick
      - Minor
@@ -236,8 +239,8 @@ own words with what was done about it.
      - Serious
      - Admission also limits each context to its weight's share of the slots,
        and ESC_AGE resets to 256, keeping the bound at 511 cycles
-     - ``make test-intake`` (weight-share admission) and ``make test-sched``.
-       Not yet run: the top-level fairness measurement
+     - ``make test-intake`` (weight-share admission), ``make test-sched`` and
+       ``make measure-fairness`` (largest deviation 0.04% of the share)
    * - SR6
      - Aggressor rays that cannot get an MSHR reissue and fail in a loop and
        take the victim's issue slots
@@ -245,5 +248,4 @@ own words with what was done about it.
      - A ray whose miss cannot be accepted waits on its context's miss-wait
        list until a resource of its context is released
      - ``make test-cache`` (cap-miss-wait: a capped context waits while
-       another keeps hitting). Not yet run: the top-level isolation
-       measurement
+       another keeps hitting) and ``make measure-isolation``
