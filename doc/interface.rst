@@ -869,8 +869,15 @@ Each context may hold at most ``AXICAP`` MSHRs (counted from allocation until
 the MSHR is freed) and, separately, at most ``AXICAP`` outstanding AXI
 transactions (reads and spill writes, counted from the address handshake until
 the last response). A ray whose miss cannot get an MSHR, an evictable way of
-its context or room under its cap waits on its context's miss-wait list and
-returns to its ready list when such a resource of its context is released.
+its context or room under its cap waits on its context's miss-wait list.
+Waiters are woken one per freed resource, oldest first within a context: a
+waiter returns to its ready list only while a free MSHR, room under its cap
+and, if it found no evictable way, a way freed since are left over after the
+rays already woken and not yet looked up again. A released MSHR frees one
+MSHR, one unit of its context's cap and one way, so no ray may look up, fail
+for lack of a resource and return to its list more than once per freed
+resource. A waiter whose line has gone pending in the meantime waits on that
+line's MSHR instead and is not returned to its ready list until the fill.
 Each context has its own spill staging of one block. A ray whose next box
 writeback may spill (its ring holds six or more entries) issues only while its
 context's staging is empty and not reserved, and its issue reserves the

@@ -208,8 +208,10 @@ These rules follow from the models and bind the RTL.
    reserves the staging until its writeback, so box writeback never finds the
    staging full.
 #. A way that becomes evictable (its pin is released or its line is
-   invalidated) wakes the miss-wait list of every context whose way mask
-   contains that way, not only that of the context that released it.
+   invalidated) can wake a waiter of any context whose way mask contains that
+   way, not only of the context that released it. The RTL gives each released
+   way to one such context in turn and lets any head go while every MSHR is
+   free, so no waiter is left behind when the way went to another context.
 #. A stack fill is issued only while its context is RUNNING or DRAINING (the
    model has no DRAINING state), and fill data that returns after the context
    has entered ERROR or RESETTING is discarded. In both cases
@@ -225,7 +227,8 @@ These rules follow from the models and bind the RTL.
    scheduler aborts them when it picks them. The MSHR is then freed like any
    other.
 #. When a context enters ERROR or RESETTING, its miss-wait list is handed
-   whole to the walker, and the scheduler aborts the rays when it picks them.
+   out ray by ray without waiting for resources, and the scheduler aborts the
+   rays when it picks them.
    The models show that every waiting ray is woken by a later release anyway,
    so this rule only shortens the reset.
 #. A lookup compares its tag copy and also the allocations made from the cycle
@@ -247,8 +250,8 @@ These rules follow from the models and bind the RTL.
    fill. The RTL starts the walk two cycles after the fill, so an append
    decided in the cycle of the fill still joins the chain and is walked. The
    specification leaves this choice free.
-#. A release wakes the rays on the miss-wait list and also every ray whose
-   lookup has decided to join it but has not yet joined. Removing this rule
+#. A release counts for the rays on the miss-wait list and also for every ray
+   whose lookup has decided to join it but has not yet joined. Removing this rule
    gave no counterexample at the pipeline model's size, because a later
    release always came, but nothing in the design guarantees one in general.
 

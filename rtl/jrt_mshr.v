@@ -13,6 +13,7 @@ module jrt_mshr (
     output                   m_free_valid,
     output [`JRT_MSHR_W-1:0] m_free_id,
     output [ `JRT_CAP_W-1:0] m_free_count,
+    output [ `JRT_CAP_W-1:0] m_free_now,
 
     // Allocation
     input                   s_alloc_valid,
@@ -22,8 +23,14 @@ module jrt_mshr (
     input [            2:0] s_alloc_way,
 
     // Rays joining a chain
-    input [              1:0] s_inc_valid,
-    input [2*`JRT_MSHR_W-1:0] s_inc_id,
+    input [              2:0] s_inc_valid,
+    input [3*`JRT_MSHR_W-1:0] s_inc_id,
+
+    // Open MSHR of a line, for miss waiters
+    input  [ `JRT_CTX_W-1:0] s_probe_ctx,
+    input  [`JRT_ADDR_W-7:0] s_probe_line,
+    output                   m_probe_hit,
+    output [`JRT_MSHR_W-1:0] m_probe_id,
 
     // Chained rays issued again or aborted
     input [              2:0] s_dec_valid,
@@ -42,7 +49,6 @@ module jrt_mshr (
 
     // Release of an MSHR and its pin
     output                  m_release_valid,
-    output [`JRT_CTX_W-1:0] m_release_ctx,
     output [`JRT_SET_W-1:0] m_release_set,
     output [           2:0] m_release_way,
 
@@ -111,6 +117,25 @@ module jrt_mshr (
   end
 
   assign m_free_count = free_count_reg;
+  assign m_free_now   = free_count;
+
+  // Probe of a waiting ray's line. At most one open MSHR holds a line of a context.
+  reg [ NUM-1:0] probe_match;
+  reg [ID_W-1:0] probe_id;
+
+  always @(*) begin
+    probe_id = {ID_W{1'b0}};
+    for (i = 0; i < NUM; i = i + 1) begin
+      probe_match[i] = busy_reg[i] && !closed_reg[i] && ctx_reg[i] == s_probe_ctx &&
+                       line_reg[i] == s_probe_line;
+      if (probe_match[i]) begin
+        probe_id = probe_id | i[ID_W-1:0];
+      end
+    end
+  end
+
+  assign m_probe_hit = |probe_match;
+  assign m_probe_id  = probe_id;
 
   // Release: the lowest walked MSHR whose count is zero
   reg [ NUM-1:0] releasable;
@@ -133,7 +158,6 @@ module jrt_mshr (
   wire release_valid = |releasable;
 
   assign m_release_valid = release_valid;
-  assign m_release_ctx   = ctx_reg[release_id];
   assign m_release_set   = line_reg[release_id][SET_W-1:0];
   assign m_release_way   = way_reg[release_id];
 
@@ -160,7 +184,7 @@ module jrt_mshr (
     for (i = 0; i < NUM; i = i + 1) begin
       delta_up[i]   = {COUNT_W{1'b0}};
       delta_down[i] = {COUNT_W{1'b0}};
-      for (k = 0; k < 2; k = k + 1) begin
+      for (k = 0; k < 3; k = k + 1) begin
         if (s_inc_valid[k] && s_inc_id[k*ID_W+:ID_W] == i[ID_W-1:0]) begin
           delta_up[i] = delta_up[i] + 1'b1;
         end

@@ -4,8 +4,8 @@
 // secondary miss joins the chain of the line's MSHR, and a primary miss takes
 // an MSHR and a victim way of its context's mask, one allocation per cycle
 // over both ports. Misses that find no MSHR, no evictable way or no room under
-// the context's cap wait on the context's miss-wait list until an MSHR is
-// released.
+// the context's cap wait on the context's miss-wait list, and the lists wake
+// them one per resource that becomes free.
 `include "jrt_defs.vh"
 
 module jrt_node_cache (
@@ -233,8 +233,15 @@ module jrt_node_cache (
   // MSHRs
   wire                           free_valid;
   wire [             MSHR_W-1:0] free_id;
-  wire [                    1:0] inc_valid;
-  wire [           2*MSHR_W-1:0] inc_id;
+  wire [              CAP_W-1:0] free_now;
+  wire [                    2:0] inc_valid;
+  wire [           3*MSHR_W-1:0] inc_id;
+  wire [              CTX_W-1:0] probe_ctx;
+  wire [             LINE_W-1:0] probe_line;
+  wire                           probe_hit;
+  wire [             MSHR_W-1:0] probe_id;
+  wire                           move_valid;
+  wire [             MSHR_W-1:0] move_id;
   wire [                    2:0] dec_valid;
   wire [           3*MSHR_W-1:0] dec_id;
   wire [              SET_W-1:0] fill_set;
@@ -243,7 +250,6 @@ module jrt_node_cache (
   wire [             MSHR_W-1:0] walk_done_id;
   wire                           walk_done_error;
   wire                           release_valid;
-  wire [              CTX_W-1:0] release_ctx;
   wire [              SET_W-1:0] release_set;
   wire [                    2:0] release_way;
   wire [      `JRT_NUM_MSHR-1:0] mshr_closed;
@@ -256,6 +262,7 @@ module jrt_node_cache (
       .m_free_valid     (free_valid),
       .m_free_id        (free_id),
       .m_free_count     (m_free_mshrs),
+      .m_free_now       (free_now),
       .s_alloc_valid    (alloc_valid),
       .s_alloc_id       (alloc_mshr),
       .s_alloc_ctx      (alloc_ctx),
@@ -263,6 +270,10 @@ module jrt_node_cache (
       .s_alloc_way      (alloc_way),
       .s_inc_valid      (inc_valid),
       .s_inc_id         (inc_id),
+      .s_probe_ctx      (probe_ctx),
+      .s_probe_line     (probe_line),
+      .m_probe_hit      (probe_hit),
+      .m_probe_id       (probe_id),
       .s_dec_valid      (dec_valid),
       .s_dec_id         (dec_id),
       .s_fill_valid     (s_fill_valid),
@@ -273,7 +284,6 @@ module jrt_node_cache (
       .s_walk_done_id   (walk_done_id),
       .s_walk_done_error(walk_done_error),
       .m_release_valid  (release_valid),
-      .m_release_ctx    (release_ctx),
       .m_release_set    (release_set),
       .m_release_way    (release_way),
       .m_closed         (mshr_closed),
@@ -296,7 +306,7 @@ module jrt_node_cache (
   // P3 decision per port
   reg  [         1:0] want_alloc;
   reg  [         1:0] wait_miss;
-  reg  [         1:0] wait_global;
+  reg  [         1:0] wait_way;
   reg  [         1:0] chain_hit;
   reg  [         1:0] chain_closed;
   reg  [2*MSHR_W-1:0] chain_mshr;
@@ -348,7 +358,7 @@ module jrt_node_cache (
                       free_valid && victim_ok;
       wait_miss[i] = p3_valid[i] && live && !is_hit[i] && !chain_hit[i] &&
                      !(room[i] && free_valid && victim_ok);
-      wait_global[i] = !free_valid || !victim_ok;
+      wait_way[i] = !victim_ok;
     end
   end
 
@@ -414,7 +424,8 @@ module jrt_node_cache (
   reg [2*(SET_W+3)-1:0] p4_line_reg;
   reg [1:0] p4_append_reg;
   reg [2*LIST_W-1:0] p4_list_reg;
-  reg [1:0] p4_global_reg;
+  reg [1:0] p4_way_reg;
+  reg [2*LINE_W-1:0] p4_wait_line_reg;
   reg [2*CTX_W-1:0] p4_ctx_reg;
 
   always @(posedge clk) begin
@@ -425,18 +436,21 @@ module jrt_node_cache (
       p4_valid_reg  <= p3_valid;
       p4_append_reg <= append & p3_valid;
     end
-    p4_slot_reg    <= p3_slot;
-    p4_outcome_reg <= {outcome[1], outcome[0]};
-    p4_line_reg    <= {p3_line[LINE_W+:SET_W], hit_way[3+:3], p3_line[0+:SET_W], hit_way[0+:3]};
-    p4_list_reg    <= append_list;
-    p4_global_reg  <= wait_global;
-    p4_ctx_reg     <= p3_ctx;
+    p4_slot_reg      <= p3_slot;
+    p4_outcome_reg   <= {outcome[1], outcome[0]};
+    p4_line_reg      <= {p3_line[LINE_W+:SET_W], hit_way[3+:3], p3_line[0+:SET_W], hit_way[0+:3]};
+    p4_list_reg      <= append_list;
+    p4_way_reg       <= wait_way;
+    p4_wait_line_reg <= p3_line;
+    p4_ctx_reg       <= p3_ctx;
   end
 
   assign inc_valid = {
-    p4_append_reg[1] && !p4_list_reg[LIST_W+LIST_W-1], p4_append_reg[0] && !p4_list_reg[LIST_W-1]
+    move_valid,
+    p4_append_reg[1] && !p4_list_reg[LIST_W+LIST_W-1],
+    p4_append_reg[0] && !p4_list_reg[LIST_W-1]
   };
-  assign inc_id = {p4_list_reg[LIST_W+:MSHR_W], p4_list_reg[0+:MSHR_W]};
+  assign inc_id = {move_id, p4_list_reg[LIST_W+:MSHR_W], p4_list_reg[0+:MSHR_W]};
 
   // A fill for a context that is being reset installs nothing, and its rays
   // go back to the scheduler owing nothing, which aborts them
@@ -531,64 +545,68 @@ module jrt_node_cache (
       .m_sweep_done   (m_sweep_done)
   );
 
-  // Wake-ups of the miss-wait lists. A release wakes its own context and every
-  // context that waited for any MSHR or way; a changed mask or cap wakes its
-  // context, and a context that is neither running nor draining has its list
-  // handed back so that the scheduler can abort its rays.
+  // Resources the miss waiters watch. Only a released pin or a new mask can
+  // give a context a way, and only contexts with a ray that found no way care.
+  // A released way goes to one such context, in turn, so that one release
+  // never wakes several contexts for one way.
   reg [NUM_CTX-1:0] wait_global_reg;
   reg [NUM_CTX*WAYS-1:0] mask_reg;
-  reg [NUM_CTX*CAP_W-1:0] cap_reg;
-  reg [NUM_CTX-1:0] wake;
-  reg [NUM_CTX-1:0] config_changed;
+  reg [NUM_CTX-1:0] way_turn_reg;
+  reg [NUM_CTX-1:0] way_waiter;
+  reg [NUM_CTX-1:0] way_cand;
+  reg [NUM_CTX-1:0] mask_changed;
   reg [NUM_CTX-1:0] stopped;
+  reg [WAYS-1:0] mask_c;
   reg [CST_W-1:0] state_c;
+  reg release_q_valid_reg;
+  reg [2:0] release_q_way_reg;
   wire [NUM_CTX-1:0] wait_busy;
   wire [NUM_CTX-1:0] wait_filled;
 
-  // A wake-up counts only for a list that has rays or is about to get one, so
-  // a release never hands back a ray that began waiting after it
-  reg [NUM_CTX-1:0] waiting;
-
+  // The release is taken one cycle late, because a ray deciding in the
+  // release cycle read its line state before the release was visible
   always @(*) begin
-    waiting = wait_filled;
+    way_waiter = wait_global_reg;
     for (i = 0; i < 2; i = i + 1) begin
-      if (p4_append_reg[i] && p4_list_reg[i*LIST_W+LIST_W-1]) begin
-        waiting = waiting | (CTX_ONE << p4_ctx_reg[i*CTX_W+:CTX_W]);
+      if (p4_append_reg[i] && p4_list_reg[i*LIST_W+LIST_W-1] && p4_way_reg[i]) begin
+        way_waiter = way_waiter | (CTX_ONE << p4_ctx_reg[i*CTX_W+:CTX_W]);
       end
-      if (wait_miss[i]) begin
-        waiting = waiting | (CTX_ONE << p3_ctx[i*CTX_W+:CTX_W]);
+      if (wait_miss[i] && wait_way[i]) begin
+        way_waiter = way_waiter | (CTX_ONE << p3_ctx[i*CTX_W+:CTX_W]);
       end
     end
-  end
-
-  always @(*) begin
     for (i = 0; i < NUM_CTX; i = i + 1) begin
       state_c = s_ctx_state[i*CST_W+:CST_W];
       stopped[i] = state_c != `JRT_CST_RUNNING && state_c != `JRT_CST_DRAINING;
-      config_changed[i] = mask_reg[i*WAYS+:WAYS] != s_ctx_way_mask[i*WAYS+:WAYS] ||
-                          cap_reg[i*CAP_W+:CAP_W] != s_ctx_cap[i*CAP_W+:CAP_W];
-      wake[i] = ((release_valid && (release_ctx == i[CTX_W-1:0] || wait_global_reg[i])) ||
-                 config_changed[i] || stopped[i]) && waiting[i];
+      mask_c = s_ctx_way_mask[i*WAYS+:WAYS];
+      way_cand[i] = release_q_valid_reg && way_waiter[i] && mask_c[release_q_way_reg];
+      mask_changed[i] = way_waiter[i] && mask_reg[i*WAYS+:WAYS] != mask_c;
     end
   end
 
+  wire [NUM_CTX-1:0] way_after = way_cand & ~ctx_at_or_below(way_turn_reg);
+  wire [NUM_CTX-1:0] way_pick = ctx_lowest_bit((|way_after) ? way_after : way_cand);
+  wire [NUM_CTX-1:0] way_freed = way_pick | mask_changed;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      wait_global_reg <= {NUM_CTX{1'b0}};
+      wait_global_reg     <= {NUM_CTX{1'b0}};
+      way_turn_reg        <= CTX_ONE;
+      release_q_valid_reg <= 1'b0;
     end else begin
-      for (i = 0; i < NUM_CTX; i = i + 1) begin
-        if (wake[i]) begin
-          wait_global_reg[i] <= 1'b0;
-        end
+      release_q_valid_reg <= release_valid;
+      if (|way_cand) begin
+        way_turn_reg <= way_pick;
       end
+      wait_global_reg <= wait_global_reg & wait_filled;
       for (i = 0; i < 2; i = i + 1) begin
-        if (p4_append_reg[i] && p4_list_reg[i*LIST_W+LIST_W-1] && p4_global_reg[i]) begin
+        if (p4_append_reg[i] && p4_list_reg[i*LIST_W+LIST_W-1] && p4_way_reg[i]) begin
           wait_global_reg[p4_ctx_reg[i*CTX_W+:CTX_W]] <= 1'b1;
         end
       end
     end
-    mask_reg <= s_ctx_way_mask;
-    cap_reg  <= s_ctx_cap;
+    mask_reg          <= s_ctx_way_mask;
+    release_q_way_reg <= release_way;
   end
 
   // Ray lists and the chain walker
@@ -599,12 +617,28 @@ module jrt_node_cache (
       .s_append_list    (p4_list_reg),
       .s_append_slot    (p4_slot_reg),
       .s_append_leaf    (2'b10),
+      .s_append_way     (p4_way_reg),
+      .s_append_line    (p4_wait_line_reg),
       .s_close_valid    (s_fill_valid),
       .s_close_id       (s_fill_id),
       .s_close_error    (s_fill_error),
       .s_close_discard  (fill_discard),
-      .s_wake           (wake),
+      .s_ctx_held       (held),
+      .s_ctx_cap        (s_ctx_cap),
+      .s_free_now       (free_now),
+      .s_stopped        (stopped),
+      .s_way_freed      (way_freed),
+      .s_alloc_valid    (alloc_valid),
+      .s_alloc_ctx      (alloc_ctx),
       .s_mshr_ctx       (mshr_ctx),
+      .s_mshr_closed    (mshr_closed),
+      .m_probe_ctx      (probe_ctx),
+      .m_probe_line     (probe_line),
+      .s_probe_hit      (probe_hit),
+      .s_probe_id       (probe_id),
+      .m_inc_valid      (move_valid),
+      .m_inc_id         (move_id),
+      .s_owed_valid     ({s_abort_valid, p3_valid}),
       .s_owed_slot      ({s_abort_slot, p3_slot}),
       .m_owed           (owed),
       .m_owed_mshr      (owed_mshr),
@@ -651,6 +685,34 @@ module jrt_node_cache (
 
   assign m_ctx_quiet = ~(late_busy | wait_busy | port_busy_ctx[0+:NUM_CTX] |
                          port_busy_ctx[NUM_CTX+:NUM_CTX]);
+
+  // Lowest set bit of a context vector
+  function automatic [NUM_CTX-1:0] ctx_lowest_bit;
+    input [NUM_CTX-1:0] vector;
+    reg [NUM_CTX-1:0] below;
+    integer step;
+    begin
+      below = vector;
+      for (step = 1; step < NUM_CTX; step = step * 2) begin
+        below = below | (below << step);
+      end
+      ctx_lowest_bit = vector & ~(below << 1);
+    end
+  endfunction
+
+  // Contexts at and below a one-hot position
+  function automatic [NUM_CTX-1:0] ctx_at_or_below;
+    input [NUM_CTX-1:0] onehot;
+    reg [NUM_CTX-1:0] spread;
+    integer step;
+    begin
+      spread = onehot;
+      for (step = 1; step < NUM_CTX; step = step * 2) begin
+        spread = spread | (spread >> step);
+      end
+      ctx_at_or_below = spread;
+    end
+  endfunction
 
   function [2:0] way_index;
     input [WAYS-1:0] onehot;

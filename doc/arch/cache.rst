@@ -9,7 +9,10 @@ other port or for a fill. Allocations write both tag copies, and fills write
 both data copies through the macros' write ports. The line state (valid,
 pending, pinned, owning context, MSHR number and a not-recently-used bit) lives
 in flops in ``jrt_node_cache_lines``, the 32 MSHRs in ``jrt_mshr`` and the ray
-lists in ``jrt_node_cache_lists``. The module list is ``rtl/jrt_node_cache.f``.
+lists in ``jrt_node_cache_lists``. The lists keep the line of every waiting ray
+in two 256 x 42 ``jrt_ram_1r1w`` macros, one per port, because both ports can
+put a ray on a miss-wait list in one cycle. The module list is
+``rtl/jrt_node_cache.f``.
 
 A tag is the context and address bits 47:12, and the set is address bits 11:6.
 Equal addresses in two contexts are therefore two different lines.
@@ -66,8 +69,8 @@ For example, rays A and B of a context with a one-way mask miss lines P and Q
 of set 5 in cycles 10 and 11. A allocates way 4 in cycle 14. B reads its line
 state in cycle 14, before A's allocation is visible, and picks way 4. In cycle
 15 B sees that way 4 was just taken, has no second victim, and goes to its
-context's miss-wait list. When P's MSHR is released, B is replayed, misses
-again and evicts P.
+context's miss-wait list. When P's MSHR is released, the freed way wakes B,
+which misses again and evicts P.
 
 Outcomes
 ^^^^^^^^
@@ -131,10 +134,13 @@ shared with the miss-wait lists (a slot is on at most one list). The primary
 ray is the first on the chain. A fill closes the chain in its own cycle, and a
 lookup that reaches P3 after that gets RETRY instead of appending, so no ray is
 appended to a chain that has already been walked. A single walker takes one
-closed chain or woken miss-wait list at a time and hands out one ray per
-cycle, in chain order, to the replay queue (``m_replay_*``), or after a failed
-read to the MEM_ERROR queue (``m_fail_*``). Both queues are four deep, and the
-walker waits while its queue is full.
+closed chain at a time and hands out one ray per cycle, in chain order, to the
+replay queue (``m_replay_*``), or after a failed read to the MEM_ERROR queue
+(``m_fail_*``). Both queues are four deep, and the walker waits while its
+queue is full. Between chain walks the walker serves the miss-wait heads
+described below. When both have work it alternates, one chain, then one head,
+so a steady stream of fills cannot starve the waiters, and chains and heads
+each rotate among themselves.
 
 The MSHR counts the rays on its chain that have not been issued again. Each
 ray replayed from a chain is marked in the cache as owing a reissue. Its next
@@ -151,20 +157,54 @@ MSHR is never released.
 Miss-wait lists
 ^^^^^^^^^^^^^^^
 
-Each context has one miss-wait list. A list is handed to the walker, whole,
-when one of these happens while the list has rays or a ray is about to join
-it (a ray whose decision in P3 is MISS_WAIT joins in P4):
+Each context has one miss-wait list, in the order the rays joined it, and
+the record of every ray notes whether it found no evictable way. We wake
+waiters one at a time, oldest first within each context, and only against a
+resource that is really free. The rule counts promises: a woken ray holds a
+promise from the cycle it is put on the replay queue until its next lookup
+reaches P3 (or until ``s_abort_*`` reports the slot). The head of context
+``c`` may be woken while all of these hold:
 
-- an MSHR of the context is released,
-- any MSHR is released and the context waited for a free MSHR or a way
-  (a released MSHR is the only event that makes a way evictable again, so
-  this covers every context whose mask holds the way),
-- the context's way mask or cap changes,
-- the context is neither RUNNING nor DRAINING, so that the scheduler can
-  abort its rays.
+- the free MSHRs outnumber the promises of all contexts,
+- ``held(c)`` plus the promises of ``c`` is below ``AXICAP(c)``,
+- the head found an evictable way, or a way has been freed for ``c`` since
+  the last wake-up of a head that did not, or all 32 MSHRs are free.
 
-A released ray looks up again, and if the resource is gone once more it waits
-again. It never retries without such an event.
+A released MSHR therefore wakes one waiter for the MSHR and the unit of cap
+it frees, and its pinned way frees a way for one context. The way goes to
+one of the contexts whose mask holds it and that have a ray without a way on
+their list, or have one deciding in P3 or joining in P4, taken in turn. The
+release is applied one cycle late because a ray deciding in the release
+cycle read its line state before the release was visible. A mask write gives
+its own context a way. A cap write needs no event because the rule is
+checked every time. With every MSHR free no way is pinned, so the last
+condition keeps a waiter from being stranded when the release it needed woke
+another context's ray.
+
+A visit to a head takes four cycles: the walker picks the context, reads the
+head's line from the line macro, compares the line with the 32 MSHRs, and
+then acts. If the line
+has since gone pending on an open MSHR of the same context, the ray is moved
+onto that MSHR's chain and counted there, and the next head is looked at.
+Such a ray holds no promise and comes back with ``m_replay_chained`` set, as
+any chained ray does. Otherwise the head is woken if the rule above allows
+it. A context's head is looked at when its list gets a new head, when the
+context allocates a line, or when the rule allows a wake-up. A move waits
+while a port appends to the same chain in that cycle.
+
+For example, context 9 has a cap of 1. Ray 0 misses line P and takes the
+context's MSHR, and rays 1 to 3 miss line Q and wait. P's release frees one
+unit of the cap, so ray 1 alone is woken and allocates Q. That allocation
+sends the walker to the head again, finds Q pending, and moves rays 2 and 3
+onto Q's chain. One read of each line is made and only ray 1 was replayed
+from the list.
+
+A context that is neither RUNNING nor DRAINING has its list handed out a ray
+at a time with no promises, so that the scheduler can abort the rays. A woken
+ray that misses again joins the tail of its list. Note that a head waiting
+for a way keeps the rays behind it waiting too. We accept this because those
+rays wait on memory, and the head is woken by the next release of a way in
+its mask.
 
 Fills and errors
 ^^^^^^^^^^^^^^^^
@@ -328,8 +368,9 @@ the system MMU would. The testbench acts as scheduler and stack and checks:
   latency,
 - every chained ray is replayed or failed exactly once, only after a read of
   its line ended, and a reissued chained ray always hits,
-- a miss-wait list is released only after an event that can free an MSHR or
-  change the context,
+- a woken ray that waits again does so at most once per freed resource (three
+  per release, the MSHR, its way and a unit of cap, and one per mask, cap or
+  state write),
 - ``AxUSER`` names a context with a chained ray on that line, at most one read
   of a line is outstanding per context, and no context exceeds its cap, in
   held MSHRs or in outstanding transactions,
@@ -349,6 +390,15 @@ aggressors (the victim reads each of
 its 64 lines once), repeated context resets under traffic (after each sweep no
 line of the context hits before it is read again), and global resets in
 mid-traffic with lookups in the first cycle after them.
+
+``rv05-wake-per-release`` counts wake-ups against releases in three parts in
+which every lookup is made before the first fill, so the testbench's own
+model gives the counts. Context 2 (cap 3) misses 30 lines: 27 rays wait, each
+release wakes exactly one and none waits again. Contexts 4 to 7 (cap 16 each)
+miss 96 lines: the 32 MSHRs run out, 64 rays wait and are woken one per
+release. Context 9 (cap 1) has one ray on line P and three on line Q: one ray
+is woken, two are moved onto Q's chain, and two reads are made. In every part
+the number of woken rays may never run ahead of the releases seen so far.
 
 The counterexamples of the protocol models that concern the cache and the AXI
 master are directed cases as well:

@@ -75,6 +75,7 @@ struct Ray {
   int64_t issued = 0;
   int64_t ready_at = 0;
   int waits = 0;
+  bool woken = false;
 };
 
 struct Read {
@@ -159,17 +160,21 @@ class Bench {
   int ar_count[kContexts];
   std::set<uint64_t> must_miss;
 
-  // Events that can free an MSHR or change a context's resources, for the
-  // miss-wait check: a reissue of a chained ray, an abort, a MEM_ERROR
+  // Mask, cap and state changes, which may wake waiting rays as well
   int last_state[kContexts] = {};
   int last_mask[kContexts];
   int last_cap[kContexts];
-  int settle_count = 0;
   int config_count = 0;
-  int wait_runs[kContexts] = {};
-  bool last_replay_wait = false;
-  int last_replay_ctx = -1;
   int prev_held[kContexts];
+
+  // Miss-wait wake-ups: a woken ray that misses for lack of a resource and
+  // waits again is a rewait, and a release frees at most three resources
+  // (its MSHR, its way and a unit of its context's cap)
+  int releases = 0;
+  int wake_replays = 0;
+  int rewaits = 0;
+  int moved = 0;
+  int wake_budget = -1;
 
   // Stack side
   bool stack_traffic = false;
@@ -367,7 +372,6 @@ class Bench {
       Ray &r = rays[s];
       if (r.state == RayState::Ready && state[r.ctx] != kRunning && r.ready_at <= cycle &&
           !(issue_stopped && (s & 1))) {
-        if (r.reissue) settle_count++;
         top->s_abort_valid = 1;
         top->s_abort_slot = s;
         r.state = RayState::Free;
@@ -407,7 +411,6 @@ class Bench {
       top->s_leaf_addr = r.addr;
       top->s_leaf_reissue = r.reissue;
     }
-    if (r.reissue) settle_count++;
     r.state = RayState::Pipe;
     r.issued = cycle;
     expect[port].push_back({s, cycle + kLatency});
@@ -435,6 +438,13 @@ class Bench {
       fail("result for a ray not in the pipeline");
       return;
     }
+    if (r.woken && outcome == kWait) {
+      rewaits++;
+      check(rewaits <= 3 * releases + config_count,
+            "woken ray of slot " + std::to_string(p.slot) + " waits again: " + std::to_string(rewaits) +
+                " rewaits against " + std::to_string(releases) + " releases");
+    }
+    r.woken = false;
     if (r.reissue) {
       check(outcome == kHit, "reissued chained ray of slot " + std::to_string(p.slot) +
                                  " did not hit its pinned line (outcome " + std::to_string(outcome) + ")");
@@ -493,7 +503,9 @@ class Bench {
     std::snprintf(text, sizeof text, "replay of slot %d (context %d, chained %d, state %d)", s,
                   int(top->m_replay_ctx), int(was_chained), int(r.state));
     if (was_chained) {
-      check(r.state == RayState::Chained, std::string(text) + " not chained");
+      // A waiting ray whose line has since got an MSHR is moved onto its chain
+      check(r.state == RayState::Chained || r.state == RayState::Waiting, std::string(text) + " not chained");
+      if (r.state == RayState::Waiting) moved++;
       auto it = last_ok_fill.find(key(r.ctx, r.addr));
       check(it != last_ok_fill.end() && it->second >= r.issued,
             std::string(text) + " before its line was read");
@@ -503,15 +515,17 @@ class Bench {
       discarded++;
     } else {
       check(r.state == RayState::Waiting, std::string(text) + " not waiting");
-      // Each run of miss-wait replays of one context comes from one wake-up,
-      // and every wake-up needs an event that can free an MSHR or change the
-      // context, so a waiting ray never loops
-      if (!(last_replay_wait && last_replay_ctx == r.ctx)) wait_runs[r.ctx]++;
-      check(wait_runs[r.ctx] <= settle_count + config_count + 2,
-            std::string(text) + " released with no MSHR able to have been freed");
+      if (state[r.ctx] == kRunning) {
+        wake_replays++;
+        r.woken = true;
+        // Where the model gives one freed resource per release, no more
+        // waiters may have been woken than releases seen so far
+        if (wake_budget >= 0)
+          check(wake_replays <= releases + wake_budget,
+                std::string(text) + ": " + std::to_string(wake_replays) + " waiters woken after " +
+                    std::to_string(releases) + " releases");
+      }
     }
-    last_replay_wait = !was_chained;
-    last_replay_ctx = r.ctx;
     check(int(top->m_replay_ctx) == r.ctx, std::string(text) + " wrong context");
     check(bool(top->m_replay_leaf) == r.leaf, std::string(text) + " wrong pipeline");
     r.state = RayState::Ready;
@@ -523,12 +537,14 @@ class Bench {
     if (!(top->m_fail_valid && top->m_fail_ready)) return;
     int s = top->m_fail_slot;
     Ray &r = rays[s];
-    check(r.state == RayState::Chained, "MEM_ERROR for a ray that is not chained, slot " + std::to_string(s));
+    // A waiting ray may have been moved onto the chain of its line
+    check(r.state == RayState::Chained || r.state == RayState::Waiting,
+          "MEM_ERROR for a ray that is not chained, slot " + std::to_string(s));
+    if (r.state == RayState::Waiting) moved++;
     check(int(top->m_fail_ctx) == r.ctx, "MEM_ERROR with the wrong context");
     auto it = last_err_fill.find(key(r.ctx, r.addr));
     check(it != last_err_fill.end() && it->second >= r.issued, "MEM_ERROR without a failed read of its line");
     mem_errors++;
-    settle_count++;
     r.state = RayState::Free;
     finished++;
   }
@@ -621,9 +637,11 @@ class Bench {
             owner = true;
         check(owner, "node read for a line that no chained ray of context " + std::to_string(ctx) + " wants");
         if (state[ctx] != kRunning) {
+          // A context stopped in this very cycle has its stop cycle recorded later in the step
+          int64_t stopped_at = last_state[ctx] == kRunning ? cycle : stop_cycle[ctx];
           bool early = false;
           for (auto &r : rays)
-            if (r.state != RayState::Free && r.ctx == ctx && r.addr == addr && r.issued + 4 < stop_cycle[ctx])
+            if (r.state != RayState::Free && r.ctx == ctx && r.addr == addr && r.issued + 4 < stopped_at)
               early = true;
           check(early, "context " + std::to_string(ctx) + " started a read after it stopped");
         }
@@ -864,6 +882,7 @@ class Bench {
   }
 
   void sample_status() {
+    if (top->m_mshr_release) releases++;
     for (int c = 0; c < kContexts; c++) cap_history[c][cycle % 8] = cap[c];
     for (int c = 0; c < kContexts; c++) {
       if (mask[c] != last_mask[c] || cap[c] != last_cap[c] || state[c] != last_state[c]) config_count++;
@@ -1511,6 +1530,81 @@ void test_release_on_join(VerilatedContext *context) {
   report("model-release-on-join", b, std::to_string(rounds) + " release offsets, " + std::to_string(b.waited) + " waits");
 }
 
+// RV05: a release wakes one waiter per freed resource, oldest first, and a
+// waiter whose line has since got an MSHR is chained on it. Three parts, each
+// with every lookup made before the first fill, so the testbench can count
+// waits, wake-ups and reads in advance.
+void test_wake_per_release(VerilatedContext *context) {
+  Bench b(context, 118);
+  b.slave.latency_min = 150;
+  b.slave.latency_max = 190;
+  b.slave.ar_ready = 100;
+  b.issue_rate = 100;
+  b.wake_budget = 0;
+  std::string detail;
+
+  // Cap only: context 2 (cap 3) misses 30 lines. 3 read, 27 wait, and each
+  // release frees one unit of the cap, so it wakes exactly one waiter.
+  b.state[2] = kRunning;
+  b.cap[2] = 3;
+  for (int s = 0; s < 30; s++) b.start_ray(s, 2, set_addr(s, 1), s % 2, 1, b.cycle);
+  b.drain(30000);
+  int want_waits = 30 - 3;
+  b.check(b.waited == want_waits, "cap part: " + std::to_string(b.waited) + " waits, model " +
+                                      std::to_string(want_waits));
+  b.check(b.wake_replays == want_waits, "cap part: " + std::to_string(b.wake_replays) + " wake-ups, model " +
+                                            std::to_string(want_waits));
+  b.check(b.rewaits == 0, "cap part: " + std::to_string(b.rewaits) + " woken rays waited again");
+  b.check(b.ar_count[2] == 30, "cap part: " + std::to_string(b.ar_count[2]) + " reads, model 30");
+  detail += std::to_string(b.releases) + " releases and " + std::to_string(b.wake_replays) + " wake-ups for cap";
+  b.check_idle();
+
+  // MSHRs only: four contexts with cap 16 each miss 24 lines each. The 32
+  // MSHRs run out, 64 rays wait, and each release frees one MSHR.
+  int releases0 = b.releases;
+  int wakes0 = b.wake_replays;
+  int waits0 = b.waited;
+  int reads0 = 0;
+  for (int c = 4; c < 8; c++) {
+    b.state[c] = kRunning;
+    b.cap[c] = 16;
+    reads0 += b.ar_count[c];
+  }
+  int slot = 0;
+  for (int k = 0; k < 24; k++)
+    for (int c = 4; c < 8; c++, slot++) b.start_ray(slot, c, set_addr(k, 2 + c), slot % 2, 1, b.cycle);
+  b.drain(60000);
+  int reads = -reads0;
+  for (int c = 4; c < 8; c++) reads += b.ar_count[c];
+  b.check(b.waited - waits0 == 64, "MSHR part: " + std::to_string(b.waited - waits0) + " waits, model 64");
+  b.check(b.wake_replays - wakes0 == 64, "MSHR part: " + std::to_string(b.wake_replays - wakes0) +
+                                             " wake-ups, model 64");
+  b.check(b.rewaits == 0, "MSHR part: " + std::to_string(b.rewaits) + " woken rays waited again");
+  b.check(reads == 96, "MSHR part: " + std::to_string(reads) + " reads, model 96");
+  detail += ", " + std::to_string(b.releases - releases0) + " and " + std::to_string(b.wake_replays - wakes0) +
+            " for MSHRs";
+  b.check_idle();
+
+  // Line gone pending: context 9 (cap 1) has ray 0 on line P and rays 1 to 3
+  // on line Q. Rays 1 to 3 wait, P's release wakes ray 1, ray 1 reads Q, and
+  // rays 2 and 3 are moved onto Q's chain instead of being woken.
+  wakes0 = b.wake_replays;
+  waits0 = b.waited;
+  b.state[9] = kRunning;
+  b.cap[9] = 1;
+  b.start_ray(0, 9, set_addr(40, 3), false, 1, b.cycle);
+  for (int s = 1; s < 4; s++) b.start_ray(s, 9, set_addr(41, 3), s % 2, 1, b.cycle + 4);
+  b.drain(5000);
+  b.check(b.waited - waits0 == 3, "pending part: " + std::to_string(b.waited - waits0) + " waits, model 3");
+  b.check(b.wake_replays - wakes0 == 1, "pending part: " + std::to_string(b.wake_replays - wakes0) +
+                                            " wake-ups, model 1");
+  b.check(b.moved == 2, "pending part: " + std::to_string(b.moved) + " waiters moved onto the chain, model 2");
+  b.check(b.ar_count[9] == 2, "pending part: " + std::to_string(b.ar_count[9]) + " reads, model 2");
+  detail += ", " + std::to_string(b.moved) + " waiters chained on a pending line";
+  b.check_idle();
+  report("rv05-wake-per-release", b, detail);
+}
+
 // Protocol model case, AXI part: write responses return by ID to the slot
 // that wrote, in order per ID, even when slots of one ID belong to
 // different contexts and one write fails
@@ -1780,6 +1874,7 @@ int main(int argc, char **argv) {
   test_wake_across(context);
   test_stale_tag(context);
   test_release_on_join(context);
+  test_wake_per_release(context);
   test_write_routing(context);
   test_reset_discard(context);
   test_reset_while_waiting(context);

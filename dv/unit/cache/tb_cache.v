@@ -50,6 +50,7 @@ module tb_cache (
     output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_held,
     output [           `JRT_NUM_CTX-1:0] m_ctx_quiet,
     output [             `JRT_CAP_W-1:0] m_free_mshrs,
+    output                               m_mshr_release,
     output [           `JRT_NUM_CTX-1:0] m_ctx_idle,
     output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_outstanding,
 
@@ -130,6 +131,9 @@ module tb_cache (
   wire [ `JRT_MSHR_W-1:0] fill_id;
   wire [ `JRT_LINE_W-1:0] fill_data;
   wire                    fill_error;
+
+  // MSHR releases are counted by the wake-up checks of the testbench
+  assign m_mshr_release = u_cache.release_valid;
 
   jrt_node_cache u_cache (
       .clk             (clk),
