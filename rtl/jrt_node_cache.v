@@ -590,19 +590,25 @@ module jrt_node_cache (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wait_global_reg     <= {NUM_CTX{1'b0}};
+      wait_global_reg <= {NUM_CTX{1'b0}};
+    end else begin
+      wait_global_reg <= wait_global_reg & wait_filled;
+      for (i = 0; i < 2; i = i + 1) begin
+        if (p4_append_reg[i] && p4_list_reg[i*LIST_W+LIST_W-1] && p4_way_reg[i]) begin
+          wait_global_reg[p4_ctx_reg[i*CTX_W+:CTX_W]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       way_turn_reg        <= CTX_ONE;
       release_q_valid_reg <= 1'b0;
     end else begin
       release_q_valid_reg <= release_valid;
       if (|way_cand) begin
         way_turn_reg <= way_pick;
-      end
-      wait_global_reg <= wait_global_reg & wait_filled;
-      for (i = 0; i < 2; i = i + 1) begin
-        if (p4_append_reg[i] && p4_list_reg[i*LIST_W+LIST_W-1] && p4_way_reg[i]) begin
-          wait_global_reg[p4_ctx_reg[i*CTX_W+:CTX_W]] <= 1'b1;
-        end
       end
     end
     mask_reg          <= s_ctx_way_mask;

@@ -2,7 +2,8 @@
 
 CACHE_DIR := $(BUILD)/cache
 CACHE_RTL := $(filter-out +incdir+%,$(shell cat rtl/jrt_node_cache.f rtl/jrt_axi_master.f | sort -u))
-CACHE_SVA := rtl/sva/jrt_fifo_chk.sv rtl/sva/jrt_node_cache_chk.sv rtl/sva/jrt_axi_master_chk.sv
+CACHE_SVA := rtl/sva/jrt_fifo_chk.sv rtl/sva/jrt_node_cache_chk.sv rtl/sva/jrt_node_cache_lists_chk.sv \
+             rtl/sva/jrt_axi_master_chk.sv
 CACHE_TB  := dv/unit/cache/tb_cache.v dv/unit/cache/tb_cache.cpp
 CACHE_CYCLES ?= 60000
 
