@@ -546,7 +546,8 @@ module jrt_node_cache (
   );
 
   // Resources the miss waiters watch. Only a released pin or a new mask can
-  // give a context a way, and only contexts with a ray that found no way care.
+  // give a context a way, and only contexts that had a ray find no way since
+  // their list was last emptied care.
   // A released way goes to one such context, in turn, so that one release
   // never wakes several contexts for one way.
   reg [NUM_CTX-1:0] wait_global_reg;
@@ -561,7 +562,7 @@ module jrt_node_cache (
   reg release_q_valid_reg;
   reg [2:0] release_q_way_reg;
   wire [NUM_CTX-1:0] wait_busy;
-  wire [NUM_CTX-1:0] wait_filled;
+  wire [NUM_CTX-1:0] wait_emptied;
 
   // The release is taken one cycle late, because a ray deciding in the
   // release cycle read its line state before the release was visible
@@ -592,7 +593,7 @@ module jrt_node_cache (
     if (!rst_n) begin
       wait_global_reg <= {NUM_CTX{1'b0}};
     end else begin
-      wait_global_reg <= wait_global_reg & wait_filled;
+      wait_global_reg <= wait_global_reg & ~wait_emptied;
       for (i = 0; i < 2; i = i + 1) begin
         if (p4_append_reg[i] && p4_list_reg[i*LIST_W+LIST_W-1] && p4_way_reg[i]) begin
           wait_global_reg[p4_ctx_reg[i*CTX_W+:CTX_W]] <= 1'b1;
@@ -663,7 +664,7 @@ module jrt_node_cache (
       .m_fail_ready     (m_fail_ready),
       .m_fail_slot      (m_fail_slot),
       .m_fail_ctx       (m_fail_ctx),
-      .m_wait_filled    (wait_filled),
+      .m_wait_emptied   (wait_emptied),
       .m_wait_busy      (wait_busy)
   );
 

@@ -78,7 +78,7 @@ module jrt_node_cache_lists (
     output [ `JRT_CTX_W-1:0] m_fail_ctx,
 
     // List occupancy
-    output [`JRT_NUM_CTX-1:0] m_wait_filled,
+    output [`JRT_NUM_CTX-1:0] m_wait_emptied,
     output [`JRT_NUM_CTX-1:0] m_wait_busy
 );
 
@@ -160,8 +160,9 @@ module jrt_node_cache_lists (
 
   // A head may be woken while a free MSHR, room under the cap and, for a ray
   // that found no evictable way, a freed way are left over after the promises.
-  // With every MSHR free nothing is pinned, so any head may go.
-  wire all_free = s_free_now == NUM_MSHR[CAP_W-1:0];
+  // With every MSHR free and nothing promised no way is pinned, so a head that
+  // waited for a way may go as well, one at a time.
+  wire all_free = s_free_now == NUM_MSHR[CAP_W-1:0] && promised_total_reg == {CAP_W{1'b0}};
   reg [NUM_CTX-1:0] head_ok;
   reg [CAP_W:0] claimed;
 
@@ -559,8 +560,8 @@ module jrt_node_cache_lists (
 
   // A context's miss-wait list counts as busy while filled or while its head is examined
   wire head_on_ctx = state_reg == HEAD_LOAD || state_reg == HEAD_CHECK || state_reg == HEAD_EMIT;
-  assign m_wait_filled = wait_filled;
-  assign m_wait_busy   = wait_filled | (head_on_ctx ? (CTX_ONE << head_ctx) : {NUM_CTX{1'b0}});
+  assign m_wait_emptied = (head_pop && head_last) ? (CTX_ONE << head_ctx) : {NUM_CTX{1'b0}};
+  assign m_wait_busy = wait_filled | (head_on_ctx ? (CTX_ONE << head_ctx) : {NUM_CTX{1'b0}});
 
   // Lowest set bit, with a log-depth prefix OR
   function automatic [LISTS-1:0] lowest_bit;

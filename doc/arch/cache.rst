@@ -168,18 +168,21 @@ reaches P3 (or until ``s_abort_*`` reports the slot). The head of context
 - the free MSHRs outnumber the promises of all contexts,
 - ``held(c)`` plus the promises of ``c`` is below ``AXICAP(c)``,
 - the head found an evictable way, or a way has been freed for ``c`` since
-  the last wake-up of a head that did not, or all 32 MSHRs are free.
+  the last wake-up of a head that did not, or all 32 MSHRs are free and no
+  promise is held.
 
 A released MSHR therefore wakes one waiter for the MSHR and the unit of cap
 it frees, and its pinned way frees a way for one context. The way goes to
-one of the contexts whose mask holds it and that have a ray without a way on
-their list, or have one deciding in P3 or joining in P4, taken in turn. The
+one of the contexts whose mask holds it and that have had a ray find no way
+since their list was last emptied, or have one deciding in P3 or joining in
+P4, taken in turn. The
 release is applied one cycle late because a ray deciding in the release
 cycle read its line state before the release was visible. A mask write gives
 its own context a way. A cap write needs no event because the rule is
-checked every time. With every MSHR free no way is pinned, so the last
-condition keeps a waiter from being stranded when the release it needed woke
-another context's ray.
+checked every time. With every MSHR free and no promise held no way is
+pinned, so the last condition keeps a waiter from being stranded when the
+release it needed woke another context's ray. It wakes one head at a time,
+because the first promise ends it.
 
 A visit to a head takes four cycles: the walker picks the context, reads the
 head's line from the line macro, compares the line with the 32 MSHRs, and
@@ -391,14 +394,17 @@ its 64 lines once), repeated context resets under traffic (after each sweep no
 line of the context hits before it is read again), and global resets in
 mid-traffic with lookups in the first cycle after them.
 
-``rv05-wake-per-release`` counts wake-ups against releases in three parts in
+``rv05-wake-per-release`` counts wake-ups against releases in four parts in
 which every lookup is made before the first fill, so the testbench's own
 model gives the counts. Context 2 (cap 3) misses 30 lines: 27 rays wait, each
 release wakes exactly one and none waits again. Contexts 4 to 7 (cap 16 each)
 miss 96 lines: the 32 MSHRs run out, 64 rays wait and are woken one per
 release. Context 9 (cap 1) has one ray on line P and three on line Q: one ray
-is woken, two are moved onto Q's chain, and two reads are made. In every part
-the number of woken rays may never run ahead of the releases seen so far.
+is woken, two are moved onto Q's chain, and two reads are made. Context 11
+pins way 0 of set 50 while three rays of context 12 (mask 0x01) miss other
+lines of that set: each release of way 0 wakes exactly one of them, and none
+waits again. In every part the number of woken rays may never run ahead of
+the releases seen so far.
 
 The counterexamples of the protocol models that concern the cache and the AXI
 master are directed cases as well:

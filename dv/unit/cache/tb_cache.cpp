@@ -1531,7 +1531,7 @@ void test_release_on_join(VerilatedContext *context) {
 }
 
 // RV05: a release wakes one waiter per freed resource, oldest first, and a
-// waiter whose line has since got an MSHR is chained on it. Three parts, each
+// waiter whose line has since got an MSHR is chained on it. Four parts, each
 // with every lookup made before the first fill, so the testbench can count
 // waits, wake-ups and reads in advance.
 void test_wake_per_release(VerilatedContext *context) {
@@ -1601,6 +1601,27 @@ void test_wake_per_release(VerilatedContext *context) {
   b.check(b.moved == 2, "pending part: " + std::to_string(b.moved) + " waiters moved onto the chain, model 2");
   b.check(b.ar_count[9] == 2, "pending part: " + std::to_string(b.ar_count[9]) + " reads, model 2");
   detail += ", " + std::to_string(b.moved) + " waiters chained on a pending line";
+  b.check_idle();
+
+  // Ways only: context 11 pins way 0 of set 50, and three rays of context 12
+  // (mask 0x01) miss other lines of that set and wait for the way. Each
+  // release of way 0 frees the way for one of them.
+  wakes0 = b.wake_replays;
+  waits0 = b.waited;
+  for (int c = 11; c <= 12; c++) {
+    b.state[c] = kRunning;
+    b.cap[c] = 4;
+    b.mask[c] = 0x01;
+  }
+  b.start_ray(0, 11, set_addr(50, 5), false, 1, b.cycle);
+  for (int s = 1; s < 4; s++) b.start_ray(s, 12, set_addr(50, 5 + s), s % 2, 1, b.cycle + 10);
+  b.drain(5000);
+  b.check(b.waited - waits0 == 3, "way part: " + std::to_string(b.waited - waits0) + " waits, model 3");
+  b.check(b.wake_replays - wakes0 == 3, "way part: " + std::to_string(b.wake_replays - wakes0) +
+                                            " wake-ups, model 3");
+  b.check(b.rewaits == 0, "way part: " + std::to_string(b.rewaits) + " woken rays waited again");
+  b.check(b.ar_count[12] == 3, "way part: " + std::to_string(b.ar_count[12]) + " reads, model 3");
+  detail += ", 3 waits for one way";
   b.check_idle();
   report("rv05-wake-per-release", b, detail);
 }
