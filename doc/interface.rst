@@ -985,145 +985,7 @@ zero, read as zero and a write to them, or to a read-only register, is
 refused with PSLVERR. A refused write changes nothing. Reads
 never fail.
 
-.. list-table:: Global registers
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Access
-     - Reset
-     - Description
-   * - 0x000
-     - ID
-     - RO
-     - 0x4A525430
-     - Block identifier
-   * - 0x004
-     - ESC_AGE
-     - RW
-     - 256
-     - Escalation age in cycles, bits 9:0. A write of zero is refused
-   * - 0x008
-     - IRQ_STATUS
-     - RO
-     - 0
-     - Bit c: context c has an event
-   * - 0x00C
-     - IRQ_ENABLE
-     - RW
-     - 0
-     - Bit c enables context c's interrupt
-   * - 0x010
-     - MIN_SUM
-     - RO
-     - 0
-     - Sum of the minimum slot quotas
-   * - 0x014
-     - CAP_SUM
-     - RO
-     - 32
-     - Sum of the AXI caps
-   * - 0x018
-     - FREE_SLOTS
-     - RO
-     - 256
-     - Free ray slots
-   * - 0x01C
-     - FREE_MSHRS
-     - RO
-     - 32
-     - Free MSHRs
-
-Context ``c``'s registers sit at ``0x100 + 0x40 * c``.
-
-.. list-table:: Context registers (offsets)
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Access
-     - Reset
-     - Description
-   * - 0x00
-     - CMD
-     - WO
-     - \-
-     - 1 ENABLE, 2 DRAIN, 3 RESET. Reads as zero
-   * - 0x04
-     - STATE
-     - RO
-     - 0
-     - Bits 2:0: state code
-   * - 0x08
-     - EVENT
-     - W1C
-     - 0
-     - Bit 0 ERROR, bit 1 DRAINED, bit 2 RSM_MISMATCH, bit 3 RESET_DONE
-   * - 0x0C
-     - ROOT_LO
-     - RW
-     - 0
-     - Root pointer bits 31:6 (bits 5:0 read as zero)
-   * - 0x10
-     - ROOT_HI
-     - RW
-     - 0
-     - Root pointer bits 47:32 in bits 15:0
-   * - 0x14
-     - SPILL_LO
-     - RW
-     - 0
-     - Spill base bits 31:11 (bits 10:0 read as zero)
-   * - 0x18
-     - SPILL_HI
-     - RW
-     - 0
-     - Spill base bits 47:32 in bits 15:0
-   * - 0x1C
-     - WEIGHT
-     - RW
-     - 1
-     - Bits 3:0, 1 to 15. A write of zero is refused
-   * - 0x20
-     - SLOTS
-     - RW
-     - max 256
-     - Minimum slots in bits 8:0, maximum slots in bits 24:16
-   * - 0x24
-     - WAYMASK
-     - RW
-     - 0xFF
-     - Bits 7:0, cache ways the context may allocate in
-   * - 0x28
-     - AXICAP
-     - RW
-     - 2
-     - Bits 5:0, cap on held MSHRs and on outstanding transactions
-   * - 0x2C
-     - ERR_INFO
-     - RO
-     - 0
-     - Bits 1:0 kind (0 none, 1 SLVERR, 2 DECERR), bit 2 set for a spill write
-   * - 0x30
-     - ERR_ADDR_LO
-     - RO
-     - 0
-     - Address of the first error, bits 31:0
-   * - 0x34
-     - ERR_ADDR_HI
-     - RO
-     - 0
-     - Address bits 47:32 in bits 15:0
-   * - 0x38
-     - IN_FLIGHT
-     - RO
-     - 0
-     - Slots held by the context
-   * - 0x3C
-     - RESUME_DROPS
-     - RO
-     - 0
-     - Resumes dropped for the context, wrapping at 2^32
+.. include:: regs_tables.rst
 
 A write is refused with PSLVERR when it would make ROOT or SPILL change while
 the context is not DISABLED, make the minimum slots of all contexts sum over
@@ -1131,30 +993,16 @@ the context is not DISABLED, make the minimum slots of all contexts sum over
 above 256, set an empty way mask, or set a weight of zero. Writes of reserved
 bits are ignored.
 
-Context ``c``'s counters sit at ``0x800 + 0x10 * c``. They are read-only,
-wrap at 2^32 and are cleared by a global reset and when the context leaves
-RESETTING.
-
-.. list-table:: Context counters (offsets)
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Description
-   * - 0x0
-     - RAYS_DONE
-     - Final results of admitted rays, counted when the result enters the
-       port's result queue
-   * - 0x4
-     - BOX_ISSUES
-     - Box issue slots given to the context, each lookup counted whether its
-       node hits or misses in the cache
-   * - 0x8
-     - LEAF_ISSUES
-     - Leaf issue slots (triangles and instances), counted the same way
-   * - 0xC
-     - ESCALATIONS
-     - Issues by age escalation, all three schedulers
+The counters and occupancy registers are read-only. Every counter wraps at
+2^32 and is cleared by a global reset and when its context leaves RESETTING.
+An increment in the cycle the context leaves RESETTING is lost. A counter is
+written at the end of the cycle named in its table, so a read whose access
+phase falls in that cycle returns the value before the increment and a read
+in any later cycle includes it. An occupancy register returns the count held
+at the start of the access cycle. The counts of AXI handshakes and result
+beats can be taken from the block's own ports, for example CACHE_MISSES of
+context 3 is the number of AR handshakes with ARID below 32 and ARUSER 3
+since the context last left RESETTING.
 
 Where requests meet
 -------------------

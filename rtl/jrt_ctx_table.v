@@ -28,6 +28,10 @@ module jrt_ctx_table (
     input [  `JRT_NUM_CTX-1:0] cnt_box,
     input [  `JRT_NUM_CTX-1:0] cnt_leaf,
     input [`JRT_NUM_CTX*2-1:0] cnt_esc,
+    input [  `JRT_NUM_CTX-1:0] cnt_miss,
+    input [  `JRT_NUM_CTX-1:0] cnt_spill,
+    input [  `JRT_NUM_CTX-1:0] cnt_fill,
+    input [`JRT_NUM_CTX*3-1:0] cnt_anyhit,
 
     // Configuration toward the other units
     output [     `JRT_NUM_CTX*`JRT_CST_W-1:0] ctx_state,
@@ -41,43 +45,62 @@ module jrt_ctx_table (
     output [                `JRT_NUM_CTX-1:0] sweep_req,
 
     // Status toward the register read mux
-    output [                `JRT_NUM_CTX*4-1:0] ctx_event,
-    output [                `JRT_NUM_CTX*3-1:0] ctx_err_info,
-    output [      `JRT_NUM_CTX*`JRT_ADDR_W-1:0] ctx_err_addr,
-    output [  `JRT_NUM_CTX*`JRT_APB_DATA_W-1:0] ctx_drops,
-    output [`JRT_NUM_CTX*4*`JRT_APB_DATA_W-1:0] ctx_counters
+    output [                           `JRT_NUM_CTX*4-1:0] ctx_event,
+    output [                           `JRT_NUM_CTX*3-1:0] ctx_err_info,
+    output [                 `JRT_NUM_CTX*`JRT_ADDR_W-1:0] ctx_err_addr,
+    output [             `JRT_NUM_CTX*`JRT_APB_DATA_W-1:0] ctx_drops,
+    output [`JRT_NUM_CTX*`JRT_NUM_CNT*`JRT_APB_DATA_W-1:0] ctx_counters
 );
 
   localparam CTXS = `JRT_NUM_CTX;
   localparam CNT_W = `JRT_SLOT_CNT_W;
   localparam DATA_W = `JRT_APB_DATA_W;
+  localparam NUM_CNT = `JRT_NUM_CNT;
 
   integer                     c;
   integer                     k;
 
-  reg     [   `JRT_CST_W-1:0] state_reg   [  0:CTXS-1];
-  reg     [`JRT_WEIGHT_W-1:0] weight_reg  [  0:CTXS-1];
-  reg     [        CNT_W-1:0] min_reg     [  0:CTXS-1];
-  reg     [        CNT_W-1:0] max_reg     [  0:CTXS-1];
-  reg     [    `JRT_WAYS-1:0] waymask_reg [  0:CTXS-1];
-  reg     [   `JRT_CAP_W-1:0] cap_reg     [  0:CTXS-1];
-  reg     [             47:6] root_reg    [  0:CTXS-1];
-  reg     [            47:11] spill_reg   [  0:CTXS-1];
-  reg     [              3:0] event_reg   [  0:CTXS-1];
-  reg     [              2:0] err_info_reg[  0:CTXS-1];
-  reg     [  `JRT_ADDR_W-1:0] err_addr_reg[  0:CTXS-1];
-  reg     [       DATA_W-1:0] drops_reg   [  0:CTXS-1];
-  reg     [       DATA_W-1:0] count_reg   [0:4*CTXS-1];
+  reg     [   `JRT_CST_W-1:0] state_reg   [        0:CTXS-1];
+  reg     [`JRT_WEIGHT_W-1:0] weight_reg  [        0:CTXS-1];
+  reg     [        CNT_W-1:0] min_reg     [        0:CTXS-1];
+  reg     [        CNT_W-1:0] max_reg     [        0:CTXS-1];
+  reg     [    `JRT_WAYS-1:0] waymask_reg [        0:CTXS-1];
+  reg     [   `JRT_CAP_W-1:0] cap_reg     [        0:CTXS-1];
+  reg     [             47:6] root_reg    [        0:CTXS-1];
+  reg     [            47:11] spill_reg   [        0:CTXS-1];
+  reg     [              3:0] event_reg   [        0:CTXS-1];
+  reg     [              2:0] err_info_reg[        0:CTXS-1];
+  reg     [  `JRT_ADDR_W-1:0] err_addr_reg[        0:CTXS-1];
+  reg     [       DATA_W-1:0] drops_reg   [        0:CTXS-1];
+  reg     [       DATA_W-1:0] count_reg   [0:NUM_CNT*CTXS-1];
+
+  // Counter increments by context, in counter order
+  reg     [    3*NUM_CNT-1:0] count_add   [        0:CTXS-1];
+
+  always @(*) begin
+    for (c = 0; c < CTXS; c = c + 1) begin
+      count_add[c] = {
+        cnt_anyhit[3*c+:3],
+        {2'd0, cnt_fill[c]},
+        {2'd0, cnt_spill[c]},
+        {2'd0, cnt_miss[c]},
+        {1'b0, cnt_esc[2*c+:2]},
+        {2'd0, cnt_leaf[c]},
+        {2'd0, cnt_box[c]},
+        {2'd0, cnt_rays_done[c]}
+      };
+    end
+  end
 
   // Next state by context
-  reg     [   `JRT_CST_W-1:0] after_cmd   [  0:CTXS-1];
-  reg     [   `JRT_CST_W-1:0] after_err   [  0:CTXS-1];
-  reg     [   `JRT_CST_W-1:0] state_next  [  0:CTXS-1];
-  reg     [         CTXS-1:0] raise_error;
-  reg     [         CTXS-1:0] drained;
-  reg     [         CTXS-1:0] reset_done;
-  reg     [         CTXS-1:0] capture;
-  reg     [         CTXS-1:0] write_here;
+  reg [`JRT_CST_W-1:0] after_cmd   [0:CTXS-1];
+  reg [`JRT_CST_W-1:0] after_err   [0:CTXS-1];
+  reg [`JRT_CST_W-1:0] state_next  [0:CTXS-1];
+  reg [      CTXS-1:0] raise_error;
+  reg [      CTXS-1:0] drained;
+  reg [      CTXS-1:0] reset_done;
+  reg [      CTXS-1:0] capture;
+  reg [      CTXS-1:0] write_here;
 
   always @(*) begin
     for (c = 0; c < CTXS; c = c + 1) begin
@@ -125,7 +148,7 @@ module jrt_ctx_table (
         err_addr_reg[c] <= {`JRT_ADDR_W{1'b0}};
         drops_reg[c]    <= {DATA_W{1'b0}};
       end
-      for (k = 0; k < 4 * CTXS; k = k + 1) begin
+      for (k = 0; k < NUM_CNT * CTXS; k = k + 1) begin
         count_reg[k] <= {DATA_W{1'b0}};
       end
     end else begin
@@ -169,16 +192,13 @@ module jrt_ctx_table (
         end
 
         // Counters restart when the context leaves RESETTING
-        if (reset_done[c]) begin
-          count_reg[4*c]   <= {DATA_W{1'b0}};
-          count_reg[4*c+1] <= {DATA_W{1'b0}};
-          count_reg[4*c+2] <= {DATA_W{1'b0}};
-          count_reg[4*c+3] <= {DATA_W{1'b0}};
-        end else begin
-          count_reg[4*c]   <= count_reg[4*c] + {{(DATA_W - 1) {1'b0}}, cnt_rays_done[c]};
-          count_reg[4*c+1] <= count_reg[4*c+1] + {{(DATA_W - 1) {1'b0}}, cnt_box[c]};
-          count_reg[4*c+2] <= count_reg[4*c+2] + {{(DATA_W - 1) {1'b0}}, cnt_leaf[c]};
-          count_reg[4*c+3] <= count_reg[4*c+3] + {{(DATA_W - 2) {1'b0}}, cnt_esc[2*c+:2]};
+        for (k = 0; k < NUM_CNT; k = k + 1) begin
+          if (reset_done[c]) begin
+            count_reg[NUM_CNT*c+k] <= {DATA_W{1'b0}};
+          end else begin
+            count_reg[NUM_CNT*c+k] <= count_reg[NUM_CNT*c+k] +
+                                      {{(DATA_W - 3) {1'b0}}, count_add[c][3*k+:3]};
+          end
         end
       end
     end
@@ -186,6 +206,7 @@ module jrt_ctx_table (
 
   // Flat outputs
   genvar gc;
+  genvar gk;
   generate
     for (gc = 0; gc < CTXS; gc = gc + 1) begin : g_ctx
       assign ctx_state[gc*`JRT_CST_W+:`JRT_CST_W] = state_reg[gc];
@@ -201,9 +222,9 @@ module jrt_ctx_table (
       assign ctx_err_info[gc*3+:3] = err_info_reg[gc];
       assign ctx_err_addr[gc*`JRT_ADDR_W+:`JRT_ADDR_W] = err_addr_reg[gc];
       assign ctx_drops[gc*DATA_W+:DATA_W] = drops_reg[gc];
-      assign ctx_counters[4*gc*DATA_W+:4*DATA_W] = {
-        count_reg[4*gc+3], count_reg[4*gc+2], count_reg[4*gc+1], count_reg[4*gc]
-      };
+      for (gk = 0; gk < NUM_CNT; gk = gk + 1) begin : g_cnt
+        assign ctx_counters[(NUM_CNT*gc+gk)*DATA_W+:DATA_W] = count_reg[NUM_CNT*gc+gk];
+      end
     end
   endgenerate
 

@@ -23,6 +23,8 @@ module jrt_regs (
     input [`JRT_NUM_CTX*`JRT_SLOT_CNT_W-1:0] held_count,
     input [             `JRT_SLOT_CNT_W-1:0] free_slots,
     input [                   `JRT_MSHR_W:0] free_mshrs,
+    input [     `JRT_NUM_CTX*`JRT_CAP_W-1:0] mshrs_held,
+    input [     `JRT_NUM_CTX*`JRT_CAP_W-1:0] axi_outstanding,
     input [                `JRT_NUM_CTX-1:0] slots_idle,
     input [                `JRT_NUM_CTX-1:0] mem_idle,
     input [                `JRT_NUM_CTX-1:0] sweep_done,
@@ -40,6 +42,10 @@ module jrt_regs (
     input [  `JRT_NUM_CTX-1:0] cnt_box,
     input [  `JRT_NUM_CTX-1:0] cnt_leaf,
     input [`JRT_NUM_CTX*2-1:0] cnt_esc,
+    input [  `JRT_NUM_CTX-1:0] cnt_miss,
+    input [  `JRT_NUM_CTX-1:0] cnt_spill,
+    input [  `JRT_NUM_CTX-1:0] cnt_fill,
+    input [`JRT_NUM_CTX*3-1:0] cnt_anyhit,
 
     // Configuration toward the other units
     output [     `JRT_NUM_CTX*`JRT_CST_W-1:0] ctx_state,
@@ -91,15 +97,22 @@ module jrt_regs (
   wire in_ctx = aligned && block >= 6'd4 && block < 6'd20;
   wire [`JRT_CTX_W-1:0] ctx = block[`JRT_CTX_W-1:0] - 4'd4;
   wire [5:0] offset = addr_reg[5:0];
-  wire in_counter = aligned && addr_reg[11:8] == 4'h8;
-  wire [5:0] counter_word = addr_reg[7:2];
+  localparam [11:0] CNT0_BASE = `JRT_REG_CNT0_BASE;
+  localparam [11:0] CNT1_BASE = `JRT_REG_CNT1_BASE;
+  localparam [11:0] OCC_BASE = `JRT_REG_OCC_BASE;
+  localparam [3:0] OCC_OUTSTANDING = `JRT_OCC_AXI_OUTSTANDING;
+
+  wire in_counter = aligned && (addr_reg[11:8] == CNT0_BASE[11:8] || addr_reg[11:8] == CNT1_BASE[11:8]);
+  wire [6:0] counter_word = {addr_reg[7:4], addr_reg[8], addr_reg[3:2]};
+  wire in_occupancy = aligned && addr_reg[11:8] == OCC_BASE[11:8] && !addr_reg[3];
+  wire [`JRT_CTX_W-1:0] occupancy_ctx = addr_reg[7:4];
 
   // Context table
   wire [CTXS*4-1:0] ctx_event;
   wire [CTXS*3-1:0] ctx_err_info;
   wire [CTXS*ADDR_W-1:0] ctx_err_addr;
   wire [CTXS*DATA_W-1:0] ctx_drops;
-  wire [CTXS*4*DATA_W-1:0] ctx_counters;
+  wire [CTXS*`JRT_NUM_CNT*DATA_W-1:0] ctx_counters;
   wire ctx_write;
 
   jrt_ctx_table u_table (
@@ -122,6 +135,10 @@ module jrt_regs (
       .cnt_box      (cnt_box),
       .cnt_leaf     (cnt_leaf),
       .cnt_esc      (cnt_esc),
+      .cnt_miss     (cnt_miss),
+      .cnt_spill    (cnt_spill),
+      .cnt_fill     (cnt_fill),
+      .cnt_anyhit   (cnt_anyhit),
       .ctx_state    (ctx_state),
       .ctx_weight   (ctx_weight),
       .ctx_min      (ctx_min),
@@ -228,11 +245,16 @@ module jrt_regs (
   end
 
   // Read mux
-  reg  [DATA_W-1:0] global_data;
-  reg  [DATA_W-1:0] ctx_data;
-  reg  [DATA_W-1:0] read_data;
+  reg [DATA_W-1:0] global_data;
+  reg [DATA_W-1:0] ctx_data;
+  reg [DATA_W-1:0] read_data;
   wire [DATA_W-1:0] counter_data = ctx_counters[counter_word*DATA_W+:DATA_W];
   wire [ADDR_W-1:0] err_addr_now = ctx_err_addr[ctx*ADDR_W+:ADDR_W];
+  wire [`JRT_CAP_W-1:0] held_now = mshrs_held[occupancy_ctx*`JRT_CAP_W+:`JRT_CAP_W];
+  wire [`JRT_CAP_W-1:0] outstanding_now = axi_outstanding[occupancy_ctx*`JRT_CAP_W+:`JRT_CAP_W];
+  wire [DATA_W-1:0] occupancy_data = {
+    {(DATA_W - `JRT_CAP_W) {1'b0}}, addr_reg[3:0] == OCC_OUTSTANDING ? outstanding_now : held_now
+  };
 
   always @(*) begin
     case (global_index)
@@ -273,6 +295,8 @@ module jrt_regs (
       read_data = ctx_data;
     end else if (in_counter) begin
       read_data = counter_data;
+    end else if (in_occupancy) begin
+      read_data = occupancy_data;
     end else begin
       read_data = {DATA_W{1'b0}};
     end

@@ -135,45 +135,79 @@ module jrt_top (
   wire [NUM_CTX-1:0] cnt_box;
   wire [NUM_CTX-1:0] cnt_leaf;
   reg [2*NUM_CTX-1:0] cnt_esc;
+  reg [NUM_CTX-1:0] cnt_miss;
+  reg [NUM_CTX-1:0] cnt_spill;
+  reg [NUM_CTX-1:0] cnt_fill;
+  reg [3*NUM_CTX-1:0] cnt_anyhit;
+  wire [NUM_CTX*`JRT_CAP_W-1:0] mshrs_held;
+  wire [NUM_CTX*`JRT_CAP_W-1:0] axi_outstanding;
+
+  // Counter events, taken at the AXI and result port handshakes
+  reg [`JRT_CTX_W-1:0] res_ctx;
+  integer port;
+
+  always @(*) begin
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      cnt_miss[i] = m_axi_arvalid && m_axi_arready && m_axi_arid < `JRT_NUM_MSHR &&
+                    m_axi_aruser == i[`JRT_CTX_W-1:0];
+      cnt_fill[i] = m_axi_arvalid && m_axi_arready && m_axi_arid >= `JRT_NUM_MSHR &&
+                    m_axi_aruser == i[`JRT_CTX_W-1:0];
+      cnt_spill[i] = m_axi_awvalid && m_axi_awready && m_axi_awuser == i[`JRT_CTX_W-1:0];
+      cnt_anyhit[3*i+:3] = 3'd0;
+    end
+    for (port = 0; port < `JRT_NUM_PORTS; port = port + 1) begin
+      res_ctx = m_res_data[`JRT_RES_W*port+36+:`JRT_CTX_W];
+      if (m_res_valid[port] && m_res_ready[port] && !m_res_last[port] &&
+          m_res_data[`JRT_RES_W*port+32+:4] == `JRT_ST_ANYHIT) begin
+        cnt_anyhit[3*res_ctx+:3] = cnt_anyhit[3*res_ctx+:3] + 3'd1;
+      end
+    end
+  end
 
   jrt_regs u_regs (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_apb_psel   (s_apb_psel),
-      .s_apb_penable(s_apb_penable),
-      .s_apb_pwrite (s_apb_pwrite),
-      .s_apb_paddr  (s_apb_paddr),
-      .s_apb_pwdata (s_apb_pwdata),
-      .s_apb_prdata (s_apb_prdata),
-      .s_apb_pready (s_apb_pready),
-      .s_apb_pslverr(s_apb_pslverr),
-      .irq          (irq),
-      .held_count   (held_count),
-      .free_slots   (free_slots),
-      .free_mshrs   (free_mshrs),
-      .slots_idle   (slots_idle),
-      .mem_idle     (cache_quiet & axi_idle),
-      .sweep_done   (sweep_done),
-      .err_valid    (err_valid),
-      .err_ctx      (err_ctx),
-      .err_kind     (err_kind),
-      .err_write    (err_write),
-      .err_addr     (err_addr),
-      .rsm_drop     (rsm_drop),
-      .cnt_rays_done(rays_done),
-      .cnt_box      (cnt_box),
-      .cnt_leaf     (cnt_leaf),
-      .cnt_esc      (cnt_esc),
-      .ctx_state    (ctx_state),
-      .ctx_weight   (ctx_weight),
-      .ctx_min      (ctx_min),
-      .ctx_max      (ctx_max),
-      .ctx_waymask  (ctx_waymask),
-      .ctx_cap      (ctx_cap),
-      .ctx_root     (ctx_root),
-      .ctx_spill    (ctx_spill),
-      .sweep_req    (sweep_req),
-      .esc_age      (esc_age)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_apb_psel     (s_apb_psel),
+      .s_apb_penable  (s_apb_penable),
+      .s_apb_pwrite   (s_apb_pwrite),
+      .s_apb_paddr    (s_apb_paddr),
+      .s_apb_pwdata   (s_apb_pwdata),
+      .s_apb_prdata   (s_apb_prdata),
+      .s_apb_pready   (s_apb_pready),
+      .s_apb_pslverr  (s_apb_pslverr),
+      .irq            (irq),
+      .held_count     (held_count),
+      .free_slots     (free_slots),
+      .free_mshrs     (free_mshrs),
+      .mshrs_held     (mshrs_held),
+      .axi_outstanding(axi_outstanding),
+      .slots_idle     (slots_idle),
+      .mem_idle       (cache_quiet & axi_idle),
+      .sweep_done     (sweep_done),
+      .err_valid      (err_valid),
+      .err_ctx        (err_ctx),
+      .err_kind       (err_kind),
+      .err_write      (err_write),
+      .err_addr       (err_addr),
+      .rsm_drop       (rsm_drop),
+      .cnt_rays_done  (rays_done),
+      .cnt_box        (cnt_box),
+      .cnt_leaf       (cnt_leaf),
+      .cnt_esc        (cnt_esc),
+      .cnt_miss       (cnt_miss),
+      .cnt_spill      (cnt_spill),
+      .cnt_fill       (cnt_fill),
+      .cnt_anyhit     (cnt_anyhit),
+      .ctx_state      (ctx_state),
+      .ctx_weight     (ctx_weight),
+      .ctx_min        (ctx_min),
+      .ctx_max        (ctx_max),
+      .ctx_waymask    (ctx_waymask),
+      .ctx_cap        (ctx_cap),
+      .ctx_root       (ctx_root),
+      .ctx_spill      (ctx_spill),
+      .sweep_req      (sweep_req),
+      .esc_age        (esc_age)
   );
 
   // Ray buffer
@@ -216,7 +250,6 @@ module jrt_top (
   wire hit_finish_valid;
   wire hit_finish_ready;
   wire [SLOT_W-1:0] hit_finish_slot;
-  wire hit_leaf_rvalid;
   wire hit_finish_rvalid;
   wire [REC_W-1:0] hit_rdata;
 
@@ -308,7 +341,10 @@ module jrt_top (
       .s_hit_finish_valid(hit_finish_valid),
       .s_hit_finish_ready(hit_finish_ready),
       .s_hit_finish_slot (hit_finish_slot),
-      .m_hit_leaf_valid  (hit_leaf_rvalid),
+      // The best-hit read of leaf issue has a fixed latency
+      /* verilator lint_off PINCONNECTEMPTY */
+      .m_hit_leaf_valid  (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .m_hit_finish_valid(hit_finish_rvalid),
       .m_hit_data        (hit_rdata),
       .s_cand_valid      (cand_valid || cand_rd_valid),
@@ -520,7 +556,8 @@ module jrt_top (
   wire wresp_error;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // Spill and fill counts per context are for the registers of a later release
+  // The registers take outstanding transactions from the AXI master, so the
+  // stack's own spill and fill counts are not read here
   jrt_stack u_stack (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -794,10 +831,6 @@ module jrt_top (
   wire [SLOT_W-1:0] pop_box_slot;
   wire replay_valid;
   wire [SLOT_W-1:0] replay_slot;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The context is read from the control state at the enqueue instead
-  wire [CTX_W-1:0] replay_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire replay_leaf;
   wire replay_chained;
   wire box_q_valid;
@@ -975,10 +1008,6 @@ module jrt_top (
   wire [`JRT_LINE_W-1:0] leaf_res_data;
   wire fail_valid;
   wire [SLOT_W-1:0] fail_slot;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The failed ray's context is in its control state
-  wire [CTX_W-1:0] fail_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire rd_valid;
   wire rd_ready;
   wire [`JRT_MSHR_W-1:0] rd_id;
@@ -990,7 +1019,7 @@ module jrt_top (
   wire fill_error;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // Held MSHR counts are for the checkers and registers of a later release
+  // Ray contexts are read from the control state instead
   jrt_node_cache u_cache (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -1018,18 +1047,18 @@ module jrt_top (
       .m_replay_valid  (replay_valid),
       .m_replay_ready  (1'b1),
       .m_replay_slot   (replay_slot),
-      .m_replay_ctx    (replay_ctx),
+      .m_replay_ctx    (),
       .m_replay_leaf   (replay_leaf),
       .m_replay_chained(replay_chained),
       .m_fail_valid    (fail_valid),
       .m_fail_ready    (1'b1),
       .m_fail_slot     (fail_slot),
-      .m_fail_ctx      (fail_ctx),
+      .m_fail_ctx      (),
       .s_abort_valid   (1'b0),
       .s_abort_slot    ({SLOT_W{1'b0}}),
       .s_sweep_req     (sweep_req),
       .m_sweep_done    (sweep_done),
-      .m_ctx_held      (),
+      .m_ctx_held      (mshrs_held),
       .m_ctx_quiet     (cache_quiet),
       .m_free_mshrs    (free_mshrs),
       .m_rd_valid      (rd_valid),
@@ -1045,8 +1074,6 @@ module jrt_top (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Outstanding counts are for the registers of a later release
   jrt_axi_master u_axi (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -1085,7 +1112,7 @@ module jrt_top (
       .m_err_addr       (err_addr),
       .m_ctx_room       (axi_room),
       .m_ctx_idle       (axi_idle),
-      .m_ctx_outstanding(),
+      .m_ctx_outstanding(axi_outstanding),
       .m_axi_awid       (m_axi_awid),
       .m_axi_awaddr     (m_axi_awaddr),
       .m_axi_awlen      (m_axi_awlen),
@@ -1126,7 +1153,6 @@ module jrt_top (
       .m_axi_rvalid     (m_axi_rvalid),
       .m_axi_rready     (m_axi_rready)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Box issue, box pipe and writeback
   wire box_pipe_valid;
@@ -1936,11 +1962,9 @@ module jrt_top (
       .rays_done   (rays_done)
   );
 
-  // The queue enqueues need only the context of the control state, and the
-  // best-hit read of leaf issue has a fixed latency, so its valid is not used
+  // The queue enqueues need only the context of the control state
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ctl = &{1'b0, hit_leaf_rvalid, box_q_ctl[CTL_W-1:8], box_q_ctl[3:0],
-                      leaf_q_ctl[CTL_W-1:8], leaf_q_ctl[3:0]};
+  wire unused_ctl = &{1'b0, box_q_ctl[CTL_W-1:8], box_q_ctl[3:0], leaf_q_ctl[CTL_W-1:8], leaf_q_ctl[3:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Queue and park sets are read by the bound checker

@@ -6,7 +6,12 @@ rules of the specification, holds the global registers and returns read data.
 ``jrt_ctx_table`` behind it holds the sixteen contexts: their configuration,
 state machines, events, first-error capture, resume-drop counts and counters.
 The register map, reset values and write rules are those of the
-specification's register section and are not repeated here.
+specification's register section and are not repeated here. That section's
+tables, ``sw/include/jrt_regs.h`` and ``rtl/jrt_regs.vh`` (included by
+``jrt_defs.vh``) are all written by ``scripts/gen_regs.py`` from one table in
+the script. To add or move a register, we edit the script's table and run it,
+and ``make test-regs`` fails while any of the three files differs from the
+table.
 
 APB timing
 ^^^^^^^^^^
@@ -37,8 +42,11 @@ Address decode
      - Global registers, index ``PADDR[4:2]``
    * - 0x100 to 0x4FC
      - Context ``PADDR[11:6] - 4``, register ``PADDR[5:0]``
-   * - 0x800 to 0x8FC
-     - Counters, context ``PADDR[7:4]``, counter ``PADDR[3:2]``
+   * - 0x800 to 0x9FC
+     - Counters, context ``PADDR[7:4]``, counter ``4 * PADDR[8] + PADDR[3:2]``
+   * - 0xA00 to 0xAFC with ``PADDR[3]`` zero
+     - Occupancy, context ``PADDR[7:4]``, MSHRS_HELD when ``PADDR[2]`` is
+       zero, AXI_OUTSTANDING otherwise
    * - Everything else, and any address with ``PADDR[1:0]`` not zero
      - Unmapped: reads as zero, a write gets PSLVERR
 
@@ -110,9 +118,21 @@ DISABLED belong to discarded transactions and are ignored. The capture is
 cleared when the context leaves RESETTING, like the counters, and by a global
 reset. RESUME_DROPS is cleared only by a global reset.
 
-The four counters of a context add ``cnt_rays_done[c]``, ``cnt_box[c]``,
-``cnt_leaf[c]`` and the two-bit ``cnt_esc`` count of that cycle, and wrap at
-2^32. A counter read in the cycle of an update returns the old value.
+The eight counters of a context add the increments of their inputs in the
+cycle (``cnt_rays_done``, ``cnt_box``, ``cnt_leaf``, ``cnt_miss``,
+``cnt_spill`` and ``cnt_fill`` one bit each, ``cnt_esc`` up to 3 and
+``cnt_anyhit`` up to 4), and wrap at 2^32. A counter read in the cycle of an
+update returns the old value. An increment in the cycle the context leaves
+RESETTING is lost, because the clear wins.
+
+The top level forms the new increments from its own ports. ``cnt_miss`` and
+``cnt_fill`` come from the AR handshake, split by ARID (MSHR reads below 32,
+stack fills from 32), ``cnt_spill`` from the AW handshake, each for the
+context on AxUSER. ``cnt_anyhit`` counts the beat-0 handshakes of ANYHIT
+results on the four result ports by the context field of the result. The two
+occupancy registers read the cache's held-MSHR counts (``m_ctx_held``) and
+the AXI master's outstanding counts (``m_ctx_outstanding``) directly, so a
+read returns the count at the start of its access cycle.
 
 Ports
 ^^^^^
@@ -169,6 +189,20 @@ Ports
      - in
      - 32
      - Escalations of the cycle for context ``c`` at ``2c+1:2c``, 0 to 3
+   * - ``cnt_miss``, ``cnt_spill``, ``cnt_fill``
+     - in
+     - 16 each
+     - Cache line reads, spill writes and stack fills sent, one bit per
+       context
+   * - ``cnt_anyhit``
+     - in
+     - 48
+     - ANYHIT records sent in the cycle for context ``c`` at ``3c+2:3c``, 0
+       to 4
+   * - ``mshrs_held``, ``axi_outstanding``
+     - in
+     - 96 each
+     - MSHRS_HELD and AXI_OUTSTANDING of context ``c`` at ``6c+5:6c``
    * - ``ctx_state``, ``ctx_weight``
      - out
      - 48, 64
@@ -213,9 +247,10 @@ that MIN_SUM and CAP_SUM equal the sums of the context fields and stay within
 Verification
 ^^^^^^^^^^^^
 
-``make test-regs`` checks the unit against a register model written from the
-specification. Every address comes from ``sw/include/jrt_regs.h``, so the
-header is checked against the RTL. Every APB read is compared with the model,
+``make test-regs`` first runs ``scripts/gen_regs.py --check`` and then checks
+the unit against a register model written from the specification. Every
+address comes from ``sw/include/jrt_regs.h``, so the header is checked
+against the RTL. Every APB read is compared with the model,
 PSLVERR is compared on every write, and the configuration outputs, ``irq``
 and ``sweep_req`` are compared in every cycle, so a refused write that changed
 anything is caught in the next cycle. The run takes about a second after a
@@ -247,9 +282,11 @@ build of about twenty seconds.
        error captured, errors ignored while resetting, counters cleared
      - Pass
    * - EVENT clear with a new event in the same cycle, IRQ_STATUS and
-       ``irq`` against IRQ_ENABLE, a counter read in its update cycle
+       ``irq`` against IRQ_ENABLE, a counter read in its update cycle, and
+       four ANYHIT records and a cache miss in the cycle of a read
      - Pass
-   * - 20,000 random accesses with random events and counter pulses, a
+   * - 20,000 random accesses with random events, counter pulses of all
+       eight counters and occupancy inputs, a
        global reset every 3,000 accesses and an ENABLE in the first cycle
        after it
      - Pass

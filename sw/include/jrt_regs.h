@@ -1,4 +1,4 @@
-/* Jonkoping-RTU register map */
+/* Jonkoping-RTU register map, written by scripts/gen_regs.py from its table. Do not edit. */
 #ifndef JRT_REGS_H
 #define JRT_REGS_H
 
@@ -35,13 +35,23 @@
 #define JRT_CREG_RESUME_DROPS   0x3Cu
 #define JRT_CTX_REG(c, off)     (JRT_CTX_BASE(c) + (off))
 
-/* Context counters */
+/* Context counters: the offset names the block and the word */
 #define JRT_CNT_BASE(c)         (0x800u + 0x10u * (unsigned)(c))
-#define JRT_CNT_RAYS_DONE       0x0u
-#define JRT_CNT_BOX_ISSUES      0x4u
-#define JRT_CNT_LEAF_ISSUES     0x8u
-#define JRT_CNT_ESCALATIONS     0xCu
+#define JRT_CNT_RAYS_DONE       0x000u
+#define JRT_CNT_BOX_ISSUES      0x004u
+#define JRT_CNT_LEAF_ISSUES     0x008u
+#define JRT_CNT_ESCALATIONS     0x00Cu
+#define JRT_CNT_CACHE_MISSES    0x100u
+#define JRT_CNT_SPILLS          0x104u
+#define JRT_CNT_FILLS           0x108u
+#define JRT_CNT_ANYHITS         0x10Cu
 #define JRT_CNT_REG(c, off)     (JRT_CNT_BASE(c) + (off))
+
+/* Context occupancy */
+#define JRT_OCC_BASE(c)         (0xA00u + 0x10u * (unsigned)(c))
+#define JRT_OCC_MSHRS_HELD      0x0u
+#define JRT_OCC_AXI_OUTSTANDING 0x4u
+#define JRT_OCC_REG(c, off)     (JRT_OCC_BASE(c) + (off))
 
 /* CMD values */
 #define JRT_CMD_ENABLE          1u

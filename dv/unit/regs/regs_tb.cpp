@@ -17,6 +17,10 @@ namespace {
 
 constexpr int kContexts = JRT_NUM_CTX;
 constexpr int kMaxReports = 20;
+constexpr int kCounters = 8;
+constexpr uint32_t kCounterOffset[kCounters] = {
+    JRT_CNT_RAYS_DONE,    JRT_CNT_BOX_ISSUES, JRT_CNT_LEAF_ISSUES, JRT_CNT_ESCALATIONS,
+    JRT_CNT_CACHE_MISSES, JRT_CNT_SPILLS,     JRT_CNT_FILLS,       JRT_CNT_ANYHITS};
 
 template <typename W>
 uint64_t get_bits(const W& wide, int lsb, int width) {
@@ -63,6 +67,12 @@ struct Stimulus {
   uint32_t box = 0;
   uint32_t leaf = 0;
   int esc[kContexts] = {};
+  uint32_t miss = 0;
+  uint32_t spill = 0;
+  uint32_t fill = 0;
+  int anyhit[kContexts] = {};
+  int mshrs_held[kContexts] = {};
+  int outstanding[kContexts] = {};
 
   void clear_pulses() {
     sweep_done = 0;
@@ -72,6 +82,10 @@ struct Stimulus {
     box = 0;
     leaf = 0;
     for (int& e : esc) e = 0;
+    miss = 0;
+    spill = 0;
+    fill = 0;
+    for (int& a : anyhit) a = 0;
   }
 };
 
@@ -91,7 +105,7 @@ struct Model {
   uint32_t err_info[kContexts];
   uint64_t err_addr[kContexts];
   uint32_t drops[kContexts];
-  uint32_t counter[kContexts][4];
+  uint32_t counter[kContexts][kCounters];
 
   void reset() {
     esc_age = 256;
@@ -167,9 +181,11 @@ struct Model {
           default: return 0;
         }
       }
-      for (uint32_t k = 0; k < 4; k++) {
-        if (addr == JRT_CNT_REG(c, 4 * k)) return counter[c][k];
+      for (int k = 0; k < kCounters; k++) {
+        if (addr == JRT_CNT_REG(c, kCounterOffset[k])) return counter[c][k];
       }
+      if (addr == JRT_OCC_REG(c, JRT_OCC_MSHRS_HELD)) return static_cast<uint32_t>(in.mshrs_held[c] & 63);
+      if (addr == JRT_OCC_REG(c, JRT_OCC_AXI_OUTSTANDING)) return static_cast<uint32_t>(in.outstanding[c] & 63);
     }
     return 0;
   }
@@ -286,6 +302,10 @@ struct Model {
         counter[c][1] += (in.box >> c) & 1;
         counter[c][2] += (in.leaf >> c) & 1;
         counter[c][3] += static_cast<uint32_t>(in.esc[c]);
+        counter[c][4] += (in.miss >> c) & 1;
+        counter[c][5] += (in.spill >> c) & 1;
+        counter[c][6] += (in.fill >> c) & 1;
+        counter[c][7] += static_cast<uint32_t>(in.anyhit[c]);
       }
       if ((in.rsm_drop >> c) & 1) {
         event[c] |= JRT_EVENT_RSM_MISMATCH;
@@ -301,7 +321,9 @@ std::vector<uint32_t> mapped_addresses() {
   for (uint32_t a = 0; a <= JRT_REG_FREE_MSHRS; a += 4) list.push_back(a);
   for (int c = 0; c < kContexts; c++) {
     for (uint32_t off = 0; off < 0x40; off += 4) list.push_back(JRT_CTX_REG(c, off));
-    for (uint32_t k = 0; k < 4; k++) list.push_back(JRT_CNT_REG(c, 4 * k));
+    for (int k = 0; k < kCounters; k++) list.push_back(JRT_CNT_REG(c, kCounterOffset[k]));
+    list.push_back(JRT_OCC_REG(c, JRT_OCC_MSHRS_HELD));
+    list.push_back(JRT_OCC_REG(c, JRT_OCC_AXI_OUTSTANDING));
   }
   return list;
 }
@@ -436,6 +458,16 @@ Bench::Outcome Bench::cycle(const Bus& bus, int rst_n) {
   uint32_t esc = 0;
   for (int c = 0; c < kContexts; c++) esc |= static_cast<uint32_t>(in.esc[c] & 3) << (2 * c);
   t.cnt_esc = esc;
+  t.cnt_miss = in.miss;
+  t.cnt_spill = in.spill;
+  t.cnt_fill = in.fill;
+  uint64_t anyhit = 0;
+  for (int c = 0; c < kContexts; c++) anyhit |= static_cast<uint64_t>(in.anyhit[c] & 7) << (3 * c);
+  t.cnt_anyhit = anyhit;
+  for (int c = 0; c < kContexts; c++) {
+    set_bits(t.mshrs_held, 6 * c, 6, static_cast<uint64_t>(in.mshrs_held[c] & 63));
+    set_bits(t.axi_outstanding, 6 * c, 6, static_cast<uint64_t>(in.outstanding[c] & 63));
+  }
 
   t.clk = 0;
   t.eval();
@@ -578,7 +610,9 @@ void test_refused(Bench& b) {
                        JRT_CREG_IN_FLIGHT, JRT_CREG_RESUME_DROPS}) {
     read_only.push_back(reg(c, off));
   }
-  for (uint32_t k = 0; k < 4; k++) read_only.push_back(JRT_CNT_REG(c, 4 * k));
+  for (int k = 0; k < kCounters; k++) read_only.push_back(JRT_CNT_REG(c, kCounterOffset[k]));
+  read_only.push_back(JRT_OCC_REG(c, JRT_OCC_MSHRS_HELD));
+  read_only.push_back(JRT_OCC_REG(c, JRT_OCC_AXI_OUTSTANDING));
   for (uint32_t a : read_only) {
     b.expect_write(a, 0xFFFFFFFF, false, "read-only");
     b.expect_write(a, 0, false, "read-only");
@@ -727,6 +761,12 @@ void test_lifecycle(Bench& b) {
     b.in.box = 1u << c;
     b.in.leaf = (i % 2) ? (1u << c) : 0;
     b.in.esc[c] = i % 4;
+    b.in.miss = (i % 3) ? (1u << c) : 0;
+    b.in.spill = (i % 4 == 1) ? (1u << c) : 0;
+    b.in.fill = (i % 4 == 3) ? (1u << c) : 0;
+    b.in.anyhit[c] = i % 5;
+    b.in.mshrs_held[c] = i;
+    b.in.outstanding[c] = 40 - i;
     b.in.rsm_drop = (i % 5 == 0) ? (1u << c) : 0;
     b.idle(1);
   }
@@ -812,6 +852,18 @@ void test_events(Bench& b) {
   b.in.box = 1u << c;
   b.cycle(rd);
   b.check(b.read(JRT_CNT_REG(c, JRT_CNT_BOX_ISSUES)) == 1, "counter update after the read");
+
+  // The same for the new counters, with four ANYHIT records in one cycle
+  rd.enable = false;
+  rd.addr = JRT_CNT_REG(c, JRT_CNT_ANYHITS);
+  b.cycle(rd);
+  rd.enable = true;
+  b.in.anyhit[c] = 4;
+  b.in.miss = 1u << c;
+  b.cycle(rd);
+  b.check(b.read(JRT_CNT_REG(c, JRT_CNT_ANYHITS)) == 4, "four ANYHIT records in one cycle");
+  b.check(b.read(JRT_CNT_REG(c, JRT_CNT_CACHE_MISSES)) == 1, "cache miss counted once");
+  b.compare_all("counters in the access cycle");
 }
 
 // Random traffic over the whole map, with resets in mid-traffic
@@ -837,6 +889,12 @@ void test_random(Bench& b, int ops) {
     b.in.box = rng() & 0xFFFF;
     b.in.leaf = rng() & rng() & 0xFFFF;
     for (int& e : b.in.esc) e = static_cast<int>(rng() % 8 == 0 ? rng() % 4 : 0);
+    b.in.miss = rng() & rng() & 0xFFFF;
+    b.in.fill = rng() & rng() & 0xFFFF;
+    b.in.spill = rng() & rng() & 0xFFFF;
+    for (int& a : b.in.anyhit) a = static_cast<int>(rng() % 4 == 0 ? rng() % 5 : 0);
+    b.in.mshrs_held[rng() % 16] = static_cast<int>(rng() % 33);
+    b.in.outstanding[rng() % 16] = static_cast<int>(rng() % 41);
     b.in.held[rng() % 16] = static_cast<int>(rng() % 257);
     b.in.free_slots = static_cast<int>(rng() % 257);
     b.in.free_mshrs = static_cast<int>(rng() % 33);

@@ -12,10 +12,13 @@ UNIT_TESTS += test-regs
 
 .PHONY: test-regs
 
+# The header, the RTL defines and the register tables must match the generator's table
 test-regs: $(REGS_SIM)
+	$(PYTHON) scripts/gen_regs.py --check
 	$(REGS_SIM) +verilator+rand+reset+2 +verilator+seed+1 +seed=1
 
-$(REGS_SIM): $(REGS_RTL) $(REGS_SVA) $(REGS_TB) rtl/jrt_defs.vh sw/include/jrt_regs.h dv/unit/regs/test.mk
+$(REGS_SIM): $(REGS_RTL) $(REGS_SVA) $(REGS_TB) rtl/jrt_defs.vh rtl/jrt_regs.vh sw/include/jrt_regs.h \
+    dv/unit/regs/test.mk
 	@mkdir -p $(REGS_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Irtl --top-module jrt_regs -Mdir $(REGS_BUILD)/obj \
