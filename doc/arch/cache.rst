@@ -175,10 +175,9 @@ A released MSHR therefore wakes one waiter for the MSHR and the unit of cap
 it frees, and its pinned way frees a way for one context. The way goes to
 one of the contexts whose mask holds it and that have had a ray find no way
 since their list was last emptied, or have one deciding in P3 or joining in
-P4, taken in turn. The
-release is applied one cycle late because a ray deciding in the release
-cycle read its line state before the release was visible. A mask write gives
-its own context a way. A cap write needs no event because the rule is
+P4, taken in turn. The release is applied one cycle late because a ray
+deciding in the release cycle read its line state before the release was
+visible. A mask write gives its own context a way. A cap write needs no event because the rule is
 checked every time. With every MSHR free and no promise held no way is
 pinned, so the last condition keeps a waiter from being stranded when the
 release it needed woke another context's ray. It wakes one head at a time,
@@ -186,13 +185,15 @@ because the first promise ends it.
 
 A visit to a head takes four cycles: the walker picks the context, reads the
 head's line from the line macro, compares the line with the 32 MSHRs, and
-then acts. If the line
-has since gone pending on an open MSHR of the same context, the ray is moved
-onto that MSHR's chain and counted there, and the next head is looked at.
+then acts. If the line has since gone pending on an open MSHR of the same
+context, the ray is moved onto that MSHR's chain and counted there, and the
+next head is looked at.
 Such a ray holds no promise and comes back with ``m_replay_chained`` set, as
 any chained ray does. Otherwise the head is woken if the rule above allows
-it. A context's head is looked at when its list gets a new head, when the
-context allocates a line, or when the rule allows a wake-up. A move waits
+it. A context's head is looked at when a head leaves a list that stays
+filled, when the context allocates a line, or when the rule allows a wake-up.
+Only the head is compared, so a ray further back whose line goes pending
+waits until it reaches the head. A move waits
 while a port appends to the same chain in that cycle.
 
 For example, context 9 has a cap of 1. Ray 0 misses line P and takes the
