@@ -110,7 +110,8 @@ Life of a ray
    from the leaf copy of the cache, and the ray's triangle record and best
    hit are read with it. Commit compares the candidate with the best hit and
    writes HIT if it wins. At the end of a leaf in which the best hit changed,
-   commit divides T by det and refreshes the culling distance.
+   commit lowers the culling distance to an upper bound of T / det taken
+   from a reciprocal table, without the divider.
 6. For an instance the leaf port reads the instance record, the transform
    produces the object-space ray, and setup runs again in object mode. The
    stack records its depth as the instance boundary.
@@ -259,7 +260,7 @@ Budgets at the throughput target
      - one push or pop per box result, one pop per leaf
      - 1 push and 1 pop per cycle
    * - Divider
-     - about 6.5 divides per ray at 0.05 to 0.07 rays per cycle
+     - six divides per hitting ray at 0.05 to 0.07 rays per cycle
      - 0.67 per cycle
    * - AXI read
      - a few percent of lookups miss on the 350 KiB scene

@@ -778,23 +778,91 @@ Culling distance
 ~~~~~~~~~~~~~~~~
 
 The culling distance starts at tmax. At the end of a leaf in which the best
-hit changed, ``q = div_rne(T, det)`` of the best hit, and the culling
-distance becomes the smaller of its old value and ``q`` raised by eight units
-in the last place: the FP32 value whose bit pattern is ``bits(|q|) + 8``,
-limited to +inf.
+hit changed, it becomes the smaller of its old value and the culling bound
+``B`` of the best hit's ``T`` and ``det`` by an FP32 compare. ``B`` is an FP32
+value that is never below the exact quotient ``T / det``. It is found with a
+256-entry reciprocal table and one integer multiply, so the refresh does not
+use the divider.
 
-The margin only has to cover the rounding of ``q``, which is at most half a
-unit in the last place, because the box test's widening already covers the
-error of the triangle test. Take a triangle whose computed candidate would
-beat the best hit. The triangle lies inside its child's box, and the FP32
-triangle test behaves like an exact test on a ray and triangle perturbed by
-at most about ``2^-20 * M``, where ``M`` bounds the coordinate distance
-between the origin and the box (the shear's cancellation dominates). The box
-test widens the box by ``delta >= 2^-16 * M`` and rounds outward, so the
-box's computed entry is at most the candidate's ``t``, which is at most the
-best hit's exact distance, which is at most ``q`` plus half a unit. Eight
-units leave a factor of sixteen. Because the stored entry distance is also
-rounded down, pop culling can only keep more than needed.
+Reciprocal table. Entry ``i`` (0 to 255) is the integer ``R[i] = ceil(2^20 /
+(256 + i))``, so ``R[i] / 4096`` is the reciprocal of ``1 + i / 256`` rounded
+up to 12 fraction bits. The entries run from ``R[0] = 4096`` and ``R[1] =
+4081`` down to ``R[255] = 2053`` and fit in 13 bits.
+
+Positive quotients. When ``T`` and ``det`` are finite, nonzero and of the same
+sign, let ``|T| = MT * 2^(ET - 23)`` and ``|det| = MD * 2^(ED - 23)`` with the
+integers ``MT`` and ``MD`` in ``[2^23, 2^24)``. A subnormal operand is
+normalized first, so its exponent is below -126 (the smallest subnormal has
+``M = 2^23`` and ``E = -149``). Then:
+
+1. ``i = floor(MD / 2^15) - 256``, the eight bits below the leading one of
+   ``MD``,
+2. ``A = ceil(MT / 2^12)``, an integer in ``[2048, 4096]``,
+3. ``P = A * R[i]``, an exact integer in ``(2^22, 2^24]``,
+4. ``B`` is ``P * 2^(ET - ED - 23)`` rounded toward plus infinity to FP32.
+
+``P`` has at most 24 significant bits, so step 4 is exact whenever ``B`` is
+normal. It rounds up only when the value is below ``2^-126`` (``B`` is then a
+subnormal, at least ``2^-149``) or above the largest finite value (``B`` is
+then +inf, which is a legal bound).
+
+For example, ``T = 1.0`` and ``det = 3.0`` give ``i = 128``, ``R[i] = 2731``,
+``A = 2048``, ``P = 5593088`` and ``B = P * 2^-24 = 0.3333740234375``
+(0x3EAAB000), which is ``1/3`` times ``1.000122``.
+
+Other operands. The first matching row applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``T`` and ``det``
+     - ``B``
+   * - Either is NaN
+     - +inf
+   * - ``det`` is zero
+     - +inf
+   * - ``T`` is infinite
+     - +inf
+   * - ``det`` is infinite
+     - +0
+   * - ``T`` is zero
+     - +0
+   * - Signs differ
+     - +0
+
+A triangle with a NaN, infinite or zero ``det`` or ``T`` is missed, and the
+best hit's ``t`` is never negative because tmin is not, so a refresh only
+meets positive quotients and ``T = +-0``. The other rows make ``B`` defined
+for every pair of bit patterns.
+
+Error bound. ``B >= T / det`` for every pair. For a positive quotient ``q``,
+``B <= q * (1 + 3 * 2^-9) + 2^-149``, where +inf counts as ``2^128``. The
+proof has three steps.
+
+- ``A / 2048`` is at least ``MT / 2^23`` and exceeds it by less than
+  ``2^-11``, which is a relative error below ``2^-11`` because ``MT / 2^23
+  >= 1``.
+- With ``m = MD / 2^23`` in ``[1 + i/256, 1 + (i+1)/256)``, ``R[i] / 4096 >=
+  1 / (1 + i/256) >= 1 / m``, and ``m * R[i] / 4096 < (1 + (i+1)/256) * (1 /
+  (1 + i/256) + 2^-12) <= 1 + 1/(256 + i) + 2^-11 <= 1 + 2^-8 + 2^-11``.
+- So ``q <= P * 2^(ET - ED - 23) < q * (1 + 2^-11) * (1 + 2^-8 + 2^-11) < q
+  * (1 + 5 * 2^-10 + 2^-18)``. The final rounding adds nothing in the normal
+  range, less than ``2^-149`` below it, and gives +inf only when the value
+  is at least ``2^128``.
+
+No margin is added to ``B``. The culling distance only has to stay at or
+above the best hit's exact distance, because the box test's widening already
+covers the error of the triangle test. Take a triangle whose computed
+candidate would beat or tie the best hit. The triangle lies inside its
+child's box, and the FP32 triangle test behaves like an exact test on a ray
+and triangle perturbed by at most about ``2^-20 * M``, where ``M`` bounds the
+coordinate distance between the origin and the box (the shear's cancellation
+dominates). The box test widens the box by ``delta >= 2^-16 * M`` and rounds
+outward, so the box's computed entry is at most the candidate's ``t``, which
+is at most the best hit's exact distance, which is at most ``B``. Because the
+stored entry distance is also rounded down, pop culling can only keep more
+than needed. A margin of a few units in the last place, which a rounded
+quotient would need, is therefore not added on top of ``B``.
 
 Finish
 ~~~~~~

@@ -4,11 +4,12 @@ Hit commit
 ``jrt_hit_commit`` takes the triangle pipe's result for one triangle per cycle,
 decides whether it beats the ray's best hit, writes HIT (or CAND for a
 non-opaque winner) and tells the ray buffer what the ray does next. Work that
-needs a divide becomes a job: the culling refresh at a leaf end, the finish of
-a ray and the any-hit record of a parked ray. Jobs wait in a table of
-``JOBS`` entries (32 by default) while the divider pool computes their
-quotients, and leave through the done port (refresh) or the result port
-(finish and any-hit).
+outlives the decision becomes a job: the culling refresh at a leaf end, the
+finish of a ray and the any-hit record of a parked ray. Jobs wait in a table
+of ``JOBS`` entries (32 by default). A refresh gets its culling bound from a
+short pipeline, and the other jobs wait while the divider pool computes their
+quotients. Refreshes leave through the done port and the others through the
+result port.
 
 Compare
 ^^^^^^^
@@ -52,7 +53,7 @@ opaque win.
    * - Last triangle of the leaf and ``improved``
      - HIT if opaque winner
      - WAIT
-     - REFRESH (T/det of the new best)
+     - REFRESH (culling bound of the new best)
    * - Last triangle of the leaf
      - HIT if opaque winner
      - POP
@@ -80,16 +81,53 @@ A job holds the slot, the three numerators, ``det``, the IDs, the facing bit
 and the old culling distance. Quotients overwrite their numerators as they
 come back. Decision jobs take the lowest free entry and finish requests the
 highest, and each kind of job is queued once in its own FIFO. The issue stage
-takes one job at a time, alternating between the two FIFOs, and sends its one
-(REFRESH) or three (FINISH, ANYHIT) divides in the order t, u, v. The divide
+takes one job at a time, alternating between the two FIFOs, and sends its
+three divides in the order t, u, v. REFRESH jobs never enter these FIFOs. The divide
 tag is ``{2'b0 padding, operand, job}`` with the operand (0 t, 1 u, 2 v) in
 bits ``JOB_W+1:JOB_W`` and the job in bits ``JOB_W-1:0``. Quotients may come
 back in any order and one per cycle is accepted without a ready.
 
-The culling refresh applies the specification's rule to the quotient ``q`` as
-it returns: ``bits(|q|) + 8``, limited to ``0x7F800000``, and the smaller of
-that and the old culling distance by an FP32 compare. A finish request with an
-empty best is a MISS job that needs no divide.
+A finish request with an empty best is a MISS job that needs no divide.
+
+Culling bound
+^^^^^^^^^^^^^
+
+The divider is the bottleneck of hitting rays, so the culling refresh does
+without it. The decision stage hands the best hit's ``T`` and ``det``, the
+old culling distance and the job number to ``jrt_hit_bound``, which computes
+the culling bound ``B`` of the specification (section Culling distance) and
+writes the smaller of ``B`` and the old distance into the job's ``t`` field.
+The job is then finished and leaves through the done port like before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Unpack ``T`` and ``det`` with ``jrt_hit_unpack`` (subnormals
+       normalized), classify the special operands, subtract the exponents
+   * - 2
+     - Look up ``R[i]`` in ``jrt_hit_recip`` and round ``MT`` up to ``A``
+   * - 3
+     - Multiply ``A * R[i]``, 13 by 13 bits
+   * - 4
+     - Place the product's leading one (bit 22, 23 or 24), shift a subnormal
+       result right and round it up, overflow to +inf, special results
+   * - 5
+     - FP32 compare with the old culling distance, write the smaller
+
+A refresh job is therefore finished six cycles after its decision, whatever
+the divider is doing. The bound is never below ``T / det`` and at most about
+0.5% above it, and candidates are still compared exactly, so only pop and box
+culling get slightly weaker and the closest hit does not change.
+
+``jrt_hit_recip`` holds the 256 entries ``R[i] = ceil(2^20 / (256 + i))`` as a
+case statement. It is generated, and its first line says so. To regenerate
+it we run ``python3 scripts/jrt_recip_table.py > rtl/jrt_hit_recip.v``.
+
+Results
+^^^^^^^
 
 A finished job waits until its output port takes it. Each port picks among
 its finished jobs round robin and holds its choice while valid is high and
