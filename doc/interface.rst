@@ -774,6 +774,10 @@ ANYHIT (see `Slot handles and any-hit`_), with ``t = div_rne(T, det)``,
 ``u = div_rne(U, det)`` and ``v = div_rne(V, det)``. Under
 TERMINATE_ON_FIRST_HIT an opaque winner finishes the ray at once.
 
+The divider serves exactly
+three reciprocals per ray at setup and per instance entry, three quotients at
+the finish of a ray with a hit and three per any-hit candidate.
+
 Culling distance
 ~~~~~~~~~~~~~~~~
 

@@ -3,9 +3,10 @@
 // Commits one triangle result per cycle and runs the divides that a committed hit needs.
 // jrt_hit_cmp decides the winner, and the decision stage writes HIT or CAND and picks the
 // ray's next step. Culling refreshes, finishes and any-hit records become jobs in a small
-// table, whose divides go to the divider pool in order and whose quotients come back in
-// any order. A triangle can never wait, so leaf issue reserves a job entry for every
-// triangle it sends (m_room, s_issue) and the reservation is returned at the decision.
+// table. A refresh gets its culling bound from jrt_hit_bound, and the other jobs send their
+// divides to the divider pool in order and take the quotients back in any order. A triangle
+// can never wait, so leaf issue reserves a job entry for every triangle it sends (m_room,
+// s_issue) and the reservation is returned at the decision.
 module jrt_hit_commit #(
     parameter JOBS  = 32,
     parameter JOB_W = 5
@@ -214,7 +215,6 @@ module jrt_hit_commit #(
   reg [31:0] prim_reg[0:JOBS-1];
   reg [31:0] inst_reg[0:JOBS-1];
   reg front_reg[0:JOBS-1];
-  reg [31:0] cull_reg[0:JOBS-1];
   reg [COUNT_W-1:0] reserved_reg;
   reg [COUNT_W-1:0] used_reg;
 
@@ -350,6 +350,7 @@ module jrt_hit_commit #(
   wire decide_queue_pop;
   wire fin_queue_pop;
   wire fin_divides = fin_take & ~s_fin_empty;
+  wire decide_divides = decide_alloc & (job_kind != JOB_REFRESH);
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Each job is queued once, so the queues never fill and their ready and count are unused
@@ -361,7 +362,7 @@ module jrt_hit_commit #(
   ) u_decide_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(decide_alloc),
+      .s_valid(decide_divides),
       .s_ready(),
       .s_data (low_free),
       .m_valid(decide_queue_valid),
@@ -392,11 +393,10 @@ module jrt_hit_commit #(
   reg issue_valid_reg;
   reg [JOB_W-1:0] issue_job_reg;
   reg [1:0] issue_op_reg;
-  reg [1:0] issue_last_reg;
   reg issue_turn_reg;
 
   wire issue_fire = issue_valid_reg & m_div_ready;
-  wire issue_free = ~issue_valid_reg | (issue_fire & (issue_op_reg == issue_last_reg));
+  wire issue_free = ~issue_valid_reg | (issue_fire & (issue_op_reg == 2'd2));
   wire take_fin = fin_queue_valid & (issue_turn_reg | ~decide_queue_valid);
   wire [JOB_W-1:0] next_job = take_fin ? fin_queue_data : decide_queue_data;
   wire next_valid = decide_queue_valid | fin_queue_valid;
@@ -418,9 +418,8 @@ module jrt_hit_commit #(
 
   always @(posedge clk) begin
     if (issue_free) begin
-      issue_job_reg  <= next_job;
-      issue_op_reg   <= 2'd0;
-      issue_last_reg <= (kind_reg[next_job] == JOB_REFRESH) ? 2'd0 : 2'd2;
+      issue_job_reg <= next_job;
+      issue_op_reg  <= 2'd0;
     end else if (issue_fire) begin
       issue_op_reg <= issue_op_reg + 2'd1;
     end
@@ -431,27 +430,65 @@ module jrt_hit_commit #(
   assign m_div_b = det_reg[issue_job_reg];
   assign m_div_tag = {{(`JRT_DIV_TAG_W - JOB_W - 2) {1'b0}}, issue_op_reg, issue_job_reg};
 
-  // Quotient return and culling refresh
+  // Quotient return
   wire [JOB_W-1:0] back_job = s_div_tag[JOB_W-1:0];
   wire [1:0] back_op = s_div_tag[JOB_W+1:JOB_W];
-  wire back_refresh = (kind_reg[back_job] == JOB_REFRESH);
-  wire [31:0] back_old_cull = cull_reg[back_job];
-  wire [31:0] raised_sum = {1'b0, s_div_q[30:0]} + 32'd8;
-  wire [31:0] raised = (raised_sum >= `JRT_FP_PINF) ? `JRT_FP_PINF : raised_sum;
-  wire raised_lt;
+
+  // Culling bound of a refresh, registered once after the decision
+  reg bound_valid_reg;
+  reg [JOB_W-1:0] bound_job_reg;
+  reg [31:0] bound_t_reg;
+  reg [31:0] bound_det_reg;
+  reg [31:0] bound_cull_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bound_valid_reg <= 1'b0;
+    end else begin
+      bound_valid_reg <= decide_alloc & (job_kind == JOB_REFRESH);
+    end
+  end
+
+  always @(posedge clk) begin
+    bound_job_reg  <= low_free;
+    bound_t_reg    <= use_best ? d_best_t : d_t;
+    bound_det_reg  <= use_best ? d_best_det : d_det;
+    bound_cull_reg <= d_cull;
+  end
+
+  wire bound_valid;
+  wire [31:0] bound;
+  wire [JOB_W-1:0] bound_job;
+  wire [31:0] bound_old_cull;
+
+  jrt_hit_bound #(
+      .PASS_W(JOB_W + 32)
+  ) u_bound (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(bound_valid_reg),
+      .s_t    (bound_t_reg),
+      .s_det  (bound_det_reg),
+      .s_pass ({bound_job_reg, bound_cull_reg}),
+      .m_valid(bound_valid),
+      .m_bound(bound),
+      .m_pass ({bound_job, bound_old_cull})
+  );
+
+  wire bound_lt;
 
   /* verilator lint_off PINCONNECTEMPTY */
   jrt_fp_cmp u_cull_cmp (
-      .s_a        (raised),
-      .s_b        (back_old_cull),
-      .m_lt       (raised_lt),
+      .s_a        (bound),
+      .s_b        (bound_old_cull),
+      .m_lt       (bound_lt),
       .m_eq       (),
       .m_le       (),
       .m_unordered()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [31:0] back_value = back_refresh ? (raised_lt ? raised : back_old_cull) : s_div_q;
+  wire [31:0] new_cull = bound_lt ? bound : bound_old_cull;
 
   // Output selection, round robin, held while an output waits
   wire [JOBS-1:0] res_ready_jobs;
@@ -562,6 +599,9 @@ module jrt_hit_commit #(
         if (s_div_valid && (back_job == k[JOB_W-1:0]) && (wait_reg[k] == 2'd1)) begin
           done_reg[k] <= 1'b1;
         end
+        if (bound_valid && (bound_job == k[JOB_W-1:0])) begin
+          done_reg[k] <= 1'b1;
+        end
         if ((res_fire && (res_job == k[JOB_W-1:0])) ||
             (done_fire && (done_job == k[JOB_W-1:0]))) begin
           busy_reg[k] <= 1'b0;
@@ -575,14 +615,13 @@ module jrt_hit_commit #(
   always @(posedge clk) begin
     if (decide_alloc) begin
       kind_reg[low_free]  <= job_kind;
-      wait_reg[low_free]  <= (job_kind == JOB_REFRESH) ? 2'd1 : 2'd3;
+      wait_reg[low_free]  <= 2'd3;
       slot_reg[low_free]  <= d_slot;
-      num_reg[low_free]   <= use_best ? {64'd0, d_best_t} : {d_v, d_u, d_t};
-      det_reg[low_free]   <= use_best ? d_best_det : d_det;
+      num_reg[low_free]   <= {d_v, d_u, d_t};
+      det_reg[low_free]   <= d_det;
       prim_reg[low_free]  <= d_prim;
       inst_reg[low_free]  <= d_inst;
       front_reg[low_free] <= d_front;
-      cull_reg[low_free]  <= d_cull;
     end
     if (fin_take) begin
       kind_reg[high_free]  <= s_fin_empty ? JOB_MISS : JOB_FINISH;
@@ -596,7 +635,10 @@ module jrt_hit_commit #(
     end
     if (s_div_valid) begin
       wait_reg[back_job] <= wait_reg[back_job] - 2'd1;
-      num_reg[back_job][32*back_op+:32] <= back_value;
+      num_reg[back_job][32*back_op+:32] <= s_div_q;
+    end
+    if (bound_valid) begin
+      num_reg[bound_job][31:0] <= new_cull;
     end
   end
 

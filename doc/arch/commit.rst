@@ -277,7 +277,22 @@ compare result arrives in every cycle. No bound on that wait has been shown.
 Verification
 ^^^^^^^^^^^^
 
-``make test-commit`` runs 1,500 rounds of 8 to 47 rays. Each ray walks one to
+``make test-commit`` first runs the culling bound on its own build of
+``jrt_hit_bound``. It sends 1,001,393 pairs (``T``, ``det``) with random gaps:
+1,393 directed pairs (a grid of 24 special values against each other, the
+example of the specification, the overflow boundary and every table index at
+both edges) and a million random pairs from twelve classes. The classes are
+random bit patterns, random finite values, positive values, ``det`` near the
+smallest normal, subnormal ``T`` and ``det``, zero ``T``, results near the
+overflow and the subnormal boundary, equal significands, significands at the
+table and rounding edges, and very large and very small ratios. Every bound
+must equal an independent integer implementation of the rule in
+``dv/unit/commit/cull_bound.h``, must not be below ``T / det`` and must
+meet the stated error bound, both checked exactly with GMP. The run prints
+the largest excess of a normal bound (4.69 * 2^-10 on seed 1, against the
+proven 5 * 2^-10).
+
+It then runs 1,500 rounds of 8 to 47 rays. Each ray walks one to
 four leaves of one to eight crafted candidates through the module, with a fixed
 20-cycle path from ``s_issue`` to ``s_tri_valid``, a divider model with random
 acceptance and a latency of 9 to 20 cycles, random ready on the result and
@@ -286,6 +301,7 @@ candidates are small rationals in both signs, some scaled into the subnormal
 or the top exponent range, so equal distances, ``t`` exactly at ``tmin`` and
 ``tmax``, negative ``t`` and empty bests are frequent. Expected wins come from
 exact ``__int128`` cross products in the testbench, and the culling refresh
-from the rule above. The testbench also checks ``jrt::compare_ratio`` of the
+from ``cull_bound.h``. The testbench counts the divides and checks that only
+finishes with a hit and any-hit records ask for them, three each. The testbench also checks ``jrt::compare_ratio`` of the
 reference model against its own exact order. ``make test-commit-sweep`` runs
 eight more seeds and is not part of CI.

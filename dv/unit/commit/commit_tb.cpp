@@ -1,6 +1,6 @@
 // Hit commit testbench: rays walk leaves of crafted candidates through jrt_hit_commit,
 // and every HIT write, step, culling refresh and result is checked against exact
-// rational arithmetic on the candidates.
+// rational arithmetic on the candidates and the culling bound rule.
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vjrt_hit_commit.h"
+#include "cull_bound.h"
 #include "verilated.h"
 
 #ifdef JRT_HAVE_MODEL
@@ -107,10 +108,9 @@ uint32_t divide(uint32_t a, uint32_t b) {
 
 bool fp_less(uint32_t a, uint32_t b) { return value_of(a) < value_of(b); }
 
-uint32_t refresh_rule(uint32_t old_cull, uint32_t q) {
-  uint64_t raised = uint64_t(q & 0x7FFFFFFFu) + 8;
-  uint32_t limited = raised >= kPosInf ? kPosInf : uint32_t(raised);
-  return fp_less(limited, old_cull) ? limited : old_cull;
+uint32_t refresh_rule(uint32_t old_cull, uint32_t t, uint32_t det) {
+  uint32_t bound = cull::bound(t, det);
+  return fp_less(bound, old_cull) ? bound : old_cull;
 }
 
 struct Record {
@@ -177,6 +177,7 @@ struct Bench {
   int resume_decision = 0;
   long wins = 0, ties = 0, at_tmin = 0, at_tmax = 0, parks = 0, refreshes = 0,
        negative = 0;
+  long divides_sent = 0, divides_expected = 0;
 
   void fail(const Ray& ray, const std::string& what) {
     failed++;
@@ -299,7 +300,7 @@ void expect_decision(Bench& bench, Ray& ray, bool win, bool opaque, bool termina
   Record best = opaque_win ? rec : ray.best;
   ray.job_rec = (park || finish) ? rec : best;
   if (ray.expect_job == 0) {
-    ray.expect_cull = refresh_rule(ray.cull, divide(best.t, best.det));
+    ray.expect_cull = refresh_rule(ray.cull, best.t, best.det);
     bench.refreshes++;
   }
   if (park) {
@@ -509,6 +510,7 @@ void observe(Bench& bench) {
                   "prim %u inst %u front %u for ", ray.expect_job, d->m_res_status, d->m_res_t,
                   d->m_res_u, d->m_res_v, d->m_res_prim, d->m_res_inst, d->m_res_front);
     bench.check(ok, ray, text + record_text(r));
+    if (status != kMiss) bench.divides_expected += 3;
     if (status == kAnyHit) {
       bench.resume_queue.push_back({bench.cycle + 1 + bench.rng.below(30), ray.slot});
     } else {
@@ -585,6 +587,7 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
     bool resume_taken = d->s_rsm_valid && d->s_rsm_ready;
     bool finish_taken = d->s_fin_valid && d->s_fin_ready;
     if (d->m_div_valid && d->m_div_ready) {
+      bench.divides_sent++;
       bench.divides.push_back({bench.cycle + 9 + bench.rng.below(12),
                                divide(d->m_div_a, d->m_div_b), d->m_div_tag});
     }
@@ -626,6 +629,8 @@ void reset(Bench& bench, int cycles) {
   for (int i = 0; i < cycles; i++) bench.tick();
   d->rst_n = 1;
   bench.divides.clear();
+  bench.divides_sent = 0;
+  bench.divides_expected = 0;
   bench.finish_queue.clear();
   bench.resume_queue.clear();
 }
@@ -679,6 +684,15 @@ int main(int argc, char** argv) {
               "%ld parks, %ld refreshes\n",
               bench.wins, bench.ties, bench.at_tmin, bench.at_tmax, bench.negative, bench.parks,
               bench.refreshes);
+  // Only finishes with a hit and any-hit records divide, three quotients each
+  std::printf("commit: %ld divides for %ld expected\n", bench.divides_sent,
+              bench.divides_expected);
+  if (bench.divides_sent == bench.divides_expected) {
+    bench.passed++;
+  } else {
+    bench.failed++;
+    std::printf("commit: FAIL seed %ld divide count\n", bench.seed);
+  }
   bench.dut->final();
   std::printf("commit: %ld passed, %ld failed\n", bench.passed, bench.failed);
   return bench.failed == 0 ? 0 : 1;

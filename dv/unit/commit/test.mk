@@ -1,4 +1,4 @@
-# Hit commit: exact compare, HIT writes, steps, refreshes and results
+# Hit commit: exact compare, HIT writes, steps, refreshes and results, and the culling bound
 
 COMMIT_BUILD := $(BUILD)/commit
 COMMIT_SIM := $(COMMIT_BUILD)/obj/Vjrt_hit_commit
@@ -8,23 +8,35 @@ COMMIT_TB := dv/unit/commit/commit_tb.cpp
 COMMIT_MODEL := $(wildcard dv/model/jrt_kernels.cpp dv/model/jrt_softfloat.cpp)
 COMMIT_MODEL_FLAG := $(if $(filter 2,$(words $(COMMIT_MODEL))),-DJRT_HAVE_MODEL,)
 COMMIT_SWEEP_SEEDS ?= 2 3 4 5 6 7 8 9
+BOUND_SIM := $(COMMIT_BUILD)/bound/Vjrt_hit_bound
+BOUND_RTL := rtl/jrt_hit_unpack.v rtl/jrt_fp_lzc.v rtl/jrt_hit_recip.v rtl/jrt_hit_bound.v
+BOUND_TB := dv/unit/commit/bound_tb.cpp
 
 UNIT_TESTS += test-commit
 
 .PHONY: test-commit test-commit-sweep
 
-test-commit: $(COMMIT_SIM)
+test-commit: $(COMMIT_SIM) $(BOUND_SIM)
+	$(BOUND_SIM) +seed+1 +pairs+1000000
 	$(COMMIT_SIM) +verilator+rand+reset+2 +verilator+seed+1 +seed+1
 
 # More seeds and rounds, kept out of CI
-test-commit-sweep: $(COMMIT_SIM)
+test-commit-sweep: $(COMMIT_SIM) $(BOUND_SIM)
 	@set -e; for seed in $(COMMIT_SWEEP_SEEDS); do \
+	  $(BOUND_SIM) +seed+$$seed +pairs+4000000; \
 	  $(COMMIT_SIM) +verilator+rand+reset+2 +verilator+seed+$$seed +seed+$$seed +rounds+1000; \
 	done
 
-$(COMMIT_SIM): $(COMMIT_RTL) $(COMMIT_SVA) $(COMMIT_TB) $(COMMIT_MODEL) rtl/jrt_hit_commit.f rtl/jrt_defs.vh dv/unit/commit/test.mk
+$(COMMIT_SIM): $(COMMIT_RTL) $(COMMIT_SVA) $(COMMIT_TB) dv/unit/commit/cull_bound.h $(COMMIT_MODEL) rtl/jrt_hit_commit.f rtl/jrt_defs.vh dv/unit/commit/test.mk
 	@mkdir -p $(COMMIT_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Irtl --top-module jrt_hit_commit -Mdir $(COMMIT_BUILD)/obj \
-	  -CFLAGS "-O1 -ffp-contract=off -I$(abspath dv/model) $(COMMIT_MODEL_FLAG)" \
+	  -CFLAGS "-O1 -ffp-contract=off -I$(abspath dv/model) -I$(abspath dv/unit/commit) $(COMMIT_MODEL_FLAG)" \
 	  $(COMMIT_RTL) $(COMMIT_SVA) $(abspath $(COMMIT_TB) $(COMMIT_MODEL)) >$(COMMIT_BUILD)/verilate.log
+
+$(BOUND_SIM): $(BOUND_RTL) $(BOUND_TB) dv/unit/commit/cull_bound.h rtl/jrt_defs.vh dv/unit/commit/test.mk
+	@mkdir -p $(COMMIT_BUILD)
+	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Irtl --top-module jrt_hit_bound -GPASS_W=32 -Mdir $(COMMIT_BUILD)/bound \
+	  -CFLAGS "-O2 -I$(abspath dv/unit/commit)" -LDFLAGS "-lgmpxx -lgmp" \
+	  $(BOUND_RTL) $(abspath $(BOUND_TB)) >$(COMMIT_BUILD)/bound_verilate.log
