@@ -774,9 +774,26 @@ ANYHIT (see `Slot handles and any-hit`_), with ``t = div_rne(T, det)``,
 ``u = div_rne(U, det)`` and ``v = div_rne(V, det)``. Under
 TERMINATE_ON_FIRST_HIT an opaque winner finishes the ray at once.
 
-The divider serves exactly
-three reciprocals per ray at setup and per instance entry, three quotients at
-the finish of a ray with a hit and three per any-hit candidate.
+Commit decides one triangle or one resume per cycle and also starts the
+finish of every ray whose stack ran empty. Work that outlives the decision
+holds one of 32 job entries. Finishing rays and resumes never wait behind
+triangles, and these bounds hold under any triangle traffic:
+
+- a finishing ray gets an entry in every cycle in which one is free,
+- a resume books an entry in every cycle in which one is free after the
+  finishing ray,
+- a booked resume is decided within 32 cycles, because booking keeps leaf
+  issue idle for one cycle and that gap reaches the decision one
+  issue-to-decision latency later,
+- leaf issue takes an entry only while two more stay free.
+
+A finishing ray or a resume therefore waits for an entry only when two others
+arrived within one issue-to-decision latency, or when every entry holds a job
+that waits for its divides or its result port.
+
+The divider serves exactly three reciprocals per ray at setup and per
+instance entry, three quotients at the finish of a ray with a hit and three
+per any-hit candidate.
 
 Culling distance
 ~~~~~~~~~~~~~~~~

@@ -221,9 +221,22 @@ module jrt_hit_commit #(
   // Free entries beyond the reservations
   wire [COUNT_W-1:0] spare = JOBS_COUNT - reserved_reg - used_reg;
 
-  assign m_room = (spare != {COUNT_W{1'b0}});
-  assign s_rsm_ready = ~cmp_valid & (spare >= 2);
-  assign s_fin_ready = (spare >= 3);
+  // Turns of finish requests and resumes. Both come before leaf issue for a free entry, and
+  // leaf issue also leaves two entries spare for them. A resume first books an entry with
+  // a cycle in which leaf issue is held, so a compare gap reaches the decision stage one
+  // issue-to-decision latency later and the resume is taken then at the latest.
+  reg rsm_booked_reg;
+
+  wire fin_take = s_fin_valid & (spare != {COUNT_W{1'b0}});
+  wire [COUNT_W-1:0] fin_count = {{(COUNT_W - 1) {1'b0}}, fin_take};
+  wire rsm_book = s_rsm_valid & ~rsm_booked_reg & (spare > fin_count);
+  wire rsm_unbook = rsm_booked_reg & ~s_rsm_valid;
+
+  localparam [COUNT_W-1:0] KEEP_SPARE = 2;
+
+  assign m_room = ~rsm_book & (spare > fin_count + KEEP_SPARE);
+  assign s_rsm_ready = ~cmp_valid & (rsm_booked_reg | rsm_book);
+  assign s_fin_ready = fin_take;
 
   // Lowest and highest free entries, distinct whenever both allocate
   reg [JOB_W-1:0] low_free;
@@ -247,6 +260,16 @@ module jrt_hit_commit #(
 
   // Decision source, the compare has priority over a resume
   wire rsm_take = s_rsm_valid & s_rsm_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsm_booked_reg <= 1'b0;
+    end else if (rsm_take | rsm_unbook) begin
+      rsm_booked_reg <= 1'b0;
+    end else if (rsm_book) begin
+      rsm_booked_reg <= 1'b1;
+    end
+  end
   wire [`JRT_SLOT_W-1:0] pass_slot = cmp_pass[PASS_W-1-:`JRT_SLOT_W];
   wire pass_terminate = cmp_pass[98];
   wire pass_last = cmp_pass[97];
@@ -286,7 +309,6 @@ module jrt_hit_commit #(
   wire [1:0] step_kind = need_job ? STEP_WAIT : d_last ? STEP_POP : STEP_NEXT;
   wire decide_alloc = decide & need_job;
   wire use_best = (job_kind == JOB_REFRESH) & ~opaque_win;
-  wire fin_take = s_fin_valid & s_fin_ready;
 
   reg hit_valid_reg;
   reg cand_valid_reg;
@@ -645,14 +667,16 @@ module jrt_hit_commit #(
   // Reservation and occupancy counts
   wire [1:0] allocations = {1'b0, decide_alloc} + {1'b0, fin_take};
   wire [1:0] releases = {1'b0, res_fire} + {1'b0, done_fire};
+  wire [1:0] bookings = {1'b0, s_issue} + {1'b0, rsm_book};
+  wire [1:0] arrivals = {1'b0, cmp_valid} + {1'b0, rsm_take | rsm_unbook};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       reserved_reg <= {COUNT_W{1'b0}};
       used_reg <= {COUNT_W{1'b0}};
     end else begin
-      reserved_reg <= reserved_reg + {{(COUNT_W - 1) {1'b0}}, s_issue} -
-          {{(COUNT_W - 1) {1'b0}}, cmp_valid};
+      reserved_reg <= reserved_reg + {{(COUNT_W - 2) {1'b0}}, bookings} -
+          {{(COUNT_W - 2) {1'b0}}, arrivals};
       used_reg <= used_reg + {{(COUNT_W - 2) {1'b0}}, allocations} -
           {{(COUNT_W - 2) {1'b0}}, releases};
     end

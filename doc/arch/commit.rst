@@ -133,19 +133,49 @@ A finished job waits until its output port takes it. Each port picks among
 its finished jobs round robin and holds its choice while valid is high and
 ready is low.
 
-Room
-^^^^
+Room and turns
+^^^^^^^^^^^^^^
 
 A triangle in the tri pipe cannot wait, so leaf issue must reserve a job entry
-for it. ``m_room`` is high when an entry is free beyond the reservations, and
-``s_issue`` takes a reservation in the cycle a triangle is issued. The
+for it. ``s_issue`` takes a reservation in the cycle a triangle is issued. The
 reservation is returned when the triangle reaches the decision stage, and
 turns into the job if the triangle needs one. Issue at the full rate of one
 triangle per cycle therefore needs ``JOBS`` above the issue-to-decision
 latency (about 25 cycles with the leaf read, the tri pipe and the compare).
-A resume needs two spare entries and a cycle with no compare output, and a
-finish request needs three spare entries, so the three can never together
-take more than there is.
+
+Finish requests and resumes come first, so that a stream of triangles can
+never hold them off. We count ``spare``, the entries that are neither busy nor
+reserved, and give them out in this order:
+
+1. A finish request takes an entry whenever ``spare`` is nonzero.
+2. A resume that has no entry yet books one when an entry is left after the
+   finish. Booking takes a reservation like a triangle does and holds
+   ``m_room`` low in that cycle.
+3. ``m_room`` is high only when two entries would still be spare after the
+   finish, and no resume books.
+
+The cycle in which the resume booked has no triangle issued, so it reaches
+the decision stage as a cycle without a compare result one issue-to-decision
+latency later. A booked resume is taken in the first cycle without a compare
+result, which is never later than that. If the resume is withdrawn before it
+is taken, the booking is returned.
+
+The bounds that follow, and that the specification states, are:
+
+- a finish request is taken in every cycle in which ``spare`` is nonzero,
+- a resume books in every cycle in which ``spare`` exceeds the finish's need,
+- a booked resume is taken within 32 cycles (the issue-to-decision latency is
+  24 cycles in the unit testbench),
+- leaf issue leaves two entries spare, so a finish or a resume has to wait
+  for an entry only when two others arrived within one issue-to-decision
+  latency, or when every entry holds a job that waits for its divides or its
+  output port.
+
+``jrt_hit_commit_chk`` asserts the first three as ``finish_takes_free_entry``,
+``leaf_yields_to_resume`` with ``leaf_keeps_two_spare``, and
+``resume_turn_bound`` (parameter ``RSM_TURN``, 32). At the end of a
+simulation it prints the longest waits as ``commit-turn: finish max=<cycles>
+resume max=<cycles> booked max=<cycles>``.
 
 Ports
 ^^^^^
@@ -263,17 +293,6 @@ Ports
 An ANYHIT result means that the ray is parked. The result unit adds the tag,
 context and slot handle from the ray's control state.
 
-Status of any-hit
-^^^^^^^^^^^^^^^^^
-
-Parking (CAND write, three divides, ANYHIT result) and the resume path through
-the decision stage are built and run in the unit test, but nothing around
-commit uses them yet. The CAND array, the park sequence and the resume match
-live in the ray buffer, which is not written, so any-hit has not been run at
-the top level. A finish request or a resume can also wait for a long time
-while the leaf path keeps every job entry reserved or, for a resume, while a
-compare result arrives in every cycle. No bound on that wait has been shown.
-
 Verification
 ^^^^^^^^^^^^
 
@@ -302,6 +321,14 @@ or the top exponent range, so equal distances, ``t`` exactly at ``tmin`` and
 ``tmax``, negative ``t`` and empty bests are frequent. Expected wins come from
 exact ``__int128`` cross products in the testbench, and the culling refresh
 from ``cull_bound.h``. The testbench counts the divides and checks that only
-finishes with a hit and any-hit records ask for them, three each. The testbench also checks ``jrt::compare_ratio`` of the
-reference model against its own exact order. ``make test-commit-sweep`` runs
-eight more seeds and is not part of CI.
+finishes with a hit and any-hit records ask for them, three each. A last
+phase of 34 rounds with 160 to 249 rays issues a triangle in every cycle
+that has room while finishes and resumes keep arriving. In every other round
+half of the rays have a single triangle, in the last two of every four rounds
+finishes are held back and offered in bursts (48 cycles in 256), and in the
+last of every four the divider model and the result port take one request in
+eight, so the table fills with jobs. On seed 1 the longest waits are 44 cycles
+for a finish, 62 for a resume and 23 for a booked resume. The testbench also
+checks ``jrt::compare_ratio`` of the reference model against its own exact
+order. ``make test-commit-sweep`` runs eight more seeds and is not part of
+CI.

@@ -1,8 +1,9 @@
-// Reservation, handshake and quotient checks for jrt_hit_commit
+// Reservation, turn, handshake and quotient checks for jrt_hit_commit
 `include "jrt_defs.vh"
 module jrt_hit_commit_chk #(
-    parameter JOBS  = 32,
-    parameter JOB_W = 5
+    parameter JOBS     = 32,
+    parameter JOB_W    = 5,
+    parameter RSM_TURN = 32
 ) (
     input                      clk,
     input                      rst_n,
@@ -11,6 +12,10 @@ module jrt_hit_commit_chk #(
     input                      s_tri_valid,
     input                      s_tri_candidate,
     input [              31:0] s_tri_det,
+    input                      s_rsm_valid,
+    input                      s_rsm_ready,
+    input                      s_fin_valid,
+    input                      s_fin_ready,
     input                      m_div_valid,
     input                      m_div_ready,
     input [              31:0] m_div_a,
@@ -34,7 +39,9 @@ module jrt_hit_commit_chk #(
     input                      m_res_front,
     input [          JOBS-1:0] busy_reg,
     input [           JOB_W:0] reserved_reg,
-    input [           JOB_W:0] used_reg
+    input [           JOB_W:0] used_reg,
+    input [           JOB_W:0] spare,
+    input                      rsm_booked_reg
 );
 
   issue_needs_room :
@@ -43,6 +50,52 @@ module jrt_hit_commit_chk #(
   entries_not_overbooked :
   assert property (@(posedge clk) disable iff (!rst_n)
     ({1'b0, reserved_reg} + {1'b0, used_reg}) <= JOBS);
+
+  // Finish requests and resumes come before leaf issue
+  finish_takes_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) s_fin_valid && (spare != 0) |-> s_fin_ready);
+
+  leaf_keeps_two_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) m_room |-> spare > 2);
+
+  leaf_yields_to_resume :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_room |-> !(s_rsm_valid && !rsm_booked_reg));
+
+  // A booked resume is taken within the issue-to-decision latency
+  reg [15:0] booked_wait_reg;
+  reg [15:0] fin_wait_reg;
+  reg [15:0] rsm_wait_reg;
+  reg [15:0] booked_max_reg;
+  reg [15:0] fin_max_reg;
+  reg [15:0] rsm_max_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      booked_wait_reg <= 16'd0;
+      fin_wait_reg <= 16'd0;
+      rsm_wait_reg <= 16'd0;
+      booked_max_reg <= 16'd0;
+      fin_max_reg <= 16'd0;
+      rsm_max_reg <= 16'd0;
+    end else begin
+      booked_wait_reg <= (rsm_booked_reg && s_rsm_valid && !s_rsm_ready) ?
+          booked_wait_reg + 16'd1 : 16'd0;
+      fin_wait_reg <= (s_fin_valid && !s_fin_ready) ? fin_wait_reg + 16'd1 : 16'd0;
+      rsm_wait_reg <= (s_rsm_valid && !s_rsm_ready) ? rsm_wait_reg + 16'd1 : 16'd0;
+      if (booked_wait_reg > booked_max_reg) booked_max_reg <= booked_wait_reg;
+      if (fin_wait_reg > fin_max_reg) fin_max_reg <= fin_wait_reg;
+      if (rsm_wait_reg > rsm_max_reg) rsm_max_reg <= rsm_wait_reg;
+    end
+  end
+
+  resume_turn_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) booked_wait_reg < RSM_TURN);
+
+  final begin
+    $display("commit-turn: finish max=%0d resume max=%0d booked max=%0d", fin_max_reg, rsm_max_reg,
+             booked_max_reg);
+  end
 
   candidate_det_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -85,6 +138,10 @@ bind jrt_hit_commit jrt_hit_commit_chk #(
     .s_tri_valid    (s_tri_valid),
     .s_tri_candidate(s_tri_candidate),
     .s_tri_det      (s_tri_det),
+    .s_rsm_valid    (s_rsm_valid),
+    .s_rsm_ready    (s_rsm_ready),
+    .s_fin_valid    (s_fin_valid),
+    .s_fin_ready    (s_fin_ready),
     .m_div_valid    (m_div_valid),
     .m_div_ready    (m_div_ready),
     .m_div_a        (m_div_a),
@@ -108,5 +165,7 @@ bind jrt_hit_commit jrt_hit_commit_chk #(
     .m_res_front    (m_res_front),
     .busy_reg       (busy_reg),
     .reserved_reg   (reserved_reg),
-    .used_reg       (used_reg)
+    .used_reg       (used_reg),
+    .spare          (spare),
+    .rsm_booked_reg (rsm_booked_reg)
 );

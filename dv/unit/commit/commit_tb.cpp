@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <algorithm>
 #include <deque>
 #include <memory>
 #include <string>
@@ -178,6 +179,13 @@ struct Bench {
   long wins = 0, ties = 0, at_tmin = 0, at_tmax = 0, parks = 0, refreshes = 0,
        negative = 0;
   long divides_sent = 0, divides_expected = 0;
+  // Saturated leaf issue: a triangle in every cycle that has room
+  bool saturate = false;
+  bool slow_drain = false;  // divides and results taken one cycle in eight
+  bool burst_finish = false;  // finishes held back and offered in bursts
+  bool fin_offered = false;
+  long cycles_saturated = 0, triangles_saturated = 0;
+  long fin_wait = 0, fin_wait_max = 0, rsm_wait = 0, rsm_wait_max = 0;
 
   void fail(const Ray& ray, const std::string& what) {
     failed++;
@@ -260,7 +268,8 @@ Triangle crafted_triangle(Rng& rng) {
   return tri;
 }
 
-void build_rays(Bench& bench, int count) {
+// With short_rays every other ray has one leaf of one triangle, so finishes come in bursts
+void build_rays(Bench& bench, int count, bool short_rays = false) {
   bench.rays.clear();
   for (int r = 0; r < count; r++) {
     Ray ray;
@@ -272,10 +281,11 @@ void build_rays(Bench& bench, int count) {
     if (fp_less(ray.tmax, ray.tmin)) std::swap(ray.tmin, ray.tmax);
     ray.flags = bench.rng.below(6) == 0 ? kTerminate : 0;
     ray.cull = ray.tmax;
-    int leaves = 1 + int(bench.rng.below(4));
+    bool short_ray = short_rays && (r % 2 == 1);
+    int leaves = short_ray ? 1 : 1 + int(bench.rng.below(4));
     for (int l = 0; l < leaves; l++) {
       std::vector<Triangle> leaf;
-      int size = 1 + int(bench.rng.below(8));
+      int size = short_ray ? 1 : 1 + int(bench.rng.below(8));
       for (int k = 0; k < size; k++) leaf.push_back(crafted_triangle(bench.rng));
       ray.leaves.push_back(leaf);
     }
@@ -425,6 +435,8 @@ void drive_finish(Bench& bench) {
   Vjrt_hit_commit* d = bench.dut.get();
   d->s_fin_valid = 0;
   if (bench.finish_queue.empty()) return;
+  // A finish once offered stays offered until it is taken
+  if (bench.burst_finish && !bench.fin_offered && (bench.cycle % 256) >= 48) return;
   Ray& ray = bench.rays[bench.finish_queue.front()];
   d->s_fin_valid = 1;
   d->s_fin_slot = ray.slot;
@@ -546,10 +558,14 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
       d->s_tri_valid = 1;
     }
 
-    // Leaf issue, one ready ray per cycle in rotation
+    // Leaf issue, one ready ray per cycle in rotation. Room depends on a waiting finish or
+    // resume, so those are driven first.
+    drive_resume(bench);
+    drive_finish(bench);
+    d->eval();
     TriInput issued;
     d->s_issue = 0;
-    if (d->m_room && bench.rng.below(4) != 0) {
+    if (d->m_room && (bench.saturate || bench.rng.below(4) != 0)) {
       for (size_t k = 0; k < bench.rays.size(); k++) {
         size_t r = (next_ray + k) % bench.rays.size();
         Ray& ray = bench.rays[r];
@@ -565,11 +581,8 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
     }
     bench.pipe.push_back(issued);
 
-    drive_resume(bench);
-    drive_finish(bench);
-
     // Divider pool: random acceptance, random latency, one quotient per cycle
-    d->m_div_ready = bench.rng.below(3) != 0;
+    d->m_div_ready = bench.slow_drain ? bench.rng.below(8) == 0 : bench.rng.below(3) != 0;
     d->s_div_valid = 0;
     for (size_t k = 0; k < bench.divides.size(); k++) {
       if (bench.divides[k].due <= bench.cycle) {
@@ -581,11 +594,20 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
       }
     }
     d->m_done_ready = bench.rng.below(3) != 0;
-    d->m_res_ready = bench.rng.below(3) != 0;
+    d->m_res_ready = bench.slow_drain ? bench.rng.below(8) == 0 : bench.rng.below(3) != 0;
     d->eval();
 
     bool resume_taken = d->s_rsm_valid && d->s_rsm_ready;
     bool finish_taken = d->s_fin_valid && d->s_fin_ready;
+    bench.fin_wait = d->s_fin_valid && !finish_taken ? bench.fin_wait + 1 : 0;
+    bench.fin_offered = d->s_fin_valid && !finish_taken;
+    bench.rsm_wait = d->s_rsm_valid && !resume_taken ? bench.rsm_wait + 1 : 0;
+    if (bench.saturate) {
+      bench.cycles_saturated++;
+      bench.triangles_saturated += d->s_tri_valid;
+      bench.fin_wait_max = std::max(bench.fin_wait_max, bench.fin_wait);
+      bench.rsm_wait_max = std::max(bench.rsm_wait_max, bench.rsm_wait);
+    }
     if (d->m_div_valid && d->m_div_ready) {
       bench.divides_sent++;
       bench.divides.push_back({bench.cycle + 9 + bench.rng.below(12),
@@ -632,6 +654,7 @@ void reset(Bench& bench, int cycles) {
   bench.divides_sent = 0;
   bench.divides_expected = 0;
   bench.finish_queue.clear();
+  bench.fin_offered = false;
   bench.resume_queue.clear();
 }
 
@@ -679,6 +702,24 @@ int main(int argc, char** argv) {
       break;
     }
   }
+
+  // Saturated leaf issue with finishes and resumes arriving
+  bench.saturate = true;
+  for (long round = 0; round < rounds / 50 + 4 && bench.failed == 0; round++) {
+    build_rays(bench, 160 + int(bench.rng.below(90)), round % 2 == 1);
+    bench.slow_drain = round % 4 == 3;
+    bench.burst_finish = round % 4 >= 2;
+    if (!run_rays(bench, 400000, false)) {
+      bench.failed++;
+      std::printf("commit: FAIL seed %ld saturated round %ld did not finish every ray\n",
+                  bench.seed, round);
+      break;
+    }
+  }
+  std::printf("commit: saturated issue, triangles in %ld of %ld cycles, longest wait %ld cycles "
+              "for a finish and %ld for a resume\n",
+              bench.triangles_saturated, bench.cycles_saturated, bench.fin_wait_max,
+              bench.rsm_wait_max);
 
   std::printf("commit: %ld wins, %ld distance ties, %ld at tmin, %ld at tmax, %ld negative t, "
               "%ld parks, %ld refreshes\n",

@@ -159,9 +159,11 @@ reason.
   leave its banks free, so a stream of pushes to the same bank could delay it
   without a stated bound. At most one fill tracker per context waits for the
   AXI master, and eight contexts with a cap of zero would hold all eight.
-- In commit, a finish needs three spare job entries and a resume a cycle
-  without a compare result, and no bound on their wait under sustained
-  one-triangle-per-cycle issue has been shown.
+- In commit, a finishing ray or a resume that finds every job entry busy
+  waits for a job to leave, and that depends on the divider and the result
+  port. Their wait has a cycle bound only while an entry is free (44 cycles
+  for a finish and 62 for a resume in `make test-commit` with the divider and
+  result port taking one request in eight).
 - The scheduler unit test measures shares with ESC_AGE 1023 for weight sets
   summing to 135, because a weight-1 context holding two rays waits past 256
   cycles there. Shares at ESC_AGE 256 with such weights are not measured.
