@@ -238,6 +238,18 @@ module jrt_hit_commit #(
   assign s_rsm_ready = ~cmp_valid & (rsm_booked_reg | rsm_book);
   assign s_fin_ready = fin_take;
 
+  wire rsm_take = s_rsm_valid & s_rsm_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsm_booked_reg <= 1'b0;
+    end else if (rsm_take | rsm_unbook) begin
+      rsm_booked_reg <= 1'b0;
+    end else if (rsm_book) begin
+      rsm_booked_reg <= 1'b1;
+    end
+  end
+
   // Lowest and highest free entries, distinct whenever both allocate
   reg [JOB_W-1:0] low_free;
   reg [JOB_W-1:0] high_free;
@@ -259,17 +271,6 @@ module jrt_hit_commit #(
   end
 
   // Decision source, the compare has priority over a resume
-  wire rsm_take = s_rsm_valid & s_rsm_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rsm_booked_reg <= 1'b0;
-    end else if (rsm_take | rsm_unbook) begin
-      rsm_booked_reg <= 1'b0;
-    end else if (rsm_book) begin
-      rsm_booked_reg <= 1'b1;
-    end
-  end
   wire [`JRT_SLOT_W-1:0] pass_slot = cmp_pass[PASS_W-1-:`JRT_SLOT_W];
   wire pass_terminate = cmp_pass[98];
   wire pass_last = cmp_pass[97];
