@@ -308,7 +308,7 @@ table and rounding edges, and very large and very small ratios. Every bound
 must equal an independent integer implementation of the rule in
 ``dv/unit/commit/cull_bound.h``, must not be below ``T / det`` and must
 meet the stated error bound, both checked exactly with GMP. The run prints
-the largest excess of a normal bound (4.69 * 2^-10 on seed 1, against the
+the largest excess of a normal bound (4.66 * 2^-10 on seed 1, against the
 proven 5 * 2^-10).
 
 It then runs 1,500 rounds of 8 to 47 rays. Each ray walks one to
@@ -327,8 +327,8 @@ that has room while finishes and resumes keep arriving. In every other round
 half of the rays have a single triangle, in the last two of every four rounds
 finishes are held back and offered in bursts (48 cycles in 256), and in the
 last of every four the divider model and the result port take one request in
-eight, so the table fills with jobs. On seed 1 the longest waits are 44 cycles
-for a finish, 62 for a resume and 23 for a booked resume. The testbench also
+eight, so the table fills with jobs. On seed 1 the longest waits are 31 cycles
+for a finish, 59 for a resume and 23 for a booked resume. The testbench also
 checks ``jrt::compare_ratio`` of the reference model against its own exact
 order. ``make test-commit-sweep`` runs eight more seeds and is not part of
 CI.

@@ -73,7 +73,8 @@ struct Stats {
 
 class Bench {
  public:
-  Bench(uint64_t seed) : rng(seed), seed_(seed) {}
+  // Neighbouring seeds would give the same stream one draw apart, so the seed is mixed first
+  Bench(uint64_t seed) : rng(Rng(seed).next64()), seed_(seed) {}
 
   Rng rng;
   Stats stats;

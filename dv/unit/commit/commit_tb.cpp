@@ -670,7 +670,8 @@ int main(int argc, char** argv) {
   long rounds = 1500;
   const char* rounds_arg = bench.context->commandArgsPlusMatch("rounds+");
   if (rounds_arg && std::strlen(rounds_arg) > 8) rounds = std::atol(rounds_arg + 8);
-  bench.rng = Rng(uint64_t(bench.seed) * 0x9E3779B97F4A7C15ull + 11);
+  // Neighbouring seeds would give the same stream one draw apart, so the seed is mixed first
+  bench.rng = Rng(Rng(uint64_t(bench.seed) + 11).next64());
 
   reset(bench, 4);
 

@@ -161,8 +161,8 @@ reason.
   AXI master, and eight contexts with a cap of zero would hold all eight.
 - In commit, a finishing ray or a resume that finds every job entry busy
   waits for a job to leave, and that depends on the divider and the result
-  port. Their wait has a cycle bound only while an entry is free (44 cycles
-  for a finish and 62 for a resume in `make test-commit` with the divider and
+  port. Their wait has a cycle bound only while an entry is free (31 cycles
+  for a finish and 59 for a resume in `make test-commit` with the divider and
   result port taking one request in eight).
 - The scheduler unit test measures shares with ESC_AGE 1023 for weight sets
   summing to 135, because a weight-1 context holding two rays waits past 256
