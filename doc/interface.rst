@@ -851,9 +851,9 @@ Other operands. The first matching row applies.
    * - Signs differ
      - +0
 
-A triangle with a NaN, infinite or zero ``det`` or ``T`` is missed, and the
-best hit's ``t`` is never negative because tmin is not, so a refresh only
-meets positive quotients and ``T = +-0``. The other rows make ``B`` defined
+A triangle with a NaN or infinite ``T`` or ``det``, or a zero ``det``, is
+missed, and the best hit's ``t`` is never negative because tmin is not, so a
+refresh only meets positive quotients and ``T = +-0``. The other rows make ``B`` defined
 for every pair of bit patterns.
 
 Error bound. ``B >= T / det`` for every pair. For a positive quotient ``q``,
