@@ -4,11 +4,12 @@ Hit commit
 ``jrt_hit_commit`` takes the triangle pipe's result for one triangle per cycle,
 decides whether it beats the ray's best hit, writes HIT (or CAND for a
 non-opaque winner) and tells the ray buffer what the ray does next. Work that
-needs a divide becomes a job: the culling refresh at a leaf end, the finish of
-a ray and the any-hit record of a parked ray. Jobs wait in a table of
-``JOBS`` entries (32 by default) while the divider pool computes their
-quotients, and leave through the done port (refresh) or the result port
-(finish and any-hit).
+outlives the decision becomes a job: the culling refresh at a leaf end, the
+finish of a ray and the any-hit record of a parked ray. Jobs wait in a table
+of ``JOBS`` entries (32 by default). A refresh gets its culling bound from a
+short pipeline, and the other jobs wait while the divider pool computes their
+quotients. Refreshes leave through the done port and the others through the
+result port.
 
 Compare
 ^^^^^^^
@@ -52,7 +53,7 @@ opaque win.
    * - Last triangle of the leaf and ``improved``
      - HIT if opaque winner
      - WAIT
-     - REFRESH (T/det of the new best)
+     - REFRESH (culling bound of the new best)
    * - Last triangle of the leaf
      - HIT if opaque winner
      - POP
@@ -80,34 +81,101 @@ A job holds the slot, the three numerators, ``det``, the IDs, the facing bit
 and the old culling distance. Quotients overwrite their numerators as they
 come back. Decision jobs take the lowest free entry and finish requests the
 highest, and each kind of job is queued once in its own FIFO. The issue stage
-takes one job at a time, alternating between the two FIFOs, and sends its one
-(REFRESH) or three (FINISH, ANYHIT) divides in the order t, u, v. The divide
+takes one job at a time, alternating between the two FIFOs, and sends its
+three divides in the order t, u, v. REFRESH jobs never enter these FIFOs. The divide
 tag is ``{2'b0 padding, operand, job}`` with the operand (0 t, 1 u, 2 v) in
 bits ``JOB_W+1:JOB_W`` and the job in bits ``JOB_W-1:0``. Quotients may come
 back in any order and one per cycle is accepted without a ready.
 
-The culling refresh applies the specification's rule to the quotient ``q`` as
-it returns: ``bits(|q|) + 8``, limited to ``0x7F800000``, and the smaller of
-that and the old culling distance by an FP32 compare. A finish request with an
-empty best is a MISS job that needs no divide.
+A finish request with an empty best is a MISS job that needs no divide.
+
+Culling bound
+^^^^^^^^^^^^^
+
+The divider is the bottleneck of hitting rays, so the culling refresh does
+without it. The decision stage hands the best hit's ``T`` and ``det``, the
+old culling distance and the job number to ``jrt_hit_bound``, which computes
+the culling bound ``B`` of the specification (section Culling distance) and
+writes the smaller of ``B`` and the old distance into the job's ``t`` field.
+The job is then finished and leaves through the done port like before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Unpack ``T`` and ``det`` with ``jrt_hit_unpack`` (subnormals
+       normalized), classify the special operands, subtract the exponents
+   * - 2
+     - Look up ``R[i]`` in ``jrt_hit_recip`` and round ``MT`` up to ``A``
+   * - 3
+     - Multiply ``A * R[i]``, 13 by 13 bits
+   * - 4
+     - Place the product's leading one (bit 22, 23 or 24), shift a subnormal
+       result right and round it up, overflow to +inf, special results
+   * - 5
+     - FP32 compare with the old culling distance, write the smaller
+
+A refresh job is therefore finished six cycles after its decision, whatever
+the divider is doing. The bound is never below ``T / det`` and at most about
+0.5% above it, and candidates are still compared exactly, so only pop and box
+culling get slightly weaker and the closest hit does not change.
+
+``jrt_hit_recip`` holds the 256 entries ``R[i] = ceil(2^20 / (256 + i))`` as a
+case statement. It is generated, and its first line says so. To regenerate
+it we run ``python3 scripts/jrt_recip_table.py > rtl/jrt_hit_recip.v``.
+
+Results
+^^^^^^^
 
 A finished job waits until its output port takes it. Each port picks among
 its finished jobs round robin and holds its choice while valid is high and
 ready is low.
 
-Room
-^^^^
+Room and turns
+^^^^^^^^^^^^^^
 
 A triangle in the tri pipe cannot wait, so leaf issue must reserve a job entry
-for it. ``m_room`` is high when an entry is free beyond the reservations, and
-``s_issue`` takes a reservation in the cycle a triangle is issued. The
+for it. ``s_issue`` takes a reservation in the cycle a triangle is issued. The
 reservation is returned when the triangle reaches the decision stage, and
 turns into the job if the triangle needs one. Issue at the full rate of one
 triangle per cycle therefore needs ``JOBS`` above the issue-to-decision
 latency (about 25 cycles with the leaf read, the tri pipe and the compare).
-A resume needs two spare entries and a cycle with no compare output, and a
-finish request needs three spare entries, so the three can never together
-take more than there is.
+
+Finish requests and resumes come first, so that a stream of triangles can
+never hold them off. We count ``spare``, the entries that are neither busy nor
+reserved, and give them out in this order:
+
+1. A finish request takes an entry whenever ``spare`` is nonzero.
+2. A resume that has no entry yet books one when an entry is left after the
+   finish. Booking takes a reservation like a triangle does and holds
+   ``m_room`` low in that cycle.
+3. ``m_room`` is high only when two entries would still be spare after the
+   finish, and no resume books.
+
+The cycle in which the resume booked has no triangle issued, so it reaches
+the decision stage as a cycle without a compare result one issue-to-decision
+latency later. A booked resume is taken in the first cycle without a compare
+result, which is never later than that. If the resume is withdrawn before it
+is taken, the booking is returned.
+
+The bounds that follow, and that the specification states, are:
+
+- a finish request is taken in every cycle in which ``spare`` is nonzero,
+- a resume books in every cycle in which ``spare`` exceeds the finish's need,
+- a booked resume is taken within 32 cycles (the issue-to-decision latency is
+  24 cycles in the unit testbench),
+- leaf issue leaves two entries spare, so a finish or a resume has to wait
+  for an entry only when two others arrived within one issue-to-decision
+  latency, or when every entry holds a job that waits for its divides or its
+  output port.
+
+``jrt_hit_commit_chk`` asserts the first three as ``finish_takes_free_entry``,
+``leaf_yields_to_resume`` with ``leaf_keeps_two_spare``, and
+``resume_turn_bound`` (parameter ``RSM_TURN``, 32). At the end of a
+simulation it prints the longest waits as ``commit-turn: finish max=<cycles>
+resume max=<cycles> booked max=<cycles>``.
 
 Ports
 ^^^^^
@@ -225,21 +293,25 @@ Ports
 An ANYHIT result means that the ray is parked. The result unit adds the tag,
 context and slot handle from the ray's control state.
 
-Status of any-hit
-^^^^^^^^^^^^^^^^^
-
-Parking (CAND write, three divides, ANYHIT result) and the resume path through
-the decision stage are built and run in the unit test, but nothing around
-commit uses them yet. The CAND array, the park sequence and the resume match
-live in the ray buffer, which is not written, so any-hit has not been run at
-the top level. A finish request or a resume can also wait for a long time
-while the leaf path keeps every job entry reserved or, for a resume, while a
-compare result arrives in every cycle. No bound on that wait has been shown.
-
 Verification
 ^^^^^^^^^^^^
 
-``make test-commit`` runs 1,500 rounds of 8 to 47 rays. Each ray walks one to
+``make test-commit`` first runs the culling bound on its own build of
+``jrt_hit_bound``. It sends 1,001,393 pairs (``T``, ``det``) with random gaps:
+1,393 directed pairs (a grid of 24 special values against each other, the
+example of the specification, the overflow boundary and every table index at
+both edges) and a million random pairs from twelve classes. The classes are
+random bit patterns, random finite values, positive values, ``det`` near the
+smallest normal, subnormal ``T`` and ``det``, zero ``T``, results near the
+overflow and the subnormal boundary, equal significands, significands at the
+table and rounding edges, and very large and very small ratios. Every bound
+must equal an independent integer implementation of the rule in
+``dv/unit/commit/cull_bound.h``, must not be below ``T / det`` and must
+meet the stated error bound, both checked exactly with GMP. The run prints
+the largest excess of a normal bound (4.66 * 2^-10 on seed 1, against the
+proven 5 * 2^-10).
+
+It then runs 1,500 rounds of 8 to 47 rays. Each ray walks one to
 four leaves of one to eight crafted candidates through the module, with a fixed
 20-cycle path from ``s_issue`` to ``s_tri_valid``, a divider model with random
 acceptance and a latency of 9 to 20 cycles, random ready on the result and
@@ -248,6 +320,15 @@ candidates are small rationals in both signs, some scaled into the subnormal
 or the top exponent range, so equal distances, ``t`` exactly at ``tmin`` and
 ``tmax``, negative ``t`` and empty bests are frequent. Expected wins come from
 exact ``__int128`` cross products in the testbench, and the culling refresh
-from the rule above. The testbench also checks ``jrt::compare_ratio`` of the
-reference model against its own exact order. ``make test-commit-sweep`` runs
-eight more seeds and is not part of CI.
+from ``cull_bound.h``. The testbench counts the divides and checks that only
+finishes with a hit and any-hit records ask for them, three each. A last
+phase of 34 rounds with 160 to 249 rays issues a triangle in every cycle
+that has room while finishes and resumes keep arriving. In every other round
+half of the rays have a single triangle, in the last two of every four rounds
+finishes are held back and offered in bursts (48 cycles in 256), and in the
+last of every four the divider model and the result port take one request in
+eight, so the table fills with jobs. On seed 1 the longest waits are 31 cycles
+for a finish, 59 for a resume and 23 for a booked resume. The testbench also
+checks ``jrt::compare_ratio`` of the reference model against its own exact
+order. ``make test-commit-sweep`` runs eight more seeds and is not part of
+CI.
