@@ -15,8 +15,6 @@ namespace jrt {
 
 namespace {
 
-constexpr double kPi = 3.14159265358979323846;
-
 struct Vec {
   double x, y, z;
 };
@@ -43,14 +41,6 @@ Vec random_point(Random &rng, double half) {
   return {rng.range(-half, half), rng.range(-half, half), rng.range(-half, half)};
 }
 
-Vec random_unit(Random &rng) {
-  while (true) {
-    Vec v = random_point(rng, 1.0);
-    double l = length(v);
-    if (l > 0.1 && l <= 1.0) return v * (1.0 / l);
-  }
-}
-
 // Triangles in list order get primitive IDs from first_id
 void number(std::vector<Triangle> &list, uint32_t first_id) {
   for (size_t i = 0; i < list.size(); i++) list[i].primitive = first_id + uint32_t(i);
@@ -73,13 +63,21 @@ std::vector<Triangle> soup(Random &rng, unsigned count, double half) {
   return list;
 }
 
+// Cosine-like wave of period one built from parabolas. We avoid the C library's sin
+// and cos because their last bits differ between hosts, and so would the scenes.
+double wave(double turns) {
+  double u = turns - std::floor(turns);
+  double v = std::min(u, 1 - u);
+  return v < 0.25 ? 1 - 16 * v * v : 16 * (0.5 - v) * (0.5 - v) - 1;
+}
+
 // Heightfield of columns x rows cells, two triangles each
 std::vector<Triangle> grid(Random &rng, unsigned columns, unsigned rows, double cell) {
   double phase[4];
-  for (double &p : phase) p = rng.range(0, 2 * kPi);
+  for (double &p : phase) p = rng.unit();
   auto height = [&](double x, double y) {
-    return 0.8 * std::sin(0.31 * x + phase[0]) * std::cos(0.27 * y + phase[1]) +
-           0.3 * std::sin(1.3 * x + 0.7 * y + phase[2]) + 0.1 * std::cos(2.9 * y + phase[3]);
+    return 0.8 * wave(0.05 * x + phase[0]) * wave(0.043 * y + phase[1]) +
+           0.3 * wave(0.21 * x + 0.11 * y + phase[2]) + 0.1 * wave(0.46 * y + phase[3]);
   };
   std::vector<Triangle> list;
   double x0 = -0.5 * columns * cell;
@@ -176,14 +174,61 @@ std::vector<Triangle> icosphere(unsigned levels, Vec center, double radius) {
   return list;
 }
 
+// Rotation from a random unit quaternion, drawn inside the unit 4-ball
+// Tetrahedron subdivided five times (4,096 faces) with its vertices pushed onto a
+// bumpy sphere. Vertices are shared by index, so the mesh stays closed.
+std::vector<Triangle> bumpy_sphere(double radius) {
+  std::vector<Vec> vertices = {{1, 1, 1}, {1, -1, -1}, {-1, 1, -1}, {-1, -1, 1}};
+  std::vector<std::array<int, 3>> faces = {{0, 1, 2}, {1, 3, 2}, {0, 2, 3}, {0, 3, 1}};
+  for (unsigned level = 0; level < 5; level++) {
+    std::map<std::pair<int, int>, int> middle;
+    auto midpoint = [&](int a, int b) {
+      auto key = std::make_pair(std::min(a, b), std::max(a, b));
+      auto found = middle.find(key);
+      if (found != middle.end()) return found->second;
+      vertices.push_back((vertices[a] + vertices[b]) * 0.5);
+      int index = int(vertices.size()) - 1;
+      middle[key] = index;
+      return index;
+    };
+    std::vector<std::array<int, 3>> next;
+    for (auto &f : faces) {
+      int ab = midpoint(f[0], f[1]), bc = midpoint(f[1], f[2]), ca = midpoint(f[2], f[0]);
+      next.push_back({f[0], ab, ca});
+      next.push_back({f[1], bc, ab});
+      next.push_back({f[2], ca, bc});
+      next.push_back({ab, bc, ca});
+    }
+    faces = next;
+  }
+
+  // Bumps from a polynomial of the unit direction, at most 6% of the radius
+  for (auto &v : vertices) {
+    Vec n = normalized(v);
+    double bump = n.x * n.y * n.z * 2.5 + (n.x * n.x - n.y * n.y) * 0.6 * n.z;
+    v = n * (radius * (1 + 0.06 * std::max(-1.0, std::min(1.0, bump))));
+  }
+  std::vector<Triangle> list;
+  for (auto &f : faces) {
+    list.push_back(make_triangle(vertices[f[0]], vertices[f[1]], vertices[f[2]], 0, true));
+  }
+  return list;
+}
+
 void random_rotation(Random &rng, double r[3][3]) {
-  Vec axis = random_unit(rng);
-  double angle = rng.range(0, 2 * kPi);
-  double c = std::cos(angle), s = std::sin(angle), t = 1 - c;
-  double x = axis.x, y = axis.y, z = axis.z;
-  double m[3][3] = {{t * x * x + c, t * x * y - s * z, t * x * z + s * y},
-                    {t * x * y + s * z, t * y * y + c, t * y * z - s * x},
-                    {t * x * z - s * y, t * y * z + s * x, t * z * z + c}};
+  double q[4], norm = 0;
+  do {
+    norm = 0;
+    for (double &c : q) {
+      c = rng.range(-1.0, 1.0);
+      norm += c * c;
+    }
+  } while (norm < 0.01 || norm > 1.0);
+  double scale = 1.0 / std::sqrt(norm);
+  double w = q[0] * scale, x = q[1] * scale, y = q[2] * scale, z = q[3] * scale;
+  double m[3][3] = {{1 - 2 * (y * y + z * z), 2 * (x * y - w * z), 2 * (x * z + w * y)},
+                    {2 * (x * y + w * z), 1 - 2 * (x * x + z * z), 2 * (y * z - w * x)},
+                    {2 * (x * z - w * y), 2 * (y * z + w * x), 1 - 2 * (x * x + y * y)}};
   std::memcpy(r, m, sizeof m);
 }
 
@@ -268,6 +313,10 @@ Scene make_scene(const SceneOptions &options) {
     case SceneKind::kGrid:
       scene.name = "grid";
       scene.world = grid(rng, 64, 32, 0.5);
+      break;
+    case SceneKind::kSphere:
+      scene.name = "sphere";
+      scene.world = bumpy_sphere(8.0);
       break;
     case SceneKind::kClosed: {
       scene.name = "closed";

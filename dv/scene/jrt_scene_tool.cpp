@@ -25,6 +25,7 @@ int main(int argc, char **argv) {
       else if (kind == "axis") scene.kind = SceneKind::kAxisBoxes;
       else if (kind == "deep") scene.kind = SceneKind::kDeep;
       else if (kind == "instanced") scene.kind = SceneKind::kInstanced;
+      else if (kind == "sphere") scene.kind = SceneKind::kSphere;
       else {
         fprintf(stderr, "unknown kind %s\n", value);
         return 2;
