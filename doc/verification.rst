@@ -55,6 +55,9 @@ on a failure. ``make test`` runs all of them, several at a time.
      - The whole block through its ports against the model: random scenes,
        watertight meshes, axis-parallel rays, admission, backpressure, AXI
        errors, reset, registers, drain, resume, weighted shares and isolation
+   * - ``test-top-saturated``
+     - Box shares of weights 1, 2, 3 and 6 on saturated cores over one
+       10,000-cycle window, with every result checked against the model
 
 Deliberate test bugs are listed in ``dv/mutants.tsv`` and run by ``make
 mutants``. The protocol models of the cache and stack run under ``make

@@ -33,6 +33,17 @@ and then raises the clock. The pieces below live in ``dv/tb``.
 
 Each request port has its own driver. It sends a ray as two beats, holds valid
 until the beat is taken, and leaves random gaps between beats and between rays.
+
+For the measurements a driver can instead act as a saturated core. It holds a
+queue of rays for every context it serves and keeps valid high in every cycle.
+After each ray it moves on to the next context in rotation that has a ray
+waiting, and a ray that gets RETRY goes straight to the back of its own
+context's queue, so the core offers its other contexts' rays first. The
+measurement keeps every queue topped up, and the bench counts the cycles in
+which a port had nothing to offer, which must stay at zero for a figure to
+count. With four contexts on four saturated ports the block answers nearly
+one ray per cycle with RETRY.
+
 Each result sink takes beats with a per-port ready probability, and a test can
 stall one port for a long window. The sink checks that a beat is held stable
 while it is not taken, that valid is never withdrawn, and that
@@ -166,15 +177,6 @@ At the end of most tests the bench waits for the memory to go quiet and reads
 FREE_SLOTS (256), FREE_MSHRS (32), IN_FLIGHT (0), RESUME_DROPS (within the
 range the bench counted) and RAYS_DONE (the number of admitted rays it saw
 finish), and compares ``irq`` with IRQ_STATUS and IRQ_ENABLE.
-
-``make measure-throughput`` is kept out of CI. It renders the 4,096-triangle
-grid with a 128 x 128 pinhole camera twice, and over the second pass it
-reports box tests per cycle from the BOX_ISSUES counter read over APB at the
-start and end, divider utilization (the divides the model performs for those
-rays over 6/9 divides per cycle) and the miss rate (AXI reads over box and
-leaf issues). It fails below 0.8 box tests per cycle. When the block does not
-finish both passes, or any result is wrong, it prints that no figure was
-measured and fails.
 
 Adding a test
 ^^^^^^^^^^^^^

@@ -4,6 +4,7 @@
 #include <cinttypes>
 #include <cstdio>
 #include <cstring>
+#include <unistd.h>
 
 #include "Vjrt_top.h"
 #include "jrt_regs.h"
@@ -60,7 +61,35 @@ Bench::Bench(const std::string &test_name, uint64_t test_seed, int argc, char **
   for (unsigned c = 0; c < kContexts; c++) axi.set_cap(c, 2);
 }
 
-Bench::~Bench() { top_->final(); }
+Bench::~Bench() {
+  if (!ended_) top_->final();
+}
+
+// The final blocks print to stdout, so it is sent to a temporary file while they run
+std::string Bench::end_simulation() {
+  std::string text;
+  if (ended_) return text;
+  ended_ = true;
+  fflush(stdout);
+  FILE *capture = tmpfile();
+  int saved = capture ? dup(fileno(stdout)) : -1;
+  if (saved < 0) {
+    top_->final();
+    return text;
+  }
+  dup2(fileno(capture), fileno(stdout));
+  top_->final();
+  fflush(stdout);
+  dup2(saved, fileno(stdout));
+  close(saved);
+  rewind(capture);
+  char buffer[4096];
+  size_t count = 0;
+  while ((count = fread(buffer, 1, sizeof buffer, capture)) > 0) text.append(buffer, count);
+  fclose(capture);
+  fputs(text.c_str(), stdout);
+  return text;
+}
 
 void Bench::expect(bool ok, const std::string &what) {
   if (ok) {
@@ -99,14 +128,17 @@ void Bench::drive_inputs() {
   uint32_t valid = 0;
   for (unsigned p = 0; p < kPorts; p++) {
     PortDriver &d = ports_[p];
-    if (rst_n_ && !d.active && !d.queue.empty() && d.queue.front().second <= cycle &&
-        cycle >= d.hold_until) {
+    if (saturated) {
+      if (rst_n_ && !d.active) start_saturated(d);
+    } else if (rst_n_ && !d.active && !d.queue.empty() && d.queue.front().second <= cycle &&
+               cycle >= d.hold_until) {
       d.active = true;
       d.tag = d.queue.front().first;
       d.queue.pop_front();
       d.beat = 0;
     }
     d.valid = rst_n_ && d.active && cycle >= d.hold_until;
+    if (saturated && rst_n_ && rst_n_prev_ && !d.valid) core_idle_cycles[p]++;
     const uint32_t *words = nullptr;
     if (d.valid) {
       const RayRequest &r = rays_[d.tag].request;
@@ -161,6 +193,30 @@ void Bench::drive_inputs() {
   t.m_axi_bvalid = s.bvalid;
   t.m_axi_bid = s.bid;
   t.m_axi_bresp = s.bresp;
+}
+
+// The next context in rotation that has a ray waiting
+bool Bench::start_saturated(PortDriver &d) {
+  for (unsigned i = 0; i < kContexts; i++) {
+    unsigned ctx = (d.turn + i) % kContexts;
+    if (d.by_context[ctx].empty()) continue;
+    d.active = true;
+    d.tag = d.by_context[ctx].front();
+    d.by_context[ctx].pop_front();
+    d.beat = 0;
+    d.turn = ctx + 1;
+    return true;
+  }
+  return false;
+}
+
+void Bench::queue_ray(uint32_t port, uint32_t tag, uint64_t not_before) {
+  PortDriver &d = ports_[port];
+  if (saturated) {
+    d.by_context[rays_[tag].ctx & 15].push_back(tag);
+  } else {
+    d.queue.push_back({tag, not_before});
+  }
 }
 
 void Bench::check_reset_outputs() {
@@ -246,7 +302,7 @@ void Bench::sample_outputs() {
     if (!d.valid || !((t.s_ray_ready >> p) & 1)) continue;
     progress_ = true;
     uint64_t gap = gap_max ? rng.below(gap_max + 1) : 0;
-    if (rng.below(4) != 0) gap = 0;
+    if (rng.below(4) != 0 || saturated) gap = 0;
     d.hold_until = cycle + 1 + gap;
     if (d.beat == 0) {
       d.beat = 1;
@@ -353,7 +409,10 @@ bool Bench::run_until(const std::function<bool()> &done, uint64_t limit, const s
     step();
     if (cycle - last_progress_ > watchdog_limit) {
       unsigned queued = 0;
-      for (const auto &d : ports_) queued += unsigned(d.queue.size()) + (d.active ? 1 : 0);
+      for (const auto &d : ports_) {
+        queued += unsigned(d.queue.size()) + (d.active ? 1 : 0);
+        for (const auto &waiting : d.by_context) queued += unsigned(waiting.size());
+      }
       printf("WATCHDOG %s seed %" PRIu64 ": no progress at any port for %" PRIu64
              " cycles at cycle %" PRIu64 " while waiting for %s (%u rays open, %u not yet accepted,"
              " %zu resumes queued, AXI %s)\n",
@@ -386,7 +445,8 @@ void Bench::global_reset(unsigned cycles, bool busy_inputs, const std::function<
     }
   }
   for (auto &d : ports_) {
-    if (d.active) d.queue.push_front({d.tag, 0});
+    if (d.active && saturated) d.by_context[rays_[d.tag].ctx & 15].push_front(d.tag);
+    if (d.active && !saturated) d.queue.push_front({d.tag, 0});
     d.active = false;
     d.valid = false;
     d.hold_until = 0;
@@ -636,7 +696,7 @@ uint32_t Bench::send(uint32_t port, const RayRequest &request, uint32_t policy, 
   divides_by_tag[tag] = divides;
   ray.generation = ++generation_;
   rays_[tag] = ray;
-  ports_[port].queue.push_back({tag, cycle + delay});
+  queue_ray(port, tag, cycle + delay);
   open_rays_++;
   open_by_port_[port]++;
   return tag;
@@ -761,7 +821,7 @@ void Bench::final_result(uint32_t port, RayInfo &ray, const ResultRecord &record
       ray.stage = 0;
       ray.anyhits = 0;
       ray.generation = ++generation_;
-      ports_[ray.port].queue.push_back({tag, cycle + 1 + rng.below(256)});
+      queue_ray(ray.port, tag, cycle + 1 + rng.below(256));
       return;
     }
   }

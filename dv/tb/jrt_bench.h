@@ -85,6 +85,10 @@ class Bench {
   uint32_t send(uint32_t port, const RayRequest &ray, uint32_t policy = kAcceptAll,
                 uint64_t delay = 0, uint32_t tag = 0);
   unsigned open_on_port(uint32_t port) const { return open_by_port_[port]; }
+  // Rays a saturated core holds for a context and has not yet sent
+  unsigned waiting(uint32_t port, uint32_t ctx) const {
+    return unsigned(ports_[port].by_context[ctx & 15].size());
+  }
   unsigned open_rays() const { return open_rays_; }
   // Divides the model performed for each tag's prediction
   std::map<uint32_t, unsigned> divides_by_tag;
@@ -100,6 +104,8 @@ class Bench {
   void expect(bool ok, const std::string &what);
   void fail(const std::string &what);
   int finish();
+  // Runs the final blocks and returns what they printed
+  std::string end_simulation();
   bool dead() const { return dead_; }
   unsigned failures() const { return failed_; }
 
@@ -116,6 +122,11 @@ class Bench {
   ResumeAbuse abuse;
   uint64_t watchdog_limit = 20000;
   unsigned max_retries = 2000;
+  // Saturated cores: valid in every cycle, contexts offered in rotation, and a
+  // refused ray sent again from the back of its context's queue at once
+  bool saturated = false;
+  // Cycles out of reset in which a saturated port had nothing to offer
+  uint64_t core_idle_cycles[kPorts] = {};
 
   AxiMem axi;
   Memory memory;          // every image, for the model
@@ -158,6 +169,8 @@ class Bench {
   };
   struct PortDriver {
     std::deque<std::pair<uint32_t, uint64_t>> queue;   // tag, not before
+    std::deque<uint32_t> by_context[kContexts];        // saturated core
+    unsigned turn = 0;                                 // next context offered
     bool active = false;
     uint32_t tag = 0;
     int beat = 0;
@@ -187,6 +200,8 @@ class Bench {
   std::set<uint32_t> states_since(uint32_t ctx, uint64_t from) const;
   bool apb_access(uint32_t address, bool write, uint32_t data, uint32_t &read, bool &slverr);
   void check_reset_outputs();
+  bool start_saturated(PortDriver &d);
+  void queue_ray(uint32_t port, uint32_t tag, uint64_t not_before);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vjrt_top> top_;
@@ -219,6 +234,7 @@ class Bench {
   uint64_t last_progress_ = 0;
   bool progress_ = false;
   bool dead_ = false;
+  bool ended_ = false;
   unsigned passed_ = 0;
   unsigned failed_ = 0;
   unsigned messages_ = 0;

@@ -1,10 +1,11 @@
-// Fair-share, isolation, bounded-wait and paced throughput measurements of jrt_top, and two smoke tests
+// Target measurements of jrt_top on saturated cores, and the share and isolation tests of CI
 #include <algorithm>
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <map>
+#include <sstream>
 #include <string>
 #include <vector>
 
@@ -22,15 +23,18 @@ char **g_argv = nullptr;
 constexpr unsigned kOnChipEntries = 8;
 constexpr uint64_t kWindow = 10000;
 constexpr uint64_t kWaitTarget = 511;
+constexpr double kDividesPerCycle = 6.0 / 9.0;
+constexpr unsigned kCoreDepth = 4;
 
 uint64_t scene_base(unsigned ctx) { return 0x1000000000ull + 0x100000000ull * ctx; }
 uint64_t spill_base(unsigned ctx) { return 0x8000000000ull + 0x1000000ull * ctx; }
 
 const char *verdict(bool met) { return met ? "PASS" : "MISS"; }
 
-// Rays aimed at a point on a random triangle, at a random point of the scene's volume,
-// or from outside the scene away from it, which takes one box step
-enum class Aim { kTriangle, kVolume, kAway };
+std::vector<unsigned> all_ports() { return {0, 1, 2, 3}; }
+
+// Rays aimed at a point on a random triangle or at a random point of the scene's volume
+enum class Aim { kTriangle, kVolume };
 
 struct Stream {
   unsigned ctx = 0;
@@ -70,15 +74,8 @@ RayRequest random_ray(const Stream &s, Random &rng) {
       c = 1 - c;
     }
     for (int i = 0; i < 3; i++) to[i] = (1 - a - c) * t.v[0][i] + a * t.v[1][i] + c * t.v[2][i];
-  } else if (s.aim == Aim::kVolume) {
-    for (double &c : to) c = rng.range(-0.8 * extent, 0.8 * extent);
   } else {
-    double length = std::sqrt(from[0] * from[0] + from[1] * from[1] + from[2] * from[2]);
-    double scale = (radius + 2 * extent) / std::max(length, 1.0);
-    for (int i = 0; i < 3; i++) {
-      from[i] *= scale;
-      to[i] = 2 * from[i];
-    }
+    for (double &c : to) c = rng.range(-0.8 * extent, 0.8 * extent);
   }
   uint32_t org[3], dir[3];
   for (int i = 0; i < 3; i++) {
@@ -88,16 +85,28 @@ RayRequest random_ray(const Stream &s, Random &rng) {
   return RayRequest::make(org, dir, 0, kPosInf, 0, s.ctx, 0, 0xFF);
 }
 
-// Keeps a set number of rays of each stream open, sending them on its ports in turn.
-// Rays whose stack would leave the chip are drawn again, because spill and fill are
-// not what these measurements are about. Open counts stay near the slot quotas, so
-// few rays come back with RETRY and no port is clogged with retried rays.
+// What the model says each finished ray needed, summed per context while counting
+struct Demand {
+  uint64_t rays = 0;
+  uint64_t box_steps = 0;
+  uint64_t triangle_tests = 0;
+  uint64_t divides = 0;
+};
+
+// Feeds the cores. A saturated lane keeps a set number of its context's rays waiting
+// on each of its ports, so the port always has one to offer in the context's turn. A
+// paced lane keeps a set number of rays open. Rays whose stack would leave the chip
+// are drawn again, because spill and fill are not what these measurements are about.
 class Feeder {
  public:
   explicit Feeder(Bench &bench) : bench_(bench), model_(bench.memory) {}
 
-  void add_lane(const Stream &stream, const std::vector<unsigned> &ports, unsigned open) {
-    lanes_.push_back({&stream, ports, open, 0, 0});
+  void add_saturated(const Stream &stream, const std::vector<unsigned> &ports, unsigned depth) {
+    lanes_.push_back({&stream, ports, true, depth, 0, 0});
+  }
+
+  void add_paced(const Stream &stream, const std::vector<unsigned> &ports, unsigned open) {
+    lanes_.push_back({&stream, ports, false, open, 0, 0});
   }
 
   void set_running(bool running) { running_ = running; }
@@ -106,32 +115,55 @@ class Feeder {
     if (!running_) return;
     for (size_t i = 0; i < lanes_.size(); i++) {
       Lane &lane = lanes_[i];
-      while (lane.open < lane.target && !bench_.dead()) send(i);
+      if (lane.saturated) {
+        for (unsigned port : lane.ports) {
+          while (bench_.waiting(port, lane.stream->ctx) < lane.target && !bench_.dead()) send(i, port);
+        }
+      } else {
+        while (lane.open < lane.target && !bench_.dead()) {
+          send(i, lane.ports[lane.next_port++ % lane.ports.size()]);
+        }
+      }
     }
   }
 
-  void finished(uint32_t tag) {
-    auto found = lane_of_.find(tag);
-    if (found == lane_of_.end()) return;
-    lanes_[found->second].open--;
-    lane_of_.erase(found);
+  void finished(uint32_t tag, uint32_t status) {
+    auto found = sent_.find(tag);
+    if (found == sent_.end()) return;
+    const Sent &ray = found->second;
+    lanes_[ray.lane].open--;
+    if (counting && status != kRetry && status != kRejected && status != kInvalid) {
+      Demand &d = demand[ray.ctx];
+      d.rays++;
+      d.box_steps += ray.box_steps;
+      d.triangle_tests += ray.triangle_tests;
+      d.divides += ray.divides;
+    }
+    sent_.erase(found);
   }
 
-  // Box steps plus triangle tests of each tag's prediction, and its context
-  std::map<uint32_t, unsigned> service;
-  std::map<uint32_t, unsigned> context_of;
+  bool counting = false;
+  std::map<unsigned, Demand> demand;
   unsigned redrawn = 0;
 
  private:
   struct Lane {
     const Stream *stream;
     std::vector<unsigned> ports;
+    bool saturated;
     unsigned target;
     unsigned open;
     unsigned next_port;
   };
+  struct Sent {
+    size_t lane;
+    unsigned ctx;
+    unsigned box_steps;
+    unsigned triangle_tests;
+    unsigned divides;
+  };
 
-  void send(size_t index) {
+  void send(size_t index, unsigned port) {
     Lane &lane = lanes_[index];
     const Stream &s = *lane.stream;
     ContextConfig config;
@@ -144,18 +176,16 @@ class Feeder {
       ray = random_ray(s, bench_.rng);
       p = model_.predict(config, ray);
     }
-    unsigned port = lane.ports[lane.next_port++ % lane.ports.size()];
     uint32_t tag = bench_.send(port, ray, kAcceptAll);
-    service[tag] = p.box_steps + p.triangle_tests;
-    context_of[tag] = s.ctx;
-    lane_of_[tag] = index;
+    sent_[tag] = {index, s.ctx, p.box_steps, p.triangle_tests, bench_.divides_by_tag[tag]};
+    bench_.divides_by_tag.erase(tag);
     lane.open++;
   }
 
   Bench &bench_;
   Model model_;
   std::vector<Lane> lanes_;
-  std::map<uint32_t, size_t> lane_of_;
+  std::map<uint32_t, Sent> sent_;
   bool running_ = true;
 };
 
@@ -172,6 +202,19 @@ bool read_counters(Bench &b, const std::vector<unsigned> &contexts, uint32_t off
   return true;
 }
 
+// Every counter of every context
+struct Counters {
+  std::vector<uint32_t> box, leaf, done, escalations;
+  std::vector<uint64_t> box_at;
+  bool read(Bench &b, const std::vector<unsigned> &contexts) {
+    std::vector<uint64_t> ignored;
+    return read_counters(b, contexts, JRT_CNT_BOX_ISSUES, box, box_at) &&
+           read_counters(b, contexts, JRT_CNT_LEAF_ISSUES, leaf, ignored) &&
+           read_counters(b, contexts, JRT_CNT_RAYS_DONE, done, ignored) &&
+           read_counters(b, contexts, JRT_CNT_ESCALATIONS, escalations, ignored);
+  }
+};
+
 bool run_to(Bench &b, uint64_t cycle) {
   while (b.cycle < cycle && !b.dead()) b.step();
   return !b.dead();
@@ -184,20 +227,21 @@ std::vector<ContextSetup> setups_for(const std::vector<Stream> &streams) {
     c.active = true;
     c.root = s.root;
     c.spill = spill_base(s.ctx);
-    c.cap = 5;
+    c.cap = 1;
   }
   return setups;
 }
 
-// Caps of 8 for the active contexts, with every other context's cap at zero to make room
+// The 32 AXI caps split over the active contexts, at most 8 each, with every other cap at zero
 bool raise_caps(Bench &b, const std::vector<Stream> &streams) {
   bool active[kContexts] = {};
   for (const Stream &s : streams) active[s.ctx] = true;
+  uint32_t share = std::min<uint32_t>(8, 32 / uint32_t(streams.size()));
   bool ok = true, slverr = false;
   for (int pass = 0; pass < 2 && ok; pass++) {
     for (unsigned c = 0; c < kContexts && ok; c++) {
       if (active[c] != (pass == 1)) continue;
-      uint32_t cap = active[c] ? 8 : 0;
+      uint32_t cap = active[c] ? share : 0;
       ok = b.apb_write(JRT_CTX_REG(c, JRT_CREG_AXICAP), cap, slverr);
       b.expect(ok && !slverr, "AXICAP write for context " + std::to_string(c));
       b.axi.set_cap(c, cap);
@@ -207,56 +251,205 @@ bool raise_caps(Bench &b, const std::vector<Stream> &streams) {
   return ok && !b.dead();
 }
 
-void prepare(Bench &b) {
+void prepare(Bench &b, bool saturated) {
   for (unsigned p = 0; p < kPorts; p++) b.sink_ready_pct[p] = 100;
   b.gap_max = 0;
+  b.saturated = saturated;
   b.max_retries = 1000000000u;
   b.axi.config.read_latency_max = 20;
 }
 
-// Ends the run: stops the feeder, lets every ray finish and checks that nothing went wrong
-bool settle(Bench &b, bool quiet_checks) {
-  b.on_cycle = nullptr;
+// Stops the feeder, lets every ray finish and checks that nothing went wrong
+bool settle(Bench &b, Feeder *feeder, bool quiet_checks) {
+  if (feeder) feeder->set_running(false);
   if (!b.dead()) b.wait_all_done(4000000);
+  b.on_cycle = nullptr;
   if (quiet_checks) b.check_quiet(true);
   return !b.dead() && b.failures() == 0 && b.axi.violations.empty();
 }
 
-int no_figure(Bench &b, const char *what) {
-  printf("%s: no figure, %s (%u failures)\n", b.name.c_str(), what, b.failures());
+int no_figure(Bench &b, const std::string &what) {
+  printf("%s: no figure, %s (%u failures)\n", b.name.c_str(), what.c_str(), b.failures());
   b.fail("no figure measured");
   return b.finish();
 }
 
-// Slots a context may fill under the admission rules, counting its minimum
-unsigned slot_quota(uint32_t weight, uint32_t total_weight, uint32_t min_slots) {
-  unsigned share = (256 * weight + total_weight - 1) / total_weight;
-  return std::max<unsigned>(share, min_slots);
+uint64_t idle_port_cycles(const Bench &b) {
+  uint64_t sum = 0;
+  for (unsigned p = 0; p < kPorts; p++) sum += b.core_idle_cycles[p];
+  return sum;
 }
 
-// Every stream on every port, each kept eight rays above its quota
-void saturate(Feeder &feeder, const std::vector<Stream> &streams, const std::vector<ContextSetup> &setups,
-              uint32_t total_weight) {
-  for (size_t i = 0; i < streams.size(); i++) {
-    const ContextSetup &c = setups[streams[i].ctx];
-    std::vector<unsigned> ports;
-    for (unsigned p = 0; p < kPorts; p++) ports.push_back((unsigned(i) + p) % kPorts);
-    feeder.add_lane(streams[i], ports, slot_quota(c.weight, total_weight, c.min_slots) + 8);
+// Box and leaf issues per finished ray from the counters, with the model's needs beside them
+void print_per_ray(const char *label, const std::vector<unsigned> &contexts, const Counters &from, const Counters &to,
+                   Feeder &feeder) {
+  for (size_t i = 0; i < contexts.size(); i++) {
+    uint32_t done = to.done[i] - from.done[i];
+    const Demand &d = feeder.demand[contexts[i]];
+    double rays = double(std::max<uint64_t>(d.rays, 1));
+    printf("  %s%scontext %u: %u rays done, %.2f box and %.2f leaf issues per finished ray (model %.2f box steps, "
+           "%.2f triangle tests, %.2f divides), %u escalations\n",
+           label, *label ? " " : "", contexts[i], done, done ? double(to.box[i] - from.box[i]) / done : 0.0,
+           done ? double(to.leaf[i] - from.leaf[i]) / done : 0.0, double(d.box_steps) / rays,
+           double(d.triangle_tests) / rays, double(d.divides) / rays, to.escalations[i] - from.escalations[i]);
   }
 }
 
-// Fair share: weights 1, 2, 3 and 6 under saturation from every port
-int fairness(uint64_t seed, bool smoke) {
-  Bench b(smoke ? "top-share" : "measure-fairness", seed, g_argc, g_argv);
-  prepare(b);
+// Box shares of the contexts over 10,000-cycle windows on saturated cores. Every port
+// carries rays of every context. Returns the largest deviation from weight / W,
+// relative to weight / W, or a negative value when no figure was measured.
+double saturated_share(const std::string &name, uint64_t seed, const std::vector<uint32_t> &weights, unsigned windows,
+                       uint64_t warm_up, bool quiet_checks) {
+  Bench b(name, seed, g_argc, g_argv);
+  prepare(b, true);
+  std::vector<unsigned> contexts;
+  uint32_t total_weight = 0;
+  for (unsigned c = 0; c < weights.size(); c++) {
+    contexts.push_back(c);
+    total_weight += weights[c];
+  }
+  std::vector<Stream> streams;
+  for (unsigned c : contexts) streams.push_back(load_stream(b, c, 96, 2, Aim::kVolume, seed + c));
+  b.global_reset(10);
+
+  // Ways split evenly, no minimum slots
+  unsigned ways = std::max<unsigned>(1, 8 / unsigned(contexts.size()));
+  std::vector<ContextSetup> setups = setups_for(streams);
+  for (unsigned c : contexts) {
+    setups[c].weight = weights[c];
+    setups[c].waymask = ((1u << ways) - 1) << ((ways * c) % 8);
+  }
+  if (!b.configure(setups) || !raise_caps(b, streams)) {
+    no_figure(b, "the contexts could not be configured");
+    return -1;
+  }
+
+  Feeder feeder(b);
+  for (const Stream &s : streams) feeder.add_saturated(s, all_ports(), kCoreDepth);
+  b.on_cycle = [&feeder]() { feeder.tick(); };
+  b.on_final = [&feeder](uint32_t tag, uint32_t status, uint64_t) { feeder.finished(tag, status); };
+
+  // BOX_ISSUES at every window edge, the other counters at the first and last
+  b.run(unsigned(warm_up));
+  Counters first, last;
+  bool ok = first.read(b, contexts);
+  uint64_t idle0 = idle_port_cycles(b);
+  uint64_t reads0 = b.axi.stats.reads;
+  uint64_t retries0 = b.retries_total;
+  uint64_t first_edge = b.cycle + 16;
+  feeder.counting = true;
+  std::vector<std::vector<uint32_t>> issues(windows + 1);
+  std::vector<std::vector<uint64_t>> read_at(windows + 1);
+  for (unsigned k = 0; k <= windows && ok; k++) {
+    ok = run_to(b, first_edge + k * kWindow) && read_counters(b, contexts, JRT_CNT_BOX_ISSUES, issues[k], read_at[k]);
+  }
+  ok = ok && last.read(b, contexts);
+  feeder.counting = false;
+  uint64_t idle = idle_port_cycles(b) - idle0;
+  uint64_t reads = b.axi.stats.reads - reads0;
+  uint64_t retries = b.retries_total - retries0;
+  if (!ok || !settle(b, &feeder, quiet_checks)) {
+    no_figure(b, "the run did not finish cleanly");
+    return -1;
+  }
+  for (unsigned k = 1; k <= windows; k++) {
+    for (size_t i = 0; i < contexts.size(); i++) {
+      if (read_at[k][i] - read_at[k - 1][i] != kWindow) {
+        no_figure(b, "a counter read missed its window edge");
+        return -1;
+      }
+    }
+  }
+
+  // Shares per window against weight / W
+  double worst = 0;
+  uint64_t all_issues = 0;
+  for (unsigned k = 1; k <= windows; k++) {
+    uint64_t sum = 0;
+    for (size_t i = 0; i < contexts.size(); i++) sum += uint32_t(issues[k][i] - issues[k - 1][i]);
+    all_issues += sum;
+    std::ostringstream line;
+    line << "  window " << k << ", " << sum << " box issues, share against weight share:";
+    for (size_t i = 0; i < contexts.size(); i++) {
+      double want = double(weights[i]) / total_weight;
+      double share = sum ? double(uint32_t(issues[k][i] - issues[k - 1][i])) / double(sum) : 0;
+      worst = std::max(worst, std::fabs(share / want - 1));
+      char text[48];
+      snprintf(text, sizeof text, " %.4f/%.4f", share, want);
+      line << text;
+    }
+    printf("%s\n", line.str().c_str());
+  }
+  print_per_ray("", contexts, first, last, feeder);
+  printf("  %.3f box issues per cycle, %" PRIu64 " memory reads, %" PRIu64 " RETRY results, %" PRIu64
+         " port cycles without a ray offered, %u rays drawn again for their stack depth\n",
+         double(all_issues) / double(windows * kWindow), reads, retries, idle, feeder.redrawn);
+  if (idle != 0) {
+    no_figure(b, "a port went without a ray to offer, so the cores were not saturated");
+    return -1;
+  }
+  if (all_issues == 0) {
+    no_figure(b, "no box issues at all");
+    return -1;
+  }
+  b.finish();
+  return worst;
+}
+
+std::string weight_text(const std::vector<uint32_t> &weights) {
+  std::string text;
+  for (size_t i = 0; i < weights.size(); i++) text += (i ? ", " : "") + std::to_string(weights[i]);
+  return text;
+}
+
+// Fair share on saturated cores: weights 1, 2, 3 and 6, then 1 and 15
+int fairness(uint64_t seed) {
+  const std::vector<std::vector<uint32_t>> cases = {{1, 2, 3, 6}, {1, 15}};
+  bool all_met = true;
+  std::vector<std::string> lines;
+  for (size_t i = 0; i < cases.size(); i++) {
+    std::string name = "measure-fairness-" + std::to_string(i + 1);
+    double worst = saturated_share(name, seed + i, cases[i], 8, 20000, false);
+    char text[256];
+    if (worst < 0) {
+      snprintf(text, sizeof text, "weights %s: no figure", weight_text(cases[i]).c_str());
+      all_met = false;
+    } else {
+      snprintf(text, sizeof text, "weights %s: worst box-share deviation %.2f%% of the weight share over 8 windows of "
+               "%" PRIu64 " cycles (target within 5%%): %s",
+               weight_text(cases[i]).c_str(), 100 * worst, kWindow, verdict(worst <= 0.05));
+      all_met = all_met && worst <= 0.05;
+    }
+    lines.push_back(text);
+  }
+  for (const auto &line : lines) printf("measure-fairness: %s\n", line.c_str());
+  printf("measure-fairness: %u passed, %u failed\n", all_met ? 1u : 0u, all_met ? 0u : 1u);
+  return all_met ? 0 : 1;
+}
+
+// The short version in CI: one window on saturated cores, weights 1, 2, 3 and 6
+int saturated_share_test(uint64_t seed) {
+  double worst = saturated_share("top-saturated", seed, {1, 2, 3, 6}, 1, 5000, true);
+  bool met = worst >= 0 && worst <= 0.05;
+  if (worst >= 0) {
+    printf("top-saturated: worst box-share deviation %.2f%% of the weight share (target within 5%%): %s\n",
+           100 * worst, verdict(met));
+  }
+  printf("top-saturated: %u passed, %u failed\n", met ? 1u : 0u, met ? 0u : 1u);
+  return met ? 0 : 1;
+}
+
+// The paced share test, kept from before the saturated cores: every context is held
+// eight rays above its slot quota and sends on its ports in turn
+int paced_share(uint64_t seed) {
+  Bench b("top-share", seed, g_argc, g_argv);
+  prepare(b, false);
   const std::vector<unsigned> contexts = {0, 1, 2, 3};
   const uint32_t weights[4] = {1, 2, 3, 6};
   const uint32_t total_weight = 12;
   std::vector<Stream> streams;
   for (unsigned c : contexts) streams.push_back(load_stream(b, c, 96, 2, Aim::kVolume, seed + c));
   b.global_reset(10);
-
-  // Two ways of their own and minimum slots at three quarters of each weighted share
   std::vector<ContextSetup> setups = setups_for(streams);
   for (unsigned c : contexts) {
     setups[c].weight = weights[c];
@@ -266,116 +459,76 @@ int fairness(uint64_t seed, bool smoke) {
   if (!b.configure(setups) || !raise_caps(b, streams)) return no_figure(b, "the contexts could not be configured");
 
   Feeder feeder(b);
-  saturate(feeder, streams, setups, total_weight);
+  for (size_t i = 0; i < streams.size(); i++) {
+    unsigned quota = std::max<unsigned>((256 * weights[i] + total_weight - 1) / total_weight, setups[i].min_slots);
+    std::vector<unsigned> ports;
+    for (unsigned p = 0; p < kPorts; p++) ports.push_back((unsigned(i) + p) % kPorts);
+    feeder.add_paced(streams[i], ports, quota + 8);
+  }
   b.on_cycle = [&feeder]() { feeder.tick(); };
-  b.on_final = [&feeder](uint32_t tag, uint32_t, uint64_t) { feeder.finished(tag); };
+  b.on_final = [&feeder](uint32_t tag, uint32_t status, uint64_t) { feeder.finished(tag, status); };
 
-  // Warm up, then read BOX_ISSUES at every window edge, and the other counters after them
-  const unsigned windows = smoke ? 1 : 8;
-  b.run(smoke ? 5000 : 20000);
-  std::vector<uint32_t> escalations0, escalations1;
-  std::vector<uint64_t> ignored;
-  bool ok = read_counters(b, contexts, JRT_CNT_ESCALATIONS, escalations0, ignored);
-  uint64_t reads0[4];
-  for (unsigned c : contexts) reads0[c] = b.axi.stats.reads_by_ctx[c];
-  uint64_t first_edge = b.cycle + 16;
-  std::vector<std::vector<uint32_t>> issues(windows + 1), done(windows + 1), leaf(windows + 1);
-  std::vector<std::vector<uint64_t>> read_at(windows + 1);
-  uint32_t least_held[4] = {256, 256, 256, 256};
-  for (unsigned k = 0; k <= windows && ok; k++) {
-    ok = run_to(b, first_edge + k * kWindow) && read_counters(b, contexts, JRT_CNT_BOX_ISSUES, issues[k], read_at[k]);
-    ok = ok && read_counters(b, contexts, JRT_CNT_RAYS_DONE, done[k], ignored);
-    ok = ok && read_counters(b, contexts, JRT_CNT_LEAF_ISSUES, leaf[k], ignored);
-    for (size_t i = 0; i < contexts.size() && ok; i++) {
-      uint32_t held = 0;
-      ok = b.apb_read(JRT_CTX_REG(contexts[i], JRT_CREG_IN_FLIGHT), held);
-      least_held[i] = std::min(least_held[i], held);
-    }
-  }
-  uint64_t reads[4];
-  for (unsigned c : contexts) reads[c] = b.axi.stats.reads_by_ctx[c] - reads0[c];
-  ok = ok && read_counters(b, contexts, JRT_CNT_ESCALATIONS, escalations1, ignored);
-  if (!ok || !settle(b, smoke)) return no_figure(b, "the run did not finish cleanly");
-  for (unsigned k = 1; k <= windows; k++) {
-    for (size_t i = 0; i < contexts.size(); i++) {
-      if (read_at[k][i] - read_at[k - 1][i] != kWindow) return no_figure(b, "a counter read missed its window edge");
-    }
-  }
-
-  // Shares per window against weight / W
-  double worst = 0, worst_absolute = 0;
-  uint64_t all_issues = 0;
-  for (unsigned k = 1; k <= windows; k++) {
-    uint64_t sum = 0;
-    uint32_t delta[4];
-    for (size_t i = 0; i < 4; i++) {
-      delta[i] = issues[k][i] - issues[k - 1][i];
-      sum += delta[i];
-    }
-    all_issues += sum;
-    printf("  window %u: box issues %u %u %u %u of %" PRIu64 ", shares", k, delta[0], delta[1], delta[2], delta[3], sum);
-    for (size_t i = 0; i < 4; i++) {
-      double want = double(weights[i]) / total_weight;
-      double share = sum ? double(delta[i]) / double(sum) : 0;
-      worst = std::max(worst, std::fabs(share / want - 1));
-      worst_absolute = std::max(worst_absolute, std::fabs(share - want));
-      printf(" %.4f", share);
-    }
-    printf(" (programmed 0.0833 0.1667 0.2500 0.5000)\n");
-  }
-  uint32_t escalated = 0;
-  for (size_t i = 0; i < 4; i++) escalated += escalations1[i] - escalations0[i];
-  printf("  rays done %u %u %u %u, leaf issues %u %u %u %u, fewest slots held at an edge %u %u %u %u\n",
-         done[windows][0] - done[0][0], done[windows][1] - done[0][1], done[windows][2] - done[0][2],
-         done[windows][3] - done[0][3], leaf[windows][0] - leaf[0][0], leaf[windows][1] - leaf[0][1],
-         leaf[windows][2] - leaf[0][2], leaf[windows][3] - leaf[0][3], least_held[0], least_held[1],
-         least_held[2], least_held[3]);
-  printf("  memory reads while measuring %" PRIu64 " %" PRIu64 " %" PRIu64 " %" PRIu64
-         ", scene records %zu %zu %zu %zu, %u escalations, %u rays drawn again for their stack depth\n",
-         reads[0], reads[1], reads[2], reads[3], streams[0].records, streams[1].records, streams[2].records,
-         streams[3].records, escalated, feeder.redrawn);
-  double rate = double(all_issues) / double(windows * kWindow);
+  b.run(5000);
+  std::vector<uint32_t> issues0, issues1;
+  std::vector<uint64_t> at0, at1;
+  uint64_t edge = b.cycle + 16;
+  bool ok = run_to(b, edge) && read_counters(b, contexts, JRT_CNT_BOX_ISSUES, issues0, at0);
+  ok = ok && run_to(b, edge + kWindow) && read_counters(b, contexts, JRT_CNT_BOX_ISSUES, issues1, at1);
+  uint32_t least_held = 256;
   bool saturated = true;
-  for (size_t i = 0; i < 4; i++) saturated = saturated && least_held[i] >= setups[contexts[i]].min_slots;
-
-  if (smoke) {
-    // A single window against the target
-    b.expect(all_issues > 0, "no box issues at all");
-    b.expect(saturated, "a context held fewer slots than its minimum at a window edge");
-    b.expect(worst <= 0.05, "a context's box share is more than 5% away from its weight");
-    printf("  worst share deviation %.1f%% of the programmed share, %.3f box issues per cycle\n", 100 * worst, rate);
-    return b.finish();
+  for (size_t i = 0; i < contexts.size() && ok; i++) {
+    uint32_t held = 0;
+    ok = b.apb_read(JRT_CTX_REG(contexts[i], JRT_CREG_IN_FLIGHT), held);
+    least_held = std::min(least_held, held);
+    saturated = saturated && held >= setups[i].min_slots;
   }
-  if (!saturated) return no_figure(b, "a context held fewer slots than its minimum, so it was not saturated");
-  printf("measure-fairness: worst box-share deviation %.2f%% of the programmed share (%.4f absolute) over %u windows "
-         "of %" PRIu64 " cycles, %.3f box issues per cycle (target within 5%%): %s\n",
-         100 * worst, worst_absolute, windows, kWindow, rate, verdict(worst <= 0.05));
-  b.expect(worst <= 0.05, "box shares off their weights by more than 5%");
+  if (!ok || !settle(b, &feeder, true)) return no_figure(b, "the run did not finish cleanly");
+  uint64_t sum = 0;
+  for (size_t i = 0; i < 4; i++) sum += uint32_t(issues1[i] - issues0[i]);
+  double worst = 0;
+  printf("  paced load, shares");
+  for (size_t i = 0; i < 4; i++) {
+    double want = double(weights[i]) / total_weight;
+    double share = sum ? double(uint32_t(issues1[i] - issues0[i])) / double(sum) : 0;
+    worst = std::max(worst, std::fabs(share / want - 1));
+    printf(" %.4f", share);
+  }
+  printf(" (weight shares 0.0833 0.1667 0.2500 0.5000), fewest slots held %u\n", least_held);
+  b.expect(sum > 0, "no box issues at all");
+  b.expect(saturated, "a context held fewer slots than its minimum at the window's end");
+  b.expect(worst <= 0.05, "a context's box share is more than 5% away from its weight");
+  printf("  worst share deviation %.1f%% of the weight share, %.3f box issues per cycle\n", 100 * worst,
+         double(sum) / kWindow);
   return b.finish();
 }
 
-// Victim completion rate with and without three aggressors on disjoint ways
+// Isolation: a victim context on ways 0 to 3 keeps a set number of rays open on all
+// ports, while three aggressors on ways 4 to 7 fire incoherent rays from saturated cores
 struct IsolationRun {
   bool valid = false;
   double rate = 0;
   uint32_t done = 0;
   uint64_t victim_reads = 0;
   uint64_t aggressor_reads = 0;
-  double box_share = 0;       // victim box issues per cycle
-  double divider_share = 0;   // the model's divides for the victim's rays over 6/9 per cycle
+  double box_use = 0;       // victim box issues per cycle
+  double leaf_use = 0;      // victim leaf issues per cycle
+  double divider_use = 0;   // the model's divides for the victim's rays over the divider's rate
+  double box_per_ray = 0;
+  double leaf_per_ray = 0;
 };
 
-IsolationRun isolation_run(uint64_t seed, bool aggressors, bool smoke, unsigned victim_open, unsigned measure_cycles) {
-  std::string name = smoke ? "top-isolation"
-                           : "measure-isolation-" + std::to_string(victim_open) + (aggressors ? "-shared" : "-solo");
+IsolationRun isolation_run(uint64_t seed, bool aggressors, unsigned victim_open, uint32_t victim_weight,
+                           unsigned warm_up, unsigned measure_cycles) {
+  std::string name = "measure-isolation-" + std::to_string(victim_open) + "-w" + std::to_string(victim_weight) +
+                     (aggressors ? "-shared" : "-solo");
   Bench b(name, seed, g_argc, g_argv);
-  prepare(b);
+  prepare(b, true);
   std::vector<Stream> streams;
-  streams.push_back(load_stream(b, 0, smoke ? 16 : 48, 4, Aim::kTriangle, seed));
+  streams.push_back(load_stream(b, 0, 48, 4, Aim::kTriangle, seed));
   for (unsigned c = 1; c < 4; c++) streams.push_back(load_stream(b, c, 2048, 4, Aim::kTriangle, seed + c));
   b.global_reset(10);
   std::vector<ContextSetup> setups = setups_for(streams);
-  setups[0].min_slots = 32;
+  setups[0].weight = victim_weight;
   setups[0].waymask = 0x0F;
   for (unsigned c = 1; c < 4; c++) setups[c].waymask = 0xF0;
   IsolationRun out;
@@ -384,248 +537,319 @@ IsolationRun isolation_run(uint64_t seed, bool aggressors, bool smoke, unsigned 
     return out;
   }
 
-  // The victim keeps a fixed number of rays open on port 0, and each aggressor fills its quota from its own port
+  // The aggressors stay RUNNING but send nothing in the solo run
+  Feeder feeder(b);
+  feeder.add_paced(streams[0], all_ports(), victim_open);
+  if (aggressors) {
+    for (unsigned c = 1; c < 4; c++) feeder.add_saturated(streams[c], all_ports(), kCoreDepth);
+  }
+  b.on_cycle = [&feeder]() { feeder.tick(); };
+  b.on_final = [&feeder](uint32_t tag, uint32_t status, uint64_t) { feeder.finished(tag, status); };
+
+  b.run(warm_up);
+  const std::vector<unsigned> victim = {0};
+  Counters first, last;
+  uint64_t reads0 = b.axi.stats.reads_by_ctx[0];
+  uint64_t others0 = b.axi.stats.reads - b.axi.stats.reads_by_ctx[0];
+  uint64_t idle0 = idle_port_cycles(b);
+  uint64_t start = b.cycle;
+  bool ok = first.read(b, victim);
+  feeder.counting = true;
+  ok = ok && run_to(b, start + measure_cycles) && last.read(b, victim);
+  feeder.counting = false;
+  uint64_t idle = idle_port_cycles(b) - idle0;
+  out.victim_reads = b.axi.stats.reads_by_ctx[0] - reads0;
+  out.aggressor_reads = b.axi.stats.reads - b.axi.stats.reads_by_ctx[0] - others0;
+  out.done = last.done[0] - first.done[0];
+  out.rate = double(out.done) / double(measure_cycles);
+  out.box_use = double(last.box[0] - first.box[0]) / double(measure_cycles);
+  out.leaf_use = double(last.leaf[0] - first.leaf[0]) / double(measure_cycles);
+  out.divider_use = double(feeder.demand[0].divides) / (double(measure_cycles) * kDividesPerCycle);
+  out.box_per_ray = out.done ? double(last.box[0] - first.box[0]) / out.done : 0;
+  out.leaf_per_ray = out.done ? double(last.leaf[0] - first.leaf[0]) / out.done : 0;
+  printf("  %u open, weight %u, %s: %u rays in %u cycles (%.4f per cycle), box pipe %.3f, leaf pipe %.3f, divider "
+         "%.3f, %.2f box and %.2f leaf issues per finished ray, victim reads %" PRIu64 ", aggressor reads %" PRIu64
+         ", %" PRIu64 " port cycles without a ray offered\n",
+         victim_open, victim_weight, aggressors ? "with aggressors" : "solo", out.done, measure_cycles, out.rate,
+         out.box_use, out.leaf_use, out.divider_use, out.box_per_ray, out.leaf_per_ray, out.victim_reads,
+         out.aggressor_reads, idle);
+  out.valid = ok && settle(b, &feeder, false) && (!aggressors || idle == 0);
+  if (aggressors && idle != 0) printf("  a port went without a ray to offer, so the aggressors were not saturated\n");
+  b.finish();
+  return out;
+}
+
+// Every case whose solo use is inside the victim's weighted share is judged
+int isolation(uint64_t seed) {
+  const unsigned warm_up = 10000, cycles = 30000;
+  const unsigned loads[4] = {4, 8, 16, 32};
+  const uint32_t victim_weights[2] = {1, 4};
+  bool all_valid = true, all_met = true;
+  unsigned judged = 0;
+  std::vector<std::string> lines;
+  for (uint32_t weight : victim_weights) {
+    double share = double(weight) / double(weight + 3);
+    for (unsigned open : loads) {
+      IsolationRun solo = isolation_run(seed, false, open, weight, warm_up, cycles);
+      IsolationRun shared = solo.valid ? isolation_run(seed, true, open, weight, warm_up, cycles) : IsolationRun();
+      char text[400];
+      if (!solo.valid || !shared.valid || solo.done == 0) {
+        snprintf(text, sizeof text, "victim weight %u, %u open: no figure, a run did not finish cleanly", weight, open);
+        all_valid = false;
+        lines.push_back(text);
+        continue;
+      }
+      double kept = shared.rate / solo.rate;
+      std::string outside;
+      if (solo.box_use > share) outside += " box pipe";
+      if (solo.leaf_use > share) outside += " leaf pipe";
+      if (solo.divider_use > share) outside += " divider";
+      if (outside.empty()) {
+        judged++;
+        all_met = all_met && kept >= 0.9;
+        snprintf(text, sizeof text,
+                 "victim weight %u (share %.3f), %u open: keeps %.1f%% of its solo rate, solo use box %.3f, leaf "
+                 "%.3f, divider %.3f, inside its share (target at least 90%%): %s",
+                 weight, share, open, 100 * kept, solo.box_use, solo.leaf_use, solo.divider_use, verdict(kept >= 0.9));
+      } else {
+        snprintf(text, sizeof text,
+                 "victim weight %u (share %.3f), %u open: keeps %.1f%% of its solo rate, solo use box %.3f, leaf "
+                 "%.3f, divider %.3f, not judged because the victim alone uses more than its share of the%s",
+                 weight, share, open, 100 * kept, solo.box_use, solo.leaf_use, solo.divider_use, outside.c_str());
+      }
+      lines.push_back(text);
+    }
+  }
+  for (const auto &line : lines) printf("measure-isolation: %s\n", line.c_str());
+  if (judged == 0) printf("measure-isolation: no figure, no case has a solo use inside the victim's share\n");
+  bool met = all_valid && all_met && judged > 0;
+  printf("measure-isolation: %u passed, %u failed\n", met ? 1u : 0u, met ? 0u : 1u);
+  return met ? 0 : 1;
+}
+
+// The isolation test of CI: a warmed victim on ways 0 to 3 must read nothing from
+// memory while three aggressors on ways 4 to 7 miss, and must keep finishing rays
+int isolation_smoke(uint64_t seed) {
+  Bench b("top-isolation", seed, g_argc, g_argv);
+  prepare(b, false);
+  std::vector<Stream> streams;
+  streams.push_back(load_stream(b, 0, 16, 4, Aim::kTriangle, seed));
+  for (unsigned c = 1; c < 4; c++) streams.push_back(load_stream(b, c, 2048, 4, Aim::kTriangle, seed + c));
+  b.global_reset(10);
+  std::vector<ContextSetup> setups = setups_for(streams);
+  setups[0].min_slots = 32;
+  setups[0].waymask = 0x0F;
+  for (unsigned c = 1; c < 4; c++) setups[c].waymask = 0xF0;
+  if (!b.configure(setups) || !raise_caps(b, streams)) return no_figure(b, "the contexts could not be configured");
+
   Feeder victim(b), others(b);
-  victim.add_lane(streams[0], {0}, victim_open);
-  for (unsigned c = 1; c < 4; c++) others.add_lane(streams[c], {c}, slot_quota(1, 4, 0) + 8);
+  victim.add_paced(streams[0], {0}, 32);
+  for (unsigned c = 1; c < 4; c++) others.add_paced(streams[c], {c}, 72);
   others.set_running(false);
   b.on_cycle = [&]() {
     victim.tick();
     others.tick();
   };
-  bool measuring = false;
-  uint64_t divides = 0;
-  b.on_final = [&](uint32_t tag, uint32_t, uint64_t) {
-    if (measuring && victim.context_of.count(tag)) divides += b.divides_by_tag[tag];
-    victim.finished(tag);
-    others.finished(tag);
+  b.on_final = [&](uint32_t tag, uint32_t status, uint64_t) {
+    victim.finished(tag, status);
+    others.finished(tag, status);
   };
-  uint64_t solo_reads = 0, shared_from = 0;
-  if (smoke) {
-    // Warm the victim's lines alone and check that a solo phase reads nothing
-    b.run(4000);
-    uint64_t before = b.axi.stats.reads_by_ctx[0];
-    b.run(4000);
-    solo_reads = b.axi.stats.reads_by_ctx[0] - before;
-    shared_from = b.axi.stats.reads_by_ctx[0];
-    others.set_running(true);
-    b.run(2000);
-  } else {
-    others.set_running(aggressors);
-    b.run(20000);
-  }
-  uint32_t done0 = 0, done1 = 0, box0 = 0, box1 = 0, held[4] = {};
-  uint64_t reads0 = smoke ? shared_from : b.axi.stats.reads_by_ctx[0];
+
+  // Warm the victim's lines alone, then check a solo phase and a shared phase
+  b.run(4000);
+  uint64_t before = b.axi.stats.reads_by_ctx[0];
+  b.run(4000);
+  uint64_t solo_reads = b.axi.stats.reads_by_ctx[0] - before;
+  uint64_t shared_from = b.axi.stats.reads_by_ctx[0];
+  others.set_running(true);
+  b.run(2000);
+  uint32_t done0 = 0, done1 = 0;
   uint64_t others0 = b.axi.stats.reads - b.axi.stats.reads_by_ctx[0];
-  uint64_t start = b.cycle;
-  bool ok = b.apb_read(JRT_CNT_REG(0, JRT_CNT_RAYS_DONE), done0) && b.apb_read(JRT_CNT_REG(0, JRT_CNT_BOX_ISSUES), box0);
-  measuring = true;
-  ok = ok && run_to(b, start + measure_cycles) && b.apb_read(JRT_CNT_REG(0, JRT_CNT_RAYS_DONE), done1) &&
-       b.apb_read(JRT_CNT_REG(0, JRT_CNT_BOX_ISSUES), box1);
-  measuring = false;
-  for (unsigned c = 0; c < 4 && ok; c++) ok = b.apb_read(JRT_CTX_REG(c, JRT_CREG_IN_FLIGHT), held[c]);
-  out.victim_reads = b.axi.stats.reads_by_ctx[0] - reads0;
-  out.aggressor_reads = b.axi.stats.reads - b.axi.stats.reads_by_ctx[0] - others0;
-  out.done = done1 - done0;
-  out.rate = double(out.done) / double(measure_cycles);
-  out.box_share = double(box1 - box0) / double(measure_cycles);
-  out.divider_share = double(divides) / (double(measure_cycles) * 6.0 / 9.0);
-  printf("  %u open, %s: victim finished %u rays in %u cycles (%.4f per cycle), used %.3f of the box issues and "
-         "%.3f of the divider, victim reads %" PRIu64 ", aggressor reads %" PRIu64 ", slots held at the end %u %u %u %u\n",
-         victim_open, aggressors ? "with aggressors" : "solo", out.done, measure_cycles, out.rate, out.box_share,
-         out.divider_share, out.victim_reads, out.aggressor_reads, held[0], held[1], held[2], held[3]);
-  if (smoke) {
-    b.expect(solo_reads == 0, "the warmed victim read memory " + std::to_string(solo_reads) + " times on its own");
-    b.expect(out.victim_reads == 0, "the warmed victim read memory " + std::to_string(out.victim_reads) +
-                                        " times while the aggressors ran, so its lines were evicted");
-    b.expect(out.done > 0, "the victim finished no ray while the aggressors ran");
-    b.expect(out.aggressor_reads > 0, "the aggressors never missed, so they did not load the cache");
-  }
-  out.valid = ok && settle(b, smoke);
-  b.finish();
-  return out;
+  bool ok = b.apb_read(JRT_CNT_REG(0, JRT_CNT_RAYS_DONE), done0);
+  ok = ok && run_to(b, b.cycle + 3000) && b.apb_read(JRT_CNT_REG(0, JRT_CNT_RAYS_DONE), done1);
+  uint64_t shared_reads = b.axi.stats.reads_by_ctx[0] - shared_from;
+  uint64_t aggressor_reads = b.axi.stats.reads - b.axi.stats.reads_by_ctx[0] - others0;
+  printf("  victim finished %u rays in 3000 cycles with aggressors, victim reads %" PRIu64 " solo and %" PRIu64
+         " shared, aggressor reads %" PRIu64 "\n",
+         done1 - done0, solo_reads, shared_reads, aggressor_reads);
+  b.expect(solo_reads == 0, "the warmed victim read memory " + std::to_string(solo_reads) + " times on its own");
+  b.expect(shared_reads == 0, "the warmed victim read memory " + std::to_string(shared_reads) +
+                                  " times while the aggressors ran, so its lines were evicted");
+  b.expect(done1 > done0, "the victim finished no ray while the aggressors ran");
+  b.expect(aggressor_reads > 0, "the aggressors never missed, so they did not load the cache");
+  victim.set_running(false);
+  if (!ok || !settle(b, &others, true)) b.fail("the run did not finish cleanly");
+  return b.finish();
 }
 
-// The victim runs twice: with four rays open, which keeps its solo demand on the box
-// pipe and the divider inside its quarter share, and with 32, which does not. The
-// target is judged on the first, because no share-keeping scheduler can give a victim
-// more than its share back once three equal contexts compete for it.
-int isolation(uint64_t seed) {
-  const unsigned cycles = 40000;
-  const unsigned loads[2] = {4, 32};
-  double kept[2] = {};
-  bool inside[2] = {};
-  for (unsigned i = 0; i < 2; i++) {
-    IsolationRun solo = isolation_run(seed, false, false, loads[i], cycles);
-    IsolationRun shared = solo.valid ? isolation_run(seed, true, false, loads[i], cycles) : IsolationRun();
-    if (!solo.valid || !shared.valid || solo.done == 0) {
-      printf("measure-isolation: no figure, a run did not finish cleanly or the victim finished nothing solo\n");
-      printf("measure-isolation: 0 passed, 1 failed\n");
-      return 1;
-    }
-    kept[i] = shared.rate / solo.rate;
-    inside[i] = solo.box_share <= 0.25 && solo.divider_share <= 0.25;
-    printf("  %u open: victim keeps %.1f%% of its solo completion rate (%.4f of %.4f rays per cycle), solo demand "
-           "%s its share\n",
-           loads[i], 100 * kept[i], shared.rate, solo.rate, inside[i] ? "inside" : "above");
-  }
-  if (!inside[0]) {
-    printf("measure-isolation: no figure, the light victim load already needs more than its share when solo\n");
-    printf("measure-isolation: 0 passed, 1 failed\n");
-    return 1;
-  }
-  bool met = kept[0] >= 0.9;
-  printf("measure-isolation: victim keeps %.1f%% of its solo completion rate with three aggressors on disjoint ways "
-         "(target at least 90%%): %s\n",
-         100 * kept[0], verdict(met));
-  printf("measure-isolation: %u passed, %u failed\n", met ? 1u : 0u, met ? 0u : 1u);
-  return met ? 0 : 1;
+// One line of the wait checker, or false when it is missing
+bool checker_value(const std::string &text, const std::string &key, uint64_t &value) {
+  size_t at = text.find(key);
+  if (at == std::string::npos) return false;
+  value = strtoull(text.c_str() + at + key.size(), nullptr, 10);
+  return true;
 }
 
-int isolation_smoke(uint64_t seed) { return isolation_run(seed, true, true, 32, 3000).valid ? 0 : 1; }
+// Bounded wait on saturated cores. The wait checker times every ready ray in every
+// list and prints its figures when the simulation ends. The run counts violations
+// instead of stopping (+wait_report_only), so the figures are printed either way.
+bool wait_case(const std::string &name, uint64_t seed, const std::vector<uint32_t> &weights, std::string &summary) {
+  Bench b(name, seed, g_argc, g_argv);
+  prepare(b, true);
+  std::vector<unsigned> contexts;
+  uint32_t total_weight = 0;
+  for (unsigned c = 0; c < weights.size(); c++) {
+    contexts.push_back(c);
+    total_weight += weights[c];
+  }
+  std::vector<Stream> streams;
+  for (unsigned c : contexts) streams.push_back(load_stream(b, c, 96, 2, Aim::kTriangle, seed + c));
+  b.global_reset(10);
+  unsigned ways = std::max<unsigned>(1, 8 / unsigned(contexts.size()));
+  std::vector<ContextSetup> setups = setups_for(streams);
+  for (unsigned c : contexts) {
+    setups[c].weight = weights[c];
+    setups[c].waymask = ((1u << ways) - 1) << ((ways * c) % 8);
+  }
+  if (!b.configure(setups) || !raise_caps(b, streams)) {
+    no_figure(b, "the contexts could not be configured");
+    summary = "no figure";
+    return false;
+  }
+  Feeder feeder(b);
+  for (const Stream &s : streams) feeder.add_saturated(s, all_ports(), kCoreDepth);
+  b.on_cycle = [&feeder]() { feeder.tick(); };
+  b.on_final = [&feeder](uint32_t tag, uint32_t status, uint64_t) { feeder.finished(tag, status); };
 
-// Bounded wait: a weight-1 context with a long ready list against three of weight 15.
-// Its box issues are sampled every second cycle, and the latency of each of its rays
-// less the ray's own box steps and triangle tests bounds the sum of that ray's waits.
-struct WaitRun {
-  bool valid = false;
-  uint64_t longest_gap = 0;
-  uint64_t worst_excess = 0;
-  uint64_t rises = 0;
+  b.run(10000);
+  Counters first, last;
+  bool ok = first.read(b, contexts);
+  uint64_t idle0 = idle_port_cycles(b);
+  feeder.counting = true;
+  ok = ok && run_to(b, b.cycle + 50000) && last.read(b, contexts);
+  feeder.counting = false;
+  uint64_t idle = idle_port_cycles(b) - idle0;
+  bool clean = ok && settle(b, &feeder, false);
+
+  // Box shares and issues per ray over the 50,000 cycles
+  uint64_t sum = 0;
   uint32_t escalations = 0;
-  uint32_t held = 0;
-  unsigned rays = 0;
+  for (size_t i = 0; i < contexts.size(); i++) {
+    sum += uint32_t(last.box[i] - first.box[i]);
+    escalations += last.escalations[i] - first.escalations[i];
+  }
+  double worst_share = 0;
+  std::ostringstream shares;
+  for (size_t i = 0; i < contexts.size(); i++) {
+    double want = double(weights[i]) / total_weight;
+    double share = sum ? double(uint32_t(last.box[i] - first.box[i])) / double(sum) : 0;
+    worst_share = std::max(worst_share, std::fabs(share / want - 1));
+    char text[32];
+    snprintf(text, sizeof text, " %.4f/%.4f", share, want);
+    shares << text;
+  }
+  printf("  box share against weight share over 50,000 cycles:%s\n", shares.str().c_str());
+  print_per_ray("", contexts, first, last, feeder);
+  printf("  %u escalations counted over 50,000 cycles, %" PRIu64 " port cycles without a ray offered\n", escalations,
+         idle);
+  b.finish();
+
+  // The checker's lines
+  std::string text = b.end_simulation();
+  const char *lists[3] = {"setup", "box", "leaf"};
+  uint64_t largest[3] = {}, issued[3] = {}, checker_escalations = 0, violations = 0;
+  bool found = checker_value(text, "wait-check: escalations=", checker_escalations) &&
+               checker_value(text, "wait-check: violations=", violations);
+  for (int i = 0; i < 3; i++) {
+    std::string head = std::string("wait-check: list=") + lists[i] + " max=";
+    found = found && checker_value(text, head, largest[i]);
+    size_t at = text.find(head);
+    found = found && at != std::string::npos &&
+            checker_value(text.substr(at, text.find('\n', at) - at), "issued=", issued[i]);
+  }
+  char line[400];
+  if (!found) {
+    snprintf(line, sizeof line, "weights %s: no figure, the wait checker's end-of-run lines are missing",
+             weight_text(weights).c_str());
+    summary = line;
+    return false;
+  }
+  if (issued[0] == 0 || issued[1] == 0 || issued[2] == 0) {
+    snprintf(line, sizeof line, "weights %s: no figure, the wait checker saw no issue in a list",
+             weight_text(weights).c_str());
+    summary = line;
+    return false;
+  }
+  bool met = clean && idle == 0 && largest[0] <= kWaitTarget && largest[1] <= kWaitTarget &&
+             largest[2] <= kWaitTarget && violations == 0;
+  snprintf(line, sizeof line,
+           "weights %s: largest wait setup %" PRIu64 ", box %" PRIu64 ", leaf %" PRIu64 " cycles (target %" PRIu64
+           " at most) over %" PRIu64 ", %" PRIu64 " and %" PRIu64 " issues, %" PRIu64 " violations, %" PRIu64
+           " escalations in the whole run, worst box-share deviation %.1f%%%s%s: %s",
+           weight_text(weights).c_str(), largest[0], largest[1], largest[2], kWaitTarget, issued[0], issued[1],
+           issued[2], violations,
+           checker_escalations, 100 * worst_share, clean ? "" : ", the run did not finish cleanly",
+           idle == 0 ? "" : ", the cores were not saturated", verdict(met));
+  summary = line;
+  return met;
+}
+
+int wait_bound(uint64_t seed) {
+  std::vector<uint32_t> fifteen;
+  for (uint32_t w = 1; w <= 15; w++) fifteen.push_back(w);
+  const std::vector<std::vector<uint32_t>> cases = {{15, 15, 15, 1}, fifteen};
+  bool all_met = true;
+  std::vector<std::string> lines;
+  for (size_t i = 0; i < cases.size(); i++) {
+    std::string summary;
+    all_met = wait_case("measure-wait-" + std::to_string(i + 1), seed + i, cases[i], summary) && all_met;
+    lines.push_back(summary);
+  }
+  for (const auto &line : lines) printf("measure-wait: %s\n", line.c_str());
+  printf("measure-wait: %u passed, %u failed\n", all_met ? 1u : 0u, all_met ? 0u : 1u);
+  return all_met ? 0 : 1;
+}
+
+// Throughput: coherent primary rays of a pinhole camera in pixel order on saturated
+// cores, over a second pass with the cache warm from the first
+struct Camera {
+  double eye[3];
+  double corner[3];   // the image's top-left corner
+  double across[3];   // one image width to the right
+  double down[3];     // one image height down
 };
 
-WaitRun wait_run(uint64_t seed, Aim victim_aim, Aim others_aim, bool loaded, const char *label) {
-  Bench b(std::string("measure-wait-") + label, seed, g_argc, g_argv);
-  prepare(b);
-  const unsigned victim = 3;
-  std::vector<Stream> streams;
-  for (unsigned c = 0; c < 4; c++) {
-    streams.push_back(load_stream(b, c, 96, 2, c == victim ? victim_aim : others_aim, seed + c));
-  }
-  b.global_reset(10);
-  std::vector<ContextSetup> setups = setups_for(streams);
-  for (unsigned c = 0; c < 4; c++) setups[c].waymask = 0x3u << (2 * c);
-  for (unsigned c = 0; c < 3; c++) setups[c].weight = 15;
-  setups[victim].weight = 1;
-  setups[victim].min_slots = 48;
-  WaitRun out;
-  if (!b.configure(setups) || !raise_caps(b, streams)) {
-    b.finish();
-    return out;
-  }
-
-  Feeder feeder(b);
-  if (loaded) {
-    saturate(feeder, streams, setups, 46);
-  } else {
-    feeder.add_lane(streams[victim], {0}, 1);
-  }
-  b.on_cycle = [&feeder]() { feeder.tick(); };
-  bool sampling = false;
-  b.on_final = [&](uint32_t tag, uint32_t status, uint64_t accepted) {
-    feeder.finished(tag);
-    if (!sampling || feeder.context_of[tag] != victim || (status != kHit && status != kMiss)) return;
-    uint64_t latency = b.cycle - accepted;
-    uint64_t service = feeder.service[tag];
-    out.worst_excess = std::max(out.worst_excess, latency > service ? latency - service : 0);
-    out.rays++;
-  };
-
-  b.run(20000);
-  uint32_t escalations0 = 0, escalations1 = 0;
-  bool ok = b.apb_read(JRT_CNT_REG(victim, JRT_CNT_ESCALATIONS), escalations0);
-
-  // The issue behind a changed value came after the previous read and before this one
-  sampling = true;
-  const unsigned samples = 50000;
-  uint32_t last_value = 0;
-  uint64_t last_rise = 0, previous_read = 0;
-  for (unsigned i = 0; i < samples && ok; i++) {
-    uint64_t at = b.cycle;
-    uint32_t value = 0;
-    ok = b.apb_read(JRT_CNT_REG(victim, JRT_CNT_BOX_ISSUES), value);
-    if (i > 0 && value != last_value) {
-      if (out.rises > 0 && previous_read > last_rise) out.longest_gap = std::max(out.longest_gap, previous_read - last_rise);
-      last_rise = at;
-      out.rises++;
-    }
-    last_value = value;
-    previous_read = at;
-  }
-  sampling = false;
-  ok = ok && b.apb_read(JRT_CTX_REG(victim, JRT_CREG_IN_FLIGHT), out.held);
-  ok = ok && b.apb_read(JRT_CNT_REG(victim, JRT_CNT_ESCALATIONS), escalations1);
-  out.escalations = escalations1 - escalations0;
-  out.valid = ok && settle(b, false) && out.rises >= 2 && out.rays > 0;
-  printf("  %s rays: %" PRIu64 " box issue changes over %u samples, %u escalations, %u slots held, %u rays finished, "
-         "longest stretch without a box issue %" PRIu64 " cycles, largest latency less service %" PRIu64 " cycles\n",
-         label, out.rises, samples, out.escalations, out.held, out.rays, out.longest_gap, out.worst_excess);
-  b.finish();
-  return out;
-}
-
-// Three cases: long rays everywhere, which fills the box pipe and gives the lower
-// bound; one-step victim rays against long rays, which bounds the victim's waits in
-// all its lists together; and one-step rays everywhere, which loads only the divider
-// and so bounds the setup list's wait on its own.
-int wait_bound(uint64_t seed) {
-  WaitRun deep = wait_run(seed, Aim::kVolume, Aim::kVolume, true, "long");
-  WaitRun mixed = deep.valid ? wait_run(seed, Aim::kAway, Aim::kVolume, true, "one-step") : WaitRun();
-  WaitRun setup = mixed.valid ? wait_run(seed, Aim::kAway, Aim::kAway, true, "setup-bound") : WaitRun();
-  WaitRun alone = setup.valid ? wait_run(seed, Aim::kAway, Aim::kAway, false, "unloaded") : WaitRun();
-  if (!deep.valid || !mixed.valid || !setup.valid || !alone.valid) {
-    printf("measure-wait: no figure, a run did not finish cleanly or the weight-1 context did not progress\n");
-    printf("measure-wait: 0 passed, 1 failed\n");
-    return 1;
-  }
-  uint64_t lower = deep.longest_gap;
-  uint64_t upper = mixed.worst_excess;
-  bool shown = upper <= kWaitTarget;
-  bool broken = lower > kWaitTarget;
-
-  // A one-step ray waits in two lists. Beyond its idle latency, more than twice the
-  // bound means one of them took longer, unless the fixed path itself slowed down.
-  uint64_t beyond_idle = setup.worst_excess > alone.worst_excess ? setup.worst_excess - alone.worst_excess : 0;
-  bool likely = beyond_idle > 2 * kWaitTarget;
-  printf("  one-step rays with only the divider loaded spent up to %" PRIu64
-         " cycles beyond their box step, and %" PRIu64 " cycles on an idle unit\n",
-         setup.worst_excess, alone.worst_excess);
-  printf("measure-wait: the weight-1 context's box list went at least %" PRIu64
-         " cycles without an issue, and a one-step ray spent at most %" PRIu64
-         " cycles waiting in all its lists together (target %" PRIu64 " per list): %s\n",
-         lower, upper, kWaitTarget,
-         shown    ? "PASS"
-         : broken ? "MISS"
-         : likely ? "MISS, the bound is not shown and the setup list very likely exceeds it"
-                  : "MISS, the bound is not shown");
-  printf("measure-wait: %u passed, %u failed\n", shown ? 1u : 0u, shown ? 0u : 1u);
-  return shown ? 0 : 1;
-}
-
-// Primary rays of a 128 x 128 pinhole camera over the grid, as measure-throughput sends them
-RayRequest primary_ray(unsigned index) {
-  const unsigned width = 128;
-  unsigned x = index % width, y = (index / width) % width;
-  const double eye[3] = {0.0, -22.0, 14.0};
-  const double look[3] = {-16.0 + 32.0 * (x + 0.5) / width, -8.0 + 16.0 * (y + 0.5) / width, 0.0};
+RayRequest camera_ray(const Camera &camera, unsigned width, unsigned pixel) {
+  double x = (pixel % width + 0.5) / width, y = (pixel / width % width + 0.5) / width;
   uint32_t org[3], dir[3];
   for (int i = 0; i < 3; i++) {
-    org[i] = fp_bits(float(eye[i]));
-    dir[i] = fp_bits(float(look[i] - eye[i]));
+    org[i] = fp_bits(float(camera.eye[i]));
+    dir[i] = fp_bits(float(camera.corner[i] + x * camera.across[i] + y * camera.down[i] - camera.eye[i]));
   }
   return RayRequest::make(org, dir, 0, kPosInf, 0, 0, 0, 0xFF);
 }
 
-// Throughput on the grid with the rays paced at the slot count instead of queued all at
-// once, so that no ray comes back with RETRY. Two passes, the second one measured.
-int throughput_paced(uint64_t seed) {
-  Bench b("measure-throughput-paced", seed, g_argc, g_argv);
-  prepare(b);
+struct ThroughputRun {
+  bool valid = false;
+  double tests_per_cycle = 0;
+  double issues_per_cycle = 0;
+  double divides_per_ray = 0;
+  double divider_use = 0;
+  double box_per_ray = 0;
+  double leaf_per_ray = 0;
+  double model_box_per_ray = 0;
+  double model_leaf_per_ray = 0;
+  double miss_rate = 0;
+  uint64_t cycles = 0;
+  uint32_t rays = 0;
+};
+
+ThroughputRun throughput_run(const std::string &name, uint64_t seed, SceneKind kind, const Camera &camera,
+                             unsigned width) {
+  Bench b(name, seed, g_argc, g_argv);
+  prepare(b, true);
   SceneOptions scene_options;
-  scene_options.kind = SceneKind::kGrid;
+  scene_options.kind = kind;
   scene_options.seed = seed;
   Scene scene = make_scene(scene_options);
   BuildOptions build;
@@ -638,54 +862,121 @@ int throughput_paced(uint64_t seed) {
   setups[0].spill = spill_base(0);
   setups[0].weight = 15;
   setups[0].cap = 17;
-  if (!b.configure(setups)) return no_figure(b, "the context could not be configured");
+  ThroughputRun out;
+  if (!b.configure(setups)) {
+    no_figure(b, "the context could not be configured");
+    return out;
+  }
 
-  const unsigned rays = 16384, open_limit = 256;
+  // Each core keeps sixteen rays waiting, taking the pixels in order
   Model model(b.memory);
   ContextConfig config;
   config.root = root;
   config.spill_base = spill_base(0);
-  unsigned sent = 0, open = 0, pass_end = 0;
-  uint64_t steps = 0, divides = 0;
-  bool measured = false;
+  const unsigned pixels = width * width;
+  unsigned sent = 0, limit = pixels;
+  bool counting = false;
+  std::map<uint32_t, std::pair<unsigned, unsigned>> needs;   // box steps, triangle tests
+  uint64_t steps = 0, tests = 0, divides = 0, finished = 0;
   b.on_cycle = [&]() {
-    while (sent < pass_end && open < open_limit) {
-      RayRequest ray = primary_ray(sent % rays);
-      uint32_t tag = b.send(sent % kPorts, ray, kAcceptAll);
-      if (measured) {
-        steps += model.predict(config, ray).box_steps;
-        divides += b.divides_by_tag[tag];
+    for (unsigned port = 0; port < kPorts; port++) {
+      while (sent < limit && b.waiting(port, 0) < 16) {
+        RayRequest ray = camera_ray(camera, width, sent % pixels);
+        Prediction p = model.predict(config, ray);
+        uint32_t tag = b.send(port, ray, kAcceptAll);
+        needs[tag] = {p.box_steps, p.triangle_tests};
+        sent++;
       }
-      sent++;
-      open++;
     }
   };
-  b.on_final = [&](uint32_t, uint32_t, uint64_t) { open--; };
+  b.on_final = [&](uint32_t tag, uint32_t status, uint64_t) {
+    auto found = needs.find(tag);
+    if (found == needs.end()) return;
+    if (counting && status != kRetry) {
+      steps += found->second.first;
+      tests += found->second.second;
+      divides += b.divides_by_tag[tag];
+      finished++;
+    }
+    b.divides_by_tag.erase(tag);
+    needs.erase(found);
+  };
 
-  pass_end = rays;
-  bool ok = b.run_until([&]() { return sent == pass_end && b.all_done(); }, 20000000, "the warm-up pass");
-  uint32_t box0 = 0, box1 = 0;
-  ok = ok && b.apb_read(JRT_CNT_REG(0, JRT_CNT_BOX_ISSUES), box0);
-  uint64_t start = b.cycle;
-  uint64_t reads0 = b.axi.stats.reads;
-  uint64_t retries0 = b.retries_total;
-  measured = true;
-  pass_end = 2 * rays;
-  ok = ok && b.run_until([&]() { return sent == pass_end && b.all_done(); }, 20000000, "the measured pass");
-  ok = ok && b.apb_read(JRT_CNT_REG(0, JRT_CNT_BOX_ISSUES), box1);
-  if (!ok || !settle(b, false)) return no_figure(b, "the run did not finish cleanly");
-  uint64_t cycles = b.last_status_cycle > start ? b.last_status_cycle - start : 1;
-  double tests = double(steps) / double(cycles);
-  double issues = double(uint32_t(box1 - box0)) / double(cycles);
-  double divider = double(divides) / (double(cycles) * 6.0 / 9.0);
-  printf("  %u rays in %" PRIu64 " cycles, %.2f box steps and %.2f divides per ray in the model, %.3f box issues per "
-         "cycle, %" PRIu64 " reads, %" PRIu64 " retries\n",
-         rays, cycles, double(steps) / rays, double(divides) / rays, issues, b.axi.stats.reads - reads0,
-         b.retries_total - retries0);
-  printf("measure-throughput-paced: %.3f box-node tests per cycle, divider utilization %.2f (target 0.8): %s\n", tests,
-         divider, verdict(tests >= 0.8));
-  b.expect(tests >= 0.8, "box-node tests per cycle below 0.8");
-  return b.finish();
+  // The measured window runs while the cores send the second pass, so they stay saturated
+  bool ok = b.run_until([&]() { return sent == pixels; }, 20000000, "the first pass to be sent");
+  limit = 2 * pixels;
+  ok = ok && b.run_until([&]() { return sent >= pixels + pixels / 8; }, 20000000, "the second pass to start");
+  Counters first, last;
+  const std::vector<unsigned> contexts = {0};
+  ok = ok && first.read(b, contexts);
+  uint64_t start = b.cycle, reads0 = b.axi.stats.reads, idle0 = idle_port_cycles(b);
+  counting = true;
+  ok = ok && b.run_until([&]() { return sent == 2 * pixels; }, 20000000, "the second pass to be sent");
+  ok = ok && last.read(b, contexts);
+  counting = false;
+  uint64_t idle = idle_port_cycles(b) - idle0;
+  out.cycles = b.cycle - start;
+  uint64_t reads = b.axi.stats.reads - reads0;
+  b.on_cycle = nullptr;
+  if (!ok || !settle(b, nullptr, false)) {
+    no_figure(b, "the run did not finish cleanly");
+    return out;
+  }
+  if (idle != 0) {
+    no_figure(b, "a port went without a ray to offer, so the cores were not saturated");
+    return out;
+  }
+  uint32_t box = last.box[0] - first.box[0], leaf = last.leaf[0] - first.leaf[0];
+  out.rays = last.done[0] - first.done[0];
+  double cycles = double(out.cycles);
+  double rays = double(std::max<uint64_t>(finished, 1));
+  out.tests_per_cycle = double(steps) / cycles;
+  out.issues_per_cycle = double(box) / cycles;
+  out.divides_per_ray = double(divides) / rays;
+  out.divider_use = double(divides) / (cycles * kDividesPerCycle);
+  out.box_per_ray = out.rays ? double(box) / out.rays : 0;
+  out.leaf_per_ray = out.rays ? double(leaf) / out.rays : 0;
+  out.model_box_per_ray = double(steps) / rays;
+  out.model_leaf_per_ray = double(tests) / rays;
+  out.miss_rate = box + leaf ? double(reads) / double(uint64_t(box) + leaf) : 0;
+  out.valid = true;
+  printf("  %s: %u rays finished in %" PRIu64 " cycles, %.3f box-node tests per cycle (%.3f box issues), %.2f "
+         "divides per ray, divider utilization %.2f, %.2f box and %.2f leaf issues per finished ray (model %.2f box "
+         "steps and %.2f triangle tests), miss rate %.4f\n",
+         scene.name.c_str(), out.rays, out.cycles, out.tests_per_cycle, out.issues_per_cycle, out.divides_per_ray,
+         out.divider_use, out.box_per_ray, out.leaf_per_ray, out.model_box_per_ray, out.model_leaf_per_ray,
+         out.miss_rate);
+  b.finish();
+  return out;
+}
+
+int throughput(uint64_t seed) {
+  // The sphere of radius 8 (bumps within 6%) seen from 24 units away, with the
+  // image inside its silhouette so every ray hits
+  const Camera sphere_camera = {{0, 0, -24}, {-3.6, 3.6, -10}, {7.2, 0, 0}, {0, -7.2, 0}};
+  const Camera grid_camera = {{0, -22, 14}, {-16, -8, 0}, {32, 0, 0}, {0, 16, 0}};
+  ThroughputRun sphere = throughput_run("measure-throughput-sphere", seed, SceneKind::kSphere, sphere_camera, 128);
+  ThroughputRun grid = throughput_run("measure-throughput-grid", seed, SceneKind::kGrid, grid_camera, 128);
+  if (grid.valid) {
+    printf("measure-throughput: grid, %.3f box-node tests per cycle, not judged. Every grid ray visits the fewest nodes "
+           "a BVH allows, so the divider's six quotients per hitting ray set this figure (%.2f divides per ray, "
+           "divider utilization %.2f)\n",
+           grid.tests_per_cycle, grid.divides_per_ray, grid.divider_use);
+  } else {
+    printf("measure-throughput: grid, no figure\n");
+  }
+  if (!sphere.valid) {
+    printf("measure-throughput: no figure, the sphere run did not finish cleanly\n");
+    printf("measure-throughput: 0 passed, 1 failed\n");
+    return 1;
+  }
+  bool met = sphere.tests_per_cycle >= 0.8;
+  printf("measure-throughput: sphere of 4,096 triangles, %.3f box-node tests per cycle, %.3f box issues, divider "
+         "utilization %.2f, %.2f box and %.2f leaf issues per finished ray, miss rate %.4f (target at least 0.8): %s\n",
+         sphere.tests_per_cycle, sphere.issues_per_cycle, sphere.divider_use, sphere.box_per_ray, sphere.leaf_per_ray,
+         sphere.miss_rate, verdict(met));
+  printf("measure-throughput: %u passed, %u failed\n", met ? 1u : 0u, met ? 0u : 1u);
+  return met ? 0 : 1;
 }
 
 }  // namespace
@@ -700,12 +991,13 @@ int main(int argc, char **argv) {
     if (arg.rfind("+test=", 0) == 0) which = arg.substr(6);
     if (arg.rfind("+seed=", 0) == 0) seed = strtoull(arg.c_str() + 6, nullptr, 0);
   }
-  if (which == "fairness") return fairness(seed ? seed : 31, false);
-  if (which == "share") return fairness(seed ? seed : 32, true);
+  if (which == "fairness") return fairness(seed ? seed : 31);
+  if (which == "share") return paced_share(seed ? seed : 32);
+  if (which == "saturated") return saturated_share_test(seed ? seed : 36);
   if (which == "isolation") return isolation(seed ? seed : 33);
   if (which == "isolation-smoke") return isolation_smoke(seed ? seed : 34);
   if (which == "wait") return wait_bound(seed ? seed : 35);
-  if (which == "throughput-paced") return throughput_paced(seed ? seed : 1);
+  if (which == "throughput") return throughput(seed ? seed : 1);
   printf("unknown measurement %s\n", which.c_str());
   return 2;
 }

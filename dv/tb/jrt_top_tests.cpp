@@ -979,55 +979,6 @@ int test_resume(uint64_t seed) {
   return b.finish();
 }
 
-// Box tests per cycle on coherent primary rays over the 4,096-triangle grid with a warm cache
-int measure_throughput(uint64_t seed) {
-  Bench b("measure-throughput", seed, g_argc, g_argv);
-  std::vector<World> worlds;
-  bool ok = bring_up(b, worlds, {{SceneKind::kGrid, 0, 0, false, false, 4}}, false);
-  if (ok) {
-    bool slverr = false;
-    b.apb_write(JRT_CTX_REG(0, JRT_CREG_WEIGHT), 15, slverr);
-    b.sink_ready_pct[0] = b.sink_ready_pct[1] = b.sink_ready_pct[2] = b.sink_ready_pct[3] = 100;
-    b.gap_max = 0;
-    b.axi.config.read_latency_max = 20;
-    const unsigned rays = 16384;
-    for (unsigned i = 0; i < rays; i++) b.send(i % kPorts, make_ray(worlds[0], b.rng, Style::kPrimary, 0, false, i, rays));
-    ok = b.wait_all_done(50000000);
-  }
-  uint32_t box0 = 0, leaf0 = 0, box1 = 0, leaf1 = 0;
-  uint64_t start = 0, reads0 = 0, divides = 0;
-  if (ok) {
-    ok = b.apb_read(JRT_CNT_REG(0, JRT_CNT_BOX_ISSUES), box0) && b.apb_read(JRT_CNT_REG(0, JRT_CNT_LEAF_ISSUES), leaf0);
-    start = b.cycle;
-    reads0 = b.axi.stats.reads;
-    const unsigned rays = 16384;
-    for (unsigned i = 0; i < rays && ok; i++) {
-      uint32_t tag = b.send(i % kPorts, make_ray(worlds[0], b.rng, Style::kPrimary, 0, false, i, rays));
-      divides += b.divides_by_tag[tag];
-    }
-    ok = ok && b.wait_all_done(50000000);
-    ok = ok && b.apb_read(JRT_CNT_REG(0, JRT_CNT_BOX_ISSUES), box1) && b.apb_read(JRT_CNT_REG(0, JRT_CNT_LEAF_ISSUES), leaf1);
-  }
-  if (!ok || b.dead()) {
-    printf("measure-throughput: no figure, the design did not complete the warm-up and measured passes\n");
-    b.fail("throughput not measured");
-    return b.finish();
-  }
-  if (b.failures() != 0) {
-    printf("measure-throughput: no figure, %u results or checks were wrong\n", b.failures());
-    return b.finish();
-  }
-  uint64_t cycles = b.last_status_cycle > start ? b.last_status_cycle - start : 1;
-  double box_rate = double(uint32_t(box1 - box0)) / double(cycles);
-  uint64_t lookups = uint64_t(uint32_t(box1 - box0)) + uint32_t(leaf1 - leaf0);
-  double miss_rate = lookups ? double(b.axi.stats.reads - reads0) / double(lookups) : 0;
-  double divider = double(divides) / (double(cycles) * 6.0 / 9.0);
-  printf("measure-throughput: %.3f box tests per cycle over %" PRIu64 " cycles (target 0.8), divider utilization %.2f, miss rate %.4f\n",
-         box_rate, cycles, divider, miss_rate);
-  b.expect(box_rate >= 0.8, "box-test rate below 0.8 per cycle");
-  return b.finish();
-}
-
 struct Test {
   const char *name;
   int (*run)(uint64_t);
@@ -1056,7 +1007,6 @@ int main(int argc, char **argv) {
     if (arg.rfind("+seed=", 0) == 0) seed = strtoull(arg.c_str() + 6, nullptr, 0);
     if (arg == "+short") g_short = true;
   }
-  if (which == "throughput") return measure_throughput(seed ? seed : 1);
 
   int passed = 0, failed = 0;
   bool known = false;

@@ -31,12 +31,12 @@ UNIT_TESTS += test-top
 
 TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume
 
-.PHONY: test-top measure-throughput $(addprefix test-top-,$(TOP_TESTS))
+.PHONY: test-top $(addprefix test-top-,$(TOP_TESTS))
 
 $(TOP_SIM): $(TOP_RTL) $(TOP_SVA) $(TOP_TB) $(TOP_LIB) $(HARNESS_HDRS) rtl/jrt_defs.vh rtl/jrt_top.f \
     sw/include/jrt_regs.h dv/tb/test.mk
 	@mkdir -p $(HARNESS_BUILD)
-	verilator --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique -Wno-fatal \
+	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
 	  -Irtl --top-module jrt_top -Mdir $(HARNESS_BUILD)/obj \
 	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/scene -I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include" \
 	  $(TOP_RTL) $(TOP_SVA) $(addprefix $(CURDIR)/,$(TOP_TB) $(TOP_LIB)) >$(HARNESS_BUILD)/verilate.log
@@ -48,35 +48,38 @@ test-top: $(TOP_SIM)
 $(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(TOP_SIM)
 	$(TOP_RUN) +test=$*
 
-# Box tests per cycle on the 4,096-triangle grid, kept out of CI
-measure-throughput: $(TOP_SIM)
-	$(TOP_RUN) +test=throughput
-
-# Fair share, isolation and bounded wait, kept out of CI, and the share and isolation
-# smoke tests. They build their own model, under a lock because two of them can run at once.
+# Target measurements on saturated cores, kept out of CI, and the share and isolation
+# tests of CI. They build their own model, under a lock because two of them can run at once.
 MEASURE_TB := dv/tb/jrt_bench.cpp dv/tb/jrt_measure.cpp dv/tb/jrt_axi_mem.cpp
 MEASURE_SIM := $(HARNESS_BUILD)/measure/Vjrt_top
 MEASURE_RUN := $(MEASURE_SIM) +verilator+rand+reset+2 +verilator+seed+1
 MEASURE_BUILD := flock $(HARNESS_BUILD)/measure.lock $(MAKE) --no-print-directory $(MEASURE_SIM)
 
-UNIT_TESTS += test-top-share test-top-isolation
+UNIT_TESTS += test-top-share test-top-isolation test-top-saturated
 
-.PHONY: measure-fairness measure-isolation measure-wait measure-throughput-paced test-top-share test-top-isolation
+.PHONY: measure-fairness measure-isolation measure-wait measure-throughput test-top-share test-top-isolation \
+    test-top-saturated
 
 $(MEASURE_SIM): $(TOP_RTL) $(TOP_SVA) $(MEASURE_TB) $(TOP_LIB) $(HARNESS_HDRS) rtl/jrt_defs.vh rtl/jrt_top.f \
     sw/include/jrt_regs.h dv/tb/test.mk
 	@mkdir -p $(HARNESS_BUILD)
-	verilator --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique -Wno-fatal \
+	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
 	  -Irtl --top-module jrt_top -Mdir $(HARNESS_BUILD)/measure \
 	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/scene -I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include" \
 	  $(TOP_RTL) $(TOP_SVA) $(addprefix $(CURDIR)/,$(MEASURE_TB) $(TOP_LIB)) >$(HARNESS_BUILD)/verilate_measure.log
 
-measure-fairness measure-isolation measure-wait measure-throughput-paced: measure-%:
+# The wait checker counts violations instead of stopping, so the figures get printed
+measure-fairness measure-isolation measure-throughput: measure-%:
 	@mkdir -p $(HARNESS_BUILD)
 	$(MEASURE_BUILD)
 	$(MEASURE_RUN) +test=$*
 
-test-top-share test-top-isolation: test-top-%:
+measure-wait:
 	@mkdir -p $(HARNESS_BUILD)
 	$(MEASURE_BUILD)
-	$(MEASURE_RUN) +test=$(if $(filter isolation,$*),isolation-smoke,share)
+	$(MEASURE_RUN) +test=wait +wait_report_only
+
+test-top-share test-top-isolation test-top-saturated: test-top-%:
+	@mkdir -p $(HARNESS_BUILD)
+	$(MEASURE_BUILD)
+	$(MEASURE_RUN) +test=$(if $(filter isolation,$*),isolation-smoke,$*)
