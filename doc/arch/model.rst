@@ -67,9 +67,12 @@ Scenes and BVHs
 ^^^^^^^^^^^^^^^
 
 ``dv/scene`` generates scenes from a seed and builds their BVHs. The
-generator has its own random stream, so a seed gives the same scene with the
-same compiler and C library. Only vertex positions, rotations and the grid's
-height function pass through host floating point.
+generator has its own random stream and uses only IEEE-754 arithmetic and
+square roots, which are correctly rounded on every host, so a seed gives the
+same scene everywhere. The grid's height function is built from parabolas
+instead of sines and cosines, and rotations come from random unit
+quaternions, because the C library's sin and cos differ in their last bits
+between hosts.
 
 .. list-table:: Scene kinds
    :header-rows: 1
@@ -87,6 +90,9 @@ height function pass through host floating point.
      - Boxes whose faces lie on coordinate planes at multiples of 0.5
    * - ``deep``
      - One wide triangle per level, built as a chain for deep stacks
+   * - ``sphere``
+     - A tetrahedron subdivided five times (4,096 triangles) with its
+       vertices pushed onto a bumpy sphere of radius 8, closed but not convex
    * - ``instanced``
      - Three BLASes (soup, icosphere, grid patch) under 14 instances with
        random rotations, scales, mirrors, masks and flags, plus world

@@ -600,10 +600,14 @@ int isolation(uint64_t seed) {
         continue;
       }
       double kept = shared.rate / solo.rate;
+      std::vector<std::string> over;
+      if (solo.box_use > share) over.push_back("box pipe");
+      if (solo.leaf_use > share) over.push_back("leaf pipe");
+      if (solo.divider_use > share) over.push_back("divider");
       std::string outside;
-      if (solo.box_use > share) outside += " box pipe";
-      if (solo.leaf_use > share) outside += " leaf pipe";
-      if (solo.divider_use > share) outside += " divider";
+      for (size_t i = 0; i < over.size(); i++) {
+        outside += (i == 0 ? " " : i + 1 == over.size() ? " and " : ", ") + over[i];
+      }
       if (outside.empty()) {
         judged++;
         all_met = all_met && kept >= 0.9;

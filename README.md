@@ -100,41 +100,40 @@ explains each figure):
 
 | Target | Figure | Required | Make target |
 |---|---|---|---|
-| Throughput, coherent primary rays, 4,096 triangles, warm cache | 0.594 box tests per cycle, divider utilization 1.00 | at least 0.8 | `make measure-throughput-paced` |
-| Throughput with every ray of a pass queued at once | 0.320 box issues per cycle | at least 0.8 | `make measure-throughput` |
-| Fair sharing, weights 1, 2, 3, 6, 10,000-cycle windows | largest deviation 0.04% of the share | within 5% | `make measure-fairness` |
-| Isolation, victim on disjoint ways against three aggressors | 97.4% of its solo rate with 4 victim rays open, 65.8% with 32 open | at least 90% | `make measure-isolation` |
-| Bounded wait | one-step rays waited up to 1,247 cycles in the lists | 512 cycles | `make measure-wait` |
+| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache, saturated cores | 0.631 box-node tests per cycle, divider utilization 1.00 | at least 0.8 | `make measure-throughput` |
+| Throughput on the 4,096-triangle grid, saturated cores (not judged) | 0.611 box-node tests per cycle, divider utilization 1.00 | none | `make measure-throughput` |
+| Fair sharing on saturated cores, 10,000-cycle windows | largest deviation 0.04% of the share with weights 1, 2, 3, 6 and 0.00% with 1, 15 | within 5% | `make measure-fairness` |
+| Isolation, victim on disjoint ways against three saturated aggressors | 97.8% of its solo rate at weight 1 with 4 rays open, 90.8% to 97.2% at weight 4 with 4 to 16 open | at least 90% | `make measure-isolation` |
+| Bounded wait on saturated cores | not measured, the wait checker is not in the build | 512 cycles | `make measure-wait` |
 
 ## Known issues
 
 Each line names the missing piece, failing test or missed target and the
 reason.
 
-- Throughput misses its target: 0.594 box tests per cycle against 0.8
-  (`make measure-throughput-paced`). The grid's rays need 6.87 divides each,
-  so the divider's 6/9 divides per cycle caps the scene at 0.595 box steps
-  per cycle. One design change has been tried (chained rays reissued ahead
-  of the schedulers), and the remedy is more divider capacity or fewer
-  divides per ray.
-- With every ray of a pass queued at once, RETRY churn brings throughput
-  down to 0.320 box issues per cycle (`make measure-throughput`), with 31 box
-  and 65 leaf issues per finished ray against the model's 6.1 box steps. The
-  same rays kept at 256 open run normally. The cause is not yet found. One
-  candidate is that each MSHR release hands a context's whole miss-wait list
-  back, and most of those rays miss and wait again.
-- Isolation meets its target only at a light victim load: with 32 victim
-  rays open the victim alone uses 95% of the divider, and it keeps 65.8% of
-  its solo rate against three aggressors (`make measure-isolation`).
+- Throughput misses its target on saturated cores: 0.631 box-node tests per
+  cycle on the 4,096-triangle sphere against 0.8 (`make measure-throughput`).
+  Its rays need 7.00 divides each, so the divider's 6/9 divides per cycle
+  caps them at 0.095 rays per cycle. Without the divide for the culling
+  distance the cap is 0.735 box steps per cycle on this mesh, still below 0.8.
+- Isolation is judged only where the victim alone stays inside its weighted
+  share. A weight-1 victim with 8 or more rays open uses more than a quarter
+  of the divider, and keeps 88.7% of its solo rate at 16 rays open and 67.9%
+  at 32 (`make measure-isolation`).
+- With fifteen saturated contexts (weights 1 to 15, one cache way and an AXI
+  cap of 2 each) rays take 8 to 24 box and 5 to 28 leaf issues per finished
+  ray against the model's 5 and 2.5, the block finishes a third of the
+  four-context rate, and box shares stray up to 2.5 times from the weights
+  (`make measure-wait`). Rays that miss appear to be issued again many times.
+- The bounded-wait target is not measured on saturated cores:
+  `make measure-wait` needs the wait checker's end-of-run lines and fails
+  while the checker is not in the build. The earlier paced measurement found
+  rays waiting over 1,000 cycles in the setup list, because admission let a
+  context fill its slots faster than setup could serve them.
 - A minimum slot quota above a context's weighted share of the slots lets
   age escalation override the weights (a weight-1 context with 48 minimum
   slots against three weight-15 contexts got about one box issue in 8 instead
   of one in 46). The specification does not yet say what the shares are then.
-- The bounded-wait target is missed (`make measure-wait`): when the divider
-  is the busy resource, admission lets a context fill its slots faster than
-  setup can serve them, and rays wait in the setup list for over 1,000 cycles.
-  The scheduler's own bound holds in its unit test (270 cycles at ESC_AGE
-  256, `make test-sched`).
 - A deep ray whose context's spill staging is busy takes its box issue slot
   and returns to its list, where the specification holds the context's box
   issue back. Results are unaffected, but those issue slots count against the
@@ -168,5 +167,3 @@ reason.
 - The message protocol model has no liveness pass (only deadlock freedom),
   and both models run at the smallest sizes that `doc/protocol_models.rst`
   lists.
-- Scenes use the host C library's sin and cos, so a generated scene is
-  reproducible only with the same library.
