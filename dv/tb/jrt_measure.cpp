@@ -429,7 +429,7 @@ int fairness(uint64_t seed) {
 
 // The short version in CI: one window on saturated cores, weights 1, 2, 3 and 6
 int saturated_share_test(uint64_t seed) {
-  double worst = saturated_share("top-saturated", seed, {1, 2, 3, 6}, 1, 5000, true);
+  double worst = saturated_share("top-saturated-share", seed, {1, 2, 3, 6}, 1, 5000, true);
   bool met = worst >= 0 && worst <= 0.05;
   if (worst >= 0) {
     printf("top-saturated: worst box-share deviation %.2f%% of the weight share (target within 5%%): %s\n",
