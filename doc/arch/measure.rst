@@ -70,10 +70,6 @@ the figure is the largest deviation from ``weight / W`` over every window and
 context, relative to ``weight / W``. Consecutive windows are measured, not
 every sliding window.
 
-``make test-top-saturated`` runs the first case in CI for one window after
-5,000 cycles, holds it to the same 5% and ends with the idle checks of the
-other tests (FREE_SLOTS, FREE_MSHRS, IN_FLIGHT, RAYS_DONE). It takes a few
-seconds once built.
 
 Throughput
 ^^^^^^^^^^
@@ -137,6 +133,30 @@ weights 15, 15, 15 and 1 on four contexts, and fifteen contexts with weights 1
 to 15. Their rays are aimed at triangles, so all three lists are busy. Box
 shares against the weights and the ESCALATIONS counters over the measured
 cycles are printed beside the checker's figures.
+
+Tests in CI
+^^^^^^^^^^^
+
+Three short runs of this setup are part of ``make test``. Each ends with the
+idle checks of the other tests (FREE_SLOTS, FREE_MSHRS, IN_FLIGHT,
+RAYS_DONE) and takes a few seconds once built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+   * - ``test-top-saturated``
+     - The first fairness case on saturated cores for one window after 5,000
+       cycles, held to the same 5%
+   * - ``test-top-share``
+     - The same weights under the older paced load, where each context keeps
+       eight rays above its slot quota open and sends them on its ports in
+       turn, held to 5% over one window
+   * - ``test-top-isolation``
+     - A victim of 16 triangles on ways 0 to 3, warmed alone, reads nothing
+       from memory for 4,000 cycles, then nothing while three aggressors on
+       ways 4 to 7 miss, and keeps finishing rays
 
 Results
 ^^^^^^^
