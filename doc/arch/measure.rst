@@ -44,8 +44,9 @@ measured span, and a figure counts only when that count is zero.
 
 The fairness and wait scenes are random soups of 96 triangles with two
 triangles per leaf (about 120 records), one per context. The cache ways and
-the 32 AXI caps are split evenly over the active contexts (at most eight each),
-and no context has a minimum slot quota. Rays are drawn again when the model
+the 32 AXI caps are split evenly over the active contexts (at most eight each,
+and with fifteen contexts two share each way), and no context has a minimum
+slot quota. Rays are drawn again when the model
 shows that their stack would need more than the eight entries kept on chip, so
 spill and fill play no part in these figures.
 
@@ -226,5 +227,6 @@ weights 1 to 15 the block finished 1,575 rays in 50,000 cycles, a third of
 the four-context rate. Each context then used 8 to 24 box issues and 5 to 28
 leaf issues per finished ray against the model's 5 and 2.5, and the box
 shares ran from 2.5 times the weight share for weight 1 down to 0.69 times
-for weight 15. Each context has one cache way and an AXI cap of 2 in this
-case, so rays miss often and are issued again after each miss.
+for weight 15. In this case each context has an AXI cap of 2 and one cache
+way, which it shares with the context eight above or below it, so rays miss
+often and are issued again after each miss.
