@@ -259,14 +259,14 @@ Budgets at the throughput target
      - one push or pop per box result, one pop per leaf
      - 1 push and 1 pop per cycle
    * - Divider
-     - about 6.5 divides per ray at 0.05 to 0.07 rays per cycle
-     - 0.67 per cycle
+     - 3 divides per ray and 3 more per hitting ray, 0.05 to 0.13 rays per cycle
+     - 1 per cycle
    * - AXI read
      - a few percent of lookups miss on the 350 KiB scene
      - 32 bytes per cycle
 
-The divider saturates before the box pipe only when rays need fewer than
-about ten box tests each.
+The divider saturates before the box pipe only when hitting rays need fewer
+than about six box tests each.
 
 Unit details
 ------------

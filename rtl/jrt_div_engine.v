@@ -3,11 +3,12 @@
 // FP32 divider engine, round to nearest even
 //
 // A divide is unpacked in the cycle it is accepted, runs eight radix-8 steps
-// and one radix-4 step on a carry-save residual, and is rounded and packed in
-// the cycle after the last step, so the result appears 11 cycles after the
-// request. The engine takes its next divide in the cycle of the last step,
-// which keeps the recurrence busy nine cycles out of nine. Zero, infinity and
-// NaN operands skip the recurrence but keep the same latency.
+// and one radix-4 step on a carry-save residual, one and a half steps per
+// cycle over six cycles, and is rounded and packed in the cycle after the last
+// step, so the result appears 8 cycles after the request. The engine takes its
+// next divide in the cycle of the last step, which keeps the recurrence busy
+// six cycles out of six. Zero, infinity and NaN operands skip the recurrence
+// but keep the same latency.
 module jrt_div_engine #(
     parameter TAG_W = `JRT_DIV_TAG_W
 ) (
@@ -24,9 +25,10 @@ module jrt_div_engine #(
     output             m_busy
 );
 
-  localparam STEPS = 9;
-  localparam STEP_W = 4;
+  localparam STEPS = 6;
+  localparam STEP_W = 3;
   localparam RES_W = 27;
+  localparam MID_W = 29;
   localparam QUO_W = 26;
   localparam SIG_W = `JRT_FP_MAN_W + 1;
   localparam EXP_W = 10;
@@ -38,7 +40,7 @@ module jrt_div_engine #(
   reg               m_valid_reg;
 
   wire              running = (step_reg != {STEP_W{1'b0}});
-  wire              first_step = (step_reg == 4'd1);
+  wire              first_step = (step_reg == 3'd1);
   wire              last_step = (step_reg == STEPS[STEP_W-1:0]);
   wire              start = s_valid & s_ready;
 
@@ -47,9 +49,9 @@ module jrt_div_engine #(
 
   always @(*) begin
     if (start) begin
-      step_next = 4'd1;
+      step_next = 3'd1;
     end else if (running & ~last_step) begin
-      step_next = step_reg + 4'd1;
+      step_next = step_reg + 3'd1;
     end else begin
       step_next = {STEP_W{1'b0}};
     end
@@ -135,53 +137,212 @@ module jrt_div_engine #(
 
   wire u_special = u_special_nan_reg | u_special_inf_reg | u_special_zero_reg;
 
-  // Recurrence. The residual, quotient and selection inputs stop with the
-  // gated clock whenever no finite divide is in the steps.
-  wire step_clk;
+  // Recurrence. Each cycle runs three half steps, so two cycles make three
+  // radix-8 steps: an odd cycle ends in the middle of a step and keeps the
+  // high part of its digit for the even cycle, which finishes that step and
+  // runs a whole one. The registers of each phase stop with their gated clock
+  // outside their own cycles and whenever no finite divide is in the steps.
+  wire phase_odd = step_reg[0];
+  wire odd_clk;
+  wire even_clk;
+
+  jrt_clock_gate u_odd_gate (
+      .clk    (clk),
+      .en     (running & ~u_special & phase_odd),
+      .test_en(1'b0),
+      .gclk   (odd_clk)
+  );
+
+  jrt_clock_gate u_even_gate (
+      .clk    (clk),
+      .en     (running & ~u_special & ~phase_odd),
+      .test_en(1'b0),
+      .gclk   (even_clk)
+  );
+
+  // Whole residual and quotient, written by even cycles
   reg [RES_W-1:0] r_sum_reg;
   reg [RES_W-1:0] r_carry_reg;
   reg [QUO_W-1:0] r_quotient_reg;
   reg [QUO_W-1:0] r_quotient_minus_reg;
 
-  wire [RES_W-1:0] step_sum_in = first_step ? {3'b000, u_dividend_reg} : r_sum_reg;
-  wire [RES_W-1:0] step_carry_in = first_step ? {RES_W{1'b0}} : r_carry_reg;
-  wire [QUO_W-3:0] step_quotient_in = first_step ? {(QUO_W - 2) {1'b0}} : r_quotient_reg[QUO_W-3:0];
-  wire [QUO_W-3:0] step_quotient_minus_in = first_step ? {(QUO_W - 2) {1'b0}} :
-                                                       r_quotient_minus_reg[QUO_W-3:0];
-  wire [RES_W-1:0] step_sum_out;
-  wire [RES_W-1:0] step_carry_out;
-  wire [QUO_W-1:0] step_quotient_out;
-  wire [QUO_W-1:0] step_quotient_minus_out;
+  // Half-step residual, pending high part and quotient, written by odd
+  // cycles. The top two quotient bits of a mid-divide step shift out unused.
+  reg [MID_W-1:0] h_sum_reg;
+  reg [MID_W-1:0] h_carry_reg;
+  reg h_plus2_reg;
+  reg h_plus1_reg;
+  reg h_minus1_reg;
+  reg h_minus2_reg;
+  reg [QUO_W-3:0] h_quotient_reg;
+  reg [QUO_W-3:0] h_quotient_minus_reg;
 
-  jrt_clock_gate u_step_gate (
-      .clk    (clk),
-      .en     (running & ~u_special),
-      .test_en(1'b0),
-      .gclk   (step_clk)
+  // Odd cycle: high, low, high
+  wire [RES_W-1:0] odd_sum_in = first_step ? {3'b000, u_dividend_reg} : r_sum_reg;
+  wire [RES_W-1:0] odd_carry_in = first_step ? {RES_W{1'b0}} : r_carry_reg;
+  wire [QUO_W-3:0] odd_quotient_in = first_step ? {(QUO_W - 2) {1'b0}} : r_quotient_reg[QUO_W-3:0];
+  wire [QUO_W-3:0] odd_quotient_minus_in = first_step ? {(QUO_W - 2) {1'b0}} :
+                                                      r_quotient_minus_reg[QUO_W-3:0];
+
+  wire [MID_W-1:0] odd_first_sum;
+  wire [MID_W-1:0] odd_first_carry;
+  wire odd_first_plus2;
+  wire odd_first_plus1;
+  wire odd_first_minus1;
+  wire odd_first_minus2;
+
+  jrt_div_high u_odd_first_high (
+      .s_sum        (odd_sum_in),
+      .s_carry      (odd_carry_in),
+      .s_divisor    (u_divisor_reg),
+      .s_plus_limit (u_high_plus_limit_reg),
+      .s_minus_limit(u_high_minus_limit_reg),
+      .s_last       (1'b0),
+      .m_sum        (odd_first_sum),
+      .m_carry      (odd_first_carry),
+      .m_plus2      (odd_first_plus2),
+      .m_plus1      (odd_first_plus1),
+      .m_minus1     (odd_first_minus1),
+      .m_minus2     (odd_first_minus2)
   );
 
-  jrt_div_step u_step (
-      .s_sum             (step_sum_in),
-      .s_carry           (step_carry_in),
-      .s_quotient        (step_quotient_in),
-      .s_quotient_minus  (step_quotient_minus_in),
-      .s_divisor         (u_divisor_reg),
-      .s_high_plus_limit (u_high_plus_limit_reg),
-      .s_high_minus_limit(u_high_minus_limit_reg),
-      .s_low_plus_limit  (u_low_plus_limit_reg),
-      .s_low_minus_limit (u_low_minus_limit_reg),
-      .s_last            (last_step),
-      .m_sum             (step_sum_out),
-      .m_carry           (step_carry_out),
-      .m_quotient        (step_quotient_out),
-      .m_quotient_minus  (step_quotient_minus_out)
+  wire [RES_W-1:0] odd_step_sum;
+  wire [RES_W-1:0] odd_step_carry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [QUO_W-1:0] odd_step_quotient;
+  wire [QUO_W-1:0] odd_step_quotient_minus;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jrt_div_low u_odd_low (
+      .s_sum           (odd_first_sum),
+      .s_carry         (odd_first_carry),
+      .s_high_plus2    (odd_first_plus2),
+      .s_high_plus1    (odd_first_plus1),
+      .s_high_minus1   (odd_first_minus1),
+      .s_high_minus2   (odd_first_minus2),
+      .s_divisor       (u_divisor_reg),
+      .s_plus_limit    (u_low_plus_limit_reg),
+      .s_minus_limit   (u_low_minus_limit_reg),
+      .s_last          (1'b0),
+      .s_quotient      (odd_quotient_in),
+      .s_quotient_minus(odd_quotient_minus_in),
+      .m_sum           (odd_step_sum),
+      .m_carry         (odd_step_carry),
+      .m_quotient      (odd_step_quotient),
+      .m_quotient_minus(odd_step_quotient_minus)
   );
 
-  always @(posedge step_clk) begin
-    r_sum_reg            <= step_sum_out;
-    r_carry_reg          <= step_carry_out;
-    r_quotient_reg       <= step_quotient_out;
-    r_quotient_minus_reg <= step_quotient_minus_out;
+  wire [MID_W-1:0] odd_second_sum;
+  wire [MID_W-1:0] odd_second_carry;
+  wire odd_second_plus2;
+  wire odd_second_plus1;
+  wire odd_second_minus1;
+  wire odd_second_minus2;
+
+  jrt_div_high u_odd_second_high (
+      .s_sum        (odd_step_sum),
+      .s_carry      (odd_step_carry),
+      .s_divisor    (u_divisor_reg),
+      .s_plus_limit (u_high_plus_limit_reg),
+      .s_minus_limit(u_high_minus_limit_reg),
+      .s_last       (1'b0),
+      .m_sum        (odd_second_sum),
+      .m_carry      (odd_second_carry),
+      .m_plus2      (odd_second_plus2),
+      .m_plus1      (odd_second_plus1),
+      .m_minus1     (odd_second_minus1),
+      .m_minus2     (odd_second_minus2)
+  );
+
+  always @(posedge odd_clk) begin
+    h_sum_reg            <= odd_second_sum;
+    h_carry_reg          <= odd_second_carry;
+    h_plus2_reg          <= odd_second_plus2;
+    h_plus1_reg          <= odd_second_plus1;
+    h_minus1_reg         <= odd_second_minus1;
+    h_minus2_reg         <= odd_second_minus2;
+    h_quotient_reg       <= odd_step_quotient[QUO_W-3:0];
+    h_quotient_minus_reg <= odd_step_quotient_minus[QUO_W-3:0];
+  end
+
+  // Even cycle: low, high, low. The last even cycle runs the radix-4 step.
+  wire [RES_W-1:0] even_first_sum;
+  wire [RES_W-1:0] even_first_carry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [QUO_W-1:0] even_first_quotient;
+  wire [QUO_W-1:0] even_first_quotient_minus;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jrt_div_low u_even_first_low (
+      .s_sum           (h_sum_reg),
+      .s_carry         (h_carry_reg),
+      .s_high_plus2    (h_plus2_reg),
+      .s_high_plus1    (h_plus1_reg),
+      .s_high_minus1   (h_minus1_reg),
+      .s_high_minus2   (h_minus2_reg),
+      .s_divisor       (u_divisor_reg),
+      .s_plus_limit    (u_low_plus_limit_reg),
+      .s_minus_limit   (u_low_minus_limit_reg),
+      .s_last          (1'b0),
+      .s_quotient      (h_quotient_reg),
+      .s_quotient_minus(h_quotient_minus_reg),
+      .m_sum           (even_first_sum),
+      .m_carry         (even_first_carry),
+      .m_quotient      (even_first_quotient),
+      .m_quotient_minus(even_first_quotient_minus)
+  );
+
+  wire [MID_W-1:0] even_mid_sum;
+  wire [MID_W-1:0] even_mid_carry;
+  wire even_plus2;
+  wire even_plus1;
+  wire even_minus1;
+  wire even_minus2;
+
+  jrt_div_high u_even_high (
+      .s_sum        (even_first_sum),
+      .s_carry      (even_first_carry),
+      .s_divisor    (u_divisor_reg),
+      .s_plus_limit (u_high_plus_limit_reg),
+      .s_minus_limit(u_high_minus_limit_reg),
+      .s_last       (last_step),
+      .m_sum        (even_mid_sum),
+      .m_carry      (even_mid_carry),
+      .m_plus2      (even_plus2),
+      .m_plus1      (even_plus1),
+      .m_minus1     (even_minus1),
+      .m_minus2     (even_minus2)
+  );
+
+  wire [RES_W-1:0] even_step_sum;
+  wire [RES_W-1:0] even_step_carry;
+  wire [QUO_W-1:0] even_step_quotient;
+  wire [QUO_W-1:0] even_step_quotient_minus;
+
+  jrt_div_low u_even_second_low (
+      .s_sum           (even_mid_sum),
+      .s_carry         (even_mid_carry),
+      .s_high_plus2    (even_plus2),
+      .s_high_plus1    (even_plus1),
+      .s_high_minus1   (even_minus1),
+      .s_high_minus2   (even_minus2),
+      .s_divisor       (u_divisor_reg),
+      .s_plus_limit    (u_low_plus_limit_reg),
+      .s_minus_limit   (u_low_minus_limit_reg),
+      .s_last          (last_step),
+      .s_quotient      (even_first_quotient[QUO_W-3:0]),
+      .s_quotient_minus(even_first_quotient_minus[QUO_W-3:0]),
+      .m_sum           (even_step_sum),
+      .m_carry         (even_step_carry),
+      .m_quotient      (even_step_quotient),
+      .m_quotient_minus(even_step_quotient_minus)
+  );
+
+  always @(posedge even_clk) begin
+    r_sum_reg            <= even_step_sum;
+    r_carry_reg          <= even_step_carry;
+    r_quotient_reg       <= even_step_quotient;
+    r_quotient_minus_reg <= even_step_quotient_minus;
   end
 
   // Result exponent cases, prepared during the first step because the unpack

@@ -10,7 +10,8 @@ rtl/jrt_fp_lzc.v
 rtl/jrt_fp_minmax.v
 rtl/jrt_lzc.v
 rtl/jrt_div_unpack.v
-rtl/jrt_div_step.v
+rtl/jrt_div_high.v
+rtl/jrt_div_low.v
 rtl/jrt_div_round.v
 rtl/jrt_div_engine.v
 rtl/jrt_div_pool.v

@@ -4,9 +4,10 @@ Divider
 The divider pool (``jrt_div_pool``) holds six identical FP32 engines
 (``jrt_div_engine``) and shares them between ray setup and hit commit. Every
 engine computes ``q = a / b`` rounded to nearest even by digit recurrence, with
-a carry-save residual and on-the-fly quotient conversion. An engine needs nine
-cycles of recurrence per divide and takes a new divide in the last of them, so
-six engines sustain 6/9 = 0.67 divides per cycle.
+a carry-save residual and on-the-fly quotient conversion. An engine runs one and
+a half radix-8 steps per cycle, needs six cycles of recurrence per divide and
+takes a new divide in the last of them, so six engines sustain one divide per
+cycle, which is also the pool's dispatch rate.
 
 Engine pipeline
 ^^^^^^^^^^^^^^^
@@ -23,23 +24,26 @@ A divide passes through three stages.
      - Unpack
      - Classify both operands, normalize subnormal significands, form the
        quotient exponent, look up the selection thresholds
-   * - t+1 to t+8
+   * - t+1, t+3, t+5
      - Recurrence
-     - One radix-8 step per cycle (three quotient bits)
-   * - t+9
+     - A whole radix-8 step and the high part of the next one
+   * - t+2, t+4
      - Recurrence
-     - One radix-4 step (two quotient bits)
-   * - t+10
+     - The low part of the pending step and a whole radix-8 step
+   * - t+6
+     - Recurrence
+     - The low part of the eighth radix-8 step and the radix-4 step
+   * - t+7
      - Round
      - Sign and zero test of the final residual, alignment, rounding, packing
-   * - t+11
+   * - t+8
      - Output
      - ``m_valid`` high for one cycle with the result and its tag
 
 Cycle t is the cycle in which ``s_valid`` and ``s_ready`` are both high. The
-engine is ready again in cycle t+9, so the unpack stage of the next divide
-overlaps the last recurrence step and its first step overlaps the round stage
-of the previous one. The latency is exactly 11 cycles for every operand class,
+engine is ready again in cycle t+6, so the unpack stage of the next divide
+overlaps the last recurrence cycle and its first cycle overlaps the round stage
+of the previous one. The latency is exactly 8 cycles for every operand class,
 including the special operands that skip the recurrence.
 
 Unpack and normalization
@@ -68,7 +72,7 @@ III. Only shifted multiples of the divisor (d, 2d, 4d, 8d) are formed, never
 3d. The residual is kept in carry-save form (27 bits per vector, unit
 2^-24) and obeys ``|w| < d`` after every step.
 
-The step runs as two sub-steps within one cycle:
+Each step is two half steps, which the engine chains three to a cycle:
 
 1. ``q_high`` is selected from a 9-bit estimate of ``8w`` (the top bits of the
    two carry-save vectors added), and ``4 q_high d`` is subtracted with a
@@ -158,9 +162,13 @@ or to ``QM`` (when ``q < 0``), and ``(q - 1) mod 8`` to ``Q`` (when ``q >
 0``) or to ``QM`` otherwise. No carry-propagate addition on the quotient is
 needed.
 
-The residual, quotient and selection input registers sit behind a clock gate
-(``jrt_clock_gate``) that is enabled only while a finite divide is in the
-recurrence, so the selection logic does not toggle while the engine is idle
+Because a cycle holds three half steps, an odd recurrence cycle (t+1, t+3,
+t+5) ends in the middle of a step. It keeps the intermediate residual (29 bits
+per vector) and the chosen ``q_high`` in registers of its own, and the next
+even cycle starts with that step's low half. The even cycles write the whole
+residual and the quotient. Each group of registers has its own clock gate
+(``jrt_clock_gate``), enabled only in its own cycles and only while a finite
+divide is in the recurrence, so the selection logic does not toggle while the engine is idle
 or carries a special operand. The unpack registers have their own gate,
 enabled only in the cycle a divide is accepted.
 
@@ -184,7 +192,7 @@ exponent of 255 or more gives infinity directly.
 Special operands
 ^^^^^^^^^^^^^^^^
 
-Zero, infinity and NaN operands skip the recurrence and keep the 11-cycle
+Zero, infinity and NaN operands skip the recurrence and keep the 8-cycle
 latency. The sign of every zero and infinity result is the exclusive OR of the
 operand signs.
 
@@ -268,7 +276,7 @@ Ports
    * - ``m_busy``
      - out
      - ``JRT_DIV_ENGINES`` (6)
-     - Bit ``i`` high while engine ``i`` is in its nine recurrence cycles
+     - Bit ``i`` high while engine ``i`` is in its six recurrence cycles
 
 ``jrt_div_engine`` has the same request and result signals for a single
 requester (``s_valid``, ``s_ready``, ``s_a``, ``s_b``, ``s_tag``,
@@ -287,10 +295,10 @@ quotients, overflow, underflow, and the ties just below the smallest normal)
 and 200,000 random pairs (uniform bits, close exponents, subnormal operands,
 quotients near overflow and near underflow). The two requesters run with
 random gaps and random tags, every tag must return exactly once with the
-11-cycle latency, and the reset is asserted four times under traffic.
+8-cycle latency, and the reset is asserted four times under traffic.
 
 A saturation phase keeps both requesters valid for 36,000 cycles and measured
-0.6667 divides per cycle, all six engines busy in every cycle, and an exact
+1.0000 divides per cycle, all six engines busy in every cycle, and an exact
 50/50 split between the requesters.
 
 The checker asserts the request handshakes, one accept per cycle, dispatch
@@ -312,8 +320,8 @@ netlist at the slow corner with a 3.0 ns clock, before placement.
      - Area (um^2)
      - Worst setup slack to a flip-flop (ps)
    * - ``jrt_div_engine``
-     - 357
-     - +273.2
+     - 570
+     - +895.5
    * - ``jrt_div_pool``
      - 1947
      - +588.6

@@ -11,8 +11,8 @@ which it takes the two shear multiplies and leaves through a four-deep output
 queue. A multiply starts only when the output queue has room for it and for
 every multiply already in flight, so a stalled consumer never loses a record.
 
-With the pool's six engines, setup alone sustains 0.222 rays per cycle, which
-is the pool's 0.667 divides per cycle (``make test-setup``).
+With the pool's six engines, setup alone sustains 0.333 rays per cycle, which
+is the pool's one divide per cycle (``make test-setup``).
 
 .. list-table::
    :header-rows: 1

@@ -4,8 +4,8 @@
 module jrt_div_pool_chk #(
     parameter ENGINES = 6,
     parameter TAG_W   = 12,
-    parameter LATENCY = 11,
-    parameter STEPS   = 9
+    parameter LATENCY = 8,
+    parameter STEPS   = 6
 ) (
     input               clk,
     input               rst_n,

@@ -17,8 +17,8 @@
 namespace {
 
 constexpr int kEngines = 6;
-constexpr int kSteps = 9;
-constexpr int kLatency = 11;
+constexpr int kSteps = 6;
+constexpr int kLatency = 8;
 constexpr int kTagCount = 1 << 12;
 constexpr int kMaxFailPrints = 20;
 
@@ -260,7 +260,7 @@ void Bench::Saturation() {
               kWindow, accepted, throughput, kEngines, kSteps, static_cast<double>(kEngines) / kSteps);
   std::printf("div: engine occupancy %.2f%%, setup %" PRIu64 " (%.2f%%), commit %" PRIu64 " (%.2f%%)\n",
               100.0 * occupancy, setup, 100.0 * setup_share, commit, 100.0 * (1.0 - setup_share));
-  Check(throughput > static_cast<double>(kEngines) / kSteps - 0.001, "saturation throughput below 6/9 per cycle");
+  Check(throughput > static_cast<double>(kEngines) / kSteps - 0.001, "saturation throughput below one divide per cycle");
   Check(occupancy > 0.999, "engines not all busy under saturation");
   Check(setup_share > 0.49 && setup_share < 0.51, "requesters not served within 1% of half each");
 }
@@ -330,7 +330,7 @@ int Bench::Run() {
     while (next_ < vectors_.size()) Traffic(1000);
     Drain();
 
-    Check(latency_seen_ && latency_ == kLatency, "latency differs from 11 cycles");
+    Check(latency_seen_ && latency_ == kLatency, "latency differs from 8 cycles");
   } catch (const AssertionStop&) {
     Fail("a bound-checker assertion failed, run ended");
   }

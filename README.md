@@ -71,8 +71,8 @@ Each figure names the make target that measured it.
 
 | Figure | Value | Target |
 |---|---|---|
-| Divider pool, sustained divides per cycle with six engines | 0.667 (6/9), requesters 50.00% each | `make test-div` |
-| Ray setup with the real divider, rays per cycle | 0.222 | `make test-setup` |
+| Divider pool, sustained divides per cycle with six engines | 1.000 (6/6), requesters 50.00% each | `make test-div` |
+| Ray setup with the real divider, rays per cycle | 0.333 | `make test-setup` |
 | Scheduler unit, worst share error over 10,000-cycle windows | 1.4% of the weight share | `make test-sched` |
 | Scheduler unit, largest wait at ESC_AGE 256 (bound 511) | 270 cycles | `make test-sched` |
 | Message protocol model | 2,473,675 states, 141 s | `make model` |
@@ -86,7 +86,7 @@ before placement, with 40% of the cycle outside every port
 |---|---|---|
 | `jrt_fp_add` | 206 | +442.5 |
 | `jrt_fp_mul` | 558 | +321.7 |
-| `jrt_div_engine` | 357 | +273.2 |
+| `jrt_div_engine` | 570 | +895.5 |
 | `jrt_div_pool` | 1,947 | +588.6 |
 | `jrt_setup` | 4,626 | +573.5 |
 | `jrt_inst_xform` | 7,353 | +140.6 |
