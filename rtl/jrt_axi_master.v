@@ -10,8 +10,9 @@ module jrt_axi_master (
     input clk,
     input rst_n,
 
-    // Caps on outstanding transactions
+    // Caps on outstanding transactions, and contexts with a staged spill
     input [`JRT_NUM_CTX*`JRT_CAP_W-1:0] s_ctx_cap,
+    input [           `JRT_NUM_CTX-1:0] s_ctx_staged,
 
     // Node-cache reads, ID = MSHR
     input                    s_crd_valid,
@@ -67,6 +68,7 @@ module jrt_axi_master (
 
     // Outstanding transactions per context
     output [           `JRT_NUM_CTX-1:0] m_ctx_room,
+    output [           `JRT_NUM_CTX-1:0] m_ctx_wroom,
     output [           `JRT_NUM_CTX-1:0] m_ctx_idle,
     output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_outstanding,
 
@@ -149,10 +151,15 @@ module jrt_axi_master (
   // Outstanding counts
   reg [  CAP_W-1:0] count_reg[0:NUM_CTX-1];
   reg [NUM_CTX-1:0] room;
+  reg [NUM_CTX-1:0] wroom;
 
+  // Reads leave one unit of the cap to a staged spill, so the spill always
+  // leaves once one transaction of its context has completed
   always @(*) begin
     for (i = 0; i < NUM_CTX; i = i + 1) begin
-      room[i] = count_reg[i] < s_ctx_cap[i*CAP_W+:CAP_W];
+      room[i] = {1'b0, count_reg[i]} + {{CAP_W{1'b0}}, s_ctx_staged[i]} <
+          {1'b0, s_ctx_cap[i*CAP_W+:CAP_W]};
+      wroom[i] = count_reg[i] < s_ctx_cap[i*CAP_W+:CAP_W];
     end
   end
 
@@ -164,7 +171,8 @@ module jrt_axi_master (
     end
   endgenerate
 
-  assign m_ctx_room = room;
+  assign m_ctx_room  = room;
+  assign m_ctx_wroom = wroom;
 
   // Acceptance, one transaction per cycle
   wire       write_free;
@@ -174,7 +182,7 @@ module jrt_axi_master (
 
   assign request[0] = s_crd_valid && ar_free && room[s_crd_ctx];
   assign request[1] = s_frd_valid && ar_free && room[s_frd_ctx];
-  assign request[2] = s_wr_valid && write_free && room[s_wr_ctx];
+  assign request[2] = s_wr_valid && write_free && wroom[s_wr_ctx];
 
   wire [2:0] after = request & ~(rotate_reg | (rotate_reg - 1'b1));
   wire [2:0] candidates = (|after) ? after : request;

@@ -17,6 +17,7 @@ module jrt_box_ctrl #(
     input                    s_pick_valid,
     output                   s_pick_ready,
     input  [`JRT_SLOT_W-1:0] s_pick_slot,
+    input                    s_pick_deep,
 
     // Control state read
     output [`JRT_SLOT_W-1:0] m_ctl_rd_slot,
@@ -47,14 +48,18 @@ module jrt_box_ctrl #(
     input                   s_reissue_valid,
     input [`JRT_SLOT_W-1:0] s_reissue_slot,
 
-    // Spill staging: a ray deep enough to spill may issue only while its
-    // context's staging block is free, and holds it until its writeback
+    // Spill staging: a ray deep enough to spill issues only with a staging
+    // block reserved, which it holds until its writeback
     input  [`JRT_NUM_SLOTS-1:0] s_deep,
     input  [  `JRT_NUM_CTX-1:0] s_deep_ok,
     output                      m_reserve_valid,
     output [   `JRT_SLOT_W-1:0] m_reserve_slot,
+    output                      m_hold_deep,
     output                      m_release_valid,
     output [   `JRT_SLOT_W-1:0] m_release_slot,
+
+    // A stack fill waits for its banks, so one pick is left empty
+    input s_gap_valid,
 
     // Box record and culling distance reads
     output                   m_rec_valid,
@@ -152,26 +157,30 @@ module jrt_box_ctrl #(
       .s_set_valid(s_reissue_valid),
       .s_set_slot (s_reissue_slot),
       .m_valid    (reissue_q_valid),
-      .m_ready    (1'b1),
+      .m_ready    (!s_gap_valid),
       .m_slot     (reissue_q_slot),
       .m_pending  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign s_pick_ready = !reissue_q_valid;
+  // The empty pick reaches box writeback 22 cycles later as a cycle without
+  // a push, which lets a landing stack fill have every bank
+  assign s_pick_ready = !reissue_q_valid && !s_gap_valid;
 
   // A: picked slot
   reg a_valid_reg;
   reg a_reissue_reg;
+  reg a_pick_deep_reg;
   reg [SLOT_W-1:0] a_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       a_valid_reg <= 1'b0;
     end else begin
-      a_valid_reg <= s_pick_valid || reissue_q_valid;
+      a_valid_reg <= !s_gap_valid && (s_pick_valid || reissue_q_valid);
     end
     a_reissue_reg <= reissue_q_valid;
+    a_pick_deep_reg <= !reissue_q_valid && s_pick_deep;
     a_slot_reg    <= reissue_q_valid ? reissue_q_slot : s_pick_slot;
   end
 
@@ -186,8 +195,15 @@ module jrt_box_ctrl #(
   wire a_deep = s_deep[a_slot_reg];
   wire a_ok = s_deep_ok[ctl_ctx];
 
-  assign m_reserve_valid = a_valid_reg && a_deep && a_ok;
+  // A deep ray reserves when it comes from its deep list or is a reissued
+  // chained ray. A reissued deep ray that finds no block looks up to settle
+  // its MSHR and then retries into its deep list. While a reissued deep ray
+  // reserves, the deep lists offer no head, so one block is taken per cycle.
+  wire a_reserve = a_deep && a_ok && (a_pick_deep_reg || a_reissue_reg);
+
+  assign m_reserve_valid = a_valid_reg && a_reserve;
   assign m_reserve_slot  = a_slot_reg;
+  assign m_hold_deep     = a_valid_reg && a_reissue_reg;
 
   reg b_valid_reg;
   reg b_held_reg;
@@ -206,8 +222,8 @@ module jrt_box_ctrl #(
       b_valid_reg <= a_valid_reg;
     end
     b_reissue_reg <= a_reissue_reg;
-    b_held_reg    <= a_deep && !a_ok;
-    b_reserved_reg <= a_deep && a_ok;
+    b_held_reg    <= a_deep && !a_reserve;
+    b_reserved_reg <= a_reserve;
     b_slot_reg   <= a_slot_reg;
     b_ctx_reg    <= ctl_ctx;
     b_space_reg  <= ctl_space;

@@ -29,6 +29,11 @@
 `define JRT_DIV_TAG_W        12
 `define JRT_STACK_RING       8
 `define JRT_STACK_MAX_BLOCKS 32
+`define JRT_STAGE_BLOCKS     40
+`define JRT_STAGE_W          6
+`define JRT_STAGE_SHARE      24
+`define JRT_LAND_GAP_AGE     4
+`define JRT_LAND_BOUND       32
 `define JRT_ESC_AGE_W        10
 `define JRT_ESC_AGE_RESET    10'd256
 

@@ -1,9 +1,10 @@
-// Spill and fill traffic of the traversal stack. Each context has one staging
-// block, which a spilling push fills and which is freed once the AXI master
-// has taken the write. Each slot counts its writes awaiting a response, and a
-// ray waiting for a fill is picked only when its count is zero, so a fill never
-// overtakes its own spill. Eight trackers issue the fills, keep the returned
-// blocks and hand them one at a time to the stack to be written into the ring.
+// Spill and fill traffic of the traversal stack. Spilled blocks wait in a
+// shared pool of staging blocks until the AXI master takes them, and a context
+// may reserve a block only within its weighted share of the pool. Each slot
+// counts its writes awaiting a response and a fill is issued only when that
+// count is zero, so a fill never overtakes its own spill. A fill tracker is
+// taken in the cycle the AXI master accepts the read, and the trackers keep
+// the returned blocks until the stack has written them into the ring.
 `include "jrt_defs.vh"
 
 module jrt_spill (
@@ -11,9 +12,11 @@ module jrt_spill (
     input rst_n,
 
     // Context configuration and AXI room
-    input [ `JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
-    input [`JRT_NUM_CTX*`JRT_ADDR_W-1:0] s_ctx_spill,
-    input [            `JRT_NUM_CTX-1:0] s_ctx_room,
+    input [   `JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
+    input [  `JRT_NUM_CTX*`JRT_ADDR_W-1:0] s_ctx_spill,
+    input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_ctx_weight,
+    input [              `JRT_NUM_CTX-1:0] s_ctx_room,
+    input [              `JRT_NUM_CTX-1:0] s_ctx_wroom,
 
     // Slot allocation
     input                   s_init_valid,
@@ -47,15 +50,18 @@ module jrt_spill (
 
     // Staging rule of box issue
     output [`JRT_NUM_CTX-1:0] m_deep_ok,
+    output [`JRT_NUM_CTX-1:0] m_deep_ok2,
     input                     s_reserve_valid,
     input  [ `JRT_SLOT_W-1:0] s_reserve_slot,
     input                     s_release_valid,
     input  [ `JRT_SLOT_W-1:0] s_release_slot,
 
     // Outstanding spill writes
-    output [`JRT_NUM_SLOTS-1:0] m_spill_busy,
-    output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_spills,
-    output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_fills,
+    output [           `JRT_NUM_SLOTS-1:0] m_spill_busy,
+    output [             `JRT_NUM_CTX-1:0] m_ctx_staged,
+    output [`JRT_NUM_CTX*`JRT_STAGE_W-1:0] m_ctx_blocks,
+    output [  `JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_spills,
+    output [  `JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_fills,
 
     // AXI master: stack fills
     output                   m_frd_valid,
@@ -88,24 +94,55 @@ module jrt_spill (
   localparam CST_W = `JRT_CST_W;
   localparam ADDR_W = `JRT_ADDR_W;
   localparam LINE_W = `JRT_LINE_W;
+  localparam WEIGHT_W = `JRT_WEIGHT_W;
   localparam COUNT_W = 6;
   localparam NUM_TRK = `JRT_NUM_FILL_TRK;
   localparam TRK_W = 3;
+  localparam NUM_BLK = `JRT_STAGE_BLOCKS;
+  localparam BLK_W = `JRT_STAGE_W;
+  localparam SUM_W = 8;
+  localparam PRODUCT_W = BLK_W + SUM_W;
   localparam BASE_W = ADDR_W - 11;
   localparam ROW_W = ADDR_W - 6;
 
   localparam [1:0] TRK_FREE = 2'd0;
-  localparam [1:0] TRK_ISSUE = 2'd1;
   localparam [1:0] TRK_READ = 2'd2;
   localparam [1:0] TRK_DATA = 2'd3;
 
+  localparam [PRODUCT_W-1:0] SHARE = `JRT_STAGE_SHARE;
+
   integer i;
+
+  // Contexts that may still traverse, and their weights
+  reg [NUM_CTX-1:0] running;
+  reg [SUM_W-1:0] weight_sum;
+  reg [SUM_W-1:0] weight_sum_reg;
+
+  always @(*) begin
+    weight_sum = {SUM_W{1'b0}};
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      running[i] = s_ctx_state[i*CST_W+:CST_W] == `JRT_CST_RUNNING ||
+                   s_ctx_state[i*CST_W+:CST_W] == `JRT_CST_DRAINING;
+      if (running[i]) begin
+        weight_sum = weight_sum + {{(SUM_W - WEIGHT_W) {1'b0}}, s_ctx_weight[i*WEIGHT_W+:WEIGHT_W]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      weight_sum_reg <= {SUM_W{1'b0}};
+    end else begin
+      weight_sum_reg <= weight_sum;
+    end
+  end
 
   // Per-slot state
   reg [CTX_W-1:0] ctx_reg[0:NUM_SLOTS-1];
   reg [COUNT_W-1:0] count_reg[0:NUM_SLOTS-1];
   reg [NUM_SLOTS-1:0] failed_reg;
   reg [NUM_SLOTS-1:0] wait_reg;
+  reg [NUM_SLOTS-1:0] reserved_reg;
   reg [NUM_SLOTS-1:0] busy;
 
   always @(*) begin
@@ -126,74 +163,105 @@ module jrt_spill (
     end
   endfunction
 
-  // Staging blocks
-  reg [NUM_CTX-1:0] stage_full_reg;
-  reg [SLOT_W-1:0] stage_slot_reg[0:NUM_CTX-1];
-  reg [ROW_W-1:0] stage_row_reg[0:NUM_CTX-1];
-  reg [NUM_CTX-1:0] reserved_reg;
-  reg [SLOT_W-1:0] reserve_slot_reg[0:NUM_CTX-1];
+  // Staging pool
+  reg [NUM_BLK-1:0] blk_full_reg;
+  reg [SLOT_W-1:0] blk_slot_reg[0:NUM_BLK-1];
+  reg [CTX_W-1:0] blk_ctx_reg[0:NUM_BLK-1];
+  reg [ROW_W-1:0] blk_row_reg[0:NUM_BLK-1];
 
   wire [CTX_W-1:0] spill_ctx = ctx_reg[s_spill_slot];
-  wire [NUM_CTX-1:0] spill_ctx_bit = {{(NUM_CTX - 1) {1'b0}}, s_spill_valid} << spill_ctx;
-
-  // A block still being assembled counts as staged
-  assign m_deep_ok = ~stage_full_reg & ~reserved_reg & ~spill_ctx_bit;
-
-  wire [CTX_W-1:0] reserve_ctx = ctx_reg[s_reserve_slot];
-  wire [CTX_W-1:0] release_ctx = ctx_reg[s_release_slot];
-  wire release_hit = s_release_valid && reserved_reg[release_ctx] &&
-      reserve_slot_reg[release_ctx] == s_release_slot;
-
-  // Write offer toward the AXI master
-  reg offer_valid_reg;
-  reg [CTX_W-1:0] offer_ctx_reg;
-  reg [NUM_CTX-1:0] rotate_reg;
-
-  wire offer_take = offer_valid_reg && m_wr_ready;
-  wire offer_drop = offer_valid_reg && !m_wr_ready && !s_ctx_room[offer_ctx_reg];
-  wire offer_free = !offer_valid_reg || offer_take || offer_drop;
-  wire [NUM_CTX-1:0] offer_bit = {{(NUM_CTX - 1) {1'b0}}, offer_valid_reg} << offer_ctx_reg;
-
-  // Contexts after the last pick go first
-  wire [NUM_CTX-1:0] candidates = stage_full_reg & s_ctx_room & ~offer_bit;
-  wire [NUM_CTX-1:0] after = candidates & ~(rotate_reg | (rotate_reg - 1'b1));
-  wire [NUM_CTX-1:0] choose = (|after) ? after : candidates;
-  wire [NUM_CTX-1:0] pick_bit = choose & (~choose + 1'b1);
-  wire pick = offer_free && (|candidates);
-  reg [CTX_W-1:0] pick_ctx;
+  reg [BLK_W-1:0] spill_blk;
 
   always @(*) begin
-    pick_ctx = {CTX_W{1'b0}};
-    for (i = 0; i < NUM_CTX; i = i + 1) begin
-      if (pick_bit[i]) begin
-        pick_ctx = pick_ctx | i[CTX_W-1:0];
+    spill_blk = {BLK_W{1'b0}};
+    for (i = NUM_BLK - 1; i >= 0; i = i - 1) begin
+      if (!blk_full_reg[i]) begin
+        spill_blk = i[BLK_W-1:0];
       end
     end
   end
 
+  reg [NUM_BLK-1:0] blk_running;
+  reg [NUM_BLK-1:0] blk_wroom;
+
+  always @(*) begin
+    for (i = 0; i < NUM_BLK; i = i + 1) begin
+      blk_running[i] = running[blk_ctx_reg[i]];
+      blk_wroom[i]   = s_ctx_wroom[blk_ctx_reg[i]];
+    end
+  end
+
+  // Write offer toward the AXI master
+  reg offer_valid_reg;
+  reg [BLK_W-1:0] offer_blk_reg;
+  reg [NUM_BLK-1:0] rotate_reg;
+
+  wire [CTX_W-1:0] offer_ctx = blk_ctx_reg[offer_blk_reg];
+  wire offer_take = offer_valid_reg && m_wr_ready;
+  wire offer_drop = offer_valid_reg && !m_wr_ready &&
+      (!s_ctx_wroom[offer_ctx] || !running[offer_ctx]);
+  wire offer_free = !offer_valid_reg || offer_take || offer_drop;
+  wire [NUM_BLK-1:0] offer_bit = {{(NUM_BLK - 1) {1'b0}}, offer_valid_reg} << offer_blk_reg;
+
+  // Blocks after the last pick go first
+  wire [NUM_BLK-1:0] candidates = blk_full_reg & blk_running & blk_wroom & ~offer_bit;
+  wire [NUM_BLK-1:0] after = candidates & ~(rotate_reg | (rotate_reg - 1'b1));
+  wire [NUM_BLK-1:0] choose = (|after) ? after : candidates;
+  wire [NUM_BLK-1:0] pick_bit = choose & (~choose + 1'b1);
+  wire pick = offer_free && (|candidates);
+  reg [BLK_W-1:0] pick_blk;
+
+  always @(*) begin
+    pick_blk = {BLK_W{1'b0}};
+    for (i = 0; i < NUM_BLK; i = i + 1) begin
+      if (pick_bit[i]) begin
+        pick_blk = pick_blk | i[BLK_W-1:0];
+      end
+    end
+  end
+
+  // A context that stops drops its staged blocks one per cycle, so a reset
+  // never waits on a write that its cap may hold back
+  reg drop_any;
+  reg [BLK_W-1:0] drop_blk;
+
+  always @(*) begin
+    drop_any = 1'b0;
+    drop_blk = {BLK_W{1'b0}};
+    for (i = NUM_BLK - 1; i >= 0; i = i - 1) begin
+      if (blk_full_reg[i] && !blk_running[i] && !offer_bit[i]) begin
+        drop_any = 1'b1;
+        drop_blk = i[BLK_W-1:0];
+      end
+    end
+  end
+
+  wire [SLOT_W-1:0] drop_slot = blk_slot_reg[drop_blk];
+  wire [ CTX_W-1:0] drop_ctx = blk_ctx_reg[drop_blk];
+
   jrt_ram_1r1w #(
-      .DEPTH (NUM_CTX),
+      .DEPTH (NUM_BLK),
       .WIDTH (LINE_W),
-      .ADDR_W(CTX_W)
+      .ADDR_W(BLK_W)
   ) u_stage (
       .clk    (clk),
       .s_we   (s_spill_valid),
-      .s_waddr(spill_ctx),
+      .s_waddr(spill_blk),
       .s_wdata(s_spill_data),
       .s_re   (pick),
-      .s_raddr(pick_ctx),
+      .s_raddr(pick_blk),
       .m_rdata(m_wr_data)
   );
 
   assign m_wr_valid = offer_valid_reg;
-  assign m_wr_ctx   = offer_ctx_reg;
-  assign m_wr_slot  = stage_slot_reg[offer_ctx_reg];
-  assign m_wr_addr  = {stage_row_reg[offer_ctx_reg], 6'd0};
+  assign m_wr_ctx   = offer_ctx;
+  assign m_wr_slot  = blk_slot_reg[offer_blk_reg];
+  assign m_wr_addr  = {blk_row_reg[offer_blk_reg], 6'd0};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       offer_valid_reg <= 1'b0;
-      rotate_reg      <= {{(NUM_CTX - 1) {1'b0}}, 1'b1};
+      rotate_reg      <= {{(NUM_BLK - 1) {1'b0}}, 1'b1};
     end else if (pick) begin
       offer_valid_reg <= 1'b1;
       rotate_reg      <= pick_bit;
@@ -201,40 +269,106 @@ module jrt_spill (
       offer_valid_reg <= 1'b0;
     end
     if (pick) begin
-      offer_ctx_reg <= pick_ctx;
+      offer_blk_reg <= pick_blk;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stage_full_reg <= {NUM_CTX{1'b0}};
-      reserved_reg   <= {NUM_CTX{1'b0}};
+      blk_full_reg <= {NUM_BLK{1'b0}};
     end else begin
       if (offer_take) begin
-        stage_full_reg[offer_ctx_reg] <= 1'b0;
+        blk_full_reg[offer_blk_reg] <= 1'b0;
+      end
+      if (drop_any) begin
+        blk_full_reg[drop_blk] <= 1'b0;
       end
       if (s_spill_valid) begin
-        stage_full_reg[spill_ctx] <= 1'b1;
-      end
-      if (release_hit) begin
-        reserved_reg[release_ctx] <= 1'b0;
-      end
-      if (s_reserve_valid) begin
-        reserved_reg[reserve_ctx] <= 1'b1;
+        blk_full_reg[spill_blk] <= 1'b1;
       end
     end
     if (s_spill_valid) begin
-      stage_slot_reg[spill_ctx] <= s_spill_slot;
-      stage_row_reg[spill_ctx] <= block_row(
+      blk_slot_reg[spill_blk] <= s_spill_slot;
+      blk_ctx_reg[spill_blk] <= spill_ctx;
+      blk_row_reg[spill_blk] <= block_row(
           s_ctx_spill[spill_ctx*ADDR_W+11+:BASE_W], s_spill_slot, s_spill_block
       );
     end
-    if (s_reserve_valid) begin
-      reserve_slot_reg[reserve_ctx] <= s_reserve_slot;
+  end
+
+  // Reservations
+  wire [CTX_W-1:0] reserve_ctx = ctx_reg[s_reserve_slot];
+  wire [CTX_W-1:0] release_ctx = ctx_reg[s_release_slot];
+  wire release_hit = s_release_valid && reserved_reg[s_release_slot];
+
+  // Blocks held per context, reserved or staged. A spilling ray is counted
+  // twice from its push to its release, which only makes the rule stricter.
+  reg [BLK_W-1:0] reserved_count_reg[0:NUM_CTX-1];
+  reg [BLK_W-1:0] staged_count_reg[0:NUM_CTX-1];
+  reg [BLK_W-1:0] reserved_next[0:NUM_CTX-1];
+  reg [BLK_W-1:0] staged_next[0:NUM_CTX-1];
+  reg [BLK_W-1:0] total_reg;
+  reg [BLK_W-1:0] total_next;
+  reg [NUM_CTX-1:0] deep_ok_reg;
+  reg [NUM_CTX-1:0] deep_ok_next;
+  reg [NUM_CTX-1:0] deep_ok2_reg;
+  reg [NUM_CTX-1:0] deep_ok2_next;
+  reg [BLK_W-1:0] held;
+  reg [PRODUCT_W-1:0] held_share;
+  reg [PRODUCT_W-1:0] held_share2;
+  reg [PRODUCT_W-1:0] weight_share;
+
+  always @(*) begin
+    total_next = total_reg;
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      reserved_next[i] = reserved_count_reg[i] +
+          {{(BLK_W - 1) {1'b0}}, s_reserve_valid && reserve_ctx == i[CTX_W-1:0]} -
+          {{(BLK_W - 1) {1'b0}}, release_hit && release_ctx == i[CTX_W-1:0]};
+      staged_next[i] = staged_count_reg[i] +
+          {{(BLK_W - 1) {1'b0}}, s_spill_valid && spill_ctx == i[CTX_W-1:0]} -
+          {{(BLK_W - 1) {1'b0}}, offer_take && offer_ctx == i[CTX_W-1:0]} -
+          {{(BLK_W - 1) {1'b0}}, drop_any && drop_ctx == i[CTX_W-1:0]};
+    end
+    total_next = total_next + {{(BLK_W - 1) {1'b0}}, s_reserve_valid} -
+        {{(BLK_W - 1) {1'b0}}, release_hit} + {{(BLK_W - 1) {1'b0}}, s_spill_valid} -
+        {{(BLK_W - 1) {1'b0}}, offer_take} - {{(BLK_W - 1) {1'b0}}, drop_any};
+    // Context c may take another block while held * W <= SHARE * w, so it
+    // holds at most floor(SHARE * w / W) + 1 blocks and the pool covers them all
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      held = reserved_next[i] + staged_next[i];
+      held_share = {{SUM_W{1'b0}}, held} * {{BLK_W{1'b0}}, weight_sum_reg};
+      weight_share = SHARE * {{(PRODUCT_W - WEIGHT_W) {1'b0}}, s_ctx_weight[i*WEIGHT_W+:WEIGHT_W]};
+      held_share2 = held_share + {{BLK_W{1'b0}}, weight_sum_reg};
+      deep_ok_next[i] = running[i] && held_share <= weight_share && total_next < NUM_BLK[BLK_W-1:0];
+      deep_ok2_next[i] = running[i] && held_share2 <= weight_share &&
+          total_next < NUM_BLK[BLK_W-1:0] - 1'b1;
     end
   end
 
-  // Outstanding spill writes per context, from staging to response
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        reserved_count_reg[i] <= {BLK_W{1'b0}};
+        staged_count_reg[i]   <= {BLK_W{1'b0}};
+      end
+      total_reg    <= {BLK_W{1'b0}};
+      deep_ok_reg  <= {NUM_CTX{1'b0}};
+      deep_ok2_reg <= {NUM_CTX{1'b0}};
+    end else begin
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        reserved_count_reg[i] <= reserved_next[i];
+        staged_count_reg[i]   <= staged_next[i];
+      end
+      total_reg    <= total_next;
+      deep_ok_reg  <= deep_ok_next;
+      deep_ok2_reg <= deep_ok2_next;
+    end
+  end
+
+  assign m_deep_ok  = deep_ok_reg;
+  assign m_deep_ok2 = deep_ok2_reg;
+
+  // Outstanding spill writes per context, from staging to response or drop
   wire [CTX_W-1:0] wresp_ctx = ctx_reg[s_wresp_slot];
   reg [CAP_W-1:0] ctx_spills_reg[0:NUM_CTX-1];
 
@@ -247,7 +381,8 @@ module jrt_spill (
       for (i = 0; i < NUM_CTX; i = i + 1) begin
         ctx_spills_reg[i] <= ctx_spills_reg[i] +
                              {{(CAP_W - 1) {1'b0}}, s_spill_valid && spill_ctx == i[CTX_W-1:0]} -
-                             {{(CAP_W - 1) {1'b0}}, s_wresp_valid && wresp_ctx == i[CTX_W-1:0]};
+                             {{(CAP_W - 1) {1'b0}}, s_wresp_valid && wresp_ctx == i[CTX_W-1:0]} -
+                             {{(CAP_W - 1) {1'b0}}, drop_any && drop_ctx == i[CTX_W-1:0]};
       end
     end
   end
@@ -256,9 +391,12 @@ module jrt_spill (
   reg p1_valid_reg;
   reg [SLOT_W-1:0] p1_slot_reg;
   reg [NUM_SLOTS-1:0] above_reg;
+  reg fetch_valid_reg;
+  reg [SLOT_W-1:0] fetch_slot_reg;
 
   wire [NUM_SLOTS-1:0] p1_bit = {{(NUM_SLOTS - 1) {1'b0}}, p1_valid_reg} << p1_slot_reg;
-  wire [NUM_SLOTS-1:0] eligible = wait_reg & ~busy & ~p1_bit;
+  wire [NUM_SLOTS-1:0] fetch_bit = {{(NUM_SLOTS - 1) {1'b0}}, fetch_valid_reg} << fetch_slot_reg;
+  wire [NUM_SLOTS-1:0] eligible = wait_reg & ~busy & ~p1_bit & ~fetch_bit;
   wire upper_any;
   wire [SLOT_W-1:0] upper_index;
   wire lower_any;
@@ -291,34 +429,28 @@ module jrt_spill (
     p1_slot_reg <= p0_slot;
   end
 
-  // Fill pick, stage P1: end the ray, take a tracker, or leave it waiting
+  // Fill pick, stage P1: end the ray, load the fetch register, or leave the
+  // ray waiting to be picked again
   reg [1:0] trk_state_reg[0:NUM_TRK-1];
   reg [SLOT_W-1:0] trk_slot_reg[0:NUM_TRK-1];
   reg [CTX_W-1:0] trk_ctx_reg[0:NUM_TRK-1];
-  reg [ROW_W-1:0] trk_row_reg[0:NUM_TRK-1];
 
   wire [CTX_W-1:0] p1_ctx = ctx_reg[p1_slot_reg];
-  wire [CST_W-1:0] p1_state = s_ctx_state[p1_ctx*CST_W+:CST_W];
-  wire p1_running = p1_state == `JRT_CST_RUNNING || p1_state == `JRT_CST_DRAINING;
+  wire p1_running = running[p1_ctx];
   wire [4:0] p1_block = s_look_blocks - 5'd1;
 
   assign m_look_slot = p1_slot_reg;
 
   reg trk_free_any;
   reg [TRK_W-1:0] trk_free_index;
-  reg ctx_issuing;
 
   always @(*) begin
     trk_free_any   = 1'b0;
     trk_free_index = {TRK_W{1'b0}};
-    ctx_issuing    = 1'b0;
     for (i = NUM_TRK - 1; i >= 0; i = i - 1) begin
       if (trk_state_reg[i] == TRK_FREE) begin
         trk_free_any   = 1'b1;
         trk_free_index = i[TRK_W-1:0];
-      end
-      if (trk_state_reg[i] == TRK_ISSUE && trk_ctx_reg[i] == p1_ctx) begin
-        ctx_issuing = 1'b1;
       end
     end
   end
@@ -326,76 +458,61 @@ module jrt_spill (
   // Fill responses
   wire [TRK_W-1:0] ret_trk = s_sfill_id;
   wire [CTX_W-1:0] ret_ctx = trk_ctx_reg[ret_trk];
-  wire [CST_W-1:0] ret_state = s_ctx_state[ret_ctx*CST_W+:CST_W];
-  wire ret_running = ret_state == `JRT_CST_RUNNING || ret_state == `JRT_CST_DRAINING;
-  wire ret_end = s_sfill_valid && (s_sfill_error || !ret_running);
+  wire ret_end = s_sfill_valid && (s_sfill_error || !running[ret_ctx]);
   wire ret_keep = s_sfill_valid && !ret_end;
 
-  // A tracker still waiting for the AXI master when its context stops is
-  // never issued, because a fill goes out only for a running context
-  reg stop_any;
-  reg [TRK_W-1:0] stop_trk;
-  reg [CST_W-1:0] trk_cst;
-  reg [NUM_TRK-1:0] trk_running;
+  // The fetch register offers one fill at a time. It is offered only while a
+  // tracker is free and its context is running and has room, and it gives
+  // way at once when its context loses room or stops, so a context at its
+  // cap holds neither a tracker nor the register.
+  reg [CTX_W-1:0] fetch_ctx_reg;
+  reg [ROW_W-1:0] fetch_row_reg;
 
-  always @(*) begin
-    stop_any = 1'b0;
-    stop_trk = {TRK_W{1'b0}};
-    trk_cst  = {CST_W{1'b0}};
-    for (i = NUM_TRK - 1; i >= 0; i = i - 1) begin
-      trk_cst = s_ctx_state[trk_ctx_reg[i]*CST_W+:CST_W];
-      trk_running[i] = trk_cst == `JRT_CST_RUNNING || trk_cst == `JRT_CST_DRAINING;
-      if (trk_state_reg[i] == TRK_ISSUE && !trk_running[i]) begin
-        stop_any = 1'b1;
-        stop_trk = i[TRK_W-1:0];
-      end
+  wire fetch_go = running[fetch_ctx_reg] && s_ctx_room[fetch_ctx_reg];
+  wire frd_take = m_frd_valid && m_frd_ready;
+  wire fetch_drop = fetch_valid_reg && !fetch_go;
+  wire fetch_free = !fetch_valid_reg || frd_take || fetch_drop;
+
+  assign m_frd_valid = fetch_valid_reg && fetch_go && trk_free_any;
+  assign m_frd_id    = trk_free_index;
+  assign m_frd_ctx   = fetch_ctx_reg;
+  assign m_frd_addr  = {fetch_row_reg, 6'd0};
+
+  // A returning fill ends its ray first, and a decision that would end a ray
+  // in the same cycle is simply taken again later
+  wire p1_stop = !p1_running || failed_reg[p1_slot_reg];
+  wire p1_end = p1_valid_reg && p1_stop && !ret_end;
+  wire p1_load = p1_valid_reg && !p1_stop && s_ctx_room[p1_ctx] && fetch_free;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid_reg <= 1'b0;
+    end else if (p1_load) begin
+      fetch_valid_reg <= 1'b1;
+    end else if (frd_take || fetch_drop) begin
+      fetch_valid_reg <= 1'b0;
+    end
+    if (p1_load) begin
+      fetch_slot_reg <= p1_slot_reg;
+      fetch_ctx_reg  <= p1_ctx;
+      fetch_row_reg  <= block_row(s_ctx_spill[p1_ctx*ADDR_W+11+:BASE_W], p1_slot_reg, p1_block);
     end
   end
-
-  // Ends in order: a returning fill, a stopped tracker, then a waiting ray,
-  // which is simply picked again later
-  wire stop_end = stop_any && !ret_end;
-  wire p1_end = p1_valid_reg && (!p1_running || failed_reg[p1_slot_reg]) && !ret_end && !stop_any;
-  wire p1_alloc = p1_valid_reg && p1_running && !failed_reg[p1_slot_reg] && s_ctx_room[p1_ctx] &&
-      trk_free_any && !ctx_issuing;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       m_end_valid <= 1'b0;
     end else begin
-      m_end_valid <= ret_end || stop_end || p1_end;
+      m_end_valid <= ret_end || p1_end;
     end
     if (ret_end) begin
       m_end_slot   <= trk_slot_reg[ret_trk];
       m_end_status <= s_sfill_error ? `JRT_ST_MEM_ERROR : `JRT_ST_ABORTED;
-    end else if (stop_any) begin
-      m_end_slot   <= trk_slot_reg[stop_trk];
-      m_end_status <= `JRT_ST_ABORTED;
     end else begin
       m_end_slot   <= p1_slot_reg;
       m_end_status <= p1_running ? `JRT_ST_MEM_ERROR : `JRT_ST_ABORTED;
     end
   end
-
-  // Fill offer, any issuing tracker whose context has room
-  reg offer_any;
-  reg [TRK_W-1:0] offer_trk;
-
-  always @(*) begin
-    offer_any = 1'b0;
-    offer_trk = {TRK_W{1'b0}};
-    for (i = NUM_TRK - 1; i >= 0; i = i - 1) begin
-      if (trk_state_reg[i] == TRK_ISSUE && s_ctx_room[trk_ctx_reg[i]] && trk_running[i]) begin
-        offer_any = 1'b1;
-        offer_trk = i[TRK_W-1:0];
-      end
-    end
-  end
-
-  assign m_frd_valid = offer_any;
-  assign m_frd_id    = offer_trk;
-  assign m_frd_ctx   = trk_ctx_reg[offer_trk];
-  assign m_frd_addr  = {trk_row_reg[offer_trk], 6'd0};
 
   // Landing, one returned block at a time
   reg land_valid_reg;
@@ -453,8 +570,8 @@ module jrt_spill (
         trk_state_reg[i] <= TRK_FREE;
       end
     end else begin
-      if (offer_any && m_frd_ready) begin
-        trk_state_reg[offer_trk] <= TRK_READ;
+      if (frd_take) begin
+        trk_state_reg[trk_free_index] <= TRK_READ;
       end
       if (s_sfill_valid) begin
         trk_state_reg[ret_trk] <= ret_end ? TRK_FREE : TRK_DATA;
@@ -462,23 +579,14 @@ module jrt_spill (
       if (land_valid_reg && s_land_done) begin
         trk_state_reg[land_trk_reg] <= TRK_FREE;
       end
-      if (stop_end) begin
-        trk_state_reg[stop_trk] <= TRK_FREE;
-      end
-      if (p1_alloc) begin
-        trk_state_reg[trk_free_index] <= TRK_ISSUE;
-      end
     end
-    if (p1_alloc) begin
-      trk_slot_reg[trk_free_index] <= p1_slot_reg;
-      trk_ctx_reg[trk_free_index] <= p1_ctx;
-      trk_row_reg[trk_free_index] <= block_row(
-          s_ctx_spill[p1_ctx*ADDR_W+11+:BASE_W], p1_slot_reg, p1_block
-      );
+    if (frd_take) begin
+      trk_slot_reg[trk_free_index] <= fetch_slot_reg;
+      trk_ctx_reg[trk_free_index]  <= fetch_ctx_reg;
     end
   end
 
-  // Fills held per context
+  // Blocks, staged blocks and fills held per context
   genvar g;
   generate
     for (g = 0; g < NUM_CTX; g = g + 1) begin : g_ctx
@@ -492,8 +600,10 @@ module jrt_spill (
                            trk_state_reg[k] != TRK_FREE && trk_ctx_reg[k] == g[CTX_W-1:0]};
         end
       end
-      assign m_ctx_fills[g*CAP_W+:CAP_W]  = fills;
+      assign m_ctx_fills[g*CAP_W+:CAP_W] = fills;
       assign m_ctx_spills[g*CAP_W+:CAP_W] = ctx_spills_reg[g];
+      assign m_ctx_staged[g] = staged_count_reg[g] != {BLK_W{1'b0}};
+      assign m_ctx_blocks[g*BLK_W+:BLK_W] = reserved_count_reg[g] + staged_count_reg[g];
     end
   endgenerate
 
@@ -504,23 +614,36 @@ module jrt_spill (
         count_reg[i] <= {COUNT_W{1'b0}};
         ctx_reg[i]   <= {CTX_W{1'b0}};
       end
-      failed_reg <= {NUM_SLOTS{1'b0}};
-      wait_reg   <= {NUM_SLOTS{1'b0}};
+      failed_reg   <= {NUM_SLOTS{1'b0}};
+      wait_reg     <= {NUM_SLOTS{1'b0}};
+      reserved_reg <= {NUM_SLOTS{1'b0}};
     end else begin
-      if (s_spill_valid && !(s_wresp_valid && s_wresp_slot == s_spill_slot)) begin
-        count_reg[s_spill_slot] <= count_reg[s_spill_slot] + 1'b1;
-      end
-      if (s_wresp_valid && !(s_spill_valid && s_wresp_slot == s_spill_slot)) begin
-        count_reg[s_wresp_slot] <= count_reg[s_wresp_slot] - 1'b1;
+      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+        count_reg[i] <= count_reg[i] +
+            {{(COUNT_W - 1) {1'b0}}, s_spill_valid && s_spill_slot == i[SLOT_W-1:0]} -
+            {{(COUNT_W - 1) {1'b0}}, s_wresp_valid && s_wresp_slot == i[SLOT_W-1:0]} -
+            {{(COUNT_W - 1) {1'b0}}, drop_any && drop_slot == i[SLOT_W-1:0]};
       end
       if (s_wresp_valid && s_wresp_error) begin
         failed_reg[s_wresp_slot] <= 1'b1;
       end
-      if (p1_end || p1_alloc) begin
+      if (drop_any) begin
+        failed_reg[drop_slot] <= 1'b1;
+      end
+      if (p1_end) begin
         wait_reg[p1_slot_reg] <= 1'b0;
+      end
+      if (frd_take) begin
+        wait_reg[fetch_slot_reg] <= 1'b0;
       end
       if (s_fill_valid) begin
         wait_reg[s_fill_slot] <= 1'b1;
+      end
+      if (release_hit) begin
+        reserved_reg[s_release_slot] <= 1'b0;
+      end
+      if (s_reserve_valid) begin
+        reserved_reg[s_reserve_slot] <= 1'b1;
       end
       if (s_init_valid) begin
         ctx_reg[s_init_slot]    <= s_init_ctx;

@@ -11,9 +11,11 @@ module jrt_stack (
     input rst_n,
 
     // Context configuration and AXI room
-    input [ `JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
-    input [`JRT_NUM_CTX*`JRT_ADDR_W-1:0] s_ctx_spill,
-    input [            `JRT_NUM_CTX-1:0] s_ctx_room,
+    input [   `JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
+    input [  `JRT_NUM_CTX*`JRT_ADDR_W-1:0] s_ctx_spill,
+    input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_ctx_weight,
+    input [              `JRT_NUM_CTX-1:0] s_ctx_room,
+    input [              `JRT_NUM_CTX-1:0] s_ctx_wroom,
 
     // Slot allocation, empties the stack
     input                   s_init_valid,
@@ -48,6 +50,9 @@ module jrt_stack (
     output                       m_repop_valid,
     output reg [`JRT_SLOT_W-1:0] m_repop_slot,
 
+    // A landing block has waited for its banks, box issue skips one pick
+    output m_gap_valid,
+
     // Ray ended by a fill (ABORTED or MEM_ERROR)
     output                     m_end_valid,
     output [  `JRT_SLOT_W-1:0] m_end_slot,
@@ -56,13 +61,16 @@ module jrt_stack (
     // Spill staging rule of box issue
     output [`JRT_NUM_SLOTS-1:0] m_deep,
     output [  `JRT_NUM_CTX-1:0] m_deep_ok,
+    output [  `JRT_NUM_CTX-1:0] m_deep_ok2,
     input                       s_reserve_valid,
     input  [   `JRT_SLOT_W-1:0] s_reserve_slot,
     input                       s_release_valid,
     input  [   `JRT_SLOT_W-1:0] s_release_slot,
 
-    // Slots with spill writes awaiting a response
+    // Slots with spill writes awaiting a response, contexts with a staged block
     output [`JRT_NUM_SLOTS-1:0] m_spill_busy,
+    output [`JRT_NUM_CTX-1:0] m_ctx_staged,
+    output [`JRT_NUM_CTX*`JRT_STAGE_W-1:0] m_ctx_blocks,
 
     // Spill and fill traffic per context
     output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_spills,
@@ -165,6 +173,26 @@ module jrt_stack (
   end
 
   wire land_done = land_valid && ((land_left_reg & ~land_we) == {RING{1'b0}});
+
+  // Pushes come from box writeback, which never waits, so a landing that has
+  // not finished after a few cycles asks box issue for one empty pick. The
+  // writeback slot of that pick is then free of pushes and every bank is free.
+  localparam GAP_W = 3;
+  localparam [GAP_W-1:0] GAP_AGE = `JRT_LAND_GAP_AGE;
+
+  reg [GAP_W-1:0] land_age_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      land_age_reg <= {GAP_W{1'b0}};
+    end else if (!land_valid || land_done) begin
+      land_age_reg <= {GAP_W{1'b0}};
+    end else if (land_age_reg != GAP_AGE) begin
+      land_age_reg <= land_age_reg + 1'b1;
+    end
+  end
+
+  assign m_gap_valid = land_valid && !land_done && land_age_reg == GAP_AGE - 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -364,7 +392,9 @@ module jrt_stack (
       .rst_n          (rst_n),
       .s_ctx_state    (s_ctx_state),
       .s_ctx_spill    (s_ctx_spill),
+      .s_ctx_weight   (s_ctx_weight),
       .s_ctx_room     (s_ctx_room),
+      .s_ctx_wroom    (s_ctx_wroom),
       .s_init_valid   (s_init_valid),
       .s_init_slot    (s_init_slot),
       .s_init_ctx     (s_init_ctx),
@@ -384,11 +414,14 @@ module jrt_stack (
       .m_end_slot     (m_end_slot),
       .m_end_status   (m_end_status),
       .m_deep_ok      (m_deep_ok),
+      .m_deep_ok2     (m_deep_ok2),
       .s_reserve_valid(s_reserve_valid),
       .s_reserve_slot (s_reserve_slot),
       .s_release_valid(s_release_valid),
       .s_release_slot (s_release_slot),
       .m_spill_busy   (m_spill_busy),
+      .m_ctx_staged   (m_ctx_staged),
+      .m_ctx_blocks   (m_ctx_blocks),
       .m_ctx_spills   (m_ctx_spills),
       .m_ctx_fills    (m_ctx_fills),
       .m_frd_valid    (frd_valid),

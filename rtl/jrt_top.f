@@ -26,6 +26,7 @@ rtl/jrt_sched_oldest.v
 rtl/jrt_sched_rotate.v
 rtl/jrt_sched.v
 rtl/jrt_ready_lists.v
+rtl/jrt_deep_lists.v
 rtl/jrt_spill.v
 rtl/jrt_stack.v
 rtl/jrt_setup_axes.v

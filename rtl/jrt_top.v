@@ -494,12 +494,16 @@ module jrt_top (
   wire [STATUS_W-1:0] stack_end_status;
   wire [NUM_SLOTS-1:0] stack_deep;
   wire [NUM_CTX-1:0] stack_deep_ok;
+  wire [NUM_CTX-1:0] stack_deep_ok2;
   wire reserve_valid;
   wire [SLOT_W-1:0] reserve_slot;
   wire release_valid;
   wire [SLOT_W-1:0] release_slot;
   wire [NUM_SLOTS-1:0] spill_busy;
   wire [NUM_CTX-1:0] axi_room;
+  wire [NUM_CTX-1:0] axi_wroom;
+  wire [NUM_CTX-1:0] stack_staged;
+  wire stack_gap;
   wire frd_valid;
   wire frd_ready;
   wire [2:0] frd_id;
@@ -526,7 +530,9 @@ module jrt_top (
       .rst_n          (rst_n),
       .s_ctx_state    (ctx_state),
       .s_ctx_spill    (ctx_spill),
+      .s_ctx_weight   (ctx_weight),
       .s_ctx_room     (axi_room),
+      .s_ctx_wroom    (axi_wroom),
       .s_init_valid   (adm_take),
       .s_init_slot    (adm_slot),
       .s_init_ctx     (adm_ctx),
@@ -548,16 +554,20 @@ module jrt_top (
       .m_pop_to_world (pop_to_world),
       .m_repop_valid  (repop_valid),
       .m_repop_slot   (repop_slot),
+      .m_gap_valid    (stack_gap),
       .m_end_valid    (stack_end_valid),
       .m_end_slot     (stack_end_slot),
       .m_end_status   (stack_end_status),
       .m_deep         (stack_deep),
       .m_deep_ok      (stack_deep_ok),
+      .m_deep_ok2     (stack_deep_ok2),
       .s_reserve_valid(reserve_valid),
       .s_reserve_slot (reserve_slot),
       .s_release_valid(release_valid),
       .s_release_slot (release_slot),
       .m_spill_busy   (spill_busy),
+      .m_ctx_staged   (stack_staged),
+      .m_ctx_blocks   (),
       .m_ctx_spills   (),
       .m_ctx_fills    (),
       .m_frd_valid    (frd_valid),
@@ -858,22 +868,74 @@ module jrt_top (
   wire box_pick_esc;
   wire [SLOT_W-1:0] box_pick_slot;
 
+  // Deep rays wait in deep lists until their context can reserve staging
+  wire shallow_prio_valid;
+  wire [SLOT_W-1:0] shallow_prio_slot;
+  wire [CTX_W-1:0] shallow_prio_ctx;
+  wire [1:0] shallow_enq_valid;
+  wire [1:0] shallow_enq_ready;
+  wire [2*SLOT_W-1:0] shallow_enq_slot;
+  wire [2*CTX_W-1:0] shallow_enq_ctx;
+  wire box_deq_valid;
+  wire [SLOT_W-1:0] box_list_slot;
+  wire [NUM_CTX-1:0] box_sched_ready;
+  wire [NUM_CTX*AGE_W-1:0] box_sched_age;
+  wire box_pick_deep;
+  wire box_hold_deep;
+
+  jrt_deep_lists #(
+      .AGE_W(AGE_W)
+  ) u_deep_lists (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_prio_valid   (box_prio_valid),
+      .s_prio_slot    (box_prio_slot),
+      .s_prio_ctx     (box_prio_ctx),
+      .s_enq_valid    ({box_q_valid, box_enq_valid}),
+      .s_enq_ready    (box_enq_ready),
+      .s_enq_slot     ({box_q_slot, box_enq_slot}),
+      .s_enq_ctx      ({box_q_ctl[`JRT_CTL_CTX], box_enq_ctx}),
+      .m_prio_valid   (shallow_prio_valid),
+      .m_prio_slot    (shallow_prio_slot),
+      .m_prio_ctx     (shallow_prio_ctx),
+      .m_enq_valid    (shallow_enq_valid),
+      .m_enq_ready    (shallow_enq_ready),
+      .m_enq_slot     (shallow_enq_slot),
+      .m_enq_ctx      (shallow_enq_ctx),
+      .s_box_ready    (box_list_ready),
+      .s_box_age      (box_head_age),
+      .s_box_slot     (box_list_slot),
+      .m_box_deq_valid(box_deq_valid),
+      .s_deep         (stack_deep),
+      .s_deep_ok      (stack_deep_ok),
+      .s_deep_ok2     (stack_deep_ok2),
+      .s_ctx_state    (ctx_state),
+      .s_hold_deep    (box_hold_deep),
+      .m_ready        (box_sched_ready),
+      .m_head_age     (box_sched_age),
+      .s_pick_valid   (box_pick_valid),
+      .s_pick_ready   (box_pick_ready),
+      .s_pick_ctx     (box_pick_ctx),
+      .m_pick_slot    (box_pick_slot),
+      .m_pick_deep    (box_pick_deep)
+  );
+
   jrt_ready_lists #(
       .NUM_SRC(2),
       .AGE_W  (AGE_W)
   ) u_box_lists (
       .clk         (clk),
       .rst_n       (rst_n),
-      .s_prio_valid(box_prio_valid),
-      .s_prio_slot (box_prio_slot),
-      .s_prio_ctx  (box_prio_ctx),
-      .s_enq_valid ({box_q_valid, box_enq_valid}),
-      .s_enq_ready (box_enq_ready),
-      .s_enq_slot  ({box_q_slot, box_enq_slot}),
-      .s_enq_ctx   ({box_q_ctl[`JRT_CTL_CTX], box_enq_ctx}),
-      .s_deq_valid (box_pick_valid && box_pick_ready),
+      .s_prio_valid(shallow_prio_valid),
+      .s_prio_slot (shallow_prio_slot),
+      .s_prio_ctx  (shallow_prio_ctx),
+      .s_enq_valid (shallow_enq_valid),
+      .s_enq_ready (shallow_enq_ready),
+      .s_enq_slot  (shallow_enq_slot),
+      .s_enq_ctx   (shallow_enq_ctx),
+      .s_deq_valid (box_deq_valid),
       .s_deq_ctx   (box_pick_ctx),
-      .m_deq_slot  (box_pick_slot),
+      .m_deq_slot  (box_list_slot),
       .m_ready     (box_list_ready),
       .m_head_age  (box_head_age)
   );
@@ -883,10 +945,10 @@ module jrt_top (
   ) u_box_sched (
       .clk             (clk),
       .rst_n           (rst_n),
-      .s_ready         (box_list_ready),
+      .s_ready         (box_sched_ready),
       .s_eligible      ({NUM_CTX{1'b1}}),
       .s_weight        (ctx_weight),
-      .s_head_age      (box_head_age),
+      .s_head_age      (box_sched_age),
       .s_esc_age       (esc_age),
       .m_pick_valid    (box_pick_valid),
       .m_pick_ready    (box_pick_ready),
@@ -1051,6 +1113,7 @@ module jrt_top (
       .clk              (clk),
       .rst_n            (rst_n),
       .s_ctx_cap        (ctx_cap),
+      .s_ctx_staged     (stack_staged),
       .s_crd_valid      (rd_valid),
       .s_crd_ready      (rd_ready),
       .s_crd_id         (rd_id),
@@ -1084,6 +1147,7 @@ module jrt_top (
       .m_err_write      (err_write),
       .m_err_addr       (err_addr),
       .m_ctx_room       (axi_room),
+      .m_ctx_wroom      (axi_wroom),
       .m_ctx_idle       (axi_idle),
       .m_ctx_outstanding(),
       .m_axi_awid       (m_axi_awid),
@@ -1161,6 +1225,7 @@ module jrt_top (
       .s_pick_valid      (box_pick_valid),
       .s_pick_ready      (box_pick_ready),
       .s_pick_slot       (box_pick_slot),
+      .s_pick_deep       (box_pick_deep),
       .m_ctl_rd_slot     (box_issue_rd_slot),
       .s_ctl_rd_data     (box_issue_ctl),
       .s_ctx_root        (ctx_root),
@@ -1180,8 +1245,10 @@ module jrt_top (
       .s_deep_ok         (stack_deep_ok),
       .m_reserve_valid   (reserve_valid),
       .m_reserve_slot    (reserve_slot),
+      .m_hold_deep       (box_hold_deep),
       .m_release_valid   (release_valid),
       .m_release_slot    (release_slot),
+      .s_gap_valid       (stack_gap),
       .m_rec_valid       (box_rd_valid),
       .m_rec_object      (box_rd_object),
       .m_rec_slot        (box_rd_slot),

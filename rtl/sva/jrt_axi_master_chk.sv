@@ -6,6 +6,7 @@ module jrt_axi_master_chk (
     input rst_n,
 
     input [`JRT_NUM_CTX*`JRT_CAP_W-1:0] s_ctx_cap,
+    input [           `JRT_NUM_CTX-1:0] s_ctx_staged,
     input [                        2:0] grant,
     input [             `JRT_CTX_W-1:0] grant_ctx,
     input [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_outstanding,
@@ -79,6 +80,13 @@ module jrt_axi_master_chk (
       (|grant) |-> m_ctx_outstanding[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W] <
       s_ctx_cap[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W]);
 
+  // A read leaves one unit of the cap to a staged spill of its context
+  read_leaves_spill_unit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_grant |-> {1'b0, m_ctx_outstanding[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W]} +
+      {`JRT_CAP_W'd0, s_ctx_staged[grant_ctx]} <
+      {1'b0, s_ctx_cap[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W]});
+
   // One read per ID, and read data only for an ID that is outstanding
   reg [63:0] busy_reg;
 
@@ -108,6 +116,7 @@ bind jrt_axi_master jrt_axi_master_chk u_axi_master_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .s_ctx_cap        (s_ctx_cap),
+    .s_ctx_staged     (s_ctx_staged),
     .grant            (grant),
     .grant_ctx        (grant_ctx),
     .m_ctx_outstanding(m_ctx_outstanding),

@@ -22,6 +22,7 @@ module jrt_stack_chk (
     input                   read_boundary_active_reg,
     input                   spill_go,
     input                   land_valid,
+    input                   land_done,
     input [`JRT_SLOT_W-1:0] land_slot,
     input                   m_pop_valid,
     input                   m_repop_valid,
@@ -93,6 +94,21 @@ module jrt_stack_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     read_valid_reg && read_boundary_active_reg |-> read_boundary_reg <= 9'd264);
 
+  // Landing wait, with box issue leaving the requested gap
+  reg [7:0] land_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !land_valid || land_done) begin
+      land_wait_reg <= 8'd0;
+    end else if (land_wait_reg != 8'hff) begin
+      land_wait_reg <= land_wait_reg + 8'd1;
+    end
+  end
+
+  landing_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    land_valid |-> land_wait_reg < `JRT_LAND_BOUND);
+
   // A ray leaves the stack by one way in a cycle
   one_exit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -121,6 +137,7 @@ bind jrt_stack jrt_stack_chk u_stack_chk (
     .read_boundary_active_reg(read_boundary_active_reg),
     .spill_go                (spill_go),
     .land_valid              (land_valid),
+    .land_done               (land_done),
     .land_slot               (land_slot),
     .m_pop_valid             (m_pop_valid),
     .m_repop_valid           (m_repop_valid),

@@ -30,6 +30,11 @@ constexpr int kResetting = 3;
 constexpr int kError = 4;
 constexpr int kStMemError = 6;
 constexpr int kStAborted = 9;
+// Staging pool, landing gap and the top level's pick-to-push latency
+constexpr int kStageBlocks = 40;
+constexpr int kStageShare = 24;
+constexpr int kLandBound = 32;
+constexpr int kGapDelay = 22;
 
 int g_passed = 0;
 int g_failed = 0;
@@ -189,6 +194,13 @@ struct Bench {
   std::array<int, kCtx> ctx_state{};
   std::array<uint64_t, kCtx> spill_base{};
   std::array<int, kCtx> cap{};
+  std::array<int, kCtx> weight{};
+  std::deque<int> releases;  // released one cycle after the writeback, as box control does
+  std::set<int64_t> gap_cycles;
+  std::vector<int64_t> wresp_cycle = std::vector<int64_t>(kSlots, -1);
+  std::vector<int64_t> ar_cycle = std::vector<int64_t>(kSlots, -1);
+  std::vector<int64_t> repop_cycle = std::vector<int64_t>(kSlots, -1);
+  int64_t gaps = 0;
 
   // AXI slave
   std::map<uint64_t, std::array<uint32_t, 16>> memory;
@@ -231,6 +243,7 @@ struct Bench {
       state_before[c] = kRunning;
       spill_base[c] = ((uint64_t(rng()) << 16) ^ rng()) & 0xfffffffff800ull;
       cap[c] = 8;
+      weight[c] = 1;
     }
     idle();
     drive_config();
@@ -251,6 +264,8 @@ struct Bench {
     for (int c = 0; c < kCtx; c++) {
       set_field(top->s_ctx_spill.data(), 48 * c, 48, spill_base[c]);
       set_field(top->s_ctx_cap.data(), 6 * c, 6, uint64_t(cap[c]));
+      top->s_ctx_weight = (top->s_ctx_weight & ~(uint64_t(15) << (4 * c))) |
+                          (uint64_t(weight[c] & 15) << (4 * c));
     }
   }
 
@@ -298,6 +313,8 @@ struct Bench {
     expected.clear();
     pop_queue.clear();
     pop_staged = false;
+    releases.clear();
+    gap_cycles.clear();
     clear_slave();
   }
 
@@ -438,8 +455,12 @@ struct Bench {
     if (queue.empty()) {
       error("unexpected write of slot " + std::to_string(slot) + " block " + std::to_string(block));
     } else {
-      auto want = queue.front();
-      queue.pop_front();
+      // Blocks of one slot may leave the pool in any order
+      auto match = queue.begin();
+      while (match != queue.end() && match->first != block) ++match;
+      if (match == queue.end()) match = queue.begin();
+      auto want = *match;
+      queue.erase(match);
       int differ = want.first == block ? -1 : 0;
       for (int i = 0; i < 8 && differ < 0; i++) {
         uint64_t got = uint64_t(write.data[2 * i]) | (uint64_t(write.data[2 * i + 1]) << 32);
@@ -468,6 +489,7 @@ struct Bench {
     if (!write.error) memory[write.addr] = write.data;
     if (write.slot >= 0) {
       SlotModel &slot = model[write.slot];
+      wresp_cycle[write.slot] = cycle;
       slot.spills_out--;
       if (write.error) slot.spill_failed = true;
     }
@@ -502,6 +524,7 @@ struct Bench {
     }
     if (model_slot.spill_failed) error("fill of " + where + " after its spill write failed");
     model_slot.wait = 2;
+    ar_cycle[slot] = cycle;
     fill_reads++;
     max_fill_wait = std::max(max_fill_wait, cycle - fill_ar_cycle[slot]);
     read.error = read_error_addr.count(read.addr) != 0;
@@ -570,6 +593,10 @@ struct Bench {
       pops_checked++;
       expected.pop_front();
     }
+    if (top->m_gap_valid) {
+      gap_cycles.insert(cycle + kGapDelay);
+      gaps++;
+    }
     if (top->m_repop_valid) landed(top->m_repop_slot);
     if (top->m_end_valid) ended(top->m_end_slot, top->m_end_status);
     if (top->m_err_valid) {
@@ -591,7 +618,15 @@ struct Bench {
     }
     cycle++;
     idle();
+    if (!releases.empty()) {
+      top->s_release_valid = 1;
+      top->s_release_slot = releases.front();
+      releases.pop_front();
+    }
   }
+
+  // Box issue leaves no writeback in the cycle that a landing asked for
+  bool gap_now() const { return gap_cycles.count(cycle) != 0; }
 
   void accept_pop(int slot, uint32_t cull_bits) {
     SlotModel &m = model[slot];
@@ -648,6 +683,7 @@ struct Bench {
     }
     m.wait = 0;
     m.ring = kRing;
+    repop_cycle[slot] = cycle;
     fills_checked++;
     pop_queue.push_front({slot, m.cull});
   }
@@ -673,6 +709,7 @@ struct Bench {
 
   // Requests are staged for the next step
   bool push(int slot, const std::vector<uint64_t> &entries) {
+    while (gap_now()) step();
     top->s_push_valid = 1;
     top->s_push_slot = slot;
     top->s_push_count = uint32_t(entries.size());
@@ -735,10 +772,7 @@ struct Bench {
     top->s_reserve_slot = slot;
   }
 
-  void release(int slot) {
-    top->s_release_valid = 1;
-    top->s_release_slot = slot;
-  }
+  void release(int slot) { releases.push_back(slot); }
 
   bool deep(int slot) {
     top->clk = 0;
@@ -752,11 +786,50 @@ struct Bench {
     return (top->m_deep_ok >> ctx) & 1;
   }
 
+  int ctx_blocks(int ctx) {
+    top->clk = 0;
+    top->eval();
+    return int(get_field(top->m_ctx_blocks.data(), 6 * ctx, 6));
+  }
+
+  int ctx_fills(int ctx) {
+    top->clk = 0;
+    top->eval();
+    return int(get_field(top->m_ctx_fills.data(), 6 * ctx, 6));
+  }
+
+  // Blocks a context may hold: it takes one more while held * W <= 24 * w
+  int stage_limit(int ctx) const {
+    int sum = 0;
+    for (int c = 0; c < kCtx; c++) {
+      if (ctx_state[c] == kRunning || ctx_state[c] == kDraining) sum += weight[c];
+    }
+    if (sum == 0) return 0;
+    return kStageShare * weight[ctx] / sum + 1;
+  }
+
   bool spill_busy(int slot) {
     top->clk = 0;
     top->eval();
     return (top->m_spill_busy[slot / 32] >> (slot % 32)) & 1;
   }
+
+  // A stopped context drops its staged blocks, which the slave never sees. The
+  // stack's count falls only after the slave's response, so a count of zero
+  // with writes still expected means they were dropped.
+  void forget_dropped(int slot) {
+    SlotModel &m = model[slot];
+    bool stopped = ctx_state[m.ctx] != kRunning && ctx_state[m.ctx] != kDraining;
+    if (!stopped || m.spills_out == 0 || spill_busy(slot)) return;
+    for (auto &w : b_pending) {
+      if (w.slot == slot) return;
+    }
+    dropped_blocks += int(spill_expect[slot].size());
+    spill_expect[slot].clear();
+    m.spills_out = 0;
+    m.spill_failed = true;
+  }
+  int dropped_blocks = 0;
 
   // A push that may spill: wait for the staging, reserve it, push with the release
   bool push_reserved(int slot, const std::vector<uint64_t> &entries, int limit = 5000) {
@@ -776,8 +849,9 @@ struct Bench {
       }
       reserve(slot);
       step();
-      if (deep_ok(ctx)) error("context " + std::to_string(ctx) + " staging free after reserve");
+      bool overflow = push(slot, entries);
       release(slot);
+      return overflow;
     }
     return push(slot, entries);
   }
@@ -1090,57 +1164,365 @@ void test_boundary(VerilatedContext *context) {
                        "when the crossing pop fills two blocks"));
 }
 
-// Stage reservation and the deep flag
+// Deep flag, reservations against the pool rule and release by the reserving slot
 void test_reservation(VerilatedContext *context) {
   Bench bench(context, g_seed + 7);
   bench.reset(3);
-  const int slot = 40, other = 41;
+  const int slot = 40, other = 41, third = 42;
   bench.init(slot, 4);
   bench.step();
   bench.init(other, 4);
   bench.step();
+  bench.init(third, 4);
+  bench.step();
   auto entry = [](int i) { return make_entry(i, 1, round_down_19(as_bits(float(i)))); };
-  bench.push(slot, {entry(1), entry(2), entry(3)});
-  bench.step();
-  bench.push(slot, {entry(4), entry(5)});
-  bench.step();
+  for (int s : {slot, other, third}) {
+    bench.push(s, {entry(1), entry(2), entry(3)});
+    bench.step();
+    bench.push(s, {entry(4), entry(5)});
+    bench.step();
+  }
   bool shallow = !bench.deep(slot) && bench.deep_ok(4);
-  bench.push(slot, {entry(6)});
-  bench.step();
+  for (int s : {slot, other, third}) {
+    bench.push(s, {entry(6)});
+    bench.step();
+  }
   bool deep = bench.deep(slot);
+  // Sixteen running contexts of weight 1: two blocks each
+  int limit = bench.stage_limit(4);
   bench.reserve(slot);
   bench.step();
-  bool held = !bench.deep_ok(4) && bench.deep_ok(5);
-  bench.release(other);  // not the reserving slot
+  bool one = bench.deep_ok(4) && bench.ctx_blocks(4) == 1;
+  bench.reserve(other);
   bench.step();
-  bool still = !bench.deep_ok(4);
-  bench.release(slot);   // writeback without a push
-  bench.step();
-  bool freed = bench.deep_ok(4);
-  // A spilling push keeps the staging busy until the AXI master takes the write,
+  bool held = !bench.deep_ok(4) && bench.deep_ok(5) && bench.ctx_blocks(4) == 2;
+  bench.release(third);  // holds no reservation
+  bench.run(2);
+  bool still = !bench.deep_ok(4) && bench.ctx_blocks(4) == 2;
+  bench.release(slot);  // writeback without a push
+  bench.run(2);
+  bool freed = bench.deep_ok(4) && bench.ctx_blocks(4) == 1;
+  bench.release(other);
+  bench.run(2);
+  // A spilling push keeps its block until the AXI master takes the write,
   // which a context at a cap of zero holds back
   bench.cap[4] = 0;
   bench.reserve(slot);
   bench.step();
-  bench.release(slot);
   bench.push(slot, {entry(7), entry(8), entry(9)});
+  bench.release(slot);
   bench.step();
-  bool busy_after = !bench.deep_ok(4);
   for (int i = 0; i < 30; i++) bench.step();
-  bool staged = !bench.deep_ok(4);
+  bool staged = bench.ctx_blocks(4) == 1 && bench.deep_ok(4);
+  bench.reserve(other);
+  bench.step();
+  bool full_again = !bench.deep_ok(4);
+  bench.release(other);
   bench.cap[4] = 8;
   int waited = 0;
-  while (!bench.deep_ok(4) && waited < 100) {
+  while (bench.ctx_blocks(4) != 0 && waited < 100) {
     bench.step();
     waited++;
   }
-  bench.settle();
+  bench.settle(20000, true);
   bench.pop_all(slot);
-  check(bench.errors == 0 && shallow && deep && held && still && freed && busy_after && staged &&
-            waited < 100,
+  check(bench.errors == 0 && limit == 2 && shallow && deep && one && held && still && freed &&
+            staged && full_again && waited < 100,
         "staging reservation",
-        summary(bench, "deep flag at six entries, reserve holds only its context, release by "
-                       "the reserving slot only, a staged block holds the staging until sent"));
+        summary(bench, "deep flag at six entries, two blocks per context of weight 1 among "
+                       "sixteen, release by the reserving slot only, a staged block counts "
+                       "until its write is taken (" + std::to_string(waited) +
+                       " cycles after the cap is raised)"));
+}
+
+// Every context reaches its own limit of the pool whatever the others hold
+void test_pool_shares(VerilatedContext *context) {
+  Bench bench(context, g_seed + 17);
+  bench.reset(3);
+  struct Case {
+    std::vector<int> weights;  // running contexts 0.., the rest disabled
+  };
+  std::vector<Case> cases = {{{15, 1}},
+                             {{1, 15}},
+                             {{15}},
+                             {std::vector<int>(16, 1)},
+                             {{15, 14, 13, 12, 11, 10, 9, 8, 7, 6, 5, 4, 3, 2, 1, 1}},
+                             {{15, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1}},
+                             {{8, 8, 1}}};
+  int checked = 0, most = 0;
+  std::string detail;
+  for (size_t k = 0; k < cases.size(); k++) {
+    const Case &c = cases[k];
+    for (int x = 0; x < kCtx; x++) {
+      bool on = x < int(c.weights.size());
+      bench.ctx_state[x] = on ? kRunning : 0;
+      bench.weight[x] = on ? c.weights[x] : 1;
+    }
+    bench.run(3);
+    // Each slot reserves once, so reserving slots never repeat
+    int next_slot = 0, total = 0;
+    std::vector<std::vector<int>> held(kCtx);
+    // Contexts take blocks in turn, each up to its limit, so the last ones
+    // find their share left by the others
+    for (int x = 0; x < int(c.weights.size()); x++) {
+      int want = bench.stage_limit(x);
+      int got = 0;
+      while (bench.deep_ok(x) && got < kStageBlocks) {
+        int s = next_slot++;
+        bench.init(s, x);
+        bench.step();
+        bench.reserve(s);
+        bench.step();
+        bench.step();
+        held[x].push_back(s);
+        got++;
+      }
+      total += got;
+      checked++;
+      if (got != want) {
+        bench.error("case " + std::to_string(k) + ": context " + std::to_string(x) +
+                    " of weight " + std::to_string(c.weights[x]) + " took " + std::to_string(got) +
+                    " blocks, its limit is " + std::to_string(want));
+      }
+    }
+    most = std::max(most, total);
+    if (total > kStageBlocks) bench.error("pool overcommitted");
+    for (auto &list : held) {
+      for (int s : list) {
+        bench.release(s);
+        bench.step();
+      }
+    }
+    bench.run(3);
+    for (int x = 0; x < kCtx; x++) {
+      if (bench.ctx_blocks(x) != 0) bench.error("blocks left after release");
+    }
+  }
+  for (int x = 0; x < kCtx; x++) {
+    bench.ctx_state[x] = kRunning;
+    bench.weight[x] = 1;
+  }
+  size_t contexts = 0;
+  for (auto &c : cases) contexts += c.weights.size();
+  check(bench.errors == 0 && checked == int(contexts), "pool shares",
+        summary(bench, std::to_string(cases.size()) + " weight sets, " + std::to_string(checked) +
+                           " contexts each took exactly floor(24 w / W) + 1 blocks after the "
+                           "heavier ones, at most " + std::to_string(most) + " of 40 held"));
+}
+
+// Build a stack of the given size on a fresh slot
+void build(Bench &bench, int slot, int ctx, int size, int &value) {
+  bench.init(slot, ctx);
+  bench.step();
+  while (int(bench.model[slot].entries.size()) < size) {
+    int n = std::min(3, size - int(bench.model[slot].entries.size()));
+    std::vector<uint64_t> entries;
+    for (int i = 0; i < n; i++) {
+      value++;
+      entries.push_back(make_entry(uint32_t(value), 0, round_down_19(as_bits(float(value)))));
+    }
+    bench.push_reserved(slot, entries);
+    bench.step();
+  }
+}
+
+// Cap 1, one fill read out and a staged spill, the cap written to zero and then
+// the context reset: the staged block is dropped and the reset can complete,
+// while another context keeps filling
+void test_reset_at_cap_zero(VerilatedContext *context) {
+  Bench bench(context, g_seed + 18);
+  bench.reset(3);
+  const int ctx_a = 2, ctx_b = 3;
+  const int a_fill = 20, a_spill = 21, b_fill = 22;
+  int value = 0;
+  bench.cap[ctx_a] = 1;
+  build(bench, a_fill, ctx_a, 9, value);
+  build(bench, a_spill, ctx_a, 8, value);
+  build(bench, b_fill, ctx_b, 9, value);
+  bench.settle(20000, true);
+  bench.r_delay_min = 300;
+  bench.r_delay_max = 300;
+  bench.pop(a_fill, kMinusInf);
+  int guard = 0;
+  while (bench.model[a_fill].wait != 2 && guard++ < 1000) bench.step();
+  bench.r_delay_min = 2;
+  bench.r_delay_max = 30;
+  value++;
+  bench.push_reserved(a_spill, {make_entry(uint32_t(value), 0, as_bits(float(value)))});
+  bench.step();
+  bench.run(20);
+  bool staged = bench.ctx_blocks(ctx_a) == 1 && bench.spill_busy(a_spill);
+  bench.cap[ctx_a] = 0;
+  bench.run(20);
+  bool still_staged = bench.ctx_blocks(ctx_a) == 1;
+  // The other context fills while the staged write waits
+  bench.pop(b_fill, kMinusInf);
+  guard = 0;
+  while (bench.fills_checked == 0 && guard++ < 500) bench.step();
+  bool other_filled = bench.fills_checked == 1;
+  bench.ctx_state[ctx_a] = kResetting;
+  int drop_cycles = 0;
+  while (bench.spill_busy(a_spill) && drop_cycles < 100) {
+    bench.step();
+    drop_cycles++;
+  }
+  // The dropped block never reaches memory
+  bool dropped = !bench.spill_busy(a_spill) && bench.ctx_blocks(ctx_a) == 0 &&
+                 bench.spill_expect[a_spill].size() == 1;
+  bench.spill_expect[a_spill].clear();
+  bench.model[a_spill].spills_out = 0;
+  bench.model[a_spill].spill_failed = true;
+  // The ray with the dropped block ends at its fill, the fill read out ends
+  // when it returns
+  bench.pop(a_spill, kMinusInf);
+  bench.settle(2000);
+  bench.run(10);
+  int aborted = 0;
+  for (auto &e : bench.ends) {
+    aborted += (e.first == a_fill || e.first == a_spill) && e.second == kStAborted;
+  }
+  bool quiet = get_field(bench.top->m_ctx_outstanding.data(), 6 * ctx_a, 6) == 0 &&
+               bench.ctx_fills(ctx_a) == 0 && bench.ctx_blocks(ctx_a) == 0 &&
+               !bench.spill_busy(a_fill) && !bench.spill_busy(a_spill);
+  bench.pop_all(b_fill);
+  check(bench.errors == 0 && staged && still_staged && other_filled && dropped && aborted == 2 &&
+            quiet,
+        "reset at a cap of zero",
+        summary(bench, "cap 1 with a fill read out and a staged spill, cap 0, then RESETTING: "
+                       "the staged block dropped " + std::to_string(drop_cycles) +
+                       " cycles after the reset without a write, both rays ABORTED, nothing "
+                       "outstanding, the other context filled meanwhile"));
+}
+
+// A staged spill keeps one unit of a cap of 1, so a later fill of the same
+// context waits for the spill to leave and be answered
+void test_staged_spill_unit(VerilatedContext *context) {
+  Bench bench(context, g_seed + 19);
+  bench.reset(3);
+  const int ctx = 6;
+  const int first = 50, spiller = 51, second = 52;
+  int value = 0;
+  bench.cap[ctx] = 1;
+  build(bench, first, ctx, 9, value);
+  build(bench, spiller, ctx, 8, value);
+  build(bench, second, ctx, 9, value);
+  bench.settle(20000, true);
+  bench.r_delay_min = 100;
+  bench.r_delay_max = 100;
+  bench.pop(first, kMinusInf);
+  int guard = 0;
+  while (bench.model[first].wait != 2 && guard++ < 1000) bench.step();
+  bench.r_delay_min = 2;
+  bench.r_delay_max = 30;
+  value++;
+  bench.push_reserved(spiller, {make_entry(uint32_t(value), 0, as_bits(float(value)))});
+  bench.step();
+  bench.pop(second, kMinusInf);
+  bench.settle(5000, true);
+  bool order = bench.wresp_cycle[spiller] >= 0 && bench.ar_cycle[second] > bench.wresp_cycle[spiller];
+  bench.pop_all(first);
+  bench.pop_all(spiller);
+  bench.pop_all(second);
+  check(bench.errors == 0 && order && bench.fills_checked >= 2, "staged spill keeps a cap unit",
+        summary(bench, "at a cap of 1 the staged spill leaves when the fill read out returns, "
+                       "and the next fill of the context is read " +
+                       std::to_string(bench.ar_cycle[second] - bench.wresp_cycle[spiller]) +
+                       " cycles after the spill's response"));
+}
+
+// Eight contexts whose cap falls to zero hold no fill tracker, and a ninth
+// context still fills
+void test_trackers_at_cap_zero(VerilatedContext *context) {
+  Bench bench(context, g_seed + 20);
+  bench.reset(3);
+  int value = 0;
+  for (int x = 0; x < 9; x++) {
+    bench.cap[x] = 1;
+    build(bench, 100 + x, x, 9, value);
+  }
+  bench.settle(20000, true);
+  // The slave takes no read address, so one read waits in the master
+  bench.ar_ready_rate = 0.0;
+  for (int x = 0; x < 8; x++) bench.pop(100 + x, kMinusInf);
+  bench.run(50);
+  for (int x = 0; x < 8; x++) bench.cap[x] = 0;
+  bench.run(20);
+  int held_before = 0;
+  for (int x = 0; x < 8; x++) held_before += bench.ctx_fills(x);
+  bench.ar_ready_rate = 0.7;
+  bench.run(100);
+  int held_after = 0;
+  for (int x = 0; x < 8; x++) held_after += bench.ctx_fills(x);
+  int filled_before = int(bench.fills_checked);
+  bench.pop(108, kMinusInf);
+  int guard = 0;
+  while (bench.fills_checked == filled_before && guard++ < 500) bench.step();
+  bool ninth = bench.fills_checked == filled_before + 1 && bench.model[108].wait == 0;
+  int still_waiting = 0;
+  for (int x = 0; x < 8; x++) still_waiting += bench.model[100 + x].wait == 1;
+  for (int x = 0; x < 8; x++) bench.cap[x] = 8;
+  bench.settle();
+  for (int x = 0; x < 9; x++) bench.pop_all(100 + x);
+  if (std::getenv("STACK_DEBUG")) {
+    std::printf("trackers: before %d after %d ninth %d waiting %d fills %lld\n", held_before,
+                held_after, int(ninth), still_waiting, (long long)bench.fills_checked);
+  }
+  check(bench.errors == 0 && held_before <= 1 && held_after == 0 && ninth && still_waiting == 7 &&
+            bench.fills_checked == 9,
+        "fill trackers at a cap of zero",
+        summary(bench, "eight contexts with fills waiting and their caps lowered to zero hold " +
+                           std::to_string(held_before) + " tracker (the read the master had "
+                           "taken) and none once it returns, a ninth context fills, all fill "
+                           "once the caps are raised"));
+}
+
+// A landing block under a push to its busiest bank in every cycle
+void test_landing_under_pushes(VerilatedContext *context) {
+  Bench bench(context, g_seed + 21);
+  bench.reset(3);
+  const int target = 200;
+  const int streams = 150;
+  int value = 0;
+  build(bench, target, 1, 9, value);
+  for (int s = 0; s < streams; s++) {
+    bench.init(s, 1 + s % 4);
+    bench.step();
+  }
+  bench.settle(20000, true);
+  int64_t gaps_before = bench.gaps;
+  // Every slot of the stream at the same depth, one entry per cycle, so one
+  // bank takes a push in every cycle except the requested gaps
+  int pushes = 0;
+  bool popped = false;
+  for (int round = 0; round < 2; round++) {
+    for (int s = 0; s < streams; s++) {
+      value++;
+      bench.push(s, {make_entry(uint32_t(value), 0, round_down_19(as_bits(float(value))))});
+      pushes++;
+      if (!popped && round == 0 && s == 5) {
+        bench.pop(target, kMinusInf);
+        popped = true;
+      }
+      bench.step();
+    }
+  }
+  bench.settle();
+  int64_t wait = bench.repop_cycle[target] - bench.last_beat[target];
+  if (std::getenv("STACK_DEBUG")) {
+    std::printf("landing: ar %lld last beat %lld repop %lld end %lld\n",
+                (long long)bench.ar_cycle[target], (long long)bench.last_beat[target],
+                (long long)bench.repop_cycle[target], (long long)bench.cycle);
+  }
+  bool landed = bench.fills_checked == 1 && bench.repop_cycle[target] > bench.last_beat[target];
+  bench.pop_all(target);
+  for (int s = 0; s < streams; s += 29) bench.pop_all(s);
+  check(bench.errors == 0 && landed && bench.gaps > gaps_before,
+        "fill landing under pushes",
+        summary(bench, std::to_string(pushes) + " pushes, one bank busy in every cycle: the "
+                       "block landed " + std::to_string(wait) + " cycles after its last read "
+                       "beat with " + std::to_string(bench.gaps - gaps_before) +
+                       " gap requested, within the bound of " + std::to_string(kLandBound) +
+                       " cycles of landing"));
 }
 
 // A spill at exactly eight entries while a fill of the same context is pending
@@ -1537,7 +1919,7 @@ void test_random(VerilatedContext *context, int64_t cycles, bool faults) {
     bool pushed = false;
     for (int c = 0; c < kCtx && !pushed; c++) {
       int slot = reserved_slot[c];
-      if (slot < 0 || push_at[slot] > bench.cycle) continue;
+      if (slot < 0 || push_at[slot] > bench.cycle || bench.gap_now()) continue;
       bench.release(slot);
       if (unit(rng) < 0.9) {
         overflows += bench.push(slot, entries_of(1 + int(rng() % 3)));
@@ -1559,7 +1941,7 @@ void test_random(VerilatedContext *context, int64_t cycles, bool faults) {
           reserved_slot[m.ctx] = slot;
           push_at[slot] = bench.cycle + 1 + int(rng() % 6);
         }
-      } else if (!pushed) {
+      } else if (!pushed && !bench.gap_now()) {
         if (bench.deep(slot)) bench.error("slot " + std::to_string(slot) + " deep");
         overflows += bench.push(slot, entries_of(1 + int(rng() % 3)));
         pushes++;
@@ -1598,6 +1980,7 @@ void test_random(VerilatedContext *context, int64_t cycles, bool faults) {
       inits++;
     } else {
       for (int s = 0; s < used_slots; s++) {
+        if (needs_init[s]) bench.forget_dropped(s);
         if (!needs_init[s] || bench.spill_busy(s) || bench.model[s].spills_out != 0) continue;
         bool clash = false;
         for (int u : used) clash |= u == s;
@@ -1631,7 +2014,9 @@ void test_random(VerilatedContext *context, int64_t cycles, bool faults) {
                            std::to_string(marks) + " marks, " + std::to_string(inits) +
                            " new rays, " + std::to_string(resets) + " reset in mid-traffic" +
                            (faults ? ", " + std::to_string(mem_errors) + " MEM_ERROR and " +
-                                         std::to_string(aborts) + " ABORTED ends"
+                                         std::to_string(aborts) + " ABORTED ends, " +
+                                         std::to_string(bench.dropped_blocks) +
+                                         " staged blocks dropped"
                                    : std::string())));
 }
 
@@ -1678,6 +2063,11 @@ int main(int argc, char **argv) {
   test_cull_boundary(&context);
   test_boundary(&context);
   test_reservation(&context);
+  test_pool_shares(&context);
+  test_reset_at_cap_zero(&context);
+  test_staged_spill_unit(&context);
+  test_trackers_at_cap_zero(&context);
+  test_landing_under_pushes(&context);
   test_spill_during_fill(&context);
   test_oscillate(&context);
   test_slot_reuse(&context);

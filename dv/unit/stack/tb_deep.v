@@ -1,0 +1,123 @@
+// Deep lists unit testbench top: the deep lists, the box lists and the box scheduler
+`include "jrt_defs.vh"
+
+module tb_deep (
+    input clk,
+    input rst_n,
+
+    input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_ctx_weight,
+    input [   `JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
+    input [            `JRT_ESC_AGE_W-1:0] s_esc_age,
+
+    input                      s_prio_valid,
+    input  [  `JRT_SLOT_W-1:0] s_prio_slot,
+    input  [   `JRT_CTX_W-1:0] s_prio_ctx,
+    input  [              1:0] s_enq_valid,
+    output [              1:0] s_enq_ready,
+    input  [2*`JRT_SLOT_W-1:0] s_enq_slot,
+    input  [ 2*`JRT_CTX_W-1:0] s_enq_ctx,
+
+    input [`JRT_NUM_SLOTS-1:0] s_deep,
+    input [  `JRT_NUM_CTX-1:0] s_deep_ok,
+    input [  `JRT_NUM_CTX-1:0] s_deep_ok2,
+    input                      s_hold_deep,
+    input                      s_pick_ready,
+
+    output                   m_pick_valid,
+    output [ `JRT_CTX_W-1:0] m_pick_ctx,
+    output [`JRT_SLOT_W-1:0] m_pick_slot,
+    output                   m_pick_deep
+);
+
+  localparam AGE_W = `JRT_AGE_W;
+
+  wire shallow_prio_valid;
+  wire [`JRT_SLOT_W-1:0] shallow_prio_slot;
+  wire [`JRT_CTX_W-1:0] shallow_prio_ctx;
+  wire [1:0] shallow_enq_valid;
+  wire [1:0] shallow_enq_ready;
+  wire [2*`JRT_SLOT_W-1:0] shallow_enq_slot;
+  wire [2*`JRT_CTX_W-1:0] shallow_enq_ctx;
+  wire box_deq_valid;
+  wire [`JRT_SLOT_W-1:0] box_slot;
+  wire [`JRT_NUM_CTX-1:0] box_ready;
+  wire [`JRT_NUM_CTX*AGE_W-1:0] box_age;
+  wire [`JRT_NUM_CTX-1:0] sched_ready;
+  wire [`JRT_NUM_CTX*AGE_W-1:0] sched_age;
+
+  jrt_deep_lists #(
+      .AGE_W(AGE_W)
+  ) u_deep_lists (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_prio_valid   (s_prio_valid),
+      .s_prio_slot    (s_prio_slot),
+      .s_prio_ctx     (s_prio_ctx),
+      .s_enq_valid    (s_enq_valid),
+      .s_enq_ready    (s_enq_ready),
+      .s_enq_slot     (s_enq_slot),
+      .s_enq_ctx      (s_enq_ctx),
+      .m_prio_valid   (shallow_prio_valid),
+      .m_prio_slot    (shallow_prio_slot),
+      .m_prio_ctx     (shallow_prio_ctx),
+      .m_enq_valid    (shallow_enq_valid),
+      .m_enq_ready    (shallow_enq_ready),
+      .m_enq_slot     (shallow_enq_slot),
+      .m_enq_ctx      (shallow_enq_ctx),
+      .s_box_ready    (box_ready),
+      .s_box_age      (box_age),
+      .s_box_slot     (box_slot),
+      .m_box_deq_valid(box_deq_valid),
+      .s_deep         (s_deep),
+      .s_deep_ok      (s_deep_ok),
+      .s_deep_ok2     (s_deep_ok2),
+      .s_ctx_state    (s_ctx_state),
+      .s_hold_deep    (s_hold_deep),
+      .m_ready        (sched_ready),
+      .m_head_age     (sched_age),
+      .s_pick_valid   (m_pick_valid),
+      .s_pick_ready   (s_pick_ready),
+      .s_pick_ctx     (m_pick_ctx),
+      .m_pick_slot    (m_pick_slot),
+      .m_pick_deep    (m_pick_deep)
+  );
+
+  jrt_ready_lists #(
+      .NUM_SRC(2),
+      .AGE_W  (AGE_W)
+  ) u_box_lists (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_prio_valid(shallow_prio_valid),
+      .s_prio_slot (shallow_prio_slot),
+      .s_prio_ctx  (shallow_prio_ctx),
+      .s_enq_valid (shallow_enq_valid),
+      .s_enq_ready (shallow_enq_ready),
+      .s_enq_slot  (shallow_enq_slot),
+      .s_enq_ctx   (shallow_enq_ctx),
+      .s_deq_valid (box_deq_valid),
+      .s_deq_ctx   (m_pick_ctx),
+      .m_deq_slot  (box_slot),
+      .m_ready     (box_ready),
+      .m_head_age  (box_age)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  jrt_sched #(
+      .AGE_W(AGE_W)
+  ) u_sched (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_ready         (sched_ready),
+      .s_eligible      ({`JRT_NUM_CTX{1'b1}}),
+      .s_weight        (s_ctx_weight),
+      .s_head_age      (sched_age),
+      .s_esc_age       (s_esc_age),
+      .m_pick_valid    (m_pick_valid),
+      .m_pick_ready    (s_pick_ready),
+      .m_pick_ctx      (m_pick_ctx),
+      .m_pick_escalated()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+endmodule

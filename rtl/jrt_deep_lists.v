@@ -1,0 +1,150 @@
+// Deep lists in front of box issue. A ray whose ring holds six or more
+// entries may spill at its next writeback, so it joins its context's deep
+// list instead of the box list, and the box scheduler sees a context's deep
+// head only while the context can reserve a staging block. A waiting deep ray
+// therefore never holds back the shallow rays of its context. Within a
+// context the older of the two heads goes first.
+`include "jrt_defs.vh"
+
+module jrt_deep_lists #(
+    parameter AGE_W = 11
+) (
+    input clk,
+    input rst_n,
+
+    // Rays on their way to the box lists
+    input                      s_prio_valid,
+    input  [  `JRT_SLOT_W-1:0] s_prio_slot,
+    input  [   `JRT_CTX_W-1:0] s_prio_ctx,
+    input  [              1:0] s_enq_valid,
+    output [              1:0] s_enq_ready,
+    input  [2*`JRT_SLOT_W-1:0] s_enq_slot,
+    input  [ 2*`JRT_CTX_W-1:0] s_enq_ctx,
+
+    // Shallow rays to the box lists
+    output                     m_prio_valid,
+    output [  `JRT_SLOT_W-1:0] m_prio_slot,
+    output [   `JRT_CTX_W-1:0] m_prio_ctx,
+    output [              1:0] m_enq_valid,
+    input  [              1:0] m_enq_ready,
+    output [2*`JRT_SLOT_W-1:0] m_enq_slot,
+    output [ 2*`JRT_CTX_W-1:0] m_enq_ctx,
+
+    // Box lists
+    input  [      `JRT_NUM_CTX-1:0] s_box_ready,
+    input  [`JRT_NUM_CTX*AGE_W-1:0] s_box_age,
+    input  [       `JRT_SLOT_W-1:0] s_box_slot,
+    output                          m_box_deq_valid,
+
+    // Stack: deep slots, room for one and for two more blocks per context
+    input [         `JRT_NUM_SLOTS-1:0] s_deep,
+    input [           `JRT_NUM_CTX-1:0] s_deep_ok,
+    input [           `JRT_NUM_CTX-1:0] s_deep_ok2,
+    input [`JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
+
+    // A reissued deep ray reserves at box issue in this cycle
+    input s_hold_deep,
+
+    // Box scheduler
+    output [      `JRT_NUM_CTX-1:0] m_ready,
+    output [`JRT_NUM_CTX*AGE_W-1:0] m_head_age,
+    input                           s_pick_valid,
+    input                           s_pick_ready,
+    input  [        `JRT_CTX_W-1:0] s_pick_ctx,
+    output [       `JRT_SLOT_W-1:0] m_pick_slot,
+    output                          m_pick_deep
+);
+
+  localparam NUM_CTX = `JRT_NUM_CTX;
+  localparam SLOT_W = `JRT_SLOT_W;
+  localparam CTX_W = `JRT_CTX_W;
+  localparam CST_W = `JRT_CST_W;
+
+  integer i;
+
+  // Routing by the deep flag, which stays fixed while a ray waits in a list
+  wire prio_deep = s_deep[s_prio_slot];
+  wire [1:0] enq_deep = {s_deep[s_enq_slot[SLOT_W+:SLOT_W]], s_deep[s_enq_slot[0+:SLOT_W]]};
+  wire [1:0] deep_enq_ready;
+
+  assign m_prio_valid = s_prio_valid && !prio_deep;
+  assign m_prio_slot  = s_prio_slot;
+  assign m_prio_ctx   = s_prio_ctx;
+  assign m_enq_valid  = s_enq_valid & ~enq_deep;
+  assign m_enq_slot   = s_enq_slot;
+  assign m_enq_ctx    = s_enq_ctx;
+  assign s_enq_ready  = (m_enq_ready & ~enq_deep) | (deep_enq_ready & enq_deep);
+
+  // Deep lists
+  wire [NUM_CTX-1:0] deep_ready;
+  wire [NUM_CTX*AGE_W-1:0] deep_age;
+  wire [SLOT_W-1:0] deep_slot;
+  wire deep_deq;
+
+  jrt_ready_lists #(
+      .NUM_SRC(2),
+      .AGE_W  (AGE_W)
+  ) u_lists (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_prio_valid(s_prio_valid && prio_deep),
+      .s_prio_slot (s_prio_slot),
+      .s_prio_ctx  (s_prio_ctx),
+      .s_enq_valid (s_enq_valid & enq_deep),
+      .s_enq_ready (deep_enq_ready),
+      .s_enq_slot  (s_enq_slot),
+      .s_enq_ctx   (s_enq_ctx),
+      .s_deq_valid (deep_deq),
+      .s_deq_ctx   (s_pick_ctx),
+      .m_deq_slot  (deep_slot),
+      .m_ready     (deep_ready),
+      .m_head_age  (deep_age)
+  );
+
+  // A deep pick reserves at box issue one cycle later, so in the next cycle
+  // its context needs room for two more blocks
+  reg pending_valid_reg;
+  reg [CTX_W-1:0] pending_ctx_reg;
+
+  reg [NUM_CTX-1:0] room;
+  reg [NUM_CTX-1:0] eligible;
+  reg [NUM_CTX-1:0] choose_deep;
+  reg [NUM_CTX*AGE_W-1:0] head_age;
+  reg stopped;
+
+  // A stopped context's deep heads are offered whatever the room, so that
+  // box issue can abort them
+  always @(*) begin
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      stopped = s_ctx_state[i*CST_W+:CST_W] != `JRT_CST_RUNNING &&
+                s_ctx_state[i*CST_W+:CST_W] != `JRT_CST_DRAINING;
+      room[i] = (pending_valid_reg && pending_ctx_reg == i[CTX_W-1:0]) ? s_deep_ok2[i] : s_deep_ok[i];
+      eligible[i] = deep_ready[i] && (room[i] || stopped) && !s_hold_deep;
+      choose_deep[i] = eligible[i] &&
+          (!s_box_ready[i] || deep_age[i*AGE_W+:AGE_W] > s_box_age[i*AGE_W+:AGE_W]);
+      head_age[i*AGE_W+:AGE_W] = choose_deep[i] ? deep_age[i*AGE_W+:AGE_W] :
+          s_box_age[i*AGE_W+:AGE_W];
+    end
+  end
+
+  assign m_ready    = s_box_ready | eligible;
+  assign m_head_age = head_age;
+
+  wire take = s_pick_valid && s_pick_ready;
+  wire take_deep = take && choose_deep[s_pick_ctx];
+
+  assign deep_deq        = take_deep;
+  assign m_box_deq_valid = take && !choose_deep[s_pick_ctx];
+  assign m_pick_slot     = choose_deep[s_pick_ctx] ? deep_slot : s_box_slot;
+  assign m_pick_deep     = choose_deep[s_pick_ctx];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_valid_reg <= 1'b0;
+    end else begin
+      pending_valid_reg <= take_deep;
+    end
+    pending_ctx_reg <= s_pick_ctx;
+  end
+
+endmodule
