@@ -212,12 +212,14 @@ Traversal stack
 ---------------
 
 Each ray has an eight-entry ring. A push that would overflow it first spills
-the oldest eight entries as one 64-byte write through its context's staging
-block, so the ring always holds the top of the stack. Every write of one slot
-uses the same AXI ID, and the slot counts its writes still awaiting a
-response. A pop from an empty ring with blocks in memory waits until that count
-is zero and then fills the top block. While a context's staging block is full,
-its box issue is held back, and no other context is affected.
+the oldest eight entries as one 64-byte write through a block of the shared
+staging pool, so the ring always holds the top of the stack. Every write of
+one slot uses the same AXI ID, and the slot counts its writes still awaiting
+a response. A pop from an empty ring with blocks in memory waits until that
+count is zero and then fills the top block. A deep ray reserves a block at
+box issue, each context may hold only its weighted share of the 40 blocks,
+and a deep ray that finds none waits in its context's deep list while the
+context's other rays go on.
 
 Scheduling
 ----------

@@ -569,7 +569,37 @@ A push that would need block 33 finishes the ray with STACK_OVERFLOW. A block
 is written whole when the on-chip ring would overflow and read back whole when
 the ring is empty and blocks remain. The fill of a block is issued only when
 every spill write of the slot has received its response, so a fill never
-returns data older than the last spill of that block.
+returns data older than the last spill of that block. All writes of a slot
+use one AXI ID, and a slot is not freed for a new ray until every spill write
+of its previous ray has received its response or been dropped.
+
+A spilled block waits in a staging pool of 40 blocks shared by all contexts
+until its write is accepted. A ray whose on-chip ring holds six or more
+entries is deep, because its next box step may spill, and it is issued to the
+box pipe only with a block reserved for it. With ``W`` the sum of the weights
+of the RUNNING and DRAINING contexts, a context may reserve another block
+while ``held * W <= 24 * w``, where ``held`` counts its reserved and staged
+blocks and ``w`` is its weight. It therefore holds at most
+``floor(24 * w / W) + 1`` blocks, and these limits sum to at most 40, so no
+context can take the blocks that another context's share needs. For example,
+weights 15 and 1 give limits of 23 and 2. A deep ray that cannot reserve a
+block waits in its context's deep list, which is first-in first-out and is
+served by the box scheduler together with the context's box list, the older
+head first. It never holds back the context's other rays. A reserved block is
+released at most 24 cycles after the ray is picked, unless the ray spilled,
+and a staged block is free once its write is accepted. The wait for a block
+counts against the wait bound, except while every block the context holds is
+staged behind its own AXI cap.
+
+A staged spill keeps one unit of its context's ``AXICAP``. A read of the
+context is issued only while its outstanding transactions plus one for a
+staged spill are below the cap, and a spill write while its outstanding
+transactions are below the cap, so a staged spill leaves once one transaction
+of its context completes, unless the cap has been lowered below the
+outstanding count. A stack fill tracker is taken only in the cycle the
+fill's read is accepted for issue, so a context whose cap is reached or
+lowered holds no tracker. A returned block is written into the ray's on-chip
+ring within 26 cycles, whatever the traffic of other rays.
 
 Traversal
 ---------
@@ -871,10 +901,8 @@ transactions (reads and spill writes, counted from the address handshake until
 the last response). A ray whose miss cannot get an MSHR, an evictable way of
 its context or room under its cap waits on its context's miss-wait list and
 returns to its ready list when such a resource of its context is released.
-Each context has its own spill staging of one block. A ray whose next box
-writeback may spill (its ring holds six or more entries) issues only while its
-context's staging is empty and not reserved, and its issue reserves the
-staging until its writeback. Only that context's box issue is held back.
+Spill staging, fills and their share of the cap are described under
+`Stack entries and spill memory`_.
 
 Every AXI transaction carries the context it serves on AxUSER. Node, triangle
 and instance reads of a context are within that context's BVHs, and spill
@@ -952,6 +980,18 @@ Errors
 A stack fill is issued only while the ray's context is RUNNING or DRAINING.
 Fill data that returns after the context has entered ERROR or RESETTING is
 discarded and the ray finishes with ABORTED.
+
+A context in RESETTING or ERROR drops its staged spill writes, which are
+never issued. A ray that spilled such a block never reads it back and
+finishes with ABORTED at the latest when it would need it.
+The heads of its deep lists and its rays waiting for a fill are aborted
+whatever their staging or cap, so a reset completes whatever ``AXICAP`` was
+lowered to. For example, take a context with ``AXICAP`` 1, one read
+outstanding and a staged spill. Software writes ``AXICAP`` = 0 and then
+RESET. The staged spill is dropped without a write, the read's response
+closes its transaction, every ray of the context finishes with ABORTED and
+the context becomes DISABLED, while the fills of other contexts complete as
+before.
 
 The first AXI error of a context since its last reset is captured in
 ERR_INFO and ERR_ADDR (the transaction's address). Errors reported while the

@@ -23,7 +23,8 @@ IDs
      - Read of the MSHR with that number
      - One
    * - 32 to 39
-     - Read of stack-fill tracker ``ID - 32``
+     - Read of stack-fill tracker ``ID - 32``, taken when the master accepts
+       the read
      - One
    * - 0 to 31 (write)
      - Spills of every slot ``s`` with ``s mod 32`` equal to the ID
@@ -35,15 +36,22 @@ Taking requests
 Cache reads, stack fills and spill writes are taken one per cycle in
 round-robin order. A request is taken only while its context is below its cap
 (``s_ctx_cap``), and only its own ready depends on its context, so a context
-at its cap holds back only itself. A read also needs the read address
+at its cap holds back only itself. A read also leaves one unit of the cap to
+a staged spill: while ``s_ctx_staged[c]`` is high, a read of context ``c`` is
+taken only while its count plus one is below the cap. A staged spill
+therefore leaves as soon as one transaction of its context completes. For
+example, with a cap of 1, one read outstanding and a staged spill, the next
+transaction of the context is the spill write, even if a fill is waiting. A read also needs the read address
 register to be free or leaving, and a write needs the staging buffer and one
 of 32 write trackers. The context's count of outstanding transactions rises
 when a request is taken and falls when the read's line or the write's response
 is passed on. This count is never less than the one the specification defines
 from the address handshake to the last response, so the cap holds.
 
-``m_ctx_room[c]`` tells the cache which contexts may be offered now, and
-``m_ctx_idle[c]`` is high when context ``c`` has nothing outstanding.
+``m_ctx_room[c]`` tells the cache and the stack's fills which contexts may
+offer a read now, ``m_ctx_wroom[c]`` tells the stack which may offer a spill
+write, and ``m_ctx_idle[c]`` is high when context ``c`` has nothing
+outstanding.
 
 Reads
 ^^^^^
@@ -106,6 +114,10 @@ Ports
      - in
      - 96
      - AXICAP of context ``c`` at ``6c+5:6c``
+   * - ``s_ctx_staged``
+     - in
+     - 16
+     - Contexts with a staged spill (the stack's ``m_ctx_staged``)
    * - ``s_crd_valid``, ``s_crd_ready``, ``s_crd_id``, ``s_crd_ctx``,
        ``s_crd_addr``
      - in, out, in, in, in
@@ -141,10 +153,11 @@ Ports
      - out
      - 1, 4, 2, 1, 48
      - Error report for the register block
-   * - ``m_ctx_room``, ``m_ctx_idle``
+   * - ``m_ctx_room``, ``m_ctx_wroom``, ``m_ctx_idle``
      - out
-     - 16, 16
-     - Context below its cap, and context with nothing outstanding
+     - 16, 16, 16
+     - Context with read room, context below its cap, and context with
+       nothing outstanding
    * - ``m_ctx_outstanding``
      - out
      - 96
@@ -168,8 +181,9 @@ Checker
 ``jrt_axi_master_chk`` asserts that the address and data channels hold their
 payload until taken, that addresses are 64-byte aligned, that ``RREADY`` and
 ``BREADY`` are high outside reset, that a transaction is taken only below its
-context's cap, that no read ID is used twice while outstanding, and that read
-data arrives only for an outstanding ID. The AXI master is tested together
+context's cap, that a read leaves one unit of the cap to a staged spill, that
+no read ID is used twice while outstanding, and that read data arrives only
+for an outstanding ID. The AXI master is tested together
 with the node cache by ``make test-cache`` (see the node cache section), with
 random spills and fills on the stack side whose responses, slots and data are
 checked against the testbench's memory.

@@ -6,10 +6,12 @@ in the context's spill area in memory. The on-chip part is a ring of up to
 eight entries per slot in eight 1R1W banks of 256 x 64 (``jrt_ram_1r1w``), one
 entry per bank at the slot's address. Deeper entries live in 64-byte blocks of
 eight at ``spill base + slot * 2048 + block * 64``. ``jrt_spill``, which
-``jrt_stack`` instantiates, owns the memory side: one staging block per
-context, the write path toward the AXI master, the per-slot count of spill
-writes awaiting a response and eight fill trackers. The module list is
-``rtl/jrt_stack.f``.
+``jrt_stack`` instantiates, owns the memory side: a pool of 40 staging
+blocks shared by the contexts, the write path toward the AXI master, the
+per-slot count of spill writes awaiting a response and eight fill trackers.
+The module list is ``rtl/jrt_stack.f``. The deep lists that keep deep rays
+away from box issue until they have a staging block are in
+``jrt_deep_lists``, beside the box lists in the top level.
 
 Entry ``i`` of a stack, counted from the bottom, sits in bank ``i mod 8``.
 Blocks always hold eight entries starting at a multiple of eight, so the ring
@@ -83,47 +85,115 @@ In the example above with the boundary at depth 2, the pop returns the world
 entry at 2.0 with ``m_pop_to_world`` set. A pop that goes through fills
 reports the crossing with its final result.
 
-Staging and spill writes
-^^^^^^^^^^^^^^^^^^^^^^^^
+Staging pool
+^^^^^^^^^^^^
 
-Each context has one staging block: 512 bits in a 16 x 512 ``jrt_ram_1r1w``,
-and the slot and the block's address in flops. The address is formed when the
-block enters the staging. The spill base is 2 KiB aligned, so the slot is
-added to base bits 47:11 and the block number fills bits 10:6.
+A spilled block waits in a staging pool until the AXI master takes its
+write. The pool holds 40 blocks of 512 bits in a 40 x 512 ``jrt_ram_1r1w``,
+with the slot, context and block address of each block in flops. The address
+is formed when the block enters the pool. The spill base is 2 KiB aligned, so
+the slot is added to base bits 47:11 and the block number fills bits 10:6.
+
+Box writeback never waits, so a spilling push must always find a free block.
+A ray whose ring holds six or more entries (``m_deep``) may spill at its next
+writeback, and it goes down the box pipe only with a block reserved for it.
+The reservation is taken at box issue (``s_reserve_valid``) and ends with
+``s_release_valid`` after the ray's writeback, or at any outcome that keeps
+it out of the box pipe. A release acts only when its slot holds a
+reservation. A block that is spilled stays counted until the master takes
+its write, so a spilling ray is counted twice between its push and its
+release, which only makes the rule below stricter.
+
+Each context counts the blocks it holds, reserved or staged. With ``W`` the
+sum of the weights of the RUNNING and DRAINING contexts and ``w`` the
+context's own weight, a context may reserve one more block while
+
+``held * W <= 24 * w``
+
+so it holds at most ``floor(24 * w / W) + 1`` blocks. These limits sum to at
+most ``24 + 16 = 40`` over the contexts that may run, so a context always
+finds its own share of the pool free, whatever the others hold. For example,
+weights 15 and 1 give limits of 23 and 2, and sixteen contexts of weight 1
+get two blocks each. ``m_deep_ok[c]`` is high while context ``c`` may reserve
+one more block and ``m_deep_ok2[c]`` while it may reserve two more. Both are
+registered and include every reservation, release, spill and write of the
+previous cycle, and ``W`` is registered too, so a change of weights or states
+takes effect one cycle later. A context that holds more than its new limit
+after such a change takes no block until it is back under it.
+
+Spill writes
+^^^^^^^^^^^^
 
 One staged block at a time is offered on the AXI master's spill-write port
-(``m_wr_*``), taken round-robin among the contexts whose staging is full and
-that are below their cap (``s_ctx_room``, the master's ``m_ctx_room``). An
-offer whose context loses its room before it is taken is withdrawn, so a
-context at its cap never holds up another context's spills. The staging is
-free again in the cycle the AXI master takes the write. The master then sends
-the address and data from its own buffer with AXI ID ``slot mod 32``, so all
-writes of a slot complete in order.
+(``m_wr_*``). It is picked in rotation among the staged blocks whose context
+is RUNNING or DRAINING and has write room (``s_ctx_wroom``, the master's
+``m_ctx_wroom``). An offer whose context loses its room or stops before it is
+taken is withdrawn, so a context at its cap never holds up another context's
+spills. The block is free again in the cycle the AXI master takes the write.
+The master then sends the address and data from its own buffer with AXI ID
+``slot mod 32``, so all writes of a slot complete in order. Blocks of one
+slot may leave the pool in any order, because they have different addresses
+and a block is spilled again only after a fill, which waits for every
+response of the slot.
 
-Staging reservation
-^^^^^^^^^^^^^^^^^^^
+A staged spill keeps one unit of its context's AXI cap. The master takes a
+read of a context only while its outstanding count plus one for a staged
+block (``m_ctx_staged``) is below the cap, and a write while the count alone
+is below it. A staged spill therefore leaves as soon as one transaction of
+its context completes, and it waits longer only while its context's cap is
+below its count. The flag is registered, so a read taken in the cycle a
+block is staged can still take the last unit, and the spill then waits for
+one more completion.
 
-Box writeback never waits, so a spilling push must always find its staging
-empty. A ray whose ring holds six or more entries (``m_deep``) may spill at
-its next writeback, and box issue lets it go only while ``m_deep_ok`` of its
-context is high. That flag is high while the context's staging is empty, not
-reserved and not receiving a block assembled in this cycle. The issue of such
-a ray reserves the staging (``s_reserve_valid``), and the reservation is
-released (``s_release_valid``) after the ray's writeback or at any outcome
-that keeps it out of the box pipe. A release acts only when its slot holds
-its context's reservation, so a release of any other slot is ignored. The
-release may come any number of cycles after the writeback. Until then the
-staging stays unavailable to the context, which is safe.
+A context that enters RESETTING or ERROR drops its staged blocks, one per
+cycle, without a write. Each dropped block lowers its slot's count of
+outstanding writes as a response would and marks the slot failed, so the
+ray can never fill that block again. It ends with ABORTED at its next
+scheduling point or at its fill, because its context is no longer running. A
+reset therefore never waits on a write that a lowered cap holds back.
+
+Deep lists
+^^^^^^^^^^
+
+A deep ray never takes its box issue slot without a block. Rays on their way
+to the box lists pass ``jrt_deep_lists``, which sends every deep ray to its
+context's deep list instead. The deep lists are a second ``jrt_ready_lists``
+with the same priority lane (box writeback) and the same two enqueue sources
+(setup and the box queue). The box scheduler sees a context as ready when its
+box list holds a ray or its deep list holds a ray and the context may
+reserve, and the context's head age is that of the head it would issue. When
+the scheduler picks a context, the older of the two eligible heads is
+dequeued. A deep pick reserves one cycle later at box issue, so in that cycle
+a second pick of the same context needs ``m_deep_ok2``. A deep ray that waits
+for a block therefore stays in its own deep list and never holds back the
+shallow rays of its context, and deep rays of one context leave in order.
+
+Chained rays that the cache hands back are reissued ahead of the scheduler
+and may be deep. Such a ray reserves at box issue if its context may, and in
+that cycle the deep lists offer no head, so at most one block is reserved
+per cycle. A reissued deep ray that finds no block looks up, which settles
+its MSHR, and then returns through the box queue to its deep list.
+
+A deep head waits for a block only while its context holds its whole share.
+A reserved block is released at most 24 cycles after its pick (22 cycles to
+writeback, one to route the ray and one in the release queue) unless the ray
+spilled, and a staged block is free once the master takes its write. A
+head's age runs from the cycle the ray joined its list, so its wait for a
+block is part of the age that escalation uses. The wait counts against the 512-cycle
+bound, except while every block of its context is staged behind its own cap,
+which is a wait on memory. A deep head of a context that is not RUNNING or
+DRAINING is offered whatever its room, and box issue aborts it.
 
 Outstanding spill writes
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-Each slot counts its spill writes from the cycle its block enters the
-staging until the write response (``s_wresp_*``) names the slot. The count
-never exceeds 32, because a fill waits for zero and a ray holds at most 32
-blocks between fills. ``m_spill_busy`` shows the slots with a nonzero count.
-The result unit must not free such a slot, so a write response and a write
-error always reach the ray that spilled, never a later ray in the same slot.
+Each slot counts its spill writes from the cycle its block enters the pool
+until the write response (``s_wresp_*``) names the slot or the block is
+dropped. The count never exceeds 32, because a fill waits for zero and a ray
+holds at most 32 blocks between fills. ``m_spill_busy`` shows the slots with
+a nonzero count. The result unit must not free such a slot, so a write
+response and a write error always reach the ray that spilled, never a later
+ray in the same slot.
 
 Fills
 ^^^^^
@@ -139,19 +209,23 @@ cycle later the pick is decided:
      - Outcome
    * - Context not RUNNING or DRAINING
      - The ray ends with ABORTED
-   * - A spill write of the slot failed
-     - The ray ends with MEM_ERROR, the stale block is never read
-   * - A tracker is free, the context has room and has no other tracker
-       waiting for the AXI master
-     - The ray takes a tracker and leaves the set
+   * - A spill write of the slot failed or its block was dropped
+     - The ray ends with MEM_ERROR (ABORTED if its context has stopped), the
+       stale block is never read
+   * - The context has read room and the fetch register is free
+     - The fill address is formed and the ray moves to the fetch register
    * - Otherwise
      - The ray stays in the set and is picked again later
 
-A tracker offers its read (``m_frd_*``, ID ``32 + tracker``) while its context
-is running and below its cap. A tracker still waiting for the master when
-its context stops is dropped and its ray ends with ABORTED, so a fill is
-issued only for a RUNNING or DRAINING context. The returned block
-(``s_sfill_*``) is handled by its tracker:
+The fetch register offers its read (``m_frd_*``) while a tracker is free and
+its context is running and has read room. A fill tracker is taken in the
+cycle the AXI master accepts the read, which is the cycle the master counts
+it against the cap, and the read leaves with ID ``32 + tracker``. If the
+context loses its room or stops first, the register gives the ray back to the
+set at once. A context at its cap therefore holds neither a tracker nor the
+fetch register, and a tracker is held only by a read that the master has
+accepted or by its returned block. The returned block (``s_sfill_*``) is
+handled by its tracker:
 
 .. list-table::
    :header-rows: 1
@@ -165,13 +239,22 @@ issued only for a RUNNING or DRAINING context. The returned block
    * - Otherwise
      - The block waits in an 8 x 512 ``jrt_ram_1r1w`` until it lands
 
+Landing
+^^^^^^^
+
 Blocks land one at a time. A landing block is written into the slot's eight
 banks in the cycles in which a push does not use them, because pushes come
 from box writeback, which never waits. A push uses at most three banks, so a
-landing usually takes one cycle. Rays ended by the stack leave on
-``m_end_*``, at most one per cycle. A returning fill goes first, then a
-dropped tracker, and a decision that would end a ray in the same cycle is
-simply taken again later.
+landing usually takes one cycle. A landing that has not finished in its
+first four cycles raises ``m_gap_valid`` for one cycle, and box issue leaves
+that cycle's pick empty. The empty pick reaches box writeback 22 cycles later
+as a cycle without a push, in which every bank is free. A landing is
+therefore written within 4 + 22 = 26 cycles of its start, and
+``jrt_stack_chk`` asserts that it takes fewer than 32.
+
+Rays ended by the stack leave on ``m_end_*``, at most one per cycle. A
+returning fill goes first, and a decision that would end a ray in the same
+cycle is simply taken again later.
 
 Errors
 ^^^^^^
@@ -195,7 +278,7 @@ marked, initialized or popped again from the cycle in which its pop result
 appears. In one cycle each request must name a different slot, no request
 may name a slot whose pop is in its culling cycle, and no request may name a
 slot that waits for a fill. A ray is in one place at a time, so these rules
-hold by construction in the block. The spill write leaves the staging at the
+hold by construction in the block. The spill write leaves the pool at the
 earliest three cycles after its push, and a fill at the earliest two cycles
 after the spill count of its slot reaches zero.
 
@@ -205,8 +288,9 @@ Per-context counts
 The AXI master enforces each context's cap on outstanding transactions, from
 the cycle it takes a request to its last response, and the stack only ever
 offers a request whose context has room. ``m_ctx_spills`` counts each
-context's spill writes from staging to response and ``m_ctx_fills`` its
-trackers in use. They cover the work the stack holds for a context before and
+context's spill writes from staging to response or drop, ``m_ctx_fills`` its
+trackers in use, ``m_ctx_blocks`` its blocks of the pool (reserved or staged)
+and ``m_ctx_staged`` flags the contexts with a staged block. They cover the work the stack holds for a context before and
 after the master's count, for the drain and reset logic and for the checkers.
 
 Ports
@@ -223,7 +307,7 @@ Ports
      - in
      - 1
      - Clock and synchronous reset. Reset empties every stack, staging
-       block, count and tracker. Every valid output and ``s_pop_ready`` are
+       block, count, reservation and tracker. Every valid output and ``s_pop_ready`` are
        low from the first cycle of reset
    * - ``s_ctx_state``
      - in
@@ -233,10 +317,15 @@ Ports
      - in
      - 768
      - Spill base addresses, context ``c`` at ``48c+47:48c``
-   * - ``s_ctx_room``
+   * - ``s_ctx_weight``
      - in
-     - 16
-     - Contexts below their AXI cap (the master's ``m_ctx_room``)
+     - 64
+     - Context weights, context ``c`` at ``4c+3:4c``
+   * - ``s_ctx_room``, ``s_ctx_wroom``
+     - in
+     - 16, 16
+     - Contexts with read room and with write room under their AXI cap (the
+       master's ``m_ctx_room`` and ``m_ctx_wroom``)
    * - ``s_init_valid``, ``s_init_slot``, ``s_init_ctx``
      - in
      - 1, 8, 4
@@ -277,6 +366,10 @@ Ports
      - out
      - 1, 8
      - A filled ray to be popped again
+   * - ``m_gap_valid``
+     - out
+     - 1
+     - A landing has waited four cycles, box issue leaves one pick empty
    * - ``m_end_valid``, ``m_end_slot``, ``m_end_status``
      - out
      - 1, 8, 4
@@ -285,14 +378,14 @@ Ports
      - out
      - 256
      - Slots whose ring holds six or more entries
-   * - ``m_deep_ok``
+   * - ``m_deep_ok``, ``m_deep_ok2``
      - out
-     - 16
-     - Contexts whose staging may be reserved
+     - 16, 16
+     - Contexts that may reserve one more block, and two more
    * - ``s_reserve_valid``, ``s_reserve_slot``
      - in
      - 1, 8
-     - Box issue of a deep ray, reserves its context's staging
+     - Box issue of a deep ray, reserves a block of the pool
    * - ``s_release_valid``, ``s_release_slot``
      - in
      - 1, 8
@@ -301,6 +394,11 @@ Ports
      - out
      - 256
      - Slots with spill writes awaiting a response
+   * - ``m_ctx_staged``, ``m_ctx_blocks``
+     - out
+     - 16, 96
+     - Contexts with a staged block, and blocks held per context at
+       ``6c+5:6c``
    * - ``m_ctx_spills``, ``m_ctx_fills``
      - out
      - 96, 96
@@ -330,19 +428,21 @@ Ports
 Connection in the top level
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``rtl/jrt_top.f`` must list ``rtl/jrt_spill.v`` ahead of ``rtl/jrt_stack.v``
-(``jrt_intake_pick`` is already listed). The top-level test then picks up
-``jrt_spill_chk`` by name. The stack's ports connect as follows.
+``rtl/jrt_top.f`` lists ``rtl/jrt_spill.v`` ahead of ``rtl/jrt_stack.v`` and
+``rtl/jrt_deep_lists.v`` after ``rtl/jrt_ready_lists.v``. The stack's ports
+connect as follows.
 
 .. list-table::
    :header-rows: 1
 
    * - Stack port
      - Connects to
-   * - ``s_ctx_state``, ``s_ctx_spill``
-     - ``ctx_state`` and ``ctx_spill`` of ``jrt_regs``
-   * - ``s_ctx_room``
-     - ``m_ctx_room`` of ``jrt_axi_master``
+   * - ``s_ctx_state``, ``s_ctx_spill``, ``s_ctx_weight``
+     - ``ctx_state``, ``ctx_spill`` and ``ctx_weight`` of ``jrt_regs``
+   * - ``s_ctx_room``, ``s_ctx_wroom``
+     - ``m_ctx_room`` and ``m_ctx_wroom`` of ``jrt_axi_master``
+   * - ``m_ctx_staged``
+     - ``s_ctx_staged`` of ``jrt_axi_master``
    * - ``s_init_valid``, ``s_init_slot``, ``s_init_ctx``
      - The admission (``adm_take``, ``adm_slot``, ``adm_ctx``)
    * - ``s_pop_ready``
@@ -352,7 +452,9 @@ Connection in the top level
      - One more ``s_set`` lane of pop control's queue
    * - ``m_end_valid``, ``m_end_slot``, ``m_end_status``
      - One more lane of the end queue in ``jrt_finish_ctrl``
-   * - ``m_deep``, ``m_deep_ok``, ``s_reserve_*``, ``s_release_*``
+   * - ``m_deep``, ``m_deep_ok``, ``m_deep_ok2``
+     - ``jrt_deep_lists``, and ``m_deep`` and ``m_deep_ok`` also box control
+   * - ``s_reserve_*``, ``s_release_*``, ``m_gap_valid``
      - Box control, as described below
    * - ``m_spill_busy``
      - ``spill_busy`` of ``jrt_result``
@@ -360,44 +462,58 @@ Connection in the top level
      - ``s_frd_*`` and ``m_sfill_*`` of ``jrt_axi_master``
    * - ``m_wr_*``, ``s_wresp_*``
      - ``s_wr_*`` and ``m_wresp_*`` of ``jrt_axi_master``
-   * - ``m_ctx_spills``, ``m_ctx_fills``
+   * - ``m_ctx_spills``, ``m_ctx_fills``, ``m_ctx_blocks``
      - Free for the drain logic and checkers, otherwise left open
 
-Box control must keep these rules:
+``jrt_deep_lists`` sits between the sources of the box lists (box
+writeback's priority lane, setup and the box queue) and the box lists
+(``u_box_lists``), and between the box lists and the box scheduler. It gives
+the scheduler the merged ready flags and head ages and gives box control the
+picked slot and whether it came from a deep list (``s_pick_deep``).
 
-#. When it issues a ray with ``m_deep[slot]`` set, ``m_deep_ok`` of the ray's
-   context must be high in that cycle, and the issue drives
-   ``s_reserve_valid`` with the slot. A deep ray of a context whose flag is
-   low is not issued to the box pipe. It goes back to its box list as a
-   retry, which holds back only that context.
+Box control keeps these rules:
+
+#. A ray picked from a deep list reserves at box issue, one cycle after the
+   pick, with ``s_reserve_valid``. A reissued chained ray that is deep
+   reserves if ``m_deep_ok`` of its context is high, and in that cycle box
+   control raises ``m_hold_deep`` so that the deep lists offer no head. A
+   deep ray without a reservation looks up and then retries into its deep
+   list, which only happens on the reissue path or after a change of weights.
 #. Every ray that reserved drives exactly one ``s_release_valid`` with its
    slot: after its box writeback (whether it pushed, did not push, or was
    malformed), or at a lookup outcome that keeps it out of the box pipe
    (miss, retry or abort). Releases from two places in one cycle may be
-   queued, since a late release only keeps the staging unavailable longer.
-#. The push of a writeback needs no change. A spilling push of a reserved
-   ray finds its staging empty, and ``jrt_spill_chk`` asserts this.
-#. A push refused with ``m_push_overflow`` ends the ray with STACK_OVERFLOW,
-   as today. It now happens only when block 33 would be needed.
+   queued, since a late release only keeps the block unavailable longer.
+#. A push refused with ``m_push_overflow`` ends the ray with STACK_OVERFLOW.
+   It happens only when block 33 would be needed.
+#. In a cycle with ``m_gap_valid`` high, neither the scheduler's pick nor a
+   reissued ray is taken, so the cycle's issue slot stays empty.
 
 Pop control must hold its pop request while ``s_pop_ready`` is low, and must
 treat a missing result as normal: a pop that goes to a fill answers only after
 the ray has come back on ``m_repop_valid`` and been popped again. The ray is
 owned by the stack in between, and no other unit touches its slot.
 
-Checker
-^^^^^^^
+Checkers
+^^^^^^^^
 
 ``jrt_stack_chk`` asserts the request rules above, that a pop waits only in
 the cycle of a spilling push and is held meanwhile, the ring depth, block
-count and boundary ranges, and that no request names a slot whose block is
-landing. ``jrt_spill_chk`` asserts that a spill always finds its staging
-empty, that a reservation is taken only when allowed, that every write
-response belongs to a counted spill and no count passes 32, that a fill is
-decided only when its slot has no spill write outstanding, that fill requests
-and responses belong to trackers in the right state, that a write offer is
-held until taken unless its context loses its room, and that a landing block
-is held until written.
+count and boundary ranges, that no request names a slot whose block is
+landing, and that a landing finishes within 32 cycles. ``jrt_spill_chk``
+asserts that a spill comes only from a ray holding a reservation and finds a
+free block, that a reservation is taken only when allowed and the pool never
+holds more than 40 blocks, that every write response belongs to a counted
+spill and no count passes 32, that a fill is decided and issued only when its
+slot has no spill write outstanding, that a fill is offered only with a free
+tracker and read room, that responses belong to reading trackers, that a
+write offer is held until taken unless its context loses its room or stops,
+that only a stopped context loses staged blocks, and that a landing block is
+held until written. ``jrt_box_ctrl_chk`` asserts that a gap request empties
+the issue cycle and the writeback cycle 22 cycles later, that a box list pick
+is never deep and that only deep rays reserve. ``jrt_axi_master_chk``
+asserts that a read is taken only while the outstanding count plus one for a
+staged spill is below the cap.
 
 Verification
 ^^^^^^^^^^^^
@@ -412,6 +528,8 @@ against the block the specification predicts) and every fill (address, ID,
 that it is the slot's top block, that no spill write of the slot is still
 unanswered, and that the context is running). Every result is compared with
 the unbounded model. The build takes about ten seconds and the run about nine.
+The random cases also count the staged blocks that stopping contexts drop,
+which the slave never sees.
 
 .. list-table::
    :header-rows: 1
@@ -435,9 +553,29 @@ the unbounded model. The build takes about ten seconds and the run about nine.
    * - Instance boundary kept by object-space pops and cleared by the
        crossing pop, also when the crossing pop fills two blocks
      - Pass
-   * - Deep flag at six entries, reservation and release per context, a
-       staged block held by a context at a cap of zero
+   * - Deep flag at six entries, two blocks per context among sixteen of
+       weight 1, release by the reserving slot only, a staged block counted
+       until its write is taken at a cap of zero
      - Pass
+   * - Every context reserving up to its limit in turn, for seven weight
+       sets (15 and 1, 1 and 15, 15 alone, sixteen of weight 1, weights 15 to
+       1 and 1, 15 and fifteen of weight 1, 8, 8 and 1)
+     - Pass, all 56 contexts took exactly ``floor(24 * w / W) + 1`` blocks,
+       at most 32 of 40 held
+   * - Cap 1 with a fill read out and a staged spill, the cap written to 0,
+       then RESETTING, while another context fills
+     - Pass, the staged block dropped one cycle after the reset without a
+       write, both rays ABORTED, nothing left outstanding
+   * - Cap 1 with a fill read out, a staged spill and a second fill waiting
+     - Pass, the spill leaves first and the second fill is read 7 cycles
+       after the spill's response
+   * - Eight contexts with fills waiting and the read address channel
+       stalled, their caps lowered to 0, and a ninth context filling
+     - Pass, one tracker held (the read the master had taken) and none once
+       it returns, the ninth context fills
+   * - A fill landing under 300 pushes to one bank in every cycle, with box
+       issue modelled as leaving the requested gap 22 cycles later
+     - Pass, landed 30 cycles after its last read beat with one gap
    * - A spill at exactly eight entries while a fill of the same context and
        write ID is pending for 200 cycles
      - Pass
@@ -463,30 +601,62 @@ the unbounded model. The build takes about ten seconds and the run about nine.
        spill writes and fills failing and four contexts stopping (ERROR,
        RESETTING, DRAINING) in mid-traffic, every end checked against the
        statuses allowed
-     - Pass, about 200 MEM_ERROR and 15 ABORTED ends
+     - Pass, 227 MEM_ERROR and 3 ABORTED ends, longest fill wait 1,212
+       cycles
    * - Push and pop in the first cycle after reset
      - Pass
+
+A second testbench in the same target runs ``jrt_deep_lists`` with the box
+lists and the box scheduler against a C++ model of the pool rule, of
+reservation one cycle after a deep pick and of release 24 cycles later. It
+checks that every pick takes one of the first three rays of its list in the
+model (rays that join a cycle apart through the priority lane and the
+skid-buffered sources may be linked in either order), that a deep pick
+always has room in the model, and that no box list receives a deep ray.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result (seed 1)
+   * - Weights 15 and 1 with 60 and 12 rays, two thirds of them deep, 20,000
+       cycles of saturation
+     - Pass, shares 93.8% and 6.2%, longest deep wait 41 and 169 cycles,
+       longest shallow wait 41 and 169, at most 23 blocks held
+   * - Every deep ray of the weight-15 context spills and holds its block
+       2,000 cycles
+     - Pass, 138 deep picks in 12,000 cycles, 60 deep rays left waiting, its
+       shallow rays waited at most 25 cycles
+   * - Deep picks held for 50 cycles, then the context RESETTING with no room
+     - Pass, no deep pick while held, then all 8 deep rays picked for abort
 
 Known limitations
 ^^^^^^^^^^^^^^^^^
 
-A landing block waits for banks that no push uses in that cycle. Pushes that
-hit the same bank in every cycle would hold it back without limit, which
-needs a different ray at the same ring depth in every cycle. The wait is not
-bounded by design, and the test reports the longest fill wait instead.
+A deep head's wait for a block includes the time its context's staged blocks
+wait for the AXI write channel, which depends on the slave's ``AWREADY`` and
+``WREADY`` and is not bounded by the block. With blocks that are only
+reserved, the wait is at most 24 cycles.
 
-At most one tracker per context may wait for the AXI master. A context whose
-cap is lowered to zero while its tracker waits keeps that tracker until the
-cap is raised, and eight such contexts would hold every tracker.
+A reissued chained ray that is deep and finds no block looks up once more
+than it needs before it joins its deep list, because its lookup settles its
+MSHR.
 
-``jrt_spill`` was synthesized alone with the flow's default settings except
-that its two small RAMs were allowed to become flops (15,000 um2 of cells).
-At the slow corner the worst path into a flop has 698 ps of slack. It runs
-from ``s_spill_slot`` through the slot's context to the spill counts. The
-only failing path is the port-to-port path from ``s_spill_slot`` to
-``m_deep_ok``, which the unit constraints give 0.6 ns. Inside ``jrt_stack`` it
-starts at a register, so it has 1.8 ns. ``jrt_stack`` itself has not been
-synthesized, because the flow configuration does not yet map its 256 x 64
-banks to macros and ``make synth UNIT=jrt_stack`` stops at the memory size
-limit. Its longest path is expected to be the push's depth lookup, which
-feeds ``s_pop_ready``, the read address and the bank write enables.
+After a change of weights or states a context may hold more than its new
+limit until its own blocks are released, and until then another context may
+find less than its share free. The pool is never overcommitted, because every
+reservation also needs a free block in the whole pool.
+
+The staged flag that keeps a unit of the cap is registered, so a read taken
+in the cycle a block is staged may still take the last unit. The spill then
+waits for one more completion of its context.
+
+``jrt_spill`` was synthesized alone before the staging pool, with the flow's
+default settings except that its two small RAMs were allowed to become flops
+(15,000 um2 of cells, 698 ps of slack at the slow corner). The pool, the
+weighted limit and the fetch register have not been synthesized since. The
+limit multiplies a 6-bit count by the registered 8-bit weight sum for each
+context and feeds a flop, so it is expected to fit, but this has not been
+checked. ``jrt_stack`` itself has not been synthesized, because the flow
+configuration does not yet map its 256 x 64 banks to macros and ``make synth
+UNIT=jrt_stack`` stops at the memory size limit.

@@ -98,15 +98,19 @@ is entry 0 of the push. The stack refuses a push that would need a 33rd
 spilled block, and the ray then ends with STACK_OVERFLOW in the next cycle. A
 malformed node ends the ray with BVH_ERROR and pushes nothing.
 
-A push can spill only through its context's staging block. The stack marks
-every slot deep enough that its next push may spill (``m_deep``) and every
-context whose staging block is free (``m_deep_ok``). When a deep ray is
-picked, box issue reserves its context's staging block (``s_reserve``) if it is
-free. Otherwise the ray still looks up its node, so that a reissued chained
-ray settles its MSHR, and is then sent back to the box queue. The
-reservation is released (``s_release``, through a small slot queue) at the
-lookup result of a ray that does not enter the box pipe, and at writeback of
-one that does.
+A push can spill only through a block of the stack's staging pool. The
+stack marks every slot deep enough that its next push may spill
+(``m_deep``) and every context that may reserve a block (``m_deep_ok``).
+Deep rays wait in the deep lists (``jrt_deep_lists``) in front of the box
+scheduler, which sees a context's deep head only while the context may
+reserve, so a deep ray picked from its deep list reserves (``s_reserve``) at
+box issue. A reissued chained ray that is deep reserves if it can, and
+otherwise looks up its node, so that it settles its MSHR, and is then sent
+back to its deep list. The reservation is released (``s_release``, through a
+small slot queue) at the lookup result of a ray that does not enter the box
+pipe, and at writeback of one that does. A landing stack fill that has
+waited four cycles for its banks asks box issue for one empty pick
+(``m_gap_valid``), whose writeback cycle then has no push.
 
 Leaf path
 ^^^^^^^^^
@@ -338,7 +342,7 @@ lookups per cycle.
 Known limitations
 ^^^^^^^^^^^^^^^^^
 
-- The box scheduler's eligibility input is not used. A context whose staging
-  block is busy keeps being picked, and its deep rays go back to the box
-  queue until the block is free.
+- The box scheduler's eligibility input is not used. A context's deep rays
+  reach the scheduler only through the deep lists, which offer a deep head
+  only while its context may reserve a staging block.
 - The box rate is below its target, see above.
