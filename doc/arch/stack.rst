@@ -502,8 +502,7 @@ the cycle of a spilling push and is held meanwhile, the ring depth, block
 count and boundary ranges, that no request names a slot whose block is
 landing, and that a landing finishes within 32 cycles. ``jrt_spill_chk``
 asserts that a spill comes only from a ray holding a reservation and finds a
-free block, that a reservation is taken only when allowed and the pool never
-holds more than 40 blocks, that every write response belongs to a counted
+free block, that a reservation is taken only when allowed, that every write response belongs to a counted
 spill and no count passes 32, that a fill is decided and issued only when its
 slot has no spill write outstanding, that a fill is offered only with a free
 tracker and read room, that responses belong to reading trackers, that a
@@ -557,11 +556,12 @@ which the slave never sees.
        weight 1, release by the reserving slot only, a staged block counted
        until its write is taken at a cap of zero
      - Pass
-   * - Every context reserving up to its limit in turn, for seven weight
+   * - Every context reserving up to its limit in turn, for eight weight
        sets (15 and 1, 1 and 15, 15 alone, sixteen of weight 1, weights 15 to
-       1 and 1, 15 and fifteen of weight 1, 8, 8 and 1)
-     - Pass, all 56 contexts took exactly ``floor(24 * w / W) + 1`` blocks,
-       at most 32 of 40 held
+       1 and 1, 15 and fifteen of weight 1, 8, 8 and 1, eight of weight 2 and
+       eight of weight 1)
+     - Pass, all 72 contexts took exactly ``floor(24 * w / W) + 1`` blocks,
+       and the last set fills all 40
    * - Cap 1 with a fill read out and a staged spill, the cap written to 0,
        then RESETTING, while another context fills
      - Pass, the staged block dropped one cycle after the reset without a

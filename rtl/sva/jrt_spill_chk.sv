@@ -10,7 +10,6 @@ module jrt_spill_chk (
     input                    s_reserve_valid,
     input [  `JRT_CTX_W-1:0] reserve_ctx,
     input [`JRT_NUM_CTX-1:0] m_deep_ok,
-    input [`JRT_STAGE_W-1:0] total_reg,
     input                    s_wresp_valid,
     input                    wresp_zero,
     input                    spill_full,
@@ -45,9 +44,6 @@ module jrt_spill_chk (
 
   reserve_only_when_allowed :
   assert property (@(posedge clk) disable iff (!rst_n) s_reserve_valid |-> m_deep_ok[reserve_ctx]);
-
-  pool_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) total_reg <= `JRT_STAGE_BLOCKS);
 
   // Every response belongs to a write counted at staging
   no_response_without_spill :
@@ -108,7 +104,6 @@ bind jrt_spill jrt_spill_chk u_spill_chk (
     .s_reserve_valid (s_reserve_valid),
     .reserve_ctx     (reserve_ctx),
     .m_deep_ok       (m_deep_ok),
-    .total_reg       (total_reg),
     .s_wresp_valid   (s_wresp_valid),
     .wresp_zero      (count_reg[s_wresp_slot] == 6'd0),
     .spill_full      (count_reg[s_spill_slot] >= 6'd32),

@@ -1248,7 +1248,8 @@ void test_pool_shares(VerilatedContext *context) {
                              {std::vector<int>(16, 1)},
                              {{15, 14, 13, 12, 11, 10, 9, 8, 7, 6, 5, 4, 3, 2, 1, 1}},
                              {{15, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1}},
-                             {{8, 8, 1}}};
+                             {{8, 8, 1}},
+                             {{2, 2, 2, 2, 2, 2, 2, 2, 1, 1, 1, 1, 1, 1, 1, 1}}};
   int checked = 0, most = 0;
   std::string detail;
   for (size_t k = 0; k < cases.size(); k++) {
@@ -1304,10 +1305,10 @@ void test_pool_shares(VerilatedContext *context) {
   }
   size_t contexts = 0;
   for (auto &c : cases) contexts += c.weights.size();
-  check(bench.errors == 0 && checked == int(contexts), "pool shares",
+  check(bench.errors == 0 && checked == int(contexts) && most == kStageBlocks, "pool shares",
         summary(bench, std::to_string(cases.size()) + " weight sets, " + std::to_string(checked) +
-                           " contexts each took exactly floor(24 w / W) + 1 blocks after the "
-                           "heavier ones, at most " + std::to_string(most) + " of 40 held"));
+                           " contexts taking blocks in turn each took exactly floor(24 w / W) + 1, "
+                           "at most " + std::to_string(most) + " of 40 held"));
 }
 
 // Build a stack of the given size on a fresh slot
