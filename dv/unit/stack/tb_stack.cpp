@@ -1464,10 +1464,6 @@ void test_trackers_at_cap_zero(VerilatedContext *context) {
   for (int x = 0; x < 8; x++) bench.cap[x] = 8;
   bench.settle();
   for (int x = 0; x < 9; x++) bench.pop_all(100 + x);
-  if (std::getenv("STACK_DEBUG")) {
-    std::printf("trackers: before %d after %d ninth %d waiting %d fills %lld\n", held_before,
-                held_after, int(ninth), still_waiting, (long long)bench.fills_checked);
-  }
   check(bench.errors == 0 && held_before <= 1 && held_after == 0 && ninth && still_waiting == 7 &&
             bench.fills_checked == 9,
         "fill trackers at a cap of zero",
@@ -1509,11 +1505,6 @@ void test_landing_under_pushes(VerilatedContext *context) {
   }
   bench.settle();
   int64_t wait = bench.repop_cycle[target] - bench.last_beat[target];
-  if (std::getenv("STACK_DEBUG")) {
-    std::printf("landing: ar %lld last beat %lld repop %lld end %lld\n",
-                (long long)bench.ar_cycle[target], (long long)bench.last_beat[target],
-                (long long)bench.repop_cycle[target], (long long)bench.cycle);
-  }
   bool landed = bench.fills_checked == 1 && bench.repop_cycle[target] > bench.last_beat[target];
   bench.pop_all(target);
   for (int s = 0; s < streams; s += 29) bench.pop_all(s);
