@@ -249,3 +249,32 @@ own words with what was done about it.
        list until a resource of its context is released
      - ``make test-cache`` (cap-miss-wait: a capped context waits while
        another keeps hitting) and ``make measure-isolation``
+
+Review after the first integration
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RV01
+     - Contexts A (weight 15) and B (weight 1) share every port, and each
+       core sends a refused ray again at once. B's refusals take the one
+       decision per cycle, so A is admitted only between them, admissions
+       run 1:1 and the box shares come out near 50/50 instead of 94/6
+     - Serious
+     - Every port refuses its own head ray in every cycle, on its own result
+       lane, and only heads that pass every limit compete for the one
+       admission per cycle, picked in rotation over contexts. The admission
+       repeats the check on the exact counts, and a ray that loses a race for
+       the last slot stays at its head and goes first next time
+     - ``make test-intake`` (refusals on three lanes in one cycle with an
+       admission, the race for the last slot, rotation over contexts) and
+       ``make test-result`` (all four lanes in every cycle). The saturated
+       fairness measurement with weights 1 and 15 on every port has not been
+       run on this change

@@ -401,30 +401,74 @@ INVALID ray of a disabled context gets INVALID.
 Admission
 ~~~~~~~~~
 
-Intake makes one admission decision per cycle, taking the ports in
-round-robin order. A valid ray of context ``c`` is REJECTED if ``c`` is not
-RUNNING. Otherwise it is admitted when all of these hold, and gets RETRY when
-any fails:
+Each request port decides on its own head ray in every cycle, in parallel with
+the other ports. The ray is INVALID if it breaks a validity rule, REJECTED if
+its context ``c`` is not RUNNING, and RETRY if ``c`` is at any of the limits
+below. A head that passes every rule competes for the one admission of the
+cycle. Among those heads the admission rotates over contexts, starting after
+the context admitted last, and among heads of one context it rotates over
+ports. The admission checks the limits again on the exact counts, so that two
+ports racing for the last slot of a context get one admission. The other ray
+stays at the head of its port and is decided again in a later cycle, where it
+goes ahead of rays that have not lost such a race.
+
+A ray of context ``c`` is admitted only when all of these hold:
 
 - ``held(c) < max(c)``, where ``held(c)`` counts the slots that ``c`` holds,
-- at least one slot is free,
 - the free slots exceed ``reserved(c)``, the sum over every other RUNNING
-  context ``c'`` of ``max(0, min(c') - held(c'))``,
-- ``held(c) < min(c)``, or ``held(c) * W < 256 * weight(c)``, where ``W`` is
-  the sum of the weights of the RUNNING contexts.
+  context ``c'`` of ``max(0, min'(c') - held(c'))``,
+- ``held(c) * W < JRT_SLOT_SHARE * w(c)``, with ``JRT_SLOT_SHARE = 224``,
+  ``w(c)`` the weight of ``c`` and ``W`` the sum of the weights of the RUNNING
+  contexts,
+- ``setup(c) == 0``, or ``setup(c) * W < JRT_SETUP_SHARE * w(c)`` with
+  ``JRT_SETUP_SHARE = 16``, where ``setup(c)`` counts the rays of ``c``
+  admitted and not yet issued by setup,
+- ``setup(c) == 0``, or ``credit(c) >= W``.
 
-The last rule keeps each context's share of the slots in proportion to its
-weight, so that ready lists stay in proportion to the scheduling shares and
-age escalation stays rare under saturation. A slot is held from admission
-until the ray's final result has been accepted into the port's result queue
-and the slot has no spill write outstanding. The rules are evaluated on the
-counts at the start of the decision cycle, so two admissions in consecutive
-cycles see each other.
+``reserved(c)`` is never negative, so the second rule also covers the rule
+that a slot must be free. ``min'(c) = min(min(c), L(c))`` is the minimum
+clamped to the context's weighted limit ``L(c) = ceil(224 * w(c) / W)``, which
+is the number of slots the share rule lets ``c`` reach. A minimum above the
+weighted share therefore reserves only the slots that its context can take,
+and never lets a context hold more than its share, so the fairness and wait
+bounds hold for every setting of the registers. ``L(c)`` is computed in turn
+for every context and may follow the weights and states of up to 130 cycles
+earlier, and for 130 cycles after a global reset it may be zero.
 
-A ray that is not admitted never waits at the head of its port's queue. Its
-RETRY, REJECTED or INVALID result is placed in the port's result queue. A port
-whose result queue is full stops taking request beats until a result is
-taken, so a core that stops taking results delays only its own port.
+The pacing credit keeps each context's admissions at its weighted share of the
+setup issues actually achieved. Every setup issue, of any context, adds
+``w(c)`` to ``credit(c)`` of every RUNNING context, and the credit is limited
+to ``4 * W``, so an idle context banks at most four admissions. An admission
+takes ``W`` from its context's credit (down to zero) unless the context's setup
+list was empty, in which case it takes nothing. A context that is not RUNNING
+has no credit. Because a context with an empty setup list is admitted without
+credit, the block never stalls with every credit empty, and a context whose
+list runs dry gets one more ray in setup.
+
+As an example, take contexts 1 and 2 running with weights 1 and 3, so ``W =
+4``. Context 1 can hold 56 slots (``56 * 4 = 224``) and have 4 rays in its
+setup list (``4 * 4 = 16``), and context 2 can hold 168 slots and 12 rays in
+setup. Each setup issue adds 1 to context 1's credit and 3 to context 2's, and
+each admission beyond an empty list costs 4, so with both lists busy the two
+contexts are admitted in the ratio 1 to 3. If context 1's minimum is 80, it is
+clamped to 56, and context 2 is still admitted up to 168 slots.
+
+A slot is held from admission until the ray's final result has been accepted
+into the port's result queue and the slot has no spill write outstanding.
+
+The limits of the admission are evaluated on the counts at the start of the
+cycle before the admission, as if the admission of that cycle had already
+been made, so two admissions in consecutive cycles see each other. A release
+or a setup issue in cycle ``n`` counts for the admissions from cycle ``n + 2``
+on. The port's own
+decision uses counts that can be one or two cycles older, so it may answer
+RETRY where the exact counts would have admitted the ray. RETRY is a legal
+answer to any valid ray of a RUNNING context at any time.
+
+A refused ray never waits at the head of its port's queue. Its RETRY,
+REJECTED or INVALID result is placed in the port's result queue. A port whose
+result queue is full stops taking request beats until a result is taken, so a
+core that stops taking results delays only its own port.
 
 Slot handles and any-hit
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1158,12 +1202,19 @@ Where requests meet
    * - Meeting
      - Outcome
    * - Rays on several ports in one cycle
-     - One admission per cycle, ports in round-robin order. Which port goes
-       first is free
+     - Every port can be refused in the same cycle. One ray is admitted per
+       cycle, rotating over contexts. The order of admissions among contexts
+       and ports is otherwise free
+   * - Two ports racing for the last slot of a context
+     - One ray is admitted and the other gets RETRY, or is admitted later if
+       room appears before it is decided again
    * - Admission and a slot being freed in one cycle
-     - The freed slot is usable from the next cycle
-   * - A quota write and an admission in one cycle
-     - The admission uses the old value
+     - The freed slot counts for admissions from the cycle after next
+   * - Admission and a setup issue in one cycle
+     - The issue counts for setup lists and credits from the cycle after next
+   * - A quota or weight write and an admission in one cycle
+     - The admission uses the old value. A weighted limit used for the
+       reservations can follow the old weights for up to 130 cycles
    * - A command and a ray of that context
      - The ray sees the state at its admission decision, which can come some
        cycles after its last beat was taken, so a ray sent before a DRAIN,

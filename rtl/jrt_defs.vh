@@ -32,6 +32,10 @@
 `define JRT_ESC_AGE_W        10
 `define JRT_ESC_AGE_RESET    10'd256
 
+// Admission shares: slots and setup list rays per unit of weight share
+`define JRT_SLOT_SHARE       224
+`define JRT_SETUP_SHARE      16
+
 // External widths
 `define JRT_REQ_W            256
 `define JRT_RES_W            128

@@ -1,10 +1,9 @@
-// Ray intake: four request ports, the admission decision and slot allocation.
-// Each port assembles rays into a short queue, and one ray per cycle is taken
-// round-robin into a two-stage decision pipeline. Stage 1 evaluates the quota
-// rules twice, once assuming the ray ahead of it is admitted and once assuming it
-// is not, and stage 2 picks the right answer and allocates a slot from the free
-// bitmap. The decision uses the context configuration from two cycles earlier,
-// which gives the reserved-slot sum a full cycle of its own.
+// Ray intake: four request ports, refusals, the admission decision and slot
+// allocation. Every port refuses its own head ray on a registered per-context
+// view of the limits, and the heads that pass compete for one admission per
+// cycle, picked in rotation over contexts. The picked ray stays at its port's
+// head while a two-stage pipeline repeats the limit check on the exact counts,
+// and it is popped only when admitted.
 `include "jrt_defs.vh"
 
 module jrt_intake (
@@ -43,13 +42,16 @@ module jrt_intake (
     output [`JRT_SLOT_W-1:0] m_setup_slot,
     output [ `JRT_CTX_W-1:0] m_setup_ctx,
 
-    // Immediate results, toward the result ports
-    input  [`JRT_NUM_PORTS-1:0] res_room,
-    output                      m_imm_valid,
-    output [   `JRT_PORT_W-1:0] m_imm_port,
-    output [ `JRT_STATUS_W-1:0] m_imm_status,
-    output [    `JRT_TAG_W-1:0] m_imm_tag,
-    output [    `JRT_CTX_W-1:0] m_imm_ctx,
+    // Setup issues, one ray leaving a setup list
+    input                  s_issue_valid,
+    input [`JRT_CTX_W-1:0] s_issue_ctx,
+
+    // Immediate results, one lane per result port
+    input  [              `JRT_NUM_PORTS-1:0] res_room,
+    output [              `JRT_NUM_PORTS-1:0] m_imm_valid,
+    output [`JRT_NUM_PORTS*`JRT_STATUS_W-1:0] m_imm_status,
+    output [   `JRT_NUM_PORTS*`JRT_TAG_W-1:0] m_imm_tag,
+    output [   `JRT_NUM_PORTS*`JRT_CTX_W-1:0] m_imm_ctx,
 
     // Occupancy, toward the registers
     output [`JRT_NUM_CTX*`JRT_SLOT_CNT_W-1:0] held_count,
@@ -61,6 +63,7 @@ module jrt_intake (
   localparam CTXS = `JRT_NUM_CTX;
   localparam SLOTS = `JRT_NUM_SLOTS;
   localparam CNT_W = `JRT_SLOT_CNT_W;
+  localparam CREDIT_W = 10;
   localparam ADM_DEPTH = 4;
   localparam SETUP_DEPTH = 4;
   localparam ADM_W = `JRT_SLOT_W + `JRT_REQ_W + `JRT_TAG_W + `JRT_CTX_W + `JRT_PORT_W +
@@ -68,6 +71,14 @@ module jrt_intake (
 
   integer c;
   integer p;
+
+  // 224 * weight as 256 * weight - 32 * weight
+  function [11:0] share_limit;
+    input [`JRT_WEIGHT_W-1:0] weight_in;
+    begin
+      share_limit = {weight_in, 8'd0} - {3'd0, weight_in, 5'd0};
+    end
+  endfunction
 
   reg alive_reg;
 
@@ -148,12 +159,41 @@ module jrt_intake (
     end
   end
 
-  // Quota copies are reloaded in every cycle and read only by decisions, the
-  // first of which comes several cycles after reset, so they have no reset
+  // Weighted slot limits. A minimum above its context's limit is clamped to it
+  // on the way in, so the reservations never hold a slot the context could not
+  // take under its share.
+  wire [CTXS*`JRT_WEIGHT_W-1:0] weight1_flat;
+  wire [        CTXS*CNT_W-1:0] limit_flat;
+  reg  [             CNT_W-1:0] clamped_min  [0:CTXS-1];
+
+  genvar gw;
+  generate
+    for (gw = 0; gw < CTXS; gw = gw + 1) begin : g_weight
+      assign weight1_flat[gw*`JRT_WEIGHT_W+:`JRT_WEIGHT_W] = weight1_reg[gw];
+    end
+  endgenerate
+
+  jrt_intake_limit u_limit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .weight    (weight1_flat),
+      .weight_sum(weight_sum1),
+      .limit     (limit_flat)
+  );
+
+  always @(*) begin
+    for (c = 0; c < CTXS; c = c + 1) begin
+      clamped_min[c] = (cfg_min[c*CNT_W+:CNT_W] < limit_flat[c*CNT_W+:CNT_W]) ?
+                       cfg_min[c*CNT_W+:CNT_W] : limit_flat[c*CNT_W+:CNT_W];
+    end
+  end
+
+  // Quota copies are reloaded in every cycle, also in reset, and every use is
+  // gated by a state copy that reset clears, so they have no reset
   always @(posedge clk) begin
     for (c = 0; c < CTXS; c = c + 1) begin
       weight1_reg[c] <= cfg_weight[c*`JRT_WEIGHT_W+:`JRT_WEIGHT_W];
-      min1_reg[c]    <= cfg_min[c*CNT_W+:CNT_W];
+      min1_reg[c]    <= clamped_min[c];
       max1_reg[c]    <= cfg_max[c*CNT_W+:CNT_W];
       weight2_reg[c] <= weight1_reg[c];
       min2_reg[c]    <= min1_reg[c];
@@ -161,10 +201,13 @@ module jrt_intake (
     end
   end
 
-  // Slot occupancy
+
+  // Slot occupancy, setup list counts and pacing credits
   reg  [      SLOTS-1:0] used_reg;
   reg  [ `JRT_CTX_W-1:0] slot_ctx_reg    [0:SLOTS-1];
   reg  [      CNT_W-1:0] held_reg        [ 0:CTXS-1];
+  reg  [      CNT_W-1:0] setup_reg       [ 0:CTXS-1];
+  reg  [   CREDIT_W-1:0] credit_reg      [ 0:CTXS-1];
   reg  [      CNT_W-1:0] free_reg;
   reg  [            9:0] reserve_sum_reg;
   reg                    reserve_dec_reg;
@@ -181,71 +224,134 @@ module jrt_intake (
       .m_index(slot_pick)
   );
 
-  // Decision pipeline registers
+  // Admission pipeline. The picked ray stays at its port's head, so stage 1
+  // and stage 2 carry only its context and port.
   reg s1_valid_reg;
   reg [`JRT_PORT_W-1:0] s1_port_reg;
-  reg [`JRT_REQ_W-1:0] s1_req_reg;
-  reg [`JRT_TAG_W-1:0] s1_tag_reg;
   reg [`JRT_CTX_W-1:0] s1_ctx_reg;
-  reg [`JRT_RFLAG_W-1:0] s1_flags_reg;
-  reg [`JRT_WAYS-1:0] s1_mask_reg;
-  reg s1_invalid_reg;
-
   reg s2_valid_reg;
   reg [`JRT_PORT_W-1:0] s2_port_reg;
-  reg [`JRT_REQ_W-1:0] s2_req_reg;
-  reg [`JRT_TAG_W-1:0] s2_tag_reg;
   reg [`JRT_CTX_W-1:0] s2_ctx_reg;
-  reg [`JRT_RFLAG_W-1:0] s2_flags_reg;
-  reg [`JRT_WAYS-1:0] s2_mask_reg;
-  reg s2_invalid_reg;
   reg s2_running_reg;
   reg s2_ok_alone_reg;
   reg s2_ok_after_reg;
   reg prev_admit_reg;
-
-  reg imm_valid_reg;
-  reg [`JRT_TAG_W-1:0] out_tag_reg;
-  reg [`JRT_CTX_W-1:0] out_ctx_reg;
-  reg [`JRT_PORT_W-1:0] out_port_reg;
-  reg [`JRT_STATUS_W-1:0] out_status_reg;
+  wire admit;
 
   // Admission queue
   /* verilator lint_off UNUSEDSIGNAL */
-  // Room is reserved at the port pick, so the checker only confirms it
+  // Room is reserved at the pick, so the checker only confirms it
   wire adm_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [2:0] adm_count;
-
-  // Port pick, round-robin from the port after the last one taken. Room in the
-  // admission queue is reserved here for every ray still in the pipeline, so
-  // the later stages never stall.
-  reg [`JRT_PORT_W-1:0] rr_reg;
-  reg pick_valid;
-  reg [`JRT_PORT_W-1:0] pick_port;
-  reg [`JRT_PORT_W-1:0] candidate;
   wire [3:0] adm_pending = {1'b0, adm_count} + {3'd0, s1_valid_reg} + {3'd0, s2_valid_reg};
   wire adm_room = adm_pending < ADM_DEPTH;
 
+  // Per-context view of every limit, registered, so a port decides on counts
+  // one cycle old. A stale view can only refuse too early (RETRY is always a
+  // legal answer) or send a ray to the exact check, which refuses it.
+  reg [CTXS-1:0] view_reg;
+  reg [CTXS-1:0] view_next;
+  reg [16:0] view_slot_product;
+  reg [12:0] view_setup_product;
+  reg [4:0] view_setup_sat;
+  reg [CNT_W-1:0] view_own;
+  reg signed [12:0] view_margin;
+
   always @(*) begin
-    pick_valid = 1'b0;
-    pick_port  = rr_reg;
-    for (p = PORTS; p >= 1; p = p - 1) begin
-      candidate = rr_reg + p[`JRT_PORT_W-1:0];
-      if (port_valid[candidate] && res_room[candidate] && adm_room) begin
-        pick_valid = 1'b1;
-        pick_port  = candidate;
-      end
+    for (c = 0; c < CTXS; c = c + 1) begin
+      view_slot_product = held_reg[c] * weight_sum2_reg;
+      view_setup_sat = (setup_reg[c] > 9'd16) ? 5'd16 : setup_reg[c][4:0];
+      view_setup_product = view_setup_sat * weight_sum2_reg;
+      view_own = (run2_reg[c] && held_reg[c] < min2_reg[c]) ? (min2_reg[c] - held_reg[c]) : {CNT_W{1'b0}};
+      view_margin =
+          $signed({4'd0, free_reg}) + $signed({4'd0, view_own}) - $signed({3'd0, reserve_sum_reg}) +
+          $signed({12'd0, reserve_dec_reg}) - $signed({12'd0, reserve_inc_reg});
+      view_next[c] = (held_reg[c] < max2_reg[c]) & (view_margin > 13'sd0) &
+                     (view_slot_product < {5'd0, share_limit(weight2_reg[c])}) &
+          ((setup_reg[c] == {CNT_W{1'b0}}) | ((view_setup_product < {5'd0, weight2_reg[c], 4'd0}) &
+                                              (credit_reg[c] >= {2'b0, weight_sum2_reg})));
     end
-    port_pop = {PORTS{1'b0}};
-    port_pop[pick_port] = pick_valid;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rr_reg <= {`JRT_PORT_W{1'b0}};
-    end else if (pick_valid) begin
-      rr_reg <= pick_port;
+      view_reg <= {CTXS{1'b0}};
+    end else begin
+      view_reg <= view_next;
+    end
+  end
+
+  // Port heads: refusals and admission candidates
+  reg [PORTS-1:0] port_busy;
+  reg [PORTS-1:0] port_open;
+  reg [PORTS-1:0] refuse;
+  reg [PORTS-1:0] candidate;
+  reg [PORTS-1:0] lost_reg;
+  reg [`JRT_CTX_W-1:0] head_ctx[0:PORTS-1];
+  reg [`JRT_STATUS_W-1:0] refuse_status[0:PORTS-1];
+
+  always @(*) begin
+    for (p = 0; p < PORTS; p = p + 1) begin
+      head_ctx[p] = port_ctx[p*`JRT_CTX_W+:`JRT_CTX_W];
+      port_busy[p] = (s1_valid_reg && s1_port_reg == p[`JRT_PORT_W-1:0]) ||
+                     (s2_valid_reg && s2_port_reg == p[`JRT_PORT_W-1:0]);
+      port_open[p] = port_valid[p] & !port_busy[p] & res_room[p];
+      refuse[p] = port_open[p] & (port_invalid[p] | !run2_reg[head_ctx[p]] | !view_reg[head_ctx[p]]);
+      candidate[p] = port_open[p] & !port_invalid[p] & run2_reg[head_ctx[p]] &
+                     view_reg[head_ctx[p]] & adm_room;
+      refuse_status[p] = port_invalid[p] ? `JRT_ST_INVALID :
+                         !run2_reg[head_ctx[p]] ? `JRT_ST_REJECTED : `JRT_ST_RETRY;
+    end
+  end
+
+  // Admission pick. A head that lost the exact check goes first, then the
+  // context after the last one picked, then the port after the last one.
+  reg [ `JRT_CTX_W-1:0] rr_ctx_reg;
+  reg [`JRT_PORT_W-1:0] rr_port_reg;
+  reg                   pick_valid;
+  reg [`JRT_PORT_W-1:0] pick_port;
+  reg [            6:0] pick_key;
+  reg [            6:0] key;
+  reg [ `JRT_CTX_W-1:0] ctx_distance;
+  reg [`JRT_PORT_W-1:0] port_distance;
+
+  always @(*) begin
+    pick_valid = 1'b0;
+    pick_port  = {`JRT_PORT_W{1'b0}};
+    pick_key   = 7'h7f;
+    for (p = 0; p < PORTS; p = p + 1) begin
+      ctx_distance = head_ctx[p] - rr_ctx_reg - 1'b1;
+      port_distance = p[`JRT_PORT_W-1:0] - rr_port_reg - 1'b1;
+      key = {!lost_reg[p], ctx_distance, port_distance};
+      if (candidate[p] && (!pick_valid || key < pick_key)) begin
+        pick_valid = 1'b1;
+        pick_port  = p[`JRT_PORT_W-1:0];
+        pick_key   = key;
+      end
+    end
+    for (p = 0; p < PORTS; p = p + 1) begin
+      port_pop[p] = refuse[p] | (admit && s2_port_reg == p[`JRT_PORT_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rr_ctx_reg  <= {`JRT_CTX_W{1'b0}};
+      rr_port_reg <= {`JRT_PORT_W{1'b0}};
+      lost_reg    <= {PORTS{1'b0}};
+    end else begin
+      if (pick_valid) begin
+        rr_ctx_reg  <= head_ctx[pick_port];
+        rr_port_reg <= pick_port;
+      end
+      for (p = 0; p < PORTS; p = p + 1) begin
+        if (port_pop[p]) begin
+          lost_reg[p] <= 1'b0;
+        end else if (s2_valid_reg && !admit && s2_port_reg == p[`JRT_PORT_W-1:0]) begin
+          lost_reg[p] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -259,42 +365,58 @@ module jrt_intake (
   end
 
   always @(posedge clk) begin
-    s1_port_reg    <= pick_port;
-    s1_req_reg     <= port_beat0[pick_port*`JRT_REQ_W+:`JRT_REQ_W];
-    s1_tag_reg     <= port_tag[pick_port*`JRT_TAG_W+:`JRT_TAG_W];
-    s1_ctx_reg     <= port_ctx[pick_port*`JRT_CTX_W+:`JRT_CTX_W];
-    s1_flags_reg   <= port_flags[pick_port*`JRT_RFLAG_W+:`JRT_RFLAG_W];
-    s1_mask_reg    <= port_mask[pick_port*`JRT_WAYS+:`JRT_WAYS];
-    s1_invalid_reg <= port_invalid[pick_port];
+    s1_port_reg <= pick_port;
+    s1_ctx_reg  <= head_ctx[pick_port];
   end
 
-  // Stage 1, quota rules for the counts at the start of this cycle. The "after"
-  // variant assumes that the ray now in stage 2 is admitted: it takes one free
-  // slot, one more slot of its context, and one reserved slot if its context is
-  // below its minimum.
+  // Stage 1, exact limits on the counts at the start of this cycle. The
+  // "after" variant assumes that the ray now in stage 2 is admitted: it takes
+  // one free slot, one more slot and setup list place of its context, W of
+  // its credit unless its list is empty, and one reserved slot if its context
+  // is below its minimum.
   wire [CNT_W-1:0] held_y = held_reg[s1_ctx_reg];
   wire [CNT_W:0] held_y_next = {1'b0, held_y} + 1'b1;
-  wire [CNT_W-1:0] min_y = min2_reg[s1_ctx_reg];
+  wire [CNT_W-1:0] floor_y = min2_reg[s1_ctx_reg];
   wire [CNT_W-1:0] max_y = max2_reg[s1_ctx_reg];
+  wire [`JRT_WEIGHT_W-1:0] weight_y = weight2_reg[s1_ctx_reg];
+  wire [CNT_W-1:0] setup_y = setup_reg[s1_ctx_reg];
+  wire [CREDIT_W-1:0] credit_y = credit_reg[s1_ctx_reg];
   wire running_y = run2_reg[s1_ctx_reg];
   wire same_ctx = s2_valid_reg & (s2_ctx_reg == s1_ctx_reg);
   wire x_reserved = run2_reg[s2_ctx_reg] & (held_reg[s2_ctx_reg] < min2_reg[s2_ctx_reg]);
 
   wire below_max_alone = held_y < max_y;
   wire below_max_after = same_ctx ? (held_y_next < {1'b0, max_y}) : below_max_alone;
-  wire below_min_alone = held_y < min_y;
-  wire below_min_after = same_ctx ? (held_y_next < {1'b0, min_y}) : below_min_alone;
+  wire below_floor_alone = held_y < floor_y;
 
-  // Weight share, held * W < 256 * weight
+  // Slot share, held * W < 224 * weight
   wire [16:0] share_product = held_y * weight_sum2_reg;
-  wire [11:0] share_limit = {weight2_reg[s1_ctx_reg], 8'd0};
-  wire [12:0] share_limit_less = {1'b0, share_limit} - {5'd0, weight_sum2_reg};
-  wire share_alone = share_product < {5'd0, share_limit};
-  wire share_next = !share_limit_less[12] & (share_product < {5'd0, share_limit_less[11:0]});
+  wire [11:0] slot_limit = share_limit(weight_y);
+  wire [12:0] slot_limit_less = {1'b0, slot_limit} - {5'd0, weight_sum2_reg};
+  wire share_alone = share_product < {5'd0, slot_limit};
+  wire share_next = !slot_limit_less[12] & (share_product < {5'd0, slot_limit_less[11:0]});
   wire share_after = same_ctx ? share_next : share_alone;
 
+  // Setup list share, setup * W < 16 * weight, or an empty list
+  wire [4:0] setup_sat = (setup_y > 9'd16) ? 5'd16 : setup_y[4:0];
+  wire [12:0] setup_product = setup_sat * weight_sum2_reg;
+  wire [8:0] setup_limit = {1'b0, weight_y, 4'd0};
+  wire [9:0] setup_limit_less = {1'b0, setup_limit} - {2'd0, weight_sum2_reg};
+  wire setup_empty = setup_y == {CNT_W{1'b0}};
+  wire setup_alone = setup_empty | (setup_product < {4'd0, setup_limit});
+  wire setup_next = !setup_limit_less[9] & (setup_product < {4'd0, setup_limit_less[8:0]});
+  wire setup_after = same_ctx ? setup_next : setup_alone;
+
+  // Pacing credit of W per admission. A context with an empty setup list is
+  // admitted without credit and keeps its credit, so the rays it has in
+  // setup grow by one whenever its list runs dry.
+  wire credit_alone = setup_empty | (credit_y >= {2'b0, weight_sum2_reg});
+  wire credit_after = !same_ctx ? credit_alone :
+                      setup_empty ? (credit_y >= {2'b0, weight_sum2_reg}) :
+                                    (credit_y >= {1'b0, weight_sum2_reg, 1'b0});
+
   // Free slots against the reservations of the other running contexts
-  wire [CNT_W-1:0] own_reserve = (running_y && below_min_alone) ? (min_y - held_y) : {CNT_W{1'b0}};
+  wire [CNT_W-1:0] own_reserve = (running_y && below_floor_alone) ? (floor_y - held_y) : {CNT_W{1'b0}};
   wire signed [12:0] reserve_margin = $signed(
       {4'd0, free_reg}
   ) + $signed(
@@ -311,8 +433,8 @@ module jrt_intake (
 
   // The reserved count is never negative, so the reservation compare also
   // covers the rule that a slot must be free
-  wire ok_alone = below_max_alone & reserve_alone & (below_min_alone | share_alone);
-  wire ok_after = below_max_after & reserve_after & (below_min_after | share_after);
+  wire ok_alone = below_max_alone & reserve_alone & share_alone & setup_alone & credit_alone;
+  wire ok_after = below_max_after & reserve_after & share_after & setup_after & credit_after;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -324,24 +446,18 @@ module jrt_intake (
 
   always @(posedge clk) begin
     s2_port_reg     <= s1_port_reg;
-    s2_req_reg      <= s1_req_reg;
-    s2_tag_reg      <= s1_tag_reg;
     s2_ctx_reg      <= s1_ctx_reg;
-    s2_flags_reg    <= s1_flags_reg;
-    s2_mask_reg     <= s1_mask_reg;
-    s2_invalid_reg  <= s1_invalid_reg;
     s2_running_reg  <= running_y;
     s2_ok_alone_reg <= ok_alone;
     s2_ok_after_reg <= ok_after;
   end
 
   // Stage 2, decision and slot allocation
-  wire                   admit = s2_valid_reg & !s2_invalid_reg & s2_running_reg &
-                                 (prev_admit_reg ? s2_ok_after_reg : s2_ok_alone_reg);
-  wire [`JRT_STATUS_W-1:0] refuse_status = s2_invalid_reg ? `JRT_ST_INVALID :
-                                           !s2_running_reg ? `JRT_ST_REJECTED : `JRT_ST_RETRY;
+  assign admit = s2_valid_reg & s2_running_reg & (prev_admit_reg ? s2_ok_after_reg : s2_ok_alone_reg);
+
   wire [`JRT_CTX_W-1:0] free_ctx = slot_ctx_reg[s_free_slot];
   wire free_take = s_free_valid & alive_reg;
+  wire issue_take = s_issue_valid & alive_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -354,22 +470,48 @@ module jrt_intake (
   // Counts and the reserved sum for the next cycle. The sum is taken over the
   // counts at the start of this cycle, and the two flags correct it for this
   // cycle's admission and release.
-  reg [CNT_W-1:0] held_next        [0:CTXS-1];
-  reg [CNT_W-1:0] deficit          [0:CTXS-1];
-  reg [      9:0] sum_l1           [     0:7];
-  reg [      9:0] sum_l2           [     0:3];
-  reg [      9:0] sum_l3           [     0:1];
-  reg [      9:0] reserve_sum_next;
+  reg [   CNT_W-1:0] held_next        [0:CTXS-1];
+  reg [   CNT_W-1:0] setup_next_count [0:CTXS-1];
+  reg [CREDIT_W-1:0] credit_next      [0:CTXS-1];
+  reg [CREDIT_W-1:0] credit_spent;
+  reg [CREDIT_W-1:0] credit_sum;
+  reg [   CNT_W-1:0] deficit          [0:CTXS-1];
+  reg [         9:0] sum_l1           [     0:7];
+  reg [         9:0] sum_l2           [     0:3];
+  reg [         9:0] sum_l3           [     0:1];
+  reg [         9:0] reserve_sum_next;
 
   always @(*) begin
     for (c = 0; c < CTXS; c = c + 1) begin
       held_next[c] = held_reg[c];
+      setup_next_count[c] = setup_reg[c];
+      credit_spent = credit_reg[c];
       if (admit && s2_ctx_reg == c[`JRT_CTX_W-1:0]) begin
         held_next[c] = held_next[c] + 1'b1;
+        setup_next_count[c] = setup_next_count[c] + 1'b1;
+        credit_spent = (setup_reg[c] == {CNT_W{1'b0}}) ? credit_reg[c] :
+                       (credit_reg[c] > {2'b0, weight_sum2_reg}) ?
+                       (credit_reg[c] - {2'b0, weight_sum2_reg}) : {CREDIT_W{1'b0}};
       end
       if (free_take && free_ctx == c[`JRT_CTX_W-1:0]) begin
         held_next[c] = held_next[c] - 1'b1;
       end
+      if (issue_take && s_issue_ctx == c[`JRT_CTX_W-1:0]) begin
+        setup_next_count[c] = setup_next_count[c] - 1'b1;
+      end
+
+      // Every setup issue refills each running context by its weight, up to
+      // four admissions' worth, so an idle context banks no more than that.
+      // A credit never exceeds 4 * 240, so the sum fits ten bits.
+      credit_sum = credit_spent + ((issue_take && run2_reg[c]) ? {6'd0, weight2_reg[c]} : 10'd0);
+      if (!run2_reg[c]) begin
+        credit_next[c] = {CREDIT_W{1'b0}};
+      end else if (credit_sum > {weight_sum2_reg, 2'b00}) begin
+        credit_next[c] = {weight_sum2_reg, 2'b00};
+      end else begin
+        credit_next[c] = credit_sum;
+      end
+
       deficit[c] = (run1[c] && held_reg[c] < min1_reg[c]) ? (min1_reg[c] - held_reg[c]) : {CNT_W{1'b0}};
     end
     for (c = 0; c < 8; c = c + 1) begin
@@ -398,7 +540,9 @@ module jrt_intake (
       reserve_dec_reg <= 1'b0;
       reserve_inc_reg <= 1'b0;
       for (c = 0; c < CTXS; c = c + 1) begin
-        held_reg[c] <= {CNT_W{1'b0}};
+        held_reg[c]   <= {CNT_W{1'b0}};
+        setup_reg[c]  <= {CNT_W{1'b0}};
+        credit_reg[c] <= {CREDIT_W{1'b0}};
       end
     end else begin
       if (admit) begin
@@ -412,7 +556,9 @@ module jrt_intake (
       reserve_dec_reg <= reserve_dec_next;
       reserve_inc_reg <= reserve_inc_next;
       for (c = 0; c < CTXS; c = c + 1) begin
-        held_reg[c] <= held_next[c];
+        held_reg[c]   <= held_next[c];
+        setup_reg[c]  <= setup_next_count[c];
+        credit_reg[c] <= credit_next[c];
       end
     end
   end
@@ -423,27 +569,37 @@ module jrt_intake (
     end
   end
 
-  // Output stage
+  // Immediate results, one register per port
+  reg [PORTS-1:0] imm_valid_reg;
+  reg [`JRT_STATUS_W-1:0] imm_status_reg[0:PORTS-1];
+  reg [`JRT_TAG_W-1:0] imm_tag_reg[0:PORTS-1];
+  reg [`JRT_CTX_W-1:0] imm_ctx_reg[0:PORTS-1];
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      imm_valid_reg <= 1'b0;
+      imm_valid_reg <= {PORTS{1'b0}};
     end else begin
-      imm_valid_reg <= s2_valid_reg & !admit;
+      imm_valid_reg <= refuse;
     end
   end
 
   always @(posedge clk) begin
-    out_tag_reg    <= s2_tag_reg;
-    out_ctx_reg    <= s2_ctx_reg;
-    out_port_reg   <= s2_port_reg;
-    out_status_reg <= refuse_status;
+    for (p = 0; p < PORTS; p = p + 1) begin
+      imm_status_reg[p] <= refuse_status[p];
+      imm_tag_reg[p]    <= port_tag[p*`JRT_TAG_W+:`JRT_TAG_W];
+      imm_ctx_reg[p]    <= head_ctx[p];
+    end
   end
 
-  assign m_imm_valid  = imm_valid_reg & rst_n;
-  assign m_imm_port   = out_port_reg;
-  assign m_imm_status = out_status_reg;
-  assign m_imm_tag    = out_tag_reg;
-  assign m_imm_ctx    = out_ctx_reg;
+  genvar gi;
+  generate
+    for (gi = 0; gi < PORTS; gi = gi + 1) begin : g_imm
+      assign m_imm_valid[gi] = imm_valid_reg[gi] & rst_n;
+      assign m_imm_status[gi*`JRT_STATUS_W+:`JRT_STATUS_W] = imm_status_reg[gi];
+      assign m_imm_tag[gi*`JRT_TAG_W+:`JRT_TAG_W] = imm_tag_reg[gi];
+      assign m_imm_ctx[gi*`JRT_CTX_W+:`JRT_CTX_W] = imm_ctx_reg[gi];
+    end
+  endgenerate
 
   // Admitted rays wait here for the REQ write. A ray joins its setup list only
   // once its REQ word is written, so setup never reads a stale request.
@@ -468,7 +624,13 @@ module jrt_intake (
       .s_valid(admit),
       .s_ready(adm_push_ready),
       .s_data({
-        slot_pick, s2_req_reg, s2_tag_reg, s2_ctx_reg, s2_port_reg, s2_flags_reg, s2_mask_reg
+        slot_pick,
+        port_beat0[s2_port_reg*`JRT_REQ_W+:`JRT_REQ_W],
+        port_tag[s2_port_reg*`JRT_TAG_W+:`JRT_TAG_W],
+        s2_ctx_reg,
+        s2_port_reg,
+        port_flags[s2_port_reg*`JRT_RFLAG_W+:`JRT_RFLAG_W],
+        port_mask[s2_port_reg*`JRT_WAYS+:`JRT_WAYS]
       }),
       .m_valid(adm_valid),
       .m_ready(adm_take),

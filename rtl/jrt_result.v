@@ -1,12 +1,9 @@
-// Result ports: per-port result lists, queues and two-beat formatting.
-// Records from hit commit are written to a record array and linked onto their
-// port's list, so a ray whose port is backed up waits there without holding up
-// commit or any other port. Each slot has two entries, one for an ANYHIT record
-// and one for its final result, because a parked ray can be aborted while its
-// ANYHIT record still waits. One list head per cycle is read into a two-entry
-// port queue. Immediate results from intake have a queue of their own per port,
-// and a final result frees its slot once it is queued and the slot has no spill
-// write outstanding.
+// Result ports. Commit records are linked onto per-port lists in a record array
+// (two entries per slot, for an ANYHIT record and the final result), so a
+// backed-up port holds up neither commit nor other ports. One list head per
+// cycle moves to its two-entry port queue, and the refusals from intake have a
+// queue of their own per port. A final result frees its slot once it is queued
+// and the slot has no spill write outstanding.
 `include "jrt_defs.vh"
 
 module jrt_result (
@@ -35,13 +32,12 @@ module jrt_result (
     input  [    `JRT_FP_W-1:0] s_com_v,
     input  [  `JRT_ID32_W-1:0] s_com_inst,
 
-    // Immediate results from intake
-    input                       s_imm_valid,
-    input  [   `JRT_PORT_W-1:0] s_imm_port,
-    input  [ `JRT_STATUS_W-1:0] s_imm_status,
-    input  [    `JRT_TAG_W-1:0] s_imm_tag,
-    input  [    `JRT_CTX_W-1:0] s_imm_ctx,
-    output [`JRT_NUM_PORTS-1:0] res_room,
+    // Immediate results from intake, one lane per port
+    input  [              `JRT_NUM_PORTS-1:0] s_imm_valid,
+    input  [`JRT_NUM_PORTS*`JRT_STATUS_W-1:0] s_imm_status,
+    input  [   `JRT_NUM_PORTS*`JRT_TAG_W-1:0] s_imm_tag,
+    input  [   `JRT_NUM_PORTS*`JRT_CTX_W-1:0] s_imm_ctx,
+    output [              `JRT_NUM_PORTS-1:0] res_room,
 
     // Slot release
     input  [`JRT_NUM_SLOTS-1:0] spill_busy,
@@ -302,14 +298,18 @@ module jrt_result (
           .PTR_W  (3),
           .COUNT_W(4)
       ) u_imm (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(s_imm_valid && alive_reg && s_imm_port == gp),
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_valid(s_imm_valid[gp] && alive_reg),
           .s_ready(imm_ready[gp]),
-          .s_data ({s_imm_ctx, s_imm_status, s_imm_tag}),
+          .s_data({
+            s_imm_ctx[gp*`JRT_CTX_W+:`JRT_CTX_W],
+            s_imm_status[gp*`JRT_STATUS_W+:`JRT_STATUS_W],
+            s_imm_tag[gp*`JRT_TAG_W+:`JRT_TAG_W]
+          }),
           .m_valid(imm_valid[gp]),
           .m_ready(imm_take[gp]),
-          .m_data (imm_data[gp*IMM_W+:IMM_W]),
+          .m_data(imm_data[gp*IMM_W+:IMM_W]),
           .m_count(imm_count[4*gp+:4])
       );
 

@@ -347,11 +347,12 @@ module jrt_top (
   wire [SLOT_W-1:0] intake_setup_slot;
   wire [CTX_W-1:0] intake_setup_ctx;
   wire [`JRT_NUM_PORTS-1:0] res_room;
-  wire imm_valid;
-  wire [`JRT_PORT_W-1:0] imm_port;
-  wire [STATUS_W-1:0] imm_status;
-  wire [`JRT_TAG_W-1:0] imm_tag;
-  wire [CTX_W-1:0] imm_ctx;
+  wire [`JRT_NUM_PORTS-1:0] imm_valid;
+  wire [`JRT_NUM_PORTS*STATUS_W-1:0] imm_status;
+  wire [`JRT_NUM_PORTS*`JRT_TAG_W-1:0] imm_tag;
+  wire [`JRT_NUM_PORTS*CTX_W-1:0] imm_ctx;
+  wire setup_issue_valid;
+  wire [CTX_W-1:0] setup_issue_ctx;
   wire free_valid;
   wire [SLOT_W-1:0] free_slot;
 
@@ -380,9 +381,10 @@ module jrt_top (
       .m_setup_ready(intake_setup_ready),
       .m_setup_slot (intake_setup_slot),
       .m_setup_ctx  (intake_setup_ctx),
+      .s_issue_valid(setup_issue_valid),
+      .s_issue_ctx  (setup_issue_ctx),
       .res_room     (res_room),
       .m_imm_valid  (imm_valid),
-      .m_imm_port   (imm_port),
       .m_imm_status (imm_status),
       .m_imm_tag    (imm_tag),
       .m_imm_ctx    (imm_ctx),
@@ -625,6 +627,10 @@ module jrt_top (
       .m_pick_ctx      (setup_pick_ctx),
       .m_pick_escalated(setup_pick_esc)
   );
+
+  // Setup issues refill the admission credits
+  assign setup_issue_valid = setup_pick_valid && setup_pick_ready;
+  assign setup_issue_ctx   = setup_pick_ctx;
 
   // Setup and the divider pool
   wire setup_in_valid;
@@ -1925,7 +1931,6 @@ module jrt_top (
       .s_com_v     (com_v),
       .s_com_inst  (com_inst),
       .s_imm_valid (imm_valid),
-      .s_imm_port  (imm_port),
       .s_imm_status(imm_status),
       .s_imm_tag   (imm_tag),
       .s_imm_ctx   (imm_ctx),

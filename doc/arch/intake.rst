@@ -1,19 +1,41 @@
 Ray intake
 ~~~~~~~~~~
 
-``jrt_intake`` takes rays from the four request ports, checks them, decides
-admission and allocates ray slots. Each port (``jrt_intake_port``) collects
-the two beats of a ray, computes the validity checks of the specification as
-beat 1 arrives, and keeps up to two assembled rays in a small queue, so a core
-can stream at one beat per cycle. One ray per cycle is taken from the port
-queues in round-robin order and goes through a two-stage decision pipeline.
-An admitted ray leaves through the admission queue toward the REQ array and
-then joins its context's setup list. A ray that is not admitted leaves at
-once with its INVALID, REJECTED or RETRY status toward ``jrt_result``, so it
-never waits at the head of its port queue.
+``jrt_intake`` takes rays from the four request ports, refuses the ones that
+cannot be admitted, decides the admissions and allocates ray slots. Each port
+(``jrt_intake_port``) collects the two beats of a ray, computes the validity
+checks of the specification as beat 1 arrives, and keeps up to two assembled
+rays in a small queue, so a core can stream at one beat per cycle. In every
+cycle each port looks at its own head ray and either refuses it at once
+(INVALID, REJECTED or RETRY, on its own result lane) or offers it for
+admission. One offered ray per cycle is picked and checked again in a
+two-stage pipeline while it stays at its port's head. An admitted ray leaves
+through the admission queue toward the REQ array and then joins its context's
+setup list.
 
-Decision pipeline
-^^^^^^^^^^^^^^^^^
+We moved the refusals out of the admission pipeline because under saturation
+refused rays used to take the one decision per cycle. With four cores
+resending RETRY rays, admissions ran at the rate of refusals and the weights
+stopped mattering. Now a refusal costs nothing but its own port's cycle.
+
+Refusals and the per-context view
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A port decides on its head with a registered view of every limit, one bit per
+context, computed in the cycle before from the counts at its start. The view
+contains the slot maximum, the reservations, the slot share, the setup list
+share and the pacing credit. A port whose head is INVALID, whose context is not
+RUNNING or whose context's view bit is low pops the ray and registers its
+result on its lane of ``m_imm_*``. The four ports do this in parallel, so all
+four lanes can carry a result in one cycle.
+
+A stale view can only do two things. It can refuse a ray that the exact counts
+would have admitted, which is allowed because RETRY is always legal. Or it can
+offer a ray that the exact check then refuses, and that ray simply stays at
+the head. A view is never more than two cycles behind the counts.
+
+Admission pipeline
+^^^^^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -21,59 +43,105 @@ Decision pipeline
    * - Cycle
      - Work
    * - 0 (pick)
-     - Round-robin choice among ports with a ray, room in the result port
-       (``res_room``) and room in the admission queue for every ray still in
-       the pipeline. The chosen ray is popped into stage 1
+     - Among the offered heads (view bit high, room in the admission queue
+       for every ray in the pipeline, ``res_room``), a head that lost a race
+       goes first, then the context after the last one picked, then the
+       port after the last one picked. The ray stays in its port queue, and
+       the port is busy until stage 2
    * - 1 (stage 1)
-     - Quota rules for the ray's context, evaluated twice: once on the counts
-       at the start of the cycle and once assuming that the ray now in stage
-       2 is admitted
+     - Exact limit check for the picked ray's context, twice: on the counts
+       at the start of the cycle and as if the ray now in stage 2 is admitted
    * - 2 (stage 2)
      - The variant is chosen by whether the previous ray was admitted. An
-       admitted ray gets the lowest free slot and is written to the admission
-       queue, and the held count, free count and bitmap are updated
+       admitted ray is popped from its port, gets the lowest free slot and is
+       written to the admission queue, and the counts are updated. A ray
+       that fails stays at its head, marked as having lost
    * - 3
-     - Immediate result registered on ``m_imm_*``. An admission can leave the
-       admission queue from this cycle
+     - Held counts and ``free_slots`` show the admission, which can leave
+       the admission queue from this cycle
 
-The rules are the ones of the specification's admission section. Validity is
-checked first, then the context state, then the four quota conditions.
-``reserved(c)`` is never negative, so the reservation compare also covers the
-rule that a slot must be free. The weight-share rule is evaluated as a 9 x 8
-multiply, ``held(c) * W``, compared with ``256 * weight(c)``, and the
-assumed-admission variant compares the same product with ``256 * weight(c) -
-W``, so no second multiply is needed.
+The picked ray is not copied into the pipeline. Stages 1 and 2 carry only its
+port and context, and stage 2 reads the request fields from the port's head,
+which cannot change while the port is busy.
 
-As an example, take contexts 1 and 2 running with weights 1 and 3, so ``W =
-4``, and no minimums. Context 1 is admitted while ``held(1) * 4 < 256``, that
-is, up to 64 slots, and its 65th ray gets RETRY. If its minimum is then raised
-to 80, rays of context 1 are admitted up to 80 slots regardless of the share,
-provided the free slots still exceed the other contexts' reservations.
+Two ports racing for the last slot of a context look like this. Both heads
+are offered in cycle 0 and the one on port 0 is picked. Port 1's head is
+picked in cycle 1, because the view does not yet show port 0's admission. In
+cycle 2 port 0's ray is admitted, and port 1's ray fails its stage 1 check
+(the "after" variant sees the admission). It fails in stage 2 in cycle 3 and
+stays at its head. In cycle 4 the view includes the admission, and port 1
+answers RETRY. A ray that lost is picked first whenever its view bit is high
+again, so it cannot be passed over for long.
+
+Limits
+^^^^^^
+
+The rules are those of the specification's admission section. The slot share
+is a 9 x 8 multiply ``held(c) * W`` against ``224 * w(c)`` (formed as
+``256 w - 32 w``), and the "after" variant compares the same product with
+``224 * w(c) - W``. The setup list share saturates ``setup(c)`` at 16 before a
+5 x 8 multiply against ``16 * w(c)``. The credit needs only compares with
+``W`` and ``2 W``. The view bits and stage 1 share one reserved-slot sum over
+all contexts, and each subtracts its own context's deficit to get the
+reservations of the others.
+
+Per context we keep:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Update
+   * - ``held_reg``
+     - 9
+     - +1 at admission, -1 at a release on ``s_free_*``
+   * - ``setup_reg``
+     - 9
+     - +1 at admission, -1 at a setup issue on ``s_issue_*``
+   * - ``credit_reg``
+     - 10
+     - -W at an admission unless ``setup_reg`` was zero, +w at every setup
+       issue, at most 4 W, zero while not RUNNING
+   * - ``limit_reg`` (``jrt_intake_limit``)
+     - 9
+     - ``ceil(224 * w / W)``, rewritten every 112 cycles
+
+The weighted limits come from one restoring divider in ``jrt_intake_limit``
+that works through the contexts in turn at two quotient bits per cycle (seven
+cycles per context). Only the configuration can change them, so a slow
+refresh is fine, and the specification allows 130 cycles. The minimum of each
+context is clamped to its limit on the way into the first configuration
+copy, so the reservations and the sum below use the clamped value and need no
+change.
+
+The credit rule has one detail worth knowing. An admission onto an empty
+setup list takes no credit. If admissions took credit even then, the rays a
+context has in setup plus its credit in admissions would never grow, and a
+context that got going with one ray on an empty list would keep one ray in
+setup forever, starving the setup pipe. With the free admission, every time a
+list runs dry its context gets one more ray in flight, until the list no
+longer runs dry or the setup list limit stops it.
 
 Counts and configuration seen by a decision
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A decision sees the held counts and free slots at the start of its stage 1
-cycle, corrected for the admission made in stage 2 in that same cycle. So two
-admissions in consecutive cycles see each other, as the specification
-requires. A slot freed on ``s_free_*`` in cycle ``n`` counts from the
-decision whose stage 1 is cycle ``n + 1``. The slot bitmap itself is updated
-at the end of cycle ``n``, so the freed slot may be handed out by the stage 2
-of cycle ``n + 1``.
+Stage 1 sees the counts at the start of its cycle, corrected for the
+admission made in stage 2 in that same cycle. A release on ``s_free_*`` or a
+setup issue on ``s_issue_*`` in cycle ``n`` counts from the stage 1 of cycle
+``n + 1``. The slot bitmap itself is updated at the end of cycle ``n``, so the
+freed slot may be handed out by the stage 2 of cycle ``n + 1``.
 
 The reserved-slot sum over sixteen contexts needs an adder tree, and it gets a
-cycle of its own. We therefore register the context configuration twice on
-the way in, and a decision uses the configuration (state, weight, minimum,
-maximum) as it was on the ``cfg_*`` inputs two cycles before its stage 1. The
-sum is formed in the cycle before stage 1 from the counts at that time, and
-two flags correct it for the admission and the release of that cycle. All
-quota rules of one decision see one configuration and one set of counts, so
-the outcome is always that of some serial order of decisions, releases and
-register writes. The fixed delay is invisible at the block's ports.
+cycle of its own. We therefore register the context configuration twice on the
+way in, and a decision uses the configuration (state, weight, clamped minimum,
+maximum) as it was on the ``cfg_*`` inputs two cycles before its stage 1.
+The credit updates use the same copy. All rules of one decision see one
+configuration and one set of counts.
 
-``slots_idle[c]`` tells the context table that context ``c`` holds no slot
-and cannot get one: neither configuration copy shows it running and no ray
-of it is in stage 1 or 2. A drain or reset therefore cannot complete while an
+``slots_idle[c]`` tells the context table that context ``c`` holds no slot and
+cannot get one: neither configuration copy shows it running and no ray of it
+is in stage 1 or 2. A drain or reset therefore cannot complete while an
 admission decided on the old state is still on its way.
 
 Slots, park sequence and the admission queue
@@ -81,32 +149,29 @@ Slots, park sequence and the admission queue
 
 The free bitmap is 256 flops, cleared by reset, so no initialization walk is
 needed. ``jrt_intake_pick`` finds the lowest free slot with a four-way
-priority tree (four levels for 256 bits). The context of every held slot is
-kept in a 256 x 4 flop array, so a release on ``s_free_*`` needs only the
-slot number.
+priority tree. The context of every held slot is kept in a 256 x 4 flop
+array, so a release on ``s_free_*`` needs only the slot number.
 
-The park sequence is not kept here. It lives in the ray buffer's control
-state, whose sequence field advances whenever its mask bit is written, so it
-has one owner for both of its updates (admission and park). The top level
-writes the owner fields of ``m_adm_*`` into the control state, with the
-sequence bit set, in the cycle in which the admission is taken.
+The park sequence lives in the ray buffer's control state, whose sequence
+field advances whenever its mask bit is written. The top level writes the
+owner fields of ``m_adm_*`` into the control state, with the sequence bit set,
+in the cycle in which the admission is taken.
 
 The admission queue holds four rays. Its output ``m_adm_*`` is a valid/ready
 stream toward the REQ write port of the ray buffer, which is shared with the
 REQ reads. The setup list enqueue ``m_setup_*`` is pushed only when the REQ
 write is taken, so setup never reads a request before it is written. The
 pick reserves room in the admission queue, and a full setup queue holds the
-admission queue back, so neither stage of the decision ever stalls.
+admission queue back, so neither stage ever stalls.
 
 Immediate results
 ^^^^^^^^^^^^^^^^^
 
-``m_imm_*`` has no ready. Instead a port is picked only while ``res_room``
-is high for it, and the result of a picked ray appears exactly three cycles
-after the pick. ``jrt_result`` raises ``res_room[p]`` only while port ``p``'s
-immediate queue has room for the four results that may be on their way. A
-port without room is skipped by the pick, its two-ray queue fills and its
-``s_ray_ready`` goes low, while the other ports go on.
+``m_imm_*`` has one lane per port and no ready. A port decides on its head
+only while ``res_room`` is high for it, and the result is on its lane in the
+next cycle. A port without room neither refuses nor offers its head, its
+two-ray queue fills and its ``s_ray_ready`` goes low, while the other ports
+go on.
 
 Ports
 ^^^^^
@@ -121,8 +186,8 @@ Ports
    * - ``clk``, ``rst_n``
      - in
      - 1
-     - Clock and synchronous reset. Reset frees every slot and empties the
-       port queues
+     - Clock and synchronous reset. Reset frees every slot, clears every
+       count and credit and empties the port queues
    * - ``s_ray_valid``, ``s_ray_ready``, ``s_ray_data``
      - in, out, in
      - 4, 4, 1024
@@ -142,6 +207,11 @@ Ports
      - 1, 8
      - Slot release from ``jrt_result``, at most one per cycle, for a held
        slot only
+   * - ``s_issue_valid``, ``s_issue_ctx``
+     - in
+     - 1, 4
+     - A ray of the context leaves its setup list (the setup scheduler's pick
+       handshake), at most one per cycle
    * - ``m_adm_valid``, ``m_adm_ready``
      - out, in
      - 1
@@ -163,12 +233,11 @@ Ports
    * - ``res_room``
      - in
      - 4
-     - Port ``p`` may be picked
-   * - ``m_imm_valid``, ``m_imm_port``, ``m_imm_status``, ``m_imm_tag``,
-       ``m_imm_ctx``
+     - Port ``p`` may decide on its head
+   * - ``m_imm_valid``, ``m_imm_status``, ``m_imm_tag``, ``m_imm_ctx``
      - out
-     - 1, 2, 4, 32, 4
-     - Immediate result, no ready
+     - 4, 16, 128, 16
+     - Immediate results, lane ``p`` for port ``p``, no ready
    * - ``held_count``
      - out
      - 144
@@ -185,33 +254,41 @@ Ports
 Latency
 ^^^^^^^
 
-A ray whose beat 1 is taken in cycle ``b`` can be picked in cycle ``b + 1``,
-so its immediate result is on ``m_imm_*`` in cycle ``b + 4`` at the earliest,
-and an admission is on ``m_adm_*`` from the same cycle. Held counts and
-``free_slots`` change in the cycle after stage 2. The pipeline decides one ray
-per cycle, and each port delivers at most one ray every two cycles.
+A ray whose beat 1 is taken in cycle ``b`` is at its port's head in ``b + 1``.
+A refusal is on ``m_imm_*`` in ``b + 2``. An admission is picked in ``b + 1``
+at the earliest, made in ``b + 3`` and on ``m_adm_*`` from ``b + 4``. The
+pipeline admits one ray per cycle. A port is busy for three cycles per
+admission, so one port alone gets one admission every three cycles, and it
+takes three busy ports to use every admission cycle.
 
-In a synthesis of ``jrt_intake`` alone at the ASAP7 slow corner (``make synth
-UNIT=jrt_intake``, before placement), all paths meet 3.0 ns with the
-constraint file's 40% input and output delays. The longest register path is
-stage 1's quota check at about 1.2 ns, and the longest input path is a
-release on ``s_free_slot`` through the slot's context to the held counts, at
-about 1.1 ns after the input delay.
+The synthesis figures for this unit were taken before the refusal lanes, the
+view and the pacing credits were added, and have not been measured since. The
+new paths are the view (one multiply per context, registered) and the pick
+(a 16 to 1 mux of the view bit and a 7-bit compare over four ports).
 
 ``jrt_intake_chk`` asserts that an admission always finds a free slot, that a
 release names a held slot, that the room reserved in the admission queue is
-there, that the held counts and free slots add up to 256 and match the bitmap,
-and that ``s_ray_ready`` is low in reset.
+there, that the held counts and free slots add up to 256 and match the
+bitmap, that a port is never refused in the cycle its ray is admitted, that a
+setup issue names a context with rays counted in setup, and that
+``s_ray_ready`` is low in reset.
 
 Verification
 ^^^^^^^^^^^^
 
 ``make test-intake`` drives the unit from a C++ testbench whose model applies
-the specification's validity and admission rules on its own counts. It names
-each admission by the drop of ``free_slots`` and the rise of one context's
-held count, then matches it to the ray that leaves the admission queue, and
-evaluates it with the configuration and releases that the decision could see.
-It runs in under a second after a build of about ten seconds.
+the specification's validity and admission rules on its own counts. It keeps
+the held counts, free slots, setup list counts and credits cycle by cycle from
+the admissions it observes (the drop of ``free_slots``), the releases and the
+setup issues it drives. Every admission is checked against the rules on the
+counts of the cycle the specification names, with the reservations taken from
+the smallest weighted limit of the last 130 cycles. Every refusal is checked
+for its status against the state of the cycle the port decided on. The
+testbench keeps the setup lists itself and issues them at a set rate, and it
+releases only slots whose ray has been issued. In most directed cases a ray
+refused with RETRY is sent again, as a saturated core would, so that the count
+admitted is set by the limit under test. It runs in a few seconds after a
+build of about fifteen seconds.
 
 .. list-table::
    :header-rows: 1
@@ -228,20 +305,48 @@ It runs in under a second after a build of about ten seconds.
      - Pass
    * - Maximum 5 (5 of 9 admitted), raised to 7 and lowered below use
      - Pass
-   * - Reservation of 100 slots for a running context (156 admitted for the
-       other), ignored for a draining one (256 admitted)
+   * - Slot shares: a lone context (224), 1 of 4 (56), 3 of 4 (168), 7 of 14
+       (112), 2 of 14 (32) and 15 of 240 (14)
      - Pass
-   * - Weight shares 1 of 4 (64), 3 of 4 (192), 7 of 14 (128) and 2 of 14
-       (37), and a minimum of 80 above a share of 64
+   * - No free slot (224 plus 32 after a second context joins): RETRY below
+       the minimum. A reservation of 5 that binds: the other context gets the
+       free slots beyond it, the reserving context gets its 5
      - Pass
-   * - All 256 slots in use: RETRY for a context below its maximum and its
-       minimum
+   * - Minimum clamp: minimum 80 against a share of 56 (56 admitted), an
+       idle context with minimum 200 and weight 1 of 31 (the others reach
+       109 each, it reaches 8), and a weight change that moves the clamp
+       from 112 to 14
+     - Pass
+   * - Setup list limit with one list never issued, weights 1 of 4 (4), 3 of
+       4 (12), 1 of 16 (1, the empty-list rule), 2 of 7 (5) and 15 of 16 (15)
+     - Pass
+   * - Empty lists and credits with setup stopped: one admission per context,
+       then all 120 rays admitted once setup issues resume
+     - Pass
+   * - Credit cap: an idle context of weight 15 of 16 gets five rays in with
+       setup stopped (one on its empty list, four on credit)
+     - Pass
+   * - Pacing: contexts of weight 1 and 3 with setup issued in proportion to
+       weight at 0.25 per cycle, context 1 gets 22 to 28% of admissions
+     - Pass
+   * - INVALID, REJECTED and RETRY on three ports in the same cycle while
+       port 0's ray is admitted
+     - Pass
+   * - Two ports racing for the last slot (maximum 1), 20 rounds: one
+       admission and one RETRY, decided within 12 cycles of beat 1. A race
+       at the share limit with releases: no ray decided later than 40 cycles
+       after beat 1
+     - Pass
+   * - Rotation over contexts: context 1 on two ports and contexts 2 and 3
+       on one port each, with banked credit, take turns in a fixed order for
+       the first nine admissions (three each)
      - Pass
    * - Releases and admissions meeting at the reservation boundary, three
        contexts, 2,000 rays
      - Pass
-   * - 2,000 rays over four saturated ports: every window of four decisions
-       covers all four ports, 2,000 decisions in under 2,100 cycles
+   * - Four saturated ports of one context with setup issuing at 0.25 per
+       cycle: the setup list is empty in fewer than 5% of issue turns, every
+       port decides at least 100 rays, all 2,000 rays admitted
      - Pass
    * - A port whose immediate queue is never drained stops, the other three
        ports finish their 300 rays
@@ -252,7 +357,7 @@ It runs in under a second after a build of about ten seconds.
    * - Admission, immediate result and setup outputs low in reset and in the
        cycle in which it is released
      - Pass
-   * - 60,000 cycles of random rays, configuration changes, releases and
-       backpressure, with a global reset every 5,000 cycles followed by a ray
-       on every port in the first cycle after it
+   * - 60,000 cycles of random rays, configuration changes, releases, setup
+       issues and backpressure, with a global reset every 5,000 cycles
+       followed by a ray on every port in the first cycle after it
      - Pass

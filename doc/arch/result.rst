@@ -61,10 +61,11 @@ Room toward intake
 ^^^^^^^^^^^^^^^^^^
 
 ``res_room[p]`` is high while port ``p``'s immediate queue holds at most four
-results and fewer than eight records wait on its list. Intake picks a port's
-ray only while the bit is high and presents its immediate result three cycles
-later, so at most four results can arrive after the bit falls and the queue
-never overflows. The list limit closes the port of a core that stops taking
+results and fewer than eight records wait on its list. Intake decides on a
+port's head ray only while the bit is high and presents a refusal on the
+port's own lane in the next cycle, so at most two results can arrive after
+the bit falls and the queue never overflows. The four lanes are independent,
+so all four ports can get an immediate result in one cycle. The list limit closes the port of a core that stops taking
 results: its request port stops after the rays already queued, its rays in
 flight finish onto its list, and it cannot take every slot from the other
 cores.
@@ -107,11 +108,11 @@ Ports
      - in
      - 1, 32, 32, 32, 32, 32
      - Hit fields, ignored unless the status is HIT or ANYHIT
-   * - ``s_imm_valid``, ``s_imm_port``, ``s_imm_status``, ``s_imm_tag``,
-       ``s_imm_ctx``
+   * - ``s_imm_valid``, ``s_imm_status``, ``s_imm_tag``, ``s_imm_ctx``
      - in
-     - 1, 2, 4, 32, 4
-     - Immediate result from intake, no ready
+     - 4, 16, 128, 16
+     - Immediate results from intake, one lane per port (port ``p`` at bit
+       ``p`` and fields ``4p+3:4p``, ``32p+31:32p``, ``4p+3:4p``), no ready
    * - ``res_room``
      - out
      - 4
@@ -193,6 +194,10 @@ ten seconds.
      - Pass
    * - Immediate results only, one offered every cycle to a random port:
        over 1,800 accepted in 2,000 cycles
+     - Pass
+   * - Immediate results offered on all four lanes in every cycle: over 900
+       accepted on each port in 2,000 cycles, then 5,000 cycles of mixed
+       traffic with results on several lanes in one cycle
      - Pass
    * - ``rays_done`` pulses against the final records sent, per context
      - Pass

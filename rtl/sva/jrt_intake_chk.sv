@@ -17,7 +17,11 @@ module jrt_intake_chk (
     input [143:0] held_count,
     input         m_setup_valid,
     input         m_setup_ready,
-    input [ 11:0] setup_data
+    input [ 11:0] setup_data,
+    input [  3:0] refuse,
+    input [  1:0] s2_port_reg,
+    input         issue_take,
+    input [  8:0] issue_count
 );
 
   integer c;
@@ -60,6 +64,12 @@ module jrt_intake_chk (
       setup_data
   ));
 
+  refusal_not_on_admitted_port :
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> !refuse[s2_port_reg]);
+
+  issue_from_counted_list :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_take |-> issue_count != 9'd0);
+
 endmodule
 
 bind jrt_intake jrt_intake_chk u_intake_chk (
@@ -80,5 +90,9 @@ bind jrt_intake jrt_intake_chk u_intake_chk (
     .held_count    (held_count),
     .m_setup_valid (m_setup_valid),
     .m_setup_ready (m_setup_ready),
-    .setup_data    ({m_setup_ctx, m_setup_slot})
+    .setup_data    ({m_setup_ctx, m_setup_slot}),
+    .refuse        (refuse),
+    .s2_port_reg   (s2_port_reg),
+    .issue_take    (issue_take),
+    .issue_count   (setup_reg[s_issue_ctx])
 );

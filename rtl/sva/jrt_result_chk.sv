@@ -10,8 +10,7 @@ module jrt_result_chk (
     input [  8:0] com_entry,
     input         pop_valid,
     input [  8:0] pop_entry,
-    input         imm_push,
-    input [  1:0] s_imm_port,
+    input [  3:0] imm_push,
     input [  3:0] imm_ready,
     input         read_valid_reg,
     input [  1:0] read_port_reg,
@@ -38,7 +37,7 @@ module jrt_result_chk (
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> listed_reg[pop_entry]);
 
   imm_room :
-  assert property (@(posedge clk) disable iff (!rst_n) imm_push |-> imm_ready[s_imm_port]);
+  assert property (@(posedge clk) disable iff (!rst_n) (imm_push & ~imm_ready) == 4'b0);
 
   main_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid_reg |-> main_ready[read_port_reg]);
@@ -77,8 +76,7 @@ bind jrt_result jrt_result_chk u_result_chk (
     .com_entry     (com_entry),
     .pop_valid     (pop_valid),
     .pop_entry     (pop_entry),
-    .imm_push      (s_imm_valid && alive_reg),
-    .s_imm_port    (s_imm_port),
+    .imm_push      (s_imm_valid & {4{alive_reg}}),
     .imm_ready     (imm_ready),
     .read_valid_reg(read_valid_reg),
     .read_port_reg (read_port_reg),

@@ -1,9 +1,10 @@
-// Unit test of jrt_intake against the admission and validity rules of the specification
+// Unit test of jrt_intake against the admission, pacing and validity rules of the specification
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <algorithm>
 #include <deque>
 #include <map>
 #include <memory>
@@ -24,7 +25,9 @@ constexpr int kSlots = 256;
 constexpr int kImmDepth = 8;
 constexpr int kImmSpace = 4;     // space while the queue holds at most this many
 constexpr int kConfigLag = 4;    // output cycle minus the configuration cycle it used
-constexpr int kFreeLag = 3;      // a free driven in cycle j counts for outputs from j + 3
+constexpr int kLimitLag = 130;   // oldest configuration a weighted slot limit may come from
+constexpr int kSlotShare = 224;
+constexpr int kSetupShare = 16;
 constexpr int kMaxReports = 20;
 
 // Wide vector helpers over Verilator's 32-bit words
@@ -70,6 +73,8 @@ struct Ray {
   int flags;
   int mask;
   int port;
+  int tries;   // sends so far, for rays sent again after RETRY
+  long taken;  // cycle in which beat 1 was taken
 };
 
 // Ray validity as the specification lists it, in float arithmetic
@@ -99,6 +104,28 @@ struct Config {
   int max[kContexts];
 };
 
+int weight_sum(const Config& cfg) {
+  int sum = 0;
+  for (int c = 0; c < kContexts; c++) {
+    if (cfg.state[c] == JRT_STATE_RUNNING) sum += cfg.weight[c];
+  }
+  return sum;
+}
+
+// Weighted slot limit: the slots a context reaches under held * W < 224 * w
+int slot_limit(int weight, int total) {
+  if (total == 0) return 0;
+  return (kSlotShare * weight + total - 1) / total;
+}
+
+// Counts as the admission rules see them at the start of a cycle
+struct Counts {
+  int held[kContexts];
+  int setup[kContexts];
+  int credit[kContexts];
+  int free;
+};
+
 class Bench {
  public:
   explicit Bench(int seed) : rng_(seed), seed_(seed) {
@@ -109,6 +136,7 @@ class Bench {
       cfg_.min[c] = 0;
       cfg_.max[c] = 256;
     }
+    model_reset();
   }
 
   ~Bench() { top_->final(); }
@@ -138,23 +166,39 @@ class Bench {
   bool imm_blocked[kPorts] = {false, false, false, false};
   double valid_rate = 1.0;
   double free_rate = 0.0;
-  int free_after = 0;   // cycles an admitted slot is held at least
+  int free_after = 0;          // cycles an admitted slot is held at least
+  double issue_rate = 1.0;     // setup issues per cycle while a list has rays
+  uint32_t issue_mask = 0xFFFF;  // contexts whose setup lists are issued
+  int resend_limit = 0;        // sends of a ray refused with RETRY
+  bool issue_weighted = false;   // lists issued in proportion to weight
 
   // Outcome counts since the last clear
   int admitted = 0;
   int admitted_seen = 0;  // admissions decided, named or not
   int status_count[16] = {};
   int decisions_by_port[kPorts] = {};
+  int admitted_by_ctx[kContexts] = {};
   long decisions = 0;
-  std::vector<int> decision_ports;
+  long issues = 0;
+  long issue_misses = 0;  // issue turns with every allowed list empty
+  long max_wait = 0;      // beat 1 to decision, over rays decided since the clear
+  int max_lanes = 0;      // most immediate results in one cycle
+  long lanes_with_admission = 0;  // cycles with three refusals and an admission under way
+  std::vector<int> admitted_ctx;  // contexts in admission order
 
   void clear_counts() {
     admitted = 0;
     admitted_seen = 0;
     decisions = 0;
-    decision_ports.clear();
+    issues = 0;
+    issue_misses = 0;
+    max_wait = 0;
+    max_lanes = 0;
+    lanes_with_admission = 0;
+    admitted_ctx.clear();
     for (int& n : status_count) n = 0;
     for (int& n : decisions_by_port) n = 0;
+    for (int& n : admitted_by_ctx) n = 0;
   }
 
   uint32_t next_tag() { return tag_counter_++; }
@@ -168,7 +212,12 @@ class Bench {
     return true;
   }
 
+  // Issues every setup list and frees every slot
   void free_all() {
+    double saved_rate = issue_rate;
+    uint32_t saved_mask = issue_mask;
+    issue_rate = 1.0;
+    issue_mask = 0xFFFF;
     free_rate = 1.0;
     free_after = 0;
     int n = 0;
@@ -177,6 +226,8 @@ class Bench {
       n++;
     }
     for (int i = 0; i < 8; i++) step();
+    issue_rate = saved_rate;
+    issue_mask = saved_mask;
   }
 
   void run_until_idle(int limit = 100000) {
@@ -201,15 +252,17 @@ class Bench {
 
   long cycle() const { return cycle_; }
   int ready_seen(int p) const { return ready_seen_[p]; }
+  int held(int c) const { return now_.held[c]; }
+  int setup_count(int c) const { return now_.setup[c]; }
 
   // The cycle right after reset ends: every port must take a beat
   bool expect_ready_now = false;
 
  private:
-  // One decision, in decision order. Admissions are seen when the free slot
+  // One decision, in the order seen. Admissions are seen when the free slot
   // count drops and are named when they leave the admission queue.
   struct Decision {
-    long k;  // cycle in which an immediate result of the same decision would show
+    long k;  // cycle in which it was seen
     bool admit;
     bool known;
     uint32_t tag;
@@ -223,6 +276,7 @@ class Bench {
   long cycle_ = 0;
   int rst_n_ = 1;
   int rst_prev_ = 0;
+  long reset_end_ = 0;
   uint32_t tag_counter_ = 1;
 
   std::deque<Ray> port_queue_[kPorts];   // rays not yet fully sent
@@ -233,12 +287,17 @@ class Bench {
   std::map<long, Config> history_;  // configuration by cycle
   std::deque<Decision> decisions_;
 
-  // Model counts
-  int held_count_[kContexts] = {};
-  int free_count_ = kSlots;
+  // Model counts by cycle, from observed admissions, releases and issues
+  Counts now_{};
+  std::map<long, Counts> snapshots_;
   std::map<int, long> held_since_;   // slot -> cycle admitted
-  std::deque<std::pair<long, int>> pending_frees_;  // cycle driven, context
-  std::map<int, int> obs_slots_;  // slot -> context as seen at the ports, without the model's lag
+  std::map<int, int> obs_slots_;     // slot -> context
+  std::set<int> issued_slots_;       // slots whose ray left its setup list
+  std::deque<int> setup_list_[kContexts];
+  int issue_next_ = 0;
+  int issue_turn_ = 0;
+  int prev_admit_ctx_ = -1;    // admission seen in the previous cycle
+  int last_issue_ctx_ = -1;    // issue driven in the previous cycle
 
   // Previous cycle's occupancy outputs and free
   int prev_free_slots_ = kSlots;
@@ -250,6 +309,9 @@ class Bench {
   int ready_seen_[kPorts] = {};
 
   void model_reset();
+  const Config& config_at(long k) const;
+  int least_limit(int c, long k) const;
+  void check_admission(long k, int ctx);
   void decide(const Decision& d);
   void process_decisions();
 };
@@ -262,18 +324,83 @@ void Bench::model_reset() {
     imm_count_[p] = 0;
   }
   for (int c = 0; c < kContexts; c++) {
-    held_count_[c] = 0;
     prev_held_[c] = 0;
+    setup_list_[c].clear();
   }
-  free_count_ = kSlots;
+  now_ = Counts{};
+  now_.free = kSlots;
+  snapshots_.clear();
   prev_free_slots_ = kSlots;
   prev_free_ctx_ = -1;
+  prev_admit_ctx_ = -1;
+  last_issue_ctx_ = -1;
   obs_slots_.clear();
   held_since_.clear();
-  pending_frees_.clear();
+  issued_slots_.clear();
   setup_expected_.clear();
   decisions_.clear();
   rays_.clear();
+  reset_end_ = cycle_ + 1;
+}
+
+const Config& Bench::config_at(long k) const {
+  auto it = history_.upper_bound(k);
+  if (it != history_.begin()) --it;
+  return it->second;
+}
+
+// The weighted limit is refreshed in turn for every context, so a decision may
+// use one computed from any configuration of the last 130 cycles. The model
+// takes the smallest, which gives the smallest reservation.
+int Bench::least_limit(int c, long k) const {
+  if (k - kLimitLag <= reset_end_) return 0;
+  int least = kSlots;
+  for (auto it = history_.lower_bound(k - kLimitLag); it != history_.end() && it->first <= k; ++it) {
+    const Config& cfg = it->second;
+    least = std::min(least, slot_limit(cfg.weight[c], weight_sum(cfg)));
+  }
+  return least;
+}
+
+// An admission seen in cycle k was decided in stage 2 in cycle k - 1 on the
+// counts at the start of cycle k - 2, as if the admission seen in cycle k - 1
+// came first, and on the configuration of cycle k - 4.
+void Bench::check_admission(long k, int c) {
+  auto snap = snapshots_.find(k - 2);
+  if (snap == snapshots_.end()) {
+    check(false, "no counts for the admission of context " + std::to_string(c));
+    return;
+  }
+  Counts n = snap->second;
+  const Config& cfg = config_at(k - kConfigLag);
+  int total = weight_sum(cfg);
+  if (prev_admit_ctx_ >= 0) {
+    int x = prev_admit_ctx_;
+    if (n.setup[x] != 0) n.credit[x] -= total;
+    n.held[x]++;
+    n.setup[x]++;
+    n.free--;
+  }
+  long reserved = 0;
+  for (int other = 0; other < kContexts; other++) {
+    if (other == c || cfg.state[other] != JRT_STATE_RUNNING) continue;
+    int floor = std::min(cfg.min[other], least_limit(other, k - kConfigLag));
+    reserved += std::max(0, floor - n.held[other]);
+  }
+  bool running = cfg.state[c] == JRT_STATE_RUNNING;
+  bool below_max = n.held[c] < cfg.max[c];
+  bool slots = n.free >= 1 && n.free > reserved;
+  bool share = static_cast<long>(n.held[c]) * total < static_cast<long>(kSlotShare) * cfg.weight[c];
+  bool setup = n.setup[c] == 0 ||
+               static_cast<long>(n.setup[c]) * total < static_cast<long>(kSetupShare) * cfg.weight[c];
+  bool credit = n.setup[c] == 0 || n.credit[c] >= total;
+  char text[300];
+  std::snprintf(text, sizeof text,
+                "admission of context %d: running %d held %d max %d free %d reserved %ld W %d w %d "
+                "setup %d credit %d after %d",
+                c, running, n.held[c], cfg.max[c], n.free, reserved, total, cfg.weight[c], n.setup[c],
+                n.credit[c], prev_admit_ctx_);
+  check(running && below_max && slots && share && setup && credit, text);
 }
 
 void Bench::process_decisions() {
@@ -281,18 +408,9 @@ void Bench::process_decisions() {
     decide(decisions_.front());
     decisions_.pop_front();
   }
-  // With nothing open, releases old enough for any later decision are applied now
-  if (decisions_.empty()) {
-    while (!pending_frees_.empty() && pending_frees_.front().first <= cycle_ - kFreeLag) {
-      held_count_[pending_frees_.front().second]--;
-      free_count_++;
-      pending_frees_.pop_front();
-    }
-  }
-
-  // Keep the configuration the oldest open decision may still need
-  long keep = decisions_.empty() ? cycle_ - kConfigLag : decisions_.front().k - kConfigLag;
-  while (!history_.empty() && history_.begin()->first < keep - 2) history_.erase(history_.begin());
+  long keep = cycle_ - kLimitLag - kConfigLag - 16;
+  while (history_.size() > 1 && std::next(history_.begin())->first < keep) history_.erase(history_.begin());
+  while (!snapshots_.empty() && snapshots_.begin()->first < cycle_ - 8) snapshots_.erase(snapshots_.begin());
 }
 
 void Bench::decide(const Decision& d) {
@@ -301,61 +419,43 @@ void Bench::decide(const Decision& d) {
     check(false, "decision for unknown tag " + std::to_string(d.tag));
     return;
   }
-  const Ray r = it->second;
+  Ray r = it->second;
   rays_.erase(it);
   std::deque<uint32_t>& order = in_flight_[r.port];
   check(!order.empty() && order.front() == d.tag,
         "port " + std::to_string(r.port) + " decided tag " + std::to_string(d.tag) + " out of order");
   if (!order.empty() && order.front() == d.tag) order.pop_front();
-  if (d.admit) {
-    check(d.ctx_seen == r.ctx, "held count of context " + std::to_string(d.ctx_seen) +
-                                   " rose for a ray of context " + std::to_string(r.ctx));
-  }
+  max_wait = std::max(max_wait, d.k - r.taken);
 
-  // Counts and configuration as the decision saw them
-  while (!pending_frees_.empty() && pending_frees_.front().first <= d.k - kFreeLag) {
-    held_count_[pending_frees_.front().second]--;
-    free_count_++;
-    pending_frees_.pop_front();
-  }
-  auto cfg_it = history_.find(d.k - kConfigLag);
-  const Config& cfg = cfg_it != history_.end() ? cfg_it->second : history_.begin()->second;
-
-  int expect = -1;  // -1 admit
   int c = r.ctx;
-  if (spec_invalid(r)) {
-    expect = JRT_ST_INVALID;
-  } else if (cfg.state[c] != JRT_STATE_RUNNING) {
-    expect = JRT_ST_REJECTED;
+  if (d.admit) {
+    check(d.ctx_seen == c, "held count of context " + std::to_string(d.ctx_seen) +
+                               " rose for a ray of context " + std::to_string(c));
+    check(!spec_invalid(r), "INVALID ray admitted, tag " + std::to_string(d.tag));
   } else {
-    long total_weight = 0;
-    long reserved = 0;
-    for (int k = 0; k < kContexts; k++) {
-      if (cfg.state[k] != JRT_STATE_RUNNING) continue;
-      total_weight += cfg.weight[k];
-      if (k != c) reserved += std::max(0, cfg.min[k] - held_count_[k]);
+    // A port refuses in cycle k - 1 on the state of cycle k - 3
+    const Config& cfg = config_at(d.k - 3);
+    int expect = spec_invalid(r) ? static_cast<int>(JRT_ST_INVALID)
+                 : cfg.state[c] != JRT_STATE_RUNNING ? static_cast<int>(JRT_ST_REJECTED)
+                                                     : static_cast<int>(JRT_ST_RETRY);
+    char text[200];
+    std::snprintf(text, sizeof text, "tag %u port %d ctx %d state %d: expected status %d got %d", d.tag,
+                  r.port, c, cfg.state[c], expect, d.status);
+    check(expect == d.status, text);
+    if (d.status == static_cast<int>(JRT_ST_RETRY) && r.tries + 1 < resend_limit) {
+      Ray again = r;
+      again.tag = next_tag();
+      again.tries = r.tries + 1;
+      send(again);
     }
-    long held = held_count_[c];
-    bool ok = held < cfg.max[c] && free_count_ >= 1 && free_count_ > reserved &&
-              (held < cfg.min[c] || held * total_weight < 256L * cfg.weight[c]);
-    expect = ok ? -1 : JRT_ST_RETRY;
   }
-
-  int got = d.admit ? -1 : d.status;
-  char text[256];
-  std::snprintf(text, sizeof text,
-                "tag %u port %d ctx %d state %d held %d free %d min %d max %d weight %d: expected %d got %d",
-                d.tag, r.port, c, cfg.state[c], held_count_[c], free_count_, cfg.min[c], cfg.max[c],
-                cfg.weight[c], expect, got);
-  check(expect == got, text);
 
   decisions++;
   decisions_by_port[r.port]++;
-  decision_ports.push_back(r.port);
   if (d.admit) {
     admitted++;
-    held_count_[c]++;
-    free_count_--;
+    admitted_by_ctx[c]++;
+    admitted_ctx.push_back(c);
   } else {
     status_count[d.status & 15]++;
   }
@@ -405,18 +505,51 @@ void Bench::step() {
   }
   t.s_ray_valid = valid;
 
-  // Slot release
+  bool live = rst_n_ && rst_prev_;
+
+  // Slot release, only of a slot whose ray has left its setup list
   t.s_free_valid = 0;
   int free_slot = -1;
-  if (rst_n_ && rst_prev_ && !obs_slots_.empty() && unit(rng_) < free_rate) {
+  if (live && !obs_slots_.empty() && unit(rng_) < free_rate) {
     std::vector<int> candidates;
     for (auto& kv : obs_slots_) {
-      if (cycle_ - held_since_[kv.first] > free_after) candidates.push_back(kv.first);
+      if (cycle_ - held_since_[kv.first] > free_after && issued_slots_.count(kv.first)) {
+        candidates.push_back(kv.first);
+      }
     }
     if (!candidates.empty()) {
       free_slot = candidates[rng_() % candidates.size()];
       t.s_free_valid = 1;
       t.s_free_slot = free_slot;
+    }
+  }
+
+  // Setup issue, lists taken in turn
+  t.s_issue_valid = 0;
+  int issue_ctx = -1;
+  if (live && unit(rng_) < issue_rate) {
+    // Lists taken in turn, or in weighted turns of weight issues each
+    for (int i = 0; i < kContexts; i++) {
+      int c = (issue_next_ + i) % kContexts;
+      if (!setup_list_[c].empty() && ((issue_mask >> c) & 1)) {
+        issue_ctx = c;
+        break;
+      }
+    }
+    if (issue_ctx < 0) issue_misses++;
+    if (issue_ctx >= 0) {
+      issue_turn_ = (issue_ctx == issue_next_) ? issue_turn_ + 1 : 1;
+      if (!issue_weighted || issue_turn_ >= cfg_.weight[issue_ctx]) {
+        issue_next_ = (issue_ctx + 1) % kContexts;
+        issue_turn_ = 0;
+      } else {
+        issue_next_ = issue_ctx;
+      }
+      t.s_issue_valid = 1;
+      t.s_issue_ctx = issue_ctx;
+      issued_slots_.insert(setup_list_[issue_ctx].front());
+      setup_list_[issue_ctx].pop_front();
+      issues++;
     }
   }
 
@@ -441,7 +574,7 @@ void Bench::step() {
     check(t.m_adm_valid == 0 && t.m_imm_valid == 0 && t.m_setup_valid == 0,
           "valid output high in reset or the cycle reset is released");
   }
-  if (expect_ready_now && rst_n_ && rst_prev_) {
+  if (expect_ready_now && live) {
     check(t.s_ray_ready == 0xF, "a port is not ready in the first cycle after reset");
     expect_ready_now = false;
   }
@@ -453,6 +586,7 @@ void Bench::step() {
     if (beat_[p] == 1) {
       Ray r = port_queue_[p].front();
       port_queue_[p].pop_front();
+      r.taken = cycle_;
       rays_[r.tag] = r;
       in_flight_[p].push_back(r.tag);
     }
@@ -481,24 +615,63 @@ void Bench::step() {
     check(admits == rises && (admits == 0 || admits == 1),
           "occupancy changed by " + std::to_string(admits) + " admissions");
     prev_free_slots_ = free_now;
-    check(!(admits == 1 && t.m_imm_valid), "admission and immediate result in one cycle");
-    if (admits == 1) {
-      decisions_.push_back(Decision{cycle_, true, false, 0, -1, 0, rose});
+
+    // Model counts for this cycle from last cycle's events
+    int admit_ctx = admits == 1 ? rose : -1;
+    snapshots_[cycle_ - 1] = now_;
+    {
+      const Config& cfg = config_at(cycle_ - 3);
+      int total = weight_sum(cfg);
+      for (int c = 0; c < kContexts; c++) {
+        bool running = cfg.state[c] == JRT_STATE_RUNNING;
+        int credit = now_.credit[c];
+        if (c == admit_ctx) {
+          if (now_.setup[c] != 0) credit = std::max(0, credit - total);
+          now_.held[c]++;
+          now_.setup[c]++;
+          now_.free--;
+        }
+        if (c == prev_free_ctx_) {
+          now_.held[c]--;
+          now_.free++;
+        }
+        if (c == last_issue_ctx_) now_.setup[c]--;
+        if (last_issue_ctx_ >= 0 && running) credit += cfg.weight[c];
+        now_.credit[c] = running ? std::min(credit, 4 * total) : 0;
+      }
+    }
+    bool match = now_.free == free_now;
+    for (int c = 0; c < kContexts; c++) match = match && now_.held[c] == prev_held_[c];
+    check(match, "held counts differ from the model");
+
+    if (admit_ctx >= 0) {
+      check_admission(cycle_, admit_ctx);
+      decisions_.push_back(Decision{cycle_, true, false, 0, -1, 0, admit_ctx});
       admitted_seen++;
     }
-    if (t.m_imm_valid) {
-      uint32_t tag = t.m_imm_tag;
+    prev_admit_ctx_ = admit_ctx;
+
+    // Immediate results, one lane per port
+    int lanes = 0;
+    for (int p = 0; p < kPorts; p++) {
+      if (!((t.m_imm_valid >> p) & 1)) continue;
+      lanes++;
+      uint32_t tag = t.m_imm_tag[p];
+      int status = static_cast<int>((t.m_imm_status >> (4 * p)) & 0xF);
+      int ctx = static_cast<int>((t.m_imm_ctx >> (4 * p)) & 0xF);
       auto it = rays_.find(tag);
       if (it != rays_.end()) {
-        check(t.m_imm_ctx == static_cast<uint32_t>(it->second.ctx) &&
-                  t.m_imm_port == static_cast<uint32_t>(it->second.port),
+        check(ctx == it->second.ctx && p == it->second.port,
               "immediate result fields of tag " + std::to_string(tag));
-        int p = it->second.port;
-        check(imm_count_[p] < kImmDepth, "immediate queue overflow on port " + std::to_string(p));
-        imm_count_[p]++;
+      } else {
+        check(false, "immediate result for unknown tag " + std::to_string(tag));
       }
-      decisions_.push_back(Decision{cycle_, false, true, tag, -1, static_cast<int>(t.m_imm_status), -1});
+      check(imm_count_[p] < kImmDepth, "immediate queue overflow on port " + std::to_string(p));
+      imm_count_[p]++;
+      decisions_.push_back(Decision{cycle_, false, true, tag, -1, status, -1});
     }
+    max_lanes = std::max(max_lanes, lanes);
+    if (lanes >= 3 && admits == 1) lanes_with_admission++;
 
     // Admission queue
     if (t.m_adm_valid && adm_ready) {
@@ -534,29 +707,25 @@ void Bench::step() {
 
     // Setup enqueue
     if (t.m_setup_valid && setup_ready) {
-      bool ok = !setup_expected_.empty() &&
-                setup_expected_.front().first == static_cast<int>(t.m_setup_slot) &&
-                setup_expected_.front().second == static_cast<int>(t.m_setup_ctx);
-      check(ok, "setup enqueue of slot " + std::to_string(t.m_setup_slot));
+      int slot = static_cast<int>(t.m_setup_slot);
+      int ctx = static_cast<int>(t.m_setup_ctx);
+      bool ok = !setup_expected_.empty() && setup_expected_.front().first == slot &&
+                setup_expected_.front().second == ctx;
+      check(ok, "setup enqueue of slot " + std::to_string(slot));
       if (!setup_expected_.empty()) setup_expected_.pop_front();
+      setup_list_[ctx].push_back(slot);
     }
   }
 
-  // Held counts against the model once nothing is in flight
-  if (!in_reset_window && decisions_.empty() && idle() && pending_frees_.empty()) {
-    bool ok = true;
-    for (int c = 0; c < kContexts; c++) ok = ok && prev_held_[c] == held_count_[c];
-    check(ok, "held counts differ from the model at rest");
-  }
-
-  // Release bookkeeping
+  // Release and issue bookkeeping
   prev_free_ctx_ = -1;
   if (free_slot >= 0) {
     int ctx = obs_slots_[free_slot];
-    pending_frees_.push_back({cycle_, ctx});
     obs_slots_.erase(free_slot);
+    issued_slots_.erase(free_slot);
     prev_free_ctx_ = ctx;
   }
+  last_issue_ctx_ = issue_ctx;
 
   // Immediate queues drain
   for (int p = 0; p < kPorts; p++) {
@@ -590,6 +759,8 @@ Ray plain_ray(Bench& b, std::mt19937& rng, int port, int ctx) {
   r.flags = static_cast<int>(rng() % 0x80) & ~JRT_RAY_FORCE_NON_OPAQUE;
   r.mask = static_cast<int>(rng() & 0xFF);
   r.port = port;
+  r.tries = 0;
+  r.taken = 0;
   return r;
 }
 
@@ -694,6 +865,7 @@ void test_states(Bench& b) {
   for (int c = 0; c < 5; c++) b.cfg_.state[c] = states[c];
   for (int i = 0; i < 8; i++) b.step();
   b.clear_counts();
+  b.resend_limit = 100;
   for (int i = 0; i < 50; i++) {
     for (int c = 0; c < 5; c++) b.send(plain_ray(b, rng, static_cast<int>(rng() % kPorts), c));
   }
@@ -701,24 +873,30 @@ void test_states(Bench& b) {
   b.check(b.status_count[JRT_ST_REJECTED] == 200 && b.admitted == 50,
           "states: expected 200 REJECTED and 50 admitted, got " +
               std::to_string(b.status_count[JRT_ST_REJECTED]) + " and " + std::to_string(b.admitted));
+  b.resend_limit = 0;
   b.free_all();
   for (int c = 0; c < kContexts; c++) b.cfg_.state[c] = JRT_STATE_DISABLED;
 }
 
-// Sends n rays of one context spread over the ports and waits for them
+// Sends n rays of one context spread over the ports and waits for them. A ray
+// refused with RETRY is sent again, as a saturated core would, so the count
+// admitted is set by the slot rules and not by pacing.
 void burst(Bench& b, int ctx, int n) {
+  b.resend_limit = 40;
   for (int i = 0; i < n; i++) b.send(plain_ray(b, b.rng_, i % kPorts, ctx));
   b.run_until_idle();
+  b.resend_limit = 0;
 }
 
+// Weighted limits are refreshed within 130 cycles of a change
 void settle(Bench& b) {
-  for (int i = 0; i < 8; i++) b.step();
+  for (int i = 0; i < 150; i++) b.step();
   b.clear_counts();
 }
 
-void expect_admitted(Bench& b, const char* name, int expected) {
-  b.check(b.admitted == expected, std::string(name) + ": expected " + std::to_string(expected) +
-                                      " admitted, got " + std::to_string(b.admitted));
+void expect_admitted(Bench& b, const std::string& name, int expected) {
+  b.check(b.admitted == expected,
+          name + ": expected " + std::to_string(expected) + " admitted, got " + std::to_string(b.admitted));
 }
 
 void quota_reset(Bench& b) {
@@ -730,15 +908,25 @@ void quota_reset(Bench& b) {
     b.cfg_.max[c] = 256;
   }
   b.free_rate = 0.0;
+  b.issue_rate = 1.0;
+  b.issue_mask = 0xFFFF;
   settle(b);
 }
 
-// Admission at each quota boundary
+void run_contexts(Bench& b, std::initializer_list<std::pair<int, int>> weights) {
+  for (auto& cw : weights) {
+    b.cfg_.state[cw.first] = JRT_STATE_RUNNING;
+    b.cfg_.weight[cw.first] = cw.second;
+  }
+}
+
+// Admission at each slot quota boundary. Setup lists are issued at once, so
+// the setup list limit stays out of the way.
 void test_quotas(Bench& b) {
   quota_reset(b);
 
   // Maximum slots
-  b.cfg_.state[1] = JRT_STATE_RUNNING;
+  run_contexts(b, {{1, 1}});
   b.cfg_.max[1] = 5;
   settle(b);
   burst(b, 1, 9);
@@ -753,96 +941,349 @@ void test_quotas(Bench& b) {
   expect_admitted(b, "max lowered below use", 0);
   quota_reset(b);
 
-  // Reservations for another running context's minimum
-  b.cfg_.state[1] = JRT_STATE_RUNNING;
-  b.cfg_.state[2] = JRT_STATE_RUNNING;
-  b.cfg_.weight[1] = 1;
-  b.cfg_.weight[2] = 15;
-  b.cfg_.min[1] = 100;
-  settle(b);
-  burst(b, 2, 200);
-  expect_admitted(b, "reserved 100 for context 1", 156);
-  settle(b);
-  burst(b, 1, 120);
-  expect_admitted(b, "context 1 up to its minimum", 100);
-  quota_reset(b);
-
-  // A reservation of a context that is not running does not count
-  b.cfg_.state[2] = JRT_STATE_RUNNING;
+  // A lone context reaches 224 slots
+  run_contexts(b, {{2, 1}});
   b.cfg_.state[1] = JRT_STATE_DRAINING;
   b.cfg_.min[1] = 100;
   settle(b);
-  burst(b, 2, 260);
-  expect_admitted(b, "reservation of a draining context", 256);
+  burst(b, 2, 240);
+  expect_admitted(b, "lone context, reservation of a draining context ignored", kSlotShare);
   quota_reset(b);
 
-  // Weight share, W = 4
-  b.cfg_.state[1] = JRT_STATE_RUNNING;
-  b.cfg_.state[2] = JRT_STATE_RUNNING;
-  b.cfg_.weight[1] = 1;
-  b.cfg_.weight[2] = 3;
+  // Weight shares, W = 4 and W = 14
+  run_contexts(b, {{1, 1}, {2, 3}});
   settle(b);
-  burst(b, 1, 100);
-  expect_admitted(b, "weight share 1 of 4", 64);
+  burst(b, 1, 70);
+  expect_admitted(b, "weight share 1 of 4", slot_limit(1, 4));
   settle(b);
-  burst(b, 2, 250);
-  expect_admitted(b, "weight share 3 of 4", 192);
-  b.cfg_.min[1] = 80;
-  settle(b);
-  burst(b, 1, 30);
-  expect_admitted(b, "minimum above the weight share", 0);
+  burst(b, 2, 200);
+  expect_admitted(b, "weight share 3 of 4", slot_limit(3, 4));
   quota_reset(b);
-  b.cfg_.state[1] = JRT_STATE_RUNNING;
-  b.cfg_.state[2] = JRT_STATE_RUNNING;
-  b.cfg_.weight[1] = 1;
-  b.cfg_.weight[2] = 3;
-  b.cfg_.min[1] = 80;
+  run_contexts(b, {{3, 7}, {4, 5}, {5, 2}});
   settle(b);
-  burst(b, 1, 100);
-  expect_admitted(b, "minimum 80 above a share of 64", 80);
+  burst(b, 3, 130);
+  expect_admitted(b, "weight share 7 of 14", slot_limit(7, 14));
+  settle(b);
+  burst(b, 5, 40);
+  expect_admitted(b, "weight share 2 of 14", slot_limit(2, 14));
   quota_reset(b);
 
-  // Weight share with odd weights, W = 7 + 5 + 2
-  b.cfg_.state[3] = JRT_STATE_RUNNING;
-  b.cfg_.state[4] = JRT_STATE_RUNNING;
-  b.cfg_.state[5] = JRT_STATE_RUNNING;
-  b.cfg_.weight[3] = 7;
-  b.cfg_.weight[4] = 5;
-  b.cfg_.weight[5] = 2;
+  // Sixteen contexts of weight 15: held * 240 < 3360 gives 14 each
+  for (int c = 0; c < kContexts; c++) run_contexts(b, {{c, 15}});
   settle(b);
-  burst(b, 3, 200);
-  expect_admitted(b, "weight share 7 of 14", 128);
-  settle(b);
-  burst(b, 5, 100);
-  expect_admitted(b, "weight share 2 of 14", 37);
+  burst(b, 9, 20);
+  expect_admitted(b, "weight share 15 of 240", 14);
   quota_reset(b);
 
-  // All 256 slots in use gives RETRY, even below the minimum
-  b.cfg_.state[4] = JRT_STATE_RUNNING;
+  // No free slot gives RETRY, even below the minimum. Context 4 fills 224
+  // slots alone, then context 6 joins and takes the rest.
+  run_contexts(b, {{4, 1}});
+  settle(b);
+  burst(b, 4, 230);
+  expect_admitted(b, "first context alone", kSlotShare);
+  run_contexts(b, {{6, 1}});
+  settle(b);
+  burst(b, 6, 40);
+  expect_admitted(b, "second context takes the free slots", kSlots - kSlotShare);
+  run_contexts(b, {{3, 1}});
   b.cfg_.min[3] = 10;
-  settle(b);
-  burst(b, 4, 270);
-  expect_admitted(b, "all slots", 256);
-  b.cfg_.state[3] = JRT_STATE_RUNNING;
   settle(b);
   burst(b, 3, 5);
   expect_admitted(b, "no free slot below the minimum", 0);
-  b.check(b.status_count[JRT_ST_RETRY] == 5, "no free slot gives RETRY");
+  b.check(b.status_count[JRT_ST_RETRY] >= 5, "no free slot gives RETRY");
+  quota_reset(b);
+
+  // A reservation that binds: context 1 holds 224, context 2 (minimum 5) joins,
+  // and context 3 may take only the free slots beyond context 2's five
+  run_contexts(b, {{1, 1}});
+  settle(b);
+  burst(b, 1, 230);
+  run_contexts(b, {{2, 1}, {3, 1}});
+  b.cfg_.min[2] = 5;
+  settle(b);
+  burst(b, 3, 40);
+  expect_admitted(b, "free slots beyond a reservation of 5", kSlots - kSlotShare - 5);
+  settle(b);
+  burst(b, 2, 10);
+  expect_admitted(b, "reserved slots for their context", 5);
+  quota_reset(b);
+}
+
+// A minimum above the weighted limit is clamped to the limit, for admission
+// and for the reservation
+void test_min_clamp(Bench& b) {
+  quota_reset(b);
+
+  // Minimum 80 against a share of 56: the context stops at 56
+  run_contexts(b, {{1, 1}, {2, 3}});
+  b.cfg_.min[1] = 80;
+  settle(b);
+  burst(b, 1, 100);
+  expect_admitted(b, "minimum 80 above a share of 56", slot_limit(1, 4));
+  quota_reset(b);
+
+  // An idle context with minimum 200 and weight 1 reserves only its limit of 8
+  // (W = 31), so two contexts of weight 15 each reach their share of 109
+  run_contexts(b, {{1, 1}, {2, 15}, {3, 15}});
+  b.cfg_.min[1] = 200;
+  settle(b);
+  burst(b, 2, 120);
+  expect_admitted(b, "clamped reservation, first context of weight 15", slot_limit(15, 31));
+  settle(b);
+  burst(b, 3, 120);
+  expect_admitted(b, "clamped reservation, second context of weight 15", slot_limit(15, 31));
+  settle(b);
+  burst(b, 1, 20);
+  expect_admitted(b, "context with minimum 200 stops at its limit", slot_limit(1, 31));
+  quota_reset(b);
+
+  // A weight change moves the clamp: weight 1 of 2 gives a limit of 112, and
+  // after context 2 raises its weight to 15 the limit of context 1 is 14
+  run_contexts(b, {{1, 1}, {2, 1}});
+  b.cfg_.min[1] = 60;
+  settle(b);
+  burst(b, 2, 120);
+  expect_admitted(b, "share 1 of 2 with a reservation of 60 inside it", slot_limit(1, 2));
+  b.free_all();
+  b.free_rate = 0.0;
+  b.cfg_.weight[2] = 15;
+  settle(b);
+  burst(b, 2, 250);
+  expect_admitted(b, "weight 15 of 16 with the minimum of 60 clamped to 14", slot_limit(15, 16));
+  quota_reset(b);
+}
+
+// Setup list limit, setup * W < 16 * w: context 1's list is never issued while
+// context 2's rays flow, so context 1 stops once its list is at the limit.
+void setup_limit_case(Bench& b, int weight1, int weight2) {
+  quota_reset(b);
+  run_contexts(b, {{1, weight1}, {2, weight2}});
+  settle(b);
+  b.issue_mask = 1u << 2;
+  b.resend_limit = 1000000;
+  for (int i = 0; i < 30; i++) b.send(plain_ray(b, b.rng_, 2 + (i % 2), 1));
+  for (int i = 0; i < 400; i++) b.send(plain_ray(b, b.rng_, i % 2, 2));
+  b.free_rate = 1.0;
+  b.free_after = 0;
+  for (int i = 0; i < 3000; i++) b.step();
+  int total = weight1 + weight2;
+  int expected = std::max(1, (kSetupShare * weight1 + total - 1) / total);
+  b.check(b.setup_count(1) == expected && b.admitted_by_ctx[1] == expected,
+          "setup limit, weights " + std::to_string(weight1) + " and " + std::to_string(weight2) +
+              ": expected " + std::to_string(expected) + " in the list, got " +
+              std::to_string(b.setup_count(1)) + " after " + std::to_string(b.admitted_by_ctx[1]) +
+              " admissions");
+  b.check(b.admitted_by_ctx[2] > 100, "setup limit: the other context kept going, " +
+                                          std::to_string(b.admitted_by_ctx[2]) + " admitted");
+  b.resend_limit = 0;
+  // Drop the rays still being sent
+  for (int c = 0; c < kContexts; c++) b.cfg_.state[c] = JRT_STATE_DISABLED;
+  b.run_until_idle();
+  quota_reset(b);
+}
+
+void test_setup_limit(Bench& b) {
+  setup_limit_case(b, 1, 3);   // 4
+  setup_limit_case(b, 3, 1);   // 12
+  setup_limit_case(b, 1, 15);  // 1, the empty-list rule
+  setup_limit_case(b, 2, 5);   // 32 / 7 -> 5
+  setup_limit_case(b, 15, 1);  // 15
+}
+
+// Pacing credits: refill in proportion to weight, the cap of 2 W, and no stall
+// with every credit and every list empty
+void test_credits(Bench& b) {
+  quota_reset(b);
+
+  // Every list empty and every credit zero: with no setup issue, each context
+  // gets exactly one ray admitted, and the rest get RETRY
+  run_contexts(b, {{1, 1}, {2, 2}, {3, 4}});
+  settle(b);
+  b.issue_rate = 0.0;
+  b.resend_limit = 5;
+  for (int i = 0; i < 8; i++) {
+    for (int c = 1; c <= 3; c++) b.send(plain_ray(b, b.rng_, (i + c) % kPorts, c));
+  }
+  b.run_until_idle();
+  b.check(b.admitted_by_ctx[1] == 1 && b.admitted_by_ctx[2] == 1 && b.admitted_by_ctx[3] == 1,
+          "empty lists and credits: " + std::to_string(b.admitted_by_ctx[1]) + ", " +
+              std::to_string(b.admitted_by_ctx[2]) + ", " + std::to_string(b.admitted_by_ctx[3]) +
+              " admitted instead of one each");
+
+  // Setup issues resume, and every ray gets in
+  b.issue_rate = 1.0;
+  b.free_rate = 1.0;
+  b.free_after = 4;
+  settle(b);
+  b.resend_limit = 1000;
+  for (int i = 0; i < 40; i++) {
+    for (int c = 1; c <= 3; c++) b.send(plain_ray(b, b.rng_, (i + c) % kPorts, c));
+  }
+  b.run_until_idle();
+  expect_admitted(b, "no stall once setup issues resume", 120);
+  b.resend_limit = 0;
+  quota_reset(b);
+
+  // Cap: context 1 (weight 15 of 16) is idle while context 2 keeps setup
+  // busy. Its credit stops at 4 W = 64, so with setup issues stopped it gets
+  // exactly five rays in (one on its empty list and four on credit), where an
+  // uncapped credit would allow its setup limit of 15.
+  run_contexts(b, {{1, 15}, {2, 1}});
+  settle(b);
+  b.resend_limit = 1000000;
+  for (int i = 0; i < 400; i++) b.send(plain_ray(b, b.rng_, i % 2, 2));
+  b.free_rate = 1.0;
+  b.free_after = 0;
+  for (int i = 0; i < 2000; i++) b.step();
+  b.check(b.issues > 100, "cap: only " + std::to_string(b.issues) + " setup issues to refill with");
+  b.resend_limit = 0;
+  b.run_until_idle();
+  b.issue_rate = 0.0;
+  b.free_rate = 0.0;
+  for (int i = 0; i < 8; i++) b.step();
+  b.clear_counts();
+  b.resend_limit = 3;
+  for (int i = 0; i < 10; i++) b.send(plain_ray(b, b.rng_, i % kPorts, 1));
+  b.run_until_idle();
+  expect_admitted(b, "credit capped at four admissions", 5);
+  b.resend_limit = 0;
+  b.issue_rate = 1.0;
+  quota_reset(b);
+
+  // Refill in proportion to weight: both lists stay full, so the admissions
+  // of the two contexts follow their weights 1 and 3
+  run_contexts(b, {{1, 1}, {2, 3}});
+  settle(b);
+  b.issue_rate = 0.25;
+  b.issue_weighted = true;
+  b.free_rate = 1.0;
+  b.free_after = 0;
+  b.resend_limit = 1000000;
+  for (int i = 0; i < 1500; i++) {
+    b.send(plain_ray(b, b.rng_, i % 2, 1));
+    b.send(plain_ray(b, b.rng_, 2 + (i % 2), 2));
+  }
+  for (int i = 0; i < 300; i++) b.step();
+  b.clear_counts();
+  for (int i = 0; i < 3000; i++) b.step();
+  double share = static_cast<double>(b.admitted_by_ctx[1]) / std::max(1, b.admitted);
+  b.check(b.admitted > 400 && share > 0.22 && share < 0.28,
+          "pacing 1 against 3: context 1 got " + std::to_string(b.admitted_by_ctx[1]) + " of " +
+              std::to_string(b.admitted) + " admissions");
+  b.resend_limit = 0;
+  b.issue_weighted = false;
+  for (int c = 0; c < kContexts; c++) b.cfg_.state[c] = JRT_STATE_DISABLED;
+  b.run_until_idle();
+  quota_reset(b);
+}
+
+// Three ports refused in one cycle while the fourth port's ray is admitted
+void test_four_lanes(Bench& b) {
+  quota_reset(b);
+  run_contexts(b, {{0, 1}, {2, 1}});
+  b.cfg_.max[2] = 0;
+  settle(b);
+  b.free_rate = 1.0;
+  b.free_after = 2;
+  b.resend_limit = 0;
+  for (int i = 0; i < 60; i++) {
+    b.send(plain_ray(b, b.rng_, 0, 0));
+    Ray bad = plain_ray(b, b.rng_, 1, 0);
+    bad.beat0[6] = fbits(-1.0f);
+    b.send(bad);
+    b.send(plain_ray(b, b.rng_, 2, 1));
+    b.send(plain_ray(b, b.rng_, 3, 2));
+  }
+  b.run_until_idle();
+  b.check(b.status_count[JRT_ST_INVALID] == 60 && b.status_count[JRT_ST_REJECTED] == 60,
+          "four lanes: INVALID and REJECTED counts");
+  b.check(b.status_count[JRT_ST_RETRY] >= 60, "four lanes: RETRY for the context at its maximum");
+  b.check(b.max_lanes >= 3 && b.lanes_with_admission > 0,
+          "four lanes: at most " + std::to_string(b.max_lanes) + " refusals in one cycle, " +
+              std::to_string(b.lanes_with_admission) + " cycles of three with an admission");
+  b.check(b.admitted > 0, "four lanes: no admission on port 0");
+  quota_reset(b);
+}
+
+// Two ports race for the last slot of a context: one admission, and the other
+// ray stays at its head and is refused shortly after
+void test_race(Bench& b) {
+  quota_reset(b);
+  run_contexts(b, {{1, 1}});
+  b.cfg_.max[1] = 1;
+  settle(b);
+  for (int round = 0; round < 20; round++) {
+    b.clear_counts();
+    b.send(plain_ray(b, b.rng_, round % kPorts, 1));
+    b.send(plain_ray(b, b.rng_, (round + 1) % kPorts, 1));
+    b.run_until_idle();
+    b.check(b.admitted == 1 && b.status_count[JRT_ST_RETRY] == 1,
+            "race: " + std::to_string(b.admitted) + " admitted and " +
+                std::to_string(b.status_count[JRT_ST_RETRY]) + " RETRY");
+    b.check(b.max_wait <= 12, "race: the losing ray waited " + std::to_string(b.max_wait) + " cycles");
+    b.free_all();
+    b.free_rate = 0.0;
+  }
+
+  // Racing for the last slot under the share while slots are released: every
+  // ray is decided within a bounded time
+  quota_reset(b);
+  run_contexts(b, {{1, 1}, {2, 15}});
+  settle(b);
+  b.free_rate = 0.5;
+  b.free_after = 3;
+  b.resend_limit = 3;
+  for (int i = 0; i < 400; i++) b.send(plain_ray(b, b.rng_, i % kPorts, 1));
+  b.run_until_idle();
+  b.check(b.max_wait <= 40, "race with releases: a ray waited " + std::to_string(b.max_wait) + " cycles");
+  b.resend_limit = 0;
+  quota_reset(b);
+}
+
+// Admissions rotate over contexts, not ports. Context 4 first keeps setup
+// busy so that contexts 1 to 3 bank their credit, then with setup stopped
+// context 1 on two ports gets no more turns than contexts 2 and 3 on one
+// port each.
+void test_context_rotation(Bench& b) {
+  quota_reset(b);
+  run_contexts(b, {{1, 1}, {2, 1}, {3, 1}, {4, 1}});
+  settle(b);
+  b.free_rate = 1.0;
+  b.free_after = 0;
+  for (int i = 0; i < 300; i++) b.send(plain_ray(b, b.rng_, i % kPorts, 4));
+  b.resend_limit = 1000000;
+  b.run_until_idle();
+  b.issue_rate = 0.0;
+  b.free_rate = 0.0;
+  b.resend_limit = 0;
+  settle(b);
+  const int port_ctx[kPorts] = {1, 1, 2, 3};
+  for (int i = 0; i < 12; i++) b.send(plain_ray(b, b.rng_, i % kPorts, port_ctx[i % kPorts]));
+  b.run_until_idle();
+  // Each context has room for four rays in its setup list (4 * 4 < 16)
+  bool rotated = b.admitted_ctx.size() >= 9;
+  for (size_t i = 0; i < 9 && i < b.admitted_ctx.size(); i++) {
+    rotated = rotated && b.admitted_ctx[i] == b.admitted_ctx[i % 3] &&
+              (i < 3 ? std::count(b.admitted_ctx.begin(), b.admitted_ctx.begin() + 3, b.admitted_ctx[i]) == 1
+                     : true);
+  }
+  std::string order;
+  for (int c : b.admitted_ctx) order += std::to_string(c) + " ";
+  b.check(rotated, "rotation over contexts: admissions in the order " + order);
+  b.check(b.admitted_by_ctx[1] == 4 && b.admitted_by_ctx[2] == 3 && b.admitted_by_ctx[3] == 3,
+          "rotation over contexts: admissions " + order);
+  b.issue_rate = 1.0;
   quota_reset(b);
 }
 
 // Frees and admissions meeting at the reservation boundary
 void test_reserve_churn(Bench& b) {
   quota_reset(b);
-  b.cfg_.state[1] = JRT_STATE_RUNNING;
-  b.cfg_.state[2] = JRT_STATE_RUNNING;
-  b.cfg_.weight[1] = 1;
-  b.cfg_.weight[2] = 15;
+  run_contexts(b, {{1, 1}, {2, 15}});
   b.cfg_.min[1] = 100;
   b.cfg_.max[1] = 104;
   settle(b);
-  b.cfg_.state[3] = JRT_STATE_RUNNING;
-  b.cfg_.weight[3] = 15;
+  run_contexts(b, {{3, 15}});
   settle(b);
   const int port_ctx[kPorts] = {1, 2, 3, 2};
   for (int i = 0; i < 2000; i++) b.send(plain_ray(b, b.rng_, i % kPorts, port_ctx[i % kPorts]));
@@ -856,38 +1297,43 @@ void test_reserve_churn(Bench& b) {
   quota_reset(b);
 }
 
-// One decision per cycle, ports in turn
-void test_round_robin(Bench& b) {
+// Four saturated ports of one context with setup issuing at most one ray in
+// four cycles: pacing must keep the setup list fed
+void test_saturated_ports(Bench& b) {
   quota_reset(b);
-  b.cfg_.state[0] = JRT_STATE_RUNNING;
+  run_contexts(b, {{0, 1}});
   settle(b);
   b.free_rate = 1.0;
   b.free_after = 20;
+  b.issue_rate = 0.25;
+  b.resend_limit = 100000;
   for (int i = 0; i < 2000; i++) b.send(plain_ray(b, b.rng_, i % kPorts, 0));
-  long start = b.cycle();
+  for (int i = 0; i < 100; i++) b.step();
+  long before = b.issues;
+  long misses = b.issue_misses;
+  for (int i = 0; i < 4000; i++) b.step();
+  long turns = b.issues - before + b.issue_misses - misses;
+  long starved = b.issue_misses - misses;
+  b.check(starved * 20 < turns, "saturated ports: the setup list was empty in " + std::to_string(starved) +
+                                    " of " + std::to_string(turns) + " issue turns");
+  int least = b.decisions_by_port[0];
+  for (int p = 1; p < kPorts; p++) least = std::min(least, b.decisions_by_port[p]);
+  b.check(least >= 100, "saturated ports: a port had only " + std::to_string(least) + " decisions");
+  b.issue_rate = 1.0;
   b.run_until_idle();
-  long cycles = b.cycle() - start;
-  // While every port has rays waiting, any four decisions in a row cover four ports
-  int repeats = 0;
-  for (size_t i = 0; i + 4 <= 1800 && i + 4 <= b.decision_ports.size(); i++) {
-    int seen = 0;
-    for (size_t k = i; k < i + 4; k++) seen |= 1 << b.decision_ports[k];
-    if (seen != 0xF) repeats++;
-  }
-  b.check(b.decision_ports.size() == 2000 && repeats == 0,
-          "round robin: " + std::to_string(repeats) + " windows of four decisions missed a port");
-  b.check(cycles < 2100, "round robin: 2000 rays took " + std::to_string(cycles) + " cycles");
-  b.check(b.admitted == 2000, "round robin: every ray admitted");
+  b.resend_limit = 0;
+  b.check(b.admitted == 2000, "saturated ports: " + std::to_string(b.admitted) + " of 2000 admitted");
   quota_reset(b);
 }
 
 // The REQ write stalls: at most four admissions wait, and nothing is lost
 void test_adm_backpressure(Bench& b) {
   quota_reset(b);
-  b.cfg_.state[0] = JRT_STATE_RUNNING;
+  run_contexts(b, {{0, 1}});
   settle(b);
   b.free_rate = 1.0;
   b.free_after = 5;
+  b.resend_limit = 100000;
   for (int i = 0; i < 400; i++) b.send(plain_ray(b, b.rng_, i % kPorts, 0));
   b.adm_ready_rate = 0.0;
   for (int i = 0; i < 200; i++) b.step();
@@ -898,13 +1344,14 @@ void test_adm_backpressure(Bench& b) {
   b.adm_ready_rate = 1.0;
   b.run_until_idle();
   b.check(b.admitted == 400, "REQ write stall: " + std::to_string(b.admitted) + " of 400 admitted");
+  b.resend_limit = 0;
   quota_reset(b);
 }
 
 // A port whose immediate queue is full stops alone
 void test_blocked_port(Bench& b) {
   quota_reset(b);
-  b.cfg_.state[0] = JRT_STATE_RUNNING;
+  run_contexts(b, {{0, 1}});
   settle(b);
   b.free_rate = 1.0;
   b.free_after = 10;
@@ -913,9 +1360,10 @@ void test_blocked_port(Bench& b) {
     int port = i % kPorts;
     b.send(plain_ray(b, b.rng_, port, port == 2 ? 1 : 0));
   }
-  for (int i = 0; i < 600; i++) b.step();
-  int others = b.decisions_by_port[0] + b.decisions_by_port[1] + b.decisions_by_port[3];
-  b.check(others == 300, "blocked port: other ports decided " + std::to_string(others) + " of 300");
+  b.resend_limit = 100000;
+  for (int i = 0; i < 3000; i++) b.step();
+  int others = b.admitted;
+  b.check(others == 300, "blocked port: other ports admitted " + std::to_string(others) + " of 300");
   int stuck = b.decisions_by_port[2];
   b.check(stuck > 0 && stuck <= kImmDepth,
           "blocked port: port 2 decided " + std::to_string(stuck) + " with a queue of 8");
@@ -926,6 +1374,7 @@ void test_blocked_port(Bench& b) {
   b.imm_blocked[2] = false;
   b.run_until_idle();
   b.check(b.decisions_by_port[2] == 100, "blocked port: port 2 finishes once drained");
+  b.resend_limit = 0;
   quota_reset(b);
 }
 
@@ -961,6 +1410,7 @@ void test_random(Bench& b, int cycles) {
   }
   b.free_rate = 0.6;
   b.free_after = 30;
+  b.issue_rate = 0.5;
   b.setup_ready_rate = 0.7;
   b.adm_ready_rate = 0.6;
   b.imm_drain_rate = 0.5;
@@ -1012,8 +1462,14 @@ int main(int argc, char** argv) {
   test_validity(b);
   test_states(b);
   test_quotas(b);
+  test_min_clamp(b);
+  test_setup_limit(b);
+  test_credits(b);
+  test_four_lanes(b);
+  test_race(b);
+  test_context_rotation(b);
   test_reserve_churn(b);
-  test_round_robin(b);
+  test_saturated_ports(b);
   test_blocked_port(b);
   test_adm_backpressure(b);
   test_random(b, 60000);

@@ -3,7 +3,7 @@
 BUILD ?= build
 
 INTAKE_BUILD := $(BUILD)/intake
-INTAKE_RTL := rtl/jrt_fifo.v rtl/jrt_intake_pick.v rtl/jrt_intake_port.v rtl/jrt_intake.v
+INTAKE_RTL := rtl/jrt_fifo.v rtl/jrt_intake_limit.v rtl/jrt_intake_pick.v rtl/jrt_intake_port.v rtl/jrt_intake.v
 INTAKE_SVA := rtl/sva/jrt_fifo_chk.sv rtl/sva/jrt_intake_chk.sv
 INTAKE_TB := dv/unit/intake/intake_tb.cpp
 INTAKE_SIM := $(INTAKE_BUILD)/obj/Vjrt_intake

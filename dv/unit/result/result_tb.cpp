@@ -108,6 +108,7 @@ class Bench {
   // Knobs
   double commit_rate = 0.5;
   double imm_rate = 0.3;
+  bool imm_all_lanes = false;  // every port may get a result in the same cycle
   double anyhit_rate = 0.2;
   double busy_rate = 0.3;
   double ready_rate[kPorts] = {1.0, 1.0, 1.0, 1.0};
@@ -226,7 +227,7 @@ class Bench {
     f.status = JRT_ST_RETRY;
     f.tag = tag_counter_++;
     f.ctx = static_cast<int>(rng_() % kContexts);
-    imm_schedule_[cycle_] = f;
+    imm_schedule_[cycle_].push_back(f);
     step();
   }
 
@@ -260,7 +261,7 @@ class Bench {
   int freed_early_[kPorts] = {};
   long generation_ = 0;
   std::vector<Expected> expected_[kPorts];
-  std::map<long, Fields> imm_schedule_;  // cycle to present, result
+  std::map<long, std::vector<Fields>> imm_schedule_;  // cycle to present, results
 
   // Output beat tracking
   bool beat1_due_[kPorts] = {};
@@ -376,12 +377,18 @@ void Bench::step() {
   t.s_imm_valid = 0;
   auto due = imm_schedule_.find(cycle_);
   if (due != imm_schedule_.end()) {
-    const Fields& f = due->second;
-    t.s_imm_valid = 1;
-    t.s_imm_port = f.port;
-    t.s_imm_status = f.status;
-    t.s_imm_tag = f.tag;
-    t.s_imm_ctx = f.ctx;
+    uint32_t valid = 0;
+    uint32_t status = 0;
+    uint32_t ctx = 0;
+    for (const Fields& f : due->second) {
+      valid |= 1u << f.port;
+      status |= static_cast<uint32_t>(f.status) << (4 * f.port);
+      ctx |= static_cast<uint32_t>(f.ctx) << (4 * f.port);
+      t.s_imm_tag[f.port] = f.tag;
+    }
+    t.s_imm_valid = valid;
+    t.s_imm_status = status;
+    t.s_imm_ctx = ctx;
   }
 
   // Spill writes outstanding
@@ -437,25 +444,28 @@ void Bench::step() {
 
   // Immediate result taken
   if (due != imm_schedule_.end()) {
-    const Fields& f = due->second;
-    Record r{};
-    r[0] = f.tag;
-    r[1] = static_cast<uint32_t>(f.status) | (static_cast<uint32_t>(f.ctx) << 4);
-    expected_[f.port].push_back(Expected{r, -1, true, 0, false, cycle_});
+    for (const Fields& f : due->second) {
+      Record r{};
+      r[0] = f.tag;
+      r[1] = static_cast<uint32_t>(f.status) | (static_cast<uint32_t>(f.ctx) << 4);
+      expected_[f.port].push_back(Expected{r, -1, true, 0, false, cycle_});
+    }
     imm_schedule_.erase(due);
   }
 
   // Intake side: decide now, present three cycles later
-  if (rst_n_ && rst_prev_ && unit(rng_) < imm_rate) {
-    int p = pick_port();
-    if ((t.res_room >> p) & 1) {
-      static const int statuses[] = {JRT_ST_RETRY, JRT_ST_REJECTED, JRT_ST_INVALID};
+  if (rst_n_ && rst_prev_) {
+    static const int statuses[] = {JRT_ST_RETRY, JRT_ST_REJECTED, JRT_ST_INVALID};
+    for (int lane = 0; lane < (imm_all_lanes ? kPorts : 1); lane++) {
+      if (unit(rng_) >= imm_rate) continue;
+      int p = imm_all_lanes ? lane : pick_port();
+      if (!((t.res_room >> p) & 1)) continue;
       Fields f{};
       f.port = p;
       f.status = statuses[rng_() % 3];
       f.tag = tag_counter_++;
       f.ctx = static_cast<int>(rng_() % kContexts);
-      imm_schedule_[cycle_ + kImmLatency] = f;
+      imm_schedule_[cycle_ + kImmLatency].push_back(f);
     }
   }
 
@@ -705,6 +715,25 @@ void test_full_rate(Bench& b) {
   b.commit_rate = 0.5;
 }
 
+// Immediate results on all four lanes in the same cycles, each port at full speed
+void test_all_lanes(Bench& b) {
+  b.commit_rate = 0.0;
+  b.imm_rate = 1.0;
+  b.imm_all_lanes = true;
+  long before[kPorts];
+  for (int p = 0; p < kPorts; p++) before[p] = b.outputs[p];
+  for (int i = 0; i < 2000; i++) b.step();
+  b.drain();
+  for (int p = 0; p < kPorts; p++) {
+    long n = b.outputs[p] - before[p];
+    b.check(n > 900, "immediate results on lane " + std::to_string(p) + ": " + std::to_string(n) +
+                         " in 2000 cycles");
+  }
+  b.imm_all_lanes = false;
+  b.imm_rate = 0.3;
+  b.commit_rate = 0.5;
+}
+
 // Global reset in mid-traffic, then a record in the first cycle after it
 void test_reset(Bench& b, int rounds) {
   for (int r = 0; r < rounds; r++) {
@@ -743,6 +772,10 @@ int main(int argc, char** argv) {
   test_room(b);
   test_mixed_port(b);
   test_full_rate(b);
+  test_all_lanes(b);
+  b.imm_all_lanes = true;
+  test_traffic(b, 5000);
+  b.imm_all_lanes = false;
   test_reset(b, 4);
 
   b.check(b.replaced > 0, "no ANYHIT record was replaced in place");
