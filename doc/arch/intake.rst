@@ -329,8 +329,9 @@ build of about fifteen seconds.
    * - Pacing: contexts of weight 1 and 3 with setup issued in proportion to
        weight at 0.25 per cycle, context 1 gets 22 to 28% of admissions
      - Pass
-   * - INVALID, REJECTED and RETRY on three ports in the same cycle while
-       port 0's ray is admitted
+   * - INVALID, REJECTED and RETRY on three ports in the cycle of port 0's
+       admission, and on all four ports in one cycle while an admission
+       waits for its REQ write
      - Pass
    * - Two ports racing for the last slot (maximum 1), 20 rounds: one
        admission and one RETRY, decided within 12 cycles of beat 1. A race

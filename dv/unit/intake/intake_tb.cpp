@@ -164,6 +164,7 @@ class Bench {
   double adm_ready_rate = 1.0;
   double imm_drain_rate = 1.0;
   bool imm_blocked[kPorts] = {false, false, false, false};
+  bool room_off = false;  // res_room low on every port
   double valid_rate = 1.0;
   double free_rate = 0.0;
   int free_after = 0;          // cycles an admitted slot is held at least
@@ -184,6 +185,7 @@ class Bench {
   long max_wait = 0;      // beat 1 to decision, over rays decided since the clear
   int max_lanes = 0;      // most immediate results in one cycle
   long lanes_with_admission = 0;  // cycles with three refusals and an admission under way
+  long four_lanes_by_admission = 0;  // four refusals while an admission waits for its REQ write
   std::vector<int> admitted_ctx;  // contexts in admission order
 
   void clear_counts() {
@@ -195,6 +197,7 @@ class Bench {
     max_wait = 0;
     max_lanes = 0;
     lanes_with_admission = 0;
+    four_lanes_by_admission = 0;
     admitted_ctx.clear();
     for (int& n : status_count) n = 0;
     for (int& n : decisions_by_port) n = 0;
@@ -556,7 +559,7 @@ void Bench::step() {
   // Result side and ray buffer side
   uint32_t space = 0;
   for (int p = 0; p < kPorts; p++) {
-    if (imm_count_[p] <= kImmSpace) space |= 1u << p;
+    if (imm_count_[p] <= kImmSpace && !room_off) space |= 1u << p;
   }
   t.res_room = space;
   int setup_ready = unit(rng_) < setup_ready_rate;
@@ -672,6 +675,7 @@ void Bench::step() {
     }
     max_lanes = std::max(max_lanes, lanes);
     if (lanes >= 3 && admits == 1) lanes_with_admission++;
+    if (lanes == kPorts && t.m_adm_valid) four_lanes_by_admission++;
 
     // Admission queue
     if (t.m_adm_valid && adm_ready) {
@@ -1177,7 +1181,8 @@ void test_credits(Bench& b) {
   quota_reset(b);
 }
 
-// Three ports refused in one cycle while the fourth port's ray is admitted
+// Refusals on three ports in the cycle of port 0's admission, and on all four
+// ports in one cycle while an admission waits for its REQ write
 void test_four_lanes(Bench& b) {
   quota_reset(b);
   run_contexts(b, {{0, 1}, {2, 1}});
@@ -1196,12 +1201,40 @@ void test_four_lanes(Bench& b) {
   }
   b.run_until_idle();
   b.check(b.status_count[JRT_ST_INVALID] == 60 && b.status_count[JRT_ST_REJECTED] == 60,
-          "four lanes: INVALID and REJECTED counts");
-  b.check(b.status_count[JRT_ST_RETRY] >= 60, "four lanes: RETRY for the context at its maximum");
-  b.check(b.max_lanes >= 3 && b.lanes_with_admission > 0,
-          "four lanes: at most " + std::to_string(b.max_lanes) + " refusals in one cycle, " +
-              std::to_string(b.lanes_with_admission) + " cycles of three with an admission");
-  b.check(b.admitted > 0, "four lanes: no admission on port 0");
+          "three lanes: INVALID and REJECTED counts");
+  b.check(b.lanes_with_admission > 0, "three lanes: no cycle with three refusals and an admission");
+  b.check(b.admitted > 0, "three lanes: no admission on port 0");
+  b.free_all();
+  b.free_rate = 0.0;
+  settle(b);
+
+  // Port 0's admission waits in the admission queue while every port's queue
+  // fills behind a low res_room, then all four heads are refused at once
+  b.adm_ready_rate = 0.0;
+  b.send(plain_ray(b, b.rng_, 0, 0));
+  for (int i = 0; i < 20; i++) b.step();
+  b.check(b.admitted_seen == 1, "four lanes: the admission was not decided");
+  b.room_off = true;
+  const int statuses[3] = {JRT_ST_INVALID, JRT_ST_REJECTED, JRT_ST_RETRY};
+  for (int p = 0; p < kPorts; p++) {
+    for (int i = 0; i < 2; i++) {
+      Ray r = plain_ray(b, b.rng_, p, (p + i) % 3 == 0 ? 0 : ((p + i) % 3 == 1 ? 1 : 2));
+      if ((p + i) % 3 == 0) r.beat0[7] = fbits(std::nanf(""));
+      b.send(r);
+    }
+  }
+  for (int i = 0; i < 20; i++) b.step();
+  b.room_off = false;
+  for (int i = 0; i < 20; i++) b.step();
+  b.check(b.four_lanes_by_admission > 0, "four lanes: no cycle with four refusals while the admission waited");
+  b.adm_ready_rate = 1.0;
+  b.run_until_idle();
+  expect_admitted(b, "four lanes", 1);
+  b.check(b.status_count[statuses[0]] == 3 && b.status_count[statuses[1]] == 3 &&
+              b.status_count[statuses[2]] == 2,
+          "four lanes: 3 INVALID, 3 REJECTED and 2 RETRY expected, got " +
+              std::to_string(b.status_count[statuses[0]]) + ", " + std::to_string(b.status_count[statuses[1]]) +
+              ", " + std::to_string(b.status_count[statuses[2]]));
   quota_reset(b);
 }
 
