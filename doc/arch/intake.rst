@@ -287,8 +287,8 @@ for its status against the state of the cycle the port decided on. The
 testbench keeps the setup lists itself and issues them at a set rate, and it
 releases only slots whose ray has been issued. In most directed cases a ray
 refused with RETRY is sent again, as a saturated core would, so that the count
-admitted is set by the limit under test. It runs in a few seconds after a
-build of about fifteen seconds.
+admitted is set by the limit under test. It runs in about three seconds after a
+build of about a minute.
 
 .. list-table::
    :header-rows: 1
