@@ -88,8 +88,15 @@ candidates, ignoring the slot and park sequence, which only the block knows.
 The bench keeps a history of what it believes each context's state to be. It
 updates the history at every command it writes, at every error response the
 memory sends, and at every STATE read. The final statuses a ray may return
-follow from the states its context passed through between the ray's
-acceptance and its result.
+follow from the states its context passed through from two cycles before the
+ray's acceptance until its result, because a port can decide on counts and
+states that are two cycles old.
+
+The specification gives no bound on how long a context takes to enter ERROR
+after an error response. From the response until a STATE read returns ERROR,
+the bench therefore counts the context as both ERROR and the state it had
+before (RUNNING or DRAINING). For example, a ray accepted a few cycles after
+the response can still get RETRY.
 
 .. list-table::
    :header-rows: 1
@@ -146,9 +153,10 @@ its own target, ``make test-top-<name>``, which runs the full version.
      - Origins on quantized box faces and on triangle edges and vertices
    * - ``admission``
      - INVALID for each validity rule and the valid boundary cases, RETRY at
-       a context's maximum, with all 256 slots in use and against another
-       context's reserved minimum, REJECTED in DISABLED, DRAINING, RESETTING
-       and ERROR
+       a context's maximum, slot shares reached exactly (224 slots for a
+       context alone, 56 and 168 for weights 1 and 3), a minimum above the
+       weighted limit clamped for its own context and for the others,
+       REJECTED in DISABLED, DRAINING, RESETTING and ERROR
    * - ``backpressure``
      - One result port stalled for a long window while the other three finish
        their rays

@@ -28,6 +28,7 @@ std::string ray_text(const RayRequest &r) {
 
 const char *state_name(uint32_t state) {
   static const char *const names[] = {"DISABLED", "RUNNING", "DRAINING", "RESETTING", "ERROR"};
+  if (state & kErrorPending) return "ERROR-or-earlier";
   return state < 5 ? names[state] : "?";
 }
 
@@ -287,8 +288,13 @@ void Bench::sample_outputs() {
   s.bvalid = t.m_axi_bvalid;
   axi.sample(m, s, in_reset);
   progress_ = axi.progressed();
+  // The context enters ERROR some cycles after the error response, with no bound given,
+  // so it counts as RUNNING or DRAINING as well until a STATE read shows ERROR
   while (errors_seen_ < axi.error_log.size()) {
-    set_belief(axi.error_log[errors_seen_].ctx, JRT_STATE_ERROR);
+    uint32_t ctx = axi.error_log[errors_seen_].ctx & 15;
+    uint32_t now = belief(ctx);
+    bool live = now == JRT_STATE_RUNNING || now == JRT_STATE_DRAINING;
+    set_belief(ctx, live ? (kErrorPending | now) : (now & kErrorPending ? now : JRT_STATE_ERROR));
     errors_seen_++;
   }
   if (in_reset) {
@@ -565,7 +571,12 @@ std::set<uint32_t> Bench::states_since(uint32_t ctx, uint64_t from) const {
     else states.insert(entry.second);
   }
   states.insert(at_start);
-  return states;
+  std::set<uint32_t> plain;
+  for (uint32_t s : states) {
+    plain.insert(s & ~kErrorPending);
+    if (s & kErrorPending) plain.insert(JRT_STATE_ERROR);
+  }
+  return plain;
 }
 
 bool Bench::configure(const std::vector<ContextSetup> &setups) {
@@ -643,7 +654,7 @@ bool Bench::wait_state(uint32_t ctx, uint32_t state, uint64_t limit) {
     uint32_t value = 0;
     if (!apb_read(JRT_CTX_REG(ctx, JRT_CREG_STATE), value)) return false;
     value &= 7;
-    if (value != belief(ctx)) set_belief(ctx, value);
+    if (value != (belief(ctx) & ~kErrorPending)) set_belief(ctx, value);
     if (value == state) return true;
     if (cycle - start > limit) {
       fail("context " + std::to_string(ctx) + " stays in " + state_name(value) + ", expected " +

@@ -23,6 +23,8 @@ namespace jrt {
 
 constexpr unsigned kPorts = 4;
 constexpr unsigned kContexts = 16;
+// Belief flag: an AXI error was seen and ERROR not yet read back, state in bits 2:0
+constexpr uint32_t kErrorPending = 0x10;
 
 // Any-hit decision policies shared by the model and the resume driver
 enum Policy : uint32_t { kAcceptAll = 0, kMixed = 1, kIgnoreAll = 2, kTerminate = 3 };

@@ -421,7 +421,7 @@ void check_statuses(Bench &b, const std::vector<Expectation> &list) {
   }
 }
 
-// RETRY on quotas and full slots, REJECTED in every other state, INVALID for every rule
+// RETRY at quotas and weighted slot shares, REJECTED in every other state, INVALID for every rule
 int test_admission(uint64_t seed) {
   Bench b("top-admission", seed, g_argc, g_argv);
   std::vector<World> worlds;
@@ -486,35 +486,87 @@ int test_admission(uint64_t seed) {
     b.expect(b.dead() || b.retries_total > before, "no RETRY with the context at its maximum slots");
     b.expect(most <= 4, "IN_FLIGHT " + std::to_string(most) + " above the maximum of 4");
 
-    // RETRY with every slot in use: only context 1 runs, so its weight share is all 256
+    // Highest IN_FLIGHT of each context over a flood of rays, sampled every 50 cycles
+    auto flood = [&](const std::vector<std::pair<uint32_t, unsigned>> &load, std::vector<uint32_t> &peaks) {
+      peaks.assign(load.size(), 0);
+      unsigned total = 0;
+      for (const auto &entry : load) total += entry.second;
+      unsigned sent = 0;
+      for (unsigned i = 0; sent < total; i++) {
+        for (const auto &entry : load) {
+          if (i >= entry.second) continue;
+          b.send(sent % kPorts, valid_ray(entry.first), kAcceptAll, sent / 8);
+          sent++;
+        }
+      }
+      for (unsigned round = 0; round < 40 && !b.dead(); round++) {
+        for (size_t k = 0; k < load.size(); k++) {
+          uint32_t held = 0;
+          if (b.apb_read(JRT_CTX_REG(load[k].first, JRT_CREG_IN_FLIGHT), held)) peaks[k] = std::max(peaks[k], held);
+        }
+        b.run(50);
+      }
+      b.wait_all_done();
+    };
+    auto set_weight = [&](uint32_t ctx, uint32_t weight) {
+      b.apb_write(JRT_CTX_REG(ctx, JRT_CREG_WEIGHT), weight, slverr);
+      b.expect(!slverr, "WEIGHT write of " + std::to_string(weight) + " to context " + std::to_string(ctx));
+    };
+    auto set_slots = [&](uint32_t ctx, uint32_t min_slots, uint32_t max_slots) {
+      b.apb_write(JRT_CTX_REG(ctx, JRT_CREG_SLOTS), JRT_SLOTS(min_slots, max_slots), slverr);
+      b.expect(!slverr, "SLOTS write of minimum " + std::to_string(min_slots) + " to context " + std::to_string(ctx));
+    };
+    auto expect_peak = [&](uint32_t ctx, uint32_t peak, uint32_t limit, const std::string &when) {
+      b.expect(b.dead() || peak == limit, "context " + std::to_string(ctx) + " held at most " + std::to_string(peak) +
+                                              " slots " + when + ", its limit is " + std::to_string(limit));
+    };
+
+    // Context 1 alone: its share is 224 of the 256 slots
     for (uint32_t c : {0u, 2u, 3u}) b.command(c, JRT_CMD_DRAIN);
     for (uint32_t c : {0u, 2u, 3u}) b.wait_state(c, JRT_STATE_DISABLED, 20000);
+    b.run(200);
     before = b.retries_total;
-    uint32_t fewest = 256;
+    std::vector<uint32_t> peaks;
+    uint32_t alone = 0, fewest = 256;
     for (unsigned i = 0; i < 400; i++) b.send(i % kPorts, valid_ray(1), kAcceptAll, i / 8);
-    for (unsigned i = 0; i < 30 && !b.dead(); i++) {
-      uint32_t free_slots = 256;
+    for (unsigned i = 0; i < 40 && !b.dead(); i++) {
+      uint32_t held = 0, free_slots = 256;
+      if (b.apb_read(JRT_CTX_REG(1, JRT_CREG_IN_FLIGHT), held)) alone = std::max(alone, held);
       if (b.apb_read(JRT_REG_FREE_SLOTS, free_slots)) fewest = std::min(fewest, free_slots);
       b.run(50);
     }
     b.wait_all_done();
-    b.expect(b.dead() || (fewest == 0 && b.retries_total > before),
-             "slots never all in use or no RETRY then (fewest free " + std::to_string(fewest) + ")");
+    expect_peak(1, alone, 224, "running alone");
+    b.expect(b.dead() || (fewest == 32 && b.retries_total > before),
+             "alone, context 1 left " + std::to_string(fewest) + " slots free at least, expected 32 and RETRY");
 
-    // Slots reserved for another context's minimum
+    // Weights 1 and 3: shares of 56 and 168 slots
     b.command(2, JRT_CMD_ENABLE);
-    b.apb_write(JRT_CTX_REG(2, JRT_CREG_SLOTS), JRT_SLOTS(200, 256), slverr);
-    b.expect(!slverr, "SLOTS write of minimum 200");
-    uint32_t peak = 0;
-    for (unsigned i = 0; i < 200; i++) b.send(i % kPorts, valid_ray(1), kAcceptAll, i / 8);
-    for (unsigned i = 0; i < 20 && !b.dead(); i++) {
-      uint32_t held = 0;
-      if (b.apb_read(JRT_CTX_REG(1, JRT_CREG_IN_FLIGHT), held)) peak = std::max(peak, held);
-      b.run(50);
-    }
-    b.wait_all_done();
-    b.expect(peak <= 56, "context 1 held " + std::to_string(peak) + " slots past the 200 reserved");
-    b.apb_write(JRT_CTX_REG(2, JRT_CREG_SLOTS), JRT_SLOTS(0, 256), slverr);
+    set_weight(2, 3);
+    b.run(200);
+    flood({{1, 150}, {2, 350}}, peaks);
+    expect_peak(1, peaks[0], 56, "beside context 2 at weight 3");
+    expect_peak(2, peaks[1], 168, "at weight 3 beside context 1");
+
+    // A minimum of 80 above the weighted limit of 56 gives no more than the share
+    set_slots(1, 80, 256);
+    b.run(200);
+    flood({{1, 150}}, peaks);
+    expect_peak(1, peaks[0], 56, "with a minimum of 80 clamped to its share");
+
+    // A minimum of 200 on idle context 1 reserves only 56, so context 2 reaches its 168.
+    // Without the clamp the reservation would stop context 2 at 55.
+    set_slots(1, 200, 256);
+    b.run(200);
+    flood({{2, 350}}, peaks);
+    expect_peak(2, peaks[0], 168, "beside a minimum of 200 clamped to 56");
+    set_slots(1, 0, 256);
+    set_weight(2, 1);
+
+    // Context 2's lines are invalidated by a reset, so its next ray reads memory for the error case below
+    b.command(2, JRT_CMD_RESET);
+    b.wait_state(2, JRT_STATE_DISABLED, 20000);
+    b.command(2, JRT_CMD_ENABLE);
     b.axi.config.read_latency_min = 2;
     b.axi.config.read_latency_max = 40;
 
