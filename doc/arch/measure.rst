@@ -152,8 +152,10 @@ RAYS_DONE) and takes a few seconds once built.
        cycles, held to the same 5%
    * - ``test-top-share``
      - The same weights under the older paced load, where each context keeps
-       eight rays above its slot quota open and sends them on its ports in
-       turn, held to 5% over one window
+       eight rays above its weighted slot limit ``ceil(224 * w / W)`` open and
+       sends them on its ports in turn, held to 5% over one window. At both
+       window edges every context must hold no more than its limit, and one
+       below its limit must still have a ray outside the block to offer
    * - ``test-top-isolation``
      - A victim of 16 triangles on ways 0 to 3, warmed alone, reads nothing
        from memory for 4,000 cycles, then nothing while three aggressors on

@@ -25,6 +25,7 @@ constexpr uint64_t kWindow = 10000;
 constexpr uint64_t kWaitTarget = 511;
 constexpr double kDividesPerCycle = 6.0 / 9.0;
 constexpr unsigned kCoreDepth = 4;
+constexpr unsigned kSlotShare = 224;
 
 uint64_t scene_base(unsigned ctx) { return 0x1000000000ull + 0x100000000ull * ctx; }
 uint64_t spill_base(unsigned ctx) { return 0x8000000000ull + 0x1000000ull * ctx; }
@@ -110,6 +111,7 @@ class Feeder {
   }
 
   void set_running(bool running) { running_ = running; }
+  unsigned open(size_t lane) const { return lanes_[lane].open; }
 
   void tick() {
     if (!running_) return;
@@ -440,7 +442,7 @@ int saturated_share_test(uint64_t seed) {
 }
 
 // The paced share test, kept from before the saturated cores: every context is held
-// eight rays above its slot quota and sends on its ports in turn
+// eight rays above its weighted slot limit and sends on its ports in turn
 int paced_share(uint64_t seed) {
   Bench b("top-share", seed, g_argc, g_argv);
   prepare(b, false);
@@ -453,17 +455,18 @@ int paced_share(uint64_t seed) {
   std::vector<ContextSetup> setups = setups_for(streams);
   for (unsigned c : contexts) {
     setups[c].weight = weights[c];
-    setups[c].min_slots = 256 * weights[c] * 3 / (4 * total_weight);
+    setups[c].min_slots = kSlotShare * weights[c] * 3 / (4 * total_weight);
     setups[c].waymask = 0x3u << (2 * c);
   }
   if (!b.configure(setups) || !raise_caps(b, streams)) return no_figure(b, "the contexts could not be configured");
 
   Feeder feeder(b);
+  unsigned limit[4];
   for (size_t i = 0; i < streams.size(); i++) {
-    unsigned quota = std::max<unsigned>((256 * weights[i] + total_weight - 1) / total_weight, setups[i].min_slots);
+    limit[i] = (kSlotShare * weights[i] + total_weight - 1) / total_weight;
     std::vector<unsigned> ports;
     for (unsigned p = 0; p < kPorts; p++) ports.push_back((unsigned(i) + p) % kPorts);
-    feeder.add_paced(streams[i], ports, quota + 8);
+    feeder.add_paced(streams[i], ports, limit[i] + 8);
   }
   b.on_cycle = [&feeder]() { feeder.tick(); };
   b.on_final = [&feeder](uint32_t tag, uint32_t status, uint64_t) { feeder.finished(tag, status); };
@@ -472,16 +475,22 @@ int paced_share(uint64_t seed) {
   std::vector<uint32_t> issues0, issues1;
   std::vector<uint64_t> at0, at1;
   uint64_t edge = b.cycle + 16;
-  bool ok = run_to(b, edge) && read_counters(b, contexts, JRT_CNT_BOX_ISSUES, issues0, at0);
-  ok = ok && run_to(b, edge + kWindow) && read_counters(b, contexts, JRT_CNT_BOX_ISSUES, issues1, at1);
   uint32_t least_held = 256;
-  bool saturated = true;
-  for (size_t i = 0; i < contexts.size() && ok; i++) {
-    uint32_t held = 0;
-    ok = b.apb_read(JRT_CTX_REG(contexts[i], JRT_CREG_IN_FLIGHT), held);
-    least_held = std::min(least_held, held);
-    saturated = saturated && held >= setups[i].min_slots;
-  }
+  bool saturated = true, within = true;
+  auto check_held = [&]() {
+    bool read = true;
+    for (size_t i = 0; i < contexts.size() && read; i++) {
+      uint32_t held = 0;
+      read = b.apb_read(JRT_CTX_REG(contexts[i], JRT_CREG_IN_FLIGHT), held);
+      least_held = std::min(least_held, held);
+      saturated = saturated && (held >= limit[i] || feeder.open(i) > held);
+      within = within && held <= limit[i];
+    }
+    return read;
+  };
+  bool ok = run_to(b, edge) && read_counters(b, contexts, JRT_CNT_BOX_ISSUES, issues0, at0) && check_held();
+  ok = ok && run_to(b, edge + kWindow) && read_counters(b, contexts, JRT_CNT_BOX_ISSUES, issues1, at1);
+  ok = ok && check_held();
   if (!ok || !settle(b, &feeder, true)) return no_figure(b, "the run did not finish cleanly");
   uint64_t sum = 0;
   for (size_t i = 0; i < 4; i++) sum += uint32_t(issues1[i] - issues0[i]);
@@ -495,7 +504,8 @@ int paced_share(uint64_t seed) {
   }
   printf(" (weight shares 0.0833 0.1667 0.2500 0.5000), fewest slots held %u\n", least_held);
   b.expect(sum > 0, "no box issues at all");
-  b.expect(saturated, "a context held fewer slots than its minimum at the window's end");
+  b.expect(saturated, "a context below its slot limit had no ray left to offer at a window edge");
+  b.expect(within, "a context held more slots than its weighted limit at a window edge");
   b.expect(worst <= 0.05, "a context's box share is more than 5% away from its weight");
   printf("  worst share deviation %.1f%% of the weight share, %.3f box issues per cycle\n", 100 * worst,
          double(sum) / kWindow);
