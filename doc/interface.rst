@@ -818,27 +818,116 @@ ANYHIT (see `Slot handles and any-hit`_), with ``t = div_rne(T, det)``,
 ``u = div_rne(U, det)`` and ``v = div_rne(V, det)``. Under
 TERMINATE_ON_FIRST_HIT an opaque winner finishes the ray at once.
 
+Commit decides one triangle or one resume per cycle and also starts the
+finish of every ray whose stack ran empty. Work that outlives the decision
+holds one of 32 job entries. Finishing rays and resumes never wait behind
+triangles, and these bounds hold under any triangle traffic:
+
+- a finishing ray gets an entry in every cycle in which one is free,
+- a resume books an entry in every cycle in which one is free after the
+  finishing ray,
+- a booked resume is decided within 32 cycles, because booking keeps leaf
+  issue idle for one cycle and that gap reaches the decision one
+  issue-to-decision latency later,
+- leaf issue takes an entry only while two more stay free.
+
+A finishing ray or a resume therefore waits for an entry only when two others
+arrived within one issue-to-decision latency, or when every entry holds a job
+that waits for its divides or its result port.
+
+The divider serves exactly three reciprocals per ray at setup and per
+instance entry, three quotients at the finish of a ray with a hit and three
+per any-hit candidate.
+
 Culling distance
 ~~~~~~~~~~~~~~~~
 
 The culling distance starts at tmax. At the end of a leaf in which the best
-hit changed, ``q = div_rne(T, det)`` of the best hit, and the culling
-distance becomes the smaller of its old value and ``q`` raised by eight units
-in the last place: the FP32 value whose bit pattern is ``bits(|q|) + 8``,
-limited to +inf.
+hit changed, it becomes the smaller of its old value and the culling bound
+``B`` of the best hit's ``T`` and ``det`` by an FP32 compare. ``B`` is an FP32
+value that is never below the exact quotient ``T / det``. It is found with a
+256-entry reciprocal table and one integer multiply, so the refresh does not
+use the divider.
 
-The margin only has to cover the rounding of ``q``, which is at most half a
-unit in the last place, because the box test's widening already covers the
-error of the triangle test. Take a triangle whose computed candidate would
-beat the best hit. The triangle lies inside its child's box, and the FP32
-triangle test behaves like an exact test on a ray and triangle perturbed by
-at most about ``2^-20 * M``, where ``M`` bounds the coordinate distance
-between the origin and the box (the shear's cancellation dominates). The box
-test widens the box by ``delta >= 2^-16 * M`` and rounds outward, so the
-box's computed entry is at most the candidate's ``t``, which is at most the
-best hit's exact distance, which is at most ``q`` plus half a unit. Eight
-units leave a factor of sixteen. Because the stored entry distance is also
-rounded down, pop culling can only keep more than needed.
+Reciprocal table. Entry ``i`` (0 to 255) is the integer ``R[i] = ceil(2^20 /
+(256 + i))``, so ``R[i] / 4096`` is the reciprocal of ``1 + i / 256`` rounded
+up to 12 fraction bits. The entries run from ``R[0] = 4096`` and ``R[1] =
+4081`` down to ``R[255] = 2053`` and fit in 13 bits.
+
+Positive quotients. When ``T`` and ``det`` are finite, nonzero and of the same
+sign, let ``|T| = MT * 2^(ET - 23)`` and ``|det| = MD * 2^(ED - 23)`` with the
+integers ``MT`` and ``MD`` in ``[2^23, 2^24)``. A subnormal operand is
+normalized first, so its exponent is below -126 (the smallest subnormal has
+``M = 2^23`` and ``E = -149``). Then:
+
+1. ``i = floor(MD / 2^15) - 256``, the eight bits below the leading one of
+   ``MD``,
+2. ``A = ceil(MT / 2^12)``, an integer in ``[2048, 4096]``,
+3. ``P = A * R[i]``, an exact integer in ``(2^22, 2^24]``,
+4. ``B`` is ``P * 2^(ET - ED - 23)`` rounded toward plus infinity to FP32.
+
+``P`` has at most 24 significant bits, so step 4 is exact whenever ``B`` is
+normal. It rounds up only when the value is below ``2^-126`` (``B`` is then a
+subnormal, at least ``2^-149``) or above the largest finite value (``B`` is
+then +inf, which is a legal bound).
+
+For example, ``T = 1.0`` and ``det = 3.0`` give ``i = 128``, ``R[i] = 2731``,
+``A = 2048``, ``P = 5593088`` and ``B = P * 2^-24 = 0.3333740234375``
+(0x3EAAB000), which is ``1/3`` times ``1.000122``.
+
+Other operands. The first matching row applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``T`` and ``det``
+     - ``B``
+   * - Either is NaN
+     - +inf
+   * - ``det`` is zero
+     - +inf
+   * - ``T`` is infinite
+     - +inf
+   * - ``det`` is infinite
+     - +0
+   * - ``T`` is zero
+     - +0
+   * - Signs differ
+     - +0
+
+A triangle with a NaN or infinite ``T`` or ``det``, or a zero ``det``, is
+missed, and the best hit's ``t`` is never negative because tmin is not, so a
+refresh only meets positive quotients and ``T = +-0``. The other rows make ``B`` defined
+for every pair of bit patterns.
+
+Error bound. ``B >= T / det`` for every pair. For a positive quotient ``q``,
+``B <= q * (1 + 3 * 2^-9) + 2^-149``, where +inf counts as ``2^128``. The
+proof has three steps.
+
+- ``A / 2048`` is at least ``MT / 2^23`` and exceeds it by less than
+  ``2^-11``, which is a relative error below ``2^-11`` because ``MT / 2^23
+  >= 1``.
+- With ``m = MD / 2^23`` in ``[1 + i/256, 1 + (i+1)/256)``, ``R[i] / 4096 >=
+  1 / (1 + i/256) >= 1 / m``, and ``m * R[i] / 4096 < (1 + (i+1)/256) * (1 /
+  (1 + i/256) + 2^-12) <= 1 + 1/(256 + i) + 2^-11 <= 1 + 2^-8 + 2^-11``.
+- So ``q <= P * 2^(ET - ED - 23) < q * (1 + 2^-11) * (1 + 2^-8 + 2^-11) < q
+  * (1 + 5 * 2^-10 + 2^-18)``. The final rounding adds nothing in the normal
+  range, less than ``2^-149`` below it, and gives +inf only when the value
+  is at least ``2^128``.
+
+No margin is added to ``B``. The culling distance only has to stay at or
+above the best hit's exact distance, because the box test's widening already
+covers the error of the triangle test. Take a triangle whose computed
+candidate would beat or tie the best hit. The triangle lies inside its
+child's box, and the FP32 triangle test behaves like an exact test on a ray
+and triangle perturbed by at most about ``2^-20 * M``, where ``M`` bounds the
+coordinate distance between the origin and the box (the shear's cancellation
+dominates). The box test widens the box by ``delta >= 2^-16 * M`` and rounds
+outward, so the box's computed entry is at most the candidate's ``t``, which
+is at most the best hit's exact distance, which is at most ``B``. Because the
+stored entry distance is also rounded down, pop culling can only keep more
+than needed. A margin of a few units in the last place, which a rounded
+quotient would need, is therefore not added on top of ``B``.
 
 Finish
 ~~~~~~
@@ -913,8 +1002,15 @@ Each context may hold at most ``AXICAP`` MSHRs (counted from allocation until
 the MSHR is freed) and, separately, at most ``AXICAP`` outstanding AXI
 transactions (reads and spill writes, counted from the address handshake until
 the last response). A ray whose miss cannot get an MSHR, an evictable way of
-its context or room under its cap waits on its context's miss-wait list and
-returns to its ready list when such a resource of its context is released.
+its context or room under its cap waits on its context's miss-wait list.
+Waiters are woken one per freed resource, oldest first within a context: a
+waiter returns to its ready list only while a free MSHR, room under its cap
+and, if it found no evictable way, a way freed since are left over after the
+rays already woken and not yet looked up again. A released MSHR frees one
+MSHR, one unit of its context's cap and one way, so no ray may look up, fail
+for lack of a resource and return to its list more than once per freed
+resource. A waiter whose line has gone pending in the meantime waits on that
+line's MSHR instead and is not returned to its ready list until the fill.
 Each context has its own spill staging of one block. A ray whose next box
 writeback may spill (its ring holds six or more entries) issues only while its
 context's staging is empty and not reserved, and its issue reserves the
@@ -1022,145 +1118,7 @@ zero, read as zero and a write to them, or to a read-only register, is
 refused with PSLVERR. A refused write changes nothing. Reads
 never fail.
 
-.. list-table:: Global registers
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Access
-     - Reset
-     - Description
-   * - 0x000
-     - ID
-     - RO
-     - 0x4A525430
-     - Block identifier
-   * - 0x004
-     - ESC_AGE
-     - RW
-     - 256
-     - Escalation age in cycles, bits 9:0. A write of zero is refused
-   * - 0x008
-     - IRQ_STATUS
-     - RO
-     - 0
-     - Bit c: context c has an event
-   * - 0x00C
-     - IRQ_ENABLE
-     - RW
-     - 0
-     - Bit c enables context c's interrupt
-   * - 0x010
-     - MIN_SUM
-     - RO
-     - 0
-     - Sum of the minimum slot quotas
-   * - 0x014
-     - CAP_SUM
-     - RO
-     - 32
-     - Sum of the AXI caps
-   * - 0x018
-     - FREE_SLOTS
-     - RO
-     - 256
-     - Free ray slots
-   * - 0x01C
-     - FREE_MSHRS
-     - RO
-     - 32
-     - Free MSHRs
-
-Context ``c``'s registers sit at ``0x100 + 0x40 * c``.
-
-.. list-table:: Context registers (offsets)
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Access
-     - Reset
-     - Description
-   * - 0x00
-     - CMD
-     - WO
-     - \-
-     - 1 ENABLE, 2 DRAIN, 3 RESET. Reads as zero
-   * - 0x04
-     - STATE
-     - RO
-     - 0
-     - Bits 2:0: state code
-   * - 0x08
-     - EVENT
-     - W1C
-     - 0
-     - Bit 0 ERROR, bit 1 DRAINED, bit 2 RSM_MISMATCH, bit 3 RESET_DONE
-   * - 0x0C
-     - ROOT_LO
-     - RW
-     - 0
-     - Root pointer bits 31:6 (bits 5:0 read as zero)
-   * - 0x10
-     - ROOT_HI
-     - RW
-     - 0
-     - Root pointer bits 47:32 in bits 15:0
-   * - 0x14
-     - SPILL_LO
-     - RW
-     - 0
-     - Spill base bits 31:11 (bits 10:0 read as zero)
-   * - 0x18
-     - SPILL_HI
-     - RW
-     - 0
-     - Spill base bits 47:32 in bits 15:0
-   * - 0x1C
-     - WEIGHT
-     - RW
-     - 1
-     - Bits 3:0, 1 to 15. A write of zero is refused
-   * - 0x20
-     - SLOTS
-     - RW
-     - max 256
-     - Minimum slots in bits 8:0, maximum slots in bits 24:16
-   * - 0x24
-     - WAYMASK
-     - RW
-     - 0xFF
-     - Bits 7:0, cache ways the context may allocate in
-   * - 0x28
-     - AXICAP
-     - RW
-     - 2
-     - Bits 5:0, cap on held MSHRs and on outstanding transactions
-   * - 0x2C
-     - ERR_INFO
-     - RO
-     - 0
-     - Bits 1:0 kind (0 none, 1 SLVERR, 2 DECERR), bit 2 set for a spill write
-   * - 0x30
-     - ERR_ADDR_LO
-     - RO
-     - 0
-     - Address of the first error, bits 31:0
-   * - 0x34
-     - ERR_ADDR_HI
-     - RO
-     - 0
-     - Address bits 47:32 in bits 15:0
-   * - 0x38
-     - IN_FLIGHT
-     - RO
-     - 0
-     - Slots held by the context
-   * - 0x3C
-     - RESUME_DROPS
-     - RO
-     - 0
-     - Resumes dropped for the context, wrapping at 2^32
+.. include:: regs_tables.rst
 
 A write is refused with PSLVERR when it would make ROOT or SPILL change while
 the context is not DISABLED, make the minimum slots of all contexts sum over
@@ -1168,30 +1126,16 @@ the context is not DISABLED, make the minimum slots of all contexts sum over
 above 256, set an empty way mask, or set a weight of zero. Writes of reserved
 bits are ignored.
 
-Context ``c``'s counters sit at ``0x800 + 0x10 * c``. They are read-only,
-wrap at 2^32 and are cleared by a global reset and when the context leaves
-RESETTING.
-
-.. list-table:: Context counters (offsets)
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Description
-   * - 0x0
-     - RAYS_DONE
-     - Final results of admitted rays, counted when the result enters the
-       port's result queue
-   * - 0x4
-     - BOX_ISSUES
-     - Box issue slots given to the context, each lookup counted whether its
-       node hits or misses in the cache
-   * - 0x8
-     - LEAF_ISSUES
-     - Leaf issue slots (triangles and instances), counted the same way
-   * - 0xC
-     - ESCALATIONS
-     - Issues by age escalation, all three schedulers
+The counters and occupancy registers are read-only. Every counter wraps at
+2^32 and is cleared by a global reset and when its context leaves RESETTING.
+An increment in the cycle the context leaves RESETTING is lost. A counter is
+written at the end of the cycle named in its table, so a read whose access
+phase falls in that cycle returns the value before the increment and a read
+in any later cycle includes it. An occupancy register returns the count held
+at the start of the access cycle. The counts of AXI handshakes and result
+beats can be taken from the block's own ports, for example CACHE_MISSES of
+context 3 is the number of AR handshakes with ARID below 32 and ARUSER 3
+since the context last left RESETTING.
 
 Where requests meet
 -------------------

@@ -10,7 +10,8 @@ rtl/jrt_fp_lzc.v
 rtl/jrt_fp_minmax.v
 rtl/jrt_lzc.v
 rtl/jrt_div_unpack.v
-rtl/jrt_div_step.v
+rtl/jrt_div_high.v
+rtl/jrt_div_low.v
 rtl/jrt_div_round.v
 rtl/jrt_div_engine.v
 rtl/jrt_div_pool.v
@@ -45,6 +46,8 @@ rtl/jrt_hit_unpack.v
 rtl/jrt_hit_ratio.v
 rtl/jrt_hit_pick.v
 rtl/jrt_hit_cmp.v
+rtl/jrt_hit_recip.v
+rtl/jrt_hit_bound.v
 rtl/jrt_hit_commit.v
 rtl/jrt_node_cache_port.v
 rtl/jrt_node_cache_lines.v

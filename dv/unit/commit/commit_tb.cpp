@@ -1,17 +1,19 @@
 // Hit commit testbench: rays walk leaves of crafted candidates through jrt_hit_commit,
 // and every HIT write, step, culling refresh and result is checked against exact
-// rational arithmetic on the candidates.
+// rational arithmetic on the candidates and the culling bound rule.
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <algorithm>
 #include <deque>
 #include <memory>
 #include <string>
 #include <vector>
 
 #include "Vjrt_hit_commit.h"
+#include "cull_bound.h"
 #include "verilated.h"
 
 #ifdef JRT_HAVE_MODEL
@@ -107,10 +109,9 @@ uint32_t divide(uint32_t a, uint32_t b) {
 
 bool fp_less(uint32_t a, uint32_t b) { return value_of(a) < value_of(b); }
 
-uint32_t refresh_rule(uint32_t old_cull, uint32_t q) {
-  uint64_t raised = uint64_t(q & 0x7FFFFFFFu) + 8;
-  uint32_t limited = raised >= kPosInf ? kPosInf : uint32_t(raised);
-  return fp_less(limited, old_cull) ? limited : old_cull;
+uint32_t refresh_rule(uint32_t old_cull, uint32_t t, uint32_t det) {
+  uint32_t bound = cull::bound(t, det);
+  return fp_less(bound, old_cull) ? bound : old_cull;
 }
 
 struct Record {
@@ -177,6 +178,14 @@ struct Bench {
   int resume_decision = 0;
   long wins = 0, ties = 0, at_tmin = 0, at_tmax = 0, parks = 0, refreshes = 0,
        negative = 0;
+  long divides_sent = 0, divides_expected = 0;
+  // Saturated leaf issue: a triangle in every cycle that has room
+  bool saturate = false;
+  bool slow_drain = false;  // divides and results taken one cycle in eight
+  bool burst_finish = false;  // finishes held back and offered in bursts
+  bool fin_offered = false;
+  long cycles_saturated = 0, triangles_saturated = 0;
+  long fin_wait = 0, fin_wait_max = 0, rsm_wait = 0, rsm_wait_max = 0;
 
   void fail(const Ray& ray, const std::string& what) {
     failed++;
@@ -259,7 +268,8 @@ Triangle crafted_triangle(Rng& rng) {
   return tri;
 }
 
-void build_rays(Bench& bench, int count) {
+// With short_rays every other ray has one leaf of one triangle, so finishes come in bursts
+void build_rays(Bench& bench, int count, bool short_rays = false) {
   bench.rays.clear();
   for (int r = 0; r < count; r++) {
     Ray ray;
@@ -271,10 +281,11 @@ void build_rays(Bench& bench, int count) {
     if (fp_less(ray.tmax, ray.tmin)) std::swap(ray.tmin, ray.tmax);
     ray.flags = bench.rng.below(6) == 0 ? kTerminate : 0;
     ray.cull = ray.tmax;
-    int leaves = 1 + int(bench.rng.below(4));
+    bool short_ray = short_rays && (r % 2 == 1);
+    int leaves = short_ray ? 1 : 1 + int(bench.rng.below(4));
     for (int l = 0; l < leaves; l++) {
       std::vector<Triangle> leaf;
-      int size = 1 + int(bench.rng.below(8));
+      int size = short_ray ? 1 : 1 + int(bench.rng.below(8));
       for (int k = 0; k < size; k++) leaf.push_back(crafted_triangle(bench.rng));
       ray.leaves.push_back(leaf);
     }
@@ -299,7 +310,7 @@ void expect_decision(Bench& bench, Ray& ray, bool win, bool opaque, bool termina
   Record best = opaque_win ? rec : ray.best;
   ray.job_rec = (park || finish) ? rec : best;
   if (ray.expect_job == 0) {
-    ray.expect_cull = refresh_rule(ray.cull, divide(best.t, best.det));
+    ray.expect_cull = refresh_rule(ray.cull, best.t, best.det);
     bench.refreshes++;
   }
   if (park) {
@@ -424,6 +435,8 @@ void drive_finish(Bench& bench) {
   Vjrt_hit_commit* d = bench.dut.get();
   d->s_fin_valid = 0;
   if (bench.finish_queue.empty()) return;
+  // A finish once offered stays offered until it is taken
+  if (bench.burst_finish && !bench.fin_offered && (bench.cycle % 256) >= 48) return;
   Ray& ray = bench.rays[bench.finish_queue.front()];
   d->s_fin_valid = 1;
   d->s_fin_slot = ray.slot;
@@ -509,6 +522,7 @@ void observe(Bench& bench) {
                   "prim %u inst %u front %u for ", ray.expect_job, d->m_res_status, d->m_res_t,
                   d->m_res_u, d->m_res_v, d->m_res_prim, d->m_res_inst, d->m_res_front);
     bench.check(ok, ray, text + record_text(r));
+    if (status != kMiss) bench.divides_expected += 3;
     if (status == kAnyHit) {
       bench.resume_queue.push_back({bench.cycle + 1 + bench.rng.below(30), ray.slot});
     } else {
@@ -544,10 +558,14 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
       d->s_tri_valid = 1;
     }
 
-    // Leaf issue, one ready ray per cycle in rotation
+    // Leaf issue, one ready ray per cycle in rotation. Room depends on a waiting finish or
+    // resume, so those are driven first.
+    drive_resume(bench);
+    drive_finish(bench);
+    d->eval();
     TriInput issued;
     d->s_issue = 0;
-    if (d->m_room && bench.rng.below(4) != 0) {
+    if (d->m_room && (bench.saturate || bench.rng.below(4) != 0)) {
       for (size_t k = 0; k < bench.rays.size(); k++) {
         size_t r = (next_ray + k) % bench.rays.size();
         Ray& ray = bench.rays[r];
@@ -563,11 +581,8 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
     }
     bench.pipe.push_back(issued);
 
-    drive_resume(bench);
-    drive_finish(bench);
-
     // Divider pool: random acceptance, random latency, one quotient per cycle
-    d->m_div_ready = bench.rng.below(3) != 0;
+    d->m_div_ready = bench.slow_drain ? bench.rng.below(8) == 0 : bench.rng.below(3) != 0;
     d->s_div_valid = 0;
     for (size_t k = 0; k < bench.divides.size(); k++) {
       if (bench.divides[k].due <= bench.cycle) {
@@ -579,12 +594,22 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
       }
     }
     d->m_done_ready = bench.rng.below(3) != 0;
-    d->m_res_ready = bench.rng.below(3) != 0;
+    d->m_res_ready = bench.slow_drain ? bench.rng.below(8) == 0 : bench.rng.below(3) != 0;
     d->eval();
 
     bool resume_taken = d->s_rsm_valid && d->s_rsm_ready;
     bool finish_taken = d->s_fin_valid && d->s_fin_ready;
+    bench.fin_wait = d->s_fin_valid && !finish_taken ? bench.fin_wait + 1 : 0;
+    bench.fin_offered = d->s_fin_valid && !finish_taken;
+    bench.rsm_wait = d->s_rsm_valid && !resume_taken ? bench.rsm_wait + 1 : 0;
+    if (bench.saturate) {
+      bench.cycles_saturated++;
+      bench.triangles_saturated += d->s_tri_valid;
+      bench.fin_wait_max = std::max(bench.fin_wait_max, bench.fin_wait);
+      bench.rsm_wait_max = std::max(bench.rsm_wait_max, bench.rsm_wait);
+    }
     if (d->m_div_valid && d->m_div_ready) {
+      bench.divides_sent++;
       bench.divides.push_back({bench.cycle + 9 + bench.rng.below(12),
                                divide(d->m_div_a, d->m_div_b), d->m_div_tag});
     }
@@ -626,7 +651,10 @@ void reset(Bench& bench, int cycles) {
   for (int i = 0; i < cycles; i++) bench.tick();
   d->rst_n = 1;
   bench.divides.clear();
+  bench.divides_sent = 0;
+  bench.divides_expected = 0;
   bench.finish_queue.clear();
+  bench.fin_offered = false;
   bench.resume_queue.clear();
 }
 
@@ -642,7 +670,8 @@ int main(int argc, char** argv) {
   long rounds = 1500;
   const char* rounds_arg = bench.context->commandArgsPlusMatch("rounds+");
   if (rounds_arg && std::strlen(rounds_arg) > 8) rounds = std::atol(rounds_arg + 8);
-  bench.rng = Rng(uint64_t(bench.seed) * 0x9E3779B97F4A7C15ull + 11);
+  // Neighbouring seeds would give the same stream one draw apart, so the seed is mixed first
+  bench.rng = Rng(Rng(uint64_t(bench.seed) + 11).next64());
 
   reset(bench, 4);
 
@@ -675,10 +704,37 @@ int main(int argc, char** argv) {
     }
   }
 
+  // Saturated leaf issue with finishes and resumes arriving
+  bench.saturate = true;
+  for (long round = 0; round < rounds / 50 + 4 && bench.failed == 0; round++) {
+    build_rays(bench, 160 + int(bench.rng.below(90)), round % 2 == 1);
+    bench.slow_drain = round % 4 == 3;
+    bench.burst_finish = round % 4 >= 2;
+    if (!run_rays(bench, 400000, false)) {
+      bench.failed++;
+      std::printf("commit: FAIL seed %ld saturated round %ld did not finish every ray\n",
+                  bench.seed, round);
+      break;
+    }
+  }
+  std::printf("commit: saturated issue, triangles in %ld of %ld cycles, longest wait %ld cycles "
+              "for a finish and %ld for a resume\n",
+              bench.triangles_saturated, bench.cycles_saturated, bench.fin_wait_max,
+              bench.rsm_wait_max);
+
   std::printf("commit: %ld wins, %ld distance ties, %ld at tmin, %ld at tmax, %ld negative t, "
               "%ld parks, %ld refreshes\n",
               bench.wins, bench.ties, bench.at_tmin, bench.at_tmax, bench.negative, bench.parks,
               bench.refreshes);
+  // Only finishes with a hit and any-hit records divide, three quotients each
+  std::printf("commit: %ld divides for %ld expected\n", bench.divides_sent,
+              bench.divides_expected);
+  if (bench.divides_sent == bench.divides_expected) {
+    bench.passed++;
+  } else {
+    bench.failed++;
+    std::printf("commit: FAIL seed %ld divide count\n", bench.seed);
+  }
   bench.dut->final();
   std::printf("commit: %ld passed, %ld failed\n", bench.passed, bench.failed);
   return bench.failed == 0 ? 0 : 1;
