@@ -12,7 +12,7 @@ The model sits in ``dv/model`` and has three layers. ``jrt_softfloat`` is a
 small FP32 library on ``uint32_t`` bit patterns in integer arithmetic, with
 add, sub, mul and div in RNE, RD and RU, subnormals, and the canonical NaN
 ``0x7FC00000``. ``jrt_kernels`` builds the specification's operations from it:
-``setup``, ``box_test``, ``tri_test``, ``compare_ratio``, ``cull_refresh``,
+``setup``, ``box_test``, ``tri_test``, ``compare_ratio``, ``cull_bound``, ``cull_refresh``,
 ``round_entry_rd19`` and ``instance_transform``. The unit testbenches of the
 box, triangle and transform pipes link these two files and nothing else.
 ``jrt_model`` adds the traversal. Everything is compiled with
@@ -136,7 +136,10 @@ checks with four times the rays on the seeds in ``MODEL_SEEDS``.
      - 100,000 operand pairs per operation and rounding mode, biased toward
        specials, subnormals, overflow and cancellation, equal softfloatpy's
        result (any NaN must be ``0x7FC00000``), and ``compare_ratio`` equals
-       the exact rational compare
+       the exact rational compare. On 100,000 further pairs ``cull_bound``
+       equals a second, integer implementation of the culling bound rule, is
+       never below the exact quotient, and never exceeds it by more than the
+       specification's error bound
    * - Kernels (``jrt_kernel_test``)
      - Directed setup, box, triangle, rounding and compare cases
    * - Traversal (``jrt_model_check``)

@@ -86,6 +86,80 @@ def check_ratios(path, limit):
     return passed, failed
 
 
+def bound_of(t, d):
+    """Culling bound rebuilt from the rule with integers: the bit pattern of B."""
+    if is_nan(t) or is_nan(d) or (d & 0x7FFFFFFF) == 0 or (t & 0x7FFFFFFF) == 0x7F800000:
+        return 0x7F800000
+    if (d & 0x7FFFFFFF) == 0x7F800000 or (t & 0x7FFFFFFF) == 0 or (t >> 31) != (d >> 31):
+        return 0
+    mt, et = normalized(t)
+    md, ed = normalized(d)
+    table = -(-(1 << 20) // (md >> 15))
+    product = -(-mt // 4096) * table
+    return round_up(Fraction(product) * Fraction(2) ** (et - ed - 23))
+
+
+def normalized(bits):
+    field = (bits >> 23) & 0xFF
+    mant = bits & 0x7FFFFF
+    if field:
+        return mant | 0x800000, field - 127
+    exp = -126
+    while mant < 0x800000:
+        mant <<= 1
+        exp -= 1
+    return mant, exp
+
+
+def round_up(value):
+    """Smallest FP32 pattern at or above a positive value, +inf above the largest finite."""
+    if value >= Fraction(2) ** 128 - Fraction(2) ** 104:
+        return 0x7F800000 if value > Fraction(2) ** 128 - Fraction(2) ** 104 else 0x7F7FFFFF
+    if value < Fraction(2) ** -126:
+        units = value * Fraction(2) ** 149
+        return -(-units.numerator // units.denominator)
+    exp = value.numerator.bit_length() - value.denominator.bit_length()
+    if Fraction(2) ** exp > value:
+        exp -= 1
+    units = value * Fraction(2) ** (23 - exp)
+    mant = -(-units.numerator // units.denominator)
+    if mant == 1 << 24:
+        mant >>= 1
+        exp += 1
+    if exp > 127:
+        return 0x7F800000
+    return ((exp + 127) << 23) | (mant & 0x7FFFFF)
+
+
+def check_culls(path, limit):
+    """Records of T, det and cull_bound's answer, against the rule and the error bound."""
+    passed = failed = positive = 0
+    data = open(path, "rb").read()
+    for offset in range(0, len(data), 12):
+        t, d, got = struct.unpack_from("<3I", data, offset)
+        want = bound_of(t, d)
+        problem = None
+        if want != got:
+            problem = f"expected 0x{want:08x}"
+        elif (exact_value(t) is not None and exact_value(d) is not None and exact_value(d) != 0
+              and exact_value(t) != 0 and (t >> 31) == (d >> 31)):
+            positive += 1
+            quotient = exact_value(t) / exact_value(d)
+            infinite = got == 0x7F800000
+            bound = Fraction(2) ** 128 if infinite else exact_value(got)
+            if not infinite and bound < quotient:
+                problem = "below the quotient"
+            elif bound > quotient * (1 + Fraction(3, 512)) + Fraction(2) ** -149:
+                problem = "above q * (1 + 3 * 2^-9) + 2^-149"
+        if problem is None:
+            passed += 1
+            continue
+        failed += 1
+        if failed <= limit:
+            print(f"  cull_bound(0x{t:08x}, 0x{d:08x}) = 0x{got:08x}: {problem}")
+    return passed, failed, positive
+
+
 def check_divides(path, limit):
     """Records of a, b, the model's quotient and the rounding mode, one per distinct divide."""
     passed = failed = 0
@@ -107,6 +181,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--ops")
     parser.add_argument("--ratios")
+    parser.add_argument("--culls")
     parser.add_argument("--divides", help="divides logged by a model run")
     parser.add_argument("--min-divides", type=int, default=1000)
     parser.add_argument("--min-per-op", type=int, default=100000)
@@ -125,6 +200,13 @@ def main():
         ratio_passed, ratio_failed = check_ratios(args.ratios, 20)
         passed += ratio_passed
         failed += ratio_failed
+    if args.culls:
+        cull_passed, cull_failed, positive = check_culls(args.culls, 20)
+        if positive < (cull_passed + cull_failed) // 4:
+            print(f"  only {positive} positive quotients among the culling bounds")
+            failed += 1
+        passed += cull_passed
+        failed += cull_failed
     if args.divides:
         name = "divides"
         divide_passed, divide_failed = check_divides(args.divides, 20)

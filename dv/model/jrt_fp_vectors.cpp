@@ -1,4 +1,4 @@
-// Writes soft-float and ratio-compare vectors for the outside checkers
+// Writes soft-float, ratio-compare and culling-bound vectors for the outside checkers
 #include <cstdio>
 #include <cstdlib>
 #include <vector>
@@ -69,15 +69,16 @@ void put(FILE *out, uint32_t value) {
 }  // namespace
 
 int main(int argc, char **argv) {
-  if (argc != 5) {
-    fprintf(stderr, "usage: %s seed count fp_out ratio_out\n", argv[0]);
+  if (argc != 6) {
+    fprintf(stderr, "usage: %s seed count fp_out ratio_out cull_out\n", argv[0]);
     return 2;
   }
   uint64_t seed = strtoull(argv[1], nullptr, 0);
   long count = strtol(argv[2], nullptr, 0);
   FILE *fp_out = fopen(argv[3], "wb");
   FILE *ratio_out = fopen(argv[4], "wb");
-  if (!fp_out || !ratio_out) {
+  FILE *cull_out = fopen(argv[5], "wb");
+  if (!fp_out || !ratio_out || !cull_out) {
     fprintf(stderr, "cannot open outputs\n");
     return 2;
   }
@@ -132,7 +133,29 @@ int main(int argc, char **argv) {
     put(ratio_out, uint32_t(int32_t(order)));
   }
 
+  // Culling bounds, mostly positive quotients, with det near the table's steps
+  for (long i = 0; i < count; i++) {
+    uint32_t t_num = random_operand(rng);
+    uint32_t det = rng.below(3) == 0 ? related_operand(rng, t_num) : random_operand(rng);
+    switch (rng.below(4)) {
+      case 0: {
+        uint32_t step = (rng.below(256) << 15) + (rng.below(2) ? 0 : 0x7FFFu);
+        det = (det & 0xFF800000u) | (step & 0x7FFFFFu);
+        break;
+      }
+      case 1:
+        det = (det & 0x7FFFFFFFu) | (t_num & 0x80000000u);
+        break;
+      default:
+        break;
+    }
+    put(cull_out, t_num);
+    put(cull_out, det);
+    put(cull_out, jrt::cull_bound(t_num, det));
+  }
+
   fclose(fp_out);
   fclose(ratio_out);
+  fclose(cull_out);
   return 0;
 }

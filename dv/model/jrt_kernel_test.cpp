@@ -141,9 +141,22 @@ int main() {
   check(compare_ratio(fp_bits(1.0f), fp_bits(2.0f), fp_bits(-3.0f), fp_bits(-6.0f)) == 0, "ratio equal");
   check(compare_ratio(fp_bits(1.0f), fp_bits(3.0f), fp_bits(0.333333f), kOne) == 1, "ratio third");
   check(compare_ratio(fp_bits(5.0f), kOne, kPosInf, kOne) == -1, "ratio against +inf");
-  check(cull_refresh(kPosInf, fp_bits(1.0f)) == 0x3F800008u, "cull refresh");
-  check(cull_refresh(fp_bits(0.5f), fp_bits(1.0f)) == fp_bits(0.5f), "cull keeps smaller");
-  check(cull_refresh(kPosInf, 0x7F7FFFFCu) == kPosInf, "cull limit");
+  check(recip_entry(0) == 4096 && recip_entry(1) == 4081 && recip_entry(128) == 2731 &&
+            recip_entry(255) == 2053,
+        "reciprocal table");
+  check(cull_bound(fp_bits(1.0f), fp_bits(3.0f)) == 0x3EAAB000u, "cull bound of a third");
+  check(cull_bound(fp_bits(-1.0f), fp_bits(-3.0f)) == 0x3EAAB000u, "cull bound of negative operands");
+  check(cull_bound(fp_bits(1.0f), kOne) == kOne, "cull bound exact at one");
+  check(cull_bound(0x7F7FFFFFu, fp_bits(0.5f)) == kPosInf, "cull bound overflow");
+  check(cull_bound(0x00000001u, fp_bits(4.0f)) == 0x00000001u, "cull bound underflow");
+  check(cull_bound(0x00000001u, 0x00000001u) == kOne, "cull bound of subnormals");
+  check(cull_bound(kQuietNan, kOne) == kPosInf && cull_bound(kOne, 0x80000000u) == kPosInf &&
+            cull_bound(kNegInf, kOne) == kPosInf && cull_bound(kOne, kPosInf) == 0 &&
+            cull_bound(0x80000000u, kOne) == 0 && cull_bound(kOne, fp_bits(-2.0f)) == 0,
+        "cull bound special rows");
+  check(cull_bound(kPosInf, 0) == kPosInf && cull_bound(0, kNegInf) == 0, "cull bound row order");
+  check(cull_refresh(kPosInf, fp_bits(1.0f), fp_bits(3.0f)) == 0x3EAAB000u, "cull refresh");
+  check(cull_refresh(fp_bits(0.25f), fp_bits(1.0f), fp_bits(3.0f)) == fp_bits(0.25f), "cull keeps smaller");
 
   printf("kernels: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

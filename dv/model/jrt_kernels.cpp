@@ -403,10 +403,66 @@ int compare_ratio(uint32_t t1, uint32_t det1, uint32_t t2, uint32_t det2) {
   return p.sign > 0 ? magnitude_order : -magnitude_order;
 }
 
-uint32_t cull_refresh(uint32_t old_cull, uint32_t q) {
-  uint32_t raised = (q & 0x7FFFFFFFu) + 8;
-  if (raised >= kPosInf) raised = kPosInf;
-  return fp_lt(raised, old_cull) ? raised : old_cull;
+uint32_t recip_entry(unsigned index) {
+  return uint32_t(((1u << 20) + (256 + index) - 1) / (256 + index));
+}
+
+namespace {
+
+// Significand in [2^23, 2^24) and unbiased exponent of a finite nonzero value
+void split_normalized(uint32_t a, uint32_t &mant, int &exp) {
+  uint32_t field = (a >> 23) & 0xFF;
+  mant = a & 0x7FFFFFu;
+  if (field != 0) {
+    mant |= 0x800000u;
+    exp = int(field) - 127;
+    return;
+  }
+  exp = -126;
+  while (mant < 0x800000u) {
+    mant <<= 1;
+    exp--;
+  }
+}
+
+}  // namespace
+
+uint32_t cull_bound(uint32_t t_num, uint32_t det) {
+  if (fp_is_nan(t_num) || fp_is_nan(det)) return kPosInf;
+  if (fp_is_zero(det)) return kPosInf;
+  if (fp_is_inf(t_num)) return kPosInf;
+  if (fp_is_inf(det)) return 0;
+  if (fp_is_zero(t_num)) return 0;
+  if (fp_sign(t_num) != fp_sign(det)) return 0;
+
+  uint32_t mt, md;
+  int et, ed;
+  split_normalized(t_num, mt, et);
+  split_normalized(det, md, ed);
+  unsigned index = (md >> 15) - 256;
+  uint64_t a = (mt + 0xFFFu) >> 12;
+  uint64_t product = a * recip_entry(index);
+
+  // B = product * 2^scale, with product in (2^22, 2^24]
+  int scale = et - ed - 23;
+  int lead = product >> 24 ? 24 : (product >> 23 ? 23 : 22);
+  int exp = lead + scale;
+  if (exp > 127) return kPosInf;
+  if (exp >= -126) {
+    uint32_t sig = uint32_t(product << (23 - lead));
+    return (uint32_t(exp + 127) << 23) | (sig & 0x7FFFFFu);
+  }
+
+  // Subnormal: count units of 2^-149, rounding up
+  int shift = -(scale + 149);
+  if (shift <= 0) return uint32_t(product << -shift);
+  if (shift >= 40) return 1;
+  return uint32_t((product + (uint64_t(1) << shift) - 1) >> shift);
+}
+
+uint32_t cull_refresh(uint32_t old_cull, uint32_t t_num, uint32_t det) {
+  uint32_t bound = cull_bound(t_num, det);
+  return fp_lt(bound, old_cull) ? bound : old_cull;
 }
 
 bool instance_transform(const uint8_t inst[64], const uint32_t org[3],

@@ -46,7 +46,10 @@ TriResult tri_test(const uint8_t tri[64], const SetupRecord &ray,
                    uint32_t ray_flags, uint32_t inst_flags);
 // Exact compare of T1/det1 against T2/det2: -1, 0 or +1
 int compare_ratio(uint32_t t1, uint32_t det1, uint32_t t2, uint32_t det2);
-uint32_t cull_refresh(uint32_t old_cull, uint32_t q);
+// Reciprocal table entry R[i] and the FP32 upper bound of T / det built on it
+uint32_t recip_entry(unsigned index);
+uint32_t cull_bound(uint32_t t_num, uint32_t det);
+uint32_t cull_refresh(uint32_t old_cull, uint32_t t_num, uint32_t det);
 
 // Stack form of an entry distance: rounded toward -inf to 19 mantissa bits
 uint32_t round_entry_rd19(uint32_t entry);

@@ -259,8 +259,7 @@ Traversal::Next Traversal::leaf_step(uint32_t offset, uint32_t count) {
 
   // Culling refresh at the leaf end
   if (best_changed_) {
-    uint32_t q = div_rne(best_.t, best_.det);
-    cull_ = cull_refresh(cull_, q);
+    cull_ = cull_refresh(cull_, best_.t, best_.det);
     trace("  cull %08x\n", cull_);
   }
   return Next::kPop;

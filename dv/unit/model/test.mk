@@ -45,7 +45,7 @@ test-model: $(MODEL_TOOLS)
 	@rm -rf $(MODEL_DIR)/run && mkdir -p $(MODEL_DIR)/run
 	@log=$(MODEL_DIR)/run/log; : > $$log; \
 	$(call model_step,$(MODEL_DIR)/jrt_kernel_test,$$log); \
-	$(call model_step,$(MODEL_DIR)/jrt_fp_vectors $(MODEL_SEED) 100000 $(MODEL_DIR)/run/fp_ops.bin $(MODEL_DIR)/run/fp_ratio.bin && $(PYTHON) dv/check/check_softfloat.py --ops $(MODEL_DIR)/run/fp_ops.bin --ratios $(MODEL_DIR)/run/fp_ratio.bin --seed $(MODEL_SEED),$$log); \
+	$(call model_step,$(MODEL_DIR)/jrt_fp_vectors $(MODEL_SEED) 100000 $(MODEL_DIR)/run/fp_ops.bin $(MODEL_DIR)/run/fp_ratio.bin $(MODEL_DIR)/run/fp_cull.bin && $(PYTHON) dv/check/check_softfloat.py --ops $(MODEL_DIR)/run/fp_ops.bin --ratios $(MODEL_DIR)/run/fp_ratio.bin --culls $(MODEL_DIR)/run/fp_cull.bin --seed $(MODEL_SEED),$$log); \
 	$(call model_step,$(MODEL_DIR)/jrt_scene_tool --kind grid --seed $(MODEL_SEED) --out $(MODEL_DIR)/run/grid && echo "scene: 1 passed$(MODEL_COMMA) 0 failed",$$log); \
 	$(call model_step,$(MODEL_DIR)/jrt_model_check $(MODEL_SEED) $(MODEL_DIR)/run quick,$$log); \
 	$(call model_step,$(PYTHON) dv/check/check_float64.py --dir $(MODEL_DIR)/run --seed $(MODEL_SEED),$$log); \
