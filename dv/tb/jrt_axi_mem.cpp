@@ -146,6 +146,7 @@ void AxiMem::reset() {
   wbeats_.clear();
   lines_.clear();
   slot_writes_.clear();
+  memset(slot_open_, 0, sizeof slot_open_);
   for (unsigned &count : ctx_outstanding_) count = 0;
   r_hold_ = false;
   b_hold_ = false;
@@ -291,6 +292,15 @@ void AxiMem::accept_write_address(const AxiMasterPins &in) {
                 ", expected the slot modulo 32");
     }
     slot_writes_[address - offset % 2048]++;
+    if (w.slot < 256) {
+      uint32_t last = slot_last_ctx_[w.slot];
+      if (last < 16 && last != ctx) {
+        stats.slot_handoffs++;
+        if (slot_open_[last][w.slot]) stats.handoffs_over_open_write++;
+      }
+      slot_last_ctx_[w.slot] = ctx;
+      slot_open_[ctx][w.slot]++;
+    }
   } else if (config.check_isolation) {
     violation("write of " + hex(address) + " on AxUSER " + std::to_string(ctx) +
               " is outside that context's spill area");
@@ -439,6 +449,7 @@ void AxiMem::sample(const AxiMasterPins &in, const AxiSlavePins &out, bool in_re
       }
       if (w.spill) spilled_.insert(w.address);
       if (w.spill) slot_writes_[w.address - (w.address - spill_base_[w.ctx]) % 2048]--;
+      if (w.spill && w.slot < 256) slot_open_[w.ctx][w.slot]--;
       ctx_outstanding_[w.ctx]--;
       writes_.erase(it);
       break;

@@ -97,6 +97,10 @@ struct AxiMemStats {
   uint64_t out_of_order = 0;     // a read finished ahead of an older read of another ID
   uint64_t interleaved = 0;      // a beat 0 went out while another read waited for beat 1
   uint64_t write_out_of_order = 0;
+  // Spill writes of a slot whose previous spill write came from another context,
+  // and those of them made while that context's write still awaited its response
+  uint64_t slot_handoffs = 0;
+  uint64_t handoffs_over_open_write = 0;
   uint64_t ar_stalls = 0, aw_stalls = 0, w_stalls = 0;
   uint64_t errors = 0;
   unsigned latency_min = ~0u, latency_max = 0;
@@ -104,7 +108,9 @@ struct AxiMemStats {
 
 class AxiMem {
  public:
-  explicit AxiMem(uint64_t seed) : rng_(seed) {}
+  explicit AxiMem(uint64_t seed) : rng_(seed) {
+    for (uint32_t &ctx : slot_last_ctx_) ctx = 16;
+  }
 
   AxiMemConfig config;
 
@@ -186,6 +192,8 @@ class AxiMem {
   uint64_t spill_base_[16] = {};
   std::set<uint64_t> spilled_;                 // blocks written at least once
   std::map<uint64_t, unsigned> slot_writes_;   // outstanding writes by spill slot address
+  uint32_t slot_last_ctx_[256];
+  unsigned slot_open_[16][256] = {};
   unsigned cap_[16] = {};
   unsigned cap_old_[16] = {};
   uint64_t cap_changed_[16] = {};

@@ -979,6 +979,92 @@ int test_resume(uint64_t seed) {
   return b.finish();
 }
 
+// Deep chains whose rays push several leaves per node, picked by the model's stack depth
+struct DeepRay {
+  RayRequest request;
+  uint32_t policy;
+  unsigned depth;
+};
+
+DeepRay deep_ray(Bench &b, const World &w, uint32_t ctx, uint32_t flags, uint32_t policy) {
+  double top = 0.25 * double(w.scene.world.size()) + 10;
+  bool up = b.rng.below(2);
+  uint32_t org[3] = {bits(b.rng.range(-20, 20)), bits(b.rng.range(-20, 20)), bits(up ? -10.0 : top)};
+  uint32_t dir[3] = {bits(b.rng.range(-0.1, 0.1)), bits(b.rng.range(-0.1, 0.1)), bits(up ? 1.0 : -1.0)};
+  // A range that ends just past the 9th, 10th, 17th or 18th triangle stops the stack at 8, 9, 16 or 17
+  const unsigned stops[4] = {9, 10, 17, 18};
+  uint32_t tmax = b.rng.below(2) ? kPosInf : bits(10.0 + 0.25 * stops[b.rng.below(4)] + b.rng.range(-0.1, 0.1));
+  DeepRay ray;
+  ray.request = RayRequest::make(org, dir, 0, tmax, 0, ctx, flags, 0xFF);
+  ray.policy = policy;
+  ContextConfig config;
+  config.root = w.root;
+  config.spill_base = spill_base(ctx);
+  Model model(b.memory);
+  Prediction p = model.predict(config, ray.request, [policy](const ResultRecord &, unsigned index) {
+    return policy_decision(policy, 0, index);
+  });
+  ray.depth = p.max_depth;
+  return ray;
+}
+
+// Spills and fills of one ray in flight together, depths around one ring, and slots
+// handed between contexts while write responses are late and out of order (DR04)
+int test_stack(uint64_t seed) {
+  Bench b("top-stack", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  std::vector<SceneSpec> specs = {{SceneKind::kDeep, 0, 60, true, false, 1},
+                                  {SceneKind::kDeep, 0, 24, true, false, 1},
+                                  {SceneKind::kDeep, 0, 12, true, false, 1},
+                                  {SceneKind::kDeep, 0, 40, true, false, 2}};
+  if (bring_up(b, worlds, specs, false)) {
+    b.axi.config.write_latency_min = 20;
+    b.axi.config.write_latency_max = 250;
+    b.axi.config.b_idle_pct = 40;
+    b.axi.config.aw_ready_pct = 50;
+    b.axi.config.read_latency_max = 120;
+
+    // Full walks, closest hits and first hits, binned by the deepest stack
+    const uint32_t flag_sets[3] = {JRT_RAY_FORCE_NON_OPAQUE, 0, JRT_RAY_TERMINATE};
+    const uint32_t policies[3] = {kIgnoreAll, kAcceptAll, kAcceptAll};
+    unsigned by_depth[4] = {};
+    unsigned deep_terminations = 0;
+    unsigned count = scaled(1600, 640);
+    std::vector<DeepRay> rays;
+    while (rays.size() < count) {
+      uint32_t ctx = b.rng.below(4);
+      unsigned kind = b.rng.below(3);
+      DeepRay ray = deep_ray(b, worlds[ctx], ctx, flag_sets[kind], policies[kind]);
+      unsigned bin = ray.depth < 8 ? 0 : ray.depth == 8 ? 1 : ray.depth <= 16 ? 2 : 3;
+      if (bin == 0 && b.rng.below(4)) continue;
+      by_depth[bin]++;
+      if (kind == 2 && ray.depth > 8) deep_terminations++;
+      rays.push_back(ray);
+    }
+    for (unsigned i = 0; i < rays.size(); i++) {
+      b.send(b.rng.below(kPorts), rays[i].request, rays[i].policy, i / 3 + b.rng.below(8));
+    }
+    b.wait_all_done();
+    b.check_quiet(true);
+
+    const AxiMemStats &st = b.axi.stats;
+    printf("  %u rays: %u below 8 entries, %u at 8, %u at 9 to 16, %u above 16, %u first hits past 8\n",
+           b.checked_rays, by_depth[0], by_depth[1], by_depth[2], by_depth[3], deep_terminations);
+    printf("  %" PRIu64 " spill writes (%" PRIu64 " %" PRIu64 " %" PRIu64 " %" PRIu64
+           " by context), %" PRIu64 " answered out of order, %" PRIu64 " slot handoffs, %" PRIu64
+           " over an open write\n",
+           st.writes, st.writes_by_ctx[0], st.writes_by_ctx[1], st.writes_by_ctx[2], st.writes_by_ctx[3],
+           st.write_out_of_order, st.slot_handoffs, st.handoffs_over_open_write);
+    for (unsigned c = 0; c < 3; c++) {
+      b.expect(st.writes_by_ctx[c] > 0, "context " + std::to_string(c) + " never spilled");
+    }
+    b.expect(by_depth[1] > 0 && by_depth[2] > 0 && deep_terminations > 0, "depth mix");
+    b.expect(st.write_out_of_order > 0, "no write response came back out of order");
+    b.expect(st.slot_handoffs > 0, "no slot passed from one context's spills to another's");
+  }
+  return b.finish();
+}
+
 struct Test {
   const char *name;
   int (*run)(uint64_t);
@@ -991,7 +1077,7 @@ const Test kTests[] = {
     {"admission", test_admission, 15},   {"backpressure", test_backpressure, 16},
     {"errors", test_errors, 17},         {"reset", test_reset, 18},
     {"registers", test_registers, 19},   {"drain", test_drain, 20},
-    {"resume", test_resume, 21},
+    {"resume", test_resume, 21},         {"stack", test_stack, 22},
 };
 
 }  // namespace
