@@ -1,4 +1,5 @@
 // Top-level tests of jrt_top against the reference model
+#include <algorithm>
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
@@ -1144,6 +1145,83 @@ int test_capreset(uint64_t seed) {
   return b.finish();
 }
 
+// Box shares of two contexts at weights 15 and 1 on saturated cores, on deep chains that
+// spill, over 10,000-cycle windows
+int test_deepshare(uint64_t seed) {
+  const uint64_t window = 10000;
+  const uint32_t weights[2] = {15, 1};
+  Bench b("top-deepshare", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  std::vector<SceneSpec> specs = {{SceneKind::kDeep, 0, 40, true, false, 1},
+                                  {SceneKind::kDeep, 0, 40, true, false, 1}};
+  worlds = load_worlds(b, specs, seed);
+  b.global_reset(10);
+  std::vector<ContextSetup> setups = context_setups(b, worlds, false);
+  for (unsigned c = 0; c < 2; c++) {
+    setups[c].weight = weights[c];
+    setups[c].cap = 8;
+  }
+  for (unsigned p = 0; p < kPorts; p++) b.sink_ready_pct[p] = 100;
+  b.gap_max = 0;
+  b.max_retries = 1000000000u;
+  b.axi.config.read_latency_max = 20;
+  if (b.configure(setups)) {
+    b.saturated = true;
+    unsigned deep_rays = 0;
+    b.on_cycle = [&]() {
+      for (uint32_t p = 0; p < kPorts; p++) {
+        for (uint32_t c = 0; c < 2; c++) {
+          while (b.waiting(p, c) < 4 && !b.dead()) {
+            DeepRay ray = deep_ray(b, worlds[c], c, 0, kAcceptAll);
+            if (ray.depth > 8) deep_rays++;
+            b.send(p, ray.request, ray.policy);
+          }
+        }
+      }
+    };
+
+    // Counters of both contexts read at the same offsets from every window edge
+    unsigned windows = scaled(4, 2);
+    b.run(5000);
+    uint64_t first_edge = b.cycle + 16;
+    uint64_t idle_before = 0;
+    for (unsigned p = 0; p < kPorts; p++) idle_before += b.core_idle_cycles[p];
+    std::vector<uint32_t> previous(2), current(2);
+    double worst = 0;
+    uint64_t all_issues = 0;
+    for (unsigned k = 0; k <= windows && !b.dead(); k++) {
+      while (b.cycle < first_edge + k * window && !b.dead()) b.step();
+      for (uint32_t c = 0; c < 2; c++) b.apb_read(JRT_CNT_REG(c, JRT_CNT_BOX_ISSUES), current[c]);
+      if (k > 0) {
+        uint32_t sum = (current[0] - previous[0]) + (current[1] - previous[1]);
+        all_issues += sum;
+        printf("  window %u: %u box issues, shares", k, sum);
+        for (uint32_t c = 0; c < 2; c++) {
+          double want = double(weights[c]) / 16.0;
+          double share = sum ? double(current[c] - previous[c]) / sum : 0.0;
+          worst = std::max(worst, std::fabs(share / want - 1));
+          printf(" %.4f/%.4f", share, want);
+        }
+        printf("\n");
+      }
+      previous = current;
+    }
+    uint64_t idle = 0;
+    for (unsigned p = 0; p < kPorts; p++) idle += b.core_idle_cycles[p];
+    idle -= idle_before;
+    b.on_cycle = nullptr;
+    printf("  worst share deviation %.2f%% of the weight share (target within 5%%), %.3f box issues per "
+           "cycle, %u rays past 8 entries, %" PRIu64 " spill writes, %" PRIu64 " port cycles without a ray\n",
+           100 * worst, double(all_issues) / double(windows * window), deep_rays, b.axi.stats.writes, idle);
+    b.expect(idle == 0, "a port had no ray to offer, so the cores were not saturated");
+    b.expect(all_issues > 0, "no box issues counted");
+    b.expect(worst <= 0.05, "a box share is more than 5% away from its weight share");
+    b.wait_all_done(4000000);
+    b.check_quiet(true);
+  }
+  return b.finish();
+}
+
 // A test listed as known failing runs only under its own target, so it does not hide the others
 struct Test {
   const char *name;
@@ -1160,6 +1238,7 @@ const Test kTests[] = {
     {"registers", test_registers, 19},   {"drain", test_drain, 20},
     {"resume", test_resume, 21},         {"stack", test_stack, 22},
     {"capreset", test_capreset, 23, false},
+    {"deepshare", test_deepshare, 24, false},
 };
 
 }  // namespace
