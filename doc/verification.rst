@@ -54,10 +54,17 @@ on a failure. ``make test`` runs all of them, several at a time.
    * - ``test-top``, ``test-top-share``, ``test-top-isolation``
      - The whole block through its ports against the model: random scenes,
        watertight meshes, axis-parallel rays, admission, backpressure, AXI
-       errors, reset, registers, drain, resume, weighted shares and isolation
+       errors, reset, registers, drain, resume, deep stacks with late write
+       responses, weighted shares and isolation
    * - ``test-top-saturated``
      - Box shares of weights 1, 2, 3 and 6 on saturated cores over one
        10,000-cycle window, with every result checked against the model
+   * - ``test-top-deepshare``
+     - Box shares of weights 15 and 1 on saturated cores over deep chains
+       that spill, in four 10,000-cycle windows
+   * - ``test-top-capreset``
+     - A context reset after the context's AXICAP is written to 0 with a read
+       outstanding and a spill staged, while another context fills
 
 Deliberate test bugs are listed in ``dv/mutants.tsv`` and run by ``make
 mutants``. The protocol models of the cache and stack run under ``make

@@ -172,6 +172,29 @@ its own target, ``make test-top-<name>``, which runs the full version.
        resumes with RESUME_DROPS checked exactly, then parked rays aborted by
        a context reset and their tags reused by new rays that park, while the
        late resumes for the old candidates arrive
+   * - ``stack``
+     - Rays down deep BVH chains in four contexts, picked by the model's
+       deepest stack so that many stop at exactly 8, 9, 16 or 17 entries.
+       Write responses come 20 to 250 cycles late and out of order, so spills
+       and fills of one ray overlap, and first-hit rays finish with spilled
+       stacks while other contexts take over their slots. The test prints how
+       many spill writes, reordered responses and slot handoffs between
+       contexts it saw, and fails if any of them is zero
+   * - ``capreset``
+     - Context 0 at a cap of 1 spills behind its one outstanding read, its
+       AXICAP is written to 0 and it is reset while context 1 keeps spilling
+       and filling. The reset must reach DISABLED, context 0 must issue no
+       AXI transaction once the new cap has had 64 cycles to act, and every
+       ray returns one allowed result
+   * - ``deepshare``
+     - Weights 15 and 1 on saturated cores over deep chains that spill. Box
+       shares from BOX_ISSUES must be within 5% of the weight shares in every
+       10,000-cycle window, and the box issues per cycle are printed
+
+The ``capreset`` and ``deepshare`` tests are left out of ``make test-top``
+and run as their own CI targets (``test-top-capreset`` and
+``test-top-deepshare``), so a known failure in one of them does not hide the
+others.
 
 At the end of most tests the bench waits for the memory to go quiet and reads
 FREE_SLOTS (256), FREE_MSHRS (32), IN_FLIGHT (0), RESUME_DROPS (within the
