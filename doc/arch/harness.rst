@@ -186,6 +186,15 @@ its own target, ``make test-top-<name>``, which runs the full version.
        and filling. The reset must reach DISABLED, context 0 must issue no
        AXI transaction once the new cap has had 64 cycles to act, and every
        ray returns one allowed result
+   * - ``counters``
+     - CACHE_MISSES, SPILLS, FILLS and ANYHITS of three contexts read
+       throughout the traffic and compared with the AR handshakes (ARID below
+       32 and 32 to 39), AW handshakes and ANYHIT beat-0 handshakes the bench
+       counted before each read's access cycle, so reads in a cycle with an
+       update are checked too. AXI_OUTSTANDING must lie between the
+       transactions outstanding on the ports and the cap, and MSHRS_HELD must
+       not exceed the cap. A context reset clears its counters and no other
+       context's
    * - ``deepshare``
      - Weights 15 and 1 on saturated cores over deep chains that spill. Box
        shares from BOX_ISSUES must be within 5% of the weight shares in every

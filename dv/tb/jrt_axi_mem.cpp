@@ -221,6 +221,8 @@ void AxiMem::accept_read(const AxiMasterPins &in) {
   uint64_t address = in.araddr;
   stats.reads++;
   stats.reads_by_ctx[ctx]++;
+  if (in.arid < 32) stats.node_reads_by_ctx[ctx]++;
+  else if (in.arid < 40) stats.fill_reads_by_ctx[ctx]++;
 
   if (config.check_ids && in.arid > 39) violation("ARID " + std::to_string(in.arid) + " is outside 0 to 39");
   if (config.one_read_per_id && read_head(in.arid)) {

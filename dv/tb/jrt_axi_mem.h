@@ -93,6 +93,8 @@ struct AxiErrorEvent {
 struct AxiMemStats {
   uint64_t reads = 0, writes = 0;
   uint64_t reads_by_ctx[16] = {};
+  uint64_t node_reads_by_ctx[16] = {};   // ARID 0 to 31
+  uint64_t fill_reads_by_ctx[16] = {};   // ARID 32 to 39
   uint64_t writes_by_ctx[16] = {};
   uint64_t out_of_order = 0;     // a read finished ahead of an older read of another ID
   uint64_t interleaved = 0;      // a beat 0 went out while another read waited for beat 1

@@ -335,6 +335,7 @@ void Bench::sample_outputs() {
       if (last) fail("result port " + std::to_string(p) + " has m_res_last high on beat 0");
       memcpy(k.first, data, sizeof data);
       k.beat = 1;
+      if (on_result_beat0) on_result_beat0(p, data);
       continue;
     }
     if (!last) fail("result port " + std::to_string(p) + " has m_res_last low on beat 1");

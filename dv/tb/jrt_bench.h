@@ -113,6 +113,8 @@ class Bench {
   // every final result with the cycle in which the ray's last beat was taken
   std::function<void()> on_cycle;
   std::function<void(uint32_t tag, uint32_t status, uint64_t accepted)> on_final;
+  // Called in the cycle of every beat-0 handshake on a result port
+  std::function<void(uint32_t port, const uint32_t beat0[4])> on_result_beat0;
 
   // Knobs
   unsigned gap_max = 3;              // idle cycles between request beats

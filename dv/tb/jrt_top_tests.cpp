@@ -1222,6 +1222,124 @@ int test_deepshare(uint64_t seed) {
   return b.finish();
 }
 
+// Counts of one context taken from the ports
+struct PortCounts {
+  uint64_t misses = 0, spills = 0, fills = 0, anyhits = 0, outstanding = 0;
+};
+
+// Per-context counters and occupancy registers against the ports, read under traffic so
+// that many reads fall in a cycle with an update, then cleared by a context reset
+int test_counters(uint64_t seed) {
+  Bench b("top-counters", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  std::vector<SceneSpec> specs = {{SceneKind::kDeep, 0, 40, true, false, 1}, kStandard[0], kStandard[1]};
+  specs[1].mixed = specs[2].mixed = true;
+  if (bring_up(b, worlds, specs, false)) {
+    const unsigned contexts = 3;
+    uint64_t anyhits[kContexts] = {};
+    b.on_result_beat0 = [&](uint32_t, const uint32_t beat0[4]) {
+      if ((beat0[1] & 0xF) == kAnyHit) anyhits[(beat0[1] >> 4) & 0xF]++;
+    };
+
+    // Port counts at the start of each recent cycle, so a read sees what came before its access cycle
+    std::map<uint64_t, std::vector<PortCounts>> at_cycle;
+    b.on_cycle = [&]() {
+      std::vector<PortCounts> now(contexts);
+      for (unsigned c = 0; c < contexts; c++) {
+        now[c].misses = b.axi.stats.node_reads_by_ctx[c];
+        now[c].spills = b.axi.stats.writes_by_ctx[c];
+        now[c].fills = b.axi.stats.fill_reads_by_ctx[c];
+        now[c].anyhits = anyhits[c];
+        now[c].outstanding = b.axi.outstanding(c);
+      }
+      at_cycle[b.cycle] = now;
+      while (!at_cycle.empty() && at_cycle.begin()->first + 64 < b.cycle) at_cycle.erase(at_cycle.begin());
+    };
+    std::vector<PortCounts> base(contexts);
+
+    const char *names[4] = {"CACHE_MISSES", "SPILLS", "FILLS", "ANYHITS"};
+    const uint32_t offsets[4] = {JRT_CNT_CACHE_MISSES, JRT_CNT_SPILLS, JRT_CNT_FILLS, JRT_CNT_ANYHITS};
+    unsigned reads = 0, same_cycle = 0, busy_occupancy = 0;
+    auto field = [](const PortCounts &p, unsigned i) {
+      return i == 0 ? p.misses : i == 1 ? p.spills : i == 2 ? p.fills : p.anyhits;
+    };
+    auto live = [&](uint32_t c, unsigned i) {
+      return i == 0 ? b.axi.stats.node_reads_by_ctx[c]
+                    : i == 1 ? b.axi.stats.writes_by_ctx[c] : i == 2 ? b.axi.stats.fill_reads_by_ctx[c] : anyhits[c];
+    };
+    auto check_context = [&](uint32_t c) {
+      for (unsigned i = 0; i < 4 && !b.dead(); i++) {
+        uint32_t value = 0;
+        if (!b.apb_read(JRT_CNT_REG(c, offsets[i]), value)) return;
+        uint64_t access = b.cycle - 1;
+        if (!at_cycle.count(access)) {
+          b.fail("no port counts kept for cycle " + std::to_string(access));
+          return;
+        }
+        uint64_t want = field(at_cycle[access][c], i) - field(base[c], i);
+        if (live(c, i) != field(at_cycle[access][c], i)) same_cycle++;
+        reads++;
+        b.expect(value == uint32_t(want), std::string(names[i]) + " of context " + std::to_string(c) + " read in cycle " +
+                                              std::to_string(access) + ": expected " + std::to_string(want) +
+                                              ", got " + std::to_string(value));
+      }
+      uint32_t held = 0, outstanding = 0;
+      if (!b.apb_read(JRT_OCC_REG(c, JRT_OCC_MSHRS_HELD), held)) return;
+      b.expect(held <= b.setup[c].cap, "MSHRS_HELD of context " + std::to_string(c) + " is " + std::to_string(held) +
+                                           " over its cap " + std::to_string(b.setup[c].cap));
+      if (!b.apb_read(JRT_OCC_REG(c, JRT_OCC_AXI_OUTSTANDING), outstanding)) return;
+      uint64_t access = b.cycle - 1;
+      if (!at_cycle.count(access)) return;
+      uint64_t low = at_cycle[access][c].outstanding;
+      if (outstanding > 0 || held > 0) busy_occupancy++;
+      b.expect(outstanding >= low && outstanding <= b.setup[c].cap,
+               "AXI_OUTSTANDING of context " + std::to_string(c) + " read in cycle " + std::to_string(access) +
+                   " is " + std::to_string(outstanding) + ", expected " + std::to_string(low) + " to " +
+                   std::to_string(b.setup[c].cap));
+    };
+
+    for (unsigned round = 0; round < 2 && !b.dead(); round++) {
+      unsigned count = scaled(600, 150);
+      for (unsigned i = 0; i < count; i++) {
+        uint32_t ctx = i % contexts;
+        if (ctx == 0) {
+          DeepRay ray = deep_ray(b, worlds[0], 0, JRT_RAY_FORCE_NON_OPAQUE, kMixed);
+          b.send(b.rng.below(kPorts), ray.request, ray.policy, i / 2);
+        } else {
+          b.send(b.rng.below(kPorts), make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false), kMixed, i / 2);
+        }
+      }
+      while (!b.all_done() && !b.dead()) {
+        for (uint32_t c = 0; c < contexts; c++) check_context(c);
+      }
+      b.check_quiet(true);
+      for (uint32_t c = 0; c < contexts; c++) check_context(c);
+
+      // A context reset clears every counter of its context and no other
+      b.command(1, JRT_CMD_RESET);
+      b.wait_state(1, JRT_STATE_DISABLED, 50000);
+      b.run(2);
+      base[1] = at_cycle[b.cycle - 1][1];
+      b.rays_done[1] = 0;
+      for (unsigned i = 0; i < 4; i++) {
+        uint32_t value = 0;
+        b.apb_read(JRT_CNT_REG(1, offsets[i]), value);
+        b.expect(value == 0, std::string(names[i]) + " of context 1 is " + std::to_string(value) + " after its reset");
+      }
+      for (uint32_t c = 0; c < contexts; c++) check_context(c);
+      b.command(1, JRT_CMD_ENABLE);
+    }
+    b.on_cycle = nullptr;
+    b.on_result_beat0 = nullptr;
+    printf("  %u counter reads, %u of them in a cycle with an update, %u occupancy reads while busy; "
+           "%" PRIu64 " spills, %" PRIu64 " fills, %u ANYHIT\n",
+           reads, same_cycle, busy_occupancy, b.axi.stats.writes, b.axi.stats.fill_reads_by_ctx[0], b.anyhits_total);
+    b.expect(same_cycle > 0, "no counter read fell in a cycle with an update");
+    b.expect(busy_occupancy > 0, "no occupancy register read while the context was busy");
+  }
+  return b.finish();
+}
+
 // A test listed as known failing runs only under its own target, so it does not hide the others
 struct Test {
   const char *name;
@@ -1239,6 +1357,7 @@ const Test kTests[] = {
     {"resume", test_resume, 21},         {"stack", test_stack, 22},
     {"capreset", test_capreset, 23, false},
     {"deepshare", test_deepshare, 24, false},
+    {"counters", test_counters, 25},
 };
 
 }  // namespace

@@ -29,7 +29,7 @@ TOP_RUN := $(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+1
 
 UNIT_TESTS += test-top test-top-capreset test-top-deepshare
 
-TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume stack capreset deepshare
+TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume stack capreset deepshare counters
 
 .PHONY: test-top $(addprefix test-top-,$(TOP_TESTS))
 
