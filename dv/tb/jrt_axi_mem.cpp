@@ -146,6 +146,7 @@ void AxiMem::reset() {
   wbeats_.clear();
   lines_.clear();
   slot_writes_.clear();
+  memset(slot_open_, 0, sizeof slot_open_);
   for (unsigned &count : ctx_outstanding_) count = 0;
   r_hold_ = false;
   b_hold_ = false;
@@ -220,6 +221,8 @@ void AxiMem::accept_read(const AxiMasterPins &in) {
   uint64_t address = in.araddr;
   stats.reads++;
   stats.reads_by_ctx[ctx]++;
+  if (in.arid < 32) stats.node_reads_by_ctx[ctx]++;
+  else if (in.arid < 40) stats.fill_reads_by_ctx[ctx]++;
 
   if (config.check_ids && in.arid > 39) violation("ARID " + std::to_string(in.arid) + " is outside 0 to 39");
   if (config.one_read_per_id && read_head(in.arid)) {
@@ -291,6 +294,15 @@ void AxiMem::accept_write_address(const AxiMasterPins &in) {
                 ", expected the slot modulo 32");
     }
     slot_writes_[address - offset % 2048]++;
+    if (w.slot < 256) {
+      uint32_t last = slot_last_ctx_[w.slot];
+      if (last < 16 && last != ctx) {
+        stats.slot_handoffs++;
+        if (slot_open_[last][w.slot]) stats.handoffs_over_open_write++;
+      }
+      slot_last_ctx_[w.slot] = ctx;
+      slot_open_[ctx][w.slot]++;
+    }
   } else if (config.check_isolation) {
     violation("write of " + hex(address) + " on AxUSER " + std::to_string(ctx) +
               " is outside that context's spill area");
@@ -439,6 +451,7 @@ void AxiMem::sample(const AxiMasterPins &in, const AxiSlavePins &out, bool in_re
       }
       if (w.spill) spilled_.insert(w.address);
       if (w.spill) slot_writes_[w.address - (w.address - spill_base_[w.ctx]) % 2048]--;
+      if (w.spill && w.slot < 256) slot_open_[w.ctx][w.slot]--;
       ctx_outstanding_[w.ctx]--;
       writes_.erase(it);
       break;
