@@ -89,7 +89,7 @@ second pass has been sent and ends when the last ray of that pass is sent, so
 the cores are saturated throughout. The figure is the model's box steps of the
 rays finished in the span over its cycles. BOX_ISSUES over the same cycles is
 printed beside it, as are the divides per ray, divider utilization (divides
-over 6/9 per cycle), box and leaf issues per finished ray and the miss rate
+over one per cycle), box and leaf issues per finished ray and the miss rate
 (AXI reads over box and leaf issues).
 
 The grid of the earlier measurements (a 64 x 32 heightfield of 4,096
@@ -114,7 +114,7 @@ idle but RUNNING and once with them firing. The victim's completion rate is
 the change of its RAYS_DONE over 30,000 cycles after 10,000 cycles of warm-up.
 The solo run also gives the victim's own use of the box pipe and the leaf pipe
 (its issues per cycle) and of the divider (the model's divides for its
-finished rays over 6/9 per cycle). A case is judged only when all three are
+finished rays over one per cycle). A case is judged only when all three are
 inside the victim's weighted share, because no share-keeping scheduler can
 give a victim more than its share once the aggressors compete for a resource.
 The measurement prints the other cases with the resource they exceed.
@@ -163,7 +163,10 @@ Results
 ^^^^^^^
 
 These figures were measured on saturated cores with the RTL of the main
-branch at commit ``96dc2cd``.
+branch at commit ``5a4c704``. The model still computes the culling distance
+with a divide, while the block now bounds it from a reciprocal table, so the
+divide counts below include about one divide per hitting ray that the block
+no longer makes. Divider use is overstated by that much.
 
 .. list-table::
    :header-rows: 1
@@ -173,21 +176,21 @@ branch at commit ``96dc2cd``.
      - Target
      - Result
    * - ``measure-throughput``
-     - Sphere, 0.631 box-node tests per cycle (0.631 box issues), 7.00
-       divides per ray, divider utilization 1.00, 6.62 box and 5.67 leaf
-       issues per finished ray against the model's 6.62 and 5.62, miss rate
-       0.0035
+     - Sphere, 0.824 box-node tests per cycle (0.830 box issues), divider
+       utilization 0.87 by the model's 7.00 divides per ray, 6.66 box and 5.80
+       leaf issues per finished ray against the model's 6.61 and 5.59, miss
+       rate 0.0030
      - 0.8
-     - MISS
+     - PASS
    * - ``measure-throughput``
-     - Grid, 0.611 box-node tests per cycle, 6.90 divides per ray, divider
-       utilization 1.00, 6.37 box and 6.21 leaf issues per finished ray
-       against the model's 6.32 and 5.79
+     - Grid, 0.713 box-node tests per cycle (0.726 box issues), 6.89 divides
+       per ray, 6.43 box and 6.46 leaf issues per finished ray against the
+       model's 6.32 and 5.78
      - not judged
      -
    * - ``measure-fairness``
-     - Weights 1, 2, 3, 6, largest deviation 0.04% of ``weight / W``, box
-       pipe busy in every cycle
+     - Weights 1, 2, 3, 6, largest deviation 0.03% of ``weight / W``, box
+       pipe busy in every cycle, no escalation
      - 5%
      - PASS
    * - ``measure-fairness``
@@ -195,8 +198,8 @@ branch at commit ``96dc2cd``.
      - 5%
      - PASS
    * - ``measure-isolation``
-     - Victim of weight 1 with 4 rays open keeps 97.8%, of weight 4 with 4,
-       8 and 16 open keeps 97.2%, 95.0% and 90.8%
+     - Judged cases keep 94.3% to 97.5% of the solo rate (weight 1 with 4 and
+       8 rays open, weight 4 with 4, 8 and 16)
      - 90%
      - PASS
    * - ``measure-wait``
@@ -204,29 +207,19 @@ branch at commit ``96dc2cd``.
      - 511 cycles
      - MISS
 
-Both throughput figures are set by the divider. Every ray that hits needs
-three reciprocals at setup and three quotients at its finish, and today about
-one more for the culling distance. At 6/9 divides per cycle that allows 0.095
-rays per cycle, and the sphere's 6.62 box steps per ray then give the 0.631
-measured. With the culling distance taken off the divider the bound becomes
-0.111 rays and 0.735 box steps per cycle on this mesh, which is still below
-0.8. The box and leaf issues per finished ray match the model's steps, so no
-ray is issued twice here.
-
 Isolation cases where the victim alone uses more than its weighted share are
-printed but not judged. With weight 1 the victim exceeds a quarter of the
-divider from 8 rays open (0.258 of it at 8, 0.523 at 16, 0.955 at 32) and
-keeps 97.6%, 88.7% and 67.9%. With weight 4 at 32 rays open it uses 0.955 of
-the divider and keeps 87.1%. The victim never read memory in any case.
+printed but not judged. With weight 1 and 16 or 32 rays open the victim keeps
+95.5% and 92.1%, and with weight 4 and 32 open it keeps 92.5%. The victim
+never read memory in any case.
 
 The wait measurement without the checker still gives its other figures. With
-weights 15, 15, 15 and 1 the box shares over 50,000 cycles were within 5% of
-the weights with no escalation, and every context's box and leaf issues per
-finished ray were within 0.5 of the model's steps. With fifteen contexts at
-weights 1 to 15 the block finished 1,575 rays in 50,000 cycles, a third of
-the four-context rate. Each context then used 8 to 24 box issues and 5 to 28
-leaf issues per finished ray against the model's 5 and 2.5, and the box
-shares ran from 2.5 times the weight share for weight 1 down to 0.69 times
-for weight 15. In this case each context has an AXI cap of 2 and one cache
-way, which it shares with the context eight above or below it, so rays miss
-often and are issued again after each miss.
+weights 15, 15, 15 and 1 the box shares over 50,000 cycles were within 9% of
+the weight shares, but age escalation fired 19,248 times in those cycles, in
+every context. Box and leaf issues per finished ray matched the model's steps.
+With fifteen contexts at weights 1 to 15 the block finished 2,054 rays in
+50,000 cycles against 8,177 with four contexts. Each context then used 6.5 to
+9.0 box issues and 4.3 to 5.8 leaf issues per finished ray against the
+model's 4.5 to 5.3 and 2.4 to 2.8, and every context got between 0.049 and
+0.097 of the box issues whatever its weight. In this case each context has an
+AXI cap of 2 and one cache way, which it shares with the context eight above
+or below it.

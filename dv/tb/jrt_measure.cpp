@@ -23,7 +23,7 @@ char **g_argv = nullptr;
 constexpr unsigned kOnChipEntries = 8;
 constexpr uint64_t kWindow = 10000;
 constexpr uint64_t kWaitTarget = 511;
-constexpr double kDividesPerCycle = 6.0 / 9.0;
+constexpr double kDividesPerCycle = 1.0;
 constexpr unsigned kCoreDepth = 4;
 
 uint64_t scene_base(unsigned ctx) { return 0x1000000000ull + 0x100000000ull * ctx; }

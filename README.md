@@ -100,10 +100,10 @@ explains each figure):
 
 | Target | Figure | Required | Make target |
 |---|---|---|---|
-| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache, saturated cores | 0.631 box-node tests per cycle, divider utilization 1.00 | at least 0.8 | `make measure-throughput` |
-| Throughput on the 4,096-triangle grid, saturated cores (not judged) | 0.611 box-node tests per cycle, divider utilization 1.00 | none | `make measure-throughput` |
-| Fair sharing on saturated cores, 10,000-cycle windows | largest deviation 0.04% of the share with weights 1, 2, 3, 6 and 0.00% with 1, 15 | within 5% | `make measure-fairness` |
-| Isolation, victim on disjoint ways against three saturated aggressors | 97.8% of its solo rate at weight 1 with 4 rays open, 90.8% to 97.2% at weight 4 with 4 to 16 open | at least 90% | `make measure-isolation` |
+| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache, saturated cores | 0.824 box-node tests per cycle | at least 0.8 | `make measure-throughput` |
+| Throughput on the 4,096-triangle grid, saturated cores (not judged) | 0.713 box-node tests per cycle | none | `make measure-throughput` |
+| Fair sharing on saturated cores, 10,000-cycle windows | largest deviation 0.03% of the share with weights 1, 2, 3, 6 and 0.00% with 1, 15 | within 5% | `make measure-fairness` |
+| Isolation, victim on disjoint ways against three saturated aggressors | 94.3% to 97.5% of its solo rate in every case inside its weighted share | at least 90% | `make measure-isolation` |
 | Bounded wait on saturated cores | not measured, the wait checker is not in the build | 512 cycles | `make measure-wait` |
 
 ## Known issues
@@ -111,20 +111,18 @@ explains each figure):
 Each line names the missing piece, failing test or missed target and the
 reason.
 
-- Throughput misses its target on saturated cores: 0.631 box-node tests per
-  cycle on the 4,096-triangle sphere against 0.8 (`make measure-throughput`).
-  Its rays need 7.00 divides each, so the divider's 6/9 divides per cycle
-  caps them at 0.095 rays per cycle. Without the divide for the culling
-  distance the cap is 0.735 box steps per cycle on this mesh, still below 0.8.
-- Isolation is judged only where the victim alone stays inside its weighted
-  share. A weight-1 victim with 8 or more rays open uses more than a quarter
-  of the divider, and keeps 88.7% of its solo rate at 16 rays open and 67.9%
-  at 32 (`make measure-isolation`).
-- With fifteen saturated contexts (weights 1 to 15, one cache way and an AXI
-  cap of 2 each) rays take 8 to 24 box and 5 to 28 leaf issues per finished
-  ray against the model's 5 and 2.5, the block finishes a third of the
-  four-context rate, and box shares stray up to 2.5 times from the weights
-  (`make measure-wait`). Rays that miss appear to be issued again many times.
+- With fifteen saturated contexts (weights 1 to 15, an AXI cap of 2 and one
+  shared cache way each) every context gets about the same box share
+  whatever its weight, rays take 6.5 to 9.0 box issues per finished ray
+  against the model's 4.5 to 5.3, and the block finishes a quarter of the
+  four-context rate (`make measure-wait`).
+- With weights 15, 15, 15 and 1 on saturated cores age escalation fires
+  19,248 times in 50,000 cycles (`make measure-wait`), where it should be
+  rare.
+- The reference model still computes the culling distance with a divide,
+  while the specification now bounds it from a reciprocal table. Results
+  agree, but the model's divide counts, and so the divider utilization the
+  measurements print, include about one divide per hitting ray too many.
 - The bounded-wait target is not measured on saturated cores:
   `make measure-wait` needs the wait checker's end-of-run lines and fails
   while the checker is not in the build. The earlier paced measurement found
