@@ -41,8 +41,8 @@ waiting, and a ray that gets RETRY goes straight to the back of its own
 context's queue, so the core offers its other contexts' rays first. The
 measurement keeps every queue topped up, and the bench counts the cycles in
 which a port had nothing to offer, which must stay at zero for a figure to
-count. With four contexts on four saturated ports the block answers nearly
-one ray per cycle with RETRY.
+count. With four contexts on four saturated ports the block answers about
+0.8 rays per cycle with RETRY.
 
 Each result sink takes beats with a per-port ready probability, and a test can
 stall one port for a long window. The sink checks that a beat is held stable
