@@ -122,61 +122,108 @@ Life of a ray
 Storage
 -------
 
-Single-port macros have no write mask, so fields written at different times
-live in different arrays. An array that an issue path reads every cycle is
-built from 1R1W macros, so its writers never take an issue cycle.
+Every array over 4,096 bits with one read and one write port, or with one
+shared port, sits behind a RAM wrapper (``jrt_ram_1r1w`` or ``jrt_ram_sp``).
+The wrapper tiles the ASAP7 macros side by side and in depth, in the macro
+shape with the least area for the array's depth and width, and keeps an array
+of up to 4,096 bits in flops. Arrays read through several ports, or read
+without a clock, are flops at any size. The macro models in ``rtl/`` carry
+the PDK's cell names, so synthesis replaces them with the liberty views and
+every simulation runs through the same tiling.
+
+Both wrappers return read data one cycle after the address, and the data
+holds until the next read. A 1R1W read of the word written in the same cycle
+returns the old word. The one-port macros read on every enabled cycle, so a
+write returns the old word at its address and replaces the data of the
+previous read, and the macros have no write mask. For that reason fields
+written at different times live in different arrays. An array that an issue
+path reads every cycle is built from 1R1W macros, so its writers never take
+an issue cycle.
 
 .. list-table::
    :header-rows: 1
 
    * - Array
      - Size
+     - Built from
      - Writers and readers
    * - REQ
      - 256 x 256, one port
+     - 1 fakeram7_256x256
      - Intake writes, setup and the instance transform read
    * - WBOX, OBOX
      - 2 x 256 x 256, 1R1W
+     - 8 fakeregfile_128x64 each
      - Setup writes, box issue reads the one for the ray's space
    * - WTRI, OTRI
      - 2 x 256 x 256, 1R1W
+     - 8 fakeregfile_128x64 each
      - Setup writes, leaf issue reads. OTRI also holds the instance ID and
        flags
    * - HIT
      - 256 x 256, 1R1W
+     - 8 fakeregfile_128x64
      - Setup initializes, commit writes, leaf issue and finish read
    * - CAND
      - 256 x 256, one port
+     - 1 fakeram7_256x256
      - Commit writes at a park and reads at the resume
+   * - Leaf tmin
+     - 256 x 32, 1R1W
+     - 2 fakeregfile_128x64
+     - World setup writes, leaf issue reads
    * - Culling distance
-     - 256 x 32 flops
+     - 256 x 32
+     - flops
      - Commit writes, box issue, leaf issue and the stack read
    * - Stack ring
      - 8 banks of 256 x 64, 1R1W
+     - 2 fakeregfile_128x64 per bank
      - One push of up to three entries and one pop per cycle, spill reads
        and fill writes all banks
+   * - Spill staging
+     - 16 x 512, 1R1W
+     - 12 fakeregfile_32x46
+     - One block per context on its way to memory
+   * - Fill landing
+     - 8 x 512, 1R1W
+     - flops
+     - One block per fill tracker
    * - Per-slot control
+     - 256 x 148
      - flops
      - State, context, port, tag, flags, space, next node, leaf position,
        stack counters, instance boundary, BLAS base, park sequence
    * - Link arrays
-     - 256 x 8 flops each
+     - 256 x 8 each
+     - flops
      - Setup lists, box lists, leaf lists, MSHR chains and miss-wait lists.
        A slot is on at most one list
    * - Cache data
      - 2 copies of 512 x 512, 1R1W
+     - 32 fakeregfile_128x64 each
      - The box port reads one copy and the leaf port the other. A fill writes
        both
    * - Cache tags
-     - 2 copies of 64 sets x 8 ways, 1R1W
+     - 2 copies of 64 sets x 8 ways x 40, 1R1W
+     - flops
      - One copy per lookup port, written together at allocation
    * - Cache line state
+     - 512 entries
      - flops
      - Invalid, pending with MSHR number, valid, pin count owner,
        not-recently-used bit
    * - Read first beats
-     - 40 x 256 flops
+     - 40 x 256, 1R1W
+     - 4 fakeregfile_64x64
      - The first beat of each outstanding read, indexed by its RID
+   * - Result records
+     - 512 x 209, 1R1W
+     - 16 fakeregfile_128x64
+     - Commit writes, the result ports read
+
+That is 156 macros: 2 fakeram7_256x256, 138 fakeregfile_128x64,
+4 fakeregfile_64x64 and 12 fakeregfile_32x46.
 
 Node cache
 ----------

@@ -1,0 +1,33 @@
+// Simulation model of the ASAP7 fakeregfile_32x46 macro, synthesis takes its liberty view
+module fakeregfile_32x46 (
+    input         rclk,
+    input         ren_in,
+    input  [ 4:0] raddr_in,
+    output [45:0] rdata_out,
+    input         wclk,
+    input         wen_in,
+    input  [ 4:0] waddr_in,
+    input  [45:0] wdata_in,
+    input  [45:0] wmask_in
+);
+
+  reg [45:0] mem_reg[0:31];
+  reg [45:0] rdata_reg;
+
+  // Masked write
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem_reg[waddr_in] <= (mem_reg[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // The output holds between reads, and a read of the word being written returns the old word
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_reg <= mem_reg[raddr_in];
+    end
+  end
+
+  assign rdata_out = rdata_reg;
+
+endmodule
