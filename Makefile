@@ -85,4 +85,7 @@ synth:
 	NETLIST=$(SYN_DIR)/results/asap7/$(UNIT)/base/1_2_yosys.v TOP=$(UNIT) SDC=$(CURDIR)/syn/constraint.sdc \
 	  sta -exit -no_init syn/sta.tcl | tee $(SYN_DIR)/timing_wc.txt
 	grep "Chip area" $(SYN_DIR)/reports/asap7/$(UNIT)/base/synth_stat.txt
+	awk '$$NF == "cells" { print "cells:", $$1 } $$NF ~ /^(ASYNC_)?DFF/ { flops += $$1 } \
+	  $$NF ~ /^fake/ { macros += $$1 } END { print "flip-flops:", flops + 0; print "macros:", macros + 0 }' \
+	  $(SYN_DIR)/reports/asap7/$(UNIT)/base/synth_stat.txt
 	grep -E "^worst|^tns" $(SYN_DIR)/timing_wc.txt

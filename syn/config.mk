@@ -9,6 +9,24 @@ export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc -nofsm
 export ADDER_MAP_FILE      =
 
+# RAM macros behind jrt_ram_sp and jrt_ram_1r1w; the simulation models of the
+# same names in rtl/ are replaced by these liberty views
+JRT_MACROS = fakeram7_256x256 fakeram_256x64 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS     = $(foreach m,$(JRT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS     = $(foreach m,$(JRT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# Arrays with several read or write ports, or read without a clock, stay in
+# flops at any size (the ray buffer's control fields, the result links and the
+# leaf line queue). Every other array over 4,096 bits sits behind a RAM wrapper.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+# The speed script's five choice rounds in ABC ran for over 20 minutes on the
+# ray buffer alone, so the whole design and the ray buffer map with the area
+# script and a single round
+ifneq ($(filter $(DESIGN_NAME),jrt_top jrt_ray_buffer),)
+export ABC_AREA            = 1
+endif
+
 export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -18,3 +36,8 @@ export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.60
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
+
+# A ray buffer build alone gets the top level's control lanes
+ifeq ($(DESIGN_NAME),jrt_ray_buffer)
+export VERILOG_TOP_PARAMS = NUM_CTL_WR 6 NUM_CTL_RD 9
+endif
