@@ -94,6 +94,19 @@ before placement, with 40% of the cycle outside every port
 | `jrt_tri_pipe` | 14,472 | +1,146.5 |
 | `jrt_hit_commit` | 10,615 | +486.2 |
 
+The whole design is built by `make synth` (unit `jrt_top`). Its RAM arrays are
+the PDK's macros, tiled by the RAM wrappers as the storage section of
+`doc/architecture.rst` lists. ABC maps the whole design with the flow's area
+script, because the speed script ran for over 20 minutes in ABC on the ray
+buffer alone.
+
+The first build with its arrays on macros, with the unit settings above
+(`make synth UNIT=jrt_result`, 5 min 34 s):
+
+| Build | Area with macros (um^2) | Cells | Flip-flops | RAM macros | Worst setup slack to a flip-flop (ps) |
+|---|---|---|---|---|---|
+| `jrt_result` | 13,695 | 75,680 | 9,241 | 16 fakeregfile_128x64 (4,403 um^2) | +1,095.4 |
+
 Top-level targets of the requirements, measured through the ports against
 the reference model (each a make target outside CI; `doc/arch/measure.rst`
 explains each figure):
@@ -144,12 +157,35 @@ reason.
 - Coverage and formal targets are not built yet. Every unit now runs at the
   top level, so CI should add them next; until then CI runs lint, test, elab
   and the mutants.
-- `make synth` of the whole design and `make pnr` have not been run. The RAM
-  wrappers are not yet mapped to the PDK's macros, so every build with an
-  array over 4,096 bits (result, stack, ray buffer, node cache and the top
-  level) stops at the flow's memory limit. The unit figures above are before
-  placement, and the traversal control modules have not been synthesized.
-  Synthesis of `jrt_box_pipe` takes 39 minutes.
+- `make synth` of the whole design does not finish on a shared machine with
+  23 GiB. After 61 minutes of Yosys passes the kernel stopped ABC (area
+  script) at 12.0 GB, so there is no whole-design area, cell count,
+  flip-flop count or slack yet, and `make pnr` has not been run. The next
+  step is to keep the large modules as hierarchy (`SYNTH_HIERARCHICAL`), so
+  ABC maps one module at a time.
+- Arrays over 4,096 bits that are read without a clock through several ports
+  stay in flops, so the flow's memory limit is 16,384 bits
+  (`syn/config.mk`). These are the ray buffer's owner (256 x 54), BLAS base
+  (256 x 42), next node (256 x 36) and culling distance (256 x 32) arrays and
+  the result links (512 x 9). Macros for them need every reader to present
+  its slot a cycle earlier.
+- The leaf line queue in `jrt_leaf_ctrl` (8 x 544, 4,352 bits) has one read
+  and one write port but reads without a clock, so it stays in flops. A
+  macro needs a registered read in the queue.
+- Synthesis of `jrt_box_pipe` takes 39 minutes, and the cause is not fixed.
+  Its coarse Yosys passes take 99 s of CPU time (30 s in `opt_clean`, 19 s
+  in `share`), so the time is spent in the fine passes or in ABC's speed
+  script, which has not been split further.
+- In `jrt_result` alone the record macros' write address comes straight from
+  an input port, and with the 20 ps minimum input delay it misses the
+  macro's 50 ps hold time by 30 ps before placement
+  (`make synth UNIT=jrt_result`).
+- The ray buffer's control state alone (`make synth UNIT=jrt_ray_buffer`,
+  six write and nine read lanes) has no figure. Its one run with the speed
+  script was stopped after 20 minutes in ABC. In the whole design Yosys
+  trims every read lane to the fields its reader uses. Its memory report
+  keeps 8 read ports on the owner array, 3 on next node and 2 on BLAS base,
+  so a figure for the ray buffer alone would overstate its cost.
 - The per-slot owner checker covers the six slot queues and the parked set,
   but not the reissue and release queues, the pipelines or the stack's
   fill-wait state.
