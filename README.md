@@ -181,8 +181,9 @@ reason.
   macro's 50 ps hold time by 30 ps before placement
   (`make synth UNIT=jrt_result`).
 - The ray buffer's control state alone (`make synth UNIT=jrt_ray_buffer`,
-  six write and nine read lanes) has no figure. Its one run with the speed
-  script was stopped after 20 minutes in ABC. In the whole design Yosys
+  six write and nine read lanes) has no figure. A run with the speed script
+  was stopped after 20 minutes in ABC, and one with the area script after 17
+  minutes in ABC. In the whole design Yosys
   trims every read lane to the fields its reader uses. Its memory report
   keeps 8 read ports on the owner array, 3 on next node and 2 on BLAS base,
   so a figure for the ray buffer alone would overstate its cost.
