@@ -19,9 +19,11 @@ $(HARNESS_BUILD)/axi_mem_test: $(HARNESS_MODEL) dv/tb/jrt_axi_mem.cpp dv/tb/jrt_
 test-axi-model: $(HARNESS_BUILD)/axi_mem_test
 	$(HARNESS_BUILD)/axi_mem_test 1
 
-# Top level: the filelist gives the RTL, and every unit in it brings its bound checker
+# Top level: the filelist gives the RTL, and every unit in it brings its bound checker.
+# The wait checker is bound to jrt_top itself.
 TOP_RTL := $(filter %.v,$(shell cat rtl/jrt_top.f))
 TOP_SVA := $(wildcard $(patsubst rtl/%.v,rtl/sva/%_chk.sv,$(TOP_RTL)))
+TOP_SVA += rtl/sva/jrt_wait_chk.sv
 TOP_TB := dv/tb/jrt_bench.cpp dv/tb/jrt_top_tests.cpp dv/tb/jrt_axi_mem.cpp
 TOP_LIB := $(HARNESS_MODEL) dv/scene/jrt_scene.cpp
 TOP_SIM := $(HARNESS_BUILD)/obj/Vjrt_top
