@@ -13,10 +13,11 @@ module jrt_box_ctrl #(
     input clk,
     input rst_n,
 
-    // Box scheduler pick, held while a chained ray is reissued
+    // Box scheduler pick, taking turns with chained reissues
     input                    s_pick_valid,
     output                   s_pick_ready,
     input  [`JRT_SLOT_W-1:0] s_pick_slot,
+    input                    s_pick_escalated,
 
     // Control state read
     output [`JRT_SLOT_W-1:0] m_ctl_rd_slot,
@@ -43,7 +44,7 @@ module jrt_box_ctrl #(
     input  [            1:0] s_look_outcome,
     input  [`JRT_LINE_W-1:0] s_look_data,
 
-    // Chained ray handed back by the cache, reissued ahead of the scheduler
+    // Chained ray handed back by the cache, reissued beside the scheduler
     input                   s_reissue_valid,
     input [`JRT_SLOT_W-1:0] s_reissue_slot,
 
@@ -138,8 +139,9 @@ module jrt_box_ctrl #(
   integer i;
 
   // Chained rays hold a pinned line and an MSHR until they look up again, so
-  // they go ahead of the scheduler rather than to the tail of their list
+  // they skip the lists and take turns with the scheduler instead
   wire reissue_q_valid;
+  wire reissue_go;
   wire [SLOT_W-1:0] reissue_q_slot;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -152,13 +154,27 @@ module jrt_box_ctrl #(
       .s_set_valid(s_reissue_valid),
       .s_set_slot (s_reissue_slot),
       .m_valid    (reissue_q_valid),
-      .m_ready    (1'b1),
+      .m_ready    (reissue_go),
       .m_slot     (reissue_q_slot),
       .m_pending  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign s_pick_ready = !reissue_q_valid;
+  // Reissue turn
+  // An escalated pick never waits for a reissue, because the wait bound
+  // counts on one escalated issue per cycle.
+  reg reissue_turn_reg;
+
+  assign reissue_go = reissue_q_valid && (!s_pick_valid || (reissue_turn_reg && !s_pick_escalated));
+  assign s_pick_ready = !reissue_go;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reissue_turn_reg <= 1'b0;
+    end else if (reissue_q_valid && s_pick_valid) begin
+      reissue_turn_reg <= !reissue_go;
+    end
+  end
 
   // A: picked slot
   reg a_valid_reg;
@@ -169,10 +185,10 @@ module jrt_box_ctrl #(
     if (!rst_n) begin
       a_valid_reg <= 1'b0;
     end else begin
-      a_valid_reg <= s_pick_valid || reissue_q_valid;
+      a_valid_reg <= s_pick_valid || reissue_go;
     end
-    a_reissue_reg <= reissue_q_valid;
-    a_slot_reg    <= reissue_q_valid ? reissue_q_slot : s_pick_slot;
+    a_reissue_reg <= reissue_go;
+    a_slot_reg    <= reissue_go ? reissue_q_slot : s_pick_slot;
   end
 
   // B: control state of the ray

@@ -19,6 +19,7 @@ module jrt_leaf_ctrl #(
     input                    s_pick_valid,
     output                   s_pick_ready,
     input  [`JRT_SLOT_W-1:0] s_pick_slot,
+    input                    s_pick_escalated,
 
     // Control state read at issue
     output [`JRT_SLOT_W-1:0] m_ctl_rd_slot,
@@ -45,7 +46,7 @@ module jrt_leaf_ctrl #(
     input  [            1:0] s_look_outcome,
     input  [`JRT_LINE_W-1:0] s_look_data,
 
-    // Chained ray handed back by the cache, reissued ahead of the scheduler
+    // Chained ray handed back by the cache, reissued beside the scheduler
     input                   s_reissue_valid,
     input [`JRT_SLOT_W-1:0] s_reissue_slot,
 
@@ -201,7 +202,7 @@ module jrt_leaf_ctrl #(
   wire [1:0] credit_back;
 
   // Chained rays hold a pinned line and an MSHR until they look up again, so
-  // they go ahead of the scheduler rather than to the tail of their list
+  // they skip the lists and take turns with the scheduler instead
   wire reissue_q_valid;
   wire reissue_take;
   wire [SLOT_W-1:0] reissue_q_slot;
@@ -224,9 +225,23 @@ module jrt_leaf_ctrl #(
 
   wire has_credit = credit_reg != {CREDIT_W{1'b0}};
 
-  assign reissue_take = reissue_q_valid && has_credit;
-  assign s_pick_ready = has_credit && !reissue_q_valid;
-  assign credit_take  = (s_pick_valid && s_pick_ready) || reissue_take;
+  // Reissue turn
+  // An escalated pick never waits for a reissue, because the wait bound
+  // counts on one escalated issue per cycle.
+  reg  reissue_turn_reg;
+
+  assign reissue_take = reissue_q_valid && has_credit &&
+      (!s_pick_valid || (reissue_turn_reg && !s_pick_escalated));
+  assign s_pick_ready = has_credit && !reissue_take;
+  assign credit_take = (s_pick_valid && s_pick_ready) || reissue_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reissue_turn_reg <= 1'b0;
+    end else if (reissue_q_valid && s_pick_valid && has_credit) begin
+      reissue_turn_reg <= !reissue_take;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
