@@ -839,14 +839,24 @@ Each context has a first-in first-out list of ready rays for each, and each
 issue costs one unit of the context's deficit. The schedulers use deficit
 round robin with the context weights (1 to 15) as quanta.
 
+A ray is ready when its next step needs only a pipeline: setup, a box test,
+or a leaf test of one triangle or instance record. A ray that waits on memory
+is not ready. This covers a miss waiting for its fill (on an MSHR or on its
+context's miss-wait list) and a spill or stack fill held back by its own
+context's AXI cap, including a deep ray whose staging is taken only by spills
+that its own cap holds back. Every other wait counts. This includes time in
+the queues in front of the lists, any other wait for spill staging, and a
+lookup answered with RETRY, because a ray that returns from its lookup with
+RETRY has not issued and its wait continues from where it started. A chained
+ray handed back by a fill is ready from that cycle.
+
 The guarantees that tests check are these:
 
 - Under saturation, where every active context always has a ready ray, each
   context's share of box issue slots over every 10,000-cycle window is within
   5% of ``weight(c) / W`` of the active weights.
-- A ready ray issues within ``ESC_AGE + 255`` cycles, unless its context is
-  held back from box issue because its spill staging is full. ``ESC_AGE``
-  resets to 256, so the bound is 511 cycles.
+- A ready ray of a context with a nonzero weight issues within 511 cycles of
+  becoming ready, whichever scheduler it waits for.
 
 When the oldest list head of a scheduler has waited ``ESC_AGE`` cycles, it is
 issued ahead of the round-robin choice and charged to its context's deficit,
@@ -854,6 +864,113 @@ and the context's ESCALATIONS counter advances. A context whose list empties
 loses its positive deficit but keeps a debt from escalations, which is
 limited to 32 issues. Apart from these guarantees
 the interleaving of contexts is free.
+
+Wait budget
+~~~~~~~~~~~
+
+The bound rests on admission. The slot, setup list and pacing limits of
+`Admission`_ keep every list short enough to drain at its context's weighted
+share in about ``ESC_AGE`` cycles, so the weights decide the order and
+escalation stays a backstop. When escalation does fire, the oldest head goes
+first and then every older ray in that family's lists, one per issue, so a
+ready ray issues within ``ESC_AGE``, plus one issue for each ray older than it
+in the family, plus the cycles in which its scheduler cannot issue at all.
+
+The table works this out for the two worst cases: weights 1 and 15 (``W`` =
+16), and sixteen contexts with weights 1 to 15 and one more of 15 (``W`` =
+135). The drain is that of the weight-1 context's longest list at its share.
+The rays put ahead are the most that the admission limits allow in the
+family's lists at once, less the waiting ray. A setup issue takes 9 cycles,
+because with hitting rays the divider gives setup half its capacity, about
+0.11 rays per cycle, and object-space rays count against the setup list
+limit. Box and leaf issue one ray per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - List
+     - Weights
+     - Drain at share
+     - ``ESC_AGE``
+     - Rays put ahead
+     - Cycles per issue
+     - Pauses
+     - Bound
+   * - Setup
+     - 1, 15
+     - 16 issues, 144
+     - 256
+     - 15
+     - 9
+     - 0
+     - 391
+   * - Setup
+     - 1 to 15, 15
+     - 24 issues, 216
+     - 256
+     - 23
+     - 9
+     - 0
+     - 463
+   * - Box
+     - 1, 15
+     - 14 rays, 224
+     - 256
+     - 223
+     - 1
+     - 0
+     - 479
+   * - Box
+     - 1 to 15, 15
+     - 2 rays, 270
+     - 256
+     - 229
+     - 1
+     - 0
+     - 485
+   * - Leaf
+     - 1, 15
+     - 14 rays, 224
+     - 256
+     - 223
+     - 1
+     - Line queue full
+     - 479 plus pauses
+   * - Leaf
+     - 1 to 15, 15
+     - 2 rays, 270
+     - 256
+     - 229
+     - 1
+     - Line queue full
+     - 485 plus pauses
+
+The pauses of each scheduler are these:
+
+- Setup picks only while the world queue in front of setup has room. That room
+  comes back at the setup rate, so the pause is already in the 9 cycles per
+  issue.
+- A chained ray handed back by a fill is reissued beside the box or leaf
+  scheduler rather than through the lists. When both are waiting they take
+  turns, so a round-robin pick waits at most one cycle for a reissue, and an
+  escalated pick never waits for one.
+- Box issue has no credit and never stalls.
+- Leaf issue stops while its eight-entry line queue is full. A triangle leaves
+  the queue when commit has a job entry for it, and an instance record when
+  the instance step takes it, which is one record at a time with room for four
+  object-space rays waiting for setup.
+
+Two rows do not close with the constants as they stand. In the sixteen-context
+case the weight-1 context may hold two slots, and at one box or leaf issue in
+135 its second ray waits 270 cycles, which is past ``ESC_AGE``. It is then
+escalated in normal operation. The bound still holds, but ``ESC_AGE`` would
+have to be at least 271 at reset (a bound of 500) to keep escalation away. The
+leaf rows leave 26 and 32 cycles for a full line queue. An instance record at
+the head of the line queue can hold it for up to two setup issues (18 cycles)
+while the object queue drains, and eight such records in a row take far more,
+so the leaf bound needs instance records out of the triangle line queue. A
+minimum slot quota above the weighted share adds its extra rays to the rays
+put ahead.
 
 Node cache and memory traffic
 -----------------------------

@@ -32,8 +32,8 @@ Each head carries an 11-bit age that saturates at 2047. It is loaded when the
 head changes and counts up every cycle. The stamps are taken modulo 2048, so a
 ray that waited more than 2048 cycles behind its head before reaching the head
 looks younger than it is. This can only happen to a context held back by its
-eligibility mask for that long, because every other ray issues within
-``ESC_AGE + 255`` cycles.
+eligibility mask for that long, because every other ray issues long before.
+The top level ties every eligibility bit high.
 
 DWRR
 ^^^^
@@ -79,6 +79,53 @@ caused by eligibility changes. A context whose eligibility rises joins the
 tree a cycle late, and if both tree candidates lose eligibility in the same
 cycle the escalation waits a cycle. Each such event can delay an old ray by one
 cycle.
+
+Reissue turns
+^^^^^^^^^^^^^
+
+A chained ray that a fill hands back still pins its line and holds its MSHR
+count, so it does not go to the tail of its list. Box and leaf issue each keep
+these rays in a slot queue beside the scheduler. When the queue and the
+scheduler both offer a ray in the same cycle they take turns, and the loser
+goes first the next time both offer. An escalated pick always wins, because
+the wait bound counts on escalation issuing one old ray per cycle. So a long
+chain slows a scheduler's round-robin picks to one in two cycles at worst and
+never stops them, and the chain itself drains at least every other cycle
+outside an escalation burst. Leaf issue also needs a line queue credit for
+either kind of issue.
+
+The wait budget that these pauses feed into is worked out in the
+specification, next to the ready-ray definition.
+
+Wait checker
+^^^^^^^^^^^^
+
+``jrt_wait_chk`` is bound to ``jrt_top`` and runs in every top-level test. It
+keeps a start cycle per slot and list family. A ray starts its wait when it is
+handed to a family (a skid buffer, the priority lane, a slot queue in front of
+the lists, or the reissue queue) and stops it when it issues, which is the
+scheduler's taken pick or, for a reissued ray, its lookup less the three
+cycles from the turn to the lookup. A ray that comes back from its lookup
+with RETRY keeps its start cycle, so a deep ray looping while its spill
+staging is busy is timed from its first try. Rays waiting on memory are not
+timed, because they are not handed to a family until their fill or release.
+
+The checker asserts that no wait is above 511 cycles and that every issued
+ray was timed. At the end of the simulation it prints these lines, which the
+measurements read:
+
+.. code-block:: text
+
+   wait-check: list=setup max=<cycles> issued=<count>
+   wait-check: list=box max=<cycles> issued=<count>
+   wait-check: list=leaf max=<cycles> issued=<count>
+   wait-check: escalations=<count>
+   wait-check: violations=<count>
+
+A ray still waiting at the end counts with its age so far. With
+``+wait_report_only`` the bound assertion is off and violations are only
+counted, so a measurement can print its figure and fail on its own. The first
+ten late rays of each list are also printed with their slot, wait and cycle.
 
 Timing
 ^^^^^^
@@ -191,8 +238,7 @@ The parameter ``AGE_W`` must match the lists.
    * - ``s_eligible``
      - in
      - 16
-     - Context may issue this cycle. The box family clears a context's bit
-       while its spill staging is full
+     - Context may issue this cycle. All ones at the top level
    * - ``s_weight``
      - in
      - 64
@@ -247,7 +293,7 @@ own record of every ray and checks every pick. It takes about 25 seconds.
        contexts, 15 against 1, all 15 and random, 10,000-cycle windows every
        500 cycles
      - Within 5 % of ``weight / sum``
-     - Worst 1.4 %
+     - Worst 3.95 % (ramp, weight 1)
    * - Escalation, one context with 40 rays arriving one per cycle against an
        equal-weight neighbour, ``ESC_AGE`` 32
      - A head that has waited 32 cycles is the pick in that cycle, and the
@@ -263,8 +309,10 @@ own record of every ray and checks every pick. It takes about 25 seconds.
        reset and a ray accepted in the first cycle after it
      - As expected
 
-The share sets with unequal weights run with ``ESC_AGE`` at 1023, because a
-weight-1 context needs two rays to stay saturated and those wait longer than
-256 cycles against a weight sum of 135. The equal, four-context, 15-against-1
-and all-15 sets run at 256. The all-15 set escalates on most picks at 256 and
-its shares still hold, because every escalation is charged.
+Every share set runs at the reset ``ESC_AGE`` of 256. In the ramp set
+(weights 1 to 15 and one more 15, a sum of 135) a weight-1 context needs two
+rays to stay saturated, and its second ray waits about 270 cycles, so it is
+escalated. The ramp set escalated 1,982 picks and its worst window was 3.95 %
+off (the weight-1 context), and the random set escalated 4,241 picks with a
+worst window 1.29 % off. The all-15 set escalates on most picks and its shares
+still hold, because every escalation is charged.

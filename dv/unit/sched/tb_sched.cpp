@@ -606,7 +606,7 @@ int main(int argc, char **argv) {
   test_shares(&context, "equal", equal, 256);
   std::vector<int> ramp(kContexts, 0);
   for (int c = 0; c < kContexts; c++) ramp[c] = std::min(15, c + 1);
-  test_shares(&context, "ramp", ramp, 1023);
+  test_shares(&context, "ramp", ramp, 256);
   std::vector<int> four(kContexts, 0);
   four[2] = 1;
   four[5] = 3;
@@ -622,7 +622,7 @@ int main(int argc, char **argv) {
   std::mt19937 weight_rng(g_seed + 3);
   std::vector<int> random_weight(kContexts, 0);
   for (int c = 0; c < kContexts; c++) random_weight[c] = 1 + int(weight_rng() % 15);
-  test_shares(&context, "random", random_weight, 1023);
+  test_shares(&context, "random", random_weight, 256);
 
   test_escalation(&context);
 
