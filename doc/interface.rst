@@ -955,22 +955,24 @@ The pauses of each scheduler are these:
   turns, so a round-robin pick waits at most one cycle for a reissue, and an
   escalated pick never waits for one.
 - Box issue has no credit and never stalls.
-- Leaf issue stops while its eight-entry line queue is full. A triangle leaves
-  the queue when commit has a job entry for it, and an instance record when
-  the instance step takes it, which is one record at a time with room for four
-  object-space rays waiting for setup.
+- Leaf issue stops while its eight-entry line queue of triangles is full,
+  which happens only while commit has no free job entry for the triangle at
+  its head. Commit holds a job entry until the job's divides have returned and
+  its result has been taken. Instance records have a two-entry queue of their
+  own toward the instance step. An instance record that finds it full is
+  looked up and then retried, so it never holds a triangle back, and its wait
+  continues.
 
-Two rows do not close with the constants as they stand. In the sixteen-context
+Not every row closes with the constants as they stand. In the sixteen-context
 case the weight-1 context may hold two slots, and at one box or leaf issue in
 135 its second ray waits 270 cycles, which is past ``ESC_AGE``. It is then
 escalated in normal operation. The bound still holds, but ``ESC_AGE`` would
 have to be at least 271 at reset (a bound of 500) to keep escalation away. The
-leaf rows leave 26 and 32 cycles for a full line queue. An instance record at
-the head of the line queue can hold it for up to two setup issues (18 cycles)
-while the object queue drains, and eight such records in a row take far more,
-so the leaf bound needs instance records out of the triangle line queue. A
-minimum slot quota above the weighted share adds its extra rays to the rays
-put ahead.
+leaf rows leave 26 and 32 cycles for the time commit has no free job entry,
+and no bound on that time is stated yet. A deep ray that waits for spill
+staging is not held back by a pause of the scheduler, but the wait is its own
+and counts, so the box rows leave it 26 and 32 cycles. A minimum slot quota
+above the weighted share adds its extra rays to the rays put ahead.
 
 Node cache and memory traffic
 -----------------------------

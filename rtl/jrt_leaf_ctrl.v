@@ -1,10 +1,10 @@
 // Leaf issue, triangle hand-off to commit and commit's next steps. A ray picked
 // by the leaf scheduler looks up the record of its current triangle or instance
-// in the leaf copy of the node cache. Hit lines wait in a short line queue,
+// in the leaf copy of the node cache. Triangle lines wait in a short line queue,
 // whose room is reserved at the pick, so the cache result never waits. A
 // triangle leaves the queue only with a job entry reserved in commit, and its
 // best hit is read from HIT one cycle before the tri pipe result reaches
-// commit. Instance records go to the instance path.
+// commit. Instance records have a queue of their own toward the instance path.
 `include "jrt_defs.vh"
 
 module jrt_leaf_ctrl #(
@@ -192,6 +192,8 @@ module jrt_leaf_ctrl #(
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_W = LINE_W + SLOT_W + CTX_W + 4 + FLAGS_W + 8;
   localparam CREDIT_W = 4;
+  localparam INST_DEPTH = 2;
+  localparam INST_CREDIT_W = 2;
 
   integer i;
 
@@ -280,8 +282,28 @@ module jrt_leaf_ctrl #(
   wire [2:0] ctl_index = s_ctl_rd_data[`JRT_CTL_LEAF_INDEX];
   wire [ADDR_W-7:0] ctl_blas = s_ctl_rd_data[`JRT_CTL_BLAS];
 
+  // Instance records take room in their own queue once the control state shows
+  // them. Without room the record is looked up and then retried, so an
+  // instance step that waits on setup never holds triangles behind it.
+  reg [INST_CREDIT_W-1:0] inst_credit_reg;
+  wire [1:0] inst_credit_back;
+  wire a_inst = ctl_code == `JRT_CODE_INSTANCE;
+  wire inst_credit_take = a_valid_reg && a_inst && inst_credit_reg != {INST_CREDIT_W{1'b0}};
+  wire a_held = a_inst && !inst_credit_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inst_credit_reg <= INST_DEPTH[INST_CREDIT_W-1:0];
+    end else begin
+      inst_credit_reg <= inst_credit_reg - {{(INST_CREDIT_W - 1) {1'b0}}, inst_credit_take} +
+                         {{(INST_CREDIT_W - 1) {1'b0}}, inst_credit_back[0]} +
+                         {{(INST_CREDIT_W - 1) {1'b0}}, inst_credit_back[1]};
+    end
+  end
+
   reg b_valid_reg;
   reg b_reissue_reg;
+  reg b_held_reg;
   reg [SLOT_W-1:0] b_slot_reg;
   reg [CTX_W-1:0] b_ctx_reg;
   reg b_space_reg;
@@ -300,10 +322,11 @@ module jrt_leaf_ctrl #(
       b_valid_reg <= a_valid_reg;
     end
     b_reissue_reg  <= a_reissue_reg;
+    b_held_reg     <= a_held;
     b_slot_reg     <= a_slot_reg;
     b_ctx_reg      <= ctl_ctx;
     b_space_reg    <= ctl_space;
-    b_inst_reg     <= ctl_code == `JRT_CODE_INSTANCE;
+    b_inst_reg     <= a_inst;
     b_last_reg     <= {1'b0, ctl_index} + 4'd1 == ctl_code;
     b_improved_reg <= improved_reg[a_slot_reg] && ctl_index != 3'd0;
     b_flags_reg    <= s_ctl_rd_data[`JRT_CTL_FLAGS];
@@ -319,6 +342,7 @@ module jrt_leaf_ctrl #(
   reg [CTX_W-1:0] c_ctx_reg;
   reg [ADDR_W-1:0] c_addr_reg;
   reg c_reissue_reg;
+  reg c_held_reg;
   reg [SLOT_W+FLAGS_W+8+4-1:0] c_side_reg;
 
   always @(posedge clk) begin
@@ -331,6 +355,7 @@ module jrt_leaf_ctrl #(
     c_ctx_reg <= b_ctx_reg;
     c_addr_reg <= b_base_reg + {{(ADDR_W - OFFSET_W - 6) {1'b0}}, b_record_reg, 6'b0};
     c_reissue_reg <= b_reissue_reg;
+    c_held_reg <= b_held_reg;
     c_side_reg <= {
       b_mask_reg, b_flags_reg, b_improved_reg, b_last_reg, b_inst_reg, b_space_reg, b_slot_reg
     };
@@ -355,6 +380,7 @@ module jrt_leaf_ctrl #(
   localparam SIDE_W = SLOT_W + FLAGS_W + 8 + 4;
 
   reg [CACHE_LATENCY:1] d_valid_reg;
+  reg [CACHE_LATENCY:1] d_held_reg;
   reg [SIDE_W-1:0] d_side_reg[1:CACHE_LATENCY];
   reg [CTX_W-1:0] d_ctx_reg[1:CACHE_LATENCY];
 
@@ -364,6 +390,7 @@ module jrt_leaf_ctrl #(
     end else begin
       d_valid_reg <= {d_valid_reg[CACHE_LATENCY-1:1], c_valid_reg};
     end
+    d_held_reg    <= {d_held_reg[CACHE_LATENCY-1:1], c_held_reg};
     d_side_reg[1] <= c_side_reg;
     d_ctx_reg[1]  <= c_ctx_reg;
     for (i = 2; i <= CACHE_LATENCY; i = i + 1) begin
@@ -380,13 +407,17 @@ module jrt_leaf_ctrl #(
   wire r_stopped = r_state != `JRT_CST_RUNNING && r_state != `JRT_CST_DRAINING;
   wire r_hit = s_look_valid && s_look_outcome == OUT_HIT;
   wire r_retry = s_look_valid && s_look_outcome == OUT_RETRY;
-  wire r_push = r_hit && !r_stopped;
+  wire r_inst = r_side[SLOT_W+1];
+  wire r_held = d_held_reg[CACHE_LATENCY];
+  wire r_push = r_hit && !r_stopped && !r_inst;
+  wire r_push_inst = r_hit && !r_stopped && r_inst && !r_held;
 
-  assign m_abort_valid  = (r_hit || r_retry) && r_stopped;
-  assign m_abort_slot   = r_slot;
-  assign m_retry_valid  = r_retry && !r_stopped;
-  assign m_retry_slot   = r_slot;
+  assign m_abort_valid = (r_hit || r_retry) && r_stopped;
+  assign m_abort_slot = r_slot;
+  assign m_retry_valid = (r_retry || (r_hit && r_held)) && !r_stopped;
+  assign m_retry_slot = r_slot;
   assign credit_back[0] = d_valid_reg[CACHE_LATENCY] && !r_push;
+  assign inst_credit_back[0] = d_valid_reg[CACHE_LATENCY] && r_inst && !r_held && !r_push_inst;
 
   // Line queue
   wire queue_valid;
@@ -415,23 +446,49 @@ module jrt_leaf_ctrl #(
 
   wire [SLOT_W-1:0] q_slot = queue_head[SLOT_W-1:0];
   wire q_space = queue_head[SLOT_W];
-  wire q_inst = queue_head[SLOT_W+1];
   wire q_last = queue_head[SLOT_W+2];
   wire q_improved = queue_head[SLOT_W+3];
   wire [FLAGS_W-1:0] q_flags = queue_head[SLOT_W+4+:FLAGS_W];
-  wire [7:0] q_mask = queue_head[SLOT_W+4+FLAGS_W+:8];
   wire [LINE_W-1:0] q_line = queue_head[QUEUE_W-1-:LINE_W];
 
-  wire tri_take = queue_valid && !q_inst && s_room;
-  wire inst_take = queue_valid && q_inst && m_inst_ready;
+  wire tri_take = queue_valid && s_room;
 
-  assign queue_ready     = tri_take || inst_take;
-  assign credit_back[1]  = queue_ready;
+  assign queue_ready    = tri_take;
+  assign credit_back[1] = tri_take;
 
-  assign m_inst_valid    = queue_valid && q_inst;
-  assign m_inst_slot     = q_slot;
-  assign m_inst_mask     = q_mask;
-  assign m_inst_line     = q_line;
+  // Instance queue
+  wire inst_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The instance step needs only the slot, mask and line
+  wire [QUEUE_W-1:0] inst_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign inst_credit_back[1] = inst_valid && m_inst_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Room is tracked by the instance credits
+  jrt_fifo #(
+      .WIDTH  (QUEUE_W),
+      .DEPTH  (INST_DEPTH),
+      .PTR_W  (1),
+      .COUNT_W(2)
+  ) u_inst_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(r_push_inst),
+      .s_ready(),
+      .s_data ({s_look_data, r_ctx, r_side}),
+      .m_valid(inst_valid),
+      .m_ready(m_inst_ready),
+      .m_data (inst_head),
+      .m_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign m_inst_valid    = inst_valid;
+  assign m_inst_slot     = inst_head[SLOT_W-1:0];
+  assign m_inst_mask     = inst_head[SLOT_W+4+FLAGS_W+:8];
+  assign m_inst_line     = inst_head[QUEUE_W-1-:LINE_W];
 
   // T0: triangle record and tmin reads
   assign m_issue         = tri_take;

@@ -113,9 +113,12 @@ Leaf path
 
 A leaf pick reads the control state, forms the address of triangle ``index``
 of the leaf (or of the instance record) and looks it up in the leaf copy of
-the cache. Hit lines wait in an eight-entry line queue, and the leaf
+the cache. Triangle lines wait in an eight-entry line queue, and the leaf
 scheduler picks only while the queue has room for every lookup in flight, so
-the cache result never waits. A triangle leaves the queue only in a cycle in
+the cache result never waits. Instance records wait in a two-entry queue of
+their own, whose room is taken once the control state shows the record. A
+record that finds no room is looked up anyway and then retried, so a busy
+instance step never holds triangles back. A triangle leaves the queue only in a cycle in
 which commit has a free job entry (``m_room``), and its reservation
 (``s_issue``) is taken in that cycle. WTRI or OTRI and the ray's tmin are read
 as it leaves, and it enters the tri pipe one cycle later.
@@ -278,13 +281,12 @@ reserved as listed.
      - World queue credits taken at the setup pick, the single instance
        register
 
-The leaf scheduler is held while the line queue credits are used up or a
-chained ray is reissued, the box scheduler while a chained ray is reissued,
-and the setup scheduler while the world queue credits are used up. A
-reissue is not charged to the context's deficit, because the ray was charged
-when it was first picked. Both are short waits behind
-pipelines that always drain, but they are not covered by the scheduler's own
-wait bound.
+The leaf scheduler is held while the line queue credits are used up and the
+setup scheduler while the world queue credits are used up. Chained reissues
+take turns with the box and leaf schedulers and never delay an escalated pick.
+A reissue is not charged to the context's deficit, because the ray was charged
+when it was first picked. The specification's wait budget lists how long each
+of these pauses can be.
 
 Checkers
 ^^^^^^^^

@@ -7,6 +7,7 @@ module jrt_leaf_ctrl_chk #(
     input                   clk,
     input                   rst_n,
     input [            3:0] credit_reg,
+    input [            1:0] inst_credit_reg,
     input                   s_look_valid,
     input [`JRT_SLOT_W-1:0] s_look_slot,
     input [CACHE_LATENCY:1] d_valid_reg,
@@ -23,6 +24,9 @@ module jrt_leaf_ctrl_chk #(
 
   credit_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) credit_reg <= 4'd8);
+
+  inst_credit_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) inst_credit_reg <= 2'd2);
 
   result_at_latency :
   assert property (@(posedge clk) disable iff (!rst_n) s_look_valid == d_valid_reg[CACHE_LATENCY]);
@@ -48,19 +52,20 @@ endmodule
 bind jrt_leaf_ctrl jrt_leaf_ctrl_chk #(
     .CACHE_LATENCY(CACHE_LATENCY)
 ) u_leaf_ctrl_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .credit_reg    (credit_reg),
-    .s_look_valid  (s_look_valid),
-    .s_look_slot   (s_look_slot),
-    .d_valid_reg   (d_valid_reg),
-    .r_slot        (r_slot),
-    .m_hit_rd_valid(m_hit_rd_valid),
-    .m_hit_rd_slot (m_hit_rd_slot),
-    .s_res_valid   (s_res_valid),
-    .e_slot        (e_slot),
-    .m_issue       (m_issue),
-    .s_room        (s_room),
-    .s_step_valid  (s_step_valid),
-    .s_step_kind   (s_step_kind)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .credit_reg     (credit_reg),
+    .inst_credit_reg(inst_credit_reg),
+    .s_look_valid   (s_look_valid),
+    .s_look_slot    (s_look_slot),
+    .d_valid_reg    (d_valid_reg),
+    .r_slot         (r_slot),
+    .m_hit_rd_valid (m_hit_rd_valid),
+    .m_hit_rd_slot  (m_hit_rd_slot),
+    .s_res_valid    (s_res_valid),
+    .e_slot         (e_slot),
+    .m_issue        (m_issue),
+    .s_room         (s_room),
+    .s_step_valid   (s_step_valid),
+    .s_step_kind    (s_step_kind)
 );
