@@ -124,8 +124,9 @@ measurements read:
 
 A ray still waiting at the end counts with its age so far. With
 ``+wait_report_only`` the bound assertion is off and violations are only
-counted, so a measurement can print its figure and fail on its own. The first
-ten late rays of each list are also printed with their slot, wait and cycle.
+counted, so a measurement can print its figure and fail on its own. A failed
+assertion names the list, slot and wait, and in a report-only run the first
+ten late rays of each list are printed with their slot, wait and cycle.
 
 Timing
 ^^^^^^

@@ -221,13 +221,16 @@ module jrt_wait_chk (
 
   // Bound
   setup_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || report_only) !setup_late);
+  assert property (@(posedge clk) disable iff (!rst_n || report_only) !setup_late)
+  else $error("wait-check: setup slot %0d waited %0d cycles", setup_issue_slot, setup_wait);
 
   box_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || report_only) !box_late);
+  assert property (@(posedge clk) disable iff (!rst_n || report_only) !box_late)
+  else $error("wait-check: box slot %0d waited %0d cycles", box_issue_slot, box_wait);
 
   leaf_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || report_only) !leaf_late);
+  assert property (@(posedge clk) disable iff (!rst_n || report_only) !leaf_late)
+  else $error("wait-check: leaf slot %0d waited %0d cycles", leaf_issue_slot, leaf_wait);
 
   // Every issue was timed from a known entry
   setup_issue_timed :
@@ -264,6 +267,11 @@ module jrt_wait_chk (
       end
       if (timed_reg[i] && cycle_reg - start_reg[i] > WAIT_BOUND) begin
         violations_reg = violations_reg + 1;
+        late_reg[i/NUM_SLOTS] = late_reg[i/NUM_SLOTS] + 1;
+        if (late_reg[i/NUM_SLOTS] <= 32'd10) begin
+          $display("wait-check: ray still waiting in %s, slot %0d, since cycle %0d", list_name(
+                   i / NUM_SLOTS), i % NUM_SLOTS, start_reg[i]);
+        end
       end
     end
     $display("wait-check: list=setup max=%0d issued=%0d", max_wait_reg[SETUP], issued_reg[SETUP]);
