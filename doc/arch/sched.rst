@@ -92,7 +92,9 @@ the wait bound counts on escalation issuing one old ray per cycle. So a long
 chain slows a scheduler's round-robin picks to one in two cycles at worst and
 never stops them, and the chain itself drains at least every other cycle
 outside an escalation burst. Leaf issue also needs a line queue credit for
-either kind of issue.
+either kind of issue. The turn adds two gates between the pick and the
+dequeue, because the issuing unit's ready now depends on the pick's valid and
+escalation flag. That path has not been synthesized at the top level.
 
 The wait budget that these pauses feed into is worked out in the
 specification, next to the ready-ray definition.
