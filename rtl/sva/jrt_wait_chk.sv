@@ -115,7 +115,7 @@ module jrt_wait_chk (
   wire leaf_late = (leaf_issue_valid && leaf_timed && leaf_wait > WAIT_BOUND) ||
       (leaf_reissue_issue && leaf_reissue_timed && leaf_reissue_wait > WAIT_BOUND);
 
-  function [8*5-1:0] list_name;
+  function string list_name;
     input integer list_index;
     begin
       case (list_index)
