@@ -59,6 +59,7 @@ module jrt_spill (
     // Outstanding spill writes
     output [           `JRT_NUM_SLOTS-1:0] m_spill_busy,
     output [             `JRT_NUM_CTX-1:0] m_ctx_staged,
+    output [             `JRT_NUM_CTX-1:0] m_ctx_capped,
     output [`JRT_NUM_CTX*`JRT_STAGE_W-1:0] m_ctx_blocks,
     output [  `JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_spills,
     output [  `JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_fills,
@@ -603,6 +604,8 @@ module jrt_spill (
       assign m_ctx_fills[g*CAP_W+:CAP_W] = fills;
       assign m_ctx_spills[g*CAP_W+:CAP_W] = ctx_spills_reg[g];
       assign m_ctx_staged[g] = staged_count_reg[g] != {BLK_W{1'b0}};
+      assign m_ctx_capped[g] = !deep_ok_reg[g] && reserved_count_reg[g] == {BLK_W{1'b0}} &&
+          staged_count_reg[g] != {BLK_W{1'b0}} && !s_ctx_wroom[g];
       assign m_ctx_blocks[g*BLK_W+:BLK_W] = reserved_count_reg[g] + staged_count_reg[g];
     end
   endgenerate

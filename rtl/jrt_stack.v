@@ -72,6 +72,9 @@ module jrt_stack (
     output [`JRT_NUM_CTX-1:0] m_ctx_staged,
     output [`JRT_NUM_CTX*`JRT_STAGE_W-1:0] m_ctx_blocks,
 
+    // Contexts whose deep rays wait only on staging held by their own AXI cap
+    output [`JRT_NUM_CTX-1:0] m_ctx_capped,
+
     // Spill and fill traffic per context
     output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_spills,
     output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_fills,
@@ -421,6 +424,7 @@ module jrt_stack (
       .s_release_slot (s_release_slot),
       .m_spill_busy   (m_spill_busy),
       .m_ctx_staged   (m_ctx_staged),
+      .m_ctx_capped   (m_ctx_capped),
       .m_ctx_blocks   (m_ctx_blocks),
       .m_ctx_spills   (m_ctx_spills),
       .m_ctx_fills    (m_ctx_fills),

@@ -541,6 +541,10 @@ module jrt_top (
   wire [NUM_CTX-1:0] axi_room;
   wire [NUM_CTX-1:0] axi_wroom;
   wire [NUM_CTX-1:0] stack_staged;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the wait checker only
+  wire [NUM_CTX-1:0] stack_capped;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire stack_gap;
   wire frd_valid;
   wire frd_ready;
@@ -607,6 +611,7 @@ module jrt_top (
       .m_spill_busy   (spill_busy),
       .m_ctx_staged   (stack_staged),
       .m_ctx_blocks   (),
+      .m_ctx_capped   (stack_capped),
       .m_ctx_spills   (),
       .m_ctx_fills    (),
       .m_frd_valid    (frd_valid),

@@ -108,9 +108,17 @@ handed to a family (a skid buffer, the priority lane, a slot queue in front of
 the lists, or the reissue queue) and stops it when it issues, which is the
 scheduler's taken pick or, for a reissued ray, its lookup less the three
 cycles from the turn to the lookup. A ray that comes back from its lookup
-with RETRY keeps its start cycle, so a deep ray looping while its spill
-staging is busy is timed from its first try. Rays waiting on memory are not
-timed, because they are not handed to a family until their fill or release.
+with RETRY keeps its start cycle. Rays waiting on memory are not timed,
+because they are not handed to a family until their fill or release.
+
+Two waits sit outside the lists. An object-space ray is timed in the setup
+family from the cycle it enters the object queue of ``jrt_inst_ctrl`` until
+setup control takes it, and that entry counts as a setup issue. A deep ray is
+timed in the box family through the deep lists like any other box ray, except
+in the cycles in which the stack flags its context with ``m_ctx_capped``.
+There every block the context holds is staged and its write room is closed,
+so the ray waits on memory, and the checker moves its start cycle on by one
+cycle. The checker learns each slot's context at admission.
 
 The checker asserts that no wait is above 511 cycles and that every issued
 ray was timed. At the end of the simulation it prints these lines, which the
@@ -121,10 +129,13 @@ measurements read:
    wait-check: list=setup max=<cycles> issued=<count>
    wait-check: list=box max=<cycles> issued=<count>
    wait-check: list=leaf max=<cycles> issued=<count>
+   wait-check: deep max=<cycles> issued=<count> capped=<cycles>
    wait-check: escalations=<count>
    wait-check: violations=<count>
 
-A ray still waiting at the end counts with its age so far. With
+The deep line gives the largest wait of rays picked from a deep list, which
+are also in the box figures, and the ray-cycles left out for a capped
+context. A ray still waiting at the end counts with its age so far. With
 ``+wait_report_only`` the bound assertion is off and violations are only
 counted, so a measurement can print its figure and fail on its own. A failed
 assertion names the list, slot and wait, and in a report-only run the first

@@ -181,8 +181,9 @@ spilled, and a staged block is free once the master takes its write. A
 head's age runs from the cycle the ray joined its list, so its wait for a
 block is part of the age that escalation uses. The wait counts against the 512-cycle
 bound, except while every block of its context is staged behind its own cap,
-which is a wait on memory. A deep head of a context that is not RUNNING or
-DRAINING is offered whatever its room, and box issue aborts it.
+which is a wait on memory. ``m_ctx_capped`` flags that case for the wait
+checker. A deep head of a context that is not RUNNING or DRAINING is offered
+whatever its room, and box issue aborts it.
 
 Outstanding spill writes
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -399,6 +400,11 @@ Ports
      - 16, 96
      - Contexts with a staged block, and blocks held per context at
        ``6c+5:6c``
+   * - ``m_ctx_capped``
+     - out
+     - 16
+     - Contexts that may not reserve a block and whose blocks are all staged
+       while their write room is closed
    * - ``m_ctx_spills``, ``m_ctx_fills``
      - out
      - 96, 96
@@ -462,6 +468,8 @@ connect as follows.
      - ``s_frd_*`` and ``m_sfill_*`` of ``jrt_axi_master``
    * - ``m_wr_*``, ``s_wresp_*``
      - ``s_wr_*`` and ``m_wresp_*`` of ``jrt_axi_master``
+   * - ``m_ctx_capped``
+     - ``jrt_wait_chk``, which stops timing the context's deep rays
    * - ``m_ctx_spills``, ``m_ctx_fills``, ``m_ctx_blocks``
      - Free for the drain logic and checkers, otherwise left open
 

@@ -11,6 +11,10 @@ module jrt_wait_chk (
     input                   setup_issue_valid,
     input [`JRT_SLOT_W-1:0] setup_issue_slot,
     input                   setup_issue_escalated,
+    input                   setup_obj_enter_valid,
+    input [`JRT_SLOT_W-1:0] setup_obj_enter_slot,
+    input                   setup_obj_issue_valid,
+    input [`JRT_SLOT_W-1:0] setup_obj_issue_slot,
 
     // Box family
     input                   box_prio_valid,
@@ -26,6 +30,7 @@ module jrt_wait_chk (
     input                   box_issue_valid,
     input [`JRT_SLOT_W-1:0] box_issue_slot,
     input                   box_issue_escalated,
+    input                   box_issue_deep,
     input                   box_look_valid,
     input                   box_look_reissue,
     input [`JRT_SLOT_W-1:0] box_look_slot,
@@ -49,7 +54,14 @@ module jrt_wait_chk (
     input [`JRT_SLOT_W-1:0] leaf_look_slot,
 
     // Replay from the node cache, shared by box and leaf
-    input [`JRT_SLOT_W-1:0] replay_slot
+    input [`JRT_SLOT_W-1:0] replay_slot,
+
+    // Context of each slot, deep slots and contexts held by their own AXI cap
+    input                      admit_valid,
+    input [   `JRT_SLOT_W-1:0] admit_slot,
+    input [    `JRT_CTX_W-1:0] admit_ctx,
+    input [`JRT_NUM_SLOTS-1:0] deep_slots,
+    input [  `JRT_NUM_CTX-1:0] deep_capped
 );
 
   localparam NUM_SLOTS = `JRT_NUM_SLOTS;
@@ -76,6 +88,10 @@ module jrt_wait_chk (
   reg [63:0] escalations_reg;
   reg [63:0] violations_reg;
   reg [31:0] late_reg[0:NUM_LISTS-1];
+  reg [`JRT_CTX_W-1:0] ctx_reg[0:NUM_SLOTS-1];
+  reg [31:0] deep_max_reg;
+  reg [63:0] deep_issued_reg;
+  reg [63:0] capped_cycles_reg;
 
   initial begin
     report_only = $test$plusargs("wait_report_only");
@@ -93,6 +109,7 @@ module jrt_wait_chk (
 
   // Waits of this cycle's issues
   wire [31:0] setup_wait = wait_of(SETUP * NUM_SLOTS + {24'd0, setup_issue_slot}, 32'd0);
+  wire [31:0] setup_obj_wait = wait_of(SETUP * NUM_SLOTS + {24'd0, setup_obj_issue_slot}, 32'd0);
   wire [31:0] box_wait = wait_of(BOX * NUM_SLOTS + {24'd0, box_issue_slot}, 32'd0);
   wire [31:0] box_reissue_wait = wait_of(BOX * NUM_SLOTS + {24'd0, box_look_slot}, REISSUE_DELAY);
   wire [31:0] leaf_wait = wait_of(LEAF * NUM_SLOTS + {24'd0, leaf_issue_slot}, 32'd0);
@@ -101,6 +118,7 @@ module jrt_wait_chk (
   );
 
   wire setup_timed = timed_reg[SETUP*NUM_SLOTS+setup_issue_slot];
+  wire setup_obj_timed = timed_reg[SETUP*NUM_SLOTS+setup_obj_issue_slot];
   wire box_timed = timed_reg[BOX*NUM_SLOTS+box_issue_slot];
   wire box_reissue_timed = timed_reg[BOX*NUM_SLOTS+box_look_slot];
   wire leaf_timed = timed_reg[LEAF*NUM_SLOTS+leaf_issue_slot];
@@ -109,7 +127,8 @@ module jrt_wait_chk (
   wire box_reissue_issue = box_look_valid && box_look_reissue;
   wire leaf_reissue_issue = leaf_look_valid && leaf_look_reissue;
 
-  wire setup_late = setup_issue_valid && setup_timed && setup_wait > WAIT_BOUND;
+  wire setup_late = (setup_issue_valid && setup_timed && setup_wait > WAIT_BOUND) ||
+      (setup_obj_issue_valid && setup_obj_timed && setup_obj_wait > WAIT_BOUND);
   wire box_late = (box_issue_valid && box_timed && box_wait > WAIT_BOUND) ||
       (box_reissue_issue && box_reissue_timed && box_reissue_wait > WAIT_BOUND);
   wire leaf_late = (leaf_issue_valid && leaf_timed && leaf_wait > WAIT_BOUND) ||
@@ -195,6 +214,11 @@ module jrt_wait_chk (
 
       // Issues first, a slot can only join a list after its issue
       if (setup_issue_valid) issue(SETUP, setup_issue_slot, setup_wait);
+      if (setup_obj_issue_valid) issue(SETUP, setup_obj_issue_slot, setup_obj_wait);
+      if (box_issue_valid && box_issue_deep && box_timed) begin
+        if (box_wait > deep_max_reg) deep_max_reg = box_wait;
+        deep_issued_reg = deep_issued_reg + 1;
+      end
       if (box_issue_valid) issue(BOX, box_issue_slot, box_wait);
       if (box_reissue_issue) issue(BOX, box_look_slot, box_reissue_wait);
       if (leaf_issue_valid) issue(LEAF, leaf_issue_slot, leaf_wait);
@@ -206,6 +230,7 @@ module jrt_wait_chk (
 
       // Rays becoming ready
       if (setup_enter_valid) enter(SETUP, setup_enter_slot);
+      if (setup_obj_enter_valid) enter(SETUP, setup_obj_enter_slot);
       if (box_prio_valid) enter(BOX, box_prio_slot);
       if (box_setup_valid) enter(BOX, box_setup_slot);
       if (box_replay_valid || box_reissue_valid) enter(BOX, replay_slot);
@@ -216,6 +241,17 @@ module jrt_wait_chk (
       if (leaf_replay_valid || leaf_reissue_valid) enter(LEAF, replay_slot);
       if (leaf_pop_valid) enter(LEAF, leaf_pop_slot);
       if (leaf_retry_valid) resume(LEAF, leaf_retry_slot);
+
+      // A deep ray whose context has only staged blocks, all held back by
+      // its own AXI cap, waits on memory, so its start moves with the cycle
+      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+        if (timed_reg[BOX*NUM_SLOTS+i] && deep_slots[i] && deep_capped[ctx_reg[i]]) begin
+          start_reg[BOX*NUM_SLOTS+i] = start_reg[BOX*NUM_SLOTS+i] + 32'd1;
+          capped_cycles_reg = capped_cycles_reg + 1;
+        end
+      end
+
+      if (admit_valid) ctx_reg[admit_slot] = admit_ctx;
     end
   end
 
@@ -236,6 +272,9 @@ module jrt_wait_chk (
   setup_issue_timed :
   assert property (@(posedge clk) disable iff (!rst_n) setup_issue_valid |-> setup_timed);
 
+  setup_obj_issue_timed :
+  assert property (@(posedge clk) disable iff (!rst_n) setup_obj_issue_valid |-> setup_obj_timed);
+
   box_issue_timed :
   assert property (@(posedge clk) disable iff (!rst_n) box_issue_valid |-> box_timed);
 
@@ -255,8 +294,11 @@ module jrt_wait_chk (
       issued_reg[list]   = 64'd0;
       late_reg[list]     = 32'd0;
     end
-    escalations_reg = 64'd0;
-    violations_reg  = 64'd0;
+    escalations_reg   = 64'd0;
+    violations_reg    = 64'd0;
+    deep_max_reg      = 32'd0;
+    deep_issued_reg   = 64'd0;
+    capped_cycles_reg = 64'd0;
   end
 
   // Rays still waiting at the end count with their age so far
@@ -277,6 +319,8 @@ module jrt_wait_chk (
     $display("wait-check: list=setup max=%0d issued=%0d", max_wait_reg[SETUP], issued_reg[SETUP]);
     $display("wait-check: list=box max=%0d issued=%0d", max_wait_reg[BOX], issued_reg[BOX]);
     $display("wait-check: list=leaf max=%0d issued=%0d", max_wait_reg[LEAF], issued_reg[LEAF]);
+    $display("wait-check: deep max=%0d issued=%0d capped=%0d", deep_max_reg, deep_issued_reg,
+             capped_cycles_reg);
     $display("wait-check: escalations=%0d", escalations_reg);
     $display("wait-check: violations=%0d", violations_reg);
     if (!report_only && violations_reg != 64'd0) begin
@@ -294,6 +338,10 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .setup_issue_valid    (setup_pick_valid && setup_pick_ready),
     .setup_issue_slot     (setup_pick_slot),
     .setup_issue_escalated(setup_pick_esc),
+    .setup_obj_enter_valid(mark_valid),
+    .setup_obj_enter_slot (mark_slot),
+    .setup_obj_issue_valid(obj_valid && obj_ready),
+    .setup_obj_issue_slot (obj_slot),
     .box_prio_valid       (box_prio_valid),
     .box_prio_slot        (box_prio_slot),
     .box_setup_valid      (box_enq_valid),
@@ -307,6 +355,7 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .box_issue_valid      (box_pick_valid && box_pick_ready),
     .box_issue_slot       (box_pick_slot),
     .box_issue_escalated  (box_pick_esc),
+    .box_issue_deep       (box_pick_deep),
     .box_look_valid       (box_look_valid),
     .box_look_reissue     (box_look_reissue),
     .box_look_slot        (box_look_slot),
@@ -326,5 +375,10 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .leaf_look_valid      (leaf_look_valid),
     .leaf_look_reissue    (leaf_look_reissue),
     .leaf_look_slot       (leaf_look_slot),
-    .replay_slot          (replay_slot)
+    .replay_slot          (replay_slot),
+    .admit_valid          (adm_take),
+    .admit_slot           (adm_slot),
+    .admit_ctx            (adm_ctx),
+    .deep_slots           (stack_deep),
+    .deep_capped          (stack_capped)
 );
