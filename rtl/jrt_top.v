@@ -541,6 +541,10 @@ module jrt_top (
   wire [NUM_CTX-1:0] axi_room;
   wire [NUM_CTX-1:0] axi_wroom;
   wire [NUM_CTX-1:0] stack_staged;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the wait checker only
+  wire [NUM_CTX-1:0] stack_capped;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire stack_gap;
   wire frd_valid;
   wire frd_ready;
@@ -607,6 +611,7 @@ module jrt_top (
       .m_spill_busy   (spill_busy),
       .m_ctx_staged   (stack_staged),
       .m_ctx_blocks   (),
+      .m_ctx_capped   (stack_capped),
       .m_ctx_spills   (),
       .m_ctx_fills    (),
       .m_frd_valid    (frd_valid),
@@ -1256,6 +1261,7 @@ module jrt_top (
       .rst_n             (rst_n),
       .s_pick_valid      (box_pick_valid),
       .s_pick_ready      (box_pick_ready),
+      .s_pick_escalated  (box_pick_esc),
       .s_pick_slot       (box_pick_slot),
       .s_pick_deep       (box_pick_deep),
       .m_ctl_rd_slot     (box_issue_rd_slot),
@@ -1424,6 +1430,7 @@ module jrt_top (
       .rst_n            (rst_n),
       .s_pick_valid     (leaf_pick_valid),
       .s_pick_ready     (leaf_pick_ready),
+      .s_pick_escalated (leaf_pick_esc),
       .s_pick_slot      (leaf_pick_slot),
       .m_ctl_rd_slot    (leaf_issue_rd_slot),
       .s_ctl_rd_data    (leaf_issue_ctl),
