@@ -6,27 +6,29 @@
 `include "jrt_defs.vh"
 
 module jrt_ready_lists #(
-    parameter NUM_SRC = 3,
-    parameter AGE_W   = 11
+    parameter NUM_SRC   = 3,
+    parameter AGE_W     = 11,
+    parameter NUM_SLOTS = `JRT_NUM_SLOTS,
+    parameter SLOT_W    = `JRT_SLOT_W
 ) (
     input clk,
     input rst_n,
 
     // Priority enqueue, never refused
-    input                   s_prio_valid,
-    input [`JRT_SLOT_W-1:0] s_prio_slot,
-    input [ `JRT_CTX_W-1:0] s_prio_ctx,
+    input                  s_prio_valid,
+    input [    SLOT_W-1:0] s_prio_slot,
+    input [`JRT_CTX_W-1:0] s_prio_ctx,
 
     // Skid-buffered enqueue sources
-    input  [            NUM_SRC-1:0] s_enq_valid,
-    output [            NUM_SRC-1:0] s_enq_ready,
-    input  [NUM_SRC*`JRT_SLOT_W-1:0] s_enq_slot,
-    input  [ NUM_SRC*`JRT_CTX_W-1:0] s_enq_ctx,
+    input  [           NUM_SRC-1:0] s_enq_valid,
+    output [           NUM_SRC-1:0] s_enq_ready,
+    input  [    NUM_SRC*SLOT_W-1:0] s_enq_slot,
+    input  [NUM_SRC*`JRT_CTX_W-1:0] s_enq_ctx,
 
     // Dequeue by the scheduler's pick
-    input                    s_deq_valid,
-    input  [ `JRT_CTX_W-1:0] s_deq_ctx,
-    output [`JRT_SLOT_W-1:0] m_deq_slot,
+    input                   s_deq_valid,
+    input  [`JRT_CTX_W-1:0] s_deq_ctx,
+    output [    SLOT_W-1:0] m_deq_slot,
 
     // List state for the scheduler
     output [      `JRT_NUM_CTX-1:0] m_ready,
@@ -35,9 +37,7 @@ module jrt_ready_lists #(
 
   localparam NUM_CTX = `JRT_NUM_CTX;
   localparam CTX_W = `JRT_CTX_W;
-  localparam NUM_SLOTS = `JRT_NUM_SLOTS;
-  localparam SLOT_W = `JRT_SLOT_W;
-  localparam COUNT_W = `JRT_SLOT_CNT_W;
+  localparam COUNT_W = SLOT_W + 1;
   localparam ENTRY_W = SLOT_W + CTX_W;
   localparam SRC_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};

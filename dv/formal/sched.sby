@@ -1,0 +1,20 @@
+[options]
+mode bmc
+depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang jrt_sched_first.v jrt_sched_oldest.v jrt_sched_rotate.v jrt_sched.v jrt_sched_prove.sv --top jrt_sched_prove
+prep -top jrt_sched_prove
+memory_map
+opt -fast
+
+[files]
+rtl/jrt_defs.vh
+rtl/jrt_sched_first.v
+rtl/jrt_sched_oldest.v
+rtl/jrt_sched_rotate.v
+rtl/jrt_sched.v
+dv/formal/jrt_sched_prove.sv
