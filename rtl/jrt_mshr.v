@@ -5,40 +5,43 @@
 // context's held MSHRs are counted here against its cap.
 `include "jrt_defs.vh"
 
-module jrt_mshr (
+module jrt_mshr #(
+    parameter NUM  = `JRT_NUM_MSHR,
+    parameter ID_W = `JRT_MSHR_W
+) (
     input clk,
     input rst_n,
 
     // Free MSHR for the next allocation
-    output                   m_free_valid,
-    output [`JRT_MSHR_W-1:0] m_free_id,
-    output [ `JRT_CAP_W-1:0] m_free_count,
+    output                  m_free_valid,
+    output [      ID_W-1:0] m_free_id,
+    output [`JRT_CAP_W-1:0] m_free_count,
 
     // Allocation
     input                   s_alloc_valid,
-    input [`JRT_MSHR_W-1:0] s_alloc_id,
+    input [       ID_W-1:0] s_alloc_id,
     input [ `JRT_CTX_W-1:0] s_alloc_ctx,
     input [`JRT_ADDR_W-7:0] s_alloc_line,
     input [            2:0] s_alloc_way,
 
     // Rays joining a chain
-    input [              1:0] s_inc_valid,
-    input [2*`JRT_MSHR_W-1:0] s_inc_id,
+    input [       1:0] s_inc_valid,
+    input [2*ID_W-1:0] s_inc_id,
 
     // Chained rays issued again or aborted
-    input [              2:0] s_dec_valid,
-    input [3*`JRT_MSHR_W-1:0] s_dec_id,
+    input [       2:0] s_dec_valid,
+    input [3*ID_W-1:0] s_dec_id,
 
     // Fill
-    input                    s_fill_valid,
-    input  [`JRT_MSHR_W-1:0] s_fill_id,
-    output [ `JRT_SET_W-1:0] m_fill_set,
-    output [            2:0] m_fill_way,
+    input                   s_fill_valid,
+    input  [      ID_W-1:0] s_fill_id,
+    output [`JRT_SET_W-1:0] m_fill_set,
+    output [           2:0] m_fill_way,
 
     // Chain walk finished
-    input                   s_walk_done_valid,
-    input [`JRT_MSHR_W-1:0] s_walk_done_id,
-    input                   s_walk_done_error,
+    input            s_walk_done_valid,
+    input [ID_W-1:0] s_walk_done_id,
+    input            s_walk_done_error,
 
     // Release of an MSHR and its pin
     output                  m_release_valid,
@@ -47,22 +50,21 @@ module jrt_mshr (
     output [           2:0] m_release_way,
 
     // MSHR state for the lookups and the chain walker
-    output [   `JRT_NUM_MSHR-1:0] m_closed,
-    output [`JRT_NUM_MSHR*`JRT_CTX_W-1:0] m_ctx,
+    output [   NUM-1:0] m_closed,
+    output [NUM*`JRT_CTX_W-1:0] m_ctx,
     output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_held,
 
     // Read requests to the AXI master
     output reg                    m_rd_valid,
     input                         m_rd_ready,
-    output reg [ `JRT_MSHR_W-1:0] m_rd_id,
+    output reg [        ID_W-1:0] m_rd_id,
     output reg [  `JRT_CTX_W-1:0] m_rd_ctx,
     output reg [ `JRT_ADDR_W-1:0] m_rd_addr,
     input      [`JRT_NUM_CTX-1:0] s_rd_room
 );
 
-  localparam NUM = `JRT_NUM_MSHR;
-  localparam ID_W = `JRT_MSHR_W;
   localparam CTX_W = `JRT_CTX_W;
+  localparam [NUM-1:0] ONE = {{(NUM - 1) {1'b0}}, 1'b1};
   localparam NUM_CTX = `JRT_NUM_CTX;
   localparam CAP_W = `JRT_CAP_W;
   localparam LINE_W = `JRT_ADDR_W - 6;
@@ -273,8 +275,8 @@ module jrt_mshr (
       m_rd_valid  <= 1'b0;
     end else begin
       request_reg <= (request_reg & ~pick) |
-                     ((m_rd_valid && !m_rd_ready) ? (32'd1 << m_rd_id) : {NUM{1'b0}}) |
-                     (s_alloc_valid ? (32'd1 << s_alloc_id) : {NUM{1'b0}});
+                     ((m_rd_valid && !m_rd_ready) ? (ONE << m_rd_id) : {NUM{1'b0}}) |
+                     (s_alloc_valid ? (ONE << s_alloc_id) : {NUM{1'b0}});
       m_rd_valid <= |pick;
       if (|pick) begin
         rotate_reg <= pick;
