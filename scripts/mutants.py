@@ -192,7 +192,8 @@ def locate(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
-def run_one(row, build):
+def prepare(row, build):
+    """Copy the repository and apply the row's fault; None if its line is gone."""
     work = os.path.abspath(os.path.join(build, row["id"]))
     shutil.rmtree(work, ignore_errors=True)
     source = os.path.join(work, "src")
@@ -209,11 +210,31 @@ def run_one(row, build):
         lines = handle.read().split("\n")
     index = locate(lines, row)
     if index is None:
-        return row, "line-gone", ""
+        return None
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    return work
+
+
+def prove_one(row, build, proof):
+    """Equivalence of a mutant with the design, by the row's eqy script."""
+    work = prepare(row, build)
+    if work is None:
+        return row, "line-gone", ""
+    proc = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), proof],
+                          capture_output=True, text=True)
+    if proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout:
+        return row, "proved", ""
+    return row, "not-proved", (proc.stdout + proc.stderr)[-400:]
+
+
+def run_one(row, build):
+    work = prepare(row, build)
+    if work is None:
+        return row, "line-gone", ""
+    source = os.path.join(work, "src")
     env = dict(os.environ, BUILD=os.path.join(work, "build"))
     try:
         proc = subprocess.run(["make", "--no-print-directory", "-C", source, row["test"],
@@ -240,8 +261,20 @@ def run(table, build, jobs, only=()):
         print("0 passed, 1 failed")
         return 1
     os.makedirs(build, exist_ok=True)
-    active = [row for row in rows if not row["waiver"] and (not only or row["id"] in only)]
+    selected = [row for row in rows if not only or row["id"] in only]
+    active = [row for row in selected if not row["waiver"]]
+    proofs = {row["id"]: f"dv/mutants/{row['id']}.eqy" for row in selected
+              if row["waiver"] and os.path.exists(f"dv/mutants/{row['id']}.eqy")}
     results = []
+    # A waiver backed by an eqy script is a proof, so it runs like a test
+    for row in selected:
+        if row["id"] in proofs:
+            row, status, detail = prove_one(row, build, proofs[row["id"]])
+            print(f"{row['id']} {row['unit']:<10} {row['file']}:{row['line']} "
+                  f"{row['operator']:<16} {status}", flush=True)
+            if detail:
+                print(detail)
+            results.append("killed" if status == "proved" else status)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
         for row, status, detail in pool.map(lambda r: run_one(r, build), active):
             print(f"{row['id']} {row['unit']:<10} {row['file']}:{row['line']} "
@@ -249,8 +282,8 @@ def run(table, build, jobs, only=()):
             if detail:
                 print(detail)
             results.append(status)
-    for row in rows:
-        if row["waiver"]:
+    for row in selected:
+        if row["waiver"] and row["id"] not in proofs:
             print(f"{row['id']} {row['unit']:<10} waived: {row['waiver']}")
     killed = results.count("killed")
     print(f"mutants: {killed} passed, {len(results) - killed} failed")
