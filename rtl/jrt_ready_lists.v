@@ -9,34 +9,34 @@ module jrt_ready_lists #(
     parameter NUM_SRC   = 3,
     parameter AGE_W     = 11,
     parameter NUM_SLOTS = `JRT_NUM_SLOTS,
-    parameter SLOT_W    = `JRT_SLOT_W
+    parameter SLOT_W    = `JRT_SLOT_W,
+    parameter NUM_CTX   = `JRT_NUM_CTX,
+    parameter CTX_W     = `JRT_CTX_W
 ) (
     input clk,
     input rst_n,
 
     // Priority enqueue, never refused
-    input                  s_prio_valid,
-    input [    SLOT_W-1:0] s_prio_slot,
-    input [`JRT_CTX_W-1:0] s_prio_ctx,
+    input              s_prio_valid,
+    input [SLOT_W-1:0] s_prio_slot,
+    input [ CTX_W-1:0] s_prio_ctx,
 
     // Skid-buffered enqueue sources
-    input  [           NUM_SRC-1:0] s_enq_valid,
-    output [           NUM_SRC-1:0] s_enq_ready,
-    input  [    NUM_SRC*SLOT_W-1:0] s_enq_slot,
-    input  [NUM_SRC*`JRT_CTX_W-1:0] s_enq_ctx,
+    input  [       NUM_SRC-1:0] s_enq_valid,
+    output [       NUM_SRC-1:0] s_enq_ready,
+    input  [NUM_SRC*SLOT_W-1:0] s_enq_slot,
+    input  [ NUM_SRC*CTX_W-1:0] s_enq_ctx,
 
     // Dequeue by the scheduler's pick
-    input                   s_deq_valid,
-    input  [`JRT_CTX_W-1:0] s_deq_ctx,
-    output [    SLOT_W-1:0] m_deq_slot,
+    input               s_deq_valid,
+    input  [ CTX_W-1:0] s_deq_ctx,
+    output [SLOT_W-1:0] m_deq_slot,
 
     // List state for the scheduler
-    output [      `JRT_NUM_CTX-1:0] m_ready,
-    output [`JRT_NUM_CTX*AGE_W-1:0] m_head_age
+    output [NUM_CTX-1:0] m_ready,
+    output [NUM_CTX*AGE_W-1:0] m_head_age
 );
 
-  localparam NUM_CTX = `JRT_NUM_CTX;
-  localparam CTX_W = `JRT_CTX_W;
   localparam COUNT_W = SLOT_W + 1;
   localparam ENTRY_W = SLOT_W + CTX_W;
   localparam SRC_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;

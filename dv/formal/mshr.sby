@@ -1,0 +1,17 @@
+[options]
+mode bmc
+depth 10
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang jrt_mshr.v jrt_mshr_prove.sv --top jrt_mshr_prove
+prep -top jrt_mshr_prove
+memory_map
+opt -fast
+
+[files]
+rtl/jrt_defs.vh
+rtl/jrt_mshr.v
+dv/formal/jrt_mshr_prove.sv

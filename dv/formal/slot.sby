@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang jrt_fifo.v jrt_ready_lists.v jrt_ready_lists_prove.sv --top jrt_ready_lists_prove
+prep -top jrt_ready_lists_prove
+
+[files]
+rtl/jrt_defs.vh
+rtl/jrt_fifo.v
+rtl/jrt_ready_lists.v
+dv/formal/jrt_ready_lists_prove.sv
