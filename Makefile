@@ -18,7 +18,7 @@ UNIT_TESTS :=
 # Tests that are known to fail; they run, are reported, and do not fail the suite
 KNOWN_FAILING := $(strip $(shell sed -n 's/^\([a-z0-9-]*\)[[:space:]].*/\1/p' dv/known_failing.txt 2>/dev/null))
 
-.PHONY: all lint test elab mutants mutants-draw ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
+.PHONY: all lint test elab coverage formal mutants mutants-draw ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
 
 all: lint test elab
 
@@ -58,6 +58,28 @@ test:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 
+# The same tests and seeds again with coverage counters, then lines, branches and cover points
+coverage:
+	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --jobs $(TEST_JOBS) --python $(PYTHON)
+
+# SymbiYosys proofs at small sizes, one .sby file each
+PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+PROOF_JOBS ?= 3
+
+formal:
+	@command -v sby >/dev/null || { echo "formal: sby is not installed"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@printf '%s\n' $(PROOFS) | xargs -P $(PROOF_JOBS) -I{} sh -c \
+	  'sby -f -d $(BUILD)/formal/{} dv/formal/{}.sby > $(BUILD)/formal/{}.log 2>&1; echo $$? > $(BUILD)/formal/{}.rc'
+	@pass=0; fail=0; \
+	for p in $(PROOFS); do \
+	  grep -E "summary: (engine|failed|counterexample)|DONE" $(BUILD)/formal/$$p.log | sed "s/^SBY [0-9:]* //"; \
+	  echo "$$p: $$(sed -n 's/^mode //p' dv/formal/$$p.sby) to depth $$(sed -n 's/^depth //p' dv/formal/$$p.sby)"; \
+	  if [ "$$(cat $(BUILD)/formal/$$p.rc 2>/dev/null)" = 0 ]; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
+	done; \
+	echo "formal: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
 # Deliberate test bugs: one-line faults applied to copies of the RTL
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
@@ -65,7 +87,7 @@ mutants:
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table dv/mutants.tsv --units "$(UNITS)"
 
-ci: lint test elab mutants
+ci: lint test elab coverage formal mutants
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,17 @@
+// Coverage data of one model, one file per final() call
+#include <cstdlib>
+#include <string>
+#include <unistd.h>
+
+#include "verilated.h"
+#include "verilated_cov.h"
+
+extern "C" void jrt_coverage_write() {
+  static int count = 0;
+  const char *dir = std::getenv("JRT_COVERAGE_DIR");
+  if (!dir) return;
+
+  std::string name = std::string(dir) + "/data/" + std::to_string(getpid()) + "-" +
+                     std::to_string(count++) + ".dat";
+  Verilated::threadContextp()->coveragep()->write(name);
+}
