@@ -61,6 +61,113 @@ mutants``. The protocol models of the cache and stack run under ``make
 model``. Measurements of the requirements' targets are separate targets
 outside CI, described below.
 
+Coverage
+--------
+
+``make coverage`` runs ``make test`` a second time, with the same tests and
+seeds, on models built with Verilator's line, branch and user coverage. The
+test makefiles stay as they are, because ``scripts/verilator-coverage``
+stands in for ``verilator`` on the path and adds the coverage options and a
+small module (``dv/coverage/jrt_coverage_dump.sv``) whose final block writes
+the model's counts. Verilator 5.052 returns 0 from ``get_coverage()``, so
+``scripts/coverage.py`` reads the data files itself and sums every point
+over all runs and instances.
+
+Lines are Verilator's statement blocks and branches are the arms of every
+``if``, ``case`` and ``?:``, both counted in ``rtl/*.v`` only (checkers and
+testbenches are left out). Each must reach 90%. Points that no test can
+reach are listed in ``dv/coverage/exclusions.txt``, one file and line (or a
+module) per row with its reason, and a row that matches nothing fails the
+target. Uncovered points are written to ``build/coverage/missed.txt``.
+
+The test plan's cover points are cover properties in ``jrt_top_chk``, bound
+to the top level. Every cover property seen in any model must be hit, and
+every name in ``dv/coverage/cover_points.txt`` must be present, so a point
+that is renamed or dropped also fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hit when
+   * - ``cover_status_<status>``
+     - A result of that status leaves a result port (all ten statuses)
+   * - ``cover_node_<type>_child``
+     - A node with a child of that type (empty, internal, leaf, instance)
+       enters the box pipe
+   * - ``cover_triangle_record``, ``cover_instance_record``
+     - A triangle enters the triangle pipe, an instance record is transformed
+   * - ``cover_axis_parallel_ray``
+     - A request with one or two zero direction components is accepted
+   * - ``cover_origin_on_box_face``
+     - A passing child leaves the box pipe with an entry distance of zero
+   * - ``cover_origin_on_triangle_edge``
+     - The triangle pipe gives a candidate at t = 0 with U or V zero
+   * - ``cover_spill_at_eight_fill_pending``
+     - A push spills a full eight-entry ring while a ray waits for a fill
+   * - ``cover_slverr_mid_traversal``
+     - A read returns SLVERR while rays wait in the box lists
+   * - ``cover_drain_with_parked``
+     - A context is draining while one of its rays is parked for any-hit
+
+Formal proofs
+-------------
+
+``make formal`` runs every ``dv/formal/*.sby`` with SymbiYosys. Each harness
+instantiates one unit at a small size, set through the unit's parameters,
+drives its inputs freely under the assumptions listed below, and states its
+properties as immediate assertions, which is the form Yosys accepts. A proof
+that fails, times out or ends undecided fails the target. All three are
+bounded model checks from reset, and the depth below is the number of
+cycles checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit and size
+     - Properties
+     - Assumptions
+     - Depth
+   * - ``slot``
+     - ``jrt_ready_lists``, 4 slots, 2 contexts, one skid source and the
+       priority lane
+     - A slot leaves the lists only if it is in them, a watched slot leaves
+       exactly at its turn in its own list and at no other time, a list is
+       ready exactly while it holds rays
+     - Only free slots are enqueued, only ready lists are dequeued
+     - 6
+   * - ``mshr``
+     - ``jrt_mshr``, 4 MSHRs, 16 contexts
+     - One read per allocation for its own line and context, release only
+       after the walk with no chained ray left, closed and context outputs,
+       free MSHR and per-context held counts
+     - Allocation takes the offered free MSHR, never the line of a busy MSHR
+       of the same context (the lookup's merge rule) nor its way, rays join
+       a chain before its walk and leave it at most once, fills follow reads
+     - 10
+   * - ``sched``
+     - ``jrt_sched``, 4 of 16 contexts ready, escalation age 4
+     - A ready head is picked within 12 cycles
+     - Weights are fixed and nonzero, a list empties only by a pick, the
+       scheduler is never stalled, and a new head has not yet reached the
+       escalation age
+     - 24
+
+The slot proof is shallow because the solver time grows about tenfold per
+cycle from the fifth cycle on, even at four slots. We have not found why.
+
+The same rules run as concurrent assertions in ``jrt_top_chk`` in every
+top-level test: list membership (a slot joins a list only from outside and
+only a member is picked), one read per MSHR allocation, and no MSHR release
+while its chain holds rays. The merge rule assumed of the lookup is checked
+there by ``line_unique`` in ``jrt_node_cache_chk``. The slot owner checker
+also asserts that a held slot is in at most one of the slot queues, the
+three ready lists, the fill wait of the stack, the finish and end sets, the
+parked set and the resume queue. The scheduler bound has no concurrent
+copy yet, because at the top level a new head can already be older than the
+escalation age, which the proof assumes away.
+
 .. include:: arch/model.rst
 .. include:: arch/harness.rst
 .. include:: arch/measure.rst

@@ -56,13 +56,22 @@ The test command, run by CI, is
 make ci
 ```
 
-It runs `make lint` (Verilator -Wall and slang on every filelist in `rtl/`),
-`make test` (every unit and top-level test on fixed seeds), `make elab`
-(Yosys on every filelist, failing on latches, loops, undriven and multiply
-driven nets) and `make mutants` (the deliberate test bugs of
-`dv/mutants.tsv`). The tests need Verilator, slang, Yosys, a C++ compiler
-and Python 3 with numpy and softfloatpy; `.ci/run` installs the Python
-packages in a virtual environment. `make model` runs the protocol models
+It runs six targets:
+
+| Target | What it checks | What it leaves out |
+|---|---|---|
+| `make lint` | Verilator -Wall and slang on every filelist in `rtl/` | Testbenches and checkers beyond what the filelists pull in |
+| `make test` | Every unit and top-level test on fixed seeds, with every bound checker asserting | The long runs and measurements (`test-*-long`, `measure-*`) |
+| `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
+| `make coverage` | `make test` again with coverage models: 90% of the lines and branches of `rtl/*.v`, and every cover point of the test plan hit | Toggle and expression coverage, and the measurements |
+| `make formal` | Bounded proofs of ready-list slot ownership, MSHR merging and scheduler wait at small sizes (`dv/formal/`) | Full sizes, unbounded proofs, and ownership outside the ready lists, which only the top-level checker covers in simulation |
+| `make mutants` | The 30 deliberate test bugs of `dv/mutants.tsv`, each against its test or an eqy proof | Faults on lines outside the drawn rows |
+
+The tests need Verilator, slang, Yosys, a C++ compiler and Python 3 with
+numpy and softfloatpy, and the proofs need SymbiYosys and eqy with the yices and
+bitwuzla solvers.
+`.ci/run` installs the Python packages in a virtual environment and stops
+with a message if a tool is missing. `make model` runs the protocol models
 with rumur and is not part of CI.
 
 ## Measured results
@@ -141,9 +150,18 @@ reason.
   context. The leaf and setup schedulers also pause while their queue credits
   are used up or a chained ray is reissued, and the wait bound does not cover
   these pauses.
-- Coverage and formal targets are not built yet. Every unit now runs at the
-  top level, so CI should add them next; until then CI runs lint, test, elab
-  and the mutants.
+- The slot owner checker (`jrt_top_chk`) follows a slot through the slot
+  queues, the three ready lists, the reissue queues, the fill wait of the
+  stack, the finish and end sets, the parked set and the resume queue, but not
+  through the pipelines or an MSHR chain, so a slot duplicated inside the box,
+  leaf, setup or commit pipelines is caught only by the result checks.
+- The proofs are bounded and shallow (`make formal`): slot ownership in the
+  ready lists to 6 cycles at 4 slots and 2 contexts, MSHR merging to 10 cycles
+  at 4 MSHRs, and the scheduler wait to 24 cycles at 4 ready contexts. The slot
+  proof gets about ten times slower per cycle from the fifth cycle on, for a
+  reason not yet found. The scheduler proof assumes a new list head has not
+  reached the escalation age and the pick is never stalled, and its bound has
+  no concurrent copy in the top-level tests.
 - `make synth` of the whole design and `make pnr` have not been run. The RAM
   wrappers are not yet mapped to the PDK's macros, so every build with an
   array over 4,096 bits (result, stack, ray buffer, node cache and the top
