@@ -110,7 +110,8 @@ Life of a ray
    from the leaf copy of the cache, and the ray's triangle record and best
    hit are read with it. Commit compares the candidate with the best hit and
    writes HIT if it wins. At the end of a leaf in which the best hit changed,
-   commit divides T by det and refreshes the culling distance.
+   commit lowers the culling distance to an upper bound of T / det taken
+   from a reciprocal table, without the divider.
 6. For an instance the leaf port reads the instance record, the transform
    produces the object-space ray, and setup runs again in object mode. The
    stack records its depth as the instance boundary.
@@ -212,12 +213,14 @@ Traversal stack
 ---------------
 
 Each ray has an eight-entry ring. A push that would overflow it first spills
-the oldest eight entries as one 64-byte write through its context's staging
-block, so the ring always holds the top of the stack. Every write of one slot
-uses the same AXI ID, and the slot counts its writes still awaiting a
-response. A pop from an empty ring with blocks in memory waits until that count
-is zero and then fills the top block. While a context's staging block is full,
-its box issue is held back, and no other context is affected.
+the oldest eight entries as one 64-byte write through a block of the shared
+staging pool, so the ring always holds the top of the stack. Every write of
+one slot uses the same AXI ID, and the slot counts its writes still awaiting
+a response. A pop from an empty ring with blocks in memory waits until that
+count is zero and then fills the top block. A deep ray reserves a block at
+box issue, each context may hold only its weighted share of the 40 blocks,
+and a deep ray that finds none waits in its context's deep list while the
+context's other rays go on.
 
 Scheduling
 ----------
@@ -259,14 +262,14 @@ Budgets at the throughput target
      - one push or pop per box result, one pop per leaf
      - 1 push and 1 pop per cycle
    * - Divider
-     - about 6.5 divides per ray at 0.05 to 0.07 rays per cycle
-     - 0.67 per cycle
+     - 3 divides per ray and 3 more per hitting ray, 0.05 to 0.13 rays per cycle
+     - 1 per cycle
    * - AXI read
      - a few percent of lookups miss on the 350 KiB scene
      - 32 bytes per cycle
 
-The divider saturates before the box pipe only when rays need fewer than
-about ten box tests each.
+The divider saturates before the box pipe only when hitting rays need fewer
+than about six box tests each.
 
 Unit details
 ------------

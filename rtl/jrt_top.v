@@ -135,45 +135,79 @@ module jrt_top (
   wire [NUM_CTX-1:0] cnt_box;
   wire [NUM_CTX-1:0] cnt_leaf;
   reg [2*NUM_CTX-1:0] cnt_esc;
+  reg [NUM_CTX-1:0] cnt_miss;
+  reg [NUM_CTX-1:0] cnt_spill;
+  reg [NUM_CTX-1:0] cnt_fill;
+  reg [3*NUM_CTX-1:0] cnt_anyhit;
+  wire [NUM_CTX*`JRT_CAP_W-1:0] mshrs_held;
+  wire [NUM_CTX*`JRT_CAP_W-1:0] axi_outstanding;
+
+  // Counter events, taken at the AXI and result port handshakes
+  reg [`JRT_CTX_W-1:0] res_ctx;
+  integer port;
+
+  always @(*) begin
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      cnt_miss[i] = m_axi_arvalid && m_axi_arready && m_axi_arid < `JRT_NUM_MSHR &&
+                    m_axi_aruser == i[`JRT_CTX_W-1:0];
+      cnt_fill[i] = m_axi_arvalid && m_axi_arready && m_axi_arid >= `JRT_NUM_MSHR &&
+                    m_axi_aruser == i[`JRT_CTX_W-1:0];
+      cnt_spill[i] = m_axi_awvalid && m_axi_awready && m_axi_awuser == i[`JRT_CTX_W-1:0];
+      cnt_anyhit[3*i+:3] = 3'd0;
+    end
+    for (port = 0; port < `JRT_NUM_PORTS; port = port + 1) begin
+      res_ctx = m_res_data[`JRT_RES_W*port+36+:`JRT_CTX_W];
+      if (m_res_valid[port] && m_res_ready[port] && !m_res_last[port] &&
+          m_res_data[`JRT_RES_W*port+32+:4] == `JRT_ST_ANYHIT) begin
+        cnt_anyhit[3*res_ctx+:3] = cnt_anyhit[3*res_ctx+:3] + 3'd1;
+      end
+    end
+  end
 
   jrt_regs u_regs (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_apb_psel   (s_apb_psel),
-      .s_apb_penable(s_apb_penable),
-      .s_apb_pwrite (s_apb_pwrite),
-      .s_apb_paddr  (s_apb_paddr),
-      .s_apb_pwdata (s_apb_pwdata),
-      .s_apb_prdata (s_apb_prdata),
-      .s_apb_pready (s_apb_pready),
-      .s_apb_pslverr(s_apb_pslverr),
-      .irq          (irq),
-      .held_count   (held_count),
-      .free_slots   (free_slots),
-      .free_mshrs   (free_mshrs),
-      .slots_idle   (slots_idle),
-      .mem_idle     (cache_quiet & axi_idle),
-      .sweep_done   (sweep_done),
-      .err_valid    (err_valid),
-      .err_ctx      (err_ctx),
-      .err_kind     (err_kind),
-      .err_write    (err_write),
-      .err_addr     (err_addr),
-      .rsm_drop     (rsm_drop),
-      .cnt_rays_done(rays_done),
-      .cnt_box      (cnt_box),
-      .cnt_leaf     (cnt_leaf),
-      .cnt_esc      (cnt_esc),
-      .ctx_state    (ctx_state),
-      .ctx_weight   (ctx_weight),
-      .ctx_min      (ctx_min),
-      .ctx_max      (ctx_max),
-      .ctx_waymask  (ctx_waymask),
-      .ctx_cap      (ctx_cap),
-      .ctx_root     (ctx_root),
-      .ctx_spill    (ctx_spill),
-      .sweep_req    (sweep_req),
-      .esc_age      (esc_age)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_apb_psel     (s_apb_psel),
+      .s_apb_penable  (s_apb_penable),
+      .s_apb_pwrite   (s_apb_pwrite),
+      .s_apb_paddr    (s_apb_paddr),
+      .s_apb_pwdata   (s_apb_pwdata),
+      .s_apb_prdata   (s_apb_prdata),
+      .s_apb_pready   (s_apb_pready),
+      .s_apb_pslverr  (s_apb_pslverr),
+      .irq            (irq),
+      .held_count     (held_count),
+      .free_slots     (free_slots),
+      .free_mshrs     (free_mshrs),
+      .mshrs_held     (mshrs_held),
+      .axi_outstanding(axi_outstanding),
+      .slots_idle     (slots_idle),
+      .mem_idle       (cache_quiet & axi_idle),
+      .sweep_done     (sweep_done),
+      .err_valid      (err_valid),
+      .err_ctx        (err_ctx),
+      .err_kind       (err_kind),
+      .err_write      (err_write),
+      .err_addr       (err_addr),
+      .rsm_drop       (rsm_drop),
+      .cnt_rays_done  (rays_done),
+      .cnt_box        (cnt_box),
+      .cnt_leaf       (cnt_leaf),
+      .cnt_esc        (cnt_esc),
+      .cnt_miss       (cnt_miss),
+      .cnt_spill      (cnt_spill),
+      .cnt_fill       (cnt_fill),
+      .cnt_anyhit     (cnt_anyhit),
+      .ctx_state      (ctx_state),
+      .ctx_weight     (ctx_weight),
+      .ctx_min        (ctx_min),
+      .ctx_max        (ctx_max),
+      .ctx_waymask    (ctx_waymask),
+      .ctx_cap        (ctx_cap),
+      .ctx_root       (ctx_root),
+      .ctx_spill      (ctx_spill),
+      .sweep_req      (sweep_req),
+      .esc_age        (esc_age)
   );
 
   // Ray buffer
@@ -216,7 +250,6 @@ module jrt_top (
   wire hit_finish_valid;
   wire hit_finish_ready;
   wire [SLOT_W-1:0] hit_finish_slot;
-  wire hit_leaf_rvalid;
   wire hit_finish_rvalid;
   wire [REC_W-1:0] hit_rdata;
 
@@ -308,7 +341,10 @@ module jrt_top (
       .s_hit_finish_valid(hit_finish_valid),
       .s_hit_finish_ready(hit_finish_ready),
       .s_hit_finish_slot (hit_finish_slot),
-      .m_hit_leaf_valid  (hit_leaf_rvalid),
+      // The best-hit read of leaf issue has a fixed latency
+      /* verilator lint_off PINCONNECTEMPTY */
+      .m_hit_leaf_valid  (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .m_hit_finish_valid(hit_finish_rvalid),
       .m_hit_data        (hit_rdata),
       .s_cand_valid      (cand_valid || cand_rd_valid),
@@ -494,12 +530,16 @@ module jrt_top (
   wire [STATUS_W-1:0] stack_end_status;
   wire [NUM_SLOTS-1:0] stack_deep;
   wire [NUM_CTX-1:0] stack_deep_ok;
+  wire [NUM_CTX-1:0] stack_deep_ok2;
   wire reserve_valid;
   wire [SLOT_W-1:0] reserve_slot;
   wire release_valid;
   wire [SLOT_W-1:0] release_slot;
   wire [NUM_SLOTS-1:0] spill_busy;
   wire [NUM_CTX-1:0] axi_room;
+  wire [NUM_CTX-1:0] axi_wroom;
+  wire [NUM_CTX-1:0] stack_staged;
+  wire stack_gap;
   wire frd_valid;
   wire frd_ready;
   wire [2:0] frd_id;
@@ -520,13 +560,16 @@ module jrt_top (
   wire wresp_error;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // Spill and fill counts per context are for the registers of a later release
+  // The registers take outstanding transactions from the AXI master, so the
+  // stack's own spill and fill counts are not read here
   jrt_stack u_stack (
       .clk            (clk),
       .rst_n          (rst_n),
       .s_ctx_state    (ctx_state),
       .s_ctx_spill    (ctx_spill),
+      .s_ctx_weight   (ctx_weight),
       .s_ctx_room     (axi_room),
+      .s_ctx_wroom    (axi_wroom),
       .s_init_valid   (adm_take),
       .s_init_slot    (adm_slot),
       .s_init_ctx     (adm_ctx),
@@ -548,16 +591,20 @@ module jrt_top (
       .m_pop_to_world (pop_to_world),
       .m_repop_valid  (repop_valid),
       .m_repop_slot   (repop_slot),
+      .m_gap_valid    (stack_gap),
       .m_end_valid    (stack_end_valid),
       .m_end_slot     (stack_end_slot),
       .m_end_status   (stack_end_status),
       .m_deep         (stack_deep),
       .m_deep_ok      (stack_deep_ok),
+      .m_deep_ok2     (stack_deep_ok2),
       .s_reserve_valid(reserve_valid),
       .s_reserve_slot (reserve_slot),
       .s_release_valid(release_valid),
       .s_release_slot (release_slot),
       .m_spill_busy   (spill_busy),
+      .m_ctx_staged   (stack_staged),
+      .m_ctx_blocks   (),
       .m_ctx_spills   (),
       .m_ctx_fills    (),
       .m_frd_valid    (frd_valid),
@@ -794,10 +841,6 @@ module jrt_top (
   wire [SLOT_W-1:0] pop_box_slot;
   wire replay_valid;
   wire [SLOT_W-1:0] replay_slot;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The context is read from the control state at the enqueue instead
-  wire [CTX_W-1:0] replay_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire replay_leaf;
   wire replay_chained;
   wire box_q_valid;
@@ -858,22 +901,74 @@ module jrt_top (
   wire box_pick_esc;
   wire [SLOT_W-1:0] box_pick_slot;
 
+  // Deep rays wait in deep lists until their context can reserve staging
+  wire shallow_prio_valid;
+  wire [SLOT_W-1:0] shallow_prio_slot;
+  wire [CTX_W-1:0] shallow_prio_ctx;
+  wire [1:0] shallow_enq_valid;
+  wire [1:0] shallow_enq_ready;
+  wire [2*SLOT_W-1:0] shallow_enq_slot;
+  wire [2*CTX_W-1:0] shallow_enq_ctx;
+  wire box_deq_valid;
+  wire [SLOT_W-1:0] box_list_slot;
+  wire [NUM_CTX-1:0] box_sched_ready;
+  wire [NUM_CTX*AGE_W-1:0] box_sched_age;
+  wire box_pick_deep;
+  wire box_hold_deep;
+
+  jrt_deep_lists #(
+      .AGE_W(AGE_W)
+  ) u_deep_lists (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_prio_valid   (box_prio_valid),
+      .s_prio_slot    (box_prio_slot),
+      .s_prio_ctx     (box_prio_ctx),
+      .s_enq_valid    ({box_q_valid, box_enq_valid}),
+      .s_enq_ready    (box_enq_ready),
+      .s_enq_slot     ({box_q_slot, box_enq_slot}),
+      .s_enq_ctx      ({box_q_ctl[`JRT_CTL_CTX], box_enq_ctx}),
+      .m_prio_valid   (shallow_prio_valid),
+      .m_prio_slot    (shallow_prio_slot),
+      .m_prio_ctx     (shallow_prio_ctx),
+      .m_enq_valid    (shallow_enq_valid),
+      .m_enq_ready    (shallow_enq_ready),
+      .m_enq_slot     (shallow_enq_slot),
+      .m_enq_ctx      (shallow_enq_ctx),
+      .s_box_ready    (box_list_ready),
+      .s_box_age      (box_head_age),
+      .s_box_slot     (box_list_slot),
+      .m_box_deq_valid(box_deq_valid),
+      .s_deep         (stack_deep),
+      .s_deep_ok      (stack_deep_ok),
+      .s_deep_ok2     (stack_deep_ok2),
+      .s_ctx_state    (ctx_state),
+      .s_hold_deep    (box_hold_deep),
+      .m_ready        (box_sched_ready),
+      .m_head_age     (box_sched_age),
+      .s_pick_valid   (box_pick_valid),
+      .s_pick_ready   (box_pick_ready),
+      .s_pick_ctx     (box_pick_ctx),
+      .m_pick_slot    (box_pick_slot),
+      .m_pick_deep    (box_pick_deep)
+  );
+
   jrt_ready_lists #(
       .NUM_SRC(2),
       .AGE_W  (AGE_W)
   ) u_box_lists (
       .clk         (clk),
       .rst_n       (rst_n),
-      .s_prio_valid(box_prio_valid),
-      .s_prio_slot (box_prio_slot),
-      .s_prio_ctx  (box_prio_ctx),
-      .s_enq_valid ({box_q_valid, box_enq_valid}),
-      .s_enq_ready (box_enq_ready),
-      .s_enq_slot  ({box_q_slot, box_enq_slot}),
-      .s_enq_ctx   ({box_q_ctl[`JRT_CTL_CTX], box_enq_ctx}),
-      .s_deq_valid (box_pick_valid && box_pick_ready),
+      .s_prio_valid(shallow_prio_valid),
+      .s_prio_slot (shallow_prio_slot),
+      .s_prio_ctx  (shallow_prio_ctx),
+      .s_enq_valid (shallow_enq_valid),
+      .s_enq_ready (shallow_enq_ready),
+      .s_enq_slot  (shallow_enq_slot),
+      .s_enq_ctx   (shallow_enq_ctx),
+      .s_deq_valid (box_deq_valid),
       .s_deq_ctx   (box_pick_ctx),
-      .m_deq_slot  (box_pick_slot),
+      .m_deq_slot  (box_list_slot),
       .m_ready     (box_list_ready),
       .m_head_age  (box_head_age)
   );
@@ -883,10 +978,10 @@ module jrt_top (
   ) u_box_sched (
       .clk             (clk),
       .rst_n           (rst_n),
-      .s_ready         (box_list_ready),
+      .s_ready         (box_sched_ready),
       .s_eligible      ({NUM_CTX{1'b1}}),
       .s_weight        (ctx_weight),
-      .s_head_age      (box_head_age),
+      .s_head_age      (box_sched_age),
       .s_esc_age       (esc_age),
       .m_pick_valid    (box_pick_valid),
       .m_pick_ready    (box_pick_ready),
@@ -975,10 +1070,6 @@ module jrt_top (
   wire [`JRT_LINE_W-1:0] leaf_res_data;
   wire fail_valid;
   wire [SLOT_W-1:0] fail_slot;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The failed ray's context is in its control state
-  wire [CTX_W-1:0] fail_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire rd_valid;
   wire rd_ready;
   wire [`JRT_MSHR_W-1:0] rd_id;
@@ -990,7 +1081,7 @@ module jrt_top (
   wire fill_error;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // Held MSHR counts are for the checkers and registers of a later release
+  // Ray contexts are read from the control state instead
   jrt_node_cache u_cache (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -1018,18 +1109,18 @@ module jrt_top (
       .m_replay_valid  (replay_valid),
       .m_replay_ready  (1'b1),
       .m_replay_slot   (replay_slot),
-      .m_replay_ctx    (replay_ctx),
+      .m_replay_ctx    (),
       .m_replay_leaf   (replay_leaf),
       .m_replay_chained(replay_chained),
       .m_fail_valid    (fail_valid),
       .m_fail_ready    (1'b1),
       .m_fail_slot     (fail_slot),
-      .m_fail_ctx      (fail_ctx),
+      .m_fail_ctx      (),
       .s_abort_valid   (1'b0),
       .s_abort_slot    ({SLOT_W{1'b0}}),
       .s_sweep_req     (sweep_req),
       .m_sweep_done    (sweep_done),
-      .m_ctx_held      (),
+      .m_ctx_held      (mshrs_held),
       .m_ctx_quiet     (cache_quiet),
       .m_free_mshrs    (free_mshrs),
       .m_rd_valid      (rd_valid),
@@ -1045,12 +1136,11 @@ module jrt_top (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Outstanding counts are for the registers of a later release
   jrt_axi_master u_axi (
       .clk              (clk),
       .rst_n            (rst_n),
       .s_ctx_cap        (ctx_cap),
+      .s_ctx_staged     (stack_staged),
       .s_crd_valid      (rd_valid),
       .s_crd_ready      (rd_ready),
       .s_crd_id         (rd_id),
@@ -1084,8 +1174,9 @@ module jrt_top (
       .m_err_write      (err_write),
       .m_err_addr       (err_addr),
       .m_ctx_room       (axi_room),
+      .m_ctx_wroom      (axi_wroom),
       .m_ctx_idle       (axi_idle),
-      .m_ctx_outstanding(),
+      .m_ctx_outstanding(axi_outstanding),
       .m_axi_awid       (m_axi_awid),
       .m_axi_awaddr     (m_axi_awaddr),
       .m_axi_awlen      (m_axi_awlen),
@@ -1126,7 +1217,6 @@ module jrt_top (
       .m_axi_rvalid     (m_axi_rvalid),
       .m_axi_rready     (m_axi_rready)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Box issue, box pipe and writeback
   wire box_pipe_valid;
@@ -1161,6 +1251,7 @@ module jrt_top (
       .s_pick_valid      (box_pick_valid),
       .s_pick_ready      (box_pick_ready),
       .s_pick_slot       (box_pick_slot),
+      .s_pick_deep       (box_pick_deep),
       .m_ctl_rd_slot     (box_issue_rd_slot),
       .s_ctl_rd_data     (box_issue_ctl),
       .s_ctx_root        (ctx_root),
@@ -1180,8 +1271,10 @@ module jrt_top (
       .s_deep_ok         (stack_deep_ok),
       .m_reserve_valid   (reserve_valid),
       .m_reserve_slot    (reserve_slot),
+      .m_hold_deep       (box_hold_deep),
       .m_release_valid   (release_valid),
       .m_release_slot    (release_slot),
+      .s_gap_valid       (stack_gap),
       .m_rec_valid       (box_rd_valid),
       .m_rec_object      (box_rd_object),
       .m_rec_slot        (box_rd_slot),
@@ -1936,11 +2029,9 @@ module jrt_top (
       .rays_done   (rays_done)
   );
 
-  // The queue enqueues need only the context of the control state, and the
-  // best-hit read of leaf issue has a fixed latency, so its valid is not used
+  // The queue enqueues need only the context of the control state
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ctl = &{1'b0, hit_leaf_rvalid, box_q_ctl[CTL_W-1:8], box_q_ctl[3:0],
-                      leaf_q_ctl[CTL_W-1:8], leaf_q_ctl[3:0]};
+  wire unused_ctl = &{1'b0, box_q_ctl[CTL_W-1:8], box_q_ctl[3:0], leaf_q_ctl[CTL_W-1:8], leaf_q_ctl[3:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Queue and park sets are read by the bound checker

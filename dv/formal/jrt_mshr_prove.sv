@@ -12,8 +12,10 @@ module jrt_mshr_prove (
     input [ `JRT_CTX_W-1:0]   s_alloc_ctx,
     input [`JRT_ADDR_W-7:0]   s_alloc_line,
     input [            2:0]   s_alloc_way,
-    input [            1:0]   s_inc_valid,
-    input [2*`JRT_PROVE_MSHR_W-1:0] s_inc_id,
+    input [            2:0]   s_inc_valid,
+    input [3*`JRT_PROVE_MSHR_W-1:0] s_inc_id,
+    input [ `JRT_CTX_W-1:0]   s_probe_ctx,
+    input [`JRT_ADDR_W-7:0]   s_probe_line,
     input [            2:0]   s_dec_valid,
     input [3*`JRT_PROVE_MSHR_W-1:0] s_dec_id,
     input                     s_fill_valid,
@@ -37,6 +39,9 @@ module jrt_mshr_prove (
   wire                          free_valid;
   wire [               ID_W-1:0] free_id;
   wire [              CAP_W-1:0] free_count;
+  wire [              CAP_W-1:0] free_now;
+  wire                          probe_hit;
+  wire [               ID_W-1:0] probe_id;
   wire [              SET_W-1:0] fill_set;
   wire [                    2:0] fill_way;
   wire                          release_valid;
@@ -60,6 +65,7 @@ module jrt_mshr_prove (
       .m_free_valid     (free_valid),
       .m_free_id        (free_id),
       .m_free_count     (free_count),
+      .m_free_now       (free_now),
       .s_alloc_valid    (s_alloc_valid),
       .s_alloc_id       (s_alloc_id),
       .s_alloc_ctx      (s_alloc_ctx),
@@ -67,6 +73,10 @@ module jrt_mshr_prove (
       .s_alloc_way      (s_alloc_way),
       .s_inc_valid      (s_inc_valid),
       .s_inc_id         (s_inc_id),
+      .s_probe_ctx      (s_probe_ctx),
+      .s_probe_line     (s_probe_line),
+      .m_probe_hit      (probe_hit),
+      .m_probe_id       (probe_id),
       .s_dec_valid      (s_dec_valid),
       .s_dec_id         (s_dec_id),
       .s_fill_valid     (s_fill_valid),
@@ -126,7 +136,7 @@ module jrt_mshr_prove (
     for (i = 0; i < NUM; i = i + 1) begin
       joins[i]  = 2'd0;
       leaves[i] = 2'd0;
-      for (k = 0; k < 2; k = k + 1) begin
+      for (k = 0; k < 3; k = k + 1) begin
         if (s_inc_valid[k] && s_inc_id[k*ID_W+:ID_W] == i[ID_W-1:0]) joins[i] = joins[i] + 2'd1;
       end
       for (k = 0; k < 3; k = k + 1) begin

@@ -53,8 +53,8 @@ module jrt_top_chk (
     input                     mshr_rd_valid,
     input                     mshr_rd_ready,
     input [  `JRT_MSHR_W-1:0] mshr_rd_id,
-    input [              1:0] mshr_inc_valid,
-    input [2*`JRT_MSHR_W-1:0] mshr_inc_id,
+    input [              2:0] mshr_inc_valid,
+    input [3*`JRT_MSHR_W-1:0] mshr_inc_id,
     input [              2:0] mshr_dec_valid,
     input [3*`JRT_MSHR_W-1:0] mshr_dec_id,
     input                     mshr_walk_valid,
@@ -228,7 +228,7 @@ module jrt_top_chk (
     for (m = 0; m < NUM_MSHR; m = m + 1) begin
       mshr_joins[m]  = {`JRT_SLOT_CNT_W{1'b0}};
       mshr_leaves[m] = {`JRT_SLOT_CNT_W{1'b0}};
-      for (e = 0; e < 2; e = e + 1) begin
+      for (e = 0; e < 3; e = e + 1) begin
         if (mshr_inc_valid[e] && mshr_inc_id[e*MSHR_W+:MSHR_W] == m[MSHR_W-1:0]) begin
           mshr_joins[m] = mshr_joins[m] + 1'b1;
         end

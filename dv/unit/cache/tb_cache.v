@@ -50,6 +50,7 @@ module tb_cache (
     output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_held,
     output [           `JRT_NUM_CTX-1:0] m_ctx_quiet,
     output [             `JRT_CAP_W-1:0] m_free_mshrs,
+    output                               m_mshr_release,
     output [           `JRT_NUM_CTX-1:0] m_ctx_idle,
     output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_outstanding,
 
@@ -131,6 +132,9 @@ module tb_cache (
   wire [ `JRT_LINE_W-1:0] fill_data;
   wire                    fill_error;
 
+  // MSHR releases are counted by the wake-up checks of the testbench
+  assign m_mshr_release = u_cache.release_valid;
+
   jrt_node_cache u_cache (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -188,6 +192,7 @@ module tb_cache (
       .clk              (clk),
       .rst_n            (rst_n),
       .s_ctx_cap        (s_ctx_cap),
+      .s_ctx_staged     ({`JRT_NUM_CTX{1'b0}}),
       .s_crd_valid      (rd_valid),
       .s_crd_ready      (rd_ready),
       .s_crd_id         (rd_id),
@@ -221,6 +226,7 @@ module tb_cache (
       .m_err_write      (m_err_write),
       .m_err_addr       (m_err_addr),
       .m_ctx_room       (rd_room),
+      .m_ctx_wroom      (),
       .m_ctx_idle       (m_ctx_idle),
       .m_ctx_outstanding(m_ctx_outstanding),
       .m_axi_awid       (m_axi_awid),
