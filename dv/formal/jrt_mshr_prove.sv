@@ -45,7 +45,6 @@ module jrt_mshr_prove (
   wire [              SET_W-1:0] fill_set;
   wire [                    2:0] fill_way;
   wire                          release_valid;
-  wire [              CTX_W-1:0] release_ctx;
   wire [              SET_W-1:0] release_set;
   wire [                    2:0] release_way;
   wire [                NUM-1:0] closed;
@@ -87,7 +86,6 @@ module jrt_mshr_prove (
       .s_walk_done_id   (s_walk_done_id),
       .s_walk_done_error(s_walk_done_error),
       .m_release_valid  (release_valid),
-      .m_release_ctx    (release_ctx),
       .m_release_set    (release_set),
       .m_release_way    (release_way),
       .m_closed         (closed),
@@ -143,7 +141,7 @@ module jrt_mshr_prove (
         if (s_dec_valid[k] && s_dec_id[k*ID_W+:ID_W] == i[ID_W-1:0]) leaves[i] = leaves[i] + 2'd1;
       end
       if (busy_reg[i] && release_valid && line_reg[i][SET_W-1:0] == release_set &&
-          way_reg[i] == release_way && ctx_reg[i] == release_ctx) begin
+          way_reg[i] == release_way) begin
         released[i] = 1'b1;
         release_matches = release_matches + 1'b1;
       end

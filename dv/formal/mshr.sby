@@ -13,5 +13,6 @@ opt -fast
 
 [files]
 rtl/jrt_defs.vh
+rtl/jrt_regs.vh
 rtl/jrt_mshr.v
 dv/formal/jrt_mshr_prove.sv

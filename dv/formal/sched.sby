@@ -13,6 +13,7 @@ opt -fast
 
 [files]
 rtl/jrt_defs.vh
+rtl/jrt_regs.vh
 rtl/jrt_sched_first.v
 rtl/jrt_sched_oldest.v
 rtl/jrt_sched_rotate.v

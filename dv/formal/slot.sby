@@ -11,6 +11,7 @@ prep -top jrt_ready_lists_prove
 
 [files]
 rtl/jrt_defs.vh
+rtl/jrt_regs.vh
 rtl/jrt_fifo.v
 rtl/jrt_ready_lists.v
 dv/formal/jrt_ready_lists_prove.sv

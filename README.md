@@ -161,6 +161,18 @@ reason.
   reason not yet found. The scheduler proof assumes a new list head has not
   reached the escalation age and the pick is never stalled, and its bound has
   no concurrent copy in the top-level tests.
+- `make coverage` has not yet finished a full run. Over the unit tests alone
+  it reaches 99.66% of the lines (591 of 593) and 99.19% of the branches
+  (1,105 of 1,114) with no exclusions, but the top-level coverage models had
+  not finished building, so the top-only RTL and the 22 cover points of the
+  test plan are not yet measured.
+- The time of a full `make ci` with all six targets has not been measured.
+  On a shared, heavily loaded machine lint, test and elab took about 21
+  minutes and `make formal` 5 minutes 15 seconds, and `make coverage` repeats
+  the whole test suite on slower models, so CI will likely exceed the
+  30-minute aim.
+- Two mutants stay waived (M13 and M18) with their reasons in
+  `dv/mutants.tsv`. Neither has an equivalence proof yet.
 - `make synth` of the whole design and `make pnr` have not been run. The RAM
   wrappers are not yet mapped to the PDK's macros, so every build with an
   array over 4,096 bits (result, stack, ray buffer, node cache and the top
