@@ -120,10 +120,11 @@ First review
      - Serious
      - Shear constants by multiplication with the reciprocal, three divides
        per ray at setup, and setup lists served by DWRR
-     - ``make test-div`` measures 0.667 divides per cycle, and ``make
-       test-setup`` 0.222 rays per cycle from setup alone. Not yet run:
-       divider utilization in the throughput test, fairness with unequal
-       weights
+     - ``make test-div`` measures one divide per cycle since the engines
+       run one and a half steps per cycle, ``make test-setup`` 0.333 rays per
+       cycle from setup alone, ``make measure-throughput`` prints divides per
+       ray and divider utilization, and ``make measure-fairness`` runs
+       weights 1, 2, 3 and 6 with equal slot quotas
    * - DR12
      - A context below its maximum is admitted while all 256 slots are used
      - Minor
@@ -278,3 +279,68 @@ Review after the first integration
        ``make test-result`` (all four lanes in every cycle). The saturated
        fairness measurement with weights 1 and 15 on every port has not been
        run on this change
+   * - RV02
+     - With hitting rays the divider gave setup about 0.11 rays per cycle.
+       Fifteen contexts of weights 1 to 15 held 44 rays in their setup lists,
+       which drain in about 400 cycles, so every pick was an escalation and
+       weight 1 got about 2.3% of box issues against 0.83%. One-step rays
+       waited up to 1,247 cycles in their lists
+     - Serious
+     - A ready ray is one whose next step needs only a pipeline. Admission
+       paces each context at its weighted share of the setup issues achieved
+       (a credit refilled by every setup issue in proportion to weight),
+       limits its setup list to ``16 w / W`` rays and its slots to ``224 w /
+       W``, and clamps a minimum quota to that limit. Chained reissues take
+       turns with the schedulers. The divider runs one and a half steps per
+       cycle, so setup gets about 0.17 rays per cycle. The wait budget table
+       of the specification sums drain, escalation age, rays put ahead and
+       pauses per list
+     - ``jrt_wait_chk`` asserts 511 cycles in every top-level test,
+       ``make test-intake`` (every boundary, credit refill, no stall, the
+       clamp), ``make test-sched`` (shares at ESC_AGE 256) and ``make
+       measure-wait``
+   * - RV03
+     - A deep ray holds its context's only staging block from pick to push,
+       about 23 cycles, so a context issues at most one deep ray per 23
+       cycles, and holding the context back stalls its shallow rays. A
+       weight-15 context with two thirds of its steps deep gets about 6.5% of
+       box issues
+     - Serious
+     - A pool of 40 staging blocks in which a context may reserve while
+       ``held * W <= 24 * w`` (at most ``floor(24 w / W) + 1`` blocks,
+       summing to at most 40), a deep list per context that the box
+       scheduler serves with the box list only while the context may
+       reserve, the older head first, and one cap unit kept for a staged
+       spill
+     - ``make test-stack`` (staging reservation, pool shares, staged spill
+       keeps a cap unit, saturated deep lists: shares 93.8% and 6.2% for
+       weights 15 and 1, shallow rays pass a blocked deep head with a longest
+       wait of 25 cycles) and ``make test-top``
+   * - RV04
+     - Context A has a cap of 1, one read out and a staged spill. Software
+       writes AXICAP = 0 and then RESET. The staged write is never offered,
+       the slot is never freed and no ray is aborted, so the reset never
+       completes. A tracker taken before the cap drops is kept, and eight
+       such contexts hold all eight trackers
+     - Serious
+     - A context in RESETTING or ERROR drops its staged blocks (the rays end
+       ABORTED) and its deep heads are offered for abort whatever their room.
+       A fill tracker is taken only when the AXI master accepts the read. A
+       landing fill asks box issue for an empty pick after four cycles, so it
+       lands within 26 cycles
+     - ``make test-stack`` (reset at a cap of zero, fill trackers at a cap of
+       zero, fill landing under pushes, stopped context and held cycles)
+   * - RV05
+     - Each MSHR release handed a context's whole miss-wait list back to the
+       schedulers. Under saturation 82% of leaf lookups ended on a miss-wait
+       list, and rays took 31 box and 65 leaf issues each against the
+       model's 6.1 and 5.6
+     - Serious
+     - A release wakes one waiter per freed resource (its MSHR, a unit of its
+       context's cap, and its way for one context in turn), oldest first
+       within a context, against promises that woken rays hold until their
+       next lookup. A waiter whose line has gone pending is moved onto that
+       MSHR's chain instead of being replayed
+     - ``make test-cache`` (rv05-wake-per-release, and the bound on woken
+       rays that wait again in every case) and ``make measure-throughput``
+       (box and leaf issues per finished ray)
