@@ -178,8 +178,9 @@ its own target, ``make test-top-<name>``, which runs the full version.
        Write responses come 20 to 250 cycles late and out of order, so spills
        and fills of one ray overlap, and first-hit rays finish with spilled
        stacks while other contexts take over their slots. The test prints how
-       many spill writes, reordered responses and slot handoffs between
-       contexts it saw, and fails if any of them is zero
+       many spill writes, reordered responses, fills within eight cycles of
+       their slot's last write response and slot handoffs between contexts
+       it saw, and fails if any of them is zero
    * - ``capreset``
      - Context 0 at a cap of 1 spills behind its one outstanding read, its
        AXICAP is written to 0 and it is reset while context 1 keeps spilling

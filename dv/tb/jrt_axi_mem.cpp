@@ -12,6 +12,7 @@ namespace {
 constexpr uint64_t kSpillBytes = 256 * 2048;
 constexpr uint64_t kAddressLimit = uint64_t(1) << 48;
 constexpr unsigned kCapGrace = 64;
+constexpr uint64_t kFillFollows = 8;
 
 std::string hex(uint64_t value) {
   char text[32];
@@ -146,6 +147,7 @@ void AxiMem::reset() {
   wbeats_.clear();
   lines_.clear();
   slot_writes_.clear();
+  slot_answered_.clear();
   memset(slot_open_, 0, sizeof slot_open_);
   for (unsigned &count : ctx_outstanding_) count = 0;
   r_hold_ = false;
@@ -248,6 +250,8 @@ void AxiMem::accept_read(const AxiMasterPins &in) {
     if (pending != slot_writes_.end() && pending->second != 0) {
       violation("fill of " + hex(address) + " while a spill write of its slot is outstanding");
     }
+    auto answered = slot_answered_.find(slot_address);
+    if (answered != slot_answered_.end() && cycle_ - answered->second <= kFillFollows) stats.fills_after_write++;
   }
 
   ctx_outstanding_[ctx]++;
@@ -452,6 +456,7 @@ void AxiMem::sample(const AxiMasterPins &in, const AxiSlavePins &out, bool in_re
       if (w.spill) spilled_.insert(w.address);
       if (w.spill) slot_writes_[w.address - (w.address - spill_base_[w.ctx]) % 2048]--;
       if (w.spill && w.slot < 256) slot_open_[w.ctx][w.slot]--;
+      if (w.spill) slot_answered_[w.address - (w.address - spill_base_[w.ctx]) % 2048] = cycle_;
       ctx_outstanding_[w.ctx]--;
       writes_.erase(it);
       break;

@@ -103,6 +103,8 @@ struct AxiMemStats {
   // and those of them made while that context's write still awaited its response
   uint64_t slot_handoffs = 0;
   uint64_t handoffs_over_open_write = 0;
+  // Fills of a slot within eight cycles of its last write response, a sign that the fill waited for it
+  uint64_t fills_after_write = 0;
   uint64_t ar_stalls = 0, aw_stalls = 0, w_stalls = 0;
   uint64_t errors = 0;
   unsigned latency_min = ~0u, latency_max = 0;
@@ -195,6 +197,7 @@ class AxiMem {
   std::set<uint64_t> spilled_;                 // blocks written at least once
   std::map<uint64_t, unsigned> slot_writes_;   // outstanding writes by spill slot address
   uint32_t slot_last_ctx_[256];
+  std::map<uint64_t, uint64_t> slot_answered_;   // cycle of the last write response by slot address
   unsigned slot_open_[16][256] = {};
   unsigned cap_[16] = {};
   unsigned cap_old_[16] = {};
