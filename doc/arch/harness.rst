@@ -180,7 +180,8 @@ its own target, ``make test-top-<name>``, which runs the full version.
        stacks while other contexts take over their slots. The test prints how
        many spill writes, reordered responses, fills within eight cycles of
        their slot's last write response and slot handoffs between contexts
-       it saw, and fails if any of them is zero
+       it saw, and fails if any of them is zero. It also fails if a ray spills
+       in a slot while another context's spill write of that slot is open
    * - ``capreset``
      - Context 0 at a cap of 1 spills behind its one outstanding read, its
        AXICAP is written to 0 and it is reset while context 1 keeps spilling
@@ -201,10 +202,11 @@ its own target, ``make test-top-<name>``, which runs the full version.
        shares from BOX_ISSUES must be within 5% of the weight shares in every
        10,000-cycle window, and the box issues per cycle are printed
 
-The ``capreset`` and ``deepshare`` tests are left out of ``make test-top``
-and run as their own CI targets (``test-top-capreset`` and
-``test-top-deepshare``), so a known failure in one of them does not hide the
-others.
+The ``stack``, ``capreset`` and ``deepshare`` tests are left out of ``make
+test-top`` and run as their own CI targets (``test-top-stack``,
+``test-top-capreset`` and ``test-top-deepshare``), so a known failure in one
+of them does not hide the others. ``test-top-stack-brief`` runs the short
+version of ``stack`` (640 rays) the same way.
 
 At the end of most tests the bench waits for the memory to go quiet and reads
 FREE_SLOTS (256), FREE_MSHRS (32), IN_FLIGHT (0), RESUME_DROPS (within the

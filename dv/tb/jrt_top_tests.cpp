@@ -1063,8 +1063,18 @@ int test_stack(uint64_t seed) {
     b.expect(st.write_out_of_order > 0, "no write response came back out of order");
     b.expect(st.fills_after_write > 0, "no fill followed its slot's write response closely");
     b.expect(st.slot_handoffs > 0, "no slot passed from one context's spills to another's");
+    b.expect(st.handoffs_over_open_write == 0, "a slot spilled for one context while another context's write of it was open");
   }
   return b.finish();
+}
+
+// The short run of the stack test on its own, because it fails where the full run passes
+int test_stack_brief(uint64_t seed) {
+  bool saved = g_short;
+  g_short = true;
+  int rc = test_stack(seed);
+  g_short = saved;
+  return rc;
 }
 
 // Context 0 at a cap of one with a read out and a spill staged, its cap dropped to zero
@@ -1355,7 +1365,8 @@ const Test kTests[] = {
     {"admission", test_admission, 15},   {"backpressure", test_backpressure, 16},
     {"errors", test_errors, 17},         {"reset", test_reset, 18},
     {"registers", test_registers, 19},   {"drain", test_drain, 20},
-    {"resume", test_resume, 21},         {"stack", test_stack, 22},
+    {"resume", test_resume, 21},         {"stack", test_stack, 22, false},
+    {"stack-brief", test_stack_brief, 22, false},
     {"capreset", test_capreset, 23, false},
     {"deepshare", test_deepshare, 24, false},
     {"counters", test_counters, 25},

@@ -27,9 +27,9 @@ TOP_LIB := $(HARNESS_MODEL) dv/scene/jrt_scene.cpp
 TOP_SIM := $(HARNESS_BUILD)/obj/Vjrt_top
 TOP_RUN := $(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+1
 
-UNIT_TESTS += test-top test-top-capreset test-top-deepshare
+UNIT_TESTS += test-top test-top-stack test-top-stack-brief test-top-capreset test-top-deepshare
 
-TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume stack capreset deepshare counters
+TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume stack stack-brief capreset deepshare counters
 
 .PHONY: test-top $(addprefix test-top-,$(TOP_TESTS))
 
