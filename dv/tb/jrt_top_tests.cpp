@@ -1104,18 +1104,29 @@ int test_stack(uint64_t seed) {
     printf("  %u rays: %u below 8 entries, %u at 8, %u at 9 to 16, %u above 16, %u first hits past 8\n",
            b.checked_rays, by_depth[0], by_depth[1], by_depth[2], by_depth[3], deep_terminations);
     printf("  %" PRIu64 " spill writes (%" PRIu64 " %" PRIu64 " %" PRIu64 " %" PRIu64
-           " by context), %" PRIu64 " answered out of order, %" PRIu64 " slot handoffs, %" PRIu64
-           " over an open write\n",
+           " by context), %" PRIu64 " answered out of order, %" PRIu64 " fills within 8 cycles of their slot's "
+           "last write response, %" PRIu64 " slot handoffs, %" PRIu64 " over an open write\n",
            st.writes, st.writes_by_ctx[0], st.writes_by_ctx[1], st.writes_by_ctx[2], st.writes_by_ctx[3],
-           st.write_out_of_order, st.slot_handoffs, st.handoffs_over_open_write);
+           st.write_out_of_order, st.fills_after_write, st.slot_handoffs, st.handoffs_over_open_write);
     for (unsigned c = 0; c < 3; c++) {
       b.expect(st.writes_by_ctx[c] > 0, "context " + std::to_string(c) + " never spilled");
     }
     b.expect(by_depth[1] > 0 && by_depth[2] > 0 && deep_terminations > 0, "depth mix");
     b.expect(st.write_out_of_order > 0, "no write response came back out of order");
+    b.expect(st.fills_after_write > 0, "no fill followed its slot's write response closely");
     b.expect(st.slot_handoffs > 0, "no slot passed from one context's spills to another's");
+    b.expect(st.handoffs_over_open_write == 0, "a slot spilled for one context while another context's write of it was open");
   }
   return b.finish();
+}
+
+// The short run of the stack test on its own, because it fails where the full run passes
+int test_stack_brief(uint64_t seed) {
+  bool saved = g_short;
+  g_short = true;
+  int rc = test_stack(seed);
+  g_short = saved;
+  return rc;
 }
 
 // Context 0 at a cap of one with a read out and a spill staged, its cap dropped to zero
@@ -1406,7 +1417,8 @@ const Test kTests[] = {
     {"admission", test_admission, 15},   {"backpressure", test_backpressure, 16},
     {"errors", test_errors, 17},         {"reset", test_reset, 18},
     {"registers", test_registers, 19},   {"drain", test_drain, 20},
-    {"resume", test_resume, 21},         {"stack", test_stack, 22},
+    {"resume", test_resume, 21},         {"stack", test_stack, 22, false},
+    {"stack-brief", test_stack_brief, 22, false},
     {"capreset", test_capreset, 23, false},
     {"deepshare", test_deepshare, 24, false},
     {"counters", test_counters, 25},
