@@ -89,8 +89,8 @@ The bench keeps a history of what it believes each context's state to be. It
 updates the history at every command it writes, at every error response the
 memory sends, and at every STATE read. The final statuses a ray may return
 follow from the states its context passed through from two cycles before the
-ray's acceptance until its result, because a port can decide on counts and
-states that are two cycles old.
+ray's acceptance until its result, because a port can decide on a view of
+its context that is up to two cycles old.
 
 The specification gives no bound on how long a context takes to enter ERROR
 after an error response. From the response until a STATE read returns ERROR,
