@@ -1031,22 +1031,21 @@ the interleaving of contexts is free.
 Wait budget
 ~~~~~~~~~~~
 
-The bound rests on admission. The slot, setup list and pacing limits of
-`Admission`_ keep every list short enough to drain at its context's weighted
-share in about ``ESC_AGE`` cycles, so the weights decide the order and
-escalation stays a backstop. When escalation does fire, the oldest head goes
-first and then every older ray in that family's lists, one per issue, so a
-ready ray issues within ``ESC_AGE``, plus one issue for each ray older than it
-in the family, plus the cycles in which its scheduler cannot issue at all.
+The bound rests on admission. The slot and setup list limits of `Admission`_
+keep every list short enough to drain at its context's weighted share in
+about ``ESC_AGE`` cycles, so the weights decide the order and escalation stays
+a backstop. When escalation does fire, the oldest head goes first and then
+every older ray in that family's lists, one per issue, so a ready ray issues
+within ``ESC_AGE``, plus one issue for each ray older than it in the family,
+plus the cycles in which its scheduler cannot issue at all.
 
 The table works this out for the two worst cases: weights 1 and 15 (``W`` =
 16), and sixteen contexts with weights 1 to 15 and one more of 15 (``W`` =
 135). The drain is that of the weight-1 context's longest list at its share.
 The rays put ahead are the most that the admission limits allow in the
-family's lists at once, less the waiting ray. A setup issue takes 9 cycles,
-because with hitting rays the divider gives setup half its capacity, about
-0.11 rays per cycle, and object-space rays count against the setup list
-limit. Box and leaf issue one ray per cycle.
+family's lists at once, less the waiting ray. The divider gives setup about
+half of its divides when rays are hitting, so a setup issue takes 6 cycles.
+Box and leaf issue one ray per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1061,36 +1060,52 @@ limit. Box and leaf issue one ray per cycle.
      - Bound
    * - Setup
      - 1, 15
-     - 16 issues, 144
+     - 16 issues, 96
      - 256
      - 15
      - 9
-     - 0
+     - Object-space turns
      - 391
    * - Setup
      - 1 to 15, 15
-     - 24 issues, 216
+     - 135 issues, 810
      - 256
      - 23
      - 9
-     - 0
+     - Object-space turns
      - 463
+   * - Object-space queue
+     - Any
+     - None
+     - None
+     - 3
+     - 6
+     - World turns
+     - 72
    * - Box
      - 1, 15
      - 14 rays, 224
      - 256
      - 223
      - 1
-     - 0
-     - 479
+     - Landing gaps
+     - 479 plus gaps
    * - Box
      - 1 to 15, 15
      - 2 rays, 270
      - 256
      - 229
      - 1
-     - 0
-     - 485
+     - Landing gaps
+     - 485 plus gaps
+   * - Deep list
+     - 1 to 15, 15
+     - 2 rays, 270
+     - 256
+     - 229
+     - 1
+     - Landing gaps, staging
+     - 485 plus gaps
    * - Leaf
      - 1, 15
      - 14 rays, 224
@@ -1108,16 +1123,27 @@ limit. Box and leaf issue one ray per cycle.
      - Line queue full
      - 485 plus pauses
 
-The pauses of each scheduler are these:
+In the setup rows the weight-1 context may have one ray in setup and a
+weight-15 context 15 (``W`` = 16) or 2 (``W`` = 135), which gives the rays put
+ahead. An object-space ray returned by the instance step does not join a
+setup list. It waits in a four-entry queue in front of setup, and its wait
+counts from the cycle it enters that queue until setup takes it. World and
+object-space rays take turns into setup, two world rays for each object-space
+ray, so the setup scheduler gets a world entry at least every 9 cycles. That is
+the setup rows' cycles per issue, and it also covers the pause of setup,
+which picks only while the world queue in front of setup has room. An
+object-space ray waits for at most its
+three queue neighbours and two world rays before each of them and itself, 12
+entries or 72 cycles.
 
-- Setup picks only while the world queue in front of setup has room. That room
-  comes back at the setup rate, so the pause is already in the 9 cycles per
-  issue.
+The pauses of the box and leaf schedulers are these:
+
 - A chained ray handed back by a fill is reissued beside the box or leaf
   scheduler rather than through the lists. When both are waiting they take
   turns, so a round-robin pick waits at most one cycle for a reissue, and an
   escalated pick never waits for one.
-- Box issue has no credit and never stalls.
+- Box issue leaves its pick empty for one cycle when a stack fill has not
+  landed in its first four cycles. This happens at most once per stack fill.
 - Leaf issue stops while its eight-entry line queue of triangles is full,
   which happens only while commit has no free job entry for the triangle at
   its head. Commit holds a job entry until the job's divides have returned and
@@ -1126,16 +1152,37 @@ The pauses of each scheduler are these:
   looked up and then retried, so it never holds a triangle back, and its wait
   continues.
 
+A deep ray waits in its context's deep list until the context may reserve a
+staging block, and its head is served with the box list head of its context,
+the older first. The wait for a block is short next to ``ESC_AGE``. A reserved
+block is released within 24 cycles of its pick unless the ray spilled, and a
+staged block waits behind at most 39 others for a write of two beats, which
+is 80 cycles while the slave takes a beat in every cycle. Its age runs while
+it waits, so once it may reserve it is the oldest head of its context and
+the deep row is the box row. The cycles in which every block of the context
+is staged behind its own AXI cap are a wait on memory and do not count.
+
 Not every row closes with the constants as they stand. In the sixteen-context
 case the weight-1 context may hold two slots, and at one box or leaf issue in
 135 its second ray waits 270 cycles, which is past ``ESC_AGE``. It is then
 escalated in normal operation. The bound still holds, but ``ESC_AGE`` would
 have to be at least 271 at reset (a bound of 500) to keep escalation away. The
-leaf rows leave 26 and 32 cycles for the time commit has no free job entry,
-and no bound on that time is stated yet. A deep ray that waits for spill
-staging is not held back by a pause of the scheduler, but the wait is its own
-and counts, so the box rows leave it 26 and 32 cycles. A minimum slot quota
-above the weighted share adds its extra rays to the rays put ahead.
+same holds for the weight-1 setup list in that case, whose drain at share is
+810 cycles, so setup escalates in normal operation whenever all sixteen
+contexts keep their setup lists busy. The box and leaf rows leave 26 and 32
+cycles for landing gaps and for the time commit has no free job entry, and no
+bound on either is stated, because both follow the stack fill and divide
+traffic. A deep ray's wait for a staged block relies on the slave taking the
+writes, which the block does not control. A minimum slot quota above the
+weighted share adds its extra rays to the rays put ahead.
+
+The leaf rows do not close on saturated cores with weights 15, 15, 15 and 1.
+There ``make measure-wait`` finds leaf waits of up to 41,569 cycles, with 49
+rays past the bound and 25,786 escalations, and the weight-1 context finishes
+8 rays in 50,000 cycles. Its setup and box waits stay within 102 and 222
+cycles. The table's leaf rows assume that the weight-1 context's head is the
+oldest head once it has waited ``ESC_AGE`` cycles, and this run shows that it
+is not. We have not yet found which pause or retry keeps it back.
 
 Node cache and memory traffic
 -----------------------------

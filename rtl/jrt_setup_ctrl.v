@@ -1,8 +1,9 @@
 // Setup issue and setup writeback. A ray picked by the setup scheduler reads
 // its request from REQ and waits in the world queue, whose room is reserved at
-// the pick. World and object-space rays take turns into jrt_setup. Writeback
-// stores the box and triangle records of the ray's space, initializes the best
-// hit and culling distance in world space, and puts the ray on its box list.
+// the pick. World rays take two turns into jrt_setup for each object-space
+// turn. Writeback stores the box and triangle records of the ray's space,
+// initializes the best hit and culling distance in world space, and puts the
+// ray on its box list.
 `include "jrt_defs.vh"
 
 module jrt_setup_ctrl #(
@@ -172,15 +173,21 @@ module jrt_setup_ctrl #(
   wire [31:0] world_tmin = world_head[SLOT_W+192+:32];
   wire [31:0] world_tmax = world_head[SLOT_W+224+:32];
 
-  // World and object rays take turns
-  reg favor_obj_reg;
-  wire pick_obj = s_obj_valid && (!world_valid || favor_obj_reg);
+  // Two world turns for each object turn. World queue room is the setup
+  // scheduler's only pause, and the wait budget of a world ray needs two of
+  // every three setup entries while object rays are queued.
+  reg [1:0] world_turns_reg;
+  wire pick_obj = s_obj_valid && (!world_valid || world_turns_reg == 2'd2);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      favor_obj_reg <= 1'b0;
+      world_turns_reg <= 2'd0;
     end else if (m_setup_valid && m_setup_ready) begin
-      favor_obj_reg <= !pick_obj;
+      if (pick_obj) begin
+        world_turns_reg <= 2'd0;
+      end else if (world_turns_reg != 2'd2) begin
+        world_turns_reg <= world_turns_reg + 2'd1;
+      end
     end
   end
 

@@ -96,6 +96,14 @@ either kind of issue. The turn adds two gates between the pick and the
 dequeue, because the issuing unit's ready now depends on the pick's valid and
 escalation flag. That path has not been synthesized at the top level.
 
+Setup has a pause of its own. Setup control feeds ``jrt_setup`` from two
+queues, the four-entry world queue of picked rays and the four-entry object
+queue of rays returned by the instance step, and the setup scheduler picks
+only while the world queue has room. When both queues hold a ray, the world
+queue gets two entries for each object entry. At about 6 cycles per setup
+entry, the scheduler therefore gets room at least every 9 cycles, and an
+object-space ray enters setup within 12 entries.
+
 The wait budget that these pauses feed into is worked out in the
 specification, next to the ready-ray definition.
 
