@@ -1179,10 +1179,14 @@ weighted share adds its extra rays to the rays put ahead.
 The leaf rows do not close on saturated cores with weights 15, 15, 15 and 1.
 There ``make measure-wait`` finds leaf waits of up to 41,569 cycles, with 49
 rays past the bound and 25,786 escalations, and the weight-1 context finishes
-8 rays in 50,000 cycles. Its setup and box waits stay within 102 and 222
-cycles. The table's leaf rows assume that the weight-1 context's head is the
-oldest head once it has waited ``ESC_AGE`` cycles, and this run shows that it
-is not. We have not yet found which pause or retry keeps it back.
+8 rays in 50,000 cycles. Setup and box waits stay within 102 and 222
+cycles. Leaf issue averages about 0.46 rays per cycle in that run, so the
+leaf heads are past ``ESC_AGE`` most of the time and nearly every leaf pick is
+escalated. An escalated pick never gives its turn to the reissue queue, so a
+chained ray handed back by a fill can wait for as long as the escalations
+last, and meanwhile it keeps its line pinned and its MSHR counted. The table
+has no row for that wait. The reissue queue needs a turn that escalation
+cannot take away, which the bound of the escalated rays must then include.
 
 Node cache and memory traffic
 -----------------------------

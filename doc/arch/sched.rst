@@ -91,8 +91,11 @@ goes first the next time both offer. An escalated pick always wins, because
 the wait bound counts on escalation issuing one old ray per cycle. So a long
 chain slows a scheduler's round-robin picks to one in two cycles at worst and
 never stops them, and the chain itself drains at least every other cycle
-outside an escalation burst. Leaf issue also needs a line queue credit for
-either kind of issue. The turn adds two gates between the pick and the
+outside an escalation burst. That burst is not always short. With weights
+15, 15, 15 and 1 on saturated cores nearly every leaf pick is escalated, and
+leaf waits reach 41,569 cycles (``make measure-wait``), which we put down to
+chained rays that never get a turn. Leaf issue also needs a line queue credit
+for either kind of issue. The turn adds two gates between the pick and the
 dequeue, because the issuing unit's ready now depends on the pick's valid and
 escalation flag. That path has not been synthesized at the top level.
 
