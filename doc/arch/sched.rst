@@ -91,10 +91,21 @@ goes first the next time both offer. An escalated pick always wins, because
 the wait bound counts on escalation issuing one old ray per cycle. So a long
 chain slows a scheduler's round-robin picks to one in two cycles at worst and
 never stops them, and the chain itself drains at least every other cycle
-outside an escalation burst. Leaf issue also needs a line queue credit for
-either kind of issue. The turn adds two gates between the pick and the
+outside an escalation burst. That burst is not always short. With weights
+15, 15, 15 and 1 on saturated cores nearly every leaf pick is escalated, and
+leaf waits reach 41,569 cycles (``make measure-wait``), which we put down to
+chained rays that never get a turn. Leaf issue also needs a line queue credit
+for either kind of issue. The turn adds two gates between the pick and the
 dequeue, because the issuing unit's ready now depends on the pick's valid and
 escalation flag. That path has not been synthesized at the top level.
+
+Setup has a pause of its own. Setup control feeds ``jrt_setup`` from two
+queues, the four-entry world queue of picked rays and the four-entry object
+queue of rays returned by the instance step, and the setup scheduler picks
+only while the world queue has room. When both queues hold a ray, the world
+queue gets two entries for each object entry. At about 6 cycles per setup
+entry, the scheduler therefore gets room at least every 9 cycles, and an
+object-space ray enters setup within 12 entries.
 
 The wait budget that these pauses feed into is worked out in the
 specification, next to the ready-ray definition.
