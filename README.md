@@ -30,7 +30,12 @@ FP32 digit-recurrence divider. It is written in Verilog-2005 for one clock at
 - 16 contexts with weights, slot quotas, cache way masks and AXI caps
 - Watertight FP32 triangle test with a fixed edge tie-break, and a
   conservative box test on quantized four-wide nodes
-- Deferred division with exact candidate compares
+- Deferred division with exact candidate compares, and a culling distance
+  bounded from a reciprocal table without the divider
+- Refusals decided at every port in parallel, and admission paced by weight
+- A shared pool of 40 spill staging blocks with a deep list per context
+- Per-context counters (finished rays, box and leaf issues, escalations,
+  misses, spills, fills, any-hit records) and occupancy registers
 
 The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, the verification plan `doc/verification.rst`, and the
@@ -82,10 +87,10 @@ Each figure names the make target that measured it.
 |---|---|---|
 | Divider pool, sustained divides per cycle with six engines | 1.000 (6/6), requesters 50.00% each | `make test-div` |
 | Ray setup with the real divider, rays per cycle | 0.333 | `make test-setup` |
-| Scheduler unit, worst share error over 10,000-cycle windows | 1.4% of the weight share | `make test-sched` |
+| Scheduler unit, worst share error over 10,000-cycle windows at ESC_AGE 256 | 3.95% of the weight share (weights 1 to 15 and 15) | `make test-sched` |
 | Scheduler unit, largest wait at ESC_AGE 256 (bound 511) | 270 cycles | `make test-sched` |
-| Message protocol model | 2,473,675 states, 141 s | `make model` |
-| Pipeline protocol model | 341,557 states, 65 s | `make model` |
+| Message protocol model, before the wake rule and the staging pool | 2,473,675 states, 141 s | `make model` |
+| Pipeline protocol model, before the wake rule and the staging pool | 341,557 states, 65 s | `make model` |
 
 Synthesis with the stock flow at the ASAP7 slow corner and a 3.0 ns clock,
 before placement, with 40% of the cycle outside every port
@@ -96,7 +101,7 @@ before placement, with 40% of the cycle outside every port
 | `jrt_fp_add` | 206 | +442.5 |
 | `jrt_fp_mul` | 558 | +321.7 |
 | `jrt_div_engine` | 570 | +895.5 |
-| `jrt_div_pool` | 1,947 | +588.6 |
+| `jrt_div_pool` (with the nine-cycle engine) | 1,947 | +588.6 |
 | `jrt_setup` | 4,626 | +573.5 |
 | `jrt_inst_xform` | 7,353 | +140.6 |
 | `jrt_box_pipe` | 19,734 | +1,020.3 |
@@ -133,101 +138,124 @@ explains each figure):
 Each line names the missing piece, failing test or missed target and the
 reason.
 
+- The 512-cycle wait bound is missed on saturated cores with weights 15, 15,
+  15 and 1: leaf waits reach 41,569 cycles with 49 late rays and 25,786
+  escalations, and the weight-1 context finishes 8 rays in 50,000 cycles
+  (`make measure-wait`). Nearly every leaf pick is escalated there, and an
+  escalated pick never gives its turn to the reissue queue, so chained rays
+  handed back by fills wait with their lines pinned. With fifteen contexts at
+  weights 1 to 15 the largest waits are 57, 32 and 30 cycles (setup, box,
+  leaf) with no escalation.
+- The wait budget of the specification leaves the box and leaf rows 26 and 32
+  cycles for late stack landings and for commit having no free job entry, and
+  neither has a stated bound. A deep ray's wait for a staging block also
+  relies on the AXI slave accepting writes.
+- With sixteen contexts (weights 1 to 15 and 15), the weight-1 context's
+  second box or leaf ray and its setup ray wait past `ESC_AGE` at their share
+  (270 and 810 cycles), so escalation fires in normal operation at the reset
+  `ESC_AGE` of 256. The scheduler unit test shows it (1,982 escalations and a
+  worst window of 3.95% in the ramp set, `make test-sched`).
 - With fifteen saturated contexts (weights 1 to 15, an AXI cap of 2 and one
   shared cache way each) every context gets about the same box share
-  whatever its weight, rays take 6.5 to 9.0 box issues per finished ray
-  against the model's 4.5 to 5.3, and the block finishes a quarter of the
-  four-context rate (`make measure-wait`).
-- With weights 15, 15, 15 and 1 on saturated cores age escalation fires
-  19,248 times in 50,000 cycles (`make measure-wait`), where it should be
-  rare.
-- The reference model still computes the culling distance with a divide,
-  while the specification now bounds it from a reciprocal table. Results
-  agree, but the model's divide counts, and so the divider utilization the
-  measurements print, include about one divide per hitting ray too many.
-- The bounded-wait target is not measured on saturated cores:
-  `make measure-wait` needs the wait checker's end-of-run lines and fails
-  while the checker is not in the build. The earlier paced measurement found
-  rays waiting over 1,000 cycles in the setup list, because admission let a
-  context fill its slots faster than setup could serve them.
-- A minimum slot quota above a context's weighted share of the slots lets
-  age escalation override the weights (a weight-1 context with 48 minimum
-  slots against three weight-15 contexts got about one box issue in 8 instead
-  of one in 46). The specification does not yet say what the shares are then.
-- A deep ray whose context's spill staging is busy takes its box issue slot
-  and returns to its list, where the specification holds the context's box
-  issue back. Results are unaffected, but those issue slots count against the
-  context. The leaf and setup schedulers also pause while their queue credits
-  are used up or a chained ray is reissued, and the wait bound does not cover
-  these pauses.
-- `make synth` of the whole design does not finish on a shared machine with
-  23 GiB. After 61 minutes of Yosys passes the kernel stopped ABC (area
-  script) at 12.0 GB, so there is no whole-design area, cell count,
-  flip-flop count or slack yet, and `make pnr` has not been run. The next
-  step is to keep the large modules as hierarchy (`SYNTH_HIERARCHICAL`), so
-  ABC maps one module at a time.
+  whatever its weight, and rays take 6.5 to 9.0 box issues per finished ray
+  against the model's 4.5 to 5.3 (`make measure-wait`). These contexts
+  spend most of their time waiting on misses, so the box scheduler rarely
+  sees them all ready. `make measure-fairness` measures two and four
+  contexts, whose rays rarely wait on memory.
+- Intake counts only admitted rays in a context's setup list, so
+  object-space rays returned for setup are not held by the setup list limit.
+  Their wait is bounded by the two-to-one setup turns (72 cycles in the
+  budget). The weighted slot limit used for a clamped minimum can follow
+  weight changes up to 130 cycles late.
+- `test-top-capreset` fails: a context reset after AXICAP is written to 0
+  with a read outstanding and a spill staged never completes, and the
+  context's rays never return (RV04). `make test-stack` passes the same rule
+  at the unit, so the hang comes from a path that only the top level has.
+- `test-top-stack-brief` fails: the 640-ray stack run (seed 22) stops on the
+  `escalated_head_is_old` assertion of the box scheduler's checker since the
+  deep lists were put in front of the box scheduler. The 1,600-ray
+  `test-top-stack` passes.
+- `make synth` of the whole design does not finish on a machine with 23 GiB.
+  After 61 minutes of Yosys passes the kernel stopped ABC (area script) at
+  12.0 GB, so there is no whole-design area, cell count, flip-flop count or
+  slack yet, and `make pnr` has not been run. Keeping the large modules as
+  hierarchy (`SYNTH_HIERARCHICAL`) so that ABC maps one module at a time is
+  the next step.
 - Arrays over 4,096 bits that are read without a clock through several ports
-  stay in flops, so the flow's memory limit is 16,384 bits
+  stay in flops, so the flow's memory limit is raised to 16,384 bits
   (`syn/config.mk`). These are the ray buffer's owner (256 x 54), BLAS base
   (256 x 42), next node (256 x 36) and culling distance (256 x 32) arrays and
   the result links (512 x 9). Macros for them need every reader to present
-  its slot a cycle earlier.
-- The leaf line queue in `jrt_leaf_ctrl` (8 x 544, 4,352 bits) has one read
-  and one write port but reads without a clock, so it stays in flops. A
-  macro needs a registered read in the queue.
+  its slot a cycle earlier. The leaf line queue in `jrt_leaf_ctrl` (8 x 544)
+  reads without a clock too and stays in flops.
+- The ray buffer's control state alone (`make synth UNIT=jrt_ray_buffer`) has
+  no figure: a run with the speed script was stopped after 20 minutes in ABC,
+  and one with the area script after 17 minutes. In the whole design Yosys
+  trims each read lane to the fields its reader uses (8 read ports left on
+  the owner array, 3 on next node, 2 on BLAS base).
 - Synthesis of `jrt_box_pipe` takes 39 minutes, and the cause is not fixed.
-  Its coarse Yosys passes take 99 s of CPU time (30 s in `opt_clean`, 19 s
-  in `share`), so the time is spent in the fine passes or in ABC's speed
-  script, which has not been split further.
+  Its coarse Yosys passes take 99 s of CPU time, so the time is spent in the
+  fine passes or in ABC's speed script.
+- Units changed since their last synthesis have no timing figure:
+  `jrt_intake` (per-port refusals and pacing credits), `jrt_spill` and
+  `jrt_deep_lists` (staging pool), `jrt_node_cache` (wake rule), the
+  scheduler's reissue turns and `jrt_div_pool` (its row above predates the
+  six-cycle engine). In commit, the path from `s_fin_valid` to `m_room` is
+  combinational across the finish, commit and leaf units and has +444 ps in
+  unit synthesis only.
 - In `jrt_result` alone the record macros' write address comes straight from
   an input port, and with the 20 ps minimum input delay it misses the
   macro's 50 ps hold time by 30 ps before placement
   (`make synth UNIT=jrt_result`).
-- The ray buffer's control state alone (`make synth UNIT=jrt_ray_buffer`,
-  six write and nine read lanes) has no figure. A run with the speed script
-  was stopped after 20 minutes in ABC, and one with the area script after 17
-  minutes in ABC. In the whole design Yosys
-  trims every read lane to the fields its reader uses. Its memory report
-  keeps 8 read ports on the owner array, 3 on next node and 2 on BLAS base,
-  so a figure for the ray buffer alone would overstate its cost.
+- The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
+  `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
+  liberty views, and they do not follow the `jrt_` prefix.
+- In commit, a finishing ray or a resume that finds every job entry busy
+  waits for a job to leave, which depends on the divider and the result
+  port. Their wait has a cycle bound only while an entry is free (31 cycles
+  for a finish and 59 for a resume in `make test-commit`, up to 53 and 63 in
+  `make test-commit-sweep`).
+- A context's miss-wait list is served from its head. A head waiting for a
+  way holds back the rays behind it, and only the head is compared with the
+  MSHRs for a line that went pending. Across contexts, waiters are woken in
+  rotation rather than strictly oldest first, because waiting rays carry no
+  age stamp.
+- AXI_OUTSTANDING counts from the AXI master's acceptance of a request, which
+  can be some cycles before the address handshake that the cap rule names.
+  MSHRS_HELD is checked at the top level only against the cap and against
+  zero when idle, because MSHR allocation is not visible at the ports.
+- A reissued chained ray that is deep and finds no staging block looks up
+  once more before it joins its deep list, because its lookup settles its
+  MSHR.
+- The protocol models (`make model`) still model whole miss-wait list wakes
+  and one staging block per context, and were not rerun after the wake rule
+  and the staging pool. The message model has no liveness pass, and both run
+  at the smallest sizes that `doc/protocol_models.rst` lists.
 - The slot owner checker (`jrt_top_chk`) follows a slot through the slot
   queues, the three ready lists, the reissue queues, the fill wait of the
-  stack, the finish and end sets, the parked set and the resume queue, but not
-  through the pipelines or an MSHR chain, so a slot duplicated inside the box,
-  leaf, setup or commit pipelines is caught only by the result checks.
+  stack, the finish and end sets, the parked set and the resume queue, but
+  not through the pipelines, the deep lists or an MSHR chain, so a slot
+  duplicated there is caught only by the result checks.
 - The proofs are bounded and shallow (`make formal`): slot ownership in the
-  ready lists to 6 cycles at 4 slots and 2 contexts, MSHR merging to 10 cycles
-  at 4 MSHRs, and the scheduler wait to 24 cycles at 4 ready contexts. The slot
-  proof gets about ten times slower per cycle from the fifth cycle on, for a
-  reason not yet found. The scheduler proof assumes a new list head has not
-  reached the escalation age and the pick is never stalled, and its bound has
-  no concurrent copy in the top-level tests.
-- `make coverage` has not yet finished a full run. Over the unit tests alone
-  it reaches 99.66% of the lines (591 of 593) and 99.19% of the branches
-  (1,105 of 1,114) with no exclusions, but the top-level coverage models had
-  not finished building, so the top-only RTL and the 22 cover points of the
-  test plan are not yet measured.
-- The time of a full `make ci` with all six targets has not been measured.
-  On a shared, heavily loaded machine lint, test and elab took about 21
-  minutes and `make formal` 5 minutes 15 seconds, and `make coverage` repeats
-  the whole test suite on slower models, so CI will likely exceed the
-  30-minute aim.
+  ready lists to 6 cycles at 4 slots and 2 contexts, MSHR merging to 10
+  cycles at 4 MSHRs, and the scheduler wait to 24 cycles at 4 ready contexts.
+  The slot proof gets about ten times slower per cycle from the fifth cycle
+  on, for a reason not yet found. The scheduler proof assumes a new list head
+  has not reached the escalation age and the pick is never stalled, and its
+  bound has no concurrent copy in the top-level tests.
+- The time of a full `make ci` with all six targets is above the 30-minute
+  aim, because `make coverage` runs the whole test suite a second time on
+  coverage models and `make mutants` starts with a ten-minute eqy proof.
 - Two mutants stay waived (M13 and M18) with their reasons in
   `dv/mutants.tsv`. Neither has an equivalence proof yet.
+- The top-level admission test does not check the setup list limit or the
+  pacing credit at their boundaries, because neither count is visible at a
+  port or register. `top-errors` accepts RETRY for a context from its AXI
+  error response until a STATE read returns ERROR, because the specification
+  gives no bound on how soon a context enters ERROR.
+- The stack test does not observe a ray finishing with its own spill write
+  outstanding. It counts first-hit rays past eight entries and slot handoffs
+  between contexts instead.
 - The short errors test in CI makes no spill write in the context with the
-  write error, so the spill write error is exercised only by `make test-stack`.
-- A stack fill's data is written into the ring only in cycles when pushes
-  leave its banks free, so a stream of pushes to the same bank could delay it
-  without a stated bound. At most one fill tracker per context waits for the
-  AXI master, and eight contexts with a cap of zero would hold all eight.
-- In commit, a finishing ray or a resume that finds every job entry busy
-  waits for a job to leave, and that depends on the divider and the result
-  port. Their wait has a cycle bound only while an entry is free (31 cycles
-  for a finish and 59 for a resume in `make test-commit` with the divider and
-  result port taking one request in eight).
-- The scheduler unit test measures shares with ESC_AGE 1023 for weight sets
-  summing to 135, because a weight-1 context holding two rays waits past 256
-  cycles there. Shares at ESC_AGE 256 with such weights are not measured.
-- The message protocol model has no liveness pass (only deadlock freedom),
-  and both models run at the smallest sizes that `doc/protocol_models.rst`
-  lists.
+  write error, so the spill write error is exercised only by `make
+  test-stack`.
