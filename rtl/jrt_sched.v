@@ -116,11 +116,16 @@ module jrt_sched #(
   // Escalation candidate
   // The context picked last cycle has a new head, so its old head is dropped
   // from the tree result and its new head age is compared on its own. A head
-  // whose context lost eligibility since is dropped the same way.
+  // whose context lost eligibility since is dropped the same way. A context's
+  // head can also change without a pick, when its deep and box lists swap
+  // heads, so a candidate whose current age is not the one the tree saw is
+  // dropped too.
+  wire [AGE_W-1:0] first_now = s_head_age[first_ctx_reg*AGE_W+:AGE_W];
+  wire [AGE_W-1:0] second_now = s_head_age[second_ctx_reg*AGE_W+:AGE_W];
   wire             first_ok = first_valid_reg & want[first_ctx_reg] &
-      ~(last_valid_reg & (first_ctx_reg == last_ctx_reg));
+      ~(last_valid_reg & (first_ctx_reg == last_ctx_reg)) & (first_now == first_age_reg);
   wire             second_ok = second_valid_reg & want[second_ctx_reg] &
-      ~(last_valid_reg & (second_ctx_reg == last_ctx_reg));
+      ~(last_valid_reg & (second_ctx_reg == last_ctx_reg)) & (second_now == second_age_reg);
   wire base_ok = first_ok | second_ok;
   wire [CTX_W-1:0] base_ctx = first_ok ? first_ctx_reg : second_ctx_reg;
   wire [AGE_W-1:0] base_age = first_ok ? first_age_reg : second_age_reg;

@@ -67,18 +67,24 @@ Finding the oldest of sixteen heads and then picking does not fit one cycle,
 so a tree (``jrt_sched_oldest``) finds the two oldest wanted heads of
 different contexts a cycle ahead. In the pick cycle a candidate is dropped if
 its context was picked in the cycle before (its head has changed) or is no
-longer wanted. The first remaining candidate is compared with the current head
+longer wanted. In the box family a head can also change without a pick,
+because ``jrt_deep_lists`` offers whichever of a context's box and deep heads
+is older and only while the context has room for a staging block. So a
+candidate is also dropped when its current head age differs from the age the
+tree saw, and an escalated pick is always a head that has waited ``ESC_AGE``
+cycles. The first remaining candidate is compared with the current head
 of the context picked in the cycle before, which is the only head that the
 tree could not see. The older of the two is escalated if it has waited
 ``ESC_AGE`` cycles.
 
 With this, every cycle in which the oldest wanted head has waited ``ESC_AGE``
 cycles issues that head, so a ray waits at most ``ESC_AGE`` cycles plus one
-cycle for each older ray, which is 255 at most. There are two exceptions, both
-caused by eligibility changes. A context whose eligibility rises joins the
-tree a cycle late, and if both tree candidates lose eligibility in the same
-cycle the escalation waits a cycle. Each such event can delay an old ray by one
-cycle.
+cycle for each older ray, which is 255 at most. There are three exceptions.
+A context whose eligibility rises joins the tree a cycle late, and if both
+tree candidates lose eligibility in the same cycle the escalation waits a
+cycle. In the box family, a context whose head swaps between its box and deep
+lists is likewise seen a cycle late. Each such event can delay an old ray by
+one cycle.
 
 Reissue turns
 ^^^^^^^^^^^^^
