@@ -1244,13 +1244,16 @@ A context in RESETTING or ERROR drops its staged spill writes, which are
 never issued. A ray that spilled such a block never reads it back and
 finishes with ABORTED at the latest when it would need it.
 The heads of its deep lists and its rays waiting for a fill are aborted
-whatever their staging or cap, so a reset completes whatever ``AXICAP`` was
-lowered to. For example, take a context with ``AXICAP`` 1, one read
-outstanding and a staged spill. Software writes ``AXICAP`` = 0 and then
-RESET. The staged spill is dropped without a write, the read's response
-closes its transaction, every ray of the context finishes with ABORTED and
-the context becomes DISABLED, while the fills of other contexts complete as
-before.
+whatever their staging or cap. A node read that a RESETTING context has not
+yet sent is never sent. Its MSHR is closed as a discarded fill, so the rays
+chained on it finish with ABORTED and the MSHR is freed. A reset therefore
+completes whatever ``AXICAP`` was lowered to. For example, take a context with
+``AXICAP`` 1, one read outstanding and a staged spill. Software writes
+``AXICAP`` = 0 and then RESET. The staged spill is dropped without a write, a
+node read held back by the cap is dropped with its MSHR, the outstanding
+read's response closes its transaction, every ray of the context finishes
+with ABORTED and the context becomes DISABLED, while the fills of other
+contexts complete as before.
 
 The first AXI error of a context since its last reset is captured in
 ERR_INFO and ERR_ADDR (the transaction's address). Errors reported while the

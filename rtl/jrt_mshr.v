@@ -66,7 +66,13 @@ module jrt_mshr #(
     output reg [        ID_W-1:0] m_rd_id,
     output reg [  `JRT_CTX_W-1:0] m_rd_ctx,
     output reg [ `JRT_ADDR_W-1:0] m_rd_addr,
-    input      [`JRT_NUM_CTX-1:0] s_rd_room
+    input      [`JRT_NUM_CTX-1:0] s_rd_room,
+
+    // Unsent reads of resetting contexts, closed without a read
+    input  [`JRT_NUM_CTX-1:0] s_drop_ctx,
+    input                     s_drop_ok,
+    output                    m_drop_valid,
+    output [        ID_W-1:0] m_drop_id
 );
 
   localparam CTX_W = `JRT_CTX_W;
@@ -270,16 +276,39 @@ module jrt_mshr #(
   // context has room. An offer that is not taken returns to the pending set,
   // so a context at its cap never blocks the others.
   reg [NUM-1:0] eligible;
+  reg [NUM-1:0] doomed;
   reg [NUM-1:0] pick;
   reg [NUM-1:0] after;
 
   always @(*) begin
     for (i = 0; i < NUM; i = i + 1) begin
-      eligible[i] = request_reg[i] && s_rd_room[ctx_reg[i]];
+      doomed[i]   = request_reg[i] && s_drop_ctx[ctx_reg[i]];
+      eligible[i] = request_reg[i] && s_rd_room[ctx_reg[i]] && !s_drop_ctx[ctx_reg[i]];
     end
     after = eligible & ~at_or_below(rotate_reg);
     pick  = lowest_bit((|after) ? after : eligible);
   end
+
+  // A resetting context may have had its cap lowered to zero, so a read it
+  // has not sent would wait forever and hold its MSHR and chained rays. Such
+  // a read is dropped instead, one per cycle in a cycle without a fill, and
+  // the MSHR is closed as a discarded fill.
+  wire [ NUM-1:0] drop_first = lowest_bit(doomed);
+  reg  [ID_W-1:0] drop_id;
+
+  always @(*) begin
+    drop_id = {ID_W{1'b0}};
+    for (i = 0; i < NUM; i = i + 1) begin
+      if (drop_first[i]) begin
+        drop_id = drop_id | i[ID_W-1:0];
+      end
+    end
+  end
+
+  wire drop = (|doomed) && s_drop_ok;
+
+  assign m_drop_valid = drop;
+  assign m_drop_id    = drop_id;
 
   reg [ID_W-1:0] pick_id;
 
@@ -298,7 +327,7 @@ module jrt_mshr #(
       rotate_reg  <= {{(NUM - 1) {1'b0}}, 1'b1};
       m_rd_valid  <= 1'b0;
     end else begin
-      request_reg <= (request_reg & ~pick) |
+      request_reg <= (request_reg & ~pick & ~(drop ? drop_first : {NUM{1'b0}})) |
                      ((m_rd_valid && !m_rd_ready) ? (ONE << m_rd_id) : {NUM{1'b0}}) |
                      (s_alloc_valid ? (ONE << s_alloc_id) : {NUM{1'b0}});
       m_rd_valid <= |pick;

@@ -256,6 +256,20 @@ module jrt_node_cache (
   wire [`JRT_NUM_MSHR*CTX_W-1:0] mshr_ctx;
   wire [      NUM_CTX*CAP_W-1:0] held;
 
+  // Closes: a fill, or an unsent read of a resetting context
+  reg  [            NUM_CTX-1:0] resetting;
+  wire                           drop_valid;
+  wire [             MSHR_W-1:0] drop_id;
+
+  always @(*) begin
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      resetting[i] = s_ctx_state[i*CST_W+:CST_W] == `JRT_CST_RESETTING;
+    end
+  end
+
+  wire              close_valid = s_fill_valid || drop_valid;
+  wire [MSHR_W-1:0] close_id = s_fill_valid ? s_fill_id : drop_id;
+
   jrt_mshr u_mshr (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -276,8 +290,8 @@ module jrt_node_cache (
       .m_probe_id       (probe_id),
       .s_dec_valid      (dec_valid),
       .s_dec_id         (dec_id),
-      .s_fill_valid     (s_fill_valid),
-      .s_fill_id        (s_fill_id),
+      .s_fill_valid     (close_valid),
+      .s_fill_id        (close_id),
       .m_fill_set       (fill_set),
       .m_fill_way       (fill_way),
       .s_walk_done_valid(walk_done_valid),
@@ -294,7 +308,11 @@ module jrt_node_cache (
       .m_rd_id          (m_rd_id),
       .m_rd_ctx         (m_rd_ctx),
       .m_rd_addr        (m_rd_addr),
-      .s_rd_room        (s_rd_room)
+      .s_rd_room        (s_rd_room),
+      .s_drop_ctx       (resetting),
+      .s_drop_ok        (!s_fill_valid),
+      .m_drop_valid     (drop_valid),
+      .m_drop_id        (drop_id)
   );
 
   assign m_ctx_held = held;
@@ -454,8 +472,8 @@ module jrt_node_cache (
 
   // A fill for a context that is being reset installs nothing, and its rays
   // go back to the scheduler owing nothing, which aborts them
-  wire [CTX_W-1:0] fill_ctx = mshr_ctx[s_fill_id*CTX_W+:CTX_W];
-  wire fill_discard = s_fill_valid && s_ctx_state[fill_ctx*CST_W+:CST_W] == `JRT_CST_RESETTING;
+  wire [CTX_W-1:0] fill_ctx = mshr_ctx[close_id*CTX_W+:CTX_W];
+  wire fill_discard = close_valid && resetting[fill_ctx];
 
   // Data copies
   wire fill_install;
@@ -529,10 +547,10 @@ module jrt_node_cache (
       .s_alloc_way    (alloc_way),
       .s_alloc_mshr   (alloc_mshr),
       .s_alloc_ctx    (alloc_ctx),
-      .s_fill_valid   (s_fill_valid),
+      .s_fill_valid   (close_valid),
       .s_fill_set     (fill_set),
       .s_fill_way     (fill_way),
-      .s_fill_mshr    (s_fill_id),
+      .s_fill_mshr    (close_id),
       .s_fill_error   (s_fill_error || fill_discard),
       .m_fill_install (fill_install),
       .s_release_valid(release_valid),
@@ -626,8 +644,8 @@ module jrt_node_cache (
       .s_append_leaf    (2'b10),
       .s_append_way     (p4_way_reg),
       .s_append_line    (p4_wait_line_reg),
-      .s_close_valid    (s_fill_valid),
-      .s_close_id       (s_fill_id),
+      .s_close_valid    (close_valid),
+      .s_close_id       (close_id),
       .s_close_error    (s_fill_error),
       .s_close_discard  (fill_discard),
       .s_ctx_held       (held),

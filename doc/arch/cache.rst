@@ -226,6 +226,14 @@ scheduler aborts them at their pick. The MSHR is released when the walk ends.
 A lookup of such a context that misses gets RETRY, so no read of it starts
 after its reset began.
 
+A read that such a context had requested but not sent may never be sent,
+because software can lower the cap to zero before the reset. So ``jrt_mshr``
+drops every unsent read of a RESETTING context (``m_drop_valid``), one per
+cycle and only in a cycle without a fill, and the drop closes the MSHR
+exactly as a discarded fill does. A read already offered to the AXI master
+goes back to the pending set if it is not taken and is dropped from there. A
+taken read is never dropped, and its fill is discarded as above.
+
 Context sweep
 ^^^^^^^^^^^^^
 

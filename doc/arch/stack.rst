@@ -150,7 +150,10 @@ cycle, without a write. Each dropped block lowers its slot's count of
 outstanding writes as a response would and marks the slot failed, so the
 ray can never fill that block again. It ends with ABORTED at its next
 scheduling point or at its fill, because its context is no longer running. A
-reset therefore never waits on a write that a lowered cap holds back.
+reset therefore never waits on a write that a lowered cap holds back. The
+node cache does the same for node reads. An MSHR of a RESETTING context whose
+read has not been sent is closed without a read, and its chained rays are
+aborted, so a cap of zero cannot hold a reset on the node side either.
 
 Deep lists
 ^^^^^^^^^^

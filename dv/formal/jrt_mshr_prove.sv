@@ -96,7 +96,11 @@ module jrt_mshr_prove (
       .m_rd_id          (rd_id),
       .m_rd_ctx         (rd_ctx),
       .m_rd_addr        (rd_addr),
-      .s_rd_room        (s_rd_room)
+      .s_rd_room        (s_rd_room),
+      .s_drop_ctx       ({`JRT_NUM_CTX{1'b0}}),
+      .s_drop_ok        (1'b0),
+      .m_drop_valid     (),
+      .m_drop_id        ()
   );
 
   // Reset in the first cycle only

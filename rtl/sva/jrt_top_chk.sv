@@ -53,6 +53,8 @@ module jrt_top_chk (
     input                     mshr_rd_valid,
     input                     mshr_rd_ready,
     input [  `JRT_MSHR_W-1:0] mshr_rd_id,
+    input                     mshr_drop_valid,
+    input [  `JRT_MSHR_W-1:0] mshr_drop_id,
     input [              2:0] mshr_inc_valid,
     input [3*`JRT_MSHR_W-1:0] mshr_inc_id,
     input [              2:0] mshr_dec_valid,
@@ -251,7 +253,9 @@ module jrt_top_chk (
           mshr_sent_reg[m]  <= 1'b0;
           mshr_chain_reg[m] <= {`JRT_SLOT_CNT_W{1'b0}};
         end else begin
-          if (mshr_rd_valid && mshr_rd_ready && mshr_rd_id == m[MSHR_W-1:0])
+          // A resetting context's unsent read may be dropped instead
+          if ((mshr_rd_valid && mshr_rd_ready && mshr_rd_id == m[MSHR_W-1:0]) ||
+              (mshr_drop_valid && mshr_drop_id == m[MSHR_W-1:0]))
             mshr_sent_reg[m] <= 1'b1;
           if (mshr_walk_valid && mshr_walk_error && mshr_walk_id == m[MSHR_W-1:0]) begin
             mshr_chain_reg[m] <= {`JRT_SLOT_CNT_W{1'b0}};
@@ -439,6 +443,8 @@ bind jrt_top jrt_top_chk u_top_chk (
     .mshr_rd_valid      (u_cache.u_mshr.m_rd_valid),
     .mshr_rd_ready      (u_cache.u_mshr.m_rd_ready),
     .mshr_rd_id         (u_cache.u_mshr.m_rd_id),
+    .mshr_drop_valid    (u_cache.u_mshr.m_drop_valid),
+    .mshr_drop_id       (u_cache.u_mshr.m_drop_id),
     .mshr_inc_valid     (u_cache.u_mshr.s_inc_valid),
     .mshr_inc_id        (u_cache.u_mshr.s_inc_id),
     .mshr_dec_valid     (u_cache.u_mshr.s_dec_valid),
