@@ -28,6 +28,7 @@ TOP_TB := dv/tb/jrt_bench.cpp dv/tb/jrt_top_tests.cpp dv/tb/jrt_axi_mem.cpp
 TOP_LIB := $(HARNESS_MODEL) dv/scene/jrt_scene.cpp
 TOP_SIM := $(HARNESS_BUILD)/obj/Vjrt_top
 TOP_RUN := $(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+1
+TOP_BUILD := flock $(HARNESS_BUILD)/top.lock $(MAKE) --no-print-directory $(TOP_SIM)
 
 UNIT_TESTS += test-top test-top-stack test-top-stack-brief test-top-capreset test-top-deepshare
 
@@ -43,11 +44,16 @@ $(TOP_SIM): $(TOP_RTL) $(TOP_SVA) $(TOP_TB) $(TOP_LIB) $(HARNESS_HDRS) rtl/jrt_d
 	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/scene -I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include" \
 	  $(TOP_RTL) $(TOP_SVA) $(addprefix $(CURDIR)/,$(TOP_TB) $(TOP_LIB)) >$(HARNESS_BUILD)/verilate.log
 
-# Short version of every top-level test
-test-top: $(TOP_SIM)
+# Short version of every top-level test. Several of these targets run at once
+# in make test, so the model is built under a lock.
+test-top:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
 	$(TOP_RUN) +test=all +short
 
-$(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(TOP_SIM)
+$(addprefix test-top-,$(TOP_TESTS)): test-top-%:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
 	$(TOP_RUN) +test=$*
 
 # Target measurements on saturated cores, kept out of CI, and the share and isolation
