@@ -76,11 +76,12 @@ $(MEASURE_SIM): $(TOP_RTL) $(TOP_SVA) $(MEASURE_TB) $(TOP_LIB) $(HARNESS_HDRS) r
 	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/scene -I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include" \
 	  $(TOP_RTL) $(TOP_SVA) $(addprefix $(CURDIR)/,$(MEASURE_TB) $(TOP_LIB)) >$(HARNESS_BUILD)/verilate_measure.log
 
-# The wait checker counts violations instead of stopping, so the figures get printed
+# The wait checker counts violations instead of stopping, so every measurement
+# prints its own figure and the wait checker's lines
 measure-fairness measure-isolation measure-throughput: measure-%:
 	@mkdir -p $(HARNESS_BUILD)
 	$(MEASURE_BUILD)
-	$(MEASURE_RUN) +test=$*
+	$(MEASURE_RUN) +test=$* +wait_report_only
 
 measure-wait:
 	@mkdir -p $(HARNESS_BUILD)
