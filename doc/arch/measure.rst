@@ -164,11 +164,10 @@ RAYS_DONE) and takes a few seconds once built.
 Results
 ^^^^^^^
 
-These figures were measured on saturated cores with the RTL of the main
-branch at commit ``5a4c704``. The model still computes the culling distance
-with a divide, while the block now bounds it from a reciprocal table, so the
-divide counts below include about one divide per hitting ray that the block
-no longer makes. Divider use is overstated by that much.
+These figures were measured on saturated cores with the merged RTL of this
+release (before the last scheduler and MSHR-drop changes, which do not touch
+these loads). Every measurement runs with the wait checker counting its
+violations (``+wait_report_only``) and prints the checker's lines.
 
 .. list-table::
    :header-rows: 1
@@ -178,21 +177,20 @@ no longer makes. Divider use is overstated by that much.
      - Target
      - Result
    * - ``measure-throughput``
-     - Sphere, 0.824 box-node tests per cycle (0.830 box issues), divider
-       utilization 0.87 by the model's 7.00 divides per ray, 6.66 box and 5.80
-       leaf issues per finished ray against the model's 6.61 and 5.59, miss
-       rate 0.0030
+     - Sphere, 0.827 box-node tests per cycle (0.829 box issues), 6.00 divides
+       per ray, divider utilization 0.75, 6.67 box and 5.80 leaf issues per
+       finished ray against the model's 6.65 and 5.74, miss rate 0.0031.
+       Largest waits 19, 274 and 865 cycles (setup, box, leaf), 292 late rays
      - 0.8
      - PASS
    * - ``measure-throughput``
-     - Grid, 0.713 box-node tests per cycle (0.726 box issues), 6.89 divides
-       per ray, 6.43 box and 6.46 leaf issues per finished ray against the
-       model's 6.32 and 5.78
+     - Grid, 0.720 box-node tests per cycle (0.725 box issues), 5.92 divides
+       per ray, 6.44 box and 6.47 leaf issues per finished ray against the
+       model's 6.39 and 6.05
      - not judged
      -
    * - ``measure-fairness``
-     - Weights 1, 2, 3, 6, largest deviation 0.03% of ``weight / W``, box
-       pipe busy in every cycle, no escalation
+     - Weights 1, 2, 3, 6, largest deviation 0.06% of ``weight / W``
      - 5%
      - PASS
    * - ``measure-fairness``
@@ -200,28 +198,31 @@ no longer makes. Divider use is overstated by that much.
      - 5%
      - PASS
    * - ``measure-isolation``
-     - Judged cases keep 94.3% to 97.5% of the solo rate (weight 1 with 4 and
+     - Judged cases keep 97.4% to 99.5% of the solo rate (weight 1 with 4 and
        8 rays open, weight 4 with 4, 8 and 16)
      - 90%
      - PASS
    * - ``measure-wait``
-     - No figure, the wait checker is not yet in the build
+     - Fifteen contexts at weights 1 to 15, largest waits 57, 32 and 30
+       cycles (setup, box, leaf), no escalation
+     - 511 cycles
+     - PASS
+   * - ``measure-wait``
+     - Weights 15, 15, 15 and 1, leaf waits up to 41,569 cycles, 49 late
+       rays, 25,786 escalations, worst box share 95.1% from its weight
      - 511 cycles
      - MISS
 
 Isolation cases where the victim alone uses more than its weighted share are
 printed but not judged. With weight 1 and 16 or 32 rays open the victim keeps
-95.5% and 92.1%, and with weight 4 and 32 open it keeps 92.5%. The victim
-never read memory in any case.
+96.7% and 94.1%, and with weight 4 and 32 open it keeps 94.2%.
 
-The wait measurement without the checker still gives its other figures. With
-weights 15, 15, 15 and 1 the box shares over 50,000 cycles were within 9% of
-the weight shares, but age escalation fired 19,248 times in those cycles, in
-every context. Box and leaf issues per finished ray matched the model's steps.
-With fifteen contexts at weights 1 to 15 the block finished 2,054 rays in
-50,000 cycles against 8,177 with four contexts. Each context then used 6.5 to
-9.0 box issues and 4.3 to 5.8 leaf issues per finished ray against the
-model's 4.5 to 5.3 and 2.4 to 2.8, and every context got between 0.049 and
-0.097 of the box issues whatever its weight. In this case each context has an
-AXI cap of 2 and one cache way, which it shares with the context eight above
-or below it.
+With fifteen contexts at weights 1 to 15 every context got between 0.05 and
+0.10 of the box issues whatever its weight, and rays took 6.5 to 9.0 box
+issues per finished ray against the model's 4.5 to 5.3. In this case each
+context has an AXI cap of 2 and one cache way, which it shares with the
+context eight above or below it, so most of its rays wait on misses and the
+box scheduler rarely sees every context ready. With weights 15, 15, 15 and 1
+nearly every leaf pick is escalated, and an escalated pick never gives its
+turn to the reissue queue, so chained rays handed back by fills wait with
+their lines pinned.

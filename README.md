@@ -122,16 +122,17 @@ The first build with its arrays on macros, with the unit settings above
 | `jrt_result` | 13,695 | 75,680 | 9,241 | 16 fakeregfile_128x64 (4,403 um^2) | +1,095.4 |
 
 Top-level targets of the requirements, measured through the ports against
-the reference model (each a make target outside CI; `doc/arch/measure.rst`
-explains each figure):
+the reference model on saturated cores (each a make target outside CI;
+`doc/arch/measure.rst` explains each figure):
 
 | Target | Figure | Required | Make target |
 |---|---|---|---|
-| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache, saturated cores | 0.824 box-node tests per cycle | at least 0.8 | `make measure-throughput` |
-| Throughput on the 4,096-triangle grid, saturated cores (not judged) | 0.713 box-node tests per cycle | none | `make measure-throughput` |
-| Fair sharing on saturated cores, 10,000-cycle windows | largest deviation 0.03% of the share with weights 1, 2, 3, 6 and 0.00% with 1, 15 | within 5% | `make measure-fairness` |
-| Isolation, victim on disjoint ways against three saturated aggressors | 94.3% to 97.5% of its solo rate in every case inside its weighted share | at least 90% | `make measure-isolation` |
-| Bounded wait on saturated cores | not measured, the wait checker is not in the build | 512 cycles | `make measure-wait` |
+| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.827 box-node tests per cycle, 6.00 divides per ray, divider utilization 0.75 | at least 0.8 | `make measure-throughput` |
+| Throughput on the 4,096-triangle grid (not judged) | 0.720 box-node tests per cycle, 5.92 divides per ray | none | `make measure-throughput` |
+| Fair sharing, 10,000-cycle windows | largest deviation 0.06% of the share with weights 1, 2, 3, 6 and 0.00% with 1, 15 | within 5% | `make measure-fairness` |
+| Isolation, victim on disjoint ways against three aggressors | 97.4% to 99.5% of its solo rate in every case inside its weighted share | at least 90% | `make measure-isolation` |
+| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 32 and 30 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
+| Bounded wait, weights 15, 15, 15 and 1 | leaf waits up to 41,569 cycles, 49 late rays (missed) | 511 cycles | `make measure-wait` |
 
 ## Known issues
 
@@ -140,8 +141,10 @@ reason.
 
 - The 512-cycle wait bound is missed on saturated cores with weights 15, 15,
   15 and 1: leaf waits reach 41,569 cycles with 49 late rays and 25,786
-  escalations, and the weight-1 context finishes 8 rays in 50,000 cycles
-  (`make measure-wait`). Nearly every leaf pick is escalated there, and an
+  escalations, the weight-1 context finishes 8 rays in 50,000 cycles, and
+  the worst box share strays 95.1% from its weight (`make measure-wait`).
+  The throughput run also has leaf waits up to 865 cycles (292 late rays on
+  the sphere, 56 on the grid, `make measure-throughput`). Nearly every leaf pick is escalated there, and an
   escalated pick never gives its turn to the reissue queue, so chained rays
   handed back by fills wait with their lines pinned. With fifteen contexts at
   weights 1 to 15 the largest waits are 57, 32 and 30 cycles (setup, box,
