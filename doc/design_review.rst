@@ -276,9 +276,9 @@ Review after the first integration
        the last slot stays at its head and goes first next time
      - ``make test-intake`` (refusals on three lanes in one cycle with an
        admission, the race for the last slot, rotation over contexts) and
-       ``make test-result`` (all four lanes in every cycle). The saturated
-       fairness measurement with weights 1 and 15 on every port has not been
-       run on this change
+       ``make test-result`` (all four lanes in every cycle), and ``make
+       measure-fairness`` with weights 1 and 15 sharing every port on
+       saturated cores (largest deviation 0.00% of the share)
    * - RV02
      - With hitting rays the divider gave setup about 0.11 rays per cycle.
        Fifteen contexts of weights 1 to 15 held 44 rays in their setup lists,
@@ -298,7 +298,8 @@ Review after the first integration
      - ``jrt_wait_chk`` asserts 511 cycles in every top-level test,
        ``make test-intake`` (every boundary, credit refill, no stall, the
        clamp), ``make test-sched`` (shares at ESC_AGE 256) and ``make
-       measure-wait``
+       measure-wait`` (met with weights 1 to 15, missed with weights 15, 15,
+       15 and 1, see the known issues)
    * - RV03
      - A deep ray holds its context's only staging block from pick to push,
        about 23 cycles, so a context issues at most one deep ray per 23
@@ -315,7 +316,8 @@ Review after the first integration
      - ``make test-stack`` (staging reservation, pool shares, staged spill
        keeps a cap unit, saturated deep lists: shares 93.8% and 6.2% for
        weights 15 and 1, shallow rays pass a blocked deep head with a longest
-       wait of 25 cycles) and ``make test-top``
+       wait of 25 cycles), ``make test-top-deepshare`` (weights 15 and 1 on
+       deep chains under saturation) and ``make test-top``
    * - RV04
      - Context A has a cap of 1, one read out and a staged spill. Software
        writes AXICAP = 0 and then RESET. The staged write is never offered,
@@ -329,7 +331,10 @@ Review after the first integration
        landing fill asks box issue for an empty pick after four cycles, so it
        lands within 26 cycles
      - ``make test-stack`` (reset at a cap of zero, fill trackers at a cap of
-       zero, fill landing under pushes, stopped context and held cycles)
+       zero, fill landing under pushes, stopped context and held cycles) and
+       ``make test-top-capreset`` (the sequence through the ports, with
+       another context's fills completing). A resetting context's node reads
+       not yet sent are dropped, so its MSHRs close at a cap of zero
    * - RV05
      - Each MSHR release handed a context's whole miss-wait list back to the
        schedulers. Under saturation 82% of leaf lookups ended on a miss-wait
@@ -343,4 +348,5 @@ Review after the first integration
        MSHR's chain instead of being replayed
      - ``make test-cache`` (rv05-wake-per-release, and the bound on woken
        rays that wait again in every case) and ``make measure-throughput``
-       (box and leaf issues per finished ray)
+       (6.67 box and 5.80 leaf issues per finished ray against the model's
+       6.65 and 5.74)
