@@ -170,14 +170,10 @@ reason.
   Their wait is bounded by the two-to-one setup turns (72 cycles in the
   budget). The weighted slot limit used for a clamped minimum can follow
   weight changes up to 130 cycles late.
-- `test-top-capreset` fails: a context reset after AXICAP is written to 0
-  with a read outstanding and a spill staged never completes, and the
-  context's rays never return (RV04). `make test-stack` passes the same rule
-  at the unit, so the hang comes from a path that only the top level has.
-- `test-top-stack-brief` fails: the 640-ray stack run (seed 22) stops on the
-  `escalated_head_is_old` assertion of the box scheduler's checker since the
-  deep lists were put in front of the box scheduler. The 1,600-ray
-  `test-top-stack` passes.
+- The drop of a resetting context's unsent node reads has no unit or formal
+  case: the MSHR proof ties the drop inputs off, and `make test-cache` never
+  lowers a cap to zero with a read still pending. It is exercised only by
+  `make test-top-capreset`.
 - `make synth` of the whole design does not finish on a machine with 23 GiB.
   After 61 minutes of Yosys passes the kernel stopped ABC (area script) at
   12.0 GB, so there is no whole-design area, cell count, flip-flop count or
