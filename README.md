@@ -197,8 +197,9 @@ reason.
   fine passes or in ABC's speed script.
 - Units changed since their last synthesis have no timing figure:
   `jrt_intake` (per-port refusals and pacing credits), `jrt_spill` and
-  `jrt_deep_lists` (staging pool), `jrt_node_cache` (wake rule), the
-  scheduler's reissue turns and `jrt_div_pool` (its row above predates the
+  `jrt_deep_lists` (staging pool), `jrt_node_cache` (wake rule and read
+  drop), the reissue turns and the escalation candidate check of `jrt_sched`,
+  and `jrt_div_pool` (its row above predates the
   six-cycle engine). In commit, the path from `s_fin_valid` to `m_room` is
   combinational across the finish, commit and leaf units and has +444 ps in
   unit synthesis only.
