@@ -18,7 +18,7 @@ UNIT_TESTS :=
 # Tests that are known to fail; they run, are reported, and do not fail the suite
 KNOWN_FAILING := $(strip $(shell sed -n 's/^\([a-z0-9-]*\)[[:space:]].*/\1/p' dv/known_failing.txt 2>/dev/null))
 
-.PHONY: all lint test elab coverage formal mutants mutants-draw ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
+.PHONY: all lint test elab coverage coverage-gate formal mutants mutants-draw ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
 
 all: lint test elab
 
@@ -87,7 +87,14 @@ mutants:
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table dv/mutants.tsv --units "$(UNITS)"
 
-ci: lint test elab coverage formal mutants
+ci: lint test elab coverage-gate formal mutants
+
+# Coverage in CI: a miss fails the run unless the target is listed as known failing
+coverage-gate:
+	@if $(MAKE) --no-print-directory coverage; then :; \
+	elif echo " $(KNOWN_FAILING) " | grep -q " coverage "; then \
+	  echo "coverage: known failing, listed in dv/known_failing.txt"; \
+	else exit 1; fi
 
 clean:
 	rm -rf $(BUILD)

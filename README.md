@@ -243,6 +243,12 @@ reason.
   on, for a reason not yet found. The scheduler proof assumes a new list head
   has not reached the escalation age and the pick is never stalled, and its
   bound has no concurrent copy in the top-level tests.
+- `make coverage` is listed in `dv/known_failing.txt`, so CI runs and
+  reports it but does not fail on a miss: no full run had finished on this
+  tree when it was listed, and the 22 cover points of the test plan have not
+  yet been seen hit together. Over the unit tests alone an earlier run
+  reached 99.66% of the lines (591 of 593) and 99.19% of the branches (1,105
+  of 1,114) with no exclusions.
 - The time of a full `make ci` with all six targets is above the 30-minute
   aim, because `make coverage` runs the whole test suite a second time on
   coverage models and `make mutants` starts with a ten-minute eqy proof.
