@@ -14,7 +14,7 @@ LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 
 
-def run_tests(build, jobs, python):
+def run_tests(build, jobs, python, tests):
     data = os.path.join(build, "data")
     shutil.rmtree(data, ignore_errors=True)
     os.makedirs(data)
@@ -33,19 +33,25 @@ def run_tests(build, jobs, python):
                PATH=os.path.abspath(os.path.join(build, "bin")) + os.pathsep + os.environ["PATH"],
                JRT_VERILATOR=real, JRT_COVERAGE_DIR=os.path.abspath(build))
     with open(os.path.join(build, "test.log"), "w") as log:
-        proc = subprocess.run(["make", "--no-print-directory", "test", "BUILD=" + build,
+        targets = ["test"] if not tests else ["-k"] + tests.split()
+        proc = subprocess.run(["make", "--no-print-directory"] + targets + ["BUILD=" + build,
                                "TEST_JOBS=" + str(jobs), "PYTHON=" + python],
                               stdout=log, stderr=subprocess.STDOUT, env=env)
     with open(os.path.join(build, "test.log")) as log:
         summary = [line.strip() for line in log if re.match(r"^\d+ passed, \d+ failed", line)]
+    if tests:
+        print(f"coverage: tests {tests} returned {proc.returncode}")
+        return proc.returncode == 0
     print("coverage: tests " + (summary[-1] if summary else "gave no summary"))
     return proc.returncode == 0 and bool(summary)
 
 
-def read_points(build, root):
+def read_points(build, root, merge):
     """Sum every point's count over all models, keyed by its place in the source."""
     points = collections.Counter()
     files = sorted(glob.glob(os.path.join(build, "data", "*.dat")))
+    for other in merge:
+        files += sorted(glob.glob(os.path.join(other, "*.dat")))
     for name in files:
         with open(name, encoding="latin-1") as handle:
             for line in handle:
@@ -55,6 +61,9 @@ def read_points(build, root):
                 fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")
                               if "\x02" in item)
                 path = os.path.relpath(os.path.abspath(fields.get("f", "")), root)
+                # Data merged from another checkout names its own copy of the sources
+                if "/rtl/" in "/" + path:
+                    path = "rtl/" + ("/" + path).rsplit("/rtl/", 1)[1]
                 key = (path, int(fields.get("l", 0)), int(fields.get("n", 0)), fields.get("t", ""),
                        fields.get("o", ""), fields.get("page", "").split("/")[-1])
                 points[key] += int(match.group(2))
@@ -87,9 +96,9 @@ def excluded(rules, path, line):
     return any(path == rule[0] and rule[1] <= line <= rule[2] for rule in rules)
 
 
-def report(build, exclusions, required):
+def report(build, exclusions, required, merge):
     root = os.getcwd()
-    points, models = read_points(build, root)
+    points, models = read_points(build, root, merge)
     if not points:
         print(f"coverage: no coverage data in {build}/data")
         return False
@@ -154,12 +163,14 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--cover-points", default="dv/coverage/cover_points.txt")
     parser.add_argument("--report-only", action="store_true")
+    parser.add_argument("--tests", default="", help="run these make targets instead of make test")
+    parser.add_argument("--merge", action="append", default=[], help="another data folder to add")
     args = parser.parse_args()
 
     tests_ok = True
     if not args.report_only:
-        tests_ok = run_tests(args.build, args.jobs, args.python)
-    covered = report(args.build, args.exclusions, args.cover_points)
+        tests_ok = run_tests(args.build, args.jobs, args.python, args.tests)
+    covered = report(args.build, args.exclusions, args.cover_points, args.merge)
     if not tests_ok:
         print(f"coverage: the test run failed, see {args.build}/test.log")
     print(f"coverage: {'1 passed, 0 failed' if tests_ok and covered else '0 passed, 1 failed'}")

@@ -995,7 +995,7 @@ int throughput(uint64_t seed) {
 
 }  // namespace
 
-int main(int argc, char **argv) {
+int jrt_measure_main(int argc, char **argv) {
   g_argc = argc;
   g_argv = argv;
   std::string which;

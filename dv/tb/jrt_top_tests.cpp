@@ -1426,7 +1426,7 @@ const Test kTests[] = {
 
 }  // namespace
 
-int main(int argc, char **argv) {
+int jrt_top_tests_main(int argc, char **argv) {
   g_argc = argc;
   g_argv = argv;
   std::string which = "all";

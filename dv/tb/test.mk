@@ -24,7 +24,7 @@ test-axi-model: $(HARNESS_BUILD)/axi_mem_test
 TOP_RTL := $(filter %.v,$(shell cat rtl/jrt_top.f))
 TOP_SVA := $(wildcard $(patsubst rtl/%.v,rtl/sva/%_chk.sv,$(TOP_RTL)))
 TOP_SVA += rtl/sva/jrt_wait_chk.sv
-TOP_TB := dv/tb/jrt_bench.cpp dv/tb/jrt_top_tests.cpp dv/tb/jrt_axi_mem.cpp
+TOP_TB := dv/tb/jrt_bench.cpp dv/tb/jrt_top_tests.cpp dv/tb/jrt_measure.cpp dv/tb/jrt_top_main.cpp dv/tb/jrt_axi_mem.cpp
 TOP_LIB := $(HARNESS_MODEL) dv/scene/jrt_scene.cpp
 TOP_SIM := $(HARNESS_BUILD)/obj/Vjrt_top
 TOP_RUN := $(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+1
@@ -57,38 +57,27 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
 	$(TOP_RUN) +test=$*
 
 # Target measurements on saturated cores, kept out of CI, and the share and isolation
-# tests of CI. They build their own model, under a lock because two of them can run at once.
-MEASURE_TB := dv/tb/jrt_bench.cpp dv/tb/jrt_measure.cpp dv/tb/jrt_axi_mem.cpp
-MEASURE_SIM := $(HARNESS_BUILD)/measure/Vjrt_top
-MEASURE_RUN := $(MEASURE_SIM) +verilator+rand+reset+2 +verilator+seed+1
-MEASURE_BUILD := flock $(HARNESS_BUILD)/measure.lock $(MAKE) --no-print-directory $(MEASURE_SIM)
+# tests of CI. They run on the same model as the top-level tests.
+MEASURE_RUN := $(TOP_RUN)
 
 UNIT_TESTS += test-top-share test-top-isolation test-top-saturated
 
 .PHONY: measure-fairness measure-isolation measure-wait measure-throughput test-top-share test-top-isolation \
     test-top-saturated
 
-$(MEASURE_SIM): $(TOP_RTL) $(TOP_SVA) $(MEASURE_TB) $(TOP_LIB) $(HARNESS_HDRS) rtl/jrt_defs.vh rtl/jrt_top.f \
-    sw/include/jrt_regs.h dv/tb/test.mk
-	@mkdir -p $(HARNESS_BUILD)
-	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
-	  -Irtl --top-module jrt_top -Mdir $(HARNESS_BUILD)/measure \
-	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/scene -I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include" \
-	  $(TOP_RTL) $(TOP_SVA) $(addprefix $(CURDIR)/,$(MEASURE_TB) $(TOP_LIB)) >$(HARNESS_BUILD)/verilate_measure.log
-
 # The wait checker counts violations instead of stopping, so every measurement
 # prints its own figure and the wait checker's lines
 measure-fairness measure-isolation measure-throughput: measure-%:
 	@mkdir -p $(HARNESS_BUILD)
-	$(MEASURE_BUILD)
+	$(TOP_BUILD)
 	$(MEASURE_RUN) +test=$* +wait_report_only
 
 measure-wait:
 	@mkdir -p $(HARNESS_BUILD)
-	$(MEASURE_BUILD)
+	$(TOP_BUILD)
 	$(MEASURE_RUN) +test=wait +wait_report_only
 
 test-top-share test-top-isolation test-top-saturated: test-top-%:
 	@mkdir -p $(HARNESS_BUILD)
-	$(MEASURE_BUILD)
+	$(TOP_BUILD)
 	$(MEASURE_RUN) +test=$(if $(filter isolation,$*),isolation-smoke,$*)
