@@ -42,9 +42,12 @@ $(addprefix elab-,$(TOPS)): elab-%:
 # Every registered test runs, several at a time; the summary line counts them
 TEST_JOBS ?= 4
 
+# The top-level model takes longest to build, so its first test starts first
+TEST_ORDER = $(filter test-top,$(UNIT_TESTS)) $(filter-out test-top,$(UNIT_TESTS))
+
 test:
 	@mkdir -p $(BUILD)/logs
-	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
+	@printf '%s\n' $(TEST_ORDER) | xargs -P $(TEST_JOBS) -I{} sh -c \
 	  '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; echo $$? > $(BUILD)/logs/{}.rc'
 	@pass=0; fail=0; known=0; failed=""; \
 	for t in $(UNIT_TESTS); do \
@@ -87,12 +90,15 @@ mutants:
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table dv/mutants.tsv --units "$(UNITS)"
 
-ci: lint test elab coverage-gate formal mutants
+# The suite runs once in CI, on the coverage models: make coverage runs make test's
+# targets and seeds with their assertions and fails on any failing test
+ci: lint elab coverage-gate formal mutants
 
-# Coverage in CI: a miss fails the run unless the target is listed as known failing
+# A coverage miss fails the run unless the target is listed as known failing
 coverage-gate:
-	@if $(MAKE) --no-print-directory coverage; then :; \
-	elif echo " $(KNOWN_FAILING) " | grep -q " coverage "; then \
+	@$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --jobs $(TEST_JOBS) --python $(PYTHON); rc=$$?; \
+	if [ $$rc -eq 0 ]; then :; \
+	elif [ $$rc -eq 3 ] && echo " $(KNOWN_FAILING) " | grep -q " coverage "; then \
 	  echo "coverage: known failing, listed in dv/known_failing.txt"; \
 	else exit 1; fi
 
