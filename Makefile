@@ -4,7 +4,11 @@ BUILD  ?= build
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
 
-export BUILD PYTHON
+# C++ optimization of the Verilator models. The coverage and mutant runs build at
+# -O0, which compiles several times faster and costs less than it saves.
+SIM_OPT ?= -O1
+
+export BUILD PYTHON SIM_OPT
 
 FILELISTS := $(sort $(wildcard rtl/*.f))
 TOPS      := $(notdir $(basename $(FILELISTS)))

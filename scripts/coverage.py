@@ -35,7 +35,7 @@ def run_tests(build, jobs, python, tests):
     with open(os.path.join(build, "test.log"), "w") as log:
         targets = ["test"] if not tests else ["-k"] + tests.split()
         proc = subprocess.run(["make", "--no-print-directory"] + targets + ["BUILD=" + build,
-                               "TEST_JOBS=" + str(jobs), "PYTHON=" + python],
+                               "TEST_JOBS=" + str(jobs), "PYTHON=" + python, "SIM_OPT=-O0"],
                               stdout=log, stderr=subprocess.STDOUT, env=env)
     with open(os.path.join(build, "test.log")) as log:
         summary = [line.strip() for line in log if re.match(r"^\d+ passed, \d+ failed", line)]
@@ -173,8 +173,10 @@ def main():
     covered = report(args.build, args.exclusions, args.cover_points, args.merge)
     if not tests_ok:
         print(f"coverage: the test run failed, see {args.build}/test.log")
-    print(f"coverage: {'1 passed, 0 failed' if tests_ok and covered else '0 passed, 1 failed'}")
-    return 0 if tests_ok and covered else 1
+        return 1
+    print(f"coverage: {'1 passed, 0 failed' if covered else '0 passed, 1 failed'}")
+    # A coverage miss with every test passing has its own code, so CI can tell them apart
+    return 0 if covered else 3
 
 
 if __name__ == "__main__":

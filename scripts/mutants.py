@@ -238,7 +238,7 @@ def run_one(row, build):
     env = dict(os.environ, BUILD=os.path.join(work, "build"))
     try:
         proc = subprocess.run(["make", "--no-print-directory", "-C", source, row["test"],
-                               "BUILD=" + os.path.join(work, "build")],
+                               "BUILD=" + os.path.join(work, "build"), "SIM_OPT=-O0"],
                               capture_output=True, text=True, timeout=900, env=env)
         output = proc.stdout + proc.stderr
     except subprocess.TimeoutExpired:

@@ -41,7 +41,7 @@ $(TOP_SIM): $(TOP_RTL) $(TOP_SVA) $(TOP_TB) $(TOP_LIB) $(HARNESS_HDRS) rtl/jrt_d
 	@mkdir -p $(HARNESS_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
 	  -Irtl --top-module jrt_top -Mdir $(HARNESS_BUILD)/obj \
-	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/scene -I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include" \
+	  -CFLAGS "$(SIM_OPT) -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/scene -I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include" \
 	  $(TOP_RTL) $(TOP_SVA) $(addprefix $(CURDIR)/,$(TOP_TB) $(TOP_LIB)) >$(HARNESS_BUILD)/verilate.log
 
 # Short version of every top-level test. Several of these targets run at once

@@ -27,5 +27,5 @@ $(BOX_SIM): $(BOX_RTL) $(BOX_SVA) $(BOX_TB) $(BOX_MODEL) dv/model/jrt_kernels.h 
 	@mkdir -p $(BOX_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Irtl -Idv/model --top-module jrt_box_pipe -Mdir $(BOX_BUILD)/obj \
-	  -CFLAGS "-O1 -ffp-contract=off -I$(CURDIR)/dv/model" -LDFLAGS "-lgmpxx -lgmp" \
+	  -CFLAGS "$(SIM_OPT) -ffp-contract=off -I$(CURDIR)/dv/model" -LDFLAGS "-lgmpxx -lgmp" \
 	  $(BOX_RTL) $(BOX_SVA) $(BOX_TB) $(addprefix $(CURDIR)/,$(BOX_MODEL)) >$(BOX_BUILD)/verilate.log

@@ -15,7 +15,7 @@ $(CACHE_DIR)/Vtb_cache: $(CACHE_RTL) $(CACHE_SVA) $(CACHE_TB) rtl/jrt_defs.vh rt
     rtl/jrt_axi_master.f dv/unit/cache/test.mk
 	@mkdir -p $(CACHE_DIR)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Irtl --top-module tb_cache -Mdir $(CACHE_DIR) -CFLAGS "-O1 -ffp-contract=off" \
+	  -Irtl --top-module tb_cache -Mdir $(CACHE_DIR) -CFLAGS "$(SIM_OPT) -ffp-contract=off" \
 	  $(CACHE_RTL) $(CACHE_SVA) dv/unit/cache/tb_cache.v $(CURDIR)/dv/unit/cache/tb_cache.cpp \
 	  -o Vtb_cache >$(CACHE_DIR)/verilate.log
 

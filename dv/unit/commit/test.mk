@@ -31,7 +31,7 @@ $(COMMIT_SIM): $(COMMIT_RTL) $(COMMIT_SVA) $(COMMIT_TB) dv/unit/commit/cull_boun
 	@mkdir -p $(COMMIT_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Irtl --top-module jrt_hit_commit -Mdir $(COMMIT_BUILD)/obj \
-	  -CFLAGS "-O1 -ffp-contract=off -I$(abspath dv/model) -I$(abspath dv/unit/commit) $(COMMIT_MODEL_FLAG)" \
+	  -CFLAGS "$(SIM_OPT) -ffp-contract=off -I$(abspath dv/model) -I$(abspath dv/unit/commit) $(COMMIT_MODEL_FLAG)" \
 	  $(COMMIT_RTL) $(COMMIT_SVA) $(abspath $(COMMIT_TB) $(COMMIT_MODEL)) >$(COMMIT_BUILD)/verilate.log
 
 $(BOUND_SIM): $(BOUND_RTL) $(BOUND_TB) dv/unit/commit/cull_bound.h rtl/jrt_defs.vh dv/unit/commit/test.mk

@@ -7,7 +7,7 @@ DIV_SEED ?= 1
 DIV_SCALE ?= 1
 DIV_VERILATOR_FLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	-Irtl --top-module jrt_div_pool -Mdir $(DIV_DIR)/obj -o Vdiv_tb \
-	-CFLAGS "-O1 -ffp-contract=off"
+	-CFLAGS "$(SIM_OPT) -ffp-contract=off"
 
 UNIT_TESTS += test-div
 

@@ -34,4 +34,4 @@ $(FP_SIM): $(FP_RTL) $(FP_SVA) $(FP_TB) rtl/jrt_defs.vh dv/unit/fp/test.mk
 	@mkdir -p $(FP_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Irtl --top-module fp_tb -Mdir $(FP_BUILD)/obj \
-	  -CFLAGS "-O1 -ffp-contract=off" $(FP_RTL) $(FP_SVA) $(FP_TB) >$(FP_BUILD)/verilate.log
+	  -CFLAGS "$(SIM_OPT) -ffp-contract=off" $(FP_RTL) $(FP_SVA) $(FP_TB) >$(FP_BUILD)/verilate.log

@@ -7,7 +7,7 @@ $(INST_DIR)/Vjrt_inst_xform: $(INST_SRCS) $(wildcard rtl/*.v rtl/sva/*.sv)
 	@mkdir -p $(@D)
 	verilator --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
 	  -Irtl --top-module jrt_inst_xform -Mdir $(INST_DIR) \
-	  -CFLAGS "-O1 -ffp-contract=off -I$(CURDIR)/dv/model" \
+	  -CFLAGS "$(SIM_OPT) -ffp-contract=off -I$(CURDIR)/dv/model" \
 	  -f rtl/jrt_inst_xform.f $(addprefix $(CURDIR)/,$(INST_SRCS)) -o Vjrt_inst_xform
 
 test-inst: $(INST_DIR)/Vjrt_inst_xform

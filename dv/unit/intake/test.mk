@@ -19,5 +19,5 @@ $(INTAKE_SIM): $(INTAKE_RTL) $(INTAKE_SVA) $(INTAKE_TB) rtl/jrt_defs.vh sw/inclu
 	@mkdir -p $(INTAKE_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Irtl --top-module jrt_intake -Mdir $(INTAKE_BUILD)/obj \
-	  -CFLAGS "-O1 -ffp-contract=off -I$(abspath sw/include)" \
+	  -CFLAGS "$(SIM_OPT) -ffp-contract=off -I$(abspath sw/include)" \
 	  $(INTAKE_RTL) $(INTAKE_SVA) $(INTAKE_TB) >$(INTAKE_BUILD)/verilate.log

@@ -22,5 +22,5 @@ $(REGS_SIM): $(REGS_RTL) $(REGS_SVA) $(REGS_TB) rtl/jrt_defs.vh rtl/jrt_regs.vh 
 	@mkdir -p $(REGS_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Irtl --top-module jrt_regs -Mdir $(REGS_BUILD)/obj \
-	  -CFLAGS "-O1 -ffp-contract=off -I$(abspath sw/include)" \
+	  -CFLAGS "$(SIM_OPT) -ffp-contract=off -I$(abspath sw/include)" \
 	  $(REGS_RTL) $(REGS_SVA) $(REGS_TB) >$(REGS_BUILD)/verilate.log

@@ -19,5 +19,5 @@ $(RESULT_SIM): $(RESULT_RTL) $(RESULT_SVA) $(RESULT_TB) rtl/jrt_defs.vh sw/inclu
 	@mkdir -p $(RESULT_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Irtl --top-module jrt_result -Mdir $(RESULT_BUILD)/obj \
-	  -CFLAGS "-O1 -ffp-contract=off -I$(abspath sw/include)" \
+	  -CFLAGS "$(SIM_OPT) -ffp-contract=off -I$(abspath sw/include)" \
 	  $(RESULT_RTL) $(RESULT_SVA) $(RESULT_TB) >$(RESULT_BUILD)/verilate.log

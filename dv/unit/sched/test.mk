@@ -13,7 +13,7 @@ UNIT_TESTS += test-sched
 $(SCHED_DIR)/Vtb_sched: $(SCHED_RTL) $(SCHED_SVA) $(SCHED_TB) rtl/jrt_defs.vh dv/unit/sched/test.mk
 	@mkdir -p $(SCHED_DIR)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Irtl --top-module tb_sched -Mdir $(SCHED_DIR) -CFLAGS "-O1 -ffp-contract=off" \
+	  -Irtl --top-module tb_sched -Mdir $(SCHED_DIR) -CFLAGS "$(SIM_OPT) -ffp-contract=off" \
 	  $(SCHED_RTL) $(SCHED_SVA) dv/unit/sched/tb_sched.v $(CURDIR)/dv/unit/sched/tb_sched.cpp \
 	  -o Vtb_sched >$(SCHED_DIR)/verilate.log
 

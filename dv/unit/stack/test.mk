@@ -17,7 +17,7 @@ $(STACK_DIR)/Vtb_stack: $(STACK_RTL) $(STACK_SVA) $(STACK_TB) rtl/jrt_stack.f rt
   dv/unit/stack/test.mk
 	@mkdir -p $(STACK_DIR)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Irtl --top-module tb_stack -Mdir $(STACK_DIR) -CFLAGS "-O1 -ffp-contract=off" \
+	  -Irtl --top-module tb_stack -Mdir $(STACK_DIR) -CFLAGS "$(SIM_OPT) -ffp-contract=off" \
 	  $(STACK_RTL) $(STACK_SVA) dv/unit/stack/tb_stack.v $(CURDIR)/dv/unit/stack/tb_stack.cpp \
 	  -o Vtb_stack >$(STACK_DIR)/verilate.log
 
@@ -25,7 +25,7 @@ $(STACK_DIR)/deep/Vtb_deep: $(DEEP_RTL) $(DEEP_TB) rtl/sva/jrt_deep_lists_chk.sv
   rtl/jrt_defs.vh dv/unit/stack/test.mk
 	@mkdir -p $(STACK_DIR)/deep
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Irtl --top-module tb_deep -Mdir $(STACK_DIR)/deep -CFLAGS "-O1 -ffp-contract=off" \
+	  -Irtl --top-module tb_deep -Mdir $(STACK_DIR)/deep -CFLAGS "$(SIM_OPT) -ffp-contract=off" \
 	  $(DEEP_RTL) rtl/sva/jrt_fifo_chk.sv rtl/sva/jrt_deep_lists_chk.sv dv/unit/stack/tb_deep.v \
 	  $(CURDIR)/dv/unit/stack/tb_deep.cpp -o Vtb_deep >$(STACK_DIR)/deep/verilate.log
 

@@ -26,5 +26,5 @@ $(TRI_SIM): $(TRI_RTL) $(TRI_SVA) $(TRI_TB) $(TRI_MODEL) rtl/jrt_tri_pipe.f rtl/
 	@mkdir -p $(TRI_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Irtl --top-module jrt_tri_pipe -GTAG_W=32 -Mdir $(TRI_BUILD)/obj \
-	  -CFLAGS "-O1 -ffp-contract=off -I$(abspath dv/model) $(TRI_MODEL_FLAG)" \
+	  -CFLAGS "$(SIM_OPT) -ffp-contract=off -I$(abspath dv/model) $(TRI_MODEL_FLAG)" \
 	  $(TRI_RTL) $(TRI_SVA) $(abspath $(TRI_TB) $(TRI_MODEL)) >$(TRI_BUILD)/verilate.log
