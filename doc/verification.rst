@@ -55,7 +55,9 @@ on a failure. ``make test`` runs all of them, several at a time.
      - The whole block through its ports against the model: random scenes,
        watertight meshes, axis-parallel rays, admission, backpressure, AXI
        errors, reset, registers, drain, resume, deep stacks with late write
-       responses, weighted shares and isolation
+       responses, stack overflow at 32 blocks, malformed records, a drain
+       with parked rays, a slot held past its ray's final result until the
+       spill write responds, weighted shares and isolation
    * - ``test-top-saturated``
      - Box shares of weights 1, 2, 3 and 6 on saturated cores over one
        10,000-cycle window, with every result checked against the model

@@ -163,7 +163,9 @@ its own target, ``make test-top-<name>``, which runs the full version.
    * - ``errors``
      - SLVERR mid-traversal in one context, DECERR on one node in another and
        an error on a spill write in a third, with ERR_INFO, ERR_ADDR, EVENT,
-       IRQ_STATUS, recovery through RESET, and an untouched fourth context
+       IRQ_STATUS, recovery through RESET, and an untouched fourth context.
+       The third context is sent only rays that the model says spill, so its
+       write error is sent in the short run too
    * - ``reset``
      - Global reset in mid-traffic with random inputs during reset, then rays
        on every port, a resume and an APB read in the first cycle after reset
@@ -209,6 +211,33 @@ its own target, ``make test-top-<name>``, which runs the full version.
      - Weights 15 and 1 on saturated cores over deep chains that spill. Box
        shares from BOX_ISSUES must be within 5% of the weight shares in every
        10,000-cycle window, and the box issues per cycle are printed
+   * - ``overflow``
+     - Rays from below deep chains of 265 and 266 triangles. In the first
+       context every stack reaches 264 entries (eight on chip and 32 spilled
+       blocks) and the ray finishes normally. In the second every ray needs a
+       33rd block and finishes with STACK_OVERFLOW
+   * - ``spillwait``
+     - First-hit rays that finish right after spilling, sent one at a time
+       with write responses 250 to 300 cycles late. While the finished ray's
+       spill write is still open, IN_FLIGHT must read 1 and FREE_SLOTS 255,
+       and 64 cycles after the response IN_FLIGHT must read 0. The test fails
+       if no ray finishes with its write open
+   * - ``drainpark``
+     - DRAIN of a context while its rays are parked for any-hit and their
+       resumes come up to 800 cycles late. The context must read DRAINING,
+       refuse new rays with REJECTED, finish every ray without ABORTED, and
+       then reach DISABLED with DRAINED set
+   * - ``slverr``
+     - One SLVERR on a node read of one context while three contexts have
+       rays in their box lists. The context must enter ERROR with ERR_INFO
+       1, the other two stay RUNNING with their results unchanged, and a
+       RESET returns it to DISABLED
+   * - ``bvherror``
+     - A child meta byte with bit 5 set under the root of one context,
+       instance records with bit 0 of the BLAS base set in a second, and an
+       instance child in a BLAS root in a third. Some rays of each context,
+       but not all, must finish with BVH_ERROR, and every context stays
+       RUNNING with no event set
 
 The ``stack``, ``capreset`` and ``deepshare`` tests are left out of ``make
 test-top`` and run as their own CI targets (``test-top-stack``,

@@ -142,6 +142,12 @@ class AxiMem {
 
   bool idle() const { return reads_.empty() && writes_.empty() && wbeats_.empty(); }
   unsigned outstanding(uint32_t ctx) const { return ctx_outstanding_[ctx & 15]; }
+  // Spill writes of the context accepted on AW and not yet answered on B
+  unsigned open_spill_writes(uint32_t ctx) const {
+    unsigned open = 0;
+    for (unsigned count : slot_open_[ctx & 15]) open += count;
+    return open;
+  }
   uint64_t cycle() const { return cycle_; }
   bool progressed() const { return progressed_; }
 

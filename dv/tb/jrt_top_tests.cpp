@@ -636,6 +636,35 @@ int test_backpressure(uint64_t seed) {
   return b.finish();
 }
 
+// Deep chains whose rays push several leaves per node, picked by the model's stack depth
+struct DeepRay {
+  RayRequest request;
+  uint32_t policy;
+  unsigned depth;
+};
+
+DeepRay deep_ray(Bench &b, const World &w, uint32_t ctx, uint32_t flags, uint32_t policy) {
+  double top = 0.25 * double(w.scene.world.size()) + 10;
+  bool up = b.rng.below(2);
+  uint32_t org[3] = {bits(b.rng.range(-20, 20)), bits(b.rng.range(-20, 20)), bits(up ? -10.0 : top)};
+  uint32_t dir[3] = {bits(b.rng.range(-0.1, 0.1)), bits(b.rng.range(-0.1, 0.1)), bits(up ? 1.0 : -1.0)};
+  // A range that ends just past the 9th, 10th, 17th or 18th triangle stops the stack at 8, 9, 16 or 17
+  const unsigned stops[4] = {9, 10, 17, 18};
+  uint32_t tmax = b.rng.below(2) ? kPosInf : bits(10.0 + 0.25 * stops[b.rng.below(4)] + b.rng.range(-0.1, 0.1));
+  DeepRay ray;
+  ray.request = RayRequest::make(org, dir, 0, tmax, 0, ctx, flags, 0xFF);
+  ray.policy = policy;
+  ContextConfig config;
+  config.root = w.root;
+  config.spill_base = spill_base(ctx);
+  Model model(b.memory);
+  Prediction p = model.predict(config, ray.request, [policy](const ResultRecord &, unsigned index) {
+    return policy_decision(policy, 0, index);
+  });
+  ray.depth = p.max_depth;
+  return ray;
+}
+
 // AXI errors in some contexts while the others run unaffected
 int test_errors(uint64_t seed) {
   Bench b("top-errors", seed, g_argc, g_argv);
@@ -666,10 +695,12 @@ int test_errors(uint64_t seed) {
       uint32_t ctx = b.rng.below(4);
       RayRequest ray = make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false);
       if (ctx == 3) {
-        // Straight down through the deep chain, so the stack spills
-        uint32_t org[3] = {bits(b.rng.range(-20, 20)), bits(b.rng.range(-20, 20)), bits(40.0)};
-        uint32_t dir[3] = {bits(b.rng.range(-0.1, 0.1)), bits(b.rng.range(-0.1, 0.1)), bits(-1.0)};
-        ray = RayRequest::make(org, dir, 0, kPosInf, 0, ctx, JRT_RAY_FORCE_NON_OPAQUE, 0xFF);
+        // Only rays that spill, so the write error is sent in the short run too
+        DeepRay deep;
+        do {
+          deep = deep_ray(b, worlds[3], 3, JRT_RAY_FORCE_NON_OPAQUE, kIgnoreAll);
+        } while (deep.depth <= 8);
+        ray = deep.request;
       }
       b.send(b.rng.below(kPorts), ray, ctx == 3 ? kIgnoreAll : kMixed, b.rng.below(3 * count));
     }
@@ -690,8 +721,7 @@ int test_errors(uint64_t seed) {
       b.apb_read(JRT_CTX_REG(c, JRT_CREG_ERR_ADDR_HI), hi);
       std::string who = "context " + std::to_string(c);
       if (c == 0 || !first) {
-        b.expect(c == 0 || c == 3, who + " was never sent its error");
-        if (c == 3 && !first) printf("  context 3 made no spill write, so its write error was not exercised\n");
+        b.expect(c == 0, who + " was never sent its error");
         b.expect(state == JRT_STATE_RUNNING && event == 0 && info == 0, who + " changed without an error");
         continue;
       }
@@ -1030,35 +1060,6 @@ int test_resume(uint64_t seed) {
     b.check_quiet(false);
   }
   return b.finish();
-}
-
-// Deep chains whose rays push several leaves per node, picked by the model's stack depth
-struct DeepRay {
-  RayRequest request;
-  uint32_t policy;
-  unsigned depth;
-};
-
-DeepRay deep_ray(Bench &b, const World &w, uint32_t ctx, uint32_t flags, uint32_t policy) {
-  double top = 0.25 * double(w.scene.world.size()) + 10;
-  bool up = b.rng.below(2);
-  uint32_t org[3] = {bits(b.rng.range(-20, 20)), bits(b.rng.range(-20, 20)), bits(up ? -10.0 : top)};
-  uint32_t dir[3] = {bits(b.rng.range(-0.1, 0.1)), bits(b.rng.range(-0.1, 0.1)), bits(up ? 1.0 : -1.0)};
-  // A range that ends just past the 9th, 10th, 17th or 18th triangle stops the stack at 8, 9, 16 or 17
-  const unsigned stops[4] = {9, 10, 17, 18};
-  uint32_t tmax = b.rng.below(2) ? kPosInf : bits(10.0 + 0.25 * stops[b.rng.below(4)] + b.rng.range(-0.1, 0.1));
-  DeepRay ray;
-  ray.request = RayRequest::make(org, dir, 0, tmax, 0, ctx, flags, 0xFF);
-  ray.policy = policy;
-  ContextConfig config;
-  config.root = w.root;
-  config.spill_base = spill_base(ctx);
-  Model model(b.memory);
-  Prediction p = model.predict(config, ray.request, [policy](const ResultRecord &, unsigned index) {
-    return policy_decision(policy, 0, index);
-  });
-  ray.depth = p.max_depth;
-  return ray;
 }
 
 // Spills and fills of one ray in flight together, depths around one ring, and slots
@@ -1403,6 +1404,271 @@ int test_counters(uint64_t seed) {
   return b.finish();
 }
 
+// Model prediction of one ray of a context, resumed as the policy says
+Prediction predict_ray(Bench &b, const World &w, uint32_t ctx, const RayRequest &ray, uint32_t policy) {
+  ContextConfig config;
+  config.root = w.root;
+  config.spill_base = spill_base(ctx);
+  Model model(b.memory);
+  return model.predict(config, ray, [policy](const ResultRecord &, unsigned index) {
+    return policy_decision(policy, 0, index);
+  });
+}
+
+// A ray from below a deep chain pushes every triangle but the first
+RayRequest ray_from_below(Bench &b, uint32_t ctx, uint32_t flags) {
+  uint32_t org[3] = {bits(b.rng.range(-4, 4)), bits(b.rng.range(-4, 4)), bits(-10.0)};
+  uint32_t dir[3] = {bits(b.rng.range(-0.02, 0.02)), bits(b.rng.range(-0.02, 0.02)), bits(1.0)};
+  return RayRequest::make(org, dir, 0, kPosInf, 0, ctx, flags, 0xFF);
+}
+
+// Stacks of exactly 32 spilled blocks beside stacks that need a 33rd
+int test_overflow(uint64_t seed) {
+  Bench b("top-overflow", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  std::vector<SceneSpec> specs = {{SceneKind::kDeep, 0, 265, true, false, 1},
+                                  {SceneKind::kDeep, 0, 266, true, false, 1}};
+  if (bring_up(b, worlds, specs, false)) {
+    b.axi.config.read_latency_max = 12;
+    unsigned full[2] = {}, overflows[2] = {};
+    for (unsigned i = 0; i < 12; i++) {
+      uint32_t ctx = i % 2;
+      uint32_t flags = (i / 2) % 3 == 0 ? JRT_RAY_TERMINATE : (i / 2) % 3 == 1 ? JRT_RAY_FORCE_NON_OPAQUE : 0;
+      uint32_t policy = flags == JRT_RAY_FORCE_NON_OPAQUE ? kMixed : kAcceptAll;
+      RayRequest ray = ray_from_below(b, ctx, flags);
+      Prediction p = predict_ray(b, worlds[ctx], ctx, ray, policy);
+      if (p.final.status == kStackOverflow) overflows[ctx]++;
+      if (p.final.status != kStackOverflow && p.max_depth == 264) full[ctx]++;
+      b.send(i % kPorts, ray, policy, 40 * i);
+    }
+    b.expect(full[0] == 6 && overflows[0] == 0, "context 0 rays should fill exactly 32 blocks, " +
+                                                     std::to_string(full[0]) + " of 6 do");
+    b.expect(overflows[1] == 6, "context 1 rays should overflow, " + std::to_string(overflows[1]) + " of 6 do");
+    b.wait_all_done(200000);
+    printf("  %u rays, %u STACK_OVERFLOW, %" PRIu64 " and %" PRIu64 " spill writes, %" PRIu64 " fills, %" PRIu64
+           " cycles\n",
+           b.checked_rays, b.status_count[kStackOverflow], b.axi.stats.writes_by_ctx[0], b.axi.stats.writes_by_ctx[1],
+           b.axi.stats.fill_reads_by_ctx[0] + b.axi.stats.fill_reads_by_ctx[1], b.cycle);
+    b.check_quiet(true);
+  }
+  return b.finish();
+}
+
+// Rays that finish with their own spill writes open keep their slot until the responses
+int test_spillwait(uint64_t seed) {
+  Bench b("top-spillwait", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  if (bring_up(b, worlds, {{SceneKind::kDeep, 0, 24, true, false, 1}}, false)) {
+    b.axi.config.write_latency_min = 250;
+    b.axi.config.write_latency_max = 300;
+    b.axi.config.read_latency_max = 12;
+    unsigned open_at_final = 0, held_reads = 0;
+    for (unsigned i = 0; i < 4 && !b.dead(); i++) {
+      // The first hit ends the ray right after its deepest push
+      RayRequest ray = ray_from_below(b, 0, JRT_RAY_TERMINATE);
+      Prediction p = predict_ray(b, worlds[0], 0, ray, kAcceptAll);
+      b.expect(p.max_depth > 16, "ray " + std::to_string(i) + " reaches only " + std::to_string(p.max_depth) +
+                                     " entries, so it spills no second block");
+      uint32_t tag = b.send(i % kPorts, ray);
+      unsigned open = 0;
+      b.on_final = [&](uint32_t done, uint32_t, uint64_t) {
+        if (done == tag) open = b.axi.open_spill_writes(0);
+      };
+      b.run_until([&]() { return b.final_by_tag.count(tag) != 0; }, 20000, "the spilling ray");
+      b.on_final = nullptr;
+      if (open == 0) continue;
+      open_at_final++;
+
+      // A read that ends with the write still open was made while the slot was held
+      while (b.axi.open_spill_writes(0) > 0 && !b.dead()) {
+        uint32_t held = 0, free_slots = 0;
+        b.apb_read(JRT_CTX_REG(0, JRT_CREG_IN_FLIGHT), held);
+        b.apb_read(JRT_REG_FREE_SLOTS, free_slots);
+        if (b.axi.open_spill_writes(0) == 0) break;
+        held_reads++;
+        b.expect(held == 1 && free_slots == 255, "IN_FLIGHT " + std::to_string(held) + " and FREE_SLOTS " +
+                                                     std::to_string(free_slots) +
+                                                     " with the finished ray's spill write open, expected 1 and 255");
+      }
+      b.run(64);
+      uint32_t held = 0;
+      b.apb_read(JRT_CTX_REG(0, JRT_CREG_IN_FLIGHT), held);
+      b.expect(held == 0, "IN_FLIGHT " + std::to_string(held) + " 64 cycles after the last write response");
+    }
+    printf("  %u rays finished with a spill write open, %u register reads while it was open, %" PRIu64 " cycles\n",
+           open_at_final, held_reads, b.cycle);
+    b.expect(open_at_final > 0, "no ray finished with its own spill write open");
+    b.wait_all_done();
+    b.check_quiet(true);
+  }
+  return b.finish();
+}
+
+// A drain while rays of the context wait parked for their any-hit decisions
+int test_drainpark(uint64_t seed) {
+  Bench b("top-drainpark", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  std::vector<SceneSpec> specs = {{SceneKind::kSoup, 256, 0, false, true, 4}, {SceneKind::kGrid, 0, 0, false, false, 4}};
+  if (bring_up(b, worlds, specs, false)) {
+    b.resume_delay_max = 800;
+    for (unsigned i = 0; i < 64; i++) {
+      uint32_t ctx = i % 2;
+      RayRequest ray = make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false);
+      if (ctx == 0) ray.beat1[1] |= JRT_RAY_FORCE_NON_OPAQUE << 8;
+      b.send(i % kPorts, ray, kMixed, i / 4);
+    }
+    unsigned before = b.anyhits_total;
+    b.run_until([&]() { return b.anyhits_total >= before + 4; }, 20000, "rays to park");
+    b.command(0, JRT_CMD_DRAIN);
+    uint32_t state = 0;
+    b.apb_read(JRT_CTX_REG(0, JRT_CREG_STATE), state);
+    b.expect(state == JRT_STATE_DRAINING, "context 0 not DRAINING with rays parked");
+    std::vector<Expectation> expect;
+    for (unsigned i = 0; i < 4; i++) {
+      expect.push_back({b.send(i, make_ray(worlds[0], b.rng, Style::kRandom, 0, false)), kRejected,
+                        "ray of a draining context"});
+    }
+    b.wait_state(0, JRT_STATE_DISABLED, 50000);
+    uint32_t event = 0;
+    b.apb_read(JRT_CTX_REG(0, JRT_CREG_EVENT), event);
+    b.expect((event & JRT_EVENT_DRAINED) != 0, "DRAINED not set after the drain");
+    b.wait_all_done();
+    check_statuses(b, expect);
+    printf("  %u rays, %u ANYHIT, %u ABORTED, %" PRIu64 " cycles\n", b.checked_rays, b.anyhits_total,
+           b.status_count[kAborted], b.cycle);
+    b.expect(b.status_count[kAborted] == 0, "a drained ray finished with ABORTED");
+    bool slverr = false;
+    b.apb_write(JRT_CTX_REG(0, JRT_CREG_EVENT), event, slverr);
+    b.check_quiet(false);
+  }
+  return b.finish();
+}
+
+// A read error in one context while the box lists of the others hold rays
+int test_slverr(uint64_t seed) {
+  Bench b("top-slverr", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  if (bring_up(b, worlds, {kStandard[0], kStandard[1], kStandard[2]}, false)) {
+    b.axi.config.read_latency_max = 60;
+    for (unsigned i = 0; i < 96; i++) {
+      uint32_t ctx = i % 3;
+      b.send(i % kPorts, make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false), kMixed, i / 2);
+    }
+    b.run(300);
+    b.expect(b.open_rays() > 20, "too few rays in flight when the error is sent");
+    b.axi.error_on_read(1, 1, kRespSlvErr);
+    b.wait_state(1, JRT_STATE_ERROR, 20000);
+    b.wait_all_done();
+    uint32_t info = 0;
+    b.apb_read(JRT_CTX_REG(1, JRT_CREG_ERR_INFO), info);
+    b.expect(info == JRT_ERR_SLVERR, "ERR_INFO " + std::to_string(info) + " after a read SLVERR");
+    for (uint32_t c : {0u, 2u}) {
+      uint32_t state = 0;
+      b.apb_read(JRT_CTX_REG(c, JRT_CREG_STATE), state);
+      b.expect(state == JRT_STATE_RUNNING, "context " + std::to_string(c) + " left RUNNING");
+    }
+    printf("  %u rays, %u MEM_ERROR, %u ABORTED, %" PRIu64 " cycles\n", b.checked_rays, b.status_count[kMemError],
+           b.status_count[kAborted], b.cycle);
+    b.command(1, JRT_CMD_RESET);
+    b.wait_state(1, JRT_STATE_DISABLED, 20000);
+    bool slverr = false;
+    b.apb_write(JRT_CTX_REG(1, JRT_CREG_EVENT), 0xF, slverr);
+    b.check_quiet(false);
+  }
+  return b.finish();
+}
+
+// First internal child of a node, or the node itself when it has none
+uint64_t inner_node(Bench &b, uint64_t base, uint64_t node) {
+  Record record;
+  if (!b.memory.read(node, record)) return node;
+  for (int c = 0; c < 4; c++) {
+    if ((record[40 + c] & 3) == 1) {
+      uint32_t offset = uint32_t(record[48 + 4 * c]) | (uint32_t(record[49 + 4 * c]) << 8) |
+                        (uint32_t(record[50 + 4 * c]) << 16) | (uint32_t(record[51 + 4 * c]) << 24);
+      return base + 64 * uint64_t(offset);
+    }
+  }
+  return node;
+}
+
+// Malformed records end only the rays that reach them, and their contexts keep running
+int test_bvherror(uint64_t seed) {
+  Bench b("top-bvherror", seed, g_argc, g_argv);
+  std::vector<SceneSpec> specs = {{SceneKind::kSoup, 128, 0, false, false, 2},
+                                  {SceneKind::kInstanced, 0, 0, false, false, 4},
+                                  {SceneKind::kInstanced, 0, 0, false, false, 4}};
+  std::vector<World> worlds = load_worlds(b, specs, seed);
+
+  // Context 0: meta bit 5 on a child of an inner node
+  std::vector<std::pair<uint64_t, uint32_t>> patches;
+  Record record;
+  uint64_t node = inner_node(b, worlds[0].root, worlds[0].root);
+  if (b.memory.read(node, record)) {
+    record[42] |= 0x20;
+    b.memory.write(node, record);
+    patches.push_back({node, 0});
+  }
+
+  // Context 1: BLAS base bit 0 in every instance record
+  for (uint64_t address : worlds[1].image.node_addresses) {
+    if (address < worlds[1].root || !b.memory.read(address, record)) continue;
+    for (int c = 0; c < 4; c++) {
+      if ((record[40 + c] & 3) != 3) continue;
+      uint32_t offset = uint32_t(record[48 + 4 * c]) | (uint32_t(record[49 + 4 * c]) << 8) |
+                        (uint32_t(record[50 + 4 * c]) << 16) | (uint32_t(record[51 + 4 * c]) << 24);
+      uint64_t instance = worlds[1].root + 64 * uint64_t(offset);
+      Record inst;
+      if (!b.memory.read(instance, inst) || (inst[48] & 1)) continue;
+      inst[48] |= 1;
+      b.memory.write(instance, inst);
+      patches.push_back({instance, 1});
+    }
+  }
+
+  // Context 2: an instance child in the root node of its first BLAS
+  if (!worlds[2].image.blas_bases.empty() && b.memory.read(worlds[2].image.blas_bases[0], record)) {
+    for (int c = 0; c < 4; c++) {
+      if ((record[40 + c] & 3) == 0) continue;
+      record[40 + c] = uint8_t((record[40 + c] & 0x1C) | 3);
+      break;
+    }
+    b.memory.write(worlds[2].image.blas_bases[0], record);
+    patches.push_back({worlds[2].image.blas_bases[0], 2});
+  }
+  for (const auto &patch : patches) {
+    Memory one;
+    b.memory.read(patch.first, record);
+    one.write(patch.first, record);
+    b.axi.load(one, 1u << patch.second);
+  }
+
+  b.global_reset(10);
+  if (b.configure(context_setups(b, worlds, false))) {
+    std::vector<uint32_t> tags[3];
+    for (unsigned i = 0; i < 180; i++) {
+      uint32_t ctx = i % 3;
+      tags[ctx].push_back(b.send(i % kPorts, make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false), kMixed, i / 3));
+    }
+    b.wait_all_done();
+    for (uint32_t c = 0; c < 3 && !b.dead(); c++) {
+      unsigned errors = 0;
+      for (uint32_t tag : tags[c]) errors += b.final_by_tag.count(tag) && b.final_by_tag[tag] == kBvhError;
+      uint32_t state = 0, event = 0;
+      b.apb_read(JRT_CTX_REG(c, JRT_CREG_STATE), state);
+      b.apb_read(JRT_CTX_REG(c, JRT_CREG_EVENT), event);
+      printf("  context %u: %u of %zu rays BVH_ERROR\n", c, errors, tags[c].size());
+      b.expect(errors > 0 && errors < tags[c].size(), "context " + std::to_string(c) + " had " +
+                                                          std::to_string(errors) + " BVH_ERROR rays, expected some");
+      b.expect(state == JRT_STATE_RUNNING && event == 0,
+               "context " + std::to_string(c) + " left RUNNING or set an event after BVH_ERROR");
+    }
+    printf("  %" PRIu64 " cycles\n", b.cycle);
+    b.check_quiet(true);
+  }
+  return b.finish();
+}
+
 // A test listed as known failing runs only under its own target, so it does not hide the others
 struct Test {
   const char *name;
@@ -1422,6 +1688,9 @@ const Test kTests[] = {
     {"capreset", test_capreset, 23, false},
     {"deepshare", test_deepshare, 24, false},
     {"counters", test_counters, 25},
+    {"overflow", test_overflow, 26},     {"spillwait", test_spillwait, 27},
+    {"drainpark", test_drainpark, 28},   {"slverr", test_slverr, 29},
+    {"bvherror", test_bvherror, 30},
 };
 
 }  // namespace
