@@ -558,6 +558,16 @@ uint64_t Bench::load_scene(const Scene &scene, const BuildOptions &build, uint64
   return image.root;
 }
 
+unsigned Bench::parked_rays(uint32_t ctx) const {
+  unsigned parked = 0;
+  for (const Resume &r : resumes_) {
+    if (!r.real) continue;
+    auto found = rays_.find(r.tag);
+    if (found != rays_.end() && found->second.ctx == (ctx & 15) && found->second.generation == r.generation) parked++;
+  }
+  return parked;
+}
+
 void Bench::set_belief(uint32_t ctx, uint32_t state) {
   ctx &= 15;
   if (belief_[ctx].back().second != state) belief_[ctx].push_back({cycle, state});

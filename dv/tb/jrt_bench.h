@@ -92,6 +92,8 @@ class Bench {
     return unsigned(ports_[port].by_context[ctx & 15].size());
   }
   unsigned open_rays() const { return open_rays_; }
+  // Rays of a context whose ANYHIT was taken and whose resume is not yet sent
+  unsigned parked_rays(uint32_t ctx) const;
   // Divides the model performed for each tag's prediction
   std::map<uint32_t, unsigned> divides_by_tag;
   uint64_t last_status_cycle = 0;

@@ -1522,7 +1522,9 @@ int test_drainpark(uint64_t seed) {
     b.command(0, JRT_CMD_DRAIN);
     uint32_t state = 0;
     b.apb_read(JRT_CTX_REG(0, JRT_CREG_STATE), state);
+    unsigned parked = b.parked_rays(0);
     b.expect(state == JRT_STATE_DRAINING, "context 0 not DRAINING with rays parked");
+    b.expect(parked > 0, "no ray of context 0 was parked when it read DRAINING");
     std::vector<Expectation> expect;
     for (unsigned i = 0; i < 4; i++) {
       expect.push_back({b.send(i, make_ray(worlds[0], b.rng, Style::kRandom, 0, false)), kRejected,
@@ -1534,8 +1536,8 @@ int test_drainpark(uint64_t seed) {
     b.expect((event & JRT_EVENT_DRAINED) != 0, "DRAINED not set after the drain");
     b.wait_all_done();
     check_statuses(b, expect);
-    printf("  %u rays, %u ANYHIT, %u ABORTED, %" PRIu64 " cycles\n", b.checked_rays, b.anyhits_total,
-           b.status_count[kAborted], b.cycle);
+    printf("  %u rays, %u ANYHIT, %u parked at the drain, %u ABORTED, %" PRIu64 " cycles\n", b.checked_rays,
+           b.anyhits_total, parked, b.status_count[kAborted], b.cycle);
     b.expect(b.status_count[kAborted] == 0, "a drained ray finished with ABORTED");
     bool slverr = false;
     b.apb_write(JRT_CTX_REG(0, JRT_CREG_EVENT), event, slverr);
