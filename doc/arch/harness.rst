@@ -238,6 +238,12 @@ its own target, ``make test-top-<name>``, which runs the full version.
        instance child in a BLAS root in a third. Some rays of each context,
        but not all, must finish with BVH_ERROR, and every context stays
        RUNNING with no event set
+   * - ``deepreset``
+     - RESET of a context at weight 1 and a cap of 1 beside one at weight
+       15, while its deep rays wait for staging blocks behind its own spill
+       writes answered 300 to 400 cycles late. The reset must reach DISABLED
+       with RESET_DONE and abort some rays, the other context keeps
+       spilling, and the context runs again after ENABLE
 
 The ``stack``, ``capreset`` and ``deepshare`` tests are left out of ``make
 test-top`` and run as their own CI targets (``test-top-stack``,

@@ -1671,6 +1671,60 @@ int test_bvherror(uint64_t seed) {
   return b.finish();
 }
 
+// A context reset while its deep rays wait for staging blocks behind its own slow spill
+// writes, beside a context that keeps spilling
+int test_deepreset(uint64_t seed) {
+  Bench b("top-deepreset", seed, g_argc, g_argv);
+  std::vector<SceneSpec> specs = {{SceneKind::kDeep, 0, 40, true, false, 1},
+                                  {SceneKind::kDeep, 0, 40, true, false, 1}};
+  std::vector<World> worlds = load_worlds(b, specs, seed);
+  b.global_reset(10);
+  std::vector<ContextSetup> setups = context_setups(b, worlds, false);
+  setups[0].weight = 15;
+  setups[1].weight = 1;
+  setups[1].cap = 1;
+  if (b.configure(setups)) {
+    b.axi.config.write_latency_min = 300;
+    b.axi.config.write_latency_max = 400;
+    b.axi.config.read_latency_max = 20;
+    unsigned deep[2] = {};
+    for (unsigned i = 0; i < 48; i++) {
+      uint32_t ctx = i % 3 == 0 ? 0 : 1;
+      RayRequest ray = ray_from_below(b, ctx, 0);
+      if (predict_ray(b, worlds[ctx], ctx, ray, kAcceptAll).max_depth > 8) deep[ctx]++;
+      b.send(i % kPorts, ray, kAcceptAll, i / 4);
+    }
+    b.expect(deep[1] == 32, "only " + std::to_string(deep[1]) + " of context 1's 32 rays spill");
+
+    // Context 1 may hold two blocks and writes one at a time, so its other deep rays wait
+    b.run_until([&]() { return b.axi.stats.writes_by_ctx[1] >= 2; }, 20000, "context 1 to spill twice");
+    b.run(200);
+    unsigned open_before = b.open_rays();
+    b.command(1, JRT_CMD_RESET);
+    b.wait_state(1, JRT_STATE_DISABLED, 20000);
+    uint32_t event = 0;
+    b.apb_read(JRT_CTX_REG(1, JRT_CREG_EVENT), event);
+    b.expect((event & JRT_EVENT_RESET_DONE) != 0, "RESET_DONE not set");
+    b.wait_all_done();
+    printf("  %u rays open at the reset, %u ABORTED, %u REJECTED, %" PRIu64 " and %" PRIu64 " spill writes, %" PRIu64
+           " cycles\n",
+           open_before, b.status_count[kAborted], b.status_count[kRejected], b.axi.stats.writes_by_ctx[0],
+           b.axi.stats.writes_by_ctx[1], b.cycle);
+    b.expect(b.status_count[kAborted] > 0, "the reset aborted no ray");
+
+    // Context 1 runs again after its reset
+    bool slverr = false;
+    b.axi.config.write_latency_min = 1;
+    b.axi.config.write_latency_max = 30;
+    b.apb_write(JRT_CTX_REG(1, JRT_CREG_EVENT), event, slverr);
+    b.command(1, JRT_CMD_ENABLE);
+    for (unsigned i = 0; i < 4; i++) b.send(i % kPorts, ray_from_below(b, 1, 0), kAcceptAll, i);
+    b.wait_all_done();
+    b.check_quiet(false);
+  }
+  return b.finish();
+}
+
 // A test listed as known failing runs only under its own target, so it does not hide the others
 struct Test {
   const char *name;
@@ -1692,7 +1746,7 @@ const Test kTests[] = {
     {"counters", test_counters, 25},
     {"overflow", test_overflow, 26},     {"spillwait", test_spillwait, 27},
     {"drainpark", test_drainpark, 28},   {"slverr", test_slverr, 29},
-    {"bvherror", test_bvherror, 30},
+    {"bvherror", test_bvherror, 30},     {"deepreset", test_deepreset, 31},
 };
 
 }  // namespace

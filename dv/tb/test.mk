@@ -33,7 +33,7 @@ TOP_BUILD := flock $(HARNESS_BUILD)/top.lock $(MAKE) --no-print-directory $(TOP_
 UNIT_TESTS += test-top test-top-stack test-top-stack-brief test-top-capreset test-top-deepshare
 
 TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume stack stack-brief capreset deepshare counters \
-    overflow spillwait drainpark slverr bvherror
+    overflow spillwait drainpark slverr bvherror deepreset
 
 .PHONY: test-top $(addprefix test-top-,$(TOP_TESTS))
 
