@@ -1602,7 +1602,7 @@ int test_bvherror(uint64_t seed) {
                                   {SceneKind::kInstanced, 0, 0, false, false, 4}};
   std::vector<World> worlds = load_worlds(b, specs, seed);
 
-  // Context 0: meta bit 5 on a child of an inner node
+  // Bad meta byte under the root of context 0
   std::vector<std::pair<uint64_t, uint32_t>> patches;
   Record record;
   uint64_t node = inner_node(b, worlds[0].root, worlds[0].root);
@@ -1612,7 +1612,7 @@ int test_bvherror(uint64_t seed) {
     patches.push_back({node, 0});
   }
 
-  // Context 1: BLAS base bit 0 in every instance record
+  // Bad BLAS bases in context 1
   for (uint64_t address : worlds[1].image.node_addresses) {
     if (address < worlds[1].root || !b.memory.read(address, record)) continue;
     for (int c = 0; c < 4; c++) {
@@ -1628,7 +1628,7 @@ int test_bvherror(uint64_t seed) {
     }
   }
 
-  // Context 2: an instance child in the root node of its first BLAS
+  // Instance child in a BLAS root of context 2
   if (!worlds[2].image.blas_bases.empty() && b.memory.read(worlds[2].image.blas_bases[0], record)) {
     for (int c = 0; c < 4; c++) {
       if ((record[40 + c] & 3) == 0) continue;
