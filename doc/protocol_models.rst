@@ -45,9 +45,32 @@ to wait.
      - 2 box lookups, each followed by a push or a pop, at any address
    * - Stack
      - A ring of one entry standing for eight and one block in memory
+   * - Staging pool
+     - 3 blocks shared by both contexts at weights 2 and 1, so a context may
+       take another block while ``held * W <= 1 * w`` (one block each while
+       both run, two for a context running alone)
    * - Faults
      - At most one AXI error (node read, fill read or spill write) and one
        context reset with its sweep and a later ENABLE
+
+Waiters follow the specification's wake rule. A ray that misses without an
+MSHR, an evictable way or room under its cap joins the tail of its context's
+miss-wait list and notes whether it found no way. The head of a list is woken
+by a rule of its own while the free MSHRs outnumber the promises of all
+contexts, its context's held MSHRs plus promises are below the cap, and the
+head found a way, or a way was freed for its context since, or every MSHR is
+free and no promise is held. A woken ray holds a promise until its next
+lookup. A freed way goes to one context in turn among those whose mask holds
+it and whose list has a ray that found no way. A head whose line has gone
+pending is moved onto that line's MSHR instead. The wake rule may fire
+whenever it holds, not only at the visits of the RTL, so the model allows
+every timing the RTL can take.
+
+A deep ray (a full ring and no spilled block) is issued only with a block of
+the staging pool reserved, and its writeback either stages its spill in that
+block or returns it. Staged blocks leave in any order while their context is
+RUNNING and below its cap, and a context in ERROR or RESETTING drops them. A
+staged spill keeps one unit of its context's cap from node reads and fills.
 
 A spilled block carries the version number of its spill and the life of the
 slot that wrote it. The fill compares what memory returns with the last
@@ -77,7 +100,13 @@ the data its fill brought, and every hit compares them with the lookup.
    * - Isolation
      - A chain, a read beat, a write response and an error reach only the
        context on the transaction's AxUSER. A DISABLED context holds no line,
-       MSHR, slot, staging block or transaction
+       MSHR, slot, staging block, waiter or transaction
+   * - Staging
+     - A spilling push always holds a reserved block, and the pool never holds
+       more blocks than its size
+   * - Lists
+     - Each miss-wait list holds exactly its context's waiting rays, once
+       each, and a promise is held only by a ready ray
    * - Deadlock
      - Every reachable state has a successor or is the all-done state, in
        which every ray has finished and every MSHR and pin is free
@@ -96,7 +125,12 @@ of a hit, the append of a secondary miss and the join of the miss-wait list
 happen one cycle after the decision. A fill installs only if the line is still
 pending on its MSHR and closes the chain in its own cycle. The walker starts
 in the next cycle and returns one ray per cycle. A failed read invalidates the
-line and the walker finishes its rays with MEM_ERROR.
+line and the walker finishes its rays with MEM_ERROR. In a cycle without a
+walk step the walker visits the head of the miss-wait list, moves it onto
+the MSHR of its line if that line went pending, or wakes it under the same
+rule as the message model. A promise lasts until the woken ray's next
+decision, and a freed way counts for the list when a waiter, or a ray on its
+way to the list, found no way.
 
 .. list-table:: Pipeline model size
    :header-rows: 1
@@ -135,9 +169,12 @@ line and the walker finishes its rays with MEM_ERROR.
 
 Cover points in both models make the run fail unless the collisions of
 interest occur, for example read beats interleaved between IDs, a way release
-that wakes a miss of the other context, a ray that finishes with its spill
-outstanding, a slot reused after a spill, a late append and a release in the
-cycle a ray is on its way to the miss-wait list.
+that goes to the other context's waiter, a head woken by a way freed for it,
+a head moved onto the MSHR of a line that went pending, a context holding a
+second staging block, a deep ray held at its block limit, a full staging
+pool, a staged spill dropped by a reset or an error, a ray that finishes with
+its spill outstanding, a slot reused after a spill, a late append and a
+release in the cycle a ray is on its way to the miss-wait list.
 
 What the models leave out
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -153,7 +190,18 @@ What the models leave out
   spill in flight (one block). Slots that share an ID modulo 32 and several
   writes on one ID are not modelled.
 - STACK_OVERFLOW needs a second block and is not reached. Drain, parked rays
-  and register writes of caps and masks are left out.
+  and register writes of caps, masks and weights are left out, so ``W``
+  counts the RUNNING contexts only and never rises above a context's held
+  blocks while it runs.
+- The deep list is not modelled as a queue. A deep ray that cannot reserve a
+  block stays ready and is issued once it can, so its order against the
+  context's other deep rays is free.
+- The message model hands a stopping context's miss-wait list back at once.
+  The RTL hands it out ray by ray, and every such ray is aborted at its pick
+  either way.
+- In the pipeline model (two lines in two ways) no waiter ever lacks a way,
+  and no waiter's line goes pending before its visit, so those two branches
+  of the wake rule are reached only in the message model.
 - The pipeline model has no caps, contexts, sweep or AXI channel. A fill is the
   arrival of a last beat, in any cycle after the allocation. The data read of
   a hit sees the data copy before any fill write of the same cycle.
@@ -164,24 +212,42 @@ What the models leave out
 Results
 ^^^^^^^
 
-Both models pass. The figures are from ``make model`` on an eight-core
-machine shared with other jobs, so the times vary with load.
+The figures below are from the models with the wake rule and the shared
+staging pool, run on an eight-core machine shared with other jobs (a load
+average near 27), so the times are far above what an idle machine gives.
 
 .. list-table::
    :header-rows: 1
 
    * - Model
+     - Threads
      - States
      - Rules fired
      - Time
+     - Result
    * - Message model
-     - 2,473,675
-     - 11,958,303
-     - 125 s
+     - 4
+     - 11,295,057
+     - 54,660,465
+     - 2,730 s
+     - No error found
    * - Pipeline model
-     - 341,557
-     - 1,069,659
-     - 72 s, liveness pass included
+     - 2
+     - 348,781
+     - 1,084,367
+     - 640 s, liveness pass included
+     - No error found
+
+Before the wake rule and the pool, the message model had 2,473,675 states
+(125 s) and the pipeline model 341,557 states (72 s), both with every core.
+The shared pool lets a context's other rays issue while one of its blocks is
+staged, which the single staging block held back, and the wake rule adds the
+promises and the list order to the state. Together they make the message
+model several times larger. It no longer finishes within the five minutes
+that ``make model`` allows, so ``make model-cache_msg`` fails on its time
+limit. The run above was made by hand with the same options and a longer
+limit. At that load the pipeline model ran past five minutes as well. Every
+cover point of both models was hit.
 
 The first version of the pipeline model compared the tag copy without the line
 state, as the plan describes the lookup. It found that a read error leaves the
@@ -204,9 +270,10 @@ These rules follow from the models and bind the RTL.
    response.
 #. A ray whose next box writeback may spill (its ring holds six or more
    entries, and a writeback pushes up to three) is issued to the box pipe only
-   while its context's spill staging is empty and not reserved. Its issue
-   reserves the staging until its writeback, so box writeback never finds the
-   staging full.
+   with a block of the shared staging pool reserved for it, within its
+   context's share of the pool. The reservation lasts until its writeback, so
+   box writeback never finds the pool full, and the ray's context's other
+   rays are not held back.
 #. A way that becomes evictable (its pin is released or its line is
    invalidated) can wake a waiter of any context whose way mask contains that
    way, not only of the context that released it. The RTL gives each released

@@ -14,6 +14,11 @@ const
   MAX_ERRORS: 1;
   MAX_RESETS: 1;
   MAX_OUTSTANDING: NUM_MSHRS + NUM_FILL_TRK + NUM_RAYS;
+  -- staging pool of POOL_SHARE plus one block per context, weights 2 and 1
+  POOL_SHARE: 1;
+  NUM_BLOCKS: POOL_SHARE + NUM_CTX;
+  WEIGHT_CTX0: 2;
+  WEIGHT_CTX1: 1;
 
 type
   ctx_t: 0..NUM_CTX - 1;
@@ -27,6 +32,9 @@ type
   ver_t: 0..STEPS;
   step_t: 0..STEPS;
   count_t: 0..NUM_RAYS;
+  queue_t: 0..NUM_RAYS - 1;
+  blocks_t: 0..NUM_RAYS;
+  weight_t: 0..WEIGHT_CTX0 + WEIGHT_CTX1;
   held_t: 0..NUM_MSHRS;
   outstanding_t: 0..MAX_OUTSTANDING;
 
@@ -47,10 +55,13 @@ type
     epoch: epoch_t;
     held: held_t;
     outstanding: outstanding_t;
-    staged: boolean;
-    stage_slot: ray_t;
-    stage_stamp: stamp_t;
-    reserved: boolean;
+    way_credit: boolean;
+  end;
+
+  -- miss-wait list, oldest first
+  wait_list_rec: record
+    len: 0..NUM_RAYS;
+    q: array [queue_t] of ray_t;
   end;
 
   line_rec: record
@@ -106,6 +117,8 @@ type
     owes: boolean;
     owed: mshr_t;
     reserve: boolean;
+    promise: boolean;
+    no_way: boolean;
   end;
 
 var
@@ -121,6 +134,10 @@ var
   spills: array [ray_t] of 0..1;
   ready: array [ray_t] of boolean;
   miss_wait: array [ray_t] of boolean;
+  wait_lists: array [ctx_t] of wait_list_rec;
+  staged: array [ray_t] of boolean;
+  stage_stamp: array [ray_t] of stamp_t;
+  way_turn: ctx_t;
   slot_gen: array [ray_t] of gen_t;
   lives: 0..LIVES;
   resets: 0..MAX_RESETS;
@@ -131,6 +148,11 @@ var
 function cap(c: ctx_t): outstanding_t;
 begin
   if c = 0 then return CAP_CTX0; else return CAP_CTX1; end;
+end;
+
+function weight(c: ctx_t): weight_t;
+begin
+  if c = 0 then return WEIGHT_CTX0; else return WEIGHT_CTX1; end;
 end;
 
 -- context 1 owns both ways and can pin the only way of context 0
@@ -151,9 +173,24 @@ begin
   return lines[w].state = L_INVALID | (lines[w].state = L_VALID & !lines[w].pinned);
 end;
 
+-- a staged spill keeps one unit of its context's cap from reads
+function staged_in(c: ctx_t): boolean;
+begin
+  return exists r: ray_t do staged[r] & rays[r].ctx = c endexists;
+end;
+
+function read_room(c: ctx_t): boolean;
+begin
+  if staged_in(c) then
+    return ctxs[c].outstanding + 1 < cap(c);
+  else
+    return ctxs[c].outstanding < cap(c);
+  end;
+end;
+
 function has_room(c: ctx_t): boolean;
 begin
-  return ctxs[c].held < cap(c) & ctxs[c].outstanding < cap(c);
+  return ctxs[c].held < cap(c) & read_room(c);
 end;
 
 function can_allocate(c: ctx_t): boolean;
@@ -163,9 +200,98 @@ begin
        & (exists w: way_t do in_mask(c, w) & evictable(w) endexists);
 end;
 
-function slot_staged(r: ray_t): boolean;
+-- staging blocks held, reserved or staged
+function blocks_of(c: ctx_t): blocks_t;
+var
+  n: blocks_t;
 begin
-  return exists c: ctx_t do ctxs[c].staged & ctxs[c].stage_slot = r endexists;
+  n := 0;
+  for r: ray_t do
+    if rays[r].loc != R_FREE then
+      if rays[r].ctx = c & (rays[r].reserve | staged[r]) then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function pool_used(): blocks_t;
+var
+  n: blocks_t;
+begin
+  n := 0;
+  for r: ray_t do
+    if rays[r].reserve | staged[r] then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function weight_sum(): weight_t;
+var
+  n: weight_t;
+begin
+  n := 0;
+  for c: ctx_t do
+    if ctxs[c].state = C_RUNNING then
+      n := n + weight(c);
+    end;
+  end;
+  return n;
+end;
+
+function may_reserve(c: ctx_t): boolean;
+begin
+  return pool_used() < NUM_BLOCKS & blocks_of(c) * weight_sum() <= POOL_SHARE * weight(c);
+end;
+
+-- promises: rays woken from a miss-wait list and not yet looked up again
+function promises(): count_t;
+var
+  n: count_t;
+begin
+  n := 0;
+  for r: ray_t do
+    if rays[r].promise then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function promises_of(c: ctx_t): count_t;
+var
+  n: count_t;
+begin
+  n := 0;
+  for r: ray_t do
+    if rays[r].promise then
+      if rays[r].ctx = c then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function free_mshrs(): held_t;
+var
+  n: held_t;
+begin
+  n := 0;
+  for m: mshr_t do
+    if !mshrs[m].busy then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function has_no_way_waiter(c: ctx_t): boolean;
+begin
+  return exists r: ray_t do miss_wait[r] & rays[r].ctx = c & rays[r].no_way endexists;
 end;
 
 function quiescent(): boolean;
@@ -175,9 +301,9 @@ begin
        & (forall f: trk_t do !trks[f].busy & !fill_reads[f].busy endforall)
        & (forall r: ray_t do !writes[r].busy endforall)
        & (forall w: way_t do !(lines[w].state = L_VALID & lines[w].pinned) endforall)
+       & (forall r: ray_t do !staged[r] endforall)
        & (forall c: ctx_t do
-            !ctxs[c].staged
-          & ctxs[c].state != C_RESETTING & ctxs[c].state != C_SWEEPING
+            ctxs[c].state != C_RESETTING & ctxs[c].state != C_SWEEPING
           endforall);
 end;
 
@@ -253,29 +379,68 @@ begin
   return n;
 end;
 
--- miss-wait wakeup
+-- miss-wait lists
 
-procedure wake(c: ctx_t);
+procedure join_wait(r: ray_t);
+var
+  c: ctx_t;
+begin
+  c := rays[r].ctx;
+  miss_wait[r] := true;
+  rays[r].loc := R_MISS_WAIT;
+  wait_lists[c].q[wait_lists[c].len] := r;
+  wait_lists[c].len := wait_lists[c].len + 1;
+end;
+
+procedure pop_head(c: ctx_t);
+begin
+  for i: queue_t do
+    if i + 1 < wait_lists[c].len then
+      wait_lists[c].q[i] := wait_lists[c].q[i + 1];
+    end;
+  end;
+  wait_lists[c].len := wait_lists[c].len - 1;
+  undefine wait_lists[c].q[wait_lists[c].len];
+end;
+
+-- a freed way goes to one context, in turn, whose mask holds it and whose
+-- list has a ray that found no way
+procedure wake_way(w: way_t);
+var
+  given: boolean;
+  c: ctx_t;
+begin
+  given := false;
+  c := way_turn;
+  for i: ctx_t do
+    if !given & in_mask(c, w) & has_no_way_waiter(c) then
+      cover "way release goes to another context's waiter"
+        exists r: ray_t do miss_wait[r] & rays[r].ctx != c endexists;
+      ctxs[c].way_credit := true;
+      given := true;
+      if c = NUM_CTX - 1 then way_turn := 0; else way_turn := c + 1; end;
+    end;
+    if c = NUM_CTX - 1 then c := 0; else c := c + 1; end;
+  end;
+end;
+
+-- a stopping context hands its whole list back for the scheduler to abort
+-- at pick; the RTL hands it out ray by ray, which the abort makes equivalent
+procedure hand_out(c: ctx_t);
 begin
   for r: ray_t do
     if miss_wait[r] then
       if rays[r].ctx = c then
         miss_wait[r] := false;
-        ready[r] := true;
+        rays[r].no_way := false;
         rays[r].loc := R_READY;
+        ready[r] := true;
       end;
     end;
   end;
-end;
-
-procedure wake_way(w: way_t);
-begin
-  for c: ctx_t do
-    if in_mask(c, w) then
-      cover "way release wakes a miss of the other context"
-        c = 0 & exists r: ray_t do miss_wait[r] & rays[r].ctx = 0 endexists;
-      wake(c);
-    end;
+  wait_lists[c].len := 0;
+  for i: queue_t do
+    undefine wait_lists[c].q[i];
   end;
 end;
 
@@ -295,7 +460,7 @@ procedure context_error(c: ctx_t);
 begin
   if ctxs[c].state = C_RUNNING then
     ctxs[c].state := C_ERROR;
-    wake(c);
+    hand_out(c);
   end;
 end;
 
@@ -305,7 +470,7 @@ end;
 -- responded; the stack block it leaves in memory is of no further use
 procedure release(r: ray_t);
 begin
-  assert !slot_staged(r) "slot freed with its spill still staged";
+  assert !staged[r] "slot freed with its spill still staged";
   undefine stack_mem[rays[r].ctx][r];
   rays[r].loc := R_FREE;
   undefine rays[r].ctx;
@@ -323,6 +488,8 @@ begin
   rays[r].owes := false;
   undefine rays[r].owed;
   rays[r].reserve := false;
+  rays[r].promise := false;
+  rays[r].no_way := false;
   if spills[r] = 0 then
     release(r);
   end;
@@ -347,7 +514,6 @@ begin
     undefine mshrs[m].ctx;
     undefine mshrs[m].addr;
     undefine mshrs[m].way;
-    wake(c);
     wake_way(w);
   end;
 end;
@@ -399,10 +565,11 @@ begin
     ctxs[c].epoch := 0;
     ctxs[c].held := 0;
     ctxs[c].outstanding := 0;
-    ctxs[c].staged := false;
-    undefine ctxs[c].stage_slot;
-    undefine ctxs[c].stage_stamp;
-    ctxs[c].reserved := false;
+    ctxs[c].way_credit := false;
+    wait_lists[c].len := 0;
+    for i: queue_t do
+      undefine wait_lists[c].q[i];
+    end;
     for r: ray_t do
       undefine stack_mem[c][r];
     end;
@@ -451,10 +618,15 @@ begin
     rays[r].owes := false;
     undefine rays[r].owed;
     rays[r].reserve := false;
+    rays[r].promise := false;
+    rays[r].no_way := false;
     ready[r] := false;
     miss_wait[r] := false;
+    staged[r] := false;
+    undefine stage_stamp[r];
     slot_gen[r] := 0;
   end;
+  way_turn := 0;
   lives := 0;
   resets := 0;
   errors := 0;
@@ -494,20 +666,35 @@ ruleset r: ray_t do
   end;
 endruleset;
 
--- the staging block is held for a ray whose next push could spill, so that
--- box writeback never finds it full
+-- a ray whose next push could spill issues only with a staging block
+-- reserved, so box writeback always finds one
+function deep(r: ray_t): boolean;
+begin
+  return rays[r].ring = 1 & rays[r].blocks = 0;
+end;
+
 function may_issue(r: ray_t): boolean;
 var
   c: ctx_t;
 begin
   c := rays[r].ctx;
-  if ctxs[c].state != C_RUNNING | ctxs[c].staged then
+  if ctxs[c].state != C_RUNNING then
     return false;
   end;
-  if rays[r].ring = 1 & rays[r].blocks = 0 & ctxs[c].reserved then
+  if deep(r) & !may_reserve(c) then
     return false;
   end;
   return true;
+end;
+
+procedure issue(r: ray_t);
+begin
+  ready[r] := false;
+  rays[r].promise := false;
+  if deep(r) then
+    cover "context holds a second staging block" blocks_of(rays[r].ctx) > 0;
+    rays[r].reserve := true;
+  end;
 end;
 
 ruleset r: ray_t; w: way_t do
@@ -521,12 +708,8 @@ ruleset r: ray_t; w: way_t do
     c := rays[r].ctx;
     assert lines[w].data_ctx = c & lines[w].data_epoch = ctxs[c].epoch
          & lines[w].data_addr = rays[r].addr "lookup sees another line's data";
-    ready[r] := false;
+    issue(r);
     rays[r].steps := rays[r].steps - 1;
-    if rays[r].ring = 1 & rays[r].blocks = 0 then
-      ctxs[c].reserved := true;
-      rays[r].reserve := true;
-    end;
     drop_owed(r);
     rays[r].loc := R_PIPE;
   end;
@@ -542,7 +725,8 @@ ruleset r: ray_t; w: way_t do
     cover "secondary miss chains a second ray" mshrs[m].count > 0;
     assert mshrs[m].busy & mshrs[m].reading & mshrs[m].ctx = rays[r].ctx
          "chain on another context's MSHR";
-    ready[r] := false;
+    issue(r);
+    rays[r].reserve := false;
     drop_owed(r);
     mshrs[m].chain[r] := true;
     mshrs[m].count := mshrs[m].count + 1;
@@ -561,7 +745,8 @@ ruleset r: ray_t; w: way_t; m: mshr_t do
     c: ctx_t;
   begin
     c := rays[r].ctx;
-    ready[r] := false;
+    issue(r);
+    rays[r].reserve := false;
 
     mshrs[m].busy := true;
     mshrs[m].reading := true;
@@ -599,12 +784,74 @@ ruleset r: ray_t do
     & !(exists v: way_t do tag_match(v, rays[r].ctx, rays[r].addr) endexists)
     & !can_allocate(rays[r].ctx)
   ==>
+  var
+    c: ctx_t;
   begin
-    ready[r] := false;
+    c := rays[r].ctx;
+    issue(r);
+    rays[r].reserve := false;
     drop_owed(r);
-    miss_wait[r] := true;
-    rays[r].loc := R_MISS_WAIT;
+    rays[r].no_way := !(exists w: way_t do in_mask(c, w) & evictable(w) endexists);
+    join_wait(r);
   end;
+endruleset;
+
+-- wake-up of a list head, one per free resource: free MSHRs beyond the
+-- promises, room under the cap beyond the context's promises, and for a head
+-- that found no way a way freed for its context since
+ruleset c: ctx_t do
+  rule "wake head"
+    ctxs[c].state = C_RUNNING & wait_lists[c].len > 0
+    & !(exists w: way_t do lines[w].state = L_PENDING
+          & tag_match(w, c, rays[wait_lists[c].q[0]].addr) endexists)
+    & free_mshrs() > promises()
+    & ctxs[c].held + promises_of(c) < cap(c)
+    & (!rays[wait_lists[c].q[0]].no_way | ctxs[c].way_credit
+       | (free_mshrs() = NUM_MSHRS & promises() = 0))
+  ==>
+  var
+    r: ray_t;
+  begin
+    r := wait_lists[c].q[0];
+    cover "head woken by a way freed for it" rays[r].no_way & ctxs[c].way_credit;
+    if rays[r].no_way then
+      ctxs[c].way_credit := false;
+    end;
+    pop_head(c);
+    miss_wait[r] := false;
+    rays[r].promise := true;
+    rays[r].no_way := false;
+    to_ready(r);
+  end;
+
+  -- a head whose line went pending waits on that MSHR, without a promise
+  rule "head chains on its pending line"
+    ctxs[c].state = C_RUNNING & wait_lists[c].len > 0
+    & exists w: way_t do lines[w].state = L_PENDING
+        & tag_match(w, c, rays[wait_lists[c].q[0]].addr) endexists
+  ==>
+  var
+    r: ray_t;
+    m: mshr_t;
+  begin
+    r := wait_lists[c].q[0];
+    for w: way_t do
+      if lines[w].state = L_PENDING then
+        if tag_match(w, c, rays[r].addr) then
+          m := lines[w].mshr;
+        end;
+      end;
+    end;
+    cover "head chained on a line that went pending" true;
+    assert mshrs[m].busy & mshrs[m].reading & mshrs[m].ctx = c "head chains on a closed MSHR";
+    pop_head(c);
+    miss_wait[r] := false;
+    rays[r].no_way := false;
+    mshrs[m].chain[r] := true;
+    mshrs[m].count := mshrs[m].count + 1;
+    rays[r].loc := R_CHAINED;
+  end;
+
 endruleset;
 
 -- box writeback
@@ -617,25 +864,21 @@ ruleset r: ray_t; op: stack_op_t; a: addr_t do
     c: ctx_t;
   begin
     c := rays[r].ctx;
-    if rays[r].reserve then
-      rays[r].reserve := false;
-      ctxs[c].reserved := false;
-    end;
     -- after its last lookup a ray pops with culling, so its last push
     -- is popped again at once
     switch op
     case OP_PUSH:
       if rays[r].ring = 1 then
         assert rays[r].blocks = 0 "push beyond the modelled stack";
-        assert !ctxs[c].staged "box writeback finds the spill staging full";
+        assert rays[r].reserve "box writeback spills without a staging block";
         rays[r].ver := rays[r].ver + 1;
-        ctxs[c].staged := true;
-        ctxs[c].stage_slot := r;
-        ctxs[c].stage_stamp.gen := rays[r].gen;
-        ctxs[c].stage_stamp.ver := rays[r].ver;
+        staged[r] := true;
+        stage_stamp[r].gen := rays[r].gen;
+        stage_stamp[r].ver := rays[r].ver;
         spills[r] := spills[r] + 1;
         rays[r].blocks := 1;
       end;
+      rays[r].reserve := false;
       rays[r].ring := 1;
       if rays[r].steps > 0 then
         rays[r].addr := a;
@@ -644,6 +887,7 @@ ruleset r: ray_t; op: stack_op_t; a: addr_t do
         pop(r, a);
       end;
     case OP_POP:
+      rays[r].reserve := false;
       pop(r, a);
     endswitch;
   end;
@@ -664,7 +908,7 @@ ruleset r: ray_t; f: trk_t do
   rule "fill issue"
     rays[r].loc = R_STACK_WAIT & ctxs[rays[r].ctx].state = C_RUNNING
     & spills[r] = 0 & !trks[f].busy
-    & ctxs[rays[r].ctx].outstanding < cap(rays[r].ctx)
+    & read_room(rays[r].ctx)
   ==>
   var
     c: ctx_t;
@@ -681,26 +925,40 @@ ruleset r: ray_t; f: trk_t do
   end;
 endruleset;
 
--- spill write from the staging block
+-- spill writes from the staging pool
 
-ruleset c: ctx_t do
+ruleset s: ray_t do
   rule "spill issue"
-    ctxs[c].staged & ctxs[c].outstanding < cap(c)
+    staged[s] & ctxs[rays[s].ctx].state = C_RUNNING
+    & ctxs[rays[s].ctx].outstanding < cap(rays[s].ctx)
   ==>
   var
-    s: ray_t;
+    c: ctx_t;
   begin
-    s := ctxs[c].stage_slot;
-    assert ctxs[c].state != C_DISABLED & ctxs[c].state != C_SWEEPING
-         "spill issued for a context that has been reset";
+    c := rays[s].ctx;
     assert !writes[s].busy "second write in flight on one ID";
     writes[s].busy := true;
     writes[s].ctx := c;
-    writes[s].stamp := ctxs[c].stage_stamp;
+    writes[s].stamp := stage_stamp[s];
     ctxs[c].outstanding := ctxs[c].outstanding + 1;
-    ctxs[c].staged := false;
-    undefine ctxs[c].stage_slot;
-    undefine ctxs[c].stage_stamp;
+    staged[s] := false;
+    undefine stage_stamp[s];
+  end;
+
+  -- a context in ERROR or RESETTING never writes its staged blocks
+  rule "spill drop"
+    staged[s] & ctxs[rays[s].ctx].state != C_RUNNING
+  ==>
+  begin
+    cover "staged spill dropped" true;
+    assert ctxs[rays[s].ctx].state = C_ERROR | ctxs[rays[s].ctx].state = C_RESETTING
+         "spill staged for a context that has been reset";
+    staged[s] := false;
+    undefine stage_stamp[s];
+    spills[s] := spills[s] - 1;
+    if rays[s].loc = R_DONE & spills[s] = 0 then
+      release(s);
+    end;
   end;
 endruleset;
 
@@ -734,7 +992,6 @@ ruleset s: ray_t; bad: boolean do
     if rays[s].loc = R_DONE & spills[s] = 0 then
       release(s);
     end;
-    wake(c);
   end;
 endruleset;
 
@@ -812,8 +1069,9 @@ ruleset m: mshr_t; bad: boolean do
     undefine node_reads[m].epoch;
     undefine node_reads[m].addr;
     try_free_mshr(m);
-    wake(c);
-    wake_way(w);
+    if lines[w].state = L_INVALID then
+      wake_way(w);
+    end;
   end;
 endruleset;
 
@@ -864,7 +1122,6 @@ ruleset f: trk_t; bad: boolean; a: addr_t do
       rays[r].blocks := 0;
       pop(r, a);
     end;
-    wake(c);
   end;
 endruleset;
 
@@ -880,14 +1137,13 @@ ruleset c: ctx_t do
       exists r: ray_t do miss_wait[r] & rays[r].ctx = c endexists;
     ctxs[c].state := C_RESETTING;
     resets := resets + 1;
-    -- rays on the miss-wait list are outside the scheduler and would never be aborted
-    wake(c);
+    hand_out(c);
   end;
 
   rule "context drained"
     ctxs[c].state = C_RESETTING
     & (forall r: ray_t do rays[r].loc = R_FREE | rays[r].ctx != c endforall)
-    & ctxs[c].held = 0 & ctxs[c].outstanding = 0 & !ctxs[c].staged
+    & ctxs[c].held = 0 & ctxs[c].outstanding = 0 & !staged_in(c)
   ==>
   begin
     ctxs[c].state := C_SWEEPING;
@@ -915,6 +1171,7 @@ ruleset c: ctx_t do
   begin
     cover "context enabled for a new tenant" true;
     ctxs[c].epoch := ctxs[c].epoch + 1;
+    ctxs[c].way_credit := false;
     ctxs[c].state := C_RUNNING;
   end;
 endruleset;
@@ -925,8 +1182,9 @@ rule "idle"
 begin
 end;
 
-cover "box issue held back by a full staging block"
-  ctxs[0].staged & exists r: ray_t do ready[r] & rays[r].ctx = 0 endexists;
+cover "deep ray held back at its staging limit"
+  exists r: ray_t do ready[r] & deep(r) & ctxs[rays[r].ctx].state = C_RUNNING
+    & !may_reserve(rays[r].ctx) endexists;
 
 cover "pop waits for its own spill"
   exists r: ray_t do rays[r].loc = R_STACK_WAIT & spills[r] > 0 endexists;
@@ -983,7 +1241,30 @@ invariant "pending and pinned lines belong to a live MSHR of their tag"
 invariant "a disabled context owns nothing"
   forall c: ctx_t do
     ctxs[c].state != C_DISABLED
-    | (ctxs[c].held = 0 & ctxs[c].outstanding = 0 & !ctxs[c].staged
+    | (ctxs[c].held = 0 & ctxs[c].outstanding = 0 & !staged_in(c) & wait_lists[c].len = 0
      & (forall w: way_t do lines[w].state = L_INVALID | lines[w].tag_ctx != c endforall)
      & (forall r: ray_t do rays[r].loc = R_FREE | rays[r].ctx != c endforall))
+  endforall;
+
+invariant "miss-wait lists hold exactly the waiting rays"
+  forall c: ctx_t do
+    (forall i: queue_t do
+       i >= wait_lists[c].len
+     | (miss_wait[wait_lists[c].q[i]] & rays[wait_lists[c].q[i]].ctx = c
+      & forall j: queue_t do j = i | j >= wait_lists[c].len
+          | wait_lists[c].q[j] != wait_lists[c].q[i] endforall)
+     endforall)
+  & (forall r: ray_t do !miss_wait[r] | rays[r].ctx != c
+       | exists i: queue_t do i < wait_lists[c].len & wait_lists[c].q[i] = r endexists endforall)
+  endforall;
+
+cover "staging pool full"
+  pool_used() = NUM_BLOCKS;
+
+invariant "staging pool within its size"
+  pool_used() <= NUM_BLOCKS;
+
+invariant "promises only on ready rays"
+  forall r: ray_t do
+    !rays[r].promise | rays[r].loc = R_READY
   endforall;

@@ -16,6 +16,7 @@ type
   mshr_t: 0..NUM_MSHRS - 1;
   mshr_pick_t: 0..NUM_MSHRS;
   count_t: 0..NUM_RAYS;
+  queue_t: 0..NUM_RAYS - 1;
   left_t: 0..LOOKUPS;
 
   port_t: enum {BOX, LEAF};
@@ -57,7 +58,7 @@ type
     outcome: outcome_t;
     way: way_t;
     mshr: mshr_t;
-    woken: boolean;
+    no_way: boolean;
   end;
 
   alloc_rec: record
@@ -73,6 +74,8 @@ type
     left: left_t;
     owes: boolean;
     owed: mshr_t;
+    promise: boolean;
+    no_way: boolean;
   end;
 
   decision_rec: record
@@ -80,6 +83,7 @@ type
     ray: ray_t;
     way: way_t;
     mshr: mshr_t;
+    no_way: boolean;
   end;
 
 var
@@ -90,6 +94,10 @@ var
   alloc_1: alloc_rec;
   alloc_2: alloc_rec;
   rays: array [ray_t] of ray_rec;
+  -- miss-wait list, oldest first, and a way freed for a head that found none
+  wait_len: 0..NUM_RAYS;
+  wait_q: array [queue_t] of ray_t;
+  way_credit: boolean;
   errors: 0..MAX_ERRORS;
 
 -- rays 0 and 1 start on the same line, ray 2 on the other line of the set
@@ -136,6 +144,32 @@ begin
       if rays[r].owed = m then
         n := n + 1;
       end;
+    end;
+  end;
+  return n;
+end;
+
+function promises(): count_t;
+var
+  n: count_t;
+begin
+  n := 0;
+  for r: ray_t do
+    if rays[r].promise then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function free_mshrs(): count_t;
+var
+  n: count_t;
+begin
+  n := 0;
+  for m: mshr_t do
+    if mshrs[m].state = M_FREE then
+      n := n + 1;
     end;
   end;
   return n;
@@ -226,6 +260,7 @@ begin
     d.mshr := first_free_mshr();
   else
     d.outcome := O_WAIT;
+    d.no_way := !(exists v: way_t do evictable(v) endexists);
   end;
   return d;
 end;
@@ -246,7 +281,7 @@ begin
   undefine e.outcome;
   undefine e.way;
   undefine e.mshr;
-  e.woken := false;
+  e.no_way := false;
 end;
 
 procedure clear_alloc(var e: alloc_rec);
@@ -292,7 +327,14 @@ begin
     rays[r].left := LOOKUPS;
     rays[r].owes := false;
     undefine rays[r].owed;
+    rays[r].promise := false;
+    rays[r].no_way := false;
   end;
+  wait_len := 0;
+  for i: queue_t do
+    undefine wait_q[i];
+  end;
+  way_credit := false;
   errors := 0;
 end;
 
@@ -320,9 +362,13 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
     m: mshr_t;
     w: way_t;
     walk_found: boolean;
+    m_found: boolean;
     walk_mshr: mshr_t;
     walk_ray: ray_t;
     released: boolean;
+    way_freed: boolean;
+    head: ray_t;
+    joined: boolean;
     walk_ends: array [mshr_t] of boolean;
     tag_read: array [way_t] of addr_t;
     members: count_t;
@@ -347,6 +393,14 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
       same.mshr := box_d.mshr;
     end;
     leaf_d := decide(LEAF, same, victim, box_d.outcome = O_PRIMARY);
+
+    -- a promise lasts until the woken ray's next decision
+    if box_d.outcome != O_NONE then
+      rays[box_d.ray].promise := false;
+    end;
+    if leaf_d.outcome != O_NONE then
+      rays[leaf_d.ray].promise := false;
+    end;
 
     -- the victim choice only counts for a primary miss
     if box_d.outcome = O_PRIMARY | leaf_d.outcome = O_PRIMARY then
@@ -382,6 +436,8 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
 
     -- stage 3: data read for a hit, chain append, miss-wait join
     released := false;
+    way_freed := false;
+    joined := false;
     for k: 0..1 do
       if k = 0 then p := BOX; else p := LEAF; end;
       if stage_3[p].valid then
@@ -409,12 +465,11 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
             rays[r].loc := R_READY;
           end;
         case O_WAIT:
-          if stage_3[p].woken then
-            cover "ray woken on its way to the miss-wait list" true;
-            rays[r].loc := R_READY;
-          else
-            rays[r].loc := R_MISS_WAIT;
-          end;
+          rays[r].loc := R_MISS_WAIT;
+          rays[r].no_way := stage_3[p].no_way;
+          wait_q[wait_len] := r;
+          wait_len := wait_len + 1;
+          joined := true;
         endswitch;
       end;
     end;
@@ -438,6 +493,9 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
           end;
           if d.outcome = O_SECONDARY then
             stage_3[p].mshr := d.mshr;
+          end;
+          if d.outcome = O_WAIT then
+            stage_3[p].no_way := d.no_way;
           end;
         case O_RETRY:
           cover "leaf miss retries behind a box allocation" true;
@@ -472,6 +530,7 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
         lines[w].state := L_INVALID;
         undefine lines[w].mshr;
         released := true;
+        way_freed := true;
       else
         lines[w].state := L_VALID;
         lines[w].pinned := true;
@@ -537,6 +596,7 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
           if lines[w].mshr = n then
             lines[w].pinned := false;
             undefine lines[w].mshr;
+            way_freed := true;
           end;
         end;
         mshrs[n].state := M_FREE;
@@ -547,20 +607,49 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
       end;
     end;
 
-    -- a release wakes the miss-wait list, including rays that join it this cycle
-    if released then
-      for q: ray_t do
-        if rays[q].loc = R_MISS_WAIT then
-          rays[q].loc := R_READY;
+    -- a freed way goes to the list if a ray there, or one on its way, found no way
+    if way_freed then
+      if (exists q: ray_t do rays[q].loc = R_MISS_WAIT & rays[q].no_way endexists)
+         | (exists k: port_t do stage_3[k].valid & stage_3[k].outcome = O_WAIT & stage_3[k].no_way endexists) then
+        way_credit := true;
+      end;
+    end;
+    cover "release while a ray is on its way to the miss-wait list"
+      released & exists k: port_t do stage_3[k].valid & stage_3[k].outcome = O_WAIT endexists;
+
+    -- between chain walks the walker visits the list head: onto the MSHR of a
+    -- line that went pending, or woken for one free MSHR beyond the promises
+    if !walk_found & wait_len > 0 then
+      head := wait_q[0];
+      m_found := false;
+      for n: mshr_t do
+        if mshrs[n].state = M_READING & mshrs[n].addr = addr_of(head, rays[head].left) then
+          m_found := true;
+          m := n;
         end;
       end;
-      for k: 0..1 do
-        if k = 0 then p := BOX; else p := LEAF; end;
-        if stage_3[p].valid then
-          if stage_3[p].outcome = O_WAIT then
-            stage_3[p].woken := true;
+      if m_found then
+        mshrs[m].chain[head] := true;
+        mshrs[m].count := mshrs[m].count + 1;
+        rays[head].loc := R_CHAINED;
+      elsif free_mshrs() > promises()
+            & (!rays[head].no_way | way_credit | (free_mshrs() = NUM_MSHRS & promises() = 0)) then
+        cover "head woken in the cycle a ray joins the list" joined;
+        if rays[head].no_way then
+          way_credit := false;
+        end;
+        rays[head].loc := R_READY;
+        rays[head].promise := true;
+      end;
+      if rays[head].loc != R_MISS_WAIT then
+        rays[head].no_way := false;
+        for i: queue_t do
+          if i + 1 < wait_len then
+            wait_q[i] := wait_q[i + 1];
           end;
         end;
+        wait_len := wait_len - 1;
+        undefine wait_q[wait_len];
       end;
     end;
 
@@ -638,3 +727,10 @@ invariant "pending lines belong to a reading MSHR"
 
 liveness "every ray finishes and every MSHR and pin is freed"
   all_done();
+
+invariant "miss-wait list holds exactly the waiting rays"
+  (forall i: queue_t do i >= wait_len | rays[wait_q[i]].loc = R_MISS_WAIT endforall)
+  & (forall r: ray_t do rays[r].loc != R_MISS_WAIT
+       | exists i: queue_t do i < wait_len & wait_q[i] = r endexists endforall)
+  & (forall i: queue_t do forall j: queue_t do
+       i = j | i >= wait_len | j >= wait_len | wait_q[i] != wait_q[j] endforall endforall);

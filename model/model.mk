@@ -3,6 +3,8 @@
 MODEL_NAMES   := cache_msg cache_pipe
 MODEL_BUILD   := $(BUILD)/model
 MODEL_TIMEOUT ?= 300
+# Verifier threads, every core when empty
+MODEL_THREADS ?=
 
 .PHONY: model $(addprefix model-,$(MODEL_NAMES))
 
@@ -12,7 +14,7 @@ model: $(addprefix model-,$(MODEL_NAMES))
 # that was never hit, and timeout stops a run past five minutes.
 $(addprefix model-,$(MODEL_NAMES)): model-%:
 	@mkdir -p $(MODEL_BUILD)
-	rumur --deadlock-detection stuck --set-capacity 536870912 --output $(MODEL_BUILD)/$*.c model/$*.m
+	rumur $(if $(MODEL_THREADS),--threads $(MODEL_THREADS)) --deadlock-detection stuck --set-capacity 536870912 --output $(MODEL_BUILD)/$*.c model/$*.m
 	cc -O2 -mcx16 -o $(MODEL_BUILD)/$* $(MODEL_BUILD)/$*.c -lpthread
 	@start=$$(date +%s); \
 	if timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$* > $(MODEL_BUILD)/$*.log 2>&1 \
