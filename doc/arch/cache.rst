@@ -397,7 +397,10 @@ while other lines of the context have chained rays, all 40 read IDs
 outstanding with every first beat sent before any second beat (with caps
 above the legal sum to reach 40), a context at its cap waiting while another
 keeps hitting, cap and mask writes while rays wait, a context reset while its
-rays wait for a way that another context pins, disjoint masks under three
+rays wait for a way that another context pins, a context reset with its cap
+lowered to zero while two of its reads are unsent (``reset-drops-unsent-reads``,
+in which two held spill writes use up its cap of 2, so both MSHRs must close
+without a read and hand their four chained rays back), disjoint masks under three
 aggressors (the victim reads each of
 its 64 lines once), repeated context resets under traffic (after each sweep no
 line of the context hits before it is read again), and global resets in

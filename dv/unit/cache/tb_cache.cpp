@@ -1683,6 +1683,88 @@ void test_reset_discard(VerilatedContext *context) {
   report("reset-discards-fill", b, std::to_string(b.discarded) + " rays handed back, " + std::to_string(b.stopped_lookups) + " stopped lookups");
 }
 
+// Unsent reads of a resetting context are dropped. Context 5 (cap 2) has
+// two spill writes outstanding whose responses the slave holds, so its two
+// new misses take MSHRs but have no room to send their reads. The reset
+// lowers its cap to zero, and both MSHRs must close without a read and hand
+// their chained rays back, while context 6 keeps reading beside it.
+void test_reset_drop(VerilatedContext *context) {
+  Bench b(context, 119);
+  b.state[5] = kRunning;
+  b.cap[5] = 2;
+  b.state[6] = kRunning;
+  b.cap[6] = 4;
+  b.slave.latency_min = 2;
+  b.slave.latency_max = 6;
+  b.slave.ar_ready = 100;
+  b.slave.r_valid = 100;
+  b.slave.b_valid = 0;
+  b.issue_rate = 100;
+
+  // Spill writes that fill the cap
+  for (int k = 0; k < 2; k++) {
+    b.wr_active = true;
+    b.wr_slot = 40 + k;
+    b.wr_ctx = 5;
+    b.wr_addr = kSpillBase + 5 * 0x100000ull + uint64_t(b.wr_slot) * 0x800;
+    for (auto &w : b.wr_data) w = uint32_t(b.rng());
+    for (int i = 0; i < 50 && b.wr_active; i++) b.step();
+  }
+  for (int i = 0; i < 10; i++) b.step();
+  b.check(b.writes.size() == 2 && b.outstanding[5] == 2, "the two spill writes are not outstanding");
+
+  // Two rays on each of lines A and B, then one on line C
+  uint64_t lines[3] = {set_addr(12, 1), set_addr(13, 1), set_addr(14, 1)};
+  b.start_ray(0, 5, lines[0], false, 1, b.cycle);
+  b.start_ray(1, 5, lines[0], true, 1, b.cycle);
+  b.start_ray(2, 5, lines[1], false, 1, b.cycle + 3);
+  b.start_ray(3, 5, lines[1], true, 1, b.cycle + 3);
+  b.start_ray(4, 5, lines[2], false, 1, b.cycle + 10);
+  int64_t end = b.cycle + 60;
+  while (b.cycle < end) {
+    for (int s = 100; s < 108; s++)
+      if (b.rays[s].state == RayState::Free) b.start_ray(s, 6, set_addr(s, 2 + b.rand_int(0, 30)), s % 2, 1, b.cycle);
+    b.step();
+  }
+  b.check(b.held(5) == 2, "context 5 holds " + std::to_string(b.held(5)) + " MSHRs, model 2");
+  for (int s = 0; s < 4; s++)
+    b.check(b.rays[s].state == RayState::Chained, "ray " + std::to_string(s) + " of lines A and B is not chained");
+  b.check(b.rays[4].state == RayState::Waiting, "the ray of line C does not wait for the cap");
+
+  // Reset with the cap lowered to zero
+  b.state[5] = kResetting;
+  b.cap[5] = 0;
+  int64_t start = b.cycle;
+  int64_t freed = -1;
+  while (b.cycle < start + 200) {
+    for (int s = 100; s < 108; s++)
+      if (b.rays[s].state == RayState::Free) b.start_ray(s, 6, set_addr(s, 2 + b.rand_int(0, 30)), s % 2, 1, b.cycle);
+    b.step();
+    if (freed < 0 && b.alive(5) == 0 && b.held(5) == 0) freed = b.cycle - start;
+  }
+  b.check(freed >= 0, "context 5 still holds " + std::to_string(b.held(5)) + " MSHRs and " +
+                          std::to_string(b.alive(5)) + " rays 200 cycles after its reset");
+  b.check(b.discarded == 4, std::to_string(b.discarded) + " chained rays handed back, model 4");
+  b.check(b.ar_count[5] == 0, "context 5 sent " + std::to_string(b.ar_count[5]) + " node reads, model 0");
+  b.check((b.top->m_ctx_quiet >> 5) & 1, "context 5 is not quiet");
+
+  // Let the writes answer, then sweep and disable
+  b.slave.b_valid = 80;
+  start = b.cycle;
+  while (b.cycle < start + 200 && b.stack_writes_done < 2) b.step();
+  b.check(b.stack_writes_done == 2, "the held spill writes were not answered");
+  b.sweep_req = 1 << 5;
+  while (b.cycle < start + 600 && !((b.sweep_done >> 5) & 1)) b.step();
+  b.check((b.sweep_done >> 5) & 1, "sweep of context 5 did not finish");
+  b.sweep_req = 0;
+  b.state[5] = kDisabled;
+  b.drain(3000);
+  b.check_idle();
+  report("reset-drops-unsent-reads", b, std::to_string(b.discarded) + " chained rays handed back " + std::to_string(freed) +
+                                            " cycles after the reset, " + std::to_string(b.ar_count[6]) +
+                                            " reads of the other context");
+}
+
 // Disjoint masks: a victim's warm lines survive aggressors that thrash
 void test_isolation(VerilatedContext *context) {
   Bench b(context, 107);
@@ -1898,6 +1980,7 @@ int main(int argc, char **argv) {
   test_wake_per_release(context);
   test_write_routing(context);
   test_reset_discard(context);
+  test_reset_drop(context);
   test_reset_while_waiting(context);
   test_isolation(context);
   test_context_reset(context);
