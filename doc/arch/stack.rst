@@ -597,6 +597,11 @@ which the slave never sees.
        spill answered 400 cycles late (busy until then, error to the old
        context, the new ray unaffected)
      - Pass
+   * - A first-hit ray of context 12 that finishes after one pop from its
+       ring while its spill write waits 300 cycles for SLVERR, then a new ray
+       of context 13 in the slot
+     - Pass, the slot stays busy until the response and is free two cycles
+       later, the error goes to context 12, the new ray starts empty
    * - SLVERR on a fill and on a spill write
      - Pass, both rays MEM_ERROR, one report each, the stale block never read
    * - A context entering RESETTING with a fill outstanding, one entering

@@ -1662,6 +1662,66 @@ void test_slot_reuse(VerilatedContext *context) {
                        "normally"));
 }
 
+// A first-hit ray finishes after one pop while its own spill write waits 300
+// cycles for a failing response. The slot must stay busy until that
+// response, the error must go to the ray's context, and the next ray in the
+// slot starts empty.
+void test_finish_with_spill_out(VerilatedContext *context) {
+  Bench bench(context, g_seed + 22);
+  bench.reset(3);
+  const int slot = 77;
+  int value = 0;
+  auto entry = [&]() {
+    value++;
+    return make_entry(uint32_t(value), 0, round_down_19(as_bits(float(value))));
+  };
+  bench.init(slot, 12);
+  bench.step();
+  bench.b_delay_min = 300;
+  bench.b_delay_max = 300;
+  bench.write_error_addr.insert(bench.block_addr(slot, 0));
+  for (int i = 0; i < 4; i++) {
+    bench.push_reserved(slot, {entry(), entry(), entry()});
+    bench.step();
+  }
+
+  // Last pop of the ray, answered from the ring
+  bench.pop(slot, kPlusInf);
+  bench.settle();
+  bool found = bench.pops_checked == 1 && bench.model[slot].spills_out == 1;
+  int64_t finished = bench.cycle;
+  bool busy_held = true;
+  while (bench.model[slot].spills_out > 0 && bench.cycle - finished < 1000) {
+    busy_held &= bench.spill_busy(slot);
+    bench.step();
+  }
+  int64_t answered = bench.wresp_cycle[slot];
+  int lag = 0;
+  while (bench.spill_busy(slot) && lag < 20) {
+    bench.step();
+    lag++;
+  }
+
+  // Next ray in the slot, of another context
+  bench.b_delay_min = 1;
+  bench.b_delay_max = 40;
+  bench.init(slot, 13);
+  bench.step();
+  bench.push(slot, {entry()});
+  bench.step();
+  bench.settle();
+  int popped = bench.pop_all(slot);
+  bench.run(20);
+  bool error_routed = bench.err_ctx_write.size() == 1 && bench.err_ctx_write[0] == 12;
+  check(bench.errors == 0 && found && busy_held && answered - finished >= 250 && lag < 4 &&
+            popped == 1 && error_routed && bench.ends.empty(),
+        "ray finishing with its spill write outstanding",
+        summary(bench, "slot busy for " + std::to_string(answered - finished) +
+                           " cycles after the ray's last pop until its failed write answered, "
+                           "free " + std::to_string(lag) + " cycles later, the error reported "
+                           "for the ray's context, the next ray starts empty"));
+}
+
 // A failed fill read and a failed spill write
 void test_errors(VerilatedContext *context) {
   Bench bench(context, g_seed + 11);
@@ -2063,6 +2123,7 @@ int main(int argc, char **argv) {
   test_spill_during_fill(&context);
   test_oscillate(&context);
   test_slot_reuse(&context);
+  test_finish_with_spill_out(&context);
   test_errors(&context);
   test_context_stop(&context);
   test_stop_before_issue(&context);
