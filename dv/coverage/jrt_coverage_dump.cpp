@@ -14,4 +14,10 @@ extern "C" void jrt_coverage_write() {
   std::string name = std::string(dir) + "/data/" + std::to_string(getpid()) + "-" +
                      std::to_string(count++) + ".dat";
   Verilated::threadContextp()->coveragep()->write(name);
+
+  // Forget this model's points once written. The context keeps pointers to
+  // the counters of every model built in the process, and a testbench that
+  // builds a model per case would otherwise write the freed counters of the
+  // earlier ones into every later file.
+  Verilated::threadContextp()->coveragep()->clear();
 }
