@@ -366,6 +366,14 @@ is asked only for a quiet context, that no context reads quiet while one of
 its lookups is in P0 to P3, and, with a shadow copy of the tags, that a line
 is never present twice in a set.
 
+``jrt_node_cache_lists_chk`` asserts that the wake promises match the woken
+rays, that a woken ray owes no MSHR, that a head is woken only with its
+resources left over, and that a stopped context's head is neither moved nor
+promised. It also asserts that no chain the walker loads and no chain a waiter
+moves onto is empty. The ray that takes an MSHR joins its chain in the next
+cycle, before the MSHR can close or be probed, so the walker's branches for an
+empty chain are never taken and are excluded from the coverage count.
+
 Verification
 ^^^^^^^^^^^^
 

@@ -15,7 +15,11 @@ module jrt_node_cache_lists_chk (
     input                    head_promise,
     input [`JRT_NUM_CTX-1:0] head_ok,
     input [  `JRT_CTX_W-1:0] head_ctx,
-    input [`JRT_NUM_CTX-1:0] s_stopped
+    input [`JRT_NUM_CTX-1:0] s_stopped,
+
+    input                                  load_empty,
+    input [`JRT_NUM_MSHR+`JRT_NUM_CTX-1:0] filled_reg,
+    input [                           5:0] move_list
 );
 
   // Every promise belongs to exactly one woken ray
@@ -45,6 +49,14 @@ module jrt_node_cache_lists_chk (
   wake_or_move :
   assert property (@(posedge clk) disable iff (!rst_n) !(head_wake && head_move));
 
+  // The allocating ray joins its chain before the MSHR can close or be
+  // probed, so no chain the walker loads or a waiter moves onto is empty
+  chain_loaded_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) !load_empty);
+
+  chain_moved_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) head_move |-> filled_reg[move_list]);
+
 endmodule
 
 bind jrt_node_cache_lists jrt_node_cache_lists_chk u_node_cache_lists_chk (
@@ -59,5 +71,8 @@ bind jrt_node_cache_lists jrt_node_cache_lists_chk u_node_cache_lists_chk (
     .head_promise      (head_promise),
     .head_ok           (head_ok),
     .head_ctx          (head_ctx),
-    .s_stopped         (s_stopped)
+    .s_stopped         (s_stopped),
+    .load_empty        (load_empty),
+    .filled_reg        (filled_reg),
+    .move_list         (move_list)
 );
