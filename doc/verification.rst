@@ -79,7 +79,9 @@ seeds, on models built with Verilator's line, branch and user coverage. The
 test makefiles stay as they are, because ``scripts/verilator-coverage``
 stands in for ``verilator`` on the path and adds the coverage options and a
 small module (``dv/coverage/jrt_coverage_dump.sv``) whose final block writes
-the model's counts. Verilator 5.052 returns 0 from ``get_coverage()``, so
+the model's counts and then clears the context's points. Without the clear, a
+testbench that builds a new model for every case would write the freed
+counters of the earlier models into every later file. Verilator 5.052 returns 0 from ``get_coverage()``, so
 ``scripts/coverage.py`` reads the data files itself and sums every point
 over all runs and instances.
 
