@@ -11,19 +11,24 @@ COMMIT_SWEEP_SEEDS ?= 2 3 4 5 6 7 8 9
 BOUND_SIM := $(COMMIT_BUILD)/bound/Vjrt_hit_bound
 BOUND_RTL := rtl/jrt_hit_unpack.v rtl/jrt_fp_lzc.v rtl/jrt_hit_recip.v rtl/jrt_hit_bound.v
 BOUND_TB := dv/unit/commit/bound_tb.cpp
+RATIO_SIM := $(COMMIT_BUILD)/ratio/Vjrt_hit_ratio
+RATIO_RTL := rtl/jrt_hit_unpack.v rtl/jrt_fp_lzc.v rtl/jrt_hit_ratio.v
+RATIO_TB := dv/unit/commit/ratio_tb.cpp
 
 UNIT_TESTS += test-commit
 
 .PHONY: test-commit test-commit-sweep
 
-test-commit: $(COMMIT_SIM) $(BOUND_SIM)
+test-commit: $(COMMIT_SIM) $(BOUND_SIM) $(RATIO_SIM)
 	$(BOUND_SIM) +seed+1 +pairs+1000000
+	$(RATIO_SIM) +seed+1 +pairs+200000
 	$(COMMIT_SIM) +verilator+rand+reset+2 +verilator+seed+1 +seed+1
 
 # More seeds and rounds, kept out of CI
-test-commit-sweep: $(COMMIT_SIM) $(BOUND_SIM)
+test-commit-sweep: $(COMMIT_SIM) $(BOUND_SIM) $(RATIO_SIM)
 	@set -e; for seed in $(COMMIT_SWEEP_SEEDS); do \
 	  $(BOUND_SIM) +seed+$$seed +pairs+4000000; \
+	  $(RATIO_SIM) +seed+$$seed +pairs+2000000; \
 	  $(COMMIT_SIM) +verilator+rand+reset+2 +verilator+seed+$$seed +seed+$$seed +rounds+1000; \
 	done
 
@@ -40,3 +45,10 @@ $(BOUND_SIM): $(BOUND_RTL) $(BOUND_TB) dv/unit/commit/cull_bound.h rtl/jrt_defs.
 	  -Wno-fatal -Irtl --top-module jrt_hit_bound -GPASS_W=32 -Mdir $(COMMIT_BUILD)/bound \
 	  -CFLAGS "-O2 -I$(abspath dv/unit/commit)" -LDFLAGS "-lgmpxx -lgmp" \
 	  $(BOUND_RTL) $(abspath $(BOUND_TB)) >$(COMMIT_BUILD)/bound_verilate.log
+
+$(RATIO_SIM): $(RATIO_RTL) $(RATIO_TB) rtl/jrt_defs.vh dv/unit/commit/test.mk
+	@mkdir -p $(COMMIT_BUILD)
+	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Irtl --top-module jrt_hit_ratio -Mdir $(COMMIT_BUILD)/ratio \
+	  -CFLAGS "-O2" -LDFLAGS "-lgmpxx -lgmp" \
+	  $(RATIO_RTL) $(abspath $(RATIO_TB)) >$(COMMIT_BUILD)/ratio_verilate.log
