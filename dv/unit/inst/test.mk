@@ -5,7 +5,7 @@ INST_SRCS := dv/unit/inst/tb_inst.cpp dv/model/jrt_kernels.cpp dv/model/jrt_soft
 
 $(INST_DIR)/Vjrt_inst_xform: $(INST_SRCS) $(wildcard rtl/*.v rtl/sva/*.sv)
 	@mkdir -p $(@D)
-	verilator --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Irtl --top-module jrt_inst_xform -Mdir $(INST_DIR) \
 	  -CFLAGS "-O1 -ffp-contract=off -I$(CURDIR)/dv/model" \
 	  -f rtl/jrt_inst_xform.f $(addprefix $(CURDIR)/,$(INST_SRCS)) -o Vjrt_inst_xform

@@ -5,7 +5,7 @@ SETUP_SRCS := dv/unit/setup/tb_setup.cpp dv/model/jrt_kernels.cpp dv/model/jrt_s
 
 $(SETUP_DIR)/Vtb_setup: $(SETUP_SRCS) dv/unit/setup/tb_setup.v $(wildcard rtl/*.v rtl/sva/*.sv)
 	@mkdir -p $(@D)
-	verilator --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Irtl -Idv/model --top-module tb_setup -Mdir $(SETUP_DIR) \
 	  -CFLAGS "-O1 -ffp-contract=off -I$(CURDIR)/dv/model" \
 	  -f rtl/jrt_setup.f -f rtl/jrt_div_pool.f rtl/sva/jrt_fifo_chk.sv \
