@@ -638,6 +638,24 @@ std::vector<Case> directed_cases() {
     }
   }
 
+  // Directions above 2^126, whose reciprocals are subnormal, on normal and
+  // the largest scales
+  for (int e : {127, 254, 255}) {
+    for (float dx : {std::ldexp(1.5f, 126), -std::ldexp(1.0f, 127), 3.0e38f, -float_of(kMaxFloat)}) {
+      Case &c = list.add("subnormal-inv");
+      c.node = unit_node();
+      c.node.set_exp(0, e);
+      c.node.set_origin(0, bits_of(e > 200 ? -3.0e38f : 0.0f));
+      c.node.set_bounds(0, 0, 0, 0);
+      c.node.set_bounds(1, 0, 0, 255);
+      c.node.set_bounds(2, 0, 1, 1);
+      c.node.set_bounds(3, 0, 128, 255);
+      set_ray(c, 0.0f, 2.0f, 2.0f, dx, 0.5f, 0.25f);
+      c.org[1] = bits_of(-20.0f);
+      finish_ray(c);
+    }
+  }
+
   // Zero-extent boxes hit exactly
   for (int flat = 1; flat <= 3; flat++) {
     for (int child = 0; child < 4; child++) {
