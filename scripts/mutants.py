@@ -219,15 +219,31 @@ def prepare(row, build):
 
 
 def prove_one(row, build, proof):
-    """Equivalence of a mutant with the design, by the row's eqy script."""
+    """Equivalence of a mutant with the design, by the row's eqy or Yosys script."""
     work = prepare(row, build)
     if work is None:
         return row, "line-gone", ""
-    proc = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), proof],
-                          capture_output=True, text=True)
-    if proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout:
+    # The script names the mutant's copy as @MUTANT@ and runs from the repository root
+    with open(proof) as handle:
+        text = handle.read().replace("@MUTANT@", os.path.join(work, "src"))
+    script = os.path.join(work, os.path.basename(proof))
+    with open(script, "w") as handle:
+        handle.write(text)
+    if proof.endswith(".ys"):
+        log = os.path.join(work, "proof.log")
+        proc = subprocess.run(["yosys", "-q", "-l", log, "-s", script], capture_output=True,
+                              text=True)
+        with open(log) as handle:
+            output = handle.read()
+        proved = proc.returncode == 0 and "Equivalence successfully proven!" in output
+    else:
+        proc = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), script],
+                              capture_output=True, text=True)
+        output = proc.stdout
+        proved = proc.returncode == 0 and "Successfully proved designs equivalent" in output
+    if proved:
         return row, "proved", ""
-    return row, "not-proved", (proc.stdout + proc.stderr)[-400:]
+    return row, "not-proved", (output + proc.stderr)[-400:]
 
 
 def run_one(row, build):
@@ -263,8 +279,11 @@ def run(table, build, jobs, only=()):
     os.makedirs(build, exist_ok=True)
     selected = [row for row in rows if not only or row["id"] in only]
     active = [row for row in selected if not row["waiver"]]
-    proofs = {row["id"]: f"dv/mutants/{row['id']}.eqy" for row in selected
-              if row["waiver"] and os.path.exists(f"dv/mutants/{row['id']}.eqy")}
+    proofs = {}
+    for row in selected:
+        for suffix in (".eqy", ".ys"):
+            if row["waiver"] and os.path.exists(f"dv/mutants/{row['id']}{suffix}"):
+                proofs[row["id"]] = f"dv/mutants/{row['id']}{suffix}"
     results = []
     # A waiver backed by an eqy script is a proof, so it runs like a test
     for row in selected:

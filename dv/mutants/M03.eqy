@@ -1,14 +1,20 @@
-# Equivalence of mutant M03: jrt_lzc at the width the divider uses (24), run from
-# the repository root after `make mutants` has written the mutant's copy
+# Mutant M03 against the design, in the divider's operand unpack where jrt_lzc
+# is used (width 24). @MUTANT@ is the mutant's copy of the repository.
 [gold]
-read_slang -I rtl rtl/jrt_lzc.v --top jrt_lzc -G WIDTH=24 -G COUNT_W=5
-prep -top jrt_lzc
+read_slang -I rtl rtl/jrt_lzc.v rtl/jrt_div_unpack.v --top jrt_div_unpack
+prep -flatten -top jrt_div_unpack
 
 [gate]
-read_slang -I rtl build/mutants/M03/src/rtl/jrt_lzc.v --top jrt_lzc -G WIDTH=24 -G COUNT_W=5
-prep -top jrt_lzc
+read_slang -I rtl @MUTANT@/rtl/jrt_lzc.v rtl/jrt_div_unpack.v --top jrt_div_unpack
+prep -flatten -top jrt_div_unpack
 
-[strategy sby]
-use sby
+# Only the ports are matched, so each output is one combinational partition
+# instead of one per internal bit
+[match *]
+nodefault
+gold-match s_*
+gold-match m_*
+
+[strategy sat]
+use sat
 depth 1
-engine smtbmc bitwuzla
