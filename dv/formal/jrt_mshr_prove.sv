@@ -1,4 +1,5 @@
-// MSHR merging: one read per allocation, and no release while chained rays remain
+// MSHR merging: one read per allocation, and no release while chained rays remain.
+// A resetting context's unsent read may be dropped, which closes its MSHR.
 `include "jrt_defs.vh"
 
 // Small configuration: four MSHRs
@@ -24,7 +25,8 @@ module jrt_mshr_prove (
     input [`JRT_PROVE_MSHR_W-1:0]   s_walk_done_id,
     input                     s_walk_done_error,
     input                     m_rd_ready,
-    input [ `JRT_NUM_CTX-1:0] s_rd_room
+    input [ `JRT_NUM_CTX-1:0] s_rd_room,
+    input [ `JRT_NUM_CTX-1:0] s_drop_ctx
 );
 
   localparam ID_W = `JRT_PROVE_MSHR_W;
@@ -54,6 +56,12 @@ module jrt_mshr_prove (
   wire [               ID_W-1:0] rd_id;
   wire [              CTX_W-1:0] rd_ctx;
   wire [        `JRT_ADDR_W-1:0] rd_addr;
+  wire                          drop_valid;
+  wire [               ID_W-1:0] drop_id;
+
+  // A drop closes its MSHR like a fill, in a cycle without one, as in the node cache
+  wire                          close_valid = s_fill_valid || drop_valid;
+  wire [               ID_W-1:0] close_id = s_fill_valid ? s_fill_id : drop_id;
 
   jrt_mshr #(
       .NUM (NUM),
@@ -78,8 +86,8 @@ module jrt_mshr_prove (
       .m_probe_id       (probe_id),
       .s_dec_valid      (s_dec_valid),
       .s_dec_id         (s_dec_id),
-      .s_fill_valid     (s_fill_valid),
-      .s_fill_id        (s_fill_id),
+      .s_fill_valid     (close_valid),
+      .s_fill_id        (close_id),
       .m_fill_set       (fill_set),
       .m_fill_way       (fill_way),
       .s_walk_done_valid(s_walk_done_valid),
@@ -97,10 +105,10 @@ module jrt_mshr_prove (
       .m_rd_ctx         (rd_ctx),
       .m_rd_addr        (rd_addr),
       .s_rd_room        (s_rd_room),
-      .s_drop_ctx       ({`JRT_NUM_CTX{1'b0}}),
-      .s_drop_ok        (1'b0),
-      .m_drop_valid     (),
-      .m_drop_id        ()
+      .s_drop_ctx       (s_drop_ctx),
+      .s_drop_ok        (!s_fill_valid),
+      .m_drop_valid     (drop_valid),
+      .m_drop_id        (drop_id)
   );
 
   // Reset in the first cycle only
@@ -113,6 +121,7 @@ module jrt_mshr_prove (
   // Shadow of every MSHR
   reg                busy_reg  [0:NUM-1];
   reg                sent_reg  [0:NUM-1];
+  reg                read_reg  [0:NUM-1];
   reg                filled_reg[0:NUM-1];
   reg                walked_reg[0:NUM-1];
   reg  [COUNT_W-1:0] chain_reg [0:NUM-1];
@@ -190,7 +199,7 @@ module jrt_mshr_prove (
         end
       end
       if (s_fill_valid) begin
-        assume (busy_reg[s_fill_id] && sent_reg[s_fill_id] && !filled_reg[s_fill_id]);
+        assume (busy_reg[s_fill_id] && read_reg[s_fill_id] && !filled_reg[s_fill_id]);
       end
       if (s_walk_done_valid) begin
         assume (busy_reg[s_walk_done_id] && filled_reg[s_walk_done_id] && !walked_reg[s_walk_done_id]);
@@ -245,6 +254,11 @@ module jrt_mshr_prove (
         free_not_busy : assert (!busy_reg[free_id]);
       end
       held_matches : assert (!held_wrong);
+      // Only an unsent read of a resetting context is dropped, and never beside a fill
+      if (drop_valid) begin
+        drop_unsent : assert (busy_reg[drop_id] && !sent_reg[drop_id] && !filled_reg[drop_id] &&
+                              s_drop_ctx[ctx_reg[drop_id]] && !s_fill_valid);
+      end
       if (s_fill_valid) begin
         fill_way_kept : assert (fill_set == line_reg[s_fill_id][SET_W-1:0] && fill_way == way_reg[s_fill_id]);
       end
@@ -257,12 +271,14 @@ module jrt_mshr_prove (
       if (!rst_n) begin
         busy_reg[i]   <= 1'b0;
         sent_reg[i]   <= 1'b0;
+        read_reg[i]   <= 1'b0;
         filled_reg[i] <= 1'b0;
         walked_reg[i] <= 1'b0;
         chain_reg[i]  <= {COUNT_W{1'b0}};
       end else if (s_alloc_valid && s_alloc_id == i[ID_W-1:0]) begin
         busy_reg[i]   <= 1'b1;
         sent_reg[i]   <= 1'b0;
+        read_reg[i]   <= 1'b0;
         filled_reg[i] <= 1'b0;
         walked_reg[i] <= 1'b0;
         chain_reg[i]  <= {COUNT_W{1'b0}};
@@ -271,7 +287,14 @@ module jrt_mshr_prove (
         way_reg[i]    <= s_alloc_way;
       end else begin
         if (released[i]) busy_reg[i] <= 1'b0;
-        if (rd_valid && m_rd_ready && rd_id == i[ID_W-1:0]) sent_reg[i] <= 1'b1;
+        if (rd_valid && m_rd_ready && rd_id == i[ID_W-1:0]) begin
+          sent_reg[i] <= 1'b1;
+          read_reg[i] <= 1'b1;
+        end
+        if (drop_valid && drop_id == i[ID_W-1:0]) begin
+          sent_reg[i]   <= 1'b1;
+          filled_reg[i] <= 1'b1;
+        end
         if (s_fill_valid && s_fill_id == i[ID_W-1:0]) filled_reg[i] <= 1'b1;
         if (s_walk_done_valid && s_walk_done_id == i[ID_W-1:0]) begin
           walked_reg[i] <= 1'b1;

@@ -3,7 +3,7 @@ mode bmc
 depth 10
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang jrt_mshr.v jrt_mshr_prove.sv --top jrt_mshr_prove

@@ -3,7 +3,7 @@ mode bmc
 depth 6
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang jrt_fifo.v jrt_ready_lists.v jrt_ready_lists_prove.sv --top jrt_ready_lists_prove
