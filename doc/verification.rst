@@ -148,13 +148,16 @@ cycles checked.
      - Only free slots are enqueued, only ready lists are dequeued
      - 6
    * - ``mshr``
-     - ``jrt_mshr``, 4 MSHRs, 16 contexts
+     - ``jrt_mshr``, 4 MSHRs, 16 contexts, with the drop of unsent reads
      - One read per allocation for its own line and context, release only
        after the walk with no chained ray left, closed and context outputs,
-       free MSHR and per-context held counts
+       free MSHR and per-context held counts, and a drop only of an unsent
+       read of a resetting context in a cycle without a fill
      - Allocation takes the offered free MSHR, never the line of a busy MSHR
        of the same context (the lookup's merge rule) nor its way, rays join
-       a chain before its walk and leave it at most once, fills follow reads
+       a chain before its walk and leave it at most once, fills follow reads.
+       The resetting contexts are free in every cycle, and a drop closes its
+       MSHR as the node cache does.
      - 10
    * - ``sched``
      - ``jrt_sched``, 4 of 16 contexts ready, escalation age 4
@@ -164,19 +167,61 @@ cycles checked.
        escalation age
      - 24
 
-The slot proof is shallow because the solver time grows about tenfold per
-cycle from the fifth cycle on, even at four slots. We have not found why.
+The slot and MSHR proofs use the bitwuzla solver, which settles them about
+four times faster than yices, and the scheduler proof keeps yices. The slot
+proof is shallow because
+the solver time grows about tenfold per cycle from the fifth cycle on, even
+at four slots. Mapping the list memories to flip-flops does not change that,
+and we have not found why. With bitwuzla, depth 8 takes about eight times as
+long as depth 6.
 
-The same rules run as concurrent assertions in ``jrt_top_chk`` in every
-top-level test: list membership (a slot joins a list only from outside and
-only a member is picked), one read per MSHR allocation, and no MSHR release
-while its chain holds rays. The merge rule assumed of the lookup is checked
-there by ``line_unique`` in ``jrt_node_cache_chk``. The slot owner checker
-also asserts that a held slot is in at most one of the slot queues, the
-three ready lists, the fill wait of the stack, the finish and end sets, the
-parked set and the resume queue. The scheduler bound has no concurrent
-copy yet, because at the top level a new head can already be older than the
-escalation age, which the proof assumes away.
+The same rules run as concurrent assertions in every top-level test. In
+``jrt_top_chk`` these are list membership (a slot joins a list only from
+outside and only a member is picked), one read per MSHR allocation, and no
+MSHR release while its chain holds rays. The merge rule assumed of the
+lookup is checked there by ``line_unique`` in ``jrt_node_cache_chk``.
+
+The slot owner checker follows every held slot through these places: the
+slot queues, the deep and shallow box lists, the setup and leaf lists, the
+reissue queues, the box and leaf lookups (stage A to the lookup result), the
+box pipe, box writeback, the triangle pipe, the node cache lists (MSHR
+chains, miss-wait lists and their output queues), the fill wait of the
+stack, the finish and end sets, the parked set and the resume queue. For
+each lookup and pipe it keeps the set of slots between their entry and exit
+handshakes, and the size of that set must equal the number of valid stages.
+A slot must never be in two places at once, and a held slot that is in none
+of them for 4,096 cycles counts as lost. That count pauses while a result
+port holds back a record and skips slots whose result records wait for the
+port, because the setup path, the leaf line queue, commit and the instance
+and pop steps are not followed and can wait behind a stalled port. In the
+node cache lists it also checks that the walker takes a ray only from the
+list it works on and that a walked chain leaves no ray behind.
+
+The scheduler bound also runs as ``head_wait_bounded`` in
+``jrt_sched_chk``, on all three schedulers. A wanted context must be picked
+within ``ESC_AGE`` + 2 x 16 cycles in which the pick can be taken. A head
+that takes over without a pick starts its own count again. The proof assumes
+that a new head has not reached the escalation age, so at the top level a
+head that arrives older than that, or a new ``ESC_AGE``, starts every count
+again.
+
+Equivalent mutants
+~~~~~~~~~~~~~~~~~~
+
+A mutant whose fault cannot change the design's behaviour is waived in
+``dv/mutants.tsv`` with its reason, and where a proof exists ``make
+mutants`` runs it in place of a test and counts it as a kill only when it
+proves equivalence. ``dv/mutants/M03.eqy`` checks the operand unpack of the
+divider with the mutant's ``jrt_lzc`` against the design. It matches only
+the ports, so eqy solves one combinational partition per output with the
+SAT strategy, in a few seconds instead of the ten minutes of one partition
+per internal bit. ``dv/mutants/M13.ys`` checks ``jrt_setup`` by induction
+with Yosys's equivalence passes. The mutant's quotient count runs 0, 3, 2
+where the design's runs 0, 1, 2, so ``dv/mutants/M13.enc`` matches each
+count with its negative, and the multiplier, which is the same file on both
+sides, is kept as one black box. It takes a few minutes. M18 has no proof,
+because its fault changes the pop entry while ``m_pop_found`` is low, and
+the stack's ports do not show that the entry is then unused.
 
 .. include:: arch/model.rst
 .. include:: arch/harness.rst

@@ -45,6 +45,66 @@ module jrt_sched_chk #(
       pointer_reg
   ));
 
+  // Wait bound of the scheduler proof, counted in cycles the pick can be
+  // taken. A head that takes over without a pick starts its own count again.
+  // A head that arrives already past the escalation age, or a new escalation
+  // age, starts every count again, because the proof assumes neither and the
+  // wait budget adds the rays such a head puts ahead.
+  localparam NUM_CTX_WAIT = `JRT_NUM_CTX;
+  localparam WAIT_W = 12;
+  localparam [AGE_W-1:0] HEAD_AGE_MAX = {AGE_W{1'b1}};
+
+  wire [NUM_CTX_WAIT-1:0] wanted = s_ready & s_eligible;
+  wire [AGE_W-1:0] esc_age_wide = {{(AGE_W - `JRT_ESC_AGE_W) {1'b0}}, s_esc_age};
+  wire [WAIT_W-1:0] wait_bound = {{(WAIT_W - `JRT_ESC_AGE_W) {1'b0}}, s_esc_age} + 2 * NUM_CTX_WAIT;
+
+  reg [NUM_CTX_WAIT-1:0] wanted_reg;
+  reg [NUM_CTX_WAIT-1:0] taken_reg;
+  reg [AGE_W-1:0] seen_age_reg[0:NUM_CTX_WAIT-1];
+  reg [`JRT_ESC_AGE_W-1:0] seen_esc_reg;
+  reg [WAIT_W-1:0] head_wait_reg[0:NUM_CTX_WAIT-1];
+  reg [NUM_CTX_WAIT-1:0] taken;
+  reg [NUM_CTX_WAIT-1:0] new_head;
+  reg [NUM_CTX_WAIT-1:0] over_bound;
+  reg old_arrival;
+  integer c;
+
+  always @(*) begin
+    old_arrival = 1'b0;
+    for (c = 0; c < NUM_CTX_WAIT; c = c + 1) begin
+      taken[c] = m_pick_valid && m_pick_ready && m_pick_ctx == c[`JRT_CTX_W-1:0];
+      new_head[c] = wanted[c] && (!wanted_reg[c] || taken_reg[c] ||
+          s_head_age[c*AGE_W+:AGE_W] != ((seen_age_reg[c] == HEAD_AGE_MAX) ? HEAD_AGE_MAX :
+                                                                              seen_age_reg[c] + 1'b1));
+      if (new_head[c] && s_head_age[c*AGE_W+:AGE_W] >= esc_age_wide) old_arrival = 1'b1;
+      over_bound[c] = head_wait_reg[c] >= wait_bound;
+    end
+  end
+
+  wire wait_restart = old_arrival || s_esc_age != seen_esc_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wanted_reg <= {NUM_CTX_WAIT{1'b0}};
+      taken_reg  <= {NUM_CTX_WAIT{1'b0}};
+    end else begin
+      wanted_reg <= wanted;
+      taken_reg  <= taken;
+    end
+    seen_esc_reg <= s_esc_age;
+    for (c = 0; c < NUM_CTX_WAIT; c = c + 1) begin
+      seen_age_reg[c] <= s_head_age[c*AGE_W+:AGE_W];
+      if (!rst_n || wait_restart || !wanted[c] || taken[c] || new_head[c]) begin
+        head_wait_reg[c] <= {WAIT_W{1'b0}};
+      end else if (m_pick_ready && !over_bound[c]) begin
+        head_wait_reg[c] <= head_wait_reg[c] + 1'b1;
+      end
+    end
+  end
+
+  head_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) over_bound == {NUM_CTX_WAIT{1'b0}});
+
 endmodule
 
 bind jrt_sched jrt_sched_chk #(
