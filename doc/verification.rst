@@ -55,7 +55,9 @@ on a failure. ``make test`` runs all of them, several at a time.
      - The whole block through its ports against the model: random scenes,
        watertight meshes, axis-parallel rays, admission, backpressure, AXI
        errors, reset, registers, drain, resume, deep stacks with late write
-       responses, weighted shares and isolation
+       responses, stack overflow at 32 blocks, malformed records, a drain
+       with parked rays, a slot held past its ray's final result until the
+       spill write responds, weighted shares and isolation
    * - ``test-top-saturated``
      - Box shares of weights 1, 2, 3 and 6 on saturated cores over one
        10,000-cycle window, with every result checked against the model
@@ -79,7 +81,9 @@ seeds, on models built with Verilator's line, branch and user coverage. The
 test makefiles stay as they are, because ``scripts/verilator-coverage``
 stands in for ``verilator`` on the path and adds the coverage options and a
 small module (``dv/coverage/jrt_coverage_dump.sv``) whose final block writes
-the model's counts. Verilator 5.052 returns 0 from ``get_coverage()``, so
+the model's counts and then clears the context's points. Without the clear, a
+testbench that builds a new model for every case would write the freed
+counters of the earlier models into every later file. Verilator 5.052 returns 0 from ``get_coverage()``, so
 ``scripts/coverage.py`` reads the data files itself and sums every point
 over all runs and instances.
 

@@ -366,6 +366,14 @@ is asked only for a quiet context, that no context reads quiet while one of
 its lookups is in P0 to P3, and, with a shadow copy of the tags, that a line
 is never present twice in a set.
 
+``jrt_node_cache_lists_chk`` asserts that the wake promises match the woken
+rays, that a woken ray owes no MSHR, that a head is woken only with its
+resources left over, and that a stopped context's head is neither moved nor
+promised. It also asserts that no chain the walker loads and no chain a waiter
+moves onto is empty. The ray that takes an MSHR joins its chain in the next
+cycle, before the MSHR can close or be probed, so the walker's branches for an
+empty chain are never taken and are excluded from the coverage count.
+
 Verification
 ^^^^^^^^^^^^
 
@@ -397,7 +405,10 @@ while other lines of the context have chained rays, all 40 read IDs
 outstanding with every first beat sent before any second beat (with caps
 above the legal sum to reach 40), a context at its cap waiting while another
 keeps hitting, cap and mask writes while rays wait, a context reset while its
-rays wait for a way that another context pins, disjoint masks under three
+rays wait for a way that another context pins, a context reset with its cap
+lowered to zero while two of its reads are unsent (``reset-drops-unsent-reads``,
+in which two held spill writes use up its cap of 2, so both MSHRs must close
+without a read and hand their four chained rays back), disjoint masks under three
 aggressors (the victim reads each of
 its 64 lines once), repeated context resets under traffic (after each sweep no
 line of the context hits before it is read again), and global resets in
