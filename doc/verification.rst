@@ -223,9 +223,10 @@ per internal bit. ``dv/mutants/M13.ys`` checks ``jrt_setup`` by induction
 with Yosys's equivalence passes. The mutant's quotient count runs 0, 3, 2
 where the design's runs 0, 1, 2, so ``dv/mutants/M13.enc`` matches each
 count with its negative, and the multiplier, which is the same file on both
-sides, is kept as one black box. It takes a few minutes. M18 has no proof,
-because its fault changes the pop entry while ``m_pop_found`` is low, and
-the stack's ports do not show that the entry is then unused.
+sides, is kept as one black box. Both proofs together take under a minute
+on two cores. M18 has no proof, because its fault changes the pop entry
+while ``m_pop_found`` is low, and the stack's ports do not show that the
+entry is then unused.
 
 .. include:: arch/model.rst
 .. include:: arch/harness.rst
