@@ -287,7 +287,8 @@ reserved as listed.
 
 The leaf scheduler is held while the line queue credits are used up and the
 setup scheduler while the world queue credits are used up. Chained reissues
-take turns with the box and leaf schedulers and never delay an escalated pick.
+take turns with the box and leaf schedulers, and a reissue that has waited
+``ESC_AGE`` cycles goes ahead of every pick but an older escalated one.
 A reissue is not charged to the context's deficit, because the ray was charged
 when it was first picked. The specification's wait budget lists how long each
 of these pauses can be.
