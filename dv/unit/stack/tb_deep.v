@@ -116,7 +116,8 @@ module tb_deep (
       .m_pick_valid    (m_pick_valid),
       .m_pick_ready    (s_pick_ready),
       .m_pick_ctx      (m_pick_ctx),
-      .m_pick_escalated()
+      .m_pick_escalated(),
+      .m_pick_age      ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
