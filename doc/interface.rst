@@ -1046,8 +1046,8 @@ The rays put ahead are the most that the admission limits allow in the
 family's lists at once, less the waiting ray. The divider gives setup about
 half of its divides when rays are hitting, so a setup issue takes 6 cycles.
 Box issues one ray per cycle. Leaf issue reserves a line queue entry at the
-pick, and a hit frees it 11 cycles later at the earliest, so the eight entries
-allow at most 8 picks in 11 cycles.
+pick, and a hit frees it 11 cycles later at the earliest, so the ten entries
+allow at most 10 picks in 11 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1113,17 +1113,17 @@ allow at most 8 picks in 11 cycles.
      - 14 rays, 224
      - 256
      - 223
-     - 11/8
+     - 11/10
      - Line queue full
-     - 563 plus pauses
+     - 502 plus pauses
    * - Leaf
      - 1 to 15, 15
      - 2 rays, 270
      - 256
      - 229
-     - 11/8
+     - 11/10
      - Line queue full
-     - 571 plus pauses
+     - 508 plus pauses
    * - Box reissue
      - 1, 15
      - Every other turn, 2 cycles per ray ahead
@@ -1145,17 +1145,17 @@ allow at most 8 picks in 11 cycles.
      - Every other turn, 2 cycles per ray ahead
      - 256
      - 223
-     - 11/8
+     - 11/10
      - Line queue full
-     - 563 plus pauses
+     - 502 plus pauses
    * - Leaf reissue
      - 1 to 15, 15
      - Every other turn, 2 cycles per ray ahead
      - 256
      - 229
-     - 11/8
+     - 11/10
      - Line queue full
-     - 571 plus pauses
+     - 508 plus pauses
 
 In the setup rows the weight-1 context may have one ray in setup and a
 weight-15 context 15 (``W`` = 16) or 2 (``W`` = 135), which gives the rays put
@@ -1167,10 +1167,9 @@ ray, so the setup scheduler gets a world entry at least every 9 cycles. That is
 the setup rows' cycles per issue, and it also covers the pause of setup,
 which picks only while the world queue in front of setup has room. Setup also
 picks only while commit has room for leaf issue, so that finishing rays get
-the divider before new rays do. That pause is listed with the others below. An
-object-space ray waits for at most its
-three queue neighbours and two world rays before each of them and itself, 12
-entries or 72 cycles.
+the divider before new rays do. That pause is listed with the others below.
+An object-space ray waits for at most its three queue neighbours and two world
+rays before each of them and itself, 12 entries or 72 cycles.
 
 The pauses of the setup, box and leaf schedulers are these:
 
@@ -1189,10 +1188,11 @@ The pauses of the setup, box and leaf schedulers are these:
   pause.
 - Box issue leaves its pick empty for one cycle when a stack fill has not
   landed in its first four cycles. This happens at most once per stack fill.
-- Leaf issue stops while its eight-entry line queue of triangles is full,
-  which happens only while commit has no free job entry for the triangle at
-  its head. Commit holds a job entry until the job's divides have returned and
-  its result has been taken. Instance records have a two-entry queue of their
+- Leaf issue stops while its ten-entry line queue of triangles is full.
+  Beyond the 11 cycles for which a hit holds its entry, this happens only
+  while commit has no free job entry for the triangle at its head. Commit
+  holds a job entry until the job's divides have returned and its result has
+  been taken. Instance records have a two-entry queue of their
   own toward the instance step. An instance record that finds it full is
   looked up and then retried, so it never holds a triangle back, and its wait
   continues.
@@ -1214,26 +1214,25 @@ escalated in normal operation. The bound still holds, but ``ESC_AGE`` would
 have to be at least 271 at reset (a bound of 500) to keep escalation away. The
 same holds for the weight-1 setup list in that case, whose drain at share is
 810 cycles, so setup escalates in normal operation whenever all sixteen
-contexts keep their setup lists busy. The box and leaf rows leave 26 and 32
-cycles for landing gaps and for the time commit has no free job entry, and no
-bound on either is stated, because both follow the stack fill and divide
-traffic. A deep ray's wait for a staged block relies on the slave taking the
-writes, which the block does not control. A minimum slot quota above the
+contexts keep their setup lists busy. The box rows leave 32 and 26 cycles for
+landing gaps, and the leaf rows leave 9 and 3 cycles for the time commit has
+no free job entry. No bound on either is stated, because both follow the stack
+fill and divide traffic. A deep ray's wait for a staged block relies on the
+slave taking the writes, which the block does not control. A minimum slot quota above the
 weighted share adds its extra rays to the rays put ahead.
 
 With weights 15, 15, 15 and 1 on saturated cores the divider is the
 bottleneck, because every ray needs six divides and the pool serves about one
-per cycle. ``make measure-wait`` finds largest waits of 317, 229 and 376
-cycles there (setup, box, leaf), no ray past the bound and 8,281 escalations.
-The backlog waits in the cores' queues because of the setup pause for commit
-room.
-
-The leaf rows do not close. At 8 picks in 11 cycles the rays put ahead take
-307 and 315 cycles. Twelve line queue entries would cover the 11 cycles, but
-with weights 15, 15, 15 and 1 the rays finished then fell from 8,282 to 6,381
-in 50,000 cycles and 3,231 rays waited past the bound (``make measure-wait``,
-before the setup pause for commit room). We put this down to more triangles
-holding commit entries in the tri pipe, which leaves fewer for finishing rays.
+per cycle. ``make measure-wait`` finds largest waits of 401, 497 and 428
+cycles there (setup, box, leaf), no ray past the bound and 1,358 escalations
+in the whole run. All 176 escalations of the 50,000 measured cycles were for
+the weight-1 context. The backlog waits in the cores' queues because of the
+setup pause for commit room. Twelve line queue entries would give leaf issue a
+full cycle of margin, but against eight entries they cut the rays finished
+from 8,282 to 6,381 in 50,000 cycles, and 3,231 rays waited past the bound
+(``make measure-wait``, both before the setup pause for commit room). We put
+this down to more triangles holding commit entries in the tri pipe, which
+leaves fewer for finishing rays.
 
 Node cache and memory traffic
 -----------------------------

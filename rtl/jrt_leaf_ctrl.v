@@ -190,8 +190,12 @@ module jrt_leaf_ctrl #(
 
   localparam [6:0] FIELDS_LEAF = 7'b0010000;
 
+  // A hit holds its credit for 11 cycles from the pick, so ten entries let
+  // leaf issue keep up with box issue. Twelve cost throughput when the divider
+  // is the bottleneck, which we put down to triangles holding commit entries.
+  localparam QUEUE_DEPTH = 10;
+
   // Line queue entry: line, slot, context, space, instance, last, improved, flags, mask
-  localparam QUEUE_DEPTH = 8;
   localparam QUEUE_W = LINE_W + SLOT_W + CTX_W + 4 + FLAGS_W + 8;
   localparam CREDIT_W = 4;
   localparam INST_DEPTH = 2;
@@ -419,7 +423,7 @@ module jrt_leaf_ctrl #(
   jrt_fifo #(
       .WIDTH  (QUEUE_W),
       .DEPTH  (QUEUE_DEPTH),
-      .PTR_W  (3),
+      .PTR_W  (4),
       .COUNT_W(4)
   ) u_line_queue (
       .clk    (clk),
