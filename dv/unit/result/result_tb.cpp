@@ -749,6 +749,15 @@ void test_reset(Bench& b, int rounds) {
   }
 }
 
+// A failing phase ends the run, because later phases can run the model off the
+// rails (an index from a state that never left reset) before the summary prints
+bool stop_on_failure(const Bench& b) {
+  const bool asserted = Verilated::threadContextp()->gotError();
+  if (b.failed == 0 && !asserted) return false;
+  std::printf("result: %d passed, %d failed\n", b.passed, b.failed + (asserted ? 1 : 0));
+  return true;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -765,19 +774,28 @@ int main(int argc, char** argv) {
 
   for (int p = 0; p < kPorts; p++) b.ready_rate[p] = 0.4 + 0.2 * p;
   test_traffic(b, 20000);
+  if (stop_on_failure(b)) return 1;
   for (int p = 0; p < kPorts; p++) b.ready_rate[p] = 1.0;
   test_traffic(b, 5000);
+  if (stop_on_failure(b)) return 1;
   test_backpressure(b);
+  if (stop_on_failure(b)) return 1;
   test_replace(b);
+  if (stop_on_failure(b)) return 1;
   test_room(b);
+  if (stop_on_failure(b)) return 1;
   test_mixed_port(b);
+  if (stop_on_failure(b)) return 1;
   test_full_rate(b);
+  if (stop_on_failure(b)) return 1;
   test_all_lanes(b);
+  if (stop_on_failure(b)) return 1;
   b.imm_all_lanes = true;
   test_traffic(b, 5000);
+  if (stop_on_failure(b)) return 1;
   b.imm_all_lanes = false;
   test_reset(b, 4);
-
+  if (stop_on_failure(b)) return 1;
   b.check(b.replaced > 0, "no ANYHIT record was replaced in place");
   b.check(!Verilated::threadContextp()->gotError(), "an assertion of the bound checker failed");
   std::printf("result: %d passed, %d failed\n", b.passed, b.failed);
