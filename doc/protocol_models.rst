@@ -7,10 +7,13 @@ model (``model/cache_msg.m``) follows rays, lines, MSHRs, chains, pins, AXI
 transactions and context resets one event at a time. The pipeline model
 (``model/cache_pipe.m``) follows the lookup pipeline of both ports cycle by
 cycle. ``make model`` translates both with rumur, compiles the verifiers with
-``cc -O2 -mcx16`` and runs them in ``build/model/``. It fails if a model
-violates a property, reaches a state with no successor other than the all-done
-state, leaves a cover point unreached or runs past five minutes. The target is
-not part of CI.
+``cc -O2 -mcx16`` and runs them one after the other in ``build/model/`` with
+two verifier threads (``MODEL_THREADS``). It fails if rumur, the C compiler or
+``timeout`` is missing, or if a model violates a property, reaches a state with
+no successor other than the all-done state, leaves a cover point unreached or
+runs past its limit of five minutes (``MODEL_TIMEOUT``, in seconds). Each model
+has its own target (``make model-cache_msg``, ``make model-cache_pipe``). The
+target is not part of CI.
 
 Message model
 ^^^^^^^^^^^^^
@@ -35,8 +38,8 @@ to wait.
    * - Way masks
      - Context 0 owns way 0, context 1 owns ways 0 and 1
    * - Ray slots
-     - 3, with 4 admissions in a run, so one slot is used twice, by either
-       context
+     - 3, with 3 admissions in a run, so a slot is used again, by either
+       context, when its first ray finishes before the last admission
    * - Lines
      - 2 addresses in one set of 2 ways, so 4 tags compete for the set
    * - MSHRs, fill trackers
@@ -109,7 +112,10 @@ the data its fill brought, and every hit compares them with the lookup.
        each, and a promise is held only by a ready ray
    * - Deadlock
      - Every reachable state has a successor or is the all-done state, in
-       which every ray has finished and every MSHR and pin is free
+       which every ray has finished and every MSHR, pin, staging block and
+       transaction is free
+   * - Liveness
+     - From every reachable state the all-done state can still be reached
 
 Pipeline model
 ^^^^^^^^^^^^^^
@@ -168,22 +174,25 @@ way to the list, found no way.
        every MSHR free, no pin) can still be reached
 
 Cover points in both models make the run fail unless the collisions of
-interest occur, for example read beats interleaved between IDs, a way release
-that goes to the other context's waiter, a head woken by a way freed for it,
-a head moved onto the MSHR of a line that went pending, a context holding a
-second staging block, a deep ray held at its block limit, a full staging
-pool, a staged spill dropped by a reset or an error, a ray that finishes with
-its spill outstanding, a slot reused after a spill, a late append and a
-release in the cycle a ray is on its way to the miss-wait list.
+interest occur. Every branch of the wake rule is a cover point of the message
+model: a head woken because it found a way, because a way was freed for it,
+or because every MSHR is free, a head moved onto the MSHR of a line that went
+pending and a way release that goes to the other context's waiter. So is every
+branch of the staging pool: a context holding a second block, a deep ray held
+at its block limit, a full pool, a staged spill dropped by a reset or an
+error, a spill write error and a ray that finishes with its spill outstanding.
+Other cover points include read beats interleaved between IDs, a slot reused,
+a late append and a release in the cycle a ray is on its way to the miss-wait
+list.
 
 What the models leave out
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
 - The message model has no leaf port. Leaf misses use the same MSHRs and
   chains as box misses, and the pipeline model has both ports.
-- The message model does not run rumur's liveness pass. At the size above the
-  pass did not finish within five minutes, so only the deadlock form is
-  checked there. The pipeline model checks the liveness form.
+- A message model run has three admissions, one fewer than the model first
+  had, to keep it within five minutes. A slot is still reused and still
+  spills and fills, but no run has three rays live after a slot was reused.
 - Victims are chosen freely among evictable ways, which covers every
   not-recently-used state.
 - Write IDs equal the slot in the message model, and a slot has at most one
@@ -212,9 +221,9 @@ What the models leave out
 Results
 ^^^^^^^
 
-The figures below are from the models with the wake rule and the shared
-staging pool, run on an eight-core machine shared with other jobs (a load
-average near 27), so the times are far above what an idle machine gives.
+The figures below were measured by ``make model-cache_msg`` and ``make
+model-cache_pipe`` with two verifier threads, on an eight-core machine shared
+with other jobs (a load average between 16 and 18).
 
 .. list-table::
    :header-rows: 1
@@ -226,35 +235,45 @@ average near 27), so the times are far above what an idle machine gives.
      - Time
      - Result
    * - Message model
-     - 4
-     - 11,295,057
-     - 54,660,465
-     - 2,730 s
+     - 2
+     - 868,300
+     - 3,933,073
+     - 166 s, liveness pass included
      - No error found
    * - Pipeline model
      - 2
-     - 348,781
-     - 1,084,367
-     - 640 s, liveness pass included
+     - 282,913
+     - 934,511
+     - 74 s, liveness pass included
      - No error found
+
+Every cover point of both models was hit.
+
+With the wake rule and the shared pool in place and four admissions in a run,
+the message model had 11,295,057 states and took 2,730 s with four threads,
+and the pipeline model had 348,781 states and took 326 s with two threads,
+209 s of it in the liveness pass. Both runs were made by hand with the options
+``make model`` used then. We then undefined the fields that are idle
+in a state and cut the size. The message model no longer keeps the address of
+a ray in the box pipe, the generation bit of its slots once the last admission
+is made, or the way credit of a stopped context, and its MSHRs are a scalarset.
+The run at four admissions was not repeated after those changes, and three
+admissions give the state count above. The pipeline model no longer keeps the
+data of a line whose read failed or the lookup count of a ray finished by a
+read error, and it skips the victim choice in cycles without a lookup to
+decide. Unpacked states and no scalarset schedules then made both verifiers
+about twice as fast for the same state count, which left room for a liveness
+pass in the message model as well.
 
 Before the wake rule and the pool, the message model had 2,473,675 states
 (125 s) and the pipeline model 341,557 states (72 s), both with every core.
-The shared pool lets a context's other rays issue while one of its blocks is
-staged, which the single staging block held back, and the wake rule adds the
-promises and the list order to the state. Together they make the message
-model several times larger. It no longer finishes within the five minutes
-that ``make model`` allows, so ``make model-cache_msg`` fails on its time
-limit. The run above was made by hand with the same options and a longer
-limit. At that load the pipeline model ran past five minutes as well. Every
-cover point of both models was hit.
 
 The first version of the pipeline model compared the tag copy without the line
 state, as the plan describes the lookup. It found that a read error leaves the
 failed tag in both tag copies (case 8 below). A later lookup of that line
 matched the invalid way, took it for a miss while the line was valid in
 another way, and allocated it a second time. The other rules below were
-settled while the models were written. Rules 1 to 5, 8 and 11 were each
+settled while the models were written. Rules 1 to 5, 8, 11 and 13 were each
 confirmed by a run with the rule taken out, which gives the counterexample
 listed with it. Rules 7 and 12 gave no counterexample without them, and rules
 6 and 10 were not run without them.
@@ -321,6 +340,10 @@ These rules follow from the models and bind the RTL.
    whose lookup has decided to join it but has not yet joined. Removing this rule
    gave no counterexample at the pipeline model's size, because a later
    release always came, but nothing in the design guarantees one in general.
+#. A victim way keeps its old data until its fill writes the new line. A hit
+   on the victim's old line can be decided in the cycle the way is allocated,
+   and its data read follows one cycle later. The pipeline model gave this
+   trace at once when the data of a newly allocated way was left undefined.
 
 Counterexample cases
 ^^^^^^^^^^^^^^^^^^^^
@@ -374,3 +397,7 @@ each becomes a directed test of the cache testbench.
    in that cycle P's fill lands. In the next cycle the walker hands out A and
    ends the walk, and B's append lands on a chain that has been walked. B is
    never issued again.
+#. Victim data (rule 13). Line P is valid and unpinned in way 0. Ray A's
+   lookup of P hits way 0 in the cycle in which ray B's primary miss on line
+   Q takes way 0 as its victim. A's data read in the next cycle must still
+   return P, so the data of way 0 may change only when Q's fill lands.

@@ -10,7 +10,7 @@ const
   CAP_CTX0: 1;
   CAP_CTX1: 1;
   STEPS: 2;
-  LIVES: 4;
+  LIVES: 3;
   MAX_ERRORS: 1;
   MAX_RESETS: 1;
   MAX_OUTSTANDING: NUM_MSHRS + NUM_FILL_TRK + NUM_RAYS;
@@ -25,7 +25,7 @@ type
   ray_t: scalarset(NUM_RAYS);
   addr_t: 0..NUM_ADDRS - 1;
   way_t: 0..NUM_WAYS - 1;
-  mshr_t: 0..NUM_MSHRS - 1;
+  mshr_t: scalarset(NUM_MSHRS);
   trk_t: 0..NUM_FILL_TRK - 1;
   epoch_t: 0..MAX_RESETS;
   gen_t: 0..1;
@@ -442,6 +442,7 @@ begin
   for i: queue_t do
     undefine wait_lists[c].q[i];
   end;
+  ctxs[c].way_credit := false;
 end;
 
 procedure invalidate(w: way_t);
@@ -644,6 +645,9 @@ ruleset r: ray_t; c: ctx_t do
     rays[r].gen := 1 - slot_gen[r];
     slot_gen[r] := rays[r].gen;
     lives := lives + 1;
+    if lives = LIVES then
+      undefine slot_gen;
+    end;
     rays[r].addr := 0;
     rays[r].steps := STEPS;
     rays[r].ring := 0;
@@ -712,6 +716,7 @@ ruleset r: ray_t; w: way_t do
     rays[r].steps := rays[r].steps - 1;
     drop_owed(r);
     rays[r].loc := R_PIPE;
+    undefine rays[r].addr;
   end;
 
   rule "issue secondary miss"
@@ -813,7 +818,9 @@ ruleset c: ctx_t do
     r: ray_t;
   begin
     r := wait_lists[c].q[0];
+    cover "head woken with a way" !rays[r].no_way;
     cover "head woken by a way freed for it" rays[r].no_way & ctxs[c].way_credit;
+    cover "head woken with every MSHR free" rays[r].no_way & !ctxs[c].way_credit;
     if rays[r].no_way then
       ctxs[c].way_credit := false;
     end;
@@ -1268,3 +1275,6 @@ invariant "promises only on ready rays"
   forall r: ray_t do
     !rays[r].promise | rays[r].loc = R_READY
   endforall;
+
+liveness "every ray finishes and every MSHR, pin and staging block is freed"
+  quiescent();

@@ -350,6 +350,8 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
   & (fill = NUM_MSHRS | mshrs[fill].state = M_READING)
   & (fill != NUM_MSHRS | !bad)
   & (!bad | errors < MAX_ERRORS)
+  & (victim = 0 | (evictable(victim)
+                   & (pipe[BOX][STAGE_2].valid | pipe[LEAF][STAGE_2].valid)))
   ==>
   var
     none: alloc_rec;
@@ -512,6 +514,8 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
           lines[w].state := L_PENDING;
           lines[w].pinned := false;
           lines[w].mshr := m;
+          -- the old data stays, because a hit decided in this cycle on the
+          -- victim reads it in the next one
           lines[w].tag := addr_of(r, rays[r].left);
           rays[r].loc := R_CHAINED;
         endswitch;
@@ -529,6 +533,7 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
         mshrs[fill].failed := true;
         lines[w].state := L_INVALID;
         undefine lines[w].mshr;
+        undefine lines[w].data;
         released := true;
         way_freed := true;
       else
@@ -546,6 +551,7 @@ ruleset box: ray_pick_t; leaf: ray_pick_t; fill: mshr_pick_t; bad: boolean; vict
         mshrs[walk_mshr].count := mshrs[walk_mshr].count - 1;
         rays[walk_ray].loc := R_DONE;
         undefine rays[walk_ray].port;
+        undefine rays[walk_ray].left;
       else
         rays[walk_ray].loc := R_READY;
         rays[walk_ray].owes := true;
