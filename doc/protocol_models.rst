@@ -221,9 +221,11 @@ What the models leave out
 Results
 ^^^^^^^
 
-The figures below were measured by ``make model-cache_msg`` and ``make
-model-cache_pipe`` with two verifier threads, on an eight-core machine shared
-with other jobs (a load average between 16 and 18).
+The figures below were measured by ``make model`` with two verifier threads,
+on an eight-core machine shared with other jobs (a load average near 17). The
+whole target took 5 minutes 8 seconds with the translation and compilation of
+both models. Another run of ``make model-cache_msg`` took 166 s, so the message
+model has some margin under its limit but not much on a busy machine.
 
 .. list-table::
    :header-rows: 1
@@ -238,13 +240,13 @@ with other jobs (a load average between 16 and 18).
      - 2
      - 868,300
      - 3,933,073
-     - 166 s, liveness pass included
+     - 180 s, liveness pass included
      - No error found
    * - Pipeline model
      - 2
      - 282,913
      - 934,511
-     - 74 s, liveness pass included
+     - 78 s, liveness pass included
      - No error found
 
 Every cover point of both models was hit.
