@@ -61,16 +61,23 @@ The test command, run by CI, is
 make ci
 ```
 
-It runs six targets:
+It runs lint, elab, coverage, formal and mutants. The suite of `make test`
+runs once in CI, inside `make coverage`, which runs the same targets and seeds
+with every bound checker asserting on models that also count coverage, and
+fails on any failing test before it judges the coverage figures.
 
 | Target | What it checks | What it leaves out |
 |---|---|---|
 | `make lint` | Verilator -Wall and slang on every filelist in `rtl/` | Testbenches and checkers beyond what the filelists pull in |
-| `make test` | Every unit and top-level test on fixed seeds, with every bound checker asserting | The long runs and measurements (`test-*-long`, `measure-*`) |
+| `make test` | Every unit and top-level test on fixed seeds, with every bound checker asserting | The long runs and measurements (`test-*-long`, `test-*-sweep`, `measure-*`) |
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
-| `make coverage` | `make test` again with coverage models: 90% of the lines and branches of `rtl/*.v`, and every cover point of the test plan hit | Toggle and expression coverage, and the measurements |
-| `make formal` | Bounded proofs of ready-list slot ownership, MSHR merging and scheduler wait at small sizes (`dv/formal/`) | Full sizes, unbounded proofs, and ownership outside the ready lists, which only the top-level checker covers in simulation |
-| `make mutants` | The 30 deliberate test bugs of `dv/mutants.tsv`, each against its test or an eqy proof | Faults on lines outside the drawn rows |
+| `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
+| `make formal` | Bounded proofs of ready-list slot ownership, MSHR merging with the drop of unsent reads, and scheduler wait at small sizes (`dv/formal/`) | Full sizes and unbounded proofs |
+| `make mutants` | The 30 deliberate test bugs of `dv/mutants.tsv`, each against its test or an equivalence proof | Faults on lines outside the drawn rows |
+
+The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
+coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
+at `-O1`, and the slower simulation costs far less than that.
 
 The tests need Verilator, slang, Yosys, a C++ compiler and Python 3 with
 numpy and softfloatpy, and the proofs need SymbiYosys and eqy with the yices and
