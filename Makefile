@@ -113,8 +113,12 @@ synth:
 	LIBS="$$($(MAKE) -s $(ORFS_ARGS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	NETLIST=$(SYN_DIR)/results/asap7/$(UNIT)/base/1_2_yosys.v TOP=$(UNIT) SDC=$(CURDIR)/syn/constraint.sdc \
 	  sta -exit -no_init syn/sta.tcl | tee $(SYN_DIR)/timing_wc.txt
-	grep "Chip area" $(SYN_DIR)/reports/asap7/$(UNIT)/base/synth_stat.txt
-	awk '$$NF == "cells" { print "cells:", $$1 } $$NF ~ /^(ASYNC_)?DFF/ { flops += $$1 } \
-	  $$NF ~ /^fake/ { macros += $$1 } END { print "flip-flops:", flops + 0; print "macros:", macros + 0 }' \
+	grep "Chip area" $(SYN_DIR)/reports/asap7/$(UNIT)/base/synth_stat.txt | tail -1
+	awk '/=== design hierarchy ===/ { cells = flops = macros = 0; units = 1; next } \
+	  units && $$NF ~ /^jrt_/ { print "module:", $$NF, "cells", $$1, "area", $$2; next } \
+	  / wires$$/ { units = 0 } \
+	  $$NF == "cells" { cells = $$1 } $$NF ~ /^(ASYNC_)?DFF/ { flops += $$1 } $$NF ~ /^fake/ { macros += $$1 } \
+	  END { print "cells:", cells; print "flip-flops:", flops + 0; print "macros:", macros + 0 }' \
 	  $(SYN_DIR)/reports/asap7/$(UNIT)/base/synth_stat.txt
+	grep -E "^module" $(SYN_DIR)/timing_wc.txt || true
 	grep -E "^worst|^tns" $(SYN_DIR)/timing_wc.txt

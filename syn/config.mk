@@ -27,6 +27,17 @@ ifneq ($(filter $(DESIGN_NAME),jrt_top jrt_ray_buffer),)
 export ABC_AREA            = 1
 endif
 
+# The flat whole design ran out of memory in ABC. Each unit under jrt_top (and
+# the spill, MSHR and node cache parts) stays a module of its own, so ABC maps
+# one unit at a time, and constants and unused outputs are still pushed across
+# the unit ports, which trims the ray buffer's read lanes as flattening did.
+ifeq ($(DESIGN_NAME),jrt_top)
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 100000000
+export SYNTH_OPT_HIER          = 1
+export SYNTH_CANONICALIZE_TCL  = $(JRT_ROOT)/syn/keep_units.tcl
+endif
+
 export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -15,3 +15,17 @@ report_tns -digits 1
 set flops [all_registers -edge_triggered -data_pins]
 set worst_path [find_timing_paths -path_delay max -to $flops]
 puts "worst flop slack max [format %.1f [get_property $worst_path slack]]"
+
+# Worst path ending in each kept module of a hierarchical netlist
+set module_pins [dict create]
+foreach pin $flops {
+  set parts [split [get_full_name $pin] /]
+  if { [llength $parts] > 2 } {
+    dict lappend module_pins [join [lrange $parts 0 end-2] /] $pin
+  }
+}
+foreach instance [lsort [dict keys $module_pins]] {
+  set path [find_timing_paths -path_delay max -to [dict get $module_pins $instance]]
+  puts [format "module %s worst %.1f from %s to %s" $instance [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}

@@ -1,0 +1,8 @@
+# Units kept as hierarchy in the whole design
+set unit_pattern {^jrt_\w+\$jrt_top\.u_\w+$}
+set child_pattern {^jrt_(spill|mshr|node_cache_\w+)\$jrt_top\.}
+foreach module [tee -q -s result.string select -list-mod *] {
+  if { [regexp $unit_pattern $module] || [regexp $child_pattern $module] } {
+    setattr -mod -set keep_hierarchy 1 $module
+  }
+}
