@@ -26,6 +26,10 @@ foreach pin $flops {
 }
 foreach instance [lsort [dict keys $module_pins]] {
   set path [find_timing_paths -path_delay max -to [dict get $module_pins $instance]]
+  if { $path == "" } {
+    puts "module $instance no constrained path"
+    continue
+  }
   puts [format "module %s worst %.1f from %s to %s" $instance [get_property $path slack] \
     [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
 }
