@@ -110,9 +110,38 @@ before placement, with 40% of the cycle outside every port
 
 The whole design is built by `make synth` (unit `jrt_top`). Its RAM arrays are
 the PDK's macros, tiled by the RAM wrappers as the storage section of
-`doc/architecture.rst` lists. ABC maps the whole design with the flow's area
-script, because the speed script ran for over 20 minutes in ABC on the ray
-buffer alone.
+`doc/architecture.rst` lists. Every unit under `jrt_top`, and the spill, MSHR
+and node cache parts, stays a module of its own (`syn/keep_units.tcl`), so ABC
+maps one unit at a time with the flow's area script. Constants and unused
+outputs still cross the unit ports, which trims the ray buffer's read lanes to
+the fields each reader uses.
+
+The first whole-design run with the units kept as modules (`make synth`)
+spent 48 minutes in the Yosys passes, with Yosys at up to 4.3 GB, and then
+mapped the units one at a time. ABC times of the slower units in that run,
+from its log sampled every 15 s:
+
+| Unit | ABC time with the area script |
+|---|---|
+| `jrt_ray_buffer` | 10 min 2 s, at least 3.8 GB |
+| `jrt_box_pipe` | 8 min 32 s, at least 4.4 GB |
+| `jrt_hit_commit` | 3 min 0 s |
+| `jrt_inst_xform` | 2 min 46 s |
+| `jrt_node_cache_lists` | 2 min 31 s |
+| `jrt_node_cache_port` (each of two) | 2 min 15 s |
+| `jrt_intake` | 2 min 15 s |
+| `jrt_node_cache_lines` | 2 min 15 s |
+
+The ray buffer is slow in ABC because its control state is 256 x 148 bits of
+flops written through six ports and read through up to nine lanes.
+`jrt_box_pipe` is slow because it holds 36
+`jrt_fp_mul` instances, each a full 24 x 24 partial-product tree. The 24 in
+its slabs multiply by a bound with at most eight significant bits, but the
+multiplier normalizes its operands with a variable shift, so synthesis cannot
+drop the zero rows.
+
+The run had not reached the timing step when these figures were taken, so
+the whole design still has no area, cell count, flip-flop count or slack.
 
 The first build with its arrays on macros, with the unit settings above
 (`make synth UNIT=jrt_result`, 5 min 34 s):
