@@ -32,7 +32,8 @@ TOP_BUILD := flock $(HARNESS_BUILD)/top.lock $(MAKE) --no-print-directory $(TOP_
 
 UNIT_TESTS += test-top test-top-stack test-top-stack-brief test-top-capreset test-top-deepshare
 
-TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume stack stack-brief capreset deepshare counters
+TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume stack stack-brief capreset deepshare counters \
+    overflow spillwait drainpark slverr bvherror deepreset
 
 .PHONY: test-top $(addprefix test-top-,$(TOP_TESTS))
 
@@ -41,7 +42,7 @@ $(TOP_SIM): $(TOP_RTL) $(TOP_SVA) $(TOP_TB) $(TOP_LIB) $(HARNESS_HDRS) rtl/jrt_d
 	@mkdir -p $(HARNESS_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
 	  -Irtl --top-module jrt_top -Mdir $(HARNESS_BUILD)/obj \
-	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/scene -I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include" \
+	  -CFLAGS "$(SIM_OPT) -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/scene -I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include" \
 	  $(TOP_RTL) $(TOP_SVA) $(addprefix $(CURDIR)/,$(TOP_TB) $(TOP_LIB)) >$(HARNESS_BUILD)/verilate.log
 
 # Short version of every top-level test. Several of these targets run at once

@@ -1,9 +1,10 @@
-# Scheduler and ready lists: shares, escalation, wait bound, list order, reset
+# Scheduler, ready lists and reissue queue: shares, escalation, wait bound, list order, reset
 
 SCHED_DIR := $(BUILD)/sched
 SCHED_RTL := rtl/jrt_fifo.v rtl/jrt_ready_lists.v rtl/jrt_sched_first.v rtl/jrt_sched_rotate.v \
-             rtl/jrt_sched_oldest.v rtl/jrt_sched.v
-SCHED_SVA := rtl/sva/jrt_fifo_chk.sv rtl/sva/jrt_ready_lists_chk.sv rtl/sva/jrt_sched_chk.sv
+             rtl/jrt_sched_oldest.v rtl/jrt_sched.v rtl/jrt_sched_reissue.v
+SCHED_SVA := rtl/sva/jrt_fifo_chk.sv rtl/sva/jrt_ready_lists_chk.sv rtl/sva/jrt_sched_chk.sv \
+             rtl/sva/jrt_sched_reissue_chk.sv
 SCHED_TB  := dv/unit/sched/tb_sched.v dv/unit/sched/tb_sched.cpp
 
 UNIT_TESTS += test-sched
@@ -13,7 +14,7 @@ UNIT_TESTS += test-sched
 $(SCHED_DIR)/Vtb_sched: $(SCHED_RTL) $(SCHED_SVA) $(SCHED_TB) rtl/jrt_defs.vh dv/unit/sched/test.mk
 	@mkdir -p $(SCHED_DIR)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Irtl --top-module tb_sched -Mdir $(SCHED_DIR) -CFLAGS "-O1 -ffp-contract=off" \
+	  -Irtl --top-module tb_sched -Mdir $(SCHED_DIR) -CFLAGS "$(SIM_OPT) -ffp-contract=off" \
 	  $(SCHED_RTL) $(SCHED_SVA) dv/unit/sched/tb_sched.v $(CURDIR)/dv/unit/sched/tb_sched.cpp \
 	  -o Vtb_sched >$(SCHED_DIR)/verilate.log
 
