@@ -130,5 +130,5 @@ synth:
 	  $$NF == "cells" { cells = $$1 } $$NF ~ /^(ASYNC_)?DFF/ { flops += $$1 } $$NF ~ /^fake/ { macros += $$1 } \
 	  END { print "cells:", cells; print "flip-flops:", flops + 0; print "macros:", macros + 0 }' \
 	  $(SYN_DIR)/reports/asap7/$(UNIT)/base/synth_stat.txt
-	grep -E "^module" $(SYN_DIR)/timing_wc.txt || true
+	grep -E "^module" $(SYN_DIR)/timing_wc.txt || test $(UNIT) != jrt_top
 	grep -E "^worst|^tns" $(SYN_DIR)/timing_wc.txt

@@ -225,10 +225,10 @@ an issue cycle.
 
 That is 156 macros: 2 fakeram7_256x256, 138 fakeregfile_128x64,
 4 fakeregfile_64x64 and 12 fakeregfile_32x46. By their liberty areas they
-take 45,386 um^2. The whole design has no synthesis figure yet. Flat, it ran
-ABC out of memory, so ``make synth`` now keeps every unit as a module of its
-own and ABC maps one unit at a time, and that run had not reached timing when
-the figures in ``README.md`` were taken. The result unit alone synthesizes to 13,695 um^2,
+take 45,386 um^2. The whole design has no synthesis figure yet. Flattened,
+it ran ABC out of memory. ``make synth`` now keeps every unit as a module of
+its own so that ABC maps one unit at a time, and the first such run is
+described in ``README.md``. The result unit alone synthesizes to 13,695 um^2,
 of which its 16 record macros take 4,403 um^2, with 1,095 ps of setup slack to
 the worst flip-flop (``make synth UNIT=jrt_result``).
 
