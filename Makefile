@@ -4,8 +4,9 @@ BUILD  ?= build
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
 
-# C++ optimization of the Verilator models. The coverage and mutant runs build at
-# -O0, which compiles several times faster and costs less than it saves.
+# C++ optimization of the Verilator models. The mutant runs build at -O0, which
+# compiles several times faster, and the coverage runs set it per file (see
+# scripts/verilator-coverage).
 SIM_OPT ?= -O1
 
 export BUILD PYTHON SIM_OPT

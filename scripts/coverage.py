@@ -35,7 +35,7 @@ def run_tests(build, jobs, python, tests):
     with open(os.path.join(build, "test.log"), "w") as log:
         targets = ["test"] if not tests else ["-k"] + tests.split()
         proc = subprocess.run(["make", "--no-print-directory"] + targets + ["BUILD=" + build,
-                               "TEST_JOBS=" + str(jobs), "PYTHON=" + python, "SIM_OPT=-O0"],
+                               "TEST_JOBS=" + str(jobs), "PYTHON=" + python, "SIM_OPT="],
                               stdout=log, stderr=subprocess.STDOUT, env=env)
     with open(os.path.join(build, "test.log")) as log:
         summary = [line.strip() for line in log if re.match(r"^\d+ passed, \d+ failed", line)]
