@@ -57,7 +57,12 @@ on a failure. ``make test`` runs all of them, several at a time.
        errors, reset, registers, drain, resume, deep stacks with late write
        responses, stack overflow at 32 blocks, malformed records, a drain
        with parked rays, a slot held past its ray's final result until the
-       spill write responds, weighted shares and isolation
+       spill write responds, weighted shares and isolation. The short
+       cases of the traversal control add every kind of dropped resume with
+       its RSM_MISMATCH event, context resets, an error and a drain at swept
+       points of a burst, instance masks beside a malformed instance, and a
+       cap of zero held for 2,400 cycles before it is raised or the context
+       is reset
    * - ``test-top-saturated``
      - Box shares of weights 1, 2, 3 and 6 on saturated cores over one
        10,000-cycle window, with every result checked against the model

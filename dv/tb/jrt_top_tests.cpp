@@ -1725,6 +1725,273 @@ int test_deepreset(uint64_t seed) {
   return b.finish();
 }
 
+// Every kind of dropped resume, with its count and RSM_MISMATCH event per named context
+int test_resumedrop(uint64_t seed) {
+  Bench b("top-resumedrop", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  std::vector<SceneSpec> specs = {{SceneKind::kSoup, 192, 0, false, true, 4}, kStandard[2], kStandard[2]};
+  if (bring_up(b, worlds, specs, false)) {
+    // Context 1 is disabled again, so it only ever appears in resumes
+    b.command(1, JRT_CMD_DRAIN);
+    b.wait_state(1, JRT_STATE_DISABLED, 5000);
+    bool slverr = false;
+    b.apb_write(JRT_CTX_REG(1, JRT_CREG_EVENT), 0xF, slverr);
+    b.setup[1].active = false;
+
+    b.abuse.duplicate_pct = 100;
+    b.abuse.stale_pct = 100;
+    b.abuse.wrong_tag_pct = 100;
+    b.abuse.wrong_ctx_pct = 100;
+    b.abuse.reserved_pct = 100;
+    b.resume_delay_max = 2;
+    for (unsigned i = 0; i < 48; i++) {
+      uint32_t ctx = i % 3 == 2 ? 2 : 0;
+      RayRequest ray = make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false);
+      if (ctx == 0) ray.beat1[1] |= JRT_RAY_FORCE_NON_OPAQUE << 8;
+      b.send(i % kPorts, ray, ctx == 0 ? kMixed : kAcceptAll, i);
+    }
+
+    // Unmatched words for a context that was never enabled
+    const uint64_t unmatched[] = {0, (0x12345639ull << 32) | (3ull << 20) | 0x7F,
+                                  (0xFFFFFFFFull << 32) | (0x3FFull << 22) | (1ull << 20) | 0xFF00};
+    for (uint64_t word : unmatched) b.queue_bad_resume(word | (9ull << 16));
+    b.wait_all_done(200000);
+    b.abuse = ResumeAbuse();
+    b.check_quiet(true);
+
+    uint32_t drops[3] = {};
+    for (uint32_t c : {0u, 1u, 2u, 9u}) {
+      uint32_t event = 0, value = 0;
+      b.apb_read(JRT_CTX_REG(c, JRT_CREG_EVENT), event);
+      b.apb_read(JRT_CTX_REG(c, JRT_CREG_RESUME_DROPS), value);
+      if (c < 3) drops[c] = value;
+      std::string who = "context " + std::to_string(c);
+      bool named = b.drops_min[c] > 0;
+      b.expect(((event & JRT_EVENT_RSM_MISMATCH) != 0) == named,
+               who + " EVENT " + std::to_string(event) + " with " + std::to_string(b.drops_min[c]) + " drops expected");
+      b.expect(value >= b.drops_min[c] && value <= b.drops_max[c],
+               who + " RESUME_DROPS " + std::to_string(value) + ", expected " + std::to_string(b.drops_min[c]) +
+                   " to " + std::to_string(b.drops_max[c]));
+    }
+    printf("  %u rays, %u ANYHIT, RESUME_DROPS %u %u %u, %" PRIu64 " cycles\n", b.checked_rays, b.anyhits_total,
+           drops[0], drops[1], drops[2], b.cycle);
+    b.expect(b.anyhits_total >= 8, "only " + std::to_string(b.anyhits_total) + " ANYHIT records");
+
+    // The event clears on write-one, the count stays until a global reset
+    b.apb_write(JRT_CTX_REG(0, JRT_CREG_EVENT), JRT_EVENT_RSM_MISMATCH, slverr);
+    uint32_t event = 0, value = 0;
+    b.apb_read(JRT_CTX_REG(0, JRT_CREG_EVENT), event);
+    b.apb_read(JRT_CTX_REG(0, JRT_CREG_RESUME_DROPS), value);
+    b.expect((event & JRT_EVENT_RSM_MISMATCH) == 0, "RSM_MISMATCH of context 0 did not clear");
+    b.expect(value == drops[0], "RESUME_DROPS of context 0 changed when its event was cleared");
+    b.command(0, JRT_CMD_RESET);
+    b.wait_state(0, JRT_STATE_DISABLED, 20000);
+    b.apb_read(JRT_CTX_REG(0, JRT_CREG_RESUME_DROPS), value);
+    b.expect(value == drops[0], "RESUME_DROPS of context 0 changed at its context reset");
+    b.apb_write(JRT_CTX_REG(0, JRT_CREG_EVENT), 0xF, slverr);
+  }
+  return b.finish();
+}
+
+// Context resets, an error and a drain at swept offsets into a burst, so that the
+// stop meets rays on the box and leaf paths and rays parked or being resumed
+int test_stopsweep(uint64_t seed) {
+  Bench b("top-stopsweep", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  std::vector<SceneSpec> specs = {{SceneKind::kGrid, 0, 0, false, true, 4}, kStandard[0]};
+  if (bring_up(b, worlds, specs, false)) {
+    b.axi.config.read_latency_max = 40;
+    b.resume_delay_max = 60;
+    unsigned rounds = scaled(12, 7);
+    unsigned aborted_by_reset = 0, aborted_in_drain = 0, parked_at_drain = 0;
+    for (unsigned round = 0; round < rounds && !b.dead(); round++) {
+      bool drain = round % 4 == 3;
+      bool error = round == 4;
+      for (unsigned i = 0; i < 40; i++) {
+        uint32_t ctx = i % 4 == 3 ? 1 : 0;
+        RayRequest ray = make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false);
+        if (ctx == 0 && i % 4) ray.beat1[1] |= JRT_RAY_FORCE_NON_OPAQUE << 8;
+        b.send(i % kPorts, ray, kMixed, i / 4);
+      }
+      if (error) b.axi.error_on_read(0, 6, kRespSlvErr);
+
+      // Every other round stops as soon as a ray is parked, the rest at a swept offset
+      if (round % 2) {
+        b.run_until([&]() { return b.parked_rays(0) > 0 || b.all_done(); }, 20000, "a parked ray");
+      } else {
+        b.run(30 + 47 * round);
+      }
+      unsigned aborted = b.status_count[kAborted];
+      if (error) {
+        b.wait_state(0, JRT_STATE_ERROR, 20000);
+        b.command(0, JRT_CMD_RESET);
+      } else if (drain) {
+        parked_at_drain += b.parked_rays(0);
+        b.command(0, JRT_CMD_DRAIN);
+      } else {
+        b.command(0, JRT_CMD_RESET);
+      }
+      b.wait_state(0, JRT_STATE_DISABLED, 50000);
+      b.wait_all_done(100000);
+      (drain ? aborted_in_drain : aborted_by_reset) += b.status_count[kAborted] - aborted;
+      bool slverr = false;
+      b.apb_write(JRT_CTX_REG(0, JRT_CREG_EVENT), 0xF, slverr);
+      b.command(0, JRT_CMD_ENABLE);
+    }
+    printf("  %u rays, %u ANYHIT, %u ABORTED by resets, %u parked at drains, %u MEM_ERROR, %" PRIu64 " cycles\n",
+           b.checked_rays, b.anyhits_total, aborted_by_reset, parked_at_drain, b.status_count[kMemError], b.cycle);
+    b.expect(aborted_by_reset > 0, "no ray was aborted by a context reset");
+    b.expect(aborted_in_drain == 0, "a drain aborted " + std::to_string(aborted_in_drain) + " rays");
+    b.check_quiet(false);
+  }
+  return b.finish();
+}
+
+// Instances skipped by the ray's mask and one malformed instance beside instances that are entered
+int test_instmask(uint64_t seed) {
+  Bench b("top-instmask", seed, g_argc, g_argv);
+  std::vector<World> worlds = load_worlds(b, {{SceneKind::kInstanced, 0, 0, false, false, 4}}, seed);
+  World &w = worlds[0];
+
+  // The last instance record under the root gets a BLAS base with bit 0 set
+  Record record;
+  uint64_t bad = 0;
+  for (uint64_t address : w.image.node_addresses) {
+    if (address < w.root || !b.memory.read(address, record)) continue;
+    for (int c = 0; c < 4; c++) {
+      if ((record[40 + c] & 3) != 3) continue;
+      uint32_t offset = uint32_t(record[48 + 4 * c]) | (uint32_t(record[49 + 4 * c]) << 8) |
+                        (uint32_t(record[50 + 4 * c]) << 16) | (uint32_t(record[51 + 4 * c]) << 24);
+      bad = w.root + 64 * uint64_t(offset);
+    }
+  }
+  if (bad && b.memory.read(bad, record)) {
+    record[48] |= 1;
+    b.memory.write(bad, record);
+    Memory one;
+    one.write(bad, record);
+    b.axi.load(one, 1u);
+  }
+  b.expect(bad != 0, "no instance record to break");
+
+  b.global_reset(10);
+  if (b.configure(context_setups(b, worlds, false))) {
+    const uint32_t masks[6] = {0xFF, 0x00, 0x01, 0x80, 0x7E, 0xFF};
+    unsigned changed = 0, entered = 0, errors = 0;
+    for (unsigned i = 0; i < 96; i++) {
+      RayRequest ray = make_ray(w, b.rng, Style::kRandom, 0, false);
+      uint32_t mask = masks[i % 6];
+      ray.beat1[1] = (ray.beat1[1] & ~(0xFFu << 16)) | (mask << 16);
+      Prediction p = predict_ray(b, w, 0, ray, kAcceptAll);
+      RayRequest open = ray;
+      open.beat1[1] |= 0xFFu << 16;
+      Prediction all = predict_ray(b, w, 0, open, kAcceptAll);
+      if (!(p.final == all.final)) changed++;
+      if (p.final.status == kBvhError) errors++;
+      if (p.final.status == kHit && p.final.instance != 0xFFFFFFFFu) entered++;
+      b.send(i % kPorts, ray, kAcceptAll, i / 2);
+    }
+    printf("  predicted: %u results changed by the mask, %u BVH_ERROR, %u hits in an instance\n", changed, errors,
+           entered);
+    b.expect(changed > 0 && errors > 0 && entered > 0, "the rays do not skip, break and enter instances together");
+    b.wait_all_done();
+    printf("  %u rays, %u BVH_ERROR, %u HIT, %" PRIu64 " cycles\n", b.checked_rays, b.status_count[kBvhError],
+           b.status_count[kHit], b.cycle);
+    b.check_quiet(true);
+  }
+  return b.finish();
+}
+
+// A cap of zero while deep rays hold staged spills, raised again in one round and
+// followed by a context reset in the other
+int test_capzero(uint64_t seed) {
+  Bench b("top-capzero", seed, g_argc, g_argv);
+  std::vector<SceneSpec> specs = {{SceneKind::kDeep, 0, 40, true, false, 1}, kStandard[2]};
+  std::vector<World> worlds = load_worlds(b, specs, seed);
+  b.global_reset(10);
+  if (b.configure(context_setups(b, worlds, false))) {
+    b.axi.config.write_latency_min = 40;
+    b.axi.config.write_latency_max = 80;
+    b.axi.config.read_latency_max = 20;
+    for (unsigned round = 0; round < 2 && !b.dead(); round++) {
+      std::vector<uint32_t> others;
+      uint64_t writes = b.axi.stats.writes_by_ctx[0];
+      for (unsigned i = 0; i < 32; i++) {
+        if (i % 4 == 3) {
+          others.push_back(b.send(i % kPorts, make_ray(worlds[1], b.rng, Style::kRandom, 1, false), kAcceptAll, i));
+        } else {
+          b.send(i % kPorts, ray_from_below(b, 0, 0), kAcceptAll, i / 4);
+        }
+      }
+      b.run_until([&]() { return b.axi.stats.writes_by_ctx[0] >= writes + 1; }, 20000, "context 0 to spill");
+      bool slverr = false;
+      b.apb_write(JRT_CTX_REG(0, JRT_CREG_AXICAP), 0, slverr);
+      b.expect(!slverr, "AXICAP of zero refused");
+
+      // Context 1 finishes while context 0 is held for longer than the age counters reach
+      uint64_t held_from = b.cycle;
+      b.run_until([&]() {
+        for (uint32_t tag : others) {
+          if (!b.final_by_tag.count(tag)) return false;
+        }
+        return true;
+      }, 20000, "context 1's rays");
+      b.run(held_from + 2400 > b.cycle ? held_from + 2400 - b.cycle : 1);
+      uint32_t outstanding = 0;
+      b.apb_read(JRT_OCC_REG(0, JRT_OCC_AXI_OUTSTANDING), outstanding);
+      b.expect(outstanding == 0, "context 0 has " + std::to_string(outstanding) + " transactions at a cap of zero");
+      b.expect(b.open_rays() > 0, "no ray of context 0 was held by the cap of zero");
+      printf("  round %u: %u rays held %" PRIu64 " cycles at a cap of zero\n", round, b.open_rays(),
+             b.cycle - held_from);
+
+      if (round == 0) {
+        b.apb_write(JRT_CTX_REG(0, JRT_CREG_AXICAP), 2, slverr);
+      } else {
+        unsigned aborted = b.status_count[kAborted];
+        b.command(0, JRT_CMD_RESET);
+        b.wait_state(0, JRT_STATE_DISABLED, 20000);
+        b.wait_all_done(50000);
+        b.expect(b.status_count[kAborted] > aborted, "the reset at a cap of zero aborted no ray");
+        b.apb_write(JRT_CTX_REG(0, JRT_CREG_EVENT), 0xF, slverr);
+        b.apb_write(JRT_CTX_REG(0, JRT_CREG_AXICAP), 2, slverr);
+        b.command(0, JRT_CMD_ENABLE);
+        for (unsigned i = 0; i < 4; i++) b.send(i, ray_from_below(b, 0, 0), kAcceptAll, i);
+      }
+      b.wait_all_done(100000);
+    }
+    printf("  %u rays, %u ABORTED, %" PRIu64 " spill writes, %" PRIu64 " cycles\n", b.checked_rays,
+           b.status_count[kAborted], b.axi.stats.writes_by_ctx[0], b.cycle);
+    b.check_quiet(false);
+  }
+  return b.finish();
+}
+
+// A dense burst of instanced rays beside world rays, with quick resumes, so that
+// setup, instance and leaf queues fill and resumes meet finishes
+int test_instburst(uint64_t seed) {
+  Bench b("top-instburst", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  std::vector<SceneSpec> specs = {{SceneKind::kInstanced, 0, 0, false, true, 4}, kStandard[0], kStandard[2]};
+  if (bring_up(b, worlds, specs, false)) {
+    b.gap_max = 0;
+    b.resume_delay_max = 1;
+    for (unsigned p = 0; p < kPorts; p++) b.sink_ready_pct[p] = 100;
+    unsigned count = scaled(480, 240);
+    for (unsigned i = 0; i < count; i++) {
+      uint32_t ctx = i % 4 == 3 ? 1 + (i / 4) % 2 : 0;
+      RayRequest ray = make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false);
+      if (i % 3 == 0) ray.beat1[1] |= JRT_RAY_FORCE_NON_OPAQUE << 8;
+      b.send(i % kPorts, ray, kMixed, i / 16);
+    }
+    b.wait_all_done();
+    printf("  %u rays, %u ANYHIT, %u RETRY, %" PRIu64 " cycles\n", b.checked_rays, b.anyhits_total,
+           b.status_count[kRetry], b.cycle);
+    b.expect(b.anyhits_total > 0, "no ANYHIT in the burst");
+    b.check_quiet(true);
+  }
+  return b.finish();
+}
+
 // A test listed as known failing runs only under its own target, so it does not hide the others
 struct Test {
   const char *name;
@@ -1747,6 +2014,10 @@ const Test kTests[] = {
     {"overflow", test_overflow, 26},     {"spillwait", test_spillwait, 27},
     {"drainpark", test_drainpark, 28},   {"slverr", test_slverr, 29},
     {"bvherror", test_bvherror, 30},     {"deepreset", test_deepreset, 31},
+    {"resumedrop", test_resumedrop, 32}, {"stopsweep", test_stopsweep, 33},
+    {"instmask", test_instmask, 34, false},
+    {"capzero", test_capzero, 35},
+    {"instburst", test_instburst, 36},
 };
 
 }  // namespace
