@@ -30,10 +30,10 @@ TOP_SIM := $(HARNESS_BUILD)/obj/Vjrt_top
 TOP_RUN := $(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+1
 TOP_BUILD := flock $(HARNESS_BUILD)/top.lock $(MAKE) --no-print-directory $(TOP_SIM)
 
-UNIT_TESTS += test-top test-top-stack test-top-stack-brief test-top-capreset test-top-deepshare
+UNIT_TESTS += test-top test-top-stack test-top-stack-brief test-top-capreset test-top-deepshare test-top-instmask
 
 TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume stack stack-brief capreset deepshare counters \
-    overflow spillwait drainpark slverr bvherror deepreset
+    overflow spillwait drainpark slverr bvherror deepreset resumedrop stopsweep instmask capzero instburst
 
 .PHONY: test-top $(addprefix test-top-,$(TOP_TESTS))
 
