@@ -81,9 +81,13 @@ outside CI, described below.
 Coverage
 --------
 
-``make coverage`` runs ``make test`` a second time, with the same tests and
-seeds, on models built with Verilator's line, branch and user coverage. The
-test makefiles stay as they are, because ``scripts/verilator-coverage``
+``make coverage`` runs ``make test``, with the same tests and seeds and every
+checker asserting, on models built with Verilator's line, branch and user
+coverage, and fails on a failing test before it judges the figures. CI runs
+the suite this way only, once. The coverage models compile their evaluation
+code at ``-O1`` and their run-once code at ``-O0``, which keeps the top-level
+model's compile time near that of the plain build. The test makefiles stay as
+they are, because ``scripts/verilator-coverage``
 stands in for ``verilator`` on the path and adds the coverage options and a
 small module (``dv/coverage/jrt_coverage_dump.sv``) whose final block writes
 the model's counts and then clears the context's points. Without the clear, a
