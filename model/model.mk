@@ -17,14 +17,14 @@ model-tools:
 
 # Unpacked states and no scalarset schedules make the verifiers about twice
 # as fast. A counterexample then shows scalarset values permuted between steps.
-MODEL_FLAGS := --deadlock-detection stuck --set-capacity 536870912 \
+RUMUR_FLAGS := --deadlock-detection stuck --set-capacity 536870912 \
                --pack-state off --scalarset-schedules off
 
 # A verifier exits non-zero on a failed property, a deadlock or a cover
 # that was never hit. Exit 124 from timeout is an over-time run.
 $(addprefix model-,$(MODEL_NAMES)): model-%: model-tools
 	@mkdir -p $(MODEL_BUILD)
-	rumur --threads $(MODEL_THREADS) $(MODEL_FLAGS) --output $(MODEL_BUILD)/$*.c model/$*.m
+	rumur --threads $(MODEL_THREADS) $(RUMUR_FLAGS) --output $(MODEL_BUILD)/$*.c model/$*.m
 	$(MODEL_CC) -O2 -mcx16 -o $(MODEL_BUILD)/$* $(MODEL_BUILD)/$*.c -lpthread
 	@start=$$(date +%s); \
 	timeout -k 10 $(MODEL_TIMEOUT) $(MODEL_BUILD)/$* > $(MODEL_BUILD)/$*.log 2>&1; \
