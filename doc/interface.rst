@@ -1035,9 +1035,9 @@ The bound rests on admission. The slot and setup list limits of `Admission`_
 keep every list short enough to drain at its context's weighted share in
 about ``ESC_AGE`` cycles, so the weights decide the order and escalation stays
 a backstop. When escalation does fire, the oldest head goes first and then
-every older ray in that family's lists and reissue queue, one per issue, so a
-ready ray issues within ``ESC_AGE``, plus one issue for each ray older than it
-in the family, plus the cycles in which its scheduler cannot issue at all.
+every older ray in that family's lists, one per issue, so a ready ray issues
+within ``ESC_AGE``, plus one issue for each ray older than it in the family,
+plus the cycles in which its scheduler cannot issue at all.
 
 The table works this out for the two worst cases: weights 1 and 15 (``W`` =
 16), and sixteen contexts with weights 1 to 15 and one more of 15 (``W`` =
@@ -1045,9 +1045,7 @@ The table works this out for the two worst cases: weights 1 and 15 (``W`` =
 The rays put ahead are the most that the admission limits allow in the
 family's lists at once, less the waiting ray. The divider gives setup about
 half of its divides when rays are hitting, so a setup issue takes 6 cycles.
-Box issues one ray per cycle. Leaf issue reserves a line queue entry at the
-pick, and a hit frees it 11 cycles later at the earliest, so the ten entries
-allow at most 10 picks in 11 cycles.
+Box and leaf issue one ray per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1066,16 +1064,16 @@ allow at most 10 picks in 11 cycles.
      - 256
      - 15
      - 9
-     - Object-space turns, commit full
-     - 391 plus pauses
+     - Object-space turns
+     - 391
    * - Setup
      - 1 to 15, 15
      - 135 issues, 810
      - 256
      - 23
      - 9
-     - Object-space turns, commit full
-     - 463 plus pauses
+     - Object-space turns
+     - 463
    * - Object-space queue
      - Any
      - None
@@ -1113,49 +1111,17 @@ allow at most 10 picks in 11 cycles.
      - 14 rays, 224
      - 256
      - 223
-     - 11/10
+     - 1
      - Line queue full
-     - 502 plus pauses
+     - 479 plus pauses
    * - Leaf
      - 1 to 15, 15
      - 2 rays, 270
      - 256
      - 229
-     - 11/10
-     - Line queue full
-     - 508 plus pauses
-   * - Box reissue
-     - 1, 15
-     - Every other turn, 2 cycles per ray ahead
-     - 256
-     - 223
      - 1
-     - Landing gaps
-     - 479 plus gaps
-   * - Box reissue
-     - 1 to 15, 15
-     - Every other turn, 2 cycles per ray ahead
-     - 256
-     - 229
-     - 1
-     - Landing gaps
-     - 485 plus gaps
-   * - Leaf reissue
-     - 1, 15
-     - Every other turn, 2 cycles per ray ahead
-     - 256
-     - 223
-     - 11/10
      - Line queue full
-     - 502 plus pauses
-   * - Leaf reissue
-     - 1 to 15, 15
-     - Every other turn, 2 cycles per ray ahead
-     - 256
-     - 229
-     - 11/10
-     - Line queue full
-     - 508 plus pauses
+     - 485 plus pauses
 
 In the setup rows the weight-1 context may have one ray in setup and a
 weight-15 context 15 (``W`` = 16) or 2 (``W`` = 135), which gives the rays put
@@ -1165,34 +1131,23 @@ counts from the cycle it enters that queue until setup takes it. World and
 object-space rays take turns into setup, two world rays for each object-space
 ray, so the setup scheduler gets a world entry at least every 9 cycles. That is
 the setup rows' cycles per issue, and it also covers the pause of setup,
-which picks only while the world queue in front of setup has room. Setup also
-picks only while commit has room for leaf issue, so that finishing rays get
-the divider before new rays do. That pause is listed with the others below.
-An object-space ray waits for at most its three queue neighbours and two world
-rays before each of them and itself, 12 entries or 72 cycles.
+which picks only while the world queue in front of setup has room. An
+object-space ray waits for at most its
+three queue neighbours and two world rays before each of them and itself, 12
+entries or 72 cycles.
 
-The pauses of the setup, box and leaf schedulers are these:
+The pauses of the box and leaf schedulers are these:
 
 - A chained ray handed back by a fill is reissued beside the box or leaf
-  scheduler rather than through the lists, from a first-in first-out reissue
-  queue. A head that has waited ``ESC_AGE`` cycles goes ahead of any pick
-  except an older escalated one, a younger head gives way to an escalated
-  pick, and otherwise the two take turns. A round-robin pick therefore waits
-  at most one cycle for a young reissue, and after ``ESC_AGE`` cycles every
-  issue of the family is an older ray, so the reissue queue adds rays put
-  ahead but no pause. The reissue rows count its rays among the rays put
-  ahead of the family, because each of them holds a slot.
-- Setup picks nothing while commit has no room for leaf issue. Commit is
-  then full of jobs that wait for their divides or their result port, and the
-  divider serves them ahead of new setup work. No bound is stated for this
-  pause.
+  scheduler rather than through the lists. When both are waiting they take
+  turns, so a round-robin pick waits at most one cycle for a reissue, and an
+  escalated pick never waits for one.
 - Box issue leaves its pick empty for one cycle when a stack fill has not
   landed in its first four cycles. This happens at most once per stack fill.
-- Leaf issue stops while its ten-entry line queue of triangles is full.
-  Beyond the 11 cycles for which a hit holds its entry, this happens only
-  while commit has no free job entry for the triangle at its head. Commit
-  holds a job entry until the job's divides have returned and its result has
-  been taken. Instance records have a two-entry queue of their
+- Leaf issue stops while its eight-entry line queue of triangles is full,
+  which happens only while commit has no free job entry for the triangle at
+  its head. Commit holds a job entry until the job's divides have returned and
+  its result has been taken. Instance records have a two-entry queue of their
   own toward the instance step. An instance record that finds it full is
   looked up and then retried, so it never holds a triangle back, and its wait
   continues.
@@ -1214,25 +1169,24 @@ escalated in normal operation. The bound still holds, but ``ESC_AGE`` would
 have to be at least 271 at reset (a bound of 500) to keep escalation away. The
 same holds for the weight-1 setup list in that case, whose drain at share is
 810 cycles, so setup escalates in normal operation whenever all sixteen
-contexts keep their setup lists busy. The box rows leave 32 and 26 cycles for
-landing gaps, and the leaf rows leave 9 and 3 cycles for the time commit has
-no free job entry. No bound on either is stated, because both follow the stack
-fill and divide traffic. A deep ray's wait for a staged block relies on the
-slave taking the writes, which the block does not control. A minimum slot quota above the
+contexts keep their setup lists busy. The box and leaf rows leave 26 and 32
+cycles for landing gaps and for the time commit has no free job entry, and no
+bound on either is stated, because both follow the stack fill and divide
+traffic. A deep ray's wait for a staged block relies on the slave taking the
+writes, which the block does not control. A minimum slot quota above the
 weighted share adds its extra rays to the rays put ahead.
 
-With weights 15, 15, 15 and 1 on saturated cores the divider is the
-bottleneck, because every ray needs six divides and the pool serves about one
-per cycle. ``make measure-wait`` finds largest waits of 401, 497 and 428
-cycles there (setup, box, leaf), no ray past the bound and 1,358 escalations
-in the whole run. All 176 escalations of the 50,000 measured cycles were for
-the weight-1 context. The backlog waits in the cores' queues because of the
-setup pause for commit room. Twelve line queue entries would give leaf issue a
-full cycle of margin, but against eight entries they cut the rays finished
-from 8,282 to 6,381 in 50,000 cycles, and 3,231 rays waited past the bound
-(``make measure-wait``, both before the setup pause for commit room). We put
-this down to more triangles holding commit entries in the tri pipe, which
-leaves fewer for finishing rays.
+The leaf rows do not close on saturated cores with weights 15, 15, 15 and 1.
+There ``make measure-wait`` finds leaf waits of up to 41,569 cycles, with 49
+rays past the bound and 25,786 escalations, and the weight-1 context finishes
+8 rays in 50,000 cycles. Setup and box waits stay within 102 and 222
+cycles. Leaf issue averages about 0.46 rays per cycle in that run, so the
+leaf heads are past ``ESC_AGE`` most of the time and nearly every leaf pick is
+escalated. An escalated pick never gives its turn to the reissue queue, so a
+chained ray handed back by a fill can wait for as long as the escalations
+last, and meanwhile it keeps its line pinned and its MSHR counted. The table
+has no row for that wait. The reissue queue needs a turn that escalation
+cannot take away, which the bound of the escalated rays must then include.
 
 Node cache and memory traffic
 -----------------------------

@@ -14,13 +14,11 @@ module jrt_box_ctrl #(
     input rst_n,
 
     // Box scheduler pick, taking turns with chained reissues
-    input                       s_pick_valid,
-    output                      s_pick_ready,
-    input  [   `JRT_SLOT_W-1:0] s_pick_slot,
-    input                       s_pick_deep,
-    input                       s_pick_escalated,
-    input  [    `JRT_AGE_W-1:0] s_pick_age,
-    input  [`JRT_ESC_AGE_W-1:0] s_esc_age,
+    input                    s_pick_valid,
+    output                   s_pick_ready,
+    input  [`JRT_SLOT_W-1:0] s_pick_slot,
+    input                    s_pick_deep,
+    input                    s_pick_escalated,
 
     // Control state read
     output [`JRT_SLOT_W-1:0] m_ctl_rd_slot,
@@ -146,32 +144,45 @@ module jrt_box_ctrl #(
   integer i;
 
   // Chained rays hold a pinned line and an MSHR until they look up again, so
-  // they skip the lists and take turns with the scheduler instead. The empty
-  // pick of a gap reaches box writeback 22 cycles later as a cycle without a
-  // push, which lets a landing stack fill have every bank.
+  // they skip the lists and take turns with the scheduler instead
+  wire reissue_q_valid;
   wire reissue_go;
   wire [SLOT_W-1:0] reissue_q_slot;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The set of waiting slots is only for the checkers
-  jrt_sched_reissue #(
-      .AGE_W(`JRT_AGE_W)
+  jrt_slot_queue #(
+      .NUM_SET(1)
   ) u_reissue_queue (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_set_valid     (s_reissue_valid),
-      .s_set_slot      (s_reissue_slot),
-      .s_hold          (s_gap_valid),
-      .s_pick_valid    (s_pick_valid),
-      .s_pick_escalated(s_pick_escalated),
-      .s_pick_age      (s_pick_age),
-      .s_esc_age       (s_esc_age),
-      .m_pick_ready    (s_pick_ready),
-      .m_take          (reissue_go),
-      .m_slot          (reissue_q_slot),
-      .m_pending       ()
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_set_valid(s_reissue_valid),
+      .s_set_slot (s_reissue_slot),
+      .m_valid    (reissue_q_valid),
+      .m_ready    (reissue_go),
+      .m_slot     (reissue_q_slot),
+      .m_pending  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Reissue turn
+  // An escalated pick never waits for a reissue, because the wait bound
+  // counts on one escalated issue per cycle. The empty pick of a gap reaches
+  // box writeback 22 cycles later as a cycle without a push, which lets a
+  // landing stack fill have every bank.
+  reg reissue_turn_reg;
+
+  assign reissue_go = reissue_q_valid && !s_gap_valid &&
+                      (!s_pick_valid || (reissue_turn_reg && !s_pick_escalated));
+  assign s_pick_ready = !reissue_go && !s_gap_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reissue_turn_reg <= 1'b0;
+    end else if (reissue_q_valid && s_pick_valid && !s_gap_valid) begin
+      reissue_turn_reg <= !reissue_go;
+    end
+  end
 
   // A: picked slot
   reg a_valid_reg;

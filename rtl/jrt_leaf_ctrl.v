@@ -16,12 +16,10 @@ module jrt_leaf_ctrl #(
     input rst_n,
 
     // Leaf scheduler pick
-    input                       s_pick_valid,
-    output                      s_pick_ready,
-    input  [   `JRT_SLOT_W-1:0] s_pick_slot,
-    input                       s_pick_escalated,
-    input  [    `JRT_AGE_W-1:0] s_pick_age,
-    input  [`JRT_ESC_AGE_W-1:0] s_esc_age,
+    input                    s_pick_valid,
+    output                   s_pick_ready,
+    input  [`JRT_SLOT_W-1:0] s_pick_slot,
+    input                    s_pick_escalated,
 
     // Control state read at issue
     output [`JRT_SLOT_W-1:0] m_ctl_rd_slot,
@@ -190,12 +188,8 @@ module jrt_leaf_ctrl #(
 
   localparam [6:0] FIELDS_LEAF = 7'b0010000;
 
-  // A hit holds its credit for 11 cycles from the pick, so ten entries let
-  // leaf issue keep up with box issue. Twelve cost throughput when the divider
-  // is the bottleneck, which we put down to triangles holding commit entries.
-  localparam QUEUE_DEPTH = 10;
-
   // Line queue entry: line, slot, context, space, instance, last, improved, flags, mask
+  localparam QUEUE_DEPTH = 8;
   localparam QUEUE_W = LINE_W + SLOT_W + CTX_W + 4 + FLAGS_W + 8;
   localparam CREDIT_W = 4;
   localparam INST_DEPTH = 2;
@@ -209,35 +203,47 @@ module jrt_leaf_ctrl #(
   wire credit_take;
   wire [1:0] credit_back;
 
-  wire has_credit = credit_reg != {CREDIT_W{1'b0}};
-
   // Chained rays hold a pinned line and an MSHR until they look up again, so
   // they skip the lists and take turns with the scheduler instead
+  wire reissue_q_valid;
   wire reissue_take;
   wire [SLOT_W-1:0] reissue_q_slot;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The set of waiting slots is only for the checkers
-  jrt_sched_reissue #(
-      .AGE_W(`JRT_AGE_W)
+  jrt_slot_queue #(
+      .NUM_SET(1)
   ) u_reissue_queue (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_set_valid     (s_reissue_valid),
-      .s_set_slot      (s_reissue_slot),
-      .s_hold          (!has_credit),
-      .s_pick_valid    (s_pick_valid),
-      .s_pick_escalated(s_pick_escalated),
-      .s_pick_age      (s_pick_age),
-      .s_esc_age       (s_esc_age),
-      .m_pick_ready    (s_pick_ready),
-      .m_take          (reissue_take),
-      .m_slot          (reissue_q_slot),
-      .m_pending       ()
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_set_valid(s_reissue_valid),
+      .s_set_slot (s_reissue_slot),
+      .m_valid    (reissue_q_valid),
+      .m_ready    (reissue_take),
+      .m_slot     (reissue_q_slot),
+      .m_pending  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  wire has_credit = credit_reg != {CREDIT_W{1'b0}};
+
+  // Reissue turn
+  // An escalated pick never waits for a reissue, because the wait bound
+  // counts on one escalated issue per cycle.
+  reg  reissue_turn_reg;
+
+  assign reissue_take = reissue_q_valid && has_credit &&
+      (!s_pick_valid || (reissue_turn_reg && !s_pick_escalated));
+  assign s_pick_ready = has_credit && !reissue_take;
   assign credit_take = (s_pick_valid && s_pick_ready) || reissue_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reissue_turn_reg <= 1'b0;
+    end else if (reissue_q_valid && s_pick_valid && has_credit) begin
+      reissue_turn_reg <= !reissue_take;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -423,7 +429,7 @@ module jrt_leaf_ctrl #(
   jrt_fifo #(
       .WIDTH  (QUEUE_W),
       .DEPTH  (QUEUE_DEPTH),
-      .PTR_W  (4),
+      .PTR_W  (3),
       .COUNT_W(4)
   ) u_line_queue (
       .clk    (clk),

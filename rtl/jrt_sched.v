@@ -23,8 +23,7 @@ module jrt_sched #(
     output                  m_pick_valid,
     input                   m_pick_ready,
     output [`JRT_CTX_W-1:0] m_pick_ctx,
-    output                  m_pick_escalated,
-    output [     AGE_W-1:0] m_pick_age
+    output                  m_pick_escalated
 );
 
   localparam NUM_CTX = `JRT_NUM_CTX;
@@ -117,9 +116,10 @@ module jrt_sched #(
   // Escalation candidate
   // The context picked last cycle has a new head, so its old head is dropped
   // from the tree result and its new head age is compared on its own. A head
-  // whose context lost eligibility since is dropped the same way. A head can
-  // also change without a pick, when its deep and box lists swap heads, so a
-  // candidate whose current age is not the one the tree saw is dropped too.
+  // whose context lost eligibility since is dropped the same way. A context's
+  // head can also change without a pick, when its deep and box lists swap
+  // heads, so a candidate whose current age is not the one the tree saw is
+  // dropped too.
   wire [AGE_W-1:0] first_now = s_head_age[first_ctx_reg*AGE_W+:AGE_W];
   wire [AGE_W-1:0] second_now = s_head_age[second_ctx_reg*AGE_W+:AGE_W];
   wire             first_ok = first_valid_reg & want[first_ctx_reg] &
@@ -203,8 +203,5 @@ module jrt_sched #(
       second_age_reg   <= (tree_second_age == AGE_MAX) ? AGE_MAX : tree_second_age + 1'b1;
     end
   end
-
-  // Age of an escalated pick, for the reissue turn
-  assign m_pick_age = fresh_wins ? fresh_age : base_age;
 
 endmodule

@@ -16,7 +16,6 @@ module jrt_setup_ctrl #(
     input                    s_pick_valid,
     output                   s_pick_ready,
     input  [`JRT_SLOT_W-1:0] s_pick_slot,
-    input                    s_commit_room,
 
     // REQ read
     output                   m_req_valid,
@@ -96,10 +95,7 @@ module jrt_setup_ctrl #(
   wire credit_take = s_pick_valid && s_pick_ready;
   wire credit_back;
 
-  // Setup waits while commit has no room for leaf issue. When the divider is
-  // the bottleneck this leaves it to the finishing rays, so rays back up in the
-  // setup lists, where admission limits them, instead of in the leaf lists.
-  assign s_pick_ready = credit_reg != {CREDIT_W{1'b0}} && s_commit_room;
+  assign s_pick_ready = credit_reg != {CREDIT_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin

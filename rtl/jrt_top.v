@@ -664,8 +664,6 @@ module jrt_top (
       .m_head_age  (setup_head_age)
   );
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Setup has no reissue queue to weigh an escalated pick against
   jrt_sched #(
       .AGE_W(AGE_W)
   ) u_setup_sched (
@@ -679,10 +677,8 @@ module jrt_top (
       .m_pick_valid    (setup_pick_valid),
       .m_pick_ready    (setup_pick_ready),
       .m_pick_ctx      (setup_pick_ctx),
-      .m_pick_escalated(setup_pick_esc),
-      .m_pick_age      ()
+      .m_pick_escalated(setup_pick_esc)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Setup issues refill the admission credits
   assign setup_issue_valid = setup_pick_valid && setup_pick_ready;
@@ -735,7 +731,6 @@ module jrt_top (
   wire tmin_wr_valid;
   wire [SLOT_W-1:0] tmin_wr_slot;
   wire [`JRT_FP_W-1:0] tmin_wr_data;
-  wire commit_room;
 
   jrt_setup_ctrl #(
       .SETUP_TAG_W(SETUP_TAG_W)
@@ -745,7 +740,6 @@ module jrt_top (
       .s_pick_valid     (setup_pick_valid),
       .s_pick_ready     (setup_pick_ready),
       .s_pick_slot      (setup_pick_slot),
-      .s_commit_room    (commit_room),
       .m_req_valid      (req_setup_valid),
       .m_req_ready      (req_setup_ready),
       .m_req_slot       (req_setup_slot),
@@ -916,7 +910,6 @@ module jrt_top (
   wire box_pick_ready;
   wire [CTX_W-1:0] box_pick_ctx;
   wire box_pick_esc;
-  wire [AGE_W-1:0] box_pick_age;
   wire [SLOT_W-1:0] box_pick_slot;
 
   // Deep rays wait in deep lists until their context can reserve staging
@@ -1004,8 +997,7 @@ module jrt_top (
       .m_pick_valid    (box_pick_valid),
       .m_pick_ready    (box_pick_ready),
       .m_pick_ctx      (box_pick_ctx),
-      .m_pick_escalated(box_pick_esc),
-      .m_pick_age      (box_pick_age)
+      .m_pick_escalated(box_pick_esc)
   );
 
   // Leaf lists and scheduler
@@ -1018,7 +1010,6 @@ module jrt_top (
   wire leaf_pick_ready;
   wire [CTX_W-1:0] leaf_pick_ctx;
   wire leaf_pick_esc;
-  wire [AGE_W-1:0] leaf_pick_age;
   wire [SLOT_W-1:0] leaf_pick_slot;
 
   jrt_ready_lists #(
@@ -1054,8 +1045,7 @@ module jrt_top (
       .m_pick_valid    (leaf_pick_valid),
       .m_pick_ready    (leaf_pick_ready),
       .m_pick_ctx      (leaf_pick_ctx),
-      .m_pick_escalated(leaf_pick_esc),
-      .m_pick_age      (leaf_pick_age)
+      .m_pick_escalated(leaf_pick_esc)
   );
 
   // Escalations of the three schedulers per context
@@ -1272,8 +1262,6 @@ module jrt_top (
       .s_pick_valid      (box_pick_valid),
       .s_pick_ready      (box_pick_ready),
       .s_pick_escalated  (box_pick_esc),
-      .s_pick_age        (box_pick_age),
-      .s_esc_age         (esc_age),
       .s_pick_slot       (box_pick_slot),
       .s_pick_deep       (box_pick_deep),
       .m_ctl_rd_slot     (box_issue_rd_slot),
@@ -1387,6 +1375,7 @@ module jrt_top (
   wire tri_out_front;
   wire tri_out_opaque;
 
+  wire commit_room;
   wire commit_issue;
   wire com_tri_valid;
   wire [SLOT_W-1:0] com_tri_slot;
@@ -1442,8 +1431,6 @@ module jrt_top (
       .s_pick_valid     (leaf_pick_valid),
       .s_pick_ready     (leaf_pick_ready),
       .s_pick_escalated (leaf_pick_esc),
-      .s_pick_age       (leaf_pick_age),
-      .s_esc_age        (esc_age),
       .s_pick_slot      (leaf_pick_slot),
       .m_ctl_rd_slot    (leaf_issue_rd_slot),
       .s_ctl_rd_data    (leaf_issue_ctl),

@@ -91,34 +91,19 @@ Reissue turns
 
 A chained ray that a fill hands back still pins its line and holds its MSHR
 count, so it does not go to the tail of its list. Box and leaf issue each keep
-these rays in a reissue queue (``jrt_sched_reissue``) beside the scheduler.
-The queue is a first-in first-out ring of 256 slots with a ring of push
-stamps beside it. It never runs out of room, and its head is always its oldest
-ray. The head's age is kept in a register like a list head's and loaded from
-the stamp when the head changes.
-
-When the queue and the scheduler both offer a ray, the head's age decides:
-
-- A head that has waited ``ESC_AGE`` cycles goes first, unless the pick is
-  escalated and older. On equal ages the reissue goes first.
-- A younger head gives way to an escalated pick.
-- Otherwise the two take turns, and the loser goes first the next time both
-  offer.
-
-The scheduler exports the age of its escalated head (``m_pick_age``) for this
-compare. With this rule, once a ray has waited ``ESC_AGE`` cycles every issue
-of its family is a ray at least as old, whether it sits on a list or in the
-reissue queue, so chained rays count among the rays put ahead and the wait
-bound keeps its form. Before the rule, an escalated pick always won. With
-weights 15, 15, 15 and 1 on saturated cores nearly every leaf pick was
-escalated, the chained rays never got a turn, and leaf waits reached 41,569
-cycles (``make measure-wait``).
-
-Box issue blocks both sides for a landing gap, and leaf issue blocks both
-while the line queue has no credit. The turn adds an 11-bit compare and two
-gates between the pick and the dequeue, because the issuing unit's ready now
-depends on the pick's valid, escalation flag and age. That path has not been
-synthesized at the top level.
+these rays in a slot queue beside the scheduler. When the queue and the
+scheduler both offer a ray in the same cycle they take turns, and the loser
+goes first the next time both offer. An escalated pick always wins, because
+the wait bound counts on escalation issuing one old ray per cycle. So a long
+chain slows a scheduler's round-robin picks to one in two cycles at worst and
+never stops them, and the chain itself drains at least every other cycle
+outside an escalation burst. That burst is not always short. With weights
+15, 15, 15 and 1 on saturated cores nearly every leaf pick is escalated, and
+leaf waits reach 41,569 cycles (``make measure-wait``), which we put down to
+chained rays that never get a turn. Leaf issue also needs a line queue credit
+for either kind of issue. The turn adds two gates between the pick and the
+dequeue, because the issuing unit's ready now depends on the pick's valid and
+escalation flag. That path has not been synthesized at the top level.
 
 Setup has a pause of its own. Setup control feeds ``jrt_setup`` from two
 queues, the four-entry world queue of picked rays and the four-entry object
@@ -127,18 +112,6 @@ only while the world queue has room. When both queues hold a ray, the world
 queue gets two entries for each object entry. At about 6 cycles per setup
 entry, the scheduler therefore gets room at least every 9 cycles, and an
 object-space ray enters setup within 12 entries.
-
-The setup scheduler also waits while commit has no room for leaf issue
-(commit's ``m_room``). When the divider is the bottleneck, commit's job
-entries fill with finishing rays that wait for their quotients and leaf issue
-stops. If setup kept its half of the divides then, the backlog would collect
-in the leaf lists, and with weights 15, 15, 15 and 1 on saturated cores leaf
-waits reached 982 cycles (``make measure-wait`` without this pause). With the
-pause the finishing rays get the divider first, the setup lists fill up, and
-admission keeps the backlog in the cores' queues, where no ray is ready. The
-pause ends when commit frees an entry, which needs only the divider and the
-result port, so it cannot deadlock against setup. We have no stated bound for
-its length.
 
 The wait budget that these pauses feed into is worked out in the
 specification, next to the ready-ray definition.
@@ -336,11 +309,10 @@ family.
 Verification
 ^^^^^^^^^^^^
 
-``make test-sched`` runs one list family with its scheduler and reissue queue
-(three skid sources and the priority lane) in a closed loop, in which every
-picked ray comes back after a random latency on a random lane. The testbench
-keeps its own record of every ray and checks every pick and reissue. It takes
-about 4 seconds of CPU time.
+``make test-sched`` runs one list family with its scheduler (three skid
+sources and the priority lane) in a closed loop, in which every picked ray
+comes back after a random latency on a random lane. The testbench keeps its
+own record of every ray and checks every pick. It takes about 25 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -362,13 +334,6 @@ about 4 seconds of CPU time.
        toggling eligibility, ``ESC_AGE`` 256, 100 and 8
      - At most ``ESC_AGE + 255``
      - Largest waits 270, 249 and 249
-   * - Reissue turns, weights 15, 15, 15 and 1 at ``ESC_AGE`` 64 and the
-       wait-bound set at 256, half of the returns through the reissue queue,
-       5 % of cycles held
-     - No issue passes an older ray that has waited ``ESC_AGE`` cycles, and no
-       wait above ``ESC_AGE + 255``
-     - None passed. Largest waits 278 and 277, with 18,681 and 16,034
-       reissues ahead of an escalated pick
    * - Random traffic on all lanes, stalls, eligibility changes, a reset in
        mid-traffic, then a full drain
      - FIFO order per source, no ray lost or duplicated, empty lists after

@@ -117,11 +117,10 @@ Leaf path
 
 A leaf pick reads the control state, forms the address of triangle ``index``
 of the leaf (or of the instance record) and looks it up in the leaf copy of
-the cache. Triangle lines wait in a ten-entry line queue, and the leaf
+the cache. Triangle lines wait in an eight-entry line queue, and the leaf
 scheduler picks only while the queue has room for every lookup in flight, so
-the cache result never waits. A hit holds its entry for 11 cycles from the
-pick, so ten entries allow 10 picks in 11 cycles. Instance records wait in a
-two-entry queue of their own, whose room is taken once the control state shows the record. A
+the cache result never waits. Instance records wait in a two-entry queue of
+their own, whose room is taken once the control state shows the record. A
 record that finds no room is looked up anyway and then retried, so a busy
 instance step never holds triangles back. A triangle leaves the queue only in a cycle in
 which commit has a free job entry (``m_room``), and its reservation
@@ -288,8 +287,7 @@ reserved as listed.
 
 The leaf scheduler is held while the line queue credits are used up and the
 setup scheduler while the world queue credits are used up. Chained reissues
-take turns with the box and leaf schedulers, and a reissue that has waited
-``ESC_AGE`` cycles goes ahead of every pick but an older escalated one.
+take turns with the box and leaf schedulers and never delay an escalated pick.
 A reissue is not charged to the context's deficit, because the ray was charged
 when it was first picked. The specification's wait budget lists how long each
 of these pauses can be.

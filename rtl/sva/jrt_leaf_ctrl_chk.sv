@@ -23,7 +23,7 @@ module jrt_leaf_ctrl_chk #(
 );
 
   credit_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_reg <= 4'd10);
+  assert property (@(posedge clk) disable iff (!rst_n) credit_reg <= 4'd8);
 
   inst_credit_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) inst_credit_reg <= 2'd2);

@@ -47,7 +47,6 @@ struct Bench {
   void idle() {
     top->s_prio_valid = 0;
     top->s_enq_valid = 0;
-    top->s_reissue_valid = 0;
     top->m_pick_ready = 1;
   }
 
@@ -85,7 +84,6 @@ struct Bench {
 struct Ray {
   int ctx = 0;
   bool listed = false;
-  bool reissued = false;  // waiting in the reissue queue
   int lane = 0;
   int64_t present = 0;  // cycle of the enqueue handshake
   int64_t seq = 0;      // enqueue order within its context and lane
@@ -111,7 +109,6 @@ struct LoopConfig {
   std::vector<int> toggled;    // contexts whose eligibility flips at random
   std::vector<int> measured;   // contexts whose waits are checked against the bound
   int64_t reset_at = -1;       // cycle of a reset in mid-traffic
-  double reissue_share = 0.0;  // returns handed to the reissue queue instead of a lane
 };
 
 struct LoopResult {
@@ -123,10 +120,6 @@ struct LoopResult {
   int errors = 0;
   std::string first_error;
   int64_t escalated_young = 0; // escalated picks of a ray younger than ESC_AGE
-  int64_t reissues = 0;
-  int64_t reissue_max_wait = 0;
-  int64_t beat_escalation = 0; // reissues taken against an escalated pick
-  int64_t passed_over = 0;     // issues of a ray younger than an old waiting ray
 };
 
 // Closed loop: each picked ray comes back on some lane after a latency
@@ -149,8 +142,6 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
   std::vector<bool> measured(kContexts, false);
   for (int c : config.measured) measured[c] = true;
   std::vector<bool> active(kContexts, false);
-  std::deque<int> reissue_lane, reissue_order;
-  std::uniform_real_distribution<double> unit(0.0, 1.0);
   int next_slot = 0;
 
   auto error = [&](const std::string &text) {
@@ -177,6 +168,7 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
   };
 
   start_rays();
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
   int64_t seq = 0;
 
   for (int64_t t = 0; t < config.cycles; t++) {
@@ -187,8 +179,6 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
       for (auto &per_ctx : order)
         for (auto &q : per_ctx) q.clear();
       pending.clear();
-      reissue_lane.clear();
-      reissue_order.clear();
       start_rays();
       bench.settle();
       bool clean = bench.top->m_ready == 0 && !bench.top->m_pick_valid &&
@@ -201,11 +191,7 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
     // Returns that are due
     for (size_t i = 0; i < pending.size();) {
       if (pending[i].due <= t) {
-        if (config.reissue_share > 0 && unit(rng) < config.reissue_share) {
-          reissue_lane.push_back(pending[i].slot);
-        } else {
-          lane_queue[choose_lane(true)].push_back(pending[i].slot);
-        }
+        lane_queue[choose_lane(true)].push_back(pending[i].slot);
         pending[i] = pending.back();
         pending.pop_back();
       } else {
@@ -238,43 +224,8 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
     bench.top->s_enq_valid = valid;
     bench.top->s_enq_slot = slots;
     bench.top->s_enq_ctx = ctxs;
-    bench.top->s_reissue_valid = !reissue_lane.empty();
-    if (!reissue_lane.empty()) bench.top->s_reissue_slot = reissue_lane.front();
     bench.top->m_pick_ready = t >= config.start_stall && unit(rng) < config.pick_ready;
     bench.settle();
-
-    // Oldest timed ray, from the priority lane or the reissue queue
-    int64_t oldest = -1;
-    if (config.reissue_share > 0) {
-      for (const Ray &r : ray) {
-        if ((r.listed && r.lane == kPrioLane) || r.reissued) oldest = std::max(oldest, t - (r.present + 1));
-      }
-    }
-    auto issued_wait = [&](int64_t wait) {
-      if (oldest >= config.esc_age && wait < oldest) result.passed_over++;
-    };
-
-    // Reissue
-    if (bench.top->m_reissue_take) {
-      int slot = bench.top->m_reissue_slot;
-      Ray &r = ray[slot];
-      if (bench.top->m_pick_take) error("cycle " + std::to_string(t) + ": pick and reissue together");
-      if (reissue_order.empty() || reissue_order.front() != slot || !r.reissued) {
-        error("cycle " + std::to_string(t) + ": reissued slot " + std::to_string(slot) +
-              " is not the oldest in the reissue queue");
-      } else {
-        reissue_order.pop_front();
-        int64_t wait = t - (r.present + 1);
-        issued_wait(wait);
-        result.reissues++;
-        if (bench.top->m_pick_valid && bench.top->m_pick_escalated) result.beat_escalation++;
-        if (r.present >= config.start_stall) result.reissue_max_wait = std::max(result.reissue_max_wait, wait);
-        r.reissued = false;
-        int latency = config.latency_min +
-                      int(rng() % uint32_t(config.latency_max - config.latency_min + 1));
-        pending.push_back({t + latency, slot});
-      }
-    }
 
     // Saturation
     if (t >= config.warmup && t >= config.start_stall) {
@@ -288,7 +239,7 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
 
     // Pick
     int picked = -1;
-    if (bench.top->m_pick_take) {
+    if (bench.top->m_pick_valid && bench.top->m_pick_ready) {
       int ctx = bench.top->m_pick_ctx;
       int slot = bench.top->m_pick_slot;
       picked = ctx;
@@ -317,7 +268,6 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
         }
         if (r.lane == kPrioLane) {
           int64_t wait = t - (r.present + 1);
-          issued_wait(wait);
           if (escalated && wait < config.esc_age) result.escalated_young++;
           if (measured[ctx] && r.present >= config.start_stall) {
             result.max_wait = std::max(result.max_wait, wait);
@@ -344,15 +294,6 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
       order[r.ctx][lane].push_back(slot);
     };
     if (bench.top->s_prio_valid) enqueue(kPrioLane);
-    if (bench.top->s_reissue_valid) {
-      int slot = reissue_lane.front();
-      reissue_lane.pop_front();
-      Ray &r = ray[slot];
-      if (r.listed || r.reissued) error("slot " + std::to_string(slot) + " reissued while waiting");
-      r.reissued = true;
-      r.present = t;
-      reissue_order.push_back(slot);
-    }
     for (int s = 0; s < kSources; s++) {
       if (((valid & bench.top->s_enq_ready) >> s) & 1) enqueue(s);
     }
@@ -362,24 +303,13 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
   // Drain: nothing returns, every listed ray must come out once
   for (auto &q : lane_queue) q.clear();
   pending.clear();
-  reissue_lane.clear();
   bench.top->s_prio_valid = 0;
   bench.top->s_enq_valid = 0;
-  bench.top->s_reissue_valid = 0;
   bench.top->s_eligible = 0xffff;
   bench.top->m_pick_ready = 1;
   for (int t = 0; t < 2 * kSlots + 16; t++) {
     bench.settle();
-    if (bench.top->m_reissue_take) {
-      int slot = bench.top->m_reissue_slot;
-      if (reissue_order.empty() || reissue_order.front() != slot) {
-        error("drain: reissued slot " + std::to_string(slot) + " out of order");
-      } else {
-        reissue_order.pop_front();
-        ray[slot].reissued = false;
-      }
-    }
-    if (bench.top->m_pick_take) {
+    if (bench.top->m_pick_valid) {
       int ctx = bench.top->m_pick_ctx;
       int slot = bench.top->m_pick_slot;
       Ray &r = ray[slot];
@@ -397,7 +327,7 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
     bench.clock();
   }
   int left = 0;
-  for (const Ray &r : ray) left += (r.listed || r.reissued) ? 1 : 0;
+  for (const Ray &r : ray) left += r.listed ? 1 : 0;
   if (left != 0) error("drain: " + std::to_string(left) + " rays never came out");
   bench.settle();
   if (bench.top->m_ready != 0) error("drain: lists still report ready rays");
@@ -629,47 +559,6 @@ void test_wait_bound(VerilatedContext *context, const std::string &name, int esc
             " escalations, " + std::to_string(result.escalated_young) + " of them young");
 }
 
-// Chained reissues against escalated picks: the oldest timed ray goes first
-// once it has waited ESC_AGE cycles, from the lists or the reissue queue alike
-void test_reissue_turns(VerilatedContext *context, const std::string &name, int esc_age,
-                        const std::vector<int> &weight, const std::vector<int> &rays) {
-  std::mt19937 rng(g_seed + 11);
-  LoopConfig config;
-  config.name = name;
-  config.weight = weight;
-  config.rays = rays;
-  config.prio_returns = true;
-  config.start_stall = 300;
-  config.warmup = 300;
-  config.latency_min = 6;
-  config.latency_max = 6;
-  config.esc_age = esc_age;
-  config.cycles = 40000;
-  config.pick_ready = 0.95;
-  config.reissue_share = 0.5;
-  for (int c = 0; c < kContexts; c++) {
-    if (weight[c] > 0) config.measured.push_back(c);
-  }
-  LoopResult result = run_loop(context, config, rng);
-  check(result.errors == 0, "order " + name,
-        result.errors ? result.first_error : "no loss, duplication or reordering");
-  int64_t issues = 0, escalations = 0;
-  for (int c = 0; c < kContexts; c++) {
-    issues += result.issues[c];
-    escalations += result.escalations[c];
-  }
-  int64_t largest = std::max(result.max_wait, result.reissue_max_wait);
-  check(largest <= esc_age + 255 && result.passed_over == 0 && result.beat_escalation > 0 &&
-            result.escalated_young == 0,
-        "reissue turns " + name,
-        std::to_string(issues) + " picks (" + std::to_string(escalations) + " escalated) and " +
-            std::to_string(result.reissues) + " reissues, " + std::to_string(result.beat_escalation) +
-            " reissues ahead of an escalated pick, largest wait " + std::to_string(result.max_wait) +
-            " in the lists and " + std::to_string(result.reissue_max_wait) +
-            " in the reissue queue, bound " + std::to_string(esc_age + 255) + ", " +
-            std::to_string(result.passed_over) + " issues passed an older ray");
-}
-
 // Random traffic on every lane, stalls, eligibility changes and a reset
 void test_random_lists(VerilatedContext *context) {
   std::mt19937 rng(g_seed + 13);
@@ -758,18 +647,6 @@ int main(int argc, char **argv) {
   test_wait_bound(&context, "one context 100", 100, two_weight, two_rays, {});
   test_wait_bound(&context, "heavy 100 steady", 100, bound_weight, bound_rays, {});
   test_wait_bound(&context, "heavy 8", 8, bound_weight, bound_rays, {13, 14, 15});
-
-  // Reissue turns: the weights of the saturated-core case, every pick escalated
-  std::vector<int> turn_weight(kContexts, 0);
-  std::vector<int> turn_rays(kContexts, 0);
-  for (int c = 0; c < 3; c++) {
-    turn_weight[c] = 15;
-    turn_rays[c] = 80;
-  }
-  turn_weight[3] = 1;
-  turn_rays[3] = 16;
-  test_reissue_turns(&context, "15 15 15 1 at 64", 64, turn_weight, turn_rays);
-  test_reissue_turns(&context, "heavy 256 reissue", 256, bound_weight, bound_rays);
 
   test_random_lists(&context);
 

@@ -116,8 +116,7 @@ module tb_deep (
       .m_pick_valid    (m_pick_valid),
       .m_pick_ready    (s_pick_ready),
       .m_pick_ctx      (m_pick_ctx),
-      .m_pick_escalated(),
-      .m_pick_age      ()
+      .m_pick_escalated()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
