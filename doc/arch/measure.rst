@@ -177,20 +177,20 @@ violations (``+wait_report_only``) and prints the checker's lines.
      - Target
      - Result
    * - ``measure-throughput``
-     - Sphere, 0.869 box-node tests per cycle (0.872 box issues), 6.00 divides
-       per ray, divider utilization 0.78, 6.69 box and 5.85 leaf issues per
-       finished ray against the model's 6.66 and 5.75, miss rate 0.0033.
-       Largest waits 447, 345 and 469 cycles (setup, box, leaf), no late ray
+     - Sphere, 0.827 box-node tests per cycle (0.829 box issues), 6.00 divides
+       per ray, divider utilization 0.75, 6.67 box and 5.80 leaf issues per
+       finished ray against the model's 6.65 and 5.74, miss rate 0.0031.
+       Largest waits 19, 274 and 865 cycles (setup, box, leaf), 292 late rays
      - 0.8
      - PASS
    * - ``measure-throughput``
-     - Grid, 0.859 box-node tests per cycle (0.866 box issues), 5.92 divides
-       per ray, 6.44 box and 6.53 leaf issues per finished ray against the
-       model's 6.39 and 6.08
+     - Grid, 0.720 box-node tests per cycle (0.725 box issues), 5.92 divides
+       per ray, 6.44 box and 6.47 leaf issues per finished ray against the
+       model's 6.39 and 6.05
      - not judged
      -
    * - ``measure-fairness``
-     - Weights 1, 2, 3, 6, largest deviation 0.04% of ``weight / W``
+     - Weights 1, 2, 3, 6, largest deviation 0.06% of ``weight / W``
      - 5%
      - PASS
    * - ``measure-fairness``
@@ -198,25 +198,24 @@ violations (``+wait_report_only``) and prints the checker's lines.
      - 5%
      - PASS
    * - ``measure-isolation``
-     - Judged cases keep 95.9% to 99.2% of the solo rate (weight 1 with 4 and
+     - Judged cases keep 97.4% to 99.5% of the solo rate (weight 1 with 4 and
        8 rays open, weight 4 with 4, 8 and 16)
      - 90%
      - PASS
    * - ``measure-wait``
-     - Fifteen contexts at weights 1 to 15, largest waits 57, 111 and 20
+     - Fifteen contexts at weights 1 to 15, largest waits 57, 32 and 30
        cycles (setup, box, leaf), no escalation
      - 511 cycles
      - PASS
    * - ``measure-wait``
-     - Weights 15, 15, 15 and 1, largest waits 401, 497 and 428 cycles
-       (setup, box, leaf), no late ray, 1,358 escalations, worst box share
-       9.2% from its weight
+     - Weights 15, 15, 15 and 1, leaf waits up to 41,569 cycles, 49 late
+       rays, 25,786 escalations, worst box share 95.1% from its weight
      - 511 cycles
-     - PASS
+     - MISS
 
 Isolation cases where the victim alone uses more than its weighted share are
 printed but not judged. With weight 1 and 16 or 32 rays open the victim keeps
-97.8% and 98.8%, and with weight 4 and 32 open it keeps 97.2%.
+96.7% and 94.1%, and with weight 4 and 32 open it keeps 94.2%.
 
 With fifteen contexts at weights 1 to 15 every context got between 0.05 and
 0.10 of the box issues whatever its weight, and rays took 6.5 to 9.0 box
@@ -224,5 +223,6 @@ issues per finished ray against the model's 4.5 to 5.3. In this case each
 context has an AXI cap of 2 and one cache way, which it shares with the
 context eight above or below it, so most of its rays wait on misses and the
 box scheduler rarely sees every context ready. With weights 15, 15, 15 and 1
-escalation still fires in normal operation, nearly always for the weight-1
-context, whose box share then runs 9.2% above its weight.
+nearly every leaf pick is escalated, and an escalated pick never gives its
+turn to the reissue queue, so chained rays handed back by fills wait with
+their lines pinned.

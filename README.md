@@ -163,12 +163,12 @@ the reference model on saturated cores (each a make target outside CI;
 
 | Target | Figure | Required | Make target |
 |---|---|---|---|
-| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.869 box-node tests per cycle, 6.00 divides per ray, divider utilization 0.78, 6.69 box and 5.85 leaf issues per finished ray | at least 0.8 | `make measure-throughput` |
-| Throughput on the 4,096-triangle grid (not judged) | 0.859 box-node tests per cycle, 5.92 divides per ray | none | `make measure-throughput` |
-| Fair sharing, 10,000-cycle windows | largest deviation 0.04% of the share with weights 1, 2, 3, 6 and 0.00% with 1, 15 | within 5% | `make measure-fairness` |
-| Isolation, victim on disjoint ways against three aggressors | 95.9% to 99.2% of its solo rate in every case inside its weighted share | at least 90% | `make measure-isolation` |
-| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 111 and 20 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
-| Bounded wait, weights 15, 15, 15 and 1 | largest waits 401, 497 and 428 cycles (setup, box, leaf), no late ray, 1,358 escalations | 511 cycles | `make measure-wait` |
+| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.827 box-node tests per cycle, 6.00 divides per ray, divider utilization 0.75 | at least 0.8 | `make measure-throughput` |
+| Throughput on the 4,096-triangle grid (not judged) | 0.720 box-node tests per cycle, 5.92 divides per ray | none | `make measure-throughput` |
+| Fair sharing, 10,000-cycle windows | largest deviation 0.06% of the share with weights 1, 2, 3, 6 and 0.00% with 1, 15 | within 5% | `make measure-fairness` |
+| Isolation, victim on disjoint ways against three aggressors | 97.4% to 99.5% of its solo rate in every case inside its weighted share | at least 90% | `make measure-isolation` |
+| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 32 and 30 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
+| Bounded wait, weights 15, 15, 15 and 1 | leaf waits up to 41,569 cycles, 49 late rays (missed) | 511 cycles | `make measure-wait` |
 
 ## Known issues
 
