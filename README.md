@@ -96,8 +96,8 @@ Each figure names the make target that measured it.
 | Ray setup with the real divider, rays per cycle | 0.333 | `make test-setup` |
 | Scheduler unit, worst share error over 10,000-cycle windows at ESC_AGE 256 | 3.95% of the weight share (weights 1 to 15 and 15) | `make test-sched` |
 | Scheduler unit, largest wait at ESC_AGE 256 (bound 511) | 270 cycles | `make test-sched` |
-| Message protocol model, before the wake rule and the staging pool | 2,473,675 states, 141 s | `make model` |
-| Pipeline protocol model, before the wake rule and the staging pool | 341,557 states, 65 s | `make model` |
+| Message protocol model, 2 threads, liveness included | 868,300 states, 166 to 180 s | `make model` |
+| Pipeline protocol model, 2 threads, liveness included | 282,913 states, 78 s | `make model` |
 
 Synthesis with the stock flow at the ASAP7 slow corner and a 3.0 ns clock,
 before placement, with 40% of the cycle outside every port
@@ -147,8 +147,10 @@ its slabs multiply by a bound with at most eight significant bits, but the
 multiplier normalizes its operands with a variable shift, so synthesis cannot
 drop the zero rows.
 
-The run had not reached the timing step when these figures were taken, so
-the whole design still has no area, cell count, flip-flop count or slack.
+That run was on the RTL of this release. It ended while ABC
+mapped its last unit (`jrt_tri_pipe`), 1 h 49 min after it started, and never
+reached the timing step, so the whole design still has no area, cell count,
+flip-flop count or slack.
 
 The first build with its arrays on macros, with the unit settings above
 (`make synth UNIT=jrt_result`, 5 min 34 s):
@@ -180,72 +182,44 @@ reason.
   escalations, the weight-1 context finishes 8 rays in 50,000 cycles, and
   the worst box share strays 95.1% from its weight (`make measure-wait`).
   The throughput run also has leaf waits up to 865 cycles (292 late rays on
-  the sphere, 56 on the grid, `make measure-throughput`). Nearly every leaf pick is escalated there, and an
-  escalated pick never gives its turn to the reissue queue, so chained rays
-  handed back by fills wait with their lines pinned. With fifteen contexts at
-  weights 1 to 15 the largest waits are 57, 32 and 30 cycles (setup, box,
-  leaf) with no escalation.
-- The wait budget of the specification leaves the box and leaf rows 26 and 32
-  cycles for late stack landings and for commit having no free job entry, and
-  neither has a stated bound. A deep ray's wait for a staging block also
-  relies on the AXI slave accepting writes.
+  the sphere, 56 on the grid, `make measure-throughput`). Nearly every leaf
+  pick is escalated there, and an escalated pick never gives its turn to the
+  reissue queue, so chained rays handed back by fills wait with their lines
+  pinned. A reissue turn by age (a reissue head older than `ESC_AGE` goes
+  ahead of every younger escalated pick), a setup pause while commit is full
+  and a ten-entry leaf line queue brought both runs within the bound, but
+  made `make test-top-stack` fail the bound (a box ray waited 552 cycles),
+  so they are not in this release.
 - With sixteen contexts (weights 1 to 15 and 15), the weight-1 context's
   second box or leaf ray and its setup ray wait past `ESC_AGE` at their share
   (270 and 810 cycles), so escalation fires in normal operation at the reset
   `ESC_AGE` of 256. The scheduler unit test shows it (1,982 escalations and a
   worst window of 3.95% in the ramp set, `make test-sched`).
+- `make test-top-errors` (the full errors test, outside CI) fails the
+  512-cycle bound: a leaf ray waited 552 cycles (slot 76). The short errors
+  test in CI passes.
+- `make test-top-instmask` (seed 34, listed in `dv/known_failing.txt`) fails
+  the 512-cycle bound: in one context with an instanced scene and 96 rays in
+  48 cycles, leaf waits reach 537 to 614 cycles with no escalation, with or
+  without the malformed instance and the ray masks. The cause is not found.
+  The case is kept out of `+test=all` because the wait checker stops the
+  simulation.
+- The wait budget of the specification leaves the box and leaf rows 26 and 32
+  cycles for late stack landings and for commit having no free job entry, and
+  neither has a stated bound. A deep ray's wait for a staging block also
+  relies on the AXI slave accepting writes.
 - With fifteen saturated contexts (weights 1 to 15, an AXI cap of 2 and one
   shared cache way each) every context gets about the same box share
   whatever its weight, and rays take 6.5 to 9.0 box issues per finished ray
   against the model's 4.5 to 5.3 (`make measure-wait`). These contexts
   spend most of their time waiting on misses, so the box scheduler rarely
-  sees them all ready. `make measure-fairness` measures two and four
-  contexts, whose rays rarely wait on memory.
+  sees them all ready. `make measure-fairness` measures
+  two and four contexts, whose rays rarely wait on memory.
 - Intake counts only admitted rays in a context's setup list, so
   object-space rays returned for setup are not held by the setup list limit.
   Their wait is bounded by the two-to-one setup turns (72 cycles in the
   budget). The weighted slot limit used for a clamped minimum can follow
   weight changes up to 130 cycles late.
-- The drop of a resetting context's unsent node reads has no unit or formal
-  case: the MSHR proof ties the drop inputs off, and `make test-cache` never
-  lowers a cap to zero with a read still pending. It is exercised only by
-  `make test-top-capreset`.
-- `make synth` of the whole design does not finish on a machine with 23 GiB.
-  After 61 minutes of Yosys passes the kernel stopped ABC (area script) at
-  12.0 GB, so there is no whole-design area, cell count, flip-flop count or
-  slack yet, and `make pnr` has not been run. Keeping the large modules as
-  hierarchy (`SYNTH_HIERARCHICAL`) so that ABC maps one module at a time is
-  the next step.
-- Arrays over 4,096 bits that are read without a clock through several ports
-  stay in flops, so the flow's memory limit is raised to 16,384 bits
-  (`syn/config.mk`). These are the ray buffer's owner (256 x 54), BLAS base
-  (256 x 42), next node (256 x 36) and culling distance (256 x 32) arrays and
-  the result links (512 x 9). Macros for them need every reader to present
-  its slot a cycle earlier. The leaf line queue in `jrt_leaf_ctrl` (8 x 544)
-  reads without a clock too and stays in flops.
-- The ray buffer's control state alone (`make synth UNIT=jrt_ray_buffer`) has
-  no figure: a run with the speed script was stopped after 20 minutes in ABC,
-  and one with the area script after 17 minutes. In the whole design Yosys
-  trims each read lane to the fields its reader uses (8 read ports left on
-  the owner array, 3 on next node, 2 on BLAS base).
-- Synthesis of `jrt_box_pipe` takes 39 minutes, and the cause is not fixed.
-  Its coarse Yosys passes take 99 s of CPU time, so the time is spent in the
-  fine passes or in ABC's speed script.
-- Units changed since their last synthesis have no timing figure:
-  `jrt_intake` (per-port refusals and pacing credits), `jrt_spill` and
-  `jrt_deep_lists` (staging pool), `jrt_node_cache` (wake rule and read
-  drop), the reissue turns and the escalation candidate check of `jrt_sched`,
-  and `jrt_div_pool` (its row above predates the
-  six-cycle engine). In commit, the path from `s_fin_valid` to `m_room` is
-  combinational across the finish, commit and leaf units and has +444 ps in
-  unit synthesis only.
-- In `jrt_result` alone the record macros' write address comes straight from
-  an input port, and with the 20 ps minimum input delay it misses the
-  macro's 50 ps hold time by 30 ps before placement
-  (`make synth UNIT=jrt_result`).
-- The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
-  `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
-  liberty views, and they do not follow the `jrt_` prefix.
 - In commit, a finishing ray or a resume that finds every job entry busy
   waits for a job to leave, which depends on the divider and the result
   port. Their wait has a cycle bound only while an entry is free (31 cycles
@@ -263,41 +237,91 @@ reason.
 - A reissued chained ray that is deep and finds no staging block looks up
   once more before it joins its deep list, because its lookup settles its
   MSHR.
-- The protocol models (`make model`) still model whole miss-wait list wakes
-  and one staging block per context, and were not rerun after the wake rule
-  and the staging pool. The message model has no liveness pass, and both run
-  at the smallest sizes that `doc/protocol_models.rst` lists.
-- The slot owner checker (`jrt_top_chk`) follows a slot through the slot
-  queues, the three ready lists, the reissue queues, the fill wait of the
-  stack, the finish and end sets, the parked set and the resume queue, but
-  not through the pipelines, the deep lists or an MSHR chain, so a slot
-  duplicated there is caught only by the result checks.
-- The proofs are bounded and shallow (`make formal`): slot ownership in the
-  ready lists to 6 cycles at 4 slots and 2 contexts, MSHR merging to 10
-  cycles at 4 MSHRs, and the scheduler wait to 24 cycles at 4 ready contexts.
-  The slot proof gets about ten times slower per cycle from the fifth cycle
-  on, for a reason not yet found. The scheduler proof assumes a new list head
-  has not reached the escalation age and the pick is never stalled, and its
-  bound has no concurrent copy in the top-level tests.
-- `make coverage` is listed in `dv/known_failing.txt`, so CI runs and
-  reports it but does not fail on a miss: no full run had finished on this
-  tree when it was listed, and the 22 cover points of the test plan have not
-  yet been seen hit together. Over the unit tests alone an earlier run
-  reached 99.66% of the lines (591 of 593) and 99.19% of the branches (1,105
-  of 1,114) with no exclusions.
-- The time of a full `make ci` with all six targets is above the 30-minute
-  aim, because `make coverage` runs the whole test suite a second time on
-  coverage models and `make mutants` starts with a ten-minute eqy proof.
-- Two mutants stay waived (M13 and M18) with their reasons in
-  `dv/mutants.tsv`. Neither has an equivalence proof yet.
 - The top-level admission test does not check the setup list limit or the
   pacing credit at their boundaries, because neither count is visible at a
-  port or register. `top-errors` accepts RETRY for a context from its AXI
-  error response until a STATE read returns ERROR, because the specification
-  gives no bound on how soon a context enters ERROR.
-- The stack test does not observe a ray finishing with its own spill write
-  outstanding. It counts first-hit rays past eight entries and slot handoffs
-  between contexts instead.
-- The short errors test in CI makes no spill write in the context with the
-  write error, so the spill write error is exercised only by `make
-  test-stack`.
+  port or register, and no port-visible check of either exists.
+  `top-errors` accepts RETRY for a context from its AXI error response until
+  a STATE read returns ERROR, because the specification gives no bound on how
+  soon a context enters ERROR.
+- Protocol model rule 13 (a victim way keeps its old data until its fill) has
+  no directed case in the cache testbench.
+- The protocol message model runs 3 admissions instead of 4 to stay within
+  its five-minute limit, so no run has three live rays after a slot is
+  reused. It takes 166 to 180 s of its 300 s limit with 2 threads on a
+  loaded machine (`make model`), so a much busier machine can make it fail
+  on time. The pipeline model has no caps, contexts, sweep or AXI channel,
+  and in it no waiter lacks a way or sees its line go pending.
+- The slot owner checker (`jrt_top_chk`) does not follow a slot through the
+  setup path, the leaf line and instance queues, commit's job entries or the
+  instance and pop steps, so a slot duplicated there is caught only by the
+  result checks. A slot lost there is caught only after 4,096 cycles, and
+  cycles in which a result port holds back a record are not counted.
+- The proofs are bounded and shallow (`make formal`): slot ownership to 6
+  cycles at 4 slots and 2 contexts, MSHR merging with the drop of unsent
+  reads to 10 cycles at 4 MSHRs, and the scheduler wait to 24 cycles at 4
+  ready contexts. The slot proof gets about ten times slower per cycle from
+  the fifth cycle on, for a reason not yet found.
+- `head_wait_bounded` in `jrt_sched_chk` restarts every count when a head
+  arrives already past `ESC_AGE`, which the proof assumes away. Under
+  saturation such heads are common, so at the top level it checks only the
+  windows without them.
+- Mutant M18 stays waived without an equivalence proof, because its fault
+  changes `m_pop_entry` while `m_pop_found` is low, and no port shows that
+  the entry is unused then.
+- The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
+  `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
+  liberty views, and they do not follow the `jrt_` prefix.
+- `make synth` of the whole design has no figure yet. With each unit kept as
+  its own module, Yosys peaked at 4.3 GB and ABC at a few GB per unit, and
+  the first run ended in ABC's last unit after 1 h 49 min without reaching
+  timing, so there is no whole-design area, cell count, flip-flop count or
+  slack, no failing path has been attempted, and `make pnr` has not been run.
+- `jrt_ray_buffer` alone (`make synth UNIT=jrt_ray_buffer`) has no figure.
+  In the whole design its trimmed control state took 10 min in ABC with the
+  area script.
+- Synthesis of `jrt_box_pipe` takes 39 minutes as a unit, and this was not
+  re-measured. Its 36 `jrt_fp_mul` are full 24 x 24 trees, although the 24 in
+  the slabs multiply by an 8-bit bound. A narrow bound product in
+  `jrt_box_slab` would cut that, and it has not been done.
+- Units changed since their last synthesis have no timing figure:
+  `jrt_intake`, `jrt_spill`, `jrt_deep_lists`, `jrt_node_cache`, `jrt_sched`,
+  `jrt_div_pool` (its row above predates the six-cycle engine) and the
+  escalation candidate check of `jrt_sched`. In commit, the path from `s_fin_valid` to `m_room` is
+  combinational across the finish, commit and leaf units and has +444 ps in
+  unit synthesis only.
+- Arrays over 4,096 bits that are read without a clock through several ports
+  stay in flops, so the flow's memory limit is raised to 16,384 bits
+  (`syn/config.mk`). These are the ray buffer's owner (256 x 54), BLAS base
+  (256 x 42), next node (256 x 36) and culling distance (256 x 32) arrays and
+  the result links (512 x 9). Macros for them need every reader to present
+  its slot a cycle earlier. The leaf line queue in `jrt_leaf_ctrl` (8 x 544)
+  reads without a clock too and stays in flops.
+- In `jrt_result` alone the record macros' write address comes straight from
+  an input port, and with the 20 ps minimum input delay it misses the
+  macro's 50 ps hold time by 30 ps before placement
+  (`make synth UNIT=jrt_result`).
+- `make coverage` is listed in `dv/known_failing.txt`, so CI runs it and
+  fails on any failing test but not on its figures: lines reach 1,161 of
+  1,162 (99.91%) and branches 1,671 of 1,684 (99.23%) with 5 exclusions, and
+  21 of the 22 cover points are hit. `cover_origin_on_box_face` (a passing
+  child whose entry distance is exactly zero) is never hit. The origins test
+  puts origins on the faces of the stored boxes, and the box test widens
+  every box outward, which would leave the entry distance just off zero.
+  That reason has not been checked.
+  The misses left are in `jrt_box_pipe` (lines 129 and 145 to 148, 296),
+  `jrt_inst_ctrl` (126, 127), `jrt_ready_lists` (115, 175), `jrt_sched`
+  (203) and `jrt_slot_queue` (83), among them the head-age saturation of the
+  ready lists and scheduler and two same-cycle enqueues into an empty ready
+  list.
+- Coverage figures taken before the coverage dump cleared its points
+  (including an earlier unit-test figure of 99.66% of lines) over-counted
+  every testbench that builds a model per case.
+- A full `make ci` takes about 55 minutes on two cores, above the 30-minute
+  aim. On two cores lint and elab took 4.5 minutes, the coverage stage's
+  top-level model took 13 minutes to build, and every test but the long
+  top-level one had finished 19 minutes into the stage. That run was stopped
+  before the long test ended, so the total is estimated from it and from the
+  CPU times of the other stages
+  (`make formal` 314 s, almost all in the scheduler proof, and `make
+  mutants` 1,704 CPU seconds). On eight cores the whole of `make ci` took
+  26 minutes (1,578 s, `.ci/run` on a clean clone).
