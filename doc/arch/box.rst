@@ -183,7 +183,7 @@ Verification
 ``make test-box`` builds the pipe with its bound checker
 (``jrt_box_pipe_chk``: fixed latency, tag, contiguous lanes, codes in range,
 nondecreasing distances) and runs a C++ testbench from random initial state.
-It sends about 640 directed cases and 100,000 random ones, with idle cycles
+It sends about 730 directed cases and 100,000 random ones, with idle cycles
 between nodes and a reset in mid-traffic now and then. Nodes presented during
 a reset must vanish, and a node always follows in the first cycle after it.
 Every result is checked three ways:
@@ -203,13 +203,23 @@ Every result is checked three ways:
   the model kernels fails with "model kernels not available".
 - Codes and the malformed flag against the record format.
 
+Note that an origin on a child's stored face never gives that child an entry
+distance of zero. Every offset is widened by ``delta`` before it is scaled, so
+the near plane of the face axis lies at or below ``-delta * |inv|``
+(``-2^-11`` for the unit node and a direction of 1), and the other axes, with
+the origin between their planes, are negative as well. An entry of exactly
+zero needs the origin ``delta`` outside the face and an exact reciprocal on
+the face axis. The testbench checks that those cases give a lane with a zero
+distance.
+
 The directed cases cover axis-parallel rays with zero components of either
-sign, origins on faces, edges and corners, rays that graze an edge or corner
-exactly (also with tmin or the culling distance at the touching point, and
-along an edge of the box widened by ``delta``), an entry made of -0 and +0, step
-overflow with zero bounds on one to three axes, scale fields 0, 1, 254 and
-255, zero-extent boxes, empty children, every leaf count, malformed meta on
-each child, instance children in both spaces and equal entry distances.
+sign, origins on faces (stored and widened by ``delta``), edges and corners,
+rays that graze an edge or corner exactly (also with tmin or the culling
+distance at the touching point, and along an edge of the box widened by
+``delta``), an entry made of -0 and +0, step overflow with zero bounds on one
+to three axes, scale fields 0, 1, 254 and 255, zero-extent boxes, empty
+children, every leaf count, malformed meta on each child, instance children
+in both spaces and equal entry distances.
 Random cases use node scales from ``2^-110`` to ``2^110``, now and then a
 scale field of 0, 1, 254 or 255 or a node origin of the largest magnitude,
 coherent and random directions with an occasional subnormal component,

@@ -262,6 +262,13 @@ std::string check(const Case &c, const Output &o, Tally &tally) {
     if (c.node.type(child) == 0) why += "empty child passed; ";
   }
 
+  // An origin on a face widened by delta gives that child an entry of zero
+  if (c.kind == "origin-on-widened-face") {
+    bool zero = false;
+    for (int lane = 0; lane < o.count; lane++) zero = zero || (o.dist[lane] & 0x7FFFFFFu) == 0;
+    if (!zero) why += "no lane has an entry of zero; ";
+  }
+
   // Conservativeness against the exact ray
   for (int child = 0; child < 4; child++) {
     if (c.node.type(child) == 0) continue;
@@ -546,6 +553,30 @@ std::vector<Case> directed_cases() {
     }
   }
 
+  // Origins on a face widened by delta (2^-11 here), which give that child an
+  // entry of zero. On the stored face itself the entry is -delta * |inv|.
+  for (int child = 0; child < 4; child++) {
+    float low = 1.0f + 2.0f * child;
+    float high = 3.0f + 2.0f * child;
+    float middle = 2.0f + 2.0f * child;
+    const float widen = std::ldexp(1.0f, -11);
+    const float across[][2] = {{0.0f, 0.0f}, {0.25f, -0.5f}, {-0.125f, 0.75f}};
+    for (int axis = 0; axis < 3; axis++) {
+      for (int side = 0; side < 2; side++) {
+        for (const auto &other : across) {
+          Case &c = list.add("origin-on-widened-face");
+          c.node = unit_node();
+          float o[3] = {middle, middle, middle};
+          float d[3] = {other[0], other[0], other[0]};
+          d[(axis + 2) % 3] = other[1];
+          o[axis] = side ? high + widen : low - widen;
+          d[axis] = side ? -1.0f : 1.0f;
+          set_ray(c, o[0], o[1], o[2], d[0], d[1], d[2]);
+        }
+      }
+    }
+  }
+
   // Rays that graze an edge or a corner exactly at t = 4
   for (int child = 0; child < 4; child++) {
     float low = 1.0f + 2.0f * child;
@@ -713,16 +744,19 @@ std::vector<Case> directed_cases() {
     }
     set_ray(c, -3.0f, 2.0f, 2.5f, 1.0f, 0.0f, 0.0f);
   }
-  for (int child = 0; child < 4; child++) {
-    Case &c = list.add("equal-entries-zero");
-    c.node = unit_node();
-    for (int other = 0; other < 4; other++) {
-      for (int axis = 0; axis < 3; axis++) c.node.set_bounds(other, axis, 16, 80);
+  // Three children share a near face at x = 1 and tie at -delta with the
+  // origin on it, and at zero with the origin delta (2^-11) outside it
+  for (float start : {1.0f, 1.0f - std::ldexp(1.0f, -11)}) {
+    for (int child = 0; child < 4; child++) {
+      Case &c = list.add("equal-entries-zero");
+      c.node = unit_node();
+      for (int other = 0; other < 4; other++) {
+        for (int axis = 0; axis < 3; axis++) c.node.set_bounds(other, axis, 16, 80);
+      }
+      set_ray(c, start, 2.0f, 2.0f, 1.0f, 0.0f, 0.0f);
+      c.node.set_bounds(child, 0, 8, 80);
+      c.node.set_origin(1, bits_of(-0.0f));
     }
-    // Origin on the near face of every child, so each entry is a zero
-    set_ray(c, 1.0f, 2.0f, 2.0f, 1.0f, 0.0f, 0.0f);
-    c.node.set_bounds(child, 0, 8, 80);
-    c.node.set_origin(1, bits_of(-0.0f));
   }
 
   // Near planes of -0 (x, an exact cancellation) and +0 (y, an underflow)
