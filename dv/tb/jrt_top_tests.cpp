@@ -399,11 +399,105 @@ int test_axis(uint64_t seed) {
                      {Style::kAxis}, 2000, 250);
 }
 
+uint32_t node_word(const Record &node, int at) {
+  return uint32_t(node[at]) | (uint32_t(node[at + 1]) << 8) | (uint32_t(node[at + 2]) << 16) |
+         (uint32_t(node[at + 3]) << 24);
+}
+
+// The box test's widening delta for a node and a ray origin
+uint32_t box_delta(const Record &node, const uint32_t org[3]) {
+  int reach = 0;
+  for (int a = 0; a < 3; a++) {
+    int exponent = int((sub_ru(node_word(node, 4 * a), org[a]) >> 23) & 0xFF);
+    reach = std::max({reach, std::max(exponent, 1) + 2, int(node[12 + a]) + 9});
+  }
+  return uint32_t(std::min(std::max(reach - 16, 1), 254)) << 23;
+}
+
+// A ray from a face of a child of the root node, heading into the child. A
+// stored face gives the child an entry distance of about -delta * |inv|,
+// because the box test widens every offset by delta before scaling it. Only
+// an origin moved out by delta, with an exact reciprocal on the face axis,
+// gives an entry of zero. False when the picked face has no exact origin.
+bool face_ray(Bench &b, const World &w, uint32_t ctx, bool widened, RayRequest &ray) {
+  Record node;
+  if (!w.image.memory.read(w.root, node)) return false;
+  int child = int(b.rng.below(4));
+  int face = int(b.rng.below(3));
+  bool high = b.rng.below(2);
+  if ((node[40 + child] & 3) == 0) return false;
+
+  uint32_t org[3], dir[3];
+  double plane = 0;
+  for (int a = 0; a < 3; a++) {
+    double base = fp_value(node_word(node, 4 * a));
+    double scale = std::ldexp(1.0, int(node[12 + a]) - 127);
+    uint8_t lo = node[16 + 6 * child + a], hi = node[16 + 6 * child + 3 + a];
+    double position = base + scale * (a == face ? (high ? hi : lo) : b.rng.range(lo, hi));
+    if (a == face) plane = position;
+    org[a] = bits(position);
+    dir[a] = bits(b.rng.range(-0.5, 0.5));
+  }
+  if (double(fp_value(org[face])) != plane) return false;
+  double speed = widened || b.rng.below(2) ? 1.0 : b.rng.range(0.25, 1.0);
+  dir[face] = bits(high ? -speed : speed);
+
+  // Out by delta, exactly, and with the same delta from there
+  if (widened) {
+    uint32_t delta = box_delta(node, org);
+    double moved = high ? plane + fp_value(delta) : plane - fp_value(delta);
+    org[face] = bits(moved);
+    if (double(fp_value(org[face])) != moved || box_delta(node, org) != delta) return false;
+  }
+
+  SetupRecord record = setup(org, dir);
+  BoxResult result = box_test(node.data(), record, 0, kPosInf);
+  uint32_t entry = result.entry_rd19[child];
+  if (widened) {
+    b.expect(result.child[child].pass && (entry & 0x7FFFFFFFu) == 0,
+             "origin delta outside a root child's face gives that child an entry of zero");
+  } else {
+    b.expect(result.child[child].pass && fp_sign(entry) && !fp_is_zero(entry),
+             "origin on a root child's stored face gives that child a negative entry");
+  }
+  ray = RayRequest::make(org, dir, 0, kPosInf, 0, ctx, 0, 0xFF);
+  return true;
+}
+
 int test_origins(uint64_t seed) {
-  return test_styles("top-origins", seed,
-                     {{SceneKind::kAxisBoxes, 0, 0, false, false, 2}, {SceneKind::kSoup, 256, 0, false, false, 4},
-                      {SceneKind::kClosed, 0, 0, false, false, 2}, {SceneKind::kGrid, 0, 0, false, false, 4}},
-                     {Style::kOriginEdge, Style::kOriginFace}, 2000, 250);
+  Bench b("top-origins", seed, g_argc, g_argv);
+  std::vector<World> worlds;
+  const std::vector<SceneSpec> specs = {{SceneKind::kAxisBoxes, 0, 0, false, false, 2},
+                                        {SceneKind::kSoup, 256, 0, false, false, 4},
+                                        {SceneKind::kClosed, 0, 0, false, false, 2},
+                                        {SceneKind::kGrid, 0, 0, false, false, 4}};
+  const Style styles[] = {Style::kOriginEdge, Style::kOriginFace};
+  if (bring_up(b, worlds, specs)) {
+    unsigned count = scaled(2000, 250);
+    for (unsigned i = 0; i < count; i++) {
+      uint32_t ctx = b.rng.below(uint32_t(worlds.size()));
+      Style style = styles[b.rng.below(2)];
+      RayRequest ray = make_ray(worlds[ctx], b.rng, style, ctx, b.rng.below(3) == 0);
+      b.send(b.rng.below(kPorts), ray, b.rng.below(4), b.rng.below(2 * count));
+    }
+
+    // Root child faces, stored and widened by delta
+    unsigned faces = scaled(200, 40);
+    unsigned sent[2] = {0, 0};
+    for (unsigned attempt = 0; attempt < 20 * faces && sent[0] + sent[1] < faces; attempt++) {
+      uint32_t ctx = b.rng.below(uint32_t(worlds.size()));
+      bool widened = sent[1] < sent[0];
+      RayRequest ray;
+      if (!face_ray(b, worlds[ctx], ctx, widened, ray)) continue;
+      b.send(b.rng.below(kPorts), ray, kAcceptAll, b.rng.below(2 * count));
+      sent[widened]++;
+    }
+    printf("  %u rays from stored faces of root children, %u from faces widened by delta\n", sent[0], sent[1]);
+    b.expect(sent[0] + sent[1] == faces, "every face ray found an exact origin");
+    b.wait_all_done();
+    b.check_quiet(true);
+  }
+  return b.finish();
 }
 
 // Rays whose tags are checked for one exact final status after the run
