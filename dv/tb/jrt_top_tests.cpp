@@ -414,8 +414,8 @@ uint32_t box_delta(const Record &node, const uint32_t org[3]) {
   return uint32_t(std::min(std::max(reach - 16, 1), 254)) << 23;
 }
 
-// A ray from a face of a child of the root node, heading into the child. A
-// stored face gives the child an entry distance of about -delta * |inv|,
+// A ray from a face of a child of the root node, heading into the child. An
+// origin on the stored face leaves the child's entry distance below zero,
 // because the box test widens every offset by delta before scaling it. Only
 // an origin moved out by delta, with an exact reciprocal on the face axis,
 // gives an entry of zero. False when the picked face has no exact origin.
