@@ -64,8 +64,11 @@ def read_points(build, root, merge):
                 # Data merged from another checkout names its own copy of the sources
                 if "/rtl/" in "/" + path:
                     path = "rtl/" + ("/" + path).rsplit("/rtl/", 1)[1]
+                # A module built with other parameters gets a page of its own (jrt_sched__N1),
+                # and its lines are the same source lines
+                page = re.sub(r"__\w+$", "", fields.get("page", "").split("/")[-1])
                 key = (path, int(fields.get("l", 0)), int(fields.get("n", 0)), fields.get("t", ""),
-                       fields.get("o", ""), fields.get("page", "").split("/")[-1])
+                       fields.get("o", ""), page)
                 points[key] += int(match.group(2))
     return points, len(files)
 

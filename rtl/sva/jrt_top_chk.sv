@@ -80,6 +80,8 @@ module jrt_top_chk (
     input                                 box_out_valid,
     input [                          3:0] box_out_child_valid,
     input [        4*`JRT_STK_DIST_W-1:0] box_out_child_dist,
+    input [                         95:0] box_pipe_org,
+    input [          4*`JRT_OFFSET_W-1:0] box_out_child_offset,
     input                                 tri_pipe_valid,
     input                                 tri_out_valid,
     input                                 tri_out_candidate,
@@ -658,6 +660,76 @@ module jrt_top_chk (
     end
   end
 
+  // Exact binary32 value and exact decoded node plane, in units of 2^-149
+  function automatic logic signed [299:0] exact_value(input logic [31:0] value);
+    logic signed [299:0] magnitude;
+    magnitude = $signed({276'd0, value[30:23] != 8'd0, value[22:0]});
+    if (value[30:23] != 8'd0) magnitude = magnitude <<< (value[30:23] - 8'd1);
+    exact_value = value[31] ? -magnitude : magnitude;
+  endfunction
+
+  function automatic logic signed [299:0] exact_plane(input logic [31:0] origin,
+                                                     input logic [7:0] scale,
+                                                     input logic [7:0] bound);
+    exact_plane = exact_value(origin) + ($signed({292'd0, bound}) <<< (scale + 9'd22));
+  endfunction
+
+  // Children whose stored box holds the ray origin on one of its faces
+  reg [3:0] on_face;
+  reg within_box;
+  reg touching;
+  reg signed [299:0] position;
+  reg signed [299:0] low;
+  reg signed [299:0] high;
+  integer axis;
+  integer child;
+
+  always @(*) begin
+    for (child = 0; child < 4; child = child + 1) begin
+      within_box = 1'b1;
+      touching   = 1'b0;
+      for (axis = 0; axis < 3; axis = axis + 1) begin
+        position = exact_value(box_pipe_org[32*axis+:32]);
+        low = exact_plane(box_pipe_node[32*axis+:32], box_pipe_node[96+8*axis+:8],
+                          box_pipe_node[`JRT_NODE_BOUNDS_LSB+48*child+8*axis+:8]);
+        high = exact_plane(box_pipe_node[32*axis+:32], box_pipe_node[96+8*axis+:8],
+                           box_pipe_node[`JRT_NODE_BOUNDS_LSB+48*child+24+8*axis+:8]);
+        within_box = within_box && low <= position && position <= high;
+        touching = touching || position == low || position == high;
+      end
+      on_face[child] = within_box && touching &&
+          box_pipe_node[`JRT_NODE_META_LSB+8*child+:2] != `JRT_TYPE_EMPTY;
+    end
+  end
+
+  // Held by slot, which has one node in the box pipe at a time
+  reg [3:0] on_face_slot[0:NUM_SLOTS-1];
+  reg [4*`JRT_OFFSET_W-1:0] offset_slot[0:NUM_SLOTS-1];
+
+  always @(posedge clk) begin
+    if (box_pipe_valid) begin
+      on_face_slot[box_pipe_slot] <= on_face;
+      offset_slot[box_pipe_slot]  <= box_pipe_node[`JRT_NODE_OFFS_LSB+:4*`JRT_OFFSET_W];
+    end
+  end
+
+  // A passing lane whose child had the origin on its face
+  reg face_pass;
+  integer lane;
+
+  always @(*) begin
+    face_pass = 1'b0;
+    for (lane = 0; lane < 4; lane = lane + 1) begin
+      for (child = 0; child < 4; child = child + 1) begin
+        if (box_out_valid && box_out_child_valid[lane] && on_face_slot[box_out_slot][child] &&
+            box_out_child_offset[`JRT_OFFSET_W*lane+:`JRT_OFFSET_W] ==
+            offset_slot[box_out_slot][`JRT_OFFSET_W*child+:`JRT_OFFSET_W]) begin
+          face_pass = 1'b1;
+        end
+      end
+    end
+  end
+
   cover_status_hit :
   cover property (@(posedge clk) disable iff (!rst_n) status_seen[`JRT_ST_HIT]);
   cover_status_miss :
@@ -695,6 +767,8 @@ module jrt_top_chk (
   cover_axis_parallel_ray :
   cover property (@(posedge clk) disable iff (!rst_n) axis_parallel);
   cover_origin_on_box_face :
+  cover property (@(posedge clk) disable iff (!rst_n) face_pass);
+  cover_zero_entry_distance :
   cover property (@(posedge clk) disable iff (!rst_n) face_entry);
   cover_origin_on_triangle_edge :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -782,6 +856,8 @@ bind jrt_top jrt_top_chk u_top_chk (
     .box_out_valid(box_out_valid),
     .box_out_child_valid(box_out_child_valid),
     .box_out_child_dist(box_out_child_dist),
+    .box_pipe_org(box_pipe_org),
+    .box_out_child_offset(box_out_child_offset),
     .tri_pipe_valid(tri_pipe_valid),
     .tri_out_valid(tri_out_valid),
     .tri_out_candidate(tri_out_candidate),
