@@ -184,9 +184,22 @@ The slot and MSHR proofs use the bitwuzla solver, which settles them about
 four times faster than yices, and the scheduler proof keeps yices. The slot
 proof is shallow because
 the solver time grows about tenfold per cycle from the fifth cycle on, even
-at four slots. Mapping the list memories to flip-flops does not change that,
-and we have not found why. With bitwuzla, depth 8 takes about eight times as
-long as depth 6.
+at four slots. Mapping the list memories to flip-flops does not change that.
+With bitwuzla, depth 8 takes about eight times as long as depth 6.
+
+We looked for the cause with ABC's ``bmc3`` on the same harness, one property
+at a time, at depth 7. The growth is in the three properties about dequeued
+slots: at the seventh step ``dequeued_was_inside`` took 35 s,
+``watched_stays`` 14 s and ``watched_leaves_in_order`` 9 s, against under a
+second for ``ready_matches_length`` and ``watched_from_skid``. The fifth step
+is the first at which a dequeued slot can have come back through the link
+array, because a list needs three entries before a successor is read from a
+link. From there on every step adds a link write and a link read at
+addresses the solver does not know, and we think the case split over which
+of them alias is what grows, although we have not shown it. ``abc pdr``
+slows down at the same step. Two slots reach depth 10 in about 11 s, but
+there a list never holds three entries, so that proof would not cover the
+link reads at all. We therefore keep four slots at depth 6.
 
 The same rules run as concurrent assertions in every top-level test. In
 ``jrt_top_chk`` these are list membership (a slot joins a list only from
@@ -194,21 +207,49 @@ outside and only a member is picked), one read per MSHR allocation, and no
 MSHR release while its chain holds rays. The merge rule assumed of the
 lookup is checked there by ``line_unique`` in ``jrt_node_cache_chk``.
 
-The slot owner checker follows every held slot through these places: the
-slot queues, the deep and shallow box lists, the setup and leaf lists, the
-reissue queues, the box and leaf lookups (stage A to the lookup result), the
-box pipe, box writeback, the triangle pipe, the node cache lists (MSHR
-chains, miss-wait lists and their output queues), the fill wait of the
-stack, the finish and end sets, the parked set and the resume queue. For
-each lookup and pipe it keeps the set of slots between their entry and exit
-handshakes, and the size of that set must equal the number of valid stages.
-A slot must never be in two places at once, and a held slot that is in none
-of them for 4,096 cycles counts as lost. That count pauses while a result
-port holds back a record and skips slots whose result records wait for the
-port, because the setup path, the leaf line queue, commit and the instance
-and pop steps are not followed and can wait behind a stalled port. In the
-node cache lists it also checks that the walker takes a ray only from the
-list it works on and that a walked chain leaves no ray behind.
+The slot owner checker in ``jrt_top_chk`` follows every held slot from its
+admission to its release, and a held slot must be in exactly one place in
+every cycle. A slot in two places fails ``place_owner_onehot`` and a held slot
+in none fails ``slot_not_lost``, both in the cycle it happens, so the checker
+needs no time limit. This rests on every hand-off between units passing
+through a register or queue that the checker follows. The places are these:
+
+- intake's setup queue, the setup lists, setup issue (from the pick through
+  the REQ read and the world queue) and ``jrt_setup`` up to its return to the
+  box list,
+- the deep and shallow box lists, the leaf lists, the box, leaf, pop, finish,
+  end and resume queues with their output registers, and the box and leaf
+  reissue queues,
+- the box and leaf lookups (stage A to the lookup result), the box pipe, box
+  writeback, the leaf line queue, the triangle issue register and the
+  triangle pipe,
+- the instance queue, the instance step (REQ read and transform) and the
+  object queue,
+- commit's compare, its step register and its job entries, and the HIT read
+  that a finish or a resume makes before it reaches commit,
+- the stack pop, the fill wait, the fill trackers up to the landing, the
+  landed ray on its way back to the pop queue, and the stack's end register,
+- the node cache lists (MSHR chains, miss-wait lists and their output
+  queues), the parked set, and the result unit from the commit handshake to
+  the release.
+
+A place of one register is followed through its valid bit. Every other place
+is a set of slots kept from the unit's own entry and exit handshakes. A slot
+must enter it from outside and only a member may leave, and wherever the unit
+keeps a count (a FIFO count, free credits, busy job or setup entries, valid
+pipeline stages, fill trackers in use) the set must hold exactly that many
+slots. The checker reads these counts and depths through hierarchical names,
+so a deeper queue needs no change in it. The lookups and pipes are matched
+against their valid stages in the same way. In the node cache lists it also
+checks that the walker takes a ray only from the list it works on and that a
+walked chain leaves no ray behind.
+
+The checker leaves some things out. It follows slots, not what they carry,
+so a ray whose data is corrupted in a place is caught only by the result
+checks. It does not check that a slot ever leaves a place, which is left to
+the wait checker and the testbench's cycle watchdog. The box and leaf reissue
+queues keep no count, so for them it checks only that every waiting slot is
+followed.
 
 The scheduler bound also runs as ``head_wait_bounded`` in
 ``jrt_sched_chk``, on all three schedulers. A wanted context must be picked

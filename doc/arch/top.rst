@@ -297,9 +297,9 @@ Checkers
 
 Each control module has a bound checker. ``jrt_top_chk`` keeps a shadow of
 the held slots from admission to release and asserts that a held slot is in
-at most one of the six queues and the parked set, that every queued, parked
-or picked slot is held and in no queue, and that a released slot is in no
-queue.
+one place in every cycle (a queue, list, register, pipeline, job entry or
+tracker), that every placed or picked slot is held, and that a slot is
+released only from the result unit. ``doc/verification.rst`` lists the places.
 ``jrt_slot_queue_chk`` asserts that a slot joins a queue only when it is not
 already there.
 

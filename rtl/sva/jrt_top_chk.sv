@@ -1,9 +1,12 @@
-// Slot ownership at the top level: a held slot waits in at most one queue, list,
-// fill wait or parked state, and is handed out, queued or picked only while held.
-// Also the MSHR merging rules and the test plan's cover points.
+// Slot ownership at the top level: from admission to release a held slot is in
+// exactly one place in every cycle, and is handed out, queued or picked only
+// while held. Also the MSHR merging rules and the test plan's cover points.
 `include "jrt_defs.vh"
 
-module jrt_top_chk (
+module jrt_top_chk #(
+    parameter NUM_SETS   = 14,
+    parameter NUM_STAGES = 10
+) (
     input                      clk,
     input                      rst_n,
     input                      adm_take,
@@ -147,7 +150,30 @@ module jrt_top_chk (
     input                     replay_valid,
     input [  `JRT_SLOT_W-1:0] replay_slot,
     input                     fail_valid,
-    input [  `JRT_SLOT_W-1:0] fail_slot
+    input [  `JRT_SLOT_W-1:0] fail_slot,
+
+    // Places followed by their entry and exit events, one lane each per place
+    input [                NUM_SETS-1:0] set_enter_valid,
+    input [    NUM_SETS*`JRT_SLOT_W-1:0] set_enter_slot,
+    input [                NUM_SETS-1:0] set_exit_valid,
+    input [    NUM_SETS*`JRT_SLOT_W-1:0] set_exit_slot,
+    input [NUM_SETS*`JRT_SLOT_CNT_W-1:0] set_size,
+
+    // Second lanes: finish requests and leaf ends of commit's jobs, fill
+    // landings and pops that wait for a fill
+    input                               job_fin_valid,
+    input [            `JRT_SLOT_W-1:0] job_fin_slot,
+    input                               job_done_valid,
+    input [            `JRT_SLOT_W-1:0] job_done_slot,
+    input                               land_valid,
+    input [            `JRT_SLOT_W-1:0] land_slot,
+    input                               pop_fill_valid,
+    input [            `JRT_SLOT_W-1:0] pop_fill_slot,
+    input [`JRT_NUM_CTX*`JRT_CAP_W-1:0] fill_trackers,
+
+    // Places that are one register
+    input [            NUM_STAGES-1:0] stage_valid,
+    input [NUM_STAGES*`JRT_SLOT_W-1:0] stage_slot
 );
 
   localparam NUM_SLOTS = `JRT_NUM_SLOTS;
@@ -215,9 +241,8 @@ module jrt_top_chk (
 
   // Every place a waiting slot can be
   wire [NUM_SLOTS-1:0] listed = setup_listed_reg | box_listed_reg | leaf_listed_reg;
-  wire [NUM_SLOTS-1:0] reissue = box_reissue | leaf_reissue;
   wire [NUM_SLOTS-1:0] queued = box_q_pending | leaf_q_pending | pop_pending | fin_pending |
-                                end_pending | parked | rsm_pending | listed | fill_wait | reissue;
+                                end_pending | parked | rsm_pending | listed | fill_wait;
   wire [NUM_SLOTS-1:0] twice =
       (box_q_pending & (leaf_q_pending | pop_pending | fin_pending | end_pending | parked |
                         rsm_pending | listed | fill_wait)) |
@@ -228,9 +253,7 @@ module jrt_top_chk (
       (end_pending & (parked | rsm_pending | listed | fill_wait)) |
       (parked & (rsm_pending | listed | fill_wait)) | (rsm_pending & (listed | fill_wait)) |
       (setup_listed_reg & (box_listed_reg | leaf_listed_reg | fill_wait)) |
-      (box_listed_reg & (leaf_listed_reg | fill_wait)) | (leaf_listed_reg & fill_wait) |
-      (reissue & (box_q_pending | leaf_q_pending | pop_pending | fin_pending | end_pending |
-                  parked | rsm_pending | listed | fill_wait)) | (box_reissue & leaf_reissue);
+      (box_listed_reg & (leaf_listed_reg | fill_wait)) | (leaf_listed_reg & fill_wait);
 
   // Per slot one-hot owner: never in two queues at once
   queue_owner_onehot :
@@ -245,27 +268,6 @@ module jrt_top_chk (
 
   admit_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n) adm_take |-> !held_reg[adm_slot]);
-
-  release_held_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    free_valid |-> held_reg[free_slot] && !queued[free_slot]);
-
-  // A picked ray leaves its list and is in no other place
-  wire [NUM_SLOTS-1:0] elsewhere_box = queued & ~box_listed_reg;
-  wire [NUM_SLOTS-1:0] elsewhere_leaf = queued & ~leaf_listed_reg;
-  wire [NUM_SLOTS-1:0] elsewhere_setup = queued & ~setup_listed_reg;
-
-  box_pick_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    box_pick_valid |-> held_reg[box_pick_slot] && !elsewhere_box[box_pick_slot]);
-
-  leaf_pick_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    leaf_take |-> held_reg[leaf_pick_slot] && !elsewhere_leaf[leaf_pick_slot]);
-
-  setup_pick_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    setup_take |-> held_reg[setup_pick_slot] && !elsewhere_setup[setup_pick_slot]);
 
   result_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -515,7 +517,7 @@ module jrt_top_chk (
   ) == {29'd0, list_replay_count} + {29'd0, list_fail_count});
 
   // Result records from the commit handshake to the slot's release. A parked
-  // ray's record waits there too, but the parked set already holds its slot.
+  // ray's ANYHIT record waits there too, but the parked set already holds its slot.
   reg [NUM_SLOTS-1:0] reported_reg;
 
   always @(posedge clk) begin
@@ -528,28 +530,131 @@ module jrt_top_chk (
     end
   end
 
-  // Every place together: a slot is in at most one, and a held slot that is
-  // in none for LOST_LIMIT cycles is taken as lost. The setup path, the leaf
-  // line queue, commit and the instance and pop steps are not followed, and
-  // the limit covers their longest waits in the tests. A result port that
-  // holds back a record can stall all of them, so such cycles are not counted.
-  localparam LOST_LIMIT = 4096;
-  localparam PLACES = 7;
+  // Places followed by their entry and exit events
+  localparam SLOT_W = `JRT_SLOT_W;
+  localparam CNT_W = `JRT_SLOT_CNT_W;
+  // Sets 0 to 7 are the intake setup queue, setup issue, jrt_setup, the line
+  // queue, the instance queue, the instance step, the object queue and the
+  // commit compare. Set 13 is the HIT read of a finish or resume.
+  localparam SET_JOB = 8;
+  localparam SET_TRACKER = 9;
+  localparam SET_BOX_REISSUE = 10;
+  localparam SET_LEAF_REISSUE = 11;
+  localparam SET_POP = 12;
 
-  wire [NUM_SLOTS-1:0] place[0:PLACES-1];
-  assign place[0] = queued;
-  assign place[1] = box_look_reg;
-  assign place[2] = leaf_look_reg;
-  assign place[3] = box_pipe_reg;
-  assign place[4] = box_wb;
-  assign place[5] = tri_pipe_reg;
-  assign place[6] = cached_reg;
+  // The slot queues behind the reissue queues show no count, and the fill
+  // trackers are counted per context
+  localparam [NUM_SETS-1:0] SET_SIZED =
+      ~(({{(NUM_SETS - 1) {1'b0}}, 1'b1} << SET_TRACKER) |
+        ({{(NUM_SETS - 1) {1'b0}}, 1'b1} << SET_BOX_REISSUE) |
+        ({{(NUM_SETS - 1) {1'b0}}, 1'b1} << SET_LEAF_REISSUE));
 
+  reg [NUM_SLOTS-1:0] set_reg[0:NUM_SETS-1];
+  reg [NUM_SLOTS-1:0] set_in[0:NUM_SETS-1];
+  reg [NUM_SLOTS-1:0] set_out[0:NUM_SETS-1];
+  reg [NUM_SETS-1:0] set_stale;
+  reg [NUM_SETS-1:0] set_miscount;
+  reg [CNT_W-1:0] trackers;
+  integer t;
+  integer c;
+
+  wire [NUM_SLOTS-1:0] job_fin_in = job_fin_valid ? (SLOT_ONE << job_fin_slot) : {NUM_SLOTS{1'b0}};
+  wire [NUM_SLOTS-1:0] job_done_out = job_done_valid ? (SLOT_ONE << job_done_slot) : {NUM_SLOTS{1'b0}};
+  wire [NUM_SLOTS-1:0] land_out = land_valid ? (SLOT_ONE << land_slot) : {NUM_SLOTS{1'b0}};
+  wire [NUM_SLOTS-1:0] pop_fill_out = pop_fill_valid ? (SLOT_ONE << pop_fill_slot) : {NUM_SLOTS{1'b0}};
+
+  // Two lanes of one place must never carry the same slot in one cycle
+  wire job_lanes_clash =
+      (set_enter_valid[SET_JOB] && job_fin_valid &&
+       set_enter_slot[SET_JOB*SLOT_W+:SLOT_W] == job_fin_slot) ||
+      (set_exit_valid[SET_JOB] && job_done_valid &&
+       set_exit_slot[SET_JOB*SLOT_W+:SLOT_W] == job_done_slot);
+
+  always @(*) begin
+    trackers = {CNT_W{1'b0}};
+    for (c = 0; c < `JRT_NUM_CTX; c = c + 1) begin
+      trackers = trackers + {{(CNT_W - `JRT_CAP_W) {1'b0}}, fill_trackers[c*`JRT_CAP_W+:`JRT_CAP_W]};
+    end
+
+    for (t = 0; t < NUM_SETS; t = t + 1) begin
+      set_in[t] = set_enter_valid[t] ? (SLOT_ONE << set_enter_slot[t*SLOT_W+:SLOT_W]) :
+                                       {NUM_SLOTS{1'b0}};
+      set_out[t] = set_exit_valid[t] ? (SLOT_ONE << set_exit_slot[t*SLOT_W+:SLOT_W]) :
+                                       {NUM_SLOTS{1'b0}};
+    end
+    set_in[SET_JOB] = set_in[SET_JOB] | job_fin_in;
+    set_out[SET_JOB] = set_out[SET_JOB] | job_done_out;
+    set_out[SET_TRACKER] = set_out[SET_TRACKER] | land_out;
+    set_out[SET_POP] = set_out[SET_POP] | pop_fill_out;
+
+    for (t = 0; t < NUM_SETS; t = t + 1) begin
+      set_stale[t] = ((set_in[t] & set_reg[t]) | (set_out[t] & ~set_reg[t])) != {NUM_SLOTS{1'b0}};
+      set_miscount[t] = SET_SIZED[t] && $countones(set_reg[t]) != set_size[t*CNT_W+:CNT_W];
+    end
+    set_stale[SET_JOB] = set_stale[SET_JOB] || job_lanes_clash;
+    set_miscount[SET_TRACKER] = $countones(set_reg[SET_TRACKER]) != trackers;
+  end
+
+  always @(posedge clk) begin
+    for (t = 0; t < NUM_SETS; t = t + 1) begin
+      if (!rst_n) begin
+        set_reg[t] <= {NUM_SLOTS{1'b0}};
+      end else begin
+        set_reg[t] <= (set_reg[t] & ~set_out[t]) | set_in[t];
+      end
+    end
+  end
+
+  // A slot enters a place from outside, and only a member leaves it
+  set_enter_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) set_stale == {NUM_SETS{1'b0}});
+
+  // Where the unit counts its slots, the place holds exactly that many
+  set_size_match :
+  assert property (@(posedge clk) disable iff (!rst_n) set_miscount == {NUM_SETS{1'b0}});
+
+  // The reissue queues show only their waiting slots, not the one offered
+  reissue_followed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((box_reissue & ~set_reg[SET_BOX_REISSUE]) | (leaf_reissue & ~set_reg[SET_LEAF_REISSUE])) ==
+        {NUM_SLOTS{1'b0}});
+
+  reg [NUM_SLOTS-1:0] stage_place[0:NUM_STAGES-1];
+  integer g;
+
+  always @(*) begin
+    for (g = 0; g < NUM_STAGES; g = g + 1) begin
+      stage_place[g] = stage_valid[g] ? (SLOT_ONE << stage_slot[g*SLOT_W+:SLOT_W]) :
+                                        {NUM_SLOTS{1'b0}};
+    end
+  end
+
+  // Every place together. A held slot is in exactly one place in every cycle,
+  // because every hand-off between units passes through a followed register.
+  localparam FIXED_PLACES = 8;
+  localparam PLACES = FIXED_PLACES + NUM_SETS + NUM_STAGES;
+
+  reg [NUM_SLOTS-1:0] place[0:PLACES-1];
   reg [NUM_SLOTS-1:0] placed;
   reg [NUM_SLOTS-1:0] placed_twice;
   integer q;
 
   always @(*) begin
+    place[0] = queued;
+    place[1] = box_look_reg;
+    place[2] = leaf_look_reg;
+    place[3] = box_pipe_reg;
+    place[4] = box_wb;
+    place[5] = tri_pipe_reg;
+    place[6] = cached_reg;
+    place[7] = reported_reg;
+    for (q = 0; q < NUM_SETS; q = q + 1) begin
+      place[FIXED_PLACES+q] = set_reg[q];
+    end
+    for (q = 0; q < NUM_STAGES; q = q + 1) begin
+      place[FIXED_PLACES+NUM_SETS+q] = stage_place[q];
+    end
+
     placed = {NUM_SLOTS{1'b0}};
     placed_twice = {NUM_SLOTS{1'b0}};
     for (q = 0; q < PLACES; q = q + 1) begin
@@ -558,40 +663,65 @@ module jrt_top_chk (
     end
   end
 
+  wire [NUM_SLOTS-1:0] lost = held_reg & ~placed;
+
   place_owner_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) placed_twice == {NUM_SLOTS{1'b0}});
 
   placed_slots_held :
   assert property (@(posedge clk) disable iff (!rst_n) (placed & ~held_reg) == {NUM_SLOTS{1'b0}});
 
-  reg [12:0] unplaced_reg[0:NUM_SLOTS-1];
-  reg [NUM_SLOTS-1:0] lost;
-  wire result_blocked = (m_res_valid & ~m_res_ready) != {`JRT_NUM_PORTS{1'b0}};
-
-  always @(posedge clk) begin
-    for (s = 0; s < NUM_SLOTS; s = s + 1) begin
-      if (!rst_n || !held_reg[s] || placed[s] || reported_reg[s]) begin
-        unplaced_reg[s] <= 13'd0;
-      end else if (!lost[s] && !result_blocked) begin
-        unplaced_reg[s] <= unplaced_reg[s] + 13'd1;
-      end
-    end
-  end
-
-  always @(*) begin
-    for (s = 0; s < NUM_SLOTS; s = s + 1) begin
-      lost[s] = unplaced_reg[s] >= LOST_LIMIT[12:0];
-    end
-  end
-
   slot_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n) lost == {NUM_SLOTS{1'b0}});
 
-  // Name the lost slot, since the assertion alone does not
+  // A slot is released from the result unit and from nowhere else
+  wire [NUM_SLOTS-1:0] unreleased = placed & ~reported_reg;
+
+  release_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_valid |-> held_reg[free_slot] && reported_reg[free_slot] && !unreleased[free_slot]);
+
+  // A picked ray leaves its list and is in no other place
+  wire [NUM_SLOTS-1:0] elsewhere_box = placed & ~box_listed_reg;
+  wire [NUM_SLOTS-1:0] elsewhere_leaf = placed & ~leaf_listed_reg;
+  wire [NUM_SLOTS-1:0] elsewhere_setup = placed & ~setup_listed_reg;
+
+  box_pick_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    box_pick_valid |-> held_reg[box_pick_slot] && !elsewhere_box[box_pick_slot]);
+
+  leaf_pick_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    leaf_take |-> held_reg[leaf_pick_slot] && !elsewhere_leaf[leaf_pick_slot]);
+
+  setup_pick_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    setup_take |-> held_reg[setup_pick_slot] && !elsewhere_setup[setup_pick_slot]);
+
+  // Name the slot and its places, since the assertions alone do not
+  integer report_slot;
+  integer report_place;
+
   always @(posedge clk) begin
-    for (s = 0; s < NUM_SLOTS; s = s + 1) begin
-      if (rst_n && lost[s] && unplaced_reg[s] == LOST_LIMIT[12:0]) begin
-        $display("jrt_top_chk: slot %0d held and in no place for %0d cycles", s, LOST_LIMIT);
+    if (rst_n) begin
+      for (report_slot = 0; report_slot < NUM_SLOTS; report_slot = report_slot + 1) begin
+        if (lost[report_slot]) begin
+          $display("jrt_top_chk: slot %0d held and in no place", report_slot);
+        end
+        if (placed_twice[report_slot]) begin
+          for (report_place = 0; report_place < PLACES; report_place = report_place + 1) begin
+            if (place[report_place][report_slot]) begin
+              $display("jrt_top_chk: slot %0d in place %0d", report_slot, report_place);
+            end
+          end
+        end
+      end
+      for (report_place = 0; report_place < NUM_SETS; report_place = report_place + 1) begin
+        if (set_stale[report_place] || set_miscount[report_place]) begin
+          $display("jrt_top_chk: place %0d holds %0d slots against %0d, out of turn %0d",
+                   FIXED_PLACES + report_place, $countones(set_reg[report_place]),
+                   set_size[report_place*CNT_W+:CNT_W], set_stale[report_place]);
+        end
       end
     end
   end
@@ -848,5 +978,125 @@ bind jrt_top jrt_top_chk u_top_chk (
     .replay_valid(replay_valid),
     .replay_slot(replay_slot),
     .fail_valid(fail_valid),
-    .fail_slot(fail_slot)
+    .fail_slot(fail_slot),
+    // Places 13 to 0: HIT read for a finish or resume, stack pop, leaf and box
+    // reissue queues, fill trackers, commit jobs, commit compare, object
+    // queue, instance step, instance queue, line queue, jrt_setup, setup
+    // issue and the intake setup queue
+    .set_enter_valid({
+      hit_finish_valid && hit_finish_ready,
+      pop_valid && pop_ready,
+      replay_valid && replay_leaf && replay_chained,
+      replay_valid && !replay_leaf && replay_chained,
+      u_stack.u_spill.frd_take,
+      u_commit.decide_alloc,
+      tri_out_valid,
+      u_inst_ctrl.x_enter,
+      inst_valid && inst_ready,
+      u_leaf_ctrl.r_push_inst,
+      u_leaf_ctrl.r_push,
+      setup_in_valid && setup_in_ready,
+      setup_pick_valid && setup_pick_ready,
+      adm_take
+    }),
+    .set_enter_slot({
+      hit_finish_slot,
+      pop_slot,
+      replay_slot,
+      replay_slot,
+      u_stack.u_spill.fetch_slot_reg,
+      u_commit.d_slot,
+      tri_out_tag[`JRT_SLOT_W-1:0],
+      xf_out_tag[`JRT_SLOT_W-1:0],
+      inst_slot,
+      u_leaf_ctrl.r_slot,
+      u_leaf_ctrl.r_slot,
+      u_setup_ctrl.pick_obj ? obj_slot : u_setup_ctrl.world_slot,
+      setup_pick_slot,
+      adm_slot
+    }),
+    .set_exit_valid({
+      u_finish_ctrl.hold_take,
+      pop_rvalid,
+      u_leaf_ctrl.reissue_take,
+      u_box_ctrl.reissue_go,
+      u_stack.u_spill.ret_end,
+      u_commit.res_fire,
+      u_commit.cmp_valid,
+      obj_valid && obj_ready,
+      xf_out_valid,
+      inst_valid && inst_ready,
+      commit_issue,
+      setup_out_valid && setup_out_ready,
+      u_setup_ctrl.world_valid && u_setup_ctrl.world_ready,
+      intake_setup_valid && intake_setup_ready
+    }),
+    .set_exit_slot({
+      u_finish_ctrl.hold_slot_reg,
+      pop_rslot,
+      u_leaf_ctrl.reissue_q_slot,
+      u_box_ctrl.reissue_q_slot,
+      u_stack.u_spill.trk_slot_reg[u_stack.u_spill.ret_trk],
+      res_slot,
+      u_commit.pass_slot,
+      obj_slot,
+      xf_out_tag[`JRT_SLOT_W-1:0],
+      inst_slot,
+      tri_rd_slot,
+      u_setup_ctrl.w_slot,
+      u_setup_ctrl.world_slot,
+      intake_setup_slot
+    }),
+    .set_size({
+      `JRT_SLOT_CNT_W'(u_finish_ctrl.read_busy_reg) + `JRT_SLOT_CNT_W'(u_finish_ctrl.hold_valid_reg),
+      `JRT_SLOT_CNT_W'(u_stack.read_valid_reg) + `JRT_SLOT_CNT_W'(u_stack.result_valid_reg),
+      {(3 * `JRT_SLOT_CNT_W) {1'b0}},
+      `JRT_SLOT_CNT_W'($countones(u_commit.busy_reg)),
+      `JRT_SLOT_CNT_W'($countones(u_commit.u_cmp.valid_reg)),
+      `JRT_SLOT_CNT_W'(u_inst_ctrl.u_obj_queue.count_reg),
+      `JRT_SLOT_CNT_W'(u_inst_ctrl.OBJ_DEPTH) - `JRT_SLOT_CNT_W'(u_inst_ctrl.credit_reg) -
+          `JRT_SLOT_CNT_W'(u_inst_ctrl.u_obj_queue.count_reg),
+      `JRT_SLOT_CNT_W'(u_leaf_ctrl.u_inst_queue.count_reg),
+      `JRT_SLOT_CNT_W'(u_leaf_ctrl.u_line_queue.count_reg),
+      `JRT_SLOT_CNT_W'($countones(
+          {u_setup.busy_reg, u_setup.mul_valid_reg}
+      )) + `JRT_SLOT_CNT_W'(u_setup.u_out_fifo.count_reg),
+      `JRT_SLOT_CNT_W'(u_setup_ctrl.WORLD_DEPTH) - `JRT_SLOT_CNT_W'(u_setup_ctrl.credit_reg),
+      `JRT_SLOT_CNT_W'(u_intake.u_setup_queue.count_reg)
+    }),
+    .job_fin_valid(u_commit.fin_take),
+    .job_fin_slot(fin_slot),
+    .job_done_valid(u_commit.done_fire),
+    .job_done_slot(done_slot),
+    .land_valid(u_stack.land_done),
+    .land_slot(u_stack.land_slot),
+    .pop_fill_valid(u_stack.read_valid_reg && u_stack.pop_fill),
+    .pop_fill_slot(u_stack.read_slot_reg),
+    .fill_trackers(u_stack.u_spill.m_ctx_fills),
+    // Registers 9 to 0: stack end, fill landed, commit step, triangle issue,
+    // and the outputs of the resume, end, finish, pop, leaf and box queues
+    .stage_valid({
+      stack_end_valid,
+      repop_valid,
+      step_valid && step_kind != `JRT_STEP_WAIT,
+      tri_pipe_valid,
+      queued_rsm_valid,
+      u_finish_ctrl.end_q_valid,
+      u_finish_ctrl.fin_q_valid,
+      pop_valid,
+      leaf_q_valid,
+      box_q_valid
+    }),
+    .stage_slot({
+      stack_end_slot,
+      repop_slot,
+      step_slot,
+      tri_pipe_tag[`JRT_SLOT_W-1:0],
+      queued_rsm_slot,
+      u_finish_ctrl.end_q_slot,
+      u_finish_ctrl.fin_q_slot,
+      pop_slot,
+      leaf_q_slot,
+      box_q_slot
+    })
 );
