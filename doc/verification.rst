@@ -188,8 +188,8 @@ at four slots. Mapping the list memories to flip-flops does not change that.
 With bitwuzla, depth 8 takes about eight times as long as depth 6.
 
 We looked for the cause with ABC's ``bmc3`` on the same harness, one property
-at a time, at depth 7. The growth is in the three properties about dequeued
-slots: at the seventh step ``dequeued_was_inside`` took 35 s,
+at a time, at depth 7 on a busy machine. The growth is in the three
+properties about dequeued slots. ``dequeued_was_inside`` took 35 s,
 ``watched_stays`` 14 s and ``watched_leaves_in_order`` 9 s, against under a
 second for ``ready_matches_length`` and ``watched_from_skid``. The fifth step
 is the first at which a dequeued slot can have come back through the link
@@ -243,6 +243,13 @@ so a deeper queue needs no change in it. The lookups and pipes are matched
 against their valid stages in the same way. In the node cache lists it also
 checks that the walker takes a ray only from the list it works on and that a
 walked chain leaves no ray behind.
+
+We planted one-shot faults in a copy of the RTL to see each check stop a
+top-level run. A slot put in a second place (at setup entry, at the line
+queue, at a commit job) failed ``place_owner_onehot``, a slot dropped (at
+setup writeback, at a leaf end, at a fill landing) failed ``slot_not_lost``,
+an object-space ray missing from its queue failed ``set_size_match``, and a
+job that recorded the wrong slot failed ``set_enter_exit``.
 
 The checker leaves some things out. It follows slots, not what they carry,
 so a ray whose data is corrupted in a place is caught only by the result
