@@ -159,7 +159,7 @@ cycles checked.
        exactly at its turn in its own list and at no other time, a list is
        ready exactly while it holds rays
      - Only free slots are enqueued, only ready lists are dequeued
-     - 6
+     - 8
    * - ``mshr``
      - ``jrt_mshr``, 4 MSHRs, 16 contexts, with the drop of unsent reads
      - One read per allocation for its own line and context, release only
@@ -182,24 +182,27 @@ cycles checked.
 
 The slot and MSHR proofs use the bitwuzla solver, which settles them about
 four times faster than yices, and the scheduler proof keeps yices. The slot
-proof is shallow because
-the solver time grows about tenfold per cycle from the fifth cycle on, even
-at four slots. Mapping the list memories to flip-flops does not change that.
-With bitwuzla, depth 8 takes about eight times as long as depth 6.
+proof is shallow because its solver time grows four to five times per step
+from the sixth step on, even at four slots. Mapping the list memories to
+flip-flops does not change that. On a busy machine with the three proofs
+sharing two cores, the slot proof took 5 s to depth 6 and 129 s to depth 8,
+while the scheduler proof alone took over eight minutes, so depth 8 does not
+lengthen ``make formal``. At that growth depth 9 would add about six
+minutes, which we have not run to the end.
 
 We looked for the cause with ABC's ``bmc3`` on the same harness, one property
 at a time, at depth 7 on a busy machine. The growth is in the three
 properties about dequeued slots. ``dequeued_was_inside`` took 35 s,
 ``watched_stays`` 14 s and ``watched_leaves_in_order`` 9 s, against under a
-second for ``ready_matches_length`` and ``watched_from_skid``. The fifth step
-is the first at which a dequeued slot can have come back through the link
-array, because a list needs three entries before a successor is read from a
-link. From there on every step adds a link write and a link read at
-addresses the solver does not know, and we think the case split over which
-of them alias is what grows, although we have not shown it. ``abc pdr``
+second for ``ready_matches_length`` and ``watched_from_skid``. From about the
+sixth step on, a dequeued slot can have come back through the link array,
+because a list needs three entries before a successor is read from a link.
+From there on every step adds a link write and a link read at addresses the
+solver does not know, and we think the case split over which of them alias
+is what grows, although we have not shown it. ``abc pdr``
 slows down at the same step. Two slots reach depth 10 in about 11 s, but
 there a list never holds three entries, so that proof would not cover the
-link reads at all. We therefore keep four slots at depth 6.
+link reads at all. We therefore keep four slots and go to depth 8.
 
 The same rules run as concurrent assertions in every top-level test. In
 ``jrt_top_chk`` these are list membership (a slot joins a list only from

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 6
+depth 8
 
 [engines]
 smtbmc bitwuzla
