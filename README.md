@@ -75,6 +75,9 @@ fails on any failing test before it judges the coverage figures.
 | `make formal` | Bounded proofs of ready-list slot ownership, MSHR merging with the drop of unsent reads, and scheduler wait at small sizes (`dv/formal/`) | Full sizes and unbounded proofs |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants.tsv`, each against its test or an equivalence proof | Faults on lines outside the drawn rows |
 
+The CI machine has two cores, and `.ci/run` took 1,488 s there on the
+previous release.
+
 The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
 at `-O1`, and the slower simulation costs far less than that.
@@ -251,16 +254,19 @@ reason.
   loaded machine (`make model`), so a much busier machine can make it fail
   on time. The pipeline model has no caps, contexts, sweep or AXI channel,
   and in it no waiter lacks a way or sees its line go pending.
-- The slot owner checker (`jrt_top_chk`) does not follow a slot through the
-  setup path, the leaf line and instance queues, commit's job entries or the
-  instance and pop steps, so a slot duplicated there is caught only by the
-  result checks. A slot lost there is caught only after 4,096 cycles, and
-  cycles in which a result port holds back a record are not counted.
-- The proofs are bounded and shallow (`make formal`): slot ownership to 6
+- The slot owner checker (`jrt_top_chk`) follows slots and not the data
+  they carry, and it does not check that a slot ever leaves a place (the
+  wait checker and the testbench watchdog do). It checks the box and leaf
+  reissue queues for membership only, because they keep no count.
+  `reissue_followed` and the release-from-the-result-unit part of
+  `release_held_slot` have not been shown to fire on a planted fault.
+- The proofs are bounded and shallow (`make formal`): slot ownership to 8
   cycles at 4 slots and 2 contexts, MSHR merging with the drop of unsent
   reads to 10 cycles at 4 MSHRs, and the scheduler wait to 24 cycles at 4
-  ready contexts. The slot proof gets about ten times slower per cycle from
-  the fifth cycle on, for a reason not yet found.
+  ready contexts. The slot proof gets four to five times slower per step
+  from about the sixth step on, in the properties about dequeued slots,
+  probably from the solver's case split over link-array aliasing, which is
+  not shown.
 - `head_wait_bounded` in `jrt_sched_chk` restarts every count when a head
   arrives already past `ESC_AGE`, which the proof assumes away. Under
   saturation such heads are common, so at the top level it checks only the
@@ -300,28 +306,13 @@ reason.
   an input port, and with the 20 ps minimum input delay it misses the
   macro's 50 ps hold time by 30 ps before placement
   (`make synth UNIT=jrt_result`).
-- `make coverage` is listed in `dv/known_failing.txt`, so CI runs it and
-  fails on any failing test but not on its figures: lines reach 1,161 of
-  1,162 (99.91%) and branches 1,671 of 1,684 (99.23%) with 5 exclusions, and
-  21 of the 22 cover points are hit. `cover_origin_on_box_face` (a passing
-  child whose entry distance is exactly zero) is never hit. The origins test
-  puts origins on the faces of the stored boxes, and the box test widens
-  every box outward, which would leave the entry distance just off zero.
-  That reason has not been checked.
-  The misses left are in `jrt_box_pipe` (lines 129 and 145 to 148, 296),
-  `jrt_inst_ctrl` (126, 127), `jrt_ready_lists` (115, 175), `jrt_sched`
-  (203) and `jrt_slot_queue` (83), among them the head-age saturation of the
-  ready lists and scheduler and two same-cycle enqueues into an empty ready
-  list.
-- Coverage figures taken before the coverage dump cleared its points
-  (including an earlier unit-test figure of 99.66% of lines) over-counted
-  every testbench that builds a model per case.
-- A full `make ci` takes about 55 minutes on two cores, above the 30-minute
-  aim. On two cores lint and elab took 4.5 minutes, the coverage stage's
-  top-level model took 13 minutes to build, and every test but the long
-  top-level one had finished 19 minutes into the stage. That run was stopped
-  before the long test ended, so the total is estimated from it and from the
-  CPU times of the other stages
-  (`make formal` 314 s, almost all in the scheduler proof, and `make
-  mutants` 1,704 CPU seconds). On eight cores the whole of `make ci` took
-  26 minutes (1,578 s, `.ci/run` on a clean clone).
+- `jrt_sched.v` line 203 (the second-oldest head age saturating at 2,047
+  cycles) is reached by no test. A scheduler unit case with two eligible
+  contexts whose head ages reach 2,047 while picks are held off would reach
+  it.
+- An origin on a stored box face never gives an entry distance of exactly
+  zero, because the box test widens each offset outward before scaling it.
+  `cover_origin_on_box_face` therefore checks the origin against the
+  decoded planes of the node at the pipe's input, and
+  `cover_zero_entry_distance` is hit only by the origins case's rays that
+  start just outside a face.
