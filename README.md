@@ -192,19 +192,31 @@ reason.
   ahead of every younger escalated pick), a setup pause while commit is full
   and a ten-entry leaf line queue brought both runs within the bound, but
   made `make test-top-stack` fail the bound (a box ray waited 552 cycles),
-  so they are not in this release.
+  so they are not in this release. In that test a deep ray's context sits
+  at its staging limit while its deep list drains at the pace of its own
+  spill writes under its AXI cap, and the specification counts every such
+  cycle in which the context still holds a reserved block. A spill staged in
+  the ray's pick cycle also made the context read full at box issue, so the
+  ray was refused and went back to the tail of its deep list. This release
+  passes that test at 408 cycles by margin rather than by a bound.
 - With sixteen contexts (weights 1 to 15 and 15), the weight-1 context's
   second box or leaf ray and its setup ray wait past `ESC_AGE` at their share
   (270 and 810 cycles), so escalation fires in normal operation at the reset
   `ESC_AGE` of 256. The scheduler unit test shows it (1,982 escalations and a
   worst window of 3.95% in the ramp set, `make test-sched`).
 - `make test-top-errors` (the full errors test, outside CI) fails the
-  512-cycle bound: a leaf ray waited 552 cycles (slot 76). The short errors
-  test in CI passes.
+  512-cycle bound: a leaf ray waited 552 cycles (slot 76), for the reason
+  given for `make test-top-instmask` below. The short errors test in CI
+  passes.
 - `make test-top-instmask` (seed 34, listed in `dv/known_failing.txt`) fails
   the 512-cycle bound: in one context with an instanced scene and 96 rays in
   48 cycles, leaf waits reach 537 to 614 cycles with no escalation, with or
-  without the malformed instance and the ray masks. The cause is not found.
+  without the malformed instance and the ray masks. An instance record whose
+  ray finds the two-entry instance queue full is looked up, refused and sent
+  to the tail of its leaf list, so records waiting for the instance step are
+  not served by age, while the instance step
+  moves at the pace of object-space setup, which gets one setup turn in three
+  while world rays wait.
   The case is kept out of `+test=all` because the wait checker stops the
   simulation.
 - The wait budget of the specification leaves the box and leaf rows 26 and 32
