@@ -6,6 +6,7 @@ rtl/jrt_fp_cmp.v
 rtl/jrt_fp_minmax.v
 rtl/jrt_box_delay.v
 rtl/jrt_box_axis.v
+rtl/jrt_box_mul.v
 rtl/jrt_box_slab.v
 rtl/jrt_box_child.v
 rtl/jrt_box_sort.v

@@ -21,56 +21,37 @@ module jrt_box_slab (
     output [31:0] m_far
 );
 
-  // Exact conversion of a bound (doubled for e = 255 on an axis without
-  // reciprocal, where the step is held as 2^127)
-  function [31:0] bound_to_float;
-    input [7:0] bound;
-    input twice;
-    integer bit_index;
-    reg [2:0] top;
-    reg [6:0] fraction;
-    begin
-      top = 3'd0;
-      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-        if (bound[bit_index]) begin
-          top = bit_index[2:0];
-        end
-      end
-      fraction = bound[6:0] << (3'd7 - top);
-      if (bound == 8'd0) begin
-        bound_to_float = 32'd0;
-      end else begin
-        bound_to_float = {1'b0, 8'd127 + {5'd0, top} + {7'd0, twice}, fraction, 16'd0};
-      end
-    end
-  endfunction
-
-  reg [31:0] bound_near_reg;
-  reg [31:0] bound_far_reg;
+  reg [7:0] bound_near_reg;
+  reg [7:0] bound_far_reg;
+  reg bound_double_reg;
 
   always @(posedge clk) begin
-    bound_near_reg <= bound_to_float(s_bound_near, s_bound_double);
-    bound_far_reg  <= bound_to_float(s_bound_far, s_bound_double);
+    bound_near_reg   <= s_bound_near;
+    bound_far_reg    <= s_bound_far;
+    bound_double_reg <= s_bound_double;
   end
 
-  // Bound times step
+  // Bound times step. The bound is doubled for e = 255 on an axis without
+  // reciprocal, where the step is held as 2^127.
   wire [31:0] product_near;
   wire [31:0] product_far;
 
-  jrt_fp_mul u_product_near (
-      .clk (clk),
-      .s_a (bound_near_reg),
-      .s_b (s_step_near),
-      .s_rm(`JRT_RM_RDN),
-      .m_y (product_near)
+  jrt_box_mul u_product_near (
+      .clk     (clk),
+      .s_bound (bound_near_reg),
+      .s_double(bound_double_reg),
+      .s_step  (s_step_near),
+      .s_rm    (`JRT_RM_RDN),
+      .m_y     (product_near)
   );
 
-  jrt_fp_mul u_product_far (
-      .clk (clk),
-      .s_a (bound_far_reg),
-      .s_b (s_step_far),
-      .s_rm(`JRT_RM_RUP),
-      .m_y (product_far)
+  jrt_box_mul u_product_far (
+      .clk     (clk),
+      .s_bound (bound_far_reg),
+      .s_double(bound_double_reg),
+      .s_step  (s_step_far),
+      .s_rm    (`JRT_RM_RUP),
+      .m_y     (product_far)
   );
 
   // Plane distances

@@ -42,6 +42,7 @@ rtl/jrt_setup.v
 rtl/jrt_inst_xform.v
 rtl/jrt_box_delay.v
 rtl/jrt_box_axis.v
+rtl/jrt_box_mul.v
 rtl/jrt_box_slab.v
 rtl/jrt_box_child.v
 rtl/jrt_box_sort.v

@@ -14,10 +14,10 @@ per-child part. Per axis (``jrt_box_axis``) we form the offsets ``Dl`` and
 ``Dh``, widen them by ``delta`` into ``P`` and ``Q`` (already swapped for a
 negative direction) and scale them by ``inv`` into ``An`` and ``Af``, while the
 steps ``Bn`` and ``Bf`` are formed alongside. Per child and axis
-(``jrt_box_slab``) the bound times the step is added to the base, giving the
-near and far plane distances. Per child (``jrt_box_child``) the entry and exit
-are taken, the pass decision is made and the entry is rounded to the stack
-format. ``jrt_box_sort`` orders the passing children.
+(``jrt_box_slab``) the bound times the step (``jrt_box_mul``) is added to the
+base, giving the near and far plane distances. Per child (``jrt_box_child``)
+the entry and exit are taken, the pass decision is made and the entry is
+rounded to the stack format. ``jrt_box_sort`` orders the passing children.
 
 Pipeline
 ^^^^^^^^
@@ -42,11 +42,9 @@ the two-stage primitives.
        selection
    * - 4-5
      - ``P``, ``Q`` = ``Dl`` or ``Dh`` widened by ``delta``
-   * - 5
-     - Bounds converted to FP32
    * - 6-7
      - ``An = mul_rd(P, inv)``, ``Af = mul_ru(Q, inv)``, and per child
-       ``mul_rd(qn, Bn)``, ``mul_ru(qf, Bf)``
+       ``mul_rd(qn, Bn)``, ``mul_ru(qf, Bf)`` in the bound multiplier
    * - 8-9
      - ``near = add_rd(An, ...)``, ``far = add_ru(Af, ...)``
    * - 10
@@ -177,6 +175,59 @@ equal, which gives ties to the lower child index) in cycle 11. In cycle 12
 each passing child counts the passing children ahead of it and is steered to
 the lane of that rank.
 
+Bound multiplier
+^^^^^^^^^^^^^^^^
+
+Each of the 24 slab products multiplies a quantized bound, an 8-bit integer,
+by a step. A general FP32 multiplier would spend 24 rows of partial products
+on it, and synthesis cannot drop the empty ones because the operand is
+normalized by a variable shift first. We give these products a multiplier of
+their own, ``jrt_box_mul``. It normalizes the bound by its own leading-zero
+count, so the tree has eight rows of 32 bits, reduced to a carry-save pair by
+six 3:2 compressors in four levels. The step is normalized as in
+``jrt_fp_mul``, the low six bits of the pair only feed the sticky bit, and the
+second stage (subnormal shift, rounding, overflow and packing) is the same
+logic as in ``jrt_fp_mul`` on the upper 26 bits.
+
+The result is bit for bit that of ``jrt_fp_mul`` with the bound converted to
+FP32 and doubled when ``s_double`` is set, in every rounding mode. A zero
+bound gives a zero with the sign of the step, or the canonical NaN for an
+infinite step. For example, bound 3 times step ``0x3F800001`` (1 + 2^-23) is
+3 + 3 * 2^-23, which needs 25 significand bits and lies half way between two
+floats. RDN gives ``0x40400001``, and RUP and RNE give ``0x40400002``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``s_bound``
+     - in
+     - 8
+     - Quantized bound, an unsigned integer
+   * - ``s_double``
+     - in
+     - 1
+     - Use twice the bound
+   * - ``s_step``
+     - in
+     - 32
+     - FP32 step
+   * - ``s_rm``
+     - in
+     - ``JRT_RM_W`` (2)
+     - Rounding mode, as for ``jrt_fp_mul``
+   * - ``m_y``
+     - out
+     - 32
+     - The rounded product, two cycles later
+
 Verification
 ^^^^^^^^^^^^
 
@@ -202,6 +253,12 @@ Every result is checked three ways:
   entry distances). A build without
   the model kernels fails with "model kernels not available".
 - Codes and the malformed flag against the record format.
+
+The bound multiplier is also checked on its own against softfloat in
+``make test-fp``, as ``doc/arch/fp.rst`` describes. Its bound checker
+(``jrt_box_mul_chk``, compiled into that testbench and the top-level model)
+asserts that a NaN result is canonical, that a NaN step gives the canonical
+NaN, and the results of a zero bound and of an infinite step.
 
 The directed cases cover axis-parallel rays with zero components of either
 sign, origins on faces, edges and corners, rays that graze an edge or corner

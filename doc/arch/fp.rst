@@ -217,20 +217,33 @@ Verification
 
 ``make test-fp`` writes vectors from fixed seeds with softfloat (the
 ``softfloatpy`` package) and runs them through a Verilator testbench that
-holds two adders (one with ``s_sub`` inverted), the multiplier, the compare and
-min/max. One vector is applied every cycle, with the rounding mode and
-``s_sub`` changing from cycle to cycle, and the pipelined results are checked
-exactly two cycles later. The expected min/max values come from softfloat's
-quiet compare and the rule in the table above. Every check is bit exact,
-including the canonical NaN.
+holds two adders (one with ``s_sub`` inverted), the multiplier, the compare,
+min/max and the box pipe's bound multiplier (``jrt_box_mul``). One vector is
+applied every cycle, with the rounding mode and ``s_sub`` changing from cycle
+to cycle, and the pipelined results are checked exactly two cycles later.
+The expected min/max values come from softfloat's quiet compare and the rule
+in the table above. Every check is bit exact, including the canonical NaN.
 
 The vectors contain 46 special values crossed pairwise in each of the four
 ``s_rm`` codes, and 100,000 random pairs for each rounding mode (10,000 for
 code 3). The random pairs are drawn from a mix: uniform bits, nearby
 exponents, subnormal-heavy operands, near cancellation, short significands
 that give exact and half-way products, and exponents that put the product or
-sum near overflow or underflow. Each pair checks the sum, the difference, the
-product, the compare and min/max, about 1.9 million checks in about 20 s.
+sum near overflow or underflow.
+
+The bound multiplier takes its bound from the low byte of ``a``, doubled when
+bit 8 of ``a`` is set, and ``b`` as its step, so every vector checks it as
+well. Its own vectors follow in each mode from a separate random stream: 11
+bounds from 0 to 255, with and without doubling, crossed with the 46 special
+values as steps, and 20,000 random pairs (2,000 for code 3). These mix
+uniform bits, odd bounds with steps whose product drops exactly zero, half an
+ulp or one either side of half, subnormal steps, steps within three ulps of
+the largest finite product for their bound, and special steps with zero and
+small bounds. The expected product is softfloat's product of the bound as an
+FP32 value and the step.
+
+Each vector checks the sum, the difference, both products, the compare and
+min/max, about 2.7 million checks in about 15 s with the vector generation.
 ``make test-fp-sweep`` repeats the run over eight further seeds with 400,000
 pairs per mode and is not part of CI.
 

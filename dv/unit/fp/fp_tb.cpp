@@ -28,6 +28,7 @@ struct Vector {
   unsigned flags;
   uint32_t min_value;
   uint32_t max_value;
+  uint32_t bound_product;
 };
 
 bool read_vectors(const char* path, std::vector<Vector>& vectors) {
@@ -39,9 +40,9 @@ bool read_vectors(const char* path, std::vector<Vector>& vectors) {
   char mix[32];
   Vector v;
   while (std::fscanf(file, "%ld %31s %" SCNx32 " %" SCNx32 " %u %u %" SCNx32 " %" SCNx32
-                     " %" SCNx32 " %x %" SCNx32 " %" SCNx32,
+                     " %" SCNx32 " %x %" SCNx32 " %" SCNx32 " %" SCNx32,
                      &v.seed, mix, &v.a, &v.b, &v.sub, &v.rm, &v.first, &v.second,
-                     &v.product, &v.flags, &v.min_value, &v.max_value) == 12) {
+                     &v.product, &v.flags, &v.min_value, &v.max_value, &v.bound_product) == 13) {
     v.mix = mix;
     vectors.push_back(v);
   }
@@ -112,6 +113,7 @@ int main(int argc, char** argv) {
       check(v, index, v.sub ? "sub" : "add", v.first, tb->y_first);
       check(v, index, v.sub ? "add" : "sub", v.second, tb->y_second);
       check(v, index, "mul", v.product, tb->y_product);
+      check(v, index, "boundmul", v.bound_product, tb->y_bound_product);
     }
   }
 

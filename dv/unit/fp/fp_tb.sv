@@ -1,5 +1,6 @@
 // Testbench top for the FP32 primitives. Both adders see the same operands, one with
 // s_sub as driven and one with it inverted, so every vector checks a sum and a difference.
+// The box pipe's bound multiplier takes its bound and doubling from the low nine bits of a.
 `include "jrt_defs.vh"
 
 module fp_tb (
@@ -11,6 +12,7 @@ module fp_tb (
     output [         31:0] y_first,
     output [         31:0] y_second,
     output [         31:0] y_product,
+    output [         31:0] y_bound_product,
     output                 lt,
     output                 eq,
     output                 le,
@@ -43,6 +45,15 @@ module fp_tb (
       .s_b (b),
       .s_rm(rm),
       .m_y (y_product)
+  );
+
+  jrt_box_mul u_bound_mul (
+      .clk     (clk),
+      .s_bound (a[7:0]),
+      .s_double(a[8]),
+      .s_step  (b),
+      .s_rm    (rm),
+      .m_y     (y_bound_product)
   );
 
   jrt_fp_cmp u_cmp (

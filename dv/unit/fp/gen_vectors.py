@@ -3,6 +3,7 @@
 
 import argparse
 import random
+import struct
 
 import softfloatpy as sf
 
@@ -132,6 +133,66 @@ def draw_edge(rng):
             pack(rng.getrandbits(1), other, fraction(rng)))
 
 
+def bound_of(a):
+    """The box multiplier's bound: the low byte of a, doubled when bit 8 is set."""
+    return (a & 0xFF) << ((a >> 8) & 1)
+
+
+def with_bound(rng, bound, double):
+    return (rng.getrandbits(23) << 9) | (double << 8) | bound
+
+
+def draw_bound_uniform(rng):
+    return rng.getrandbits(32), rng.getrandbits(32)
+
+
+def draw_bound_tie(rng):
+    """An odd bound and a step whose product drops exactly 0, half an ulp or one either side."""
+    bound = rng.randrange(1, 256, 2)
+    exponent = rng.choice([rng.randrange(1, 255), rng.randint(1, 8), rng.randint(240, 254)])
+    while True:
+        significand = (1 << 23) | rng.getrandbits(23)
+        dropped = max(0, (bound * significand).bit_length() - 24)
+        if dropped == 0:
+            break
+        target = rng.choice([0, 1 << (dropped - 1), (1 << (dropped - 1)) - 1,
+                             (1 << (dropped - 1)) + 1]) % (1 << dropped)
+        mask = (1 << dropped) - 1
+        high = significand & ~mask
+        low = ((target - bound * high) * pow(bound, -1, 1 << dropped)) & mask
+        significand = high | low
+        product = bound * significand
+        if product.bit_length() - 24 == dropped and (product & mask) == target:
+            break
+    step = pack(rng.getrandbits(1), exponent, significand & 0x7FFFFF)
+    return with_bound(rng, bound, rng.getrandbits(1)), step
+
+
+def draw_bound_subnormal(rng):
+    exponent = 0 if rng.random() < 0.7 else rng.randint(1, 3)
+    fraction = rng.getrandbits(rng.randint(1, 23))
+    step = pack(rng.getrandbits(1), exponent, fraction)
+    return with_bound(rng, rng.randrange(256), rng.getrandbits(1)), step
+
+
+def draw_bound_overflow(rng):
+    """Steps within a few ulps of the largest finite product for their bound."""
+    bound = rng.randrange(1, 256)
+    double = rng.getrandbits(1)
+    limit = min(0x7F7FFFFF, float_bits(3.4028234663852886e38 / (bound << double)))
+    magnitude = min(0x7F7FFFFF, max(0, limit + rng.randint(-3, 3)))
+    return with_bound(rng, bound, double), (rng.getrandbits(1) << 31) | magnitude
+
+
+def draw_bound_special(rng):
+    bound = rng.choice([0, 0, 1, rng.randrange(256)])
+    return with_bound(rng, bound, rng.getrandbits(1)), rng.choice(SPECIALS)
+
+
+def float_bits(value):
+    return struct.unpack(">I", struct.pack(">f", value))[0]
+
+
 MIXES = [
     ("uniform", draw_uniform, 0.20),
     ("close", draw_close, 0.20),
@@ -142,18 +203,31 @@ MIXES = [
 ]
 
 
+BOUND_MIXES = [
+    ("bound-uniform", draw_bound_uniform, 0.20),
+    ("bound-tie", draw_bound_tie, 0.35),
+    ("bound-subnormal", draw_bound_subnormal, 0.15),
+    ("bound-overflow", draw_bound_overflow, 0.20),
+    ("bound-special", draw_bound_special, 0.10),
+]
+
+# Bounds crossed with the special values as steps
+BOUNDS = [0, 1, 2, 3, 5, 127, 128, 129, 170, 254, 255]
+
+
 def record(seed, mix, rm, a, b, sub):
     fa = to_float(a)
     fb = to_float(b)
     total = to_bits(sf.f32_add(fa, fb))
     difference = to_bits(sf.f32_sub(fa, fb))
     product = to_bits(sf.f32_mul(fa, fb))
+    bound_product = to_bits(sf.f32_mul(to_float(float_bits(bound_of(a))), fb))
     flags = (int(sf.f32_lt_quiet(fa, fb)) | int(sf.f32_eq(fa, fb)) << 1 |
              int(sf.f32_le_quiet(fa, fb)) << 2 | int(is_nan(a) or is_nan(b)) << 3)
     low, high = min_max(a, b, fa, fb)
     first, second = (difference, total) if sub else (total, difference)
     return (f"{seed} {mix} {a:08x} {b:08x} {sub} {rm} {first:08x} {second:08x} "
-            f"{product:08x} {flags:x} {low:08x} {high:08x}\n")
+            f"{product:08x} {flags:x} {low:08x} {high:08x} {bound_product:08x}\n")
 
 
 def main():
@@ -181,6 +255,22 @@ def main():
             if rng.random() < 0.5:
                 a, b = b, a
             lines.append(record(args.seed, name, rm, a, b, rng.getrandbits(1)))
+
+        # Bound multiplier cases from a stream of their own, so the draws above
+        # stay as they were
+        bound_rng = random.Random(f"bound-{args.seed}-{rm}")
+        for bound in BOUNDS:
+            for double in (0, 1):
+                for b in SPECIALS:
+                    a = with_bound(bound_rng, bound, double)
+                    lines.append(record(args.seed, "bound-special", rm, a, b,
+                                        bound_rng.getrandbits(1)))
+        names = [mix[0] for mix in BOUND_MIXES]
+        draws = {mix[0]: mix[1] for mix in BOUND_MIXES}
+        weights = [mix[2] for mix in BOUND_MIXES]
+        for name in bound_rng.choices(names, weights, k=count // 5):
+            a, b = draws[name](bound_rng)
+            lines.append(record(args.seed, name, rm, a, b, bound_rng.getrandbits(1)))
         streams[rm] = lines
 
     # Interleave the modes so that s_rm changes from cycle to cycle

@@ -1,11 +1,12 @@
-# FP32 primitives against softfloat vectors
+# FP32 primitives and the box pipe's bound multiplier against softfloat vectors
 
 BUILD ?= build
 PYTHON ?= python3
 
 FP_BUILD := $(BUILD)/fp
-FP_RTL := rtl/jrt_fp_lzc.v rtl/jrt_fp_add.v rtl/jrt_fp_mul.v rtl/jrt_fp_cmp.v rtl/jrt_fp_minmax.v
-FP_SVA := $(wildcard rtl/sva/jrt_fp_*_chk.sv)
+FP_RTL := rtl/jrt_fp_lzc.v rtl/jrt_fp_add.v rtl/jrt_fp_mul.v rtl/jrt_fp_cmp.v rtl/jrt_fp_minmax.v \
+    rtl/jrt_box_mul.v
+FP_SVA := $(wildcard rtl/sva/jrt_fp_*_chk.sv) rtl/sva/jrt_box_mul_chk.sv
 FP_TB := dv/unit/fp/fp_tb.sv dv/unit/fp/fp_tb.cpp
 FP_SIM := $(FP_BUILD)/obj/Vfp_tb
 FP_GEN := dv/unit/fp/gen_vectors.py
