@@ -179,15 +179,15 @@ Bound multiplier
 ^^^^^^^^^^^^^^^^
 
 Each of the 24 slab products multiplies a quantized bound, an 8-bit integer,
-by a step. A general FP32 multiplier would spend 24 rows of partial products
-on it, and synthesis cannot drop the empty ones because the operand is
-normalized by a variable shift first. We give these products a multiplier of
-their own, ``jrt_box_mul``. It normalizes the bound by its own leading-zero
-count, so the tree has eight rows of 32 bits, reduced to a carry-save pair by
-six 3:2 compressors in four levels. The step is normalized as in
-``jrt_fp_mul``, the low six bits of the pair only feed the sticky bit, and the
-second stage (subnormal shift, rounding, overflow and packing) is the same
-logic as in ``jrt_fp_mul`` on the upper 26 bits.
+by a step. A general FP32 multiplier would normalize the bound as a 24-bit
+significand and build a 24-row tree, although only eight rows can be nonzero.
+We give these products a multiplier of their own, ``jrt_box_mul``. It
+normalizes the bound by its own leading-zero count, so the tree has eight rows
+of 32 bits, reduced to a carry-save pair by six 3:2 compressors in four
+levels. The step is normalized as in ``jrt_fp_mul``, the low six bits of the
+pair only feed the sticky bit, and the second stage (subnormal shift,
+rounding, overflow and packing) is the same logic as in ``jrt_fp_mul`` on the
+upper 26 bits.
 
 The result is bit for bit that of ``jrt_fp_mul`` with the bound converted to
 FP32 and doubled when ``s_double`` is set, in every rounding mode. A zero
@@ -227,6 +227,15 @@ floats. RDN gives ``0x40400001``, and RUP and RNE give ``0x40400002``.
      - out
      - 32
      - The rounded product, two cycles later
+
+Alone, ``jrt_box_mul`` synthesizes to 322 um^2 in 2,640 cells with 776 ps of
+setup slack (``make synth UNIT=jrt_box_mul``), against 558 um^2, 4,629 cells
+and 322 ps for ``jrt_fp_mul`` (``make synth UNIT=jrt_fp_mul``). Inside the
+pipe the saving is much smaller, 19,067 um^2 against 19,734 um^2 with
+``jrt_fp_mul`` (``make synth UNIT=jrt_box_pipe``). The old bound operand had
+its low 16 significand bits tied to zero, and a left shift keeps them zero,
+so synthesis could already remove those rows. What the new multiplier saves
+is the second normalizer and the wider exponent path.
 
 Verification
 ^^^^^^^^^^^^

@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/jrt_fp_lzc.v
+rtl/jrt_box_mul.v
