@@ -183,9 +183,9 @@ an issue cycle.
      - One push of up to three entries and one pop per cycle, spill reads
        and fill writes all banks
    * - Spill staging
-     - 16 x 512, 1R1W
-     - 12 fakeregfile_32x46
-     - One block per context on its way to memory
+     - 40 x 512, 1R1W
+     - 8 fakeregfile_64x64
+     - The shared pool of blocks on their way to memory
    * - Fill landing
      - 8 x 512, 1R1W
      - flops
@@ -214,6 +214,10 @@ an issue cycle.
      - flops
      - Invalid, pending with MSHR number, valid, pin count owner,
        not-recently-used bit
+   * - Miss-wait lines
+     - 2 copies of 256 x 42, 1R1W
+     - 2 fakeregfile_128x64 each
+     - The line address of every miss waiter, one copy per lookup port
    * - Read first beats
      - 40 x 256, 1R1W
      - 4 fakeregfile_64x64
@@ -223,10 +227,27 @@ an issue cycle.
      - 16 fakeregfile_128x64
      - Commit writes, the result ports read
 
-That is 156 macros: 2 fakeram7_256x256, 138 fakeregfile_128x64,
-4 fakeregfile_64x64 and 12 fakeregfile_32x46. By their liberty areas they
-take 45,386 um^2. The whole design has no synthesis figure yet. Flattened,
-it ran ABC out of memory. ``make synth`` now keeps every unit as a module of
+That is 156 macros: 2 fakeram7_256x256, 142 fakeregfile_128x64 and
+12 fakeregfile_64x64. By their liberty areas they take 47,332 um^2.
+
+The per-slot control state is the bulk of the ray buffer's logic. Its 256 x
+148 flops are written through six ports and read through nine lanes, and
+every lane returns the whole 148-bit record, so each lane is a 256-to-1
+multiplexer of 148 bits. The readers use far fewer bits. Box issue takes 79
+(context, space, next offset, BLAS base), leaf issue 102, finish 46, the
+resume match 40 (tag and park sequence), the park 12, the leaf step 7, and the
+two enqueue ports and setup writeback only the 4-bit context, which is 298 of
+the 1,332 bits the lanes return. In the whole design synthesis trims the
+unused bits across the unit ports, but ``jrt_ray_buffer`` alone keeps them,
+and ``make synth UNIT=jrt_ray_buffer`` does not finish. Its ABC step stopped
+after 19 minutes with an error at the 6 GB memory limit that every synthesis
+run here is given. Lanes that return only the fields their readers use would
+give the unit build the same logic as the whole design. The wide fields with
+one or two readers (BLAS base, next node and tag) could then move to 1R1W
+macros, once their readers present the slot a cycle earlier.
+
+The whole design has no synthesis figure yet. Flattened, it ran ABC out of
+memory. ``make synth`` now keeps every unit as a module of
 its own so that ABC maps one unit at a time, and the first such run is
 described in ``README.md``. The result unit alone synthesizes to 13,695 um^2,
 of which its 16 record macros take 4,403 um^2, with 1,095 ps of setup slack to
