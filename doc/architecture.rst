@@ -239,9 +239,8 @@ resume match 40 (tag and park sequence), the park 12, the leaf step 7, and the
 two enqueue ports and setup writeback only the 4-bit context, which is 298 of
 the 1,332 bits the lanes return. In the whole design synthesis trims the
 unused bits across the unit ports, but ``jrt_ray_buffer`` alone keeps them,
-and ``make synth UNIT=jrt_ray_buffer`` does not finish. Its ABC step stopped
-after 19 minutes with an error at the 6 GB memory limit that every synthesis
-run here is given. Lanes that return only the fields their readers use would
+and ``make synth UNIT=jrt_ray_buffer`` does not finish. Under a 6 GB memory
+limit its ABC step stopped with an error after 19 minutes. Lanes that return only the fields their readers use would
 give the unit build the same logic as the whole design. The wide fields with
 one or two readers (BLAS base, next node and tag) could then move to 1R1W
 macros, once their readers present the slot a cycle earlier.
