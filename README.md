@@ -110,11 +110,12 @@ before placement, with 40% of the cycle outside every port
 |---|---|---|
 | `jrt_fp_add` | 206 | +442.5 |
 | `jrt_fp_mul` | 558 | +321.7 |
+| `jrt_box_mul` | 322 | +776.0 |
 | `jrt_div_engine` | 570 | +895.5 |
 | `jrt_div_pool` (with the nine-cycle engine) | 1,947 | +588.6 |
 | `jrt_setup` | 4,626 | +573.5 |
 | `jrt_inst_xform` | 7,353 | +140.6 |
-| `jrt_box_pipe` | 19,734 | +1,020.3 |
+| `jrt_box_pipe` (148,090 cells, 25 min 13 s) | 19,067 | +1,099.8 |
 | `jrt_tri_pipe` | 14,472 | +1,146.5 |
 | `jrt_hit_commit` | 10,615 | +486.2 |
 
@@ -144,11 +145,13 @@ from its log sampled every 15 s:
 
 The ray buffer is slow in ABC because its control state is 256 x 148 bits of
 flops written through six ports and read through up to nine lanes.
-`jrt_box_pipe` is slow because it holds 36
-`jrt_fp_mul` instances, each a full 24 x 24 partial-product tree. The 24 in
-its slabs multiply by a bound with at most eight significant bits, but the
-multiplier normalizes its operands with a variable shift, so synthesis cannot
-drop the zero rows.
+`jrt_box_pipe` is slow because of its size. It holds 12 `jrt_fp_mul`, 24
+eight-row bound multipliers (`jrt_box_mul`) and 36 `jrt_fp_add`, 148,090
+cells in all. The bound multipliers replaced 24 full `jrt_fp_mul` in the
+slabs, bit for bit, but saved only 667 um^2 (19,734 before), because
+synthesis had already dropped the zero rows of the old bound operand. Each
+of the 24 still normalizes its step on its own, although the four children
+share one step per axis and side.
 
 That run was on the RTL of this release. It ended while ABC
 mapped its last unit (`jrt_tri_pipe`), 1 h 49 min after it started, and never
@@ -294,13 +297,15 @@ reason.
   the first run ended in ABC's last unit after 1 h 49 min without reaching
   timing, so there is no whole-design area, cell count, flip-flop count or
   slack, no failing path has been attempted, and `make pnr` has not been run.
-- `jrt_ray_buffer` alone (`make synth UNIT=jrt_ray_buffer`) has no figure.
-  In the whole design its trimmed control state took 10 min in ABC with the
-  area script.
-- Synthesis of `jrt_box_pipe` takes 39 minutes as a unit, and this was not
-  re-measured. Its 36 `jrt_fp_mul` are full 24 x 24 trees, although the 24 in
-  the slabs multiply by an 8-bit bound. A narrow bound product in
-  `jrt_box_slab` would cut that, and it has not been done.
+- `make synth UNIT=jrt_ray_buffer` does not finish: ABC stopped with an
+  error at the 6 GB memory limit of that run, 23 minutes in. Every read lane
+  returns the whole 148-bit control record (37,740 multiplexers per lane in
+  a generic Yosys mapping, 585,645 in all with nine lanes), while the top
+  level uses 298 of the 1,332 bits. Narrower lanes, or macros for the BLAS
+  base, next node and tag fields, are not built.
+- `make synth UNIT=jrt_box_pipe` still takes 25 minutes on a loaded
+  machine, from the size of the pipe rather than from one structure, and
+  its 12 `jrt_fp_mul` of `jrt_box_axis` are full trees.
 - Units changed since their last synthesis have no timing figure:
   `jrt_intake`, `jrt_spill`, `jrt_deep_lists`, `jrt_node_cache`, `jrt_sched`,
   `jrt_div_pool` (its row above predates the six-cycle engine) and the
