@@ -21,7 +21,9 @@ on a failure. ``make test`` runs all of them, several at a time.
      - What it checks
    * - ``test-fp``
      - Add, subtract, multiply, compare and min/max against softfloatpy,
-       special classes crossed pairwise and 100,000 random pairs per mode
+       special classes crossed pairwise and 100,000 random pairs per mode,
+       and the box pipe's bound multiplier (``jrt_box_mul``) against
+       softfloatpy products of an eight-bit bound and a step
    * - ``test-div``
      - Divider pool against softfloatpy, 200,000 random pairs and every
        special class, throughput, latency and fairness between requesters
