@@ -7,9 +7,9 @@ CACHE_SVA := rtl/sva/jrt_fifo_chk.sv rtl/sva/jrt_node_cache_chk.sv rtl/sva/jrt_n
 CACHE_TB  := dv/unit/cache/tb_cache.v dv/unit/cache/tb_cache.cpp
 CACHE_CYCLES ?= 60000
 
-UNIT_TESTS += test-cache
+UNIT_TESTS += test-cache test-cache-victim-bypass
 
-.PHONY: test-cache test-cache-long
+.PHONY: test-cache test-cache-victim-bypass test-cache-long
 
 $(CACHE_DIR)/Vtb_cache: $(CACHE_RTL) $(CACHE_SVA) $(CACHE_TB) rtl/jrt_defs.vh rtl/jrt_node_cache.f \
     rtl/jrt_axi_master.f dv/unit/cache/test.mk
@@ -21,6 +21,10 @@ $(CACHE_DIR)/Vtb_cache: $(CACHE_RTL) $(CACHE_SVA) $(CACHE_TB) rtl/jrt_defs.vh rt
 
 test-cache: $(CACHE_DIR)/Vtb_cache
 	$(CACHE_DIR)/Vtb_cache +seed=1 +cycles=$(CACHE_CYCLES) +verilator+rand+reset+2 +verilator+seed+1
+
+# Known failing, so it runs apart from the other cases
+test-cache-victim-bypass: $(CACHE_DIR)/Vtb_cache
+	$(CACHE_DIR)/Vtb_cache +case=victim-bypass +verilator+rand+reset+2 +verilator+seed+1
 
 # Longer random run on other seeds, kept out of CI
 test-cache-long: $(CACHE_DIR)/Vtb_cache
