@@ -76,6 +76,9 @@ on a failure. ``make test`` runs all of them, several at a time.
    * - ``test-top-capreset``
      - A context reset after the context's AXICAP is written to 0 with a read
        outstanding and a spill staged, while another context fills
+   * - ``test-top-resume-wait``
+     - The short resume test on seed 104, where every hit is non-opaque and
+       parks. Leaf waits pass the 511-cycle bound there (known failing)
 
 Deliberate test bugs are listed in ``dv/mutants.tsv`` and run by ``make
 mutants``. The protocol models of the cache and stack run under ``make

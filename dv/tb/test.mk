@@ -57,6 +57,16 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=$*
 
+# The short resume test on a seed whose leaf waits pass the bound, known failing
+UNIT_TESTS += test-top-resume-wait
+
+.PHONY: test-top-resume-wait
+
+test-top-resume-wait:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=resume +short +seed=104
+
 # Target measurements on saturated cores, kept out of CI, and the share and isolation
 # tests of CI. They run on the same model as the top-level tests.
 MEASURE_RUN := $(TOP_RUN)
