@@ -6,6 +6,8 @@ CACHE_SVA := rtl/sva/jrt_fifo_chk.sv rtl/sva/jrt_node_cache_chk.sv rtl/sva/jrt_n
              rtl/sva/jrt_axi_master_chk.sv
 CACHE_TB  := dv/unit/cache/tb_cache.v dv/unit/cache/tb_cache.cpp
 CACHE_CYCLES ?= 60000
+CACHE_SIM := $(CACHE_DIR)/Vtb_cache
+CACHE_BUILD := flock $(CACHE_DIR)/build.lock $(MAKE) --no-print-directory $(CACHE_SIM)
 
 UNIT_TESTS += test-cache test-cache-victim-bypass
 
@@ -19,12 +21,17 @@ $(CACHE_DIR)/Vtb_cache: $(CACHE_RTL) $(CACHE_SVA) $(CACHE_TB) rtl/jrt_defs.vh rt
 	  $(CACHE_RTL) $(CACHE_SVA) dv/unit/cache/tb_cache.v $(CURDIR)/dv/unit/cache/tb_cache.cpp \
 	  -o Vtb_cache >$(CACHE_DIR)/verilate.log
 
-test-cache: $(CACHE_DIR)/Vtb_cache
-	$(CACHE_DIR)/Vtb_cache +seed=1 +cycles=$(CACHE_CYCLES) +verilator+rand+reset+2 +verilator+seed+1
+# Two targets share the model and may run at once in make test, so it is built under a lock
+test-cache:
+	@mkdir -p $(CACHE_DIR)
+	$(CACHE_BUILD)
+	$(CACHE_SIM) +seed=1 +cycles=$(CACHE_CYCLES) +verilator+rand+reset+2 +verilator+seed+1
 
 # Known failing, so it runs apart from the other cases
-test-cache-victim-bypass: $(CACHE_DIR)/Vtb_cache
-	$(CACHE_DIR)/Vtb_cache +case=victim-bypass +verilator+rand+reset+2 +verilator+seed+1
+test-cache-victim-bypass:
+	@mkdir -p $(CACHE_DIR)
+	$(CACHE_BUILD)
+	$(CACHE_SIM) +case=victim-bypass +verilator+rand+reset+2 +verilator+seed+1
 
 # Longer random run on other seeds, kept out of CI
 test-cache-long: $(CACHE_DIR)/Vtb_cache
