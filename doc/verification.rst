@@ -48,6 +48,10 @@ on a failure. ``make test`` runs all of them, several at a time.
    * - ``test-cache``
      - Node cache and AXI master against an AXI slave model, the review
        cases and every counterexample of the protocol models
+   * - ``test-cache-victim-bypass``
+     - A lookup decided in the cycle after another port's miss took the way
+       of its line must not hit (rule 8 of the protocol models). It is known
+       failing, because such a lookup still hits the old line
    * - ``test-model``
      - The model's soft-float against softfloatpy, its traversal against brute
        force, float64 agreement and logged divides
@@ -74,6 +78,9 @@ on a failure. ``make test`` runs all of them, several at a time.
    * - ``test-top-capreset``
      - A context reset after the context's AXICAP is written to 0 with a read
        outstanding and a spill staged, while another context fills
+   * - ``test-top-resume-wait``
+     - The short resume test on seed 104, where every hit is non-opaque and
+       parks. Leaf waits pass the 511-cycle bound there (known failing)
 
 Deliberate test bugs are listed in ``dv/mutants.tsv`` and run by ``make
 mutants``. The protocol models of the cache and stack run under ``make
