@@ -460,6 +460,11 @@ master are directed cases as well:
    * - Fill for a context in reset
      - ``reset-discards-fill``: the discarded fill hands its six rays back,
        and later lookups of the stopped context neither hit nor read
+   * - Victim data
+     - ``model-victim-data``: lookups of a line whose way a miss has taken
+       still hit its old data until the fill, and ``make
+       test-cache-victim-bypass`` checks that a lookup one cycle after the
+       taking waits (known failing)
 
 The staging reservation and the fill after a spill error are rules of the
 stack unit and have no part in the cache or the AXI master. ``make

@@ -261,8 +261,29 @@ reason.
   `top-errors` accepts RETRY for a context from its AXI error response until
   a STATE read returns ERROR, because the specification gives no bound on how
   soon a context enters ERROR.
-- Protocol model rule 13 (a victim way keeps its old data until its fill) has
-  no directed case in the cache testbench.
+- `make test-cache-victim-bypass` (listed in `dv/known_failing.txt`) fails:
+  a lookup decided one cycle after the other port's miss took the way of its
+  line still hits that line, where protocol rule 8 says it must wait. It
+  returns the old data, which rule 13 keeps until the fill, so
+  `model-victim-data` in `make test-cache` sees no wrong data.
+- `make test-top-resume-wait` (seed 104, short, listed in
+  `dv/known_failing.txt`) and `make test-top-resume` (seed 21, not in CI)
+  fail the 511-cycle bound with leaf waits of 593 and 537 cycles. In them
+  every hit is non-opaque and parks. The full test on seed 104 has leaf waits
+  up to 1,530 cycles and 1,735 escalations, with every result correct.
+- The wait bound fails on other seeds too. On seeds 101 to 110,
+  `test-top-stack` fails on 3 seeds and `test-top-stack-brief` on 5, always
+  in the deep list (box waits of 515 to 751 cycles), `+test=all +short` fails
+  at seed 104 (resume, leaf 593) and seed 107 (drain, box 533), and
+  `test-top-instmask` fails on 7 of 10 seeds. Every result check passes in
+  those runs.
+- Some numbers of the specification have no test that judges them: the ring
+  landing within 26 cycles (the stack checker asserts 32 from its own start
+  point), the release of a reserved staging block within 24 cycles of the
+  pick, the 32-issue limit of escalation debt, the park sequence's step per
+  admission and park, the three divides per setup, finish and any-hit at the
+  RTL, the 64-cycle sweep, counters wrapping at 2^32, and the rows of the
+  wait budget (only the 511-cycle total is judged).
 - The protocol message model runs 3 admissions instead of 4 to stay within
   its five-minute limit, so no run has three live rays after a slot is
   reused. It takes 166 to 180 s of its 300 s limit with 2 threads on a
