@@ -111,8 +111,10 @@ module jrt_spill (
   localparam [1:0] TRK_DATA = 2'd3;
 
   localparam [PRODUCT_W-1:0] SHARE = `JRT_STAGE_SHARE;
+  localparam [BLK_W:0] TOTAL_LIMIT = NUM_BLK + 3;
 
   integer i;
+  integer j;
 
   // Contexts that may still traverse, and their weights
   reg [NUM_CTX-1:0] running;
@@ -316,8 +318,15 @@ module jrt_spill (
   reg [NUM_CTX-1:0] deep_ok2_next;
   reg [BLK_W-1:0] held;
   reg [PRODUCT_W-1:0] held_share;
-  reg [PRODUCT_W-1:0] held_share2;
   reg [PRODUCT_W-1:0] weight_share;
+  reg signed [PRODUCT_W+1:0] margin;
+  wire signed [PRODUCT_W+1:0] weight_one = {{(BLK_W + 2) {1'b0}}, weight_sum_reg};
+  wire signed [PRODUCT_W+1:0] weight_two = {{(BLK_W + 1) {1'b0}}, weight_sum_reg, 1'b0};
+  wire signed [PRODUCT_W+1:0] weight_three = weight_one + weight_two;
+  reg [6:0] share_fits;
+  reg [6:0] total_fits;
+  reg [2:0] held_index;
+  reg [2:0] total_index;
 
   always @(*) begin
     total_next = total_reg;
@@ -333,16 +342,38 @@ module jrt_spill (
     total_next = total_next + {{(BLK_W - 1) {1'b0}}, s_reserve_valid} -
         {{(BLK_W - 1) {1'b0}}, release_hit} + {{(BLK_W - 1) {1'b0}}, s_spill_valid} -
         {{(BLK_W - 1) {1'b0}}, offer_take} - {{(BLK_W - 1) {1'b0}}, drop_any};
+
+    // This cycle's changes move a count by -3 to +2. The compares are made on
+    // the registered counts for every step from -3 to +3, and the changes only
+    // select one, which keeps the share multiplier off the path from the
+    // request ports. The counts are bounded by the pool, so nothing wraps.
+    total_index = 3'd3 + {2'd0, s_reserve_valid} - {2'd0, release_hit} + {2'd0, s_spill_valid} -
+        {2'd0, offer_take} - {2'd0, drop_any};
+    for (j = 0; j < 7; j = j + 1) begin
+      total_fits[j] = {1'b0, total_reg} + j[BLK_W:0] < TOTAL_LIMIT;
+    end
+
     // Context c may take another block while held * W <= SHARE * w, so it
     // holds at most floor(SHARE * w / W) + 1 blocks and the pool covers them all
     for (i = 0; i < NUM_CTX; i = i + 1) begin
-      held = reserved_next[i] + staged_next[i];
+      held = reserved_count_reg[i] + staged_count_reg[i];
       held_share = {{SUM_W{1'b0}}, held} * {{BLK_W{1'b0}}, weight_sum_reg};
       weight_share = SHARE * {{(PRODUCT_W - WEIGHT_W) {1'b0}}, s_ctx_weight[i*WEIGHT_W+:WEIGHT_W]};
-      held_share2 = held_share + {{BLK_W{1'b0}}, weight_sum_reg};
-      deep_ok_next[i] = running[i] && held_share <= weight_share && total_next < NUM_BLK[BLK_W-1:0];
-      deep_ok2_next[i] = running[i] && held_share2 <= weight_share &&
-          total_next < NUM_BLK[BLK_W-1:0] - 1'b1;
+      margin = $signed({2'b00, weight_share}) - $signed({2'b00, held_share});
+      share_fits[0] = -weight_three <= margin;
+      share_fits[1] = -weight_two <= margin;
+      share_fits[2] = -weight_one <= margin;
+      share_fits[3] = margin >= 0;
+      share_fits[4] = weight_one <= margin;
+      share_fits[5] = weight_two <= margin;
+      share_fits[6] = weight_three <= margin;
+      held_index = 3'd3 + {2'd0, s_reserve_valid && reserve_ctx == i[CTX_W-1:0]} -
+          {2'd0, release_hit && release_ctx == i[CTX_W-1:0]} +
+          {2'd0, s_spill_valid && spill_ctx == i[CTX_W-1:0]} -
+          {2'd0, offer_take && offer_ctx == i[CTX_W-1:0]} -
+          {2'd0, drop_any && drop_ctx == i[CTX_W-1:0]};
+      deep_ok_next[i] = running[i] && share_fits[held_index] && total_fits[total_index];
+      deep_ok2_next[i] = running[i] && share_fits[held_index+3'd1] && total_fits[total_index+3'd1];
     end
   end
 

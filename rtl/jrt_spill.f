@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/fakeregfile_32x46.v
+rtl/fakeregfile_64x64.v
+rtl/fakeregfile_128x64.v
+rtl/jrt_ram_1r1w.v
+rtl/jrt_intake_pick.v
+rtl/jrt_spill.v
