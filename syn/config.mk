@@ -52,3 +52,12 @@ export GDS_ALLOW_EMPTY     = fake.*
 ifeq ($(DESIGN_NAME),jrt_ray_buffer)
 export VERILOG_TOP_PARAMS = NUM_CTL_WR 6 NUM_CTL_RD 9
 endif
+
+# Setup and finish control builds alone get the top level's tag width and
+# number of finish sources
+ifeq ($(DESIGN_NAME),jrt_setup)
+export VERILOG_TOP_PARAMS = TAG_W 81
+endif
+ifeq ($(DESIGN_NAME),jrt_finish_ctrl)
+export VERILOG_TOP_PARAMS = NUM_END 7
+endif
