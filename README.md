@@ -103,67 +103,70 @@ Each figure names the make target that measured it.
 | Pipeline protocol model, 2 threads, liveness included | 282,913 states, 78 s | `make model` |
 
 Synthesis with the stock flow at the ASAP7 slow corner and a 3.0 ns clock,
-before placement, with 40% of the cycle outside every port
-(`make synth UNIT=<build>`):
-
-| Build | Area (um^2) | Worst setup slack to a flip-flop (ps) |
-|---|---|---|
-| `jrt_fp_add` | 206 | +442.5 |
-| `jrt_fp_mul` | 558 | +321.7 |
-| `jrt_box_mul` | 322 | +776.0 |
-| `jrt_div_engine` | 570 | +895.5 |
-| `jrt_div_pool` (with the nine-cycle engine) | 1,947 | +588.6 |
-| `jrt_setup` | 4,626 | +573.5 |
-| `jrt_inst_xform` | 7,353 | +140.6 |
-| `jrt_box_pipe` (148,090 cells, 25 min 13 s) | 19,067 | +1,099.8 |
-| `jrt_tri_pipe` | 14,472 | +1,146.5 |
-| `jrt_hit_commit` | 10,615 | +486.2 |
-
-The whole design is built by `make synth` (unit `jrt_top`). Its RAM arrays are
-the PDK's macros, tiled by the RAM wrappers as the storage section of
+before placement, with 40% of the cycle outside every port. The whole design
+is built by `make synth` (unit `jrt_top`). Its RAM arrays are the PDK's
+macros, tiled by the RAM wrappers as the storage section of
 `doc/architecture.rst` lists. Every unit under `jrt_top`, and the spill, MSHR
 and node cache parts, stays a module of its own (`syn/keep_units.tcl`), so ABC
 maps one unit at a time with the flow's area script. Constants and unused
 outputs still cross the unit ports, which trims the ray buffer's read lanes to
 the fields each reader uses.
 
-The first whole-design run with the units kept as modules (`make synth`)
-spent 48 minutes in the Yosys passes, with Yosys at up to 4.3 GB, and then
-mapped the units one at a time. ABC times of the slower units in that run,
-from its log sampled every 15 s:
+The whole-design run (`make synth`) took 1 h 49 min in Yosys, with a peak of
+4.45 GB, 59% of it in ABC. It was run on the RTL before the box pipe's bound
+multiplier and the spill unit's share check below, which change those two
+units only.
 
-| Unit | ABC time with the area script |
+| Figure | Value |
 |---|---|
-| `jrt_ray_buffer` | 10 min 2 s, at least 3.8 GB |
-| `jrt_box_pipe` | 8 min 32 s, at least 4.4 GB |
-| `jrt_hit_commit` | 3 min 0 s |
-| `jrt_inst_xform` | 2 min 46 s |
-| `jrt_node_cache_lists` | 2 min 31 s |
-| `jrt_node_cache_port` (each of two) | 2 min 15 s |
-| `jrt_intake` | 2 min 15 s |
-| `jrt_node_cache_lines` | 2 min 15 s |
+| Area with macros | 301,931 um^2 |
+| Cells | 2,036,693 |
+| Flip-flops | 231,811 |
+| RAM macros | 156 |
+| Worst setup slack to a flip-flop | -2,352.2 ps (total negative slack -2,158,381 ps) |
+| Worst hold slack | -30.0 ps |
 
-The ray buffer is slow in ABC because its control state is 256 x 148 bits of
-flops written through six ports and read through up to nine lanes.
-`jrt_box_pipe` is slow because of its size. It holds 12 `jrt_fp_mul`, 24
-eight-row bound multipliers (`jrt_box_mul`) and 36 `jrt_fp_add`, 148,090
-cells in all. The bound multipliers replaced 24 full `jrt_fp_mul` in the
+The largest units are the ray buffer (65,600 um^2, 401,387 cells), the box
+pipe (22,300 um^2), the triangle pipe (18,000 um^2), the two node cache ports
+(15,800 um^2 each), the result unit (13,800 um^2 with its macros) and the
+stack with its spill unit (24,400 um^2 with their macros). Four units fail
+setup, and the known issues list them. The worst path of every other unit
+has at least +148.8 ps (commit), and the path from `s_fin_valid` through
+commit's `m_room` has +2,134.1 ps.
+
+Units built alone (`make synth UNIT=<build>`):
+
+| Build | Area (um^2) | Worst setup slack to a flip-flop (ps) |
+|---|---|---|
+| `jrt_fp_add` | 206 | +442.5 |
+| `jrt_fp_mul` | 558 | +321.7 |
+| `jrt_box_mul` | 322 | +776.0 |
+| `jrt_div_pool` (six engines) | 3,198 | +568.6 |
+| `jrt_setup` (81-bit tag) | 5,409 | +982.8 |
+| `jrt_inst_xform` | 7,353 | +140.6 |
+| `jrt_box_pipe` (148,090 cells, 25 min 13 s) | 19,067 | +1,099.8 |
+| `jrt_tri_pipe` | 14,472 | +1,146.5 |
+| `jrt_hit_commit` | 10,301 | +727.0 |
+| `jrt_intake` | 7,713 | +686.8 |
+| `jrt_deep_lists` | 5,558 | +688.3 |
+| `jrt_sched` | 742 | +127.5 |
+| `jrt_stack` (before the share check) | 24,540 with 24 macros | -287.6 |
+| `jrt_spill` | 13,121 with 8 macros | +71.9 |
+| `jrt_mshr` | 2,491 | +751.8 |
+| `jrt_finish_ctrl` (seven end entries) | 3,377 | +1,170.4 |
+| `jrt_resume_ctrl` | 3,475 | +781.9 |
+| `jrt_inst_ctrl` | 1,229 | +1,465.2 |
+| `jrt_result` | 13,695 with 16 macros | +1,095.4 |
+
+The ray buffer is slow in ABC (10 minutes in the whole design) because its
+control state is 256 x 148 bits of flops written through six ports and read
+through up to nine lanes. `jrt_box_pipe` is slow because of its size. It
+holds 12 `jrt_fp_mul`, 24 eight-row bound multipliers (`jrt_box_mul`) and 36
+`jrt_fp_add`. The bound multipliers replaced 24 full `jrt_fp_mul` in the
 slabs, bit for bit, but saved only 667 um^2 (19,734 before), because
 synthesis had already dropped the zero rows of the old bound operand. Each
 of the 24 still normalizes its step on its own, although the four children
 share one step per axis and side.
-
-That run was on the RTL of this release. It ended while ABC
-mapped its last unit (`jrt_tri_pipe`), 1 h 49 min after it started, and never
-reached the timing step, so the whole design still has no area, cell count,
-flip-flop count or slack.
-
-The first build with its arrays on macros, with the unit settings above
-(`make synth UNIT=jrt_result`, 5 min 34 s):
-
-| Build | Area with macros (um^2) | Cells | Flip-flops | RAM macros | Worst setup slack to a flip-flop (ps) |
-|---|---|---|---|---|---|
-| `jrt_result` | 13,695 | 75,680 | 9,241 | 16 fakeregfile_128x64 (4,403 um^2) | +1,095.4 |
 
 Top-level targets of the requirements, measured through the ports against
 the reference model on saturated cores (each a make target outside CI;
@@ -313,11 +316,28 @@ reason.
 - The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
   `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
   liberty views, and they do not follow the `jrt_` prefix.
-- `make synth` of the whole design has no figure yet. With each unit kept as
-  its own module, Yosys peaked at 4.3 GB and ABC at a few GB per unit, and
-  the first run ended in ABC's last unit after 1 h 49 min without reaching
-  timing, so there is no whole-design area, cell count, flip-flop count or
-  slack, no failing path has been attempted, and `make pnr` has not been run.
+- The whole design misses the 3.0 ns clock before placement (`make
+  synth`), and no path of it has been attempted in a second whole-design
+  run. Four units fail setup:
+
+  | Unit | Worst slack (ps) | Worst path |
+  |---|---|---|
+  | `u_cache` | -2,352.2 | context state (`u_regs`) through the MSHR's `m_fill_set` into the lines and the box data macros' write enable |
+  | `u_cache/u_lines` | -1,808.9 | context state (`u_regs`) to the lines' pending flags |
+  | `u_stack/u_spill` | -332.7 | `rst_n` to the staging share check (`m_deep_ok2`), before the share check below |
+  | `u_regs` | -103.9 | `rst_n` to the context table's counters |
+
+  About 2.2 ns of the cache path is logic, and the rest is fanout that the
+  flow leaves unbuffered across kept unit ports (one AO21x1 drives
+  `m_fill_set[0]` at 2,074 ps). The reset paths carry the port's 1.2 ns
+  input delay into a fanout of over 230,000 flip-flops. `make pnr` has not
+  been run on the whole design.
+- The spill unit's staging share check now compares the registered counts
+  against each step from -3 to +3 and picks one with this cycle's changes,
+  which gives `jrt_spill` alone +71.9 ps. It matches the old check only
+  while no count wraps, which the 40-block pool ensures, and a Yosys
+  equivalence run of the two was inconclusive, so only the tests check it.
+  `jrt_stack` and the whole design were not synthesized again after it.
 - `make synth UNIT=jrt_ray_buffer` does not finish: ABC stopped with an
   error at the 6 GB memory limit of that run, 23 minutes in. Every read lane
   returns the whole 148-bit control record (37,740 multiplexers per lane in
@@ -327,12 +347,18 @@ reason.
 - `make synth UNIT=jrt_box_pipe` still takes 25 minutes on a loaded
   machine, from the size of the pipe rather than from one structure, and
   its 12 `jrt_fp_mul` of `jrt_box_axis` are full trees.
-- Units changed since their last synthesis have no timing figure:
-  `jrt_intake`, `jrt_spill`, `jrt_deep_lists`, `jrt_node_cache`, `jrt_sched`,
-  `jrt_div_pool` (its row above predates the six-cycle engine) and the
-  escalation candidate check of `jrt_sched`. In commit, the path from `s_fin_valid` to `m_room` is
-  combinational across the finish, commit and leaf units and has +444 ps in
-  unit synthesis only.
+- Built alone, several units have a path from an input port to an output
+  port that fails the port budget (40% of the cycle on each side): `jrt_sched`
+  (-568.8 ps, `s_eligible` to `m_pick_ctx`), `jrt_stack` (-428.4 ps,
+  `s_push_slot` to `s_pop_ready`), `jrt_resume_ctrl` (-289.9 ps, the abort
+  pick to `m_abort_slot`), `jrt_mshr` (-188.2 ps, `s_drop_ctx` to
+  `m_drop_valid`) and `jrt_deep_lists` (-114.4 ps, `s_box_age` to
+  `m_pick_slot`). Each is a pick made in the same cycle, and registering it
+  would change the port timing. In the whole design every path that ends
+  outside the four units above has positive slack.
+- `make synth UNIT=jrt_node_cache` does not finish in 40 minutes (ABC with
+  the speed script), so the node cache has no unit figure, and
+  `jrt_div_engine` has not been built alone since the six-cycle engine.
 - Arrays over 4,096 bits that are read without a clock through several ports
   stay in flops, so the flow's memory limit is raised to 16,384 bits
   (`syn/config.mk`). These are the ray buffer's owner (256 x 54), BLAS base
@@ -340,10 +366,10 @@ reason.
   the result links (512 x 9). Macros for them need every reader to present
   its slot a cycle earlier. The leaf line queue in `jrt_leaf_ctrl` (8 x 544)
   reads without a clock too and stays in flops.
-- In `jrt_result` alone the record macros' write address comes straight from
-  an input port, and with the 20 ps minimum input delay it misses the
-  macro's 50 ps hold time by 30 ps before placement
-  (`make synth UNIT=jrt_result`).
+- In `jrt_result` and `jrt_spill` alone, and in the whole design, a
+  macro's write address or data comes straight from an input port, and with
+  the 20 ps minimum input delay it misses the macro's 50 ps hold time by
+  30 ps before placement (`make synth UNIT=jrt_result`).
 - `jrt_sched.v` line 203 (the second-oldest head age saturating at 2,047
   cycles) is reached by no test. A scheduler unit case with two eligible
   contexts whose head ages reach 2,047 while picks are held off would reach
