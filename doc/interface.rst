@@ -1149,8 +1149,11 @@ The pauses of the box and leaf schedulers are these:
   its head. Commit holds a job entry until the job's divides have returned and
   its result has been taken. Instance records have a two-entry queue of their
   own toward the instance step. An instance record that finds it full is
-  looked up and then retried, so it never holds a triangle back, and its wait
-  continues.
+  looked up and then held in a hold queue, so it never holds a triangle back,
+  and its wait continues. Held records are looked up again in the order in
+  which they were held, each when the instance queue has a free entry, and
+  such a lookup takes its leaf issue cycle ahead of the round-robin pick. The
+  instance step frees an entry at most every four cycles.
 
 A deep ray waits in its context's deep list until the context may reserve a
 staging block, and its head is served with the box list head of its context,
@@ -1174,7 +1177,10 @@ cycles for landing gaps and for the time commit has no free job entry, and no
 bound on either is stated, because both follow the stack fill and divide
 traffic. A deep ray's wait for a staged block relies on the slave taking the
 writes, which the block does not control. A minimum slot quota above the
-weighted share adds its extra rays to the rays put ahead.
+weighted share adds its extra rays to the rays put ahead. A held instance
+record has no row either. It waits for every older held record to pass the
+instance step, which moves at the pace of object-space setup, so a long burst
+of instance records can still take it past the bound.
 
 The leaf rows do not close on saturated cores with weights 15, 15, 15 and 1.
 There ``make measure-wait`` finds leaf waits of up to 41,569 cycles, with 49

@@ -4,7 +4,9 @@
 // whose room is reserved at the pick, so the cache result never waits. A
 // triangle leaves the queue only with a job entry reserved in commit, and its
 // best hit is read from HIT one cycle before the tri pipe result reaches
-// commit. Instance records have a queue of their own toward the instance path.
+// commit. Instance records have a queue of their own toward the instance path,
+// and a record that finds it full waits in a hold queue, in age order, until
+// the instance step frees room.
 `include "jrt_defs.vh"
 
 module jrt_leaf_ctrl #(
@@ -225,17 +227,49 @@ module jrt_leaf_ctrl #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Held instance records, oldest first. A slot is in one place at a time, so
+  // the queue never holds more than every slot and needs no ready.
+  wire hold_enter;
+  wire [SLOT_W-1:0] hold_enter_slot;
+  wire hold_q_valid;
+  wire hold_take;
+  wire [SLOT_W-1:0] hold_q_slot;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Room is one entry per slot
+  jrt_fifo #(
+      .WIDTH  (SLOT_W),
+      .DEPTH  (NUM_SLOTS),
+      .PTR_W  (SLOT_W),
+      .COUNT_W(SLOT_W + 1)
+  ) u_hold_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(hold_enter),
+      .s_ready(),
+      .s_data (hold_enter_slot),
+      .m_valid(hold_q_valid),
+      .m_ready(hold_take),
+      .m_data (hold_q_slot),
+      .m_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   wire has_credit = credit_reg != {CREDIT_W{1'b0}};
+  reg [INST_CREDIT_W-1:0] inst_credit_reg;
+  wire inst_room = inst_credit_reg != {INST_CREDIT_W{1'b0}};
 
-  // Reissue turn
-  // An escalated pick never waits for a reissue, because the wait bound
-  // counts on one escalated issue per cycle.
-  reg  reissue_turn_reg;
+  // Hold and reissue turns
+  // A held record goes ahead of round-robin picks and reissues, and takes its
+  // instance queue room at once. An escalated pick never waits for either,
+  // because the wait bound counts on one escalated issue per cycle.
+  reg reissue_turn_reg;
 
-  assign reissue_take = reissue_q_valid && has_credit &&
+  assign hold_take = hold_q_valid && has_credit && inst_room && !(s_pick_valid && s_pick_escalated);
+  assign reissue_take = reissue_q_valid && has_credit && !hold_take &&
       (!s_pick_valid || (reissue_turn_reg && !s_pick_escalated));
-  assign s_pick_ready = has_credit && !reissue_take;
-  assign credit_take = (s_pick_valid && s_pick_ready) || reissue_take;
+  assign s_pick_ready = has_credit && !reissue_take && !hold_take;
+  assign credit_take = (s_pick_valid && s_pick_ready) || reissue_take || hold_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -258,6 +292,7 @@ module jrt_leaf_ctrl #(
   // A: picked slot
   reg a_valid_reg;
   reg a_reissue_reg;
+  reg a_hold_reg;
   reg [SLOT_W-1:0] a_slot_reg;
 
   always @(posedge clk) begin
@@ -267,7 +302,12 @@ module jrt_leaf_ctrl #(
       a_valid_reg <= credit_take;
     end
     a_reissue_reg <= reissue_take;
-    a_slot_reg    <= reissue_take ? reissue_q_slot : s_pick_slot;
+    a_hold_reg    <= hold_take;
+    if (hold_take) begin
+      a_slot_reg <= hold_q_slot;
+    end else begin
+      a_slot_reg <= reissue_take ? reissue_q_slot : s_pick_slot;
+    end
   end
 
   // B: leaf position and record index
@@ -283,13 +323,25 @@ module jrt_leaf_ctrl #(
   wire [ADDR_W-7:0] ctl_blas = s_ctl_rd_data[`JRT_CTL_BLAS];
 
   // Instance records take room in their own queue once the control state shows
-  // them. Without room the record is looked up and then retried, so an
-  // instance step that waits on setup never holds triangles behind it.
-  reg [INST_CREDIT_W-1:0] inst_credit_reg;
+  // them. Without room the record is looked up and then held, so an instance
+  // step that waits on setup never holds triangles behind it. A new record is
+  // also held while older ones are held or on their way to the hold queue, to
+  // keep the age order.
   wire [1:0] inst_credit_back;
+  reg b_valid_reg;
+  reg b_held_reg;
+  reg c_valid_reg;
+  reg c_held_reg;
+  reg [CACHE_LATENCY:1] d_valid_reg;
+  reg [CACHE_LATENCY:1] d_held_reg;
+
+  wire hold_busy = hold_q_valid || (b_valid_reg && b_held_reg) || (c_valid_reg && c_held_reg) ||
+      ((d_valid_reg & d_held_reg) != {CACHE_LATENCY{1'b0}});
   wire a_inst = ctl_code == `JRT_CODE_INSTANCE;
-  wire inst_credit_take = a_valid_reg && a_inst && inst_credit_reg != {INST_CREDIT_W{1'b0}};
-  wire a_held = a_inst && !inst_credit_take;
+  wire inst_new_take = a_valid_reg && !a_hold_reg && a_inst && inst_room && !hold_busy;
+  wire inst_credit_take = hold_take || inst_new_take;
+  wire a_owned = a_hold_reg || inst_new_take;
+  wire a_held = a_inst && !a_owned;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -301,9 +353,8 @@ module jrt_leaf_ctrl #(
     end
   end
 
-  reg b_valid_reg;
   reg b_reissue_reg;
-  reg b_held_reg;
+  reg b_owned_reg;
   reg [SLOT_W-1:0] b_slot_reg;
   reg [CTX_W-1:0] b_ctx_reg;
   reg b_space_reg;
@@ -322,6 +373,7 @@ module jrt_leaf_ctrl #(
       b_valid_reg <= a_valid_reg;
     end
     b_reissue_reg  <= a_reissue_reg;
+    b_owned_reg    <= a_owned;
     b_held_reg     <= a_held;
     b_slot_reg     <= a_slot_reg;
     b_ctx_reg      <= ctl_ctx;
@@ -337,12 +389,11 @@ module jrt_leaf_ctrl #(
 
   // C: record address
 
-  reg c_valid_reg;
   reg [SLOT_W-1:0] c_slot_reg;
   reg [CTX_W-1:0] c_ctx_reg;
   reg [ADDR_W-1:0] c_addr_reg;
   reg c_reissue_reg;
-  reg c_held_reg;
+  reg c_owned_reg;
   reg [SLOT_W+FLAGS_W+8+4-1:0] c_side_reg;
 
   always @(posedge clk) begin
@@ -355,6 +406,7 @@ module jrt_leaf_ctrl #(
     c_ctx_reg <= b_ctx_reg;
     c_addr_reg <= b_base_reg + {{(ADDR_W - OFFSET_W - 6) {1'b0}}, b_record_reg, 6'b0};
     c_reissue_reg <= b_reissue_reg;
+    c_owned_reg <= b_owned_reg;
     c_held_reg <= b_held_reg;
     c_side_reg <= {
       b_mask_reg, b_flags_reg, b_improved_reg, b_last_reg, b_inst_reg, b_space_reg, b_slot_reg
@@ -379,8 +431,7 @@ module jrt_leaf_ctrl #(
   // Lookup delay line
   localparam SIDE_W = SLOT_W + FLAGS_W + 8 + 4;
 
-  reg [CACHE_LATENCY:1] d_valid_reg;
-  reg [CACHE_LATENCY:1] d_held_reg;
+  reg [CACHE_LATENCY:1] d_owned_reg;
   reg [SIDE_W-1:0] d_side_reg[1:CACHE_LATENCY];
   reg [CTX_W-1:0] d_ctx_reg[1:CACHE_LATENCY];
 
@@ -391,6 +442,7 @@ module jrt_leaf_ctrl #(
       d_valid_reg <= {d_valid_reg[CACHE_LATENCY-1:1], c_valid_reg};
     end
     d_held_reg    <= {d_held_reg[CACHE_LATENCY-1:1], c_held_reg};
+    d_owned_reg   <= {d_owned_reg[CACHE_LATENCY-1:1], c_owned_reg};
     d_side_reg[1] <= c_side_reg;
     d_ctx_reg[1]  <= c_ctx_reg;
     for (i = 2; i <= CACHE_LATENCY; i = i + 1) begin
@@ -409,15 +461,18 @@ module jrt_leaf_ctrl #(
   wire r_retry = s_look_valid && s_look_outcome == OUT_RETRY;
   wire r_inst = r_side[SLOT_W+1];
   wire r_held = d_held_reg[CACHE_LATENCY];
+  wire r_owned = d_owned_reg[CACHE_LATENCY];
   wire r_push = r_hit && !r_stopped && !r_inst;
-  wire r_push_inst = r_hit && !r_stopped && r_inst && !r_held;
+  wire r_push_inst = r_hit && !r_stopped && r_inst && r_owned;
 
   assign m_abort_valid = (r_hit || r_retry) && r_stopped;
   assign m_abort_slot = r_slot;
-  assign m_retry_valid = (r_retry || (r_hit && r_held)) && !r_stopped;
+  assign m_retry_valid = r_retry && !r_stopped;
   assign m_retry_slot = r_slot;
+  assign hold_enter = r_hit && r_held && !r_stopped;
+  assign hold_enter_slot = r_slot;
   assign credit_back[0] = d_valid_reg[CACHE_LATENCY] && !r_push;
-  assign inst_credit_back[0] = d_valid_reg[CACHE_LATENCY] && r_inst && !r_held && !r_push_inst;
+  assign inst_credit_back[0] = d_valid_reg[CACHE_LATENCY] && r_owned && !r_push_inst;
 
   // Line queue
   wire queue_valid;

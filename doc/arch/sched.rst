@@ -125,7 +125,9 @@ handed to a family (a skid buffer, the priority lane, a slot queue in front of
 the lists, or the reissue queue) and stops it when it issues, which is the
 scheduler's taken pick or, for a reissued ray, its lookup less the three
 cycles from the turn to the lookup. A ray that comes back from its lookup
-with RETRY keeps its start cycle. Rays waiting on memory are not timed,
+with RETRY keeps its start cycle. So does an instance record that leaf
+control holds for want of room in the instance queue, and it issues when it
+leaves the hold queue (``hold_take``). Rays waiting on memory are not timed,
 because they are not handed to a family until their fill or release.
 
 Two waits sit outside the lists. An object-space ray is timed in the setup

@@ -121,10 +121,17 @@ the cache. Triangle lines wait in an eight-entry line queue, and the leaf
 scheduler picks only while the queue has room for every lookup in flight, so
 the cache result never waits. Instance records wait in a two-entry queue of
 their own, whose room is taken once the control state shows the record. A
-record that finds no room is looked up anyway and then retried, so a busy
-instance step never holds triangles back. A triangle leaves the queue only in a cycle in
-which commit has a free job entry (``m_room``), and its reservation
-(``s_issue``) is taken in that cycle. WTRI or OTRI and the ray's tmin are read
+record that finds no room is looked up anyway and then held, so a busy
+instance step never holds triangles back. Held records wait in a hold queue
+(``u_hold_queue``, one entry per slot) in the order in which they were held.
+While the hold queue is busy, a new instance record is held as well, even if
+there is room, so that it does not pass older ones. When the instance queue
+has room, the head of the hold queue takes the next leaf issue cycle ahead of
+round-robin picks and reissues, with its room reserved at once, and is looked
+up again. An escalated pick still goes first. A held record that is answered
+with RETRY goes back to its leaf list like any other retry. A triangle leaves
+the line queue only in a cycle in which commit has a free job entry
+(``m_room``), and its reservation (``s_issue``) is taken in that cycle. WTRI or OTRI and the ray's tmin are read
 as it leaves, and it enters the tri pipe one cycle later.
 
 The tri pipe tag carries the slot, the last-triangle and improved flags,

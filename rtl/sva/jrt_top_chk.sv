@@ -4,7 +4,7 @@
 `include "jrt_defs.vh"
 
 module jrt_top_chk #(
-    parameter NUM_SETS   = 14,
+    parameter NUM_SETS   = 15,
     parameter NUM_STAGES = 10
 ) (
     input                      clk,
@@ -537,7 +537,8 @@ module jrt_top_chk #(
   localparam CNT_W = `JRT_SLOT_CNT_W;
   // Sets 0 to 7 are the intake setup queue, setup issue, jrt_setup, the line
   // queue, the instance queue, the instance step, the object queue and the
-  // commit compare. Set 13 is the HIT read of a finish or resume.
+  // commit compare. Set 13 is the HIT read of a finish or resume, set 14 the
+  // leaf hold queue of instance records.
   localparam SET_JOB = 8;
   localparam SET_TRACKER = 9;
   localparam SET_BOX_REISSUE = 10;
@@ -1009,7 +1010,8 @@ bind jrt_top jrt_top_chk u_top_chk (
       u_box_ctrl.a_valid_reg, u_box_ctrl.b_valid_reg, u_box_ctrl.c_valid_reg, u_box_ctrl.d_valid_reg
     }),
     .leaf_look_enter(u_leaf_ctrl.credit_take),
-    .leaf_look_enter_slot(u_leaf_ctrl.reissue_take ? u_leaf_ctrl.reissue_q_slot : leaf_pick_slot),
+    .leaf_look_enter_slot(u_leaf_ctrl.hold_take ? u_leaf_ctrl.hold_q_slot :
+                          u_leaf_ctrl.reissue_take ? u_leaf_ctrl.reissue_q_slot : leaf_pick_slot),
     .leaf_look_exit(u_leaf_ctrl.d_valid_reg[6]),
     .leaf_look_exit_slot(u_leaf_ctrl.r_slot),
     .leaf_look_stages({
@@ -1055,11 +1057,12 @@ bind jrt_top jrt_top_chk u_top_chk (
     .replay_slot(replay_slot),
     .fail_valid(fail_valid),
     .fail_slot(fail_slot),
-    // Places 13 to 0: HIT read for a finish or resume, stack pop, leaf and box
-    // reissue queues, fill trackers, commit jobs, commit compare, object
-    // queue, instance step, instance queue, line queue, jrt_setup, setup
-    // issue and the intake setup queue
+    // Places 14 to 0: leaf hold queue, HIT read for a finish or resume, stack
+    // pop, leaf and box reissue queues, fill trackers, commit jobs, commit
+    // compare, object queue, instance step, instance queue, line queue,
+    // jrt_setup, setup issue and the intake setup queue
     .set_enter_valid({
+      u_leaf_ctrl.hold_enter,
       hit_finish_valid && hit_finish_ready,
       pop_valid && pop_ready,
       replay_valid && replay_leaf && replay_chained,
@@ -1076,6 +1079,7 @@ bind jrt_top jrt_top_chk u_top_chk (
       adm_take
     }),
     .set_enter_slot({
+      u_leaf_ctrl.hold_enter_slot,
       hit_finish_slot,
       pop_slot,
       replay_slot,
@@ -1092,6 +1096,7 @@ bind jrt_top jrt_top_chk u_top_chk (
       adm_slot
     }),
     .set_exit_valid({
+      u_leaf_ctrl.hold_take,
       u_finish_ctrl.hold_take,
       pop_rvalid,
       u_leaf_ctrl.reissue_take,
@@ -1108,6 +1113,7 @@ bind jrt_top jrt_top_chk u_top_chk (
       intake_setup_valid && intake_setup_ready
     }),
     .set_exit_slot({
+      u_leaf_ctrl.hold_q_slot,
       u_finish_ctrl.hold_slot_reg,
       pop_rslot,
       u_leaf_ctrl.reissue_q_slot,
@@ -1124,6 +1130,7 @@ bind jrt_top jrt_top_chk u_top_chk (
       intake_setup_slot
     }),
     .set_size({
+      `JRT_SLOT_CNT_W'(u_leaf_ctrl.u_hold_queue.count_reg),
       `JRT_SLOT_CNT_W'(u_finish_ctrl.read_busy_reg) + `JRT_SLOT_CNT_W'(u_finish_ctrl.hold_valid_reg),
       `JRT_SLOT_CNT_W'(u_stack.read_valid_reg) + `JRT_SLOT_CNT_W'(u_stack.result_valid_reg),
       {(3 * `JRT_SLOT_CNT_W) {1'b0}},

@@ -52,6 +52,10 @@ module jrt_wait_chk (
     input                   leaf_look_valid,
     input                   leaf_look_reissue,
     input [`JRT_SLOT_W-1:0] leaf_look_slot,
+    input                   leaf_hold_valid,
+    input [`JRT_SLOT_W-1:0] leaf_hold_slot,
+    input                   leaf_hold_issue_valid,
+    input [`JRT_SLOT_W-1:0] leaf_hold_issue_slot,
 
     // Replay from the node cache, shared by box and leaf
     input [`JRT_SLOT_W-1:0] replay_slot,
@@ -116,6 +120,7 @@ module jrt_wait_chk (
   wire [31:0] leaf_reissue_wait = wait_of(
       LEAF * NUM_SLOTS + {24'd0, leaf_look_slot}, REISSUE_DELAY
   );
+  wire [31:0] leaf_hold_wait = wait_of(LEAF * NUM_SLOTS + {24'd0, leaf_hold_issue_slot}, 32'd0);
 
   wire setup_timed = timed_reg[SETUP*NUM_SLOTS+setup_issue_slot];
   wire setup_obj_timed = timed_reg[SETUP*NUM_SLOTS+setup_obj_issue_slot];
@@ -123,6 +128,7 @@ module jrt_wait_chk (
   wire box_reissue_timed = timed_reg[BOX*NUM_SLOTS+box_look_slot];
   wire leaf_timed = timed_reg[LEAF*NUM_SLOTS+leaf_issue_slot];
   wire leaf_reissue_timed = timed_reg[LEAF*NUM_SLOTS+leaf_look_slot];
+  wire leaf_hold_timed = timed_reg[LEAF*NUM_SLOTS+leaf_hold_issue_slot];
 
   wire box_reissue_issue = box_look_valid && box_look_reissue;
   wire leaf_reissue_issue = leaf_look_valid && leaf_look_reissue;
@@ -132,7 +138,8 @@ module jrt_wait_chk (
   wire box_late = (box_issue_valid && box_timed && box_wait > WAIT_BOUND) ||
       (box_reissue_issue && box_reissue_timed && box_reissue_wait > WAIT_BOUND);
   wire leaf_late = (leaf_issue_valid && leaf_timed && leaf_wait > WAIT_BOUND) ||
-      (leaf_reissue_issue && leaf_reissue_timed && leaf_reissue_wait > WAIT_BOUND);
+      (leaf_reissue_issue && leaf_reissue_timed && leaf_reissue_wait > WAIT_BOUND) ||
+      (leaf_hold_issue_valid && leaf_hold_timed && leaf_hold_wait > WAIT_BOUND);
 
   function string list_name;
     input integer list_index;
@@ -223,6 +230,7 @@ module jrt_wait_chk (
       if (box_reissue_issue) issue(BOX, box_look_slot, box_reissue_wait);
       if (leaf_issue_valid) issue(LEAF, leaf_issue_slot, leaf_wait);
       if (leaf_reissue_issue) issue(LEAF, leaf_look_slot, leaf_reissue_wait);
+      if (leaf_hold_issue_valid) issue(LEAF, leaf_hold_issue_slot, leaf_hold_wait);
 
       escalations_reg = escalations_reg + {63'd0, setup_issue_valid && setup_issue_escalated} +
           {63'd0, box_issue_valid && box_issue_escalated} +
@@ -241,6 +249,9 @@ module jrt_wait_chk (
       if (leaf_replay_valid || leaf_reissue_valid) enter(LEAF, replay_slot);
       if (leaf_pop_valid) enter(LEAF, leaf_pop_slot);
       if (leaf_retry_valid) resume(LEAF, leaf_retry_slot);
+
+      // A held instance record has not issued either
+      if (leaf_hold_valid) resume(LEAF, leaf_hold_slot);
 
       // A deep ray whose context has only staged blocks, all held back by
       // its own AXI cap, waits on memory, so its start moves with the cycle
@@ -375,6 +386,10 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .leaf_look_valid      (leaf_look_valid),
     .leaf_look_reissue    (leaf_look_reissue),
     .leaf_look_slot       (leaf_look_slot),
+    .leaf_hold_valid      (u_leaf_ctrl.hold_enter),
+    .leaf_hold_slot       (u_leaf_ctrl.hold_enter_slot),
+    .leaf_hold_issue_valid(u_leaf_ctrl.hold_take),
+    .leaf_hold_issue_slot (u_leaf_ctrl.hold_q_slot),
     .replay_slot          (replay_slot),
     .admit_valid          (adm_take),
     .admit_slot           (adm_slot),
