@@ -1,4 +1,4 @@
-// Leaf issue: line queue room, lookup order and the best-hit read
+// Leaf issue: line queue room, held instance records, lookup order and the best-hit read
 `include "jrt_defs.vh"
 
 module jrt_leaf_ctrl_chk #(
@@ -8,6 +8,9 @@ module jrt_leaf_ctrl_chk #(
     input                   rst_n,
     input [            3:0] credit_reg,
     input [            1:0] inst_credit_reg,
+    input                   hold_enter,
+    input                   hold_take,
+    input [  `JRT_SLOT_W:0] hold_count,
     input                   s_look_valid,
     input [`JRT_SLOT_W-1:0] s_look_slot,
     input [CACHE_LATENCY:1] d_valid_reg,
@@ -27,6 +30,13 @@ module jrt_leaf_ctrl_chk #(
 
   inst_credit_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) inst_credit_reg <= 2'd2);
+
+  // The hold queue has no ready, so every held record must find room
+  hold_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_enter |-> hold_count < `JRT_NUM_SLOTS);
+
+  hold_take_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_take |-> inst_credit_reg != 2'd0);
 
   result_at_latency :
   assert property (@(posedge clk) disable iff (!rst_n) s_look_valid == d_valid_reg[CACHE_LATENCY]);
@@ -56,6 +66,9 @@ bind jrt_leaf_ctrl jrt_leaf_ctrl_chk #(
     .rst_n          (rst_n),
     .credit_reg     (credit_reg),
     .inst_credit_reg(inst_credit_reg),
+    .hold_enter     (hold_enter),
+    .hold_take      (hold_take),
+    .hold_count     (u_hold_queue.count_reg),
     .s_look_valid   (s_look_valid),
     .s_look_slot    (s_look_slot),
     .d_valid_reg    (d_valid_reg),
