@@ -110,11 +110,12 @@ before placement, with 40% of the cycle outside every port
 |---|---|---|
 | `jrt_fp_add` | 206 | +442.5 |
 | `jrt_fp_mul` | 558 | +321.7 |
+| `jrt_box_mul` | 322 | +776.0 |
 | `jrt_div_engine` | 570 | +895.5 |
 | `jrt_div_pool` (with the nine-cycle engine) | 1,947 | +588.6 |
 | `jrt_setup` | 4,626 | +573.5 |
 | `jrt_inst_xform` | 7,353 | +140.6 |
-| `jrt_box_pipe` | 19,734 | +1,020.3 |
+| `jrt_box_pipe` (148,090 cells, 25 min 13 s) | 19,067 | +1,099.8 |
 | `jrt_tri_pipe` | 14,472 | +1,146.5 |
 | `jrt_hit_commit` | 10,615 | +486.2 |
 
@@ -144,11 +145,13 @@ from its log sampled every 15 s:
 
 The ray buffer is slow in ABC because its control state is 256 x 148 bits of
 flops written through six ports and read through up to nine lanes.
-`jrt_box_pipe` is slow because it holds 36
-`jrt_fp_mul` instances, each a full 24 x 24 partial-product tree. The 24 in
-its slabs multiply by a bound with at most eight significant bits, but the
-multiplier normalizes its operands with a variable shift, so synthesis cannot
-drop the zero rows.
+`jrt_box_pipe` is slow because of its size. It holds 12 `jrt_fp_mul`, 24
+eight-row bound multipliers (`jrt_box_mul`) and 36 `jrt_fp_add`, 148,090
+cells in all. The bound multipliers replaced 24 full `jrt_fp_mul` in the
+slabs, bit for bit, but saved only 667 um^2 (19,734 before), because
+synthesis had already dropped the zero rows of the old bound operand. Each
+of the 24 still normalizes its step on its own, although the four children
+share one step per axis and side.
 
 That run was on the RTL of this release. It ended while ABC
 mapped its last unit (`jrt_tri_pipe`), 1 h 49 min after it started, and never
@@ -192,19 +195,31 @@ reason.
   ahead of every younger escalated pick), a setup pause while commit is full
   and a ten-entry leaf line queue brought both runs within the bound, but
   made `make test-top-stack` fail the bound (a box ray waited 552 cycles),
-  so they are not in this release.
+  so they are not in this release. In that test a deep ray's context sits
+  at its staging limit while its deep list drains at the pace of its own
+  spill writes under its AXI cap, and the specification counts every such
+  cycle in which the context still holds a reserved block. A spill staged in
+  the ray's pick cycle also made the context read full at box issue, so the
+  ray was refused and went back to the tail of its deep list. This release
+  passes that test at 408 cycles by margin rather than by a bound.
 - With sixteen contexts (weights 1 to 15 and 15), the weight-1 context's
   second box or leaf ray and its setup ray wait past `ESC_AGE` at their share
   (270 and 810 cycles), so escalation fires in normal operation at the reset
   `ESC_AGE` of 256. The scheduler unit test shows it (1,982 escalations and a
   worst window of 3.95% in the ramp set, `make test-sched`).
 - `make test-top-errors` (the full errors test, outside CI) fails the
-  512-cycle bound: a leaf ray waited 552 cycles (slot 76). The short errors
-  test in CI passes.
+  512-cycle bound: a leaf ray waited 552 cycles (slot 76), for the reason
+  given for `make test-top-instmask` below. The short errors test in CI
+  passes.
 - `make test-top-instmask` (seed 34, listed in `dv/known_failing.txt`) fails
   the 512-cycle bound: in one context with an instanced scene and 96 rays in
   48 cycles, leaf waits reach 537 to 614 cycles with no escalation, with or
-  without the malformed instance and the ray masks. The cause is not found.
+  without the malformed instance and the ray masks. An instance record whose
+  ray finds the two-entry instance queue full is looked up, refused and sent
+  to the tail of its leaf list, so records waiting for the instance step are
+  not served by age, while the instance step
+  moves at the pace of object-space setup, which gets one setup turn in three
+  while world rays wait.
   The case is kept out of `+test=all` because the wait checker stops the
   simulation.
 - The wait budget of the specification leaves the box and leaf rows 26 and 32
@@ -246,8 +261,29 @@ reason.
   `top-errors` accepts RETRY for a context from its AXI error response until
   a STATE read returns ERROR, because the specification gives no bound on how
   soon a context enters ERROR.
-- Protocol model rule 13 (a victim way keeps its old data until its fill) has
-  no directed case in the cache testbench.
+- `make test-cache-victim-bypass` (listed in `dv/known_failing.txt`) fails:
+  a lookup decided one cycle after the other port's miss took the way of its
+  line still hits that line, where protocol rule 8 says it must wait. It
+  returns the old data, which rule 13 keeps until the fill, so
+  `model-victim-data` in `make test-cache` sees no wrong data.
+- `make test-top-resume-wait` (seed 104, short, listed in
+  `dv/known_failing.txt`) and `make test-top-resume` (seed 21, not in CI)
+  fail the 511-cycle bound with leaf waits of 593 and 537 cycles. In them
+  every hit is non-opaque and parks. The full test on seed 104 has leaf waits
+  up to 1,530 cycles and 1,735 escalations, with every result correct.
+- The wait bound fails on other seeds too. On seeds 101 to 110,
+  `test-top-stack` fails on 3 seeds and `test-top-stack-brief` on 5, always
+  in the deep list (box waits of 515 to 751 cycles), `+test=all +short` fails
+  at seed 104 (resume, leaf 593) and seed 107 (drain, box 533), and
+  `test-top-instmask` fails on 7 of 10 seeds. Every result check passes in
+  those runs.
+- Some numbers of the specification have no test that judges them: the ring
+  landing within 26 cycles (the stack checker asserts 32 from its own start
+  point), the release of a reserved staging block within 24 cycles of the
+  pick, the 32-issue limit of escalation debt, the park sequence's step per
+  admission and park, the three divides per setup, finish and any-hit at the
+  RTL, the 64-cycle sweep, counters wrapping at 2^32, and the rows of the
+  wait budget (only the 511-cycle total is judged).
 - The protocol message model runs 3 admissions instead of 4 to stay within
   its five-minute limit, so no run has three live rays after a slot is
   reused. It takes 166 to 180 s of its 300 s limit with 2 threads on a
@@ -282,13 +318,15 @@ reason.
   the first run ended in ABC's last unit after 1 h 49 min without reaching
   timing, so there is no whole-design area, cell count, flip-flop count or
   slack, no failing path has been attempted, and `make pnr` has not been run.
-- `jrt_ray_buffer` alone (`make synth UNIT=jrt_ray_buffer`) has no figure.
-  In the whole design its trimmed control state took 10 min in ABC with the
-  area script.
-- Synthesis of `jrt_box_pipe` takes 39 minutes as a unit, and this was not
-  re-measured. Its 36 `jrt_fp_mul` are full 24 x 24 trees, although the 24 in
-  the slabs multiply by an 8-bit bound. A narrow bound product in
-  `jrt_box_slab` would cut that, and it has not been done.
+- `make synth UNIT=jrt_ray_buffer` does not finish: ABC stopped with an
+  error at the 6 GB memory limit of that run, 23 minutes in. Every read lane
+  returns the whole 148-bit control record (37,740 multiplexers per lane in
+  a generic Yosys mapping, 585,645 in all with nine lanes), while the top
+  level uses 298 of the 1,332 bits. Narrower lanes, or macros for the BLAS
+  base, next node and tag fields, are not built.
+- `make synth UNIT=jrt_box_pipe` still takes 25 minutes on a loaded
+  machine, from the size of the pipe rather than from one structure, and
+  its 12 `jrt_fp_mul` of `jrt_box_axis` are full trees.
 - Units changed since their last synthesis have no timing figure:
   `jrt_intake`, `jrt_spill`, `jrt_deep_lists`, `jrt_node_cache`, `jrt_sched`,
   `jrt_div_pool` (its row above predates the six-cycle engine) and the
