@@ -210,21 +210,16 @@ reason.
   (270 and 810 cycles), so escalation fires in normal operation at the reset
   `ESC_AGE` of 256. The scheduler unit test shows it (1,982 escalations and a
   worst window of 3.95% in the ramp set, `make test-sched`).
-- `make test-top-errors` (the full errors test, outside CI) fails the
-  512-cycle bound: a leaf ray waited 552 cycles (slot 76), for the reason
-  given for `make test-top-instmask` below. The short errors test in CI
-  passes.
-- `make test-top-instmask` (seed 34, listed in `dv/known_failing.txt`) fails
-  the 512-cycle bound: in one context with an instanced scene and 96 rays in
-  48 cycles, leaf waits reach 537 to 614 cycles with no escalation, with or
-  without the malformed instance and the ray masks. An instance record whose
-  ray finds the two-entry instance queue full is looked up, refused and sent
-  to the tail of its leaf list, so records waiting for the instance step are
-  not served by age, while the instance step
-  moves at the pace of object-space setup, which gets one setup turn in three
-  while world rays wait.
-  The case is kept out of `+test=all` because the wait checker stops the
-  simulation.
+- An instance record that finds the instance queue full is held in an
+  in-order queue in front of the instance step (`u_hold_queue` in
+  `jrt_leaf_ctrl`), and its wait has no row in the wait budget. It waits
+  behind every older held record while the instance step moves at the pace
+  of object-space setup, so a long burst of instance records in one context
+  can still pass the 511-cycle bound (`make test-top-instmask` measures 281
+  cycles and `make test-top-errors` 324). A held record gives way to
+  escalated leaf picks, like the reissue queue, so while leaf picks are
+  escalated in every cycle its wait has no bound. The hold queue is 256 x 8
+  bits of flops in front of the leaf pick and has not been synthesized.
 - The wait budget of the specification leaves the box and leaf rows 26 and 32
   cycles for late stack landings and for commit having no free job entry, and
   neither has a stated bound. A deep ray's wait for a staging block also
@@ -271,15 +266,18 @@ reason.
   `model-victim-data` in `make test-cache` sees no wrong data.
 - `make test-top-resume-wait` (seed 104, short, listed in
   `dv/known_failing.txt`) and `make test-top-resume` (seed 21, not in CI)
-  fail the 511-cycle bound with leaf waits of 593 and 537 cycles. In them
-  every hit is non-opaque and parks. The full test on seed 104 has leaf waits
-  up to 1,530 cycles and 1,735 escalations, with every result correct.
+  fail the 511-cycle bound. In them every hit is non-opaque and parks. The
+  short test waits 530 cycles. Before the hold queue of instance records the
+  short test waited 593 cycles, `make test-top-resume` 537, and the full test
+  on seed 104 had leaf waits up to 1,530 cycles and 1,735 escalations, with
+  every result correct; those two were not run again after it.
 - The wait bound fails on other seeds too. On seeds 101 to 110,
   `test-top-stack` fails on 3 seeds and `test-top-stack-brief` on 5, always
   in the deep list (box waits of 515 to 751 cycles), `+test=all +short` fails
-  at seed 104 (resume, leaf 593) and seed 107 (drain, box 533), and
-  `test-top-instmask` fails on 7 of 10 seeds. Every result check passes in
-  those runs.
+  at seed 104 (resume, leaf 593) and seed 107 (drain, box 533). Every
+  result check passes in those runs. These runs were made before the hold
+  queue of instance records, which brought `test-top-instmask` within the
+  bound on all ten seeds.
 - Some numbers of the specification have no test that judges them: the ring
   landing within 26 cycles (the stack checker asserts 32 from its own start
   point), the release of a reserved staging block within 24 cycles of the
