@@ -235,8 +235,8 @@ through a register or queue that the checker follows. The places are these:
 - the box and leaf lookups (stage A to the lookup result), the box pipe, box
   writeback, the leaf line queue, the triangle issue register and the
   triangle pipe,
-- the instance queue, the instance step (REQ read and transform) and the
-  object queue,
+- the hold queue of instance records waiting for room, the instance queue,
+  the instance step (REQ read and transform) and the object queue,
 - commit's compare, its step register and its job entries, and the HIT read
   that a finish or a resume makes before it reaches commit,
 - the stack pop, the fill wait, the fill trackers up to the landing, the
