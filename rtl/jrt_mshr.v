@@ -305,10 +305,31 @@ module jrt_mshr #(
     end
   end
 
-  wire drop = (|doomed) && s_drop_ok;
+  // The drop is picked a cycle before it closes, to keep the context state
+  // out of the fill address path. The staged MSHR leaves the pending set and
+  // goes back to it if its context has left RESETTING in between.
+  reg             drop_staged_reg;
+  reg  [ID_W-1:0] drop_staged_id_reg;
+
+  wire            drop_still = s_drop_ctx[ctx_reg[drop_staged_id_reg]];
+  wire            drop = drop_staged_reg && drop_still && s_drop_ok;
+  wire            drop_hold = drop_staged_reg && drop_still && !s_drop_ok;
+  wire            drop_return = drop_staged_reg && !drop_still;
+  wire            stage = (|doomed) && !drop_hold;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_staged_reg <= 1'b0;
+    end else if (!drop_hold) begin
+      drop_staged_reg <= stage;
+    end
+    if (stage) begin
+      drop_staged_id_reg <= drop_id;
+    end
+  end
 
   assign m_drop_valid = drop;
-  assign m_drop_id    = drop_id;
+  assign m_drop_id    = drop_staged_id_reg;
 
   reg [ID_W-1:0] pick_id;
 
@@ -327,8 +348,9 @@ module jrt_mshr #(
       rotate_reg  <= {{(NUM - 1) {1'b0}}, 1'b1};
       m_rd_valid  <= 1'b0;
     end else begin
-      request_reg <= (request_reg & ~pick & ~(drop ? drop_first : {NUM{1'b0}})) |
+      request_reg <= (request_reg & ~pick & ~(stage ? drop_first : {NUM{1'b0}})) |
                      ((m_rd_valid && !m_rd_ready) ? (ONE << m_rd_id) : {NUM{1'b0}}) |
+                     (drop_return ? (ONE << drop_staged_id_reg) : {NUM{1'b0}}) |
                      (s_alloc_valid ? (ONE << s_alloc_id) : {NUM{1'b0}});
       m_rd_valid <= |pick;
       if (|pick) begin

@@ -234,6 +234,16 @@ exactly as a discarded fill does. A read already offered to the AXI master
 goes back to the pending set if it is not taken and is dropped from there. A
 taken read is never dropped, and its fill is discarded as above.
 
+The drop is chosen one cycle before it closes the MSHR. We take the lowest
+pending read of a RESETTING context out of the pending set into a one-entry
+stage, and the next cycle closes it if no fill arrives and its context is
+still RESETTING. A fill in that cycle keeps the drop staged. If the
+context has left RESETTING, the read goes back to the pending set and is sent
+as usual. The stage keeps the context state out of the path that selects the
+fill's set and way, which drives the line state and the write enables of both
+data copies. The staged MSHR stays held, so its context cannot become quiet
+while a drop is staged.
+
 Context sweep
 ^^^^^^^^^^^^^
 

@@ -27,6 +27,13 @@ module jrt_node_cache_chk (
     input fill_discard,
     input fill_install,
 
+    input                                drop_valid,
+    input [             `JRT_MSHR_W-1:0] drop_id,
+    input [            `JRT_NUM_CTX-1:0] resetting,
+    input [`JRT_NUM_MSHR*`JRT_CTX_W-1:0] mshr_ctx,
+    input                                m_rd_valid,
+    input [             `JRT_MSHR_W-1:0] m_rd_id,
+
     input [`JRT_SETS*`JRT_WAYS-1:0] line_valid,
     input [`JRT_SETS*`JRT_WAYS-1:0] line_pending,
     input [`JRT_SETS*`JRT_WAYS-1:0] line_pin,
@@ -81,6 +88,15 @@ module jrt_node_cache_chk (
   fill_installs :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_fill_valid && !s_fill_error && !fill_discard |-> fill_install);
+
+  // Only an unsent read of a resetting context is dropped, never beside a fill
+  drop_resetting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_valid |-> resetting[mshr_ctx[drop_id*`JRT_CTX_W+:`JRT_CTX_W]] && !s_fill_valid);
+
+  drop_not_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_valid |-> !(m_rd_valid && m_rd_id == drop_id));
 
   // A sweep is requested only for a quiet context
   sweep_quiet :
@@ -159,6 +175,12 @@ bind jrt_node_cache jrt_node_cache_chk u_node_cache_chk (
     .s_fill_error     (s_fill_error),
     .fill_discard     (fill_discard),
     .fill_install     (fill_install),
+    .drop_valid       (drop_valid),
+    .drop_id          (drop_id),
+    .resetting        (resetting),
+    .mshr_ctx         (mshr_ctx),
+    .m_rd_valid       (m_rd_valid),
+    .m_rd_id          (m_rd_id),
     .line_valid       (u_lines.valid_reg),
     .line_pending     (u_lines.pending_reg),
     .line_pin         (u_lines.pin_reg),
