@@ -152,7 +152,7 @@ Units built alone (`make synth UNIT=<build>`):
 | `jrt_sched` | 742 | +127.5 |
 | `jrt_stack` (before the share check) | 24,540 with 24 macros | -287.6 |
 | `jrt_spill` | 13,121 with 8 macros | +71.9 |
-| `jrt_mshr` | 2,491 | +751.8 |
+| `jrt_mshr` (with the staged drop) | 2,474 | +673.7 |
 | `jrt_finish_ctrl` (seven end entries) | 3,377 | +1,170.4 |
 | `jrt_resume_ctrl` | 3,475 | +781.9 |
 | `jrt_inst_ctrl` | 1,229 | +1,465.2 |
@@ -330,6 +330,15 @@ reason.
   `m_fill_set[0]` at 2,074 ps). The reset paths carry the port's 1.2 ns
   input delay into a fanout of over 230,000 flip-flops. `make pnr` has not
   been run on the whole design.
+- Since that run, the MSHR chooses the drop of a resetting context's unsent
+  read a cycle before it closes the MSHR, which takes the context state out
+  of the cache path (`jrt_mshr` alone went from -188.2 to +70.2 ps). The
+  fill ID from `jrt_axi_master` still passes through the MSHR's set and way
+  select, the unbuffered `m_fill_set` net and the line state to the data
+  macros' write enables in one cycle, and the whole-design slack after the
+  change has not been measured. A staged drop held back by a fill in the
+  same cycle (`jrt_mshr.v` line 323) is reached by no simulation test, only
+  by the bounded MSHR proof.
 - The spill unit's staging share check now compares the registered counts
   against each step from -3 to +3 and picks one with this cycle's changes,
   which gives `jrt_spill` alone +71.9 ps. It matches the old check only
@@ -349,8 +358,7 @@ reason.
   port that fails the port budget (40% of the cycle on each side): `jrt_sched`
   (-568.8 ps, `s_eligible` to `m_pick_ctx`), `jrt_stack` (-428.4 ps,
   `s_push_slot` to `s_pop_ready`), `jrt_resume_ctrl` (-289.9 ps, the abort
-  pick to `m_abort_slot`), `jrt_mshr` (-188.2 ps, `s_drop_ctx` to
-  `m_drop_valid`) and `jrt_deep_lists` (-114.4 ps, `s_box_age` to
+  pick to `m_abort_slot`) and `jrt_deep_lists` (-114.4 ps, `s_box_age` to
   `m_pick_slot`). Each is a pick made in the same cycle, and registering it
   would change the port timing. In the whole design every path that ends
   outside the four units above has positive slack.
