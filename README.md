@@ -76,7 +76,11 @@ fails on any failing test before it judges the coverage figures.
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants.tsv`, each against its test or an equivalence proof | Faults on lines outside the drawn rows |
 
 The CI machine has two cores, and `.ci/run` took 1,488 s there on the
-previous release.
+previous release. On this release a clean-clone `.ci/run` took 1,221 s on
+eight cores. `make coverage` reached 966 of 966 lines (100.00%) and 1,282 of
+1,284 branches (99.84%) with 7 exclusions, and hit all 23 cover points. The
+two branches missed are `jrt_mshr.v` line 323 and `jrt_sched.v` line 203,
+and the known issues give both.
 
 The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
