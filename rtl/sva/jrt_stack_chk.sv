@@ -27,7 +27,8 @@ module jrt_stack_chk (
     input                   m_pop_valid,
     input                   m_repop_valid,
     input [`JRT_SLOT_W-1:0] m_repop_slot,
-    input [`JRT_SLOT_W-1:0] m_pop_slot
+    input [`JRT_SLOT_W-1:0] m_pop_slot,
+    input                   m_gap_valid
 );
 
   push_count_legal :
@@ -114,6 +115,49 @@ module jrt_stack_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     m_pop_valid && m_repop_valid |-> m_pop_slot != m_repop_slot);
 
+  // Landing within 26 cycles, counting its first cycle as one. The gap is
+  // asked for in the fourth cycle, and its empty pick reaches box writeback
+  // 22 cycles later.
+  localparam [7:0] LAND_STATED = 8'd26;
+
+  landing_within_26 :
+  assert property (@(posedge clk) disable iff (!rst_n) land_done |-> land_wait_reg < LAND_STATED)
+  else $error("stack-bound: landing of slot %0d took %0d cycles", land_slot, land_wait_reg + 8'd1);
+
+  // One empty box pick per stack fill
+  reg land_gap_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !land_valid || land_done) begin
+      land_gap_reg <= 1'b0;
+    end else if (m_gap_valid) begin
+      land_gap_reg <= 1'b1;
+    end
+  end
+
+  one_gap_per_landing :
+  assert property (@(posedge clk) disable iff (!rst_n) m_gap_valid |-> land_valid && !land_gap_reg);
+
+  // Longest landing over the run, kept through resets for the report
+  reg [7:0] land_max_reg;
+
+  initial land_max_reg = 8'd0;
+
+  always @(posedge clk) begin
+    if (rst_n && land_done && land_wait_reg + 8'd1 > land_max_reg) begin
+      land_max_reg <= land_wait_reg + 8'd1;
+    end
+  end
+
+  cover_landing_20_cycles :
+  cover property (@(posedge clk) disable iff (!rst_n) land_done && land_wait_reg >= 8'd19);
+
+  final begin
+    if (land_max_reg != 8'd0) begin
+      $display("stack-bound: longest landing %0d cycles (stated 26)", land_max_reg);
+    end
+  end
+
 endmodule
 
 bind jrt_stack jrt_stack_chk u_stack_chk (
@@ -142,5 +186,6 @@ bind jrt_stack jrt_stack_chk u_stack_chk (
     .m_pop_valid             (m_pop_valid),
     .m_repop_valid           (m_repop_valid),
     .m_repop_slot            (m_repop_slot),
-    .m_pop_slot              (m_pop_slot)
+    .m_pop_slot              (m_pop_slot),
+    .m_gap_valid             (m_gap_valid)
 );
