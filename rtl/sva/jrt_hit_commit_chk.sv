@@ -41,7 +41,13 @@ module jrt_hit_commit_chk #(
     input [           JOB_W:0] reserved_reg,
     input [           JOB_W:0] used_reg,
     input [           JOB_W:0] spare,
-    input                      rsm_booked_reg
+    input                      rsm_booked_reg,
+    input                      decide_alloc,
+    input [         JOB_W-1:0] low_free,
+    input                      fin_take,
+    input [         JOB_W-1:0] high_free,
+    input [         JOB_W-1:0] res_job,
+    input [         JOB_W-1:0] done_job
 );
 
   issue_needs_room :
@@ -125,6 +131,66 @@ module jrt_hit_commit_chk #(
       {m_res_slot, m_res_status, m_res_t, m_res_u, m_res_v, m_res_prim, m_res_inst, m_res_front}
   ));
 
+  // Three quotients (t, u and v) for a hit at the finish and for every any-hit
+  // candidate, none for a miss or a culling refresh
+  wire [JOB_W-1:0] sent_job = m_div_tag[JOB_W-1:0];
+  wire [1:0] sent_op = m_div_tag[JOB_W+1:JOB_W];
+  wire [JOB_W-1:0] back_job = s_div_tag[JOB_W-1:0];
+  wire divide_sent = m_div_valid && m_div_ready;
+  wire result_sent = m_res_valid && m_res_ready;
+  wire refresh_sent = m_done_valid && m_done_ready;
+  wire result_divided = m_res_status == `JRT_ST_HIT || m_res_status == `JRT_ST_ANYHIT;
+
+  reg [2:0] sent_ops_reg[0:JOBS-1];
+  reg [2:0] returned_reg[0:JOBS-1];
+  integer j;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (j = 0; j < JOBS; j = j + 1) begin
+        sent_ops_reg[j] <= 3'd0;
+        returned_reg[j] <= 3'd0;
+      end
+    end else begin
+      if (divide_sent && sent_op != 2'd3) begin
+        sent_ops_reg[sent_job][sent_op] <= 1'b1;
+      end
+      if (s_div_valid) begin
+        returned_reg[back_job] <= returned_reg[back_job] + 3'd1;
+      end
+      if (decide_alloc) begin
+        sent_ops_reg[low_free] <= 3'd0;
+        returned_reg[low_free] <= 3'd0;
+      end
+      if (fin_take) begin
+        sent_ops_reg[high_free] <= 3'd0;
+        returned_reg[high_free] <= 3'd0;
+      end
+    end
+  end
+
+  one_quotient_per_operand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    divide_sent |-> sent_op != 2'd3 && !sent_ops_reg[sent_job][sent_op]);
+
+  three_quotients_per_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_sent && result_divided |->
+      sent_ops_reg[res_job] == 3'b111 && returned_reg[res_job] == 3'd3);
+
+  no_quotient_for_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_sent && !result_divided |->
+      sent_ops_reg[res_job] == 3'd0 && returned_reg[res_job] == 3'd0);
+
+  no_quotient_for_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    refresh_sent |-> sent_ops_reg[done_job] == 3'd0 && returned_reg[done_job] == 3'd0);
+
+  cover_three_quotients_anyhit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    result_sent && m_res_status == `JRT_ST_ANYHIT);
+
 endmodule
 
 bind jrt_hit_commit jrt_hit_commit_chk #(
@@ -167,5 +233,11 @@ bind jrt_hit_commit jrt_hit_commit_chk #(
     .reserved_reg   (reserved_reg),
     .used_reg       (used_reg),
     .spare          (spare),
-    .rsm_booked_reg (rsm_booked_reg)
+    .rsm_booked_reg (rsm_booked_reg),
+    .decide_alloc   (decide_alloc),
+    .low_free       (low_free),
+    .fin_take       (fin_take),
+    .high_free      (high_free),
+    .res_job        (res_job),
+    .done_job       (done_job)
 );
