@@ -122,3 +122,95 @@ bind jrt_sched jrt_sched_chk #(
     .m_pick_escalated(m_pick_escalated),
     .pointer_reg     (pointer_reg)
 );
+
+// Escalation debt of jrt_sched, limited to 32 issues
+module jrt_sched_debt_chk (
+    input                  clk,
+    input                  rst_n,
+    input                  m_pick_valid,
+    input                  m_pick_ready,
+    input [`JRT_CTX_W-1:0] m_pick_ctx,
+    input                  m_pick_escalated,
+    input [      16*6-1:0] deficit
+);
+
+  localparam NUM_CTX = `JRT_NUM_CTX;
+  localparam [5:0] DEBT_LIMIT = 6'b100000;
+
+  wire take_escalated = m_pick_valid && m_pick_ready && m_pick_escalated;
+  wire [5:0] picked_deficit = deficit[m_pick_ctx*6+:6];
+
+  reg [NUM_CTX-1:0] above_credit;
+  reg [NUM_CTX-1:0] at_limit;
+  reg [5:0] debt_now;
+  integer c;
+
+  // A deficit above the largest weight can only come from a debt that wrapped
+  always @(*) begin
+    debt_now = 6'd0;
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      above_credit[c] = !deficit[c*6+5] && deficit[c*6+:6] > 6'd15;
+      at_limit[c] = deficit[c*6+:6] == DEBT_LIMIT;
+      if (deficit[c*6+5] && 6'd0 - deficit[c*6+:6] > debt_now) begin
+        debt_now = 6'd0 - deficit[c*6+:6];
+      end
+    end
+  end
+
+  escalation_debt_within_32 :
+  assert property (@(posedge clk) disable iff (!rst_n) above_credit == {NUM_CTX{1'b0}});
+
+  escalation_debt_holds_at_32 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_escalated && picked_deficit == DEBT_LIMIT |=> deficit[$past(
+      m_pick_ctx
+  )*6+:6] == DEBT_LIMIT);
+
+  // Deepest debt over the run, kept through resets for the report
+  reg [5:0] debt_max_reg;
+
+  initial debt_max_reg = 6'd0;
+
+  always @(posedge clk) begin
+    if (rst_n && debt_now > debt_max_reg) begin
+      debt_max_reg <= debt_now;
+    end
+  end
+
+  cover_escalation_debt_at_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) at_limit != {NUM_CTX{1'b0}});
+
+  final begin
+    if (debt_max_reg != 6'd0) begin
+      $display("sched-bound: deepest escalation debt %0d issues (stated 32)", debt_max_reg);
+    end
+  end
+
+endmodule
+
+bind jrt_sched jrt_sched_debt_chk u_sched_debt_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_pick_valid(m_pick_valid),
+    .m_pick_ready(m_pick_ready),
+    .m_pick_ctx(m_pick_ctx),
+    .m_pick_escalated(m_pick_escalated),
+    .deficit({
+      deficit_reg[15],
+      deficit_reg[14],
+      deficit_reg[13],
+      deficit_reg[12],
+      deficit_reg[11],
+      deficit_reg[10],
+      deficit_reg[9],
+      deficit_reg[8],
+      deficit_reg[7],
+      deficit_reg[6],
+      deficit_reg[5],
+      deficit_reg[4],
+      deficit_reg[3],
+      deficit_reg[2],
+      deficit_reg[1],
+      deficit_reg[0]
+    })
+);
