@@ -1,4 +1,5 @@
-// Ready-to-issue wait of every ray in the setup, box and leaf families
+// Ready-to-issue waits of the setup, box and leaf families, and the other
+// cycle bounds of the specification that only the top level sees
 `include "jrt_defs.vh"
 
 module jrt_wait_chk (
@@ -65,7 +66,46 @@ module jrt_wait_chk (
     input [   `JRT_SLOT_W-1:0] admit_slot,
     input [    `JRT_CTX_W-1:0] admit_ctx,
     input [`JRT_NUM_SLOTS-1:0] deep_slots,
-    input [  `JRT_NUM_CTX-1:0] deep_capped
+    input [  `JRT_NUM_CTX-1:0] deep_capped,
+
+    // Pauses of box and leaf issue
+    input [`JRT_ESC_AGE_W-1:0] esc_age,
+    input                      box_pick_valid,
+    input                      box_pick_ready,
+    input                      box_gap,
+    input                      box_reissue_go,
+    input [   `JRT_SLOT_W-1:0] box_reissue_slot,
+    input                      leaf_pick_valid,
+    input                      leaf_pick_ready,
+    input                      leaf_credit,
+    input                      leaf_head_blocked,
+
+    // Spill staging
+    input                   reserve_valid,
+    input [`JRT_SLOT_W-1:0] reserve_slot,
+    input                   release_valid,
+    input [`JRT_SLOT_W-1:0] release_slot,
+    input                   spill_valid,
+    input [`JRT_SLOT_W-1:0] spill_slot,
+
+    // Stack fills, from the last read beat to the ring
+    input                     fill_return_valid,
+    input [`JRT_AXI_ID_W-1:0] fill_return_id,
+    input                     fill_drop_valid,
+    input [              2:0] fill_drop_tracker,
+    input                     land_done,
+    input [              2:0] land_tracker,
+
+    // Park sequence
+    input                   park_valid,
+    input [`JRT_SLOT_W-1:0] park_slot,
+    input                   anyhit_valid,
+    input [`JRT_SLOT_W-1:0] anyhit_slot,
+    input [ `JRT_SEQ_W-1:0] anyhit_seq,
+
+    // Context sweeps
+    input [`JRT_NUM_CTX-1:0] sweep_req,
+    input [`JRT_NUM_CTX-1:0] sweep_done
 );
 
   localparam NUM_SLOTS = `JRT_NUM_SLOTS;
@@ -339,6 +379,368 @@ module jrt_wait_chk (
     end
   end
 
+  // Rows of the wait budget
+  // A setup ray waits at most ESC_AGE and nine cycles for each of the 23 rays
+  // that escalation can put ahead (463 cycles at the reset ESC_AGE). We use the
+  // largest ESC_AGE since reset, because a ray that started waiting under a
+  // larger age keeps that bound.
+  localparam [31:0] SETUP_AHEAD_CYCLES = 32'd207;
+  localparam [31:0] OBJECT_BOUND = 32'd72;
+
+  reg [`JRT_ESC_AGE_W-1:0] esc_age_max_reg;
+  reg [31:0] setup_row_max_reg;
+  reg [31:0] object_row_max_reg;
+
+  initial begin
+    setup_row_max_reg  = 32'd0;
+    object_row_max_reg = 32'd0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      esc_age_max_reg <= `JRT_ESC_AGE_RESET;
+    end else if (esc_age > esc_age_max_reg) begin
+      esc_age_max_reg <= esc_age;
+    end
+  end
+
+  wire [31:0] setup_row_bound = {22'd0, esc_age_max_reg} + SETUP_AHEAD_CYCLES;
+  wire setup_row_issue = setup_issue_valid && setup_timed;
+  wire object_row_issue = setup_obj_issue_valid && setup_obj_timed;
+
+  always @(posedge clk) begin
+    if (rst_n && setup_row_issue && setup_wait > setup_row_max_reg) begin
+      setup_row_max_reg <= setup_wait;
+    end
+    if (rst_n && object_row_issue && setup_obj_wait > object_row_max_reg) begin
+      object_row_max_reg <= setup_obj_wait;
+    end
+  end
+
+  setup_row_463 :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only)
+    setup_row_issue |-> setup_wait <= setup_row_bound)
+  else
+    $error(
+        "bound-check: setup slot %0d waited %0d cycles at cycle %0d",
+        setup_issue_slot,
+        setup_wait,
+        cycle_reg
+    );
+
+  object_queue_row_72 :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only)
+    object_row_issue |-> setup_obj_wait <= OBJECT_BOUND)
+  else
+    $error(
+        "bound-check: object-space slot %0d waited %0d cycles at cycle %0d",
+        setup_obj_issue_slot,
+        setup_obj_wait,
+        cycle_reg
+    );
+
+  // A round-robin pick waits at most one cycle for a reissue, and an escalated
+  // pick never waits for one. Leaf issue also stops for a held instance record
+  // and for a full line queue.
+  wire box_waits_reissue = box_pick_valid && !box_pick_ready && !box_gap;
+  wire leaf_waits_reissue = leaf_pick_valid && !leaf_pick_ready && leaf_credit &&
+      !leaf_hold_issue_valid;
+  wire leaf_waits_credit = leaf_pick_valid && !leaf_credit;
+
+  reg box_waited_reg;
+  reg leaf_waited_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      box_waited_reg  <= 1'b0;
+      leaf_waited_reg <= 1'b0;
+    end else begin
+      box_waited_reg  <= box_waits_reissue;
+      leaf_waited_reg <= leaf_waits_reissue;
+    end
+  end
+
+  reg [63:0] box_reissue_waits_reg;
+  reg [63:0] leaf_reissue_waits_reg;
+
+  initial begin
+    box_reissue_waits_reg  = 64'd0;
+    leaf_reissue_waits_reg = 64'd0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && box_waits_reissue) box_reissue_waits_reg <= box_reissue_waits_reg + 64'd1;
+    if (rst_n && leaf_waits_reissue) leaf_reissue_waits_reg <= leaf_reissue_waits_reg + 64'd1;
+  end
+
+  box_reissue_pause_1 :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only)
+    box_waits_reissue |-> !box_waited_reg && !box_issue_escalated);
+
+  leaf_reissue_pause_1 :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only)
+    leaf_waits_reissue |-> !leaf_waited_reg && !leaf_issue_escalated);
+
+  cover_box_reissue_pause :
+  cover property (@(posedge clk) disable iff (!rst_n) box_waits_reissue);
+
+  cover_leaf_reissue_pause :
+  cover property (@(posedge clk) disable iff (!rst_n) leaf_waits_reissue);
+
+  // The line queue stops leaf issue only while commit has no job entry for
+  // the triangle at its head. A credit comes back a cycle after its triangle
+  // leaves, so a head blocked in the cycle before also counts.
+  reg leaf_head_blocked_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      leaf_head_blocked_reg <= 1'b0;
+    end else begin
+      leaf_head_blocked_reg <= leaf_head_blocked;
+    end
+  end
+
+  wire leaf_queue_held = leaf_head_blocked || leaf_head_blocked_reg;
+
+  reg [63:0] leaf_credit_stalls_reg;
+  reg [63:0] leaf_credit_stalls_free_reg;
+
+  initial begin
+    leaf_credit_stalls_reg = 64'd0;
+    leaf_credit_stalls_free_reg = 64'd0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && leaf_waits_credit) begin
+      leaf_credit_stalls_reg <= leaf_credit_stalls_reg + 64'd1;
+      if (!leaf_queue_held) leaf_credit_stalls_free_reg <= leaf_credit_stalls_free_reg + 64'd1;
+    end
+  end
+
+  leaf_line_queue_pause :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only)
+    leaf_waits_credit |-> leaf_queue_held)
+  else $error("bound-check: leaf issue stopped with commit room at cycle %0d", cycle_reg);
+
+  // Release of a reserved staging block within 24 cycles of the pick, unless
+  // the ray spilled. Box issue reserves in the cycle after the pick, so the
+  // line below starts two cycles after the pick.
+  localparam RELEASE_BOUND = 24;
+
+  reg pick_taken_reg;
+  reg [`JRT_SLOT_W-1:0] pick_slot_reg;
+  reg [NUM_SLOTS-1:0] reserved_open_reg;
+  reg [RELEASE_BOUND:2] release_line_valid_reg;
+  reg [`JRT_SLOT_W-1:0] release_line_slot_reg[2:RELEASE_BOUND];
+  reg [31:0] reserve_start_reg[0:NUM_SLOTS-1];
+  reg [31:0] release_max_reg;
+  integer k;
+
+  initial release_max_reg = 32'd0;
+
+  wire release_due = release_line_valid_reg[RELEASE_BOUND];
+  wire [`JRT_SLOT_W-1:0] release_due_slot = release_line_slot_reg[RELEASE_BOUND];
+  wire release_due_open = release_due && reserved_open_reg[release_due_slot] &&
+      !(release_valid && release_slot == release_due_slot) &&
+      !(spill_valid && spill_slot == release_due_slot);
+  wire [31:0] release_hold = cycle_reg - reserve_start_reg[release_slot];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_taken_reg <= 1'b0;
+      reserved_open_reg <= {NUM_SLOTS{1'b0}};
+      release_line_valid_reg <= {(RELEASE_BOUND - 1) {1'b0}};
+    end else begin
+      pick_taken_reg <= box_issue_valid || box_reissue_go;
+      pick_slot_reg  <= box_reissue_go ? box_reissue_slot : box_issue_slot;
+      if (release_valid && reserved_open_reg[release_slot] && release_hold > release_max_reg) begin
+        release_max_reg <= release_hold;
+      end
+      if (release_valid) reserved_open_reg[release_slot] <= 1'b0;
+      if (spill_valid) reserved_open_reg[spill_slot] <= 1'b0;
+      if (reserve_valid) begin
+        reserved_open_reg[reserve_slot] <= 1'b1;
+        reserve_start_reg[reserve_slot] <= cycle_reg - 32'd1;
+      end
+      release_line_valid_reg[2] <= reserve_valid;
+      release_line_slot_reg[2]  <= reserve_slot;
+      for (k = 3; k <= RELEASE_BOUND; k = k + 1) begin
+        release_line_valid_reg[k] <= release_line_valid_reg[k-1];
+        release_line_slot_reg[k]  <= release_line_slot_reg[k-1];
+      end
+    end
+  end
+
+  reserve_follows_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reserve_valid |-> pick_taken_reg && pick_slot_reg == reserve_slot);
+
+  staging_release_24 :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only) !release_due_open)
+  else
+    $error(
+        "bound-check: staging block of slot %0d held past %0d cycles at cycle %0d",
+        release_due_slot,
+        RELEASE_BOUND,
+        cycle_reg
+    );
+
+  cover_staging_release_20_cycles :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    release_valid && reserved_open_reg[release_slot] && release_hold >= 32'd20);
+
+  // A returned stack block is in the ring within 26 cycles of its last read beat
+  localparam NUM_TRK = 8;
+  localparam [31:0] FILL_LAND_BOUND = 32'd26;
+
+  reg [NUM_TRK-1:0] fill_open_reg;
+  reg [31:0] fill_start_reg[0:NUM_TRK-1];
+  reg [31:0] fill_land_max_reg;
+  reg [NUM_TRK-1:0] fill_late;
+
+  initial fill_land_max_reg = 32'd0;
+
+  wire fill_return = fill_return_valid && fill_return_id[5] && fill_return_id[4:3] == 2'd0;
+  wire [2:0] fill_return_tracker = fill_return_id[2:0];
+  wire [31:0] fill_land_time = cycle_reg - fill_start_reg[land_tracker];
+
+  reg [2:0] fill_late_tracker;
+  integer t;
+
+  always @(*) begin
+    fill_late_tracker = 3'd0;
+    for (t = NUM_TRK - 1; t >= 0; t = t - 1) begin
+      fill_late[t] = fill_open_reg[t] && cycle_reg - fill_start_reg[t] > FILL_LAND_BOUND;
+      if (fill_late[t]) fill_late_tracker = t[2:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_open_reg <= {NUM_TRK{1'b0}};
+    end else begin
+      if (land_done && fill_open_reg[land_tracker] && fill_land_time > fill_land_max_reg) begin
+        fill_land_max_reg <= fill_land_time;
+      end
+      if (land_done) fill_open_reg[land_tracker] <= 1'b0;
+      if (fill_drop_valid) fill_open_reg[fill_drop_tracker] <= 1'b0;
+      if (fill_return) begin
+        fill_open_reg[fill_return_tracker]  <= 1'b1;
+        fill_start_reg[fill_return_tracker] <= cycle_reg;
+      end
+    end
+  end
+
+  fill_landing_26 :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only) fill_late == {NUM_TRK{1'b0}})
+  else
+    $error(
+        "bound-check: stack fill of tracker %0d not in the ring at cycle %0d",
+        fill_late_tracker,
+        cycle_reg
+    );
+
+  cover_fill_landing_20_cycles :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    land_done && fill_open_reg[land_tracker] && fill_land_time >= 32'd20);
+
+  fill_landing_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) land_done |-> fill_open_reg[land_tracker]);
+
+  // Park sequence, one step at every admission into the slot and every park.
+  // Its value after reset is not specified, so each slot's first ANYHIT
+  // record sets the offset and later records are checked against it.
+  reg [`JRT_SEQ_W-1:0] seq_steps_reg[0:NUM_SLOTS-1];
+  reg [`JRT_SEQ_W-1:0] seq_offset_reg[0:NUM_SLOTS-1];
+  reg [NUM_SLOTS-1:0] seq_known_reg;
+  reg [63:0] seq_checked_reg;
+
+  initial seq_checked_reg = 64'd0;
+
+  wire [`JRT_SEQ_W-1:0] seq_expected = seq_steps_reg[anyhit_slot] + seq_offset_reg[anyhit_slot];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_known_reg <= {NUM_SLOTS{1'b0}};
+      for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+        seq_steps_reg[k] <= {`JRT_SEQ_W{1'b0}};
+      end
+    end else begin
+      if (admit_valid) seq_steps_reg[admit_slot] <= seq_steps_reg[admit_slot] + 1'b1;
+      if (park_valid) seq_steps_reg[park_slot] <= seq_steps_reg[park_slot] + 1'b1;
+      if (anyhit_valid && !seq_known_reg[anyhit_slot]) begin
+        seq_known_reg[anyhit_slot]  <= 1'b1;
+        seq_offset_reg[anyhit_slot] <= anyhit_seq - seq_steps_reg[anyhit_slot];
+      end
+      if (anyhit_valid && seq_known_reg[anyhit_slot]) seq_checked_reg <= seq_checked_reg + 64'd1;
+    end
+  end
+
+  park_sequence_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    anyhit_valid && seq_known_reg[anyhit_slot] |-> anyhit_seq == seq_expected)
+  else
+    $error(
+        "bound-check: slot %0d parked with sequence %0d, expected %0d",
+        anyhit_slot,
+        anyhit_seq,
+        seq_expected
+    );
+
+  cover_park_sequence_checked :
+  cover property (@(posedge clk) disable iff (!rst_n) anyhit_valid && seq_known_reg[anyhit_slot]);
+
+  // Context sweep of 64 cycles. Sweeps run one at a time, and a sweep that
+  // starts in cycle t ends with its done pulse in cycle t + 64.
+  localparam [6:0] SWEEP_CYCLES = 7'd64;
+
+  reg sweep_busy_reg;
+  reg [6:0] sweep_count_reg;
+  reg [31:0] sweeps_reg;
+
+  initial sweeps_reg = 32'd0;
+
+  wire sweep_start = !sweep_busy_reg && |sweep_req;
+  wire sweep_end = sweep_busy_reg && sweep_count_reg == SWEEP_CYCLES;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_busy_reg  <= 1'b0;
+      sweep_count_reg <= 7'd0;
+    end else if (sweep_start) begin
+      sweep_busy_reg  <= 1'b1;
+      sweep_count_reg <= 7'd1;
+    end else if (sweep_end) begin
+      sweep_busy_reg <= 1'b0;
+      sweeps_reg     <= sweeps_reg + 32'd1;
+    end else if (sweep_busy_reg) begin
+      sweep_count_reg <= sweep_count_reg + 7'd1;
+    end
+  end
+
+  sweep_64 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sweep_done != {`JRT_NUM_CTX{1'b0}}) == sweep_end);
+
+  sweep_done_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_end |-> $onehot(
+      sweep_done
+  ) && (sweep_done & ~sweep_req) == {`JRT_NUM_CTX{1'b0}});
+
+  cover_sweep_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_end);
+
+  final begin
+    $display("bound-check: setup row max=%0d (bound %0d), object queue max=%0d (bound 72)",
+             setup_row_max_reg, setup_row_bound, object_row_max_reg);
+    $display("bound-check: staging release max=%0d (bound 24), fill landing max=%0d (bound 26)",
+             release_max_reg, fill_land_max_reg);
+    $display("bound-check: reissue pauses box=%0d leaf=%0d, leaf line queue stalls=%0d, %0d %s",
+             box_reissue_waits_reg, leaf_reissue_waits_reg, leaf_credit_stalls_reg,
+             leaf_credit_stalls_free_reg, "with commit room");
+    $display("bound-check: park sequences checked=%0d, sweeps=%0d", seq_checked_reg, sweeps_reg);
+  end
+
 endmodule
 
 bind jrt_top jrt_wait_chk u_wait_chk (
@@ -395,5 +797,34 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .admit_slot           (adm_slot),
     .admit_ctx            (adm_ctx),
     .deep_slots           (stack_deep),
-    .deep_capped          (stack_capped)
+    .deep_capped          (stack_capped),
+    .esc_age              (esc_age),
+    .box_pick_valid       (box_pick_valid),
+    .box_pick_ready       (box_pick_ready),
+    .box_gap              (stack_gap),
+    .box_reissue_go       (u_box_ctrl.reissue_go),
+    .box_reissue_slot     (u_box_ctrl.reissue_q_slot),
+    .leaf_pick_valid      (leaf_pick_valid),
+    .leaf_pick_ready      (leaf_pick_ready),
+    .leaf_credit          (u_leaf_ctrl.has_credit),
+    .leaf_head_blocked    (u_leaf_ctrl.queue_valid && !u_leaf_ctrl.s_room),
+    .reserve_valid        (reserve_valid),
+    .reserve_slot         (reserve_slot),
+    .release_valid        (release_valid),
+    .release_slot         (release_slot),
+    .spill_valid          (u_stack.spill_go),
+    .spill_slot           (push_slot),
+    .fill_return_valid    (m_axi_rvalid && m_axi_rready && m_axi_rlast),
+    .fill_return_id       (m_axi_rid),
+    .fill_drop_valid      (u_stack.u_spill.ret_end),
+    .fill_drop_tracker    (u_stack.u_spill.ret_trk),
+    .land_done            (u_stack.land_done),
+    .land_tracker         (u_stack.u_spill.land_trk_reg),
+    .park_valid           (cand_valid),
+    .park_slot            (rec_slot),
+    .anyhit_valid         (com_valid && com_ready && com_status == `JRT_ST_ANYHIT),
+    .anyhit_slot          (com_slot),
+    .anyhit_seq           (com_seq),
+    .sweep_req            (sweep_req),
+    .sweep_done           (sweep_done)
 );
