@@ -142,6 +142,161 @@ that is renamed or dropped also fails the target.
    * - ``cover_drain_with_parked``
      - A context is draining while one of its rays is parked for any-hit
 
+Stated bounds
+-------------
+
+Most cycle bounds of the specification are asserted in the bound checkers,
+so every test whose model holds the unit judges them. Each count starts and
+ends where the specification puts it. A count "within N cycles" of a
+handshake allows the event N cycles after the handshake's cycle, and one
+"within N cycles" of a state counts the first cycle of that state as cycle 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checker
+     - What is asserted
+   * - ``landing_within_26``
+     - ``jrt_stack_chk``
+     - A landing block is written into the ring by the 26th cycle of its
+       landing
+   * - ``one_gap_per_landing``
+     - ``jrt_stack_chk``
+     - Box issue is asked for at most one empty pick per stack fill
+   * - ``fill_landing_26``
+     - ``jrt_wait_chk``
+     - A stack fill is in the ring at most 26 cycles after its last read beat
+       at the AXI port, unless its data is dropped
+   * - ``staging_release_24``
+     - ``jrt_wait_chk``
+     - A staging block reserved for a deep pick is released to the pool at
+       most 24 cycles after the box pick handshake, unless the ray spilled
+   * - ``escalation_debt_within_32``, ``escalation_debt_holds_at_32``
+     - ``jrt_sched_chk``
+     - A scheduler deficit never wraps, so a debt stays within 32 issues and
+       credit within 15, and an escalation at a debt of 32 leaves it at 32
+   * - ``park_sequence_step``
+     - ``jrt_wait_chk``
+     - Every ANYHIT record that commit sends carries the slot's sequence
+       advanced by one for each admission into the slot and each park since
+       the slot's first record
+   * - ``three_reciprocals_per_setup``
+     - ``jrt_setup_chk``
+     - Every setup, in world or object space, sends exactly one reciprocal
+       ``1 / d[i]`` per axis and gets three quotients back
+   * - ``three_quotients_per_hit``, ``no_quotient_for_miss``,
+       ``no_quotient_for_refresh``
+     - ``jrt_hit_commit_chk``
+     - A HIT or ANYHIT result leaves after exactly three divides (t, u and v),
+       a MISS and a culling refresh after none
+   * - ``sweep_64``
+     - ``jrt_wait_chk``
+     - Sweeps run one at a time and each ends with its done pulse 64 cycles
+       after it started
+   * - ``setup_row_463``, ``object_queue_row_72``
+     - ``jrt_wait_chk``
+     - A setup ray waits at most ``ESC_AGE`` + 23 x 9 cycles (463 at the reset
+       value), taking the largest ``ESC_AGE`` since reset, and an
+       object-space ray at most 72 cycles in its queue
+   * - ``box_reissue_pause_1``, ``leaf_reissue_pause_1``
+     - ``jrt_wait_chk``
+     - A round-robin pick waits at most one cycle for a reissue, and an
+       escalated pick never waits for one
+   * - ``leaf_line_queue_pause``
+     - ``jrt_wait_chk``
+     - Leaf issue stops for line queue room only while the triangle at the
+       queue's head waits for a commit job entry, in that cycle or the one
+       before, because room comes back a cycle after the triangle leaves
+
+The checks in ``jrt_wait_chk`` run at the top level only. With
+``+wait_report_only`` (the ``measure-*`` targets) the cycle bounds there are
+printed rather than asserted, like the wait bound. Each model prints the
+largest value it saw of every bound at the end of its run, in lines that
+start with ``bound-check``, ``stack-bound`` and ``sched-bound``.
+
+Some numbers have no check. The box and leaf rows of the wait budget leave
+26 and 32 cycles for landing gaps and for commit having no free job entry,
+which the specification does not bound, so only their sum with the 511-cycle
+total is judged. The 80 cycles of a staged write depend on the AXI slave.
+Counters wrap at ``2^32``, which no test reaches. The park sequence is checked
+only from each slot's first ANYHIT record on, because its value after reset
+is not specified.
+
+Results
+~~~~~~~
+
+Figures are the largest values seen on each target's default seed. The runs
+raise Verilator's error limit (``+verilator+error+limit+1000000``), so a run
+goes on past a failed assertion and the whole run is counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bound
+     - Stated
+     - Largest seen
+     - Failing targets
+   * - Landing, from its first cycle
+     - 26
+     - 26 (``make test-stack``), 10 (``make test-top-stack-brief``)
+     - None
+   * - Stack fill in the ring, from its last read beat
+     - 26
+     - 167 (``make test-top-deepshare``), 15 (``make test-top-stack``)
+     - ``test-top-deepshare``
+   * - Staging block released, from the pick
+     - 24
+     - 26 (``make test-top-instmask``), 25 (``make test-top``,
+       ``test-top-stack``, ``test-top-stack-brief``, ``test-top-isolation``,
+       ``test-top-resume``, ``test-top-errors``)
+     - Each target with 25 or 26
+   * - Leaf issue stopped for line queue room with commit free
+     - Never
+     - 2,376 of 2,376 such stops (``make test-top-deepshare``), 2,639 of
+       2,870 (``make test-top-resume``)
+     - Every top-level target
+   * - Escalation debt
+     - 32 issues
+     - 32 (``make test-sched``)
+     - None
+   * - Setup wait
+     - 463
+     - 90 (``make test-top-stack``)
+     - None
+   * - Object-space queue wait
+     - 72
+     - 35 (``make test-top-resume``)
+     - None
+   * - Park sequence
+     - One step per admission and park
+     - 9,426 records checked (``make test-top-stack``), 4,694
+       (``make test-top-capreset``)
+     - None
+   * - Context sweep
+     - 64 cycles
+     - 4 sweeps (``make test-top-capreset``)
+     - None
+   * - Reciprocals per setup, quotients per hit
+     - 3
+     - 20,000 setups (``make test-setup``), every result of ``make test-commit``
+     - None
+   * - Reissue pauses
+     - One cycle, none for an escalated pick
+     - 2,203 leaf and 505 box pauses, none longer (``make test-top-resume``)
+     - None
+
+Three of the bounds fail. A stack fill waits for its landing behind every
+returned block of a lower tracker number, so under the deep traffic of
+``test-top-deepshare`` trackers 4 to 7 (mostly 7) wait up to 167 cycles
+before their landing starts, while the landing itself takes at most 9. Late
+staging releases pass through box issue's release queue, which can take two
+releases in a cycle and gives one, and we think a release that meets another
+is the one that misses, although this has not been traced. Leaf issue
+reserves line queue room at the pick and gets it back only when the triangle
+leaves the queue, about ten cycles later, so eight picks in a row stop leaf
+issue even when commit has room. The wait budget does not list that pause.
+
 Formal proofs
 -------------
 
