@@ -42,7 +42,9 @@ module jrt_axi_master (
     input  [`JRT_ADDR_W-1:0] s_wr_addr,
     input  [`JRT_LINE_W-1:0] s_wr_data,
 
-    // Node-cache fills
+    // Node-cache fills, each announced a cycle ahead
+    output                       m_cfill_next,
+    output     [`JRT_MSHR_W-1:0] m_cfill_next_id,
     output reg                   m_cfill_valid,
     output reg [`JRT_MSHR_W-1:0] m_cfill_id,
     output     [`JRT_LINE_W-1:0] m_cfill_data,
@@ -304,6 +306,9 @@ module jrt_axi_master (
     m_sfill_id    <= done_id_reg[2:0];
     m_sfill_error <= done_error;
   end
+
+  assign m_cfill_next = done_valid_reg && !done_fill;
+  assign m_cfill_next_id    = done_id_reg[`JRT_MSHR_W-1:0];
 
   reg [`JRT_LINE_W-1:0] fill_line_reg;
 

@@ -39,11 +39,19 @@ module jrt_mshr #(
     input [       2:0] s_dec_valid,
     input [3*ID_W-1:0] s_dec_id,
 
-    // Fill
+    // Fill of the next cycle
+    input            s_next_fill,
+    input [ID_W-1:0] s_next_fill_id,
+
+    // Fill, or a drop, closing an MSHR
     input                   s_fill_valid,
     input  [      ID_W-1:0] s_fill_id,
+    output [      ID_W-1:0] m_fill_mshr,
     output [`JRT_SET_W-1:0] m_fill_set,
     output [           2:0] m_fill_way,
+    output [`JRT_CTX_W-1:0] m_fill_ctx,
+    output [ `JRT_SETS-1:0] m_fill_set_hot,
+    output [ `JRT_WAYS-1:0] m_fill_way_hot,
 
     // Chain walk finished
     input            s_walk_done_valid,
@@ -82,6 +90,10 @@ module jrt_mshr #(
   localparam LINE_W = `JRT_ADDR_W - 6;
   localparam SET_W = `JRT_SET_W;
   localparam COUNT_W = `JRT_SLOT_CNT_W;
+  localparam SETS = `JRT_SETS;
+  localparam WAYS = `JRT_WAYS;
+  localparam [SETS-1:0] SET_ONE = {{(SETS - 1) {1'b0}}, 1'b1};
+  localparam [WAYS-1:0] WAY_ONE = {{(WAYS - 1) {1'b0}}, 1'b1};
 
   integer               i;
   integer               k;
@@ -168,9 +180,6 @@ module jrt_mshr #(
   assign m_release_valid = release_valid;
   assign m_release_set   = line_reg[release_id][SET_W-1:0];
   assign m_release_way   = way_reg[release_id];
-
-  assign m_fill_set      = line_reg[s_fill_id][SET_W-1:0];
-  assign m_fill_way      = way_reg[s_fill_id];
 
   genvar g;
   generate
@@ -330,6 +339,69 @@ module jrt_mshr #(
 
   assign m_drop_valid = drop;
   assign m_drop_id    = drop_staged_id_reg;
+
+  // The line, way and context of the next close are read a cycle early, so
+  // that the fill cycle starts the line state update and the data write
+  // from flops. The candidate is the announced fill, else the drop that will
+  // be staged. A drop newly staged is read through its one-hot pick, which
+  // keeps the ID encoder off this path.
+  reg  [SET_W-1:0] stage_set;
+  reg  [      2:0] stage_way;
+  reg  [CTX_W-1:0] stage_ctx;
+  reg  [SET_W-1:0] next_set;
+  reg  [      2:0] next_way;
+  reg  [CTX_W-1:0] next_ctx;
+  wire [ ID_W-1:0] next_id = s_next_fill ? s_next_fill_id : stage ? drop_id : drop_staged_id_reg;
+
+  always @(*) begin
+    stage_set = {SET_W{1'b0}};
+    stage_way = 3'd0;
+    stage_ctx = {CTX_W{1'b0}};
+    for (i = 0; i < NUM; i = i + 1) begin
+      stage_set = stage_set | ({SET_W{drop_first[i]}} & line_reg[i][SET_W-1:0]);
+      stage_way = stage_way | ({3{drop_first[i]}} & way_reg[i]);
+      stage_ctx = stage_ctx | ({CTX_W{drop_first[i]}} & ctx_reg[i]);
+    end
+  end
+
+  always @(*) begin
+    if (s_next_fill) begin
+      next_set = line_reg[s_next_fill_id][SET_W-1:0];
+      next_way = way_reg[s_next_fill_id];
+      next_ctx = ctx_reg[s_next_fill_id];
+    end else if (stage) begin
+      next_set = stage_set;
+      next_way = stage_way;
+      next_ctx = stage_ctx;
+    end else begin
+      next_set = line_reg[drop_staged_id_reg][SET_W-1:0];
+      next_way = way_reg[drop_staged_id_reg];
+      next_ctx = ctx_reg[drop_staged_id_reg];
+    end
+  end
+
+  reg [ ID_W-1:0] fill_mshr_reg;
+  reg [SET_W-1:0] fill_set_reg;
+  reg [      2:0] fill_way_reg;
+  reg [CTX_W-1:0] fill_ctx_reg;
+  reg [ SETS-1:0] fill_set_hot_reg;
+  reg [ WAYS-1:0] fill_way_hot_reg;
+
+  always @(posedge clk) begin
+    fill_mshr_reg    <= next_id;
+    fill_set_reg     <= next_set;
+    fill_way_reg     <= next_way;
+    fill_ctx_reg     <= next_ctx;
+    fill_set_hot_reg <= SET_ONE << next_set;
+    fill_way_hot_reg <= WAY_ONE << next_way;
+  end
+
+  assign m_fill_mshr    = fill_mshr_reg;
+  assign m_fill_set     = fill_set_reg;
+  assign m_fill_way     = fill_way_reg;
+  assign m_fill_ctx     = fill_ctx_reg;
+  assign m_fill_set_hot = fill_set_hot_reg;
+  assign m_fill_way_hot = fill_way_hot_reg;
 
   reg [ID_W-1:0] pick_id;
 

@@ -74,7 +74,9 @@ module jrt_node_cache (
     output [ `JRT_ADDR_W-1:0] m_rd_addr,
     input  [`JRT_NUM_CTX-1:0] s_rd_room,
 
-    // Fills from the AXI master
+    // Fills from the AXI master, each announced a cycle ahead
+    input                   s_next_fill,
+    input [`JRT_MSHR_W-1:0] s_next_fill_id,
     input                   s_fill_valid,
     input [`JRT_MSHR_W-1:0] s_fill_id,
     input [`JRT_LINE_W-1:0] s_fill_data,
@@ -244,8 +246,12 @@ module jrt_node_cache (
   wire [             MSHR_W-1:0] move_id;
   wire [                    2:0] dec_valid;
   wire [           3*MSHR_W-1:0] dec_id;
+  wire [             MSHR_W-1:0] fill_mshr;
   wire [              SET_W-1:0] fill_set;
   wire [                    2:0] fill_way;
+  wire [              CTX_W-1:0] fill_ctx;
+  wire [          `JRT_SETS-1:0] fill_set_hot;
+  wire [               WAYS-1:0] fill_way_hot;
   wire                           walk_done_valid;
   wire [             MSHR_W-1:0] walk_done_id;
   wire                           walk_done_error;
@@ -290,10 +296,16 @@ module jrt_node_cache (
       .m_probe_id       (probe_id),
       .s_dec_valid      (dec_valid),
       .s_dec_id         (dec_id),
+      .s_next_fill      (s_next_fill),
+      .s_next_fill_id   (s_next_fill_id),
       .s_fill_valid     (close_valid),
       .s_fill_id        (close_id),
+      .m_fill_mshr      (fill_mshr),
       .m_fill_set       (fill_set),
       .m_fill_way       (fill_way),
+      .m_fill_ctx       (fill_ctx),
+      .m_fill_set_hot   (fill_set_hot),
+      .m_fill_way_hot   (fill_way_hot),
       .s_walk_done_valid(walk_done_valid),
       .s_walk_done_id   (walk_done_id),
       .s_walk_done_error(walk_done_error),
@@ -472,8 +484,10 @@ module jrt_node_cache (
 
   // A fill for a context that is being reset installs nothing, and its rays
   // go back to the scheduler owing nothing, which aborts them
-  wire [CTX_W-1:0] fill_ctx = mshr_ctx[close_id*CTX_W+:CTX_W];
   wire fill_discard = close_valid && resetting[fill_ctx];
+
+  // Only a fill writes data, so the drop's context lookup stays off the write enables
+  wire fill_good = s_fill_valid && !s_fill_error && !resetting[fill_ctx];
 
   // Data copies
   wire fill_install;
@@ -548,10 +562,10 @@ module jrt_node_cache (
       .s_alloc_mshr   (alloc_mshr),
       .s_alloc_ctx    (alloc_ctx),
       .s_fill_valid   (close_valid),
-      .s_fill_set     (fill_set),
-      .s_fill_way     (fill_way),
-      .s_fill_mshr    (close_id),
-      .s_fill_error   (s_fill_error || fill_discard),
+      .s_fill_set_hot (fill_set_hot),
+      .s_fill_way_hot (fill_way_hot),
+      .s_fill_mshr    (fill_mshr),
+      .s_fill_good    (fill_good),
       .m_fill_install (fill_install),
       .s_release_valid(release_valid),
       .s_release_set  (release_set),

@@ -23,12 +23,12 @@ module jrt_node_cache_lines (
     input [`JRT_MSHR_W-1:0] s_alloc_mshr,
     input [ `JRT_CTX_W-1:0] s_alloc_ctx,
 
-    // Fill
+    // Close of an MSHR, by a fill or a drop
     input                    s_fill_valid,
-    input  [ `JRT_SET_W-1:0] s_fill_set,
-    input  [            2:0] s_fill_way,
+    input  [  `JRT_SETS-1:0] s_fill_set_hot,
+    input  [  `JRT_WAYS-1:0] s_fill_way_hot,
     input  [`JRT_MSHR_W-1:0] s_fill_mshr,
-    input                    s_fill_error,
+    input                    s_fill_good,
     output                   m_fill_install,
 
     // MSHR release
@@ -77,7 +77,6 @@ module jrt_node_cache_lines (
   reg     [ CTX_W-1:0] sweep_ctx_reg;
 
   wire    [ SET_W+2:0] alloc_line = {s_alloc_set, s_alloc_way};
-  wire    [ SET_W+2:0] fill_line = {s_fill_set, s_fill_way};
   wire    [ SET_W+2:0] release_line = {s_release_set, s_release_way};
 
   // Set reads
@@ -96,9 +95,37 @@ module jrt_node_cache_lines (
     end
   endgenerate
 
-  // A fill installs only while its line is still pending on that MSHR
-  wire fill_pending = pending_reg[fill_line] && mshr_reg[fill_line] == s_fill_mshr;
-  assign m_fill_install = s_fill_valid && fill_pending && !s_fill_error;
+  // A fill installs only while its line is still pending on that MSHR. The
+  // line is picked by AND-OR over the one-hot set, then the one-hot way, which
+  // all come from flops, rather than by a 512-way binary mux. A close that is
+  // not a good fill (an error, a discard or a drop) only clears the line.
+  wire [ LINES-1:0] fill_hot;
+  reg  [  WAYS-1:0] way_pending;
+  reg  [MSHR_W-1:0] way_mshr    [0:WAYS-1];
+  reg  [  WAYS-1:0] way_match;
+
+  generate
+    for (g = 0; g < SETS; g = g + 1) begin : g_fill_set
+      for (h = 0; h < WAYS; h = h + 1) begin : g_fill_way
+        assign fill_hot[g*WAYS+h] = s_fill_set_hot[g] && s_fill_way_hot[h];
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    for (i = 0; i < WAYS; i = i + 1) begin
+      way_pending[i] = 1'b0;
+      way_mshr[i]    = {MSHR_W{1'b0}};
+      for (s = 0; s < SETS; s = s + 1) begin
+        way_pending[i] = way_pending[i] | (s_fill_set_hot[s] & pending_reg[s*WAYS+i]);
+        way_mshr[i]    = way_mshr[i] | ({MSHR_W{s_fill_set_hot[s]}} & mshr_reg[s*WAYS+i]);
+      end
+      way_match[i] = way_pending[i] && way_mshr[i] == s_fill_mshr;
+    end
+  end
+
+  wire fill_pending = |(s_fill_way_hot & way_match);
+  assign m_fill_install = s_fill_good && fill_pending;
 
   // Ways hit or allocated in this cycle
   wire [LINES-1:0] touched = (s_touch_valid[0] ? (LINE_ONE << {s_touch_set[0+:SET_W], s_touch_way[0+:3]}) :
@@ -122,8 +149,8 @@ module jrt_node_cache_lines (
     end
 
     if (s_fill_valid && fill_pending) begin
-      pending_next[fill_line] = 1'b0;
-      valid_next[fill_line]   = !s_fill_error;
+      pending_next = pending_next & ~fill_hot;
+      valid_next   = s_fill_good ? (valid_next | fill_hot) : (valid_next & ~fill_hot);
     end
 
     if (s_release_valid) begin

@@ -1086,6 +1086,8 @@ module jrt_top (
   wire [`JRT_MSHR_W-1:0] rd_id;
   wire [CTX_W-1:0] rd_ctx;
   wire [`JRT_ADDR_W-1:0] rd_addr;
+  wire fill_next;
+  wire [`JRT_MSHR_W-1:0] fill_next_id;
   wire fill_valid;
   wire [`JRT_MSHR_W-1:0] fill_id;
   wire [`JRT_LINE_W-1:0] fill_data;
@@ -1140,6 +1142,8 @@ module jrt_top (
       .m_rd_ctx        (rd_ctx),
       .m_rd_addr       (rd_addr),
       .s_rd_room       (axi_room),
+      .s_next_fill     (fill_next),
+      .s_next_fill_id  (fill_next_id),
       .s_fill_valid    (fill_valid),
       .s_fill_id       (fill_id),
       .s_fill_data     (fill_data),
@@ -1168,6 +1172,8 @@ module jrt_top (
       .s_wr_ctx         (wr_ctx),
       .s_wr_addr        (wr_addr),
       .s_wr_data        (wr_data),
+      .m_cfill_next     (fill_next),
+      .m_cfill_next_id  (fill_next_id),
       .m_cfill_valid    (fill_valid),
       .m_cfill_id       (fill_id),
       .m_cfill_data     (fill_data),

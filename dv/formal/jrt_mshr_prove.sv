@@ -19,8 +19,8 @@ module jrt_mshr_prove (
     input [`JRT_ADDR_W-7:0]   s_probe_line,
     input [            2:0]   s_dec_valid,
     input [3*`JRT_PROVE_MSHR_W-1:0] s_dec_id,
-    input                     s_fill_valid,
-    input [`JRT_PROVE_MSHR_W-1:0]   s_fill_id,
+    input                     s_next_fill,
+    input [`JRT_PROVE_MSHR_W-1:0]   s_next_fill_id,
     input                     s_walk_done_valid,
     input [`JRT_PROVE_MSHR_W-1:0]   s_walk_done_id,
     input                     s_walk_done_error,
@@ -46,6 +46,9 @@ module jrt_mshr_prove (
   wire [               ID_W-1:0] probe_id;
   wire [              SET_W-1:0] fill_set;
   wire [                    2:0] fill_way;
+  wire [              CTX_W-1:0] fill_ctx;
+  wire [          `JRT_SETS-1:0] fill_set_hot;
+  wire [          `JRT_WAYS-1:0] fill_way_hot;
   wire                          release_valid;
   wire [              SET_W-1:0] release_set;
   wire [                    2:0] release_way;
@@ -59,9 +62,22 @@ module jrt_mshr_prove (
   wire                          drop_valid;
   wire [               ID_W-1:0] drop_id;
 
+  // Fills are announced a cycle ahead, as by the AXI master
+  reg                           fill_valid_reg;
+  reg [                ID_W-1:0] fill_id_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_valid_reg <= 1'b0;
+    end else begin
+      fill_valid_reg <= s_next_fill;
+    end
+    fill_id_reg <= s_next_fill_id;
+  end
+
   // A drop closes its MSHR like a fill, in a cycle without one, as in the node cache
-  wire                          close_valid = s_fill_valid || drop_valid;
-  wire [               ID_W-1:0] close_id = s_fill_valid ? s_fill_id : drop_id;
+  wire                          close_valid = fill_valid_reg || drop_valid;
+  wire [               ID_W-1:0] close_id = fill_valid_reg ? fill_id_reg : drop_id;
 
   jrt_mshr #(
       .NUM (NUM),
@@ -86,10 +102,15 @@ module jrt_mshr_prove (
       .m_probe_id       (probe_id),
       .s_dec_valid      (s_dec_valid),
       .s_dec_id         (s_dec_id),
+      .s_next_fill      (s_next_fill),
+      .s_next_fill_id   (s_next_fill_id),
       .s_fill_valid     (close_valid),
       .s_fill_id        (close_id),
       .m_fill_set       (fill_set),
       .m_fill_way       (fill_way),
+      .m_fill_ctx       (fill_ctx),
+      .m_fill_set_hot   (fill_set_hot),
+      .m_fill_way_hot   (fill_way_hot),
       .s_walk_done_valid(s_walk_done_valid),
       .s_walk_done_id   (s_walk_done_id),
       .s_walk_done_error(s_walk_done_error),
@@ -106,7 +127,7 @@ module jrt_mshr_prove (
       .m_rd_addr        (rd_addr),
       .s_rd_room        (s_rd_room),
       .s_drop_ctx       (s_drop_ctx),
-      .s_drop_ok        (!s_fill_valid),
+      .s_drop_ok        (!fill_valid_reg),
       .m_drop_valid     (drop_valid),
       .m_drop_id        (drop_id)
   );
@@ -198,8 +219,8 @@ module jrt_mshr_prove (
           assume (busy_reg[i] && {{(COUNT_W - 2) {1'b0}}, leaves[i]} <= chain_reg[i]);
         end
       end
-      if (s_fill_valid) begin
-        assume (busy_reg[s_fill_id] && read_reg[s_fill_id] && !filled_reg[s_fill_id]);
+      if (fill_valid_reg) begin
+        assume (busy_reg[fill_id_reg] && read_reg[fill_id_reg] && !filled_reg[fill_id_reg]);
       end
       if (s_walk_done_valid) begin
         assume (busy_reg[s_walk_done_id] && filled_reg[s_walk_done_id] && !walked_reg[s_walk_done_id]);
@@ -257,10 +278,17 @@ module jrt_mshr_prove (
       // Only an unsent read of a resetting context is dropped, and never beside a fill
       if (drop_valid) begin
         drop_unsent : assert (busy_reg[drop_id] && !sent_reg[drop_id] && !filled_reg[drop_id] &&
-                              s_drop_ctx[ctx_reg[drop_id]] && !s_fill_valid);
+                              s_drop_ctx[ctx_reg[drop_id]] && !fill_valid_reg);
       end
-      if (s_fill_valid) begin
-        fill_way_kept : assert (fill_set == line_reg[s_fill_id][SET_W-1:0] && fill_way == way_reg[s_fill_id]);
+      if (fill_valid_reg) begin
+        fill_way_kept : assert (fill_set == line_reg[fill_id_reg][SET_W-1:0] && fill_way == way_reg[fill_id_reg]);
+      end
+      // A drop's line, way and context come from the same early read
+      if (close_valid) begin
+        close_kept : assert (fill_set == line_reg[close_id][SET_W-1:0] && fill_way == way_reg[close_id] &&
+                             fill_ctx == ctx_reg[close_id]);
+        close_hot : assert (fill_set_hot == ({{(`JRT_SETS - 1) {1'b0}}, 1'b1} << fill_set) &&
+                            fill_way_hot == ({{(`JRT_WAYS - 1) {1'b0}}, 1'b1} << fill_way));
       end
     end
   end
@@ -295,7 +323,7 @@ module jrt_mshr_prove (
           sent_reg[i]   <= 1'b1;
           filled_reg[i] <= 1'b1;
         end
-        if (s_fill_valid && s_fill_id == i[ID_W-1:0]) filled_reg[i] <= 1'b1;
+        if (fill_valid_reg && fill_id_reg == i[ID_W-1:0]) filled_reg[i] <= 1'b1;
         if (s_walk_done_valid && s_walk_done_id == i[ID_W-1:0]) begin
           walked_reg[i] <= 1'b1;
         end

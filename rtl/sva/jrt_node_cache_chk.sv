@@ -22,8 +22,23 @@ module jrt_node_cache_chk (
     input [1:0] p3_reissue,
     input [1:0] owed,
 
-    input s_fill_valid,
-    input s_fill_error,
+    input                   s_next_fill,
+    input [`JRT_MSHR_W-1:0] s_next_fill_id,
+    input                   s_fill_valid,
+    input [`JRT_MSHR_W-1:0] s_fill_id,
+    input                   s_fill_error,
+
+    input                   close_valid,
+    input [`JRT_MSHR_W-1:0] close_id,
+    input [`JRT_MSHR_W-1:0] fill_mshr,
+    input [`JRT_ADDR_W-7:0] close_line,
+    input [            2:0] close_way,
+    input [ `JRT_SET_W-1:0] fill_set,
+    input [            2:0] fill_way,
+    input [ `JRT_CTX_W-1:0] fill_ctx,
+    input [  `JRT_SETS-1:0] fill_set_hot,
+    input [  `JRT_WAYS-1:0] fill_way_hot,
+
     input fill_discard,
     input fill_install,
 
@@ -88,6 +103,33 @@ module jrt_node_cache_chk (
   fill_installs :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_fill_valid && !s_fill_error && !fill_discard |-> fill_install);
+
+  // Every fill is announced in the cycle before, with its ID
+  reg                   announced_reg;
+  reg [`JRT_MSHR_W-1:0] announced_id_reg;
+
+  always @(posedge clk) begin
+    announced_reg    <= rst_n && s_next_fill;
+    announced_id_reg <= s_next_fill_id;
+  end
+
+  fill_announced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_fill_valid == announced_reg && (!s_fill_valid || s_fill_id == announced_id_reg));
+
+  // The close's line, way and context, read a cycle early, are those of its MSHR
+  localparam [`JRT_SETS-1:0] SET_ONE = {{(`JRT_SETS - 1) {1'b0}}, 1'b1};
+  localparam [WAYS-1:0] WAY_ONE = {{(WAYS - 1) {1'b0}}, 1'b1};
+
+  close_line_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid |-> fill_mshr == close_id && fill_set == close_line[SET_W-1:0] &&
+      fill_way == close_way &&
+      fill_ctx == mshr_ctx[close_id*`JRT_CTX_W+:`JRT_CTX_W]);
+
+  close_line_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid |-> fill_set_hot == (SET_ONE << fill_set) && fill_way_hot == (WAY_ONE << fill_way));
 
   // Only an unsent read of a resetting context is dropped, never beside a fill
   drop_resetting :
@@ -171,8 +213,21 @@ bind jrt_node_cache jrt_node_cache_chk u_node_cache_chk (
     .p3_valid         (p3_valid),
     .p3_reissue       (p3_reissue),
     .owed             (owed[1:0]),
+    .s_next_fill      (s_next_fill),
+    .s_next_fill_id   (s_next_fill_id),
     .s_fill_valid     (s_fill_valid),
+    .s_fill_id        (s_fill_id),
     .s_fill_error     (s_fill_error),
+    .close_valid      (close_valid),
+    .close_id         (close_id),
+    .fill_mshr        (fill_mshr),
+    .close_line       (u_mshr.line_reg[close_id]),
+    .close_way        (u_mshr.way_reg[close_id]),
+    .fill_set         (fill_set),
+    .fill_way         (fill_way),
+    .fill_ctx         (fill_ctx),
+    .fill_set_hot     (fill_set_hot),
+    .fill_way_hot     (fill_way_hot),
     .fill_discard     (fill_discard),
     .fill_install     (fill_install),
     .drop_valid       (drop_valid),

@@ -127,6 +127,8 @@ module tb_cache (
   wire [  `JRT_CTX_W-1:0] rd_ctx;
   wire [ `JRT_ADDR_W-1:0] rd_addr;
   wire [`JRT_NUM_CTX-1:0] rd_room;
+  wire                    fill_next;
+  wire [ `JRT_MSHR_W-1:0] fill_next_id;
   wire                    fill_valid;
   wire [ `JRT_MSHR_W-1:0] fill_id;
   wire [ `JRT_LINE_W-1:0] fill_data;
@@ -182,6 +184,8 @@ module tb_cache (
       .m_rd_ctx        (rd_ctx),
       .m_rd_addr       (rd_addr),
       .s_rd_room       (rd_room),
+      .s_next_fill     (fill_next),
+      .s_next_fill_id  (fill_next_id),
       .s_fill_valid    (fill_valid),
       .s_fill_id       (fill_id),
       .s_fill_data     (fill_data),
@@ -209,6 +213,8 @@ module tb_cache (
       .s_wr_ctx         (s_wr_ctx),
       .s_wr_addr        (s_wr_addr),
       .s_wr_data        (s_wr_data),
+      .m_cfill_next     (fill_next),
+      .m_cfill_next_id  (fill_next_id),
       .m_cfill_valid    (fill_valid),
       .m_cfill_id       (fill_id),
       .m_cfill_data     (fill_data),

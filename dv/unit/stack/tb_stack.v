@@ -202,6 +202,8 @@ module tb_stack (
       .s_wr_ctx         (wr_ctx),
       .s_wr_addr        (wr_addr),
       .s_wr_data        (wr_data),
+      .m_cfill_next     (),
+      .m_cfill_next_id  (),
       .m_cfill_valid    (),
       .m_cfill_id       (),
       .m_cfill_data     (),
