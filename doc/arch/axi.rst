@@ -134,6 +134,10 @@ Ports
      - in, out, in, in, in, in
      - 1, 1, 8, 4, 48, 512
      - Spill write. Bytes 0 to 31 of the block are in bits 255:0
+   * - ``m_cfill_next``, ``m_cfill_next_id``
+     - out
+     - 1, 5
+     - Cache read completing in the next cycle, and its ID
    * - ``m_cfill_valid``, ``m_cfill_id``, ``m_cfill_data``,
        ``m_cfill_error``
      - out

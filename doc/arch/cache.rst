@@ -244,6 +244,18 @@ fill's set and way, which drives the line state and the write enables of both
 data copies. The staged MSHR stays held, so its context cannot become quiet
 while a drop is staged.
 
+The set, way and context of a close are read from the MSHR a cycle early, so
+that the fill cycle starts from flops. The AXI master announces every fill a
+cycle ahead (``s_next_fill``, ``s_next_fill_id``), and ``jrt_mshr`` reads that
+MSHR, or else the drop that will sit in the stage, into registers. It also
+keeps the set and the way one-hot, and ``jrt_node_cache_lines`` picks the
+line's pending flag and MSHR number with them by AND-OR instead of a 512-way
+mux. An MSHR's line, way and context do not change while it is busy, so the
+early read always gives the values of the close, and the cache behaves at its
+ports exactly as it did when they were read in the fill cycle. Whether the
+close happens, and whether its context is RESETTING, is still decided in the
+fill cycle.
+
 Context sweep
 ^^^^^^^^^^^^^
 
@@ -344,6 +356,10 @@ Ports
      - 16
      - Contexts below their cap of outstanding transactions. Only their MSHRs
        are offered
+   * - ``s_next_fill``, ``s_next_fill_id``
+     - in
+     - 1, 5
+     - Fill of the next cycle and its MSHR. Every fill must be announced
    * - ``s_fill_valid``, ``s_fill_id``, ``s_fill_data``, ``s_fill_error``
      - in
      - 1, 5, 512, 1
@@ -371,7 +387,9 @@ Checker
 ``jrt_node_cache_chk`` asserts that every allocation is in the context's mask,
 on an unpinned way, under the cap and with a free MSHR, that two consecutive
 allocations never take the same way, that the reissue flag agrees with the
-cache's record, that a good fill always finds its line pending, that a sweep
+cache's record, that a good fill always finds its line pending, that every
+fill was announced with its ID, that the set, way and context read early are
+those of the closing MSHR and that the one-hot copies match them, that a sweep
 is asked only for a quiet context, that no context reads quiet while one of
 its lookups is in P0 to P3, and, with a shadow copy of the tags, that a line
 is never present twice in a set.
