@@ -92,6 +92,25 @@ module jrt_ctx_table (
     end
   end
 
+  // Counter sums. Only the low three bits add the late events, and their
+  // carry selects the upper part or its increment, which depends on the
+  // register alone.
+  reg [DATA_W-1:0] count_sum [0:NUM_CNT*CTXS-1];
+  reg [       3:0] low_sum;
+  reg [DATA_W-4:0] high_next;
+
+  always @(*) begin
+    for (c = 0; c < CTXS; c = c + 1) begin
+      for (k = 0; k < NUM_CNT; k = k + 1) begin
+        low_sum = {1'b0, count_reg[NUM_CNT*c+k][2:0]} + {1'b0, count_add[c][3*k+:3]};
+        high_next = count_reg[NUM_CNT*c+k][DATA_W-1:3] + 1'b1;
+        count_sum[NUM_CNT*c+k] = {
+          low_sum[3] ? high_next : count_reg[NUM_CNT*c+k][DATA_W-1:3], low_sum[2:0]
+        };
+      end
+    end
+  end
+
   // Next state by context
   reg [`JRT_CST_W-1:0] after_cmd   [0:CTXS-1];
   reg [`JRT_CST_W-1:0] after_err   [0:CTXS-1];
@@ -196,8 +215,7 @@ module jrt_ctx_table (
           if (reset_done[c]) begin
             count_reg[NUM_CNT*c+k] <= {DATA_W{1'b0}};
           end else begin
-            count_reg[NUM_CNT*c+k] <= count_reg[NUM_CNT*c+k] +
-                                      {{(DATA_W - 3) {1'b0}}, count_add[c][3*k+:3]};
+            count_reg[NUM_CNT*c+k] <= count_sum[NUM_CNT*c+k];
           end
         end
       end

@@ -142,25 +142,39 @@ module jrt_top (
   wire [NUM_CTX*`JRT_CAP_W-1:0] mshrs_held;
   wire [NUM_CTX*`JRT_CAP_W-1:0] axi_outstanding;
 
-  // Counter events, taken at the AXI and result port handshakes
-  reg [`JRT_CTX_W-1:0] res_ctx;
+  // Counter events, taken at the AXI and result port handshakes. Each
+  // handshake's context is decoded once and ANYHIT records are counted as a
+  // popcount of per-port match bits, because the ready inputs arrive late and
+  // feed the counter adders in the same cycle.
+  localparam NUM_PORTS = `JRT_NUM_PORTS;
+
+  wire ar_take = m_axi_arvalid && m_axi_arready;
+  wire aw_take = m_axi_awvalid && m_axi_awready;
+  wire ar_mshr = m_axi_arid < `JRT_NUM_MSHR;
+  reg [NUM_CTX-1:0] ar_ctx;
+  reg [NUM_CTX-1:0] aw_ctx;
+  reg [NUM_PORTS-1:0] res_anyhit;
+  reg [NUM_PORTS*NUM_CTX-1:0] res_match;
   integer port;
 
   always @(*) begin
-    for (i = 0; i < NUM_CTX; i = i + 1) begin
-      cnt_miss[i] = m_axi_arvalid && m_axi_arready && m_axi_arid < `JRT_NUM_MSHR &&
-                    m_axi_aruser == i[`JRT_CTX_W-1:0];
-      cnt_fill[i] = m_axi_arvalid && m_axi_arready && m_axi_arid >= `JRT_NUM_MSHR &&
-                    m_axi_aruser == i[`JRT_CTX_W-1:0];
-      cnt_spill[i] = m_axi_awvalid && m_axi_awready && m_axi_awuser == i[`JRT_CTX_W-1:0];
-      cnt_anyhit[3*i+:3] = 3'd0;
-    end
-    for (port = 0; port < `JRT_NUM_PORTS; port = port + 1) begin
-      res_ctx = m_res_data[`JRT_RES_W*port+36+:`JRT_CTX_W];
-      if (m_res_valid[port] && m_res_ready[port] && !m_res_last[port] &&
-          m_res_data[`JRT_RES_W*port+32+:4] == `JRT_ST_ANYHIT) begin
-        cnt_anyhit[3*res_ctx+:3] = cnt_anyhit[3*res_ctx+:3] + 3'd1;
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin
+      res_anyhit[port] = m_res_valid[port] && !m_res_last[port] &&
+                         m_res_data[`JRT_RES_W*port+32+:4] == `JRT_ST_ANYHIT;
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        res_match[NUM_CTX*port+i] = res_anyhit[port] &&
+            m_res_data[`JRT_RES_W*port+36+:`JRT_CTX_W] == i[`JRT_CTX_W-1:0] && m_res_ready[port];
       end
+    end
+
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      ar_ctx[i] = m_axi_aruser == i[`JRT_CTX_W-1:0];
+      aw_ctx[i] = m_axi_awuser == i[`JRT_CTX_W-1:0];
+      cnt_miss[i] = ar_take && ar_mshr && ar_ctx[i];
+      cnt_fill[i] = ar_take && !ar_mshr && ar_ctx[i];
+      cnt_spill[i] = aw_take && aw_ctx[i];
+      cnt_anyhit[3*i+:3] = ({2'd0, res_match[i]} + {2'd0, res_match[NUM_CTX+i]}) +
+                           ({2'd0, res_match[2*NUM_CTX+i]} + {2'd0, res_match[3*NUM_CTX+i]});
     end
   end
 

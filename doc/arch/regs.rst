@@ -129,7 +129,16 @@ The top level forms the new increments from its own ports. ``cnt_miss`` and
 ``cnt_fill`` come from the AR handshake, split by ARID (MSHR reads below 32,
 stack fills from 32), ``cnt_spill`` from the AW handshake, each for the
 context on AxUSER. ``cnt_anyhit`` counts the beat-0 handshakes of ANYHIT
-results on the four result ports by the context field of the result. The two
+results on the four result ports by the context field of the result.
+
+The ready inputs of these ports arrive 1.2 ns into the cycle, so the
+increments and the counter adders are built for a short path. Each port's
+context field is decoded once into one match bit per context, and a
+context's ANYHIT increment is the popcount of its four match bits. In the
+counter, only the low three bits add the increment, and their carry selects
+either the upper 29 bits or their increment, which is formed from the register
+alone. For example, a count of 7 with an increment of 4 gives 3 in the low
+bits with a carry, so the upper bits step from 0 to 1 and the count reads 11. The two
 occupancy registers read the cache's held-MSHR counts (``m_ctx_held``) and
 the AXI master's outstanding counts (``m_ctx_outstanding``) directly, so a
 read returns the count at the start of its access cycle.
@@ -284,6 +293,10 @@ build of about twenty seconds.
    * - EVENT clear with a new event in the same cycle, IRQ_STATUS and
        ``irq`` against IRQ_ENABLE, a counter read in its update cycle, and
        four ANYHIT records and a cache miss in the cycle of a read
+     - Pass
+   * - ANYHITS read in its update cycle and in the cycle right after an
+       update, a carry out of the low three bits, and increments of three
+       counters in the cycle the context leaves RESETTING, which are lost
      - Pass
    * - 20,000 random accesses with random events, counter pulses of all
        eight counters and occupancy inputs, a

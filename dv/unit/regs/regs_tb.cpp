@@ -866,6 +866,61 @@ void test_events(Bench& b) {
   b.compare_all("counters in the access cycle");
 }
 
+// Counter reads in and after the update cycle, a carry out of the low three
+// bits, and the increment lost when the context leaves RESETTING
+void test_counter_cycles(Bench& b) {
+  b.reset(2);
+  b.idle(1);
+  const int c = 5;
+  b.write(JRT_CTX_REG(c, JRT_CREG_CMD), JRT_CMD_ENABLE);
+
+  // Seven ANYHIT records, then four more in the access cycle of a read
+  b.in.anyhit[c] = 3;
+  b.idle(1);
+  b.in.anyhit[c] = 4;
+  b.idle(1);
+  Bench::Bus rd;
+  rd.sel = true;
+  rd.addr = JRT_CNT_REG(c, JRT_CNT_ANYHITS);
+  b.cycle(rd);
+  rd.enable = true;
+  b.in.anyhit[c] = 4;
+  b.in.box = 1u << c;
+  Bench::Outcome o = b.cycle(rd);
+  b.check(o.done && o.rdata == 7, "ANYHITS read in its update cycle returns 7");
+
+  // Three more records in the setup cycle, seen by the access right after
+  rd.enable = false;
+  b.in.anyhit[c] = 3;
+  b.cycle(rd);
+  rd.enable = true;
+  o = b.cycle(rd);
+  b.check(o.done && o.rdata == 14, "ANYHITS read in the cycle after its update returns 14");
+  b.check(b.read(JRT_CNT_REG(c, JRT_CNT_BOX_ISSUES)) == 1, "BOX_ISSUES counts one");
+
+  // Increments in the cycle the context leaves RESETTING are lost
+  b.write(JRT_CTX_REG(c, JRT_CREG_CMD), JRT_CMD_RESET);
+  b.in.anyhit[c] = 2;
+  b.in.miss = 1u << c;
+  b.idle(1);
+  b.check(b.read(JRT_CNT_REG(c, JRT_CNT_ANYHITS)) == 16, "ANYHITS counts while resetting");
+  b.in.sweep_done = 1u << c;
+  b.in.anyhit[c] = 4;
+  b.in.box = 1u << c;
+  b.in.miss = 1u << c;
+  b.idle(1);
+  b.check(b.model_.state[c] == JRT_STATE_DISABLED, "reset completes");
+  b.check(b.read(JRT_CNT_REG(c, JRT_CNT_ANYHITS)) == 0, "ANYHITS increment lost at the clear");
+  b.check(b.read(JRT_CNT_REG(c, JRT_CNT_BOX_ISSUES)) == 0, "BOX_ISSUES increment lost at the clear");
+  b.check(b.read(JRT_CNT_REG(c, JRT_CNT_CACHE_MISSES)) == 0, "CACHE_MISSES increment lost at the clear");
+
+  // The cycle after the clear counts again
+  b.in.anyhit[c] = 1;
+  b.idle(1);
+  b.check(b.read(JRT_CNT_REG(c, JRT_CNT_ANYHITS)) == 1, "ANYHITS counts after the clear");
+  b.compare_all("counter cycles");
+}
+
 // Random traffic over the whole map, with resets in mid-traffic
 void test_random(Bench& b, int ops) {
   std::mt19937& rng = b.rng_;
@@ -947,6 +1002,7 @@ int main(int argc, char** argv) {
   test_commands(b);
   test_lifecycle(b);
   test_events(b);
+  test_counter_cycles(b);
   test_random(b, 20000);
   b.check(!Verilated::threadContextp()->gotError(), "an assertion of the bound checker failed");
   std::printf("regs: %d passed, %d failed\n", b.passed, b.failed);
