@@ -344,6 +344,25 @@ Budgets at the throughput target
 The divider saturates before the box pipe only when hitting rays need fewer
 than about six box tests each.
 
+Reset
+-----
+
+``rst_n`` goes to every unit straight from the port, so it arrives with the
+port's input delay of 1.2 ns and leaves about 1.75 ns for the logic it feeds.
+Every unit clears its control state at the first edge in reset. A valid or
+ready output that must be low from the first cycle of reset is gated with
+``rst_n`` where it leaves its unit, and the logic behind the gate in the
+receiving unit must fit in what is left of the cycle.
+
+The stack's fill and spill write requests to the AXI master are not gated.
+In the first whole-design synthesis that gate put ``rst_n`` through the
+master's arbitration and back into the spill unit's staging check in one
+cycle. The master and the spill unit reset at the same edge, so a request
+taken during reset leaves nothing behind. The counters see ``rst_n`` through
+the result valids, together with the late ready inputs of the result and AXI
+ports, so their event logic and adders are built for late inputs (see the
+register block).
+
 Unit details
 ------------
 

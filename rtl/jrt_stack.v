@@ -463,8 +463,12 @@ module jrt_stack (
   // Valid outputs stay low from the first cycle of reset
   assign m_repop_valid = repop_valid_reg && rst_n;
   assign m_end_valid   = end_valid && rst_n;
-  assign m_frd_valid   = frd_valid && rst_n;
-  assign m_wr_valid    = wr_valid && rst_n;
+
+  // The fill and write requests skip the reset gate to keep rst_n out of the
+  // master's arbitration. The master and jrt_spill reset in the same cycle,
+  // so a request taken during reset leaves nothing behind.
+  assign m_frd_valid   = frd_valid;
+  assign m_wr_valid    = wr_valid;
 
   // Slot state updates
   wire [ABS_W-1:0] mark_depth = {blocks_reg[s_mark_slot], 3'b000} +

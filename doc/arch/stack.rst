@@ -311,8 +311,11 @@ Ports
      - in
      - 1
      - Clock and synchronous reset. Reset empties every stack, staging
-       block, count, reservation and tracker. Every valid output and ``s_pop_ready`` are
-       low from the first cycle of reset
+       block, count, reservation and tracker. ``s_pop_ready`` and every valid
+       output except ``m_frd_valid`` and ``m_wr_valid`` are low from the first
+       cycle of reset. Those two go to the AXI master without a gate, because
+       the master resets at the same edge and keeps nothing of a request taken
+       in reset
    * - ``s_ctx_state``
      - in
      - 48
