@@ -305,7 +305,7 @@ module jrt_regs (
   assign s_apb_prdata  = read_data;
   assign s_apb_pready  = alive_reg & rst_n;
   assign s_apb_pslverr = write & !write_ok;
-  assign irq           = |(irq_status & irq_enable_reg);
+  assign irq           = |(irq_status & irq_enable_reg) & rst_n;
   assign esc_age       = esc_age_reg;
 
 endmodule

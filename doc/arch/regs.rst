@@ -109,7 +109,9 @@ An EVENT write clears the bits written as one, and an event raised in the
 same cycle stays set. RSM_MISMATCH is set by ``rsm_drop[c]``, which also
 increments RESUME_DROPS. IRQ_STATUS bit ``c`` is the OR of context ``c``'s
 event bits, and ``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE, built from
-flops.
+flops. ``irq`` is also gated with ``rst_n``, because the enables are cleared
+only at the first edge in reset and the interrupt must be low from the first
+cycle of reset.
 
 An error report is captured in ERR_INFO and ERR_ADDR when its context is
 RUNNING, DRAINING or ERROR and ERR_INFO still reads kind 0, so the first
@@ -262,7 +264,8 @@ address comes from ``sw/include/jrt_regs.h``, so the header is checked
 against the RTL. Every APB read is compared with the model,
 PSLVERR is compared on every write, and the configuration outputs, ``irq``
 and ``sweep_req`` are compared in every cycle, so a refused write that changed
-anything is caught in the next cycle. The run takes about a second after a
+anything is caught in the next cycle. ``irq`` is also checked low in every
+cycle of reset. The run takes about a second after a
 build of about twenty seconds.
 
 .. list-table::

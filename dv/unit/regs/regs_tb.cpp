@@ -477,6 +477,7 @@ Bench::Outcome Bench::cycle(const Bus& bus, int rst_n) {
   check(static_cast<bool>(t.s_apb_pready) == ready_expected,
         ready_expected ? "PREADY low outside reset" : "PREADY high in reset or the cycle it ends");
   if (alive_ && rst_n) check_outputs();
+  if (!rst_n) check(!t.irq, "irq high in reset");
 
   if (bus.sel && bus.enable && t.s_apb_pready) {
     o.done = true;
