@@ -94,21 +94,18 @@ module jrt_ctx_table (
 
   // Counter sums. Only the low three bits add the late events, and their
   // carry selects the upper part or its increment, which depends on the
-  // register alone. The select is written as AND-OR because Yosys turns a
-  // mux between a value and its increment back into one ripple adder.
+  // register alone.
   reg [DATA_W-1:0] count_sum [0:NUM_CNT*CTXS-1];
   reg [       3:0] low_sum;
   reg [DATA_W-4:0] high_next;
-  reg [DATA_W-4:0] carry;
 
   always @(*) begin
     for (c = 0; c < CTXS; c = c + 1) begin
       for (k = 0; k < NUM_CNT; k = k + 1) begin
         low_sum = {1'b0, count_reg[NUM_CNT*c+k][2:0]} + {1'b0, count_add[c][3*k+:3]};
         high_next = count_reg[NUM_CNT*c+k][DATA_W-1:3] + 1'b1;
-        carry = {(DATA_W - 3) {low_sum[3]}};
         count_sum[NUM_CNT*c+k] = {
-          (high_next & carry) | (count_reg[NUM_CNT*c+k][DATA_W-1:3] & ~carry), low_sum[2:0]
+          low_sum[3] ? high_next : count_reg[NUM_CNT*c+k][DATA_W-1:3], low_sum[2:0]
         };
       end
     end

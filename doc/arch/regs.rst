@@ -140,7 +140,11 @@ context's ANYHIT increment is the popcount of its four match bits. In the
 counter, only the low three bits add the increment, and their carry selects
 either the upper 29 bits or their increment, which is formed from the register
 alone. For example, a count of 7 with an increment of 4 gives 3 in the low
-bits with a carry, so the upper bits step from 0 to 1 and the count reads 11. The two
+bits with a carry, so the upper bits step from 0 to 1 and the count reads 11.
+ABC does not keep this split, because it is given no input arrival times,
+and maps the carry into a chain of about fourteen AND gates. In ``make synth
+UNIT=jrt_regs`` the counter event inputs still reach the counters with
+0.94 ns to spare. The two
 occupancy registers read the cache's held-MSHR counts (``m_ctx_held``) and
 the AXI master's outstanding counts (``m_ctx_outstanding``) directly, so a
 read returns the count at the start of its access cycle.
