@@ -112,7 +112,7 @@ module jrt_axi_master (
     output     [                2:0] m_axi_arprot,
     output     [                3:0] m_axi_arqos,
     output reg [`JRT_AXI_USER_W-1:0] m_axi_aruser,
-    output reg                       m_axi_arvalid,
+    output                           m_axi_arvalid,
     input                            m_axi_arready,
 
     // AXI read data
@@ -136,7 +136,8 @@ module jrt_axi_master (
 
   integer i;
 
-  // Responses are taken in every cycle outside reset
+  // Responses are taken in every cycle outside reset. The ports also follow
+  // rst_n itself, because the registers only clear at the first edge in reset.
   reg ready_reg;
 
   always @(posedge clk) begin
@@ -147,8 +148,8 @@ module jrt_axi_master (
     end
   end
 
-  assign m_axi_rready = ready_reg;
-  assign m_axi_bready = ready_reg;
+  assign m_axi_rready = ready_reg && rst_n;
+  assign m_axi_bready = ready_reg && rst_n;
 
   // Outstanding counts
   reg [  CAP_W-1:0] count_reg[0:NUM_CTX-1];
@@ -178,7 +179,8 @@ module jrt_axi_master (
 
   // Acceptance, one transaction per cycle
   wire       write_free;
-  wire       ar_free = !m_axi_arvalid || m_axi_arready;
+  reg        ar_valid_reg;
+  wire       ar_free = !ar_valid_reg || m_axi_arready;
   wire [2:0] request;
   reg  [2:0] rotate_reg;
 
@@ -211,11 +213,11 @@ module jrt_axi_master (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_axi_arvalid <= 1'b0;
+      ar_valid_reg <= 1'b0;
     end else if (read_grant) begin
-      m_axi_arvalid <= 1'b1;
+      ar_valid_reg <= 1'b1;
     end else if (m_axi_arready) begin
-      m_axi_arvalid <= 1'b0;
+      ar_valid_reg <= 1'b0;
     end
     if (read_grant) begin
       m_axi_arid   <= read_id;
@@ -245,7 +247,7 @@ module jrt_axi_master (
   end
 
   // First beats wait in a buffer indexed by the read ID
-  wire r_take = m_axi_rvalid && ready_reg;
+  wire r_take = m_axi_rvalid && m_axi_rready;
   wire r_first = r_take && !m_axi_rlast;
   wire r_last = r_take && m_axi_rlast;
   wire [DATA_W-1:0] first_beat;
@@ -343,6 +345,9 @@ module jrt_axi_master (
   wire [            1:0] wresp_kind;
   wire [`JRT_ADDR_W-1:0] wresp_addr;
 
+  wire                   aw_valid;
+  wire                   w_valid;
+
   jrt_axi_write u_write (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -361,17 +366,21 @@ module jrt_axi_master (
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awuser (m_axi_awuser),
-      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awvalid(aw_valid),
       .m_axi_awready(m_axi_awready),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wvalid (w_valid),
       .m_axi_wready (m_axi_wready),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
-      .bready       (ready_reg)
+      .bready       (m_axi_bready)
   );
+
+  assign m_axi_arvalid = ar_valid_reg && rst_n;
+  assign m_axi_awvalid = aw_valid && rst_n;
+  assign m_axi_wvalid  = w_valid && rst_n;
 
   assign m_axi_awlen   = 8'd1;
   assign m_axi_awsize  = 3'd5;

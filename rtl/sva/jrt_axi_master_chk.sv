@@ -74,6 +74,11 @@ module jrt_axi_master_chk (
   ready_after_reset :
   assert property (@(posedge clk) rst_n && $past(rst_n) |-> m_axi_rready && m_axi_bready);
 
+  // Every AXI valid and ready is low from the first cycle of reset
+  quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready);
+
   // A context takes a transaction only below its cap
   grant_under_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
