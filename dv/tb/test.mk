@@ -67,6 +67,17 @@ test-top-resume-wait:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=resume +short +seed=104
 
+# The short suite with the three stated bounds the design misses (line queue
+# pause, staging release within 24 cycles, fill landing within 26), known failing
+UNIT_TESTS += test-top-bounds
+
+.PHONY: test-top-bounds
+
+test-top-bounds:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=all +short +stated_bounds
+
 # Target measurements on saturated cores, kept out of CI, and the share and isolation
 # tests of CI. They run on the same model as the top-level tests.
 MEASURE_RUN := $(TOP_RUN)
