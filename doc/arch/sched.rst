@@ -336,6 +336,14 @@ own record of every ray and checks every pick. It takes about 25 seconds.
        toggling eligibility, ``ESC_AGE`` 256, 100 and 8
      - At most ``ESC_AGE + 255``
      - Largest waits 270, 249 and 249
+   * - Two contexts (weights 1 and 15) whose heads wait 2,100 cycles while
+       picks are held off, with later rays joining behind them, ``ESC_AGE``
+       256
+     - An escalated pick is offered in every held cycle once a head is two
+       cycles past ``ESC_AGE`` (a skid source links a ray a cycle or two after
+       its handshake), every pick after the hold is escalated, the two heads
+       that waited past 2047 cycles leave first, and each list keeps its order
+     - As expected
    * - Random traffic on all lanes, stalls, eligibility changes, a reset in
        mid-traffic, then a full drain
      - FIFO order per source, no ray lost or duplicated, empty lists after

@@ -528,6 +528,121 @@ void test_escalation(VerilatedContext *context) {
             std::to_string(picks[1]) + " for the other");
 }
 
+// Two heads whose ages saturate at 2047 while picks are held off
+void test_age_saturation(VerilatedContext *context) {
+  const int esc_age = 256;
+  const int64_t hold_end = 2100;
+  const int64_t late_at = 1000;
+  const int ctx_a = 3;
+  const int ctx_b = 12;
+  Bench bench(context);
+  bench.reset(4);
+  std::vector<int> weight(kContexts, 0);
+  weight[ctx_a] = 1;
+  weight[ctx_b] = 15;
+  bench.set_weights(weight);
+  bench.top->s_esc_age = esc_age;
+  bench.top->s_eligible = 0xffff;
+
+  // Slots 0 and 1 head the two lists from the first cycles. Slots 2 to 5 join
+  // later, so their wait stays below 2048 cycles and their stamps do not wrap.
+  std::vector<int> ctx_of(kSlots, -1);
+  std::vector<int64_t> present(kSlots, -1);
+  std::vector<bool> waiting(kSlots, false);
+  std::vector<std::deque<int>> order(kContexts);
+  std::deque<int> source0, source1;
+  ctx_of[0] = ctx_a;
+  ctx_of[1] = ctx_b;
+  for (int slot = 2; slot < 6; slot++) ctx_of[slot] = slot < 4 ? ctx_a : ctx_b;
+  source0.push_back(0);
+  source1.push_back(1);
+
+  std::vector<int> picked;
+  int64_t held_idle = 0, held_young = 0, unescalated = 0;
+  int errors = 0;
+  std::string first_error;
+
+  for (int64_t t = 0; t < hold_end + 64; t++) {
+    if (t == late_at) {
+      source0.push_back(2);
+      source0.push_back(3);
+      source1.push_back(4);
+      source1.push_back(5);
+    }
+    uint32_t valid = 0, slots = 0, ctxs = 0;
+    if (!source0.empty()) {
+      valid |= 1;
+      slots |= uint32_t(source0.front());
+      ctxs |= uint32_t(ctx_of[source0.front()]);
+    }
+    if (!source1.empty()) {
+      valid |= 2;
+      slots |= uint32_t(source1.front()) << 8;
+      ctxs |= uint32_t(ctx_of[source1.front()]) << 4;
+    }
+    bench.top->s_prio_valid = 0;
+    bench.top->s_enq_valid = valid;
+    bench.top->s_enq_slot = slots;
+    bench.top->s_enq_ctx = ctxs;
+    bench.top->m_pick_ready = t >= hold_end;
+    bench.settle();
+
+    // Oldest waiting head, its age saturated as the lists keep it
+    int64_t oldest = -1;
+    for (int c : {ctx_a, ctx_b}) {
+      if (!order[c].empty()) {
+        oldest = std::max(oldest, std::min<int64_t>(2047, t - (present[order[c].front()] + 1)));
+      }
+    }
+
+    if (t < hold_end) {
+      if (t >= 8 && !bench.top->m_pick_valid) held_idle++;
+      if (t >= 8 && oldest >= esc_age + 2 && !bench.top->m_pick_escalated) held_young++;
+    } else if (bench.top->m_pick_valid) {
+      int ctx = bench.top->m_pick_ctx;
+      int slot = bench.top->m_pick_slot;
+      if (ctx_of[slot] != ctx || !waiting[slot] || order[ctx].empty() ||
+          order[ctx].front() != slot) {
+        if (errors++ == 0) first_error = "cycle " + std::to_string(t) + " slot " +
+                                         std::to_string(slot) + " is not the head of ctx " +
+                                         std::to_string(ctx);
+      } else {
+        order[ctx].pop_front();
+      }
+      waiting[slot] = false;
+      if (oldest >= esc_age && !bench.top->m_pick_escalated) unescalated++;
+      picked.push_back(slot);
+    }
+
+    auto enqueue = [&](std::deque<int> &source) {
+      int slot = source.front();
+      source.pop_front();
+      present[slot] = t;
+      waiting[slot] = true;
+      order[ctx_of[slot]].push_back(slot);
+    };
+    if ((valid & bench.top->s_enq_ready) & 1) enqueue(source0);
+    if (((valid & bench.top->s_enq_ready) >> 1) & 1) enqueue(source1);
+    bench.clock();
+  }
+
+  int left = 0;
+  for (int slot = 0; slot < 6; slot++) left += waiting[slot] ? 1 : 0;
+  bool heads_first = picked.size() >= 2 && std::min(picked[0], picked[1]) == 0 &&
+                     std::max(picked[0], picked[1]) == 1;
+  std::string sequence;
+  for (int slot : picked) sequence += (sequence.empty() ? "" : " ") + std::to_string(slot);
+  check(errors == 0 && left == 0, "saturated ages order",
+        errors ? first_error
+               : "picks after the hold " + sequence + ", " + std::to_string(left) + " left");
+  check(held_idle == 0 && held_young == 0 && unescalated == 0 && heads_first,
+        "saturated ages escalate",
+        "held " + std::to_string(hold_end) + " cycles, " + std::to_string(held_idle) +
+            " cycles without a pick offered, " + std::to_string(held_young) +
+            " old cycles not escalated, " + std::to_string(unescalated) +
+            " old picks not escalated, both 2047 heads first " + std::to_string(heads_first));
+}
+
 // No ready ray waits more than ESC_AGE + 255 cycles
 void test_wait_bound(VerilatedContext *context, const std::string &name, int esc_age,
                      const std::vector<int> &weight, const std::vector<int> &rays,
@@ -625,6 +740,7 @@ int main(int argc, char **argv) {
   test_shares(&context, "random", random_weight, 256);
 
   test_escalation(&context);
+  test_age_saturation(&context);
 
   // Wait bound: one light context holds most slots
   std::vector<int> bound_weight(kContexts, 0);
