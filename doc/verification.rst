@@ -149,9 +149,10 @@ Formal proofs
 instantiates one unit at a small size, set through the unit's parameters,
 drives its inputs freely under the assumptions listed below, and states its
 properties as immediate assertions, which is the form Yosys accepts. A proof
-that fails, times out or ends undecided fails the target. All three are
-bounded model checks from reset, and the depth below is the number of
-cycles checked.
+that fails, times out or ends undecided fails the target. The slot proof is
+unbounded, so its properties hold in every reachable state of the harness.
+The MSHR and scheduler proofs are bounded model checks from reset, and their
+depth below is the number of cycles checked.
 
 .. list-table::
    :header-rows: 1
@@ -168,7 +169,7 @@ cycles checked.
        exactly at its turn in its own list and at no other time, a list is
        ready exactly while it holds rays
      - Only free slots are enqueued, only ready lists are dequeued
-     - 8
+     - Unbounded
    * - ``mshr``
      - ``jrt_mshr``, 4 MSHRs, 16 contexts, with the drop of unsent reads
      - One read per allocation for its own line and context, release only
@@ -189,29 +190,25 @@ cycles checked.
        escalation age
      - 24
 
-The slot and MSHR proofs use the bitwuzla solver, which settles them about
-four times faster than yices, and the scheduler proof keeps yices. The slot
-proof is shallow because its solver time grows four to five times per step
-from the sixth step on, even at four slots. Mapping the list memories to
-flip-flops does not change that. On a busy machine with the three proofs
-sharing two cores, the slot proof took 5 s to depth 6 and 129 s to depth 8,
-while the scheduler proof alone took over eight minutes, so depth 8 does not
-lengthen ``make formal``. At that growth depth 9 would add about six
-minutes, which we have not run to the end.
+The slot proof runs ABC's ``pdr`` engine in prove mode. The MSHR proof uses
+the bitwuzla solver, which settles it about four times faster than yices,
+and the scheduler proof keeps yices.
 
-We looked for the cause with ABC's ``bmc3`` on the same harness, one property
-at a time, at depth 7 on a busy machine. The growth is in the three
-properties about dequeued slots. ``dequeued_was_inside`` took 35 s,
-``watched_stays`` 14 s and ``watched_leaves_in_order`` 9 s, against under a
-second for ``ready_matches_length`` and ``watched_from_skid``. From about the
-sixth step on, a dequeued slot can have come back through the link array,
-because a list needs three entries before a successor is read from a link.
-From there on every step adds a link write and a link read at addresses the
-solver does not know, and we think the case split over which of them alias
-is what grows, although we have not shown it. ``abc pdr``
-slows down at the same step. Two slots reach depth 10 in about 11 s, but
-there a list never holds three entries, so that proof would not cover the
-link reads at all. We therefore keep four slots and go to depth 8.
+The slot proof used to be a bounded check to depth 8 with bitwuzla, because
+its solver time grew four to five times per step from about the sixth step
+on. The growth was in the three properties about dequeued slots, where from
+that step on a dequeued slot can have come back through the link array.
+PDR does not unroll the design, and it proves the properties outright. On a machine
+loaded about three times over, ``pdr`` took 92 s of process time (492 s of
+wall time), against 29 s for the depth-8 check, and the scheduler proof is
+still the one that sets the time of ``make formal``. Two slots would have
+been faster, but then a list never holds three entries and the link reads
+would not be covered, so we keep four.
+
+To see that the assumptions leave the proof something to do, we ran the
+same harness with mutant M16 applied (the cached successor refreshed
+whenever a list is not empty). PDR failed ``watched_leaves_in_order`` with a
+trace of ten cycles, which the depth-8 check could not have found.
 
 The same rules run as concurrent assertions in every top-level test. In
 ``jrt_top_chk`` these are list membership (a slot joins a list only from

@@ -1,9 +1,8 @@
 [options]
-mode bmc
-depth 8
+mode prove
 
 [engines]
-smtbmc bitwuzla
+abc pdr
 
 [script]
 read_slang jrt_fifo.v jrt_ready_lists.v jrt_ready_lists_prove.sv --top jrt_ready_lists_prove
