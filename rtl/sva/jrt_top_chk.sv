@@ -175,7 +175,12 @@ module jrt_top_chk #(
 
     // Places that are one register
     input [            NUM_STAGES-1:0] stage_valid,
-    input [NUM_STAGES*`JRT_SLOT_W-1:0] stage_slot
+    input [NUM_STAGES*`JRT_SLOT_W-1:0] stage_slot,
+
+    // Stack pop results and the pop step's lanes that carry the entry
+    input       pop_result_valid,
+    input       pop_result_found,
+    input [2:0] pop_entry_lanes
 );
 
   localparam NUM_SLOTS = `JRT_NUM_SLOTS;
@@ -914,6 +919,12 @@ module jrt_top_chk #(
   cover_drain_with_parked :
   cover property (@(posedge clk) disable iff (!rst_n) drain_parked);
 
+  // The stack leaves its pop entry undefined when nothing was found, so no lane
+  // of the pop step may act on the entry then
+  pop_entry_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_entry_lanes != 3'b000 |-> pop_result_valid && pop_result_found);
+
 endmodule
 
 bind jrt_top jrt_top_chk u_top_chk (
@@ -1181,5 +1192,8 @@ bind jrt_top jrt_top_chk u_top_chk (
       pop_slot,
       leaf_q_slot,
       box_q_slot
-    })
+    }),
+    .pop_result_valid(pop_rvalid),
+    .pop_result_found(pop_found),
+    .pop_entry_lanes({pop_ctl_valid, pop_box_valid, pop_leaf_valid})
 );
