@@ -289,10 +289,35 @@ per internal bit. ``dv/mutants/M13.ys`` checks ``jrt_setup`` by induction
 with Yosys's equivalence passes. The mutant's quotient count runs 0, 3, 2
 where the design's runs 0, 1, 2, so ``dv/mutants/M13.enc`` matches each
 count with its negative, and the multiplier, which is the same file on both
-sides, is kept as one black box. Both proofs together take under a minute
-on two cores. M18 has no proof, because its fault changes the pop entry
-while ``m_pop_found`` is low, and the stack's ports do not show that the
-entry is then unused.
+sides, is kept as one black box. These two proofs together take under a
+minute on two cores.
+
+M18 sets the stack's default top index to 7 instead of 0. That index only
+picks the bank read when no entry was kept, so the fault changes
+``m_pop_entry`` only while ``m_pop_found`` is low, and the entry has no
+meaning then. The argument has two parts. First, ``dv/mutants/M18.ys``
+checks ``jrt_stack_found`` (a wrapper in ``dv/mutants`` that passes every
+port of ``jrt_stack`` through and shows ``m_pop_entry`` only while
+``m_pop_found`` is high) against the same wrapper around the mutant's stack,
+at the stack's full size. Every signal of the same name is matched except
+the top index and the registers that hold the pop entry. The bank RAM
+wrappers and ``jrt_spill`` are the same files on both sides, so they are cut
+out as ports, which compares their inputs and shares their outputs. Yosys
+matches the rest of the two netlists by structure, except in the top index
+logic, where the two sides really differ. The SAT pass then settles every
+signal but ``m_pop_entry``, whose held value needs the cycle before, and
+induction over the whole state settles that, as for M13. The proof took
+about two minutes and 2.5 GB on a loaded machine. Against a copy whose pop
+returns the bank above the top index it fails on ``m_pop_entry``, and
+against mutant M19 it fails too, as it should.
+
+Second, the top level must never use the entry of a pop that found nothing.
+The entry reaches only ``jrt_pop_ctrl``, whose control write and box and
+leaf enqueues carry it, and ``pop_entry_found`` in ``jrt_top_chk`` asserts
+in every top-level test that none of the three is valid without a found
+pop. The ray buffer masks the fields of every control write lane with the
+lane's valid, so the written data is then unused too. That last step is
+read from the RTL and not checked.
 
 .. include:: arch/model.rst
 .. include:: arch/harness.rst
