@@ -357,3 +357,8 @@ escalated. The ramp set escalated 1,982 picks and its worst window was 3.95 %
 off (the weight-1 context), and the random set escalated 4,241 picks with a
 worst window 1.29 % off. The all-15 set escalates on most picks and its shares
 still hold, because every escalation is charged.
+
+The held-off case is the only one in which a second-oldest head reaches the
+saturated age. In a copy of the scheduler whose second candidate age wraps
+to 0 there instead of holding at 2047, the two saturated heads no longer
+leave first and the case fails.
