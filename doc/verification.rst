@@ -198,12 +198,14 @@ The slot proof used to be a bounded check to depth 8 with bitwuzla, because
 its solver time grew four to five times per step from about the sixth step
 on. The growth was in the three properties about dequeued slots, where from
 that step on a dequeued slot can have come back through the link array.
-PDR does not unroll the design, and it proves the properties outright. On a machine
-loaded about three times over, ``pdr`` took 92 s of process time (492 s of
-wall time), against 29 s for the depth-8 check, and the scheduler proof is
-still the one that sets the time of ``make formal``. Two slots would have
-been faster, but then a list never holds three entries and the link reads
-would not be covered, so we keep four.
+PDR does not unroll the design, and it proves the properties outright. On a
+machine loaded about three times over, ``pdr`` took 92 s of process time
+(492 s of wall time) on its own, against 29 s for the depth-8 check. In a
+whole ``make formal`` on that machine it took 77 s of process time, the
+scheduler proof 320 s and the MSHR proof 24 s, and the target ended after
+683 s of wall time, so the scheduler proof still sets its length. Two slots
+would have been faster, but then a list never holds three entries and the
+link reads would not be covered, so we keep four.
 
 To see that the assumptions leave the proof something to do, we ran the
 same harness with mutant M16 applied (the cached successor refreshed
