@@ -201,11 +201,11 @@ that step on a dequeued slot can have come back through the link array.
 PDR does not unroll the design, and it proves the properties outright. On a
 machine loaded about three times over, ``pdr`` took 92 s of process time
 (492 s of wall time) on its own, against 29 s for the depth-8 check. In a
-whole ``make formal`` on that machine it took 77 s of process time, the
-scheduler proof 320 s and the MSHR proof 24 s, and the target ended after
-683 s of wall time, so the scheduler proof still sets its length. Two slots
-would have been faster, but then a list never holds three entries and the
-link reads would not be covered, so we keep four.
+whole ``make formal`` on a less loaded machine it took 90 s of process time,
+the scheduler proof 332 s and the MSHR proof 29 s, and the target ended
+after 355 s of wall time, so the scheduler proof still sets its length.
+Two slots would have been faster, but then a list never holds three entries
+and the link reads would not be covered, so we keep four.
 
 To see that the assumptions leave the proof something to do, we ran the
 same harness with mutant M16 applied (the cached successor refreshed
