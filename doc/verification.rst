@@ -304,9 +304,10 @@ Formal proofs
 instantiates one unit at a small size, set through the unit's parameters,
 drives its inputs freely under the assumptions listed below, and states its
 properties as immediate assertions, which is the form Yosys accepts. A proof
-that fails, times out or ends undecided fails the target. All three are
-bounded model checks from reset, and the depth below is the number of
-cycles checked.
+that fails, times out or ends undecided fails the target. The slot proof is
+unbounded, so its properties hold in every reachable state of the harness.
+The MSHR and scheduler proofs are bounded model checks from reset, and their
+depth below is the number of cycles checked.
 
 .. list-table::
    :header-rows: 1
@@ -323,7 +324,7 @@ cycles checked.
        exactly at its turn in its own list and at no other time, a list is
        ready exactly while it holds rays
      - Only free slots are enqueued, only ready lists are dequeued
-     - 8
+     - Unbounded
    * - ``mshr``
      - ``jrt_mshr``, 4 MSHRs, 16 contexts, with the drop of unsent reads
      - One read per allocation for its own line and context, release only
@@ -344,29 +345,27 @@ cycles checked.
        escalation age
      - 24
 
-The slot and MSHR proofs use the bitwuzla solver, which settles them about
-four times faster than yices, and the scheduler proof keeps yices. The slot
-proof is shallow because its solver time grows four to five times per step
-from the sixth step on, even at four slots. Mapping the list memories to
-flip-flops does not change that. On a busy machine with the three proofs
-sharing two cores, the slot proof took 5 s to depth 6 and 129 s to depth 8,
-while the scheduler proof alone took over eight minutes, so depth 8 does not
-lengthen ``make formal``. At that growth depth 9 would add about six
-minutes, which we have not run to the end.
+The slot proof runs ABC's ``pdr`` engine in prove mode. The MSHR proof uses
+the bitwuzla solver, which settles it about four times faster than yices,
+and the scheduler proof keeps yices.
 
-We looked for the cause with ABC's ``bmc3`` on the same harness, one property
-at a time, at depth 7 on a busy machine. The growth is in the three
-properties about dequeued slots. ``dequeued_was_inside`` took 35 s,
-``watched_stays`` 14 s and ``watched_leaves_in_order`` 9 s, against under a
-second for ``ready_matches_length`` and ``watched_from_skid``. From about the
-sixth step on, a dequeued slot can have come back through the link array,
-because a list needs three entries before a successor is read from a link.
-From there on every step adds a link write and a link read at addresses the
-solver does not know, and we think the case split over which of them alias
-is what grows, although we have not shown it. ``abc pdr``
-slows down at the same step. Two slots reach depth 10 in about 11 s, but
-there a list never holds three entries, so that proof would not cover the
-link reads at all. We therefore keep four slots and go to depth 8.
+The slot proof used to be a bounded check to depth 8 with bitwuzla, because
+its solver time grew four to five times per step from about the sixth step
+on. The growth was in the three properties about dequeued slots, where from
+that step on a dequeued slot can have come back through the link array.
+PDR does not unroll the design, and it proves the properties outright. On a
+machine loaded about three times over, ``pdr`` took 92 s of process time
+(492 s of wall time) on its own, against 29 s for the depth-8 check. In a
+whole ``make formal`` on a less loaded machine it took 90 s of process time,
+the scheduler proof 332 s and the MSHR proof 29 s, and the target ended
+after 355 s of wall time, so the scheduler proof still sets its length.
+Two slots would have been faster, but then a list never holds three entries
+and the link reads would not be covered, so we keep four.
+
+To see that the assumptions leave the proof something to do, we ran the
+same harness with mutant M16 applied (the cached successor refreshed
+whenever a list is not empty). PDR failed ``watched_leaves_in_order`` with a
+trace of ten cycles, which the depth-8 check could not have found.
 
 The same rules run as concurrent assertions in every top-level test. In
 ``jrt_top_chk`` these are list membership (a slot joins a list only from
@@ -447,10 +446,35 @@ per internal bit. ``dv/mutants/M13.ys`` checks ``jrt_setup`` by induction
 with Yosys's equivalence passes. The mutant's quotient count runs 0, 3, 2
 where the design's runs 0, 1, 2, so ``dv/mutants/M13.enc`` matches each
 count with its negative, and the multiplier, which is the same file on both
-sides, is kept as one black box. Both proofs together take under a minute
-on two cores. M18 has no proof, because its fault changes the pop entry
-while ``m_pop_found`` is low, and the stack's ports do not show that the
-entry is then unused.
+sides, is kept as one black box. These two proofs together take under a
+minute on two cores.
+
+M18 sets the stack's default top index to 7 instead of 0. That index only
+picks the bank read when no entry was kept, so the fault changes
+``m_pop_entry`` only while ``m_pop_found`` is low, and the entry has no
+meaning then. The argument has two parts. First, ``dv/mutants/M18.ys``
+checks ``jrt_stack_found`` (a wrapper in ``dv/mutants`` that passes every
+port of ``jrt_stack`` through and shows ``m_pop_entry`` only while
+``m_pop_found`` is high) against the same wrapper around the mutant's stack,
+at the stack's full size. Every signal of the same name is matched except
+the top index and the registers that hold the pop entry. The bank RAM
+wrappers and ``jrt_spill`` are the same files on both sides, so they are cut
+out as ports, which compares their inputs and shares their outputs. Yosys
+matches the rest of the two netlists by structure, except in the top index
+logic, where the two sides really differ. The SAT pass then settles every
+signal but ``m_pop_entry``, whose held value needs the cycle before, and
+induction over the whole state settles that, as for M13. The proof took
+about two minutes and 2.5 GB on a loaded machine. Against a copy whose pop
+returns the bank above the top index it fails on ``m_pop_entry``, and
+against mutant M19 it fails too, as it should.
+
+Second, the top level must never use the entry of a pop that found nothing.
+The entry reaches only ``jrt_pop_ctrl``, whose control write and box and
+leaf enqueues carry it, and ``pop_entry_found`` in ``jrt_top_chk`` asserts
+in every top-level test that none of the three is valid without a found
+pop. The ray buffer masks the fields of every control write lane with the
+lane's valid, so the written data is then unused too. That last step is
+read from the RTL and not checked.
 
 .. include:: arch/model.rst
 .. include:: arch/harness.rst
