@@ -72,7 +72,7 @@ fails on any failing test before it judges the coverage figures.
 | `make test` | Every unit and top-level test on fixed seeds, with every bound checker asserting | The long runs and measurements (`test-*-long`, `test-*-sweep`, `measure-*`) |
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
-| `make formal` | Bounded proofs of ready-list slot ownership, MSHR merging with the drop of unsent reads, and scheduler wait at small sizes (`dv/formal/`) | Full sizes and unbounded proofs |
+| `make formal` | An unbounded proof of ready-list slot ownership and bounded proofs of MSHR merging with the drop of unsent reads and of the scheduler wait, all at small sizes (`dv/formal/`) | Full sizes, and unbounded MSHR and scheduler proofs |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants.tsv`, each against its test or an equivalence proof | Faults on lines outside the drawn rows |
 
 The CI machine has two cores, and `.ci/run` took 1,488 s there on the
@@ -275,6 +275,14 @@ reason.
   short test waited 593 cycles, `make test-top-resume` 537, and the full test
   on seed 104 had leaf waits up to 1,530 cycles and 1,735 escalations, with
   every result correct; those two were not run again after it.
+- The full-length `make test-top-counters` (not in CI) stops on the leaf
+  wait bound at seed 1 (slot 159 waits 529 cycles). Its short version
+  inside `make test-top` passes.
+- The top-level testbench does not check the ports in the first cycle of a
+  global reset (`global_reset` in `dv/tb/jrt_bench.cpp` clears its count of
+  reset edges). The AXI master's checker (`quiet_in_reset`) checks the AXI
+  valids and readies in every reset cycle, and the register block's unit
+  test checks `irq`, both of which held their value in that cycle before.
 - The wait bound fails on other seeds too. On seeds 101 to 110,
   `test-top-stack` fails on 3 seeds and `test-top-stack-brief` on 5, always
   in the deep list (box waits of 515 to 751 cycles), `+test=all +short` fails
@@ -282,13 +290,29 @@ reason.
   result check passes in those runs. These runs were made before the hold
   queue of instance records, which brought `test-top-instmask` within the
   bound on all ten seeds.
-- Some numbers of the specification have no test that judges them: the ring
-  landing within 26 cycles (the stack checker asserts 32 from its own start
-  point), the release of a reserved staging block within 24 cycles of the
-  pick, the 32-issue limit of escalation debt, the park sequence's step per
-  admission and park, the three divides per setup, finish and any-hit at the
-  RTL, the 64-cycle sweep, counters wrapping at 2^32, and the rows of the
-  wait budget (only the 511-cycle total is judged).
+- `make test-top-bounds` (listed in `dv/known_failing.txt`) runs the short
+  top-level suite with three stated bounds of `jrt_wait_chk` that the design
+  misses. Every other target runs without them (`+stated_bounds` turns them
+  on), so their results and coverage stand.
+
+  | Property | Bound | Seen | First failure |
+  |---|---|---|---|
+  | `leaf_line_queue_pause` | leaf issue stops on the line queue only while commit has no free job entry | stops after eight picks in a row with commit room, because room comes back about ten cycles after the pick (2,376 of 2,376 stops in `test-top-deepshare`) | `test-top-resume`, seed 21, cycle 397 |
+  | `staging_release_24` | a reserved staging block is released within 24 cycles of the box pick | 25 cycles, 26 in `test-top-instmask` | `test-top`, random, seed 11, slot 76, cycle 2815 |
+  | `fill_landing_26` | a returned stack block is in the ring within 26 cycles of its last read beat | up to 167 cycles, because blocks land lowest tracker first, and about 30 cycles for a landing that needs its gap | `test-top-deepshare`, seed 24, tracker 7, cycle 1053 |
+
+  The line-queue pause has no row in the wait budget and keeps leaf issue
+  below one ray per cycle. The staging release is probably late when two
+  releases meet in box issue's release queue, which takes two a cycle and
+  gives one (not traced).
+- The box and leaf rows of the wait budget leave 26 and 32 cycles for landing
+  gaps and for commit having no free job entry, which have no stated bound,
+  so only the 511-cycle total judges them. The 80 cycles of a staged write
+  depend on the AXI slave. Counter wrap at 2^32 is reached by no test. The
+  park sequence is checked only from each slot's first ANYHIT record,
+  because its value after reset is not specified. The setup and
+  object-space rows are judged (`setup_row_463`, `object_queue_row_72`), but
+  no test comes near them (90 of 463 and 35 of 72 cycles).
 - The protocol message model runs 3 admissions instead of 4 to stay within
   its five-minute limit, so no run has three live rays after a slot is
   reused. It takes 166 to 180 s of its 300 s limit with 2 threads on a
@@ -301,20 +325,22 @@ reason.
   reissue queues for membership only, because they keep no count.
   `reissue_followed` and the release-from-the-result-unit part of
   `release_held_slot` have not been shown to fire on a planted fault.
-- The proofs are bounded and shallow (`make formal`): slot ownership to 8
-  cycles at 4 slots and 2 contexts, MSHR merging with the drop of unsent
-  reads to 10 cycles at 4 MSHRs, and the scheduler wait to 24 cycles at 4
-  ready contexts. The slot proof gets four to five times slower per step
-  from about the sixth step on, in the properties about dequeued slots,
-  probably from the solver's case split over link-array aliasing, which is
-  not shown.
+- The MSHR and scheduler proofs are bounded and shallow (`make formal`):
+  MSHR merging with the drop of unsent reads to 10 cycles at 4 MSHRs, and
+  the scheduler wait to 24 cycles at 4 ready contexts. Slot ownership is
+  proved unbounded (ABC's PDR), but only at 4 slots and 2 contexts.
 - `head_wait_bounded` in `jrt_sched_chk` restarts every count when a head
   arrives already past `ESC_AGE`, which the proof assumes away. Under
   saturation such heads are common, so at the top level it checks only the
   windows without them.
-- Mutant M18 stays waived without an equivalence proof, because its fault
-  changes `m_pop_entry` while `m_pop_found` is low, and no port shows that
-  the entry is unused then.
+- Mutant M18 is killed by an equivalence proof of `jrt_stack` with
+  `m_pop_entry` compared only while `m_pop_found` is high
+  (`dv/mutants/M18.ys`). It relies on the top level never using the entry
+  of a pop that found nothing, which `pop_entry_found` in `jrt_top_chk`
+  checks for the pop step's three lanes. That the ray buffer masks each
+  lane's data with the lane's valid is read from the RTL, not checked. The
+  proof takes about two minutes and 2.5 GB and runs on its own before the
+  mutant tests.
 - The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
   `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
   liberty views, and they do not follow the `jrt_` prefix.
@@ -380,10 +406,6 @@ reason.
   macro's write address or data comes straight from an input port, and with
   the 20 ps minimum input delay it misses the macro's 50 ps hold time by
   30 ps before placement (`make synth UNIT=jrt_result`).
-- `jrt_sched.v` line 203 (the second-oldest head age saturating at 2,047
-  cycles) is reached by no test. A scheduler unit case with two eligible
-  contexts whose head ages reach 2,047 while picks are held off would reach
-  it.
 - An origin on a stored box face never gives an entry distance of exactly
   zero, because the box test widens each offset outward before scaling it.
   `cover_origin_on_box_face` therefore checks the origin against the
