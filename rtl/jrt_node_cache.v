@@ -338,6 +338,7 @@ module jrt_node_cache (
   reg  [   CTX_W-1:0] ctx_p;
   reg                 late_set;
   reg                 late_match;
+  reg  [    WAYS-1:0] late_way;
   reg                 victim_taken;
   reg                 victim_ok;
   reg  [   CAP_W-1:0] held_p;
@@ -354,11 +355,14 @@ module jrt_node_cache (
       // Allocation made after this lookup read its line state
       late_set = alloc_q_valid_reg && alloc_q_set_reg == set_p;
       late_match = late_set && alloc_q_tag_reg == tag_p;
+      late_way = late_set ? (8'd1 << alloc_q_way_reg) : {WAYS{1'b0}};
       victim_taken = late_set && alloc_q_way_reg == p3_victim1[i*3+:3];
       victim[i*3+:3] = victim_taken ? p3_victim2[i*3+:3] : p3_victim1[i*3+:3];
       victim_ok = victim_taken ? p3_victim2_ok[i] : p3_victim1_ok[i];
 
-      is_hit[i] = |p3_hit[i*WAYS+:WAYS];
+      // That allocation gave its way to another line, so a hit there is
+      // dropped and the lookup goes on as a miss on its own line
+      is_hit[i] = |(p3_hit[i*WAYS+:WAYS] & ~late_way);
       hit_way[i*3+:3] = way_index(p3_hit[i*WAYS+:WAYS]);
       chain_hit[i] = !is_hit[i] && (p3_pending[i] || late_match);
       chain_mshr[i*MSHR_W+:MSHR_W] = late_match ? alloc_q_mshr_reg :

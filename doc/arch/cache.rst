@@ -57,13 +57,16 @@ that cycle on. Line state read in P2 shows allocations up to the cycle before.
 So the allocations of P0 and P1 are compared with the lookup's set and tag in
 P1 and P2 and override the stale way: a way taken since the tag read matches
 only if the new tag is the lookup's own. The allocation made in P2 (by the
-other port, deciding in its P3) is compared in P3. If it is the lookup's own
-line, the lookup becomes a secondary miss on that new MSHR. If it took the
-lookup's first victim, the second victim, chosen in P2 with the first one
-excluded, is used instead. Two allocations in a row never take the same way,
-which the checker asserts. A tag match counts only where the line state is
-valid (a hit) or pending (a secondary miss), because a failed read leaves its
-tag in both copies while its way is invalid.
+lookup ahead on the same port or by the other port, deciding in its P3) is
+compared in P3. If it is the lookup's own line, the lookup becomes a
+secondary miss on that new MSHR. If it took the way the lookup hit, the hit is
+dropped, because the way now belongs to another line, and the lookup goes on
+as a miss of its line. If it took the lookup's first victim, the second
+victim, chosen in P2 with the first one excluded, is used instead. Two
+allocations in a row never take the same way, which the checker asserts. A
+tag match counts only where the line state is valid (a hit) or pending (a
+secondary miss), because a failed read leaves its tag in both copies while
+its way is invalid.
 
 For example, rays A and B of a context with a one-way mask miss lines P and Q
 of set 5 in cycles 10 and 11. A allocates way 4 in cycle 14. B reads its line
@@ -71,6 +74,14 @@ state in cycle 14, before A's allocation is visible, and picks way 4. In cycle
 15 B sees that way 4 was just taken, has no second victim, and goes to its
 context's miss-wait list. When P's MSHR is released, the freed way wakes B,
 which misses again and evicts P.
+
+A hit is handled the same way. Say line P is valid in way 3, the only way of
+its context, and a miss on line Q of the same set takes way 3 in cycle 20. A
+lookup of P deciding in cycle 21 drops its hit on way 3, finds no victim and
+waits. A lookup of P deciding in cycle 20 itself still hits, because a hit is
+not checked against the other port's allocation of the same cycle (that check
+would loop through the port arbitration). It reads P's data in cycle 21, and
+way 3 keeps that data until Q's fill.
 
 Outcomes
 ^^^^^^^^
@@ -357,21 +368,24 @@ Timing
 
 The eight-way compare, the victim choice and the allocation bypass each have
 a stage of their own, so P3 only combines registered vectors: one 46-bit
-compare with the previous allocation, a 16-way cap lookup, the port
+compare with the previous allocation, the hit vector masked with that
+allocation's way, a 16-way cap lookup, the port
 arbitration and the write enables of the allocation. The chain append and the
 count increment wait until P4. A fill reaches the data copies in the cycle it
-arrives. A lookup reads its data copy at most two cycles after an allocation
-that its line-state read could not show, and a fill reaches a line at least
-seven cycles after the line's allocation. A hit on a line that the other port
-evicts meanwhile therefore still reads the old, correct data.
+arrives. A hit reads its data copy at most one cycle after an allocation that
+took its way (the other port's, in the hit's decision cycle), and a fill
+reaches a line at least seven cycles after the line's allocation. A hit on a
+line that the other port evicts meanwhile therefore still reads the old,
+correct data.
 
 Checker
 ^^^^^^^
 
 ``jrt_node_cache_chk`` asserts that every allocation is in the context's mask,
 on an unpinned way, under the cap and with a free MSHR, that two consecutive
-allocations never take the same way, that the reissue flag agrees with the
-cache's record, that a good fill always finds its line pending, that a sweep
+allocations never take the same way, that no hit reads a way allocated from
+its tag read up to the cycle before its decision, that the reissue flag agrees
+with the cache's record, that a good fill always finds its line pending, that a sweep
 is asked only for a quiet context, that no context reads quiet while one of
 its lookups is in P0 to P3, and, with a shadow copy of the tags, that a line
 is never present twice in a set.
@@ -473,8 +487,9 @@ master are directed cases as well:
    * - Victim data
      - ``model-victim-data``: lookups of a line whose way a miss has taken
        still hit its old data until the fill, and ``make
-       test-cache-victim-bypass`` checks that a lookup one cycle after the
-       taking waits (known failing)
+       test-cache-victim-bypass`` checks that every lookup decided one to 45
+       cycles after the taking waits, with the miss on the other port and on
+       the same port
 
 The staging reservation and the fill after a spill error are rules of the
 stack unit and have no part in the cache or the AXI master. ``make
