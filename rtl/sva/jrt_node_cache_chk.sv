@@ -22,6 +22,10 @@ module jrt_node_cache_chk (
     input [1:0] p3_reissue,
     input [1:0] owed,
 
+    input [                 1:0] p4_valid_reg,
+    input [                 3:0] p4_outcome_reg,
+    input [2*(`JRT_SET_W+3)-1:0] p4_line_reg,
+
     input s_fill_valid,
     input s_fill_error,
     input fill_discard,
@@ -76,6 +80,46 @@ module jrt_node_cache_chk (
   alloc_not_repeated :
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_valid && alloc_q_valid_reg |-> {alloc_set, alloc_way} != {alloc_q_set_reg, alloc_q_way_reg});
+
+  // Allocations of the last four cycles, newest first
+  localparam TAKEN_DEPTH = 4;
+
+  reg [TAKEN_DEPTH-1:0] taken_valid_reg;
+  reg [SET_W+2:0] taken_line_reg[0:TAKEN_DEPTH-1];
+  reg [1:0] hit_unseen;
+  integer t;
+  integer p;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      taken_valid_reg <= '0;
+    end else begin
+      taken_valid_reg <= {taken_valid_reg[TAKEN_DEPTH-2:0], alloc_valid};
+    end
+    taken_line_reg[0] <= {alloc_set, alloc_way};
+    for (t = 1; t < TAKEN_DEPTH; t = t + 1) taken_line_reg[t] <= taken_line_reg[t-1];
+  end
+
+  // A hit in P4 never reads a way allocated in its P0 to P2 cycles (entries 1
+  // to 3), which its tag copy could not show. An allocation in its decision
+  // cycle may take the way, because the old data stays until the fill.
+  always @(*) begin
+    for (p = 0; p < 2; p = p + 1) begin
+      hit_unseen[p] = 1'b0;
+      for (t = 1; t < TAKEN_DEPTH; t = t + 1) begin
+        if (p4_valid_reg[p] && p4_outcome_reg[2*p+:2] == 2'd0 && taken_valid_reg[t] &&
+            taken_line_reg[t] == p4_line_reg[p*(SET_W+3)+:SET_W+3]) begin
+          hit_unseen[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  hit_box_way_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) !hit_unseen[0]);
+
+  hit_leaf_way_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) !hit_unseen[1]);
 
   // The reissue flag agrees with the cache's record of replayed rays
   reissue_box_matches :
@@ -171,6 +215,9 @@ bind jrt_node_cache jrt_node_cache_chk u_node_cache_chk (
     .p3_valid         (p3_valid),
     .p3_reissue       (p3_reissue),
     .owed             (owed[1:0]),
+    .p4_valid_reg     (p4_valid_reg),
+    .p4_outcome_reg   (p4_outcome_reg),
+    .p4_line_reg      (p4_line_reg),
     .s_fill_valid     (s_fill_valid),
     .s_fill_error     (s_fill_error),
     .fill_discard     (fill_discard),
