@@ -769,7 +769,8 @@ class Bench {
       if (state[wr_ctx] == kRunning) {
         wr_slot = rand_int(0, 63);
         wr_addr = kSpillBase + uint64_t(wr_ctx) * 0x100000 + uint64_t(wr_slot) * 0x800 + uint64_t(rand_int(0, 3)) * 64;
-        bool busy = false;
+        // No spill of a block while its fill is requested or outstanding
+        bool busy = frd_active && frd_ctx == wr_ctx && frd_addr == wr_addr;
         for (int f = 0; f < kFillIds; f++)
           if (fill_busy[f] && fill_ctx[f] == wr_ctx && fill_addr[f] == wr_addr) busy = true;
         if (!busy) {
