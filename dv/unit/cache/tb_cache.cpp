@@ -1538,7 +1538,8 @@ void test_release_on_join(VerilatedContext *context) {
 // Protocol model cases on a victim way. Line P is valid and unpinned in way
 // 3, the only way of context 5. Lookups of P go in every cycle on one port,
 // from four cycles before to 45 cycles after a miss on line Q of the same set
-// takes way 3 on the other port, so they straddle Q's fill.
+// takes way 3, so they straddle Q's fill. Q goes on the other port, or on the
+// same port in place of that cycle's lookup of P.
 struct VictimLookup {
   int slot;
   int offset;  // cycles after Q's lookup
@@ -1551,10 +1552,11 @@ struct VictimRun {
   int reads = 0;
 };
 
-VictimRun victim_run(Bench &b, int p_port) {
-  int q_port = 1 - p_port;
-  uint64_t p = set_addr(40 + p_port, 1);
-  uint64_t q = set_addr(40 + p_port, 2);
+VictimRun victim_run(Bench &b, int p_port, bool same_port = false) {
+  int q_port = same_port ? p_port : 1 - p_port;
+  int set = 40 + p_port + (same_port ? 2 : 0);
+  uint64_t p = set_addr(set, 1);
+  uint64_t q = set_addr(set, 2);
   int base = p_port * 100;
   VictimRun run;
 
@@ -1571,9 +1573,11 @@ VictimRun victim_run(Bench &b, int p_port) {
   for (int t = 0; t < 50; t++) {
     b.after_lookups = [&, t](Bench &bench) {
       int s = base + 1 + t;
-      bench.start_ray(s, 5, p, p_port == 1, 1, bench.cycle);
-      bench.issue(s, p_port);
-      issued.push_back({s, bench.cycle});
+      if (t != 4 || !same_port) {
+        bench.start_ray(s, 5, p, p_port == 1, 1, bench.cycle);
+        bench.issue(s, p_port);
+        issued.push_back({s, bench.cycle});
+      }
       if (t == 4) {
         bench.start_ray(q_slot, 5, q, q_port == 1, 1, bench.cycle);
         bench.issue(q_slot, q_port);
@@ -1639,24 +1643,33 @@ void test_victim_data(VerilatedContext *context) {
 // Rule 8: a lookup of P decided after the cycle in which Q took way 3 must
 // leave way 3 out of its tag compare, so with no other way in its mask it
 // waits. Only a hit decided in the allocation cycle itself may use the old
-// line.
+// line. Q comes from the other port and from the same port, so the
+// allocation meets the lookups of P in each of P1, P2 and P3.
 void test_victim_bypass(VerilatedContext *context) {
   Bench b(context, 119);
   victim_setup(b);
   int late_hits = 0;
-  for (int p_port = 0; p_port < 2; p_port++) {
-    std::string name = p_port ? "leaf" : "box";
-    VictimRun run = victim_run(b, p_port);
-    for (auto &lookup : run.lookups) {
-      if (lookup.offset < 1) continue;
-      b.check(lookup.outcome == kWait, "lookup of P on the " + name + " port " + std::to_string(lookup.offset) +
-                                           " cycles after Q's did not wait for the way (outcome " +
-                                           std::to_string(lookup.outcome) + ")");
-      late_hits += lookup.outcome == kHit;
+  int late_lookups = 0;
+  for (int same_port = 0; same_port < 2; same_port++) {
+    for (int p_port = 0; p_port < 2; p_port++) {
+      std::string name = std::string(p_port ? "leaf" : "box") + " port, Q on the " + (same_port ? "same" : "other");
+      VictimRun run = victim_run(b, p_port, same_port);
+      b.check(run.q_outcome == kChained, "miss on Q with P on the " + name + " port did not take way 3 (outcome " +
+                                             std::to_string(run.q_outcome) + ")");
+      for (auto &lookup : run.lookups) {
+        if (lookup.offset < 1) continue;
+        b.check(lookup.outcome == kWait, "lookup of P on the " + name + " port " + std::to_string(lookup.offset) +
+                                             " cycles after Q's did not wait for the way (outcome " +
+                                             std::to_string(lookup.outcome) + ")");
+        late_hits += lookup.outcome == kHit;
+        late_lookups++;
+      }
     }
   }
   b.check_idle();
-  report("model-victim-bypass", b, std::to_string(late_hits) + " hits of P decided after its way was taken");
+  report("model-victim-bypass", b,
+         std::to_string(late_hits) + " hits of P in " + std::to_string(late_lookups) +
+             " lookups decided after its way was taken, Q on the other and the same port");
 }
 
 // RV05: a release wakes one waiter per freed resource, oldest first, and a
@@ -2094,7 +2107,7 @@ int main(int argc, char **argv) {
   const char *len = context->commandArgsPlusMatch("cycles=");
   if (len && *len) cycles = std::atoi(len + 8);
 
-  // A known failing case runs only when named, so it does not hide the others
+  // A case named on the command line runs alone
   const char *only = context->commandArgsPlusMatch("case=");
   if (only && *only) {
     std::string name = only + 6;

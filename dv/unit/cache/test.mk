@@ -27,7 +27,7 @@ test-cache:
 	$(CACHE_BUILD)
 	$(CACHE_SIM) +seed=1 +cycles=$(CACHE_CYCLES) +verilator+rand+reset+2 +verilator+seed+1
 
-# Known failing, so it runs apart from the other cases
+# The rule 8 bypass case on its own
 test-cache-victim-bypass:
 	@mkdir -p $(CACHE_DIR)
 	$(CACHE_BUILD)
