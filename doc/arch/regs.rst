@@ -109,7 +109,9 @@ An EVENT write clears the bits written as one, and an event raised in the
 same cycle stays set. RSM_MISMATCH is set by ``rsm_drop[c]``, which also
 increments RESUME_DROPS. IRQ_STATUS bit ``c`` is the OR of context ``c``'s
 event bits, and ``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE, built from
-flops.
+flops. ``irq`` is also gated with ``rst_n``, because the enables are cleared
+only at the first edge in reset and the interrupt must be low from the first
+cycle of reset.
 
 An error report is captured in ERR_INFO and ERR_ADDR when its context is
 RUNNING, DRAINING or ERROR and ERR_INFO still reads kind 0, so the first
@@ -129,7 +131,20 @@ The top level forms the new increments from its own ports. ``cnt_miss`` and
 ``cnt_fill`` come from the AR handshake, split by ARID (MSHR reads below 32,
 stack fills from 32), ``cnt_spill`` from the AW handshake, each for the
 context on AxUSER. ``cnt_anyhit`` counts the beat-0 handshakes of ANYHIT
-results on the four result ports by the context field of the result. The two
+results on the four result ports by the context field of the result.
+
+The ready inputs of these ports arrive 1.2 ns into the cycle, so the
+increments and the counter adders are built for a short path. Each port's
+context field is decoded once into one match bit per context, and a
+context's ANYHIT increment is the popcount of its four match bits. In the
+counter, only the low three bits add the increment, and their carry selects
+either the upper 29 bits or their increment, which is formed from the register
+alone. For example, a count of 7 with an increment of 4 gives 3 in the low
+bits with a carry, so the upper bits step from 0 to 1 and the count reads 11.
+ABC does not keep this split, because it is given no input arrival times,
+and maps the carry into a chain of about fourteen AND gates. In ``make synth
+UNIT=jrt_regs`` the counter event inputs still reach the counters with
+0.94 ns to spare. The two
 occupancy registers read the cache's held-MSHR counts (``m_ctx_held``) and
 the AXI master's outstanding counts (``m_ctx_outstanding``) directly, so a
 read returns the count at the start of its access cycle.
@@ -253,7 +268,8 @@ address comes from ``sw/include/jrt_regs.h``, so the header is checked
 against the RTL. Every APB read is compared with the model,
 PSLVERR is compared on every write, and the configuration outputs, ``irq``
 and ``sweep_req`` are compared in every cycle, so a refused write that changed
-anything is caught in the next cycle. The run takes about a second after a
+anything is caught in the next cycle. ``irq`` is also checked low in every
+cycle of reset. The run takes about a second after a
 build of about twenty seconds.
 
 .. list-table::
@@ -284,6 +300,10 @@ build of about twenty seconds.
    * - EVENT clear with a new event in the same cycle, IRQ_STATUS and
        ``irq`` against IRQ_ENABLE, a counter read in its update cycle, and
        four ANYHIT records and a cache miss in the cycle of a read
+     - Pass
+   * - ANYHITS read in its update cycle and in the cycle right after an
+       update, a carry out of the low three bits, and increments of three
+       counters in the cycle the context leaves RESETTING, which are lost
      - Pass
    * - 20,000 random accesses with random events, counter pulses of all
        eight counters and occupancy inputs, a
