@@ -142,6 +142,161 @@ that is renamed or dropped also fails the target.
    * - ``cover_drain_with_parked``
      - A context is draining while one of its rays is parked for any-hit
 
+Stated bounds
+-------------
+
+Most cycle bounds of the specification are asserted in the bound checkers,
+so every test whose model holds the unit judges them. Each count starts and
+ends where the specification puts it. A count "within N cycles" of a
+handshake allows the event N cycles after the handshake's cycle, and one
+"within N cycles" of a state counts the first cycle of that state as cycle 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checker
+     - What is asserted
+   * - ``landing_within_26``
+     - ``jrt_stack_chk``
+     - A landing block is written into the ring by the 26th cycle of its
+       landing
+   * - ``one_gap_per_landing``
+     - ``jrt_stack_chk``
+     - Box issue is asked for at most one empty pick per stack fill
+   * - ``fill_landing_26``
+     - ``jrt_wait_chk``
+     - A stack fill is in the ring at most 26 cycles after its last read beat
+       at the AXI port, unless its data is dropped
+   * - ``staging_release_24``
+     - ``jrt_wait_chk``
+     - A staging block reserved for a deep pick is released to the pool at
+       most 24 cycles after the box pick handshake, unless the ray spilled
+   * - ``escalation_debt_within_32``, ``escalation_debt_holds_at_32``
+     - ``jrt_sched_chk``
+     - A scheduler deficit never wraps, so a debt stays within 32 issues and
+       credit within 15, and an escalation at a debt of 32 leaves it at 32
+   * - ``park_sequence_step``
+     - ``jrt_wait_chk``
+     - Every ANYHIT record that commit sends carries the slot's sequence
+       advanced by one for each admission into the slot and each park since
+       the slot's first record
+   * - ``three_reciprocals_per_setup``
+     - ``jrt_setup_chk``
+     - Every setup, in world or object space, sends exactly one reciprocal
+       ``1 / d[i]`` per axis and gets three quotients back
+   * - ``three_quotients_per_hit``, ``no_quotient_for_miss``,
+       ``no_quotient_for_refresh``
+     - ``jrt_hit_commit_chk``
+     - A HIT or ANYHIT result leaves after exactly three divides (t, u and v),
+       a MISS and a culling refresh after none
+   * - ``sweep_64``
+     - ``jrt_wait_chk``
+     - Sweeps run one at a time and each ends with its done pulse 64 cycles
+       after it started
+   * - ``setup_row_463``, ``object_queue_row_72``
+     - ``jrt_wait_chk``
+     - A setup ray waits at most ``ESC_AGE`` + 23 x 9 cycles (463 at the reset
+       value), taking the largest ``ESC_AGE`` since reset, and an
+       object-space ray at most 72 cycles in its queue
+   * - ``box_reissue_pause_1``, ``leaf_reissue_pause_1``
+     - ``jrt_wait_chk``
+     - A round-robin pick waits at most one cycle for a reissue, and an
+       escalated pick never waits for one
+   * - ``leaf_line_queue_pause``
+     - ``jrt_wait_chk``
+     - Leaf issue stops for line queue room only while the triangle at the
+       queue's head waits for a commit job entry, in that cycle or the one
+       before, because room comes back a cycle after the triangle leaves
+
+The checks in ``jrt_wait_chk`` run at the top level only. With
+``+wait_report_only`` (the ``measure-*`` targets) the cycle bounds there are
+printed rather than asserted, like the wait bound. Each model prints the
+largest value it saw of every bound at the end of its run, in lines that
+start with ``bound-check``, ``stack-bound`` and ``sched-bound``.
+
+Some numbers have no check. The box and leaf rows of the wait budget leave
+26 and 32 cycles for landing gaps and for commit having no free job entry,
+which the specification does not bound, so only their sum with the 511-cycle
+total is judged. The 80 cycles of a staged write depend on the AXI slave.
+Counters wrap at ``2^32``, which no test reaches. The park sequence is checked
+only from each slot's first ANYHIT record on, because its value after reset
+is not specified.
+
+Results
+~~~~~~~
+
+Figures are the largest values seen on each target's default seed. The runs
+raise Verilator's error limit (``+verilator+error+limit+1000000``), so a run
+goes on past a failed assertion and the whole run is counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bound
+     - Stated
+     - Largest seen
+     - Failing targets
+   * - Landing, from its first cycle
+     - 26
+     - 26 (``make test-stack``), 10 (``make test-top-stack-brief``)
+     - None
+   * - Stack fill in the ring, from its last read beat
+     - 26
+     - 167 (``make test-top-deepshare``), 15 (``make test-top-stack``)
+     - ``test-top-deepshare``
+   * - Staging block released, from the pick
+     - 24
+     - 26 (``make test-top-instmask``), 25 (``make test-top``,
+       ``test-top-stack``, ``test-top-stack-brief``, ``test-top-isolation``,
+       ``test-top-resume``, ``test-top-errors``)
+     - Each target with 25 or 26
+   * - Leaf issue stopped for line queue room with commit free
+     - Never
+     - 2,376 of 2,376 such stops (``make test-top-deepshare``), 2,639 of
+       2,870 (``make test-top-resume``)
+     - Every top-level target
+   * - Escalation debt
+     - 32 issues
+     - 32 (``make test-sched``)
+     - None
+   * - Setup wait
+     - 463
+     - 90 (``make test-top-stack``)
+     - None
+   * - Object-space queue wait
+     - 72
+     - 35 (``make test-top-resume``)
+     - None
+   * - Park sequence
+     - One step per admission and park
+     - 9,426 records checked (``make test-top-stack``), 4,694
+       (``make test-top-capreset``)
+     - None
+   * - Context sweep
+     - 64 cycles
+     - 4 sweeps (``make test-top-capreset``)
+     - None
+   * - Reciprocals per setup, quotients per hit
+     - 3
+     - 20,000 setups (``make test-setup``), every result of ``make test-commit``
+     - None
+   * - Reissue pauses
+     - One cycle, none for an escalated pick
+     - 2,203 leaf and 505 box pauses, none longer (``make test-top-resume``)
+     - None
+
+Three of the bounds fail. A stack fill waits for its landing behind every
+returned block of a lower tracker number, so under the deep traffic of
+``test-top-deepshare`` trackers 4 to 7 (mostly 7) wait up to 167 cycles
+before their landing starts, while the landing itself takes at most 9. Late
+staging releases pass through box issue's release queue, which can take two
+releases in a cycle and gives one, and we think a release that meets another
+is the one that misses, although this has not been traced. Leaf issue
+reserves line queue room at the pick and gets it back only when the triangle
+leaves the queue, about ten cycles later, so eight picks in a row stop leaf
+issue even when commit has room. The wait budget does not list that pause.
+
 Formal proofs
 -------------
 
@@ -149,9 +304,10 @@ Formal proofs
 instantiates one unit at a small size, set through the unit's parameters,
 drives its inputs freely under the assumptions listed below, and states its
 properties as immediate assertions, which is the form Yosys accepts. A proof
-that fails, times out or ends undecided fails the target. All three are
-bounded model checks from reset, and the depth below is the number of
-cycles checked.
+that fails, times out or ends undecided fails the target. The slot proof is
+unbounded, so its properties hold in every reachable state of the harness.
+The MSHR and scheduler proofs are bounded model checks from reset, and their
+depth below is the number of cycles checked.
 
 .. list-table::
    :header-rows: 1
@@ -168,7 +324,7 @@ cycles checked.
        exactly at its turn in its own list and at no other time, a list is
        ready exactly while it holds rays
      - Only free slots are enqueued, only ready lists are dequeued
-     - 8
+     - Unbounded
    * - ``mshr``
      - ``jrt_mshr``, 4 MSHRs, 16 contexts, with the drop of unsent reads
      - One read per allocation for its own line and context, release only
@@ -189,29 +345,27 @@ cycles checked.
        escalation age
      - 24
 
-The slot and MSHR proofs use the bitwuzla solver, which settles them about
-four times faster than yices, and the scheduler proof keeps yices. The slot
-proof is shallow because its solver time grows four to five times per step
-from the sixth step on, even at four slots. Mapping the list memories to
-flip-flops does not change that. On a busy machine with the three proofs
-sharing two cores, the slot proof took 5 s to depth 6 and 129 s to depth 8,
-while the scheduler proof alone took over eight minutes, so depth 8 does not
-lengthen ``make formal``. At that growth depth 9 would add about six
-minutes, which we have not run to the end.
+The slot proof runs ABC's ``pdr`` engine in prove mode. The MSHR proof uses
+the bitwuzla solver, which settles it about four times faster than yices,
+and the scheduler proof keeps yices.
 
-We looked for the cause with ABC's ``bmc3`` on the same harness, one property
-at a time, at depth 7 on a busy machine. The growth is in the three
-properties about dequeued slots. ``dequeued_was_inside`` took 35 s,
-``watched_stays`` 14 s and ``watched_leaves_in_order`` 9 s, against under a
-second for ``ready_matches_length`` and ``watched_from_skid``. From about the
-sixth step on, a dequeued slot can have come back through the link array,
-because a list needs three entries before a successor is read from a link.
-From there on every step adds a link write and a link read at addresses the
-solver does not know, and we think the case split over which of them alias
-is what grows, although we have not shown it. ``abc pdr``
-slows down at the same step. Two slots reach depth 10 in about 11 s, but
-there a list never holds three entries, so that proof would not cover the
-link reads at all. We therefore keep four slots and go to depth 8.
+The slot proof used to be a bounded check to depth 8 with bitwuzla, because
+its solver time grew four to five times per step from about the sixth step
+on. The growth was in the three properties about dequeued slots, where from
+that step on a dequeued slot can have come back through the link array.
+PDR does not unroll the design, and it proves the properties outright. On a
+machine loaded about three times over, ``pdr`` took 92 s of process time
+(492 s of wall time) on its own, against 29 s for the depth-8 check. In a
+whole ``make formal`` on a less loaded machine it took 90 s of process time,
+the scheduler proof 332 s and the MSHR proof 29 s, and the target ended
+after 355 s of wall time, so the scheduler proof still sets its length.
+Two slots would have been faster, but then a list never holds three entries
+and the link reads would not be covered, so we keep four.
+
+To see that the assumptions leave the proof something to do, we ran the
+same harness with mutant M16 applied (the cached successor refreshed
+whenever a list is not empty). PDR failed ``watched_leaves_in_order`` with a
+trace of ten cycles, which the depth-8 check could not have found.
 
 The same rules run as concurrent assertions in every top-level test. In
 ``jrt_top_chk`` these are list membership (a slot joins a list only from
@@ -292,10 +446,35 @@ per internal bit. ``dv/mutants/M13.ys`` checks ``jrt_setup`` by induction
 with Yosys's equivalence passes. The mutant's quotient count runs 0, 3, 2
 where the design's runs 0, 1, 2, so ``dv/mutants/M13.enc`` matches each
 count with its negative, and the multiplier, which is the same file on both
-sides, is kept as one black box. Both proofs together take under a minute
-on two cores. M18 has no proof, because its fault changes the pop entry
-while ``m_pop_found`` is low, and the stack's ports do not show that the
-entry is then unused.
+sides, is kept as one black box. These two proofs together take under a
+minute on two cores.
+
+M18 sets the stack's default top index to 7 instead of 0. That index only
+picks the bank read when no entry was kept, so the fault changes
+``m_pop_entry`` only while ``m_pop_found`` is low, and the entry has no
+meaning then. The argument has two parts. First, ``dv/mutants/M18.ys``
+checks ``jrt_stack_found`` (a wrapper in ``dv/mutants`` that passes every
+port of ``jrt_stack`` through and shows ``m_pop_entry`` only while
+``m_pop_found`` is high) against the same wrapper around the mutant's stack,
+at the stack's full size. Every signal of the same name is matched except
+the top index and the registers that hold the pop entry. The bank RAM
+wrappers and ``jrt_spill`` are the same files on both sides, so they are cut
+out as ports, which compares their inputs and shares their outputs. Yosys
+matches the rest of the two netlists by structure, except in the top index
+logic, where the two sides really differ. The SAT pass then settles every
+signal but ``m_pop_entry``, whose held value needs the cycle before, and
+induction over the whole state settles that, as for M13. The proof took
+about two minutes and 2.5 GB on a loaded machine. Against a copy whose pop
+returns the bank above the top index it fails on ``m_pop_entry``, and
+against mutant M19 it fails too, as it should.
+
+Second, the top level must never use the entry of a pop that found nothing.
+The entry reaches only ``jrt_pop_ctrl``, whose control write and box and
+leaf enqueues carry it, and ``pop_entry_found`` in ``jrt_top_chk`` asserts
+in every top-level test that none of the three is valid without a found
+pop. The ray buffer masks the fields of every control write lane with the
+lane's valid, so the written data is then unused too. That last step is
+read from the RTL and not checked.
 
 .. include:: arch/model.rst
 .. include:: arch/harness.rst
