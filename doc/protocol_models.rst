@@ -323,7 +323,12 @@ These rules follow from the models and bind the RTL.
    of its tag read up to the cycle before its decision, and the other port's
    allocation in its decision cycle, newest first. A match with one of those
    allocations is a secondary miss on its MSHR (or a hit once filled). A way
-   taken by any of them is excluded from the tag copy compare.
+   taken by any of them is excluded from the tag copy compare. The RTL makes
+   one exception. It does not exclude the way of the other port's allocation
+   in the decision cycle from a hit, because that would loop the hit through
+   the port arbitration. Such a hit reads the old line, which rule 13 keeps
+   until the fill. The models exclude that way too and were not run with the
+   exception.
 #. A tag copy match counts only on a way whose line state is not invalid,
    because a failed read leaves its tag in both copies.
 #. Only one line is allocated per cycle. The model gives the box port

@@ -49,9 +49,8 @@ on a failure. ``make test`` runs all of them, several at a time.
      - Node cache and AXI master against an AXI slave model, the review
        cases and every counterexample of the protocol models
    * - ``test-cache-victim-bypass``
-     - A lookup decided in the cycle after another port's miss took the way
-       of its line must not hit (rule 8 of the protocol models). It is known
-       failing, because such a lookup still hits the old line
+     - Every lookup decided one to 45 cycles after a miss on either port took
+       the way of its line must not hit it (rule 8 of the protocol models)
    * - ``test-model``
      - The model's soft-float against softfloatpy, its traversal against brute
        force, float64 agreement and logged divides

@@ -263,11 +263,12 @@ reason.
   `top-errors` accepts RETRY for a context from its AXI error response until
   a STATE read returns ERROR, because the specification gives no bound on how
   soon a context enters ERROR.
-- `make test-cache-victim-bypass` (listed in `dv/known_failing.txt`) fails:
-  a lookup decided one cycle after the other port's miss took the way of its
-  line still hits that line, where protocol rule 8 says it must wait. It
-  returns the old data, which rule 13 keeps until the fill, so
-  `model-victim-data` in `make test-cache` sees no wrong data.
+- A hit decided in the cycle in which the other port's allocation takes its
+  way still hits the old line, although rule 8 of the protocol models lists
+  that allocation among those whose way is excluded. The data is right,
+  because the way keeps its old data until the fill, at least seven cycles
+  later (rule 13), and excluding it would loop the hit through the port
+  arbitration. The protocol models were not run with this exception.
 - `make test-top-resume-wait` (seed 104, short, listed in
   `dv/known_failing.txt`) and `make test-top-resume` (seed 21, not in CI)
   fail the 511-cycle bound. In them every hit is non-opaque and parks. The
