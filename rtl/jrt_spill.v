@@ -546,24 +546,32 @@ module jrt_spill (
     end
   end
 
-  // Landing, one returned block at a time
+  // Landing, one returned block at a time in the order the blocks returned.
+  // A tracker enters the order once per returned block, so the order never
+  // holds more than NUM_TRK entries.
   reg land_valid_reg;
   reg [TRK_W-1:0] land_trk_reg;
-  reg land_any;
-  reg [TRK_W-1:0] land_pick;
+  reg [TRK_W-1:0] order_reg[0:NUM_TRK-1];
+  reg [TRK_W-1:0] order_head_reg;
+  reg [TRK_W-1:0] order_tail_reg;
+  reg [TRK_W:0] order_count_reg;
 
-  always @(*) begin
-    land_any  = 1'b0;
-    land_pick = {TRK_W{1'b0}};
-    for (i = NUM_TRK - 1; i >= 0; i = i - 1) begin
-      if (trk_state_reg[i] == TRK_DATA) begin
-        land_any  = 1'b1;
-        land_pick = i[TRK_W-1:0];
-      end
-    end
-  end
-
+  wire land_any = order_count_reg != {(TRK_W + 1) {1'b0}};
+  wire [TRK_W-1:0] land_pick = order_reg[order_head_reg];
   wire land_start = !land_valid_reg && land_any;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_head_reg  <= {TRK_W{1'b0}};
+      order_tail_reg  <= {TRK_W{1'b0}};
+      order_count_reg <= {(TRK_W + 1) {1'b0}};
+    end else begin
+      if (ret_keep) order_tail_reg <= order_tail_reg + 1'b1;
+      if (land_start) order_head_reg <= order_head_reg + 1'b1;
+      order_count_reg <= order_count_reg + {{TRK_W{1'b0}}, ret_keep} - {{TRK_W{1'b0}}, land_start};
+    end
+    if (ret_keep) order_reg[order_tail_reg] <= ret_trk;
+  end
 
   jrt_ram_1r1w #(
       .DEPTH (NUM_TRK),

@@ -246,15 +246,40 @@ handled by its tracker:
 Landing
 ^^^^^^^
 
-Blocks land one at a time. A landing block is written into the slot's eight
-banks in the cycles in which a push does not use them, because pushes come
-from box writeback, which never waits. A push uses at most three banks, so a
-landing usually takes one cycle. A landing that has not finished in its
+Blocks land one at a time, in the order in which they returned. A landing
+block is written into the slot's eight banks in the cycles in which a push
+does not use them, because pushes come from box writeback, which never waits.
+A push uses at most three banks, so a landing usually takes one cycle. A landing that has not finished in its
 first four cycles raises ``m_gap_valid`` for one cycle, and box issue leaves
 that cycle's pick empty. The empty pick reaches box writeback 22 cycles later
 as a cycle without a push, in which every bank is free. A landing is
 therefore written within 4 + 22 = 26 cycles of its start, and
 ``jrt_stack_chk`` asserts that it takes fewer than 32.
+
+Counted from the last read beat on the AXI bus, a block that lands at once
+spends these cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the last beat
+     - Step
+   * - 1
+     - The AXI master registers the completed read
+   * - 2
+     - ``s_sfill_valid``, the block is written into the fill RAM and joins
+       the landing order
+   * - 3
+     - The oldest block is read from the fill RAM
+   * - 4
+     - The landing writes the ring, done when no push uses the banks
+   * - 7
+     - Fourth landing cycle, ``m_gap_valid`` if not done
+   * - 29
+     - Writeback cycle of the empty pick, the landing is done
+
+A landing that needs its gap is therefore in the ring 29 cycles after the last
+beat, and a block that returns while others wait lands after them.
 
 Rays ended by the stack leave on ``m_end_*``, at most one per cycle. A
 returning fill goes first, and a decision that would end a ray in the same
@@ -656,6 +681,16 @@ A deep head's wait for a block includes the time its context's staged blocks
 wait for the AXI write channel, which depends on the slave's ``AWREADY`` and
 ``WREADY`` and is not bounded by the block. With blocks that are only
 reserved, the wait is at most 24 cycles.
+
+The specification puts a returned block in the ring within 26 cycles. Counted
+from the landing's first cycle the design holds this. Counted from the last
+read beat, as ``fill_landing_26`` in ``jrt_wait_chk`` counts, a landing that
+needs its gap takes 29 cycles, and a block that returns while others wait
+also waits for their landings, each of which can take 26 cycles. Neither case
+has come up in the top-level tests since blocks land in return order (``make
+test-top-deepshare`` prints a longest landing of 23 cycles), but neither is
+ruled out. Meeting 26 cycles from the last beat in every case would need the
+gap to be asked for earlier or several blocks to land at once.
 
 A reissued chained ray that is deep and finds no block looks up once more
 than it needs before it joins its deep list, because its lookup settles its

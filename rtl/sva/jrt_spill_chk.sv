@@ -32,7 +32,11 @@ module jrt_spill_chk (
     input                    m_land_valid,
     input                    s_land_done,
     input                    s_fill_valid,
-    input                    fill_waiting
+    input                    fill_waiting,
+    input                    ret_keep,
+    input [             3:0] order_count,
+    input                    land_start,
+    input [             1:0] land_pick_state
 );
 
   // A spill comes only from a ray holding a reservation, so a block is free
@@ -93,6 +97,13 @@ module jrt_spill_chk (
   one_fill_per_ray :
   assert property (@(posedge clk) disable iff (!rst_n) s_fill_valid |-> !fill_waiting);
 
+  // Returned blocks land in the order they returned, one entry per block
+  land_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_keep |-> order_count < 4'd8);
+
+  land_order_has_data :
+  assert property (@(posedge clk) disable iff (!rst_n) land_start |-> land_pick_state == 2'd3);
+
 endmodule
 
 bind jrt_spill jrt_spill_chk u_spill_chk (
@@ -126,5 +137,9 @@ bind jrt_spill jrt_spill_chk u_spill_chk (
     .m_land_valid    (m_land_valid),
     .s_land_done     (s_land_done),
     .s_fill_valid    (s_fill_valid),
-    .fill_waiting    (wait_reg[s_fill_slot])
+    .fill_waiting    (wait_reg[s_fill_slot]),
+    .ret_keep        (ret_keep),
+    .order_count     (order_count_reg),
+    .land_start      (land_start),
+    .land_pick_state (trk_state_reg[land_pick])
 );
