@@ -136,6 +136,9 @@ module jrt_box_ctrl #(
   localparam DIST_W = `JRT_STK_DIST_W;
   localparam ENTRY_W = `JRT_STK_ENTRY_W;
 
+  localparam ORDER_DEPTH = 16;
+  localparam ORDER_W = 4;
+
   localparam [1:0] OUT_HIT = 2'd0;
   localparam [1:0] OUT_RETRY = 2'd3;
 
@@ -216,7 +219,22 @@ module jrt_box_ctrl #(
   // chained ray. A reissued deep ray that finds no block looks up to settle
   // its MSHR and then retries into its deep list. While a reissued deep ray
   // reserves, the deep lists offer no head, so one block is taken per cycle.
-  wire a_reserve = a_deep && a_ok && (a_pick_deep_reg || a_reissue_reg);
+  //
+  // A ray whose previous block still waits in the release order does not
+  // reserve, because the stack keeps one reservation per slot. It is held
+  // and retries like a ray without a block.
+  reg [ORDER_DEPTH-1:0] order_valid_reg;
+  reg [SLOT_W-1:0] order_slot_reg[0:ORDER_DEPTH-1];
+  reg a_release_waits;
+
+  always @(*) begin
+    a_release_waits = 1'b0;
+    for (i = 0; i < ORDER_DEPTH; i = i + 1) begin
+      if (order_valid_reg[i] && order_slot_reg[i] == a_slot_reg) a_release_waits = 1'b1;
+    end
+  end
+
+  wire a_reserve = a_deep && a_ok && !a_release_waits && (a_pick_deep_reg || a_reissue_reg);
 
   assign m_reserve_valid = a_valid_reg && a_reserve;
   assign m_reserve_slot  = a_slot_reg;
@@ -443,25 +461,56 @@ module jrt_box_ctrl #(
   assign m_pop_slot      = w1_slot_reg;
 
   // Staging releases: at the lookup result for a ray that does not enter the
-  // pipe, at writeback for one that does
+  // pipe, at writeback for one that does. A writeback release goes out at
+  // once. Lookup releases wait in pick order for a cycle without one, and the
+  // pick of each such ray left its own writeback cycle empty, so every block
+  // is released by the cycle after its pick reaches W1.
   wire r_release = d_valid_reg[CACHE_LATENCY] && r_reserved && !m_pipe_valid;
   wire w1_release = w1_valid_reg && w1_reserved_reg;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The set of waiting slots is only for the checkers
-  jrt_slot_queue #(
-      .NUM_SET(2)
-  ) u_release_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_set_valid({w1_release, r_release}),
-      .s_set_slot ({w1_slot_reg, r_slot}),
-      .m_valid    (m_release_valid),
-      .m_ready    (1'b1),
-      .m_slot     (m_release_slot),
-      .m_pending  ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  reg [ORDER_W-1:0] order_head_reg;
+  reg [ORDER_W-1:0] order_tail_reg;
+  reg release_valid_reg;
+  reg [SLOT_W-1:0] release_slot_reg;
+
+  wire order_any = order_valid_reg != {ORDER_DEPTH{1'b0}};
+  wire order_pop = order_any && !w1_release;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_valid_reg   <= {ORDER_DEPTH{1'b0}};
+      order_head_reg    <= {ORDER_W{1'b0}};
+      order_tail_reg    <= {ORDER_W{1'b0}};
+      release_valid_reg <= 1'b0;
+    end else begin
+      if (order_pop) begin
+        order_valid_reg[order_head_reg] <= 1'b0;
+        order_head_reg <= order_head_reg + 1'b1;
+      end
+      if (r_release) begin
+        order_valid_reg[order_tail_reg] <= 1'b1;
+        order_tail_reg <= order_tail_reg + 1'b1;
+      end
+      release_valid_reg <= w1_release || order_any;
+    end
+    if (r_release) order_slot_reg[order_tail_reg] <= r_slot;
+    release_slot_reg <= w1_release ? w1_slot_reg : order_slot_reg[order_head_reg];
+  end
+
+  assign m_release_valid = release_valid_reg;
+  assign m_release_slot  = release_slot_reg;
+
+  // Slots whose release waits in the order, only for the checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`JRT_NUM_SLOTS-1:0] order_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    order_pending = {`JRT_NUM_SLOTS{1'b0}};
+    for (i = 0; i < ORDER_DEPTH; i = i + 1) begin
+      if (order_valid_reg[i]) order_pending[order_slot_reg[i]] = 1'b1;
+    end
+  end
 
   assign m_end_valid  = w1_valid_reg && w1_error;
   assign m_end_slot   = w1_slot_reg;

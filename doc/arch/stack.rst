@@ -179,8 +179,16 @@ its MSHR, and then returns through the box queue to its deep list.
 
 A deep head waits for a block only while its context holds its whole share.
 A reserved block is released at most 24 cycles after its pick (22 cycles to
-writeback, one to route the ray and one in the release queue) unless the ray
-spilled, and a staged block is free once the master takes its write. A
+writeback, one to route the ray and one in the release register) unless the
+ray spilled, and a staged block is free once the master takes its write. Box
+issue hands out one release per cycle. A release at writeback goes out at
+once, and a release at the lookup result of a ray that does not enter the box
+pipe waits in a 16-entry order, in pick order, for a cycle without a
+writeback release. The pick of such a ray leaves its own writeback cycle
+without a reserved ray, so its release leaves by then at the latest. The
+stack keeps one reservation per slot, so a ray whose earlier release still
+waits in the order does not reserve. It is held and retries like a deep ray
+without a block. A
 head's age runs from the cycle the ray joined its list, so its wait for a
 block is part of the age that escalation uses. The wait counts against the 512-cycle
 bound, except while every block of its context is staged behind its own cap,

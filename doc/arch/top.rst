@@ -106,9 +106,10 @@ scheduler, which sees a context's deep head only while the context may
 reserve, so a deep ray picked from its deep list reserves (``s_reserve``) at
 box issue. A reissued chained ray that is deep reserves if it can, and
 otherwise looks up its node, so that it settles its MSHR, and is then sent
-back to its deep list. The reservation is released (``s_release``, through a
-small slot queue) at the lookup result of a ray that does not enter the box
-pipe, and at writeback of one that does. A landing stack fill that has
+back to its deep list. The reservation is released (``s_release``) at
+writeback of a ray that enters the box pipe, and at the lookup result of one
+that does not. The lookup releases wait in pick order for a cycle without a
+writeback release, which the ray's own empty writeback cycle provides. A landing stack fill that has
 waited four cycles for its banks asks box issue for one empty pick
 (``m_gap_valid``), whose writeback cycle then has no push.
 

@@ -23,7 +23,9 @@ module jrt_box_ctrl_chk #(
     input                   m_leaf_valid,
     input                   m_pop_valid,
     input                   m_end_valid,
-    input                   w1_valid_reg
+    input                   w1_valid_reg,
+    input                   r_release,
+    input                   tail_valid
 );
 
   // Issue to writeback is three issue stages, the lookup and the 13-cycle
@@ -67,6 +69,11 @@ module jrt_box_ctrl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     !w1_valid_reg |-> !(m_prio_valid || m_leaf_valid || m_pop_valid || m_end_valid));
 
+  // A lookup release leaves by the W1 cycle of its own pick, so the release
+  // order never fills
+  release_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) r_release |-> !tail_valid);
+
 endmodule
 
 bind jrt_box_ctrl jrt_box_ctrl_chk #(
@@ -91,5 +98,7 @@ bind jrt_box_ctrl jrt_box_ctrl_chk #(
     .m_leaf_valid   (m_leaf_valid),
     .m_pop_valid    (m_pop_valid),
     .m_end_valid    (m_end_valid),
-    .w1_valid_reg   (w1_valid_reg)
+    .w1_valid_reg   (w1_valid_reg),
+    .r_release      (r_release),
+    .tail_valid     (order_valid_reg[order_tail_reg])
 );

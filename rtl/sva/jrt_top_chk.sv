@@ -957,7 +957,7 @@ bind jrt_top jrt_top_chk u_top_chk (
     .fill_wait(u_stack.u_spill.wait_reg),
     .box_reissue(u_box_ctrl.u_reissue_queue.pending_reg),
     .leaf_reissue(u_leaf_ctrl.u_reissue_queue.pending_reg),
-    .staging_release(u_box_ctrl.u_release_queue.pending_reg),
+    .staging_release(u_box_ctrl.order_pending),
     .mshr_alloc_valid(u_cache.u_mshr.s_alloc_valid),
     .mshr_alloc_id(u_cache.u_mshr.s_alloc_id),
     .mshr_rd_valid(u_cache.u_mshr.m_rd_valid),
