@@ -67,8 +67,8 @@ test-top-resume-wait:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=resume +short +seed=104
 
-# The short suite with the three stated bounds the design misses (line queue
-# pause, staging release within 24 cycles, fill landing within 26), known failing
+# The short suite with the line-queue pause, a stated bound the design misses,
+# known failing
 UNIT_TESTS += test-top-bounds
 
 .PHONY: test-top-bounds

@@ -124,9 +124,9 @@ module jrt_wait_chk (
 
   reg report_only;
 
-  // Three stated bounds that the design misses run only with +stated_bounds
-  // (make test-top-bounds, known failing), so the other targets keep their
-  // results and coverage while the misses stay visible
+  // The line-queue pause, a stated bound that the design misses, runs only
+  // with +stated_bounds (make test-top-bounds, known failing), so the other
+  // targets keep their results and coverage while the miss stays visible
   reg stated_bounds;
 
   reg [31:0] cycle_reg;
@@ -548,6 +548,7 @@ module jrt_wait_chk (
   wire release_due = release_line_valid_reg[RELEASE_BOUND];
   wire [`JRT_SLOT_W-1:0] release_due_slot = release_line_slot_reg[RELEASE_BOUND];
   wire release_due_open = release_due && reserved_open_reg[release_due_slot] &&
+      reserve_start_reg[release_due_slot] == cycle_reg - RELEASE_BOUND &&
       !(release_valid && release_slot == release_due_slot) &&
       !(spill_valid && spill_slot == release_due_slot);
   wire [31:0] release_hold = cycle_reg - reserve_start_reg[release_slot];
@@ -583,7 +584,7 @@ module jrt_wait_chk (
     reserve_valid |-> pick_taken_reg && pick_slot_reg == reserve_slot);
 
   staging_release_24 :
-  assert property (@(posedge clk) disable iff (!rst_n || report_only || !stated_bounds) !release_due_open)
+  assert property (@(posedge clk) disable iff (!rst_n || report_only) !release_due_open)
   else
     $error(
         "bound-check: staging block of slot %0d held past %0d cycles at cycle %0d",
@@ -639,7 +640,7 @@ module jrt_wait_chk (
   end
 
   fill_landing_26 :
-  assert property (@(posedge clk) disable iff (!rst_n || report_only || !stated_bounds) fill_late == {NUM_TRK{1'b0}})
+  assert property (@(posedge clk) disable iff (!rst_n || report_only) fill_late == {NUM_TRK{1'b0}})
   else
     $error(
         "bound-check: stack fill of tracker %0d not in the ring at cycle %0d",
