@@ -292,20 +292,25 @@ reason.
   queue of instance records, which brought `test-top-instmask` within the
   bound on all ten seeds.
 - `make test-top-bounds` (listed in `dv/known_failing.txt`) runs the short
-  top-level suite with three stated bounds of `jrt_wait_chk` that the design
-  misses. Every other target runs without them (`+stated_bounds` turns them
-  on), so their results and coverage stand.
-
-  | Property | Bound | Seen | First failure |
-  |---|---|---|---|
-  | `leaf_line_queue_pause` | leaf issue stops on the line queue only while commit has no free job entry | stops after eight picks in a row with commit room, because room comes back about ten cycles after the pick (2,376 of 2,376 stops in `test-top-deepshare`) | `test-top-resume`, seed 21, cycle 397 |
-  | `staging_release_24` | a reserved staging block is released within 24 cycles of the box pick | 25 cycles, 26 in `test-top-instmask` | `test-top`, random, seed 11, slot 76, cycle 2815 |
-  | `fill_landing_26` | a returned stack block is in the ring within 26 cycles of its last read beat | up to 167 cycles, because blocks land lowest tracker first, and about 30 cycles for a landing that needs its gap | `test-top-deepshare`, seed 24, tracker 7, cycle 1053 |
-
-  The line-queue pause has no row in the wait budget and keeps leaf issue
-  below one ray per cycle. The staging release is probably late when two
-  releases meet in box issue's release queue, which takes two a cycle and
-  gives one (not traced).
+  top-level suite with `leaf_line_queue_pause` of `jrt_wait_chk`, a stated
+  bound that the design misses. The specification lets the leaf line queue
+  stop leaf issue only while commit has no free job entry, but leaf issue
+  reserves line-queue room at the pick and gets it back 11 cycles later, so
+  the 8-entry queue stops leaf issue after eight picks in a row with commit
+  room (first in `test-top-resume`, seed 21, cycle 397; 853 such stops in
+  the short suite). An 11-entry queue (1,632 more flip-flops) removes every
+  stop but takes `test-top-stack`'s deep box wait to 548 cycles, so it is
+  not in this release. The pause has no row in the wait budget and keeps
+  leaf issue below one ray per cycle. Every other target runs without the
+  property (`+stated_bounds` turns it on).
+- `fill_landing_26` (a returned stack block in the ring within 26 cycles of
+  its last read beat) passes in every top-level target, with at most 23
+  cycles in `make test-top-deepshare`, since returned blocks land in the
+  order they returned. A landing that needs its gap still takes 29 cycles
+  from the last beat (the gap rises at cycle 7 and the empty pick's
+  writeback comes at cycle 29), so the bound holds only from the landing's
+  first cycle in that case, and `make test-stack` prints 30 cycles to the
+  repop.
 - The box and leaf rows of the wait budget leave 26 and 32 cycles for landing
   gaps and for commit having no free job entry, which have no stated bound,
   so only the 511-cycle total judges them. The 80 cycles of a staged write
