@@ -67,6 +67,22 @@ test-top-resume-wait:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=resume +short +seed=104
 
+# The short stack and drain tests on seeds whose deep box waits pass the bound,
+# known failing
+UNIT_TESTS += test-top-stack-wait test-top-drain-wait
+
+.PHONY: test-top-stack-wait test-top-drain-wait
+
+test-top-stack-wait:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=stack-brief +seed=108
+
+test-top-drain-wait:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=drain +short +seed=107
+
 # Target measurements on saturated cores, kept out of CI, and the share and isolation
 # tests of CI. They run on the same model as the top-level tests.
 MEASURE_RUN := $(TOP_RUN)
