@@ -78,8 +78,8 @@ test-top-bounds:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=all +short +stated_bounds
 
-# The short stack test on a seed whose deep box waits pass the bound (known
-# failing), and the short drain test on a seed whose deep box waits come close
+# The short stack and drain tests on seeds whose deep box waits pass the bound,
+# known failing
 UNIT_TESTS += test-top-stack-wait test-top-drain-wait
 
 .PHONY: test-top-stack-wait test-top-drain-wait
