@@ -269,13 +269,19 @@ reason.
   because the way keeps its old data until the fill, at least seven cycles
   later (rule 13), and excluding it would loop the hit through the port
   arbitration. The protocol models were not run with this exception.
-- `make test-top-resume-wait` (seed 104, short, listed in
-  `dv/known_failing.txt`) and `make test-top-resume` (seed 21, not in CI)
-  fail the 511-cycle bound. In them every hit is non-opaque and parks. The
-  short test waits 530 cycles. Before the hold queue of instance records the
-  short test waited 593 cycles, `make test-top-resume` 537, and the full test
-  on seed 104 had leaf waits up to 1,530 cycles and 1,735 escalations, with
-  every result correct; those two were not run again after it.
+- `make test-top-resume-wait` (the short resume test on seed 104, listed in
+  `dv/known_failing.txt`) fails the 511-cycle bound. Every hit in the resume
+  test is non-opaque and parks. A leaf ray of context 1 (slot 37) waits 530
+  cycles and issues through an escalated leaf pick. The full resume test on
+  seed 104 (not in CI) has 49 late leaf rays of up to 537 cycles and 2,426
+  escalations, and `make test-top-resume` (seed 21) passes with leaf waits of
+  up to 263 cycles. Every result check passes in these runs. On the RTL
+  before the hit drop of the node cache, the full test also failed on seeds
+  102, 105 and 106 (up to 534 cycles), and 33 of the 51 late rays on seed 104
+  were held instance records of context 0. When a held record or a reissued
+  ray is the late one, the message of `leaf_wait_bound` (and of
+  `box_wait_bound` for a reissue) names the slot and wait of that cycle's
+  pick instead.
 - The full-length `make test-top-counters` (not in CI) stops on the leaf
   wait bound at seed 1 (slot 159 waits 529 cycles). Its short version
   inside `make test-top` passes.
@@ -284,13 +290,23 @@ reason.
   reset edges). The AXI master's checker (`quiet_in_reset`) checks the AXI
   valids and readies in every reset cycle, and the register block's unit
   test checks `irq`, both of which held their value in that cycle before.
-- The wait bound fails on other seeds too. On seeds 101 to 110,
-  `test-top-stack` fails on 3 seeds and `test-top-stack-brief` on 5, always
-  in the deep list (box waits of 515 to 751 cycles), `+test=all +short` fails
-  at seed 104 (resume, leaf 593) and seed 107 (drain, box 533). Every
-  result check passes in those runs. These runs were made before the hold
-  queue of instance records, which brought `test-top-instmask` within the
-  bound on all ten seeds.
+- The wait bound fails for box rays on many seeds, and every result check
+  passes in those runs. On seeds 101 to 110, `test-top-stack-brief` fails on
+  seeds 101, 102, 104, 105, 106, 108 and 110 with waits of up to 1,044
+  cycles, and `test-top-stack` fails on seeds 103, 105 and 106 with up to 982
+  (its other seeds were not run after the staging release at writeback). The
+  short drain test fails on seed 107 (545 cycles). `make test-top-stack-wait`
+  (stack-brief on seed 108) and `make test-top-drain-wait` (short drain on
+  seed 107) run both cases in CI and are listed in `dv/known_failing.txt`.
+  The CI seeds pass, with box waits of up to 444 cycles (`test-top-stack`)
+  and 334 (`test-top-stack-brief`). In the runs traced before that change,
+  every late ray in the stack tests was a deep ray of context 0 issued from
+  its deep list, and in drain a deep ray of context 3. Before the hit drop,
+  `+test=all +short` failed only at seeds 104 (resume) and 107 (drain), the
+  full drain test failed on seeds 101, 102, 107 and 109 (up to 883 cycles,
+  including two shallow box rays of context 1, which that test resets), and
+  `test-top-instmask` stayed within the bound on all ten seeds (leaf waits
+  up to 286 cycles).
 - `make test-top-bounds` (listed in `dv/known_failing.txt`) runs the short
   top-level suite with `leaf_line_queue_pause` of `jrt_wait_chk`, a stated
   bound that the design misses. The specification lets the leaf line queue
