@@ -116,27 +116,55 @@ maps one unit at a time with the flow's area script. Constants and unused
 outputs still cross the unit ports, which trims the ray buffer's read lanes to
 the fields each reader uses.
 
-The whole-design run (`make synth`) took 1 h 49 min in Yosys, with a peak of
-4.45 GB, 59% of it in ABC. It was run on the RTL before the box pipe's bound
-multiplier and the spill unit's share check below, which change those two
-units only.
+The whole-design run (`make synth`) on the RTL of commit 986bbd7 took
+1 h 25 min in Yosys, with a peak of 4.47 GB, 60% of it in ABC, and 1 h 33
+min with the timing report. The first run, on the RTL before the timing
+fixes below, is given beside it.
 
-| Figure | Value |
-|---|---|
-| Area with macros | 301,931 um^2 |
-| Cells | 2,036,693 |
-| Flip-flops | 231,811 |
-| RAM macros | 156 |
-| Worst setup slack to a flip-flop | -2,352.2 ps (total negative slack -2,158,381 ps) |
-| Worst hold slack | -30.0 ps |
+| Figure | First run | Commit 986bbd7 |
+|---|---|---|
+| Area with macros | 301,931 um^2 | 302,174 um^2 |
+| Cells | 2,036,693 | 2,033,527 |
+| Flip-flops | 231,811 | 233,886 |
+| RAM macros | 156 | 156 |
+| Worst setup slack to a flip-flop | -2,352.2 ps | +101.8 ps |
+| Total negative setup slack | -2,158,381 ps | 0 ps |
+| Worst hold slack | -30.0 ps | -30.0 ps |
 
-The largest units are the ray buffer (65,600 um^2, 401,387 cells), the box
-pipe (22,300 um^2), the triangle pipe (18,000 um^2), the two node cache ports
-(15,800 um^2 each), the result unit (13,800 um^2 with its macros) and the
-stack with its spill unit (24,400 um^2 with their macros). Four units fail
-setup, and the known issues list them. The worst path of every other unit
-has at least +148.8 ps (commit), and the path from `s_fin_valid` through
-commit's `m_room` has +2,134.1 ps.
+Every flip-flop and macro input now meets setup at the slow corner. The
+only other setup check is the enable latch of each divider engine's clock
+gate, which borrows 155.9 ps of the 1,477.3 ps it may borrow from `rst_n`,
+so the flow's overall worst slack reads 0.0 ps. The tightest units are
+commit (+101.8 ps, `res_ptr` to `used`), the result unit (+192.9 ps),
+finish control (+217.7 ps), the register block (+232.3 ps) and resume
+control (+312.0 ps).
+
+Four units failed setup in the first run, and each got two attempts:
+
+| Unit | First run (ps) | First fix | Second fix | Commit 986bbd7 (ps) |
+|---|---|---|---|---|
+| `u_cache` | -2,352.2 | the MSHR chooses a resetting context's drop a cycle early, which takes the context state out of the fill path (-1,676.1 in a run of commit 74e9abc) | `jrt_axi_master` announces each fill a cycle ahead, the MSHR reads the closing MSHR's set, way and context into registers then, and the lines pick the fill's line state with one-hot set and way | +1,314.3 |
+| `u_cache/u_lines` | -1,808.9 | as above (-1,132.8) | as above | +1,479.5 |
+| `u_stack/u_spill` | -332.7 | the staging share check compares registered counts (+339.2) | `rst_n` no longer gates the stack's write and fill-read requests to the AXI master, which resets in the same cycle | +685.7 |
+| `u_regs` | -103.9 | none (-103.9) | each context's ANYHIT count is a popcount of per-port match bits, with each AXI handshake's context decoded once | +232.3 |
+
+The RTL changed after commit 986bbd7 in three places that were not
+synthesized in the whole design: the node cache drops a hit on a way
+allocated in the cycle before (one more mask in P3), box issue releases
+staging blocks through a 16-entry order with a slot compare in front of
+its reservation, and the spill unit lands returned blocks through an
+8-entry order of tracker numbers. Their unit figures are below where a
+build exists.
+
+The largest units are the ray buffer (65,600 um^2, 401,387 cells, 22% of
+the area), the box pipe (21,000 um^2), the node cache with its macros
+(18,500 um^2), the triangle pipe (18,000 um^2), the two node cache ports
+(15,700 um^2 each), the result unit (13,800 um^2 with its macros) and the
+stack with its spill unit (24,300 um^2 with their macros). The ray buffer
+is the largest unit but not a slow one (+779.7 ps). Its control state is
+256 x 148 bits of flops, and the flow already trims each of its read lanes
+to the fields its reader uses, so narrower lanes in the RTL would not make
+it smaller. It was therefore not restructured (see the known issues).
 
 Units built alone (`make synth UNIT=<build>`):
 
@@ -156,7 +184,9 @@ Units built alone (`make synth UNIT=<build>`):
 | `jrt_sched` | 742 | +127.5 |
 | `jrt_stack` (before the share check) | 24,540 with 24 macros | -287.6 |
 | `jrt_spill` | 13,121 with 8 macros | +71.9 |
-| `jrt_mshr` (with the staged drop) | 2,474 | +673.7 |
+| `jrt_mshr` (staged drop and early close read) | 2,591 | +665.2 |
+| `jrt_axi_master` | 5,942 | +911.7 |
+| `jrt_regs` | 6,791 | +936.7 |
 | `jrt_finish_ctrl` (seven end entries) | 3,377 | +1,170.4 |
 | `jrt_resume_ctrl` | 3,475 | +781.9 |
 | `jrt_inst_ctrl` | 1,229 | +1,465.2 |
@@ -366,43 +396,39 @@ reason.
 - The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
   `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
   liberty views, and they do not follow the `jrt_` prefix.
-- The whole design misses the 3.0 ns clock before placement (`make
-  synth`), and no path of it has been attempted in a second whole-design
-  run. Four units fail setup:
-
-  | Unit | Worst slack (ps) | Worst path |
-  |---|---|---|
-  | `u_cache` | -2,352.2 | context state (`u_regs`) through the MSHR's `m_fill_set` into the lines and the box data macros' write enable |
-  | `u_cache/u_lines` | -1,808.9 | context state (`u_regs`) to the lines' pending flags |
-  | `u_stack/u_spill` | -332.7 | `rst_n` to the staging share check (`m_deep_ok2`), before the share check below |
-  | `u_regs` | -103.9 | `rst_n` to the context table's counters |
-
-  About 2.2 ns of the cache path is logic, and the rest is fanout that the
-  flow leaves unbuffered across kept unit ports (one AO21x1 drives
-  `m_fill_set[0]` at 2,074 ps). The reset paths carry the port's 1.2 ns
-  input delay into a fanout of over 230,000 flip-flops. `make pnr` has not
-  been run on the whole design.
-- Since that run, the MSHR chooses the drop of a resetting context's unsent
-  read a cycle before it closes the MSHR, which takes the context state out
-  of the cache path (`jrt_mshr` alone went from -188.2 to +70.2 ps). The
-  fill ID from `jrt_axi_master` still passes through the MSHR's set and way
-  select, the unbuffered `m_fill_set` net and the line state to the data
-  macros' write enables in one cycle, and the whole-design slack after the
-  change has not been measured. A staged drop held back by a fill in the
-  same cycle (`jrt_mshr.v` line 323) is reached by no simulation test, only
-  by the bounded MSHR proof.
-- The spill unit's staging share check now compares the registered counts
-  against each step from -3 to +3 and picks one with this cycle's changes,
-  which gives `jrt_spill` alone +71.9 ps. It matches the old check only
-  while no count wraps, which the 40-block pool ensures, and a Yosys
-  equivalence run of the two was inconclusive, so only the tests check it.
-  `jrt_stack` and the whole design were not synthesized again after it.
+- The whole-design timing of `make synth` is before placement, and `make
+  pnr` has not been run on the whole design. Nets that cross kept unit
+  ports stay unbuffered there (in the first run one AO21x1 drove
+  `m_fill_set[0]` at 2,074 ps), so placement with buffering will move these
+  figures.
+- The box issue's staging release order, the spill unit's landing order and
+  the node cache's hit mask came after the whole-design run of commit
+  986bbd7 and have no whole-design figure. `jrt_box_ctrl` has no unit build,
+  so the 16-way slot compare in front of its reservation has no timing
+  figure at all.
+- The node cache's data write enables still depend on the context state in
+  the fill cycle (`s_ctx_state` through `resetting[fill_ctx]` to
+  `fill_good`), because a fill is discarded by the state in the cycle it
+  arrives. This path has +1,314.3 ps or more in the whole design. A staged
+  drop held back by a fill in the same cycle (`jrt_mshr.v` line 332) is
+  reached by no simulation test, only by the bounded MSHR proof.
+- The spill unit's staging share check compares the registered counts
+  against each step from -3 to +3 and picks one with this cycle's changes.
+  It matches the old check only while no count wraps, which the 40-block
+  pool ensures, and a Yosys equivalence run of the two was inconclusive, so
+  only the tests check it.
+- `make synth UNIT=jrt_axi_master` misses by 52.0 ps on the port-to-port
+  path `s_ctx_staged` to `s_wr_ready` under the unit build's port budgets
+  (1.2 ns on each side). In the whole design every path through the AXI
+  master meets setup.
 - `make synth UNIT=jrt_ray_buffer` does not finish: ABC stopped with an
   error at the 6 GB memory limit of that run, 23 minutes in. Every read lane
   returns the whole 148-bit control record (37,740 multiplexers per lane in
   a generic Yosys mapping, 585,645 in all with nine lanes), while the top
-  level uses 298 of the 1,332 bits. Narrower lanes, or macros for the BLAS
-  base, next node and tag fields, are not built.
+  level uses 298 of the 1,332 bits. In the whole design the flow trims the
+  lanes to those bits (65,600 um^2, +779.7 ps), so narrower lanes were not
+  built. Macros for the BLAS base, next node and tag fields are not built
+  either.
 - `make synth UNIT=jrt_box_pipe` still takes 25 minutes on a loaded
   machine, from the size of the pipe rather than from one structure, and
   its 12 `jrt_fp_mul` of `jrt_box_axis` are full trees.
@@ -412,8 +438,8 @@ reason.
   `s_push_slot` to `s_pop_ready`), `jrt_resume_ctrl` (-289.9 ps, the abort
   pick to `m_abort_slot`) and `jrt_deep_lists` (-114.4 ps, `s_box_age` to
   `m_pick_slot`). Each is a pick made in the same cycle, and registering it
-  would change the port timing. In the whole design every path that ends
-  outside the four units above has positive slack.
+  would change the port timing. In the whole design every path of these
+  units meets setup.
 - `make synth UNIT=jrt_node_cache` does not finish in 40 minutes (ABC with
   the speed script), so the node cache has no unit figure, and
   `jrt_div_engine` has not been built alone since the six-cycle engine.
