@@ -75,12 +75,13 @@ fails on any failing test before it judges the coverage figures.
 | `make formal` | An unbounded proof of ready-list slot ownership and bounded proofs of MSHR merging with the drop of unsent reads and of the scheduler wait, all at small sizes (`dv/formal/`) | Full sizes, and unbounded MSHR and scheduler proofs |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants.tsv`, each against its test or an equivalence proof | Faults on lines outside the drawn rows |
 
-The CI machine has two cores, and `.ci/run` took 1,488 s there on the
-previous release. On this release a clean-clone `.ci/run` took 1,221 s on
-eight cores. `make coverage` reached 966 of 966 lines (100.00%) and 1,282 of
-1,284 branches (99.84%) with 7 exclusions, and hit all 23 cover points. The
-two branches missed are `jrt_mshr.v` line 323 and `jrt_sched.v` line 203,
-and the known issues give both.
+The CI machine has two cores, and `.ci/run` took 1,267 s there on the
+previous release. On this release a clean-clone `.ci/run` took 1,669 s on
+eight cores with a synthesis run beside it. `make coverage` reached 984 of
+984 lines (100.00%) and 1,309 of 1,310 branches (99.92%) with 7 exclusions,
+and hit all 33 cover points, the plan's 23 among them. The one branch
+missed is `jrt_mshr.v` line 332, and the known issues give it. `make
+formal` passed 3 of 3 and `make mutants` 30 of 30 (M18 by its proof).
 
 The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
@@ -183,7 +184,7 @@ Units built alone (`make synth UNIT=<build>`):
 | `jrt_deep_lists` | 5,558 | +688.3 |
 | `jrt_sched` | 742 | +127.5 |
 | `jrt_stack` (before the share check) | 24,540 with 24 macros | -287.6 |
-| `jrt_spill` | 13,121 with 8 macros | +71.9 |
+| `jrt_spill` (landing order) | 13,226 with 8 macros | +226.5 |
 | `jrt_mshr` (staged drop and early close read) | 2,591 | +665.2 |
 | `jrt_axi_master` | 5,942 | +911.7 |
 | `jrt_regs` | 6,791 | +936.7 |
@@ -403,7 +404,8 @@ reason.
   figures.
 - The box issue's staging release order, the spill unit's landing order and
   the node cache's hit mask came after the whole-design run of commit
-  986bbd7 and have no whole-design figure. `jrt_box_ctrl` has no unit build,
+  986bbd7 and have no whole-design figure (`jrt_spill` alone has +226.5 ps
+  with the landing order). `jrt_box_ctrl` has no unit build,
   so the 16-way slot compare in front of its reservation has no timing
   figure at all.
 - The node cache's data write enables still depend on the context state in
