@@ -184,8 +184,8 @@ violations (``+wait_report_only``) and prints the checker's lines.
      - 0.8
      - PASS
    * - ``measure-throughput``
-     - Grid, 0.720 box-node tests per cycle (0.725 box issues), 5.92 divides
-       per ray, 6.44 box and 6.47 leaf issues per finished ray against the
+     - Grid, 0.722 box-node tests per cycle (0.727 box issues), 5.92 divides
+       per ray, 6.43 box and 6.45 leaf issues per finished ray against the
        model's 6.39 and 6.05
      - not judged
      -
@@ -198,12 +198,12 @@ violations (``+wait_report_only``) and prints the checker's lines.
      - 5%
      - PASS
    * - ``measure-isolation``
-     - Judged cases keep 97.4% to 99.5% of the solo rate (weight 1 with 4 and
+     - Judged cases keep 97.2% to 99.2% of the solo rate (weight 1 with 4 and
        8 rays open, weight 4 with 4, 8 and 16)
      - 90%
      - PASS
    * - ``measure-wait``
-     - Fifteen contexts at weights 1 to 15, largest waits 57, 32 and 30
+     - Fifteen contexts at weights 1 to 15, largest waits 57, 72 and 31
        cycles (setup, box, leaf), no escalation
      - 511 cycles
      - PASS

@@ -204,16 +204,16 @@ of the 24 still normalizes its step on its own, although the four children
 share one step per axis and side.
 
 Top-level targets of the requirements, measured through the ports against
-the reference model on saturated cores (each a make target outside CI;
-`doc/arch/measure.rst` explains each figure):
+the reference model on saturated cores (each a make target outside CI, run
+on this release's RTL; `doc/arch/measure.rst` explains each figure):
 
 | Target | Figure | Required | Make target |
 |---|---|---|---|
 | Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.827 box-node tests per cycle, 6.00 divides per ray, divider utilization 0.75 | at least 0.8 | `make measure-throughput` |
-| Throughput on the 4,096-triangle grid (not judged) | 0.720 box-node tests per cycle, 5.92 divides per ray | none | `make measure-throughput` |
+| Throughput on the 4,096-triangle grid (not judged) | 0.722 box-node tests per cycle, 5.92 divides per ray | none | `make measure-throughput` |
 | Fair sharing, 10,000-cycle windows | largest deviation 0.06% of the share with weights 1, 2, 3, 6 and 0.00% with 1, 15 | within 5% | `make measure-fairness` |
-| Isolation, victim on disjoint ways against three aggressors | 97.4% to 99.5% of its solo rate in every case inside its weighted share | at least 90% | `make measure-isolation` |
-| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 32 and 30 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
+| Isolation, victim on disjoint ways against three aggressors | 97.2% to 99.2% of its solo rate in every case inside its weighted share | at least 90% | `make measure-isolation` |
+| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 72 and 31 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
 | Bounded wait, weights 15, 15, 15 and 1 | leaf waits up to 41,569 cycles, 49 late rays (missed) | 511 cycles | `make measure-wait` |
 
 ## Known issues
@@ -226,7 +226,7 @@ reason.
   escalations, the weight-1 context finishes 8 rays in 50,000 cycles, and
   the worst box share strays 95.1% from its weight (`make measure-wait`).
   The throughput run also has leaf waits up to 865 cycles (292 late rays on
-  the sphere, 56 on the grid, `make measure-throughput`). Nearly every leaf
+  the sphere, 46 on the grid, `make measure-throughput`). Nearly every leaf
   pick is escalated there, and an escalated pick never gives its turn to the
   reissue queue, so chained rays handed back by fills wait with their lines
   pinned. A reissue turn by age (a reissue head older than `ESC_AGE` goes
