@@ -255,10 +255,6 @@ reason.
   escalated leaf picks, like the reissue queue, so while leaf picks are
   escalated in every cycle its wait has no bound. The hold queue is 256 x 8
   bits of flops in front of the leaf pick and has not been synthesized.
-- The wait budget of the specification leaves the box and leaf rows 26 and 32
-  cycles for late stack landings and for commit having no free job entry, and
-  neither has a stated bound. A deep ray's wait for a staging block also
-  relies on the AXI slave accepting writes.
 - With fifteen saturated contexts (weights 1 to 15, an AXI cap of 2 and one
   shared cache way each) every context gets about the same box share
   whatever its weight, and rays take 6.5 to 9.0 box issues per finished ray
