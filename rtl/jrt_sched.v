@@ -2,12 +2,14 @@
 // A context spends one unit of deficit per issue and stays picked while it has
 // credit. When no ready context has credit left, every ready context gets its
 // weight back at once. The oldest list head is found a cycle ahead, and once it
-// has waited the escalation age it is issued ahead of the round-robin choice
-// and charged to its own context.
+// has waited the escalation age it is issued ahead of the round-robin choice.
+// Escalated picks and the pipeline's own issues from other paths (charges) are
+// paid from the context's deficit down to a fixed debt limit.
 `include "jrt_defs.vh"
 
 module jrt_sched #(
-    parameter AGE_W = 11
+    parameter AGE_W      = 11,
+    parameter NUM_CHARGE = 1
 ) (
     input clk,
     input rst_n,
@@ -19,11 +21,19 @@ module jrt_sched #(
     input [        `JRT_NUM_CTX*AGE_W-1:0] s_head_age,
     input [            `JRT_ESC_AGE_W-1:0] s_esc_age,
 
+    // Issues from the other paths of the pipeline
+    input [           NUM_CHARGE-1:0] s_charge_valid,
+    input [NUM_CHARGE*`JRT_CTX_W-1:0] s_charge_ctx,
+
     // Pick
     output                  m_pick_valid,
     input                   m_pick_ready,
     output [`JRT_CTX_W-1:0] m_pick_ctx,
-    output                  m_pick_escalated
+    output                  m_pick_escalated,
+
+    // Escalation candidate
+    output             m_oldest_valid,
+    output [AGE_W-1:0] m_oldest_age
 );
 
   localparam NUM_CTX = `JRT_NUM_CTX;
@@ -32,8 +42,11 @@ module jrt_sched #(
   localparam DEFICIT_W = 6;
   localparam [DEFICIT_W-1:0] DEFICIT_FLOOR = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+  localparam CHARGE_W = $clog2(NUM_CHARGE + 1);
+  localparam SUM_W = DEFICIT_W + CHARGE_W + 1;
 
   integer                 i;
+  integer                 j;
 
   reg     [DEFICIT_W-1:0] deficit_reg                 [0:NUM_CTX-1];
   reg     [DEFICIT_W-1:0] deficit_next                [0:NUM_CTX-1];
@@ -138,6 +151,23 @@ module jrt_sched #(
   wire escalate = base_old | fresh_old;
   wire [CTX_W-1:0] escalate_ctx = fresh_wins ? last_ctx_reg : base_ctx;
 
+  assign m_oldest_valid = base_ok | fresh_ok;
+  assign m_oldest_age   = fresh_wins ? fresh_age : base_age;
+
+  // Charges per context
+  reg [CHARGE_W-1:0] charge_count[0:NUM_CTX-1];
+
+  always @(*) begin
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      charge_count[i] = {CHARGE_W{1'b0}};
+      for (j = 0; j < NUM_CHARGE; j = j + 1) begin
+        if (s_charge_valid[j] && s_charge_ctx[j*CTX_W+:CTX_W] == i[CTX_W-1:0]) begin
+          charge_count[i] = charge_count[i] + 1'b1;
+        end
+      end
+    end
+  end
+
   // Pick
   wire take = m_pick_valid & m_pick_ready;
 
@@ -147,7 +177,9 @@ module jrt_sched #(
 
   // Deficit update
   // A context without ready rays drops its credit but keeps a debt from
-  // escalations, so an escalated context pays for the issue it was given.
+  // escalations and charges, so it pays for the issues it was given.
+  reg [SUM_W-1:0] charged_deficit;
+
   always @(*) begin
     for (i = 0; i < NUM_CTX; i = i + 1) begin
       deficit_next[i] = deficit_reg[i];
@@ -165,6 +197,18 @@ module jrt_sched #(
           end
         end else if (want[i]) begin
           deficit_next[i] = (rr_ctx == i[CTX_W-1:0]) ? refilled[i] - 1'b1 : refilled[i];
+        end
+      end
+
+      // Charges saturate at the debt limit
+      charged_deficit = {{(SUM_W - DEFICIT_W) {deficit_next[i][DEFICIT_W-1]}}, deficit_next[i]} -
+          {{(SUM_W - CHARGE_W) {1'b0}}, charge_count[i]};
+      if (charge_count[i] != {CHARGE_W{1'b0}}) begin
+        if (charged_deficit[SUM_W-1] &&
+            charged_deficit[SUM_W-2:DEFICIT_W-1] != {(SUM_W - DEFICIT_W) {1'b1}}) begin
+          deficit_next[i] = DEFICIT_FLOOR;
+        end else begin
+          deficit_next[i] = charged_deficit[DEFICIT_W-1:0];
         end
       end
     end

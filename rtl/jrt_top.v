@@ -688,10 +688,16 @@ module jrt_top (
       .s_weight        (ctx_weight),
       .s_head_age      (setup_head_age),
       .s_esc_age       (esc_age),
+      .s_charge_valid  (1'b0),
+      .s_charge_ctx    ({CTX_W{1'b0}}),
       .m_pick_valid    (setup_pick_valid),
       .m_pick_ready    (setup_pick_ready),
       .m_pick_ctx      (setup_pick_ctx),
-      .m_pick_escalated(setup_pick_esc)
+      .m_pick_escalated(setup_pick_esc),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .m_oldest_valid  (),
+      .m_oldest_age    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Setup issues refill the admission credits
@@ -1008,10 +1014,16 @@ module jrt_top (
       .s_weight        (ctx_weight),
       .s_head_age      (box_sched_age),
       .s_esc_age       (esc_age),
+      .s_charge_valid  (1'b0),
+      .s_charge_ctx    ({CTX_W{1'b0}}),
       .m_pick_valid    (box_pick_valid),
       .m_pick_ready    (box_pick_ready),
       .m_pick_ctx      (box_pick_ctx),
-      .m_pick_escalated(box_pick_esc)
+      .m_pick_escalated(box_pick_esc),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .m_oldest_valid  (),
+      .m_oldest_age    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Leaf lists and scheduler
@@ -1056,10 +1068,16 @@ module jrt_top (
       .s_weight        (ctx_weight),
       .s_head_age      (leaf_head_age),
       .s_esc_age       (esc_age),
+      .s_charge_valid  (1'b0),
+      .s_charge_ctx    ({CTX_W{1'b0}}),
       .m_pick_valid    (leaf_pick_valid),
       .m_pick_ready    (leaf_pick_ready),
       .m_pick_ctx      (leaf_pick_ctx),
-      .m_pick_escalated(leaf_pick_esc)
+      .m_pick_escalated(leaf_pick_esc),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .m_oldest_valid  (),
+      .m_oldest_age    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Escalations of the three schedulers per context

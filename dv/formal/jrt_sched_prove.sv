@@ -43,10 +43,14 @@ module jrt_sched_prove (
       .s_weight        (s_weight),
       .s_head_age      (head_age),
       .s_esc_age       (ESC_AGE),
+      .s_charge_valid  (1'b0),
+      .s_charge_ctx    ({`JRT_CTX_W{1'b0}}),
       .m_pick_valid    (pick_valid),
       .m_pick_ready    (1'b1),
       .m_pick_ctx      (pick_ctx),
-      .m_pick_escalated(pick_escalated)
+      .m_pick_escalated(pick_escalated),
+      .m_oldest_valid  (),
+      .m_oldest_age    ()
   );
 
   // Reset in the first cycle only

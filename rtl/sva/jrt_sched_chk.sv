@@ -14,6 +14,8 @@ module jrt_sched_chk #(
     input                          m_pick_ready,
     input [        `JRT_CTX_W-1:0] m_pick_ctx,
     input                          m_pick_escalated,
+    input                          m_oldest_valid,
+    input [             AGE_W-1:0] m_oldest_age,
     input [        `JRT_CTX_W-1:0] pointer_reg
 );
 
@@ -31,6 +33,16 @@ module jrt_sched_chk #(
   escalated_head_is_old :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_pick_valid && m_pick_escalated |-> pick_age >= {{(AGE_W - `JRT_ESC_AGE_W) {1'b0}}, s_esc_age});
+
+  // The candidate given to the pipeline is the one escalated here
+  escalation_is_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_pick_valid && m_pick_escalated |-> m_oldest_valid && m_oldest_age == pick_age);
+
+  oldest_escalates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_oldest_valid && m_oldest_age >= {{(AGE_W - `JRT_ESC_AGE_W) {1'b0}}, s_esc_age}
+      |-> m_pick_valid && m_pick_escalated);
 
   // The round-robin pointer only moves to a context it picked
   pointer_follows_pick :
@@ -120,6 +132,8 @@ bind jrt_sched jrt_sched_chk #(
     .m_pick_ready    (m_pick_ready),
     .m_pick_ctx      (m_pick_ctx),
     .m_pick_escalated(m_pick_escalated),
+    .m_oldest_valid  (m_oldest_valid),
+    .m_oldest_age    (m_oldest_age),
     .pointer_reg     (pointer_reg)
 );
 

@@ -8,6 +8,7 @@
 #include <deque>
 #include <random>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vtb_sched.h"
@@ -47,7 +48,16 @@ struct Bench {
   void idle() {
     top->s_prio_valid = 0;
     top->s_enq_valid = 0;
+    top->s_charge_valid = 0;
+    top->s_charge_ctx = 0;
     top->m_pick_ready = 1;
+  }
+
+  int head_age(int ctx) const {
+    int bit = 11 * ctx;
+    uint64_t word = top->m_head_age[bit / 32];
+    if (bit % 32 > 21) word |= uint64_t(top->m_head_age[bit / 32 + 1]) << 32;
+    return int((word >> (bit % 32)) & 0x7ff);
   }
 
   void set_weights(const std::vector<int> &weight) {
@@ -109,10 +119,17 @@ struct LoopConfig {
   std::vector<int> toggled;    // contexts whose eligibility flips at random
   std::vector<int> measured;   // contexts whose waits are checked against the bound
   int64_t reset_at = -1;       // cycle of a reset in mid-traffic
+  std::vector<int> charge_ctx; // per charge lane, the context another path issues for
+  std::vector<double> charge_rate;
 };
 
 struct LoopResult {
   std::vector<int> pick_ctx;   // per cycle, -1 for none
+  std::vector<std::pair<int64_t, int>> charges;  // cycle and context of each charge
+  int64_t charged = 0;
+  int64_t max_ready_wait = 0;  // as max_wait, counted in cycles the pick could be taken
+  int64_t oldest_mismatch = 0; // cycles the escalation candidate disagreed with the pick
+  int64_t oldest_missed = 0;   // cycles an old wanted head was older than the candidate
   std::vector<int64_t> issues;
   std::vector<int64_t> escalations;
   int64_t max_wait = 0;        // over measured rays entered through the priority port
@@ -170,6 +187,8 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
   start_rays();
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   int64_t seq = 0;
+  std::vector<int64_t> ready_count(1, 0);  // pick-ready cycles before each cycle
+  std::vector<int> last_age(kContexts, -1);  // head age last cycle, -1 if not wanted or picked
 
   for (int64_t t = 0; t < config.cycles; t++) {
     // Reset in mid-traffic: every ray returns to the testbench
@@ -224,8 +243,51 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
     bench.top->s_enq_valid = valid;
     bench.top->s_enq_slot = slots;
     bench.top->s_enq_ctx = ctxs;
-    bench.top->m_pick_ready = t >= config.start_stall && unit(rng) < config.pick_ready;
+    // Another path takes the issue slot in a charged cycle
+    uint32_t charge_valid = 0, charge_ctx = 0;
+    for (size_t lane = 0; lane < config.charge_ctx.size(); lane++) {
+      if (t >= config.start_stall && unit(rng) < config.charge_rate[lane]) {
+        charge_valid |= 1u << lane;
+        charge_ctx |= uint32_t(config.charge_ctx[lane]) << (4 * lane);
+        result.charges.push_back({t, config.charge_ctx[lane]});
+        result.charged++;
+      }
+    }
+    bench.top->s_charge_valid = charge_valid;
+    bench.top->s_charge_ctx = charge_ctx;
+    bench.top->m_pick_ready =
+        t >= config.start_stall && charge_valid == 0 && unit(rng) < config.pick_ready;
+    ready_count.push_back(ready_count.back() + (bench.top->m_pick_ready ? 1 : 0));
     bench.settle();
+
+    // Escalation candidate against the list heads
+    // Only heads the tree saw last cycle are counted as missed
+    int oldest_wanted = -1;
+    bool candidate_listed = false;
+    for (int c = 0; c < kContexts; c++) {
+      int seen = last_age[c];
+      last_age[c] = -1;
+      if (!(((bench.top->m_ready & eligible) >> c) & 1)) continue;
+      int age = bench.head_age(c);
+      last_age[c] = age;
+      if (seen >= 0 && age == std::min(seen + 1, 2047)) oldest_wanted = std::max(oldest_wanted, age);
+      if (bench.top->m_oldest_valid && bench.head_age(c) == bench.top->m_oldest_age) {
+        candidate_listed = true;
+      }
+    }
+    if (bench.top->m_oldest_valid && !candidate_listed) result.oldest_mismatch++;
+    bool candidate_old = bench.top->m_oldest_valid && bench.top->m_oldest_age >= config.esc_age;
+    if (bench.top->m_pick_valid && candidate_old != bool(bench.top->m_pick_escalated)) {
+      result.oldest_mismatch++;
+    }
+    if (bench.top->m_pick_valid && bench.top->m_pick_escalated &&
+        bench.head_age(bench.top->m_pick_ctx) != bench.top->m_oldest_age) {
+      result.oldest_mismatch++;
+    }
+    if (oldest_wanted >= config.esc_age + 2 &&
+        !(bench.top->m_oldest_valid && bench.top->m_oldest_age >= oldest_wanted)) {
+      result.oldest_missed++;
+    }
 
     // Saturation
     if (t >= config.warmup && t >= config.start_stall) {
@@ -243,6 +305,7 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
       int ctx = bench.top->m_pick_ctx;
       int slot = bench.top->m_pick_slot;
       picked = ctx;
+      last_age[ctx] = -1;
       result.issues[ctx]++;
       bool escalated = bench.top->m_pick_escalated;
       if (escalated) result.escalations[ctx]++;
@@ -271,6 +334,8 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
           if (escalated && wait < config.esc_age) result.escalated_young++;
           if (measured[ctx] && r.present >= config.start_stall) {
             result.max_wait = std::max(result.max_wait, wait);
+            result.max_ready_wait =
+                std::max(result.max_ready_wait, ready_count[t] - ready_count[r.present + 1]);
           }
         }
         r.listed = false;
@@ -306,6 +371,7 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
   bench.top->s_prio_valid = 0;
   bench.top->s_enq_valid = 0;
   bench.top->s_eligible = 0xffff;
+  bench.top->s_charge_valid = 0;
   bench.top->m_pick_ready = 1;
   for (int t = 0; t < 2 * kSlots + 16; t++) {
     bench.settle();
@@ -347,12 +413,16 @@ std::vector<int> proportional_rays(const std::vector<int> &weight, int total) {
 
 // Shares under saturation over sliding windows
 void test_shares(VerilatedContext *context, const std::string &name,
-                 const std::vector<int> &weight, int esc_age) {
+                 const std::vector<int> &weight, int esc_age,
+                 const std::vector<int> &charge_ctx = {},
+                 const std::vector<double> &charge_rate = {}) {
   std::mt19937 rng(g_seed);
   LoopConfig config;
   config.name = name;
   config.weight = weight;
   config.esc_age = esc_age;
+  config.charge_ctx = charge_ctx;
+  config.charge_rate = charge_rate;
   config.rays = proportional_rays(weight, 128);
   int total = 0;
   for (int r : config.rays) total += r;
@@ -374,9 +444,14 @@ void test_shares(VerilatedContext *context, const std::string &name,
   std::string worst_text;
   int64_t n = int64_t(result.pick_ctx.size());
   std::vector<std::vector<int64_t>> cumulative(kContexts, std::vector<int64_t>(n + 1, 0));
+  size_t next_charge = 0;
   for (int64_t t = 0; t < n; t++) {
     for (int c = 0; c < kContexts; c++) {
       cumulative[c][t + 1] = cumulative[c][t] + (result.pick_ctx[t] == c ? 1 : 0);
+    }
+    for (; next_charge < result.charges.size() && result.charges[next_charge].first == t;
+         next_charge++) {
+      cumulative[result.charges[next_charge].second][t + 1]++;
     }
   }
   int windows = 0;
@@ -398,9 +473,13 @@ void test_shares(VerilatedContext *context, const std::string &name,
   for (int64_t e : result.escalations) escalations += e;
   char text[256];
   std::snprintf(text, sizeof text,
-                "ESC_AGE %d, %d windows, worst deviation %.2f%% (%s), %lld escalations", esc_age,
-                windows, 100.0 * worst, worst_text.c_str(), (long long)escalations);
+                "ESC_AGE %d, %d windows, worst deviation %.2f%% (%s), %lld escalations, "
+                "%lld charges", esc_age, windows, 100.0 * worst, worst_text.c_str(),
+                (long long)escalations, (long long)result.charged);
   check(worst <= 0.05, "shares " + name, text);
+  check(result.oldest_mismatch == 0 && result.oldest_missed == 0, "oldest " + name,
+        std::to_string(result.oldest_mismatch) + " cycles the candidate disagreed with the pick, " +
+            std::to_string(result.oldest_missed) + " cycles an older head was left out");
 }
 
 // A head that has waited ESC_AGE cycles issues in that cycle and is charged
@@ -646,7 +725,8 @@ void test_age_saturation(VerilatedContext *context) {
 // No ready ray waits more than ESC_AGE + 255 cycles
 void test_wait_bound(VerilatedContext *context, const std::string &name, int esc_age,
                      const std::vector<int> &weight, const std::vector<int> &rays,
-                     const std::vector<int> &toggled) {
+                     const std::vector<int> &toggled, const std::vector<int> &charge_ctx = {},
+                     const std::vector<double> &charge_rate = {}) {
   std::mt19937 rng(g_seed + 7);
   LoopConfig config;
   config.name = name;
@@ -660,6 +740,8 @@ void test_wait_bound(VerilatedContext *context, const std::string &name, int esc
   config.esc_age = esc_age;
   config.cycles = 60000;
   config.toggled = toggled;
+  config.charge_ctx = charge_ctx;
+  config.charge_rate = charge_rate;
   for (int c = 0; c < kContexts; c++) {
     if (std::find(toggled.begin(), toggled.end(), c) == toggled.end()) config.measured.push_back(c);
   }
@@ -668,10 +750,20 @@ void test_wait_bound(VerilatedContext *context, const std::string &name, int esc
         result.errors ? result.first_error : "no loss, duplication or reordering");
   int64_t escalations = 0;
   for (int64_t e : result.escalations) escalations += e;
-  check(result.max_wait <= esc_age + 255 && result.escalated_young == 0, "wait bound " + name,
-        "largest wait " + std::to_string(result.max_wait) + " cycles, bound " +
+  // Charged cycles are not pick cycles, so with charges the bound is on pick cycles
+  int64_t wait = charge_ctx.empty() ? result.max_wait : result.max_ready_wait;
+  check(wait <= esc_age + 255 && result.escalated_young == 0, "wait bound " + name,
+        "largest wait " + std::to_string(result.max_wait) + " cycles (" +
+            std::to_string(result.max_ready_wait) + " pick cycles), bound " +
             std::to_string(esc_age + 255) + ", " + std::to_string(escalations) +
-            " escalations, " + std::to_string(result.escalated_young) + " of them young");
+            " escalations, " + std::to_string(result.escalated_young) + " of them young, " +
+            std::to_string(result.charged) + " charges");
+  // A head whose context regains eligibility can be left out of the tree for a
+  // cycle, so misses are only counted against configurations without toggles.
+  check(result.oldest_mismatch == 0 && (!toggled.empty() || result.oldest_missed == 0),
+        "oldest " + name,
+        std::to_string(result.oldest_mismatch) + " cycles the candidate disagreed with the pick, " +
+            std::to_string(result.oldest_missed) + " cycles an older head was left out");
 }
 
 // Random traffic on every lane, stalls, eligibility changes and a reset
@@ -739,6 +831,15 @@ int main(int argc, char **argv) {
   for (int c = 0; c < kContexts; c++) random_weight[c] = 1 + int(weight_rng() % 15);
   test_shares(&context, "random", random_weight, 256);
 
+  // Issues of other paths count against the context's share
+  test_shares(&context, "pair charged", pair, 256, {0, 15}, {0.2, 0.03});
+  std::vector<int> quad(kContexts, 0);
+  quad[1] = 15;
+  quad[6] = 15;
+  quad[7] = 15;
+  quad[11] = 1;
+  test_shares(&context, "quad charged", quad, 256, {6, 11}, {0.1, 0.005});
+
   test_escalation(&context);
   test_age_saturation(&context);
 
@@ -763,6 +864,10 @@ int main(int argc, char **argv) {
   test_wait_bound(&context, "one context 100", 100, two_weight, two_rays, {});
   test_wait_bound(&context, "heavy 100 steady", 100, bound_weight, bound_rays, {});
   test_wait_bound(&context, "heavy 8", 8, bound_weight, bound_rays, {13, 14, 15});
+
+  // A context charged past its share sits at the debt limit and still escalates
+  test_wait_bound(&context, "debt 100", 100, bound_weight, bound_rays, {}, {0, 5}, {0.3, 0.3});
+  test_wait_bound(&context, "debt 8", 8, two_weight, two_rays, {}, {3, 3}, {0.5, 0.5});
 
   test_random_lists(&context);
 

@@ -1,4 +1,5 @@
-// One list family with its scheduler, as the box issue path connects them
+// One list family with its scheduler, as the box issue path connects them, and
+// two charge lanes
 `include "jrt_defs.vh"
 
 module tb_sched (
@@ -16,16 +17,23 @@ module tb_sched (
     input [              `JRT_NUM_CTX-1:0] s_eligible,
     input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_weight,
     input [            `JRT_ESC_AGE_W-1:0] s_esc_age,
+    input [                           1:0] s_charge_valid,
+    input [              2*`JRT_CTX_W-1:0] s_charge_ctx,
 
-    output                    m_pick_valid,
-    input                     m_pick_ready,
-    output [  `JRT_CTX_W-1:0] m_pick_ctx,
-    output                    m_pick_escalated,
-    output [ `JRT_SLOT_W-1:0] m_pick_slot,
-    output [`JRT_NUM_CTX-1:0] m_ready
+    output                       m_pick_valid,
+    input                        m_pick_ready,
+    output [     `JRT_CTX_W-1:0] m_pick_ctx,
+    output                       m_pick_escalated,
+    output [    `JRT_SLOT_W-1:0] m_pick_slot,
+    output [   `JRT_NUM_CTX-1:0] m_ready,
+    output                       m_oldest_valid,
+    output [               10:0] m_oldest_age,
+    output [`JRT_NUM_CTX*11-1:0] m_head_age
 );
 
   wire [`JRT_NUM_CTX*11-1:0] head_age;
+
+  assign m_head_age = head_age;
 
   jrt_ready_lists #(
       .NUM_SRC(3),
@@ -48,7 +56,8 @@ module tb_sched (
   );
 
   jrt_sched #(
-      .AGE_W(11)
+      .AGE_W     (11),
+      .NUM_CHARGE(2)
   ) u_sched (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -57,10 +66,14 @@ module tb_sched (
       .s_weight        (s_weight),
       .s_head_age      (head_age),
       .s_esc_age       (s_esc_age),
+      .s_charge_valid  (s_charge_valid),
+      .s_charge_ctx    (s_charge_ctx),
       .m_pick_valid    (m_pick_valid),
       .m_pick_ready    (m_pick_ready),
       .m_pick_ctx      (m_pick_ctx),
-      .m_pick_escalated(m_pick_escalated)
+      .m_pick_escalated(m_pick_escalated),
+      .m_oldest_valid  (m_oldest_valid),
+      .m_oldest_age    (m_oldest_age)
   );
 
 endmodule

@@ -113,10 +113,14 @@ module tb_deep (
       .s_weight        (s_ctx_weight),
       .s_head_age      (sched_age),
       .s_esc_age       (s_esc_age),
+      .s_charge_valid  (1'b0),
+      .s_charge_ctx    ({`JRT_CTX_W{1'b0}}),
       .m_pick_valid    (m_pick_valid),
       .m_pick_ready    (s_pick_ready),
       .m_pick_ctx      (m_pick_ctx),
-      .m_pick_escalated()
+      .m_pick_escalated(),
+      .m_oldest_valid  (),
+      .m_oldest_age    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
