@@ -1,15 +1,15 @@
-// Leaf issue, triangle hand-off to commit and commit's next steps. A ray picked
-// by the leaf scheduler looks up the record of its current triangle or instance
-// in the leaf copy of the node cache. Triangle lines wait in a short line queue,
-// whose room is reserved at the pick, so the cache result never waits. A
-// triangle leaves the queue only with a job entry reserved in commit, and its
-// best hit is read from HIT one cycle before the tri pipe result reaches
-// commit. Instance records have a queue of their own toward the instance path,
-// and a record that finds it full waits in a hold queue, in age order, until
-// the instance step frees room.
+// Leaf issue, triangle hand-off to commit and commit's next steps. A ray issued
+// from one of the leaf paths looks up the record of its current triangle or
+// instance in the leaf copy of the node cache. Triangle lines pass through a
+// line queue whose room is reserved at issue, so the cache result never waits,
+// and a triangle's best hit is read from HIT one cycle before its tri pipe
+// result reaches commit. Instance records have a queue of their own toward the
+// instance step, and a record that finds it full is held until it is picked
+// again by weight.
 `include "jrt_defs.vh"
 
 module jrt_leaf_ctrl #(
+    parameter AGE_W         = 11,
     parameter CACHE_LATENCY = 6,
     parameter TRI_LATENCY   = 18,
     parameter TRI_TAG_W     = 82
@@ -21,7 +21,22 @@ module jrt_leaf_ctrl #(
     input                    s_pick_valid,
     output                   s_pick_ready,
     input  [`JRT_SLOT_W-1:0] s_pick_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the checker compares it with the issue order
     input                    s_pick_escalated,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input                    s_oldest_valid,
+    input  [      AGE_W-1:0] s_oldest_age,
+
+    // Issues from the other paths, charged to the context's deficit, and
+    // escalated issues of every path
+    output                   m_charge_valid,
+    output [ `JRT_CTX_W-1:0] m_charge_ctx,
+    output                   m_esc_valid,
+    output [ `JRT_CTX_W-1:0] m_esc_ctx,
+
+    input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_weight,
+    input [            `JRT_ESC_AGE_W-1:0] s_esc_age,
 
     // Control state read at issue
     output [`JRT_SLOT_W-1:0] m_ctl_rd_slot,
@@ -161,11 +176,17 @@ module jrt_leaf_ctrl #(
     output [`JRT_SLOT_W-1:0] m_done_pop_slot,
     output                   m_abort_valid,
     output [`JRT_SLOT_W-1:0] m_abort_slot,
+    output [ `JRT_CTX_W-1:0] m_abort_ctx,
 
-    // Instance records toward the instance path
+    // Instance records toward the instance path, and every ray whose instance
+    // record has come back from its lookup
+    output                   m_inst_enter_valid,
+    output [`JRT_SLOT_W-1:0] m_inst_enter_slot,
+    output [ `JRT_CTX_W-1:0] m_inst_enter_ctx,
     output                   m_inst_valid,
     input                    m_inst_ready,
     output [`JRT_SLOT_W-1:0] m_inst_slot,
+    output [ `JRT_CTX_W-1:0] m_inst_ctx,
     output [            7:0] m_inst_mask,
     output [`JRT_LINE_W-1:0] m_inst_line,
 
@@ -190,8 +211,10 @@ module jrt_leaf_ctrl #(
 
   localparam [6:0] FIELDS_LEAF = 7'b0010000;
 
-  // Line queue entry: line, slot, context, space, instance, last, improved, flags, mask
-  localparam QUEUE_DEPTH = 8;
+  // Line queue entry: line, slot, context, space, instance, last, improved, flags, mask.
+  // Room comes back two cycles after the lookup result at the earliest, so the
+  // queue covers every issue from the pick to that cycle.
+  localparam QUEUE_DEPTH = CACHE_LATENCY + 5;
   localparam QUEUE_W = LINE_W + SLOT_W + CTX_W + 4 + FLAGS_W + 8;
   localparam CREDIT_W = 4;
   localparam INST_DEPTH = 2;
@@ -199,85 +222,55 @@ module jrt_leaf_ctrl #(
 
   integer i;
 
-  // Line queue room, taken at the pick and returned when the lookup ends or
+  // Line queue room, taken at the issue and returned when the lookup ends or
   // the line leaves the queue
   reg [CREDIT_W-1:0] credit_reg;
   wire credit_take;
   wire [1:0] credit_back;
-
-  // Chained rays hold a pinned line and an MSHR until they look up again, so
-  // they skip the lists and take turns with the scheduler instead
-  wire reissue_q_valid;
-  wire reissue_take;
-  wire [SLOT_W-1:0] reissue_q_slot;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The set of waiting slots is only for the checkers
-  jrt_slot_queue #(
-      .NUM_SET(1)
-  ) u_reissue_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_set_valid(s_reissue_valid),
-      .s_set_slot (s_reissue_slot),
-      .m_valid    (reissue_q_valid),
-      .m_ready    (reissue_take),
-      .m_slot     (reissue_q_slot),
-      .m_pending  ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Held instance records, oldest first. A slot is in one place at a time, so
-  // the queue never holds more than every slot and needs no ready.
-  wire hold_enter;
-  wire [SLOT_W-1:0] hold_enter_slot;
-  wire hold_q_valid;
-  wire hold_take;
-  wire [SLOT_W-1:0] hold_q_slot;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Room is one entry per slot
-  jrt_fifo #(
-      .WIDTH  (SLOT_W),
-      .DEPTH  (NUM_SLOTS),
-      .PTR_W  (SLOT_W),
-      .COUNT_W(SLOT_W + 1)
-  ) u_hold_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(hold_enter),
-      .s_ready(),
-      .s_data (hold_enter_slot),
-      .m_valid(hold_q_valid),
-      .m_ready(hold_take),
-      .m_data (hold_q_slot),
-      .m_count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
   wire has_credit = credit_reg != {CREDIT_W{1'b0}};
+
   reg [INST_CREDIT_W-1:0] inst_credit_reg;
   wire inst_room = inst_credit_reg != {INST_CREDIT_W{1'b0}};
 
-  // Hold and reissue turns
-  // A held record goes ahead of round-robin picks and reissues, and takes its
-  // instance queue room at once. An escalated pick never waits for either,
-  // because the wait bound counts on one escalated issue per cycle.
-  reg reissue_turn_reg;
+  // Issue order over the paths into leaf issue
+  wire hold_enter;
+  wire [SLOT_W-1:0] hold_enter_slot;
+  wire [CTX_W-1:0] hold_enter_ctx;
+  wire hold_any;
+  wire issue_valid;
+  wire [SLOT_W-1:0] issue_slot;
+  wire issue_reissue;
+  wire issue_hold;
+  wire issue_escalated;
 
-  assign hold_take = hold_q_valid && has_credit && inst_room && !(s_pick_valid && s_pick_escalated);
-  assign reissue_take = reissue_q_valid && has_credit && !hold_take &&
-      (!s_pick_valid || (reissue_turn_reg && !s_pick_escalated));
-  assign s_pick_ready = has_credit && !reissue_take && !hold_take;
-  assign credit_take = (s_pick_valid && s_pick_ready) || reissue_take || hold_take;
+  jrt_leaf_pick #(
+      .AGE_W(AGE_W)
+  ) u_leaf_pick (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_weight         (s_weight),
+      .s_esc_age        (s_esc_age),
+      .s_pick_valid     (s_pick_valid),
+      .s_pick_ready     (s_pick_ready),
+      .s_pick_slot      (s_pick_slot),
+      .s_oldest_valid   (s_oldest_valid),
+      .s_oldest_age     (s_oldest_age),
+      .s_reissue_valid  (s_reissue_valid),
+      .s_reissue_slot   (s_reissue_slot),
+      .s_hold_valid     (hold_enter),
+      .s_hold_slot      (hold_enter_slot),
+      .s_hold_ctx       (hold_enter_ctx),
+      .m_hold_any       (hold_any),
+      .s_room           (has_credit),
+      .s_inst_room      (inst_room),
+      .m_issue_valid    (issue_valid),
+      .m_issue_slot     (issue_slot),
+      .m_issue_reissue  (issue_reissue),
+      .m_issue_hold     (issue_hold),
+      .m_issue_escalated(issue_escalated)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reissue_turn_reg <= 1'b0;
-    end else if (reissue_q_valid && s_pick_valid && has_credit) begin
-      reissue_turn_reg <= !reissue_take;
-    end
-  end
+  assign credit_take = issue_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -293,21 +286,19 @@ module jrt_leaf_ctrl #(
   reg a_valid_reg;
   reg a_reissue_reg;
   reg a_hold_reg;
+  reg a_escalated_reg;
   reg [SLOT_W-1:0] a_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       a_valid_reg <= 1'b0;
     end else begin
-      a_valid_reg <= credit_take;
+      a_valid_reg <= issue_valid;
     end
-    a_reissue_reg <= reissue_take;
-    a_hold_reg    <= hold_take;
-    if (hold_take) begin
-      a_slot_reg <= hold_q_slot;
-    end else begin
-      a_slot_reg <= reissue_take ? reissue_q_slot : s_pick_slot;
-    end
+    a_reissue_reg   <= issue_reissue;
+    a_hold_reg      <= issue_hold;
+    a_escalated_reg <= issue_escalated;
+    a_slot_reg      <= issue_slot;
   end
 
   // B: leaf position and record index
@@ -335,11 +326,11 @@ module jrt_leaf_ctrl #(
   reg [CACHE_LATENCY:1] d_valid_reg;
   reg [CACHE_LATENCY:1] d_held_reg;
 
-  wire hold_busy = hold_q_valid || (b_valid_reg && b_held_reg) || (c_valid_reg && c_held_reg) ||
+  wire hold_busy = hold_any || (b_valid_reg && b_held_reg) || (c_valid_reg && c_held_reg) ||
       ((d_valid_reg & d_held_reg) != {CACHE_LATENCY{1'b0}});
   wire a_inst = ctl_code == `JRT_CODE_INSTANCE;
   wire inst_new_take = a_valid_reg && !a_hold_reg && a_inst && inst_room && !hold_busy;
-  wire inst_credit_take = hold_take || inst_new_take;
+  wire inst_credit_take = issue_hold || inst_new_take;
   wire a_owned = a_hold_reg || inst_new_take;
   wire a_held = a_inst && !a_owned;
 
@@ -354,6 +345,8 @@ module jrt_leaf_ctrl #(
   end
 
   reg b_reissue_reg;
+  reg b_charged_reg;
+  reg b_escalated_reg;
   reg b_owned_reg;
   reg [SLOT_W-1:0] b_slot_reg;
   reg [CTX_W-1:0] b_ctx_reg;
@@ -373,6 +366,8 @@ module jrt_leaf_ctrl #(
       b_valid_reg <= a_valid_reg;
     end
     b_reissue_reg  <= a_reissue_reg;
+    b_charged_reg  <= a_reissue_reg || a_hold_reg;
+    b_escalated_reg <= a_escalated_reg;
     b_owned_reg    <= a_owned;
     b_held_reg     <= a_held;
     b_slot_reg     <= a_slot_reg;
@@ -428,6 +423,12 @@ module jrt_leaf_ctrl #(
 
   assign m_cnt_leaf = cnt_leaf;
 
+  // Charges and escalations, once the context is known
+  assign m_charge_valid = b_valid_reg && b_charged_reg;
+  assign m_charge_ctx = b_ctx_reg;
+  assign m_esc_valid = b_valid_reg && b_escalated_reg;
+  assign m_esc_ctx = b_ctx_reg;
+
   // Lookup delay line
   localparam SIDE_W = SLOT_W + FLAGS_W + 8 + 4;
 
@@ -467,10 +468,15 @@ module jrt_leaf_ctrl #(
 
   assign m_abort_valid = (r_hit || r_retry) && r_stopped;
   assign m_abort_slot = r_slot;
+  assign m_abort_ctx = r_ctx;
   assign m_retry_valid = r_retry && !r_stopped;
   assign m_retry_slot = r_slot;
   assign hold_enter = r_hit && r_held && !r_stopped;
+  assign m_inst_enter_valid = r_hit && r_inst && !r_stopped;
+  assign m_inst_enter_slot = r_slot;
+  assign m_inst_enter_ctx = r_ctx;
   assign hold_enter_slot = r_slot;
+  assign hold_enter_ctx = r_ctx;
   assign credit_back[0] = d_valid_reg[CACHE_LATENCY] && !r_push;
   assign inst_credit_back[0] = d_valid_reg[CACHE_LATENCY] && r_owned && !r_push_inst;
 
@@ -484,7 +490,7 @@ module jrt_leaf_ctrl #(
   jrt_fifo #(
       .WIDTH  (QUEUE_W),
       .DEPTH  (QUEUE_DEPTH),
-      .PTR_W  (3),
+      .PTR_W  (4),
       .COUNT_W(4)
   ) u_line_queue (
       .clk    (clk),
@@ -542,6 +548,7 @@ module jrt_leaf_ctrl #(
 
   assign m_inst_valid    = inst_valid;
   assign m_inst_slot     = inst_head[SLOT_W-1:0];
+  assign m_inst_ctx      = inst_head[SIDE_W+:CTX_W];
   assign m_inst_mask     = inst_head[SLOT_W+4+FLAGS_W+:8];
   assign m_inst_line     = inst_head[QUEUE_W-1-:LINE_W];
 

@@ -67,6 +67,7 @@ rtl/jrt_axi_master.v
 rtl/jrt_slot_queue.v
 rtl/jrt_setup_ctrl.v
 rtl/jrt_box_ctrl.v
+rtl/jrt_leaf_pick.v
 rtl/jrt_leaf_ctrl.v
 rtl/jrt_inst_ctrl.v
 rtl/jrt_pop_ctrl.v

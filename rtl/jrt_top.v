@@ -98,7 +98,7 @@ module jrt_top (
   localparam SETUP_TAG_W = 81;
   localparam BOX_TAG_W = 13;
   localparam TRI_TAG_W = 82;
-  localparam XF_TAG_W = 40;
+  localparam XF_TAG_W = 44;
   localparam NUM_END = 7;
   localparam [STATUS_W-1:0] ST_MEM_ERROR = `JRT_ST_MEM_ERROR;
   localparam [STATUS_W-1:0] ST_BVH_ERROR = `JRT_ST_BVH_ERROR;
@@ -1037,6 +1037,12 @@ module jrt_top (
   wire [CTX_W-1:0] leaf_pick_ctx;
   wire leaf_pick_esc;
   wire [SLOT_W-1:0] leaf_pick_slot;
+  wire leaf_oldest_valid;
+  wire [AGE_W-1:0] leaf_oldest_age;
+  wire leaf_charge_valid;
+  wire [CTX_W-1:0] leaf_charge_ctx;
+  wire leaf_esc_valid;
+  wire [CTX_W-1:0] leaf_esc_ctx;
 
   jrt_ready_lists #(
       .NUM_SRC(1),
@@ -1068,16 +1074,14 @@ module jrt_top (
       .s_weight        (ctx_weight),
       .s_head_age      (leaf_head_age),
       .s_esc_age       (esc_age),
-      .s_charge_valid  (1'b0),
-      .s_charge_ctx    ({CTX_W{1'b0}}),
+      .s_charge_valid  (leaf_charge_valid),
+      .s_charge_ctx    (leaf_charge_ctx),
       .m_pick_valid    (leaf_pick_valid),
       .m_pick_ready    (leaf_pick_ready),
       .m_pick_ctx      (leaf_pick_ctx),
       .m_pick_escalated(leaf_pick_esc),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .m_oldest_valid  (),
-      .m_oldest_age    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .m_oldest_valid  (leaf_oldest_valid),
+      .m_oldest_age    (leaf_oldest_age)
   );
 
   // Escalations of the three schedulers per context
@@ -1087,8 +1091,7 @@ module jrt_top (
           {1'b0, setup_pick_valid && setup_pick_ready && setup_pick_esc &&
                  setup_pick_ctx == i[CTX_W-1:0]} +
           {1'b0, box_pick_valid && box_pick_ready && box_pick_esc && box_pick_ctx == i[CTX_W-1:0]} +
-          {1'b0, leaf_pick_valid && leaf_pick_ready && leaf_pick_esc &&
-                 leaf_pick_ctx == i[CTX_W-1:0]};
+          {1'b0, leaf_esc_valid && leaf_esc_ctx == i[CTX_W-1:0]};
     end
   end
 
@@ -1113,6 +1116,7 @@ module jrt_top (
   wire [`JRT_LINE_W-1:0] leaf_res_data;
   wire fail_valid;
   wire [SLOT_W-1:0] fail_slot;
+  wire [CTX_W-1:0] fail_ctx;
   wire rd_valid;
   wire rd_ready;
   wire [`JRT_MSHR_W-1:0] rd_id;
@@ -1160,7 +1164,7 @@ module jrt_top (
       .m_fail_valid    (fail_valid),
       .m_fail_ready    (1'b1),
       .m_fail_slot     (fail_slot),
-      .m_fail_ctx      (),
+      .m_fail_ctx      (fail_ctx),
       .s_abort_valid   (1'b0),
       .s_abort_slot    ({SLOT_W{1'b0}}),
       .s_sweep_req     (sweep_req),
@@ -1453,6 +1457,15 @@ module jrt_top (
   wire [SLOT_W-1:0] done_pop_slot;
   wire leaf_abort_valid;
   wire [SLOT_W-1:0] leaf_abort_slot;
+  wire [CTX_W-1:0] leaf_abort_ctx;
+  wire inst_enter_valid;
+  wire [SLOT_W-1:0] inst_enter_slot;
+  wire [CTX_W-1:0] inst_enter_ctx;
+  wire [CTX_W-1:0] inst_ctx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the wait checker reads the instance path counts
+  wire [NUM_CTX*(SLOT_W+1)-1:0] inst_path_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [NUM_SLOTS-1:0] leaf_improved;
   wire inst_valid;
@@ -1462,14 +1475,23 @@ module jrt_top (
   wire [`JRT_LINE_W-1:0] inst_line;
 
   jrt_leaf_ctrl #(
+      .AGE_W    (AGE_W),
       .TRI_TAG_W(TRI_TAG_W)
   ) u_leaf_ctrl (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_pick_valid     (leaf_pick_valid),
-      .s_pick_ready     (leaf_pick_ready),
-      .s_pick_escalated (leaf_pick_esc),
-      .s_pick_slot      (leaf_pick_slot),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_pick_valid      (leaf_pick_valid),
+      .s_pick_ready      (leaf_pick_ready),
+      .s_pick_escalated  (leaf_pick_esc),
+      .s_pick_slot       (leaf_pick_slot),
+      .s_oldest_valid    (leaf_oldest_valid),
+      .s_oldest_age      (leaf_oldest_age),
+      .m_charge_valid    (leaf_charge_valid),
+      .m_charge_ctx      (leaf_charge_ctx),
+      .m_esc_valid       (leaf_esc_valid),
+      .m_esc_ctx         (leaf_esc_ctx),
+      .s_weight          (ctx_weight),
+      .s_esc_age         (esc_age),
       .m_ctl_rd_slot    (leaf_issue_rd_slot),
       .s_ctl_rd_data    (leaf_issue_ctl),
       .s_ctx_root       (ctx_root),
@@ -1567,9 +1589,14 @@ module jrt_top (
       .m_done_pop_slot  (done_pop_slot),
       .m_abort_valid    (leaf_abort_valid),
       .m_abort_slot     (leaf_abort_slot),
+      .m_abort_ctx      (leaf_abort_ctx),
+      .m_inst_enter_valid(inst_enter_valid),
+      .m_inst_enter_slot(inst_enter_slot),
+      .m_inst_enter_ctx (inst_enter_ctx),
       .m_inst_valid     (inst_valid),
       .m_inst_ready     (inst_ready),
       .m_inst_slot      (inst_slot),
+      .m_inst_ctx       (inst_ctx),
       .m_inst_mask      (inst_mask),
       .m_inst_line      (inst_line),
       .m_improved       (leaf_improved),
@@ -1769,9 +1796,17 @@ module jrt_top (
   ) u_inst_ctrl (
       .clk             (clk),
       .rst_n           (rst_n),
+      .s_enter_valid   (inst_enter_valid),
+      .s_enter_slot    (inst_enter_slot),
+      .s_enter_ctx     (inst_enter_ctx),
+      .s_drop_valid    ({fail_valid, leaf_abort_valid}),
+      .s_drop_slot     ({fail_slot, leaf_abort_slot}),
+      .s_drop_ctx      ({fail_ctx, leaf_abort_ctx}),
+      .m_path_count    (inst_path_count),
       .s_inst_valid    (inst_valid),
       .s_inst_ready    (inst_ready),
       .s_inst_slot     (inst_slot),
+      .s_inst_ctx      (inst_ctx),
       .s_inst_mask     (inst_mask),
       .s_inst_line     (inst_line),
       .m_req_valid     (req_xform_valid),

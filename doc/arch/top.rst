@@ -116,24 +116,41 @@ waited four cycles for its banks asks box issue for one empty pick
 Leaf path
 ^^^^^^^^^
 
-A leaf pick reads the control state, forms the address of triangle ``index``
-of the leaf (or of the instance record) and looks it up in the leaf copy of
-the cache. Triangle lines wait in an eight-entry line queue, and the leaf
-scheduler picks only while the queue has room for every lookup in flight, so
-the cache result never waits. Instance records wait in a two-entry queue of
-their own, whose room is taken once the control state shows the record. A
-record that finds no room is looked up anyway and then held, so a busy
-instance step never holds triangles back. Held records wait in a hold queue
-(``u_hold_queue``, one entry per slot) in the order in which they were held.
-While the hold queue is busy, a new instance record is held as well, even if
-there is room, so that it does not pass older ones. When the instance queue
-has room, the head of the hold queue takes the next leaf issue cycle ahead of
-round-robin picks and reissues, with its room reserved at once, and is looked
-up again. An escalated pick still goes first. A held record that is answered
-with RETRY goes back to its leaf list like any other retry. A triangle leaves
-the line queue only in a cycle in which commit has a free job entry
-(``m_room``), and its reservation (``s_issue``) is taken in that cycle. WTRI or OTRI and the ray's tmin are read
-as it leaves, and it enters the tri pipe one cycle later.
+Leaf issue takes one ray per cycle from one of three paths, which
+``jrt_leaf_pick`` orders:
+
+- the leaf scheduler's pick from the context lists (which the priority lane
+  of commit's NEXT step feeds),
+- the reissue queue of chained rays handed back by fills, first in first out,
+- held instance records, kept in lists of their own per context and picked by
+  a second deficit round-robin scheduler with the context weights while the
+  instance queue has room.
+
+Each head carries the cycle at which its ray became ready. Normally the paths
+take turns, starting after the path served last, so a path that offers a ray
+issues within three cycles. Once the oldest head of the three has waited the
+leaf escalation age, that head issues instead, whatever its path, and the
+scheduler's pick is simply not taken. A reissue or a held record is charged
+to its context's leaf deficit through the scheduler's charge port two cycles
+later, when leaf control has read the context. For example, with a chain of
+twenty rays handed back by one fill and both lists busy, the chain issues on
+every third cycle, and a ray at its end that reaches the escalation age goes
+ahead of every younger list head.
+
+The issued ray reads the control state, forms the address of triangle
+``index`` of the leaf (or of the instance record) and looks it up in the leaf
+copy of the cache. Triangle lines pass through the line queue, whose room is
+taken at issue. It has 11 entries, one for every issue from the pick to the
+cycle its room comes back, so it never stops leaf issue while commit takes a
+triangle in every cycle. Instance records have a two-entry queue of their own,
+whose room is taken once the control state shows the record. A record that
+finds no room is looked up anyway and then held, so a busy instance step never
+holds triangles back. While any record is held or on its way to the hold
+lists, a new record is held as well, so that it does not pass the others. A
+held record that is picked takes its instance queue room at once and is looked
+up again. One that is answered with RETRY goes back to its leaf list like any
+other retry. WTRI or OTRI and the ray's tmin are read as a triangle leaves the
+line queue, and it enters the tri pipe one cycle later.
 
 The tri pipe tag carries the slot, the last-triangle and improved flags,
 tmin, the instance ID and the ray flags. Seventeen cycles later the control
@@ -151,6 +168,15 @@ boundary and queues the object ray for setup. Room in the object queue is
 taken when a record is accepted, because the transform has no ready. A
 skipped instance goes to the pop queue and a malformed one ends with
 BVH_ERROR.
+
+The instance control also counts each context's rays on the instance path
+(``m_path_count``), from the return of the instance record (``m_inst_enter_*``
+of leaf control) to the object-space setup, so that admission can hold the
+setup paths within their limits. A record can come back more than once, after
+a RETRY or a chained miss of a held record, so each slot has a flag that lets
+it count once. A ray leaves the count when setup takes it from the object
+queue, when its instance is skipped or malformed, or when it ends at a lookup
+of a stopped context or with a read error while still flagged.
 
 Records
 ^^^^^^^
@@ -293,12 +319,13 @@ reserved as listed.
      - World queue credits taken at the setup pick, the single instance
        register
 
-The leaf scheduler is held while the line queue credits are used up and the
-setup scheduler while the world queue credits are used up. Chained reissues
-take turns with the box and leaf schedulers and never delay an escalated pick.
-A reissue is not charged to the context's deficit, because the ray was charged
-when it was first picked. The specification's wait budget lists how long each
-of these pauses can be.
+Leaf issue stops only while the line queue credits are used up, which the
+queue's depth keeps from happening, and the setup scheduler while the world
+queue credits are used up. Chained box reissues take turns with the box
+scheduler and never delay an escalated pick. Leaf reissues and held records
+take turns with the leaf scheduler, and escalation goes to the oldest head of
+the three. The specification's wait budget lists how long each of these
+pauses can be.
 
 Checkers
 ^^^^^^^^

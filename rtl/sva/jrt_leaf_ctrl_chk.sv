@@ -8,9 +8,11 @@ module jrt_leaf_ctrl_chk #(
     input                   rst_n,
     input [            3:0] credit_reg,
     input [            1:0] inst_credit_reg,
-    input                   hold_enter,
-    input                   hold_take,
-    input [  `JRT_SLOT_W:0] hold_count,
+    input                   issue_hold,
+    input                   issue_escalated,
+    input                   s_pick_valid,
+    input                   s_pick_ready,
+    input                   s_pick_escalated,
     input                   s_look_valid,
     input [`JRT_SLOT_W-1:0] s_look_slot,
     input [CACHE_LATENCY:1] d_valid_reg,
@@ -26,17 +28,18 @@ module jrt_leaf_ctrl_chk #(
 );
 
   credit_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_reg <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) credit_reg <= CACHE_LATENCY + 5);
 
   inst_credit_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) inst_credit_reg <= 2'd2);
 
-  // The hold queue has no ready, so every held record must find room
-  hold_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_enter |-> hold_count < `JRT_NUM_SLOTS);
+  hold_issue_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_hold |-> inst_credit_reg != 2'd0);
 
-  hold_take_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_take |-> inst_credit_reg != 2'd0);
+  // A taken pick is escalated exactly when the issue order escalates
+  pick_escalation_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_pick_valid && s_pick_ready |-> s_pick_escalated == issue_escalated);
 
   result_at_latency :
   assert property (@(posedge clk) disable iff (!rst_n) s_look_valid == d_valid_reg[CACHE_LATENCY]);
@@ -66,9 +69,11 @@ bind jrt_leaf_ctrl jrt_leaf_ctrl_chk #(
     .rst_n          (rst_n),
     .credit_reg     (credit_reg),
     .inst_credit_reg(inst_credit_reg),
-    .hold_enter     (hold_enter),
-    .hold_take      (hold_take),
-    .hold_count     (u_hold_queue.count_reg),
+    .issue_hold     (issue_hold),
+    .issue_escalated(issue_escalated),
+    .s_pick_valid   (s_pick_valid),
+    .s_pick_ready   (s_pick_ready),
+    .s_pick_escalated(s_pick_escalated),
     .s_look_valid   (s_look_valid),
     .s_look_slot    (s_look_slot),
     .d_valid_reg    (d_valid_reg),

@@ -48,7 +48,6 @@ module jrt_top_chk #(
     input [   `JRT_SLOT_W-1:0] leaf_prio_slot,
     input [`JRT_NUM_SLOTS-1:0] fill_wait,
     input [`JRT_NUM_SLOTS-1:0] box_reissue,
-    input [`JRT_NUM_SLOTS-1:0] leaf_reissue,
     input [`JRT_NUM_SLOTS-1:0] staging_release,
 
     // MSHR events
@@ -543,19 +542,21 @@ module jrt_top_chk #(
   // Sets 0 to 7 are the intake setup queue, setup issue, jrt_setup, the line
   // queue, the instance queue, the instance step, the object queue and the
   // commit compare. Set 13 is the HIT read of a finish or resume, set 14 the
-  // leaf hold queue of instance records.
+  // held instance records.
   localparam SET_JOB = 8;
   localparam SET_TRACKER = 9;
   localparam SET_BOX_REISSUE = 10;
   localparam SET_LEAF_REISSUE = 11;
   localparam SET_POP = 12;
 
-  // The slot queues behind the reissue queues show no count, and the fill
-  // trackers are counted per context
+  localparam SET_HOLD = 14;
+
+  // The slot queue behind the box reissue queue and the held record lists show
+  // no count, and the fill trackers are counted per context
   localparam [NUM_SETS-1:0] SET_SIZED =
       ~(({{(NUM_SETS - 1) {1'b0}}, 1'b1} << SET_TRACKER) |
         ({{(NUM_SETS - 1) {1'b0}}, 1'b1} << SET_BOX_REISSUE) |
-        ({{(NUM_SETS - 1) {1'b0}}, 1'b1} << SET_LEAF_REISSUE));
+        ({{(NUM_SETS - 1) {1'b0}}, 1'b1} << SET_HOLD));
 
   reg [NUM_SLOTS-1:0] set_reg[0:NUM_SETS-1];
   reg [NUM_SLOTS-1:0] set_in[0:NUM_SETS-1];
@@ -621,11 +622,10 @@ module jrt_top_chk #(
   set_size_match :
   assert property (@(posedge clk) disable iff (!rst_n) set_miscount == {NUM_SETS{1'b0}});
 
-  // The reissue queues show only their waiting slots, not the one offered
+  // The box reissue queue shows only its waiting slots, not the one offered
   reissue_followed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((box_reissue & ~set_reg[SET_BOX_REISSUE]) | (leaf_reissue & ~set_reg[SET_LEAF_REISSUE])) ==
-        {NUM_SLOTS{1'b0}});
+    (box_reissue & ~set_reg[SET_BOX_REISSUE]) == {NUM_SLOTS{1'b0}});
 
   reg [NUM_SLOTS-1:0] stage_place[0:NUM_STAGES-1];
   integer g;
@@ -967,7 +967,6 @@ bind jrt_top jrt_top_chk u_top_chk (
     .leaf_prio_slot(u_leaf_lists.s_prio_slot),
     .fill_wait(u_stack.u_spill.wait_reg),
     .box_reissue(u_box_ctrl.u_reissue_queue.pending_reg),
-    .leaf_reissue(u_leaf_ctrl.u_reissue_queue.pending_reg),
     .staging_release(u_box_ctrl.order_pending),
     .mshr_alloc_valid(u_cache.u_mshr.s_alloc_valid),
     .mshr_alloc_id(u_cache.u_mshr.s_alloc_id),
@@ -1021,8 +1020,7 @@ bind jrt_top jrt_top_chk u_top_chk (
       u_box_ctrl.a_valid_reg, u_box_ctrl.b_valid_reg, u_box_ctrl.c_valid_reg, u_box_ctrl.d_valid_reg
     }),
     .leaf_look_enter(u_leaf_ctrl.credit_take),
-    .leaf_look_enter_slot(u_leaf_ctrl.hold_take ? u_leaf_ctrl.hold_q_slot :
-                          u_leaf_ctrl.reissue_take ? u_leaf_ctrl.reissue_q_slot : leaf_pick_slot),
+    .leaf_look_enter_slot(u_leaf_ctrl.issue_slot),
     .leaf_look_exit(u_leaf_ctrl.d_valid_reg[6]),
     .leaf_look_exit_slot(u_leaf_ctrl.r_slot),
     .leaf_look_stages({
@@ -1068,7 +1066,7 @@ bind jrt_top jrt_top_chk u_top_chk (
     .replay_slot(replay_slot),
     .fail_valid(fail_valid),
     .fail_slot(fail_slot),
-    // Places 14 to 0: leaf hold queue, HIT read for a finish or resume, stack
+    // Places 14 to 0: held instance records, HIT read for a finish or resume, stack
     // pop, leaf and box reissue queues, fill trackers, commit jobs, commit
     // compare, object queue, instance step, instance queue, line queue,
     // jrt_setup, setup issue and the intake setup queue
@@ -1107,10 +1105,10 @@ bind jrt_top jrt_top_chk u_top_chk (
       adm_slot
     }),
     .set_exit_valid({
-      u_leaf_ctrl.hold_take,
+      u_leaf_ctrl.issue_hold,
       u_finish_ctrl.hold_take,
       pop_rvalid,
-      u_leaf_ctrl.reissue_take,
+      u_leaf_ctrl.u_leaf_pick.reissue_take,
       u_box_ctrl.reissue_go,
       u_stack.u_spill.ret_end,
       u_commit.res_fire,
@@ -1124,10 +1122,10 @@ bind jrt_top jrt_top_chk u_top_chk (
       intake_setup_valid && intake_setup_ready
     }),
     .set_exit_slot({
-      u_leaf_ctrl.hold_q_slot,
+      u_leaf_ctrl.issue_slot,
       u_finish_ctrl.hold_slot_reg,
       pop_rslot,
-      u_leaf_ctrl.reissue_q_slot,
+      u_leaf_ctrl.u_leaf_pick.reissue_slot,
       u_box_ctrl.reissue_q_slot,
       u_stack.u_spill.trk_slot_reg[u_stack.u_spill.ret_trk],
       res_slot,
@@ -1141,10 +1139,11 @@ bind jrt_top jrt_top_chk u_top_chk (
       intake_setup_slot
     }),
     .set_size({
-      `JRT_SLOT_CNT_W'(u_leaf_ctrl.u_hold_queue.count_reg),
+      {`JRT_SLOT_CNT_W{1'b0}},
       `JRT_SLOT_CNT_W'(u_finish_ctrl.read_busy_reg) + `JRT_SLOT_CNT_W'(u_finish_ctrl.hold_valid_reg),
       `JRT_SLOT_CNT_W'(u_stack.read_valid_reg) + `JRT_SLOT_CNT_W'(u_stack.result_valid_reg),
-      {(3 * `JRT_SLOT_CNT_W) {1'b0}},
+      `JRT_SLOT_CNT_W'(u_leaf_ctrl.u_leaf_pick.u_reissue_queue.count_reg),
+      {(2 * `JRT_SLOT_CNT_W) {1'b0}},
       `JRT_SLOT_CNT_W'($countones(u_commit.busy_reg)),
       `JRT_SLOT_CNT_W'($countones(u_commit.u_cmp.valid_reg)),
       `JRT_SLOT_CNT_W'(u_inst_ctrl.u_obj_queue.count_reg),

@@ -57,6 +57,8 @@ module jrt_wait_chk (
     input [`JRT_SLOT_W-1:0] leaf_hold_slot,
     input                   leaf_hold_issue_valid,
     input [`JRT_SLOT_W-1:0] leaf_hold_issue_slot,
+    input                   leaf_any_issue_valid,
+    input                   leaf_any_escalated,
 
     // Replay from the node cache, shared by box and leaf
     input [`JRT_SLOT_W-1:0] replay_slot,
@@ -79,6 +81,9 @@ module jrt_wait_chk (
     input                      leaf_pick_ready,
     input                      leaf_credit,
     input                      leaf_head_blocked,
+    input                      leaf_hold_waiting,
+    input                      leaf_inst_room,
+    input [`JRT_NUM_CTX*(`JRT_SLOT_W+1)-1:0] inst_path_count,
 
     // Spill staging
     input                   reserve_valid,
@@ -281,7 +286,7 @@ module jrt_wait_chk (
 
       escalations_reg = escalations_reg + {63'd0, setup_issue_valid && setup_issue_escalated} +
           {63'd0, box_issue_valid && box_issue_escalated} +
-          {63'd0, leaf_issue_valid && leaf_issue_escalated};
+          {63'd0, leaf_any_issue_valid && leaf_any_escalated};
 
       // Rays becoming ready
       if (setup_enter_valid) enter(SETUP, setup_enter_slot);
@@ -297,8 +302,9 @@ module jrt_wait_chk (
       if (leaf_pop_valid) enter(LEAF, leaf_pop_slot);
       if (leaf_retry_valid) resume(LEAF, leaf_retry_slot);
 
-      // A held instance record has not issued either
-      if (leaf_hold_valid) resume(LEAF, leaf_hold_slot);
+      // A held instance record has issued its lookup and now waits for the
+      // instance step, which is a wait of its own
+      if (leaf_hold_valid) enter(LEAF, leaf_hold_slot);
 
       // A deep ray whose context has only staged blocks, all held back by
       // its own AXI cap, waits on memory, so its start moves with the cycle
@@ -446,53 +452,115 @@ module jrt_wait_chk (
         cycle_reg
     );
 
-  // A round-robin pick waits at most one cycle for a reissue, and an escalated
-  // pick never waits for one. Leaf issue also stops for a held instance record
-  // and for a full line queue.
+  // A round-robin pick waits at most one cycle for a box reissue, and an
+  // escalated pick never waits for one. A leaf pick that is not escalated
+  // waits at most two cycles for the turns of reissues and held records.
   wire box_waits_reissue = box_pick_valid && !box_pick_ready && !box_gap;
-  wire leaf_waits_reissue = leaf_pick_valid && !leaf_pick_ready && leaf_credit &&
-      !leaf_hold_issue_valid;
+  wire leaf_waits_turn = leaf_pick_valid && !leaf_pick_ready && leaf_credit &&
+      !leaf_any_escalated;
   wire leaf_waits_credit = leaf_pick_valid && !leaf_credit;
 
   reg box_waited_reg;
-  reg leaf_waited_reg;
+  reg [1:0] leaf_turns_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      box_waited_reg  <= 1'b0;
-      leaf_waited_reg <= 1'b0;
+      box_waited_reg <= 1'b0;
+      leaf_turns_reg <= 2'd0;
     end else begin
-      box_waited_reg  <= box_waits_reissue;
-      leaf_waited_reg <= leaf_waits_reissue;
+      box_waited_reg <= box_waits_reissue;
+      if (!leaf_waits_turn) begin
+        leaf_turns_reg <= 2'd0;
+      end else if (leaf_turns_reg != 2'd3) begin
+        leaf_turns_reg <= leaf_turns_reg + 2'd1;
+      end
     end
   end
 
   reg [63:0] box_reissue_waits_reg;
-  reg [63:0] leaf_reissue_waits_reg;
+  reg [63:0] leaf_turn_waits_reg;
 
   initial begin
-    box_reissue_waits_reg  = 64'd0;
-    leaf_reissue_waits_reg = 64'd0;
+    box_reissue_waits_reg = 64'd0;
+    leaf_turn_waits_reg   = 64'd0;
   end
 
   always @(posedge clk) begin
     if (rst_n && box_waits_reissue) box_reissue_waits_reg <= box_reissue_waits_reg + 64'd1;
-    if (rst_n && leaf_waits_reissue) leaf_reissue_waits_reg <= leaf_reissue_waits_reg + 64'd1;
+    if (rst_n && leaf_waits_turn) leaf_turn_waits_reg <= leaf_turn_waits_reg + 64'd1;
   end
 
   box_reissue_pause_1 :
   assert property (@(posedge clk) disable iff (!rst_n || report_only)
     box_waits_reissue |-> !box_waited_reg && !box_issue_escalated);
 
-  leaf_reissue_pause_1 :
+  leaf_turn_pause_2 :
   assert property (@(posedge clk) disable iff (!rst_n || report_only)
-    leaf_waits_reissue |-> !leaf_waited_reg && !leaf_issue_escalated);
+    leaf_waits_turn |-> leaf_turns_reg < 2'd2);
 
   cover_box_reissue_pause :
   cover property (@(posedge clk) disable iff (!rst_n) box_waits_reissue);
 
-  cover_leaf_reissue_pause :
-  cover property (@(posedge clk) disable iff (!rst_n) leaf_waits_reissue);
+  cover_leaf_turn_pause :
+  cover property (@(posedge clk) disable iff (!rst_n) leaf_waits_turn);
+
+  // Held instance records
+  // A held record waits at most the leaf ESC_AGE and six cycles of object
+  // setup for each of the 23 records that can be on the instance path ahead
+  // of it. The instance step pause is the longest run of cycles in which a
+  // record is held and the instance queue has no room.
+  localparam [31:0] HOLD_AHEAD_CYCLES = 32'd138;
+  localparam [31:0] INST_PAUSE_BOUND = 32'd22;
+
+  reg [31:0] hold_row_max_reg;
+  reg [31:0] inst_pause_reg;
+  reg [31:0] inst_pause_max_reg;
+  reg [`JRT_SLOT_W:0] inst_path_max_reg;
+
+  initial begin
+    hold_row_max_reg   = 32'd0;
+    inst_pause_max_reg = 32'd0;
+    inst_path_max_reg  = {(`JRT_SLOT_W + 1) {1'b0}};
+  end
+
+  wire [31:0] hold_row_bound = {22'd0, esc_age_max_reg} + HOLD_AHEAD_CYCLES;
+  wire hold_row_issue = leaf_hold_issue_valid && leaf_hold_timed;
+  wire inst_paused = leaf_hold_waiting && !leaf_inst_room;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inst_pause_reg <= 32'd0;
+    end else begin
+      inst_pause_reg <= inst_paused ? inst_pause_reg + 32'd1 : 32'd0;
+      if (inst_paused && inst_pause_reg + 32'd1 > inst_pause_max_reg) begin
+        inst_pause_max_reg <= inst_pause_reg + 32'd1;
+      end
+      if (hold_row_issue && leaf_hold_wait > hold_row_max_reg) begin
+        hold_row_max_reg <= leaf_hold_wait;
+      end
+      for (i = 0; i < `JRT_NUM_CTX; i = i + 1) begin
+        if (inst_path_count[i*(`JRT_SLOT_W+1)+:`JRT_SLOT_W+1] > inst_path_max_reg) begin
+          inst_path_max_reg <= inst_path_count[i*(`JRT_SLOT_W+1)+:`JRT_SLOT_W+1];
+        end
+      end
+    end
+  end
+
+  hold_row_418 :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only)
+    hold_row_issue |-> leaf_hold_wait <= hold_row_bound)
+  else
+    $error(
+        "bound-check: held record slot %0d waited %0d cycles at cycle %0d",
+        leaf_hold_issue_slot,
+        leaf_hold_wait,
+        cycle_reg
+    );
+
+  instance_step_pause_22 :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only)
+    inst_pause_reg <= INST_PAUSE_BOUND)
+  else $error("bound-check: instance step paused %0d cycles at cycle %0d", inst_pause_reg, cycle_reg);
 
   // The line queue stops leaf issue only while commit has no job entry for
   // the triangle at its head. A credit comes back a cycle after its triangle
@@ -743,9 +811,12 @@ module jrt_wait_chk (
              setup_row_max_reg, setup_row_bound, object_row_max_reg);
     $display("bound-check: staging release max=%0d (bound 24), fill landing max=%0d (bound 26)",
              release_max_reg, fill_land_max_reg);
-    $display("bound-check: reissue pauses box=%0d leaf=%0d, leaf line queue stalls=%0d, %0d %s",
-             box_reissue_waits_reg, leaf_reissue_waits_reg, leaf_credit_stalls_reg,
-             leaf_credit_stalls_free_reg, "with commit room");
+    $display("bound-check: reissue pauses box=%0d, leaf turn pauses=%0d, %s=%0d, %0d %s",
+             box_reissue_waits_reg, leaf_turn_waits_reg, "leaf line queue stalls",
+             leaf_credit_stalls_reg, leaf_credit_stalls_free_reg, "with commit room");
+    $display("bound-check: held record max=%0d (bound %0d), instance step pause max=%0d (bound %0d)",
+             hold_row_max_reg, hold_row_bound, inst_pause_max_reg, INST_PAUSE_BOUND);
+    $display("bound-check: instance path rays per context max=%0d", inst_path_max_reg);
     $display("bound-check: park sequences checked=%0d, sweeps=%0d", seq_checked_reg, sweeps_reg);
   end
 
@@ -798,8 +869,10 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .leaf_look_slot       (leaf_look_slot),
     .leaf_hold_valid      (u_leaf_ctrl.hold_enter),
     .leaf_hold_slot       (u_leaf_ctrl.hold_enter_slot),
-    .leaf_hold_issue_valid(u_leaf_ctrl.hold_take),
-    .leaf_hold_issue_slot (u_leaf_ctrl.hold_q_slot),
+    .leaf_hold_issue_valid(u_leaf_ctrl.issue_hold),
+    .leaf_hold_issue_slot (u_leaf_ctrl.issue_slot),
+    .leaf_any_issue_valid (u_leaf_ctrl.issue_valid),
+    .leaf_any_escalated   (u_leaf_ctrl.issue_escalated),
     .replay_slot          (replay_slot),
     .admit_valid          (adm_take),
     .admit_slot           (adm_slot),
@@ -816,6 +889,9 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .leaf_pick_ready      (leaf_pick_ready),
     .leaf_credit          (u_leaf_ctrl.has_credit),
     .leaf_head_blocked    (u_leaf_ctrl.queue_valid && !u_leaf_ctrl.s_room),
+    .leaf_hold_waiting    (u_leaf_ctrl.hold_any),
+    .leaf_inst_room       (u_leaf_ctrl.inst_room),
+    .inst_path_count      (inst_path_count),
     .reserve_valid        (reserve_valid),
     .reserve_slot         (reserve_slot),
     .release_valid        (release_valid),
