@@ -1109,19 +1109,35 @@ Box and leaf issue one ray per cycle.
    * - Leaf
      - 1, 15
      - 14 rays, 224
-     - 256
+     - 280
      - 223
      - 1
-     - Line queue full
-     - 479 plus pauses
+     - None
+     - 503
    * - Leaf
      - 1 to 15, 15
      - 2 rays, 270
-     - 256
+     - 280
      - 229
      - 1
-     - Line queue full
-     - 485 plus pauses
+     - None
+     - 509
+   * - Held record
+     - 1, 15
+     - 16 records, 96
+     - 280
+     - 15
+     - 6
+     - Instance step
+     - 370
+   * - Held record
+     - 1 to 15, 15
+     - 24 records, 144
+     - 280
+     - 23
+     - 6
+     - Instance step
+     - 418
 
 In the setup rows the weight-1 context may have one ray in setup and a
 weight-15 context 15 (``W`` = 16) or 2 (``W`` = 135), which gives the rays put
@@ -1136,24 +1152,43 @@ object-space ray waits for at most its
 three queue neighbours and two world rays before each of them and itself, 12
 entries or 72 cycles.
 
-The pauses of the box and leaf schedulers are these:
+The pauses of the box scheduler are these:
 
-- A chained ray handed back by a fill is reissued beside the box or leaf
-  scheduler rather than through the lists. When both are waiting they take
-  turns, so a round-robin pick waits at most one cycle for a reissue, and an
-  escalated pick never waits for one.
+- A chained ray handed back by a fill is reissued beside the box scheduler
+  rather than through the lists. When both are waiting they take turns, so a
+  round-robin pick waits at most one cycle for a reissue, and an escalated
+  pick never waits for one.
 - Box issue leaves its pick empty for one cycle when a stack fill has not
   landed in its first four cycles. This happens at most once per stack fill.
-- Leaf issue stops while its eight-entry line queue of triangles is full,
-  which happens only while commit has no free job entry for the triangle at
-  its head. Commit holds a job entry until the job's divides have returned and
-  its result has been taken. Instance records have a two-entry queue of their
-  own toward the instance step. An instance record that finds it full is
-  looked up and then held in a hold queue, so it never holds a triangle back,
-  and its wait continues. Held records are looked up again in the order in
-  which they were held, each when the instance queue has a free entry, and
-  such a lookup takes its leaf issue cycle ahead of the round-robin pick. The
-  instance step frees an entry at most every four cycles.
+
+Leaf issue has no pause. It takes a ray from one of three paths in every
+cycle in which one offers: the leaf lists, the reissue queue of chained rays
+handed back by fills (first in first out), and the held instance records.
+The paths take turns, and each head carries the cycle at which its ray became
+ready. Once the oldest head of the three has waited the leaf escalation age
+(280 at reset), it issues, whatever its path. So a leaf ray waits at most the
+escalation age and one issue for each older ray on any of the three paths.
+Every reissue and held record is charged to its context's leaf deficit like
+an escalated pick, so chained rays and instance records come out of their own
+context's share. The line queue has room for every lookup from the pick to the
+cycle its room comes back (11 entries), and commit takes a triangle in every
+cycle, so the line queue never stops leaf issue.
+
+Instance records have a two-entry queue toward the instance step. A record
+that finds it full is looked up and then held, so it never holds a triangle
+back. Its leaf wait ends with that lookup, and its wait as a held record
+starts. Held records wait in lists per context and are picked by a deficit
+round-robin scheduler with the context weights whenever the instance queue
+has room, with the leaf escalation age as the backstop. A held record is
+looked up again when it is picked. A ray counts against its context's setup
+limit from the return of its instance record to its object-space setup, so
+the records that can be ahead of a held record are those of the setup rows
+(15 and 23). Object-space setups go ahead of world setups and take 6 cycles
+each, and the instance step passes one record per object-space setup. The
+instance step pause, a run of cycles in which a record is held and the
+instance queue is full, lasts at most 22 cycles: three setup entries of 6
+cycles before the object queue frees an entry, and 4 cycles of the instance
+step.
 
 A deep ray waits in its context's deep list until the context may reserve a
 staging block, and its head is served with the box list head of its context,
@@ -1172,15 +1207,14 @@ escalated in normal operation. The bound still holds, but ``ESC_AGE`` would
 have to be at least 271 at reset (a bound of 500) to keep escalation away. The
 same holds for the weight-1 setup list in that case, whose drain at share is
 810 cycles, so setup escalates in normal operation whenever all sixteen
-contexts keep their setup lists busy. The box and leaf rows leave 26 and 32
-cycles for landing gaps and for the time commit has no free job entry, and no
-bound on either is stated, because both follow the stack fill and divide
-traffic. A deep ray's wait for a staged block relies on the slave taking the
+contexts keep their setup lists busy. The box rows leave 26 cycles for
+landing gaps, and no bound on them is stated, because they follow the stack
+fill traffic. A deep ray's wait for a staged block relies on the slave taking the
 writes, which the block does not control. A minimum slot quota above the
-weighted share adds its extra rays to the rays put ahead. A held instance
-record has no row either. It waits for every older held record to pass the
-instance step, which moves at the pace of object-space setup, so a long burst
-of instance records can still take it past the bound.
+weighted share adds its extra rays to the rays put ahead. The held record
+rows hold only while admission counts the rays on the instance path against
+the setup limits. Without that, a context can have every ray it holds on the
+instance path at once.
 
 The leaf rows do not close on saturated cores with weights 15, 15, 15 and 1.
 There ``make measure-wait`` finds leaf waits of up to 41,569 cycles, with 49

@@ -90,20 +90,24 @@ Reissue turns
 ^^^^^^^^^^^^^
 
 A chained ray that a fill hands back still pins its line and holds its MSHR
-count, so it does not go to the tail of its list. Box and leaf issue each keep
-these rays in a slot queue beside the scheduler. When the queue and the
-scheduler both offer a ray in the same cycle they take turns, and the loser
-goes first the next time both offer. An escalated pick always wins, because
-the wait bound counts on escalation issuing one old ray per cycle. So a long
-chain slows a scheduler's round-robin picks to one in two cycles at worst and
-never stops them, and the chain itself drains at least every other cycle
-outside an escalation burst. That burst is not always short. With weights
-15, 15, 15 and 1 on saturated cores nearly every leaf pick is escalated, and
-leaf waits reach 41,569 cycles (``make measure-wait``), which we put down to
-chained rays that never get a turn. Leaf issue also needs a line queue credit
-for either kind of issue. The turn adds two gates between the pick and the
-dequeue, because the issuing unit's ready now depends on the pick's valid and
-escalation flag. That path has not been synthesized at the top level.
+count, so it does not go to the tail of its list. Box issue keeps these rays
+in a slot queue beside the scheduler. When the queue and the scheduler both
+offer a ray in the same cycle they take turns, and the loser goes first the
+next time both offer. An escalated pick always wins. So a long chain slows
+the box scheduler's round-robin picks to one in two cycles at worst and never
+stops them.
+
+Leaf issue has three paths, which ``jrt_leaf_pick`` orders (see the leaf path
+in the top-level description): the leaf scheduler's pick, a first-in
+first-out reissue queue with a ready cycle per entry, and the held instance
+records with a scheduler of their own. The leaf scheduler's candidate for
+escalation and its age (``m_oldest_*``) are compared with the heads of the
+other two paths, and the oldest head issues once it has waited the leaf
+escalation age, so an escalation burst of the lists no longer starves a
+chained ray. Reissues and held records come into the leaf scheduler's
+deficit on its charge port. The compare adds an age comparator and a
+three-way select between the scheduler's candidate and its pick ready, a path
+that has not been synthesized at the top level.
 
 Setup has a pause of its own. Setup control feeds ``jrt_setup`` from two
 queues, the four-entry world queue of picked rays and the four-entry object
@@ -125,9 +129,10 @@ handed to a family (a skid buffer, the priority lane, a slot queue in front of
 the lists, or the reissue queue) and stops it when it issues, which is the
 scheduler's taken pick or, for a reissued ray, its lookup less the three
 cycles from the turn to the lookup. A ray that comes back from its lookup
-with RETRY keeps its start cycle. So does an instance record that leaf
-control holds for want of room in the instance queue, and it issues when it
-leaves the hold queue (``hold_take``). Rays waiting on memory are not timed,
+with RETRY keeps its start cycle. An instance record that leaf control holds
+for want of room in the instance queue has issued its lookup, and it starts a
+new wait in the leaf family, which ends when it is picked from the held
+record lists (``issue_hold``). Rays waiting on memory are not timed,
 because they are not handed to a family until their fill or release.
 
 Two waits sit outside the lists. An object-space ray is timed in the setup
