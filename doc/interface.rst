@@ -1021,8 +1021,9 @@ The guarantees that tests check are these:
 - A ready ray of a context with a nonzero weight issues within 511 cycles of
   becoming ready, whichever scheduler it waits for.
 
-When the oldest list head of a scheduler has waited ``ESC_AGE`` cycles, it is
-issued ahead of the round-robin choice and charged to its context's deficit,
+Each scheduler has its own escalation age, ``ESC_AGE`` below: ESC_AGE_SETUP,
+ESC_AGE_BOX or ESC_AGE_LEAF. When the oldest list head of a scheduler has
+waited ``ESC_AGE`` cycles, it is issued ahead of the round-robin choice and charged to its context's deficit,
 and the context's ESCALATIONS counter advances. A context whose list empties
 loses its positive deficit but keeps a debt from escalations, which is
 limited to 32 issues. Apart from these guarantees
@@ -1342,8 +1343,8 @@ never fail.
 A write is refused with PSLVERR when it would make ROOT or SPILL change while
 the context is not DISABLED, make the minimum slots of all contexts sum over
 256, make the caps sum over 32, set a minimum above the maximum or a maximum
-above 256, set an empty way mask, or set a weight of zero. Writes of reserved
-bits are ignored.
+above 256, set an empty way mask, or set a weight or an escalation age of
+zero. Writes of reserved bits are ignored.
 
 The counters and occupancy registers are read-only. Every counter wraps at
 2^32 and is cleared by a global reset and when its context leaves RESETTING.

@@ -14,10 +14,10 @@
      - 0x4A525430
      - Block identifier
    * - 0x004
-     - ESC_AGE
+     - ESC_AGE_SETUP
      - RW
      - 256
-     - Escalation age in cycles, bits 9:0. A write of zero is refused
+     - Escalation age of the setup scheduler in cycles, bits 9:0. A write of zero is refused
    * - 0x008
      - IRQ_STATUS
      - RO
@@ -48,6 +48,16 @@
      - RO
      - 32
      - Free MSHRs
+   * - 0x020
+     - ESC_AGE_BOX
+     - RW
+     - 256
+     - Escalation age of the box scheduler in cycles, bits 9:0. A write of zero is refused
+   * - 0x024
+     - ESC_AGE_LEAF
+     - RW
+     - 256
+     - Escalation age of the leaf scheduler in cycles, bits 9:0. A write of zero is refused
 
 Context ``c``'s registers sit at ``0x100 + 0x40 * c``.
 

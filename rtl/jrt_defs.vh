@@ -35,7 +35,6 @@
 `define JRT_LAND_GAP_AGE     4
 `define JRT_LAND_BOUND       32
 `define JRT_ESC_AGE_W        10
-`define JRT_ESC_AGE_RESET    10'd256
 
 // Admission shares: slots and setup list rays per unit of weight share
 `define JRT_SLOT_SHARE       224

@@ -57,7 +57,9 @@ module jrt_regs (
     output [    `JRT_NUM_CTX*`JRT_ADDR_W-1:0] ctx_root,
     output [    `JRT_NUM_CTX*`JRT_ADDR_W-1:0] ctx_spill,
     output [                `JRT_NUM_CTX-1:0] sweep_req,
-    output [              `JRT_ESC_AGE_W-1:0] esc_age
+    output [              `JRT_ESC_AGE_W-1:0] esc_age_setup,
+    output [              `JRT_ESC_AGE_W-1:0] esc_age_box,
+    output [              `JRT_ESC_AGE_W-1:0] esc_age_leaf
 );
 
   localparam CTXS = `JRT_NUM_CTX;
@@ -91,8 +93,7 @@ module jrt_regs (
 
   // Decode
   wire aligned = addr_reg[1:0] == 2'b00;
-  wire in_global = aligned && addr_reg[11:5] == 7'd0;
-  wire [2:0] global_index = addr_reg[4:2];
+  wire in_global = aligned && addr_reg[11:6] == 6'd0;
   wire [5:0] block = addr_reg[11:6];
   wire in_ctx = aligned && block >= 6'd4 && block < 6'd20;
   wire [`JRT_CTX_W-1:0] ctx = block[`JRT_CTX_W-1:0] - 4'd4;
@@ -164,7 +165,9 @@ module jrt_regs (
   wire [             47:11] spill_now = ctx_spill[ctx*ADDR_W+11+:37];
 
   // Global registers
-  reg  [`JRT_ESC_AGE_W-1:0] esc_age_reg;
+  reg  [`JRT_ESC_AGE_W-1:0] esc_age_setup_reg;
+  reg  [`JRT_ESC_AGE_W-1:0] esc_age_box_reg;
+  reg  [`JRT_ESC_AGE_W-1:0] esc_age_leaf_reg;
   reg  [          CTXS-1:0] irq_enable_reg;
   reg  [         CNT_W-1:0] min_sum_reg;
   reg  [               6:0] cap_sum_reg;
@@ -184,9 +187,10 @@ module jrt_regs (
   reg ctx_ok;
 
   always @(*) begin
-    case (global_index)
-      3'd1:    global_ok = wdata_reg[`JRT_ESC_AGE_W-1:0] != {`JRT_ESC_AGE_W{1'b0}};
-      3'd3:    global_ok = 1'b1;
+    case (addr_reg)
+      `JRT_REG_ESC_AGE_SETUP, `JRT_REG_ESC_AGE_BOX, `JRT_REG_ESC_AGE_LEAF:
+      global_ok = wdata_reg[`JRT_ESC_AGE_W-1:0] != {`JRT_ESC_AGE_W{1'b0}};
+      `JRT_REG_IRQ_ENABLE: global_ok = 1'b1;
       default: global_ok = 1'b0;
     endcase
 
@@ -224,15 +228,23 @@ module jrt_regs (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      esc_age_reg    <= `JRT_ESC_AGE_RESET;
-      irq_enable_reg <= {CTXS{1'b0}};
-      min_sum_reg    <= {CNT_W{1'b0}};
-      cap_sum_reg    <= 7'd32;
+      esc_age_setup_reg <= `JRT_ESC_AGE_SETUP_RESET;
+      esc_age_box_reg   <= `JRT_ESC_AGE_BOX_RESET;
+      esc_age_leaf_reg  <= `JRT_ESC_AGE_LEAF_RESET;
+      irq_enable_reg    <= {CTXS{1'b0}};
+      min_sum_reg       <= {CNT_W{1'b0}};
+      cap_sum_reg       <= 7'd32;
     end else begin
-      if (write_done && in_global && global_index == 3'd1) begin
-        esc_age_reg <= wdata_reg[`JRT_ESC_AGE_W-1:0];
+      if (write_done && in_global && addr_reg == `JRT_REG_ESC_AGE_SETUP) begin
+        esc_age_setup_reg <= wdata_reg[`JRT_ESC_AGE_W-1:0];
       end
-      if (write_done && in_global && global_index == 3'd3) begin
+      if (write_done && in_global && addr_reg == `JRT_REG_ESC_AGE_BOX) begin
+        esc_age_box_reg <= wdata_reg[`JRT_ESC_AGE_W-1:0];
+      end
+      if (write_done && in_global && addr_reg == `JRT_REG_ESC_AGE_LEAF) begin
+        esc_age_leaf_reg <= wdata_reg[`JRT_ESC_AGE_W-1:0];
+      end
+      if (write_done && in_global && addr_reg == `JRT_REG_IRQ_ENABLE) begin
         irq_enable_reg <= wdata_reg[CTXS-1:0];
       end
       if (ctx_write && offset == `JRT_CREG_SLOTS) begin
@@ -257,15 +269,18 @@ module jrt_regs (
   };
 
   always @(*) begin
-    case (global_index)
-      3'd0:    global_data = `JRT_ID_VALUE;
-      3'd1:    global_data = {{(DATA_W - `JRT_ESC_AGE_W) {1'b0}}, esc_age_reg};
-      3'd2:    global_data = {{(DATA_W - CTXS) {1'b0}}, irq_status};
-      3'd3:    global_data = {{(DATA_W - CTXS) {1'b0}}, irq_enable_reg};
-      3'd4:    global_data = {{(DATA_W - CNT_W) {1'b0}}, min_sum_reg};
-      3'd5:    global_data = {25'd0, cap_sum_reg};
-      3'd6:    global_data = {{(DATA_W - CNT_W) {1'b0}}, free_slots};
-      default: global_data = {{(DATA_W - `JRT_MSHR_W - 1) {1'b0}}, free_mshrs};
+    case (addr_reg)
+      `JRT_REG_ID: global_data = `JRT_ID_VALUE;
+      `JRT_REG_ESC_AGE_SETUP: global_data = {{(DATA_W - `JRT_ESC_AGE_W) {1'b0}}, esc_age_setup_reg};
+      `JRT_REG_IRQ_STATUS: global_data = {{(DATA_W - CTXS) {1'b0}}, irq_status};
+      `JRT_REG_IRQ_ENABLE: global_data = {{(DATA_W - CTXS) {1'b0}}, irq_enable_reg};
+      `JRT_REG_MIN_SUM: global_data = {{(DATA_W - CNT_W) {1'b0}}, min_sum_reg};
+      `JRT_REG_CAP_SUM: global_data = {25'd0, cap_sum_reg};
+      `JRT_REG_FREE_SLOTS: global_data = {{(DATA_W - CNT_W) {1'b0}}, free_slots};
+      `JRT_REG_FREE_MSHRS: global_data = {{(DATA_W - `JRT_MSHR_W - 1) {1'b0}}, free_mshrs};
+      `JRT_REG_ESC_AGE_BOX: global_data = {{(DATA_W - `JRT_ESC_AGE_W) {1'b0}}, esc_age_box_reg};
+      `JRT_REG_ESC_AGE_LEAF: global_data = {{(DATA_W - `JRT_ESC_AGE_W) {1'b0}}, esc_age_leaf_reg};
+      default: global_data = {DATA_W{1'b0}};
     endcase
 
     case (offset)
@@ -306,6 +321,8 @@ module jrt_regs (
   assign s_apb_pready  = alive_reg & rst_n;
   assign s_apb_pslverr = write & !write_ok;
   assign irq           = |(irq_status & irq_enable_reg) & rst_n;
-  assign esc_age       = esc_age_reg;
+  assign esc_age_setup = esc_age_setup_reg;
+  assign esc_age_box   = esc_age_box_reg;
+  assign esc_age_leaf  = esc_age_leaf_reg;
 
 endmodule

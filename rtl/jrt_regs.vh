@@ -9,14 +9,19 @@
 
 // Global registers
 `define JRT_REG_ID              12'h000
-`define JRT_REG_ESC_AGE         12'h004
+`define JRT_REG_ESC_AGE_SETUP   12'h004
 `define JRT_REG_IRQ_STATUS      12'h008
 `define JRT_REG_IRQ_ENABLE      12'h00c
 `define JRT_REG_MIN_SUM         12'h010
 `define JRT_REG_CAP_SUM         12'h014
 `define JRT_REG_FREE_SLOTS      12'h018
 `define JRT_REG_FREE_MSHRS      12'h01c
+`define JRT_REG_ESC_AGE_BOX     12'h020
+`define JRT_REG_ESC_AGE_LEAF    12'h024
 `define JRT_ID_VALUE            32'h4a525430
+`define JRT_ESC_AGE_SETUP_RESET 10'd256
+`define JRT_ESC_AGE_BOX_RESET   10'd256
+`define JRT_ESC_AGE_LEAF_RESET  10'd256
 
 // Context registers
 `define JRT_REG_CTX_BASE        12'h100

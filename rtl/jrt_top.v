@@ -116,7 +116,9 @@ module jrt_top (
   wire [NUM_CTX*`JRT_ADDR_W-1:0] ctx_root;
   wire [NUM_CTX*`JRT_ADDR_W-1:0] ctx_spill;
   wire [NUM_CTX-1:0] sweep_req;
-  wire [`JRT_ESC_AGE_W-1:0] esc_age;
+  wire [`JRT_ESC_AGE_W-1:0] esc_age_setup;
+  wire [`JRT_ESC_AGE_W-1:0] esc_age_box;
+  wire [`JRT_ESC_AGE_W-1:0] esc_age_leaf;
 
   wire [NUM_CTX*`JRT_SLOT_CNT_W-1:0] held_count;
   wire [`JRT_SLOT_CNT_W-1:0] free_slots;
@@ -221,7 +223,9 @@ module jrt_top (
       .ctx_root       (ctx_root),
       .ctx_spill      (ctx_spill),
       .sweep_req      (sweep_req),
-      .esc_age        (esc_age)
+      .esc_age_setup  (esc_age_setup),
+      .esc_age_box    (esc_age_box),
+      .esc_age_leaf   (esc_age_leaf)
   );
 
   // Ray buffer
@@ -687,7 +691,7 @@ module jrt_top (
       .s_eligible      ({NUM_CTX{1'b1}}),
       .s_weight        (ctx_weight),
       .s_head_age      (setup_head_age),
-      .s_esc_age       (esc_age),
+      .s_esc_age       (esc_age_setup),
       .m_pick_valid    (setup_pick_valid),
       .m_pick_ready    (setup_pick_ready),
       .m_pick_ctx      (setup_pick_ctx),
@@ -1007,7 +1011,7 @@ module jrt_top (
       .s_eligible      ({NUM_CTX{1'b1}}),
       .s_weight        (ctx_weight),
       .s_head_age      (box_sched_age),
-      .s_esc_age       (esc_age),
+      .s_esc_age       (esc_age_box),
       .m_pick_valid    (box_pick_valid),
       .m_pick_ready    (box_pick_ready),
       .m_pick_ctx      (box_pick_ctx),
@@ -1055,7 +1059,7 @@ module jrt_top (
       .s_eligible      ({NUM_CTX{1'b1}}),
       .s_weight        (ctx_weight),
       .s_head_age      (leaf_head_age),
-      .s_esc_age       (esc_age),
+      .s_esc_age       (esc_age_leaf),
       .m_pick_valid    (leaf_pick_valid),
       .m_pick_ready    (leaf_pick_ready),
       .m_pick_ctx      (leaf_pick_ctx),

@@ -18,14 +18,22 @@ NUM_CTX = 16
 # Global registers: address, name, access, reset, description
 GLOBAL = [
     (0x000, "ID", "RO", "0x4A525430", "Block identifier"),
-    (0x004, "ESC_AGE", "RW", "256", "Escalation age in cycles, bits 9:0. A write of zero is refused"),
+    (0x004, "ESC_AGE_SETUP", "RW", "256", "Escalation age of the setup scheduler in cycles, bits 9:0. A write "
+     "of zero is refused"),
     (0x008, "IRQ_STATUS", "RO", "0", "Bit c: context c has an event"),
     (0x00C, "IRQ_ENABLE", "RW", "0", "Bit c enables context c's interrupt"),
     (0x010, "MIN_SUM", "RO", "0", "Sum of the minimum slot quotas"),
     (0x014, "CAP_SUM", "RO", "32", "Sum of the AXI caps"),
     (0x018, "FREE_SLOTS", "RO", "256", "Free ray slots"),
     (0x01C, "FREE_MSHRS", "RO", "32", "Free MSHRs"),
+    (0x020, "ESC_AGE_BOX", "RW", "256", "Escalation age of the box scheduler in cycles, bits 9:0. A write of "
+     "zero is refused"),
+    (0x024, "ESC_AGE_LEAF", "RW", "256", "Escalation age of the leaf scheduler in cycles, bits 9:0. A write of "
+     "zero is refused"),
 ]
+
+# Reset values of the escalation ages, also given to the RTL
+ESC_AGES = ["ESC_AGE_SETUP", "ESC_AGE_BOX", "ESC_AGE_LEAF"]
 
 # Context registers at CTX_BASE + CTX_STRIDE * c: offset, name, RTL name, access, reset, description
 CTX_BASE = 0x100
@@ -188,7 +196,11 @@ def verilog():
              vdefine("JRT_CMD_RESET", "32'd3"), "", "// Global registers"]
     for address, name, _, _, _ in GLOBAL:
         lines.append(vdefine(f"JRT_REG_{name}", f"12'h{address:03x}"))
-    lines += [vdefine("JRT_ID_VALUE", f"32'h{ID_VALUE:08x}"), "", "// Context registers",
+    lines.append(vdefine("JRT_ID_VALUE", f"32'h{ID_VALUE:08x}"))
+    for _, name, _, reset, _ in GLOBAL:
+        if name in ESC_AGES:
+            lines.append(vdefine(f"JRT_{name}_RESET", f"10'd{reset}"))
+    lines += ["", "// Context registers",
               vdefine("JRT_REG_CTX_BASE", f"12'h{CTX_BASE:03x}"),
               vdefine("JRT_REG_CTX_STRIDE", f"12'h{CTX_STRIDE:03x}")]
     for offset, _, rtl_name, _, _, _ in CONTEXT:

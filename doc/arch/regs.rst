@@ -38,8 +38,9 @@ Address decode
 
    * - Addresses
      - Decode
-   * - 0x000 to 0x01C
-     - Global registers, index ``PADDR[4:2]``
+   * - 0x000 to 0x03C
+     - Global registers, decoded on the whole address (0x000 to 0x024 are
+       mapped)
    * - 0x100 to 0x4FC
      - Context ``PADDR[11:6] - 4``, register ``PADDR[5:0]``
    * - 0x800 to 0x9FC
@@ -239,10 +240,10 @@ Ports
      - out
      - 16
      - Start the cache sweep of context ``c``
-   * - ``esc_age``
+   * - ``esc_age_setup``, ``esc_age_box``, ``esc_age_leaf``
      - out
-     - 10
-     - ESC_AGE
+     - 10 each
+     - ESC_AGE_SETUP, ESC_AGE_BOX and ESC_AGE_LEAF, one per scheduler
 
 ``jrt_ctx_table`` takes the accepted write as ``wr_valid``, ``wr_ctx``,
 ``wr_offset`` and ``wr_data`` and returns events, error capture, resume drops
@@ -283,8 +284,8 @@ build of about twenty seconds.
    * - Reset value of every mapped register, unmapped and unaligned reads and
        writes
      - Pass
-   * - Writes to every read-only register and counter, ESC_AGE and WEIGHT
-       zero, empty way mask, maximum 257, minimum above maximum, minimum sum
+   * - Writes to every read-only register and counter, each escalation age
+       and WEIGHT zero, empty way mask, maximum 257, minimum above maximum, minimum sum
        257 and cap sum 33, each next to an accepted boundary value, followed
        by a read-back of the whole map
      - Pass

@@ -926,7 +926,9 @@ int test_registers(uint64_t seed) {
 
   // Reset values
   read_is(JRT_REG_ID, JRT_ID_VALUE, "ID");
-  read_is(JRT_REG_ESC_AGE, 256, "ESC_AGE");
+  read_is(JRT_REG_ESC_AGE_SETUP, 256, "ESC_AGE_SETUP");
+  read_is(JRT_REG_ESC_AGE_BOX, 256, "ESC_AGE_BOX");
+  read_is(JRT_REG_ESC_AGE_LEAF, 256, "ESC_AGE_LEAF");
   read_is(JRT_REG_IRQ_STATUS, 0, "IRQ_STATUS");
   read_is(JRT_REG_IRQ_ENABLE, 0, "IRQ_ENABLE");
   read_is(JRT_REG_MIN_SUM, 0, "MIN_SUM");
@@ -969,7 +971,7 @@ int test_registers(uint64_t seed) {
   read_is(JRT_REG_ID, JRT_ID_VALUE, "ID after a refused write");
   read_is(JRT_REG_CAP_SUM, 32, "CAP_SUM after a refused write");
   read_is(JRT_CTX_REG(4, JRT_CREG_STATE), JRT_STATE_DISABLED, "STATE after a refused write");
-  const uint32_t unmapped[] = {0x020, 0x0FC, 0x500, 0x7FC, 0x900, 0xFFC};
+  const uint32_t unmapped[] = {0x028, 0x0FC, 0x500, 0x7FC, 0x900, 0xFFC};
   for (uint32_t address : unmapped) {
     write(address, 0xFFFFFFFFu, true, "unmapped address");
     read_is(address, 0, "unmapped address");
@@ -988,14 +990,22 @@ int test_registers(uint64_t seed) {
   read_is(JRT_CTX_REG(5, JRT_CREG_WEIGHT), 7, "WEIGHT bits 3:0");
   write(JRT_CTX_REG(5, JRT_CREG_WAYMASK), 0x1234u, false, "WAYMASK");
   read_is(JRT_CTX_REG(5, JRT_CREG_WAYMASK), 0x34u, "WAYMASK bits 7:0");
-  write(JRT_REG_ESC_AGE, 0xFC00u | 100u, false, "ESC_AGE");
-  read_is(JRT_REG_ESC_AGE, 100, "ESC_AGE bits 9:0");
+  write(JRT_REG_ESC_AGE_SETUP, 0xFC00u | 100u, false, "ESC_AGE_SETUP");
+  read_is(JRT_REG_ESC_AGE_SETUP, 100, "ESC_AGE_SETUP bits 9:0");
+  write(JRT_REG_ESC_AGE_BOX, 0xFC00u | 101u, false, "ESC_AGE_BOX");
+  read_is(JRT_REG_ESC_AGE_BOX, 101, "ESC_AGE_BOX bits 9:0");
+  write(JRT_REG_ESC_AGE_LEAF, 0xFC00u | 102u, false, "ESC_AGE_LEAF");
+  read_is(JRT_REG_ESC_AGE_LEAF, 102, "ESC_AGE_LEAF bits 9:0");
   write(JRT_REG_IRQ_ENABLE, 0xFFFF0000u, false, "IRQ_ENABLE");
   read_is(JRT_REG_IRQ_ENABLE, 0, "IRQ_ENABLE bits 15:0");
 
   // Refused values
-  write(JRT_REG_ESC_AGE, 0, true, "ESC_AGE of zero");
-  read_is(JRT_REG_ESC_AGE, 100, "ESC_AGE after a refused write");
+  write(JRT_REG_ESC_AGE_SETUP, 0, true, "ESC_AGE_SETUP of zero");
+  read_is(JRT_REG_ESC_AGE_SETUP, 100, "ESC_AGE_SETUP after a refused write");
+  write(JRT_REG_ESC_AGE_BOX, 0, true, "ESC_AGE_BOX of zero");
+  read_is(JRT_REG_ESC_AGE_BOX, 101, "ESC_AGE_BOX after a refused write");
+  write(JRT_REG_ESC_AGE_LEAF, 0x400, true, "ESC_AGE_LEAF of zero");
+  read_is(JRT_REG_ESC_AGE_LEAF, 102, "ESC_AGE_LEAF after a refused write");
   write(JRT_CTX_REG(6, JRT_CREG_WEIGHT), 0, true, "weight of zero");
   write(JRT_CTX_REG(6, JRT_CREG_WEIGHT), 0x10, true, "weight of zero in bits 3:0");
   read_is(JRT_CTX_REG(6, JRT_CREG_WEIGHT), 1, "WEIGHT after refused writes");

@@ -69,7 +69,7 @@ module jrt_wait_chk (
     input [  `JRT_NUM_CTX-1:0] deep_capped,
 
     // Pauses of box and leaf issue
-    input [`JRT_ESC_AGE_W-1:0] esc_age,
+    input [`JRT_ESC_AGE_W-1:0] esc_age_setup,
     input                      box_pick_valid,
     input                      box_pick_ready,
     input                      box_gap,
@@ -405,9 +405,9 @@ module jrt_wait_chk (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      esc_age_max_reg <= `JRT_ESC_AGE_RESET;
-    end else if (esc_age > esc_age_max_reg) begin
-      esc_age_max_reg <= esc_age;
+      esc_age_max_reg <= `JRT_ESC_AGE_SETUP_RESET;
+    end else if (esc_age_setup > esc_age_max_reg) begin
+      esc_age_max_reg <= esc_age_setup;
     end
   end
 
@@ -806,7 +806,7 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .admit_ctx            (adm_ctx),
     .deep_slots           (stack_deep),
     .deep_capped          (stack_capped),
-    .esc_age              (esc_age),
+    .esc_age_setup        (esc_age_setup),
     .box_pick_valid       (box_pick_valid),
     .box_pick_ready       (box_pick_ready),
     .box_gap              (stack_gap),

@@ -6,13 +6,15 @@
 
 /* Global registers */
 #define JRT_REG_ID              0x000u
-#define JRT_REG_ESC_AGE         0x004u
+#define JRT_REG_ESC_AGE_SETUP   0x004u
 #define JRT_REG_IRQ_STATUS      0x008u
 #define JRT_REG_IRQ_ENABLE      0x00Cu
 #define JRT_REG_MIN_SUM         0x010u
 #define JRT_REG_CAP_SUM         0x014u
 #define JRT_REG_FREE_SLOTS      0x018u
 #define JRT_REG_FREE_MSHRS      0x01Cu
+#define JRT_REG_ESC_AGE_BOX     0x020u
+#define JRT_REG_ESC_AGE_LEAF    0x024u
 
 /* Context registers */
 #define JRT_NUM_CTX             16u

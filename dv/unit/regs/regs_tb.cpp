@@ -91,7 +91,7 @@ struct Stimulus {
 
 // Register file as the specification describes it
 struct Model {
-  uint32_t esc_age;
+  uint32_t esc_age[3];  // setup, box, leaf
   uint32_t irq_enable;
   int state[kContexts];
   int weight[kContexts];
@@ -108,7 +108,7 @@ struct Model {
   uint32_t counter[kContexts][kCounters];
 
   void reset() {
-    esc_age = 256;
+    for (uint32_t& age : esc_age) age = 256;
     irq_enable = 0;
     for (int c = 0; c < kContexts; c++) {
       state[c] = JRT_STATE_DISABLED;
@@ -150,7 +150,9 @@ struct Model {
   uint32_t read(uint32_t addr, const Stimulus& in) const {
     switch (addr) {
       case JRT_REG_ID: return JRT_ID_VALUE;
-      case JRT_REG_ESC_AGE: return esc_age;
+      case JRT_REG_ESC_AGE_SETUP: return esc_age[0];
+      case JRT_REG_ESC_AGE_BOX: return esc_age[1];
+      case JRT_REG_ESC_AGE_LEAF: return esc_age[2];
       case JRT_REG_IRQ_STATUS: return irq_status();
       case JRT_REG_IRQ_ENABLE: return irq_enable;
       case JRT_REG_MIN_SUM: return static_cast<uint32_t>(min_sum());
@@ -192,9 +194,11 @@ struct Model {
 
   // Applies a write if the rules allow it; returns false when it is refused
   bool write(uint32_t addr, uint32_t data) {
-    if (addr == JRT_REG_ESC_AGE) {
+    const uint32_t age_regs[3] = {JRT_REG_ESC_AGE_SETUP, JRT_REG_ESC_AGE_BOX, JRT_REG_ESC_AGE_LEAF};
+    for (int k = 0; k < 3; k++) {
+      if (addr != age_regs[k]) continue;
       if ((data & 0x3FF) == 0) return false;
-      esc_age = data & 0x3FF;
+      esc_age[k] = data & 0x3FF;
       return true;
     }
     if (addr == JRT_REG_IRQ_ENABLE) {
@@ -318,7 +322,7 @@ struct Model {
 // Every mapped address
 std::vector<uint32_t> mapped_addresses() {
   std::vector<uint32_t> list;
-  for (uint32_t a = 0; a <= JRT_REG_FREE_MSHRS; a += 4) list.push_back(a);
+  for (uint32_t a = 0; a <= JRT_REG_ESC_AGE_LEAF; a += 4) list.push_back(a);
   for (int c = 0; c < kContexts; c++) {
     for (uint32_t off = 0; off < 0x40; off += 4) list.push_back(JRT_CTX_REG(c, off));
     for (int k = 0; k < kCounters; k++) list.push_back(JRT_CNT_REG(c, kCounterOffset[k]));
@@ -547,7 +551,9 @@ void Bench::check_outputs() {
   }
   bool irq = (model_.irq_status() & model_.irq_enable) != 0;
   if (static_cast<bool>(t.irq) != irq) diff += " irq";
-  if (t.esc_age != model_.esc_age) diff += " esc_age";
+  if (t.esc_age_setup != model_.esc_age[0]) diff += " esc_age_setup";
+  if (t.esc_age_box != model_.esc_age[1]) diff += " esc_age_box";
+  if (t.esc_age_leaf != model_.esc_age[2]) diff += " esc_age_leaf";
   check(diff.empty(), "configuration outputs differ:" + diff);
 }
 
@@ -581,7 +587,7 @@ void test_reset_values(Bench& b) {
 
   b.compare_all("reset");
   // Unmapped and unaligned addresses read as zero and refuse writes
-  for (uint32_t a = 0x020; a < 0x100; a += 4) {
+  for (uint32_t a = 0x028; a < 0x100; a += 4) {
     b.check(b.read(a) == 0, "unmapped read");
     b.expect_write(a, 0xFFFFFFFF, false, "unmapped");
   }
@@ -621,10 +627,16 @@ void test_refused(Bench& b) {
   b.compare_all("read-only writes");
 
   // Field rules, refused and their accepted neighbours
-  b.expect_write(JRT_REG_ESC_AGE, 0, false, "ESC_AGE zero");
-  b.expect_write(JRT_REG_ESC_AGE, 0x400, false, "ESC_AGE zero in bits 9:0");
-  b.expect_write(JRT_REG_ESC_AGE, 0x3FF, true, "ESC_AGE 1023");
-  b.expect_write(JRT_REG_ESC_AGE, 0xFFFFF401, true, "ESC_AGE 1 with reserved bits");
+  for (uint32_t age : {JRT_REG_ESC_AGE_SETUP, JRT_REG_ESC_AGE_BOX, JRT_REG_ESC_AGE_LEAF}) {
+    b.expect_write(age, 0, false, "escalation age zero");
+    b.expect_write(age, 0x400, false, "escalation age zero in bits 9:0");
+    b.expect_write(age, 0x3FF, true, "escalation age 1023");
+    b.expect_write(age, 0xFFFFF401, true, "escalation age 1 with reserved bits");
+    b.compare_all("escalation age writes");
+  }
+  b.expect_write(JRT_REG_ESC_AGE_BOX, 300, true, "box escalation age 300");
+  b.check(b.read(JRT_REG_ESC_AGE_SETUP) == 1 && b.read(JRT_REG_ESC_AGE_LEAF) == 1,
+          "one escalation age written alone");
   b.expect_write(reg(c, JRT_CREG_WEIGHT), 0, false, "weight zero");
   b.expect_write(reg(c, JRT_CREG_WEIGHT), 0x30, false, "weight zero in bits 3:0");
   b.expect_write(reg(c, JRT_CREG_WEIGHT), 15, true, "weight 15");
