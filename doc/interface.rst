@@ -1021,8 +1021,9 @@ The guarantees that tests check are these:
 - A ready ray of a context with a nonzero weight issues within 511 cycles of
   becoming ready, whichever scheduler it waits for.
 
-When the oldest list head of a scheduler has waited ``ESC_AGE`` cycles, it is
-issued ahead of the round-robin choice and charged to its context's deficit,
+Each scheduler has its own escalation age, ``ESC_AGE`` below: ESC_AGE_SETUP,
+ESC_AGE_BOX or ESC_AGE_LEAF. When the oldest list head of a scheduler has
+waited ``ESC_AGE`` cycles, it is issued ahead of the round-robin choice and charged to its context's deficit,
 and the context's ESCALATIONS counter advances. A context whose list empties
 loses its positive deficit but keeps a debt from escalations, which is
 limited to 32 issues. Apart from these guarantees
@@ -1165,9 +1166,9 @@ Leaf issue has no pause. It takes a ray from one of three paths in every
 cycle in which one offers: the leaf lists, the reissue queue of chained rays
 handed back by fills (first in first out), and the held instance records.
 The paths take turns, and each head carries the cycle at which its ray became
-ready. Once the oldest head of the three has waited the leaf escalation age
-(280 at reset), it issues, whatever its path. So a leaf ray waits at most the
-escalation age and one issue for each older ray on any of the three paths.
+ready. Once the oldest head of the three has waited ``ESC_AGE_LEAF``
+(280 at reset), it issues, whatever its path. So a leaf ray waits at most
+``ESC_AGE_LEAF`` and one issue for each older ray on any of the three paths.
 Every reissue and held record is charged to its context's leaf deficit like
 an escalated pick, so chained rays and instance records come out of their own
 context's share. The line queue has room for every lookup from the pick to the
@@ -1179,7 +1180,7 @@ that finds it full is looked up and then held, so it never holds a triangle
 back. Its leaf wait ends with that lookup, and its wait as a held record
 starts. Held records wait in lists per context and are picked by a deficit
 round-robin scheduler with the context weights whenever the instance queue
-has room, with the leaf escalation age as the backstop. A held record is
+has room, with ``ESC_AGE_LEAF`` as the backstop. A held record is
 looked up again when it is picked. A ray counts against its context's setup
 limit from the return of its instance record to its object-space setup, so
 the records that can be ahead of a held record are those of the setup rows
@@ -1376,8 +1377,8 @@ never fail.
 A write is refused with PSLVERR when it would make ROOT or SPILL change while
 the context is not DISABLED, make the minimum slots of all contexts sum over
 256, make the caps sum over 32, set a minimum above the maximum or a maximum
-above 256, set an empty way mask, or set a weight of zero. Writes of reserved
-bits are ignored.
+above 256, set an empty way mask, or set a weight or an escalation age of
+zero. Writes of reserved bits are ignored.
 
 The counters and occupancy registers are read-only. Every counter wraps at
 2^32 and is cleared by a global reset and when its context leaves RESETTING.

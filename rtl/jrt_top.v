@@ -116,7 +116,9 @@ module jrt_top (
   wire [NUM_CTX*`JRT_ADDR_W-1:0] ctx_root;
   wire [NUM_CTX*`JRT_ADDR_W-1:0] ctx_spill;
   wire [NUM_CTX-1:0] sweep_req;
-  wire [`JRT_ESC_AGE_W-1:0] esc_age;
+  wire [`JRT_ESC_AGE_W-1:0] esc_age_setup;
+  wire [`JRT_ESC_AGE_W-1:0] esc_age_box;
+  wire [`JRT_ESC_AGE_W-1:0] esc_age_leaf;
 
   wire [NUM_CTX*`JRT_SLOT_CNT_W-1:0] held_count;
   wire [`JRT_SLOT_CNT_W-1:0] free_slots;
@@ -221,7 +223,9 @@ module jrt_top (
       .ctx_root       (ctx_root),
       .ctx_spill      (ctx_spill),
       .sweep_req      (sweep_req),
-      .esc_age        (esc_age)
+      .esc_age_setup  (esc_age_setup),
+      .esc_age_box    (esc_age_box),
+      .esc_age_leaf   (esc_age_leaf)
   );
 
   // Ray buffer
@@ -687,7 +691,7 @@ module jrt_top (
       .s_eligible      ({NUM_CTX{1'b1}}),
       .s_weight        (ctx_weight),
       .s_head_age      (setup_head_age),
-      .s_esc_age       (esc_age),
+      .s_esc_age       (esc_age_setup),
       .s_charge_valid  (1'b0),
       .s_charge_ctx    ({CTX_W{1'b0}}),
       .m_pick_valid    (setup_pick_valid),
@@ -1013,7 +1017,7 @@ module jrt_top (
       .s_eligible      ({NUM_CTX{1'b1}}),
       .s_weight        (ctx_weight),
       .s_head_age      (box_sched_age),
-      .s_esc_age       (esc_age),
+      .s_esc_age       (esc_age_box),
       .s_charge_valid  (1'b0),
       .s_charge_ctx    ({CTX_W{1'b0}}),
       .m_pick_valid    (box_pick_valid),
@@ -1073,7 +1077,7 @@ module jrt_top (
       .s_eligible      ({NUM_CTX{1'b1}}),
       .s_weight        (ctx_weight),
       .s_head_age      (leaf_head_age),
-      .s_esc_age       (esc_age),
+      .s_esc_age       (esc_age_leaf),
       .s_charge_valid  (leaf_charge_valid),
       .s_charge_ctx    (leaf_charge_ctx),
       .m_pick_valid    (leaf_pick_valid),
@@ -1491,7 +1495,7 @@ module jrt_top (
       .m_esc_valid       (leaf_esc_valid),
       .m_esc_ctx         (leaf_esc_ctx),
       .s_weight          (ctx_weight),
-      .s_esc_age         (esc_age),
+      .s_esc_age         (esc_age_leaf),
       .m_ctl_rd_slot    (leaf_issue_rd_slot),
       .s_ctl_rd_data    (leaf_issue_ctl),
       .s_ctx_root       (ctx_root),

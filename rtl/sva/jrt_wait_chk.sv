@@ -71,7 +71,8 @@ module jrt_wait_chk (
     input [  `JRT_NUM_CTX-1:0] deep_capped,
 
     // Pauses of box and leaf issue
-    input [`JRT_ESC_AGE_W-1:0] esc_age,
+    input [`JRT_ESC_AGE_W-1:0] esc_age_setup,
+    input [`JRT_ESC_AGE_W-1:0] esc_age_leaf,
     input                      box_pick_valid,
     input                      box_pick_ready,
     input                      box_gap,
@@ -411,9 +412,9 @@ module jrt_wait_chk (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      esc_age_max_reg <= `JRT_ESC_AGE_RESET;
-    end else if (esc_age > esc_age_max_reg) begin
-      esc_age_max_reg <= esc_age;
+      esc_age_max_reg <= `JRT_ESC_AGE_SETUP_RESET;
+    end else if (esc_age_setup > esc_age_max_reg) begin
+      esc_age_max_reg <= esc_age_setup;
     end
   end
 
@@ -512,6 +513,7 @@ module jrt_wait_chk (
   localparam [31:0] HOLD_AHEAD_CYCLES = 32'd138;
   localparam [31:0] INST_PAUSE_BOUND = 32'd22;
 
+  reg [`JRT_ESC_AGE_W-1:0] esc_age_leaf_max_reg;
   reg [31:0] hold_row_max_reg;
   reg [31:0] inst_pause_reg;
   reg [31:0] inst_pause_max_reg;
@@ -523,7 +525,15 @@ module jrt_wait_chk (
     inst_path_max_reg  = {(`JRT_SLOT_W + 1) {1'b0}};
   end
 
-  wire [31:0] hold_row_bound = {22'd0, esc_age_max_reg} + HOLD_AHEAD_CYCLES;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      esc_age_leaf_max_reg <= `JRT_ESC_AGE_LEAF_RESET;
+    end else if (esc_age_leaf > esc_age_leaf_max_reg) begin
+      esc_age_leaf_max_reg <= esc_age_leaf;
+    end
+  end
+
+  wire [31:0] hold_row_bound = {22'd0, esc_age_leaf_max_reg} + HOLD_AHEAD_CYCLES;
   wire hold_row_issue = leaf_hold_issue_valid && leaf_hold_timed;
   wire inst_paused = leaf_hold_waiting && !leaf_inst_room;
 
@@ -879,7 +889,8 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .admit_ctx            (adm_ctx),
     .deep_slots           (stack_deep),
     .deep_capped          (stack_capped),
-    .esc_age              (esc_age),
+    .esc_age_setup        (esc_age_setup),
+    .esc_age_leaf         (esc_age_leaf),
     .box_pick_valid       (box_pick_valid),
     .box_pick_ready       (box_pick_ready),
     .box_gap              (stack_gap),
