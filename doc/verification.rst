@@ -204,15 +204,30 @@ handshake allows the event N cycles after the handshake's cycle, and one
      - A setup ray waits at most ``ESC_AGE`` + 23 x 9 cycles (463 at the reset
        value), taking the largest ``ESC_AGE`` since reset, and an
        object-space ray at most 72 cycles in its queue
-   * - ``box_reissue_pause_1``, ``leaf_reissue_pause_1``
+   * - ``box_reissue_pause_1``
      - ``jrt_wait_chk``
-     - A round-robin pick waits at most one cycle for a reissue, and an
+     - A round-robin box pick waits at most one cycle for a reissue, and an
        escalated pick never waits for one
+   * - ``leaf_turn_pause_2``
+     - ``jrt_wait_chk``
+     - A leaf pick that is not escalated waits at most two cycles for the
+       turns of reissues and held records
+   * - ``escalation_takes_oldest``, ``turn_within_two``
+     - ``jrt_leaf_pick_chk``
+     - An escalated leaf issue is the oldest head of the three paths, and
+       outside escalation every path that offers a ray is served within two
+       other turns
+   * - ``hold_row_418``, ``instance_step_pause_22``
+     - ``jrt_wait_chk``
+     - A held instance record waits at most ``ESC_AGE_LEAF`` + 23 x 6 cycles
+       (418 at the reset value), taking the largest ``ESC_AGE_LEAF`` since
+       reset, and the instance queue stays full at most 22 cycles while a
+       record is held
    * - ``leaf_line_queue_pause``
      - ``jrt_wait_chk``
      - Leaf issue stops for line queue room only while the triangle at the
-       queue's head waits for a commit job entry, in that cycle or the one
-       before, because room comes back a cycle after the triangle leaves
+       queue's head waits for commit, in that cycle or the one before,
+       because room comes back a cycle after the triangle leaves
 
 The checks in ``jrt_wait_chk`` run at the top level only. With
 ``+wait_report_only`` (the ``measure-*`` targets) the cycle bounds there are
