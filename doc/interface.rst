@@ -848,22 +848,17 @@ ANYHIT (see `Slot handles and any-hit`_), with ``t = div_rne(T, det)``,
 ``u = div_rne(U, det)`` and ``v = div_rne(V, det)``. Under
 TERMINATE_ON_FIRST_HIT an opaque winner finishes the ray at once.
 
-Commit decides one triangle or one resume per cycle and also starts the
-finish of every ray whose stack ran empty. Work that outlives the decision
-holds one of 32 job entries. Finishing rays and resumes never wait behind
-triangles, and these bounds hold under any triangle traffic:
-
-- a finishing ray gets an entry in every cycle in which one is free,
-- a resume books an entry in every cycle in which one is free after the
-  finishing ray,
-- a booked resume is decided within 32 cycles, because booking keeps leaf
-  issue idle for one cycle and that gap reaches the decision one
-  issue-to-decision latency later,
-- leaf issue takes an entry only while two more stay free.
-
-A finishing ray or a resume therefore waits for an entry only when two others
-arrived within one issue-to-decision latency, or when every entry holds a job
-that waits for its divides or its result port.
+Commit takes a triangle's decision in every cycle and never holds leaf issue
+back. A resume is decided in a cycle in which no triangle reaches the
+decision. A decision that leaves divides to do (an any-hit record, or a
+finish under TERMINATE_ON_FIRST_HIT or accept and terminate) writes HIT or
+CAND at once and puts the slot on the commit divide list with the kind of its
+job. A ray whose stack ran empty joins the same list. The list is first in,
+first out, and its head starts when one of 32 job entries is free, reading
+the numerators from HIT for a finish or from CAND for an any-hit record. The
+entry is held until the job's result has been taken. A finish that reads an
+empty HIT record ends as MISS without a divide. A culling refresh at a leaf
+end needs no divide and no entry (see `Culling distance`_).
 
 The divider serves exactly three reciprocals per ray at setup and per
 instance entry, three quotients at the finish of a ray with a hit and three
@@ -1122,6 +1117,14 @@ Box and leaf issue one ray per cycle.
      - 1
      - Line queue full
      - 485 plus pauses
+   * - Commit divide list
+     - Any
+     - None
+     - None
+     - 223
+     - 9
+     - HIT lane turns, result port
+     - 2,016 plus pauses
 
 In the setup rows the weight-1 context may have one ray in setup and a
 weight-15 context 15 (``W`` = 16) or 2 (``W`` = 135), which gives the rays put
@@ -1164,6 +1167,23 @@ is 80 cycles while the slave takes a beat in every cycle. Its age runs while
 it waits, so once it may reserve it is the oldest head of its context and
 the deep row is the box row. The cycles in which every block of the context
 is staged behind its own AXI cap are a wait on memory and do not count.
+
+The commit divide list is one first-in first-out list for all contexts, so
+weights and ``ESC_AGE`` do not enter its row. A slot has at most one divide
+job and admission keeps at most 224 slots held, so at most 223 jobs are
+ahead of a waiting one. Each job takes three divides, and the divider gives
+commit half of its 6 divides per 9 cycles while setup is busy, so the list
+drains one job per 9 cycles. A job's wait counts from the cycle it joins the
+list to the cycle it takes an entry, and it is at most 223 times 9 cycles for
+the jobs ahead and 9 for a free entry, 2,016 cycles. The pauses are the
+cycles in which leaf issue or a resume holds the HIT read lane, so that the
+job ahead cannot read, and those in which every entry holds a result that
+its result port has not taken. The row closes within 511 cycles only while
+at most 55 jobs are ahead. The top-level tests stay well inside that, but
+when every triangle wins and parks on saturated leaf issue the list grows to
+hundreds of jobs. A resume waits for a cycle without a triangle decision,
+and no bound is stated for that wait, because leaf issue may send a triangle
+in every cycle.
 
 Not every row closes with the constants as they stand. In the sixteen-context
 case the weight-1 context may hold two slots, and at one box or leaf issue in

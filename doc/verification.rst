@@ -37,7 +37,8 @@ on a failure. ``make test`` runs all of them, several at a time.
        opacity, and bit for bit against the model's triangle test
    * - ``test-commit``
      - Exact compares, ties, tmin and tmax boundaries, culling refresh,
-       finish, park and resume
+       finish, park and resume, the divide list under saturated leaf issue
+       and with every triangle parking
    * - ``test-intake``, ``test-regs``, ``test-result``
      - Admission at every quota boundary, every register and refused write
        through the C register header, result formatting and per-port
@@ -190,11 +191,16 @@ handshake allows the event N cycles after the handshake's cycle, and one
      - ``jrt_setup_chk``
      - Every setup, in world or object space, sends exactly one reciprocal
        ``1 / d[i]`` per axis and gets three quotients back
-   * - ``three_quotients_per_hit``, ``no_quotient_for_miss``,
-       ``no_quotient_for_refresh``
+   * - ``three_quotients_per_hit``, ``no_quotient_for_miss``
      - ``jrt_hit_commit_chk``
      - A HIT or ANYHIT result leaves after exactly three divides (t, u and v),
-       a MISS and a culling refresh after none
+       a MISS after none. A culling refresh holds no job entry
+   * - ``room_always``, ``done_never_waits``, ``list_in_order``,
+       ``list_head_starts``
+     - ``jrt_hit_commit_chk``
+     - Commit takes a decision in every cycle, the done port never waits, and
+       the divide list starts its jobs in joining order whenever an entry is
+       free
    * - ``sweep_64``
      - ``jrt_wait_chk``
      - Sweeps run one at a time and each ends with its done pulse 64 cycles
@@ -396,8 +402,9 @@ through a register or queue that the checker follows. The places are these:
   triangle pipe,
 - the hold queue of instance records waiting for room, the instance queue,
   the instance step (REQ read and transform) and the object queue,
-- commit's compare, its step register and its job entries, and the HIT read
-  that a finish or a resume makes before it reaches commit,
+- commit's compare, its step register, and its divide list, job entries and
+  refresh pipeline taken together, and the HIT read that a resume makes
+  before it reaches commit,
 - the stack pop, the fill wait, the fill trackers up to the landing, the
   landed ray on its way back to the pop queue, and the stack's end register,
 - the node cache lists (MSHR chains, miss-wait lists and their output

@@ -1,8 +1,10 @@
-// Finish and final results. A ray whose stack ran empty reads its best hit
-// from HIT and hands it to commit, which divides t, u and v. Rays that end
-// without commit (errors, overflow and aborts) wait in the end queue with
-// their status. Commit's results and the end queue take turns into the result
-// unit, with the owner fields and park sequence read from the control state.
+// Resumes and final results. A matched resume reads the parked candidate from
+// CAND, the ray's best hit from HIT and its culling distance, and hands them to
+// commit. The HIT read lane is shared with commit's finish jobs, taken in turn.
+// Rays that end without commit (errors, overflow and aborts) wait in the end
+// queue with their status. Commit's results and the end queue take turns into
+// the result unit, with the owner fields and park sequence read from the
+// control state.
 `include "jrt_defs.vh"
 
 module jrt_finish_ctrl #(
@@ -11,9 +13,10 @@ module jrt_finish_ctrl #(
     input clk,
     input rst_n,
 
-    // Rays whose stack is empty
-    input                   s_fin_valid,
-    input [`JRT_SLOT_W-1:0] s_fin_slot,
+    // HIT read of a commit finish job
+    input                   s_job_rd_valid,
+    output                  s_job_rd_ready,
+    input [`JRT_SLOT_W-1:0] s_job_rd_slot,
 
     // Matched resumes
     input                    s_rsm_valid,
@@ -30,11 +33,11 @@ module jrt_finish_ctrl #(
     output [`JRT_SLOT_W-1:0] m_hit_rd_slot,
     input                    s_hit_rd_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Bits above the empty flag are spare
+    // A resume needs only T and det of the best hit
     input  [ `JRT_REQ_W-1:0] s_hit_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Parked candidate read, yielding to commit's CAND write
+    // Parked candidate read, yielding to commit's CAND write and read
     output                   m_cand_rd_valid,
     output [`JRT_SLOT_W-1:0] m_cand_rd_slot,
     input                    s_cand_busy,
@@ -66,19 +69,6 @@ module jrt_finish_ctrl #(
     output [`JRT_RFLAG_W-1:0] m_rsm_flags,
     output                    m_rsm_last,
     output                    m_rsm_improved,
-
-    // Finish request to commit
-    output                   m_fin_valid,
-    input                    m_fin_ready,
-    output [`JRT_SLOT_W-1:0] m_fin_slot,
-    output                   m_fin_empty,
-    output [           31:0] m_fin_t,
-    output [           31:0] m_fin_det,
-    output [           31:0] m_fin_u,
-    output [           31:0] m_fin_v,
-    output [           31:0] m_fin_prim,
-    output [           31:0] m_fin_inst,
-    output                   m_fin_front,
 
     // Rays ending without commit
     input [              NUM_END-1:0] s_end_valid,
@@ -120,8 +110,7 @@ module jrt_finish_ctrl #(
     input  [ `JRT_CTL_W-1:0] s_ctl_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Waiting slots, for the checkers
-    output [`JRT_NUM_SLOTS-1:0] m_fin_pending,
+    // Waiting slots, for the checker
     output [`JRT_NUM_SLOTS-1:0] m_end_pending
 );
 
@@ -131,47 +120,25 @@ module jrt_finish_ctrl #(
 
   integer i;
 
-  // Finish queue, then the HIT read, then commit
-  wire fin_q_valid;
-  wire fin_q_ready;
-  wire [SLOT_W-1:0] fin_q_slot;
-
-  jrt_slot_queue #(
-      .NUM_SET(1)
-  ) u_fin_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_set_valid(s_fin_valid),
-      .s_set_slot (s_fin_slot),
-      .m_valid    (fin_q_valid),
-      .m_ready    (fin_q_ready),
-      .m_slot     (fin_q_slot),
-      .m_pending  (m_fin_pending)
-  );
-
   reg read_busy_reg;
-  reg read_rsm_reg;
-  reg [SLOT_W-1:0] read_slot_reg;
   reg hold_valid_reg;
-  reg hold_rsm_reg;
   reg hold_cull_ok_reg;
+  reg [SLOT_W-1:0] read_slot_reg;
   reg [SLOT_W-1:0] hold_slot_reg;
-  reg [193:0] hold_hit_reg;
+  reg [63:0] hold_best_reg;
   reg [192:0] hold_cand_reg;
   reg [31:0] hold_cull_reg;
   reg favor_rsm_reg;
 
-  // One HIT read at a time, shared by finishes and resumes. A resume also
-  // reads CAND, which commit may be writing, so it waits for a free cycle.
-  wire want_rsm = s_rsm_valid && !s_cand_busy;
-  wire pick_rsm = want_rsm && (!fin_q_valid || favor_rsm_reg);
-  wire read_free = !read_busy_reg && !hold_valid_reg;
+  // One resume at a time on the HIT read lane, alternating with commit's reads
+  wire want_rsm = s_rsm_valid && !s_cand_busy && !read_busy_reg && !hold_valid_reg;
+  wire pick_rsm = want_rsm && (!s_job_rd_valid || favor_rsm_reg);
   wire read_take = m_hit_rd_valid && m_hit_rd_ready;
-  wire hold_take = (m_fin_valid && m_fin_ready) || (m_rsm_valid && m_rsm_ready);
+  wire hold_take = m_rsm_valid && m_rsm_ready;
 
-  assign m_hit_rd_valid  = (fin_q_valid || want_rsm) && read_free;
-  assign m_hit_rd_slot   = pick_rsm ? s_rsm_slot : fin_q_slot;
-  assign fin_q_ready     = read_take && !pick_rsm;
+  assign m_hit_rd_valid  = s_job_rd_valid || want_rsm;
+  assign m_hit_rd_slot   = pick_rsm ? s_rsm_slot : s_job_rd_slot;
+  assign s_job_rd_ready  = read_take && !pick_rsm;
   assign s_rsm_ready     = read_take && pick_rsm;
   assign m_cand_rd_valid = s_rsm_ready;
   assign m_cand_rd_slot  = s_rsm_slot;
@@ -183,7 +150,7 @@ module jrt_finish_ctrl #(
       hold_cull_ok_reg <= 1'b0;
       favor_rsm_reg    <= 1'b0;
     end else begin
-      read_busy_reg <= read_take;
+      read_busy_reg <= s_rsm_ready;
       if (read_take) begin
         favor_rsm_reg <= !pick_rsm;
       end
@@ -192,18 +159,16 @@ module jrt_finish_ctrl #(
         hold_cull_ok_reg <= 1'b0;
       end else if (hold_take) begin
         hold_valid_reg <= 1'b0;
-      end else if (hold_valid_reg && hold_rsm_reg && s_cull_free) begin
+      end else if (hold_valid_reg && s_cull_free) begin
         hold_cull_ok_reg <= 1'b1;
       end
     end
-    if (read_take) begin
-      read_slot_reg <= m_hit_rd_slot;
-      read_rsm_reg  <= pick_rsm;
+    if (s_rsm_ready) begin
+      read_slot_reg <= s_rsm_slot;
     end
     if (s_hit_rd_valid && read_busy_reg) begin
       hold_slot_reg <= read_slot_reg;
-      hold_rsm_reg  <= read_rsm_reg;
-      hold_hit_reg  <= s_hit_rd_data[193:0];
+      hold_best_reg <= s_hit_rd_data[63:0];
       hold_cand_reg <= s_cand_rdata[192:0];
     end
     if (!hold_cull_ok_reg) begin
@@ -212,17 +177,6 @@ module jrt_finish_ctrl #(
   end
 
   assign m_cull_slot = hold_slot_reg;
-
-  assign m_fin_valid = hold_valid_reg && !hold_rsm_reg;
-  assign m_fin_slot  = hold_slot_reg;
-  assign m_fin_t     = hold_hit_reg[31:0];
-  assign m_fin_det   = hold_hit_reg[63:32];
-  assign m_fin_u     = hold_hit_reg[95:64];
-  assign m_fin_v     = hold_hit_reg[127:96];
-  assign m_fin_prim  = hold_hit_reg[159:128];
-  assign m_fin_inst  = hold_hit_reg[191:160];
-  assign m_fin_front = hold_hit_reg[192];
-  assign m_fin_empty = hold_hit_reg[193];
 
   // Resume decision and leaf flags, taken with the read
   reg [1:0] rsm_decision_reg;
@@ -239,7 +193,7 @@ module jrt_finish_ctrl #(
     end
   end
 
-  assign m_rsm_valid    = hold_valid_reg && hold_rsm_reg && hold_cull_ok_reg;
+  assign m_rsm_valid    = hold_valid_reg && hold_cull_ok_reg;
   assign m_rsm_slot     = hold_slot_reg;
   assign m_rsm_decision = rsm_decision_reg;
   assign m_rsm_t        = hold_cand_reg[31:0];
@@ -249,8 +203,8 @@ module jrt_finish_ctrl #(
   assign m_rsm_prim     = hold_cand_reg[159:128];
   assign m_rsm_inst     = hold_cand_reg[191:160];
   assign m_rsm_front    = hold_cand_reg[192];
-  assign m_rsm_best_t   = hold_hit_reg[31:0];
-  assign m_rsm_best_det = hold_hit_reg[63:32];
+  assign m_rsm_best_t   = hold_best_reg[31:0];
+  assign m_rsm_best_det = hold_best_reg[63:32];
   assign m_rsm_cull     = hold_cull_reg;
   assign m_rsm_flags    = {5'b0, rsm_terminate_reg, 2'b0};
   assign m_rsm_last     = rsm_last_reg;

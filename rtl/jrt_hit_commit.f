@@ -9,4 +9,5 @@ rtl/jrt_hit_cmp.v
 rtl/jrt_hit_pick.v
 rtl/jrt_hit_recip.v
 rtl/jrt_hit_bound.v
+rtl/jrt_hit_list.v
 rtl/jrt_hit_commit.v

@@ -2,11 +2,10 @@
 
 // Commits one triangle result per cycle and runs the divides that a committed hit needs.
 // jrt_hit_cmp decides the winner, and the decision stage writes HIT or CAND and picks the
-// ray's next step. Culling refreshes, finishes and any-hit records become jobs in a small
-// table. A refresh gets its culling bound from jrt_hit_bound, and the other jobs send their
-// divides to the divider pool in order and take the quotients back in any order. A triangle
-// can never wait, so leaf issue reserves a job entry for every triangle it sends (m_room,
-// s_issue) and the reservation is returned at the decision.
+// ray's next step in every cycle without waiting for room. A leaf end that improved the best
+// takes its culling bound from jrt_hit_bound on its way to the done port. A finish or an
+// any-hit record leaves only its kind and a place on the divide list (jrt_hit_list), and a
+// job entry is taken when the list head starts and reads its numerators from HIT or CAND.
 module jrt_hit_commit #(
     parameter JOBS  = 32,
     parameter JOB_W = 5
@@ -14,9 +13,11 @@ module jrt_hit_commit #(
     input clk,
     input rst_n,
 
-    // Leaf issue reservation
+    // Leaf issue reservation, always granted
     output m_room,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  s_issue,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Triangle from the tri pipe with the ray state read at leaf issue
     input                    s_tri_valid,
@@ -66,18 +67,27 @@ module jrt_hit_commit #(
     input                     s_rsm_last,
     input                     s_rsm_improved,
 
-    // Finish request with the ray's HIT record
-    input                    s_fin_valid,
-    output                   s_fin_ready,
-    input  [`JRT_SLOT_W-1:0] s_fin_slot,
-    input                    s_fin_empty,
-    input  [           31:0] s_fin_t,
-    input  [           31:0] s_fin_det,
-    input  [           31:0] s_fin_u,
-    input  [           31:0] s_fin_v,
-    input  [           31:0] s_fin_prim,
-    input  [           31:0] s_fin_inst,
-    input                    s_fin_front,
+    // Ray whose stack ran empty, joins the divide list
+    input                   s_fin_valid,
+    input [`JRT_SLOT_W-1:0] s_fin_slot,
+
+    // HIT read of a finish job on the ray buffer's finish lane
+    output                   m_hit_rd_valid,
+    input                    m_hit_rd_ready,
+    output [`JRT_SLOT_W-1:0] m_hit_rd_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The read has a fixed latency, the valid is for the checker
+    input                    s_hit_rd_valid,
+    // Bits above the empty flag are spare
+    input  [ `JRT_REQ_W-1:0] s_hit_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // CAND read of an any-hit job, in a cycle without a CAND write
+    output                   m_cand_rd_valid,
+    output [`JRT_SLOT_W-1:0] m_cand_rd_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  [ `JRT_REQ_W-1:0] s_cand_rdata,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // HIT and CAND writes, sharing one record
     output                   m_hit_valid,
@@ -110,9 +120,11 @@ module jrt_hit_commit #(
     input  [`JRT_DIV_TAG_W-1:0] s_div_tag,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Leaf end after a culling refresh
+    // Leaf end after a culling refresh, taken in the cycle it is offered
     output                   m_done_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input                    m_done_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     output [`JRT_SLOT_W-1:0] m_done_slot,
     output [           31:0] m_done_cull,
 
@@ -133,14 +145,17 @@ module jrt_hit_commit #(
   localparam [1:0] STEP_POP = 2'd1;
   localparam [1:0] STEP_WAIT = 2'd2;
 
-  localparam [1:0] JOB_REFRESH = 2'd0;
-  localparam [1:0] JOB_FINISH = 2'd1;
+  // Divide list kinds
+  localparam LIST_FINISH = 1'b0;
+  localparam LIST_ANYHIT = 1'b1;
+
+  // Job entry kinds
+  localparam [1:0] JOB_HIT = 2'd1;
   localparam [1:0] JOB_ANYHIT = 2'd2;
   localparam [1:0] JOB_MISS = 2'd3;
 
-  localparam COUNT_W = JOB_W + 1;
   localparam PASS_W = `JRT_SLOT_W + 3 + 3 * 32;
-  localparam [COUNT_W-1:0] JOBS_COUNT = JOBS[COUNT_W-1:0];
+  localparam EMPTY_BIT = 193;
 
   // Exact compare
   wire cmp_valid;
@@ -204,73 +219,7 @@ module jrt_hit_commit #(
       .m_pass(cmp_pass)
   );
 
-  // Job table state
-  reg [JOBS-1:0] busy_reg;
-  reg [JOBS-1:0] done_reg;
-  reg [1:0] wait_reg[0:JOBS-1];
-  reg [1:0] kind_reg[0:JOBS-1];
-  reg [`JRT_SLOT_W-1:0] slot_reg[0:JOBS-1];
-  reg [95:0] num_reg[0:JOBS-1];
-  reg [31:0] det_reg[0:JOBS-1];
-  reg [31:0] prim_reg[0:JOBS-1];
-  reg [31:0] inst_reg[0:JOBS-1];
-  reg front_reg[0:JOBS-1];
-  reg [COUNT_W-1:0] reserved_reg;
-  reg [COUNT_W-1:0] used_reg;
-
-  // Free entries beyond the reservations
-  wire [COUNT_W-1:0] spare = JOBS_COUNT - reserved_reg - used_reg;
-
-  // Turns of finish requests and resumes. Both come before leaf issue for a free entry, and
-  // leaf issue also leaves two entries spare for them. A resume first books an entry with
-  // a cycle in which leaf issue is held, so a compare gap reaches the decision stage one
-  // issue-to-decision latency later and the resume is taken then at the latest.
-  reg rsm_booked_reg;
-
-  wire fin_take = s_fin_valid & (spare != {COUNT_W{1'b0}});
-  wire [COUNT_W-1:0] fin_count = {{(COUNT_W - 1) {1'b0}}, fin_take};
-  wire rsm_book = s_rsm_valid & ~rsm_booked_reg & (spare > fin_count);
-  wire rsm_unbook = rsm_booked_reg & ~s_rsm_valid;
-
-  localparam [COUNT_W-1:0] KEEP_SPARE = 2;
-
-  assign m_room = ~rsm_book & (spare > fin_count + KEEP_SPARE);
-  assign s_rsm_ready = ~cmp_valid & (rsm_booked_reg | rsm_book);
-  assign s_fin_ready = fin_take;
-
-  wire rsm_take = s_rsm_valid & s_rsm_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rsm_booked_reg <= 1'b0;
-    end else if (rsm_take | rsm_unbook) begin
-      rsm_booked_reg <= 1'b0;
-    end else if (rsm_book) begin
-      rsm_booked_reg <= 1'b1;
-    end
-  end
-
-  // Lowest and highest free entries, distinct whenever both allocate
-  reg [JOB_W-1:0] low_free;
-  reg [JOB_W-1:0] high_free;
-  integer i;
-
-  always @(*) begin
-    low_free  = {JOB_W{1'b0}};
-    high_free = {JOB_W{1'b0}};
-    for (i = JOBS - 1; i >= 0; i = i - 1) begin
-      if (!busy_reg[i]) begin
-        low_free = i[JOB_W-1:0];
-      end
-    end
-    for (i = 0; i < JOBS; i = i + 1) begin
-      if (!busy_reg[i]) begin
-        high_free = i[JOB_W-1:0];
-      end
-    end
-  end
-
-  // Decision source, the compare has priority over a resume
+  // Decision source. A compare result always decides, and a resume takes a cycle without one.
   wire [`JRT_SLOT_W-1:0] pass_slot = cmp_pass[PASS_W-1-:`JRT_SLOT_W];
   wire pass_terminate = cmp_pass[98];
   wire pass_last = cmp_pass[97];
@@ -280,6 +229,10 @@ module jrt_hit_commit #(
   wire [31:0] pass_best_t = cmp_pass[31:0];
   wire rsm_accept = (s_rsm_decision == `JRT_DEC_ACCEPT) | (s_rsm_decision == `JRT_DEC_ACCEPT_TERM);
 
+  assign m_room = 1'b1;
+  assign s_rsm_ready = ~cmp_valid;
+
+  wire rsm_take = s_rsm_valid & ~cmp_valid;
   wire decide = cmp_valid | rsm_take;
   wire [`JRT_SLOT_W-1:0] d_slot = cmp_valid ? pass_slot : s_rsm_slot;
   wire d_win = cmp_valid ? cmp_wins : rsm_accept;
@@ -304,16 +257,17 @@ module jrt_hit_commit #(
   wire park = d_win & ~d_opaque;
   wire finish_now = opaque_win & d_terminate;
   wire improved_now = d_improved | opaque_win;
-  wire refresh = d_last & improved_now;
+  wire refresh = d_last & improved_now & ~park & ~finish_now;
   wire need_job = park | finish_now | refresh;
-  wire [1:0] job_kind = park ? JOB_ANYHIT : finish_now ? JOB_FINISH : JOB_REFRESH;
   wire [1:0] step_kind = need_job ? STEP_WAIT : d_last ? STEP_POP : STEP_NEXT;
-  wire decide_alloc = decide & need_job;
-  wire use_best = (job_kind == JOB_REFRESH) & ~opaque_win;
+  wire decide_job = decide & (park | finish_now);
+  wire decide_refresh = decide & refresh;
 
   reg hit_valid_reg;
   reg cand_valid_reg;
   reg step_valid_reg;
+  reg join_valid_reg;
+  reg join_kind_reg;
   reg [`JRT_SLOT_W-1:0] rec_slot_reg;
   reg [31:0] rec_t_reg;
   reg [31:0] rec_det_reg;
@@ -330,10 +284,12 @@ module jrt_hit_commit #(
       hit_valid_reg  <= 1'b0;
       cand_valid_reg <= 1'b0;
       step_valid_reg <= 1'b0;
+      join_valid_reg <= 1'b0;
     end else begin
       hit_valid_reg  <= decide & opaque_win;
       cand_valid_reg <= decide & park;
       step_valid_reg <= decide;
+      join_valid_reg <= decide_job;
     end
   end
 
@@ -348,6 +304,7 @@ module jrt_hit_commit #(
     rec_front_reg <= d_front;
     step_kind_reg <= step_kind;
     step_improved_reg <= improved_now;
+    join_kind_reg <= park ? LIST_ANYHIT : LIST_FINISH;
   end
 
   assign m_hit_valid = hit_valid_reg;
@@ -365,101 +322,9 @@ module jrt_hit_commit #(
   assign m_step_kind = step_kind_reg;
   assign m_step_improved = step_improved_reg;
 
-  // Divide queues, one for decision jobs and one for finish requests
-  wire [JOB_W-1:0] decide_queue_data;
-  wire [JOB_W-1:0] fin_queue_data;
-  wire decide_queue_valid;
-  wire fin_queue_valid;
-  wire decide_queue_pop;
-  wire fin_queue_pop;
-  wire fin_divides = fin_take & ~s_fin_empty;
-  wire decide_divides = decide_alloc & (job_kind != JOB_REFRESH);
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Each job is queued once, so the queues never fill and their ready and count are unused
-  jrt_fifo #(
-      .WIDTH  (JOB_W),
-      .DEPTH  (JOBS),
-      .PTR_W  (JOB_W),
-      .COUNT_W(COUNT_W)
-  ) u_decide_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(decide_divides),
-      .s_ready(),
-      .s_data (low_free),
-      .m_valid(decide_queue_valid),
-      .m_ready(decide_queue_pop),
-      .m_data (decide_queue_data),
-      .m_count()
-  );
-
-  jrt_fifo #(
-      .WIDTH  (JOB_W),
-      .DEPTH  (JOBS),
-      .PTR_W  (JOB_W),
-      .COUNT_W(COUNT_W)
-  ) u_fin_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(fin_divides),
-      .s_ready(),
-      .s_data (high_free),
-      .m_valid(fin_queue_valid),
-      .m_ready(fin_queue_pop),
-      .m_data (fin_queue_data),
-      .m_count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Divide issue, one job at a time in queue order, alternating between the queues
-  reg issue_valid_reg;
-  reg [JOB_W-1:0] issue_job_reg;
-  reg [1:0] issue_op_reg;
-  reg issue_turn_reg;
-
-  wire issue_fire = issue_valid_reg & m_div_ready;
-  wire issue_free = ~issue_valid_reg | (issue_fire & (issue_op_reg == 2'd2));
-  wire take_fin = fin_queue_valid & (issue_turn_reg | ~decide_queue_valid);
-  wire [JOB_W-1:0] next_job = take_fin ? fin_queue_data : decide_queue_data;
-  wire next_valid = decide_queue_valid | fin_queue_valid;
-
-  assign decide_queue_pop = issue_free & next_valid & ~take_fin;
-  assign fin_queue_pop = issue_free & take_fin;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      issue_valid_reg <= 1'b0;
-      issue_turn_reg  <= 1'b0;
-    end else if (issue_free) begin
-      issue_valid_reg <= next_valid;
-      if (next_valid) begin
-        issue_turn_reg <= ~take_fin;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (issue_free) begin
-      issue_job_reg <= next_job;
-      issue_op_reg  <= 2'd0;
-    end else if (issue_fire) begin
-      issue_op_reg <= issue_op_reg + 2'd1;
-    end
-  end
-
-  assign m_div_valid = issue_valid_reg;
-  assign m_div_a = num_reg[issue_job_reg][32*issue_op_reg+:32];
-  assign m_div_b = det_reg[issue_job_reg];
-  assign m_div_tag = {{(`JRT_DIV_TAG_W - JOB_W - 2) {1'b0}}, issue_op_reg, issue_job_reg};
-
-  // Quotient return
-  wire [JOB_W-1:0] back_job = s_div_tag[JOB_W-1:0];
-  wire [1:0] back_op = s_div_tag[JOB_W+1:JOB_W];
-
   // Culling bound of a refresh, registered once after the decision
   reg bound_valid_reg;
-  reg [JOB_W-1:0] bound_job_reg;
+  reg [`JRT_SLOT_W-1:0] bound_slot_reg;
   reg [31:0] bound_t_reg;
   reg [31:0] bound_det_reg;
   reg [31:0] bound_cull_reg;
@@ -468,34 +333,34 @@ module jrt_hit_commit #(
     if (!rst_n) begin
       bound_valid_reg <= 1'b0;
     end else begin
-      bound_valid_reg <= decide_alloc & (job_kind == JOB_REFRESH);
+      bound_valid_reg <= decide_refresh;
     end
   end
 
   always @(posedge clk) begin
-    bound_job_reg  <= low_free;
-    bound_t_reg    <= use_best ? d_best_t : d_t;
-    bound_det_reg  <= use_best ? d_best_det : d_det;
+    bound_slot_reg <= d_slot;
+    bound_t_reg    <= opaque_win ? d_t : d_best_t;
+    bound_det_reg  <= opaque_win ? d_det : d_best_det;
     bound_cull_reg <= d_cull;
   end
 
   wire bound_valid;
   wire [31:0] bound;
-  wire [JOB_W-1:0] bound_job;
+  wire [`JRT_SLOT_W-1:0] bound_slot;
   wire [31:0] bound_old_cull;
 
   jrt_hit_bound #(
-      .PASS_W(JOB_W + 32)
+      .PASS_W(`JRT_SLOT_W + 32)
   ) u_bound (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(bound_valid_reg),
       .s_t    (bound_t_reg),
       .s_det  (bound_det_reg),
-      .s_pass ({bound_job_reg, bound_cull_reg}),
+      .s_pass ({bound_slot_reg, bound_cull_reg}),
       .m_valid(bound_valid),
       .m_bound(bound),
-      .m_pass ({bound_job, bound_old_cull})
+      .m_pass ({bound_slot, bound_old_cull})
   );
 
   wire bound_lt;
@@ -511,81 +376,230 @@ module jrt_hit_commit #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [31:0] new_cull = bound_lt ? bound : bound_old_cull;
+  // Leaf end. The leaf side takes it at once, so refreshes need no entry and never wait.
+  reg done_valid_reg;
+  reg [`JRT_SLOT_W-1:0] done_slot_reg;
+  reg [31:0] done_cull_reg;
 
-  // Output selection, round robin, held while an output waits
-  wire [JOBS-1:0] res_ready_jobs;
-  wire [JOBS-1:0] done_ready_jobs;
-
-  genvar j;
-  generate
-    for (j = 0; j < JOBS; j = j + 1) begin : g_ready
-      assign res_ready_jobs[j]  = done_reg[j] & (kind_reg[j] != JOB_REFRESH);
-      assign done_ready_jobs[j] = done_reg[j] & (kind_reg[j] == JOB_REFRESH);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_reg <= 1'b0;
+    end else begin
+      done_valid_reg <= bound_valid;
     end
-  endgenerate
+  end
 
+  always @(posedge clk) begin
+    done_slot_reg <= bound_slot;
+    done_cull_reg <= bound_lt ? bound : bound_old_cull;
+  end
+
+  assign m_done_valid = done_valid_reg;
+  assign m_done_slot  = done_slot_reg;
+  assign m_done_cull  = done_cull_reg;
+
+  // Divide list. A decision joins in the cycle of its HIT or CAND write, so the head's read
+  // is always at least a cycle after the write.
+  wire list_valid;
+  wire list_ready;
+  wire [`JRT_SLOT_W-1:0] list_slot;
+  wire list_kind;
+
+  jrt_hit_list u_list (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_join_valid({s_fin_valid, join_valid_reg}),
+      .s_join_slot ({s_fin_slot, rec_slot_reg}),
+      .s_join_kind ({LIST_FINISH, join_kind_reg}),
+      .m_valid     (list_valid),
+      .m_ready     (list_ready),
+      .m_slot      (list_slot),
+      .m_kind      (list_kind)
+  );
+
+  // Job table state
+  reg [JOBS-1:0] busy_reg;
+  reg [JOBS-1:0] done_reg;
+  reg [1:0] wait_reg[0:JOBS-1];
+  reg [1:0] kind_reg[0:JOBS-1];
+  reg [`JRT_SLOT_W-1:0] slot_reg[0:JOBS-1];
+  reg [95:0] num_reg[0:JOBS-1];
+  reg [31:0] det_reg[0:JOBS-1];
+  reg [31:0] prim_reg[0:JOBS-1];
+  reg [31:0] inst_reg[0:JOBS-1];
+  reg front_reg[0:JOBS-1];
+
+  // Lowest free entry
+  reg [JOB_W-1:0] low_free;
+  integer i;
+
+  always @(*) begin
+    low_free = {JOB_W{1'b0}};
+    for (i = JOBS - 1; i >= 0; i = i - 1) begin
+      if (!busy_reg[i]) begin
+        low_free = i[JOB_W-1:0];
+      end
+    end
+  end
+
+  wire entry_free = ~&busy_reg;
+
+  // Job start: the head takes an entry, then reads HIT for a finish or CAND for an any-hit
+  // record. The CAND read waits for a cycle without commit's own CAND write.
+  reg start_valid_reg;
+  reg start_kind_reg;
+  reg [`JRT_SLOT_W-1:0] start_slot_reg;
+  reg [JOB_W-1:0] start_job_reg;
+
+  assign m_hit_rd_valid = start_valid_reg & (start_kind_reg == LIST_FINISH);
+  assign m_hit_rd_slot = start_slot_reg;
+  assign m_cand_rd_valid = start_valid_reg & (start_kind_reg == LIST_ANYHIT) & ~cand_valid_reg;
+  assign m_cand_rd_slot = start_slot_reg;
+
+  wire start_read = (m_hit_rd_valid & m_hit_rd_ready) | m_cand_rd_valid;
+  wire start_take = list_valid & entry_free & (~start_valid_reg | start_read);
+
+  assign list_ready = start_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_valid_reg <= 1'b0;
+    end else if (start_take) begin
+      start_valid_reg <= 1'b1;
+    end else if (start_read) begin
+      start_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_take) begin
+      start_kind_reg <= list_kind;
+      start_slot_reg <= list_slot;
+      start_job_reg  <= low_free;
+    end
+  end
+
+  // Numerators arrive a cycle after the read
+  reg fetch_valid_reg;
+  reg fetch_kind_reg;
+  reg [JOB_W-1:0] fetch_job_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid_reg <= 1'b0;
+    end else begin
+      fetch_valid_reg <= start_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    fetch_kind_reg <= start_kind_reg;
+    fetch_job_reg  <= start_job_reg;
+  end
+
+  wire [EMPTY_BIT:0] fetch_rec = (fetch_kind_reg == LIST_ANYHIT) ? s_cand_rdata[EMPTY_BIT:0] :
+      s_hit_rd_data[EMPTY_BIT:0];
+  wire fetch_miss = (fetch_kind_reg == LIST_FINISH) & fetch_rec[EMPTY_BIT];
+  wire fetch_divides = fetch_valid_reg & ~fetch_miss;
+
+  // Divide queue in start order
+  wire [JOB_W-1:0] queue_job;
+  wire queue_valid;
+  wire queue_pop;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Each job is queued once, so the queue never fills and its ready and count are unused
+  jrt_fifo #(
+      .WIDTH  (JOB_W),
+      .DEPTH  (JOBS),
+      .PTR_W  (JOB_W),
+      .COUNT_W(JOB_W + 1)
+  ) u_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(fetch_divides),
+      .s_ready(),
+      .s_data (fetch_job_reg),
+      .m_valid(queue_valid),
+      .m_ready(queue_pop),
+      .m_data (queue_job),
+      .m_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Divide issue, one job at a time, t, u and v
+  reg issue_valid_reg;
+  reg [JOB_W-1:0] issue_job_reg;
+  reg [1:0] issue_op_reg;
+
+  wire issue_fire = issue_valid_reg & m_div_ready;
+  wire issue_free = ~issue_valid_reg | (issue_fire & (issue_op_reg == 2'd2));
+
+  assign queue_pop = issue_free & queue_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid_reg <= 1'b0;
+    end else if (issue_free) begin
+      issue_valid_reg <= queue_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_free) begin
+      issue_job_reg <= queue_job;
+      issue_op_reg  <= 2'd0;
+    end else if (issue_fire) begin
+      issue_op_reg <= issue_op_reg + 2'd1;
+    end
+  end
+
+  assign m_div_valid = issue_valid_reg;
+  assign m_div_a = num_reg[issue_job_reg][32*issue_op_reg+:32];
+  assign m_div_b = det_reg[issue_job_reg];
+  assign m_div_tag = {{(`JRT_DIV_TAG_W - JOB_W - 2) {1'b0}}, issue_op_reg, issue_job_reg};
+
+  // Quotient return
+  wire [JOB_W-1:0] back_job = s_div_tag[JOB_W-1:0];
+  wire [1:0] back_op = s_div_tag[JOB_W+1:JOB_W];
+
+  // Result selection, round robin, held while the port waits
   wire res_any;
-  wire done_any;
   wire [JOB_W-1:0] res_pick;
-  wire [JOB_W-1:0] done_pick;
   reg [JOB_W-1:0] res_ptr_reg;
-  reg [JOB_W-1:0] done_ptr_reg;
 
   jrt_hit_pick #(
       .N  (JOBS),
       .N_W(JOB_W)
   ) u_res_pick (
-      .s_req  (res_ready_jobs),
+      .s_req  (done_reg),
       .s_start(res_ptr_reg),
       .m_any  (res_any),
       .m_index(res_pick)
   );
 
-  jrt_hit_pick #(
-      .N  (JOBS),
-      .N_W(JOB_W)
-  ) u_done_pick (
-      .s_req  (done_ready_jobs),
-      .s_start(done_ptr_reg),
-      .m_any  (done_any),
-      .m_index(done_pick)
-  );
-
   reg res_hold_reg;
-  reg done_hold_reg;
   reg [JOB_W-1:0] res_job_reg;
-  reg [JOB_W-1:0] done_job_reg;
 
   wire [JOB_W-1:0] res_job = res_hold_reg ? res_job_reg : res_pick;
-  wire [JOB_W-1:0] done_job = done_hold_reg ? done_job_reg : done_pick;
   wire res_fire = m_res_valid & m_res_ready;
-  wire done_fire = m_done_valid & m_done_ready;
 
-  assign m_res_valid  = res_hold_reg | res_any;
-  assign m_done_valid = done_hold_reg | done_any;
+  assign m_res_valid = res_hold_reg | res_any;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      res_hold_reg  <= 1'b0;
-      done_hold_reg <= 1'b0;
-      res_ptr_reg   <= {JOB_W{1'b0}};
-      done_ptr_reg  <= {JOB_W{1'b0}};
+      res_hold_reg <= 1'b0;
+      res_ptr_reg  <= {JOB_W{1'b0}};
     end else begin
-      res_hold_reg  <= m_res_valid & ~m_res_ready;
-      done_hold_reg <= m_done_valid & ~m_done_ready;
+      res_hold_reg <= m_res_valid & ~m_res_ready;
       if (res_fire) begin
         res_ptr_reg <= res_job + 1'b1;
-      end
-      if (done_fire) begin
-        done_ptr_reg <= done_job + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    res_job_reg  <= res_job;
-    done_job_reg <= done_job;
+    res_job_reg <= res_job;
   end
 
   // Result fields
@@ -601,10 +615,8 @@ module jrt_hit_commit #(
   assign m_res_prim = res_hit ? prim_reg[res_job] : 32'd0;
   assign m_res_inst = res_hit ? inst_reg[res_job] : 32'd0;
   assign m_res_front = res_hit & front_reg[res_job];
-  assign m_done_slot = slot_reg[done_job];
-  assign m_done_cull = num_reg[done_job][31:0];
 
-  // Job control: allocation, quotient count and release
+  // Job control: entry taken at the start, done at the last quotient, free at the result
   integer k;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -612,21 +624,16 @@ module jrt_hit_commit #(
       done_reg <= {JOBS{1'b0}};
     end else begin
       for (k = 0; k < JOBS; k = k + 1) begin
-        if (decide_alloc && (low_free == k[JOB_W-1:0])) begin
+        if (start_take && (low_free == k[JOB_W-1:0])) begin
           busy_reg[k] <= 1'b1;
         end
-        if (fin_take && (high_free == k[JOB_W-1:0])) begin
-          busy_reg[k] <= 1'b1;
-          done_reg[k] <= s_fin_empty;
+        if (fetch_valid_reg && fetch_miss && (fetch_job_reg == k[JOB_W-1:0])) begin
+          done_reg[k] <= 1'b1;
         end
         if (s_div_valid && (back_job == k[JOB_W-1:0]) && (wait_reg[k] == 2'd1)) begin
           done_reg[k] <= 1'b1;
         end
-        if (bound_valid && (bound_job == k[JOB_W-1:0])) begin
-          done_reg[k] <= 1'b1;
-        end
-        if ((res_fire && (res_job == k[JOB_W-1:0])) ||
-            (done_fire && (done_job == k[JOB_W-1:0]))) begin
+        if (res_fire && (res_job == k[JOB_W-1:0])) begin
           busy_reg[k] <= 1'b0;
           done_reg[k] <= 1'b0;
         end
@@ -636,50 +643,22 @@ module jrt_hit_commit #(
 
   // Job data
   always @(posedge clk) begin
-    if (decide_alloc) begin
-      kind_reg[low_free]  <= job_kind;
-      wait_reg[low_free]  <= 2'd3;
-      slot_reg[low_free]  <= d_slot;
-      num_reg[low_free]   <= {d_v, d_u, d_t};
-      det_reg[low_free]   <= d_det;
-      prim_reg[low_free]  <= d_prim;
-      inst_reg[low_free]  <= d_inst;
-      front_reg[low_free] <= d_front;
+    if (start_take) begin
+      slot_reg[low_free] <= list_slot;
     end
-    if (fin_take) begin
-      kind_reg[high_free]  <= s_fin_empty ? JOB_MISS : JOB_FINISH;
-      wait_reg[high_free]  <= s_fin_empty ? 2'd0 : 2'd3;
-      slot_reg[high_free]  <= s_fin_slot;
-      num_reg[high_free]   <= {s_fin_v, s_fin_u, s_fin_t};
-      det_reg[high_free]   <= s_fin_det;
-      prim_reg[high_free]  <= s_fin_prim;
-      inst_reg[high_free]  <= s_fin_inst;
-      front_reg[high_free] <= s_fin_front;
+    if (fetch_valid_reg) begin
+      kind_reg[fetch_job_reg] <= (fetch_kind_reg == LIST_ANYHIT) ? JOB_ANYHIT :
+          fetch_miss ? JOB_MISS : JOB_HIT;
+      wait_reg[fetch_job_reg] <= fetch_miss ? 2'd0 : 2'd3;
+      num_reg[fetch_job_reg] <= {fetch_rec[127:64], fetch_rec[31:0]};
+      det_reg[fetch_job_reg] <= fetch_rec[63:32];
+      prim_reg[fetch_job_reg] <= fetch_rec[159:128];
+      inst_reg[fetch_job_reg] <= fetch_rec[191:160];
+      front_reg[fetch_job_reg] <= fetch_rec[192];
     end
     if (s_div_valid) begin
       wait_reg[back_job] <= wait_reg[back_job] - 2'd1;
       num_reg[back_job][32*back_op+:32] <= s_div_q;
-    end
-    if (bound_valid) begin
-      num_reg[bound_job][31:0] <= new_cull;
-    end
-  end
-
-  // Reservation and occupancy counts
-  wire [1:0] allocations = {1'b0, decide_alloc} + {1'b0, fin_take};
-  wire [1:0] releases = {1'b0, res_fire} + {1'b0, done_fire};
-  wire [1:0] bookings = {1'b0, s_issue} + {1'b0, rsm_book};
-  wire [1:0] arrivals = {1'b0, cmp_valid} + {1'b0, rsm_take | rsm_unbook};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reserved_reg <= {COUNT_W{1'b0}};
-      used_reg <= {COUNT_W{1'b0}};
-    end else begin
-      reserved_reg <= reserved_reg + {{(COUNT_W - 2) {1'b0}}, bookings} -
-          {{(COUNT_W - 2) {1'b0}}, arrivals};
-      used_reg <= used_reg + {{(COUNT_W - 2) {1'b0}}, allocations} -
-          {{(COUNT_W - 2) {1'b0}}, releases};
     end
   end
 

@@ -55,6 +55,7 @@ rtl/jrt_hit_pick.v
 rtl/jrt_hit_cmp.v
 rtl/jrt_hit_recip.v
 rtl/jrt_hit_bound.v
+rtl/jrt_hit_list.v
 rtl/jrt_hit_commit.v
 rtl/jrt_node_cache_port.v
 rtl/jrt_node_cache_lines.v

@@ -1583,17 +1583,13 @@ module jrt_top (
       .m_opaque    (tri_out_opaque)
   );
 
-  wire fin_valid;
-  wire fin_ready;
-  wire [SLOT_W-1:0] fin_slot;
-  wire fin_empty;
-  wire [31:0] fin_t;
-  wire [31:0] fin_det;
-  wire [31:0] fin_u;
-  wire [31:0] fin_v;
-  wire [31:0] fin_prim;
-  wire [31:0] fin_inst;
-  wire fin_front;
+  wire fin_set_valid;
+  wire [SLOT_W-1:0] fin_set_slot;
+  wire job_rd_valid;
+  wire job_rd_ready;
+  wire [SLOT_W-1:0] job_rd_slot;
+  wire commit_cand_rd_valid;
+  wire [SLOT_W-1:0] commit_cand_rd_slot;
   wire res_valid;
   wire res_ready;
   wire [SLOT_W-1:0] res_slot;
@@ -1666,17 +1662,16 @@ module jrt_top (
       .s_rsm_flags     (rsm_flags),
       .s_rsm_last      (rsm_last),
       .s_rsm_improved  (rsm_improved),
-      .s_fin_valid     (fin_valid),
-      .s_fin_ready     (fin_ready),
-      .s_fin_slot      (fin_slot),
-      .s_fin_empty     (fin_empty),
-      .s_fin_t         (fin_t),
-      .s_fin_det       (fin_det),
-      .s_fin_u         (fin_u),
-      .s_fin_v         (fin_v),
-      .s_fin_prim      (fin_prim),
-      .s_fin_inst      (fin_inst),
-      .s_fin_front     (fin_front),
+      .s_fin_valid     (fin_set_valid),
+      .s_fin_slot      (fin_set_slot),
+      .m_hit_rd_valid  (job_rd_valid),
+      .m_hit_rd_ready  (job_rd_ready),
+      .m_hit_rd_slot   (job_rd_slot),
+      .s_hit_rd_valid  (hit_finish_rvalid),
+      .s_hit_rd_data   (hit_rdata),
+      .m_cand_rd_valid (commit_cand_rd_valid),
+      .m_cand_rd_slot  (commit_cand_rd_slot),
+      .s_cand_rdata    (cand_rdata),
       .m_hit_valid     (hit_write),
       .m_cand_valid    (cand_valid),
       .m_rec_slot      (rec_slot),
@@ -1723,6 +1718,13 @@ module jrt_top (
   assign hit_commit_valid = hit_write;
   assign hit_commit_data  = commit_record;
   assign cand_wdata       = commit_record;
+
+  // CAND reads: commit's any-hit jobs, then resumes, both behind commit's write
+  wire rsm_cand_rd_valid;
+  wire [SLOT_W-1:0] rsm_cand_rd_slot;
+
+  assign cand_rd_valid = commit_cand_rd_valid || rsm_cand_rd_valid;
+  assign cand_rd_slot  = commit_cand_rd_valid ? commit_cand_rd_slot : rsm_cand_rd_slot;
 
   // Instance step
   wire xf_in_valid;
@@ -1822,8 +1824,6 @@ module jrt_top (
 
   // Pop step
   wire [NUM_SLOTS-1:0] pop_pending;
-  wire fin_set_valid;
-  wire [SLOT_W-1:0] fin_set_slot;
 
   jrt_pop_ctrl #(
       .NUM_SET(5)
@@ -1871,7 +1871,6 @@ module jrt_top (
   wire [31:0] com_u;
   wire [31:0] com_v;
   wire [31:0] com_inst;
-  wire [NUM_SLOTS-1:0] fin_pending;
   wire [NUM_SLOTS-1:0] end_pending;
 
 
@@ -1923,8 +1922,9 @@ module jrt_top (
   ) u_finish_ctrl (
       .clk(clk),
       .rst_n(rst_n),
-      .s_fin_valid(fin_set_valid),
-      .s_fin_slot(fin_set_slot),
+      .s_job_rd_valid(job_rd_valid),
+      .s_job_rd_ready(job_rd_ready),
+      .s_job_rd_slot(job_rd_slot),
       .s_rsm_valid(queued_rsm_valid),
       .s_rsm_ready(queued_rsm_ready),
       .s_rsm_slot(queued_rsm_slot),
@@ -1937,9 +1937,9 @@ module jrt_top (
       .m_hit_rd_slot(hit_finish_slot),
       .s_hit_rd_valid(hit_finish_rvalid),
       .s_hit_rd_data(hit_rdata),
-      .m_cand_rd_valid(cand_rd_valid),
-      .m_cand_rd_slot(cand_rd_slot),
-      .s_cand_busy(cand_valid),
+      .m_cand_rd_valid(rsm_cand_rd_valid),
+      .m_cand_rd_slot(rsm_cand_rd_slot),
+      .s_cand_busy(cand_valid || commit_cand_rd_valid),
       .s_cand_rdata(cand_rdata),
       .m_cull_slot(cull_rsm_slot),
       .s_cull_free(!tri_out_valid),
@@ -1961,17 +1961,6 @@ module jrt_top (
       .m_rsm_flags(rsm_flags),
       .m_rsm_last(rsm_last),
       .m_rsm_improved(rsm_improved),
-      .m_fin_valid(fin_valid),
-      .m_fin_ready(fin_ready),
-      .m_fin_slot(fin_slot),
-      .m_fin_empty(fin_empty),
-      .m_fin_t(fin_t),
-      .m_fin_det(fin_det),
-      .m_fin_u(fin_u),
-      .m_fin_v(fin_v),
-      .m_fin_prim(fin_prim),
-      .m_fin_inst(fin_inst),
-      .m_fin_front(fin_front),
       .s_end_valid({
         stack_end_valid,
         park_abort_valid,
@@ -2025,7 +2014,6 @@ module jrt_top (
       .m_com_inst(com_inst),
       .m_ctl_rd_slot(finish_rd_slot),
       .s_ctl_rd_data(finish_ctl),
-      .m_fin_pending(fin_pending),
       .m_end_pending(end_pending)
   );
 
@@ -2069,7 +2057,7 @@ module jrt_top (
   // Queue and park sets are read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_sets = &{1'b0, parked, rsm_pending, box_q_pending, leaf_q_pending, pop_pending,
-                       fin_pending, end_pending};
+                       end_pending};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

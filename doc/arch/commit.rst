@@ -3,13 +3,14 @@ Hit commit
 
 ``jrt_hit_commit`` takes the triangle pipe's result for one triangle per cycle,
 decides whether it beats the ray's best hit, writes HIT (or CAND for a
-non-opaque winner) and tells the ray buffer what the ray does next. Work that
-outlives the decision becomes a job: the culling refresh at a leaf end, the
-finish of a ray and the any-hit record of a parked ray. Jobs wait in a table
-of ``JOBS`` entries (32 by default). A refresh gets its culling bound from a
-short pipeline, and the other jobs wait while the divider pool computes their
-quotients. Refreshes leave through the done port and the others through the
-result port.
+non-opaque winner) and tells the ray buffer what the ray does next. It takes a
+decision in every cycle and never asks leaf issue to wait. Work that outlives
+the decision is of two sorts. A culling refresh at a leaf end runs through a
+fixed pipeline to the done port. A finish or an any-hit record needs three
+divides, so the slot joins the commit divide list and waits there until the
+divide issue stage starts its job. Finishing rays whose stack ran empty join
+the same list. Only a started job holds one of the ``JOBS`` entries (32 by
+default), and its results leave through the result port.
 
 Compare
 ^^^^^^^
@@ -41,19 +42,19 @@ opaque win.
    * - Case, first match
      - HIT or CAND write
      - Step
-     - Job
+     - Work left
    * - Non-opaque winner
      - CAND
      - WAIT
-     - ANYHIT (t, u, v)
+     - any-hit job on the divide list
    * - Opaque winner under TERMINATE_ON_FIRST_HIT
      - HIT
      - WAIT
-     - FINISH (t, u, v)
+     - finish job on the divide list
    * - Last triangle of the leaf and ``improved``
      - HIT if opaque winner
      - WAIT
-     - REFRESH (culling bound of the new best)
+     - culling refresh of the new best
    * - Last triangle of the leaf
      - HIT if opaque winner
      - POP
@@ -69,35 +70,71 @@ CAND record as the candidate. Accept and terminate counts as
 TERMINATE_ON_FIRST_HIT. The ray buffer matches the resume against the slot
 handle, context and tag before it reaches commit.
 
+A compare result always takes the decision stage. A resume is taken in a cycle
+without one (``s_rsm_ready`` is the inverted compare valid), because both
+need the HIT write and the step port, which carry one record per cycle. Leaf
+issue does not leave such cycles on purpose, so a resume waits for a gap in
+the triangle stream. In the unit testbench with a triangle in every cycle
+that has a free ray, the longest such wait is 1,980 cycles (see
+Verification). ``m_room`` stays high and ``s_issue`` is ignored.
+
 The HIT and CAND writes, the step and the record all come from flops, 5
 cycles after the triangle is presented on ``s_tri_*``. The step kinds are 0
 NEXT (next triangle of the leaf), 1 POP (leaf end, no refresh, the ray goes to
-the stack) and 2 WAIT (the ray stays with commit until its job leaves).
+the stack) and 2 WAIT (the ray stays with commit until its work leaves).
+
+Divide list
+^^^^^^^^^^^
+
+``jrt_hit_list`` keeps the slots that wait for divides in arrival order, as a
+linked list through a link array of 256 entries of 8 bits. A slot has at most
+one divide job, so its own link entry is all the room it needs, and the list
+never refuses a slot. Each slot also keeps one bit of job kind in flops: 0 for
+a finish, whose numerators are in HIT, and 1 for an any-hit record, whose
+numerators are in CAND. Two slots can join in one cycle, the decision first
+and then a finishing ray.
+
+A decision joins in the cycle of its HIT or CAND write, one cycle after the
+decision, so the head can be read no earlier than the cycle after the write.
+For example, an opaque winner under TERMINATE_ON_FIRST_HIT decided in cycle
+``n`` writes HIT and joins in ``n + 1``, can be the head in ``n + 2`` and is
+read at the earliest in ``n + 3``.
 
 Jobs and divides
 ^^^^^^^^^^^^^^^^
 
-A job holds the slot, the three numerators, ``det``, the IDs, the facing bit
-and the old culling distance. Quotients overwrite their numerators as they
-come back. Decision jobs take the lowest free entry and finish requests the
-highest, and each kind of job is queued once in its own FIFO. The issue stage
-takes one job at a time, alternating between the two FIFOs, and sends its
-three divides in the order t, u, v. REFRESH jobs never enter these FIFOs. The divide
-tag is ``{2'b0 padding, operand, job}`` with the operand (0 t, 1 u, 2 v) in
-bits ``JOB_W+1:JOB_W`` and the job in bits ``JOB_W-1:0``. Quotients may come
-back in any order and one per cycle is accepted without a ready.
+The start stage takes the head whenever an entry is free and the stage is
+empty or its read goes out in that cycle. The entry is the lowest free one.
+A finish reads HIT on the ray buffer's finish lane (``m_hit_rd_*``), which
+``jrt_finish_ctrl`` shares between commit and resumes in turn and which leaf
+issue's own HIT reads hold off. An any-hit job reads CAND (``m_cand_rd_*``)
+in any cycle in which commit does not write CAND. The record arrives one
+cycle later and fills the entry. A finish whose HIT record is empty becomes a
+MISS and is done at once. Every other job goes into the divide queue, a FIFO
+of entry numbers in start order.
 
-A finish request with an empty best is a MISS job that needs no divide.
+The issue stage takes one job at a time from the divide queue and sends its
+three divides in the order t, u, v. The divide tag is ``{2'b0 padding,
+operand, job}`` with the operand (0 t, 1 u, 2 v) in bits ``JOB_W+1:JOB_W`` and
+the job in bits ``JOB_W-1:0``. Quotients overwrite their numerators as they
+come back, in any order, and one per cycle is accepted without a ready. An
+entry is done when its third quotient is back.
+
+A job's wait in the list is the time the jobs ahead of it take to start. A job
+holds its entry only from its start to its result, so the list drains at
+commit's share of the divider, about one job per 9 cycles while setup keeps
+its half of the pool busy. The wait budget of the specification gives the
+bound.
 
 Culling bound
 ^^^^^^^^^^^^^
 
 The divider is the bottleneck of hitting rays, so the culling refresh does
 without it. The decision stage hands the best hit's ``T`` and ``det``, the
-old culling distance and the job number to ``jrt_hit_bound``, which computes
-the culling bound ``B`` of the specification (section Culling distance) and
-writes the smaller of ``B`` and the old distance into the job's ``t`` field.
-The job is then finished and leaves through the done port like before.
+old culling distance and the slot to ``jrt_hit_bound``, which computes the
+culling bound ``B`` of the specification (section Culling distance). The
+smaller of ``B`` and the old distance goes out on the done port from a
+register.
 
 .. list-table::
    :header-rows: 1
@@ -117,8 +154,10 @@ The job is then finished and leaves through the done port like before.
    * - 5
      - FP32 compare with the old culling distance, write the smaller
 
-A refresh job is therefore finished six cycles after its decision, whatever
-the divider is doing. The bound is never below ``T / det`` and at most about
+A refresh therefore leaves on the done port six cycles after its decision,
+whatever the divider is doing. It holds no entry and has nowhere to wait, so
+the done port must take it in the cycle it is offered, which the leaf side
+does (``s_done_ready`` is tied high there). The bound is never below ``T / det`` and at most about
 0.5% above it, and candidates are still compared exactly, so only pop and box
 culling get slightly weaker and the closest hit does not change.
 
@@ -129,53 +168,27 @@ it we run ``python3 scripts/jrt_recip_table.py > rtl/jrt_hit_recip.v``.
 Results
 ^^^^^^^
 
-A finished job waits until its output port takes it. Each port picks among
-its finished jobs round robin and holds its choice while valid is high and
-ready is low.
+A done entry waits until the result port takes it. The port picks among the
+done entries round robin and holds its choice while valid is high and ready is
+low. The entry is freed when the result is taken. A result port that stops
+taking results (its core's queue is full) keeps entries busy, and once all of
+them are busy the list stops draining for every context.
 
-Room and turns
-^^^^^^^^^^^^^^
+Checks
+^^^^^^
 
-A triangle in the tri pipe cannot wait, so leaf issue must reserve a job entry
-for it. ``s_issue`` takes a reservation in the cycle a triangle is issued. The
-reservation is returned when the triangle reaches the decision stage, and
-turns into the job if the triangle needs one. Issue at the full rate of one
-triangle per cycle therefore needs ``JOBS`` above the issue-to-decision
-latency (about 25 cycles with the leaf read, the tri pipe and the compare).
-
-Finish requests and resumes come first, so that a stream of triangles can
-never hold them off. We count ``spare``, the entries that are neither busy nor
-reserved, and give them out in this order:
-
-1. A finish request takes an entry whenever ``spare`` is nonzero.
-2. A resume that has no entry yet books one when an entry is left after the
-   finish. Booking takes a reservation like a triangle does and holds
-   ``m_room`` low in that cycle.
-3. ``m_room`` is high only when two entries would still be spare after the
-   finish, and no resume books.
-
-The cycle in which the resume booked has no triangle issued, so it reaches
-the decision stage as a cycle without a compare result one issue-to-decision
-latency later. A booked resume is taken in the first cycle without a compare
-result, which is never later than that. If the resume is withdrawn before it
-is taken, the booking is returned.
-
-The bounds that follow, and that the specification states, are:
-
-- a finish request is taken in every cycle in which ``spare`` is nonzero,
-- a resume books in every cycle in which ``spare`` exceeds the finish's need,
-- a booked resume is taken within 32 cycles (the issue-to-decision latency is
-  24 cycles in the unit testbench),
-- leaf issue leaves two entries spare, so a finish or a resume has to wait
-  for an entry only when two others arrived within one issue-to-decision
-  latency, or when every entry holds a job that waits for its divides or its
-  output port.
-
-``jrt_hit_commit_chk`` asserts the first three as ``finish_takes_free_entry``,
-``leaf_yields_to_resume`` with ``leaf_keeps_two_spare``, and
-``resume_turn_bound`` (parameter ``RSM_TURN``, 32). At the end of a
-simulation it prints the longest waits as ``commit-turn: finish max=<cycles>
-resume max=<cycles> booked max=<cycles>``.
+``jrt_hit_commit_chk`` asserts that a decision is taken in every cycle
+(``room_always``), that a resume is taken in every cycle without a compare
+result (``resume_taken_in_gap``) and that the done port never waits
+(``done_never_waits``). On the list it keeps a shadow ring and asserts one job
+per slot (``one_job_per_decision``, ``one_job_per_finish``), start in joining
+order (``list_in_order``, ``list_not_lost``) and that the head starts
+whenever an entry and the start stage are free (``list_head_starts``). It
+also asserts that a job's CAND read never meets a CAND write and that its HIT
+read never meets a write of its slot. At the end of a simulation it prints
+the longest wait from joining to start per kind, the longest list and the
+longest wait of a resume for its decision cycle as ``commit-list: finish
+max=<cycles> anyhit max=<cycles> length max=<slots> resume max=<cycles>``.
 
 Ports
 ^^^^^
@@ -190,11 +203,11 @@ Ports
    * - ``m_room``
      - out
      - 1
-     - Leaf issue may issue a triangle this cycle
+     - Always high, commit takes a triangle in every cycle
    * - ``s_issue``
      - in
      - 1
-     - A triangle was issued (only when ``m_room`` is high)
+     - A triangle was issued, not used
    * - ``s_tri_valid``
      - in
      - 1
@@ -246,14 +259,26 @@ Ports
      - in
      - 32, 8 or 1
      - Ray state as for a triangle, with ``last`` for the parked triangle
-   * - ``s_fin_valid``, ``s_fin_ready``
-     - in, out
-     - 1 each
-     - Finish request from the stack
-   * - ``s_fin_slot``, ``s_fin_empty``, ``s_fin_t`` to ``s_fin_front``
+   * - ``s_fin_valid``, ``s_fin_slot``
      - in
-     - 8, 1, 32 or 1
-     - Slot and the ray's HIT record
+     - 1, 8
+     - Ray whose stack ran empty, joins the divide list, no ready
+   * - ``m_hit_rd_valid``, ``m_hit_rd_ready``, ``m_hit_rd_slot``
+     - out, in, out
+     - 1, 1, 8
+     - HIT read of a finish job on the finish lane
+   * - ``s_hit_rd_valid``, ``s_hit_rd_data``
+     - in
+     - 1, 256
+     - The HIT record, one cycle after the read is taken
+   * - ``m_cand_rd_valid``, ``m_cand_rd_slot``
+     - out
+     - 1, 8
+     - CAND read of an any-hit job, never in a cycle of ``m_cand_valid``
+   * - ``s_cand_rdata``
+     - in
+     - 256
+     - The CAND record, one cycle after the read
    * - ``m_hit_valid``, ``m_cand_valid``
      - out
      - 1 each
@@ -279,7 +304,8 @@ Ports
    * - ``m_done_valid``, ``m_done_ready``, ``m_done_slot``, ``m_done_cull``
      - out, in, out
      - 1, 1, 8, 32
-     - Leaf end after a refresh: write the culling distance, then pop
+     - Leaf end after a refresh: write the culling distance, then pop. Ready
+       must be high whenever valid is
    * - ``m_res_valid``, ``m_res_ready``, ``m_res_slot``, ``m_res_status``
      - out, in, out
      - 1, 1, 8, 4
@@ -313,22 +339,49 @@ proven 5 * 2^-10).
 
 It then runs 1,500 rounds of 8 to 47 rays. Each ray walks one to
 four leaves of one to eight crafted candidates through the module, with a fixed
-20-cycle path from ``s_issue`` to ``s_tri_valid``, a divider model with random
-acceptance and a latency of 9 to 20 cycles, random ready on the result and
-done ports, random resume decisions and one reset in mid-traffic. The
+20-cycle path from leaf issue to ``s_tri_valid``, a divider model with random
+acceptance and a latency of 9 to 20 cycles, random ready on the result port
+and on the HIT read lane, random resume decisions and one reset in
+mid-traffic. HIT and CAND are modelled as arrays that commit writes and its
+jobs read back a cycle later, and HIT starts empty for every ray. The
 candidates are small rationals in both signs, some scaled into the subnormal
 or the top exponent range, so equal distances, ``t`` exactly at ``tmin`` and
 ``tmax``, negative ``t`` and empty bests are frequent. Expected wins come from
 exact ``__int128`` cross products in the testbench, and the culling refresh
 from ``cull_bound.h``. The testbench counts the divides and checks that only
-finishes with a hit and any-hit records ask for them, three each. A last
-phase of 34 rounds with 160 to 249 rays issues a triangle in every cycle
-that has room while finishes and resumes keep arriving. In every other round
-half of the rays have a single triangle, in the last two of every four rounds
-finishes are held back and offered in bursts (48 cycles in 256), and in the
-last of every four the divider model and the result port take one request in
-eight, so the table fills with jobs. On seed 1 the longest waits are 31 cycles
-for a finish, 59 for a resume and 23 for a booked resume. The testbench also
-checks ``jrt::compare_ratio`` of the reference model against its own exact
-order. ``make test-commit-sweep`` runs eight more seeds and is not part of
-CI.
+finishes with a hit and any-hit records ask for them, three each.
+
+A second phase of 34 rounds with 160 to 249 rays issues a triangle in every
+cycle that has a free ray while finishes and resumes keep arriving. In every
+other round half of the rays have a single triangle, in the last two of every
+four rounds finishing rays are held back and let in as bursts (48 cycles in
+256), and in the last of every four the divider model and the result port
+take one request in eight, so the entries fill and the list grows. A last
+phase of four rounds with 200 to 249 rays makes every triangle a non-opaque
+candidate closer than all before it on its ray, so every triangle wins and
+parks, the resume decisions are ignore or accept, and leaf issue runs in
+every cycle that has a free ray. The testbench checks that every triangle of
+that phase won and parked and that every ray ends with its expected result.
+On seed 1 it prints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Saturated phase, cycles with a triangle
+     - 51,726 of 83,686
+   * - Longest wait of a finishing ray from joining to its HIT read
+     - 1,542 cycles
+   * - Longest wait of a resume for a cycle without a compare result
+     - 1,980 cycles
+   * - Parking phase, triangles won and parked
+     - 9,850 of 9,850, in 50,356 cycles
+   * - Longest list wait (checker), finish and any-hit
+     - 1,540 and 1,491 cycles
+   * - Longest list (checker)
+     - 248 slots
+
+The testbench also checks ``jrt::compare_ratio`` of the reference model
+against its own exact order. ``make test-commit-sweep`` runs eight more seeds
+and is not part of CI.

@@ -31,9 +31,9 @@ list, commit, or a result list.
    * - ``jrt_pop_ctrl``
      - Pop queue, stack pops and the routing of their results
    * - ``jrt_finish_ctrl``
-     - Finish queue (HIT read, commit finish request), resumes toward commit
-       (HIT and CAND reads), the end queue of rays that finish without
-       commit, and the merge into ``jrt_result``
+     - Resumes toward commit (HIT and CAND reads), the turns of the HIT
+       finish lane between resumes and commit's finish jobs, the end queue of
+       rays that finish without commit, and the merge into ``jrt_result``
    * - ``jrt_resume_ctrl``
      - Parked rays, resume matching, RESUME_DROPS events, the resume queue
        and the ABORTED end of parked rays of a stopped context
@@ -231,9 +231,10 @@ of a slot in the result unit while its spill writes await their responses.
 Finish and results
 ^^^^^^^^^^^^^^^^^^
 
-A pop that finds the stack empty puts the ray on the finish queue. The finish
-control reads HIT and hands the record to commit, which divides t, u and v
-for a hit and answers with HIT or MISS. Rays that end without commit
+A pop that finds the stack empty puts the ray on commit's divide list. When
+its job starts, commit reads HIT on the finish lane, divides t, u and v for a
+hit and answers with HIT or MISS. The finish control gives the lane to commit
+and to resumes in turn, and leaf issue's own HIT reads come first. Rays that end without commit
 (MEM_ERROR from the cache's fail port, ABORTED, STACK_OVERFLOW and
 BVH_ERROR) wait on the end queue with their status. Commit's results and the
 end queue take turns into ``jrt_result``, which releases the slot once the
@@ -256,9 +257,9 @@ once, so a second resume for the same handle is dropped, and puts the ray on
 the resume queue. A resume that does not match, or carries decision 3, pulses
 ``rsm_drop`` for the context named in it. The finish control reads HIT and
 CAND for a queued resume, the CAND read waiting for a cycle in which commit
-does not write CAND. It then waits for a cycle in which the tri pipe has no
+neither writes CAND nor reads it for an any-hit job. It then waits for a cycle in which the tri pipe has no
 result, borrows the leaf port of the culling distance array, and hands the
-resume to commit.
+resume to commit, which takes it in a cycle without a compare result.
 
 Parked rays of a context in ERROR or RESETTING end with ABORTED, one per
 cycle, in a cycle with no matched resume.

@@ -1,21 +1,27 @@
-// Reservation, turn, handshake and quotient checks for jrt_hit_commit
+// Decision, divide list, handshake and quotient checks for jrt_hit_commit
 `include "jrt_defs.vh"
 module jrt_hit_commit_chk #(
-    parameter JOBS     = 32,
-    parameter JOB_W    = 5,
-    parameter RSM_TURN = 32
+    parameter JOBS  = 32,
+    parameter JOB_W = 5
 ) (
     input                      clk,
     input                      rst_n,
     input                      m_room,
-    input                      s_issue,
     input                      s_tri_valid,
     input                      s_tri_candidate,
     input [              31:0] s_tri_det,
     input                      s_rsm_valid,
     input                      s_rsm_ready,
     input                      s_fin_valid,
-    input                      s_fin_ready,
+    input [   `JRT_SLOT_W-1:0] s_fin_slot,
+    input                      m_hit_rd_valid,
+    input                      m_hit_rd_ready,
+    input [   `JRT_SLOT_W-1:0] m_hit_rd_slot,
+    input                      s_hit_rd_valid,
+    input                      m_cand_rd_valid,
+    input                      m_hit_valid,
+    input                      m_cand_valid,
+    input [   `JRT_SLOT_W-1:0] m_rec_slot,
     input                      m_div_valid,
     input                      m_div_ready,
     input [              31:0] m_div_a,
@@ -25,8 +31,6 @@ module jrt_hit_commit_chk #(
     input [`JRT_DIV_TAG_W-1:0] s_div_tag,
     input                      m_done_valid,
     input                      m_done_ready,
-    input [   `JRT_SLOT_W-1:0] m_done_slot,
-    input [              31:0] m_done_cull,
     input                      m_res_valid,
     input                      m_res_ready,
     input [   `JRT_SLOT_W-1:0] m_res_slot,
@@ -37,70 +41,133 @@ module jrt_hit_commit_chk #(
     input [              31:0] m_res_prim,
     input [              31:0] m_res_inst,
     input                      m_res_front,
+    input                      cmp_valid,
+    input                      join_valid_reg,
+    input                      join_kind_reg,
+    input                      list_valid,
+    input [   `JRT_SLOT_W-1:0] list_slot,
+    input                      start_take,
+    input                      start_valid_reg,
+    input                      entry_free,
+    input                      fetch_valid_reg,
+    input                      fetch_kind_reg,
     input [          JOBS-1:0] busy_reg,
-    input [           JOB_W:0] reserved_reg,
-    input [           JOB_W:0] used_reg,
-    input [           JOB_W:0] spare,
-    input                      rsm_booked_reg,
-    input                      decide_alloc,
     input [         JOB_W-1:0] low_free,
-    input                      fin_take,
-    input [         JOB_W-1:0] high_free,
-    input [         JOB_W-1:0] res_job,
-    input [         JOB_W-1:0] done_job
+    input [         JOB_W-1:0] res_job
 );
 
-  issue_needs_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s_issue |-> m_room);
+  localparam NUM_SLOTS = `JRT_NUM_SLOTS;
+  localparam SLOT_W = `JRT_SLOT_W;
 
-  entries_not_overbooked :
+  // A decision is taken in every cycle, and a resume in every cycle without a compare result
+  room_always :
+  assert property (@(posedge clk) disable iff (!rst_n) m_room);
+
+  resume_taken_in_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) s_rsm_valid && !cmp_valid |-> s_rsm_ready);
+
+  done_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) m_done_valid |-> m_done_ready);
+
+  // The CAND read of a job never meets commit's own write, and a job's HIT read never
+  // meets a write of its slot
+  cand_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cand_rd_valid |-> !m_cand_valid);
+
+  hit_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ({1'b0, reserved_reg} + {1'b0, used_reg}) <= JOBS);
+    m_hit_rd_valid && m_hit_valid |-> m_hit_rd_slot != m_rec_slot);
 
-  // Finish requests and resumes come before leaf issue
-  finish_takes_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) s_fin_valid && (spare != 0) |-> s_fin_ready);
-
-  leaf_keeps_two_spare :
-  assert property (@(posedge clk) disable iff (!rst_n) m_room |-> spare > 2);
-
-  leaf_yields_to_resume :
+  hit_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_room |-> !(s_rsm_valid && !rsm_booked_reg));
+    fetch_valid_reg && !fetch_kind_reg |-> s_hit_rd_valid);
 
-  // A booked resume is taken within the issue-to-decision latency
-  reg [15:0] booked_wait_reg;
-  reg [15:0] fin_wait_reg;
-  reg [15:0] rsm_wait_reg;
-  reg [15:0] booked_max_reg;
-  reg [15:0] fin_max_reg;
-  reg [15:0] rsm_max_reg;
+  // The head starts whenever an entry and the start stage are free
+  list_head_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    list_valid && entry_free && !start_valid_reg |-> start_take);
+
+  entry_taken_free :
+  assert property (@(posedge clk) disable iff (!rst_n) start_take |-> !busy_reg[low_free]);
+
+  // Divide list: one job per slot, started in joining order. The shadow ring holds
+  // every slot on the list, and each join records its cycle and the slots ahead.
+  reg [NUM_SLOTS-1:0] listed_reg;
+  reg [SLOT_W-1:0] ring_reg[0:NUM_SLOTS-1];
+  reg [SLOT_W-1:0] ring_head_reg;
+  reg [SLOT_W-1:0] ring_tail_reg;
+  reg [SLOT_W:0] ring_count_reg;
+  reg [31:0] cycle_reg;
+  reg [31:0] joined_reg[0:NUM_SLOTS-1];
+  reg [NUM_SLOTS-1:0] anyhit_reg;
+  reg [31:0] finish_max_reg;
+  reg [31:0] anyhit_max_reg;
+  reg [SLOT_W:0] length_max_reg;
+  reg [31:0] resume_wait_reg;
+  reg [31:0] resume_max_reg;
+
+  wire [SLOT_W:0] ring_joins = {{SLOT_W{1'b0}}, join_valid_reg} + {{SLOT_W{1'b0}}, s_fin_valid};
+  wire [31:0] list_wait = cycle_reg - joined_reg[list_slot];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      booked_wait_reg <= 16'd0;
-      fin_wait_reg <= 16'd0;
-      rsm_wait_reg <= 16'd0;
-      booked_max_reg <= 16'd0;
-      fin_max_reg <= 16'd0;
-      rsm_max_reg <= 16'd0;
+      listed_reg <= {NUM_SLOTS{1'b0}};
+      ring_head_reg <= {SLOT_W{1'b0}};
+      ring_tail_reg <= {SLOT_W{1'b0}};
+      ring_count_reg <= {(SLOT_W + 1) {1'b0}};
+      cycle_reg <= 32'd0;
+      resume_wait_reg <= 32'd0;
     end else begin
-      booked_wait_reg <= (rsm_booked_reg && s_rsm_valid && !s_rsm_ready) ?
-          booked_wait_reg + 16'd1 : 16'd0;
-      fin_wait_reg <= (s_fin_valid && !s_fin_ready) ? fin_wait_reg + 16'd1 : 16'd0;
-      rsm_wait_reg <= (s_rsm_valid && !s_rsm_ready) ? rsm_wait_reg + 16'd1 : 16'd0;
-      if (booked_wait_reg > booked_max_reg) booked_max_reg <= booked_wait_reg;
-      if (fin_wait_reg > fin_max_reg) fin_max_reg <= fin_wait_reg;
-      if (rsm_wait_reg > rsm_max_reg) rsm_max_reg <= rsm_wait_reg;
+      cycle_reg <= cycle_reg + 32'd1;
+      resume_wait_reg <= (s_rsm_valid && !s_rsm_ready) ? resume_wait_reg + 32'd1 : 32'd0;
+      if (resume_wait_reg > resume_max_reg) resume_max_reg <= resume_wait_reg;
+      ring_count_reg <= ring_count_reg + ring_joins - {{SLOT_W{1'b0}}, start_take};
+      if (start_take) begin
+        listed_reg[list_slot] <= 1'b0;
+        ring_head_reg <= ring_head_reg + 1'b1;
+        if (anyhit_reg[list_slot] && list_wait > anyhit_max_reg) anyhit_max_reg <= list_wait;
+        if (!anyhit_reg[list_slot] && list_wait > finish_max_reg) finish_max_reg <= list_wait;
+      end
+      if (join_valid_reg) begin
+        listed_reg[m_rec_slot] <= 1'b1;
+        ring_reg[ring_tail_reg] <= m_rec_slot;
+        joined_reg[m_rec_slot] <= cycle_reg;
+        anyhit_reg[m_rec_slot] <= join_kind_reg;
+      end
+      if (s_fin_valid) begin
+        listed_reg[s_fin_slot] <= 1'b1;
+        ring_reg[ring_tail_reg+{{(SLOT_W - 1) {1'b0}}, join_valid_reg}] <= s_fin_slot;
+        joined_reg[s_fin_slot] <= cycle_reg;
+        anyhit_reg[s_fin_slot] <= 1'b0;
+      end
+      ring_tail_reg <= ring_tail_reg + ring_joins[SLOT_W-1:0];
+      if (ring_count_reg > length_max_reg) length_max_reg <= ring_count_reg;
     end
   end
 
-  resume_turn_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) booked_wait_reg < RSM_TURN);
+  initial begin
+    finish_max_reg = 32'd0;
+    anyhit_max_reg = 32'd0;
+    length_max_reg = {(SLOT_W + 1) {1'b0}};
+    resume_max_reg = 32'd0;
+  end
+
+  one_job_per_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) join_valid_reg |-> !listed_reg[m_rec_slot]);
+
+  one_job_per_finish :
+  assert property (@(posedge clk) disable iff (!rst_n) s_fin_valid |-> !listed_reg[s_fin_slot]);
+
+  list_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_take |-> ring_count_reg != 0 && list_slot == ring_reg[ring_head_reg]);
+
+  list_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) list_valid == (ring_count_reg != 0));
 
   final begin
-    $display("commit-turn: finish max=%0d resume max=%0d booked max=%0d", fin_max_reg, rsm_max_reg,
-             booked_max_reg);
+    $display("commit-list: finish max=%0d anyhit max=%0d length max=%0d resume max=%0d",
+             finish_max_reg, anyhit_max_reg, length_max_reg, resume_max_reg);
   end
 
   candidate_det_nonzero :
@@ -119,12 +186,6 @@ module jrt_hit_commit_chk #(
       {m_div_a, m_div_b, m_div_tag}
   ));
 
-  done_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_done_valid && !m_done_ready |=> m_done_valid && $stable(
-      {m_done_slot, m_done_cull}
-  ));
-
   result_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_res_valid && !m_res_ready |=> m_res_valid && $stable(
@@ -138,7 +199,6 @@ module jrt_hit_commit_chk #(
   wire [JOB_W-1:0] back_job = s_div_tag[JOB_W-1:0];
   wire divide_sent = m_div_valid && m_div_ready;
   wire result_sent = m_res_valid && m_res_ready;
-  wire refresh_sent = m_done_valid && m_done_ready;
   wire result_divided = m_res_status == `JRT_ST_HIT || m_res_status == `JRT_ST_ANYHIT;
 
   reg [2:0] sent_ops_reg[0:JOBS-1];
@@ -158,13 +218,9 @@ module jrt_hit_commit_chk #(
       if (s_div_valid) begin
         returned_reg[back_job] <= returned_reg[back_job] + 3'd1;
       end
-      if (decide_alloc) begin
+      if (start_take) begin
         sent_ops_reg[low_free] <= 3'd0;
         returned_reg[low_free] <= 3'd0;
-      end
-      if (fin_take) begin
-        sent_ops_reg[high_free] <= 3'd0;
-        returned_reg[high_free] <= 3'd0;
       end
     end
   end
@@ -183,10 +239,6 @@ module jrt_hit_commit_chk #(
     result_sent && !result_divided |->
       sent_ops_reg[res_job] == 3'd0 && returned_reg[res_job] == 3'd0);
 
-  no_quotient_for_refresh :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    refresh_sent |-> sent_ops_reg[done_job] == 3'd0 && returned_reg[done_job] == 3'd0);
-
   cover_three_quotients_anyhit :
   cover property (@(posedge clk) disable iff (!rst_n)
     result_sent && m_res_status == `JRT_ST_ANYHIT);
@@ -200,14 +252,21 @@ bind jrt_hit_commit jrt_hit_commit_chk #(
     .clk            (clk),
     .rst_n          (rst_n),
     .m_room         (m_room),
-    .s_issue        (s_issue),
     .s_tri_valid    (s_tri_valid),
     .s_tri_candidate(s_tri_candidate),
     .s_tri_det      (s_tri_det),
     .s_rsm_valid    (s_rsm_valid),
     .s_rsm_ready    (s_rsm_ready),
     .s_fin_valid    (s_fin_valid),
-    .s_fin_ready    (s_fin_ready),
+    .s_fin_slot     (s_fin_slot),
+    .m_hit_rd_valid (m_hit_rd_valid),
+    .m_hit_rd_ready (m_hit_rd_ready),
+    .m_hit_rd_slot  (m_hit_rd_slot),
+    .s_hit_rd_valid (s_hit_rd_valid),
+    .m_cand_rd_valid(m_cand_rd_valid),
+    .m_hit_valid    (m_hit_valid),
+    .m_cand_valid   (m_cand_valid),
+    .m_rec_slot     (m_rec_slot),
     .m_div_valid    (m_div_valid),
     .m_div_ready    (m_div_ready),
     .m_div_a        (m_div_a),
@@ -217,8 +276,6 @@ bind jrt_hit_commit jrt_hit_commit_chk #(
     .s_div_tag      (s_div_tag),
     .m_done_valid   (m_done_valid),
     .m_done_ready   (m_done_ready),
-    .m_done_slot    (m_done_slot),
-    .m_done_cull    (m_done_cull),
     .m_res_valid    (m_res_valid),
     .m_res_ready    (m_res_ready),
     .m_res_slot     (m_res_slot),
@@ -229,15 +286,17 @@ bind jrt_hit_commit jrt_hit_commit_chk #(
     .m_res_prim     (m_res_prim),
     .m_res_inst     (m_res_inst),
     .m_res_front    (m_res_front),
+    .cmp_valid      (cmp_valid),
+    .join_valid_reg (join_valid_reg),
+    .join_kind_reg  (join_kind_reg),
+    .list_valid     (list_valid),
+    .list_slot      (list_slot),
+    .start_take     (start_take),
+    .start_valid_reg(start_valid_reg),
+    .entry_free     (entry_free),
+    .fetch_valid_reg(fetch_valid_reg),
+    .fetch_kind_reg (fetch_kind_reg),
     .busy_reg       (busy_reg),
-    .reserved_reg   (reserved_reg),
-    .used_reg       (used_reg),
-    .spare          (spare),
-    .rsm_booked_reg (rsm_booked_reg),
-    .decide_alloc   (decide_alloc),
     .low_free       (low_free),
-    .fin_take       (fin_take),
-    .high_free      (high_free),
-    .res_job        (res_job),
-    .done_job       (done_job)
+    .res_job        (res_job)
 );

@@ -5,7 +5,7 @@
 
 module jrt_top_chk #(
     parameter NUM_SETS   = 15,
-    parameter NUM_STAGES = 10
+    parameter NUM_STAGES = 9
 ) (
     input                      clk,
     input                      rst_n,
@@ -16,7 +16,6 @@ module jrt_top_chk #(
     input [`JRT_NUM_SLOTS-1:0] box_q_pending,
     input [`JRT_NUM_SLOTS-1:0] leaf_q_pending,
     input [`JRT_NUM_SLOTS-1:0] pop_pending,
-    input [`JRT_NUM_SLOTS-1:0] fin_pending,
     input [`JRT_NUM_SLOTS-1:0] end_pending,
     input [`JRT_NUM_SLOTS-1:0] parked,
     input [`JRT_NUM_SLOTS-1:0] rsm_pending,
@@ -161,7 +160,7 @@ module jrt_top_chk #(
     input [    NUM_SETS*`JRT_SLOT_W-1:0] set_exit_slot,
     input [NUM_SETS*`JRT_SLOT_CNT_W-1:0] set_size,
 
-    // Second lanes: finish requests and leaf ends of commit's jobs, fill
+    // Second lanes: finishing rays and leaf ends of commit's jobs, fill
     // landings and pops that wait for a fill
     input                               job_fin_valid,
     input [            `JRT_SLOT_W-1:0] job_fin_slot,
@@ -248,15 +247,13 @@ module jrt_top_chk #(
 
   // Every place a waiting slot can be
   wire [NUM_SLOTS-1:0] listed = setup_listed_reg | box_listed_reg | leaf_listed_reg;
-  wire [NUM_SLOTS-1:0] queued = box_q_pending | leaf_q_pending | pop_pending | fin_pending |
-                                end_pending | parked | rsm_pending | listed | fill_wait;
+  wire [NUM_SLOTS-1:0] queued = box_q_pending | leaf_q_pending | pop_pending | end_pending |
+                                parked | rsm_pending | listed | fill_wait;
   wire [NUM_SLOTS-1:0] twice =
-      (box_q_pending & (leaf_q_pending | pop_pending | fin_pending | end_pending | parked |
-                        rsm_pending | listed | fill_wait)) |
-      (leaf_q_pending & (pop_pending | fin_pending | end_pending | parked | rsm_pending | listed |
-                         fill_wait)) |
-      (pop_pending & (fin_pending | end_pending | parked | rsm_pending | listed | fill_wait)) |
-      (fin_pending & (end_pending | parked | rsm_pending | listed | fill_wait)) |
+      (box_q_pending & (leaf_q_pending | pop_pending | end_pending | parked | rsm_pending | listed |
+                        fill_wait)) |
+      (leaf_q_pending & (pop_pending | end_pending | parked | rsm_pending | listed | fill_wait)) |
+      (pop_pending & (end_pending | parked | rsm_pending | listed | fill_wait)) |
       (end_pending & (parked | rsm_pending | listed | fill_wait)) |
       (parked & (rsm_pending | listed | fill_wait)) | (rsm_pending & (listed | fill_wait)) |
       (setup_listed_reg & (box_listed_reg | leaf_listed_reg | fill_wait)) |
@@ -542,7 +539,7 @@ module jrt_top_chk #(
   localparam CNT_W = `JRT_SLOT_CNT_W;
   // Sets 0 to 7 are the intake setup queue, setup issue, jrt_setup, the line
   // queue, the instance queue, the instance step, the object queue and the
-  // commit compare. Set 13 is the HIT read of a finish or resume, set 14 the
+  // commit compare. Set 13 is the HIT read of a resume, set 14 the
   // leaf hold queue of instance records.
   localparam SET_JOB = 8;
   localparam SET_TRACKER = 9;
@@ -937,7 +934,6 @@ bind jrt_top jrt_top_chk u_top_chk (
     .box_q_pending(box_q_pending),
     .leaf_q_pending(leaf_q_pending),
     .pop_pending(pop_pending),
-    .fin_pending(fin_pending),
     .end_pending(end_pending),
     .parked(parked),
     .rsm_pending(rsm_pending),
@@ -1068,18 +1064,18 @@ bind jrt_top jrt_top_chk u_top_chk (
     .replay_slot(replay_slot),
     .fail_valid(fail_valid),
     .fail_slot(fail_slot),
-    // Places 14 to 0: leaf hold queue, HIT read for a finish or resume, stack
+    // Places 14 to 0: leaf hold queue, HIT read for a resume, stack
     // pop, leaf and box reissue queues, fill trackers, commit jobs, commit
     // compare, object queue, instance step, instance queue, line queue,
     // jrt_setup, setup issue and the intake setup queue
     .set_enter_valid({
       u_leaf_ctrl.hold_enter,
-      hit_finish_valid && hit_finish_ready,
+      queued_rsm_ready,
       pop_valid && pop_ready,
       replay_valid && replay_leaf && replay_chained,
       replay_valid && !replay_leaf && replay_chained,
       u_stack.u_spill.frd_take,
-      u_commit.decide_alloc,
+      u_commit.decide && u_commit.need_job,
       tri_out_valid,
       u_inst_ctrl.x_enter,
       inst_valid && inst_ready,
@@ -1091,7 +1087,7 @@ bind jrt_top jrt_top_chk u_top_chk (
     }),
     .set_enter_slot({
       u_leaf_ctrl.hold_enter_slot,
-      hit_finish_slot,
+      queued_rsm_slot,
       pop_slot,
       replay_slot,
       replay_slot,
@@ -1145,7 +1141,10 @@ bind jrt_top jrt_top_chk u_top_chk (
       `JRT_SLOT_CNT_W'(u_finish_ctrl.read_busy_reg) + `JRT_SLOT_CNT_W'(u_finish_ctrl.hold_valid_reg),
       `JRT_SLOT_CNT_W'(u_stack.read_valid_reg) + `JRT_SLOT_CNT_W'(u_stack.result_valid_reg),
       {(3 * `JRT_SLOT_CNT_W) {1'b0}},
-      `JRT_SLOT_CNT_W'($countones(u_commit.busy_reg)),
+      `JRT_SLOT_CNT_W'(u_commit.u_list.count_reg) + `JRT_SLOT_CNT_W'(u_commit.join_valid_reg) +
+          `JRT_SLOT_CNT_W'($countones(u_commit.busy_reg)) + `JRT_SLOT_CNT_W'(u_commit.bound_valid_reg) +
+          `JRT_SLOT_CNT_W'($countones(u_commit.u_bound.valid_reg)) +
+          `JRT_SLOT_CNT_W'(u_commit.done_valid_reg),
       `JRT_SLOT_CNT_W'($countones(u_commit.u_cmp.valid_reg)),
       `JRT_SLOT_CNT_W'(u_inst_ctrl.u_obj_queue.count_reg),
       `JRT_SLOT_CNT_W'(u_inst_ctrl.OBJ_DEPTH) - `JRT_SLOT_CNT_W'(u_inst_ctrl.credit_reg) -
@@ -1158,17 +1157,17 @@ bind jrt_top jrt_top_chk u_top_chk (
       `JRT_SLOT_CNT_W'(u_setup_ctrl.WORLD_DEPTH) - `JRT_SLOT_CNT_W'(u_setup_ctrl.credit_reg),
       `JRT_SLOT_CNT_W'(u_intake.u_setup_queue.count_reg)
     }),
-    .job_fin_valid(u_commit.fin_take),
-    .job_fin_slot(fin_slot),
-    .job_done_valid(u_commit.done_fire),
+    .job_fin_valid(fin_set_valid),
+    .job_fin_slot(fin_set_slot),
+    .job_done_valid(done_valid && done_ready),
     .job_done_slot(done_slot),
     .land_valid(u_stack.land_done),
     .land_slot(u_stack.land_slot),
     .pop_fill_valid(u_stack.read_valid_reg && u_stack.pop_fill),
     .pop_fill_slot(u_stack.read_slot_reg),
     .fill_trackers(u_stack.u_spill.m_ctx_fills),
-    // Registers 9 to 0: stack end, fill landed, commit step, triangle issue,
-    // and the outputs of the resume, end, finish, pop, leaf and box queues
+    // Registers 8 to 0: stack end, fill landed, commit step, triangle issue,
+    // and the outputs of the resume, end, pop, leaf and box queues
     .stage_valid({
       stack_end_valid,
       repop_valid,
@@ -1176,7 +1175,6 @@ bind jrt_top jrt_top_chk u_top_chk (
       tri_pipe_valid,
       queued_rsm_valid,
       u_finish_ctrl.end_q_valid,
-      u_finish_ctrl.fin_q_valid,
       pop_valid,
       leaf_q_valid,
       box_q_valid
@@ -1188,7 +1186,6 @@ bind jrt_top jrt_top_chk u_top_chk (
       tri_pipe_tag[`JRT_SLOT_W-1:0],
       queued_rsm_slot,
       u_finish_ctrl.end_q_slot,
-      u_finish_ctrl.fin_q_slot,
       pop_slot,
       leaf_q_slot,
       box_q_slot

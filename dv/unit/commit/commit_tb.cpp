@@ -1,6 +1,7 @@
 // Hit commit testbench: rays walk leaves of crafted candidates through jrt_hit_commit,
 // and every HIT write, step, culling refresh and result is checked against exact
-// rational arithmetic on the candidates and the culling bound rule.
+// rational arithmetic on the candidates and the culling bound rule. HIT and CAND are
+// modelled as the ray buffer keeps them, written by commit and read back by its jobs.
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
@@ -162,6 +163,8 @@ struct DivideInFlight {
   uint32_t tag;
 };
 
+constexpr int kSlots = 256;
+
 struct Bench {
   std::unique_ptr<VerilatedContext> context;
   std::unique_ptr<Vjrt_hit_commit> dut;
@@ -176,6 +179,13 @@ struct Bench {
   std::deque<int> finish_queue;
   std::deque<std::pair<uint64_t, int>> resume_queue;  // (earliest cycle, ray)
   int resume_decision = 0;
+  // HIT and CAND arrays, and the reads that return in the next cycle
+  std::vector<Record> hit_mem = std::vector<Record>(kSlots);
+  std::vector<bool> hit_empty = std::vector<bool>(kSlots, true);
+  std::vector<Record> cand_mem = std::vector<Record>(kSlots);
+  bool hit_read = false, hit_read_empty = false;
+  Record hit_read_rec, cand_read_rec;
+  std::vector<uint64_t> joined = std::vector<uint64_t>(kSlots, 0);
   long wins = 0, ties = 0, at_tmin = 0, at_tmax = 0, parks = 0, refreshes = 0,
        negative = 0;
   long divides_sent = 0, divides_expected = 0;
@@ -183,9 +193,10 @@ struct Bench {
   bool saturate = false;
   bool slow_drain = false;  // divides and results taken one cycle in eight
   bool burst_finish = false;  // finishes held back and offered in bursts
-  bool fin_offered = false;
+  bool all_park = false;  // every triangle a non-opaque winner
   long cycles_saturated = 0, triangles_saturated = 0;
-  long fin_wait = 0, fin_wait_max = 0, rsm_wait = 0, rsm_wait_max = 0;
+  long fin_wait_max = 0, rsm_wait = 0, rsm_wait_max = 0;
+  long park_triangles = 0, park_wins = 0, park_cycles = 0;
 
   void fail(const Ray& ray, const std::string& what) {
     failed++;
@@ -268,9 +279,29 @@ Triangle crafted_triangle(Rng& rng) {
   return tri;
 }
 
+// Every triangle a non-opaque candidate, closer than all before it on its ray
+void make_parking(Bench& bench, Ray& ray) {
+  ray.tmin = 0;
+  ray.tmax = kPosInf;
+  ray.flags = 0;
+  ray.cull = ray.tmax;
+  int total = 0;
+  for (const auto& leaf : ray.leaves) total += int(leaf.size());
+  for (auto& leaf : ray.leaves) {
+    for (Triangle& tri : leaf) {
+      tri.candidate = true;
+      tri.opaque = false;
+      tri.rec.det = bench.rng.below(2) ? kOne : 0x40000000u;
+      tri.rec.t = bits_of(value_of(tri.rec.det) * float(total--));
+      tri.rec.front = true;
+    }
+  }
+}
+
 // With short_rays every other ray has one leaf of one triangle, so finishes come in bursts
 void build_rays(Bench& bench, int count, bool short_rays = false) {
   bench.rays.clear();
+  std::fill(bench.hit_empty.begin(), bench.hit_empty.end(), true);
   for (int r = 0; r < count; r++) {
     Ray ray;
     ray.slot = r;
@@ -289,6 +320,7 @@ void build_rays(Bench& bench, int count, bool short_rays = false) {
       for (int k = 0; k < size; k++) leaf.push_back(crafted_triangle(bench.rng));
       ray.leaves.push_back(leaf);
     }
+    if (bench.all_park) make_parking(bench, ray);
     bench.rays.push_back(ray);
   }
 }
@@ -431,23 +463,49 @@ void drive_resume(Bench& bench) {
   d->s_rsm_improved = ray.improved;
 }
 
+// A finishing ray joins the divide list at once, so bursts reach commit unthrottled
 void drive_finish(Bench& bench) {
   Vjrt_hit_commit* d = bench.dut.get();
   d->s_fin_valid = 0;
   if (bench.finish_queue.empty()) return;
-  // A finish once offered stays offered until it is taken
-  if (bench.burst_finish && !bench.fin_offered && (bench.cycle % 256) >= 48) return;
-  Ray& ray = bench.rays[bench.finish_queue.front()];
+  if (bench.burst_finish && (bench.cycle % 256) >= 48) return;
   d->s_fin_valid = 1;
-  d->s_fin_slot = ray.slot;
-  d->s_fin_empty = ray.empty;
-  d->s_fin_t = ray.best.t;
-  d->s_fin_det = ray.best.det;
-  d->s_fin_u = ray.best.u;
-  d->s_fin_v = ray.best.v;
-  d->s_fin_prim = ray.best.prim;
-  d->s_fin_inst = ray.best.inst;
-  d->s_fin_front = ray.best.front;
+  d->s_fin_slot = bench.rays[bench.finish_queue.front()].slot;
+}
+
+void pack_record(const Record& r, bool empty, VlWide<8>& data) {
+  for (int i = 0; i < 8; i++) data[i] = 0;
+  data[0] = r.t;
+  data[1] = r.det;
+  data[2] = r.u;
+  data[3] = r.v;
+  data[4] = r.prim;
+  data[5] = r.inst;
+  data[6] = (r.front ? 1u : 0u) | (empty ? 2u : 0u);
+}
+
+// HIT and CAND reads of the cycle that just ended return now
+void drive_reads(Bench& bench) {
+  Vjrt_hit_commit* d = bench.dut.get();
+  d->s_hit_rd_valid = bench.hit_read;
+  pack_record(bench.hit_read_rec, bench.hit_read_empty, d->s_hit_rd_data);
+  pack_record(bench.cand_read_rec, false, d->s_cand_rdata);
+  bench.hit_read = false;
+}
+
+// Reads see the arrays before this cycle's writes
+void take_reads(Bench& bench) {
+  Vjrt_hit_commit* d = bench.dut.get();
+  if (d->m_hit_rd_valid && d->m_hit_rd_ready) {
+    int slot = d->m_hit_rd_slot;
+    bench.hit_read = true;
+    bench.hit_read_rec = bench.hit_mem[slot];
+    bench.hit_read_empty = bench.hit_empty[slot];
+    if (bench.saturate) {
+      bench.fin_wait_max = std::max(bench.fin_wait_max, long(bench.cycle - bench.joined[slot]));
+    }
+  }
+  if (d->m_cand_rd_valid) bench.cand_read_rec = bench.cand_mem[d->m_cand_rd_slot];
 }
 
 // Outputs of the cycle that just ended
@@ -460,6 +518,7 @@ void observe(Bench& bench) {
     Ray& ray = bench.rays[d->m_step_slot];
     ray.await_step = false;
     ray.await_job = ray.expect_step == kWait;
+    bench.joined[ray.slot] = bench.cycle;
     Record got{d->m_rec_t, d->m_rec_det, d->m_rec_u, d->m_rec_v,
                d->m_rec_prim, d->m_rec_inst, bool(d->m_rec_front)};
     bench.check(bool(d->m_hit_valid) == ray.expect_hit, ray, "HIT write expected " +
@@ -486,6 +545,13 @@ void observe(Bench& bench) {
     bench.failed++;
     std::printf("commit: FAIL seed %ld record write without a step\n", bench.seed);
   }
+  Record written{d->m_rec_t, d->m_rec_det, d->m_rec_u, d->m_rec_v,
+                 d->m_rec_prim, d->m_rec_inst, bool(d->m_rec_front)};
+  if (d->m_hit_valid) {
+    bench.hit_mem[d->m_rec_slot] = written;
+    bench.hit_empty[d->m_rec_slot] = false;
+  }
+  if (d->m_cand_valid) bench.cand_mem[d->m_rec_slot] = written;
 
   if (d->m_done_valid && d->m_done_ready && !bench.rays[d->m_done_slot].await_job) {
     bench.fail(bench.rays[d->m_done_slot], "leaf end without a refresh in flight");
@@ -544,7 +610,7 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
   Vjrt_hit_commit* d = bench.dut.get();
   uint64_t start = bench.cycle;
   bench.pipe.assign(kPipeDelay, TriInput());
-  bench.resume_decision = int(bench.rng.below(3));
+  bench.resume_decision = int(bench.rng.below(bench.all_park ? 2 : 3));
   size_t next_ray = 0;
   while (bench.cycle - start < limit && bench.failed < 200) {
     if (stop_early && bench.cycle - start == limit / 2) return false;
@@ -556,10 +622,14 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
     if (arriving.valid) {
       issue_triangle(bench, arriving.ray);
       d->s_tri_valid = 1;
+      if (bench.all_park) {
+        bench.park_triangles++;
+        bench.park_wins += bench.rays[arriving.ray].expect_cand;
+      }
     }
+    drive_reads(bench);
 
-    // Leaf issue, one ready ray per cycle in rotation. Room depends on a waiting finish or
-    // resume, so those are driven first.
+    // Leaf issue, one ready ray per cycle in rotation
     drive_resume(bench);
     drive_finish(bench);
     d->eval();
@@ -593,21 +663,22 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
         break;
       }
     }
-    d->m_done_ready = bench.rng.below(3) != 0;
+    // The leaf side takes every leaf end at once, and leaf issue's own HIT reads hold off
+    // the finish lane now and then
+    d->m_done_ready = 1;
+    d->m_hit_rd_ready = bench.rng.below(4) != 0;
     d->m_res_ready = bench.slow_drain ? bench.rng.below(8) == 0 : bench.rng.below(3) != 0;
     d->eval();
 
     bool resume_taken = d->s_rsm_valid && d->s_rsm_ready;
-    bool finish_taken = d->s_fin_valid && d->s_fin_ready;
-    bench.fin_wait = d->s_fin_valid && !finish_taken ? bench.fin_wait + 1 : 0;
-    bench.fin_offered = d->s_fin_valid && !finish_taken;
+    bool finish_joined = d->s_fin_valid;
     bench.rsm_wait = d->s_rsm_valid && !resume_taken ? bench.rsm_wait + 1 : 0;
     if (bench.saturate) {
       bench.cycles_saturated++;
       bench.triangles_saturated += d->s_tri_valid;
-      bench.fin_wait_max = std::max(bench.fin_wait_max, bench.fin_wait);
       bench.rsm_wait_max = std::max(bench.rsm_wait_max, bench.rsm_wait);
     }
+    if (bench.all_park) bench.park_cycles++;
     if (d->m_div_valid && d->m_div_ready) {
       bench.divides_sent++;
       bench.divides.push_back({bench.cycle + 9 + bench.rng.below(12),
@@ -618,15 +689,18 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
       bench.resume_queue.pop_front();
       apply_resume(bench, r);
       bench.rays[r].await_step = true;
-      bench.resume_decision = int(bench.rng.below(3));
+      bench.resume_decision = int(bench.rng.below(bench.all_park ? 2 : 3));
     }
-    if (finish_taken) {
-      finish_expectation(bench.rays[bench.finish_queue.front()]);
-      bench.rays[bench.finish_queue.front()].await_job = true;
+    if (finish_joined) {
+      Ray& ray = bench.rays[bench.finish_queue.front()];
+      finish_expectation(ray);
+      ray.await_job = true;
+      bench.joined[ray.slot] = bench.cycle;
       bench.finish_queue.pop_front();
     }
 
     // Outputs are sampled before the edge and acted on with the ready values driven
+    take_reads(bench);
     observe(bench);
     bench.tick();
 
@@ -644,6 +718,8 @@ void reset(Bench& bench, int cycles) {
   d->s_issue = 0;
   d->s_rsm_valid = 0;
   d->s_fin_valid = 0;
+  d->s_hit_rd_valid = 0;
+  d->m_hit_rd_ready = 0;
   d->s_div_valid = 0;
   d->m_div_ready = 0;
   d->m_done_ready = 0;
@@ -654,8 +730,8 @@ void reset(Bench& bench, int cycles) {
   bench.divides_sent = 0;
   bench.divides_expected = 0;
   bench.finish_queue.clear();
-  bench.fin_offered = false;
   bench.resume_queue.clear();
+  bench.hit_read = false;
 }
 
 }  // namespace
@@ -684,7 +760,8 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 30; i++) {
     d->eval();
     quiet = quiet && d->m_room && !d->m_step_valid && !d->m_hit_valid && !d->m_cand_valid &&
-            !d->m_div_valid && !d->m_done_valid && !d->m_res_valid;
+            !d->m_div_valid && !d->m_done_valid && !d->m_res_valid && !d->m_hit_rd_valid &&
+            !d->m_cand_rd_valid;
     bench.tick();
   }
   if (quiet) {
@@ -721,6 +798,29 @@ int main(int argc, char** argv) {
               "for a finish and %ld for a resume\n",
               bench.triangles_saturated, bench.cycles_saturated, bench.fin_wait_max,
               bench.rsm_wait_max);
+
+  // Every triangle wins and parks, leaf issue in every cycle with a free ray
+  bench.all_park = true;
+  bench.slow_drain = false;
+  bench.burst_finish = false;
+  for (long round = 0; round < 4 && bench.failed == 0; round++) {
+    build_rays(bench, 200 + int(bench.rng.below(50)));
+    if (!run_rays(bench, 400000, false)) {
+      bench.failed++;
+      std::printf("commit: FAIL seed %ld parking round %ld did not finish every ray\n",
+                  bench.seed, round);
+      break;
+    }
+  }
+  bench.all_park = false;
+  std::printf("commit: parking, %ld of %ld triangles won and parked in %ld cycles\n",
+              bench.park_wins, bench.park_triangles, bench.park_cycles);
+  if (bench.park_wins == bench.park_triangles && bench.park_triangles > 0) {
+    bench.passed++;
+  } else {
+    bench.failed++;
+    std::printf("commit: FAIL seed %ld a parking triangle did not win\n", bench.seed);
+  }
 
   std::printf("commit: %ld wins, %ld distance ties, %ld at tmin, %ld at tmax, %ld negative t, "
               "%ld parks, %ld refreshes\n",

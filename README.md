@@ -267,11 +267,18 @@ reason.
   Their wait is bounded by the two-to-one setup turns (72 cycles in the
   budget). The weighted slot limit used for a clamped minimum can follow
   weight changes up to 130 cycles late.
-- In commit, a finishing ray or a resume that finds every job entry busy
-  waits for a job to leave, which depends on the divider and the result
-  port. Their wait has a cycle bound only while an entry is free (31 cycles
-  for a finish and 59 for a resume in `make test-commit`, up to 53 and 63 in
-  `make test-commit-sweep`).
+- Commit's divide list drains at commit's half of the divider, one job per
+  9 cycles, so the budget's bound for a job in it is 2,016 cycles with 223
+  jobs ahead, and it meets the 511-cycle bound only while at most 55 jobs
+  are ahead. When every triangle wins and parks the list grows to 248 slots
+  and a job waits up to 1,540 cycles (`make test-commit`). A result port that
+  stops taking results keeps entries busy and stops the list for every
+  context.
+- A resume is decided only in a cycle without a triangle decision, because
+  both use the HIT write and the step port, and leaf issue no longer leaves
+  such a cycle on purpose. With a triangle in every cycle that has a free
+  ray a resume waits up to 1,980 cycles (`make test-commit`). No bound is
+  stated for that wait.
 - A context's miss-wait list is served from its head. A head waiting for a
   way holds back the rays behind it, and only the head is compared with the
   MSHRs for a line that went pending. Across contexts, waiters are woken in
