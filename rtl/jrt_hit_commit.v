@@ -13,12 +13,6 @@ module jrt_hit_commit #(
     input clk,
     input rst_n,
 
-    // Leaf issue reservation, always granted
-    output m_room,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  s_issue,
-    /* verilator lint_on UNUSEDSIGNAL */
-
     // Triangle from the tri pipe with the ray state read at leaf issue
     input                    s_tri_valid,
     input [ `JRT_SLOT_W-1:0] s_tri_slot,
@@ -229,7 +223,6 @@ module jrt_hit_commit #(
   wire [31:0] pass_best_t = cmp_pass[31:0];
   wire rsm_accept = (s_rsm_decision == `JRT_DEC_ACCEPT) | (s_rsm_decision == `JRT_DEC_ACCEPT_TERM);
 
-  assign m_room = 1'b1;
   assign s_rsm_ready = ~cmp_valid;
 
   wire rsm_take = s_rsm_valid & ~cmp_valid;

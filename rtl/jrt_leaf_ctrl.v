@@ -112,9 +112,7 @@ module jrt_leaf_ctrl #(
     output [`JRT_SLOT_W-1:0] m_cull_slot,
     input  [  `JRT_FP_W-1:0] s_cull,
 
-    // Hit commit
-    input                     s_room,
-    output                    m_issue,
+    // Hit commit, which takes a triangle in every cycle
     output                    m_tri_valid,
     output [ `JRT_SLOT_W-1:0] m_tri_slot,
     output                    m_tri_candidate,
@@ -512,7 +510,7 @@ module jrt_leaf_ctrl #(
   wire [FLAGS_W-1:0] q_flags = queue_head[SLOT_W+4+:FLAGS_W];
   wire [LINE_W-1:0] q_line = queue_head[QUEUE_W-1-:LINE_W];
 
-  wire tri_take = queue_valid && s_room;
+  wire tri_take = queue_valid;
 
   assign queue_ready    = tri_take;
   assign credit_back[1] = tri_take;
@@ -553,7 +551,6 @@ module jrt_leaf_ctrl #(
   assign m_inst_line     = inst_head[QUEUE_W-1-:LINE_W];
 
   // T0: triangle record and tmin reads
-  assign m_issue         = tri_take;
   assign m_tri_rd_valid  = tri_take;
   assign m_tri_rd_object = q_space;
   assign m_tri_rd_slot   = q_slot;

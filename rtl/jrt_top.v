@@ -1421,8 +1421,6 @@ module jrt_top (
   wire tri_out_front;
   wire tri_out_opaque;
 
-  wire commit_room;
-  wire commit_issue;
   wire com_tri_valid;
   wire [SLOT_W-1:0] com_tri_slot;
   wire com_tri_candidate;
@@ -1541,8 +1539,6 @@ module jrt_top (
       .s_hit_rd_data    (hit_rdata),
       .m_cull_slot      (cull_leaf_slot),
       .s_cull           (cull_leaf),
-      .s_room           (commit_room),
-      .m_issue          (commit_issue),
       .m_tri_valid      (com_tri_valid),
       .m_tri_slot       (com_tri_slot),
       .m_tri_candidate  (com_tri_candidate),
@@ -1670,8 +1666,6 @@ module jrt_top (
   jrt_hit_commit u_commit (
       .clk             (clk),
       .rst_n           (rst_n),
-      .m_room          (commit_room),
-      .s_issue         (commit_issue),
       .s_tri_valid     (com_tri_valid),
       .s_tri_slot      (com_tri_slot),
       .s_tri_candidate (com_tri_candidate),

@@ -6,7 +6,6 @@ module jrt_hit_commit_chk #(
 ) (
     input                      clk,
     input                      rst_n,
-    input                      m_room,
     input                      s_tri_valid,
     input                      s_tri_candidate,
     input [              31:0] s_tri_det,
@@ -59,10 +58,7 @@ module jrt_hit_commit_chk #(
   localparam NUM_SLOTS = `JRT_NUM_SLOTS;
   localparam SLOT_W = `JRT_SLOT_W;
 
-  // A decision is taken in every cycle, and a resume in every cycle without a compare result
-  room_always :
-  assert property (@(posedge clk) disable iff (!rst_n) m_room);
-
+  // A resume is taken in every cycle without a compare result
   resume_taken_in_gap :
   assert property (@(posedge clk) disable iff (!rst_n) s_rsm_valid && !cmp_valid |-> s_rsm_ready);
 
@@ -251,7 +247,6 @@ bind jrt_hit_commit jrt_hit_commit_chk #(
 ) u_hit_commit_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .m_room         (m_room),
     .s_tri_valid    (s_tri_valid),
     .s_tri_candidate(s_tri_candidate),
     .s_tri_det      (s_tri_det),

@@ -21,8 +21,6 @@ module jrt_leaf_ctrl_chk #(
     input [`JRT_SLOT_W-1:0] m_hit_rd_slot,
     input                   s_res_valid,
     input [`JRT_SLOT_W-1:0] e_slot,
-    input                   m_issue,
-    input                   s_room,
     input                   s_step_valid,
     input [`JRT_STEP_W-1:0] s_step_kind
 );
@@ -54,9 +52,6 @@ module jrt_leaf_ctrl_chk #(
       m_hit_rd_slot
   ));
 
-  issue_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) m_issue |-> s_room);
-
   step_kind_known :
   assert property (@(posedge clk) disable iff (!rst_n) s_step_valid |-> s_step_kind != 2'd3);
 
@@ -82,8 +77,6 @@ bind jrt_leaf_ctrl jrt_leaf_ctrl_chk #(
     .m_hit_rd_slot  (m_hit_rd_slot),
     .s_res_valid    (s_res_valid),
     .e_slot         (e_slot),
-    .m_issue        (m_issue),
-    .s_room         (s_room),
     .s_step_valid   (s_step_valid),
     .s_step_kind    (s_step_kind)
 );

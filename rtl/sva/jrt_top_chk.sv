@@ -1112,7 +1112,7 @@ bind jrt_top jrt_top_chk u_top_chk (
       obj_valid && obj_ready,
       xf_out_valid,
       inst_valid && inst_ready,
-      commit_issue,
+      u_leaf_ctrl.tri_take,
       setup_out_valid && setup_out_ready,
       u_setup_ctrl.world_valid && u_setup_ctrl.world_ready,
       intake_setup_valid && intake_setup_ready

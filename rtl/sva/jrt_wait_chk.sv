@@ -81,7 +81,7 @@ module jrt_wait_chk (
     input                      leaf_pick_valid,
     input                      leaf_pick_ready,
     input                      leaf_credit,
-    input                      leaf_head_blocked,
+    input                      leaf_offer,
     input                      leaf_hold_waiting,
     input                      leaf_inst_room,
     input [`JRT_NUM_CTX*(`JRT_SLOT_W+1)-1:0] inst_path_count,
@@ -130,9 +130,7 @@ module jrt_wait_chk (
 
   reg report_only;
 
-  // The line-queue pause, a stated bound that the design misses, runs only
-  // with +stated_bounds (make test-top-bounds, known failing), so the other
-  // targets keep their results and coverage while the miss stays visible
+  // The line-queue pause runs only with +stated_bounds (make test-top-bounds)
   reg stated_bounds;
 
   reg [31:0] cycle_reg;
@@ -459,7 +457,7 @@ module jrt_wait_chk (
   wire box_waits_reissue = box_pick_valid && !box_pick_ready && !box_gap;
   wire leaf_waits_turn = leaf_pick_valid && !leaf_pick_ready && leaf_credit &&
       !leaf_any_escalated;
-  wire leaf_waits_credit = leaf_pick_valid && !leaf_credit;
+  wire leaf_waits_credit = leaf_offer && !leaf_credit;
 
   reg box_waited_reg;
   reg [1:0] leaf_turns_reg;
@@ -572,40 +570,21 @@ module jrt_wait_chk (
     inst_pause_reg <= INST_PAUSE_BOUND)
   else $error("bound-check: instance step paused %0d cycles at cycle %0d", inst_pause_reg, cycle_reg);
 
-  // The line queue stops leaf issue only while commit has no job entry for
-  // the triangle at its head. A credit comes back a cycle after its triangle
-  // leaves, so a head blocked in the cycle before also counts.
-  reg leaf_head_blocked_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      leaf_head_blocked_reg <= 1'b0;
-    end else begin
-      leaf_head_blocked_reg <= leaf_head_blocked;
-    end
-  end
-
-  wire leaf_queue_held = leaf_head_blocked || leaf_head_blocked_reg;
-
+  // Commit takes a triangle in every cycle and the line queue covers the
+  // loop from a pick to the return of its room, so leaf issue never waits
+  // for line queue room
   reg [63:0] leaf_credit_stalls_reg;
-  reg [63:0] leaf_credit_stalls_free_reg;
 
-  initial begin
-    leaf_credit_stalls_reg = 64'd0;
-    leaf_credit_stalls_free_reg = 64'd0;
-  end
+  initial leaf_credit_stalls_reg = 64'd0;
 
   always @(posedge clk) begin
-    if (rst_n && leaf_waits_credit) begin
-      leaf_credit_stalls_reg <= leaf_credit_stalls_reg + 64'd1;
-      if (!leaf_queue_held) leaf_credit_stalls_free_reg <= leaf_credit_stalls_free_reg + 64'd1;
-    end
+    if (rst_n && leaf_waits_credit) leaf_credit_stalls_reg <= leaf_credit_stalls_reg + 64'd1;
   end
 
   leaf_line_queue_pause :
   assert property (@(posedge clk) disable iff (!rst_n || report_only || !stated_bounds)
-    leaf_waits_credit |-> leaf_queue_held)
-  else $error("bound-check: leaf issue stopped with commit room at cycle %0d", cycle_reg);
+    !leaf_waits_credit)
+  else $error("bound-check: leaf issue stopped for line queue room at cycle %0d", cycle_reg);
 
   // Release of a reserved staging block within 24 cycles of the pick, unless
   // the ray spilled. Box issue reserves in the cycle after the pick, so the
@@ -821,9 +800,8 @@ module jrt_wait_chk (
              setup_row_max_reg, setup_row_bound, object_row_max_reg);
     $display("bound-check: staging release max=%0d (bound 24), fill landing max=%0d (bound 26)",
              release_max_reg, fill_land_max_reg);
-    $display("bound-check: reissue pauses box=%0d, leaf turn pauses=%0d, %s=%0d, %0d %s",
-             box_reissue_waits_reg, leaf_turn_waits_reg, "leaf line queue stalls",
-             leaf_credit_stalls_reg, leaf_credit_stalls_free_reg, "with commit room");
+    $display("bound-check: reissue pauses box=%0d, leaf turn pauses=%0d, leaf line queue stalls=%0d",
+             box_reissue_waits_reg, leaf_turn_waits_reg, leaf_credit_stalls_reg);
     $display("bound-check: held record max=%0d (bound %0d), instance step pause max=%0d (bound %0d)",
              hold_row_max_reg, hold_row_bound, inst_pause_max_reg, INST_PAUSE_BOUND);
     $display("bound-check: instance path rays per context max=%0d", inst_path_max_reg);
@@ -899,7 +877,7 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .leaf_pick_valid      (leaf_pick_valid),
     .leaf_pick_ready      (leaf_pick_ready),
     .leaf_credit          (u_leaf_ctrl.has_credit),
-    .leaf_head_blocked    (u_leaf_ctrl.queue_valid && !u_leaf_ctrl.s_room),
+    .leaf_offer           (|u_leaf_ctrl.u_leaf_pick.offer),
     .leaf_hold_waiting    (u_leaf_ctrl.hold_any),
     .leaf_inst_room       (u_leaf_ctrl.inst_room),
     .inst_path_count      (inst_path_count),

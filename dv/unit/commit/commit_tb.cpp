@@ -634,8 +634,7 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
     drive_finish(bench);
     d->eval();
     TriInput issued;
-    d->s_issue = 0;
-    if (d->m_room && (bench.saturate || bench.rng.below(4) != 0)) {
+    if (bench.saturate || bench.rng.below(4) != 0) {
       for (size_t k = 0; k < bench.rays.size(); k++) {
         size_t r = (next_ray + k) % bench.rays.size();
         Ray& ray = bench.rays[r];
@@ -643,7 +642,6 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
           ray.busy = true;
           issued.valid = true;
           issued.ray = int(r);
-          d->s_issue = 1;
           next_ray = r + 1;
           break;
         }
@@ -715,7 +713,6 @@ void reset(Bench& bench, int cycles) {
   Vjrt_hit_commit* d = bench.dut.get();
   d->rst_n = 0;
   d->s_tri_valid = 0;
-  d->s_issue = 0;
   d->s_rsm_valid = 0;
   d->s_fin_valid = 0;
   d->s_hit_rd_valid = 0;
@@ -759,7 +756,7 @@ int main(int argc, char** argv) {
   bool quiet = true;
   for (int i = 0; i < 30; i++) {
     d->eval();
-    quiet = quiet && d->m_room && !d->m_step_valid && !d->m_hit_valid && !d->m_cand_valid &&
+    quiet = quiet && !d->m_step_valid && !d->m_hit_valid && !d->m_cand_valid &&
             !d->m_div_valid && !d->m_done_valid && !d->m_res_valid && !d->m_hit_rd_valid &&
             !d->m_cand_rd_valid;
     bench.tick();
