@@ -1225,8 +1225,9 @@ Not every row closes with the constants as they stand. In the sixteen-context
 case the weight-1 context may hold two slots, and at one box or leaf issue in
 135 its second ray waits 270 cycles, which is past ``ESC_AGE``. It is then
 escalated in normal operation. The bound still holds, but ``ESC_AGE`` would
-have to be at least 271 at reset (a bound of 500) to keep escalation away. The
-same holds for the weight-1 setup list in that case, whose drain at share is
+have to be at least 271 at reset (a bound of 500) to keep escalation away.
+``ESC_AGE_LEAF`` is 280 at reset for that reason, so leaf escalation stays a
+backstop there. The same holds for the weight-1 setup list in that case, whose drain at share is
 810 cycles, so setup escalates in normal operation whenever all sixteen
 contexts keep their setup lists busy. The box rows leave 26 cycles for
 landing gaps, and no bound on them is stated, because they follow the stack
@@ -1236,18 +1237,6 @@ weighted share adds its extra rays to the rays put ahead. The held record
 rows hold only while admission counts the rays on the instance path against
 the setup limits. Without that, a context can have every ray it holds on the
 instance path at once.
-
-The leaf rows do not close on saturated cores with weights 15, 15, 15 and 1.
-There ``make measure-wait`` finds leaf waits of up to 41,569 cycles, with 49
-rays past the bound and 25,786 escalations, and the weight-1 context finishes
-8 rays in 50,000 cycles. Setup and box waits stay within 102 and 222
-cycles. Leaf issue averages about 0.46 rays per cycle in that run, so the
-leaf heads are past ``ESC_AGE`` most of the time and nearly every leaf pick is
-escalated. An escalated pick never gives its turn to the reissue queue, so a
-chained ray handed back by a fill can wait for as long as the escalations
-last, and meanwhile it keeps its line pinned and its MSHR counted. The table
-has no row for that wait. The reissue queue needs a turn that escalation
-cannot take away, which the bound of the escalated rays must then include.
 
 Node cache and memory traffic
 -----------------------------

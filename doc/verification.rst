@@ -241,10 +241,9 @@ printed rather than asserted, like the wait bound. Each model prints the
 largest value it saw of every bound at the end of its run, in lines that
 start with ``bound-check``, ``stack-bound`` and ``sched-bound``.
 
-Some numbers have no check. The box and leaf rows of the wait budget leave
-26 and 32 cycles for landing gaps and for commit having no free job entry,
-which the specification does not bound, so only their sum with the 511-cycle
-total is judged. The 80 cycles of a staged write depend on the AXI slave.
+Some numbers have no check. The box rows of the wait budget leave 26 cycles
+for landing gaps, which the specification does not bound, so only their sum
+with the 511-cycle total is judged. The 80 cycles of a staged write depend on the AXI slave.
 Counters wrap at ``2^32``, which no test reaches. The park sequence is checked
 only from each slot's first ANYHIT record on, because its value after reset
 is not specified.

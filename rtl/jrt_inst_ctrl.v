@@ -1,34 +1,21 @@
-// Instance step. An instance record from the leaf instance queue is held while
-// the ray's world-space origin and direction are read from REQ, then goes
-// through the instance transform. The object-space ray is queued for setup, and
-// the control state and the stack boundary are updated as it leaves the
-// transform. Room in the object queue is reserved when a record is taken,
-// because the transform has no ready on its output. We also count each
-// context's rays on the instance path, from the return of the record to the
-// object-space setup, for admission.
+// Instance step. An instance record from the leaf line queue is held while the
+// ray's world-space origin and direction are read from REQ, then goes through
+// the instance transform. The object-space ray is queued for setup, and the
+// control state and the stack boundary are updated as it leaves the transform.
+// Room in the object queue is reserved when a record is taken, because the
+// transform has no ready on its output.
 `include "jrt_defs.vh"
 
 module jrt_inst_ctrl #(
-    parameter XF_TAG_W = 44
+    parameter XF_TAG_W = 40
 ) (
     input clk,
     input rst_n,
-
-    // Instance record back from its lookup, and rays that end before their
-    // record reaches the transform (a lookup of a stopped context, a read error)
-    input                   s_enter_valid,
-    input [`JRT_SLOT_W-1:0] s_enter_slot,
-    input [ `JRT_CTX_W-1:0] s_enter_ctx,
-    input [            1:0] s_drop_valid,
-    input [2*`JRT_SLOT_W-1:0] s_drop_slot,
-    input [ 2*`JRT_CTX_W-1:0] s_drop_ctx,
-    output [`JRT_NUM_CTX*(`JRT_SLOT_W+1)-1:0] m_path_count,
 
     // Instance record from the leaf path
     input                    s_inst_valid,
     output                   s_inst_ready,
     input  [`JRT_SLOT_W-1:0] s_inst_slot,
-    input  [ `JRT_CTX_W-1:0] s_inst_ctx,
     input  [            7:0] s_inst_mask,
     input  [`JRT_LINE_W-1:0] s_inst_line,
 
@@ -90,13 +77,9 @@ module jrt_inst_ctrl #(
 );
 
   localparam SLOT_W = `JRT_SLOT_W;
-  localparam CTX_W = `JRT_CTX_W;
-  localparam NUM_CTX = `JRT_NUM_CTX;
-  localparam NUM_SLOTS = `JRT_NUM_SLOTS;
-  localparam COUNT_W = SLOT_W + 1;
   localparam LINE_W = `JRT_LINE_W;
   localparam OBJ_DEPTH = 4;
-  localparam OBJ_W = SLOT_W + 96 + 96 + 32 + 32 + 8 + CTX_W;
+  localparam OBJ_W = SLOT_W + 96 + 96 + 32 + 32 + 8;
   localparam CREDIT_W = 3;
 
   localparam [1:0] ST_IDLE = 2'd0;
@@ -106,8 +89,6 @@ module jrt_inst_ctrl #(
 
   localparam [6:0] FIELDS_ENTER = 7'b0111100;
 
-  integer i;
-
   // Object queue room, taken with the record and returned as the ray leaves
   reg [CREDIT_W-1:0] credit_reg;
   wire credit_take;
@@ -115,7 +96,6 @@ module jrt_inst_ctrl #(
 
   reg [1:0] state_reg;
   reg [SLOT_W-1:0] slot_reg;
-  reg [CTX_W-1:0] ctx_reg;
   reg [7:0] mask_reg;
   reg [LINE_W-1:0] line_reg;
   reg [95:0] org_reg;
@@ -152,7 +132,6 @@ module jrt_inst_ctrl #(
   always @(posedge clk) begin
     if (credit_take) begin
       slot_reg <= s_inst_slot;
-      ctx_reg  <= s_inst_ctx;
       mask_reg <= s_inst_mask;
       line_reg <= s_inst_line;
     end
@@ -167,7 +146,7 @@ module jrt_inst_ctrl #(
   assign m_req_slot  = slot_reg;
 
   assign m_xf_valid  = state_reg == ST_XFORM;
-  assign m_xf_tag    = {ctx_reg, tmin_reg, slot_reg};
+  assign m_xf_tag    = {tmin_reg, slot_reg};
   assign m_xf_inst   = line_reg;
   assign m_xf_org    = org_reg;
   assign m_xf_dir    = dir_reg;
@@ -175,7 +154,6 @@ module jrt_inst_ctrl #(
 
   // Transform result
   wire [SLOT_W-1:0] x_slot = s_xf_tag[SLOT_W-1:0];
-  wire [CTX_W-1:0] x_ctx = s_xf_tag[SLOT_W+32+:CTX_W];
   wire x_enter = s_xf_valid && !s_xf_malformed && !s_xf_skip;
 
   reg [`JRT_CTL_W-1:0] enter_data;
@@ -219,9 +197,7 @@ module jrt_inst_ctrl #(
       .rst_n  (rst_n),
       .s_valid(x_enter),
       .s_ready(),
-      .s_data ({
-        x_ctx, s_xf_inst_flags, s_xf_inst_id, s_xf_tag[SLOT_W+:32], s_xf_dir, s_xf_org, x_slot
-      }),
+      .s_data ({s_xf_inst_flags, s_xf_inst_id, s_xf_tag[SLOT_W+:32], s_xf_dir, s_xf_org, x_slot}),
       .m_valid(m_obj_valid),
       .m_ready(m_obj_ready),
       .m_data (obj_head),
@@ -235,54 +211,5 @@ module jrt_inst_ctrl #(
   assign m_obj_tmin       = obj_head[SLOT_W+192+:32];
   assign m_obj_inst_id    = obj_head[SLOT_W+224+:32];
   assign m_obj_inst_flags = obj_head[SLOT_W+256+:8];
-
-  // Rays on the instance path
-  // A record can come back more than once, after a RETRY or a chained miss of
-  // a held record, so a slot counts only while its own flag is clear.
-  wire [CTX_W-1:0] obj_ctx = obj_head[OBJ_W-1-:CTX_W];
-  wire x_leave = s_xf_valid && !x_enter;
-
-  reg [NUM_SLOTS-1:0] path_reg;
-  reg [COUNT_W-1:0] path_count_reg[0:NUM_CTX-1];
-  reg [NUM_SLOTS-1:0] path_next;
-  reg [1:0] drop_hit;
-  wire enter_new = s_enter_valid && !path_reg[s_enter_slot];
-
-  always @(*) begin
-    path_next = path_reg;
-    for (i = 0; i < 2; i = i + 1) begin
-      drop_hit[i] = s_drop_valid[i] && path_reg[s_drop_slot[i*SLOT_W+:SLOT_W]];
-      if (s_drop_valid[i]) path_next[s_drop_slot[i*SLOT_W+:SLOT_W]] = 1'b0;
-    end
-    if (obj_take) path_next[m_obj_slot] = 1'b0;
-    if (x_leave) path_next[x_slot] = 1'b0;
-    if (enter_new) path_next[s_enter_slot] = 1'b1;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      path_reg <= {NUM_SLOTS{1'b0}};
-      for (i = 0; i < NUM_CTX; i = i + 1) begin
-        path_count_reg[i] <= {COUNT_W{1'b0}};
-      end
-    end else begin
-      path_reg <= path_next;
-      for (i = 0; i < NUM_CTX; i = i + 1) begin
-        path_count_reg[i] <= path_count_reg[i] +
-            {{(COUNT_W - 1) {1'b0}}, enter_new && s_enter_ctx == i[CTX_W-1:0]} -
-            {{(COUNT_W - 1) {1'b0}}, obj_take && obj_ctx == i[CTX_W-1:0]} -
-            {{(COUNT_W - 1) {1'b0}}, x_leave && x_ctx == i[CTX_W-1:0]} -
-            {{(COUNT_W - 1) {1'b0}}, drop_hit[0] && s_drop_ctx[0+:CTX_W] == i[CTX_W-1:0]} -
-            {{(COUNT_W - 1) {1'b0}}, drop_hit[1] && s_drop_ctx[CTX_W+:CTX_W] == i[CTX_W-1:0]};
-      end
-    end
-  end
-
-  genvar g;
-  generate
-    for (g = 0; g < NUM_CTX; g = g + 1) begin : g_count
-      assign m_path_count[g*COUNT_W+:COUNT_W] = path_count_reg[g];
-    end
-  endgenerate
 
 endmodule

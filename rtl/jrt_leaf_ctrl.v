@@ -174,17 +174,14 @@ module jrt_leaf_ctrl #(
     output [`JRT_SLOT_W-1:0] m_done_pop_slot,
     output                   m_abort_valid,
     output [`JRT_SLOT_W-1:0] m_abort_slot,
-    output [ `JRT_CTX_W-1:0] m_abort_ctx,
 
-    // Instance records toward the instance path, and every ray whose instance
-    // record has come back from its lookup
+    // Instance records toward the instance path, and every return of an
+    // instance record from its lookup, held or not
     output                   m_inst_enter_valid,
     output [`JRT_SLOT_W-1:0] m_inst_enter_slot,
-    output [ `JRT_CTX_W-1:0] m_inst_enter_ctx,
     output                   m_inst_valid,
     input                    m_inst_ready,
     output [`JRT_SLOT_W-1:0] m_inst_slot,
-    output [ `JRT_CTX_W-1:0] m_inst_ctx,
     output [            7:0] m_inst_mask,
     output [`JRT_LINE_W-1:0] m_inst_line,
 
@@ -466,13 +463,11 @@ module jrt_leaf_ctrl #(
 
   assign m_abort_valid = (r_hit || r_retry) && r_stopped;
   assign m_abort_slot = r_slot;
-  assign m_abort_ctx = r_ctx;
   assign m_retry_valid = r_retry && !r_stopped;
   assign m_retry_slot = r_slot;
   assign hold_enter = r_hit && r_held && !r_stopped;
   assign m_inst_enter_valid = r_hit && r_inst && !r_stopped;
   assign m_inst_enter_slot = r_slot;
-  assign m_inst_enter_ctx = r_ctx;
   assign hold_enter_slot = r_slot;
   assign hold_enter_ctx = r_ctx;
   assign credit_back[0] = d_valid_reg[CACHE_LATENCY] && !r_push;
@@ -546,7 +541,6 @@ module jrt_leaf_ctrl #(
 
   assign m_inst_valid    = inst_valid;
   assign m_inst_slot     = inst_head[SLOT_W-1:0];
-  assign m_inst_ctx      = inst_head[SIDE_W+:CTX_W];
   assign m_inst_mask     = inst_head[SLOT_W+4+FLAGS_W+:8];
   assign m_inst_line     = inst_head[QUEUE_W-1-:LINE_W];
 

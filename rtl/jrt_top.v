@@ -98,7 +98,7 @@ module jrt_top (
   localparam SETUP_TAG_W = 81;
   localparam BOX_TAG_W = 13;
   localparam TRI_TAG_W = 82;
-  localparam XF_TAG_W = 44;
+  localparam XF_TAG_W = 40;
   localparam NUM_END = 7;
   localparam [STATUS_W-1:0] ST_MEM_ERROR = `JRT_ST_MEM_ERROR;
   localparam [STATUS_W-1:0] ST_BVH_ERROR = `JRT_ST_BVH_ERROR;
@@ -1120,7 +1120,6 @@ module jrt_top (
   wire [`JRT_LINE_W-1:0] leaf_res_data;
   wire fail_valid;
   wire [SLOT_W-1:0] fail_slot;
-  wire [CTX_W-1:0] fail_ctx;
   wire rd_valid;
   wire rd_ready;
   wire [`JRT_MSHR_W-1:0] rd_id;
@@ -1168,7 +1167,7 @@ module jrt_top (
       .m_fail_valid    (fail_valid),
       .m_fail_ready    (1'b1),
       .m_fail_slot     (fail_slot),
-      .m_fail_ctx      (fail_ctx),
+      .m_fail_ctx      (),
       .s_abort_valid   (1'b0),
       .s_abort_slot    ({SLOT_W{1'b0}}),
       .s_sweep_req     (sweep_req),
@@ -1459,15 +1458,8 @@ module jrt_top (
   wire [SLOT_W-1:0] done_pop_slot;
   wire leaf_abort_valid;
   wire [SLOT_W-1:0] leaf_abort_slot;
-  wire [CTX_W-1:0] leaf_abort_ctx;
   wire inst_enter_valid;
   wire [SLOT_W-1:0] inst_enter_slot;
-  wire [CTX_W-1:0] inst_enter_ctx;
-  wire [CTX_W-1:0] inst_ctx;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the wait checker reads the instance path counts
-  wire [NUM_CTX*(SLOT_W+1)-1:0] inst_path_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [NUM_SLOTS-1:0] leaf_improved;
   wire inst_valid;
@@ -1589,14 +1581,11 @@ module jrt_top (
       .m_done_pop_slot  (done_pop_slot),
       .m_abort_valid    (leaf_abort_valid),
       .m_abort_slot     (leaf_abort_slot),
-      .m_abort_ctx      (leaf_abort_ctx),
       .m_inst_enter_valid(inst_enter_valid),
       .m_inst_enter_slot(inst_enter_slot),
-      .m_inst_enter_ctx (inst_enter_ctx),
       .m_inst_valid     (inst_valid),
       .m_inst_ready     (inst_ready),
       .m_inst_slot      (inst_slot),
-      .m_inst_ctx       (inst_ctx),
       .m_inst_mask      (inst_mask),
       .m_inst_line      (inst_line),
       .m_improved       (leaf_improved),
@@ -1796,17 +1785,9 @@ module jrt_top (
   ) u_inst_ctrl (
       .clk             (clk),
       .rst_n           (rst_n),
-      .s_enter_valid   (inst_enter_valid),
-      .s_enter_slot    (inst_enter_slot),
-      .s_enter_ctx     (inst_enter_ctx),
-      .s_drop_valid    ({fail_valid, leaf_abort_valid}),
-      .s_drop_slot     ({fail_slot, leaf_abort_slot}),
-      .s_drop_ctx      ({fail_ctx, leaf_abort_ctx}),
-      .m_path_count    (inst_path_count),
       .s_inst_valid    (inst_valid),
       .s_inst_ready    (inst_ready),
       .s_inst_slot     (inst_slot),
-      .s_inst_ctx      (inst_ctx),
       .s_inst_mask     (inst_mask),
       .s_inst_line     (inst_line),
       .m_req_valid     (req_xform_valid),

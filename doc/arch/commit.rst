@@ -76,7 +76,7 @@ need the HIT write and the step port, which carry one record per cycle. Leaf
 issue does not leave such cycles on purpose, so a resume waits for a gap in
 the triangle stream. In the unit testbench with a triangle in every cycle
 that has a free ray, the longest such wait is 1,980 cycles (see
-Verification). ``m_room`` stays high and ``s_issue`` is ignored.
+Verification).
 
 The HIT and CAND writes, the step and the record all come from flops, 5
 cycles after the triangle is presented on ``s_tri_*``. The step kinds are 0
@@ -200,14 +200,6 @@ Ports
      - Dir
      - Width
      - Description
-   * - ``m_room``
-     - out
-     - 1
-     - Always high, commit takes a triangle in every cycle
-   * - ``s_issue``
-     - in
-     - 1
-     - A triangle was issued, not used
    * - ``s_tri_valid``
      - in
      - 1

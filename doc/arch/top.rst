@@ -169,14 +169,12 @@ taken when a record is accepted, because the transform has no ready. A
 skipped instance goes to the pop queue and a malformed one ends with
 BVH_ERROR.
 
-The instance control also counts each context's rays on the instance path
-(``m_path_count``), from the return of the instance record (``m_inst_enter_*``
-of leaf control) to the object-space setup, so that admission can hold the
-setup paths within their limits. A record can come back more than once, after
-a RETRY or a chained miss of a held record, so each slot has a flag that lets
-it count once. A ray leaves the count when setup takes it from the object
-queue, when its instance is skipped or malformed, or when it ends at a lookup
-of a stopped context or with a read error while still flagged.
+Leaf control reports every return of an instance record from its lookup
+(``m_inst_enter_*``), held or not. Admission counts the ray against its
+context's setup limit from the first such return to its object-space setup,
+so held records are counted too. A record can come back more than once,
+after a RETRY or a chained miss of a held record, so admission keeps a bit
+per slot and counts each ray once.
 
 Records
 ^^^^^^^

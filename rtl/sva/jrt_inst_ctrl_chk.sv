@@ -12,9 +12,7 @@ module jrt_inst_ctrl_chk (
     input       m_obj_ready,
     input       s_xf_valid,
     input       s_xf_skip,
-    input       s_xf_malformed,
-    input [`JRT_NUM_SLOTS-1:0] path_reg,
-    input [`JRT_NUM_CTX*(`JRT_SLOT_W+1)-1:0] m_path_count
+    input       s_xf_malformed
 );
 
   credit_in_range :
@@ -32,22 +30,6 @@ module jrt_inst_ctrl_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     s_xf_valid && !s_xf_skip && !s_xf_malformed |-> credit_reg != 3'd4 || m_obj_valid);
 
-  // The per-context counts of the instance path add up to its flagged slots
-  reg [`JRT_SLOT_W+4:0] path_total;
-  integer c;
-
-  always @(*) begin
-    path_total = '0;
-    for (c = 0; c < `JRT_NUM_CTX; c = c + 1) begin
-      path_total = path_total + (`JRT_SLOT_W + 5)'(m_path_count[c*(`JRT_SLOT_W+1)+:`JRT_SLOT_W+1]);
-    end
-  end
-
-  path_count_total :
-  assert property (@(posedge clk) disable iff (!rst_n) path_total == (`JRT_SLOT_W + 5)'($countones(
-      path_reg
-  )));
-
   obj_output_stable :
   assert property (@(posedge clk) disable iff (!rst_n) m_obj_valid && !m_obj_ready |=> m_obj_valid);
 
@@ -64,7 +46,5 @@ bind jrt_inst_ctrl jrt_inst_ctrl_chk u_inst_ctrl_chk (
     .m_obj_ready   (m_obj_ready),
     .s_xf_valid    (s_xf_valid),
     .s_xf_skip     (s_xf_skip),
-    .s_xf_malformed(s_xf_malformed),
-    .path_reg      (path_reg),
-    .m_path_count  (m_path_count)
+    .s_xf_malformed(s_xf_malformed)
 );

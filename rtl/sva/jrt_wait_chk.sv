@@ -84,7 +84,6 @@ module jrt_wait_chk (
     input                      leaf_offer,
     input                      leaf_hold_waiting,
     input                      leaf_inst_room,
-    input [`JRT_NUM_CTX*(`JRT_SLOT_W+1)-1:0] inst_path_count,
 
     // Spill staging
     input                   reserve_valid,
@@ -515,12 +514,10 @@ module jrt_wait_chk (
   reg [31:0] hold_row_max_reg;
   reg [31:0] inst_pause_reg;
   reg [31:0] inst_pause_max_reg;
-  reg [`JRT_SLOT_W:0] inst_path_max_reg;
 
   initial begin
     hold_row_max_reg   = 32'd0;
     inst_pause_max_reg = 32'd0;
-    inst_path_max_reg  = {(`JRT_SLOT_W + 1) {1'b0}};
   end
 
   always @(posedge clk) begin
@@ -545,11 +542,6 @@ module jrt_wait_chk (
       end
       if (hold_row_issue && leaf_hold_wait > hold_row_max_reg) begin
         hold_row_max_reg <= leaf_hold_wait;
-      end
-      for (i = 0; i < `JRT_NUM_CTX; i = i + 1) begin
-        if (inst_path_count[i*(`JRT_SLOT_W+1)+:`JRT_SLOT_W+1] > inst_path_max_reg) begin
-          inst_path_max_reg <= inst_path_count[i*(`JRT_SLOT_W+1)+:`JRT_SLOT_W+1];
-        end
       end
     end
   end
@@ -804,7 +796,7 @@ module jrt_wait_chk (
              box_reissue_waits_reg, leaf_turn_waits_reg, leaf_credit_stalls_reg);
     $display("bound-check: held record max=%0d (bound %0d), instance step pause max=%0d (bound %0d)",
              hold_row_max_reg, hold_row_bound, inst_pause_max_reg, INST_PAUSE_BOUND);
-    $display("bound-check: instance path rays per context max=%0d", inst_path_max_reg);
+
     $display("bound-check: park sequences checked=%0d, sweeps=%0d", seq_checked_reg, sweeps_reg);
   end
 
@@ -880,7 +872,6 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .leaf_offer           (|u_leaf_ctrl.u_leaf_pick.offer),
     .leaf_hold_waiting    (u_leaf_ctrl.hold_any),
     .leaf_inst_room       (u_leaf_ctrl.inst_room),
-    .inst_path_count      (inst_path_count),
     .reserve_valid        (reserve_valid),
     .reserve_slot         (reserve_slot),
     .release_valid        (release_valid),
