@@ -42,9 +42,18 @@ module jrt_intake (
     output [`JRT_SLOT_W-1:0] m_setup_slot,
     output [ `JRT_CTX_W-1:0] m_setup_ctx,
 
-    // Setup issues, one ray leaving a setup list
+    // Setup issues, one ray leaving a setup list, and world rays entering setup
     input                  s_issue_valid,
     input [`JRT_CTX_W-1:0] s_issue_ctx,
+    input                  s_world_valid,
+
+    // Instance path, from the instance record to the object-space setup
+    input                   s_inst_enter_valid,
+    input [`JRT_SLOT_W-1:0] s_inst_enter_slot,
+    input                   s_inst_exit_valid,
+    input [`JRT_SLOT_W-1:0] s_inst_exit_slot,
+    input                   s_obj_issue_valid,
+    input [`JRT_SLOT_W-1:0] s_obj_issue_slot,
 
     // Immediate results, one lane per result port
     input  [              `JRT_NUM_PORTS-1:0] res_room,
@@ -64,6 +73,7 @@ module jrt_intake (
   localparam SLOTS = `JRT_NUM_SLOTS;
   localparam CNT_W = `JRT_SLOT_CNT_W;
   localparam CREDIT_W = 10;
+  localparam [`JRT_SLOT_CNT_W-1:0] TOTAL_FREE = SLOTS - `JRT_SLOT_SHARE;
   localparam ADM_DEPTH = 4;
   localparam SETUP_DEPTH = 4;
   localparam ADM_W = `JRT_SLOT_W + `JRT_REQ_W + `JRT_TAG_W + `JRT_CTX_W + `JRT_PORT_W +
@@ -136,10 +146,8 @@ module jrt_intake (
   reg [              7:0] weight_sum2_reg;
 
   always @(*) begin
-    weight_sum1 = 8'd0;
     for (c = 0; c < CTXS; c = c + 1) begin
       run1[c] = (state1_reg[c] == `JRT_CST_RUNNING);
-      weight_sum1 = weight_sum1 + (run1[c] ? {4'd0, weight1_reg[c]} : 8'd0);
     end
   end
 
@@ -203,15 +211,49 @@ module jrt_intake (
 
 
   // Slot occupancy, setup list counts and pacing credits
-  reg  [      SLOTS-1:0] used_reg;
-  reg  [ `JRT_CTX_W-1:0] slot_ctx_reg    [0:SLOTS-1];
-  reg  [      CNT_W-1:0] held_reg        [ 0:CTXS-1];
-  reg  [      CNT_W-1:0] setup_reg       [ 0:CTXS-1];
-  reg  [   CREDIT_W-1:0] credit_reg      [ 0:CTXS-1];
-  reg  [      CNT_W-1:0] free_reg;
-  reg  [            9:0] reserve_sum_reg;
-  reg                    reserve_dec_reg;
-  reg                    reserve_inc_reg;
+  reg [        SLOTS-1:0] used_reg;
+  reg [   `JRT_CTX_W-1:0] slot_ctx_reg    [0:SLOTS-1];
+  reg [        CNT_W-1:0] held_reg        [ 0:CTXS-1];
+  reg [        CNT_W-1:0] setup_reg       [ 0:CTXS-1];
+  reg [     CREDIT_W-1:0] credit_reg      [ 0:CTXS-1];
+  reg [        CNT_W-1:0] free_reg;
+  reg [              9:0] reserve_sum_reg;
+  reg                     reserve_dec_reg;
+  reg                     reserve_inc_reg;
+
+  // Weight sum of the slot limits. A context stays in it while it holds a
+  // slot, whatever its state, and counts there with its effective weight.
+  reg [`JRT_WEIGHT_W-1:0] effective_reg   [ 0:CTXS-1];
+  reg [         CTXS-1:0] counted1;
+  reg [             16:0] slot_product    [ 0:CTXS-1];
+
+  always @(*) begin
+    weight_sum1 = 8'd0;
+    for (c = 0; c < CTXS; c = c + 1) begin
+      counted1[c] = run1[c] | (held_reg[c] != {CNT_W{1'b0}});
+      weight_sum1 = weight_sum1 + (counted1[c] ? {4'd0, effective_reg[c]} : 8'd0);
+      slot_product[c] = held_reg[c] * weight_sum2_reg;
+    end
+  end
+
+  // A raised weight counts at once. A lowered one steps down by one at a time,
+  // each step only once the held slots fit under it, so the other contexts'
+  // limits rise no faster than this context's slots fall.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (c = 0; c < CTXS; c = c + 1) begin
+        effective_reg[c] <= {`JRT_WEIGHT_W{1'b0}};
+      end
+    end else begin
+      for (c = 0; c < CTXS; c = c + 1) begin
+        if (held_reg[c] == {CNT_W{1'b0}} || weight1_reg[c] >= effective_reg[c]) begin
+          effective_reg[c] <= weight1_reg[c];
+        end else if (slot_product[c] <= {5'd0, share_limit(effective_reg[c] - 1'b1)}) begin
+          effective_reg[c] <= effective_reg[c] - 1'b1;
+        end
+      end
+    end
+  end
   /* verilator lint_off UNUSEDSIGNAL */
   // Checked by the bound checker, as admission already implies a free slot
   wire                   slot_any;
@@ -252,23 +294,24 @@ module jrt_intake (
   // legal answer) or send a ray to the exact check, which refuses it.
   reg [CTXS-1:0] view_reg;
   reg [CTXS-1:0] view_next;
-  reg [16:0] view_slot_product;
   reg [12:0] view_setup_product;
   reg [4:0] view_setup_sat;
   reg [CNT_W-1:0] view_own;
   reg signed [12:0] view_margin;
 
+  // Slots left below 224 held in all. Admissions keep the total at or below
+  // 224, so this is never negative.
+  wire signed [12:0] total_room = $signed({4'd0, free_reg}) - $signed({4'd0, TOTAL_FREE});
+
   always @(*) begin
     for (c = 0; c < CTXS; c = c + 1) begin
-      view_slot_product = held_reg[c] * weight_sum2_reg;
       view_setup_sat = (setup_reg[c] > 9'd16) ? 5'd16 : setup_reg[c][4:0];
       view_setup_product = view_setup_sat * weight_sum2_reg;
       view_own = (run2_reg[c] && held_reg[c] < min2_reg[c]) ? (min2_reg[c] - held_reg[c]) : {CNT_W{1'b0}};
-      view_margin =
-          $signed({4'd0, free_reg}) + $signed({4'd0, view_own}) - $signed({3'd0, reserve_sum_reg}) +
+      view_margin = total_room + $signed({4'd0, view_own}) - $signed({3'd0, reserve_sum_reg}) +
           $signed({12'd0, reserve_dec_reg}) - $signed({12'd0, reserve_inc_reg});
       view_next[c] = (held_reg[c] < max2_reg[c]) & (view_margin > 13'sd0) &
-                     (view_slot_product < {5'd0, share_limit(weight2_reg[c])}) &
+                     (slot_product[c] < {5'd0, share_limit(weight2_reg[c])}) &
           ((setup_reg[c] == {CNT_W{1'b0}}) | ((view_setup_product < {5'd0, weight2_reg[c], 4'd0}) &
                                               (credit_reg[c] >= {2'b0, weight_sum2_reg})));
     end
@@ -415,11 +458,10 @@ module jrt_intake (
                       setup_empty ? (credit_y >= {2'b0, weight_sum2_reg}) :
                                     (credit_y >= {1'b0, weight_sum2_reg, 1'b0});
 
-  // Free slots against the reservations of the other running contexts
+  // Slots below the total of 224 against the reservations of the other
+  // running contexts
   wire [CNT_W-1:0] own_reserve = (running_y && below_floor_alone) ? (floor_y - held_y) : {CNT_W{1'b0}};
-  wire signed [12:0] reserve_margin = $signed(
-      {4'd0, free_reg}
-  ) + $signed(
+  wire signed [12:0] reserve_margin = total_room + $signed(
       {4'd0, own_reserve}
   ) - $signed(
       {3'd0, reserve_sum_reg}
@@ -432,7 +474,7 @@ module jrt_intake (
   wire reserve_after = (same_ctx || !x_reserved) ? (reserve_margin > 13'sd1) : reserve_alone;
 
   // The reserved count is never negative, so the reservation compare also
-  // covers the rule that a slot must be free
+  // stops admission at 224 slots held in all
   wire ok_alone = below_max_alone & reserve_alone & share_alone & setup_alone & credit_alone;
   wire ok_after = below_max_after & reserve_after & share_after & setup_after & credit_after;
 
@@ -458,6 +500,55 @@ module jrt_intake (
   wire [`JRT_CTX_W-1:0] free_ctx = slot_ctx_reg[s_free_slot];
   wire free_take = s_free_valid & alive_reg;
   wire issue_take = s_issue_valid & alive_reg;
+  wire world_take = s_world_valid & alive_reg;
+
+  // Instance path events, registered because their slots arrive late in the
+  // cycle. Each slot keeps a bit while it is on the path, so an exit or a
+  // release counts only for a ray that entered.
+  reg [SLOTS-1:0] inst_reg;
+  reg enter_valid_reg;
+  reg exit_valid_reg;
+  reg object_valid_reg;
+  reg [`JRT_SLOT_W-1:0] enter_slot_reg;
+  reg [`JRT_SLOT_W-1:0] exit_slot_reg;
+  reg [`JRT_SLOT_W-1:0] object_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enter_valid_reg  <= 1'b0;
+      exit_valid_reg   <= 1'b0;
+      object_valid_reg <= 1'b0;
+    end else begin
+      enter_valid_reg  <= s_inst_enter_valid;
+      exit_valid_reg   <= s_inst_exit_valid;
+      object_valid_reg <= s_obj_issue_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    enter_slot_reg  <= s_inst_enter_slot;
+    exit_slot_reg   <= s_inst_exit_slot;
+    object_slot_reg <= s_obj_issue_slot;
+  end
+
+  wire enter_take = enter_valid_reg & !inst_reg[enter_slot_reg];
+  wire exit_take = exit_valid_reg & inst_reg[exit_slot_reg];
+  wire object_take = object_valid_reg & inst_reg[object_slot_reg];
+  wire free_inst = free_take & inst_reg[s_free_slot];
+  wire [`JRT_CTX_W-1:0] enter_ctx = slot_ctx_reg[enter_slot_reg];
+  wire [`JRT_CTX_W-1:0] exit_ctx = slot_ctx_reg[exit_slot_reg];
+  wire [`JRT_CTX_W-1:0] object_ctx = slot_ctx_reg[object_slot_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inst_reg <= {SLOTS{1'b0}};
+    end else begin
+      if (enter_take) inst_reg[enter_slot_reg] <= 1'b1;
+      if (exit_take) inst_reg[exit_slot_reg] <= 1'b0;
+      if (object_take) inst_reg[object_slot_reg] <= 1'b0;
+      if (free_inst) inst_reg[s_free_slot] <= 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -499,11 +590,23 @@ module jrt_intake (
       if (issue_take && s_issue_ctx == c[`JRT_CTX_W-1:0]) begin
         setup_next_count[c] = setup_next_count[c] - 1'b1;
       end
+      if (enter_take && enter_ctx == c[`JRT_CTX_W-1:0]) begin
+        setup_next_count[c] = setup_next_count[c] + 1'b1;
+      end
+      if (exit_take && exit_ctx == c[`JRT_CTX_W-1:0]) begin
+        setup_next_count[c] = setup_next_count[c] - 1'b1;
+      end
+      if (object_take && object_ctx == c[`JRT_CTX_W-1:0]) begin
+        setup_next_count[c] = setup_next_count[c] - 1'b1;
+      end
+      if (free_inst && free_ctx == c[`JRT_CTX_W-1:0]) begin
+        setup_next_count[c] = setup_next_count[c] - 1'b1;
+      end
 
-      // Every setup issue refills each running context by its weight, up to
-      // four admissions' worth, so an idle context banks no more than that.
-      // A credit never exceeds 4 * 240, so the sum fits ten bits.
-      credit_sum = credit_spent + ((issue_take && run2_reg[c]) ? {6'd0, weight2_reg[c]} : 10'd0);
+      // Every world ray that enters setup refills each running context by its
+      // weight, up to four admissions' worth, so an idle context banks no more
+      // than that. A credit never exceeds 4 * 240, so the sum fits ten bits.
+      credit_sum = credit_spent + ((world_take && run2_reg[c]) ? {6'd0, weight2_reg[c]} : 10'd0);
       if (!run2_reg[c]) begin
         credit_next[c] = {CREDIT_W{1'b0}};
       end else if (credit_sum > {weight_sum2_reg, 2'b00}) begin

@@ -21,16 +21,24 @@ module jrt_intake_chk (
     input [  3:0] refuse,
     input [  1:0] s2_port_reg,
     input         issue_take,
-    input [  8:0] issue_count
+    input [  8:0] issue_count,
+    input         path_exit,
+    input [  8:0] path_exit_count,
+    input [ 63:0] weight_now,
+    input [ 63:0] weight_effective,
+    input [ 15:0] counted
 );
 
   integer c;
   reg [12:0] held_total;
+  reg effective_ok;
 
   always @(*) begin
-    held_total = 13'd0;
+    held_total   = 13'd0;
+    effective_ok = 1'b1;
     for (c = 0; c < 16; c = c + 1) begin
       held_total = held_total + {4'd0, held_count[9*c+:9]};
+      if (counted[c] && weight_effective[4*c+:4] < weight_now[4*c+:4]) effective_ok = 1'b0;
     end
   end
 
@@ -70,29 +78,79 @@ module jrt_intake_chk (
   issue_from_counted_list :
   assert property (@(posedge clk) disable iff (!rst_n) issue_take |-> issue_count != 9'd0);
 
+  instance_exit_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) path_exit |-> path_exit_count != 9'd0);
+
+  // Releases only add free slots, so the decision's count still holds
+  total_below_224 :
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> free_reg > 9'd32);
+
+  // No context counts in the weight sum below its programmed weight
+  effective_not_below :
+  assert property (@(posedge clk) disable iff (!rst_n) effective_ok);
+
 endmodule
 
 bind jrt_intake jrt_intake_chk u_intake_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .alive_reg     (alive_reg),
-    .s_ray_ready   (s_ray_ready),
-    .admit         (admit),
-    .slot_any      (slot_any),
-    .used_reg      (used_reg),
-    .free_take     (free_take),
-    .s_free_slot   (s_free_slot),
-    .m_adm_valid   (m_adm_valid),
-    .m_adm_ready   (m_adm_ready),
-    .m_adm_slot    (m_adm_slot),
+    .clk(clk),
+    .rst_n(rst_n),
+    .alive_reg(alive_reg),
+    .s_ray_ready(s_ray_ready),
+    .admit(admit),
+    .slot_any(slot_any),
+    .used_reg(used_reg),
+    .free_take(free_take),
+    .s_free_slot(s_free_slot),
+    .m_adm_valid(m_adm_valid),
+    .m_adm_ready(m_adm_ready),
+    .m_adm_slot(m_adm_slot),
     .adm_push_ready(adm_push_ready),
-    .free_reg      (free_reg),
-    .held_count    (held_count),
-    .m_setup_valid (m_setup_valid),
-    .m_setup_ready (m_setup_ready),
-    .setup_data    ({m_setup_ctx, m_setup_slot}),
-    .refuse        (refuse),
-    .s2_port_reg   (s2_port_reg),
-    .issue_take    (issue_take),
-    .issue_count   (setup_reg[s_issue_ctx])
+    .free_reg(free_reg),
+    .held_count(held_count),
+    .m_setup_valid(m_setup_valid),
+    .m_setup_ready(m_setup_ready),
+    .setup_data({m_setup_ctx, m_setup_slot}),
+    .refuse(refuse),
+    .s2_port_reg(s2_port_reg),
+    .issue_take(issue_take),
+    .issue_count(setup_reg[s_issue_ctx]),
+    .path_exit(exit_take || object_take),
+    .path_exit_count(setup_reg[exit_take?exit_ctx : object_ctx]),
+    .weight_now({
+      weight2_reg[15],
+      weight2_reg[14],
+      weight2_reg[13],
+      weight2_reg[12],
+      weight2_reg[11],
+      weight2_reg[10],
+      weight2_reg[9],
+      weight2_reg[8],
+      weight2_reg[7],
+      weight2_reg[6],
+      weight2_reg[5],
+      weight2_reg[4],
+      weight2_reg[3],
+      weight2_reg[2],
+      weight2_reg[1],
+      weight2_reg[0]
+    }),
+    .weight_effective({
+      effective_reg[15],
+      effective_reg[14],
+      effective_reg[13],
+      effective_reg[12],
+      effective_reg[11],
+      effective_reg[10],
+      effective_reg[9],
+      effective_reg[8],
+      effective_reg[7],
+      effective_reg[6],
+      effective_reg[5],
+      effective_reg[4],
+      effective_reg[3],
+      effective_reg[2],
+      effective_reg[1],
+      effective_reg[0]
+    }),
+    .counted(counted1)
 );

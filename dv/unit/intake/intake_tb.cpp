@@ -28,6 +28,7 @@ constexpr int kConfigLag = 4;    // output cycle minus the configuration cycle i
 constexpr int kLimitLag = 130;   // oldest configuration a weighted slot limit may come from
 constexpr int kSlotShare = 224;
 constexpr int kSetupShare = 16;
+constexpr int kTotalFree = kSlots - kSlotShare;  // free slots while 224 are held
 constexpr int kMaxReports = 20;
 
 // Wide vector helpers over Verilator's 32-bit words
@@ -104,14 +105,6 @@ struct Config {
   int max[kContexts];
 };
 
-int weight_sum(const Config& cfg) {
-  int sum = 0;
-  for (int c = 0; c < kContexts; c++) {
-    if (cfg.state[c] == JRT_STATE_RUNNING) sum += cfg.weight[c];
-  }
-  return sum;
-}
-
 // Weighted slot limit: the slots a context reaches under held * W < 224 * w
 int slot_limit(int weight, int total) {
   if (total == 0) return 0;
@@ -172,6 +165,17 @@ class Bench {
   uint32_t issue_mask = 0xFFFF;  // contexts whose setup lists are issued
   int resend_limit = 0;        // sends of a ray refused with RETRY
   bool issue_weighted = false;   // lists issued in proportion to weight
+  uint32_t free_mask = 0xFFFF;   // contexts whose slots are released
+  int free_only = -1;            // the one slot to release, when set
+  double inst_rate = 0.0;        // issued rays entering the instance path per cycle
+  double inst_leave_rate = 0.0;  // rays leaving it per cycle, by object setup or exit
+
+  // Per-cycle check of one context's slots against its weighted limit and of
+  // the total against 224
+  bool watch = false;
+  int watch_ctx = 0;
+  int watch_max_held = 0;
+  int watch_max_total = 0;
 
   // Outcome counts since the last clear
   int admitted = 0;
@@ -257,6 +261,23 @@ class Bench {
   int ready_seen(int p) const { return ready_seen_[p]; }
   int held(int c) const { return now_.held[c]; }
   int setup_count(int c) const { return now_.setup[c]; }
+  int weight_sum_at(long k) const {
+    auto it = weight_sum_.find(k);
+    return it == weight_sum_.end() ? 0 : it->second;
+  }
+
+  // Slots held by a context whose rays have left the setup list
+  std::vector<int> issued_slots_of(int c) const {
+    std::vector<int> list;
+    for (auto& kv : obs_slots_) {
+      if (kv.second == c && issued_slots_.count(kv.first)) list.push_back(kv.first);
+    }
+    return list;
+  }
+
+  // Instance path events for the next cycle
+  enum PathEvent { kEnter, kExit, kObject };
+  void path_event(PathEvent kind, int slot) { path_next_.push_back({kind, slot}); }
 
   // The cycle right after reset ends: every port must take a beat
   bool expect_ready_now = false;
@@ -306,6 +327,23 @@ class Bench {
   int prev_free_slots_ = kSlots;
   int prev_held_[kContexts] = {};
   int prev_free_ctx_ = -1;
+  bool prev_free_on_path_ = false;
+
+  // Effective weights for the next cycle and the weight sum of each cycle
+  int effective_[kContexts] = {};
+  std::map<long, int> weight_sum_;
+
+  // Instance path: slots on it, events to drive, events driven by cycle
+  struct PathDriven {
+    long k;
+    PathEvent kind;
+    int slot;
+    int ctx;
+  };
+  std::set<int> path_slots_;
+  std::map<int, long> path_changed_;  // slot -> cycle of its last event
+  std::deque<std::pair<PathEvent, int>> path_next_;
+  std::deque<PathDriven> path_driven_;
 
   std::deque<std::pair<int, int>> setup_expected_;
   int imm_count_[kPorts] = {};
@@ -332,6 +370,11 @@ void Bench::model_reset() {
   }
   now_ = Counts{};
   now_.free = kSlots;
+  for (int& w : effective_) w = 0;
+  path_slots_.clear();
+  path_changed_.clear();
+  path_next_.clear();
+  path_driven_.clear();
   snapshots_.clear();
   prev_free_slots_ = kSlots;
   prev_free_ctx_ = -1;
@@ -358,16 +401,16 @@ const Config& Bench::config_at(long k) const {
 int Bench::least_limit(int c, long k) const {
   if (k - kLimitLag <= reset_end_) return 0;
   int least = kSlots;
-  for (auto it = history_.lower_bound(k - kLimitLag); it != history_.end() && it->first <= k; ++it) {
-    const Config& cfg = it->second;
-    least = std::min(least, slot_limit(cfg.weight[c], weight_sum(cfg)));
+  for (long t = k - kLimitLag; t <= k; t++) {
+    least = std::min(least, slot_limit(config_at(t - 1).weight[c], weight_sum_at(t)));
   }
   return least;
 }
 
 // An admission seen in cycle k was decided in stage 2 in cycle k - 1 on the
 // counts at the start of cycle k - 2, as if the admission seen in cycle k - 1
-// came first, and on the configuration of cycle k - 4.
+// came first, on the configuration of cycle k - 4 and on the weight sum of
+// cycle k - 3.
 void Bench::check_admission(long k, int c) {
   auto snap = snapshots_.find(k - 2);
   if (snap == snapshots_.end()) {
@@ -376,7 +419,7 @@ void Bench::check_admission(long k, int c) {
   }
   Counts n = snap->second;
   const Config& cfg = config_at(k - kConfigLag);
-  int total = weight_sum(cfg);
+  int total = weight_sum_at(k - 3);
   if (prev_admit_ctx_ >= 0) {
     int x = prev_admit_ctx_;
     if (n.setup[x] != 0) n.credit[x] -= total;
@@ -392,7 +435,7 @@ void Bench::check_admission(long k, int c) {
   }
   bool running = cfg.state[c] == JRT_STATE_RUNNING;
   bool below_max = n.held[c] < cfg.max[c];
-  bool slots = n.free >= 1 && n.free > reserved;
+  bool slots = n.free - kTotalFree > reserved;
   bool share = static_cast<long>(n.held[c]) * total < static_cast<long>(kSlotShare) * cfg.weight[c];
   bool setup = n.setup[c] == 0 ||
                static_cast<long>(n.setup[c]) * total < static_cast<long>(kSetupShare) * cfg.weight[c];
@@ -413,6 +456,7 @@ void Bench::process_decisions() {
   }
   long keep = cycle_ - kLimitLag - kConfigLag - 16;
   while (history_.size() > 1 && std::next(history_.begin())->first < keep) history_.erase(history_.begin());
+  while (!weight_sum_.empty() && weight_sum_.begin()->first < keep) weight_sum_.erase(weight_sum_.begin());
   while (!snapshots_.empty() && snapshots_.begin()->first < cycle_ - 8) snapshots_.erase(snapshots_.begin());
 }
 
@@ -516,7 +560,10 @@ void Bench::step() {
   if (live && !obs_slots_.empty() && unit(rng_) < free_rate) {
     std::vector<int> candidates;
     for (auto& kv : obs_slots_) {
-      if (cycle_ - held_since_[kv.first] > free_after && issued_slots_.count(kv.first)) {
+      auto changed = path_changed_.find(kv.first);
+      bool settled = changed == path_changed_.end() || cycle_ - changed->second > 3;
+      if (cycle_ - held_since_[kv.first] > free_after && issued_slots_.count(kv.first) &&
+          ((free_mask >> kv.second) & 1) && settled && (free_only < 0 || kv.first == free_only)) {
         candidates.push_back(kv.first);
       }
     }
@@ -554,6 +601,64 @@ void Bench::step() {
       setup_list_[issue_ctx].pop_front();
       issues++;
     }
+  }
+  t.s_world_valid = t.s_issue_valid;
+
+  // Instance path events, directed or random, on issued slots
+  if (live) {
+    if (unit(rng_) < inst_rate) {
+      std::vector<int> off_path;
+      for (auto& kv : obs_slots_) {
+        if (issued_slots_.count(kv.first) && !path_slots_.count(kv.first) && kv.first != free_slot) {
+          off_path.push_back(kv.first);
+        }
+      }
+      if (!off_path.empty()) path_next_.push_back({kEnter, off_path[rng_() % off_path.size()]});
+    }
+    if (unit(rng_) < inst_leave_rate && !path_slots_.empty()) {
+      auto it = path_slots_.begin();
+      std::advance(it, rng_() % path_slots_.size());
+      if (*it != free_slot) path_next_.push_back({rng_() % 2 ? kExit : kObject, *it});
+    }
+  }
+  t.s_inst_enter_valid = 0;
+  t.s_inst_exit_valid = 0;
+  t.s_obj_issue_valid = 0;
+  bool kind_used[3] = {false, false, false};
+  std::set<int> slot_used;
+  for (auto it = path_next_.begin(); it != path_next_.end();) {
+    PathEvent kind = it->first;
+    int slot = it->second;
+    bool known = obs_slots_.count(slot) != 0 && slot != free_slot;
+    bool on = path_slots_.count(slot) != 0;
+    if (!live || kind_used[kind] || slot_used.count(slot) || !known || (kind == kEnter) == on) {
+      // One event of each kind and one of each slot per cycle, and only a
+      // change of the slot's state
+      if (!live || !known || (kind == kEnter) == on) {
+        it = path_next_.erase(it);
+      } else {
+        ++it;
+      }
+      continue;
+    }
+    kind_used[kind] = true;
+    slot_used.insert(slot);
+    if (kind == kEnter) {
+      t.s_inst_enter_valid = 1;
+      t.s_inst_enter_slot = slot;
+      path_slots_.insert(slot);
+    } else if (kind == kExit) {
+      t.s_inst_exit_valid = 1;
+      t.s_inst_exit_slot = slot;
+      path_slots_.erase(slot);
+    } else {
+      t.s_obj_issue_valid = 1;
+      t.s_obj_issue_slot = slot;
+      path_slots_.erase(slot);
+    }
+    path_changed_[slot] = cycle_;
+    path_driven_.push_back({cycle_, kind, slot, obs_slots_[slot]});
+    it = path_next_.erase(it);
   }
 
   // Result side and ray buffer side
@@ -624,7 +729,7 @@ void Bench::step() {
     snapshots_[cycle_ - 1] = now_;
     {
       const Config& cfg = config_at(cycle_ - 3);
-      int total = weight_sum(cfg);
+      int total = weight_sum_at(cycle_ - 2);
       for (int c = 0; c < kContexts; c++) {
         bool running = cfg.state[c] == JRT_STATE_RUNNING;
         int credit = now_.credit[c];
@@ -637,10 +742,17 @@ void Bench::step() {
         if (c == prev_free_ctx_) {
           now_.held[c]--;
           now_.free++;
+          if (prev_free_on_path_) now_.setup[c]--;
         }
         if (c == last_issue_ctx_) now_.setup[c]--;
         if (last_issue_ctx_ >= 0 && running) credit += cfg.weight[c];
         now_.credit[c] = running ? std::min(credit, 4 * total) : 0;
+      }
+      // Instance path events count two cycles after they are driven
+      while (!path_driven_.empty() && path_driven_.front().k <= cycle_ - 2) {
+        const PathDriven& e = path_driven_.front();
+        if (e.k == cycle_ - 2) now_.setup[e.ctx] += e.kind == kEnter ? 1 : -1;
+        path_driven_.pop_front();
       }
     }
     bool match = now_.free == free_now;
@@ -721,13 +833,58 @@ void Bench::step() {
     }
   }
 
+  // Weight sum of the slot limits and the effective weights, by the
+  // specification's admission rules: a context counts while it is RUNNING or
+  // holds a slot, a raised weight counts at once, and a lowered one steps
+  // down by one only once the held slots fit under the step
+  {
+    const Config& prev = config_at(cycle_ - 1);
+    int sum = 0;
+    if (live) {
+      for (int c = 0; c < kContexts; c++) {
+        if (prev.state[c] == JRT_STATE_RUNNING || now_.held[c] > 0) sum += effective_[c];
+      }
+    }
+    weight_sum_[cycle_] = sum;
+    int older = weight_sum_at(cycle_ - 1);
+    for (int c = 0; c < kContexts; c++) {
+      if (!rst_n_) {
+        effective_[c] = 0;
+      } else if (now_.held[c] == 0 || prev.weight[c] >= effective_[c]) {
+        effective_[c] = prev.weight[c];
+      } else if (static_cast<long>(now_.held[c]) * older <= static_cast<long>(kSlotShare) * (effective_[c] - 1)) {
+        effective_[c]--;
+      }
+    }
+  }
+
+  // Limits watched in every cycle. A count can follow weight sums of up to
+  // six cycles before.
+  if (watch && live && !in_reset_window) {
+    int limit = 0;
+    for (long k = cycle_ - 6; k <= cycle_; k++) {
+      limit = std::max(limit, slot_limit(config_at(k - 1).weight[watch_ctx], weight_sum_at(k)));
+    }
+    int total = kSlots - now_.free;
+    watch_max_held = std::max(watch_max_held, now_.held[watch_ctx]);
+    watch_max_total = std::max(watch_max_total, total);
+    char text[160];
+    std::snprintf(text, sizeof text, "context %d holds %d slots against a limit of %d", watch_ctx,
+                  now_.held[watch_ctx], limit);
+    check(now_.held[watch_ctx] <= limit, text);
+    check(total <= kSlotShare, "contexts hold " + std::to_string(total) + " slots in all");
+  }
+
   // Release and issue bookkeeping
   prev_free_ctx_ = -1;
+  prev_free_on_path_ = false;
   if (free_slot >= 0) {
     int ctx = obs_slots_[free_slot];
     obs_slots_.erase(free_slot);
     issued_slots_.erase(free_slot);
     prev_free_ctx_ = ctx;
+    prev_free_on_path_ = path_slots_.erase(free_slot) != 0;
+    path_changed_.erase(free_slot);
   }
   last_issue_ctx_ = issue_ctx;
 
@@ -979,8 +1136,9 @@ void test_quotas(Bench& b) {
   expect_admitted(b, "weight share 15 of 240", 14);
   quota_reset(b);
 
-  // No free slot gives RETRY, even below the minimum. Context 4 fills 224
-  // slots alone, then context 6 joins and takes the rest.
+  // Admission stops at 224 slots held in all, even below the minimum.
+  // Context 4 fills 224 slots alone, and contexts 6 and 3 joining later get
+  // RETRY although 32 slots are free.
   run_contexts(b, {{4, 1}});
   settle(b);
   burst(b, 4, 230);
@@ -988,25 +1146,26 @@ void test_quotas(Bench& b) {
   run_contexts(b, {{6, 1}});
   settle(b);
   burst(b, 6, 40);
-  expect_admitted(b, "second context takes the free slots", kSlots - kSlotShare);
+  expect_admitted(b, "second context at 224 held in all", 0);
   run_contexts(b, {{3, 1}});
   b.cfg_.min[3] = 10;
   settle(b);
   burst(b, 3, 5);
-  expect_admitted(b, "no free slot below the minimum", 0);
-  b.check(b.status_count[JRT_ST_RETRY] >= 5, "no free slot gives RETRY");
+  expect_admitted(b, "224 held in all, below the minimum", 0);
+  b.check(b.status_count[JRT_ST_RETRY] >= 5, "224 held in all gives RETRY");
   quota_reset(b);
 
-  // A reservation that binds: context 1 holds 224, context 2 (minimum 5) joins,
-  // and context 3 may take only the free slots beyond context 2's five
+  // A reservation that binds: context 1 holds 200, context 2 (minimum 5) joins,
+  // and context 3 may take only the slots below 224 beyond context 2's five
   run_contexts(b, {{1, 1}});
+  b.cfg_.max[1] = 200;
   settle(b);
   burst(b, 1, 230);
   run_contexts(b, {{2, 1}, {3, 1}});
   b.cfg_.min[2] = 5;
   settle(b);
   burst(b, 3, 40);
-  expect_admitted(b, "free slots beyond a reservation of 5", kSlots - kSlotShare - 5);
+  expect_admitted(b, "slots below 224 beyond a reservation of 5", kSlotShare - 200 - 5);
   settle(b);
   burst(b, 2, 10);
   expect_admitted(b, "reserved slots for their context", 5);
@@ -1027,7 +1186,8 @@ void test_min_clamp(Bench& b) {
   quota_reset(b);
 
   // An idle context with minimum 200 and weight 1 reserves only its limit of 8
-  // (W = 31), so two contexts of weight 15 each reach their share of 109
+  // (W = 31), so one context of weight 15 reaches its share of 109 and the
+  // other takes what is left below 224
   run_contexts(b, {{1, 1}, {2, 15}, {3, 15}});
   b.cfg_.min[1] = 200;
   settle(b);
@@ -1035,7 +1195,8 @@ void test_min_clamp(Bench& b) {
   expect_admitted(b, "clamped reservation, first context of weight 15", slot_limit(15, 31));
   settle(b);
   burst(b, 3, 120);
-  expect_admitted(b, "clamped reservation, second context of weight 15", slot_limit(15, 31));
+  expect_admitted(b, "clamped reservation, second context of weight 15",
+                  kSlotShare - slot_limit(15, 31) - slot_limit(1, 31));
   settle(b);
   burst(b, 1, 20);
   expect_admitted(b, "context with minimum 200 stops at its limit", slot_limit(1, 31));
@@ -1179,6 +1340,130 @@ void test_credits(Bench& b) {
   for (int c = 0; c < kContexts; c++) b.cfg_.state[c] = JRT_STATE_DISABLED;
   b.run_until_idle();
   quota_reset(b);
+}
+
+// Rays between their instance record and their object-space setup count
+// against their context's setup list limit. Context 1 (weight 1 of 4) may
+// have four rays in setup. Its list is not issued, so its count moves only
+// by admissions and by the instance path.
+void test_instance_path(Bench& b) {
+  quota_reset(b);
+  run_contexts(b, {{1, 1}, {2, 3}});
+  settle(b);
+  burst(b, 1, 4);
+  std::vector<int> slots = b.issued_slots_of(1);
+  b.check(slots.size() == 4, "instance path: four rays of context 1 expected, got " + std::to_string(slots.size()));
+
+  // Context 2's traffic refills context 1's pacing credit to its cap
+  b.free_mask = 1u << 2;
+  b.free_rate = 1.0;
+  b.free_after = 0;
+  b.resend_limit = 1000;
+  for (int i = 0; i < 100; i++) b.send(plain_ray(b, b.rng_, i % kPorts, 2));
+  b.run_until_idle();
+  b.resend_limit = 0;
+  b.issue_mask = 1u << 2;
+  b.free_rate = 0.0;
+
+  for (int slot : slots) {
+    b.path_event(Bench::kEnter, slot);
+    b.step();
+  }
+  for (int i = 0; i < 6; i++) b.step();
+  b.check(b.setup_count(1) == 4, "instance path: four rays on it count " + std::to_string(b.setup_count(1)));
+  b.clear_counts();
+  b.resend_limit = 3;
+  for (int i = 0; i < 3; i++) b.send(plain_ray(b, b.rng_, i % kPorts, 1));
+  b.run_until_idle();
+  expect_admitted(b, "instance path at the setup limit", 0);
+
+  // Two object-space setups leave room for two world rays
+  b.path_event(Bench::kObject, slots[0]);
+  b.step();
+  b.path_event(Bench::kObject, slots[1]);
+  for (int i = 0; i < 6; i++) b.step();
+  b.clear_counts();
+  b.resend_limit = 6;
+  for (int i = 0; i < 4; i++) b.send(plain_ray(b, b.rng_, i % kPorts, 1));
+  b.run_until_idle();
+  expect_admitted(b, "after two object-space setups", 2);
+
+  // An exit and a release of a slot on the path leave room for two more
+  b.path_event(Bench::kExit, slots[2]);
+  for (int i = 0; i < 6; i++) b.step();
+  b.free_mask = 1u << 1;
+  b.free_only = slots[3];
+  b.free_rate = 1.0;
+  int before = b.held(1);
+  for (int i = 0; i < 100 && b.held(1) == before; i++) b.step();
+  b.free_rate = 0.0;
+  b.free_only = -1;
+  for (int i = 0; i < 6; i++) b.step();
+  b.clear_counts();
+  for (int i = 0; i < 4; i++) b.send(plain_ray(b, b.rng_, i % kPorts, 1));
+  b.run_until_idle();
+  b.resend_limit = 0;
+  expect_admitted(b, "after an exit and a release", 2);
+  b.free_mask = 0xFFFF;
+  quota_reset(b);
+}
+
+// Drain and weight decrease with weights 1 and 15: context 1 holds 210 slots,
+// then is drained or lowered to weight 1 while both keep sending. Context 0
+// never passes the limit that the weight sum of the specification gives, and
+// the total never passes 224.
+void mode_change_case(Bench& b, bool drain) {
+  std::string name = drain ? "drain" : "weight decrease";
+  quota_reset(b);
+  run_contexts(b, {{0, 1}, {1, 15}});
+  settle(b);
+  burst(b, 1, 230);
+  expect_admitted(b, name + ": context 1 at its share", slot_limit(15, 16));
+  b.clear_counts();
+  burst(b, 0, 20);
+  expect_admitted(b, name + ": context 0 at its share", slot_limit(1, 16));
+
+  b.watch = true;
+  b.watch_ctx = 0;
+  b.watch_max_held = 0;
+  if (drain) {
+    b.cfg_.state[1] = JRT_STATE_DRAINING;
+  } else {
+    b.cfg_.weight[1] = 1;
+  }
+  b.free_rate = 0.3;
+  b.free_after = 10;
+  b.resend_limit = 1000000;
+  for (int i = 0; i < 3000; i++) {
+    b.send(plain_ray(b, b.rng_, i % 2, 0));
+    if (!drain) b.send(plain_ray(b, b.rng_, 2 + (i % 2), 1));
+  }
+  int held_while_other = 0;
+  for (int i = 0; i < 4000; i++) {
+    b.step();
+    if (b.held(1) > 0) held_while_other = std::max(held_while_other, b.held(0));
+  }
+  if (drain) {
+    b.check(held_while_other <= slot_limit(1, 16),
+            name + ": context 0 held " + std::to_string(held_while_other) + " slots while context 1 had any");
+    b.check(b.held(1) == 0 && b.watch_max_held > slot_limit(1, 16),
+            name + ": context 0 did not grow once context 1 had drained");
+  } else {
+    b.check(b.held(0) > slot_limit(1, 16) + 20,
+            name + ": context 0 holds " + std::to_string(b.held(0)) + " slots at the end");
+  }
+  std::printf("intake: %s, context 0 held at most %d while context 1 held slots, %d in all\n", name.c_str(),
+              held_while_other, b.watch_max_total);
+  b.watch = false;
+  b.resend_limit = 0;
+  for (int c = 0; c < kContexts; c++) b.cfg_.state[c] = JRT_STATE_DISABLED;
+  b.run_until_idle();
+  quota_reset(b);
+}
+
+void test_mode_changes(Bench& b) {
+  mode_change_case(b, true);
+  mode_change_case(b, false);
 }
 
 // Refusals on three ports in the cycle of port 0's admission, and on all four
@@ -1444,6 +1729,8 @@ void test_random(Bench& b, int cycles) {
   b.free_rate = 0.6;
   b.free_after = 30;
   b.issue_rate = 0.5;
+  b.inst_rate = 0.05;
+  b.inst_leave_rate = 0.08;
   b.setup_ready_rate = 0.7;
   b.adm_ready_rate = 0.6;
   b.imm_drain_rate = 0.5;
@@ -1466,8 +1753,11 @@ void test_random(Bench& b, int cycles) {
     }
     b.step();
   }
+  b.inst_rate = 0.0;
+  b.inst_leave_rate = 1.0;
   b.free_rate = 1.0;
   b.run_until_idle();
+  b.inst_leave_rate = 0.0;
   b.check(resets > 0, "random: no reset was applied");
   b.setup_ready_rate = 1.0;
   b.adm_ready_rate = 1.0;
@@ -1497,6 +1787,8 @@ int main(int argc, char** argv) {
   test_quotas(b);
   test_min_clamp(b);
   test_setup_limit(b);
+  test_instance_path(b);
+  test_mode_changes(b);
   test_credits(b);
   test_four_lanes(b);
   test_race(b);
