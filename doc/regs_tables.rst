@@ -56,7 +56,7 @@
    * - 0x024
      - ESC_AGE_LEAF
      - RW
-     - 256
+     - 280
      - Escalation age of the leaf scheduler in cycles, bits 9:0. A write of zero is refused
 
 Context ``c``'s registers sit at ``0x100 + 0x40 * c``.

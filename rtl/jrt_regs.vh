@@ -21,7 +21,7 @@
 `define JRT_ID_VALUE            32'h4a525430
 `define JRT_ESC_AGE_SETUP_RESET 10'd256
 `define JRT_ESC_AGE_BOX_RESET   10'd256
-`define JRT_ESC_AGE_LEAF_RESET  10'd256
+`define JRT_ESC_AGE_LEAF_RESET  10'd280
 
 // Context registers
 `define JRT_REG_CTX_BASE        12'h100

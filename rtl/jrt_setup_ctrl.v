@@ -1,21 +1,30 @@
 // Setup issue and setup writeback. A ray picked by the setup scheduler reads
 // its request from REQ and waits in the world queue, whose room is reserved at
-// the pick. World rays take two turns into jrt_setup for each object-space
-// turn. Writeback stores the box and triangle records of the ray's space,
-// initializes the best hit and culling distance in world space, and puts the
-// ray on its box list.
+// the pick. Object-space rays go into jrt_setup ahead of world rays, unless the
+// oldest head of the setup lists has waited the escalation age and is older
+// than the object-space head. Writeback stores the box and triangle records of
+// the ray's space, initializes the best hit and culling distance in world
+// space, puts the ray on its box list and charges an object-space setup to its
+// context.
 `include "jrt_defs.vh"
 
 module jrt_setup_ctrl #(
-    parameter SETUP_TAG_W = 81
+    parameter SETUP_TAG_W = 81,
+    parameter AGE_W       = 11
 ) (
     input clk,
     input rst_n,
 
-    // Setup scheduler pick
-    input                    s_pick_valid,
-    output                   s_pick_ready,
-    input  [`JRT_SLOT_W-1:0] s_pick_slot,
+    // Setup scheduler pick and its escalation candidate
+    input                       s_pick_valid,
+    output                      s_pick_ready,
+    input  [   `JRT_SLOT_W-1:0] s_pick_slot,
+    input                       s_oldest_valid,
+    input  [         AGE_W-1:0] s_oldest_age,
+    input  [`JRT_ESC_AGE_W-1:0] s_esc_age,
+
+    // World rays entering jrt_setup
+    output m_world_valid,
 
     // REQ read
     output                   m_req_valid,
@@ -24,7 +33,8 @@ module jrt_setup_ctrl #(
     input                    s_req_valid,
     input  [ `JRT_REQ_W-1:0] s_req_data,
 
-    // Object-space rays from the instance path
+    // Object-space rays from the instance path, and their entry into its queue
+    input                    s_obj_enter,
     input                    s_obj_valid,
     output                   s_obj_ready,
     input  [`JRT_SLOT_W-1:0] s_obj_slot,
@@ -73,6 +83,10 @@ module jrt_setup_ctrl #(
     output [`JRT_SLOT_W-1:0] m_tmin_wr_slot,
     output [  `JRT_FP_W-1:0] m_tmin_wr_data,
 
+    // Object-space setups, charged to the setup deficit of their context
+    output                  m_charge_valid,
+    output [`JRT_CTX_W-1:0] m_charge_ctx,
+
     // Box list enqueue
     output                   m_enq_valid,
     input                    m_enq_ready,
@@ -90,12 +104,14 @@ module jrt_setup_ctrl #(
   localparam WORLD_W = SLOT_W + 192 + 64;
   localparam CREDIT_W = 3;
 
-  // World queue room, taken at the pick and returned as the ray enters setup
+  // World queue room, taken at the pick and returned as the ray enters setup.
+  // An escalated object-space head holds the pick back.
+  reg obj_first_reg;
   reg [CREDIT_W-1:0] credit_reg;
   wire credit_take = s_pick_valid && s_pick_ready;
   wire credit_back;
 
-  assign s_pick_ready = credit_reg != {CREDIT_W{1'b0}};
+  assign s_pick_ready = credit_reg != {CREDIT_W{1'b0}} && !obj_first_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -165,7 +181,8 @@ module jrt_setup_ctrl #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign credit_back = world_valid && world_ready;
+  assign credit_back   = world_valid && world_ready;
+  assign m_world_valid = credit_back;
 
   wire [SLOT_W-1:0] world_slot = world_head[SLOT_W-1:0];
   wire [95:0] world_org = world_head[SLOT_W+:96];
@@ -173,23 +190,61 @@ module jrt_setup_ctrl #(
   wire [31:0] world_tmin = world_head[SLOT_W+192+:32];
   wire [31:0] world_tmax = world_head[SLOT_W+224+:32];
 
-  // Two world turns for each object turn. World queue room is the setup
-  // scheduler's only pause, and the wait budget of a world ray needs two of
-  // every three setup entries while object rays are queued.
-  reg [1:0] world_turns_reg;
-  wire pick_obj = s_obj_valid && (!world_valid || world_turns_reg == 2'd2);
+  // Ages of the object-space queue entries, which enter with the instance
+  // step's mark and leave in order
+  localparam OBJ_DEPTH = 4;
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+
+  reg     [AGE_W-1:0] obj_age_reg                                    [0:OBJ_DEPTH-1];
+  reg     [      2:0] obj_count_reg;
+  wire                obj_take = s_obj_valid && s_obj_ready;
+  wire    [      2:0] obj_slot_in = obj_count_reg - {2'd0, obj_take};
+  integer             entry;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      world_turns_reg <= 2'd0;
-    end else if (m_setup_valid && m_setup_ready) begin
-      if (pick_obj) begin
-        world_turns_reg <= 2'd0;
-      end else if (world_turns_reg != 2'd2) begin
-        world_turns_reg <= world_turns_reg + 2'd1;
+      obj_count_reg <= 3'd0;
+    end else begin
+      obj_count_reg <= obj_count_reg - {2'd0, obj_take} + {2'd0, s_obj_enter};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < OBJ_DEPTH; entry = entry + 1) begin
+      if (s_obj_enter && obj_slot_in == entry[2:0]) begin
+        obj_age_reg[entry] <= {AGE_W{1'b0}};
+      end else if (obj_take && entry < OBJ_DEPTH - 1) begin
+        obj_age_reg[entry] <= (obj_age_reg[entry+1] == AGE_MAX) ? AGE_MAX : obj_age_reg[entry+1] + 1'b1;
+      end else begin
+        obj_age_reg[entry] <= (obj_age_reg[entry] == AGE_MAX) ? AGE_MAX : obj_age_reg[entry] + 1'b1;
       end
     end
   end
+
+  // Escalation over both paths. The object-space head goes first unless the
+  // world candidate has waited the escalation age and is the older one, and an
+  // escalated object-space head holds the world pick back. The decision is
+  // registered to keep the scheduler's candidate off the pick handshake, so it
+  // acts a cycle late, which only delays an escalation by one cycle.
+  wire [AGE_W-1:0] esc_age = {{(AGE_W - `JRT_ESC_AGE_W) {1'b0}}, s_esc_age};
+  wire [AGE_W-1:0] obj_head_age = obj_age_reg[0];
+  wire world_first = s_oldest_valid && s_oldest_age >= esc_age &&
+      (!s_obj_valid || s_oldest_age > obj_head_age);
+  wire obj_first = s_obj_valid && obj_head_age >= esc_age &&
+      (!s_oldest_valid || obj_head_age >= s_oldest_age);
+  reg world_first_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      world_first_reg <= 1'b0;
+      obj_first_reg   <= 1'b0;
+    end else begin
+      world_first_reg <= world_first;
+      obj_first_reg   <= obj_first;
+    end
+  end
+
+  wire pick_obj = s_obj_valid && !(world_first_reg && world_valid);
 
   assign m_setup_valid = world_valid || s_obj_valid;
   assign world_ready = m_setup_ready && !pick_obj;
@@ -239,5 +294,8 @@ module jrt_setup_ctrl #(
   assign m_enq_valid = s_setup_valid && w_room;
   assign m_enq_slot = w_slot;
   assign m_enq_ctx = s_ctl_rd_data[`JRT_CTL_CTX];
+
+  assign m_charge_valid = w_take && w_object;
+  assign m_charge_ctx = s_ctl_rd_data[`JRT_CTL_CTX];
 
 endmodule

@@ -407,44 +407,58 @@ module jrt_top (
   wire [`JRT_NUM_PORTS*CTX_W-1:0] imm_ctx;
   wire setup_issue_valid;
   wire [CTX_W-1:0] setup_issue_ctx;
+  wire setup_world_valid;
+  wire path_enter_valid;
+  wire [SLOT_W-1:0] path_enter_slot;
+  wire path_exit_valid;
+  wire [SLOT_W-1:0] path_exit_slot;
+  wire path_object_valid;
+  wire [SLOT_W-1:0] path_object_slot;
   wire free_valid;
   wire [SLOT_W-1:0] free_slot;
 
   jrt_intake u_intake (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_ray_valid  (s_ray_valid),
-      .s_ray_ready  (s_ray_ready),
-      .s_ray_data   (s_ray_data),
-      .cfg_state    (ctx_state),
-      .cfg_weight   (ctx_weight),
-      .cfg_min      (ctx_min),
-      .cfg_max      (ctx_max),
-      .s_free_valid (free_valid),
-      .s_free_slot  (free_slot),
-      .m_adm_valid  (adm_valid),
-      .m_adm_ready  (req_wr_ready),
-      .m_adm_slot   (adm_slot),
-      .m_adm_req    (adm_req),
-      .m_adm_tag    (adm_tag),
-      .m_adm_ctx    (adm_ctx),
-      .m_adm_port   (adm_port),
-      .m_adm_flags  (adm_flags),
-      .m_adm_mask   (adm_mask),
-      .m_setup_valid(intake_setup_valid),
-      .m_setup_ready(intake_setup_ready),
-      .m_setup_slot (intake_setup_slot),
-      .m_setup_ctx  (intake_setup_ctx),
-      .s_issue_valid(setup_issue_valid),
-      .s_issue_ctx  (setup_issue_ctx),
-      .res_room     (res_room),
-      .m_imm_valid  (imm_valid),
-      .m_imm_status (imm_status),
-      .m_imm_tag    (imm_tag),
-      .m_imm_ctx    (imm_ctx),
-      .held_count   (held_count),
-      .free_slots   (free_slots),
-      .slots_idle   (slots_idle)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_ray_valid       (s_ray_valid),
+      .s_ray_ready       (s_ray_ready),
+      .s_ray_data        (s_ray_data),
+      .cfg_state         (ctx_state),
+      .cfg_weight        (ctx_weight),
+      .cfg_min           (ctx_min),
+      .cfg_max           (ctx_max),
+      .s_free_valid      (free_valid),
+      .s_free_slot       (free_slot),
+      .m_adm_valid       (adm_valid),
+      .m_adm_ready       (req_wr_ready),
+      .m_adm_slot        (adm_slot),
+      .m_adm_req         (adm_req),
+      .m_adm_tag         (adm_tag),
+      .m_adm_ctx         (adm_ctx),
+      .m_adm_port        (adm_port),
+      .m_adm_flags       (adm_flags),
+      .m_adm_mask        (adm_mask),
+      .m_setup_valid     (intake_setup_valid),
+      .m_setup_ready     (intake_setup_ready),
+      .m_setup_slot      (intake_setup_slot),
+      .m_setup_ctx       (intake_setup_ctx),
+      .s_issue_valid     (setup_issue_valid),
+      .s_issue_ctx       (setup_issue_ctx),
+      .s_world_valid     (setup_world_valid),
+      .s_inst_enter_valid(path_enter_valid),
+      .s_inst_enter_slot (path_enter_slot),
+      .s_inst_exit_valid (path_exit_valid),
+      .s_inst_exit_slot  (path_exit_slot),
+      .s_obj_issue_valid (path_object_valid),
+      .s_obj_issue_slot  (path_object_slot),
+      .res_room          (res_room),
+      .m_imm_valid       (imm_valid),
+      .m_imm_status      (imm_status),
+      .m_imm_tag         (imm_tag),
+      .m_imm_ctx         (imm_ctx),
+      .held_count        (held_count),
+      .free_slots        (free_slots),
+      .slots_idle        (slots_idle)
   );
 
   wire adm_take = adm_valid && req_wr_ready;
@@ -661,6 +675,10 @@ module jrt_top (
   wire [CTX_W-1:0] setup_pick_ctx;
   wire setup_pick_esc;
   wire [SLOT_W-1:0] setup_pick_slot;
+  wire setup_oldest_valid;
+  wire [AGE_W-1:0] setup_oldest_age;
+  wire setup_charge_valid;
+  wire [CTX_W-1:0] setup_charge_ctx;
 
   jrt_ready_lists #(
       .NUM_SRC(1),
@@ -692,19 +710,17 @@ module jrt_top (
       .s_weight        (ctx_weight),
       .s_head_age      (setup_head_age),
       .s_esc_age       (esc_age_setup),
-      .s_charge_valid  (1'b0),
-      .s_charge_ctx    ({CTX_W{1'b0}}),
+      .s_charge_valid  (setup_charge_valid),
+      .s_charge_ctx    (setup_charge_ctx),
       .m_pick_valid    (setup_pick_valid),
       .m_pick_ready    (setup_pick_ready),
       .m_pick_ctx      (setup_pick_ctx),
       .m_pick_escalated(setup_pick_esc),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .m_oldest_valid  (),
-      .m_oldest_age    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .m_oldest_valid  (setup_oldest_valid),
+      .m_oldest_age    (setup_oldest_age)
   );
 
-  // Setup issues refill the admission credits
+  // Setup picks leave the setup list counts of admission
   assign setup_issue_valid = setup_pick_valid && setup_pick_ready;
   assign setup_issue_ctx   = setup_pick_ctx;
 
@@ -757,18 +773,24 @@ module jrt_top (
   wire [`JRT_FP_W-1:0] tmin_wr_data;
 
   jrt_setup_ctrl #(
-      .SETUP_TAG_W(SETUP_TAG_W)
+      .SETUP_TAG_W(SETUP_TAG_W),
+      .AGE_W      (AGE_W)
   ) u_setup_ctrl (
       .clk              (clk),
       .rst_n            (rst_n),
       .s_pick_valid     (setup_pick_valid),
       .s_pick_ready     (setup_pick_ready),
       .s_pick_slot      (setup_pick_slot),
+      .s_oldest_valid   (setup_oldest_valid),
+      .s_oldest_age     (setup_oldest_age),
+      .s_esc_age        (esc_age_setup),
+      .m_world_valid    (setup_world_valid),
       .m_req_valid      (req_setup_valid),
       .m_req_ready      (req_setup_ready),
       .m_req_slot       (req_setup_slot),
       .s_req_valid      (req_setup_rvalid),
       .s_req_data       (req_rdata),
+      .s_obj_enter      (mark_valid),
       .s_obj_valid      (obj_valid),
       .s_obj_ready      (obj_ready),
       .s_obj_slot       (obj_slot),
@@ -808,6 +830,8 @@ module jrt_top (
       .m_tmin_wr_valid  (tmin_wr_valid),
       .m_tmin_wr_slot   (tmin_wr_slot),
       .m_tmin_wr_data   (tmin_wr_data),
+      .m_charge_valid   (setup_charge_valid),
+      .m_charge_ctx     (setup_charge_ctx),
       .m_enq_valid      (box_enq_valid),
       .m_enq_ready      (box_enq_ready[0]),
       .m_enq_slot       (box_enq_slot),
@@ -1818,6 +1842,15 @@ module jrt_top (
       .m_obj_inst_id   (obj_inst_id),
       .m_obj_inst_flags(obj_inst_flags)
   );
+
+  // Instance path count of admission, from the instance record to the
+  // object-space setup or the instance step's exit
+  assign path_enter_valid  = inst_valid && inst_ready;
+  assign path_enter_slot   = inst_slot;
+  assign path_exit_valid   = inst_pop_valid || inst_end_valid;
+  assign path_exit_slot    = inst_pop_valid ? inst_pop_slot : inst_end_slot;
+  assign path_object_valid = obj_valid && obj_ready;
+  assign path_object_slot  = obj_slot;
 
   jrt_inst_xform #(
       .TAG_W(XF_TAG_W)

@@ -28,7 +28,7 @@ GLOBAL = [
     (0x01C, "FREE_MSHRS", "RO", "32", "Free MSHRs"),
     (0x020, "ESC_AGE_BOX", "RW", "256", "Escalation age of the box scheduler in cycles, bits 9:0. A write of "
      "zero is refused"),
-    (0x024, "ESC_AGE_LEAF", "RW", "256", "Escalation age of the leaf scheduler in cycles, bits 9:0. A write of "
+    (0x024, "ESC_AGE_LEAF", "RW", "280", "Escalation age of the leaf scheduler in cycles, bits 9:0. A write of "
      "zero is refused"),
 ]
 

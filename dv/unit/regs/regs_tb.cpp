@@ -108,7 +108,9 @@ struct Model {
   uint32_t counter[kContexts][kCounters];
 
   void reset() {
-    for (uint32_t& age : esc_age) age = 256;
+    esc_age[0] = 256;
+    esc_age[1] = 256;
+    esc_age[2] = 280;
     irq_enable = 0;
     for (int c = 0; c < kContexts; c++) {
       state[c] = JRT_STATE_DISABLED;
