@@ -415,18 +415,24 @@ goes ahead of rays that have not lost such a race.
 A ray of context ``c`` is admitted only when all of these hold:
 
 - ``held(c) < max(c)``, where ``held(c)`` counts the slots that ``c`` holds,
-- the free slots exceed ``reserved(c)``, the sum over every other RUNNING
-  context ``c'`` of ``max(0, min'(c') - held(c'))``,
-- ``held(c) * W < JRT_SLOT_SHARE * w(c)``, with ``JRT_SLOT_SHARE = 224``,
-  ``w(c)`` the weight of ``c`` and ``W`` the sum of the weights of the RUNNING
-  contexts,
+- ``held + reserved(c) < JRT_SLOT_SHARE``, with ``JRT_SLOT_SHARE = 224``,
+  ``held`` the slots held by all contexts together and ``reserved(c)`` the
+  sum over every other RUNNING context ``c'`` of ``max(0, min'(c') -
+  held(c'))``,
+- ``held(c) * W < JRT_SLOT_SHARE * w(c)``, with ``w(c)`` the weight of ``c``
+  and ``W`` the weight sum defined below,
 - ``setup(c) == 0``, or ``setup(c) * W < JRT_SETUP_SHARE * w(c)`` with
   ``JRT_SETUP_SHARE = 16``, where ``setup(c)`` counts the rays of ``c``
-  admitted and not yet issued by setup,
+  admitted and not yet picked by the setup scheduler, together with its rays
+  on the instance path,
 - ``setup(c) == 0``, or ``credit(c) >= W``.
 
-``reserved(c)`` is never negative, so the second rule also covers the rule
-that a slot must be free. ``min'(c) = min(min(c), L(c))`` is the minimum
+``reserved(c)`` is never negative, so the second rule stops every admission
+while 224 slots are held, and 32 slots always stay free. A ray is on the
+instance path from the cycle the leaf port hands its instance record to the
+instance step until the cycle its object-space ray enters setup, or until the
+instance step skips or rejects the record, or until its slot is released.
+``min'(c) = min(min(c), L(c))`` is the minimum
 clamped to the context's weighted limit ``L(c) = ceil(224 * w(c) / W)``, which
 is the number of slots the share rule lets ``c`` reach. A minimum above the
 weighted share therefore reserves only the slots that its context can take,
@@ -435,9 +441,31 @@ bounds hold for every setting of the registers. ``L(c)`` is computed in turn
 for every context and may follow the weights and states of up to 130 cycles
 earlier, and for 130 cycles after a global reset it may be zero.
 
+``W`` sums the effective weights ``w'(c)`` of the contexts that are RUNNING
+or hold a slot, so a context that is DRAINING, RESETTING or in ERROR stays in
+``W`` until its last slot is released. The effective weight follows the
+programmed weight, except that a lowered weight comes down one step at a
+time: in every cycle in which ``held(c) > 0`` and ``w(c) < w'(c)``, ``w'(c)``
+drops by one if ``held(c) * W <= 224 * (w'(c) - 1)`` and stays otherwise. A
+raised weight, and any weight of a context that holds no slot, counts at
+once. The context's own share rule uses its programmed weight, so a lowered
+weight stops its admissions at once, while the other contexts' limits rise
+only as its slots are released. An admission uses the ``W`` of the cycle
+before the one whose counts it uses, computed from that cycle's counts and
+effective weights and from the states and weights of the cycle before it.
+
+For example, take context 0 with weight 1 and context 1 with weight 15 (``W``
+= 16). Context 1 holds 210 slots and context 0 holds 14. If context 1 is
+drained, ``W`` stays 16 and context 0 stays at 14 slots until context 1 has
+released all 210. If context 1's weight is lowered to 1 instead, ``w'(1)``
+steps down as its slots are released (to 14 at 196 slots held, to 13 at 194,
+and so on), and context 0's limit ``ceil(224 / W)`` grows with each step. In
+both cases no more than 224 slots are held at any time.
+
 The pacing credit keeps each context's admissions at its weighted share of the
-setup issues actually achieved. Every setup issue, of any context, adds
-``w(c)`` to ``credit(c)`` of every RUNNING context, and the credit is limited
+world setups actually achieved. Every world ray that enters setup, of any
+context, adds ``w(c)`` to ``credit(c)`` of every RUNNING context, and the
+credit is limited
 to ``4 * W``, so an idle context banks at most four admissions. An admission
 takes ``W`` from its context's credit (down to zero) unless the context's setup
 list was empty, in which case it takes nothing. A context that is not RUNNING
@@ -458,9 +486,10 @@ into the port's result queue and the slot has no spill write outstanding.
 
 The limits of the admission are evaluated on the counts at the start of the
 cycle before the admission, as if the admission of that cycle had already
-been made, so two admissions in consecutive cycles see each other. A release
-or a setup issue in cycle ``n`` counts for the admissions from cycle ``n + 2``
-on. The port's own
+been made, so two admissions in consecutive cycles see each other. A release,
+a setup pick or a world ray entering setup in cycle ``n`` counts for the
+admissions from cycle ``n + 2`` on, and a ray entering or leaving the
+instance path from cycle ``n + 3`` on. The port's own
 decision uses counts that can be one or two cycles older, so it may answer
 RETRY where the exact counts would have admitted the ray. RETRY is a legal
 answer to any valid ray of a RUNNING context at any time.
@@ -1023,8 +1052,9 @@ The guarantees that tests check are these:
 
 Each scheduler has its own escalation age, ``ESC_AGE`` below: ESC_AGE_SETUP,
 ESC_AGE_BOX or ESC_AGE_LEAF. When the oldest list head of a scheduler has
-waited ``ESC_AGE`` cycles, it is issued ahead of the round-robin choice and charged to its context's deficit,
-and the context's ESCALATIONS counter advances. A context whose list empties
+waited ``ESC_AGE`` cycles, it is issued ahead of the round-robin choice and
+charged to its context's deficit, and the context's ESCALATIONS counter
+advances. A context whose list empties
 loses its positive deficit but keeps a debt from escalations, which is
 limited to 32 issues. Apart from these guarantees
 the interleaving of contexts is free.
@@ -1061,28 +1091,36 @@ Box and leaf issue one ray per cycle.
      - Bound
    * - Setup
      - 1, 15
-     - 16 issues, 96
+     - 16 issues, 144
      - 256
      - 15
      - 9
-     - Object-space turns
-     - 391
+     - Object-space entries, 36
+     - 436
    * - Setup
      - 1 to 15, 15
-     - 135 issues, 810
+     - 135 issues, 1215
      - 256
      - 23
      - 9
-     - Object-space turns
-     - 463
+     - Object-space entries, 36
+     - 508
    * - Object-space queue
-     - Any
+     - 1, 15
      - None
      - None
-     - 3
-     - 6
-     - World turns
-     - 72
+     - 18
+     - 9
+     - None
+     - 171
+   * - Object-space queue
+     - 1 to 15, 15
+     - None
+     - None
+     - 26
+     - 9
+     - None
+     - 243
    * - Box
      - 1, 15
      - 14 rays, 224
@@ -1124,18 +1162,31 @@ Box and leaf issue one ray per cycle.
      - Line queue full
      - 485 plus pauses
 
+The setup family has two paths into ``jrt_setup``: the setup lists of world
+rays, and a four-entry queue of object-space rays returned by the instance
+step. An object-space ray does not join a setup list, and its wait counts
+from the cycle it enters that queue until setup takes it. Object-space rays
+go into setup ahead of world rays, because they already hold slots. When the
+oldest setup list head has waited ``ESC_AGE`` and is older than the
+object-space head, world rays go first until it is picked, and when the
+object-space head has waited ``ESC_AGE`` and is the older one, the setup
+scheduler stops picking. Each setup entry takes at most 9 cycles, because
+the divider gives setup at least every other divide, one per 3 cycles, and a
+ray needs three. The setup scheduler picks only while the four-entry world
+queue in front of setup has room, so a pick waits for one setup entry after
+the queue is full.
+
 In the setup rows the weight-1 context may have one ray in setup and a
 weight-15 context 15 (``W`` = 16) or 2 (``W`` = 135), which gives the rays put
-ahead. An object-space ray returned by the instance step does not join a
-setup list. It waits in a four-entry queue in front of setup, and its wait
-counts from the cycle it enters that queue until setup takes it. World and
-object-space rays take turns into setup, two world rays for each object-space
-ray, so the setup scheduler gets a world entry at least every 9 cycles. That is
-the setup rows' cycles per issue, and it also covers the pause of setup,
-which picks only while the world queue in front of setup has room. An
-object-space ray waits for at most its
-three queue neighbours and two world rays before each of them and itself, 12
-entries or 72 cycles.
+ahead. Rays on the instance path count in ``setup(c)``, so these also bound
+the object-space rays that can be older than a world ray. While object-space
+rays keep setup busy, world rays wait for escalation, and then a world ray
+waits for ``ESC_AGE``, one setup entry for each older ray and for itself, and
+up to four object-space entries that pass while the world queue is empty
+(36 cycles). An object-space ray waits for at most its three queue
+neighbours, the older world rays that escalation puts ahead and itself, one
+setup entry each: 19 entries or 171 cycles with weights 1 and 15, and 27
+entries or 243 cycles with sixteen contexts.
 
 The pauses of the box and leaf schedulers are these:
 
@@ -1159,9 +1210,14 @@ The pauses of the box and leaf schedulers are these:
 A deep ray waits in its context's deep list until the context may reserve a
 staging block, and its head is served with the box list head of its context,
 the older first. The wait for a block is short next to ``ESC_AGE``. A reserved
-block is released within 24 cycles of its pick unless the ray spilled, and a
-staged block waits behind at most 39 others for a write of two beats, which
-is 80 cycles while the slave takes a beat in every cycle. Its age runs while
+block is released within 24 cycles of its pick unless the ray spilled.
+Staged writes leave by weighted rotation over contexts: a context with a
+block to offer writes up to its weight in blocks in a row, and then the next
+context with a block takes its turn. A staged block therefore waits behind
+the other staged blocks of its own context and one turn of each other
+context, and never behind more than 39 blocks, which is 80 cycles for writes
+of two beats while the slave takes a beat in every cycle. With weights 1 and
+15, context 0's block waits for at most 15 writes of context 1. Its age runs while
 it waits, so once it may reserve it is the oldest head of its context and
 the deep row is the box row. The cycles in which every block of the context
 is staged behind its own AXI cap are a wait on memory and do not count.
@@ -1172,8 +1228,10 @@ case the weight-1 context may hold two slots, and at one box or leaf issue in
 escalated in normal operation. The bound still holds, but ``ESC_AGE`` would
 have to be at least 271 at reset (a bound of 500) to keep escalation away. The
 same holds for the weight-1 setup list in that case, whose drain at share is
-810 cycles, so setup escalates in normal operation whenever all sixteen
-contexts keep their setup lists busy. The box and leaf rows leave 26 and 32
+1,215 cycles, so setup escalates in normal operation whenever all sixteen
+contexts keep their setup lists busy. Setup also escalates in normal
+operation whenever object-space rays keep setup busy for ``ESC_AGE`` cycles,
+which an instanced scene can do. The box and leaf rows leave 26 and 32
 cycles for landing gaps and for the time commit has no free job entry, and no
 bound on either is stated, because both follow the stack fill and divide
 traffic. A deep ray's wait for a staged block relies on the slave taking the

@@ -83,7 +83,18 @@ is a 9 x 8 multiply ``held(c) * W`` against ``224 * w(c)`` (formed as
 5 x 8 multiply against ``16 * w(c)``. The credit needs only compares with
 ``W`` and ``2 W``. The view bits and stage 1 share one reserved-slot sum over
 all contexts, and each subtracts its own context's deficit to get the
-reservations of the others.
+reservations of the others. The reservations are compared with the slots
+left below 224 held in all (``free - 32``) rather than with the free slots,
+so the same compare stops every admission at 224 slots held.
+
+``W`` counts every context that is RUNNING or holds a slot, with its
+effective weight ``effective_reg``. A raised weight is taken at once. A
+lowered one steps down by one in a cycle only while ``held(c) * W`` (the
+product the view already forms) is at most ``224 * (w' - 1)``, so when
+context 1 of the specification's example drops from weight 15 to 1 while
+holding 210 slots, the other contexts' limits rise as its slots are
+released rather than at once. A context's own share rule still uses its
+programmed weight, so its own admissions stop at once.
 
 Per context we keep:
 
@@ -98,11 +109,16 @@ Per context we keep:
      - +1 at admission, -1 at a release on ``s_free_*``
    * - ``setup_reg``
      - 9
-     - +1 at admission, -1 at a setup issue on ``s_issue_*``
+     - +1 at admission and when a ray enters the instance path, -1 at a
+       setup pick on ``s_issue_*`` and when a ray leaves the instance path
    * - ``credit_reg``
      - 10
-     - -W at an admission unless ``setup_reg`` was zero, +w at every setup
-       issue, at most 4 W, zero while not RUNNING
+     - -W at an admission unless ``setup_reg`` was zero, +w for every world
+       ray entering setup (``s_world_valid``), at most 4 W, zero while not
+       RUNNING
+   * - ``effective_reg``
+     - 4
+     - Weight counted in ``W``, see above
    * - ``limit_reg`` (``jrt_intake_limit``)
      - 9
      - ``ceil(224 * w / W)``, rewritten every 112 cycles
@@ -128,8 +144,16 @@ Counts and configuration seen by a decision
 
 Stage 1 sees the counts at the start of its cycle, corrected for the
 admission made in stage 2 in that same cycle. A release on ``s_free_*`` or a
-setup issue on ``s_issue_*`` in cycle ``n`` counts from the stage 1 of cycle
-``n + 1``. The slot bitmap itself is updated at the end of cycle ``n``, so the
+setup pick on ``s_issue_*`` in cycle ``n`` counts from the stage 1 of cycle
+``n + 1``.
+
+The instance path events (``s_inst_enter_*``, ``s_inst_exit_*`` and
+``s_obj_issue_*``) come from the leaf and instance units late in their cycle,
+so we register them before they look up the slot's context, and they count
+one cycle later than a release. Each slot has a bit in ``inst_reg`` while it
+is on the path. An enter counts only for a slot without the bit, and an exit,
+an object-space setup or a release only for a slot with it, so a ray that is
+aborted on the path leaves the count when its slot is released. The slot bitmap itself is updated at the end of cycle ``n``, so the
 freed slot may be handed out by the stage 2 of cycle ``n + 1``.
 
 The reserved-slot sum over sixteen contexts needs an adder tree, and it gets a
@@ -212,6 +236,22 @@ Ports
      - 1, 4
      - A ray of the context leaves its setup list (the setup scheduler's pick
        handshake), at most one per cycle
+   * - ``s_world_valid``
+     - in
+     - 1
+     - A world ray enters ``jrt_setup``, which refills the credits
+   * - ``s_inst_enter_valid``, ``s_inst_enter_slot``
+     - in
+     - 1, 8
+     - The slot's instance record goes to the instance step
+   * - ``s_inst_exit_valid``, ``s_inst_exit_slot``
+     - in
+     - 1, 8
+     - The instance step skipped or rejected the slot's record
+   * - ``s_obj_issue_valid``, ``s_obj_issue_slot``
+     - in
+     - 1, 8
+     - The slot's object-space ray enters ``jrt_setup``
    * - ``m_adm_valid``, ``m_adm_ready``
      - out, in
      - 1
@@ -270,17 +310,19 @@ new paths are the view (one multiply per context, registered) and the pick
 release names a held slot, that the room reserved in the admission queue is
 there, that the held counts and free slots add up to 256 and match the
 bitmap, that a port is never refused in the cycle its ray is admitted, that a
-setup issue names a context with rays counted in setup, and that
-``s_ray_ready`` is low in reset.
+setup issue or a path exit names a context with rays counted in setup, that
+an admission leaves at least 32 slots free, that no context counts in ``W``
+below its programmed weight, and that ``s_ray_ready`` is low in reset.
 
 Verification
 ^^^^^^^^^^^^
 
 ``make test-intake`` drives the unit from a C++ testbench whose model applies
 the specification's validity and admission rules on its own counts. It keeps
-the held counts, free slots, setup list counts and credits cycle by cycle from
-the admissions it observes (the drop of ``free_slots``), the releases and the
-setup issues it drives. Every admission is checked against the rules on the
+the held counts, free slots, setup list counts, credits, effective weights and
+``W`` cycle by cycle from the admissions it observes (the drop of
+``free_slots``), and from the releases, setup issues and instance path events
+it drives. Every admission is checked against the rules on the
 counts of the cycle the specification names, with the reservations taken from
 the smallest weighted limit of the last 130 cycles. Every refusal is checked
 for its status against the state of the cycle the port decided on. The
@@ -308,14 +350,26 @@ build of about a minute.
    * - Slot shares: a lone context (224), 1 of 4 (56), 3 of 4 (168), 7 of 14
        (112), 2 of 14 (32) and 15 of 240 (14)
      - Pass
-   * - No free slot (224 plus 32 after a second context joins): RETRY below
-       the minimum. A reservation of 5 that binds: the other context gets the
-       free slots beyond it, the reserving context gets its 5
+   * - 224 slots held by one context: a second context and a third below
+       its minimum get RETRY. A reservation of 5 that binds with 200 slots
+       held: the other context gets the 19 slots below 224 beyond it, the
+       reserving context gets its 5
      - Pass
    * - Minimum clamp: minimum 80 against a share of 56 (56 admitted), an
-       idle context with minimum 200 and weight 1 of 31 (the others reach
-       109 each, it reaches 8), and a weight change that moves the clamp
-       from 112 to 14
+       idle context with minimum 200 and weight 1 of 31 (one context of
+       weight 15 reaches 109, the other 107, it reaches 8), and a weight
+       change that moves the clamp from 112 to 14
+     - Pass
+   * - Instance path with weights 1 and 3: four rays of context 1 on the path
+       stop its admissions, two object-space setups let two world rays in,
+       and an exit and a release of a slot on the path let two more in
+     - Pass
+   * - Weights 1 and 15 with context 1 holding 210 slots, then drained, and
+       then lowered to weight 1, with both contexts sending and slots
+       released at random: context 0 stays within ``ceil(224 / W)`` of the
+       specification's ``W`` in every cycle (14 while context 1 drains, up
+       to 112 while its weight steps down), and no more than 224 slots are
+       held
      - Pass
    * - Setup list limit with one list never issued, weights 1 of 4 (4), 3 of
        4 (12), 1 of 16 (1, the empty-list rule), 2 of 7 (5) and 15 of 16 (15)
@@ -359,6 +413,7 @@ build of about a minute.
        cycle in which it is released
      - Pass
    * - 60,000 cycles of random rays, configuration changes, releases, setup
-       issues and backpressure, with a global reset every 5,000 cycles
+       issues, instance path events and backpressure, with a global reset
+       every 5,000 cycles
        followed by a ray on every port in the first cycle after it
      - Pass

@@ -108,10 +108,17 @@ escalation flag. That path has not been synthesized at the top level.
 Setup has a pause of its own. Setup control feeds ``jrt_setup`` from two
 queues, the four-entry world queue of picked rays and the four-entry object
 queue of rays returned by the instance step, and the setup scheduler picks
-only while the world queue has room. When both queues hold a ray, the world
-queue gets two entries for each object entry. At about 6 cycles per setup
-entry, the scheduler therefore gets room at least every 9 cycles, and an
-object-space ray enters setup within 12 entries.
+only while the world queue has room. Object-space rays go first, because
+their rays already hold slots, so world rays wait while object-space rays
+keep setup busy. Setup control keeps the ages of the object queue entries
+and compares its head with the scheduler's escalation candidate
+(``m_oldest_valid``, ``m_oldest_age``). Once the world candidate has waited
+ESC_AGE_SETUP and is the older one, the world queue goes first until the
+candidate is picked. Once the object-space head has waited that long and is
+the older one, the pick is held (``m_pick_ready`` low). Both decisions are
+registered, so they act one cycle late. Every object-space setup is charged
+to its context's setup deficit (``s_charge_valid``) when it is written back,
+so a context's instance entries come out of its own share of setup.
 
 The wait budget that these pauses feed into is worked out in the
 specification, next to the ready-ray definition.

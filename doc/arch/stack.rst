@@ -125,9 +125,16 @@ Spill writes
 ^^^^^^^^^^^^
 
 One staged block at a time is offered on the AXI master's spill-write port
-(``m_wr_*``). It is picked in rotation among the staged blocks whose context
-is RUNNING or DRAINING and has write room (``s_ctx_wroom``, the master's
-``m_ctx_wroom``). An offer whose context loses its room or stops before it is
+(``m_wr_*``). The contexts that may offer are those with a staged block that
+is not already on offer, that are RUNNING or DRAINING and that have write
+room (``s_ctx_wroom``, the master's ``m_ctx_wroom``). They take turns by
+weighted rotation: the context whose turn it is keeps the port for up to its
+weight in blocks while it has one to offer, and then the next such context
+after it takes a turn, with a new count of its weight. Within a context the
+blocks are taken in rotation over the pool. So with weights 1 and 15,
+context 0's staged block waits for at most 15 writes of context 1, and a
+context's staged writes are never held behind another context's beyond its
+weighted share of the port. An offer whose context loses its room or stops before it is
 taken is withdrawn, so a context at its cap never holds up another context's
 spills. The block is free again in the cycle the AXI master takes the write.
 The master then sends the address and data from its own buffer with AXI ID

@@ -13,10 +13,10 @@ list, commit, or a result list.
    * - Module
      - Job
    * - ``jrt_setup_ctrl``
-     - Setup issue (REQ read, world queue), the turn between world and
-       object-space rays into ``jrt_setup``, and setup writeback (WBOX or
-       OBOX, WTRI or OTRI, the empty best hit, the culling distance, the box
-       list)
+     - Setup issue (REQ read, world queue), the order of object-space and
+       world rays into ``jrt_setup``, and setup writeback (WBOX or OBOX, WTRI
+       or OTRI, the empty best hit, the culling distance, the box list, the
+       charge of an object-space setup)
    * - ``jrt_box_ctrl``
      - Box issue (node address, box copy of the cache, box record), the box
        pipe input, and box writeback (next item, pushes, pop requests,

@@ -1,4 +1,4 @@
-// Setup issue: world queue room and the setup hand-off
+// Setup issue: world queue room, the order of the two paths and the setup hand-off
 `include "jrt_defs.vh"
 
 module jrt_setup_ctrl_chk (
@@ -12,7 +12,18 @@ module jrt_setup_ctrl_chk (
     input       m_setup_ready,
     input       m_box_wr_valid,
     input       m_enq_valid,
-    input       m_enq_ready
+    input       m_enq_ready,
+    input       s_obj_valid,
+    input       s_obj_ready,
+    input       s_obj_enter,
+    input [2:0] obj_count_reg,
+    input       world_valid,
+    input       world_ready,
+    input       world_first_reg,
+    input       obj_first_reg,
+    input       s_pick_ready,
+    input       m_charge_valid,
+    input       m_box_wr_object
 );
 
   credit_in_range :
@@ -27,6 +38,32 @@ module jrt_setup_ctrl_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     m_setup_valid && !m_setup_ready |=> m_setup_valid);
 
+  // The age queue follows the object-space queue of the instance step
+  object_ages_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_obj_valid == (obj_count_reg != 3'd0) && obj_count_reg <= 3'd4);
+
+  object_enter_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_obj_enter |-> obj_count_reg != 3'd4 || (s_obj_valid && s_obj_ready));
+
+  // A world ray passes a waiting object-space ray only when escalated
+  world_passes_only_escalated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    world_valid && world_ready && s_obj_valid |-> world_first_reg);
+
+  pick_held_only_for_object :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    credit_reg != 3'd0 && !s_pick_ready |-> obj_first_reg);
+
+  escalations_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(world_first_reg && obj_first_reg));
+
+  // Every object-space setup is charged once, as it is written back
+  object_charged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_charge_valid == (m_box_wr_valid && m_box_wr_object));
+
   // Records are written exactly when the ray joins its box list
   records_with_enqueue :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -35,15 +72,26 @@ module jrt_setup_ctrl_chk (
 endmodule
 
 bind jrt_setup_ctrl jrt_setup_ctrl_chk u_setup_ctrl_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .credit_reg    (credit_reg),
-    .m_req_valid   (m_req_valid),
-    .m_req_ready   (m_req_ready),
-    .s_req_valid   (s_req_valid),
-    .m_setup_valid (m_setup_valid),
-    .m_setup_ready (m_setup_ready),
-    .m_box_wr_valid(m_box_wr_valid),
-    .m_enq_valid   (m_enq_valid),
-    .m_enq_ready   (m_enq_ready)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .credit_reg     (credit_reg),
+    .m_req_valid    (m_req_valid),
+    .m_req_ready    (m_req_ready),
+    .s_req_valid    (s_req_valid),
+    .m_setup_valid  (m_setup_valid),
+    .m_setup_ready  (m_setup_ready),
+    .m_box_wr_valid (m_box_wr_valid),
+    .m_enq_valid    (m_enq_valid),
+    .m_enq_ready    (m_enq_ready),
+    .s_obj_valid    (s_obj_valid),
+    .s_obj_ready    (s_obj_ready),
+    .s_obj_enter    (s_obj_enter),
+    .obj_count_reg  (obj_count_reg),
+    .world_valid    (world_valid),
+    .world_ready    (world_ready),
+    .world_first_reg(world_first_reg),
+    .obj_first_reg  (obj_first_reg),
+    .s_pick_ready   (s_pick_ready),
+    .m_charge_valid (m_charge_valid),
+    .m_box_wr_object(m_box_wr_object)
 );

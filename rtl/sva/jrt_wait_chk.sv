@@ -387,12 +387,14 @@ module jrt_wait_chk (
   end
 
   // Rows of the wait budget
-  // A setup ray waits at most ESC_AGE and nine cycles for each of the 23 rays
-  // that escalation can put ahead (463 cycles at the reset ESC_AGE). We use the
-  // largest ESC_AGE since reset, because a ray that started waiting under a
-  // larger age keeps that bound.
-  localparam [31:0] SETUP_AHEAD_CYCLES = 32'd207;
-  localparam [31:0] OBJECT_BOUND = 32'd72;
+  // A world ray waits at most ESC_AGE_SETUP, nine cycles for each of the 23
+  // rays that escalation can put ahead and for itself, and 36 cycles of
+  // object-space entries (508 cycles at the reset age). An object-space ray
+  // waits for its three queue neighbours, the 23 escalated world rays and
+  // itself, nine cycles each. We use the largest age since reset, because a
+  // ray that started waiting under a larger age keeps that bound.
+  localparam [31:0] SETUP_AHEAD_CYCLES = 32'd252;
+  localparam [31:0] OBJECT_BOUND = 32'd243;
 
   reg [`JRT_ESC_AGE_W-1:0] esc_age_max_reg;
   reg [31:0] setup_row_max_reg;
@@ -424,7 +426,7 @@ module jrt_wait_chk (
     end
   end
 
-  setup_row_463 :
+  setup_row_508 :
   assert property (@(posedge clk) disable iff (!rst_n || report_only)
     setup_row_issue |-> setup_wait <= setup_row_bound)
   else
@@ -435,7 +437,7 @@ module jrt_wait_chk (
         cycle_reg
     );
 
-  object_queue_row_72 :
+  object_queue_row_243 :
   assert property (@(posedge clk) disable iff (!rst_n || report_only)
     object_row_issue |-> setup_obj_wait <= OBJECT_BOUND)
   else
@@ -739,8 +741,8 @@ module jrt_wait_chk (
   cover property (@(posedge clk) disable iff (!rst_n) sweep_end);
 
   final begin
-    $display("bound-check: setup row max=%0d (bound %0d), object queue max=%0d (bound 72)",
-             setup_row_max_reg, setup_row_bound, object_row_max_reg);
+    $display("bound-check: setup row max=%0d (bound %0d), object queue max=%0d (bound %0d)",
+             setup_row_max_reg, setup_row_bound, object_row_max_reg, OBJECT_BOUND);
     $display("bound-check: staging release max=%0d (bound 24), fill landing max=%0d (bound 26)",
              release_max_reg, fill_land_max_reg);
     $display("bound-check: reissue pauses box=%0d leaf=%0d, leaf line queue stalls=%0d, %0d %s",
