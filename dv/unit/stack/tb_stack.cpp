@@ -380,10 +380,12 @@ struct Bench {
   }
   int b_send = -1;
   int r_send = -1;
+  std::vector<int> write_ctx;  // AWUSER of every write address, in order
 
   // Handshakes of this cycle, after the design is evaluated
   void slave_sample() {
     if (top->m_axi_awvalid && top->m_axi_awready) {
+      write_ctx.push_back(int(top->m_axi_awuser));
       Write write;
       write.id = top->m_axi_awid;
       write.addr = top->m_axi_awaddr;
@@ -1431,6 +1433,76 @@ void test_staged_spill_unit(VerilatedContext *context) {
                        " cycles after the spill's response"));
 }
 
+// Staged writes leave by weighted rotation over contexts. With weights 1 and
+// 15, twenty blocks of context 1 are staged ahead of two of context 0 while
+// the write address channel is stalled. Once it opens, each block of context
+// 0 leaves after at most 15 writes of context 1, where a rotation over the
+// pool would send it behind every block staged before it.
+void test_write_order(VerilatedContext *context) {
+  Bench bench(context, g_seed + 31);
+  bench.reset(3);
+  const int light = 0, heavy = 1;
+  for (int x = 0; x < kCtx; x++) bench.ctx_state[x] = (x == light || x == heavy) ? kRunning : 0;
+  bench.weight[light] = 1;
+  bench.weight[heavy] = 15;
+  bench.cap[light] = 16;
+  bench.cap[heavy] = 16;
+  bench.run(3);
+  int value = 0;
+  std::vector<int> heavy_slots, light_slots;
+  for (int i = 0; i < 20; i++) {
+    build(bench, 100 + i, heavy, 8, value);
+    heavy_slots.push_back(100 + i);
+  }
+  for (int i = 0; i < 2; i++) {
+    build(bench, 140 + i, light, 8, value);
+    light_slots.push_back(140 + i);
+  }
+  bench.settle(20000, true);
+  bench.aw_ready_rate = 0.0;
+  for (int s : heavy_slots) {
+    value++;
+    bench.push_reserved(s, {make_entry(uint32_t(value), 0, as_bits(float(value)))});
+    bench.step();
+  }
+  for (int s : light_slots) {
+    value++;
+    bench.push_reserved(s, {make_entry(uint32_t(value), 0, as_bits(float(value)))});
+    bench.step();
+  }
+  bench.run(20);
+  int staged = bench.ctx_blocks(heavy) + bench.ctx_blocks(light);
+  bench.write_ctx.clear();
+  bench.aw_ready_rate = 1.0;
+  bench.settle(20000, true);
+  std::vector<int> light_at;
+  for (size_t i = 0; i < bench.write_ctx.size(); i++) {
+    if (bench.write_ctx[i] == light) light_at.push_back(int(i));
+  }
+  bool order = light_at.size() == 2 && bench.write_ctx.size() == 22;
+  int most_ahead = 0, previous = -1;
+  for (int at : light_at) {
+    most_ahead = std::max(most_ahead, at - previous - 1);
+    previous = at;
+  }
+  order = order && most_ahead <= 15;
+  for (int s : heavy_slots) bench.pop_all(s);
+  for (int s : light_slots) bench.pop_all(s);
+  for (int x = 0; x < kCtx; x++) {
+    bench.ctx_state[x] = kRunning;
+    bench.weight[x] = 1;
+    bench.cap[x] = 8;
+  }
+  check(bench.errors == 0 && order && staged >= 20, "staged writes by weight",
+        summary(bench, std::to_string(staged) + " blocks staged behind a stalled write channel, "
+                       "context 0's blocks left as writes " +
+                       (light_at.size() == 2 ? std::to_string(light_at[0] + 1) + " and " +
+                                                   std::to_string(light_at[1] + 1)
+                                             : std::string("?")) +
+                       " of " + std::to_string(bench.write_ctx.size()) + ", at most " +
+                       std::to_string(most_ahead) + " writes of context 1 ahead of each"));
+}
+
 // Eight contexts whose cap falls to zero hold no fill tracker, and a ninth
 // context still fills
 void test_trackers_at_cap_zero(VerilatedContext *context) {
@@ -2118,6 +2190,7 @@ int main(int argc, char **argv) {
   test_pool_shares(&context);
   test_reset_at_cap_zero(&context);
   test_staged_spill_unit(&context);
+  test_write_order(&context);
   test_trackers_at_cap_zero(&context);
   test_landing_under_pushes(&context);
   test_spill_during_fill(&context);

@@ -262,11 +262,16 @@ reason.
   spend most of their time waiting on misses, so the box scheduler rarely
   sees them all ready. `make measure-fairness` measures
   two and four contexts, whose rays rarely wait on memory.
-- Intake counts only admitted rays in a context's setup list, so
-  object-space rays returned for setup are not held by the setup list limit.
-  Their wait is bounded by the two-to-one setup turns (72 cycles in the
-  budget). The weighted slot limit used for a clamped minimum can follow
-  weight changes up to 130 cycles late.
+- Intake counts a ray on the instance path from the cycle the instance step
+  takes its record, not from the return of the record in leaf issue, so a
+  record held for want of instance queue room does not yet count against its
+  context's setup limit. The weighted slot limit used for a clamped minimum
+  can follow weight changes up to 130 cycles late.
+- The staging pool's shares use the programmed weights of the RUNNING and
+  DRAINING contexts. After a weight is raised or a context is enabled,
+  another context can hold more than its new share until its staged blocks
+  leave, and a context at its AXI cap keeps them, so the new share is not
+  available at once.
 - In commit, a finishing ray or a resume that finds every job entry busy
   waits for a job to leave, which depends on the divider and the result
   port. Their wait has a cycle bound only while an entry is free (31 cycles
