@@ -262,11 +262,13 @@ reason.
   spend most of their time waiting on misses, so the box scheduler rarely
   sees them all ready. `make measure-fairness` measures
   two and four contexts, whose rays rarely wait on memory.
-- Intake counts only admitted rays in a context's setup list, so
-  object-space rays returned for setup are not held by the setup list limit.
-  Their wait is bounded by the two-to-one setup turns (72 cycles in the
-  budget). The weighted slot limit used for a clamped minimum can follow
-  weight changes up to 130 cycles late.
+- The weighted slot limit used for a clamped minimum can follow weight
+  changes up to 130 cycles late.
+- The staging pool's shares use the programmed weights of the RUNNING and
+  DRAINING contexts. After a weight is raised or a context is enabled,
+  another context can hold more than its new share until its staged blocks
+  leave, and a context at its AXI cap keeps them, so the new share is not
+  available at once.
 - Commit's divide list drains at commit's half of the divider, one job per
   9 cycles, so the budget's bound for a job in it is 2,016 cycles with 223
   jobs ahead, and it meets the 511-cycle bound only while at most 55 jobs
