@@ -203,15 +203,16 @@ violations (``+wait_report_only``) and prints the checker's lines.
      - 90%
      - PASS
    * - ``measure-wait``
-     - Fifteen contexts at weights 1 to 15, largest waits 57, 72 and 31
+     - Fifteen contexts at weights 1 to 15, largest waits 57, 34 and 33
        cycles (setup, box, leaf), no escalation
      - 511 cycles
      - PASS
    * - ``measure-wait``
-     - Weights 15, 15, 15 and 1, leaf waits up to 41,569 cycles, 49 late
-       rays, 25,786 escalations, worst box share 95.1% from its weight
+     - Weights 15, 15, 15 and 1, largest waits 86, 259 and 35 cycles
+       (setup, box, leaf), no escalation, worst box share 2.7% from its
+       weight
      - 511 cycles
-     - MISS
+     - PASS
 
 Isolation cases where the victim alone uses more than its weighted share are
 printed but not judged. With weight 1 and 16 or 32 rays open the victim keeps
@@ -223,6 +224,6 @@ issues per finished ray against the model's 4.5 to 5.3. In this case each
 context has an AXI cap of 2 and one cache way, which it shares with the
 context eight above or below it, so most of its rays wait on misses and the
 box scheduler rarely sees every context ready. With weights 15, 15, 15 and 1
-nearly every leaf pick is escalated, and an escalated pick never gives its
-turn to the reissue queue, so chained rays handed back by fills wait with
-their lines pinned.
+leaf issue used to stop for commit's job entries in most cycles, so nearly
+every leaf pick was escalated. Now that commit decides without a job entry,
+leaf issue never stops and the leaf waits stay short.

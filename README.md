@@ -213,8 +213,8 @@ on this release's RTL; `doc/arch/measure.rst` explains each figure):
 | Throughput on the 4,096-triangle grid (not judged) | 0.722 box-node tests per cycle, 5.92 divides per ray | none | `make measure-throughput` |
 | Fair sharing, 10,000-cycle windows | largest deviation 0.06% of the share with weights 1, 2, 3, 6 and 0.00% with 1, 15 | within 5% | `make measure-fairness` |
 | Isolation, victim on disjoint ways against three aggressors | 97.2% to 99.2% of its solo rate in every case inside its weighted share | at least 90% | `make measure-isolation` |
-| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 72 and 31 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
-| Bounded wait, weights 15, 15, 15 and 1 | leaf waits up to 41,569 cycles, 49 late rays (missed) | 511 cycles | `make measure-wait` |
+| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 34 and 33 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
+| Bounded wait, weights 15, 15, 15 and 1 | largest waits 86, 259 and 35 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
 
 ## Known issues
 
@@ -241,20 +241,25 @@ reason.
   ray was refused and went back to the tail of its deep list. This release
   passes that test at 408 cycles by margin rather than by a bound.
 - With sixteen contexts (weights 1 to 15 and 15), the weight-1 context's
-  second box or leaf ray and its setup ray wait past `ESC_AGE` at their share
-  (270 and 810 cycles), so escalation fires in normal operation at the reset
-  `ESC_AGE` of 256. The scheduler unit test shows it (1,982 escalations and a
-  worst window of 3.95% in the ramp set, `make test-sched`).
-- An instance record that finds the instance queue full is held in an
-  in-order queue in front of the instance step (`u_hold_queue` in
-  `jrt_leaf_ctrl`), and its wait has no row in the wait budget. It waits
-  behind every older held record while the instance step moves at the pace
-  of object-space setup, so a long burst of instance records in one context
-  can still pass the 511-cycle bound (`make test-top-instmask` measures 281
-  cycles and `make test-top-errors` 324). A held record gives way to
-  escalated leaf picks, like the reissue queue, so while leaf picks are
-  escalated in every cycle its wait has no bound. The hold queue is 256 x 8
-  bits of flops in front of the leaf pick and has not been synthesized.
+  second box ray and its setup ray wait past their escalation ages at their
+  share (270 and 810 cycles), so escalation fires in normal operation at the
+  reset value of 256. The scheduler unit test shows it (1,982 escalations
+  and a worst window of 3.95% in the ramp set, `make test-sched`). The leaf
+  escalation age is 280 at reset, which covers the 270 cycles of the second
+  leaf ray.
+- A leaf ray answered with RETRY goes back to the tail of its list with a new
+  ready cycle, while its wait continues from where it started, so leaf
+  escalation sees it as younger than it is. The bound of such a ray is the
+  leaf row twice over in the worst case. No test has shown a late ray of
+  this kind.
+- The leaf reissue queue keeps 256 entries of slot and ready cycle (4,864
+  flip-flops), over the 4,096 bits that may stay in flops, and the held
+  record lists keep a link array of the same size. The leaf issue order
+  (`jrt_leaf_pick`) puts an age compare and a three-way select in front of
+  the leaf scheduler's pick ready. None of this has been synthesized.
+- Commit takes a triangle in every cycle, so the 11-entry leaf line queue
+  never holds more than one line, and its other entries (545 bits each) could
+  be cut to a register stage.
 - With fifteen saturated contexts (weights 1 to 15, an AXI cap of 2 and one
   shared cache way each) every context gets about the same box share
   whatever its weight, and rays take 6.5 to 9.0 box issues per finished ray
@@ -305,22 +310,6 @@ reason.
   because the way keeps its old data until the fill, at least seven cycles
   later (rule 13), and excluding it would loop the hit through the port
   arbitration. The protocol models were not run with this exception.
-- `make test-top-resume-wait` (the short resume test on seed 104, listed in
-  `dv/known_failing.txt`) fails the 511-cycle bound. Every hit in the resume
-  test is non-opaque and parks. A leaf ray of context 1 (slot 37) waits 530
-  cycles and issues through an escalated leaf pick. The full resume test on
-  seed 104 (not in CI) has 49 late leaf rays of up to 537 cycles and 2,426
-  escalations, and `make test-top-resume` (seed 21) passes with leaf waits of
-  up to 263 cycles. Every result check passes in these runs. On the RTL
-  before the hit drop of the node cache, the full test also failed on seeds
-  102, 105 and 106 (up to 534 cycles), and 33 of the 51 late rays on seed 104
-  were held instance records of context 0. When a held record or a reissued
-  ray is the late one, the message of `leaf_wait_bound` (and of
-  `box_wait_bound` for a reissue) names the slot and wait of that cycle's
-  pick instead.
-- The full-length `make test-top-counters` (not in CI) stops on the leaf
-  wait bound at seed 1 (slot 159 waits 529 cycles). Its short version
-  inside `make test-top` passes.
 - The top-level testbench does not check the ports in the first cycle of a
   global reset (`global_reset` in `dv/tb/jrt_bench.cpp` clears its count of
   reset edges). The AXI master's checker (`quiet_in_reset`) checks the AXI
@@ -343,18 +332,6 @@ reason.
   including two shallow box rays of context 1, which that test resets), and
   `test-top-instmask` stayed within the bound on all ten seeds (leaf waits
   up to 286 cycles).
-- `make test-top-bounds` (listed in `dv/known_failing.txt`) runs the short
-  top-level suite with `leaf_line_queue_pause` of `jrt_wait_chk`, a stated
-  bound that the design misses. The specification lets the leaf line queue
-  stop leaf issue only while commit has no free job entry, but leaf issue
-  reserves line-queue room at the pick and gets it back 11 cycles later, so
-  the 8-entry queue stops leaf issue after eight picks in a row with commit
-  room (first in `test-top-resume`, seed 21, cycle 397; 853 such stops in
-  the short suite). An 11-entry queue (1,632 more flip-flops) removes every
-  stop but takes `test-top-stack`'s deep box wait to 548 cycles, so it is
-  not in this release. The pause has no row in the wait budget and keeps
-  leaf issue below one ray per cycle. Every other target runs without the
-  property (`+stated_bounds` turns it on).
 - `fill_landing_26` (a returned stack block in the ring within 26 cycles of
   its last read beat) passes in every top-level target, with at most 23
   cycles in `make test-top-deepshare`, since returned blocks land in the
@@ -363,9 +340,8 @@ reason.
   writeback comes at cycle 29), so the bound holds only from the landing's
   first cycle in that case, and `make test-stack` prints 30 cycles to the
   repop.
-- The box and leaf rows of the wait budget leave 26 and 32 cycles for landing
-  gaps and for commit having no free job entry, which have no stated bound,
-  so only the 511-cycle total judges them. The 80 cycles of a staged write
+- The box rows of the wait budget leave 26 cycles for landing gaps, which
+  have no stated bound, so only the 511-cycle total judges them. The 80 cycles of a staged write
   depend on the AXI slave. Counter wrap at 2^32 is reached by no test. The
   park sequence is checked only from each slot's first ANYHIT record,
   because its value after reset is not specified. The setup and
@@ -455,7 +431,7 @@ reason.
   (`syn/config.mk`). These are the ray buffer's owner (256 x 54), BLAS base
   (256 x 42), next node (256 x 36) and culling distance (256 x 32) arrays and
   the result links (512 x 9). Macros for them need every reader to present
-  its slot a cycle earlier. The leaf line queue in `jrt_leaf_ctrl` (8 x 544)
+  its slot a cycle earlier. The leaf line queue in `jrt_leaf_ctrl` (11 x 544)
   reads without a clock too and stays in flops.
 - In `jrt_result` and `jrt_spill` alone, and in the whole design, a
   macro's write address or data comes straight from an input port, and with
