@@ -224,6 +224,5 @@ issues per finished ray against the model's 4.5 to 5.3. In this case each
 context has an AXI cap of 2 and one cache way, which it shares with the
 context eight above or below it, so most of its rays wait on misses and the
 box scheduler rarely sees every context ready. With weights 15, 15, 15 and 1
-leaf issue used to stop for commit's job entries in most cycles, so nearly
-every leaf pick was escalated. Now that commit decides without a job entry,
-leaf issue never stops and the leaf waits stay short.
+leaf issue never stops for commit, so the leaf lists drain at up to one ray
+per cycle and no leaf pick is escalated.
