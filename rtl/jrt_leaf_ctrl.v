@@ -30,10 +30,10 @@ module jrt_leaf_ctrl #(
 
     // Issues from the other paths, charged to the context's deficit, and
     // escalated issues of every path
-    output                   m_charge_valid,
-    output [ `JRT_CTX_W-1:0] m_charge_ctx,
-    output                   m_esc_valid,
-    output [ `JRT_CTX_W-1:0] m_esc_ctx,
+    output                  m_charge_valid,
+    output [`JRT_CTX_W-1:0] m_charge_ctx,
+    output                  m_esc_valid,
+    output [`JRT_CTX_W-1:0] m_esc_ctx,
 
     input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_weight,
     input [            `JRT_ESC_AGE_W-1:0] s_esc_age,
@@ -311,8 +311,8 @@ module jrt_leaf_ctrl #(
   // Instance records take room in their own queue once the control state shows
   // them. Without room the record is looked up and then held, so an instance
   // step that waits on setup never holds triangles behind it. A new record is
-  // also held while older ones are held or on their way to the hold queue, to
-  // keep the age order.
+  // also held while others are held or on their way to the held lists, so
+  // that it does not pass them.
   wire [1:0] inst_credit_back;
   reg b_valid_reg;
   reg b_held_reg;
@@ -360,21 +360,21 @@ module jrt_leaf_ctrl #(
     end else begin
       b_valid_reg <= a_valid_reg;
     end
-    b_reissue_reg  <= a_reissue_reg;
-    b_charged_reg  <= a_reissue_reg || a_hold_reg;
+    b_reissue_reg   <= a_reissue_reg;
+    b_charged_reg   <= a_reissue_reg || a_hold_reg;
     b_escalated_reg <= a_escalated_reg;
-    b_owned_reg    <= a_owned;
-    b_held_reg     <= a_held;
-    b_slot_reg     <= a_slot_reg;
-    b_ctx_reg      <= ctl_ctx;
-    b_space_reg    <= ctl_space;
-    b_inst_reg     <= a_inst;
-    b_last_reg     <= {1'b0, ctl_index} + 4'd1 == ctl_code;
-    b_improved_reg <= improved_reg[a_slot_reg] && ctl_index != 3'd0;
-    b_flags_reg    <= s_ctl_rd_data[`JRT_CTL_FLAGS];
-    b_mask_reg     <= s_ctl_rd_data[`JRT_CTL_MASK];
-    b_record_reg   <= ctl_offset + {{(OFFSET_W - 3) {1'b0}}, ctl_index};
-    b_base_reg     <= ctl_space ? {ctl_blas, 6'b0} : s_ctx_root[ctl_ctx*ADDR_W+:ADDR_W];
+    b_owned_reg     <= a_owned;
+    b_held_reg      <= a_held;
+    b_slot_reg      <= a_slot_reg;
+    b_ctx_reg       <= ctl_ctx;
+    b_space_reg     <= ctl_space;
+    b_inst_reg      <= a_inst;
+    b_last_reg      <= {1'b0, ctl_index} + 4'd1 == ctl_code;
+    b_improved_reg  <= improved_reg[a_slot_reg] && ctl_index != 3'd0;
+    b_flags_reg     <= s_ctl_rd_data[`JRT_CTL_FLAGS];
+    b_mask_reg      <= s_ctl_rd_data[`JRT_CTL_MASK];
+    b_record_reg    <= ctl_offset + {{(OFFSET_W - 3) {1'b0}}, ctl_index};
+    b_base_reg      <= ctl_space ? {ctl_blas, 6'b0} : s_ctx_root[ctl_ctx*ADDR_W+:ADDR_W];
   end
 
   // C: record address

@@ -27,10 +27,10 @@ module jrt_leaf_pick #(
     input [`JRT_SLOT_W-1:0] s_reissue_slot,
 
     // Instance records that found the instance queue full
-    input                   s_hold_valid,
-    input [`JRT_SLOT_W-1:0] s_hold_slot,
-    input [ `JRT_CTX_W-1:0] s_hold_ctx,
-    output                  m_hold_any,
+    input                    s_hold_valid,
+    input  [`JRT_SLOT_W-1:0] s_hold_slot,
+    input  [ `JRT_CTX_W-1:0] s_hold_ctx,
+    output                   m_hold_any,
 
     // Line queue and instance queue room
     input s_room,
@@ -181,8 +181,8 @@ module jrt_leaf_pick #(
   // Turns
   // The path after the last one served goes first, so each waiting path
   // issues at least every third cycle.
-  reg [1:0] last_path_reg;
-  reg [1:0] turn_path;
+  reg  [1:0] last_path_reg;
+  reg  [1:0] turn_path;
 
   wire [2:0] offer = {hold_pick_valid, reissue_valid, s_pick_valid};
 

@@ -35,8 +35,9 @@ module jrt_leaf_pick_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) escalate && s_room |-> go);
 
   one_path :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({s_pick_ready, reissue_take, hold_take}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {s_pick_ready, reissue_take, hold_take}
+  ));
 
   // Outside escalation a waiting path is served within two other turns
   wire [2:0] take = {hold_take, reissue_take, s_pick_ready};

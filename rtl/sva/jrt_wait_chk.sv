@@ -149,8 +149,8 @@ module jrt_wait_chk (
   initial begin
     report_only = $test$plusargs("wait_report_only");
     stated_bounds = $test$plusargs("stated_bounds");
-    timed_reg   = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
-    flight_reg  = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
+    timed_reg = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
+    flight_reg = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
   end
 
   function [31:0] wait_of;
@@ -456,8 +456,7 @@ module jrt_wait_chk (
   // escalated pick never waits for one. A leaf pick that is not escalated
   // waits at most two cycles for the turns of reissues and held records.
   wire box_waits_reissue = box_pick_valid && !box_pick_ready && !box_gap;
-  wire leaf_waits_turn = leaf_pick_valid && !leaf_pick_ready && leaf_credit &&
-      !leaf_any_escalated;
+  wire leaf_waits_turn = leaf_pick_valid && !leaf_pick_ready && leaf_credit && !leaf_any_escalated;
   wire leaf_waits_credit = leaf_offer && !leaf_credit;
 
   reg box_waited_reg;
@@ -562,7 +561,8 @@ module jrt_wait_chk (
   instance_step_pause_22 :
   assert property (@(posedge clk) disable iff (!rst_n || report_only)
     inst_pause_reg <= INST_PAUSE_BOUND)
-  else $error("bound-check: instance step paused %0d cycles at cycle %0d", inst_pause_reg, cycle_reg);
+  else
+    $error("bound-check: instance step paused %0d cycles at cycle %0d", inst_pause_reg, cycle_reg);
 
   // Commit takes a triangle in every cycle and the line queue covers the
   // loop from a pick to the return of its room, so leaf issue never waits
@@ -794,10 +794,12 @@ module jrt_wait_chk (
              setup_row_max_reg, setup_row_bound, object_row_max_reg, OBJECT_BOUND);
     $display("bound-check: staging release max=%0d (bound 24), fill landing max=%0d (bound 26)",
              release_max_reg, fill_land_max_reg);
-    $display("bound-check: reissue pauses box=%0d, leaf turn pauses=%0d, leaf line queue stalls=%0d",
-             box_reissue_waits_reg, leaf_turn_waits_reg, leaf_credit_stalls_reg);
-    $display("bound-check: held record max=%0d (bound %0d), instance step pause max=%0d (bound %0d)",
-             hold_row_max_reg, hold_row_bound, inst_pause_max_reg, INST_PAUSE_BOUND);
+    $display(
+        "bound-check: reissue pauses box=%0d, leaf turn pauses=%0d, leaf line queue stalls=%0d",
+        box_reissue_waits_reg, leaf_turn_waits_reg, leaf_credit_stalls_reg);
+    $display(
+        "bound-check: held record max=%0d (bound %0d), instance step pause max=%0d (bound %0d)",
+        hold_row_max_reg, hold_row_bound, inst_pause_max_reg, INST_PAUSE_BOUND);
 
     $display("bound-check: park sequences checked=%0d, sweeps=%0d", seq_checked_reg, sweeps_reg);
   end
