@@ -276,11 +276,21 @@ goes on past a failed assertion and the whole run is counted.
        ``test-top-stack``, ``test-top-stack-brief``, ``test-top-isolation``,
        ``test-top-resume``, ``test-top-errors``)
      - Each target with 25 or 26
-   * - Leaf issue stopped for line queue room with commit free
+   * - Leaf issue stopped for line queue room
      - Never
-     - 2,376 of 2,376 such stops (``make test-top-deepshare``), 2,639 of
-       2,870 (``make test-top-resume``)
-     - Every top-level target
+     - Never (``make test-top-bounds``, ``test-top-resume``,
+       ``test-top-stack``, ``test-top-counters``)
+     - None
+   * - Held instance record wait
+     - 418
+     - 116 (``make test-top-resume-wait``), 83 (``make test-top-instmask``),
+       77 (``make test-top-errors``)
+     - None
+   * - Instance step pause
+     - 22
+     - 8 (``make test-top-resume-wait``, ``test-top-errors``,
+       ``test-top-instburst``), 7 (``make test-top-instmask``)
+     - None
    * - Escalation debt
      - 32 issues
      - 32 (``make test-sched``)
@@ -306,21 +316,22 @@ goes on past a failed assertion and the whole run is counted.
      - 3
      - 20,000 setups (``make test-setup``), every result of ``make test-commit``
      - None
-   * - Reissue pauses
+   * - Box reissue pauses
      - One cycle, none for an escalated pick
-     - 2,203 leaf and 505 box pauses, none longer (``make test-top-resume``)
+     - 505 pauses, none longer (``make test-top-resume``)
+     - None
+   * - Leaf turn pauses
+     - Two cycles outside escalation
+     - 3,370 pauses, none longer (``make test-top-resume``)
      - None
 
-Three of the bounds fail. A stack fill waits for its landing behind every
+Two of the bounds fail. A stack fill waits for its landing behind every
 returned block of a lower tracker number, so under the deep traffic of
 ``test-top-deepshare`` trackers 4 to 7 (mostly 7) wait up to 167 cycles
 before their landing starts, while the landing itself takes at most 9. Late
 staging releases pass through box issue's release queue, which can take two
 releases in a cycle and gives one, and we think a release that meets another
-is the one that misses, although this has not been traced. Leaf issue
-reserves line queue room at the pick and gets it back only when the triangle
-leaves the queue, about ten cycles later, so eight picks in a row stop leaf
-issue even when commit has room. The wait budget does not list that pause.
+is the one that misses, although this has not been traced.
 
 Formal proofs
 -------------
