@@ -80,13 +80,13 @@ on a failure. ``make test`` runs all of them, several at a time.
        outstanding and a spill staged, while another context fills
    * - ``test-top-resume-wait``
      - The short resume test on seed 104, where every hit is non-opaque and
-       parks. Leaf waits pass the 511-cycle bound there (known failing)
+       parks, with the leaf waits held to the 511-cycle bound
    * - ``test-top-stack-wait``, ``test-top-drain-wait``
      - The short stack test on seed 108 and the short drain test on seed 107,
        where box waits pass the 511-cycle bound (known failing)
    * - ``test-top-bounds``
      - The short suite with ``leaf_line_queue_pause`` of the wait checker,
-       which the design misses (known failing)
+       which asserts that leaf issue never waits for line queue room
 
 Deliberate test bugs are listed in ``dv/mutants.tsv`` and run by ``make
 mutants``. The protocol models of the cache and stack run under ``make

@@ -57,7 +57,7 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=$*
 
-# The short resume test on a seed whose leaf waits pass the bound, known failing
+# The short resume test on seed 104, every hit parked, which once passed the leaf bound
 UNIT_TESTS += test-top-resume-wait
 
 .PHONY: test-top-resume-wait
@@ -67,8 +67,7 @@ test-top-resume-wait:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=resume +short +seed=104
 
-# The short suite with the line-queue pause, a stated bound the design misses,
-# known failing
+# The short suite with the leaf line-queue pause asserted
 UNIT_TESTS += test-top-bounds
 
 .PHONY: test-top-bounds

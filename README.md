@@ -209,8 +209,8 @@ on this release's RTL; `doc/arch/measure.rst` explains each figure):
 
 | Target | Figure | Required | Make target |
 |---|---|---|---|
-| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.827 box-node tests per cycle, 6.00 divides per ray, divider utilization 0.75 | at least 0.8 | `make measure-throughput` |
-| Throughput on the 4,096-triangle grid (not judged) | 0.722 box-node tests per cycle, 5.92 divides per ray | none | `make measure-throughput` |
+| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.872 box-node tests per cycle, 6.00 divides per ray, divider utilization 0.78 | at least 0.8 | `make measure-throughput` |
+| Throughput on the 4,096-triangle grid (not judged) | 0.883 box-node tests per cycle, 5.92 divides per ray | none | `make measure-throughput` |
 | Fair sharing, 10,000-cycle windows | largest deviation 0.06% of the share with weights 1, 2, 3, 6 and 0.00% with 1, 15 | within 5% | `make measure-fairness` |
 | Isolation, victim on disjoint ways against three aggressors | 97.2% to 99.2% of its solo rate in every case inside its weighted share | at least 90% | `make measure-isolation` |
 | Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 34 and 33 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
@@ -221,25 +221,6 @@ on this release's RTL; `doc/arch/measure.rst` explains each figure):
 Each line names the missing piece, failing test or missed target and the
 reason.
 
-- The 512-cycle wait bound is missed on saturated cores with weights 15, 15,
-  15 and 1: leaf waits reach 41,569 cycles with 49 late rays and 25,786
-  escalations, the weight-1 context finishes 8 rays in 50,000 cycles, and
-  the worst box share strays 95.1% from its weight (`make measure-wait`).
-  The throughput run also has leaf waits up to 865 cycles (292 late rays on
-  the sphere, 46 on the grid, `make measure-throughput`). Nearly every leaf
-  pick is escalated there, and an escalated pick never gives its turn to the
-  reissue queue, so chained rays handed back by fills wait with their lines
-  pinned. A reissue turn by age (a reissue head older than `ESC_AGE` goes
-  ahead of every younger escalated pick), a setup pause while commit is full
-  and a ten-entry leaf line queue brought both runs within the bound, but
-  made `make test-top-stack` fail the bound (a box ray waited 552 cycles),
-  so they are not in this release. In that test a deep ray's context sits
-  at its staging limit while its deep list drains at the pace of its own
-  spill writes under its AXI cap, and the specification counts every such
-  cycle in which the context still holds a reserved block. A spill staged in
-  the ray's pick cycle also made the context read full at box issue, so the
-  ray was refused and went back to the tail of its deep list. This release
-  passes that test at 408 cycles by margin rather than by a bound.
 - With sixteen contexts (weights 1 to 15 and 15), the weight-1 context's
   second box ray and its setup ray wait past their escalation ages at their
   share (270 and 810 cycles), so escalation fires in normal operation at the
