@@ -57,7 +57,7 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=$*
 
-# The short resume test on seed 104, every hit parked, which once passed the leaf bound
+# The short resume test on seed 104, where every hit is non-opaque and parks
 UNIT_TESTS += test-top-resume-wait
 
 .PHONY: test-top-resume-wait
