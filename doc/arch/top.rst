@@ -25,6 +25,10 @@ list, commit, or a result list.
      - Leaf issue of one record per pick (leaf copy of the cache, line
        queue), the tri pipe input, the best-hit read for commit, and commit's
        next steps and culling refreshes
+   * - ``jrt_leaf_pick``
+     - Leaf issue order over the leaf scheduler's pick, the reissue queue and
+       the held instance records (with their own lists and scheduler), and
+       escalation of the oldest head of the three
    * - ``jrt_inst_ctrl``
      - Instance step (REQ read, instance transform, object queue, control
        state and stack boundary of a ray entering a BLAS)
