@@ -91,13 +91,17 @@ module jrt_node_cache_port (
   // Tag copy, one macro per way
   wire [WAYS*TAG_W-1:0] tag_rdata;
 
+  // A way is written alone and the macros have no write mask, so every way
+  // gets its own macro. The 64x64 shape keeps a whole way in one macro, so no
+  // row select sits between the macro output and the P1 compare.
   genvar g;
   generate
     for (g = 0; g < WAYS; g = g + 1) begin : g_tag
       jrt_ram_1r1w #(
-          .DEPTH (`JRT_SETS),
-          .WIDTH (TAG_W),
-          .ADDR_W(SET_W)
+          .DEPTH      (`JRT_SETS),
+          .WIDTH      (TAG_W),
+          .ADDR_W     (SET_W),
+          .MACRO_SHAPE(2)
       ) u_tag (
           .clk    (clk),
           .s_we   (s_alloc_valid && s_alloc_way == g),

@@ -1,12 +1,15 @@
 // One-read one-write RAM. Arrays of up to 4,096 bits are flops, and larger
 // ones are tiled from the ASAP7 fakeregfile macros, side by side and in depth,
-// in the shape with the least macro area. Read data appears one cycle after
-// the read and holds until the next one, and a read of the word written in
-// the same cycle returns the old word.
+// in the shape with the least macro area. MACRO_SHAPE places an array of any
+// size on one shape instead. Read data appears one cycle after the read and
+// holds until the next one, and a read of the word written in the same cycle
+// returns the old word.
 module jrt_ram_1r1w #(
-    parameter DEPTH  = 256,
-    parameter WIDTH  = 256,
-    parameter ADDR_W = 8
+    parameter DEPTH       = 256,
+    parameter WIDTH       = 256,
+    parameter ADDR_W      = 8,
+    // 0 chooses by size, and 1, 2 and 3 force 32x46, 64x64 and 128x64 macros
+    parameter MACRO_SHAPE = 0
 ) (
     input               clk,
     input               s_we,
@@ -33,7 +36,8 @@ module jrt_ram_1r1w #(
   localparam AREA_128X64 = tile_count(DEPTH, WIDTH, 128, 64) * 275188;
 
   // Shape 0 is flops, 1 is 32x46, 2 is 64x64 and 3 is 128x64
-  localparam SHAPE = (DEPTH * WIDTH <= 4096) ? 0 :
+  localparam SHAPE = (MACRO_SHAPE != 0) ? MACRO_SHAPE :
+                     (DEPTH * WIDTH <= 4096) ? 0 :
                      (AREA_128X64 <= AREA_64X64 && AREA_128X64 <= AREA_32X46) ? 3 :
                      (AREA_64X64 <= AREA_32X46) ? 2 : 1;
   localparam TILE_DEPTH = (SHAPE == 1) ? 32 : (SHAPE == 2) ? 64 : 128;
