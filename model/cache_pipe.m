@@ -186,8 +186,11 @@ end;
 -- The lookup at stage 2 compares the tag copy it read two cycles ago, and
 -- the allocations made since (alloc_1, alloc_2, and the same-cycle
 -- allocation of the box port for the leaf port), newest first. A way
--- taken by any of those is excluded from the tag copy compare. An invalid
--- way keeps its old tag after a read error, so its match is ignored.
+-- taken by alloc_1 or alloc_2 is excluded from the tag copy compare. The
+-- way of the same-cycle allocation is excluded only from a secondary miss,
+-- because the RTL does not check a hit against the other port's allocation
+-- of its decision cycle. An invalid way keeps its old tag after a read
+-- error, so its match is ignored.
 function decide(p: port_t; same: alloc_rec; victim: way_t;
                 slot_taken: boolean): decision_rec;
 var
@@ -231,9 +234,16 @@ begin
       end;
     end;
   end;
+  -- a victim is invalid or valid, so only a hit can be on the way taken
+  -- in this cycle, and it reads the old line, which the way keeps until
+  -- its fill
   if found & same.valid then
     if same.way = w then
-      found := false;
+      if lines[w].state = L_VALID then
+        cover "hit on the way the box port takes in the decision cycle" true;
+      else
+        found := false;
+      end;
     end;
   end;
 

@@ -159,6 +159,7 @@ class Bench {
   int err_reports[kContexts] = {};
   int err_injected[kContexts] = {};
   int ar_count[kContexts];
+  std::map<uint64_t, int> line_reads;
   std::set<uint64_t> must_miss;
 
   // Mask, cap and state changes, which may wake waiting rays as well
@@ -172,6 +173,9 @@ class Bench {
   // waits again is a rewait, and a release frees at most three resources
   // (its MSHR, its way and a unit of its context's cap)
   int releases = 0;
+  int64_t last_fill_cycle = -1;
+  int drops_held = 0;
+  int drops = 0;
   int wake_replays = 0;
   int rewaits = 0;
   int moved = 0;
@@ -651,6 +655,7 @@ class Bench {
         for (auto &r : reads)
           check(!(r.id < kMshrs && r.ctx == ctx && r.addr == addr), "two reads of one line in one context");
         ar_count[ctx]++;
+        line_reads[key(ctx, addr)]++;
         must_miss.erase(key(ctx, addr));
       } else {
         int f = id - kMshrs;
@@ -887,6 +892,9 @@ class Bench {
 
   void sample_status() {
     if (top->m_mshr_release) releases++;
+    if (top->m_fill_seen) last_fill_cycle = cycle;
+    if (top->m_drop_held) drops_held++;
+    if (top->m_drop_seen) drops++;
     for (int c = 0; c < kContexts; c++) cap_history[c][cycle % 8] = cap[c];
     for (int c = 0; c < kContexts; c++) {
       if (mask[c] != last_mask[c] || cap[c] != last_cap[c] || state[c] != last_state[c]) config_count++;
@@ -1672,6 +1680,359 @@ void test_victim_bypass(VerilatedContext *context) {
              " lookups decided after its way was taken, Q on the other and the same port");
 }
 
+// The testbench's own model of one set, from the specification's lookup
+// rules. Decisions apply in cycle order. A victim is the lowest unpinned way
+// of the mask that is not recently used, else the lowest unpinned way. Two
+// lookups deciding in one cycle both see the set as it stood before that
+// cycle's allocation, so a hit is not checked against the other port's
+// allocation of its own decision cycle.
+struct SetModel {
+  enum { kInvalid, kPending, kValid };
+  struct Way {
+    int state = kInvalid;
+    int ctx = -1;
+    uint64_t addr = 0;
+    bool pinned = false;
+    bool used = false;
+  };
+  Way way[8];
+
+  int find(int ctx, uint64_t addr) const {
+    for (int w = 0; w < 8; w++)
+      if (way[w].state != kInvalid && way[w].ctx == ctx && way[w].addr == addr) return w;
+    return -1;
+  }
+
+  int victim(int mask) const {
+    for (int pass = 0; pass < 2; pass++)
+      for (int w = 0; w < 8; w++)
+        if (((mask >> w) & 1) && !way[w].pinned && (pass == 1 || !way[w].used)) return w;
+    return -1;
+  }
+
+  // Outcome of a lookup, and the way it hits or takes
+  int decide(int ctx, uint64_t addr, int mask, int *taken) const {
+    int w = find(ctx, addr);
+    *taken = w;
+    if (w >= 0) return way[w].state == kValid ? kHit : kChained;
+    *taken = victim(mask);
+    return *taken >= 0 ? kChained : kWait;
+  }
+
+  // Hits and allocations of one cycle set their bits, and when every bit of
+  // the set would be set only those of the cycle stay
+  void touch(const std::vector<int> &ways) {
+    bool all = true;
+    for (int w = 0; w < 8; w++)
+      if (!way[w].used && std::find(ways.begin(), ways.end(), w) == ways.end()) all = false;
+    if (all)
+      for (int w = 0; w < 8; w++) way[w].used = false;
+    for (int w : ways) way[w].used = true;
+  }
+
+  void allocate(int w, int ctx, uint64_t addr) {
+    way[w] = Way{kPending, ctx, addr, true, way[w].used};
+  }
+
+  // Fill, walk and the release once the chained rays have looked up again
+  void settle() {
+    for (auto &w : way) {
+      if (w.state == kPending) w.state = kValid;
+      w.pinned = false;
+    }
+  }
+
+  // One cycle of decisions: the lookups see the set as it stood, the first
+  // primary miss allocates, a second miss on its line joins it, and a miss
+  // on another line gets RETRY
+  std::vector<int> cycle(const std::vector<std::pair<int, uint64_t>> &lookups, int mask) {
+    std::vector<int> outcomes;
+    std::vector<int> touched;
+    int alloc_way = -1;
+    size_t alloc_index = 0;
+    for (size_t i = 0; i < lookups.size(); i++) {
+      int w;
+      int outcome = decide(lookups[i].first, lookups[i].second, mask, &w);
+      if (outcome == kHit) touched.push_back(w);
+      if (outcome == kChained && find(lookups[i].first, lookups[i].second) < 0 && alloc_way >= 0 &&
+          lookups[i] != lookups[alloc_index])
+        outcome = kRetry;
+      else if (outcome == kChained && find(lookups[i].first, lookups[i].second) < 0 && alloc_way < 0) {
+        alloc_way = w;
+        alloc_index = i;
+      }
+      outcomes.push_back(outcome);
+    }
+    if (alloc_way >= 0) {
+      allocate(alloc_way, lookups[alloc_index].first, lookups[alloc_index].second);
+      touched.push_back(alloc_way);
+    }
+    touch(touched);
+    return outcomes;
+  }
+
+  // A context sweep leaves every line of the context invalid
+  void sweep(int ctx) {
+    for (auto &w : way)
+      if (w.ctx == ctx) w.state = kInvalid;
+  }
+};
+
+// A lookup issued on a fixed port in a fixed cycle, counted from the start
+// of a script
+struct Scripted {
+  int at;
+  int port;
+  int slot;
+  int ctx;
+  uint64_t addr;
+};
+
+// Runs a script with the testbench's own picks held off, then lets every
+// ray finish
+void run_script(Bench &b, const std::vector<Scripted> &script, int cycles) {
+  int64_t base = b.cycle;
+  b.allow_issue = false;
+  b.after_lookups = [&script, base](Bench &bench) {
+    for (auto &s : script) {
+      if (base + s.at != bench.cycle) continue;
+      bench.start_ray(s.slot, s.ctx, s.addr, s.port == 1, 1, bench.cycle);
+      bench.issue(s.slot, s.port);
+    }
+  };
+  for (int t = 0; t < cycles; t++) b.step();
+  b.after_lookups = nullptr;
+  b.allow_issue = true;
+}
+
+// Brings a line in through one lookup and its fill, on the model as well
+void warm_line(Bench &b, SetModel &model, int ctx, uint64_t addr, int mask, int slot) {
+  model.cycle({{ctx, addr}}, mask);
+  model.settle();
+  b.start_ray(slot, ctx, addr, false, 1, b.cycle);
+  b.drain(1000);
+}
+
+std::string outcome_name(int outcome) {
+  static const char *names[4] = {"HIT", "CHAINED", "MISS_WAIT", "RETRY"};
+  return outcome >= 0 && outcome < 4 ? names[outcome] : "none";
+}
+
+// A lookup deciding in the cycle after the other port allocated a line of
+// its set. Line Q is allocated on one port, and one cycle later the other
+// port looks up Q itself, line P in a way Q did not take, line R whose first
+// victim Q took, or line P in the only way of its mask, which Q took. The
+// model applies Q's allocation before the lookup, and the outcome, the reads
+// of every line and the data of every hit must agree with it.
+void test_other_port_alloc(VerilatedContext *context) {
+  Bench b(context, 121);
+  b.state[7] = kRunning;
+  b.mask[7] = 0x03;
+  b.cap[7] = 8;
+  b.state[8] = kRunning;
+  b.mask[8] = 0x01;
+  b.cap[8] = 4;
+  b.slave.latency_min = b.slave.latency_max = 30;
+  b.slave.ar_ready = 100;
+  b.slave.r_valid = 100;
+  static const char *kinds[4] = {"Q itself", "P beside Q", "R after Q's victim", "P in Q's victim"};
+  int agreed = 0;
+  for (int q_port = 0; q_port < 2; q_port++) {
+    for (int kind = 0; kind < 4; kind++) {
+      int set = 20 + q_port * 4 + kind;
+      int ctx = kind == 3 ? 8 : 7;
+      int mask = b.mask[ctx];
+      uint64_t p = set_addr(set, 1);
+      uint64_t q = set_addr(set, 2);
+      uint64_t r = set_addr(set, 3);
+      uint64_t look = kind == 0 ? q : kind == 2 ? r : p;
+      SetModel model;
+      warm_line(b, model, ctx, p, mask, 10);
+      int p_reads = b.line_reads[key(ctx, p)];
+
+      std::vector<int> want = model.cycle({{ctx, q}}, mask);
+      std::vector<int> want_look = model.cycle({{ctx, look}}, mask);
+      std::vector<Scripted> script = {{0, q_port, 20, ctx, q}, {1, 1 - q_port, 21, ctx, look}};
+      run_script(b, script, 12);
+      b.drain(3000);
+
+      std::string what = std::string(kinds[kind]) + " with Q on the " + (q_port ? "leaf" : "box") + " port";
+      int got_q = b.rays[20].first_outcome;
+      int got = b.rays[21].first_outcome;
+      b.check(got_q == want[0], what + ": Q gave " + outcome_name(got_q) + ", model " + outcome_name(want[0]));
+      b.check(got == want_look[0], what + ": lookup gave " + outcome_name(got) + ", model " + outcome_name(want_look[0]));
+      agreed += got_q == want[0] && got == want_look[0];
+      b.check(b.line_reads[key(ctx, q)] == 1, what + ": Q read " + std::to_string(b.line_reads[key(ctx, q)]) + " times");
+      if (kind == 2)
+        b.check(b.line_reads[key(ctx, r)] == 1, what + ": R read " + std::to_string(b.line_reads[key(ctx, r)]) + " times");
+      // A ray that waited for P's way misses again once Q's MSHR is released
+      int p_more = kind == 3 ? 1 : 0;
+      b.check(b.line_reads[key(ctx, p)] == p_reads + p_more,
+              what + ": P read " + std::to_string(b.line_reads[key(ctx, p)] - p_reads) + " more times, model " +
+                  std::to_string(p_more));
+    }
+  }
+  b.check_idle();
+  report("other-port-alloc", b, std::to_string(agreed) + " of 8 pairs decided as the model, the second lookup one cycle after Q's allocation");
+}
+
+// Lookups of other contexts during a context's 64-cycle sweep. Context 10
+// owns way 2 with one line in every set and is reset. While its sweep runs,
+// context 11 (mask 0x04) misses on the same addresses in every third set,
+// each decided from three cycles before to three after the sweep clears that
+// set, and context 12 (mask 0x08, the same addresses again) looks up its own
+// lines on the other port in every cycle. Every lookup of context 11 takes
+// way 2 and every lookup of context 12 hits. Once context 10 runs again, each
+// of its 64 lines is read again before it hits.
+void test_sweep_lookups(VerilatedContext *context) {
+  Bench b(context, 122);
+  b.state[10] = kRunning;
+  b.mask[10] = 0x04;
+  b.cap[10] = 2;
+  b.state[11] = kRunning;
+  b.mask[11] = 0x04;
+  b.cap[11] = 24;
+  b.state[12] = kRunning;
+  b.mask[12] = 0x08;
+  b.cap[12] = 4;
+  b.slave.latency_min = b.slave.latency_max = 10;
+  b.slave.ar_ready = 100;
+  b.slave.r_valid = 100;
+
+  std::vector<SetModel> sets(64);
+  for (int set = 0; set < 64; set++) {
+    warm_line(b, sets[set], 10, set_addr(set, 1), 0x04, 0);
+    warm_line(b, sets[set], 12, set_addr(set, 1), 0x08, 1);
+  }
+  int reads_12 = b.ar_count[12];
+
+  b.state[10] = kResetting;
+  for (int i = 0; i < 10; i++) b.step();
+  b.check((b.top->m_ctx_quiet >> 10) & 1, "context 10 is not quiet after its reset");
+
+  // The request goes in at script cycle 6, and set k is swept in cycle 7 + k.
+  // A lookup issued in cycle n decides in cycle n + 4.
+  std::vector<Scripted> script;
+  std::vector<int> planned(64, 0);
+  for (int set = 0; set < 64; set += 3) {
+    int offset = (set / 3) % 7 - 3;
+    int at = 3 + set + offset;
+    script.push_back({at, 0, 40 + set, 11, set_addr(set, 1)});
+    planned[set] = at;
+  }
+  for (int at = 0; at < 76; at++) script.push_back({at, 1, 120 + at, 12, set_addr(at % 64, 1)});
+
+  // Model: the sweep leaves way 2 invalid, which is as evictable as the valid
+  // line it held, and the lines of context 12 stay
+  std::vector<int> want_11(64, -1);
+  std::vector<int> want_12;
+  for (int set = 0; set < 64; set += 3) want_11[set] = sets[set].cycle({{11, set_addr(set, 1)}}, 0x04)[0];
+  for (int set = 0; set < 64; set++) sets[set].sweep(10);
+  for (int at = 0; at < 76; at++) want_12.push_back(sets[at % 64].cycle({{12, set_addr(at % 64, 1)}}, 0x08)[0]);
+
+  int64_t base = b.cycle;
+  int64_t done_at = -1;
+  b.before_cycle = [&](Bench &bench) {
+    if (bench.cycle == base + 6) bench.sweep_req = 1 << 10;
+    if ((bench.sweep_done >> 10) & 1) {
+      if (done_at < 0) done_at = bench.cycle - 1;
+      bench.sweep_req = 0;
+    }
+  };
+  run_script(b, script, 90);
+  b.before_cycle = nullptr;
+  b.check(done_at >= 0, "sweep of context 10 did not finish");
+  b.drain(3000);
+
+  int same_cycle = 0;
+  for (int set = 0; set < 64; set += 3) {
+    int got = b.rays[40 + set].first_outcome;
+    b.check(got == want_11[set], "context 11 in set " + std::to_string(set) + " gave " + outcome_name(got) +
+                                     ", model " + outcome_name(want_11[set]));
+    int offset = int(base + planned[set] + 4 - (done_at - 63 + set));
+    same_cycle += offset == 0;
+  }
+  int hits_12 = 0;
+  for (int at = 0; at < 76; at++) {
+    int got = b.rays[120 + at].first_outcome;
+    b.check(got == want_12[at], "context 12 in set " + std::to_string(at % 64) + " gave " + outcome_name(got) +
+                                    " during the sweep, model " + outcome_name(want_12[at]));
+    hits_12 += got == kHit;
+  }
+  b.check(same_cycle > 0, "no allocation of context 11 was decided in the sweep cycle of its set");
+  b.check(b.ar_count[12] == reads_12, "context 12 read again during the sweep");
+  int misses_11 = 0;
+  for (int set = 0; set < 64; set += 3) misses_11 += want_11[set] != kHit;
+  b.check(b.ar_count[11] == misses_11, "context 11 made " + std::to_string(b.ar_count[11]) + " reads, model " +
+                                           std::to_string(misses_11));
+
+  // Context 10 runs again and must read every line before it hits
+  b.state[10] = kDisabled;
+  for (int i = 0; i < 4; i++) b.step();
+  for (int set = 0; set < 64; set++) b.must_miss.insert(key(10, set_addr(set, 1)));
+  b.state[10] = kRunning;
+  int reads_10 = b.ar_count[10];
+  int misses_10 = 0;
+  for (int set = 0; set < 64; set++) {
+    sets[set].settle();
+    misses_10 += sets[set].cycle({{10, set_addr(set, 1)}}, 0x04)[0] != kHit;
+    b.start_ray(set, 10, set_addr(set, 1), set % 2, 1, b.cycle + set);
+  }
+  b.drain(5000);
+  b.check(b.ar_count[10] - reads_10 == misses_10, "context 10 read " + std::to_string(b.ar_count[10] - reads_10) +
+                                                      " of its swept lines again, model " + std::to_string(misses_10));
+  b.check_idle();
+  report("sweep-lookups", b, std::to_string(same_cycle) + " allocations in the sweep cycle of their set, " +
+                                 std::to_string(hits_12) + " hits of another context during the sweep");
+}
+
+// Rule 13 at its tightest. Line P is valid in way 3, the only way of
+// context 5. A miss on line Q takes way 3 in the cycle in which a lookup of
+// P on the other port decides, and Q's read comes back at the slave's
+// shortest latency. The model gives P a hit with P's data, which must still
+// be in way 3 when the hit reads it, and Q's chained ray a hit with Q's data.
+void test_victim_fill(VerilatedContext *context) {
+  Bench b(context, 123);
+  b.state[5] = kRunning;
+  b.mask[5] = 0x08;
+  b.cap[5] = 4;
+  b.slave.latency_min = b.slave.latency_max = 1;
+  b.slave.ar_ready = 100;
+  b.slave.r_valid = 100;
+  int gap = 1000;
+  for (int q_port = 0; q_port < 2; q_port++) {
+    int set = 50 + q_port;
+    uint64_t p = set_addr(set, 1);
+    uint64_t q = set_addr(set, 2);
+    SetModel model;
+    warm_line(b, model, 5, p, 0x08, 0);
+    std::vector<int> want = model.cycle({{5, q}, {5, p}}, 0x08);
+    run_script(b, {{0, q_port, 30, 5, q}, {0, 1 - q_port, 31, 5, p}}, 40);
+    int64_t data_read = b.rays[31].issued + 5;
+    int64_t fill = b.last_fill_cycle;
+    b.drain(2000);
+    std::string what = std::string("Q on the ") + (q_port ? "leaf" : "box") + " port";
+    b.check(b.rays[30].first_outcome == want[0], what + ": Q gave " + outcome_name(b.rays[30].first_outcome) +
+                                                     ", model " + outcome_name(want[0]));
+    b.check(b.rays[31].first_outcome == want[1], what + ": P gave " + outcome_name(b.rays[31].first_outcome) +
+                                                     ", model " + outcome_name(want[1]));
+    b.check(fill > data_read, what + ": Q's fill landed before P's data read");
+    gap = std::min(gap, int(fill - data_read));
+
+    // P is gone from the set, so it misses and evicts Q
+    model.settle();
+    int p_reads = b.line_reads[key(5, p)];
+    int want_again = model.cycle({{5, p}}, 0x08)[0];
+    b.start_ray(32, 5, p, false, 1, b.cycle);
+    b.drain(2000);
+    b.check(b.rays[32].first_outcome == want_again, what + ": P afterwards gave " + outcome_name(b.rays[32].first_outcome) +
+                                                        ", model " + outcome_name(want_again));
+    b.check(b.line_reads[key(5, p)] == p_reads + 1, what + ": P was not read again");
+  }
+  b.check_idle();
+  report("victim-fill", b, "Q's fill landed " + std::to_string(gap) + " cycles after the data read of P's hit at the least");
+}
+
 // RV05: a release wakes one waiter per freed resource, oldest first, and a
 // waiter whose line has since got an MSHR is chained on it. Four parts, each
 // with every lookup made before the first fill, so the testbench can count
@@ -1907,6 +2268,87 @@ void test_reset_drop(VerilatedContext *context) {
                                             " reads of the other context");
 }
 
+// A staged drop held back by a fill. Context 5 (cap 8) has eight spill
+// writes outstanding whose responses the slave holds, so its misses on eight
+// lines take MSHRs but send no read. It is reset with its cap lowered to
+// zero while context 6 has fills landing every few cycles, and the reset is
+// repeated at four offsets so that fills meet the staged drops. Every MSHR
+// of context 5 must close without a read and hand its two rays back.
+void test_drop_beside_fill(VerilatedContext *context) {
+  Bench b(context, 124);
+  b.slave.latency_min = 1;
+  b.slave.latency_max = 3;
+  b.slave.ar_ready = 100;
+  b.slave.r_valid = 100;
+  b.issue_rate = 100;
+  int handed_back = 0;
+  int reads_5 = 0;
+  int longest = 0;
+  for (int offset = 0; offset < 4; offset++) {
+    b.state[5] = kRunning;
+    b.cap[5] = 8;
+    b.state[6] = kRunning;
+    b.cap[6] = 16;
+    b.slave.b_valid = 0;
+    for (int k = 0; k < 8; k++) {
+      b.wr_active = true;
+      b.wr_slot = 40 + k;
+      b.wr_ctx = 5;
+      b.wr_addr = kSpillBase + 5 * 0x100000ull + uint64_t(b.wr_slot) * 0x800;
+      for (auto &w : b.wr_data) w = uint32_t(b.rng());
+      for (int i = 0; i < 50 && b.wr_active; i++) b.step();
+    }
+    for (int i = 0; i < 10; i++) b.step();
+    b.check(b.outstanding[5] == 8, "context 5 has " + std::to_string(b.outstanding[5]) + " writes outstanding, model 8");
+
+    // Two rays on each of eight lines, beside a stream of misses of context 6
+    int discarded = b.discarded;
+    for (int line = 0; line < 8; line++) {
+      b.start_ray(2 * line, 5, set_addr(line, 4 + offset), false, 1, b.cycle + line);
+      b.start_ray(2 * line + 1, 5, set_addr(line, 4 + offset), true, 1, b.cycle + line);
+    }
+    auto feed = [offset](Bench &bench) {
+      for (int s = 100; s < 124; s++)
+        if (bench.rays[s].state == RayState::Free)
+          bench.start_ray(s, 6, set_addr(16 + s % 40, 8 + bench.rand_int(0, 60)), s % 2, 1, bench.cycle);
+    };
+    for (int i = 0; i < 40 + offset; i++) {
+      feed(b);
+      b.step();
+    }
+    b.check(b.held(5) == 8, "context 5 holds " + std::to_string(b.held(5)) + " MSHRs, model 8");
+
+    b.state[5] = kResetting;
+    b.cap[5] = 0;
+    int64_t start = b.cycle;
+    while (b.cycle < start + 2000 && !(b.held(5) == 0 && b.alive(5) == 0)) {
+      feed(b);
+      b.step();
+    }
+    b.check(b.held(5) == 0 && b.alive(5) == 0, "context 5 still holds " + std::to_string(b.held(5)) +
+                                                   " MSHRs 2000 cycles after its reset");
+    longest = std::max(longest, int(b.cycle - start));
+    handed_back += b.discarded - discarded;
+    b.slave.b_valid = 80;
+    while (b.alive_all() > 0 || !b.writes.empty()) b.step();
+    b.sweep_req = 1 << 5;
+    for (int i = 0; i < 200 && !((b.sweep_done >> 5) & 1); i++) b.step();
+    b.sweep_req = 0;
+    b.sweep_done = 0;
+    b.state[5] = kDisabled;
+    b.drain(3000);
+    reads_5 += b.ar_count[5];
+  }
+  b.check(handed_back == 64, std::to_string(handed_back) + " chained rays handed back, model 64");
+  b.check(reads_5 == 0, "context 5 sent " + std::to_string(reads_5) + " node reads, model 0");
+  b.check(b.drops == 32, std::to_string(b.drops) + " reads dropped, model 32");
+  b.check(b.drops_held > 0, "no staged drop was held back by a fill");
+  b.check_idle();
+  report("drop-beside-fill", b, std::to_string(b.drops_held) + " cycles of a staged drop held by a fill, " +
+                                    std::to_string(b.ar_count[6]) + " reads of the other context, all MSHRs of the reset context free within " +
+                                    std::to_string(longest) + " cycles");
+}
+
 // Disjoint masks: a victim's warm lines survive aggressors that thrash
 void test_isolation(VerilatedContext *context) {
   Bench b(context, 107);
@@ -2114,6 +2556,14 @@ int main(int argc, char **argv) {
     std::printf("cache testbench, case %s\n", name.c_str());
     if (name == "victim-bypass") {
       test_victim_bypass(context);
+    } else if (name == "other-port-alloc") {
+      test_other_port_alloc(context);
+    } else if (name == "sweep-lookups") {
+      test_sweep_lookups(context);
+    } else if (name == "victim-fill") {
+      test_victim_fill(context);
+    } else if (name == "drop-beside-fill") {
+      test_drop_beside_fill(context);
     } else {
       std::printf("unknown case %s\n", name.c_str());
       return 2;
@@ -2136,10 +2586,14 @@ int main(int argc, char **argv) {
   test_stale_tag(context);
   test_release_on_join(context);
   test_victim_data(context);
+  test_other_port_alloc(context);
+  test_sweep_lookups(context);
+  test_victim_fill(context);
   test_wake_per_release(context);
   test_write_routing(context);
   test_reset_discard(context);
   test_reset_drop(context);
+  test_drop_beside_fill(context);
   test_reset_while_waiting(context);
   test_isolation(context);
   test_context_reset(context);

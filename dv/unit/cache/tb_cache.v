@@ -51,6 +51,9 @@ module tb_cache (
     output [           `JRT_NUM_CTX-1:0] m_ctx_quiet,
     output [             `JRT_CAP_W-1:0] m_free_mshrs,
     output                               m_mshr_release,
+    output                               m_fill_seen,
+    output                               m_drop_held,
+    output                               m_drop_seen,
     output [           `JRT_NUM_CTX-1:0] m_ctx_idle,
     output [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_outstanding,
 
@@ -136,6 +139,11 @@ module tb_cache (
 
   // MSHR releases are counted by the wake-up checks of the testbench
   assign m_mshr_release = u_cache.release_valid;
+
+  // Fills reaching the cache, drops, and a staged drop held back by a fill
+  assign m_fill_seen    = fill_valid;
+  assign m_drop_held    = u_cache.u_mshr.drop_hold;
+  assign m_drop_seen    = u_cache.drop_valid;
 
   jrt_node_cache u_cache (
       .clk             (clk),
