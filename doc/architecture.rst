@@ -127,7 +127,10 @@ Every array over 4,096 bits with one read and one write port, or with one
 shared port, sits behind a RAM wrapper (``jrt_ram_1r1w`` or ``jrt_ram_sp``).
 The wrapper tiles the ASAP7 macros side by side and in depth, in the macro
 shape with the least area for the array's depth and width, and keeps an array
-of up to 4,096 bits in flops. Arrays read through several ports, or read
+of up to 4,096 bits in flops. An instance can name the macro shape instead
+(``MACRO_SHAPE``), which places even a small array on macros. The node cache
+does this for its 16 tag ways (40,960 bits in all), one macro per way, because
+a way is written alone and the macros have no write mask. Arrays read through several ports, or read
 without a clock, are flops at any size. The macro models in ``rtl/`` carry
 the PDK's cell names, so synthesis replaces them with the liberty views and
 every simulation runs through the same tiling.
@@ -206,9 +209,9 @@ an issue cycle.
      - The box port reads one copy and the leaf port the other. A fill writes
        both
    * - Cache tags
-     - 2 copies of 64 sets x 8 ways x 40, 1R1W
-     - flops
-     - One copy per lookup port, written together at allocation
+     - 2 copies of 8 ways of 64 x 40, 1R1W
+     - 1 fakeregfile_64x64 per way, 16 in all
+     - One copy per lookup port. An allocation writes its way in both
    * - Cache line state
      - 512 entries
      - flops
@@ -227,8 +230,8 @@ an issue cycle.
      - 16 fakeregfile_128x64
      - Commit writes, the result ports read
 
-That is 156 macros: 2 fakeram7_256x256, 142 fakeregfile_128x64 and
-12 fakeregfile_64x64. By their liberty areas they take 47,332 um^2.
+That is 172 macros: 2 fakeram7_256x256, 142 fakeregfile_128x64 and
+28 fakeregfile_64x64. By their liberty areas they take 51,001 um^2.
 
 The per-slot control state is the bulk of the ray buffer's logic. Its 256 x
 148 flops are written through six ports and read through nine lanes, and

@@ -126,9 +126,12 @@ land, and a primary miss may take any evictable way. A lookup reads the tag
 copy when it issues and decides two cycles later, so its tag copy lags the
 line state by two cycles. At the decision it compares the copy with the
 allocations made since, reads the line state flops and, for a primary miss,
-allocates the line, the MSHR and the tag copies in that cycle. The data read
-of a hit, the append of a secondary miss and the join of the miss-wait list
-happen one cycle after the decision. A fill installs only if the line is still
+allocates the line, the MSHR and the tag copies in that cycle. As in the RTL,
+a hit is not checked against the other port's allocation of its own decision
+cycle. With the box port first, a leaf lookup can therefore hit the way that
+the box port takes in that cycle, and it reads the old line in the next one.
+The data read of a hit, the append of a secondary miss and the join of the
+miss-wait list happen one cycle after the decision. A fill installs only if the line is still
 pending on its MSHR and closes the chain in its own cycle. The walker starts
 in the next cycle and returns one ray per cycle. A failed read invalidates the
 line and the walker finishes its rays with MEM_ERROR. In a cycle without a
@@ -182,8 +185,9 @@ branch of the staging pool: a context holding a second block, a deep ray held
 at its block limit, a full pool, a staged spill dropped by a reset or an
 error, a spill write error and a ray that finishes with its spill outstanding.
 Other cover points include read beats interleaved between IDs, a slot reused,
-a late append and a release in the cycle a ray is on its way to the miss-wait
-list.
+a late append, a release in the cycle a ray is on its way to the miss-wait
+list and a hit on the way that the box port takes in the hit's decision
+cycle.
 
 What the models leave out
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -216,7 +220,12 @@ What the models leave out
   a hit sees the data copy before any fill write of the same cycle.
 - The RTL pipeline is deeper than the two-cycle lag taken here. Its bypass
   must cover every allocation made from the cycle of its tag read on, which is
-  the rule the model checks at its own depth.
+  the rule the model checks at its own depth. The tag ways sit on macros with
+  a one-cycle read that returns the old word when the word is written in the
+  same cycle, as the flops before them did, so the lag is unchanged.
+- The pipeline model always gives the allocation to the box port, so only a
+  leaf lookup meets the exception of rule 8. The RTL alternates, and the
+  exception is symmetric between the ports.
 
 Results
 ^^^^^^^
@@ -323,12 +332,12 @@ These rules follow from the models and bind the RTL.
    of its tag read up to the cycle before its decision, and the other port's
    allocation in its decision cycle, newest first. A match with one of those
    allocations is a secondary miss on its MSHR (or a hit once filled). A way
-   taken by any of them is excluded from the tag copy compare. The RTL makes
-   one exception. It does not exclude the way of the other port's allocation
-   in the decision cycle from a hit, because that would loop the hit through
-   the port arbitration. Such a hit reads the old line, which rule 13 keeps
-   until the fill. The models exclude that way too and were not run with the
-   exception.
+   taken by any of them is excluded from the tag copy compare, with one
+   exception. The way of the other port's allocation in the decision cycle is
+   not excluded from a hit, because that would loop the hit through the port
+   arbitration. Such a hit reads the old line, which rule 13 keeps until the
+   fill. The pipeline model has the same exception. The message model decides
+   a lookup in one step, so it has no decision cycle that two lookups share.
 #. A tag copy match counts only on a way whose line state is not invalid,
    because a failed read leaves its tag in both copies.
 #. Only one line is allocated per cycle. The model gives the box port

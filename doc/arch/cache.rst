@@ -3,9 +3,9 @@ Node cache
 
 ``jrt_node_cache`` holds 512 lines of 64 bytes in 64 sets of 8 ways and
 serves two lookup ports, box and leaf, one lookup per cycle each. Every port
-has its own copy of the tags (eight 64 x 40 ``jrt_ram_1r1w`` macros, one per
-way) and of the data (one 512 x 512 macro), so a port never waits for the
-other port or for a fill. Allocations write both tag copies, and fills write
+has its own copy of the tags (eight 64 x 40 ``jrt_ram_1r1w`` arrays, one per
+way, each placed on a fakeregfile_64x64 macro) and of the data (one 512 x 512
+array of macros), so a port never waits for the other port or for a fill. Allocations write both tag copies, and fills write
 both data copies through the macros' write ports. The line state (valid,
 pending, pinned, owning context, MSHR number and a not-recently-used bit) lives
 in flops in ``jrt_node_cache_lines``, the 32 MSHRs in ``jrt_mshr`` and the ray
@@ -382,6 +382,12 @@ form the register block's ``mem_idle``.
 Timing
 ^^^^^^
 
+The tag read of P0 ends at the macro outputs, and P1 spends its cycle on the
+macro's read delay and the eight 40-bit compares. The whole way sits in one
+64 x 64 macro, so no row select lies between the macro and the compare. A
+pair of 32 x 46 macros per way would take less area but would put that
+select in P1.
+
 The eight-way compare, the victim choice and the allocation bypass each have
 a stage of their own, so P3 only combines registered vectors: one 46-bit
 compare with the previous allocation, the hit vector masked with that
@@ -456,6 +462,35 @@ its 64 lines once), repeated context resets under traffic (after each sweep no
 line of the context hits before it is read again), and global resets in
 mid-traffic with lookups in the first cycle after them.
 
+Three cases check the lookup order against the testbench's own model of a
+set, which applies the specification's rules decision by decision: a hit on a
+valid way of the lookup's line, a secondary miss on a pending one, and
+otherwise the lowest unpinned way of the mask that is not recently used. Two
+lookups that decide in one cycle both see the set as it stood before that
+cycle's allocation.
+
+- ``other-port-alloc``: one port allocates line Q, and the other port's
+  lookup decides in the next cycle. The lookup is Q itself (it chains on Q's
+  MSHR), a line P in the way that Q did not take (it hits), a line R whose
+  first victim Q took (it takes the second victim), or P in the only way of
+  its mask, which Q took (it waits). Each runs with Q on either port, and the
+  outcomes and the reads of every line must match the model.
+- ``sweep-lookups``: context 10 holds a line in way 2 of every set and is
+  reset. During its sweep, context 11 misses on the same addresses in every
+  third set, decided from three cycles before to three cycles after the sweep
+  clears that set (three of them in the very cycle), and context 12 hits its
+  own lines at the same addresses on the other port in every cycle. When
+  context 10 runs again it must read each of its 64 lines before hitting it.
+- ``victim-fill``: a hit on P and a miss on Q that takes P's way decide in
+  one cycle on different ports, and Q's read returns at the slave's shortest
+  latency. The hit returns P's data, and Q's fill lands six cycles after that
+  data read.
+
+``drop-beside-fill`` resets a context whose eight MSHRs hold unsent reads
+while another context's fills land every few cycles, at four offsets, so
+that fills meet staged drops and hold them for a cycle. Every MSHR closes
+without a read and hands its rays back.
+
 ``rv05-wake-per-release`` counts wake-ups against releases in four parts in
 which every lookup is made before the first fill, so the testbench's own
 model gives the counts. Context 2 (cap 3) misses 30 lines: 27 rays wait, each
@@ -489,7 +524,7 @@ master are directed cases as well:
        The ordering itself is the stack's rule, and the testbench's stack side
        keeps it
    * - Bypass window
-     - ``dr01-one-line`` and ``dr01-one-way``
+     - ``dr01-one-line``, ``dr01-one-way`` and ``other-port-alloc``
    * - Stale tag after a read error
      - ``model-stale-tag``: a failed read leaves its tag in way 0, the line is
        then installed in way 1, and later lookups hit without another read
@@ -507,7 +542,8 @@ master are directed cases as well:
        still hit its old data until the fill, and ``make
        test-cache-victim-bypass`` checks that every lookup decided one to 45
        cycles after the taking waits, with the miss on the other port and on
-       the same port
+       the same port. ``victim-fill`` runs the hit of the decision cycle
+       against the shortest fill
 
 The staging reservation and the fill after a spill error are rules of the
 stack unit and have no part in the cache or the AXI master. ``make

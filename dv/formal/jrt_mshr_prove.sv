@@ -293,6 +293,61 @@ module jrt_mshr_prove (
     end
   end
 
+  // Invariants for the induction: the MSHRs agree with the shadow, and an
+  // unsent read is in exactly one of the pending set, the offer register and
+  // the drop stage
+  reg shadow_wrong;
+  reg request_wrong;
+  reg ways_shared;
+
+  always @(*) begin
+    shadow_wrong  = 1'b0;
+    request_wrong = 1'b0;
+    ways_shared   = 1'b0;
+    for (i = 0; i < NUM; i = i + 1) begin
+      if (u_mshr.busy_reg[i] != busy_reg[i] || u_mshr.closed_reg[i] != filled_reg[i] ||
+          u_mshr.walked_reg[i] != walked_reg[i] || u_mshr.count_reg[i] != chain_reg[i]) begin
+        shadow_wrong = 1'b1;
+      end
+      if (busy_reg[i] && (u_mshr.ctx_reg[i] != ctx_reg[i] || u_mshr.line_reg[i] != line_reg[i] ||
+                          u_mshr.way_reg[i] != way_reg[i])) begin
+        shadow_wrong = 1'b1;
+      end
+      if ((walked_reg[i] && !filled_reg[i]) || (filled_reg[i] && !sent_reg[i]) ||
+          (read_reg[i] && !sent_reg[i])) begin
+        shadow_wrong = 1'b1;
+      end
+      if (u_mshr.request_reg[i] && !(busy_reg[i] && !sent_reg[i] && !filled_reg[i])) begin
+        request_wrong = 1'b1;
+      end
+      for (k = 0; k < NUM; k = k + 1) begin
+        if (i != k && busy_reg[i] && busy_reg[k] &&
+            {line_reg[i][SET_W-1:0], way_reg[i]} == {line_reg[k][SET_W-1:0], way_reg[k]}) begin
+          ways_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  wire [ID_W-1:0] staged_id = u_mshr.drop_staged_id_reg;
+
+  always @(*) begin
+    if (rst_n && !first_reg) begin
+      shadow_kept : assert (!shadow_wrong);
+      request_kept : assert (!request_wrong);
+      ways_apart : assert (!ways_shared);
+      if (rd_valid) begin
+        offer_unsent : assert (busy_reg[rd_id] && !sent_reg[rd_id] && !filled_reg[rd_id] &&
+                               !u_mshr.request_reg[rd_id] && rd_ctx == ctx_reg[rd_id] &&
+                               rd_addr == {line_reg[rd_id], 6'd0});
+      end
+      if (u_mshr.drop_staged_reg) begin
+        staged_unsent : assert (busy_reg[staged_id] && !sent_reg[staged_id] && !filled_reg[staged_id] &&
+                                !u_mshr.request_reg[staged_id] && !(rd_valid && rd_id == staged_id));
+      end
+    end
+  end
+
   // Shadow update
   always @(posedge clk) begin
     for (i = 0; i < NUM; i = i + 1) begin

@@ -1,6 +1,5 @@
 [options]
-mode bmc
-depth 10
+mode prove
 
 [engines]
 smtbmc bitwuzla
