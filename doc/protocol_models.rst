@@ -230,11 +230,14 @@ What the models leave out
 Results
 ^^^^^^^
 
-The figures below were measured by ``make model`` with two verifier threads,
-on an eight-core machine shared with other jobs (a load average near 17). The
-whole target took 5 minutes 8 seconds with the translation and compilation of
-both models. Another run of ``make model-cache_msg`` took 166 s, so the message
-model has some margin under its limit but not much on a busy machine.
+The figures below were measured by ``make model-cache_pipe`` and ``make
+model-cache_msg`` with two verifier threads, one after the other, on an
+eight-core machine shared with other jobs (a load average near 15). The
+message model is unchanged by the exception of rule 8 and gives the same
+state count as before, but it took 286 s of its 300 s limit. An earlier run
+on the same machine, with a proof and a synthesis run beside it, had explored
+830,000 states after 263 s and was stopped at the limit, so the message model
+has little margin on a busy machine.
 
 .. list-table::
    :header-rows: 1
@@ -249,14 +252,19 @@ model has some margin under its limit but not much on a busy machine.
      - 2
      - 868,300
      - 3,933,073
-     - 180 s, liveness pass included
+     - 286 s, liveness pass included
      - No error found
    * - Pipeline model
      - 2
-     - 282,913
-     - 934,511
-     - 78 s, liveness pass included
+     - 270,751
+     - 881,709
+     - 169 s, liveness pass included
      - No error found
+
+The pipeline model had 282,913 states before the exception of rule 8, when a
+leaf lookup of the box port's victim got RETRY instead of its hit. The box
+port already met the exception the other way round, because a box decision
+never sees the leaf port's allocation of its cycle.
 
 Every cover point of both models was hit.
 

@@ -309,9 +309,9 @@ Formal proofs
 instantiates one unit at a small size, set through the unit's parameters,
 drives its inputs freely under the assumptions listed below, and states its
 properties as immediate assertions, which is the form Yosys accepts. A proof
-that fails, times out or ends undecided fails the target. The slot proof is
-unbounded, so its properties hold in every reachable state of the harness.
-The MSHR and scheduler proofs are bounded model checks from reset, and their
+that fails, times out or ends undecided fails the target. The slot and MSHR
+proofs are unbounded, so their properties hold in every reachable state of
+the harness. The scheduler proof is a bounded model check from reset, and its
 depth below is the number of cycles checked.
 
 .. list-table::
@@ -341,7 +341,7 @@ depth below is the number of cycles checked.
        a chain before its walk and leave it at most once, fills follow reads.
        The resetting contexts are free in every cycle, and a drop closes its
        MSHR as the node cache does.
-     - 10
+     - Unbounded
    * - ``sched``
      - ``jrt_sched``, 4 of 16 contexts ready, escalation age 4
      - A ready head is picked within 12 cycles
@@ -351,8 +351,24 @@ depth below is the number of cycles checked.
      - 24
 
 The slot proof runs ABC's ``pdr`` engine in prove mode. The MSHR proof uses
-the bitwuzla solver, which settles it about four times faster than yices,
-and the scheduler proof keeps yices.
+k-induction with the bitwuzla solver, which settled the old bounded check
+about four times faster than yices, and the scheduler proof keeps yices.
+
+The MSHR properties alone are not inductive, so the harness also asserts
+invariants that tie ``jrt_mshr`` to its shadow: busy, closed and walked flags
+and chain counts equal, the context, line and way of every busy MSHR equal,
+an unsent read in at most one of the pending set, the offer register and the
+drop stage, and no two busy MSHRs on one set and way. With them the induction
+closes at a length of three, and SymbiYosys checks the base case to its
+default of 20 cycles. The run took 216 s of wall time (106 s of process
+time) on a machine loaded about twice over. ABC's ``pdr`` was still opening
+frames after 16 minutes on the same harness, without the invariants, and was
+stopped. To see that the invariants do not hide a fault, we ran the harness on
+three faulty copies of ``jrt_mshr``: a drop that ignores a fill in its cycle,
+a release that ignores the chain count and a drop stage that leaves its MSHR
+in the pending set. None passes. The first gives a counterexample four
+cycles from reset (base case to 10 cycles), and the other two fail the
+induction step at a length of three (base case to three cycles).
 
 The slot proof used to be a bounded check to depth 8 with bitwuzla, because
 its solver time grew four to five times per step from about the sixth step

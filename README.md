@@ -72,7 +72,7 @@ fails on any failing test before it judges the coverage figures.
 | `make test` | Every unit and top-level test on fixed seeds, with every bound checker asserting | The long runs and measurements (`test-*-long`, `test-*-sweep`, `measure-*`) |
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
-| `make formal` | An unbounded proof of ready-list slot ownership and bounded proofs of MSHR merging with the drop of unsent reads and of the scheduler wait, all at small sizes (`dv/formal/`) | Full sizes, and unbounded MSHR and scheduler proofs |
+| `make formal` | Unbounded proofs of ready-list slot ownership and of MSHR merging with the drop of unsent reads, and a bounded proof of the scheduler wait, all at small sizes (`dv/formal/`) | Full sizes, and an unbounded scheduler proof |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants.tsv`, each against its test or an equivalence proof | Faults on lines outside the drawn rows |
 
 The CI machine has two cores, and `.ci/run` took 1,267 s there on the
@@ -80,8 +80,9 @@ previous release. On this release a clean-clone `.ci/run` took 1,669 s on
 eight cores with a synthesis run beside it. `make coverage` reached 984 of
 984 lines (100.00%) and 1,309 of 1,310 branches (99.92%) with 7 exclusions,
 and hit all 33 cover points, the plan's 23 among them. The one branch
-missed is `jrt_mshr.v` line 332, and the known issues give it. `make
-formal` passed 3 of 3 and `make mutants` 30 of 30 (M18 by its proof).
+missed was `jrt_mshr.v` line 332 (a staged drop held back by a fill), which
+the cache case `drop-beside-fill` reaches since, but `make coverage` has not
+been run again. `make formal` passed 3 of 3 and `make mutants` 30 of 30 (M18 by its proof).
 
 The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
@@ -104,8 +105,8 @@ Each figure names the make target that measured it.
 | Ray setup with the real divider, rays per cycle | 0.333 | `make test-setup` |
 | Scheduler unit, worst share error over 10,000-cycle windows at ESC_AGE 256 | 3.95% of the weight share (weights 1 to 15 and 15) | `make test-sched` |
 | Scheduler unit, largest wait at ESC_AGE 256 (bound 511) | 270 cycles | `make test-sched` |
-| Message protocol model, 2 threads, liveness included | 868,300 states, 166 to 180 s | `make model` |
-| Pipeline protocol model, 2 threads, liveness included | 282,913 states, 78 s | `make model` |
+| Message protocol model, 2 threads, liveness included | 868,300 states, 286 s | `make model` |
+| Pipeline protocol model, 2 threads, liveness included | 270,751 states, 169 s | `make model` |
 
 Synthesis with the stock flow at the ASAP7 slow corner and a 3.0 ns clock,
 before placement, with 40% of the cycle outside every port. The whole design
@@ -290,12 +291,6 @@ reason.
   `top-errors` accepts RETRY for a context from its AXI error response until
   a STATE read returns ERROR, because the specification gives no bound on how
   soon a context enters ERROR.
-- A hit decided in the cycle in which the other port's allocation takes its
-  way still hits the old line, although rule 8 of the protocol models lists
-  that allocation among those whose way is excluded. The data is right,
-  because the way keeps its old data until the fill, at least seven cycles
-  later (rule 13), and excluding it would loop the hit through the port
-  arbitration. The protocol models were not run with this exception.
 - `make test-top-resume-wait` (the short resume test on seed 104, listed in
   `dv/known_failing.txt`) fails the 511-cycle bound. Every hit in the resume
   test is non-opaque and parks. A leaf ray of context 1 (slot 37) waits 530
@@ -364,8 +359,9 @@ reason.
   no test comes near them (90 of 463 and 35 of 72 cycles).
 - The protocol message model runs 3 admissions instead of 4 to stay within
   its five-minute limit, so no run has three live rays after a slot is
-  reused. It takes 166 to 180 s of its 300 s limit with 2 threads on a
-  loaded machine (`make model`), so a much busier machine can make it fail
+  reused. It took 286 s of its 300 s limit with 2 threads on a machine at a
+  load average near 15 (`make model`), and a run beside a proof and a
+  synthesis run was stopped at the limit, so a busy machine can make it fail
   on time. The pipeline model has no caps, contexts, sweep or AXI channel,
   and in it no waiter lacks a way or sees its line go pending.
 - The slot owner checker (`jrt_top_chk`) follows slots and not the data
@@ -374,10 +370,10 @@ reason.
   reissue queues for membership only, because they keep no count.
   `reissue_followed` and the release-from-the-result-unit part of
   `release_held_slot` have not been shown to fire on a planted fault.
-- The MSHR and scheduler proofs are bounded and shallow (`make formal`):
-  MSHR merging with the drop of unsent reads to 10 cycles at 4 MSHRs, and
-  the scheduler wait to 24 cycles at 4 ready contexts. Slot ownership is
-  proved unbounded (ABC's PDR), but only at 4 slots and 2 contexts.
+- The scheduler proof is bounded and shallow (`make formal`), the
+  scheduler wait to 24 cycles at 4 ready contexts. Slot ownership (ABC's
+  PDR) and MSHR merging with the drop of unsent reads (k-induction) are
+  proved unbounded, but only at 4 slots and 2 contexts and at 4 MSHRs.
 - `head_wait_bounded` in `jrt_sched_chk` restarts every count when a head
   arrives already past `ESC_AGE`, which the proof assumes away. Under
   saturation such heads are common, so at the top level it checks only the
@@ -407,9 +403,7 @@ reason.
 - The node cache's data write enables still depend on the context state in
   the fill cycle (`s_ctx_state` through `resetting[fill_ctx]` to
   `fill_good`), because a fill is discarded by the state in the cycle it
-  arrives. This path has +1,314.3 ps or more in the whole design. A staged
-  drop held back by a fill in the same cycle (`jrt_mshr.v` line 332) is
-  reached by no simulation test, only by the bounded MSHR proof.
+  arrives. This path has +1,314.3 ps or more in the whole design.
 - The spill unit's staging share check compares the registered counts
   against each step from -3 to +3 and picks one with this cycle's changes.
   It matches the old check only while no count wraps, which the 40-block
