@@ -294,7 +294,7 @@ module jrt_mshr_prove (
   end
 
   // Invariants for the induction: the MSHRs agree with the shadow, and an
-  // unsent read is in exactly one of the pending set, the offer register and
+  // unsent read is in at most one of the pending set, the offer register and
   // the drop stage
   reg shadow_wrong;
   reg request_wrong;
