@@ -150,12 +150,13 @@ Four units failed setup in the first run, and each got two attempts:
 | `u_stack/u_spill` | -332.7 | the staging share check compares registered counts (+339.2) | `rst_n` no longer gates the stack's write and fill-read requests to the AXI master, which resets in the same cycle | +685.7 |
 | `u_regs` | -103.9 | none (-103.9) | each context's ANYHIT count is a popcount of per-port match bits, with each AXI handshake's context decoded once | +232.3 |
 
-The RTL changed after commit 986bbd7 in three places that were not
+The RTL changed after commit 986bbd7 in four places that were not
 synthesized in the whole design: the node cache drops a hit on a way
-allocated in the cycle before (one more mask in P3), box issue releases
-staging blocks through a 16-entry order with a slot compare in front of
-its reservation, and the spill unit lands returned blocks through an
-8-entry order of tracker numbers. Their unit figures are below where a
+allocated in the cycle before (one more mask in P3) and keeps its tag ways
+on 16 fakeregfile_64x64 macros instead of 40,960 flip-flops, box issue
+releases staging blocks through a 16-entry order with a slot compare in
+front of its reservation, and the spill unit lands returned blocks through
+an 8-entry order of tracker numbers. Their unit figures are below where a
 build exists.
 
 The largest units are the ray buffer (65,600 um^2, 401,387 cells, 22% of
@@ -187,12 +188,23 @@ Units built alone (`make synth UNIT=<build>`):
 | `jrt_stack` (before the share check) | 24,540 with 24 macros | -287.6 |
 | `jrt_spill` (landing order) | 13,226 with 8 macros | +226.5 |
 | `jrt_mshr` (staged drop and early close read) | 2,591 | +665.2 |
+| `jrt_node_cache` (tag ways on macros, 144,161 cells, 15,519 flip-flops, 37 min) | 39,890 with 84 macros | +318.3 |
 | `jrt_axi_master` | 5,942 | +911.7 |
 | `jrt_regs` | 6,791 | +936.7 |
 | `jrt_finish_ctrl` (seven end entries) | 3,377 | +1,170.4 |
 | `jrt_resume_ctrl` | 3,475 | +781.9 |
 | `jrt_inst_ctrl` | 1,229 | +1,465.2 |
 | `jrt_result` | 13,695 with 16 macros | +1,095.4 |
+
+The node cache built alone has its 16 tag macros beside the 64 data macros
+and the 4 miss-wait line macros. In the whole design of commit 986bbd7 its
+parts took 49,900 um^2 (18,500 for `u_cache` with its macros and 15,700 for
+each port), with +1,314.3 ps. Built alone it takes 39,890 um^2, but with the
+speed script and the unit's port budgets, so not all of the difference is
+the tags. Its worst setup path runs from the input port `s_rd_room` to the
+MSHR's read address. Between flip-flops and macros the worst slack is
++1,259.8 ps, and from a tag macro to the P2 match register it is +2,572.0
+ps.
 
 The ray buffer is slow in ABC (10 minutes in the whole design) because its
 control state is 256 x 148 bits of flops written through six ports and read
@@ -432,9 +444,7 @@ reason.
   `m_pick_slot`). Each is a pick made in the same cycle, and registering it
   would change the port timing. In the whole design every path of these
   units meets setup.
-- `make synth UNIT=jrt_node_cache` does not finish in 40 minutes (ABC with
-  the speed script), so the node cache has no unit figure, and
-  `jrt_div_engine` has not been built alone since the six-cycle engine.
+- `jrt_div_engine` has not been built alone since the six-cycle engine.
 - Arrays over 4,096 bits that are read without a clock through several ports
   stay in flops, so the flow's memory limit is raised to 16,384 bits
   (`syn/config.mk`). These are the ray buffer's owner (256 x 54), BLAS base
@@ -442,10 +452,11 @@ reason.
   the result links (512 x 9). Macros for them need every reader to present
   its slot a cycle earlier. The leaf line queue in `jrt_leaf_ctrl` (8 x 544)
   reads without a clock too and stays in flops.
-- In `jrt_result` and `jrt_spill` alone, and in the whole design, a
-  macro's write address or data comes straight from an input port, and with
-  the 20 ps minimum input delay it misses the macro's 50 ps hold time by
-  30 ps before placement (`make synth UNIT=jrt_result`).
+- In `jrt_result`, `jrt_spill` and `jrt_node_cache` alone, and in the whole
+  design, a macro's write address or data comes straight from an input port
+  (in the node cache `s_fill_data` to the data macros), and with the 20 ps
+  minimum input delay it misses the macro's 50 ps hold time by 30 ps before
+  placement (`make synth UNIT=jrt_result`).
 - An origin on a stored box face never gives an entry distance of exactly
   zero, because the box test widens each offset outward before scaling it.
   `cover_origin_on_box_face` therefore checks the origin against the
