@@ -202,7 +202,7 @@ parts took 49,900 um^2 (18,500 for `u_cache` with its macros and 15,700 for
 each port), with +1,314.3 ps. Built alone it takes 39,890 um^2, but with the
 speed script and the unit's port budgets, so not all of the difference is
 the tags. Its worst setup path runs from the input port `s_rd_room` to the
-MSHR's read address. Between flip-flops and macros the worst slack is
+MSHR's read address. Between flip-flops the worst slack is
 +1,259.8 ps, and from a tag macro to the P2 match register it is +2,572.0
 ps.
 
