@@ -6,4 +6,6 @@ rtl/fakeregfile_64x64.v
 rtl/fakeregfile_128x64.v
 rtl/jrt_ram_sp.v
 rtl/jrt_ram_1r1w.v
+rtl/jrt_ray_field.v
+rtl/jrt_ray_seq.v
 rtl/jrt_ray_buffer.v

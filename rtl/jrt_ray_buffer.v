@@ -1,13 +1,24 @@
 // Ray arrays, culling distances and per-slot control state. The record arrays
 // sit in RAM macros with one named port per user, and where two users share a
-// macro port the one on an issue path always wins. Control state lives in
-// flops with generic write ports that carry a field mask, and read ports that
-// return a slot's whole control record.
+// macro port the one on an issue path always wins. The control state is split
+// into field groups in flops, each with only the write lanes of the units that
+// write it and the read lanes of the units that read it.
 `include "jrt_defs.vh"
 
 module jrt_ray_buffer #(
-    parameter NUM_CTL_WR = 4,
-    parameter NUM_CTL_RD = 4
+    parameter NUM_CTX_RD    = 8,
+    parameter NUM_TAG_RD    = 2,
+    parameter NUM_FLAGS_RD  = 2,
+    parameter NUM_SPACE_WR  = 3,
+    parameter NUM_SPACE_RD  = 2,
+    parameter NUM_NEXT_WR   = 4,
+    parameter NUM_OFFSET_RD = 2,
+    parameter NUM_CODE_RD   = 2,
+    parameter NUM_LEAF_WR   = 5,
+    parameter NUM_LEAF_RD   = 3,
+    parameter NUM_BLAS_RD   = 2,
+    parameter NUM_SEQ_WR    = 2,
+    parameter NUM_SEQ_RD    = 2
 ) (
     input clk,
     input rst_n,
@@ -85,13 +96,61 @@ module jrt_ray_buffer #(
     input  [`JRT_SLOT_W-1:0] s_cull_stack_slot,
     output [  `JRT_FP_W-1:0] m_cull_stack,
 
-    // Control state
-    input  [            NUM_CTL_WR-1:0] s_ctl_wr_valid,
-    input  [NUM_CTL_WR*`JRT_SLOT_W-1:0] s_ctl_wr_slot,
-    input  [          NUM_CTL_WR*7-1:0] s_ctl_wr_fields,
-    input  [        NUM_CTL_WR*148-1:0] s_ctl_wr_data,
-    input  [NUM_CTL_RD*`JRT_SLOT_W-1:0] s_ctl_rd_slot,
-    output [        NUM_CTL_RD*148-1:0] m_ctl_rd_data
+    // Owner: admission writes
+    input                                  s_owner_wr_valid,
+    input  [              `JRT_SLOT_W-1:0] s_owner_wr_slot,
+    input  [               `JRT_CTX_W-1:0] s_owner_wr_ctx,
+    input  [              `JRT_PORT_W-1:0] s_owner_wr_port,
+    input  [               `JRT_TAG_W-1:0] s_owner_wr_tag,
+    input  [             `JRT_RFLAG_W-1:0] s_owner_wr_flags,
+    input  [                `JRT_WAYS-1:0] s_owner_wr_mask,
+    input  [   NUM_CTX_RD*`JRT_SLOT_W-1:0] s_ctx_rd_slot,
+    output [    NUM_CTX_RD*`JRT_CTX_W-1:0] m_ctx_rd_data,
+    input  [              `JRT_SLOT_W-1:0] s_port_rd_slot,
+    output [              `JRT_PORT_W-1:0] m_port_rd_data,
+    input  [   NUM_TAG_RD*`JRT_SLOT_W-1:0] s_tag_rd_slot,
+    output [    NUM_TAG_RD*`JRT_TAG_W-1:0] m_tag_rd_data,
+    input  [ NUM_FLAGS_RD*`JRT_SLOT_W-1:0] s_flags_rd_slot,
+    output [NUM_FLAGS_RD*`JRT_RFLAG_W-1:0] m_flags_rd_data,
+    input  [              `JRT_SLOT_W-1:0] s_mask_rd_slot,
+    output [                `JRT_WAYS-1:0] m_mask_rd_data,
+
+    // Space
+    input  [            NUM_SPACE_WR-1:0] s_space_wr_valid,
+    input  [NUM_SPACE_WR*`JRT_SLOT_W-1:0] s_space_wr_slot,
+    input  [            NUM_SPACE_WR-1:0] s_space_wr_data,
+    input  [NUM_SPACE_RD*`JRT_SLOT_W-1:0] s_space_rd_slot,
+    output [            NUM_SPACE_RD-1:0] m_space_rd_data,
+
+    // Next node, offset and stack code
+    input  [                NUM_NEXT_WR-1:0] s_next_wr_valid,
+    input  [    NUM_NEXT_WR*`JRT_SLOT_W-1:0] s_next_wr_slot,
+    input  [  NUM_NEXT_WR*`JRT_OFFSET_W-1:0] s_next_wr_offset,
+    input  [    NUM_NEXT_WR*`JRT_CODE_W-1:0] s_next_wr_code,
+    input  [  NUM_OFFSET_RD*`JRT_SLOT_W-1:0] s_offset_rd_slot,
+    output [NUM_OFFSET_RD*`JRT_OFFSET_W-1:0] m_offset_rd_data,
+    input  [    NUM_CODE_RD*`JRT_SLOT_W-1:0] s_code_rd_slot,
+    output [    NUM_CODE_RD*`JRT_CODE_W-1:0] m_code_rd_data,
+
+    // Leaf position
+    input  [            NUM_LEAF_WR-1:0] s_leaf_wr_valid,
+    input  [NUM_LEAF_WR*`JRT_SLOT_W-1:0] s_leaf_wr_slot,
+    input  [          NUM_LEAF_WR*3-1:0] s_leaf_wr_data,
+    input  [NUM_LEAF_RD*`JRT_SLOT_W-1:0] s_leaf_rd_slot,
+    output [          NUM_LEAF_RD*3-1:0] m_leaf_rd_data,
+
+    // BLAS base: the instance step writes
+    input                                    s_blas_wr_valid,
+    input  [                `JRT_SLOT_W-1:0] s_blas_wr_slot,
+    input  [                `JRT_ADDR_W-7:0] s_blas_wr_data,
+    input  [    NUM_BLAS_RD*`JRT_SLOT_W-1:0] s_blas_rd_slot,
+    output [NUM_BLAS_RD*(`JRT_ADDR_W-6)-1:0] m_blas_rd_data,
+
+    // Park sequence
+    input  [            NUM_SEQ_WR-1:0] s_seq_wr_valid,
+    input  [NUM_SEQ_WR*`JRT_SLOT_W-1:0] s_seq_wr_slot,
+    input  [NUM_SEQ_RD*`JRT_SLOT_W-1:0] s_seq_rd_slot,
+    output [ NUM_SEQ_RD*`JRT_SEQ_W-1:0] m_seq_rd_data
 );
 
   localparam NUM_SLOTS = `JRT_NUM_SLOTS;
@@ -99,38 +158,10 @@ module jrt_ray_buffer #(
   localparam REC_W = `JRT_REQ_W;
   localparam FP_W = `JRT_FP_W;
 
-  // Control record layout
-  localparam CTL_W = 148;
-  localparam STATE_LSB = 0;
-  localparam STATE_W = 4;
-  localparam OWNER_LSB = 4;
-  localparam OWNER_W = 54;
-  localparam SPACE_LSB = 58;
-  localparam NEXT_LSB = 59;
-  localparam NEXT_W = 36;
-  localparam LEAF_LSB = 95;
-  localparam LEAF_W = 3;
-  localparam BLAS_LSB = 98;
-  localparam BLAS_W = 42;
-  localparam SEQ_W = 8;
-
-  // Field-mask bits
-  localparam FIELD_STATE = 0;
-  localparam FIELD_OWNER = 1;
-  localparam FIELD_SPACE = 2;
-  localparam FIELD_NEXT = 3;
-  localparam FIELD_LEAF = 4;
-  localparam FIELD_BLAS = 5;
-  localparam FIELD_SEQ = 6;
-  localparam NUM_FIELDS = 7;
-
-  integer i;
-  integer p;
-
   // REQ port arbitration, round robin over write, setup read and transform read
-  reg [1:0] req_turn_reg;
+  reg  [1:0] req_turn_reg;
   wire [2:0] req_want = {s_req_xform_valid, s_req_setup_valid, s_req_wr_valid};
-  reg [2:0] req_grant;
+  reg  [2:0] req_grant;
 
   always @(*) begin
     req_grant = 3'b000;
@@ -353,85 +384,170 @@ module jrt_ray_buffer #(
   assign m_cull_stack = cull_reg[s_cull_stack_slot];
 
   // Control state
-  // State, space and park sequence are reset. The other fields are written
-  // at admission or before the first reader of the slot.
-  reg  [   STATE_W-1:0] state_reg  [ 0:NUM_SLOTS-1];
-  reg  [   OWNER_W-1:0] owner_reg  [ 0:NUM_SLOTS-1];
-  reg  [ NUM_SLOTS-1:0] space_reg;
-  reg  [    NEXT_W-1:0] next_reg   [ 0:NUM_SLOTS-1];
-  reg  [    LEAF_W-1:0] leaf_reg   [ 0:NUM_SLOTS-1];
-  reg  [    BLAS_W-1:0] blas_reg   [ 0:NUM_SLOTS-1];
-  reg  [     SEQ_W-1:0] seq_reg    [ 0:NUM_SLOTS-1];
+  // The state field is never written with anything but zero and has no
+  // reader, so it has no storage. Only space and the park sequence are reset,
+  // because every other field is written at admission or before its first
+  // reader.
+  jrt_ray_field #(
+      .WIDTH (`JRT_CTX_W),
+      .NUM_WR(1),
+      .NUM_RD(NUM_CTX_RD),
+      .RESET (0)
+  ) u_ctx (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_wr_valid(s_owner_wr_valid),
+      .s_wr_slot (s_owner_wr_slot),
+      .s_wr_data (s_owner_wr_ctx),
+      .s_rd_slot (s_ctx_rd_slot),
+      .m_rd_data (m_ctx_rd_data)
+  );
 
-  // Write ports
-  wire [    SLOT_W-1:0] port_slot  [0:NUM_CTL_WR-1];
-  wire [NUM_FIELDS-1:0] port_fields[0:NUM_CTL_WR-1];
-  wire [     CTL_W-1:0] port_data  [0:NUM_CTL_WR-1];
+  jrt_ray_field #(
+      .WIDTH (`JRT_PORT_W),
+      .NUM_WR(1),
+      .NUM_RD(1),
+      .RESET (0)
+  ) u_port (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_wr_valid(s_owner_wr_valid),
+      .s_wr_slot (s_owner_wr_slot),
+      .s_wr_data (s_owner_wr_port),
+      .s_rd_slot (s_port_rd_slot),
+      .m_rd_data (m_port_rd_data)
+  );
 
-  genvar g;
-  generate
-    for (g = 0; g < NUM_CTL_WR; g = g + 1) begin : g_ctl_wr
-      assign port_slot[g] = s_ctl_wr_slot[g*SLOT_W+:SLOT_W];
-      assign port_fields[g] = s_ctl_wr_fields[g*NUM_FIELDS+:NUM_FIELDS] & {NUM_FIELDS{s_ctl_wr_valid[g]}};
-      assign port_data[g] = s_ctl_wr_data[g*CTL_W+:CTL_W];
-    end
-  endgenerate
+  jrt_ray_field #(
+      .WIDTH (`JRT_TAG_W),
+      .NUM_WR(1),
+      .NUM_RD(NUM_TAG_RD),
+      .RESET (0)
+  ) u_tag (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_wr_valid(s_owner_wr_valid),
+      .s_wr_slot (s_owner_wr_slot),
+      .s_wr_data (s_owner_wr_tag),
+      .s_rd_slot (s_tag_rd_slot),
+      .m_rd_data (m_tag_rd_data)
+  );
 
-  // Later ports win on a shared slot and field. The sequence field only
-  // advances, so its bits in the write data are ignored.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-        state_reg[i] <= {STATE_W{1'b0}};
-        seq_reg[i]   <= {SEQ_W{1'b0}};
-      end
-      space_reg <= {NUM_SLOTS{1'b0}};
-    end else begin
-      for (p = 0; p < NUM_CTL_WR; p = p + 1) begin
-        if (port_fields[p][FIELD_STATE]) begin
-          state_reg[port_slot[p]] <= port_data[p][STATE_LSB+:STATE_W];
-        end
-        if (port_fields[p][FIELD_SPACE]) begin
-          space_reg[port_slot[p]] <= port_data[p][SPACE_LSB];
-        end
-        if (port_fields[p][FIELD_SEQ]) begin
-          seq_reg[port_slot[p]] <= seq_reg[port_slot[p]] + 1'b1;
-        end
-      end
-    end
-  end
+  jrt_ray_field #(
+      .WIDTH (`JRT_RFLAG_W),
+      .NUM_WR(1),
+      .NUM_RD(NUM_FLAGS_RD),
+      .RESET (0)
+  ) u_flags (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_wr_valid(s_owner_wr_valid),
+      .s_wr_slot (s_owner_wr_slot),
+      .s_wr_data (s_owner_wr_flags),
+      .s_rd_slot (s_flags_rd_slot),
+      .m_rd_data (m_flags_rd_data)
+  );
 
-  always @(posedge clk) begin
-    for (p = 0; p < NUM_CTL_WR; p = p + 1) begin
-      if (port_fields[p][FIELD_OWNER]) begin
-        owner_reg[port_slot[p]] <= port_data[p][OWNER_LSB+:OWNER_W];
-      end
-      if (port_fields[p][FIELD_NEXT]) begin
-        next_reg[port_slot[p]] <= port_data[p][NEXT_LSB+:NEXT_W];
-      end
-      if (port_fields[p][FIELD_LEAF]) begin
-        leaf_reg[port_slot[p]] <= port_data[p][LEAF_LSB+:LEAF_W];
-      end
-      if (port_fields[p][FIELD_BLAS]) begin
-        blas_reg[port_slot[p]] <= port_data[p][BLAS_LSB+:BLAS_W];
-      end
-    end
-  end
+  jrt_ray_field #(
+      .WIDTH (`JRT_WAYS),
+      .NUM_WR(1),
+      .NUM_RD(1),
+      .RESET (0)
+  ) u_mask (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_wr_valid(s_owner_wr_valid),
+      .s_wr_slot (s_owner_wr_slot),
+      .s_wr_data (s_owner_wr_mask),
+      .s_rd_slot (s_mask_rd_slot),
+      .m_rd_data (m_mask_rd_data)
+  );
 
-  // Read ports
-  generate
-    for (g = 0; g < NUM_CTL_RD; g = g + 1) begin : g_ctl_rd
-      wire [SLOT_W-1:0] slot = s_ctl_rd_slot[g*SLOT_W+:SLOT_W];
-      assign m_ctl_rd_data[g*CTL_W+:CTL_W] = {
-        seq_reg[slot],
-        blas_reg[slot],
-        leaf_reg[slot],
-        next_reg[slot],
-        space_reg[slot],
-        owner_reg[slot],
-        state_reg[slot]
-      };
-    end
-  endgenerate
+  jrt_ray_field #(
+      .WIDTH (1),
+      .NUM_WR(NUM_SPACE_WR),
+      .NUM_RD(NUM_SPACE_RD),
+      .RESET (1)
+  ) u_space (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_wr_valid(s_space_wr_valid),
+      .s_wr_slot (s_space_wr_slot),
+      .s_wr_data (s_space_wr_data),
+      .s_rd_slot (s_space_rd_slot),
+      .m_rd_data (m_space_rd_data)
+  );
+
+  jrt_ray_field #(
+      .WIDTH (`JRT_OFFSET_W),
+      .NUM_WR(NUM_NEXT_WR),
+      .NUM_RD(NUM_OFFSET_RD),
+      .RESET (0)
+  ) u_offset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_wr_valid(s_next_wr_valid),
+      .s_wr_slot (s_next_wr_slot),
+      .s_wr_data (s_next_wr_offset),
+      .s_rd_slot (s_offset_rd_slot),
+      .m_rd_data (m_offset_rd_data)
+  );
+
+  jrt_ray_field #(
+      .WIDTH (`JRT_CODE_W),
+      .NUM_WR(NUM_NEXT_WR),
+      .NUM_RD(NUM_CODE_RD),
+      .RESET (0)
+  ) u_code (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_wr_valid(s_next_wr_valid),
+      .s_wr_slot (s_next_wr_slot),
+      .s_wr_data (s_next_wr_code),
+      .s_rd_slot (s_code_rd_slot),
+      .m_rd_data (m_code_rd_data)
+  );
+
+  jrt_ray_field #(
+      .WIDTH (3),
+      .NUM_WR(NUM_LEAF_WR),
+      .NUM_RD(NUM_LEAF_RD),
+      .RESET (0)
+  ) u_leaf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_wr_valid(s_leaf_wr_valid),
+      .s_wr_slot (s_leaf_wr_slot),
+      .s_wr_data (s_leaf_wr_data),
+      .s_rd_slot (s_leaf_rd_slot),
+      .m_rd_data (m_leaf_rd_data)
+  );
+
+  jrt_ray_field #(
+      .WIDTH (`JRT_ADDR_W - 6),
+      .NUM_WR(1),
+      .NUM_RD(NUM_BLAS_RD),
+      .RESET (0)
+  ) u_blas (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_wr_valid(s_blas_wr_valid),
+      .s_wr_slot (s_blas_wr_slot),
+      .s_wr_data (s_blas_wr_data),
+      .s_rd_slot (s_blas_rd_slot),
+      .m_rd_data (m_blas_rd_data)
+  );
+
+  jrt_ray_seq #(
+      .NUM_WR(NUM_SEQ_WR),
+      .NUM_RD(NUM_SEQ_RD)
+  ) u_seq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_wr_valid(s_seq_wr_valid),
+      .s_wr_slot (s_seq_wr_slot),
+      .s_rd_slot (s_seq_rd_slot),
+      .m_rd_data (m_seq_rd_data)
+  );
 
 endmodule

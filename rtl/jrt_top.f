@@ -27,6 +27,8 @@ rtl/jrt_intake_pick.v
 rtl/jrt_intake_port.v
 rtl/jrt_intake.v
 rtl/jrt_result.v
+rtl/jrt_ray_field.v
+rtl/jrt_ray_seq.v
 rtl/jrt_ray_buffer.v
 rtl/jrt_sched_first.v
 rtl/jrt_sched_oldest.v

@@ -93,8 +93,6 @@ module jrt_top (
   localparam REC_W = `JRT_REQ_W;
   localparam AGE_W = `JRT_AGE_W;
   localparam STATUS_W = `JRT_STATUS_W;
-  localparam NUM_CTL_WR = 6;
-  localparam NUM_CTL_RD = 9;
   localparam SETUP_TAG_W = 81;
   localparam BOX_TAG_W = 13;
   localparam TRI_TAG_W = 82;
@@ -297,20 +295,78 @@ module jrt_top (
   wire [SLOT_W-1:0] cull_stack_slot;
   wire [`JRT_FP_W-1:0] cull_stack;
 
-  wire [NUM_CTL_WR-1:0] ctl_wr_valid;
-  wire [NUM_CTL_WR*SLOT_W-1:0] ctl_wr_slot;
-  wire [NUM_CTL_WR*7-1:0] ctl_wr_fields;
-  wire [NUM_CTL_WR*CTL_W-1:0] ctl_wr_data;
-  wire [NUM_CTL_RD*SLOT_W-1:0] ctl_rd_slot;
-  wire [NUM_CTL_RD*CTL_W-1:0] ctl_rd_data;
+  // Control field groups, lanes in rising write priority
+  localparam OFFSET_W = `JRT_OFFSET_W;
+  localparam CODE_W = `JRT_CODE_W;
+  localparam FLAGS_W = `JRT_RFLAG_W;
+  localparam MASK_W = `JRT_WAYS;
+  localparam BLAS_W = `JRT_ADDR_W - 6;
+  localparam SEQ_W = `JRT_SEQ_W;
+  localparam LEAF_W = 3;
+
+  wire ctl_owner_valid;
+  wire [SLOT_W-1:0] ctl_owner_slot;
+  wire [CTX_W-1:0] ctl_owner_ctx;
+  wire [`JRT_PORT_W-1:0] ctl_owner_port;
+  wire [`JRT_TAG_W-1:0] ctl_owner_tag;
+  wire [FLAGS_W-1:0] ctl_owner_flags;
+  wire [MASK_W-1:0] ctl_owner_mask;
+  wire [8*SLOT_W-1:0] ctl_ctx_rd_slot;
+  wire [8*CTX_W-1:0] ctl_ctx_rd_data;
+  wire [SLOT_W-1:0] ctl_port_rd_slot;
+  wire [`JRT_PORT_W-1:0] ctl_port_rd_data;
+  wire [2*SLOT_W-1:0] ctl_tag_rd_slot;
+  wire [2*`JRT_TAG_W-1:0] ctl_tag_rd_data;
+  wire [2*SLOT_W-1:0] ctl_flags_rd_slot;
+  wire [2*FLAGS_W-1:0] ctl_flags_rd_data;
+  wire [SLOT_W-1:0] ctl_mask_rd_slot;
+  wire [MASK_W-1:0] ctl_mask_rd_data;
+  wire [2:0] ctl_space_wr_valid;
+  wire [3*SLOT_W-1:0] ctl_space_wr_slot;
+  wire [2:0] ctl_space_wr_data;
+  wire [2*SLOT_W-1:0] ctl_space_rd_slot;
+  wire [1:0] ctl_space_rd_data;
+  wire [3:0] ctl_next_wr_valid;
+  wire [4*SLOT_W-1:0] ctl_next_wr_slot;
+  wire [4*OFFSET_W-1:0] ctl_next_wr_offset;
+  wire [4*CODE_W-1:0] ctl_next_wr_code;
+  wire [2*SLOT_W-1:0] ctl_offset_rd_slot;
+  wire [2*OFFSET_W-1:0] ctl_offset_rd_data;
+  wire [2*SLOT_W-1:0] ctl_code_rd_slot;
+  wire [2*CODE_W-1:0] ctl_code_rd_data;
+  wire [4:0] ctl_leaf_wr_valid;
+  wire [5*SLOT_W-1:0] ctl_leaf_wr_slot;
+  wire [5*LEAF_W-1:0] ctl_leaf_wr_data;
+  wire [3*SLOT_W-1:0] ctl_leaf_rd_slot;
+  wire [3*LEAF_W-1:0] ctl_leaf_rd_data;
+  wire ctl_blas_wr_valid;
+  wire [SLOT_W-1:0] ctl_blas_wr_slot;
+  wire [BLAS_W-1:0] ctl_blas_wr_data;
+  wire [2*SLOT_W-1:0] ctl_blas_rd_slot;
+  wire [2*BLAS_W-1:0] ctl_blas_rd_data;
+  wire [1:0] ctl_seq_wr_valid;
+  wire [2*SLOT_W-1:0] ctl_seq_wr_slot;
+  wire [2*SLOT_W-1:0] ctl_seq_rd_slot;
+  wire [2*SEQ_W-1:0] ctl_seq_rd_data;
 
   wire adm_valid;
   wire [SLOT_W-1:0] adm_slot;
   wire [REC_W-1:0] adm_req;
 
   jrt_ray_buffer #(
-      .NUM_CTL_WR(NUM_CTL_WR),
-      .NUM_CTL_RD(NUM_CTL_RD)
+      .NUM_CTX_RD   (8),
+      .NUM_TAG_RD   (2),
+      .NUM_FLAGS_RD (2),
+      .NUM_SPACE_WR (3),
+      .NUM_SPACE_RD (2),
+      .NUM_NEXT_WR  (4),
+      .NUM_OFFSET_RD(2),
+      .NUM_CODE_RD  (2),
+      .NUM_LEAF_WR  (5),
+      .NUM_LEAF_RD  (3),
+      .NUM_BLAS_RD  (2),
+      .NUM_SEQ_WR   (2),
+      .NUM_SEQ_RD   (2)
   ) u_ray_buffer (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -378,12 +434,50 @@ module jrt_top (
       .m_cull_leaf       (cull_leaf),
       .s_cull_stack_slot (cull_stack_slot),
       .m_cull_stack      (cull_stack),
-      .s_ctl_wr_valid    (ctl_wr_valid),
-      .s_ctl_wr_slot     (ctl_wr_slot),
-      .s_ctl_wr_fields   (ctl_wr_fields),
-      .s_ctl_wr_data     (ctl_wr_data),
-      .s_ctl_rd_slot     (ctl_rd_slot),
-      .m_ctl_rd_data     (ctl_rd_data)
+      .s_owner_wr_valid  (ctl_owner_valid),
+      .s_owner_wr_slot   (ctl_owner_slot),
+      .s_owner_wr_ctx    (ctl_owner_ctx),
+      .s_owner_wr_port   (ctl_owner_port),
+      .s_owner_wr_tag    (ctl_owner_tag),
+      .s_owner_wr_flags  (ctl_owner_flags),
+      .s_owner_wr_mask   (ctl_owner_mask),
+      .s_ctx_rd_slot     (ctl_ctx_rd_slot),
+      .m_ctx_rd_data     (ctl_ctx_rd_data),
+      .s_port_rd_slot    (ctl_port_rd_slot),
+      .m_port_rd_data    (ctl_port_rd_data),
+      .s_tag_rd_slot     (ctl_tag_rd_slot),
+      .m_tag_rd_data     (ctl_tag_rd_data),
+      .s_flags_rd_slot   (ctl_flags_rd_slot),
+      .m_flags_rd_data   (ctl_flags_rd_data),
+      .s_mask_rd_slot    (ctl_mask_rd_slot),
+      .m_mask_rd_data    (ctl_mask_rd_data),
+      .s_space_wr_valid  (ctl_space_wr_valid),
+      .s_space_wr_slot   (ctl_space_wr_slot),
+      .s_space_wr_data   (ctl_space_wr_data),
+      .s_space_rd_slot   (ctl_space_rd_slot),
+      .m_space_rd_data   (ctl_space_rd_data),
+      .s_next_wr_valid   (ctl_next_wr_valid),
+      .s_next_wr_slot    (ctl_next_wr_slot),
+      .s_next_wr_offset  (ctl_next_wr_offset),
+      .s_next_wr_code    (ctl_next_wr_code),
+      .s_offset_rd_slot  (ctl_offset_rd_slot),
+      .m_offset_rd_data  (ctl_offset_rd_data),
+      .s_code_rd_slot    (ctl_code_rd_slot),
+      .m_code_rd_data    (ctl_code_rd_data),
+      .s_leaf_wr_valid   (ctl_leaf_wr_valid),
+      .s_leaf_wr_slot    (ctl_leaf_wr_slot),
+      .s_leaf_wr_data    (ctl_leaf_wr_data),
+      .s_leaf_rd_slot    (ctl_leaf_rd_slot),
+      .m_leaf_rd_data    (ctl_leaf_rd_data),
+      .s_blas_wr_valid   (ctl_blas_wr_valid),
+      .s_blas_wr_slot    (ctl_blas_wr_slot),
+      .s_blas_wr_data    (ctl_blas_wr_data),
+      .s_blas_rd_slot    (ctl_blas_rd_slot),
+      .m_blas_rd_data    (ctl_blas_rd_data),
+      .s_seq_wr_valid    (ctl_seq_wr_valid),
+      .s_seq_wr_slot     (ctl_seq_wr_slot),
+      .s_seq_rd_slot     (ctl_seq_rd_slot),
+      .m_seq_rd_data     (ctl_seq_rd_data)
   );
 
   // Intake, admission into the control state and the stack
@@ -445,19 +539,15 @@ module jrt_top (
 
   wire adm_take = adm_valid && req_wr_ready;
 
-  reg [CTL_W-1:0] adm_ctl;
+  // Control write lanes
+  // Each unit's lane goes to the groups its field mask names. Within a group
+  // the lanes keep the old port order (admission, box writeback, pop, leaf
+  // step, instance entry, commit), so a later lane still wins on a shared slot.
+  localparam FIELD_SPACE = 2;
+  localparam FIELD_NEXT = 3;
+  localparam FIELD_LEAF = 4;
+  localparam FIELD_BLAS = 5;
 
-  always @(*) begin
-    adm_ctl = {CTL_W{1'b0}};
-    adm_ctl[`JRT_CTL_CTX] = adm_ctx;
-    adm_ctl[`JRT_CTL_PORT] = adm_port;
-    adm_ctl[`JRT_CTL_TAG] = adm_tag;
-    adm_ctl[`JRT_CTL_FLAGS] = adm_flags;
-    adm_ctl[`JRT_CTL_MASK] = adm_mask;
-    adm_ctl[`JRT_CTL_NEXT_CODE] = `JRT_CODE_NODE;
-  end
-
-  // Control write lanes, later lanes win on a shared field
   wire box_ctl_valid;
   wire [SLOT_W-1:0] box_ctl_slot;
   wire [6:0] box_ctl_fields;
@@ -475,18 +565,67 @@ module jrt_top (
   wire [6:0] inst_ctl_fields;
   wire [CTL_W-1:0] inst_ctl_data;
 
-  assign ctl_wr_valid = {
-    cand_valid, inst_ctl_valid, step_ctl_valid, pop_ctl_valid, box_ctl_valid, adm_take
+  assign ctl_owner_valid = adm_take;
+  assign ctl_owner_slot = adm_slot;
+  assign ctl_owner_ctx = adm_ctx;
+  assign ctl_owner_port = adm_port;
+  assign ctl_owner_tag = adm_tag;
+  assign ctl_owner_flags = adm_flags;
+  assign ctl_owner_mask = adm_mask;
+
+  assign ctl_space_wr_valid = {
+    inst_ctl_valid && inst_ctl_fields[FIELD_SPACE],
+    pop_ctl_valid && pop_ctl_fields[FIELD_SPACE],
+    adm_take
   };
-  assign ctl_wr_slot = {
-    rec_slot, inst_ctl_slot, step_ctl_slot, pop_ctl_slot, box_ctl_slot, adm_slot
+  assign ctl_space_wr_slot = {inst_ctl_slot, pop_ctl_slot, adm_slot};
+  assign ctl_space_wr_data = {inst_ctl_data[`JRT_CTL_SPACE], pop_ctl_data[`JRT_CTL_SPACE], 1'b0};
+
+  assign ctl_next_wr_valid = {
+    inst_ctl_valid && inst_ctl_fields[FIELD_NEXT],
+    pop_ctl_valid && pop_ctl_fields[FIELD_NEXT],
+    box_ctl_valid && box_ctl_fields[FIELD_NEXT],
+    adm_take
   };
-  assign ctl_wr_fields = {
-    7'b1000000, inst_ctl_fields, step_ctl_fields, pop_ctl_fields, box_ctl_fields, 7'b1011111
+  assign ctl_next_wr_slot = {inst_ctl_slot, pop_ctl_slot, box_ctl_slot, adm_slot};
+  assign ctl_next_wr_offset = {
+    inst_ctl_data[`JRT_CTL_NEXT_OFFSET],
+    pop_ctl_data[`JRT_CTL_NEXT_OFFSET],
+    box_ctl_data[`JRT_CTL_NEXT_OFFSET],
+    {OFFSET_W{1'b0}}
   };
-  assign ctl_wr_data = {
-    {CTL_W{1'b0}}, inst_ctl_data, step_ctl_data, pop_ctl_data, box_ctl_data, adm_ctl
+  assign ctl_next_wr_code = {
+    inst_ctl_data[`JRT_CTL_NEXT_CODE],
+    pop_ctl_data[`JRT_CTL_NEXT_CODE],
+    box_ctl_data[`JRT_CTL_NEXT_CODE],
+    `JRT_CODE_NODE
   };
+
+  assign ctl_leaf_wr_valid = {
+    inst_ctl_valid && inst_ctl_fields[FIELD_LEAF],
+    step_ctl_valid && step_ctl_fields[FIELD_LEAF],
+    pop_ctl_valid && pop_ctl_fields[FIELD_LEAF],
+    box_ctl_valid && box_ctl_fields[FIELD_LEAF],
+    adm_take
+  };
+  assign ctl_leaf_wr_slot = {inst_ctl_slot, step_ctl_slot, pop_ctl_slot, box_ctl_slot, adm_slot};
+  assign ctl_leaf_wr_data = {
+    inst_ctl_data[`JRT_CTL_LEAF_INDEX],
+    step_ctl_data[`JRT_CTL_LEAF_INDEX],
+    pop_ctl_data[`JRT_CTL_LEAF_INDEX],
+    box_ctl_data[`JRT_CTL_LEAF_INDEX],
+    {LEAF_W{1'b0}}
+  };
+
+  assign ctl_blas_wr_valid = inst_ctl_valid && inst_ctl_fields[FIELD_BLAS];
+  assign ctl_blas_wr_slot = inst_ctl_slot;
+  assign ctl_blas_wr_data = inst_ctl_data[`JRT_CTL_BLAS];
+
+  assign ctl_seq_wr_valid = {cand_valid, adm_take};
+  assign ctl_seq_wr_slot = {rec_slot, adm_slot};
+
+  // Fields a lane never writes
+  wire unused_lane_bits = &{1'b0, box_ctl_data, pop_ctl_data, step_ctl_data, inst_ctl_data};
 
   // Control read lanes
   wire [SLOT_W-1:0] box_issue_rd_slot;
@@ -499,9 +638,34 @@ module jrt_top (
   wire [SLOT_W-1:0] match_rd_slot;
   wire [SLOT_W-1:0] park_rd_slot;
 
-  assign ctl_rd_slot = {
+  wire [CTX_W-1:0] box_issue_ctx;
+  wire [CTX_W-1:0] leaf_issue_ctx;
+  wire [CTX_W-1:0] leaf_step_ctx;
+  wire [CTX_W-1:0] box_q_ctx;
+  wire [CTX_W-1:0] leaf_q_ctx;
+  wire [CTX_W-1:0] setup_wb_ctx;
+  wire [CTX_W-1:0] finish_ctx;
+  wire [CTX_W-1:0] park_ctx;
+  wire [`JRT_TAG_W-1:0] finish_tag;
+  wire [`JRT_TAG_W-1:0] match_tag;
+  wire [FLAGS_W-1:0] leaf_issue_flags;
+  wire [FLAGS_W-1:0] park_flags;
+  wire box_issue_space;
+  wire leaf_issue_space;
+  wire [OFFSET_W-1:0] box_issue_offset;
+  wire [OFFSET_W-1:0] leaf_issue_offset;
+  wire [CODE_W-1:0] leaf_issue_code;
+  wire [CODE_W-1:0] park_code;
+  wire [LEAF_W-1:0] leaf_issue_index;
+  wire [LEAF_W-1:0] leaf_step_index;
+  wire [LEAF_W-1:0] park_index;
+  wire [BLAS_W-1:0] box_issue_blas;
+  wire [BLAS_W-1:0] leaf_issue_blas;
+  wire [SEQ_W-1:0] finish_seq;
+  wire [SEQ_W-1:0] match_seq;
+
+  assign ctl_ctx_rd_slot = {
     park_rd_slot,
-    match_rd_slot,
     finish_rd_slot,
     setup_wb_rd_slot,
     leaf_q_slot,
@@ -510,16 +674,94 @@ module jrt_top (
     leaf_issue_rd_slot,
     box_issue_rd_slot
   };
+  assign {
+    park_ctx,
+    finish_ctx,
+    setup_wb_ctx,
+    leaf_q_ctx,
+    box_q_ctx,
+    leaf_step_ctx,
+    leaf_issue_ctx,
+    box_issue_ctx
+  } = ctl_ctx_rd_data;
 
-  wire [CTL_W-1:0] box_issue_ctl = ctl_rd_data[0*CTL_W+:CTL_W];
-  wire [CTL_W-1:0] leaf_issue_ctl = ctl_rd_data[1*CTL_W+:CTL_W];
-  wire [CTL_W-1:0] leaf_step_ctl = ctl_rd_data[2*CTL_W+:CTL_W];
-  wire [CTL_W-1:0] box_q_ctl = ctl_rd_data[3*CTL_W+:CTL_W];
-  wire [CTL_W-1:0] leaf_q_ctl = ctl_rd_data[4*CTL_W+:CTL_W];
-  wire [CTL_W-1:0] setup_wb_ctl = ctl_rd_data[5*CTL_W+:CTL_W];
-  wire [CTL_W-1:0] finish_ctl = ctl_rd_data[6*CTL_W+:CTL_W];
-  wire [CTL_W-1:0] match_ctl = ctl_rd_data[7*CTL_W+:CTL_W];
-  wire [CTL_W-1:0] park_ctl = ctl_rd_data[8*CTL_W+:CTL_W];
+  assign ctl_port_rd_slot = finish_rd_slot;
+  assign ctl_tag_rd_slot = {match_rd_slot, finish_rd_slot};
+  assign {match_tag, finish_tag} = ctl_tag_rd_data;
+  assign ctl_flags_rd_slot = {park_rd_slot, leaf_issue_rd_slot};
+  assign {park_flags, leaf_issue_flags} = ctl_flags_rd_data;
+  assign ctl_mask_rd_slot = leaf_issue_rd_slot;
+
+  assign ctl_space_rd_slot = {leaf_issue_rd_slot, box_issue_rd_slot};
+  assign {leaf_issue_space, box_issue_space} = ctl_space_rd_data;
+  assign ctl_offset_rd_slot = {leaf_issue_rd_slot, box_issue_rd_slot};
+  assign {leaf_issue_offset, box_issue_offset} = ctl_offset_rd_data;
+  assign ctl_code_rd_slot = {park_rd_slot, leaf_issue_rd_slot};
+  assign {park_code, leaf_issue_code} = ctl_code_rd_data;
+  assign ctl_leaf_rd_slot = {park_rd_slot, leaf_step_rd_slot, leaf_issue_rd_slot};
+  assign {park_index, leaf_step_index, leaf_issue_index} = ctl_leaf_rd_data;
+  assign ctl_blas_rd_slot = {leaf_issue_rd_slot, box_issue_rd_slot};
+  assign {leaf_issue_blas, box_issue_blas} = ctl_blas_rd_data;
+  assign ctl_seq_rd_slot = {match_rd_slot, finish_rd_slot};
+  assign {match_seq, finish_seq} = ctl_seq_rd_data;
+
+  // Each reader's record, fields it does not read at zero
+  reg [CTL_W-1:0] box_issue_ctl;
+  reg [CTL_W-1:0] leaf_issue_ctl;
+  reg [CTL_W-1:0] leaf_step_ctl;
+  reg [CTL_W-1:0] box_q_ctl;
+  reg [CTL_W-1:0] leaf_q_ctl;
+  reg [CTL_W-1:0] setup_wb_ctl;
+  reg [CTL_W-1:0] finish_ctl;
+  reg [CTL_W-1:0] match_ctl;
+  reg [CTL_W-1:0] park_ctl;
+
+  always @(*) begin
+    box_issue_ctl = {CTL_W{1'b0}};
+    box_issue_ctl[`JRT_CTL_CTX] = box_issue_ctx;
+    box_issue_ctl[`JRT_CTL_SPACE] = box_issue_space;
+    box_issue_ctl[`JRT_CTL_NEXT_OFFSET] = box_issue_offset;
+    box_issue_ctl[`JRT_CTL_BLAS] = box_issue_blas;
+
+    leaf_issue_ctl = {CTL_W{1'b0}};
+    leaf_issue_ctl[`JRT_CTL_CTX] = leaf_issue_ctx;
+    leaf_issue_ctl[`JRT_CTL_FLAGS] = leaf_issue_flags;
+    leaf_issue_ctl[`JRT_CTL_MASK] = ctl_mask_rd_data;
+    leaf_issue_ctl[`JRT_CTL_SPACE] = leaf_issue_space;
+    leaf_issue_ctl[`JRT_CTL_NEXT_OFFSET] = leaf_issue_offset;
+    leaf_issue_ctl[`JRT_CTL_NEXT_CODE] = leaf_issue_code;
+    leaf_issue_ctl[`JRT_CTL_LEAF_INDEX] = leaf_issue_index;
+    leaf_issue_ctl[`JRT_CTL_BLAS] = leaf_issue_blas;
+
+    leaf_step_ctl = {CTL_W{1'b0}};
+    leaf_step_ctl[`JRT_CTL_CTX] = leaf_step_ctx;
+    leaf_step_ctl[`JRT_CTL_LEAF_INDEX] = leaf_step_index;
+
+    box_q_ctl = {CTL_W{1'b0}};
+    box_q_ctl[`JRT_CTL_CTX] = box_q_ctx;
+
+    leaf_q_ctl = {CTL_W{1'b0}};
+    leaf_q_ctl[`JRT_CTL_CTX] = leaf_q_ctx;
+
+    setup_wb_ctl = {CTL_W{1'b0}};
+    setup_wb_ctl[`JRT_CTL_CTX] = setup_wb_ctx;
+
+    finish_ctl = {CTL_W{1'b0}};
+    finish_ctl[`JRT_CTL_CTX] = finish_ctx;
+    finish_ctl[`JRT_CTL_PORT] = ctl_port_rd_data;
+    finish_ctl[`JRT_CTL_TAG] = finish_tag;
+    finish_ctl[`JRT_CTL_SEQ] = finish_seq;
+
+    match_ctl = {CTL_W{1'b0}};
+    match_ctl[`JRT_CTL_TAG] = match_tag;
+    match_ctl[`JRT_CTL_SEQ] = match_seq;
+
+    park_ctl = {CTL_W{1'b0}};
+    park_ctl[`JRT_CTL_CTX] = park_ctx;
+    park_ctl[`JRT_CTL_FLAGS] = park_flags;
+    park_ctl[`JRT_CTL_NEXT_CODE] = park_code;
+    park_ctl[`JRT_CTL_LEAF_INDEX] = park_index;
+  end
 
   // Stack
   wire push_valid;

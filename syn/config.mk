@@ -30,8 +30,9 @@ endif
 # The flat whole design ran out of memory in ABC. Each unit under jrt_top (and
 # the spill, MSHR and node cache parts) stays a module of its own, so ABC maps
 # one unit at a time, and constants and unused outputs are still pushed across
-# the unit ports, which trims the ray buffer's read lanes as flattening did.
-ifeq ($(DESIGN_NAME),jrt_top)
+# the unit ports. A ray buffer build alone keeps each control field group as a
+# module, so the reports give each group its own area and slack.
+ifneq ($(filter $(DESIGN_NAME),jrt_top jrt_ray_buffer),)
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 100000000
 export SYNTH_OPT_HIER          = 1
@@ -47,11 +48,6 @@ export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.60
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
-
-# A ray buffer build alone gets the top level's control lanes
-ifeq ($(DESIGN_NAME),jrt_ray_buffer)
-export VERILOG_TOP_PARAMS = NUM_CTL_WR 6 NUM_CTL_RD 9
-endif
 
 # Setup and finish control builds alone get the top level's tag width and
 # number of finish sources

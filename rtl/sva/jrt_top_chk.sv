@@ -180,7 +180,12 @@ module jrt_top_chk #(
     // Stack pop results and the pop step's lanes that carry the entry
     input       pop_result_valid,
     input       pop_result_found,
-    input [2:0] pop_entry_lanes
+    input [2:0] pop_entry_lanes,
+
+    // Control write lanes of the units, in the ray buffer's lane order
+    input [              4:0] ctl_lane_valid,
+    input [5*`JRT_SLOT_W-1:0] ctl_lane_slot,
+    input [             27:0] ctl_lane_fields
 );
 
   localparam NUM_SLOTS = `JRT_NUM_SLOTS;
@@ -925,6 +930,29 @@ module jrt_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     pop_entry_lanes != 3'b000 |-> pop_result_valid && pop_result_found);
 
+  // Control field groups. Lanes 0 to 4 are box writeback, pop, leaf step,
+  // instance entry and commit, and commit only advances the park sequence.
+  // The top level wires each lane only to the groups listed here, so a field
+  // outside them would be lost.
+  localparam [27:0] LANE_GROUPS = {7'b0111100, 7'b0010000, 7'b0011100, 7'b0011000};
+
+  genvar ctl_lane;
+  generate
+    for (ctl_lane = 0; ctl_lane < 4; ctl_lane = ctl_lane + 1) begin : g_ctl_lane
+      ctl_lane_fields_wired :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ctl_lane_valid[ctl_lane] |->
+            (ctl_lane_fields[ctl_lane*7+:7] & ~LANE_GROUPS[ctl_lane*7+:7]) == 7'b0);
+    end
+
+    // A late write would land on the next ray admitted to the slot
+    for (ctl_lane = 0; ctl_lane < 5; ctl_lane = ctl_lane + 1) begin : g_ctl_held
+      ctl_write_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ctl_lane_valid[ctl_lane] |-> held_reg[ctl_lane_slot[ctl_lane*SLOT_W+:SLOT_W]]);
+    end
+  endgenerate
+
 endmodule
 
 bind jrt_top jrt_top_chk u_top_chk (
@@ -1195,5 +1223,8 @@ bind jrt_top jrt_top_chk u_top_chk (
     }),
     .pop_result_valid(pop_rvalid),
     .pop_result_found(pop_found),
-    .pop_entry_lanes({pop_ctl_valid, pop_box_valid, pop_leaf_valid})
+    .pop_entry_lanes({pop_ctl_valid, pop_box_valid, pop_leaf_valid}),
+    .ctl_lane_valid({cand_valid, inst_ctl_valid, step_ctl_valid, pop_ctl_valid, box_ctl_valid}),
+    .ctl_lane_slot({rec_slot, inst_ctl_slot, step_ctl_slot, pop_ctl_slot, box_ctl_slot}),
+    .ctl_lane_fields({inst_ctl_fields, step_ctl_fields, pop_ctl_fields, box_ctl_fields})
 );
