@@ -191,10 +191,11 @@ an issue cycle.
      - flops
      - One block per fill tracker
    * - Per-slot control
-     - 256 x 148
+     - 256 x 144 in 11 field groups
      - flops
-     - State, context, port, tag, flags, space, next node, leaf position,
-       stack counters, instance boundary, BLAS base, park sequence
+     - Each group has the write lanes of its writers and the read lanes of its
+       readers: context, port, tag, ray flags, instance mask, space, next
+       offset, next code, leaf position, BLAS base and park sequence
    * - Link arrays
      - 256 x 8 each
      - flops
@@ -230,20 +231,15 @@ an issue cycle.
 That is 156 macros: 2 fakeram7_256x256, 142 fakeregfile_128x64 and
 12 fakeregfile_64x64. By their liberty areas they take 47,332 um^2.
 
-The per-slot control state is the bulk of the ray buffer's logic. Its 256 x
-148 flops are written through six ports and read through nine lanes, and
-every lane returns the whole 148-bit record, so each lane is a 256-to-1
-multiplexer of 148 bits. The readers use far fewer bits. Box issue takes 79
-(context, space, next offset, BLAS base), leaf issue 102, finish 46, the
-resume match 40 (tag and park sequence), the park 12, the leaf step 7, and the
-two enqueue ports and setup writeback only the 4-bit context, which is 298 of
-the 1,332 bits the lanes return. In the whole design synthesis trims the
-unused bits across the unit ports, but ``jrt_ray_buffer`` alone keeps them,
-and ``make synth UNIT=jrt_ray_buffer`` does not finish. Under a 6 GB memory
-limit its ABC step stopped with an error after 19 minutes. Lanes that return only the fields their readers use would
-give the unit build the same logic as the whole design. The wide fields with
-one or two readers (BLAS base, next node and tag) could then move to 1R1W
-macros, once their readers present the slot a cycle earlier.
+The per-slot control state is split into field groups, each with the lanes of
+its own writers and readers (listed under the ray buffer below). Nine readers
+of the whole 148-bit record would take 1,332 bits, of which they use 298, and
+a build of ``jrt_ray_buffer`` alone would keep all of them. With the groups,
+the unit build holds the same logic as the whole design. The 4-bit state
+field has no storage, because it is never written with anything but zero and
+has no reader. The tag, next offset and BLAS base groups are over 4,096 bits
+but stay in flops, because each has two readers that take their data in the
+cycle they present the slot.
 
 The whole design has no synthesis figure yet. Flattened, it ran ABC out of
 memory. ``make synth`` now keeps every unit as a module of

@@ -42,6 +42,11 @@ on a failure. ``make test`` runs all of them, several at a time.
      - Admission at every quota boundary, every register and refused write
        through the C register header, result formatting and per-port
        backpressure
+   * - ``test-raybuf``
+     - The ray buffer's control field groups against a model of the record:
+       every write and read lane busy on different slots, each pair of
+       writers and all six on one slot, random lanes on a few hot slots and
+       a reset in mid-traffic
    * - ``test-sched``, ``test-stack``
      - DWRR shares, escalation and the wait bound; the stack with spill and
        fill against an unbounded model through the real AXI master
@@ -477,9 +482,10 @@ Second, the top level must never use the entry of a pop that found nothing.
 The entry reaches only ``jrt_pop_ctrl``, whose control write and box and
 leaf enqueues carry it, and ``pop_entry_found`` in ``jrt_top_chk`` asserts
 in every top-level test that none of the three is valid without a found
-pop. The ray buffer masks the fields of every control write lane with the
-lane's valid, so the written data is then unused too. That last step is
-read from the RTL and not checked.
+pop. A control write lane of the ray buffer whose valid is low leaves its
+slot unchanged, so the written data is then unused too, and
+``idle_lane_writes_nothing`` in ``jrt_ray_field_chk`` and ``jrt_ray_seq_chk``
+asserts that for every lane of every field group.
 
 .. include:: arch/model.rst
 .. include:: arch/harness.rst

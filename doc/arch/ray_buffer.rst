@@ -4,9 +4,10 @@ Ray buffer
 ``jrt_ray_buffer`` holds every per-slot record that is not a list link or a
 stack entry: the request, the box and triangle records of both spaces, the
 best hit, the parked candidate, the culling distance and the control state.
-It has no behaviour of its own beyond port sharing. Each array is one macro
-behind ``jrt_ram_sp`` or ``jrt_ram_1r1w``, with one named port per user, and
-read data appears in the cycle after the read.
+It has no behaviour of its own beyond port sharing. Each record array is one
+macro behind ``jrt_ram_sp`` or ``jrt_ram_1r1w``, with one named port per user,
+and read data appears in the cycle after the read. The culling distance and
+the control state are flops, read in the cycle the slot is presented.
 
 Arrays and users
 ^^^^^^^^^^^^^^^^
@@ -63,61 +64,117 @@ defined by their writers.
 Control state
 ^^^^^^^^^^^^^
 
-The control state of a slot is a 148-bit record in flops. Writers use
-``NUM_CTL_WR`` generic ports (default 4). Each carries a slot, a full record
-and a seven-bit field mask, and only the fields named in the mask are
-written. The park sequence field advances by one when its mask bit is set,
-whatever the data. When two ports write the same field of one slot in a
-cycle, the higher port number wins. ``NUM_CTL_RD`` read ports (default 4)
-return a slot's whole record combinationally.
+The control state of a slot is the 148-bit record of ``jrt_defs.vh``, kept in
+flops as field groups. Each group is its own array
+(``jrt_ray_field``, or ``jrt_ray_seq`` for the park sequence) with only the
+write lanes of the units that write it and only the read lanes of the units
+that read it. A group splits off wherever its set of writers or readers
+differs from its neighbour's, so the owner field is five groups and the next
+node two. Each read lane returns its slot's value in the same cycle, and a
+write lands at the clock edge, so a read of a slot that is written in the same
+cycle returns the old value.
 
-.. list-table:: Control record
+.. list-table:: Field groups
    :header-rows: 1
 
-   * - Bits
-     - Field
-     - Mask bit
+   * - Group
+     - Bits
+     - Write lanes, in rising priority
+     - Read lanes
      - Reset
-   * - 3:0
-     - State, coded by the users
+   * - Context
+     - 7:4
+     - Admission
+     - Box issue, leaf issue, leaf step, box queue, leaf queue, setup
+       writeback, finish, park
+     - \-
+   * - Port
+     - 9:8
+     - Admission
+     - Finish
+     - \-
+   * - Tag
+     - 41:10
+     - Admission
+     - Finish, resume match
+     - \-
+   * - Ray flags
+     - 49:42
+     - Admission
+     - Leaf issue, park
+     - \-
+   * - Instance mask
+     - 57:50
+     - Admission
+     - Leaf issue
+     - \-
+   * - Space (1 for object space)
+     - 58
+     - Admission, pop, instance entry
+     - Box issue, leaf issue
      - 0
-     - 0
-   * - 57:4
-     - Owner: context (7:4), port (9:8), tag (41:10), ray flags (49:42),
-       instance mask (57:50)
-     - 1
+   * - Next offset
+     - 90:59
+     - Admission, box writeback, pop, instance entry
+     - Box issue, leaf issue
      - \-
-   * - 58
-     - Space, 1 for object space
-     - 2
-     - 0
-   * - 94:59
-     - Next node: child offset (90:59), stack code (94:91)
-     - 3
+   * - Next code
+     - 94:91
+     - Admission, box writeback, pop, instance entry
+     - Leaf issue, park
      - \-
-   * - 97:95
-     - Leaf position, index of the next triangle in the leaf
-     - 4
+   * - Leaf position (next triangle)
+     - 97:95
+     - Admission, box writeback, pop, leaf step, instance entry
+     - Leaf issue, leaf step, park
      - \-
-   * - 139:98
-     - BLAS base address bits 47:6
-     - 5
+   * - BLAS base (address bits 47:6)
+     - 139:98
+     - Instance entry
+     - Box issue, leaf issue
      - \-
-   * - 147:140
-     - Park sequence
-     - 6
+   * - Park sequence
+     - 147:140
+     - Admission, commit
+     - Finish, resume match
      - 0
 
-Fields without a reset value are written at admission or before their first
-reader, like the record arrays. The stack depth and the instance boundary live
-in ``jrt_stack``, next to the logic that updates them, and are not repeated
-here.
+The five owner groups share one write lane, and so do the two next node
+groups. Lanes are numbered in the order of the table, from 0. When two lanes
+write one group of a slot in the same cycle, the higher lane wins, so the
+units rank as admission, box writeback, pop, leaf step, instance entry and
+commit on every group they share. The park sequence ignores data and
+advances by one when any of its lanes is valid, and two lanes on one slot
+advance it by one in all. A lane whose valid is low never changes its slot,
+whatever its data. The pop lane relies on that, because the stack leaves its
+pop entry undefined when nothing was found.
+
+The state field (bits 3:0) has no storage. Admission writes it as zero, and
+no unit reads it, so it reads as zero. Groups without a reset value are
+written at admission, or before their first reader in the case of the BLAS
+base, so only space and the park sequence are reset. The stack depth and the
+instance boundary live in ``jrt_stack``, next to the logic that updates them,
+and are not repeated here.
+
+``jrt_top`` does the wiring. It gives each unit's write lane, with its field
+mask, to the groups that the mask can name, and it builds each reader's
+148-bit record from the groups that reader uses, with every other field at
+zero. For example, the resume match gets the tag and the park sequence, and
+its record has zeros in the other 108 bits.
+
+No group is on a macro. The ones over 4,096 bits (tag, next offset and BLAS
+base) each have two readers, and every reader takes its data in the cycle it
+presents the slot, which the one-cycle read of ``jrt_ram_1r1w`` cannot give.
+A macro would need a copy per reader and readers that present their slot a
+cycle earlier, and those readers' ports are fixed.
 
 Ports
 ^^^^^
 
 The table groups the ports of one user. Record ports are 256 bits wide, slot
-ports 8 bits.
+ports 8 bits. Each group's lanes are packed with lane 0 at the bottom, and the
+lane counts are parameters (``NUM_CTX_RD``, ``NUM_NEXT_WR`` and so on) whose
+defaults are the top level's.
 
 .. list-table::
    :header-rows: 1
@@ -184,19 +241,37 @@ ports 8 bits.
        ``m_cull_leaf``, ``s_cull_stack_slot``, ``m_cull_stack``
      - in, out
      - Culling distance reads, 32 bits each
-   * - ``s_ctl_wr_valid``, ``s_ctl_wr_slot``, ``s_ctl_wr_fields``,
-       ``s_ctl_wr_data``
+   * - ``s_owner_wr_valid``, ``s_owner_wr_slot``, ``s_owner_wr_ctx``,
+       ``s_owner_wr_port``, ``s_owner_wr_tag``, ``s_owner_wr_flags``,
+       ``s_owner_wr_mask``
      - in
-     - Control writes, one lane per port (1, 8, 7 and 148 bits each)
-   * - ``s_ctl_rd_slot``, ``m_ctl_rd_data``
+     - Owner write by admission
+   * - ``s_space_wr_*``, ``s_next_wr_*``, ``s_leaf_wr_*``
+     - in
+     - Group writes, one lane per writer (valid, slot and data, and for the
+       next node an offset and a code)
+   * - ``s_blas_wr_valid``, ``s_blas_wr_slot``, ``s_blas_wr_data``
+     - in
+     - BLAS base write by instance entry
+   * - ``s_seq_wr_valid``, ``s_seq_wr_slot``
+     - in
+     - Park sequence steps
+   * - ``s_<group>_rd_slot``, ``m_<group>_rd_data``
      - in, out
-     - Control reads, one lane per port (8 and 148 bits each)
+     - Group reads, one lane per reader, for the groups ``ctx``, ``port``,
+       ``tag``, ``flags``, ``mask``, ``space``, ``offset``, ``code``,
+       ``leaf``, ``blas`` and ``seq``
 
 Notes
 ^^^^^
 
 The finish read of HIT waits while leaf issue reads in every cycle. Leaf issue
 runs at about 0.3 per cycle in the throughput budget, so the wait is short in
-practice, but it is not bounded by the ray buffer itself. The ray buffer has
-no unit test of its own. It passes lint and elaboration, and it is exercised
-once the block is assembled.
+practice, but it is not bounded by the ray buffer itself.
+
+The unit test (``make test-raybuf``) covers the control groups only. It drives
+the six writers and nine readers through the group lanes the way ``jrt_top``
+does and compares every read with a model of the record. The directed cases
+keep every lane busy on different slots, put each pair of writers and then
+all six on one slot, and reset in mid-traffic. The record arrays are
+exercised at the top level.

@@ -180,43 +180,53 @@ setup and read with WTRI.
 Control state
 ^^^^^^^^^^^^^
 
-The ray buffer's control state has six write lanes and nine read lanes.
+Six units write the ray buffer's control state and nine read it. Each
+writer's lane goes to the field groups its mask can name, in the priority
+order of the table, and each reader gets a 148-bit record built from the
+groups it reads, with zeros elsewhere.
 
 .. list-table::
    :header-rows: 1
 
-   * - Lane
-     - Write
-     - Read
-   * - 0
-     - Admission (owner, state, space, next node at the root, leaf index,
-       sequence)
-     - Box issue
-   * - 1
-     - Box writeback (next node, leaf index)
-     - Leaf issue
-   * - 2
-     - Pop result (next node, leaf index, world space when crossing the
-       boundary)
-     - Commit step (context, leaf index)
-   * - 3
-     - Commit step NEXT (leaf index)
-     - Box queue enqueue (context)
-   * - 4
-     - Instance entry (space, next node, leaf index, BLAS base)
-     - Leaf queue enqueue (context)
-   * - 5
-     - Park (sequence)
-     - Setup writeback (context)
-   * - 6
-     -
-     - Result (owner fields and sequence)
-   * - 7
-     -
-     - Resume match (tag and sequence)
-   * - 8
-     -
-     - Park (context, flags and leaf position)
+   * - Writer, in rising priority
+     - Groups written
+   * - Admission
+     - Owner, space, next node at the root, leaf position, park sequence
+   * - Box writeback
+     - Next node, leaf position
+   * - Pop result
+     - Next node, leaf position, world space when crossing the boundary
+   * - Commit step NEXT
+     - Leaf position
+   * - Instance entry
+     - Space, next node, leaf position, BLAS base
+   * - Park
+     - Park sequence
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reader
+     - Groups read
+   * - Box issue
+     - Context, space, next offset, BLAS base
+   * - Leaf issue
+     - Context, ray flags, instance mask, space, next offset, next code, leaf
+       position, BLAS base
+   * - Commit step
+     - Context, leaf position
+   * - Box queue and leaf queue enqueues, setup writeback
+     - Context
+   * - Result
+     - Context, port, tag, park sequence
+   * - Resume match
+     - Tag, park sequence
+   * - Park
+     - Context, ray flags, next code, leaf position
+
+``jrt_top_chk`` asserts that no unit's mask names a group its lane is not
+wired to (``ctl_lane_fields_wired``) and that every control write other than
+admission lands on a held slot (``ctl_write_held``).
 
 Pops and fills
 ^^^^^^^^^^^^^^

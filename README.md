@@ -386,8 +386,9 @@ reason.
   `m_pop_entry` compared only while `m_pop_found` is high
   (`dv/mutants/M18.ys`). It relies on the top level never using the entry
   of a pop that found nothing, which `pop_entry_found` in `jrt_top_chk`
-  checks for the pop step's three lanes. That the ray buffer masks each
-  lane's data with the lane's valid is read from the RTL, not checked. The
+  checks for the pop step's three lanes. That a ray buffer write lane with
+  its valid low changes nothing is checked by `idle_lane_writes_nothing` in
+  `jrt_ray_field_chk` and `jrt_ray_seq_chk`, in simulation only. The
   proof takes about two minutes and 2.5 GB and runs on its own before the
   mutant tests.
 - The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
