@@ -262,6 +262,102 @@ defaults are the top level's.
        ``tag``, ``flags``, ``mask``, ``space``, ``offset``, ``code``,
        ``leaf``, ``blas`` and ``seq``
 
+Synthesis
+^^^^^^^^^
+
+``make synth UNIT=jrt_ray_buffer`` keeps each field group as a module of its
+own, so the flow reports each one. The figures are at the slow corner before
+placement, with the top level's lane counts. Slack is the worst setup slack
+into the group's flip-flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Lanes (write, read)
+     - Flip-flops
+     - Cells
+     - Area (um^2)
+     - Slack (ps)
+   * - Context
+     - 1, 8
+     - 1,024
+     - 20,638
+     - 2,355
+     - +1,478.7
+   * - Port
+     - 1, 1
+     - 512
+     - 3,076
+     - 426
+     - +1,497.4
+   * - Tag
+     - 1, 2
+     - 8,192
+     - 63,872
+     - 8,158
+     - +1,443.7
+   * - Ray flags
+     - 1, 2
+     - 2,048
+     - 16,061
+     - 2,063
+     - +1,473.0
+   * - Instance mask
+     - 1, 1
+     - 2,048
+     - 11,571
+     - 1,634
+     - +1,460.8
+   * - Space
+     - 3, 2
+     - 256
+     - 3,733
+     - 431
+     - +1,489.3
+   * - Next offset
+     - 4, 2
+     - 8,192
+     - 112,446
+     - 12,974
+     - +1,353.7
+   * - Next code
+     - 4, 2
+     - 1,024
+     - 15,549
+     - 1,740
+     - +1,399.3
+   * - Leaf position
+     - 5, 3
+     - 768
+     - 15,592
+     - 1,688
+     - +1,428.3
+   * - BLAS base
+     - 1, 2
+     - 10,752
+     - 83,928
+     - 10,658
+     - +1,443.4
+   * - Park sequence
+     - 2, 2
+     - 2,048
+     - 28,922
+     - 3,318
+     - +1,151.8
+   * - Rest of the unit
+     - \-
+     - 8,205
+     - 100,520
+     - 28,211 with 42 macros
+     - \-
+
+The whole unit is 73,655 um^2 and 475,908 cells. Its worst path is from a
+read slot port to a read data port of the park sequence, at +108.6 ps under
+the port budgets. The groups' write lanes carry data in this build even where
+the top level drives a constant (admission writes the root node, leaf
+position 0 and world space), so the whole design can trim more.
+
 Notes
 ^^^^^
 

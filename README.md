@@ -114,8 +114,7 @@ macros, tiled by the RAM wrappers as the storage section of
 `doc/architecture.rst` lists. Every unit under `jrt_top`, and the spill, MSHR
 and node cache parts, stays a module of its own (`syn/keep_units.tcl`), so ABC
 maps one unit at a time with the flow's area script. Constants and unused
-outputs still cross the unit ports, which trims the ray buffer's read lanes to
-the fields each reader uses.
+outputs still cross the unit ports.
 
 The whole-design run (`make synth`) on the RTL of commit 986bbd7 took
 1 h 25 min in Yosys, with a peak of 4.47 GB, 60% of it in ABC, and 1 h 33
@@ -149,12 +148,13 @@ Four units failed setup in the first run, and each got two attempts:
 | `u_stack/u_spill` | -332.7 | the staging share check compares registered counts (+339.2) | `rst_n` no longer gates the stack's write and fill-read requests to the AXI master, which resets in the same cycle | +685.7 |
 | `u_regs` | -103.9 | none (-103.9) | each context's ANYHIT count is a popcount of per-port match bits, with each AXI handshake's context decoded once | +232.3 |
 
-The RTL changed after commit 986bbd7 in three places that were not
+The RTL changed after commit 986bbd7 in four places that were not
 synthesized in the whole design: the node cache drops a hit on a way
 allocated in the cycle before (one more mask in P3), box issue releases
 staging blocks through a 16-entry order with a slot compare in front of
-its reservation, and the spill unit lands returned blocks through an
-8-entry order of tracker numbers. Their unit figures are below where a
+its reservation, the spill unit lands returned blocks through an
+8-entry order of tracker numbers, and the ray buffer's control state is
+split into field groups. Their unit figures are below where a
 build exists.
 
 The largest units are the ray buffer (65,600 um^2, 401,387 cells, 22% of
@@ -162,10 +162,10 @@ the area), the box pipe (21,000 um^2), the node cache with its macros
 (18,500 um^2), the triangle pipe (18,000 um^2), the two node cache ports
 (15,700 um^2 each), the result unit (13,800 um^2 with its macros) and the
 stack with its spill unit (24,300 um^2 with their macros). The ray buffer
-is the largest unit but not a slow one (+779.7 ps). Its control state is
-256 x 148 bits of flops, and the flow already trims each of its read lanes
-to the fields its reader uses, so narrower lanes in the RTL would not make
-it smaller. It was therefore not restructured (see the known issues).
+is the largest unit but not a slow one (+779.7 ps). In that run its control
+state was one 256 x 148 array whose read lanes the flow trimmed to the
+fields each reader uses. The control state is now split into field groups
+with those lanes in the RTL, and the ray buffer builds alone (below).
 
 Units built alone (`make synth UNIT=<build>`):
 
@@ -192,10 +192,14 @@ Units built alone (`make synth UNIT=<build>`):
 | `jrt_resume_ctrl` | 3,475 | +781.9 |
 | `jrt_inst_ctrl` | 1,229 | +1,465.2 |
 | `jrt_result` | 13,695 with 16 macros | +1,095.4 |
+| `jrt_ray_buffer` (field groups, 475,908 cells, 19 min 37 s) | 73,655 with 42 macros | +1,151.8 |
 
-The ray buffer is slow in ABC (10 minutes in the whole design) because its
-control state is 256 x 148 bits of flops written through six ports and read
-through up to nine lanes. `jrt_box_pipe` is slow because of its size. It
+The ray buffer alone took 17 min 39 s in Yosys with a peak of 1.5 GB. Its
+eleven control field groups are kept as modules in that build, and the
+next offset (12,974 um^2, four write lanes) and BLAS base (10,658 um^2)
+groups are the largest. Its control groups are written through generic
+lanes there, while in the whole design the admission lane's constant
+fields are trimmed. `jrt_box_pipe` is slow because of its size. It
 holds 12 `jrt_fp_mul`, 24 eight-row bound multipliers (`jrt_box_mul`) and 36
 `jrt_fp_add`. The bound multipliers replaced 24 full `jrt_fp_mul` in the
 slabs, bit for bit, but saved only 667 um^2 (19,734 before), because
@@ -420,14 +424,6 @@ reason.
   path `s_ctx_staged` to `s_wr_ready` under the unit build's port budgets
   (1.2 ns on each side). In the whole design every path through the AXI
   master meets setup.
-- `make synth UNIT=jrt_ray_buffer` does not finish: ABC stopped with an
-  error at the 6 GB memory limit of that run, 23 minutes in. Every read lane
-  returns the whole 148-bit control record (37,740 multiplexers per lane in
-  a generic Yosys mapping, 585,645 in all with nine lanes), while the top
-  level uses 298 of the 1,332 bits. In the whole design the flow trims the
-  lanes to those bits (65,600 um^2, +779.7 ps), so narrower lanes were not
-  built. Macros for the BLAS base, next node and tag fields are not built
-  either.
 - `make synth UNIT=jrt_box_pipe` still takes 25 minutes on a loaded
   machine, from the size of the pipe rather than from one structure, and
   its 12 `jrt_fp_mul` of `jrt_box_axis` are full trees.
@@ -444,15 +440,16 @@ reason.
   `jrt_div_engine` has not been built alone since the six-cycle engine.
 - Arrays over 4,096 bits that are read without a clock through several ports
   stay in flops, so the flow's memory limit is raised to 16,384 bits
-  (`syn/config.mk`). These are the ray buffer's owner (256 x 54), BLAS base
-  (256 x 42), next node (256 x 36) and culling distance (256 x 32) arrays and
-  the result links (512 x 9). Macros for them need every reader to present
-  its slot a cycle earlier. The leaf line queue in `jrt_leaf_ctrl` (8 x 544)
+  (`syn/config.mk`). These are the ray buffer's BLAS base (256 x 42), tag
+  (256 x 32) and next offset (256 x 32) groups, each with two readers, its
+  culling distance (256 x 32) and the result links (512 x 9). Macros for
+  them need a copy per reader and every reader to present its slot a cycle
+  earlier. The leaf line queue in `jrt_leaf_ctrl` (8 x 544)
   reads without a clock too and stays in flops.
-- In `jrt_result` and `jrt_spill` alone, and in the whole design, a
-  macro's write address or data comes straight from an input port, and with
-  the 20 ps minimum input delay it misses the macro's 50 ps hold time by
-  30 ps before placement (`make synth UNIT=jrt_result`).
+- In `jrt_result`, `jrt_spill` and `jrt_ray_buffer` alone, and in the whole
+  design, a macro's write address or data comes straight from an input port,
+  and with the 20 ps minimum input delay it misses the macro's 50 ps hold
+  time by 30 ps before placement (`make synth UNIT=jrt_result`).
 - An origin on a stored box face never gives an entry distance of exactly
   zero, because the box test widens each offset outward before scaling it.
   `cover_origin_on_box_face` therefore checks the origin against the
