@@ -540,9 +540,9 @@ module jrt_top (
   wire adm_take = adm_valid && req_wr_ready;
 
   // Control write lanes
-  // Each unit's lane goes to the groups its field mask names. Within a group
-  // the lanes keep the old port order (admission, box writeback, pop, leaf
-  // step, instance entry, commit), so a later lane still wins on a shared slot.
+  // Each unit's lane goes to the groups its field mask can name. Within a
+  // group the lanes rise in the order admission, box writeback, pop, leaf
+  // step, instance entry and commit, and the highest valid lane on a slot wins.
   localparam FIELD_SPACE = 2;
   localparam FIELD_NEXT = 3;
   localparam FIELD_LEAF = 4;
