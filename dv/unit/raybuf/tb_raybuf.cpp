@@ -1,6 +1,5 @@
 // Unit test of the ray buffer's control field groups
 #include <algorithm>
-#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
