@@ -115,8 +115,7 @@ macros, tiled by the RAM wrappers as the storage section of
 `doc/architecture.rst` lists. Every unit under `jrt_top`, and the spill, MSHR
 and node cache parts, stays a module of its own (`syn/keep_units.tcl`), so ABC
 maps one unit at a time with the flow's area script. Constants and unused
-outputs still cross the unit ports, which trims the ray buffer's read lanes to
-the fields each reader uses.
+outputs still cross the unit ports.
 
 The whole-design run (`make synth`) on the RTL of commit 986bbd7 took
 1 h 25 min in Yosys, with a peak of 4.47 GB, 60% of it in ABC, and 1 h 33
@@ -155,8 +154,9 @@ synthesized in the whole design: the node cache drops a hit on a way
 allocated in the cycle before (one more mask in P3) and keeps its tag ways
 on 16 fakeregfile_64x64 macros instead of 40,960 flip-flops, box issue
 releases staging blocks through a 16-entry order with a slot compare in
-front of its reservation, and the spill unit lands returned blocks through
-an 8-entry order of tracker numbers. Their unit figures are below where a
+front of its reservation, the spill unit lands returned blocks through an
+8-entry order of tracker numbers, and the ray buffer's control state is
+split into field groups. Their unit figures are below where a
 build exists.
 
 The largest units are the ray buffer (65,600 um^2, 401,387 cells, 22% of
@@ -164,10 +164,10 @@ the area), the box pipe (21,000 um^2), the node cache with its macros
 (18,500 um^2), the triangle pipe (18,000 um^2), the two node cache ports
 (15,700 um^2 each), the result unit (13,800 um^2 with its macros) and the
 stack with its spill unit (24,300 um^2 with their macros). The ray buffer
-is the largest unit but not a slow one (+779.7 ps). Its control state is
-256 x 148 bits of flops, and the flow already trims each of its read lanes
-to the fields its reader uses, so narrower lanes in the RTL would not make
-it smaller. It was therefore not restructured (see the known issues).
+is the largest unit but not a slow one (+779.7 ps). In that run its control
+state was one 256 x 148 array whose read lanes the flow trimmed to the
+fields each reader uses. The control state is now split into field groups
+with those lanes in the RTL, and the ray buffer builds alone (below).
 
 Units built alone (`make synth UNIT=<build>`):
 
@@ -195,6 +195,7 @@ Units built alone (`make synth UNIT=<build>`):
 | `jrt_resume_ctrl` | 3,475 | +781.9 |
 | `jrt_inst_ctrl` | 1,229 | +1,465.2 |
 | `jrt_result` | 13,695 with 16 macros | +1,095.4 |
+| `jrt_ray_buffer` (field groups, 475,908 cells, 19 min 37 s) | 73,655 with 42 macros | +1,151.8 |
 
 The node cache built alone has its 16 tag macros beside the 64 data macros
 and the 4 miss-wait line macros. In the whole design of commit 986bbd7 its
@@ -206,9 +207,12 @@ MSHR's read address. Between flip-flops the worst slack is
 +1,259.8 ps, and from a tag macro to the P2 match register it is +2,572.0
 ps.
 
-The ray buffer is slow in ABC (10 minutes in the whole design) because its
-control state is 256 x 148 bits of flops written through six ports and read
-through up to nine lanes. `jrt_box_pipe` is slow because of its size. It
+The ray buffer alone took 17 min 39 s in Yosys with a peak of 1.5 GB. Its
+eleven control field groups are kept as modules in that build, and the
+next offset (12,974 um^2, four write lanes) and BLAS base (10,658 um^2)
+groups are the largest. Its control groups are written through generic
+lanes there, while in the whole design the admission lane's constant
+fields are trimmed. `jrt_box_pipe` is slow because of its size. It
 holds 12 `jrt_fp_mul`, 24 eight-row bound multipliers (`jrt_box_mul`) and 36
 `jrt_fp_add`. The bound multipliers replaced 24 full `jrt_fp_mul` in the
 slabs, bit for bit, but saved only 667 um^2 (19,734 before), because
@@ -394,8 +398,9 @@ reason.
   `m_pop_entry` compared only while `m_pop_found` is high
   (`dv/mutants/M18.ys`). It relies on the top level never using the entry
   of a pop that found nothing, which `pop_entry_found` in `jrt_top_chk`
-  checks for the pop step's three lanes. That the ray buffer masks each
-  lane's data with the lane's valid is read from the RTL, not checked. The
+  checks for the pop step's three lanes. That a ray buffer write lane with
+  its valid low changes nothing is checked by `idle_lane_writes_nothing` in
+  `jrt_ray_field_chk` and `jrt_ray_seq_chk`, in simulation only. The
   proof takes about two minutes and 2.5 GB and runs on its own before the
   mutant tests.
 - The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
@@ -425,14 +430,6 @@ reason.
   path `s_ctx_staged` to `s_wr_ready` under the unit build's port budgets
   (1.2 ns on each side). In the whole design every path through the AXI
   master meets setup.
-- `make synth UNIT=jrt_ray_buffer` does not finish: ABC stopped with an
-  error at the 6 GB memory limit of that run, 23 minutes in. Every read lane
-  returns the whole 148-bit control record (37,740 multiplexers per lane in
-  a generic Yosys mapping, 585,645 in all with nine lanes), while the top
-  level uses 298 of the 1,332 bits. In the whole design the flow trims the
-  lanes to those bits (65,600 um^2, +779.7 ps), so narrower lanes were not
-  built. Macros for the BLAS base, next node and tag fields are not built
-  either.
 - `make synth UNIT=jrt_box_pipe` still takes 25 minutes on a loaded
   machine, from the size of the pipe rather than from one structure, and
   its 12 `jrt_fp_mul` of `jrt_box_axis` are full trees.
@@ -447,16 +444,17 @@ reason.
 - `jrt_div_engine` has not been built alone since the six-cycle engine.
 - Arrays over 4,096 bits that are read without a clock through several ports
   stay in flops, so the flow's memory limit is raised to 16,384 bits
-  (`syn/config.mk`). These are the ray buffer's owner (256 x 54), BLAS base
-  (256 x 42), next node (256 x 36) and culling distance (256 x 32) arrays and
-  the result links (512 x 9). Macros for them need every reader to present
-  its slot a cycle earlier. The leaf line queue in `jrt_leaf_ctrl` (8 x 544)
+  (`syn/config.mk`). These are the ray buffer's BLAS base (256 x 42), tag
+  (256 x 32) and next offset (256 x 32) groups, each with two readers, its
+  culling distance (256 x 32) and the result links (512 x 9). Macros for
+  them need a copy per reader and every reader to present its slot a cycle
+  earlier. The leaf line queue in `jrt_leaf_ctrl` (8 x 544)
   reads without a clock too and stays in flops.
-- In `jrt_result`, `jrt_spill` and `jrt_node_cache` alone, and in the whole
-  design, a macro's write address or data comes straight from an input port
-  (in the node cache `s_fill_data` to the data macros), and with the 20 ps
-  minimum input delay it misses the macro's 50 ps hold time by 30 ps before
-  placement (`make synth UNIT=jrt_result`).
+- In `jrt_result`, `jrt_spill`, `jrt_node_cache` and `jrt_ray_buffer` alone,
+  and in the whole design, a macro's write address or data comes straight
+  from an input port (in the node cache `s_fill_data` to the data macros),
+  and with the 20 ps minimum input delay it misses the macro's 50 ps hold
+  time by 30 ps before placement (`make synth UNIT=jrt_result`).
 - An origin on a stored box face never gives an entry distance of exactly
   zero, because the box test widens each offset outward before scaling it.
   `cover_origin_on_box_face` therefore checks the origin against the
