@@ -73,8 +73,9 @@ Units
      - ``jrt_inst_xform``
      - World-to-object transform, hands the ray back to setup
    * - Hit commit
-     - ``jrt_hit_cmp``, ``jrt_hit_commit``
-     - Exact candidate compare, deferred division, any-hit parking, finish
+     - ``jrt_hit_cmp``, ``jrt_hit_list``, ``jrt_hit_commit``
+     - Exact candidate compare, deferred division through the commit divide
+       list, any-hit parking, finish
    * - Results
      - ``jrt_result``
      - Per-port result queues and lists, two-beat formatting
@@ -115,8 +116,9 @@ Life of a ray
 6. For an instance the leaf port reads the instance record, the transform
    produces the object-space ray, and setup runs again in object mode. The
    stack records its depth as the instance boundary.
-7. When the stack is empty, commit divides t, u and v for a hit and hands
-   HIT or MISS to the result list of the ray's port. The slot is freed when
+7. When the stack is empty, the ray joins commit's divide list. When its
+   turn comes, commit reads HIT, divides t, u and v for a hit and hands HIT
+   or MISS to the result list of the ray's port. The slot is freed when
    the result is in that port's queue and the slot has no spill write
    outstanding.
 
@@ -199,7 +201,8 @@ an issue cycle.
      - 256 x 8 each
      - flops
      - Setup lists, box lists, leaf lists, MSHR chains and miss-wait lists.
-       A slot is on at most one list
+       A slot is on at most one list. Commit keeps the link array of its
+       divide list inside ``jrt_hit_list``
    * - Cache data
      - 2 copies of 512 x 512, 1R1W
      - 32 fakeregfile_128x64 each

@@ -350,3 +350,23 @@ Review after the first integration
        rays that wait again in every case) and ``make measure-throughput``
        (6.67 box and 5.80 leaf issues per finished ray against the model's
        6.65 and 5.74)
+   * - RV06
+     - Every hit parks, leaves of four triangles, one winner in four. New
+       any-hit jobs arrive at 0.25 per cycle against about 0.17 that
+       commit's half of the divider serves, so the 32 job entries fill and
+       the next winner reaches its decision with nowhere to put its job.
+       Reserving an entry per issued triangle instead paces leaf issue at the
+       divider
+     - Serious
+     - The decision writes HIT or CAND at once and puts the slot on the
+       commit divide list, a first-in first-out list through a link array of
+       256 x 8 bits with the job kind per slot. Finishing rays join the same
+       list. An entry is taken only when the head starts its job and reads
+       its numerators from HIT or CAND, and a culling refresh needs no entry.
+       Commit takes a decision in every cycle. A resume is decided in a cycle
+       without a triangle decision, and that wait has no stated bound
+     - ``make test-commit`` (every triangle wins and parks with leaf issue in
+       every cycle that has a free ray: 9,850 of 9,850 parked, list up to 248
+       slots, no triangle refused), ``make test-top-resume`` and ``make
+       test-top``, with ``jrt_hit_commit_chk`` asserting a decision in every
+       cycle and the list order
