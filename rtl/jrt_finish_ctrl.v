@@ -14,9 +14,9 @@ module jrt_finish_ctrl #(
     input rst_n,
 
     // HIT read of a commit finish job
-    input                   s_job_rd_valid,
-    output                  s_job_rd_ready,
-    input [`JRT_SLOT_W-1:0] s_job_rd_slot,
+    input                    s_job_rd_valid,
+    output                   s_job_rd_ready,
+    input  [`JRT_SLOT_W-1:0] s_job_rd_slot,
 
     // Matched resumes
     input                    s_rsm_valid,

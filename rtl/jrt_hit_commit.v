@@ -451,10 +451,10 @@ module jrt_hit_commit #(
   reg [`JRT_SLOT_W-1:0] start_slot_reg;
   reg [JOB_W-1:0] start_job_reg;
 
-  assign m_hit_rd_valid = start_valid_reg & (start_kind_reg == LIST_FINISH);
-  assign m_hit_rd_slot = start_slot_reg;
+  assign m_hit_rd_valid  = start_valid_reg & (start_kind_reg == LIST_FINISH);
+  assign m_hit_rd_slot   = start_slot_reg;
   assign m_cand_rd_valid = start_valid_reg & (start_kind_reg == LIST_ANYHIT) & ~cand_valid_reg;
-  assign m_cand_rd_slot = start_slot_reg;
+  assign m_cand_rd_slot  = start_slot_reg;
 
   wire start_read = (m_hit_rd_valid & m_hit_rd_ready) | m_cand_rd_valid;
   wire start_take = list_valid & entry_free & (~start_valid_reg | start_read);

@@ -9,9 +9,9 @@ module jrt_hit_list (
     input rst_n,
 
     // Joining slots
-    input [             1:0] s_join_valid,
+    input [              1:0] s_join_valid,
     input [2*`JRT_SLOT_W-1:0] s_join_slot,
-    input [             1:0] s_join_kind,
+    input [              1:0] s_join_kind,
 
     // Head of the list
     output                   m_valid,

@@ -129,14 +129,14 @@ module jrt_hit_commit_chk #(
         if (!anyhit_reg[list_slot] && list_wait > finish_max_reg) finish_max_reg <= list_wait;
       end
       if (join_valid_reg) begin
-        listed_reg[m_rec_slot] <= 1'b1;
+        listed_reg[m_rec_slot]  <= 1'b1;
         ring_reg[ring_tail_reg] <= m_rec_slot;
-        joined_reg[m_rec_slot] <= cycle_reg;
-        anyhit_reg[m_rec_slot] <= join_kind_reg;
+        joined_reg[m_rec_slot]  <= cycle_reg;
+        anyhit_reg[m_rec_slot]  <= join_kind_reg;
       end
       if (s_fin_valid) begin
         listed_reg[s_fin_slot] <= 1'b1;
-        ring_reg[ring_tail_reg+{{(SLOT_W - 1) {1'b0}}, join_valid_reg}] <= s_fin_slot;
+        ring_reg[ring_tail_reg+{{(SLOT_W-1) {1'b0}}, join_valid_reg}] <= s_fin_slot;
         joined_reg[s_fin_slot] <= cycle_reg;
         anyhit_reg[s_fin_slot] <= 1'b0;
       end
