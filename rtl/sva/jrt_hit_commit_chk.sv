@@ -239,6 +239,10 @@ module jrt_hit_commit_chk #(
     result_sent && !result_divided |->
       sent_ops_reg[res_job] == 3'd0 && returned_reg[res_job] == 3'd0);
 
+  // The list holds jobs while every entry is busy
+  cover_list_beyond_entries :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid && !entry_free);
+
   cover_three_quotients_anyhit :
   cover property (@(posedge clk) disable iff (!rst_n)
     result_sent && m_res_status == `JRT_ST_ANYHIT);
