@@ -43,6 +43,11 @@ on a failure. ``make test`` runs all of them, several at a time.
      - Admission at every quota boundary, every register and refused write
        through the C register header, result formatting and per-port
        backpressure
+   * - ``test-raybuf``
+     - The ray buffer's control field groups against a model of the record:
+       every write and read lane busy on different slots, each pair of
+       writers and all six on one slot, random lanes on a few hot slots and
+       a reset in mid-traffic
    * - ``test-sched``, ``test-stack``
      - DWRR shares, escalation and the wait bound; the stack with spill and
        fill against an unbounded model through the real AXI master
@@ -315,9 +320,9 @@ Formal proofs
 instantiates one unit at a small size, set through the unit's parameters,
 drives its inputs freely under the assumptions listed below, and states its
 properties as immediate assertions, which is the form Yosys accepts. A proof
-that fails, times out or ends undecided fails the target. The slot proof is
-unbounded, so its properties hold in every reachable state of the harness.
-The MSHR and scheduler proofs are bounded model checks from reset, and their
+that fails, times out or ends undecided fails the target. The slot and MSHR
+proofs are unbounded, so their properties hold in every reachable state of
+the harness. The scheduler proof is a bounded model check from reset, and its
 depth below is the number of cycles checked.
 
 .. list-table::
@@ -347,7 +352,7 @@ depth below is the number of cycles checked.
        a chain before its walk and leave it at most once, fills follow reads.
        The resetting contexts are free in every cycle, and a drop closes its
        MSHR as the node cache does.
-     - 10
+     - Unbounded
    * - ``sched``
      - ``jrt_sched``, 4 of 16 contexts ready, escalation age 4
      - A ready head is picked within 12 cycles
@@ -357,8 +362,24 @@ depth below is the number of cycles checked.
      - 24
 
 The slot proof runs ABC's ``pdr`` engine in prove mode. The MSHR proof uses
-the bitwuzla solver, which settles it about four times faster than yices,
-and the scheduler proof keeps yices.
+k-induction with the bitwuzla solver, which settled the old bounded check
+about four times faster than yices, and the scheduler proof keeps yices.
+
+The MSHR properties alone are not inductive, so the harness also asserts
+invariants that tie ``jrt_mshr`` to its shadow: busy, closed and walked flags
+and chain counts equal, the context, line and way of every busy MSHR equal,
+an unsent read in at most one of the pending set, the offer register and the
+drop stage, and no two busy MSHRs on one set and way. With them the induction
+closes at a length of three, and SymbiYosys checks the base case to its
+default of 20 cycles. The run took 216 s of wall time (106 s of process
+time) on a machine loaded about twice over. ABC's ``pdr`` was still opening
+frames after 16 minutes on the same harness, without the invariants, and was
+stopped. To see that the invariants do not hide a fault, we ran the harness on
+three faulty copies of ``jrt_mshr``: a drop that ignores a fill in its cycle,
+a release that ignores the chain count and a drop stage that leaves its MSHR
+in the pending set. None passes. The first gives a counterexample four
+cycles from reset (base case to 10 cycles), and the other two fail the
+induction step at a length of three (base case to three cycles).
 
 The slot proof used to be a bounded check to depth 8 with bitwuzla, because
 its solver time grew four to five times per step from about the sixth step
@@ -484,9 +505,10 @@ Second, the top level must never use the entry of a pop that found nothing.
 The entry reaches only ``jrt_pop_ctrl``, whose control write and box and
 leaf enqueues carry it, and ``pop_entry_found`` in ``jrt_top_chk`` asserts
 in every top-level test that none of the three is valid without a found
-pop. The ray buffer masks the fields of every control write lane with the
-lane's valid, so the written data is then unused too. That last step is
-read from the RTL and not checked.
+pop. A control write lane of the ray buffer whose valid is low leaves its
+slot unchanged, so the written data is then unused too, and
+``idle_lane_writes_nothing`` in ``jrt_ray_field_chk`` and ``jrt_ray_seq_chk``
+asserts that for every lane of every field group.
 
 .. include:: arch/model.rst
 .. include:: arch/harness.rst
