@@ -125,14 +125,14 @@ module jrt_hit_commit_chk #(
         if (!anyhit_reg[list_slot] && list_wait > finish_max_reg) finish_max_reg <= list_wait;
       end
       if (join_valid_reg) begin
-        listed_reg[m_rec_slot] <= 1'b1;
+        listed_reg[m_rec_slot]  <= 1'b1;
         ring_reg[ring_tail_reg] <= m_rec_slot;
-        joined_reg[m_rec_slot] <= cycle_reg;
-        anyhit_reg[m_rec_slot] <= join_kind_reg;
+        joined_reg[m_rec_slot]  <= cycle_reg;
+        anyhit_reg[m_rec_slot]  <= join_kind_reg;
       end
       if (s_fin_valid) begin
         listed_reg[s_fin_slot] <= 1'b1;
-        ring_reg[ring_tail_reg+{{(SLOT_W - 1) {1'b0}}, join_valid_reg}] <= s_fin_slot;
+        ring_reg[ring_tail_reg+{{(SLOT_W-1) {1'b0}}, join_valid_reg}] <= s_fin_slot;
         joined_reg[s_fin_slot] <= cycle_reg;
         anyhit_reg[s_fin_slot] <= 1'b0;
       end
@@ -234,6 +234,10 @@ module jrt_hit_commit_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     result_sent && !result_divided |->
       sent_ops_reg[res_job] == 3'd0 && returned_reg[res_job] == 3'd0);
+
+  // The list holds jobs while every entry is busy
+  cover_list_beyond_entries :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid && !entry_free);
 
   cover_three_quotients_anyhit :
   cover property (@(posedge clk) disable iff (!rst_n)
