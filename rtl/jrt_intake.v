@@ -83,7 +83,7 @@ module jrt_intake (
   integer p;
 
   // 224 * weight as 256 * weight - 32 * weight
-  function [11:0] share_limit;
+  function automatic [11:0] share_limit;
     input [`JRT_WEIGHT_W-1:0] weight_in;
     begin
       share_limit = {weight_in, 8'd0} - {3'd0, weight_in, 5'd0};
