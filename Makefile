@@ -23,7 +23,7 @@ UNIT_TESTS :=
 # Tests that are known to fail; they run, are reported, and do not fail the suite
 KNOWN_FAILING := $(strip $(shell sed -n 's/^\([a-z0-9-]*\)[[:space:]].*/\1/p' dv/known_failing.txt 2>/dev/null))
 
-.PHONY: all lint test elab coverage coverage-gate formal mutants mutants-draw ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
+.PHONY: all lint test elab coverage coverage-gate formal mutants mutants-all mutants-draw ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
 
 all: lint test elab
 
@@ -90,12 +90,16 @@ formal:
 	echo "formal: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 
-# Deliberate test bugs: one-line faults applied to copies of the RTL
+# Deliberate test bugs, applied to copies of the RTL. CI runs the rows marked in
+# the table's ci column, and mutants-all runs every row outside CI.
 mutants:
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --sample --table dv/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+
+mutants-all:
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants-all --jobs $(JOBS)
 
 mutants-draw:
-	$(PYTHON) scripts/mutants.py draw --table dv/mutants.tsv --units "$(UNITS)"
+	$(PYTHON) scripts/mutants.py draw --table dv/mutants.tsv --files "$(FILES)"
 
 # The suite runs once in CI, on the coverage models: make coverage runs make test's
 # targets and seeds with their assertions and fails on any failing test

@@ -5,29 +5,44 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
-# Each unit's share of the 30 mutants, its files and the test that must catch them
-UNITS = {
-    "fp": (2, [r"jrt_fp_\w+\.v"], "test-fp"),
-    "div": (3, [r"jrt_lzc\.v", r"jrt_div_\w+\.v"], "test-div"),
-    "box": (3, [r"jrt_box_(pipe|axis|slab|child|sort|delay)\.v"], "test-box"),
-    "tri": (2, [r"jrt_tri_\w+\.v"], "test-tri"),
-    "commit": (2, [r"jrt_hit_\w+\.v"], "test-commit"),
-    "intake": (2, [r"jrt_intake\w*\.v"], "test-intake"),
-    "regs": (2, [r"jrt_regs\w*\.v", r"jrt_ctx_table\w*\.v"], "test-regs"),
-    "result": (2, [r"jrt_result\w*\.v"], "test-result"),
-    "sched": (3, [r"jrt_sched\w*\.v", r"jrt_ready_lists\w*\.v"], "test-sched"),
-    "stack": (2, [r"jrt_stack\w*\.v"], "test-stack"),
-    "ray_buffer": (1, [r"jrt_ray_buffer\w*\.v"], "test-top"),
-    "setup": (1, [r"jrt_setup(_axes|_pick)?\.v"], "test-setup"),
-    "cache": (3, [r"jrt_node_cache\w*\.v", r"jrt_mshr\w*\.v"], "test-cache"),
-    "axi": (1, [r"jrt_axi_\w+\.v"], "test-cache"),
-    "inst": (1, [r"jrt_inst_xform\.v"], "test-inst"),
-}
+# Every RTL file with logic belongs to one unit and the test that must catch its faults.
+# The first pattern that matches a file name decides; the RAM macro models are not ours.
+UNITS = [
+    (r"jrt_fp_\w+\.v", "fp", "test-fp"),
+    (r"jrt_(lzc|div_\w+|clock_gate)\.v", "div", "test-div"),
+    (r"jrt_box_ctrl\.v", "box", "test-top"),
+    (r"jrt_box_\w+\.v", "box", "test-box"),
+    (r"jrt_tri_\w+\.v", "tri", "test-tri"),
+    (r"jrt_hit_\w+\.v", "commit", "test-commit"),
+    (r"jrt_(finish_ctrl|resume_ctrl|slot_queue)\.v", "commit", "test-top"),
+    (r"jrt_intake\w*\.v", "intake", "test-intake"),
+    (r"jrt_(regs|ctx_table)\.v", "regs", "test-regs"),
+    (r"jrt_result\.v", "result", "test-result"),
+    (r"jrt_(sched\w*|ready_lists|fifo)\.v", "sched", "test-sched"),
+    (r"jrt_(stack|spill|deep_lists)\.v", "stack", "test-stack"),
+    (r"jrt_pop_ctrl\.v", "stack", "test-top"),
+    (r"jrt_(ray_\w+|ram_\w+)\.v", "ray_buffer", "test-raybuf"),
+    (r"jrt_setup_ctrl\.v", "setup", "test-top"),
+    (r"jrt_setup\w*\.v", "setup", "test-setup"),
+    (r"jrt_(node_cache\w*|mshr)\.v", "cache", "test-cache"),
+    (r"jrt_axi_\w+\.v", "axi", "test-cache"),
+    (r"jrt_inst_ctrl\.v", "inst", "test-top"),
+    (r"jrt_inst_xform\.v", "inst", "test-inst"),
+    (r"jrt_leaf_\w+\.v", "leaf", "test-top"),
+    (r"jrt_top\.v", "top", "test-top"),
+]
+
+# Rows wanted per file, and the wall-clock limit of one test in seconds
+PER_FILE = 2
+TIME_LIMIT = {"test-top": 3600}
+DEFAULT_LIMIT = 1200
 
 # Fixed operator list: (name, pattern, replacement)
 OPERATORS = [
@@ -56,28 +71,38 @@ SKIP_LINE = re.compile(
     r"^\s*(//|input|output|inout|wire|reg|localparam|parameter|`|module|endmodule|"
     r"function|endfunction|integer|genvar|\)|\.|/\*|\*)")
 
+COLUMNS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "ci", "reason"]
+
 HEADER = (
     "# Deliberate test bugs: each row is a one-line RTL fault that is applied to a copy\n"
     "# of the design, never to the product, and must be caught by the named test.\n"
-    "# Rows are drawn by scripts/mutants.py draw (shuf over each unit's logic lines)\n"
-    "# and only ever added. A waiver gives its reason in the last column.\n"
-    "id\tunit\tkind\tfile\tline\toperator\told\tnew\ttest\twaiver\n")
+    "# Rows are drawn by scripts/mutants.py draw (shuf over each file's logic lines)\n"
+    "# and only ever added. Rows marked in the ci column form the sample of make\n"
+    "# mutants. A reason is given for a row proved equivalent (its proof is in\n"
+    "# dv/mutants/) or waived (no proof).\n"
+    + "\t".join(COLUMNS) + "\n")
+
+OUTCOMES = ["killed", "proved equivalent", "survived", "waived"]
 
 
 def read_table(path):
     rows = []
     if not os.path.exists(path):
         return rows
+    columns = COLUMNS
     with open(path) as handle:
         for line in handle:
-            if line.startswith("#") or line.startswith("id\t") or not line.strip():
+            if line.startswith("id\t"):
+                columns = line.rstrip("\n").split("\t")
+                continue
+            if line.startswith("#") or not line.strip():
                 continue
             fields = line.rstrip("\n").split("\t")
-            while len(fields) < 10:
-                fields.append("")
-            rows.append(dict(zip(
-                ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test",
-                 "waiver"], fields)))
+            row = dict.fromkeys(COLUMNS, "")
+            row.update(zip(columns, fields))
+            if "waiver" in row:
+                row["reason"] = row.pop("waiver")
+            rows.append(row)
     return rows
 
 
@@ -85,33 +110,30 @@ def write_table(path, rows):
     with open(path, "w") as handle:
         handle.write(HEADER)
         for row in rows:
-            handle.write("\t".join(row[key] for key in [
-                "id", "unit", "kind", "file", "line", "operator", "old", "new", "test",
-                "waiver"]) + "\n")
+            handle.write("\t".join(row[key] for key in COLUMNS) + "\n")
 
 
-def unit_files(unit):
-    patterns = [re.compile(p + "$") for p in UNITS[unit][1]]
-    return sorted(os.path.join("rtl", name) for name in os.listdir("rtl")
-                  if any(p.match(name) for p in patterns))
+def unit_of(path):
+    name = os.path.basename(path)
+    for pattern, unit, test in UNITS:
+        if re.match(pattern + "$", name):
+            return unit, test
+    return None
 
 
-def candidates(unit):
+def candidates(path):
     found = []
-    for path in unit_files(unit):
-        with open(path) as handle:
-            lines = handle.read().split("\n")
-        for number, text in enumerate(lines, 1):
-            code = text.split("//")[0]
-            if SKIP_LINE.match(code) or not code.strip():
-                continue
-            if not re.search(r"(<=|=|\bif\b|\?)", code):
-                continue
-            for name, pattern, replacement in OPERATORS:
-                if re.search(pattern, code):
-                    kind = "control" if CONTROL_WORDS.search(code) else "data"
-                    found.append((path, number, kind))
-                    break
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    for number, text in enumerate(lines, 1):
+        code = text.split("//")[0]
+        if SKIP_LINE.match(code) or not code.strip():
+            continue
+        if not re.search(r"(<=|=|\bif\b|\?)", code):
+            continue
+        if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            found.append((number, kind))
     return found
 
 
@@ -137,50 +159,72 @@ def mutate(text, operator_index):
     return new_code + sep + comment
 
 
-def draw(table, units):
-    rows = read_table(table)
-    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
-    unit_names = list(UNITS)
-    for unit in units:
-        if unit not in UNITS:
-            sys.exit(f"mutants: unknown unit {unit}")
-        share = UNITS[unit][0]
-        extra_control = 1 if (share % 2 and unit_names.index(unit) % 2 == 0) else 0
-        want = {"control": share // 2 + extra_control}
-        want["data"] = share - want["control"]
-        # A unit is topped up to its share; rows already drawn count and keep their lines
-        used = set()
-        for row in rows:
-            if row["unit"] == unit:
-                want[row["kind"]] = max(0, want[row["kind"]] - 1)
-                used.add(f"{row['file']}:{row['line']}")
-        if not any(want.values()):
-            print(f"mutants: {unit} already has its share")
-            continue
-        pool = [(p, n, k) for p, n, k in candidates(unit) if f"{p}:{n}" not in used]
-        if not pool:
-            sys.exit(f"mutants: no candidate lines for {unit}")
-        keyed = {f"{p}:{n}:{k}": (p, n, k) for p, n, k in pool}
-        order = shuf(sorted(keyed), "jrt-mutants-" + unit)
+def draw_file(path, rows, next_id):
+    """Top one file up to PER_FILE rows, half of them in control logic where it has both."""
+    owner = unit_of(path)
+    if owner is None:
+        sys.exit(f"mutants: {path} belongs to no unit")
+    unit, test = owner
+    mine = [row for row in rows if row["file"] == path]
+    missing = PER_FILE - len(mine)
+    if missing <= 0:
+        return []
+    lines_found = candidates(path)
+    kinds = {kind for _, kind in lines_found}
+    want = {"control": 0, "data": 0}
+    for _ in range(missing):
+        have = {kind: sum(1 for row in mine if row["kind"] == kind) + want[kind]
+                for kind in want}
+        kind = min(sorted(kinds), key=lambda k: have[k]) if kinds else "data"
+        want[kind] += 1
+    used = {(int(row["line"]), row["operator"]) for row in mine}
+    with open(path) as handle:
+        text = handle.read().split("\n")
+
+    # Fresh lines first; a file with too few lines gets a second operator on one
+    added = []
+    keyed = {f"{path}:{number}:{kind}": (number, kind) for number, kind in lines_found}
+    order = shuf(sorted(keyed), "jrt-mutants-" + os.path.basename(path))
+    for fresh in (True, False):
         for key in order:
-            path, number, kind = keyed[key]
-            if want.get(kind, 0) == 0:
+            number, kind = keyed[key]
+            if want[kind] == 0:
                 continue
-            with open(path) as handle:
-                old = handle.read().split("\n")[number - 1]
-            applicable = [i for i in range(len(OPERATORS)) if mutate(old, i) is not None]
+            taken = {op for line, op in used if line == number}
+            if fresh and taken:
+                continue
+            old = text[number - 1]
+            applicable = [i for i in range(len(OPERATORS))
+                          if OPERATORS[i][0] not in taken and mutate(old, i) is not None]
+            if not applicable:
+                continue
             pick = int(shuf([str(i) for i in applicable], key)[0])
-            new = mutate(old, pick)
-            rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": path,
-                         "line": str(number), "operator": OPERATORS[pick][0],
-                         "old": old.strip(), "new": new.strip(), "test": UNITS[unit][2],
-                         "waiver": ""})
-            next_id += 1
+            row = {"id": f"M{next_id + len(added):02d}", "unit": unit, "kind": kind,
+                   "file": path, "line": str(number), "operator": OPERATORS[pick][0],
+                   "old": old.strip(), "new": mutate(old, pick).strip(), "test": test,
+                   "ci": "", "reason": ""}
+            added.append(row)
+            used.add((number, OPERATORS[pick][0]))
             want[kind] -= 1
-            if not any(want.values()):
-                break
-        if any(want.values()):
-            print(f"mutants: {unit} is short of {want} candidate lines")
+    if any(want.values()):
+        print(f"mutants: {path} is short of {want} candidate lines")
+    return added
+
+
+def draw(table, files):
+    rows = read_table(table)
+    if not files:
+        files = sorted(os.path.join("rtl", name) for name in os.listdir("rtl")
+                       if unit_of(name) is not None)
+    for path in files:
+        if not candidates(path):
+            continue
+        next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+        added = draw_file(path, rows, next_id)
+        for row in added:
+            print(f"{row['id']} {row['unit']:<10} {row['file']}:{row['line']} "
+                  f"{row['operator']}")
+        rows.extend(added)
     write_table(table, rows)
 
 
@@ -188,8 +232,12 @@ def locate(lines, row):
     number = int(row["line"])
     if number <= len(lines) and lines[number - 1].strip() == row["old"]:
         return number - 1
-    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    # The line has moved since the draw; of several equal lines the nearest is taken
+    matches = sorted((abs(i + 1 - number), i) for i, text in enumerate(lines)
+                     if text.strip() == row["old"])
+    if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
+        return None
+    return matches[0][1]
 
 
 def prepare(row, build):
@@ -218,11 +266,20 @@ def prepare(row, build):
     return work
 
 
-def prove_one(row, build, proof):
+def proof_of(row):
+    for suffix in (".eqy", ".ys"):
+        path = f"dv/mutants/{row['id']}{suffix}"
+        if os.path.exists(path):
+            return path
+    return None
+
+
+def prove_one(row, build):
     """Equivalence of a mutant with the design, by the row's eqy or Yosys script."""
+    proof = proof_of(row)
     work = prepare(row, build)
     if work is None:
-        return row, "line-gone", ""
+        return "line gone", ""
     # The script names the mutant's copy as @MUTANT@ and runs from the repository root
     with open(proof) as handle:
         text = handle.read().replace("@MUTANT@", os.path.join(work, "src"))
@@ -233,8 +290,7 @@ def prove_one(row, build, proof):
         log = os.path.join(work, "proof.log")
         proc = subprocess.run(["yosys", "-q", "-l", log, "-s", script], capture_output=True,
                               text=True)
-        with open(log) as handle:
-            output = handle.read()
+        output = open(log).read() if os.path.exists(log) else ""
         proved = proc.returncode == 0 and "Equivalence successfully proven!" in output
     else:
         proc = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), script],
@@ -242,86 +298,112 @@ def prove_one(row, build, proof):
         output = proc.stdout
         proved = proc.returncode == 0 and "Successfully proved designs equivalent" in output
     if proved:
-        return row, "proved", ""
-    return row, "not-proved", (output + proc.stderr)[-400:]
+        return "proved equivalent", ""
+    return "not proved", (output + proc.stderr)[-400:]
 
 
-def run_one(row, build):
+# A build error is never a kill, but a test that builds and then fails, crashes or
+# trips its cycle watchdog is
+BUILD_ERROR = re.compile(r"%Error: Exiting due to|^\S+\.(cpp|h|c):\d+:\d+: error:", re.M)
+
+
+def test_one(row, build):
     work = prepare(row, build)
     if work is None:
-        return row, "line-gone", ""
+        return "line gone", ""
     source = os.path.join(work, "src")
     env = dict(os.environ, BUILD=os.path.join(work, "build"))
+    env.pop("MAKEFLAGS", None)
     try:
         proc = subprocess.run(["make", "--no-print-directory", "-C", source, row["test"],
                                "BUILD=" + os.path.join(work, "build"), "SIM_OPT=-O0"],
-                              capture_output=True, text=True, timeout=900, env=env)
+                              capture_output=True, text=True, env=env,
+                              timeout=TIME_LIMIT.get(row["test"], DEFAULT_LIMIT))
         output = proc.stdout + proc.stderr
     except subprocess.TimeoutExpired:
-        return row, "timeout", ""
+        return "time-out", ""
     with open(os.path.join(work, "log.txt"), "w") as handle:
         handle.write(output)
     summary = re.findall(r"^\S+: (\d+) passed, (\d+) failed", output, re.M)
+    if BUILD_ERROR.search(output):
+        return "no build", output[-400:]
     if any(int(failed) > 0 for _, failed in summary) or "Assertion failed" in output \
-            or "WATCHDOG" in output:
-        return row, "killed", ""
-    if proc.returncode != 0 and not summary:
-        return row, "no-build", output[-400:]
-    return row, "survived", ""
+            or "WATCHDOG" in output or proc.returncode != 0:
+        return "killed", ""
+    return "survived", ""
 
 
-def run(table, build, jobs, only=()):
+def judge(row, build):
+    started = time.time()
+    if proof_of(row):
+        status, detail = prove_one(row, build)
+    elif row["reason"]:
+        status, detail = "waived", ""
+    else:
+        status, detail = test_one(row, build)
+    return row, status, detail, time.time() - started
+
+
+def run(table, build, jobs, only=(), sample=False):
     rows = read_table(table)
     if not rows:
         print("mutants: the table is empty")
-        print("0 passed, 1 failed")
         return 1
     os.makedirs(build, exist_ok=True)
-    selected = [row for row in rows if not only or row["id"] in only]
-    active = [row for row in selected if not row["waiver"]]
-    proofs = {}
-    for row in selected:
-        for suffix in (".eqy", ".ys"):
-            if row["waiver"] and os.path.exists(f"dv/mutants/{row['id']}{suffix}"):
-                proofs[row["id"]] = f"dv/mutants/{row['id']}{suffix}"
-    results = []
-    # A waiver backed by an eqy script is a proof, so it runs like a test
-    for row in selected:
-        if row["id"] in proofs:
-            row, status, detail = prove_one(row, build, proofs[row["id"]])
-            print(f"{row['id']} {row['unit']:<10} {row['file']}:{row['line']} "
-                  f"{row['operator']:<16} {status}", flush=True)
-            if detail:
-                print(detail)
-            results.append("killed" if status == "proved" else status)
+    selected = [row for row in rows if (not only or row["id"] in only)
+                and (not sample or row["ci"] == "yes")]
+
+    # Proofs first, one at a time, because the stack proof needs 2.5 GB
+    ordered = [row for row in selected if proof_of(row)]
+    ordered += [row for row in selected if not proof_of(row)]
+    results = {}
+    report = open(os.path.join(build, "results.tsv"), "w")
+    report.write("id\tunit\tfile\tline\toperator\ttest\toutcome\tseconds\n")
+
+    def show(row, status, detail, seconds):
+        results[row["id"]] = status
+        print(f"{row['id']} {row['unit']:<10} {row['file']}:{row['line']} "
+              f"{row['operator']:<16} {row['test']:<12} {status} ({seconds:.0f} s)", flush=True)
+        if status == "waived":
+            print(f"    {row['reason']}")
+        if detail:
+            print(detail)
+        report.write(f"{row['id']}\t{row['unit']}\t{row['file']}\t{row['line']}\t"
+                     f"{row['operator']}\t{row['test']}\t{status}\t{seconds:.0f}\n")
+        report.flush()
+
+    proofs = [row for row in ordered if proof_of(row)]
+    for row in proofs:
+        show(*judge(row, build))
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        for row, status, detail in pool.map(lambda r: run_one(r, build), active):
-            print(f"{row['id']} {row['unit']:<10} {row['file']}:{row['line']} "
-                  f"{row['operator']:<16} {status}", flush=True)
-            if detail:
-                print(detail)
-            results.append(status)
-    for row in selected:
-        if row["waiver"] and row["id"] not in proofs:
-            print(f"{row['id']} {row['unit']:<10} waived: {row['waiver']}")
-    killed = results.count("killed")
-    print(f"mutants: {killed} passed, {len(results) - killed} failed")
-    return 0 if killed == len(results) else 1
+        for outcome in pool.map(lambda r: judge(r, build), ordered[len(proofs):]):
+            show(*outcome)
+    report.close()
+
+    counts = {name: list(results.values()).count(name) for name in OUTCOMES}
+    errors = len(results) - sum(counts.values())
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print("mutants: " + ", ".join(f"{counts[name]} {name}" for name in OUTCOMES)
+          + f", {errors} not decided, of {len(results)} rows "
+          f"({usage.ru_utime + usage.ru_stime:.0f} CPU seconds)")
+    ok = counts["survived"] == 0 and errors == 0 and counts["waived"] <= 2
+    return 0 if ok else 1
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("action", choices=["draw", "run"])
     parser.add_argument("--table", default="dv/mutants.tsv")
-    parser.add_argument("--units", default="")
+    parser.add_argument("--files", default="", help="draw only for these RTL files")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--ids", default="", help="run only these rows")
+    parser.add_argument("--sample", action="store_true", help="run only the CI sample")
     args = parser.parse_args()
     if args.action == "draw":
-        draw(args.table, args.units.split())
+        draw(args.table, args.files.split())
         return 0
-    return run(args.table, args.build, max(1, args.jobs // 2), args.ids.split())
+    return run(args.table, args.build, max(1, args.jobs // 2), args.ids.split(), args.sample)
 
 
 if __name__ == "__main__":
