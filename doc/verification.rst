@@ -93,8 +93,8 @@ on a failure. ``make test`` runs all of them, several at a time.
      - The short suite with ``leaf_line_queue_pause`` of the wait checker,
        which asserts that leaf issue never waits for line queue room
 
-Deliberate test bugs are listed in ``dv/mutants.tsv`` and run by ``make
-mutants``. The protocol models of the cache and stack run under ``make
+Deliberate test bugs are listed in ``dv/mutants.tsv``. ``make mutants`` runs
+the CI sample of them and ``make mutants-all`` runs all of them (see below). The protocol models of the cache and stack run under ``make
 model``. Measurements of the requirements' targets are separate targets
 outside CI, described below.
 
@@ -338,6 +338,136 @@ staging releases pass through box issue's release queue, which can take two
 releases in a cycle and gives one, and we think a release that meets another
 is the one that misses, although this has not been traced.
 
+Deliberate test bugs
+--------------------
+
+A deliberate test bug (a mutant) is a one-line fault in a copy of the RTL.
+Each row of ``dv/mutants.tsv`` gives the file and line, the old and new text,
+the operator that made the fault and the test that must catch it.
+``scripts/mutants.py`` copies the repository into the build folder, applies
+the row there and runs the row's test on the copy, built at ``-O0``. The
+product is never changed.
+
+Drawing rows
+~~~~~~~~~~~~
+
+Every RTL file with logic has at least two rows. The RAM macro models
+(``fakeram*``, ``fakeregfile*``) hold none of our logic and have none. A
+line is a candidate when it assigns or tests something and one of the fixed
+operators applies to it (``==`` to ``!=``, ``&&`` to ``||``, ``+`` to
+``-``, ``1'b0`` to ``1'b1``, dropping a ``!`` and so on). For each file
+``make mutants-draw FILES="rtl/jrt_fifo.v ..."`` shuffles the candidates
+with ``shuf``, seeded with the file's name, and takes lines until the file
+has two rows, one on a control line and one on a data line where the file
+has both. A second ``shuf`` picks the operator of each line. A file with a
+single candidate line gets a second operator on that line. The step of a
+``for`` loop is never changed, because a step that runs away leaves Yosys
+elaborating forever and the model looping inside one cycle. Five files have
+a single row because their one line takes only one operator
+(``jrt_box_delay.v``, ``jrt_div_low.v``, ``jrt_fp_minmax.v``,
+``jrt_hit_unpack.v`` and ``jrt_tri_delay.v``).
+
+Draws only add rows. A row leaves the table only when its copy does not
+build or its line is gone from the RTL. A line that has moved is found by
+its text, and of several equal lines the one nearest the drawn line number
+is taken. Rows M21 and M30 left this way when their lines in
+``jrt_intake.v`` and ``jrt_regs.v`` were rewritten, and M39 and M108, which
+reversed the step of the loops in ``jrt_box_delay.v`` and
+``jrt_tri_delay.v``, left because Yosys never finished elaborating them.
+
+The test of a row is its unit's own test. Files that only the top level
+reaches (``jrt_box_ctrl``, ``jrt_setup_ctrl``, ``jrt_leaf_ctrl``,
+``jrt_leaf_pick``, ``jrt_inst_ctrl``, ``jrt_pop_ctrl``,
+``jrt_finish_ctrl``, ``jrt_resume_ctrl``, ``jrt_slot_queue`` and
+``jrt_top``) are tested by ``test-top``.
+
+Outcomes
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Meaning
+   * - killed
+     - The test built and then failed. A failed check, an assertion, the
+       testbench's cycle watchdog and a crash all count.
+   * - proved equivalent
+     - The row's proof in ``dv/mutants/`` shows that the fault cannot change
+       what the design does. The reason is in the table.
+   * - survived
+     - The test passed. The row needs a test case that kills it or a proof.
+   * - waived
+     - The table gives a reason and there is no proof. At most two rows may
+       be waived.
+   * - not decided
+     - The copy did not build, the test ran past its wall-clock limit (20
+       minutes, and an hour for ``test-top``), the line is gone or the proof
+       failed.
+
+Both targets print one line per row with its outcome and time, write
+``results.tsv`` in their build folder and end with the count of each
+outcome. They fail if a row survives or is not decided, or if more than two
+are waived.
+
+The CI sample
+~~~~~~~~~~~~~
+
+``make mutants`` runs only the rows marked ``yes`` in the table's ``ci``
+column. These are the rows of the first draw that are still in the table,
+which gave each unit its share of 30 with half of them in control logic.
+They took about 1,700 CPU seconds, which fits CI's half hour on two cores
+beside the other targets. The later rows are left to ``make mutants-all``
+because about a fifth of them need the top-level model, which takes about
+two minutes of two cores to build at ``-O0`` before its test runs.
+
+@RESULTS@
+
+Equivalent mutants
+~~~~~~~~~~~~~~~~~~
+
+A mutant whose fault cannot change the design's behaviour gets its reason
+in the table and a proof in ``dv/mutants/``, named after the row. The script
+runs the proof in place of the test and counts the row as proved equivalent
+only when the proof succeeds. ``dv/mutants/M03.eqy`` checks the operand unpack of the
+divider with the mutant's ``jrt_lzc`` against the design. It matches only
+the ports, so eqy solves one combinational partition per output with the
+SAT strategy, in a few seconds instead of the ten minutes of one partition
+per internal bit. ``dv/mutants/M13.ys`` checks ``jrt_setup`` by induction
+with Yosys's equivalence passes. The mutant's quotient count runs 0, 3, 2
+where the design's runs 0, 1, 2, so ``dv/mutants/M13.enc`` matches each
+count with its negative, and the multiplier, which is the same file on both
+sides, is kept as one black box. These two proofs together take under a
+minute on two cores.
+
+M18 sets the stack's default top index to 7 instead of 0. That index only
+picks the bank read when no entry was kept, so the fault changes
+``m_pop_entry`` only while ``m_pop_found`` is low, and the entry has no
+meaning then. The argument has two parts. First, ``dv/mutants/M18.ys``
+checks ``jrt_stack_found`` (a wrapper in ``dv/mutants`` that passes every
+port of ``jrt_stack`` through and shows ``m_pop_entry`` only while
+``m_pop_found`` is high) against the same wrapper around the mutant's stack,
+at the stack's full size. Every signal of the same name is matched except
+the top index and the registers that hold the pop entry. The bank RAM
+wrappers and ``jrt_spill`` are the same files on both sides, so they are cut
+out as ports, which compares their inputs and shares their outputs. Yosys
+matches the rest of the two netlists by structure, except in the top index
+logic, where the two sides really differ. The SAT pass then settles every
+signal but ``m_pop_entry``, whose held value needs the cycle before, and
+induction over the whole state settles that, as for M13. The proof took
+about two minutes and 2.5 GB on a loaded machine. Against a copy whose pop
+returns the bank above the top index it fails on ``m_pop_entry``, and
+against mutant M19 it fails too, as it should.
+
+Second, the top level must never use the entry of a pop that found nothing.
+The entry reaches only ``jrt_pop_ctrl``, whose control write and box and
+leaf enqueues carry it, and ``pop_entry_found`` in ``jrt_top_chk`` asserts
+in every top-level test that none of the three is valid without a found
+pop. A control write lane of the ray buffer whose valid is low leaves its
+slot unchanged, so the written data is then unused too, and
+``idle_lane_writes_nothing`` in ``jrt_ray_field_chk`` and ``jrt_ray_seq_chk``
+asserts that for every lane of every field group.
+
 Formal proofs
 -------------
 
@@ -489,51 +619,6 @@ that takes over without a pick starts its own count again. The proof assumes
 that a new head has not reached the escalation age, so at the top level a
 head that arrives older than that, or a new ``ESC_AGE``, starts every count
 again.
-
-Equivalent mutants
-~~~~~~~~~~~~~~~~~~
-
-A mutant whose fault cannot change the design's behaviour is waived in
-``dv/mutants.tsv`` with its reason, and where a proof exists ``make
-mutants`` runs it in place of a test and counts it as a kill only when it
-proves equivalence. ``dv/mutants/M03.eqy`` checks the operand unpack of the
-divider with the mutant's ``jrt_lzc`` against the design. It matches only
-the ports, so eqy solves one combinational partition per output with the
-SAT strategy, in a few seconds instead of the ten minutes of one partition
-per internal bit. ``dv/mutants/M13.ys`` checks ``jrt_setup`` by induction
-with Yosys's equivalence passes. The mutant's quotient count runs 0, 3, 2
-where the design's runs 0, 1, 2, so ``dv/mutants/M13.enc`` matches each
-count with its negative, and the multiplier, which is the same file on both
-sides, is kept as one black box. These two proofs together take under a
-minute on two cores.
-
-M18 sets the stack's default top index to 7 instead of 0. That index only
-picks the bank read when no entry was kept, so the fault changes
-``m_pop_entry`` only while ``m_pop_found`` is low, and the entry has no
-meaning then. The argument has two parts. First, ``dv/mutants/M18.ys``
-checks ``jrt_stack_found`` (a wrapper in ``dv/mutants`` that passes every
-port of ``jrt_stack`` through and shows ``m_pop_entry`` only while
-``m_pop_found`` is high) against the same wrapper around the mutant's stack,
-at the stack's full size. Every signal of the same name is matched except
-the top index and the registers that hold the pop entry. The bank RAM
-wrappers and ``jrt_spill`` are the same files on both sides, so they are cut
-out as ports, which compares their inputs and shares their outputs. Yosys
-matches the rest of the two netlists by structure, except in the top index
-logic, where the two sides really differ. The SAT pass then settles every
-signal but ``m_pop_entry``, whose held value needs the cycle before, and
-induction over the whole state settles that, as for M13. The proof took
-about two minutes and 2.5 GB on a loaded machine. Against a copy whose pop
-returns the bank above the top index it fails on ``m_pop_entry``, and
-against mutant M19 it fails too, as it should.
-
-Second, the top level must never use the entry of a pop that found nothing.
-The entry reaches only ``jrt_pop_ctrl``, whose control write and box and
-leaf enqueues carry it, and ``pop_entry_found`` in ``jrt_top_chk`` asserts
-in every top-level test that none of the three is valid without a found
-pop. A control write lane of the ray buffer whose valid is low leaves its
-slot unchanged, so the written data is then unused too, and
-``idle_lane_writes_nothing`` in ``jrt_ray_field_chk`` and ``jrt_ray_seq_chk``
-asserts that for every lane of every field group.
 
 .. include:: arch/model.rst
 .. include:: arch/harness.rst

@@ -7,6 +7,7 @@ import os
 import re
 import resource
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -153,10 +154,16 @@ def shuf(items, seed):
 def mutate(text, operator_index):
     code, sep, comment = text.partition("//")
     name, pattern, replacement = OPERATORS[operator_index]
-    new_code, count = re.subn(pattern, replacement, code, count=1)
+
+    # Leave a for loop's step alone: a step that runs away never ends elaboration
+    head, step = code, ""
+    if re.match(r"\s*for\b", code) and code.count(";") >= 2:
+        cut = code.rindex(";")
+        head, step = code[:cut], code[cut:]
+    new_head, count = re.subn(pattern, replacement, head, count=1)
     if count == 0:
         return None
-    return new_code + sep + comment
+    return new_head + step + sep + comment
 
 
 def draw_file(path, rows, next_id):
@@ -302,9 +309,13 @@ def prove_one(row, build):
     return "not proved", (output + proc.stderr)[-400:]
 
 
-# A build error is never a kill, but a test that builds and then fails, crashes or
-# trips its cycle watchdog is
+# A build error is never a kill, and neither is a test that stops before it checks
+# anything. A kill needs the test's own word: a failed check or count, an
+# assertion, the cycle watchdog or a simulator error.
 BUILD_ERROR = re.compile(r"%Error: Exiting due to|^\S+\.(cpp|h|c):\d+:\d+: error:", re.M)
+NO_TEST = re.compile(r"Traceback|No module named|not available|no vectors|command not found")
+KILL = re.compile(r"^\S+: \d+ passed, [1-9]\d* failed|\bFAIL\b|Assertion failed|WATCHDOG|"
+                  r"^%(Error|Fatal): \S+:\d+:", re.M)
 
 
 def test_one(row, build):
@@ -314,22 +325,27 @@ def test_one(row, build):
     source = os.path.join(work, "src")
     env = dict(os.environ, BUILD=os.path.join(work, "build"))
     env.pop("MAKEFLAGS", None)
+    # The test runs in its own process group, so a time-out stops the simulator too
+    proc = subprocess.Popen(["make", "--no-print-directory", "-C", source, row["test"],
+                             "BUILD=" + os.path.join(work, "build"), "SIM_OPT=-O0"],
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            env=env, start_new_session=True)
     try:
-        proc = subprocess.run(["make", "--no-print-directory", "-C", source, row["test"],
-                               "BUILD=" + os.path.join(work, "build"), "SIM_OPT=-O0"],
-                              capture_output=True, text=True, env=env,
-                              timeout=TIME_LIMIT.get(row["test"], DEFAULT_LIMIT))
-        output = proc.stdout + proc.stderr
+        output, _ = proc.communicate(timeout=TIME_LIMIT.get(row["test"], DEFAULT_LIMIT))
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
         return "time-out", ""
     with open(os.path.join(work, "log.txt"), "w") as handle:
         handle.write(output)
-    summary = re.findall(r"^\S+: (\d+) passed, (\d+) failed", output, re.M)
     if BUILD_ERROR.search(output):
         return "no build", output[-400:]
-    if any(int(failed) > 0 for _, failed in summary) or "Assertion failed" in output \
-            or "WATCHDOG" in output or proc.returncode != 0:
+    if NO_TEST.search(output):
+        return "no test", output[-400:]
+    if KILL.search(output):
         return "killed", ""
+    if proc.returncode != 0:
+        return "stopped", output[-400:]
     return "survived", ""
 
 

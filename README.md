@@ -73,7 +73,7 @@ fails on any failing test before it judges the coverage figures.
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
 | `make formal` | Unbounded proofs of ready-list slot ownership and of MSHR merging with the drop of unsent reads, and a bounded proof of the scheduler wait, all at small sizes (`dv/formal/`) | Full sizes, and an unbounded scheduler proof |
-| `make mutants` | The 30 deliberate test bugs of `dv/mutants.tsv`, each against its test or an equivalence proof | Faults on lines outside the drawn rows |
+| `make mutants` | The CI sample of the deliberate test bugs in `dv/mutants.tsv` (the rows marked in its `ci` column), each against its test or an equivalence proof | The other rows, which `make mutants-all` runs outside CI, and faults on lines outside the drawn rows |
 
 The CI machine has two cores, and `.ci/run` took 1,267 s there on the
 previous release. On this release a clean-clone `.ci/run` took 1,669 s on
