@@ -98,6 +98,12 @@ mutants:
 mutants-all:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants-all --jobs $(JOBS)
 
+# One top-level test in its short form, for the rows of files that only the top level reaches
+top-short-%:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=$* +short
+
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table dv/mutants.tsv --files "$(FILES)"
 

@@ -15,35 +15,39 @@ import time
 
 # Every RTL file with logic belongs to one unit and the test that must catch its faults.
 # The first pattern that matches a file name decides; the RAM macro models are not ours.
+# Files that only the top level reaches get one short top-level test, because the
+# whole short suite runs about 20 minutes on the -O0 model.
 UNITS = [
     (r"jrt_fp_\w+\.v", "fp", "test-fp"),
     (r"jrt_(lzc|div_\w+|clock_gate)\.v", "div", "test-div"),
-    (r"jrt_box_ctrl\.v", "box", "test-top"),
+    (r"jrt_box_ctrl\.v", "box", "top-short-random"),
     (r"jrt_box_\w+\.v", "box", "test-box"),
     (r"jrt_tri_\w+\.v", "tri", "test-tri"),
     (r"jrt_hit_\w+\.v", "commit", "test-commit"),
-    (r"jrt_(finish_ctrl|resume_ctrl|slot_queue)\.v", "commit", "test-top"),
+    (r"jrt_finish_ctrl\.v", "commit", "top-short-random"),
+    (r"jrt_(resume_ctrl|slot_queue)\.v", "commit", "top-short-resume"),
     (r"jrt_intake\w*\.v", "intake", "test-intake"),
     (r"jrt_(regs|ctx_table)\.v", "regs", "test-regs"),
     (r"jrt_result\.v", "result", "test-result"),
     (r"jrt_(sched\w*|ready_lists|fifo)\.v", "sched", "test-sched"),
     (r"jrt_(stack|spill|deep_lists)\.v", "stack", "test-stack"),
-    (r"jrt_pop_ctrl\.v", "stack", "test-top"),
+    (r"jrt_pop_ctrl\.v", "stack", "top-short-random"),
     (r"jrt_(ray_\w+|ram_\w+)\.v", "ray_buffer", "test-raybuf"),
-    (r"jrt_setup_ctrl\.v", "setup", "test-top"),
+    (r"jrt_setup_ctrl\.v", "setup", "top-short-random"),
     (r"jrt_setup\w*\.v", "setup", "test-setup"),
     (r"jrt_(node_cache\w*|mshr)\.v", "cache", "test-cache"),
     (r"jrt_axi_\w+\.v", "axi", "test-cache"),
-    (r"jrt_inst_ctrl\.v", "inst", "test-top"),
+    (r"jrt_inst_ctrl\.v", "inst", "top-short-instburst"),
     (r"jrt_inst_xform\.v", "inst", "test-inst"),
-    (r"jrt_leaf_\w+\.v", "leaf", "test-top"),
-    (r"jrt_top\.v", "top", "test-top"),
+    (r"jrt_leaf_\w+\.v", "leaf", "top-short-random"),
+    (r"jrt_top\.v", "top", "top-short-random"),
 ]
 
 # Rows wanted per file, and the wall-clock limit of one test in seconds
 PER_FILE = 2
 TIME_LIMIT = {"test-top": 3600}
 DEFAULT_LIMIT = 1200
+
 
 # Fixed operator list: (name, pattern, replacement)
 OPERATORS = [
