@@ -21,6 +21,7 @@ constexpr int kSteps = 6;
 constexpr int kLatency = 8;
 constexpr int kTagCount = 1 << 12;
 constexpr int kMaxFailPrints = 20;
+constexpr uint64_t kWatchdogCycles = 4096;
 
 const char* const kClassNames[] = {"directed", "uniform", "close-exponent", "subnormal",
                                    "near-overflow", "near-underflow"};
@@ -39,6 +40,9 @@ struct Pending {
 
 // Thrown to end the run once a bound-checker assertion has failed
 struct AssertionStop {};
+
+// Thrown when requests wait and nothing moves for kWatchdogCycles
+struct WatchdogStop {};
 
 struct Requester {
   const char* name;
@@ -132,6 +136,7 @@ class Bench {
   bool stop_feeding_ = false;
   bool latency_seen_ = false;
   uint64_t latency_ = 0;
+  uint64_t progress_cycle_ = 0;
 };
 
 void Bench::TakeResult(int index, bool valid, uint32_t q, uint32_t tag) {
@@ -145,6 +150,7 @@ void Bench::TakeResult(int index, bool valid, uint32_t q, uint32_t tag) {
     Fail(text);
     return;
   }
+  progress_cycle_ = cycle_;
   const Pending& pending = found->second;
   uint64_t latency = cycle_ - pending.issue_cycle;
   if (!latency_seen_) {
@@ -191,7 +197,18 @@ int Bench::Cycle(bool saturate) {
     ++requester->accepted;
     ++accepted;
   }
+  if (accepted) progress_cycle_ = cycle_;
   ++cycle_;
+
+  // Cycle watchdog
+  bool waiting = requesters_[0].valid || requesters_[1].valid || !requesters_[0].outstanding.empty() ||
+                 !requesters_[1].outstanding.empty();
+  if (waiting && cycle_ - progress_cycle_ > kWatchdogCycles) {
+    std::printf("div: WATCHDOG seed %" PRIu64 ", no request accepted and no result for %" PRIu64 " cycles\n", seed_,
+                kWatchdogCycles);
+    Fail("watchdog");
+    throw WatchdogStop{};
+  }
   return accepted;
 }
 
@@ -210,6 +227,7 @@ void Bench::ResetCycles(int cycles, bool check_quiet) {
     ++cycle_;
   }
   top_->rst_n = 1;
+  progress_cycle_ = cycle_;
 }
 
 void Bench::Traffic(uint64_t cycles) {
@@ -333,6 +351,7 @@ int Bench::Run() {
     Check(latency_seen_ && latency_ == kLatency, "latency differs from 8 cycles");
   } catch (const AssertionStop&) {
     Fail("a bound-checker assertion failed, run ended");
+  } catch (const WatchdogStop&) {
   }
   std::printf("div: latency %" PRIu64 " cycles from request accepted to result valid\n", latency_);
   std::printf("div: %" PRIu64 " vectors used, %" PRIu64 " cycles, setup %" PRIu64 " and commit %" PRIu64
