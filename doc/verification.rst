@@ -39,6 +39,10 @@ on a failure. ``make test`` runs all of them, several at a time.
      - Exact compares, ties, tmin and tmax boundaries, culling refresh,
        finish, park and resume, the divide list under saturated leaf issue
        and with every triangle parking
+   * - ``test-finish``
+     - Commit's results and the end queue of ``jrt_finish_ctrl`` taking
+       turns into the result unit while results arrive in every cycle, with
+       one to six rays ending at once
    * - ``test-intake``, ``test-regs``, ``test-result``
      - Admission at every quota boundary, every register and refused write
        through the C register header, result formatting and per-port

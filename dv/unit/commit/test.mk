@@ -52,3 +52,21 @@ $(RATIO_SIM): $(RATIO_RTL) $(RATIO_TB) rtl/jrt_defs.vh dv/unit/commit/test.mk
 	  -Wno-fatal -Irtl --top-module jrt_hit_ratio -Mdir $(COMMIT_BUILD)/ratio \
 	  -CFLAGS "-O2" -LDFLAGS "-lgmpxx -lgmp" \
 	  $(RATIO_RTL) $(abspath $(RATIO_TB)) >$(COMMIT_BUILD)/ratio_verilate.log
+
+# Turn taking of results and the end queue in jrt_finish_ctrl
+FINISH_SIM := $(COMMIT_BUILD)/finish/Vtb_finish
+FINISH_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/jrt_finish_ctrl.f)
+
+UNIT_TESTS += test-finish
+
+.PHONY: test-finish
+
+test-finish: $(FINISH_SIM)
+	$(FINISH_SIM) +verilator+rand+reset+2 +verilator+seed+1
+
+$(FINISH_SIM): $(FINISH_RTL) dv/unit/commit/tb_finish.sv rtl/jrt_defs.vh rtl/jrt_finish_ctrl.f dv/unit/commit/test.mk
+	@mkdir -p $(COMMIT_BUILD)
+	verilator --binary --timing -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Irtl --top-module tb_finish -Mdir $(COMMIT_BUILD)/finish -CFLAGS "$(SIM_OPT)" \
+	  $(FINISH_RTL) rtl/sva/jrt_finish_ctrl_chk.sv rtl/sva/jrt_slot_queue_chk.sv \
+	  dv/unit/commit/tb_finish.sv >$(COMMIT_BUILD)/finish_verilate.log
