@@ -395,7 +395,7 @@ Outcomes
      - Meaning
    * - killed
      - The test built and then failed. A failed check, an assertion, the
-       testbench's cycle watchdog and a crash all count.
+       testbench's cycle watchdog and a simulator error all count.
    * - proved equivalent
      - The row's proof in ``dv/mutants/`` shows that the fault cannot change
        what the design does. The reason is in the table.
@@ -405,9 +405,10 @@ Outcomes
      - The table gives a reason and there is no proof. At most two rows may
        be waived.
    * - not decided
-     - The copy did not build, the test ran past its wall-clock limit (20
-       minutes, and an hour for ``test-top``), the line is gone or the proof
-       failed.
+     - The copy did not build, the test stopped without a failing check (a
+       crash, or a generator that could not run), the test ran past its
+       wall-clock limit (20 minutes, and an hour for ``test-top``), the line
+       is gone or the proof failed.
 
 Both targets print one line per row with its outcome and time, write
 ``results.tsv`` in their build folder and end with the count of each

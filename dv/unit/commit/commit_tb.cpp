@@ -512,6 +512,16 @@ void take_reads(Bench& bench) {
 void observe(Bench& bench) {
   Vjrt_hit_commit* d = bench.dut.get();
 
+  // An output for a slot that holds no ray of this round
+  size_t count = bench.rays.size();
+  if ((d->m_step_valid && d->m_step_slot >= count) || (d->m_done_valid && d->m_done_slot >= count) ||
+      (d->m_res_valid && d->m_res_slot >= count)) {
+    bench.failed++;
+    std::printf("commit: FAIL seed %ld cycle %lu step, leaf end or result for slot beyond the %zu rays\n",
+                bench.seed, (unsigned long)bench.cycle, count);
+    return;
+  }
+
   if (d->m_step_valid && !bench.rays[d->m_step_slot].await_step) {
     bench.fail(bench.rays[d->m_step_slot], "step without a triangle or resume in flight");
   } else if (d->m_step_valid) {
