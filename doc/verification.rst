@@ -39,6 +39,9 @@ on a failure. ``make test`` runs all of them, several at a time.
      - Exact compares, ties, tmin and tmax boundaries, culling refresh,
        finish, park and resume, the divide list under saturated leaf issue
        and with every triangle parking
+   * - ``test-pick``
+     - The round robin that picks commit's next result (``jrt_hit_pick``)
+       against a loop from the start, on 200,000 random request patterns
    * - ``test-finish``
      - Commit's results and the end queue of ``jrt_finish_ctrl`` taking
        turns into the result unit while results arrive in every cycle, with

@@ -70,3 +70,19 @@ $(FINISH_SIM): $(FINISH_RTL) dv/unit/commit/tb_finish.sv rtl/jrt_defs.vh rtl/jrt
 	  -Wno-fatal -Irtl --top-module tb_finish -Mdir $(COMMIT_BUILD)/finish -CFLAGS "$(SIM_OPT)" \
 	  $(FINISH_RTL) rtl/sva/jrt_finish_ctrl_chk.sv rtl/sva/jrt_slot_queue_chk.sv \
 	  dv/unit/commit/tb_finish.sv >$(COMMIT_BUILD)/finish_verilate.log
+
+# Result round robin of jrt_hit_pick against its own loop
+PICK_SIM := $(COMMIT_BUILD)/pick/Vtb_pick
+
+UNIT_TESTS += test-pick
+
+.PHONY: test-pick
+
+test-pick: $(PICK_SIM)
+	$(PICK_SIM) +verilator+rand+reset+2 +verilator+seed+1
+
+$(PICK_SIM): rtl/jrt_hit_pick.v dv/unit/commit/tb_pick.sv dv/unit/commit/test.mk
+	@mkdir -p $(COMMIT_BUILD)
+	verilator --binary --timing -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Irtl --top-module tb_pick -Mdir $(COMMIT_BUILD)/pick -CFLAGS "$(SIM_OPT)" \
+	  rtl/jrt_hit_pick.v dv/unit/commit/tb_pick.sv >$(COMMIT_BUILD)/pick_verilate.log
