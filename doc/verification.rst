@@ -39,6 +39,10 @@ on a failure. ``make test`` runs all of them, several at a time.
      - Exact compares, ties, tmin and tmax boundaries, culling refresh,
        finish, park and resume, the divide list under saturated leaf issue
        and with every triangle parking
+   * - ``test-leaf-pick``
+     - Turns of leaf issue (``jrt_leaf_pick``) between the scheduler's pick,
+       fill reissues and held records, with the line queue room back every
+       first to fourth cycle
    * - ``test-pick``
      - The round robin that picks commit's next result (``jrt_hit_pick``)
        against a loop from the start, on 200,000 random request patterns

@@ -19,3 +19,21 @@ $(SCHED_DIR)/Vtb_sched: $(SCHED_RTL) $(SCHED_SVA) $(SCHED_TB) rtl/jrt_defs.vh dv
 
 test-sched: $(SCHED_DIR)/Vtb_sched
 	$(SCHED_DIR)/Vtb_sched +seed=1 +verilator+rand+reset+2 +verilator+seed+1
+
+# Leaf issue turns of jrt_leaf_pick while the line queue room comes and goes
+LEAF_PICK_SIM := $(SCHED_DIR)/leaf_pick/Vtb_leaf_pick
+
+UNIT_TESTS += test-leaf-pick
+
+.PHONY: test-leaf-pick
+
+test-leaf-pick: $(LEAF_PICK_SIM)
+	$(LEAF_PICK_SIM) +verilator+rand+reset+2 +verilator+seed+1
+
+$(LEAF_PICK_SIM): $(SCHED_RTL) rtl/jrt_leaf_pick.v rtl/sva/jrt_leaf_pick_chk.sv $(SCHED_SVA) \
+    dv/unit/sched/tb_leaf_pick.sv rtl/jrt_defs.vh dv/unit/sched/test.mk
+	@mkdir -p $(SCHED_DIR)
+	verilator --binary --timing -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Irtl --top-module tb_leaf_pick -Mdir $(SCHED_DIR)/leaf_pick -CFLAGS "$(SIM_OPT)" \
+	  $(SCHED_RTL) rtl/jrt_leaf_pick.v $(SCHED_SVA) rtl/sva/jrt_leaf_pick_chk.sv \
+	  dv/unit/sched/tb_leaf_pick.sv >$(SCHED_DIR)/leaf_pick_verilate.log
