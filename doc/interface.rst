@@ -633,7 +633,7 @@ head first. It never holds back the context's other rays. A reserved block is
 released at most 24 cycles after the ray is picked, unless the ray spilled,
 and a staged block is free once its write is accepted. The wait for a block
 counts against the wait bound, except while every block the context holds is
-staged behind its own AXI cap.
+a staged spill and the context may not reserve another (see `Scheduling`_).
 
 A staged spill keeps one unit of its context's ``AXICAP``. A read of the
 context is issued only while its outstanding transactions plus one for a
@@ -998,17 +998,20 @@ Scheduling
 ----------
 
 Setup, box and leaf issue each have a scheduler over the sixteen contexts.
-Each context has a first-in first-out list of ready rays for each, and each
-issue costs one unit of the context's deficit. The schedulers use deficit
-round robin with the context weights (1 to 15) as quanta.
+Each context has a first-in first-out list of ready rays for each, and the
+schedulers use deficit round robin with the context weights (1 to 15) as
+quanta. Every issue slot a context uses costs one unit of its deficit, whether
+the ray came from the scheduler's pick or from another path into the same
+pipeline (a reissue, a held instance record or an object-space setup).
 
 A ray is ready when its next step needs only a pipeline: setup, a box test,
 or a leaf test of one triangle or instance record. A ray that waits on memory
 is not ready. This covers a miss waiting for its fill (on an MSHR or on its
-context's miss-wait list) and a spill or stack fill held back by its own
-context's AXI cap, including a deep ray whose staging is taken only by spills
-that its own cap holds back. Every other wait counts. This includes time in
-the queues in front of the lists, any other wait for spill staging, and a
+context's miss-wait list), a spill or stack fill held back by its own
+context's AXI cap, and a deep ray while every staging block that its context
+holds is a staged spill and the context may not reserve another. Every other
+wait counts. This includes time in the queues in front of the lists, a staging
+block that is only reserved (from a deep ray's pick to its writeback), and a
 lookup answered with RETRY, because a ray that returns from its lookup with
 RETRY has not issued and its wait continues from where it started. A chained
 ray handed back by a fill is ready from that cycle.
@@ -1019,180 +1022,205 @@ The guarantees that tests check are these:
   context's share of box issue slots over every 10,000-cycle window is within
   5% of ``weight(c) / W`` of the active weights.
 - A ready ray of a context with a nonzero weight issues within 511 cycles of
-  becoming ready, whichever scheduler it waits for.
+  becoming ready, whichever pipeline and path it waits on.
 
-When the oldest list head of a scheduler has waited ``ESC_AGE`` cycles, it is
-issued ahead of the round-robin choice and charged to its context's deficit,
-and the context's ESCALATIONS counter advances. A context whose list empties
-loses its positive deficit but keeps a debt from escalations, which is
-limited to 32 issues. Apart from these guarantees
-the interleaving of contexts is free.
+Apart from these guarantees the interleaving of contexts is free.
 
-Wait budget
-~~~~~~~~~~~
+Paths and escalation
+~~~~~~~~~~~~~~~~~~~~
 
-The bound rests on admission. The slot and setup list limits of `Admission`_
-keep every list short enough to drain at its context's weighted share in
-about ``ESC_AGE`` cycles, so the weights decide the order and escalation stays
-a backstop. When escalation does fire, the oldest head goes first and then
-every older ray in that family's lists, one per issue, so a ready ray issues
-within ``ESC_AGE``, plus one issue for each ray older than it in the family,
-plus the cycles in which its scheduler cannot issue at all.
-
-The table works this out for the two worst cases: weights 1 and 15 (``W`` =
-16), and sixteen contexts with weights 1 to 15 and one more of 15 (``W`` =
-135). The drain is that of the weight-1 context's longest list at its share.
-The rays put ahead are the most that the admission limits allow in the
-family's lists at once, less the waiting ray. The divider gives setup about
-half of its divides when rays are hitting, so a setup issue takes 6 cycles.
-Box and leaf issue one ray per cycle.
+A ray reaches a pipeline on one of several paths, and each path keeps its
+rays in the order they became ready, with the head carrying that cycle:
 
 .. list-table::
    :header-rows: 1
 
-   * - List
+   * - Pipeline
+     - Paths
+   * - Setup
+     - Context setup lists, object-space queue
+   * - Box
+     - Context box lists, context deep lists, reissue queue
+   * - Leaf
+     - Context leaf lists, reissue queue, held instance records
+
+Normal picks are deficit round robin over the context lists. A context's box
+and deep lists count as one list, whose head is the older of the two heads.
+The other paths take turns with the scheduler: when a path and the scheduler
+both offer a ray, the one that did not issue last time goes first.
+
+Each pipeline has its own escalation age. Once the oldest head over every path
+of a pipeline has waited that age, it issues, whatever its path, and the
+ESCALATIONS counter of its context advances. No path gives way to another
+path's escalated issue without its own head's age being compared. An
+escalated issue is charged like any other, and escalation is never refused for
+debt. A context whose lists are empty loses its positive deficit but keeps its
+debt, which is limited to 32 issues. Issues charged beyond the limit are not
+recorded.
+
+For example, with weights 1 and 15 a weight-1 context gets one box issue slot
+in 16. If that context also has chained rays reissued at one slot in 40, its
+list picks fall to about one slot in 27 (one in 16 less one in 40), so its
+total stays at its share.
+
+Wait budget
+~~~~~~~~~~~
+
+The bound rests on admission and escalation. The slot limits of `Admission`_
+keep every context's lists short enough to drain at its weighted share in
+about the escalation age, so the weights decide the order. When a ray has
+waited the escalation age, every issue of its pipeline is a ray at least as
+old as it, one per cycle, until it issues. A ready ray therefore issues within
+the escalation age, plus one issue for each ray older than it on all paths of
+its pipeline, plus the cycles in which its pipeline cannot issue at all
+(pauses). Each sum below must be at most 511 cycles.
+
+The table gives each pipeline and path for three weight sets: 1 and 15
+(``W`` = 16), 15, 15, 15 and 1 (``W`` = 46), and sixteen contexts with weights
+1 to 15 and one more 15 (``W`` = 135). The drain is that of the weight-1
+context's longest list at its share. The older rays are the most that the
+admission limits allow on the pipeline's paths at once, less the waiting ray,
+and admission stops at 224 slots held in all. Box and leaf issue one ray per
+cycle, and a setup issue takes 6 cycles when the divider is shared with
+commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pipeline and path
      - Weights
      - Drain at share
-     - ``ESC_AGE``
-     - Rays put ahead
-     - Cycles per issue
+     - Escalation age
+     - Older rays
      - Pauses
-     - Bound
-   * - Setup
+     - Sum
+   * - Setup lists
      - 1, 15
      - 16 issues, 96
      - 256
-     - 15
-     - 9
-     - Object-space turns
+     - 15 at 9 cycles, 135
+     - In the cycles per issue
      - 391
-   * - Setup
+   * - Setup lists
      - 1 to 15, 15
      - 135 issues, 810
      - 256
-     - 23
-     - 9
-     - Object-space turns
+     - 23 at 9 cycles, 207
+     - In the cycles per issue
      - 463
    * - Object-space queue
      - Any
      - None
      - None
-     - 3
-     - 6
-     - World turns
+     - 3 at 6 cycles
+     - World turns, 54
      - 72
-   * - Box
+   * - Box lists
+     - 1, 15
+     - 14 rays, 224
+     - 240
+     - 223
+     - Landing gaps, 16
+     - 479
+   * - Box lists
+     - 15, 15, 15, 1
+     - 5 rays, 230
+     - 240
+     - 223
+     - Landing gaps, 16
+     - 479
+   * - Box lists
+     - 1 to 15, 15
+     - 2 rays, 270
+     - 240
+     - 223
+     - Landing gaps, 16
+     - 479
+   * - Deep lists
+     - 1, 15
+     - 14 rays, 224
+     - 240
+     - 223
+     - Landing gaps 16, staging 26
+     - 505
+   * - Deep lists
+     - 15, 15, 15, 1
+     - 5 rays, 230
+     - 240
+     - 223
+     - Landing gaps 16, staging 26
+     - 505
+   * - Deep lists
+     - 1 to 15, 15
+     - 2 rays, 270
+     - 240
+     - 223
+     - Landing gaps 16, staging 26
+     - 505
+   * - Box reissue queue
+     - Any
+     - 2 cycles per ray ahead
+     - 240
+     - 223
+     - Landing gaps, 16
+     - 479
+   * - Leaf lists
      - 1, 15
      - 14 rays, 224
      - 256
      - 223
-     - 1
-     - Landing gaps
-     - 479 plus gaps
-   * - Box
-     - 1 to 15, 15
-     - 2 rays, 270
-     - 256
-     - 229
-     - 1
-     - Landing gaps
-     - 485 plus gaps
-   * - Deep list
-     - 1 to 15, 15
-     - 2 rays, 270
-     - 256
-     - 229
-     - 1
-     - Landing gaps, staging
-     - 485 plus gaps
-   * - Leaf
-     - 1, 15
-     - 14 rays, 224
-     - 256
-     - 223
-     - 1
      - Line queue full
      - 479 plus pauses
-   * - Leaf
+   * - Leaf lists
      - 1 to 15, 15
      - 2 rays, 270
      - 256
      - 229
-     - 1
      - Line queue full
      - 485 plus pauses
 
-In the setup rows the weight-1 context may have one ray in setup and a
-weight-15 context 15 (``W`` = 16) or 2 (``W`` = 135), which gives the rays put
-ahead. An object-space ray returned by the instance step does not join a
-setup list. It waits in a four-entry queue in front of setup, and its wait
-counts from the cycle it enters that queue until setup takes it. World and
-object-space rays take turns into setup, two world rays for each object-space
-ray, so the setup scheduler gets a world entry at least every 9 cycles. That is
-the setup rows' cycles per issue, and it also covers the pause of setup,
-which picks only while the world queue in front of setup has room. An
-object-space ray waits for at most its
-three queue neighbours and two world rays before each of them and itself, 12
-entries or 72 cycles.
+The escalation ages in the table are the reset values. Escalation fires in
+normal operation in two places. With sixteen contexts the weight-1 context
+may hold two slots, and at one box issue in 135 its second ray waits 270
+cycles, past the box escalation age of 240. And the box reissue queue drains
+at one ray in two cycles outside escalation, so when a fill hands back more
+than 120 chained rays at once the last of them escalate. In both cases the sum
+holds. A box escalation age of 271 would keep the first case away, but the
+deep rows would then sum to 536.
 
-The pauses of the box and leaf schedulers are these:
+The pauses of the box pipeline are these:
 
-- A chained ray handed back by a fill is reissued beside the box or leaf
-  scheduler rather than through the lists. When both are waiting they take
-  turns, so a round-robin pick waits at most one cycle for a reissue, and an
-  escalated pick never waits for one.
 - Box issue leaves its pick empty for one cycle when a stack fill has not
-  landed in its first four cycles. This happens at most once per stack fill.
-- Leaf issue stops while its eight-entry line queue of triangles is full,
-  which happens only while commit has no free job entry for the triangle at
-  its head. Commit holds a job entry until the job's divides have returned and
-  its result has been taken. Instance records have a two-entry queue of their
-  own toward the instance step. An instance record that finds it full is
-  looked up and then held in a hold queue, so it never holds a triangle back,
-  and its wait continues. Held records are looked up again in the order in
-  which they were held, each when the instance queue has a free entry, and
-  such a lookup takes its leaf issue cycle ahead of the round-robin pick. The
-  instance step frees an entry at most every four cycles.
+  landed in its first four cycles, which lets the fill have every bank of the
+  ring. This happens at most once per stack fill, and at most 16 times in one
+  ray's box wait.
+- A deep ray at the head of its deep list is kept out while its context may
+  not reserve a staging block and some block of the context is only reserved.
+  A reserved block is released within 24 cycles of its pick unless the ray
+  spilled, and a reissued chained deep ray reserves only when its context has
+  no deep ray waiting, so the deep head gets a block within 26 cycles.
 
-A deep ray waits in its context's deep list until the context may reserve a
-staging block, and its head is served with the box list head of its context,
-the older first. The wait for a block is short next to ``ESC_AGE``. A reserved
-block is released within 24 cycles of its pick unless the ray spilled, and a
-staged block waits behind at most 39 others for a write of two beats, which
-is 80 cycles while the slave takes a beat in every cycle. Its age runs while
-it waits, so once it may reserve it is the oldest head of its context and
-the deep row is the box row. The cycles in which every block of the context
-is staged behind its own AXI cap are a wait on memory and do not count.
+Turns between a path and the scheduler are not pauses of the budget. A normal
+pick waits at most one cycle per ray of another path, and those rays are
+issues of the pipeline. Once escalation runs, turns are not taken.
 
-Not every row closes with the constants as they stand. In the sixteen-context
-case the weight-1 context may hold two slots, and at one box or leaf issue in
-135 its second ray waits 270 cycles, which is past ``ESC_AGE``. It is then
-escalated in normal operation. The bound still holds, but ``ESC_AGE`` would
-have to be at least 271 at reset (a bound of 500) to keep escalation away. The
-same holds for the weight-1 setup list in that case, whose drain at share is
-810 cycles, so setup escalates in normal operation whenever all sixteen
-contexts keep their setup lists busy. The box and leaf rows leave 26 and 32
-cycles for landing gaps and for the time commit has no free job entry, and no
-bound on either is stated, because both follow the stack fill and divide
-traffic. A deep ray's wait for a staged block relies on the slave taking the
-writes, which the block does not control. A minimum slot quota above the
-weighted share adds its extra rays to the rays put ahead. A held instance
-record has no row either. It waits for every older held record to pass the
-instance step, which moves at the pace of object-space setup, so a long burst
-of instance records can still take it past the bound.
+The setup rows follow the setup scheduler, where the weight-1 context may have
+one ray in setup and a weight-15 context 15 (``W`` = 16) or 2 (``W`` = 135).
+An object-space ray returned by the instance step waits in a four-entry queue
+in front of setup, and its wait counts from the cycle it enters that queue
+until setup takes it. World and object-space rays take turns into setup, two
+world rays for each object-space ray, so the setup scheduler gets a world
+entry at least every 9 cycles, which also covers the pause of setup while its
+world queue has no room. An object-space ray waits for at most its three queue
+neighbours and two world rays before each of them and itself, 12 entries or
+72 cycles.
 
-The leaf rows do not close on saturated cores with weights 15, 15, 15 and 1.
-There ``make measure-wait`` finds leaf waits of up to 41,569 cycles, with 49
-rays past the bound and 25,786 escalations, and the weight-1 context finishes
-8 rays in 50,000 cycles. Setup and box waits stay within 102 and 222
-cycles. Leaf issue averages about 0.46 rays per cycle in that run, so the
-leaf heads are past ``ESC_AGE`` most of the time and nearly every leaf pick is
-escalated. An escalated pick never gives its turn to the reissue queue, so a
-chained ray handed back by a fill can wait for as long as the escalations
-last, and meanwhile it keeps its line pinned and its MSHR counted. The table
-has no row for that wait. The reissue queue needs a turn that escalation
-cannot take away, which the bound of the escalated rays must then include.
+Leaf issue stops while its eight-entry line queue of triangles is full, and
+instance records that find the instance queue full are held and looked up
+again in the order in which they were held. The leaf rows do not close on
+saturated cores with weights 15, 15, 15 and 1, where ``make measure-wait``
+found leaf waits of up to 41,569 cycles before the leaf paths were put in one
+wait order.
 
 Node cache and memory traffic
 -----------------------------

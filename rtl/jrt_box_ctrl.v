@@ -4,21 +4,35 @@
 // is read from WBOX or OBOX one cycle before the line arrives. Writeback makes
 // the nearest passing child the next item, pushes the others and sends the
 // ray to its box list, its leaf queue, the pop queue or a final status.
+// Chained rays handed back by fills wait in a reissue queue beside the
+// scheduler and take turns with its picks, and once the oldest head of either
+// path has waited the escalation age it goes first.
 `include "jrt_defs.vh"
 
 module jrt_box_ctrl #(
     parameter CACHE_LATENCY = 6,
-    parameter TAG_W         = 13
+    parameter TAG_W         = 13,
+    parameter AGE_W         = 11
 ) (
     input clk,
     input rst_n,
 
     // Box scheduler pick, taking turns with chained reissues
-    input                    s_pick_valid,
-    output                   s_pick_ready,
-    input  [`JRT_SLOT_W-1:0] s_pick_slot,
-    input                    s_pick_deep,
-    input                    s_pick_escalated,
+    input                       s_pick_valid,
+    output                      s_pick_ready,
+    input  [   `JRT_SLOT_W-1:0] s_pick_slot,
+    input                       s_pick_deep,
+    input                       s_pick_escalated,
+    input  [         AGE_W-1:0] s_pick_age,
+    input                       s_oldest_valid,
+    input  [         AGE_W-1:0] s_oldest_age,
+    input  [`JRT_ESC_AGE_W-1:0] s_esc_age,
+
+    // Reissues charged to the scheduler, escalations counted per context
+    output                  m_charge_valid,
+    output [`JRT_CTX_W-1:0] m_charge_ctx,
+    output                  m_esc_valid,
+    output [`JRT_CTX_W-1:0] m_esc_ctx,
 
     // Control state read
     output [`JRT_SLOT_W-1:0] m_ctl_rd_slot,
@@ -53,6 +67,7 @@ module jrt_box_ctrl #(
     // block reserved, which it holds until its writeback
     input  [`JRT_NUM_SLOTS-1:0] s_deep,
     input  [  `JRT_NUM_CTX-1:0] s_deep_ok,
+    input  [  `JRT_NUM_CTX-1:0] s_deep_waiting,
     output                      m_reserve_valid,
     output [   `JRT_SLOT_W-1:0] m_reserve_slot,
     output                      m_hold_deep,
@@ -112,6 +127,9 @@ module jrt_box_ctrl #(
     // Retry on the box queue, leaf items on the leaf queue, pops
     output                   m_retry_valid,
     output [`JRT_SLOT_W-1:0] m_retry_slot,
+    output [      AGE_W-1:0] m_retry_age,
+    output                   m_retry_front,
+    output [ `JRT_CTX_W-1:0] m_retry_ctx,
     output                   m_leaf_valid,
     output [`JRT_SLOT_W-1:0] m_leaf_slot,
     output                   m_pop_valid,
@@ -144,54 +162,82 @@ module jrt_box_ctrl #(
 
   localparam [6:0] FIELDS_NEXT = 7'b0011000;
 
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+
+  // A lookup retry is timed from its pick, this many cycles earlier
+  localparam [AGE_W-1:0] RETRY_DELAY = CACHE_LATENCY + 4;
+
   integer i;
 
   // Chained rays hold a pinned line and an MSHR until they look up again, so
-  // they skip the lists and take turns with the scheduler instead
+  // they skip the lists and wait in a queue of their own, in the order the
+  // fills handed them back
   wire reissue_q_valid;
   wire reissue_go;
   wire [SLOT_W-1:0] reissue_q_slot;
+  wire [AGE_W-1:0] reissue_age;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // The set of waiting slots is only for the checkers
-  jrt_slot_queue #(
-      .NUM_SET(1)
+  jrt_ready_lists #(
+      .NUM_SRC(1),
+      .AGE_W  (AGE_W),
+      .NUM_CTX(1),
+      .CTX_W  (1)
   ) u_reissue_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_set_valid(s_reissue_valid),
-      .s_set_slot (s_reissue_slot),
-      .m_valid    (reissue_q_valid),
-      .m_ready    (reissue_go),
-      .m_slot     (reissue_q_slot),
-      .m_pending  ()
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_prio_valid (s_reissue_valid),
+      .s_prio_slot  (s_reissue_slot),
+      .s_prio_ctx   (1'b0),
+      .s_prio_age   ({AGE_W{1'b0}}),
+      .s_front_valid(1'b0),
+      .s_front_slot ({SLOT_W{1'b0}}),
+      .s_front_ctx  (1'b0),
+      .s_front_age  ({AGE_W{1'b0}}),
+      .s_enq_valid  (1'b0),
+      .s_enq_ready  (),
+      .s_enq_slot   ({SLOT_W{1'b0}}),
+      .s_enq_ctx    (1'b0),
+      .s_enq_age    ({AGE_W{1'b0}}),
+      .s_deq_valid  (reissue_go),
+      .s_deq_ctx    (1'b0),
+      .m_deq_slot   (reissue_q_slot),
+      .m_ready      (reissue_q_valid),
+      .m_head_age   (reissue_age)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Reissue turn
-  // An escalated pick never waits for a reissue, because the wait bound
-  // counts on one escalated issue per cycle. The empty pick of a gap reaches
-  // box writeback 22 cycles later as a cycle without a push, which lets a
-  // landing stack fill have every bank.
-  reg reissue_turn_reg;
+  // Issue turn
+  // The empty pick of a gap reaches box writeback 22 cycles later as a cycle
+  // without a push, which lets a landing stack fill have every bank.
+  wire reissue_first;
 
-  assign reissue_go = reissue_q_valid && !s_gap_valid &&
-                      (!s_pick_valid || (reissue_turn_reg && !s_pick_escalated));
-  assign s_pick_ready = !reissue_go && !s_gap_valid;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reissue_turn_reg <= 1'b0;
-    end else if (reissue_q_valid && s_pick_valid && !s_gap_valid) begin
-      reissue_turn_reg <= !reissue_go;
-    end
-  end
+  jrt_sched_paths #(
+      .NUM_PATH(1),
+      .AGE_W   (AGE_W)
+  ) u_paths (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_stall         (s_gap_valid),
+      .s_esc_age       (s_esc_age),
+      .s_pick_valid    (s_pick_valid),
+      .s_pick_escalated(s_pick_escalated),
+      .s_oldest_valid  (s_oldest_valid),
+      .s_oldest_age    (s_oldest_age),
+      .m_pick_ready    (s_pick_ready),
+      .s_path_valid    (reissue_q_valid),
+      .s_path_age      (reissue_age),
+      .m_path_take     (reissue_go),
+      .m_path_escalated(reissue_first)
+  );
 
   // A: picked slot
   reg a_valid_reg;
   reg a_reissue_reg;
+  reg a_escalated_reg;
   reg a_pick_deep_reg;
   reg [SLOT_W-1:0] a_slot_reg;
+  reg [AGE_W-1:0] a_age_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -199,9 +245,11 @@ module jrt_box_ctrl #(
     end else begin
       a_valid_reg <= !s_gap_valid && (s_pick_valid || reissue_go);
     end
-    a_reissue_reg <= reissue_go;
+    a_reissue_reg   <= reissue_go;
+    a_escalated_reg <= reissue_go ? reissue_first : s_pick_escalated;
     a_pick_deep_reg <= !reissue_go && s_pick_deep;
-    a_slot_reg    <= reissue_go ? reissue_q_slot : s_pick_slot;
+    a_slot_reg      <= reissue_go ? reissue_q_slot : s_pick_slot;
+    a_age_reg       <= reissue_go ? reissue_age : s_pick_age;
   end
 
   // B: control state of the ray
@@ -215,10 +263,12 @@ module jrt_box_ctrl #(
   wire a_deep = s_deep[a_slot_reg];
   wire a_ok = s_deep_ok[ctl_ctx];
 
-  // A deep ray reserves when it comes from its deep list or is a reissued
-  // chained ray. A reissued deep ray that finds no block looks up to settle
-  // its MSHR and then retries into its deep list. While a reissued deep ray
-  // reserves, the deep lists offer no head, so one block is taken per cycle.
+  // A deep ray reserves when it comes from its deep list, or is a reissued
+  // chained ray of a context with no deep ray waiting. A reissued deep ray
+  // that does not reserve looks up to settle its MSHR and then retries into
+  // its deep list, behind the rays that waited there first. While a reissued
+  // deep ray reserves, the deep lists offer no head, so one block is taken per
+  // cycle.
   //
   // A ray whose previous block still waits in the release order does not
   // reserve, because the stack keeps one reservation per slot. It is held
@@ -234,7 +284,8 @@ module jrt_box_ctrl #(
     end
   end
 
-  wire a_reserve = a_deep && a_ok && !a_release_waits && (a_pick_deep_reg || a_reissue_reg);
+  wire a_reserve = a_deep && a_ok && !a_release_waits &&
+      (a_pick_deep_reg || (a_reissue_reg && !s_deep_waiting[ctl_ctx]));
 
   assign m_reserve_valid = a_valid_reg && a_reserve;
   assign m_reserve_slot  = a_slot_reg;
@@ -244,6 +295,8 @@ module jrt_box_ctrl #(
   reg b_held_reg;
   reg b_reserved_reg;
   reg b_reissue_reg;
+  reg b_escalated_reg;
+  reg [AGE_W-1:0] b_age_reg;
   reg [SLOT_W-1:0] b_slot_reg;
   reg [CTX_W-1:0] b_ctx_reg;
   reg b_space_reg;
@@ -256,15 +309,23 @@ module jrt_box_ctrl #(
     end else begin
       b_valid_reg <= a_valid_reg;
     end
-    b_reissue_reg <= a_reissue_reg;
-    b_held_reg    <= a_deep && !a_reserve;
-    b_reserved_reg <= a_reserve;
-    b_slot_reg   <= a_slot_reg;
-    b_ctx_reg    <= ctl_ctx;
-    b_space_reg  <= ctl_space;
-    b_offset_reg <= ctl_offset;
-    b_base_reg   <= ctl_space ? {ctl_blas, 6'b0} : s_ctx_root[ctl_ctx*ADDR_W+:ADDR_W];
+    b_reissue_reg   <= a_reissue_reg;
+    b_escalated_reg <= a_escalated_reg;
+    b_age_reg       <= a_age_reg;
+    b_held_reg      <= a_deep && !a_reserve;
+    b_reserved_reg  <= a_reserve;
+    b_slot_reg      <= a_slot_reg;
+    b_ctx_reg       <= ctl_ctx;
+    b_space_reg     <= ctl_space;
+    b_offset_reg    <= ctl_offset;
+    b_base_reg      <= ctl_space ? {ctl_blas, 6'b0} : s_ctx_root[ctl_ctx*ADDR_W+:ADDR_W];
   end
+
+  // Reissues and escalations by context, known once the control state is read
+  assign m_charge_valid = b_valid_reg && b_reissue_reg;
+  assign m_charge_ctx   = b_ctx_reg;
+  assign m_esc_valid    = b_valid_reg && b_escalated_reg;
+  assign m_esc_ctx      = b_ctx_reg;
 
   // C: node address
 
@@ -276,6 +337,7 @@ module jrt_box_ctrl #(
   reg c_reserved_reg;
   reg [ADDR_W-1:0] c_addr_reg;
   reg c_reissue_reg;
+  reg [AGE_W-1:0] c_age_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -290,6 +352,7 @@ module jrt_box_ctrl #(
     c_reserved_reg <= b_reserved_reg;
     c_addr_reg     <= b_base_reg + {{(ADDR_W - OFFSET_W - 6) {1'b0}}, b_offset_reg, 6'b0};
     c_reissue_reg  <= b_reissue_reg;
+    c_age_reg      <= b_age_reg;
   end
 
   assign m_look_valid   = c_valid_reg;
@@ -314,6 +377,8 @@ module jrt_box_ctrl #(
   reg [CACHE_LATENCY:1] d_space_reg;
   reg [CACHE_LATENCY:1] d_held_reg;
   reg [CACHE_LATENCY:1] d_reserved_reg;
+  reg [AGE_W-1:0] d_age_reg[1:CACHE_LATENCY];
+  reg [CACHE_LATENCY:1] d_reissue_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -323,12 +388,15 @@ module jrt_box_ctrl #(
     end
     d_slot_reg[1] <= c_slot_reg;
     d_ctx_reg[1]  <= c_ctx_reg;
+    d_age_reg[1]  <= c_age_reg;
     d_space_reg   <= {d_space_reg[CACHE_LATENCY-1:1], c_space_reg};
     d_held_reg    <= {d_held_reg[CACHE_LATENCY-1:1], c_held_reg};
     d_reserved_reg <= {d_reserved_reg[CACHE_LATENCY-1:1], c_reserved_reg};
+    d_reissue_reg <= {d_reissue_reg[CACHE_LATENCY-1:1], c_reissue_reg};
     for (i = 2; i <= CACHE_LATENCY; i = i + 1) begin
       d_slot_reg[i] <= d_slot_reg[i-1];
       d_ctx_reg[i]  <= d_ctx_reg[i-1];
+      d_age_reg[i]  <= d_age_reg[i-1];
     end
   end
 
@@ -373,6 +441,17 @@ module jrt_box_ctrl #(
   assign m_abort_slot  = r_slot;
   assign m_retry_valid = (r_retry || (r_hit && r_held)) && !r_stopped;
   assign m_retry_slot  = r_slot;
+
+  // A retry keeps the wait it had at its pick. A ray picked from a list goes
+  // back in front of it, because every ray behind it there is younger. A
+  // reissued ray joins the box queue.
+  assign m_retry_front = !d_reissue_reg[CACHE_LATENCY];
+  assign m_retry_ctx   = r_ctx;
+
+  wire [AGE_W-1:0] r_age = d_age_reg[CACHE_LATENCY];
+  wire [  AGE_W:0] retry_age = {1'b0, r_age} + {1'b0, RETRY_DELAY};
+
+  assign m_retry_age = retry_age[AGE_W] ? AGE_MAX : retry_age[AGE_W-1:0];
 
   // W0: writeback, the pushes go out at once
   wire [SLOT_W-1:0] w_slot = s_res_tag[SLOT_W-1:0];
@@ -499,6 +578,20 @@ module jrt_box_ctrl #(
 
   assign m_release_valid = release_valid_reg;
   assign m_release_slot  = release_slot_reg;
+
+  // Slots in the reissue queue, only for the checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`JRT_NUM_SLOTS-1:0] reissue_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reissue_pending <= {`JRT_NUM_SLOTS{1'b0}};
+    end else begin
+      if (reissue_go) reissue_pending[reissue_q_slot] <= 1'b0;
+      if (s_reissue_valid) reissue_pending[s_reissue_slot] <= 1'b1;
+    end
+  end
 
   // Slots whose release waits in the order, only for the checkers
   /* verilator lint_off UNUSEDSIGNAL */

@@ -3,7 +3,9 @@
 // list instead of the box list, and the box scheduler sees a context's deep
 // head only while the context can reserve a staging block. A waiting deep ray
 // therefore never holds back the shallow rays of its context. Within a
-// context the older of the two heads goes first.
+// context the older of the two heads goes first. Rays that come back through
+// the box queue (replays, pops and lookup retries) bring the cycle they became
+// ready, kept per slot here, so every head's age counts from that cycle.
 `include "jrt_defs.vh"
 
 module jrt_deep_lists #(
@@ -21,6 +23,21 @@ module jrt_deep_lists #(
     input  [2*`JRT_SLOT_W-1:0] s_enq_slot,
     input  [ 2*`JRT_CTX_W-1:0] s_enq_ctx,
 
+    // Picked rays back in front of their lists
+    input                    s_front_valid,
+    input  [`JRT_SLOT_W-1:0] s_front_slot,
+    input  [ `JRT_CTX_W-1:0] s_front_ctx,
+    input  [      AGE_W-1:0] s_front_age,
+    output                   m_front_valid,
+    output [`JRT_SLOT_W-1:0] m_front_slot,
+    output [ `JRT_CTX_W-1:0] m_front_ctx,
+    output [      AGE_W-1:0] m_front_age,
+
+    // Rays joining the box queue, with the age they already have
+    input [              2:0] s_stamp_valid,
+    input [3*`JRT_SLOT_W-1:0] s_stamp_slot,
+    input [      3*AGE_W-1:0] s_stamp_age,
+
     // Shallow rays to the box lists
     output                     m_prio_valid,
     output [  `JRT_SLOT_W-1:0] m_prio_slot,
@@ -29,6 +46,7 @@ module jrt_deep_lists #(
     input  [              1:0] m_enq_ready,
     output [2*`JRT_SLOT_W-1:0] m_enq_slot,
     output [ 2*`JRT_CTX_W-1:0] m_enq_ctx,
+    output [      2*AGE_W-1:0] m_enq_age,
 
     // Box lists
     input  [      `JRT_NUM_CTX-1:0] s_box_ready,
@@ -43,7 +61,8 @@ module jrt_deep_lists #(
     input [`JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
 
     // A reissued deep ray reserves at box issue in this cycle
-    input s_hold_deep,
+    input                     s_hold_deep,
+    output [`JRT_NUM_CTX-1:0] m_deep_waiting,
 
     // Box scheduler
     output [      `JRT_NUM_CTX-1:0] m_ready,
@@ -52,7 +71,8 @@ module jrt_deep_lists #(
     input                           s_pick_ready,
     input  [        `JRT_CTX_W-1:0] s_pick_ctx,
     output [       `JRT_SLOT_W-1:0] m_pick_slot,
-    output                          m_pick_deep
+    output                          m_pick_deep,
+    output [             AGE_W-1:0] m_pick_age
 );
 
   localparam NUM_CTX = `JRT_NUM_CTX;
@@ -62,17 +82,47 @@ module jrt_deep_lists #(
 
   integer i;
 
+  // Ready cycles of rays in the box queue
+  reg [AGE_W-1:0] now_reg;
+  reg [AGE_W-1:0] stamp_reg[0:`JRT_NUM_SLOTS-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_reg <= {AGE_W{1'b0}};
+    end else begin
+      now_reg <= now_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < 3; i = i + 1) begin
+      if (s_stamp_valid[i]) begin
+        stamp_reg[s_stamp_slot[i*SLOT_W+:SLOT_W]] <= now_reg - s_stamp_age[i*AGE_W+:AGE_W];
+      end
+    end
+  end
+
+  // Source 0 is setup, whose rays are new. Source 1 is the box queue.
+  wire [AGE_W-1:0] queue_age = now_reg - stamp_reg[s_enq_slot[SLOT_W+:SLOT_W]];
+  wire [2*AGE_W-1:0] enq_age = {queue_age, {AGE_W{1'b0}}};
+
   // Routing by the deep flag, which stays fixed while a ray waits in a list
   wire prio_deep = s_deep[s_prio_slot];
+  wire front_deep = s_deep[s_front_slot];
   wire [1:0] enq_deep = {s_deep[s_enq_slot[SLOT_W+:SLOT_W]], s_deep[s_enq_slot[0+:SLOT_W]]};
   wire [1:0] deep_enq_ready;
 
-  assign m_prio_valid = s_prio_valid && !prio_deep;
+  assign m_front_valid = s_front_valid && !front_deep;
+  assign m_front_slot  = s_front_slot;
+  assign m_front_ctx   = s_front_ctx;
+  assign m_front_age   = s_front_age;
+  assign m_prio_valid  = s_prio_valid && !prio_deep;
   assign m_prio_slot  = s_prio_slot;
   assign m_prio_ctx   = s_prio_ctx;
   assign m_enq_valid  = s_enq_valid & ~enq_deep;
   assign m_enq_slot   = s_enq_slot;
   assign m_enq_ctx    = s_enq_ctx;
+  assign m_enq_age    = enq_age;
   assign s_enq_ready  = (m_enq_ready & ~enq_deep) | (deep_enq_ready & enq_deep);
 
   // Deep lists
@@ -85,20 +135,26 @@ module jrt_deep_lists #(
       .NUM_SRC(2),
       .AGE_W  (AGE_W)
   ) u_lists (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_prio_valid(s_prio_valid && prio_deep),
-      .s_prio_slot (s_prio_slot),
-      .s_prio_ctx  (s_prio_ctx),
-      .s_enq_valid (s_enq_valid & enq_deep),
-      .s_enq_ready (deep_enq_ready),
-      .s_enq_slot  (s_enq_slot),
-      .s_enq_ctx   (s_enq_ctx),
-      .s_deq_valid (deep_deq),
-      .s_deq_ctx   (s_pick_ctx),
-      .m_deq_slot  (deep_slot),
-      .m_ready     (deep_ready),
-      .m_head_age  (deep_age)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_prio_valid (s_prio_valid && prio_deep),
+      .s_prio_slot  (s_prio_slot),
+      .s_prio_ctx   (s_prio_ctx),
+      .s_prio_age   ({AGE_W{1'b0}}),
+      .s_front_valid(s_front_valid && front_deep),
+      .s_front_slot (s_front_slot),
+      .s_front_ctx  (s_front_ctx),
+      .s_front_age  (s_front_age),
+      .s_enq_valid  (s_enq_valid & enq_deep),
+      .s_enq_ready  (deep_enq_ready),
+      .s_enq_slot   (s_enq_slot),
+      .s_enq_ctx    (s_enq_ctx),
+      .s_enq_age    (enq_age),
+      .s_deq_valid  (deep_deq),
+      .s_deq_ctx    (s_pick_ctx),
+      .m_deq_slot   (deep_slot),
+      .m_ready      (deep_ready),
+      .m_head_age   (deep_age)
   );
 
   // A deep pick reserves at box issue one cycle later, so in the next cycle
@@ -127,8 +183,9 @@ module jrt_deep_lists #(
     end
   end
 
-  assign m_ready    = s_box_ready | eligible;
-  assign m_head_age = head_age;
+  assign m_ready        = s_box_ready | eligible;
+  assign m_head_age     = head_age;
+  assign m_deep_waiting = deep_ready;
 
   wire take = s_pick_valid && s_pick_ready;
   wire take_deep = take && choose_deep[s_pick_ctx];
@@ -137,6 +194,7 @@ module jrt_deep_lists #(
   assign m_box_deq_valid = take && !choose_deep[s_pick_ctx];
   assign m_pick_slot     = choose_deep[s_pick_ctx] ? deep_slot : s_box_slot;
   assign m_pick_deep     = choose_deep[s_pick_ctx];
+  assign m_pick_age      = head_age[s_pick_ctx*AGE_W+:AGE_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin

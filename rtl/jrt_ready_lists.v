@@ -2,7 +2,11 @@
 // through a 256-entry link array. Each skid-buffered source goes through a
 // round-robin enqueue arbiter, and the priority port (box writeback) has a lane
 // of its own, so up to two rays join the lists per cycle. Every head carries
-// its age, and the scheduler's pick dequeues one head per cycle.
+// its age, and the scheduler's pick dequeues one head per cycle. A ray that
+// was ready before it reached the lists brings the age it already has, so a
+// head's age counts from the cycle its ray became ready. A picked ray that
+// comes back without issuing goes in front of its list again, which keeps each
+// list in ready order.
 `include "jrt_defs.vh"
 
 module jrt_ready_lists #(
@@ -20,12 +24,20 @@ module jrt_ready_lists #(
     input              s_prio_valid,
     input [SLOT_W-1:0] s_prio_slot,
     input [ CTX_W-1:0] s_prio_ctx,
+    input [ AGE_W-1:0] s_prio_age,
+
+    // Return to the front of a list, never refused
+    input              s_front_valid,
+    input [SLOT_W-1:0] s_front_slot,
+    input [ CTX_W-1:0] s_front_ctx,
+    input [ AGE_W-1:0] s_front_age,
 
     // Skid-buffered enqueue sources
     input  [       NUM_SRC-1:0] s_enq_valid,
     output [       NUM_SRC-1:0] s_enq_ready,
     input  [NUM_SRC*SLOT_W-1:0] s_enq_slot,
     input  [ NUM_SRC*CTX_W-1:0] s_enq_ctx,
+    input  [ NUM_SRC*AGE_W-1:0] s_enq_age,
 
     // Dequeue by the scheduler's pick
     input               s_deq_valid,
@@ -38,7 +50,7 @@ module jrt_ready_lists #(
 );
 
   localparam COUNT_W = SLOT_W + 1;
-  localparam ENTRY_W = SLOT_W + CTX_W;
+  localparam ENTRY_W = AGE_W + SLOT_W + CTX_W;
   localparam SRC_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
 
@@ -48,7 +60,7 @@ module jrt_ready_lists #(
   // Cycle stamp
   reg [AGE_W-1:0] now_reg;
 
-  // Skid buffers
+  // Skid buffers, each entry with the cycle its ray became ready
   wire [NUM_SRC-1:0] skid_valid;
   reg [NUM_SRC-1:0] skid_take;
   wire [NUM_SRC*ENTRY_W-1:0] skid_data;
@@ -67,14 +79,18 @@ module jrt_ready_lists #(
           .PTR_W  (1),
           .COUNT_W(2)
       ) u_skid (
-          .clk    (clk),
-          .rst_n  (rst_n),
+          .clk(clk),
+          .rst_n(rst_n),
           .s_valid(s_enq_valid[g]),
           .s_ready(s_enq_ready[g]),
-          .s_data ({s_enq_ctx[g*CTX_W+:CTX_W], s_enq_slot[g*SLOT_W+:SLOT_W]}),
+          .s_data({
+            now_reg - s_enq_age[g*AGE_W+:AGE_W],
+            s_enq_ctx[g*CTX_W+:CTX_W],
+            s_enq_slot[g*SLOT_W+:SLOT_W]
+          }),
           .m_valid(skid_valid[g]),
           .m_ready(skid_take[g]),
-          .m_data (skid_data[g*ENTRY_W+:ENTRY_W]),
+          .m_data(skid_data[g*ENTRY_W+:ENTRY_W]),
           .m_count(count)
       );
     end
@@ -106,7 +122,10 @@ module jrt_ready_lists #(
 
   wire [ENTRY_W-1:0] arb_entry = skid_data[arb_source*ENTRY_W+:ENTRY_W];
   wire [ SLOT_W-1:0] arb_slot = arb_entry[SLOT_W-1:0];
-  wire [  CTX_W-1:0] arb_ctx = arb_entry[ENTRY_W-1:SLOT_W];
+  wire [  CTX_W-1:0] arb_ctx = arb_entry[SLOT_W+CTX_W-1:SLOT_W];
+  wire [  AGE_W-1:0] arb_stamp = arb_entry[ENTRY_W-1:SLOT_W+CTX_W];
+  wire [  AGE_W-1:0] prio_stamp = now_reg - s_prio_age;
+  wire [  AGE_W-1:0] front_stamp = now_reg - s_front_age;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -148,12 +167,17 @@ module jrt_ready_lists #(
   reg                arb_hit;
   reg  [        1:0] enq_count;
   reg  [ SLOT_W-1:0] first_slot;
+  reg  [  AGE_W-1:0] first_stamp;
   reg                dequeue;
   reg                refreshing;
   reg                empty;
   reg                single;
   reg  [ SLOT_W-1:0] successor;
   reg  [  AGE_W-1:0] successor_stamp;
+  reg                front_hit;
+  reg  [NUM_CTX-1:0] front_behind;
+  reg  [ SLOT_W-1:0] front_next_slot;
+  reg  [  AGE_W-1:0] front_next_stamp;
 
   always @(*) begin
     for (i = 0; i < NUM_CTX; i = i + 1) begin
@@ -161,6 +185,7 @@ module jrt_ready_lists #(
       arb_hit = arb_valid & (arb_ctx == i[CTX_W-1:0]);
       enq_count = {1'b0, prio_hit} + {1'b0, arb_hit};
       first_slot = prio_hit ? s_prio_slot : arb_slot;
+      first_stamp = prio_hit ? prio_stamp : arb_stamp;
       dequeue = s_deq_valid & (s_deq_ctx == i[CTX_W-1:0]);
       refreshing = last_valid_reg & (last_ctx_reg == i[CTX_W-1:0]);
       empty = (count_reg[i] == {COUNT_W{1'b0}});
@@ -182,7 +207,7 @@ module jrt_ready_lists #(
         age_next[i]  = now_reg - successor_stamp;
       end else if ((empty || (dequeue && single)) && enq_count != 2'd0) begin
         head_next[i] = first_slot;
-        age_next[i]  = {AGE_W{1'b0}};
+        age_next[i]  = now_reg - first_stamp;
       end else if (empty || dequeue) begin
         age_next[i] = {AGE_W{1'b0}};
       end
@@ -191,10 +216,10 @@ module jrt_ready_lists #(
       if (!dequeue) begin
         if (empty && enq_count == 2'd2) begin
           next_next[i] = arb_slot;
-          next_stamp_next[i] = now_reg;
+          next_stamp_next[i] = arb_stamp;
         end else if (single && enq_count != 2'd0) begin
           next_next[i] = first_slot;
-          next_stamp_next[i] = now_reg;
+          next_stamp_next[i] = first_stamp;
         end else if (refreshing && !empty && !single) begin
           next_next[i] = refresh_slot;
           next_stamp_next[i] = refresh_stamp;
@@ -207,7 +232,26 @@ module jrt_ready_lists #(
       end else if (enq_count == 2'd1) begin
         tail_next[i] = first_slot;
       end
+
+      // Return to the front, ahead of the list as it stands after this cycle
+      front_hit = s_front_valid & (s_front_ctx == i[CTX_W-1:0]);
+      front_behind[i] = front_hit && count_next[i] != {COUNT_W{1'b0}};
+      if (front_hit) begin
+        if (count_next[i] == {COUNT_W{1'b0}}) begin
+          tail_next[i] = s_front_slot;
+        end
+        next_next[i] = head_next[i];
+        next_stamp_next[i] = now_reg - age_next[i];
+        head_next[i] = s_front_slot;
+        age_next[i] = now_reg - front_stamp;
+        count_next[i] = count_next[i] + 1'b1;
+      end
     end
+  end
+
+  always @(*) begin
+    front_next_slot  = next_next[s_front_ctx];
+    front_next_stamp = next_stamp_next[s_front_ctx];
   end
 
   always @(posedge clk) begin
@@ -247,13 +291,17 @@ module jrt_ready_lists #(
 
   // The link array holds data only, read where a list says it is valid
   always @(posedge clk) begin
+    if (front_behind[s_front_ctx]) begin
+      link_slot_reg[s_front_slot]  <= front_next_slot;
+      link_stamp_reg[s_front_slot] <= front_next_stamp;
+    end
     if (prio_linked) begin
       link_slot_reg[tail_reg[s_prio_ctx]]  <= s_prio_slot;
-      link_stamp_reg[tail_reg[s_prio_ctx]] <= now_reg;
+      link_stamp_reg[tail_reg[s_prio_ctx]] <= prio_stamp;
     end
     if (arb_linked) begin
       link_slot_reg[arb_link_addr]  <= arb_slot;
-      link_stamp_reg[arb_link_addr] <= now_reg;
+      link_stamp_reg[arb_link_addr] <= arb_stamp;
     end
   end
 

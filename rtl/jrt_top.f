@@ -32,6 +32,7 @@ rtl/jrt_sched_first.v
 rtl/jrt_sched_oldest.v
 rtl/jrt_sched_rotate.v
 rtl/jrt_sched.v
+rtl/jrt_sched_paths.v
 rtl/jrt_ready_lists.v
 rtl/jrt_deep_lists.v
 rtl/jrt_spill.v

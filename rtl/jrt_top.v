@@ -662,20 +662,26 @@ module jrt_top (
       .NUM_SRC(1),
       .AGE_W  (AGE_W)
   ) u_setup_lists (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_prio_valid(1'b0),
-      .s_prio_slot ({SLOT_W{1'b0}}),
-      .s_prio_ctx  ({CTX_W{1'b0}}),
-      .s_enq_valid (intake_setup_valid),
-      .s_enq_ready (intake_setup_ready),
-      .s_enq_slot  (intake_setup_slot),
-      .s_enq_ctx   (intake_setup_ctx),
-      .s_deq_valid (setup_pick_valid && setup_pick_ready),
-      .s_deq_ctx   (setup_pick_ctx),
-      .m_deq_slot  (setup_pick_slot),
-      .m_ready     (setup_list_ready),
-      .m_head_age  (setup_head_age)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_prio_valid (1'b0),
+      .s_prio_slot  ({SLOT_W{1'b0}}),
+      .s_prio_ctx   ({CTX_W{1'b0}}),
+      .s_prio_age   ({AGE_W{1'b0}}),
+      .s_front_valid(1'b0),
+      .s_front_slot ({SLOT_W{1'b0}}),
+      .s_front_ctx  ({CTX_W{1'b0}}),
+      .s_front_age  ({AGE_W{1'b0}}),
+      .s_enq_valid  (intake_setup_valid),
+      .s_enq_ready  (intake_setup_ready),
+      .s_enq_slot   (intake_setup_slot),
+      .s_enq_ctx    (intake_setup_ctx),
+      .s_enq_age    ({AGE_W{1'b0}}),
+      .s_deq_valid  (setup_pick_valid && setup_pick_ready),
+      .s_deq_ctx    (setup_pick_ctx),
+      .m_deq_slot   (setup_pick_slot),
+      .m_ready      (setup_list_ready),
+      .m_head_age   (setup_head_age)
   );
 
   jrt_sched #(
@@ -883,7 +889,9 @@ module jrt_top (
       .clk(clk),
       .rst_n(rst_n),
       .s_set_valid({
-        replay_valid && !replay_leaf && !replay_chained, pop_box_valid, box_retry_valid
+        replay_valid && !replay_leaf && !replay_chained,
+        pop_box_valid,
+        box_retry_valid && !box_retry_front
       }),
       .s_set_slot({replay_slot, pop_box_slot, box_retry_slot}),
       .m_valid(box_q_valid),
@@ -946,62 +954,100 @@ module jrt_top (
   wire [NUM_CTX*AGE_W-1:0] box_sched_age;
   wire box_pick_deep;
   wire box_hold_deep;
+  wire [2*AGE_W-1:0] shallow_enq_age;
+  wire [NUM_CTX-1:0] box_deep_waiting;
+  wire [AGE_W-1:0] box_pick_age;
+  wire [AGE_W-1:0] box_retry_age;
+  wire box_oldest_valid;
+  wire [AGE_W-1:0] box_oldest_age;
+  wire box_charge_valid;
+  wire [CTX_W-1:0] box_charge_ctx;
+  wire box_esc_valid;
+  wire [CTX_W-1:0] box_esc_ctx;
+  wire box_retry_front;
+  wire [CTX_W-1:0] box_retry_ctx;
+  wire shallow_front_valid;
+  wire [SLOT_W-1:0] shallow_front_slot;
+  wire [CTX_W-1:0] shallow_front_ctx;
+  wire [AGE_W-1:0] shallow_front_age;
 
   jrt_deep_lists #(
       .AGE_W(AGE_W)
   ) u_deep_lists (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_prio_valid   (box_prio_valid),
-      .s_prio_slot    (box_prio_slot),
-      .s_prio_ctx     (box_prio_ctx),
-      .s_enq_valid    ({box_q_valid, box_enq_valid}),
-      .s_enq_ready    (box_enq_ready),
-      .s_enq_slot     ({box_q_slot, box_enq_slot}),
-      .s_enq_ctx      ({box_q_ctl[`JRT_CTL_CTX], box_enq_ctx}),
-      .m_prio_valid   (shallow_prio_valid),
-      .m_prio_slot    (shallow_prio_slot),
-      .m_prio_ctx     (shallow_prio_ctx),
-      .m_enq_valid    (shallow_enq_valid),
-      .m_enq_ready    (shallow_enq_ready),
-      .m_enq_slot     (shallow_enq_slot),
-      .m_enq_ctx      (shallow_enq_ctx),
-      .s_box_ready    (box_list_ready),
-      .s_box_age      (box_head_age),
-      .s_box_slot     (box_list_slot),
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_prio_valid(box_prio_valid),
+      .s_prio_slot(box_prio_slot),
+      .s_prio_ctx(box_prio_ctx),
+      .s_enq_valid({box_q_valid, box_enq_valid}),
+      .s_enq_ready(box_enq_ready),
+      .s_enq_slot({box_q_slot, box_enq_slot}),
+      .s_enq_ctx({box_q_ctl[`JRT_CTL_CTX], box_enq_ctx}),
+      .s_front_valid(box_retry_valid && box_retry_front),
+      .s_front_slot(box_retry_slot),
+      .s_front_ctx(box_retry_ctx),
+      .s_front_age(box_retry_age),
+      .m_front_valid(shallow_front_valid),
+      .m_front_slot(shallow_front_slot),
+      .m_front_ctx(shallow_front_ctx),
+      .m_front_age(shallow_front_age),
+      .s_stamp_valid({
+        box_retry_valid, pop_box_valid, replay_valid && !replay_leaf && !replay_chained
+      }),
+      .s_stamp_slot({box_retry_slot, pop_box_slot, replay_slot}),
+      .s_stamp_age({box_retry_age, {2 * AGE_W{1'b0}}}),
+      .m_prio_valid(shallow_prio_valid),
+      .m_prio_slot(shallow_prio_slot),
+      .m_prio_ctx(shallow_prio_ctx),
+      .m_enq_valid(shallow_enq_valid),
+      .m_enq_ready(shallow_enq_ready),
+      .m_enq_slot(shallow_enq_slot),
+      .m_enq_ctx(shallow_enq_ctx),
+      .m_enq_age(shallow_enq_age),
+      .s_box_ready(box_list_ready),
+      .s_box_age(box_head_age),
+      .s_box_slot(box_list_slot),
       .m_box_deq_valid(box_deq_valid),
-      .s_deep         (stack_deep),
-      .s_deep_ok      (stack_deep_ok),
-      .s_deep_ok2     (stack_deep_ok2),
-      .s_ctx_state    (ctx_state),
-      .s_hold_deep    (box_hold_deep),
-      .m_ready        (box_sched_ready),
-      .m_head_age     (box_sched_age),
-      .s_pick_valid   (box_pick_valid),
-      .s_pick_ready   (box_pick_ready),
-      .s_pick_ctx     (box_pick_ctx),
-      .m_pick_slot    (box_pick_slot),
-      .m_pick_deep    (box_pick_deep)
+      .s_deep(stack_deep),
+      .s_deep_ok(stack_deep_ok),
+      .s_deep_ok2(stack_deep_ok2),
+      .s_ctx_state(ctx_state),
+      .s_hold_deep(box_hold_deep),
+      .m_deep_waiting(box_deep_waiting),
+      .m_ready(box_sched_ready),
+      .m_head_age(box_sched_age),
+      .s_pick_valid(box_pick_valid),
+      .s_pick_ready(box_pick_ready),
+      .s_pick_ctx(box_pick_ctx),
+      .m_pick_slot(box_pick_slot),
+      .m_pick_deep(box_pick_deep),
+      .m_pick_age(box_pick_age)
   );
 
   jrt_ready_lists #(
       .NUM_SRC(2),
       .AGE_W  (AGE_W)
   ) u_box_lists (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_prio_valid(shallow_prio_valid),
-      .s_prio_slot (shallow_prio_slot),
-      .s_prio_ctx  (shallow_prio_ctx),
-      .s_enq_valid (shallow_enq_valid),
-      .s_enq_ready (shallow_enq_ready),
-      .s_enq_slot  (shallow_enq_slot),
-      .s_enq_ctx   (shallow_enq_ctx),
-      .s_deq_valid (box_deq_valid),
-      .s_deq_ctx   (box_pick_ctx),
-      .m_deq_slot  (box_list_slot),
-      .m_ready     (box_list_ready),
-      .m_head_age  (box_head_age)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_prio_valid (shallow_prio_valid),
+      .s_prio_slot  (shallow_prio_slot),
+      .s_prio_ctx   (shallow_prio_ctx),
+      .s_prio_age   ({AGE_W{1'b0}}),
+      .s_front_valid(shallow_front_valid),
+      .s_front_slot (shallow_front_slot),
+      .s_front_ctx  (shallow_front_ctx),
+      .s_front_age  (shallow_front_age),
+      .s_enq_valid  (shallow_enq_valid),
+      .s_enq_ready  (shallow_enq_ready),
+      .s_enq_slot   (shallow_enq_slot),
+      .s_enq_ctx    (shallow_enq_ctx),
+      .s_enq_age    (shallow_enq_age),
+      .s_deq_valid  (box_deq_valid),
+      .s_deq_ctx    (box_pick_ctx),
+      .m_deq_slot   (box_list_slot),
+      .m_ready      (box_list_ready),
+      .m_head_age   (box_head_age)
   );
 
   jrt_sched #(
@@ -1014,16 +1060,14 @@ module jrt_top (
       .s_weight        (ctx_weight),
       .s_head_age      (box_sched_age),
       .s_esc_age       (esc_age),
-      .s_charge_valid  (1'b0),
-      .s_charge_ctx    ({CTX_W{1'b0}}),
+      .s_charge_valid  (box_charge_valid),
+      .s_charge_ctx    (box_charge_ctx),
       .m_pick_valid    (box_pick_valid),
       .m_pick_ready    (box_pick_ready),
       .m_pick_ctx      (box_pick_ctx),
       .m_pick_escalated(box_pick_esc),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .m_oldest_valid  (),
-      .m_oldest_age    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .m_oldest_valid  (box_oldest_valid),
+      .m_oldest_age    (box_oldest_age)
   );
 
   // Leaf lists and scheduler
@@ -1042,20 +1086,26 @@ module jrt_top (
       .NUM_SRC(1),
       .AGE_W  (AGE_W)
   ) u_leaf_lists (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_prio_valid(leaf_prio_valid),
-      .s_prio_slot (leaf_prio_slot),
-      .s_prio_ctx  (leaf_prio_ctx),
-      .s_enq_valid (leaf_q_valid),
-      .s_enq_ready (leaf_q_ready),
-      .s_enq_slot  (leaf_q_slot),
-      .s_enq_ctx   (leaf_q_ctl[`JRT_CTL_CTX]),
-      .s_deq_valid (leaf_pick_valid && leaf_pick_ready),
-      .s_deq_ctx   (leaf_pick_ctx),
-      .m_deq_slot  (leaf_pick_slot),
-      .m_ready     (leaf_list_ready),
-      .m_head_age  (leaf_head_age)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_prio_valid (leaf_prio_valid),
+      .s_prio_slot  (leaf_prio_slot),
+      .s_prio_ctx   (leaf_prio_ctx),
+      .s_prio_age   ({AGE_W{1'b0}}),
+      .s_front_valid(1'b0),
+      .s_front_slot ({SLOT_W{1'b0}}),
+      .s_front_ctx  ({CTX_W{1'b0}}),
+      .s_front_age  ({AGE_W{1'b0}}),
+      .s_enq_valid  (leaf_q_valid),
+      .s_enq_ready  (leaf_q_ready),
+      .s_enq_slot   (leaf_q_slot),
+      .s_enq_ctx    (leaf_q_ctl[`JRT_CTL_CTX]),
+      .s_enq_age    ({AGE_W{1'b0}}),
+      .s_deq_valid  (leaf_pick_valid && leaf_pick_ready),
+      .s_deq_ctx    (leaf_pick_ctx),
+      .m_deq_slot   (leaf_pick_slot),
+      .m_ready      (leaf_list_ready),
+      .m_head_age   (leaf_head_age)
   );
 
   jrt_sched #(
@@ -1086,7 +1136,7 @@ module jrt_top (
       cnt_esc[2*i+:2] =
           {1'b0, setup_pick_valid && setup_pick_ready && setup_pick_esc &&
                  setup_pick_ctx == i[CTX_W-1:0]} +
-          {1'b0, box_pick_valid && box_pick_ready && box_pick_esc && box_pick_ctx == i[CTX_W-1:0]} +
+          {1'b0, box_esc_valid && box_esc_ctx == i[CTX_W-1:0]} +
           {1'b0, leaf_pick_valid && leaf_pick_ready && leaf_pick_esc &&
                  leaf_pick_ctx == i[CTX_W-1:0]};
     end
@@ -1293,7 +1343,8 @@ module jrt_top (
   wire [STATUS_W-1:0] box_end_status;
 
   jrt_box_ctrl #(
-      .TAG_W(BOX_TAG_W)
+      .TAG_W(BOX_TAG_W),
+      .AGE_W(AGE_W)
   ) u_box_ctrl (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -1302,6 +1353,14 @@ module jrt_top (
       .s_pick_escalated  (box_pick_esc),
       .s_pick_slot       (box_pick_slot),
       .s_pick_deep       (box_pick_deep),
+      .s_pick_age        (box_pick_age),
+      .s_oldest_valid    (box_oldest_valid),
+      .s_oldest_age      (box_oldest_age),
+      .s_esc_age         (esc_age),
+      .m_charge_valid    (box_charge_valid),
+      .m_charge_ctx      (box_charge_ctx),
+      .m_esc_valid       (box_esc_valid),
+      .m_esc_ctx         (box_esc_ctx),
       .m_ctl_rd_slot     (box_issue_rd_slot),
       .s_ctl_rd_data     (box_issue_ctl),
       .s_ctx_root        (ctx_root),
@@ -1319,6 +1378,7 @@ module jrt_top (
       .s_reissue_slot    (replay_slot),
       .s_deep            (stack_deep),
       .s_deep_ok         (stack_deep_ok),
+      .s_deep_waiting    (box_deep_waiting),
       .m_reserve_valid   (reserve_valid),
       .m_reserve_slot    (reserve_slot),
       .m_hold_deep       (box_hold_deep),
@@ -1360,6 +1420,9 @@ module jrt_top (
       .m_prio_ctx        (box_prio_ctx),
       .m_retry_valid     (box_retry_valid),
       .m_retry_slot      (box_retry_slot),
+      .m_retry_age       (box_retry_age),
+      .m_retry_front     (box_retry_front),
+      .m_retry_ctx       (box_retry_ctx),
       .m_leaf_valid      (box_leaf_valid),
       .m_leaf_slot       (box_leaf_slot),
       .m_pop_valid       (box_pop_valid),

@@ -2,11 +2,14 @@ Ready lists and schedulers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Setup, box and leaf issue each pair one ``jrt_ready_lists`` with one
-``jrt_sched``. The lists hold the ready rays of each context in arrival order,
-and the scheduler picks one context per cycle by deficit round robin (DWRR),
-with an age escalation that bounds the wait of every ready ray. The pick
-dequeues that context's head in the same cycle, and the slot number goes to
-the issuing unit.
+``jrt_sched``. The lists hold the ready rays of each context in the order they
+became ready, and the scheduler picks one context per cycle by deficit round
+robin (DWRR), with an age escalation that bounds the wait of every ready ray.
+The pick dequeues that context's head in the same cycle, and the slot number
+goes to the issuing unit. Rays that reach a pipeline another way (the box and
+leaf reissue queues, held instance records, object-space setups) wait on
+paths beside the scheduler, and ``jrt_sched_paths`` decides each cycle
+whether the scheduler or one of those paths issues.
 
 Ready lists
 ^^^^^^^^^^^
@@ -26,7 +29,24 @@ is never refused and links its ray in the cycle it is presented. Every other
 source has a two-entry skid buffer (``jrt_fifo``) in front of a round-robin
 arbiter that links one ray per cycle. When both lanes name the same context,
 the priority ray is linked first. A ray is pickable from the cycle after it is
-linked, and its age counts from that cycle.
+linked.
+
+Each entry brings the age it already has (``s_prio_age``, ``s_enq_age``),
+zero for a ray that has just become ready. The lists turn it into a stamp at
+the skid input, so a ray's age counts from the cycle it became ready, through
+the skid buffer and any queue in front of the lists. In the box family the
+box queue (replays, pops and retried chained rays) feeds one skid source, and
+``jrt_deep_lists`` keeps a stamp per slot for the rays in it.
+
+A third lane returns a ray to the front of its list (``s_front_*``). Box
+issue uses it for a ray it picked from a list whose lookup came back with
+RETRY, or that was held for want of a staging block. That ray was the head
+when it was picked, so every ray behind it is younger and the list stays in
+ready order. Going to the tail instead, an old retried ray would wait behind
+younger rays whose ages are below the escalation age, and the budget would
+no longer hold. The front lane links the ray ahead of the list as it stands
+after the cycle's other changes, and writes the old head into the link entry
+of the returned ray.
 
 Each head carries an 11-bit age that saturates at 2047. It is loaded when the
 head changes and counts up every cycle. The stamps are taken modulo 2048, so a
@@ -48,8 +68,12 @@ Each context has a signed deficit. The pick follows these rules:
 - When no wanted context has credit, a new round starts: every wanted context
   gets its weight added to its deficit, and the first wanted context after the
   pointer whose new deficit is positive is picked and charged one.
-- A context with no ready ray loses its credit. A debt from escalations is
-  kept until it has been paid back.
+- A context with no ready ray loses its credit. A debt from escalations and
+  charges is kept until it has been paid back.
+- Each charge (``s_charge_valid``) takes one unit from its context's deficit
+  in the cycle it arrives, down to the debt limit. Box issue charges a
+  reissued chained ray two cycles after its issue, when its context has been
+  read from the control state.
 
 For example, with context 2 at weight 3 and context 7 at weight 1, both always
 ready, the picks run 2, 2, 2, 7, 2, 2, 2, 7 and so on. The deficit is six bits
@@ -61,7 +85,10 @@ Age escalation
 When the oldest wanted head has waited ``ESC_AGE`` cycles, it is picked ahead
 of the DWRR choice, its context's deficit drops by one, and
 ``m_pick_escalated`` is asserted for the ESCALATIONS counter. The DWRR pointer
-does not move.
+does not move. The candidate and its age are also given out on
+``m_oldest_valid`` and ``m_oldest_age`` in every cycle, whether or not they
+have reached ``ESC_AGE``, so the pipeline can compare them with its other
+paths.
 
 Finding the oldest of sixteen heads and then picking does not fit one cycle,
 so a tree (``jrt_sched_oldest``) finds the two oldest wanted heads of
@@ -86,24 +113,37 @@ cycle. In the box family, a context whose head swaps between its box and deep
 lists is likewise seen a cycle late. Each such event can delay an old ray by
 one cycle.
 
-Reissue turns
-^^^^^^^^^^^^^
+Paths beside the scheduler
+^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A chained ray that a fill hands back still pins its line and holds its MSHR
-count, so it does not go to the tail of its list. Box and leaf issue each keep
-these rays in a slot queue beside the scheduler. When the queue and the
-scheduler both offer a ray in the same cycle they take turns, and the loser
-goes first the next time both offer. An escalated pick always wins, because
-the wait bound counts on escalation issuing one old ray per cycle. So a long
-chain slows a scheduler's round-robin picks to one in two cycles at worst and
-never stops them, and the chain itself drains at least every other cycle
-outside an escalation burst. That burst is not always short. With weights
-15, 15, 15 and 1 on saturated cores nearly every leaf pick is escalated, and
-leaf waits reach 41,569 cycles (``make measure-wait``), which we put down to
-chained rays that never get a turn. Leaf issue also needs a line queue credit
-for either kind of issue. The turn adds two gates between the pick and the
-dequeue, because the issuing unit's ready now depends on the pick's valid and
-escalation flag. That path has not been synthesized at the top level.
+count, so it does not go to the tail of its list. Box issue keeps these rays
+in a reissue queue beside the scheduler, which is a ``jrt_ready_lists`` with
+one list, so its head carries the cycle the fill handed the ray back.
+``jrt_sched_paths`` takes the scheduler's pick and the heads of up to a few
+such paths and decides who issues:
+
+- Below the escalation age the scheduler and the paths that offer a ray take
+  turns in rotation, so a path's head issues within one pick and a round-robin
+  pick waits at most one cycle per path.
+- Once the oldest path head has waited the escalation age it issues, unless
+  the scheduler's candidate (``m_oldest_age``) is older. Then the escalated
+  pick goes. No turn is taken while either side escalates.
+- A stall (a landing gap in box issue) leaves the cycle empty.
+
+Every issue from a path is charged to its context, so the weights share the
+issue slots actually used. For example, a context whose rays miss often gets
+many reissues, and those come out of its own share rather than its
+neighbours'.
+
+A deep chained ray reserves a staging block at its reissue only when its
+context has no deep ray waiting in its deep list. Otherwise it looks up, to
+settle its MSHR, and then joins the box queue like any retried ray. This keeps
+reissues from taking the blocks that the deep head is waiting for, which
+bounds the staging pause of the deep rows in the budget.
+
+The path turn adds a compare of two 11-bit ages and a few gates between the
+pick and the dequeue. That path has not been synthesized at the top level.
 
 Setup has a pause of its own. Setup control feeds ``jrt_setup`` from two
 queues, the four-entry world queue of picked rays and the four-entry object
@@ -134,10 +174,12 @@ Two waits sit outside the lists. An object-space ray is timed in the setup
 family from the cycle it enters the object queue of ``jrt_inst_ctrl`` until
 setup control takes it, and that entry counts as a setup issue. A deep ray is
 timed in the box family through the deep lists like any other box ray, except
-in the cycles in which the stack flags its context with ``m_ctx_capped``.
-There every block the context holds is staged and its write room is closed,
-so the ray waits on memory, and the checker moves its start cycle on by one
-cycle. The checker learns each slot's context at admission.
+in the cycles in which its context may not reserve a staging block and holds
+no block that is only reserved, so every block it holds is a staged spill.
+There the ray waits on memory, and the checker moves its start cycle on by
+one cycle. A chained deep ray waiting in the reissue queue is timed in full.
+The checker learns each slot's context at admission and tracks open
+reservations itself.
 
 The checker asserts that no wait is above 511 cycles and that every issued
 ray was timed. At the end of the simulation it prints these lines, which the
@@ -148,17 +190,26 @@ measurements read:
    wait-check: list=setup max=<cycles> issued=<count>
    wait-check: list=box max=<cycles> issued=<count>
    wait-check: list=leaf max=<cycles> issued=<count>
-   wait-check: deep max=<cycles> issued=<count> capped=<cycles>
+   wait-check: deep max=<cycles> issued=<count> staged=<cycles>
    wait-check: escalations=<count>
    wait-check: violations=<count>
 
 The deep line gives the largest wait of rays picked from a deep list, which
-are also in the box figures, and the ray-cycles left out for a capped
-context. A ray still waiting at the end counts with its age so far. With
+are also in the box figures, and the ray-cycles left out while a context's
+blocks were all staged. A ray still waiting at the end counts with its age so far. With
 ``+wait_report_only`` the bound assertion is off and violations are only
 counted, so a measurement can print its figure and fail on its own. A failed
 assertion names the list, slot and wait, and in a report-only run the first
 ten late rays of each list are printed with their slot, wait and cycle.
+
+The checker also asserts the pause bounds of the box rows of the budget: at
+most 16 landing gaps within one box wait (``box_gaps_16``), and a deep head
+kept out by reserved blocks for at most 26 cycles in a row
+(``staging_pause_26``). It prints both largest values in a ``bound-check``
+line. The gap bound is not enforced by box issue. A gap follows a landing
+that has waited four cycles for its banks, and nothing stops landings from
+asking for gaps more often than 16 in 511 cycles, so the assertion is what
+would show such traffic.
 
 Timing
 ^^^^^^
@@ -201,8 +252,9 @@ the ones that count.
 Ports of jrt_ready_lists
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-Parameters are ``NUM_SRC`` (skid-buffered sources, default 3) and ``AGE_W``
-(head age width, default 11).
+Parameters are ``NUM_SRC`` (skid-buffered sources, default 3), ``AGE_W``
+(head age width, default 11) and ``NUM_CTX`` and ``CTX_W`` (16 and 4, one list
+for a reissue queue).
 
 .. list-table::
    :header-rows: 1
@@ -227,10 +279,26 @@ Parameters are ``NUM_SRC`` (skid-buffered sources, default 3) and ``AGE_W``
      - in, out
      - ``NUM_SRC``
      - Handshake per skid-buffered source
+   * - ``s_prio_age``
+     - in
+     - ``AGE_W``
+     - Age the priority ray already has
+   * - ``s_front_valid``
+     - in
+     - 1
+     - Return to the front of a list, always accepted
+   * - ``s_front_slot``, ``s_front_ctx``, ``s_front_age``
+     - in
+     - 8, 4, ``AGE_W``
+     - Slot, context and age of the returned ray
    * - ``s_enq_slot``, ``s_enq_ctx``
      - in
      - ``8*NUM_SRC``, ``4*NUM_SRC``
      - Slot and context per source
+   * - ``s_enq_age``
+     - in
+     - ``AGE_W*NUM_SRC``
+     - Age each source's ray already has
    * - ``s_deq_valid``, ``s_deq_ctx``
      - in
      - 1, 4
@@ -251,7 +319,8 @@ Parameters are ``NUM_SRC`` (skid-buffered sources, default 3) and ``AGE_W``
 Ports of jrt_sched
 ^^^^^^^^^^^^^^^^^^
 
-The parameter ``AGE_W`` must match the lists.
+The parameter ``AGE_W`` must match the lists, and ``NUM_CHARGE`` (default 1)
+sets the number of charge inputs.
 
 .. list-table::
    :header-rows: 1
@@ -284,6 +353,11 @@ The parameter ``AGE_W`` must match the lists.
      - in
      - 10
      - ``ESC_AGE`` register
+   * - ``s_charge_valid``, ``s_charge_ctx``
+     - in
+     - ``NUM_CHARGE``, ``4*NUM_CHARGE``
+     - Issues of the pipeline from other paths, charged to the context's
+       deficit like an escalated pick
    * - ``m_pick_valid``
      - out
      - 1
@@ -291,7 +365,7 @@ The parameter ``AGE_W`` must match the lists.
    * - ``m_pick_ready``
      - in
      - 1
-     - The issuing unit takes the pick this cycle. Box and leaf tie it high
+     - The issuing unit takes the pick this cycle
    * - ``m_pick_ctx``
      - out
      - 4
@@ -300,6 +374,52 @@ The parameter ``AGE_W`` must match the lists.
      - out
      - 1
      - The pick is an escalation
+   * - ``m_oldest_valid``, ``m_oldest_age``
+     - out
+     - 1, ``AGE_W``
+     - Escalation candidate and its age in this cycle
+
+Ports of jrt_sched_paths
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Parameters are ``NUM_PATH`` (paths beside the scheduler) and ``AGE_W``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``s_stall``
+     - in
+     - 1
+     - Nobody issues this cycle
+   * - ``s_esc_age``
+     - in
+     - 10
+     - The pipeline's escalation age
+   * - ``s_pick_valid``, ``s_pick_escalated``, ``s_oldest_valid``,
+       ``s_oldest_age``
+     - in
+     - 1, 1, 1, ``AGE_W``
+     - The scheduler's pick and escalation candidate
+   * - ``m_pick_ready``
+     - out
+     - 1
+     - The scheduler's pick is taken if valid
+   * - ``s_path_valid``, ``s_path_age``
+     - in
+     - ``NUM_PATH``, ``AGE_W*NUM_PATH``
+     - Head of each path and its age
+   * - ``m_path_take``
+     - out
+     - ``NUM_PATH``
+     - The path whose head issues, at most one
+   * - ``m_path_escalated``
+     - out
+     - 1
+     - The path's issue is an escalation
 
 The lists' ``s_deq_valid`` is ``m_pick_valid & m_pick_ready`` and their
 ``s_deq_ctx`` is ``m_pick_ctx``. The checkers ``jrt_sched_chk`` and

@@ -1,12 +1,12 @@
 [options]
 mode bmc
-depth 24
+depth 30
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang jrt_sched_first.v jrt_sched_oldest.v jrt_sched_rotate.v jrt_sched.v jrt_sched_prove.sv --top jrt_sched_prove
+read_slang jrt_sched_first.v jrt_sched_oldest.v jrt_sched_rotate.v jrt_sched.v jrt_sched_paths.v jrt_sched_prove.sv --top jrt_sched_prove
 prep -top jrt_sched_prove
 memory_map
 opt -fast
@@ -18,4 +18,5 @@ rtl/jrt_sched_first.v
 rtl/jrt_sched_oldest.v
 rtl/jrt_sched_rotate.v
 rtl/jrt_sched.v
+rtl/jrt_sched_paths.v
 dv/formal/jrt_sched_prove.sv

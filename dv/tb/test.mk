@@ -78,11 +78,11 @@ test-top-bounds:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=all +short +stated_bounds
 
-# The short stack and drain tests on seeds whose deep box waits pass the bound,
-# known failing
-UNIT_TESTS += test-top-stack-wait test-top-drain-wait
+# The short stack and drain tests on seeds whose deep box waits once passed the
+# bound, and the short stack test on a seed where they still do (known failing)
+UNIT_TESTS += test-top-stack-wait test-top-drain-wait test-top-stack-deepwait
 
-.PHONY: test-top-stack-wait test-top-drain-wait
+.PHONY: test-top-stack-wait test-top-drain-wait test-top-stack-deepwait
 
 test-top-stack-wait:
 	@mkdir -p $(HARNESS_BUILD)
@@ -93,6 +93,11 @@ test-top-drain-wait:
 	@mkdir -p $(HARNESS_BUILD)
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=drain +short +seed=107
+
+test-top-stack-deepwait:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=stack-brief +seed=106
 
 # Target measurements on saturated cores, kept out of CI, and the share and isolation
 # tests of CI. They run on the same model as the top-level tests.

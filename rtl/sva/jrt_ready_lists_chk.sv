@@ -2,19 +2,23 @@
 `include "jrt_defs.vh"
 
 module jrt_ready_lists_chk #(
-    parameter AGE_W = 11
+    parameter AGE_W   = 11,
+    parameter NUM_CTX = `JRT_NUM_CTX,
+    parameter CTX_W   = `JRT_CTX_W
 ) (
-    input                          clk,
-    input                          rst_n,
-    input                          s_prio_valid,
-    input [       `JRT_SLOT_W-1:0] s_prio_slot,
-    input                          arb_valid,
-    input [       `JRT_SLOT_W-1:0] arb_slot,
-    input                          s_deq_valid,
-    input [        `JRT_CTX_W-1:0] s_deq_ctx,
-    input [       `JRT_SLOT_W-1:0] m_deq_slot,
-    input [      `JRT_NUM_CTX-1:0] m_ready,
-    input [`JRT_NUM_CTX*AGE_W-1:0] m_head_age
+    input                     clk,
+    input                     rst_n,
+    input                     s_prio_valid,
+    input [  `JRT_SLOT_W-1:0] s_prio_slot,
+    input                     s_front_valid,
+    input [  `JRT_SLOT_W-1:0] s_front_slot,
+    input                     arb_valid,
+    input [  `JRT_SLOT_W-1:0] arb_slot,
+    input                     s_deq_valid,
+    input [        CTX_W-1:0] s_deq_ctx,
+    input [  `JRT_SLOT_W-1:0] m_deq_slot,
+    input [      NUM_CTX-1:0] m_ready,
+    input [NUM_CTX*AGE_W-1:0] m_head_age
 );
 
   // Shadow of the slots on any list of this family
@@ -33,6 +37,9 @@ module jrt_ready_lists_chk #(
       if (arb_valid) begin
         listed_reg[arb_slot] <= 1'b1;
       end
+      if (s_front_valid) begin
+        listed_reg[s_front_slot] <= 1'b1;
+      end
     end
   end
 
@@ -44,6 +51,15 @@ module jrt_ready_lists_chk #(
   arb_slot_not_listed :
   assert property (@(posedge clk) disable iff (!rst_n)
     arb_valid |-> !listed_reg[arb_slot] || (s_deq_valid && m_deq_slot == arb_slot));
+
+  front_slot_not_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_front_valid |-> !listed_reg[s_front_slot] || (s_deq_valid && m_deq_slot == s_front_slot));
+
+  front_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_front_valid |-> !(s_prio_valid && s_prio_slot == s_front_slot) &&
+      !(arb_valid && arb_slot == s_front_slot));
 
   lanes_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -58,7 +74,7 @@ module jrt_ready_lists_chk #(
   // An empty list reports age zero
   genvar ctx;
   generate
-    for (ctx = 0; ctx < `JRT_NUM_CTX; ctx = ctx + 1) begin : g_age
+    for (ctx = 0; ctx < NUM_CTX; ctx = ctx + 1) begin : g_age
       empty_list_age_zero :
       assert property (@(posedge clk) disable iff (!rst_n)
         !m_ready[ctx] |-> m_head_age[ctx*AGE_W+:AGE_W] == 0);
@@ -68,17 +84,21 @@ module jrt_ready_lists_chk #(
 endmodule
 
 bind jrt_ready_lists jrt_ready_lists_chk #(
-    .AGE_W(AGE_W)
+    .AGE_W  (AGE_W),
+    .NUM_CTX(NUM_CTX),
+    .CTX_W  (CTX_W)
 ) u_ready_lists_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .s_prio_valid(s_prio_valid),
-    .s_prio_slot (s_prio_slot),
-    .arb_valid   (arb_valid),
-    .arb_slot    (arb_slot),
-    .s_deq_valid (s_deq_valid),
-    .s_deq_ctx   (s_deq_ctx),
-    .m_deq_slot  (m_deq_slot),
-    .m_ready     (m_ready),
-    .m_head_age  (m_head_age)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_prio_valid (s_prio_valid),
+    .s_prio_slot  (s_prio_slot),
+    .s_front_valid(s_front_valid),
+    .s_front_slot (s_front_slot),
+    .arb_valid    (arb_valid),
+    .arb_slot     (arb_slot),
+    .s_deq_valid  (s_deq_valid),
+    .s_deq_ctx    (s_deq_ctx),
+    .m_deq_slot   (m_deq_slot),
+    .m_ready      (m_ready),
+    .m_head_age   (m_head_age)
 );

@@ -42,6 +42,8 @@ module jrt_top_chk #(
     input [   `JRT_SLOT_W-1:0] box_enq2_slot,
     input                      box_prio_valid,
     input [   `JRT_SLOT_W-1:0] box_prio_slot,
+    input                      box_front_valid,
+    input [   `JRT_SLOT_W-1:0] box_front_slot,
     input                      leaf_enq_valid,
     input [   `JRT_SLOT_W-1:0] leaf_enq_slot,
     input                      leaf_prio_valid,
@@ -126,12 +128,16 @@ module jrt_top_chk #(
     input [2*`JRT_SLOT_W-1:0] deep_enq_slot,
     input                     deep_prio_valid,
     input [  `JRT_SLOT_W-1:0] deep_prio_slot,
+    input                     deep_front_valid,
+    input [  `JRT_SLOT_W-1:0] deep_front_slot,
     input                     deep_deq_valid,
     input [  `JRT_SLOT_W-1:0] deep_deq_slot,
     input [              1:0] shallow_enq_valid,
     input [2*`JRT_SLOT_W-1:0] shallow_enq_slot,
     input                     shallow_prio_valid,
     input [  `JRT_SLOT_W-1:0] shallow_prio_slot,
+    input                     shallow_front_valid,
+    input [  `JRT_SLOT_W-1:0] shallow_front_slot,
     input                     shallow_deq_valid,
     input [  `JRT_SLOT_W-1:0] shallow_deq_slot,
 
@@ -207,7 +213,8 @@ module jrt_top_chk #(
   wire [NUM_SLOTS-1:0] setup_join = setup_enq_valid ? (SLOT_ONE << setup_enq_slot) : {NUM_SLOTS{1'b0}};
   wire [NUM_SLOTS-1:0] box_join = (box_enq_valid ? (SLOT_ONE << box_enq_slot) : {NUM_SLOTS{1'b0}}) |
       (box_enq2_valid ? (SLOT_ONE << box_enq2_slot) : {NUM_SLOTS{1'b0}}) |
-      (box_prio_valid ? (SLOT_ONE << box_prio_slot) : {NUM_SLOTS{1'b0}});
+      (box_prio_valid ? (SLOT_ONE << box_prio_slot) : {NUM_SLOTS{1'b0}}) |
+      (box_front_valid ? (SLOT_ONE << box_front_slot) : {NUM_SLOTS{1'b0}});
   wire [NUM_SLOTS-1:0] leaf_join = (leaf_enq_valid ? (SLOT_ONE << leaf_enq_slot) : {NUM_SLOTS{1'b0}}) |
       (leaf_prio_valid ? (SLOT_ONE << leaf_prio_slot) : {NUM_SLOTS{1'b0}});
   wire setup_take = setup_pick_valid && setup_pick_ready;
@@ -420,12 +427,14 @@ module jrt_top_chk #(
   wire [NUM_SLOTS-1:0] deep_join =
       (deep_enq_valid[0] ? (SLOT_ONE << deep_enq_slot[0+:`JRT_SLOT_W]) : {NUM_SLOTS{1'b0}}) |
       (deep_enq_valid[1] ? (SLOT_ONE << deep_enq_slot[`JRT_SLOT_W+:`JRT_SLOT_W]) : {NUM_SLOTS{1'b0}}) |
-      (deep_prio_valid ? (SLOT_ONE << deep_prio_slot) : {NUM_SLOTS{1'b0}});
+      (deep_prio_valid ? (SLOT_ONE << deep_prio_slot) : {NUM_SLOTS{1'b0}}) |
+      (deep_front_valid ? (SLOT_ONE << deep_front_slot) : {NUM_SLOTS{1'b0}});
   wire [NUM_SLOTS-1:0] shallow_join =
       (shallow_enq_valid[0] ? (SLOT_ONE << shallow_enq_slot[0+:`JRT_SLOT_W]) : {NUM_SLOTS{1'b0}}) |
       (shallow_enq_valid[1] ? (SLOT_ONE << shallow_enq_slot[`JRT_SLOT_W+:`JRT_SLOT_W]) :
                               {NUM_SLOTS{1'b0}}) |
-      (shallow_prio_valid ? (SLOT_ONE << shallow_prio_slot) : {NUM_SLOTS{1'b0}});
+      (shallow_prio_valid ? (SLOT_ONE << shallow_prio_slot) : {NUM_SLOTS{1'b0}}) |
+      (shallow_front_valid ? (SLOT_ONE << shallow_front_slot) : {NUM_SLOTS{1'b0}});
   wire [NUM_SLOTS-1:0] deep_leave = deep_deq_valid ? (SLOT_ONE << deep_deq_slot) : {NUM_SLOTS{1'b0}};
   wire [NUM_SLOTS-1:0] shallow_leave = shallow_deq_valid ? (SLOT_ONE << shallow_deq_slot) : {NUM_SLOTS{1'b0}};
 
@@ -961,12 +970,14 @@ bind jrt_top jrt_top_chk u_top_chk (
     .box_enq2_slot(u_deep_lists.s_enq_slot[2*`JRT_SLOT_W-1:`JRT_SLOT_W]),
     .box_prio_valid(u_deep_lists.s_prio_valid),
     .box_prio_slot(u_deep_lists.s_prio_slot),
+    .box_front_valid(u_deep_lists.s_front_valid),
+    .box_front_slot(u_deep_lists.s_front_slot),
     .leaf_enq_valid(u_leaf_lists.s_enq_valid[0] && u_leaf_lists.s_enq_ready[0]),
     .leaf_enq_slot(u_leaf_lists.s_enq_slot),
     .leaf_prio_valid(u_leaf_lists.s_prio_valid),
     .leaf_prio_slot(u_leaf_lists.s_prio_slot),
     .fill_wait(u_stack.u_spill.wait_reg),
-    .box_reissue(u_box_ctrl.u_reissue_queue.pending_reg),
+    .box_reissue(u_box_ctrl.reissue_pending),
     .leaf_reissue(u_leaf_ctrl.u_reissue_queue.pending_reg),
     .staging_release(u_box_ctrl.order_pending),
     .mshr_alloc_valid(u_cache.u_mshr.s_alloc_valid),
@@ -1043,12 +1054,16 @@ bind jrt_top jrt_top_chk u_top_chk (
     .deep_enq_slot(u_deep_lists.u_lists.s_enq_slot),
     .deep_prio_valid(u_deep_lists.u_lists.s_prio_valid),
     .deep_prio_slot(u_deep_lists.u_lists.s_prio_slot),
+    .deep_front_valid(u_deep_lists.u_lists.s_front_valid),
+    .deep_front_slot(u_deep_lists.u_lists.s_front_slot),
     .deep_deq_valid(u_deep_lists.deep_deq),
     .deep_deq_slot(u_deep_lists.deep_slot),
     .shallow_enq_valid(u_box_lists.s_enq_valid & u_box_lists.s_enq_ready),
     .shallow_enq_slot(u_box_lists.s_enq_slot),
     .shallow_prio_valid(u_box_lists.s_prio_valid),
     .shallow_prio_slot(u_box_lists.s_prio_slot),
+    .shallow_front_valid(u_box_lists.s_front_valid),
+    .shallow_front_slot(u_box_lists.s_front_slot),
     .shallow_deq_valid(u_box_lists.s_deq_valid),
     .shallow_deq_slot(u_box_lists.m_deq_slot),
     .list_append_valid(u_cache.u_lists.s_append_valid),

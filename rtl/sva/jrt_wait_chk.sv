@@ -32,6 +32,7 @@ module jrt_wait_chk (
     input [`JRT_SLOT_W-1:0] box_issue_slot,
     input                   box_issue_escalated,
     input                   box_issue_deep,
+    input                   box_reissue_escalated,
     input                   box_look_valid,
     input                   box_look_reissue,
     input [`JRT_SLOT_W-1:0] box_look_slot,
@@ -61,12 +62,15 @@ module jrt_wait_chk (
     // Replay from the node cache, shared by box and leaf
     input [`JRT_SLOT_W-1:0] replay_slot,
 
-    // Context of each slot, deep slots and contexts held by their own AXI cap
+    // Context of each slot, deep slots, deep lists and spill staging
     input                      admit_valid,
     input [   `JRT_SLOT_W-1:0] admit_slot,
     input [    `JRT_CTX_W-1:0] admit_ctx,
     input [`JRT_NUM_SLOTS-1:0] deep_slots,
-    input [  `JRT_NUM_CTX-1:0] deep_capped,
+    input [  `JRT_NUM_CTX-1:0] deep_waiting,
+    input [  `JRT_NUM_CTX-1:0] deep_offered,
+    input [  `JRT_NUM_CTX-1:0] deep_ok,
+    input [  `JRT_NUM_CTX-1:0] deep_staged,
 
     // Pauses of box and leaf issue
     input [`JRT_ESC_AGE_W-1:0] esc_age,
@@ -141,13 +145,31 @@ module jrt_wait_chk (
   reg [`JRT_CTX_W-1:0] ctx_reg[0:NUM_SLOTS-1];
   reg [31:0] deep_max_reg;
   reg [63:0] deep_issued_reg;
-  reg [63:0] capped_cycles_reg;
+  reg [63:0] staged_cycles_reg;
+
+  // Open staging reservations, per slot and per context
+  reg [NUM_SLOTS-1:0] reserved_open_reg;
+  reg [NUM_SLOTS-1:0] reissue_wait_reg;
+  reg [`JRT_NUM_CTX-1:0] ctx_reserving;
+
+  // A deep ray is not ready while its context may not reserve and every block
+  // the context holds is a staged spill on its way to memory. A block that is
+  // only reserved is a pause, so its cycles count.
+  wire [`JRT_NUM_CTX-1:0] deep_full_staged = ~deep_ok & deep_staged & ~ctx_reserving;
+
+  always @(*) begin
+    ctx_reserving = {`JRT_NUM_CTX{1'b0}};
+    for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+      if (reserved_open_reg[i]) ctx_reserving[ctx_reg[i]] = 1'b1;
+    end
+  end
 
   initial begin
     report_only = $test$plusargs("wait_report_only");
     stated_bounds = $test$plusargs("stated_bounds");
     timed_reg   = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
     flight_reg  = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
+    reissue_wait_reg = {NUM_SLOTS{1'b0}};
   end
 
   function [31:0] wait_of;
@@ -263,6 +285,7 @@ module jrt_wait_chk (
       cycle_reg <= 32'd0;
       timed_reg  = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
       flight_reg = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
+      reissue_wait_reg = {NUM_SLOTS{1'b0}};
     end else begin
       cycle_reg <= cycle_reg + 32'd1;
 
@@ -274,13 +297,16 @@ module jrt_wait_chk (
         deep_issued_reg = deep_issued_reg + 1;
       end
       if (box_issue_valid) issue(BOX, box_issue_slot, box_wait);
-      if (box_reissue_issue) issue(BOX, box_look_slot, box_reissue_wait);
+      if (box_reissue_issue) begin
+        issue(BOX, box_look_slot, box_reissue_wait);
+        reissue_wait_reg[box_look_slot] = 1'b0;
+      end
       if (leaf_issue_valid) issue(LEAF, leaf_issue_slot, leaf_wait);
       if (leaf_reissue_issue) issue(LEAF, leaf_look_slot, leaf_reissue_wait);
       if (leaf_hold_issue_valid) issue(LEAF, leaf_hold_issue_slot, leaf_hold_wait);
 
       escalations_reg = escalations_reg + {63'd0, setup_issue_valid && setup_issue_escalated} +
-          {63'd0, box_issue_valid && box_issue_escalated} +
+          {63'd0, box_issue_valid && box_issue_escalated} + {63'd0, box_reissue_escalated} +
           {63'd0, leaf_issue_valid && leaf_issue_escalated};
 
       // Rays becoming ready
@@ -289,6 +315,7 @@ module jrt_wait_chk (
       if (box_prio_valid) enter(BOX, box_prio_slot);
       if (box_setup_valid) enter(BOX, box_setup_slot);
       if (box_replay_valid || box_reissue_valid) enter(BOX, replay_slot);
+      if (box_reissue_valid) reissue_wait_reg[replay_slot] = 1'b1;
       if (box_pop_valid) enter(BOX, box_pop_slot);
       if (box_retry_valid) resume(BOX, box_retry_slot);
       if (leaf_prio_valid) enter(LEAF, leaf_prio_slot);
@@ -300,12 +327,14 @@ module jrt_wait_chk (
       // A held instance record has not issued either
       if (leaf_hold_valid) resume(LEAF, leaf_hold_slot);
 
-      // A deep ray whose context has only staged blocks, all held back by
-      // its own AXI cap, waits on memory, so its start moves with the cycle
+      // A deep ray waiting on staged spills waits on memory, so its start
+      // moves with the cycle. A chained ray waiting for its reissue is timed
+      // to its lookup and has its own path, so it is left alone.
       for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-        if (timed_reg[BOX*NUM_SLOTS+i] && deep_slots[i] && deep_capped[ctx_reg[i]]) begin
+        if (timed_reg[BOX*NUM_SLOTS+i] && deep_slots[i] && !reissue_wait_reg[i] &&
+            deep_full_staged[ctx_reg[i]]) begin
           start_reg[BOX*NUM_SLOTS+i] = start_reg[BOX*NUM_SLOTS+i] + 32'd1;
-          capped_cycles_reg = capped_cycles_reg + 1;
+          staged_cycles_reg = staged_cycles_reg + 1;
         end
       end
 
@@ -356,7 +385,7 @@ module jrt_wait_chk (
     violations_reg    = 64'd0;
     deep_max_reg      = 32'd0;
     deep_issued_reg   = 64'd0;
-    capped_cycles_reg = 64'd0;
+    staged_cycles_reg = 64'd0;
   end
 
   // Rays still waiting at the end count with their age so far
@@ -377,8 +406,8 @@ module jrt_wait_chk (
     $display("wait-check: list=setup max=%0d issued=%0d", max_wait_reg[SETUP], issued_reg[SETUP]);
     $display("wait-check: list=box max=%0d issued=%0d", max_wait_reg[BOX], issued_reg[BOX]);
     $display("wait-check: list=leaf max=%0d issued=%0d", max_wait_reg[LEAF], issued_reg[LEAF]);
-    $display("wait-check: deep max=%0d issued=%0d capped=%0d", deep_max_reg, deep_issued_reg,
-             capped_cycles_reg);
+    $display("wait-check: deep max=%0d issued=%0d staged=%0d", deep_max_reg, deep_issued_reg,
+             staged_cycles_reg);
     $display("wait-check: escalations=%0d", escalations_reg);
     $display("wait-check: violations=%0d", violations_reg);
     if (!report_only && violations_reg != 64'd0) begin
@@ -447,9 +476,9 @@ module jrt_wait_chk (
     );
 
   // A round-robin pick waits at most one cycle for a reissue, and an escalated
-  // pick never waits for one. Leaf issue also stops for a held instance record
-  // and for a full line queue.
-  wire box_waits_reissue = box_pick_valid && !box_pick_ready && !box_gap;
+  // pick waits only for an older escalated reissue. Leaf issue also stops for
+  // a held instance record and for a full line queue.
+  wire box_waits_reissue = box_pick_valid && !box_pick_ready && !box_gap && !box_reissue_escalated;
   wire leaf_waits_reissue = leaf_pick_valid && !leaf_pick_ready && leaf_credit &&
       !leaf_hold_issue_valid;
   wire leaf_waits_credit = leaf_pick_valid && !leaf_credit;
@@ -490,6 +519,94 @@ module jrt_wait_chk (
 
   cover_box_reissue_pause :
   cover property (@(posedge clk) disable iff (!rst_n) box_waits_reissue);
+
+  // An escalated reissue is never younger than the escalated pick it displaces
+  box_reissue_escalates_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    box_reissue_escalated && box_pick_valid && box_issue_escalated |-> !box_pick_ready);
+
+  // Landing gaps within one box wait
+  localparam [31:0] BOX_GAP_BOUND = 32'd16;
+
+  reg [31:0] gap_count_reg;
+  reg [31:0] gap_start_reg[0:NUM_SLOTS-1];
+  reg [31:0] gap_max_reg;
+  reg [NUM_SLOTS-1:0] gap_timed_reg;
+
+  initial begin
+    gap_count_reg = 32'd0;
+    gap_max_reg   = 32'd0;
+    gap_timed_reg = {NUM_SLOTS{1'b0}};
+  end
+
+  wire [31:0] box_issue_gaps = gap_count_reg - gap_start_reg[box_issue_slot];
+  wire box_gap_late = box_issue_valid && gap_timed_reg[box_issue_slot] &&
+      box_issue_gaps > BOX_GAP_BOUND;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gap_timed_reg <= {NUM_SLOTS{1'b0}};
+    end else begin
+      if (box_gap) gap_count_reg <= gap_count_reg + 32'd1;
+      if (box_issue_valid && gap_timed_reg[box_issue_slot] && box_issue_gaps > gap_max_reg) begin
+        gap_max_reg <= box_issue_gaps;
+      end
+      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+        if (!timed_reg[BOX*NUM_SLOTS+i]) begin
+          gap_timed_reg[i] <= 1'b0;
+        end else if (!gap_timed_reg[i]) begin
+          gap_timed_reg[i] <= 1'b1;
+          gap_start_reg[i] <= gap_count_reg;
+        end
+      end
+    end
+  end
+
+  box_gaps_16 :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only) !box_gap_late)
+  else
+    $error(
+        "bound-check: box slot %0d waited through %0d landing gaps at cycle %0d",
+        box_issue_slot,
+        box_issue_gaps,
+        cycle_reg
+    );
+
+  // A deep head kept out by reserved staging blocks gets one within 26 cycles
+  localparam [7:0] STAGING_PAUSE_BOUND = 8'd26;
+
+  reg [7:0] staging_pause_reg[0:`JRT_NUM_CTX-1];
+  reg [7:0] staging_pause_max_reg;
+  reg [`JRT_NUM_CTX-1:0] staging_pause_late;
+
+  initial staging_pause_max_reg = 8'd0;
+
+  wire [`JRT_NUM_CTX-1:0] staging_paused = deep_waiting & ~deep_offered & ~deep_full_staged;
+
+  always @(*) begin
+    for (i = 0; i < `JRT_NUM_CTX; i = i + 1) begin
+      staging_pause_late[i] = staging_pause_reg[i] > STAGING_PAUSE_BOUND;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < `JRT_NUM_CTX; i = i + 1) begin
+      if (!rst_n || !staging_paused[i]) begin
+        staging_pause_reg[i] <= 8'd0;
+      end else if (staging_pause_reg[i] != 8'hff) begin
+        staging_pause_reg[i] <= staging_pause_reg[i] + 8'd1;
+      end
+      if (rst_n && staging_pause_reg[i] > staging_pause_max_reg) begin
+        staging_pause_max_reg <= staging_pause_reg[i];
+      end
+    end
+  end
+
+  staging_pause_26 :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only)
+    staging_pause_late == {`JRT_NUM_CTX{1'b0}})
+  else $error("bound-check: deep head kept out by reserved staging past 26 cycles at cycle %0d",
+              cycle_reg);
 
   cover_leaf_reissue_pause :
   cover property (@(posedge clk) disable iff (!rst_n) leaf_waits_reissue);
@@ -536,7 +653,6 @@ module jrt_wait_chk (
 
   reg pick_taken_reg;
   reg [`JRT_SLOT_W-1:0] pick_slot_reg;
-  reg [NUM_SLOTS-1:0] reserved_open_reg;
   reg [RELEASE_BOUND:2] release_line_valid_reg;
   reg [`JRT_SLOT_W-1:0] release_line_slot_reg[2:RELEASE_BOUND];
   reg [31:0] reserve_start_reg[0:NUM_SLOTS-1];
@@ -747,6 +863,8 @@ module jrt_wait_chk (
              box_reissue_waits_reg, leaf_reissue_waits_reg, leaf_credit_stalls_reg,
              leaf_credit_stalls_free_reg, "with commit room");
     $display("bound-check: park sequences checked=%0d, sweeps=%0d", seq_checked_reg, sweeps_reg);
+    $display("bound-check: box gaps per wait max=%0d (bound 16), staging pause max=%0d (bound 26)",
+             gap_max_reg, staging_pause_max_reg);
   end
 
 endmodule
@@ -777,6 +895,7 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .box_issue_slot       (box_pick_slot),
     .box_issue_escalated  (box_pick_esc),
     .box_issue_deep       (box_pick_deep),
+    .box_reissue_escalated(u_box_ctrl.reissue_go && u_box_ctrl.reissue_first),
     .box_look_valid       (box_look_valid),
     .box_look_reissue     (box_look_reissue),
     .box_look_slot        (box_look_slot),
@@ -805,7 +924,10 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .admit_slot           (adm_slot),
     .admit_ctx            (adm_ctx),
     .deep_slots           (stack_deep),
-    .deep_capped          (stack_capped),
+    .deep_waiting         (box_deep_waiting),
+    .deep_offered         (u_deep_lists.eligible),
+    .deep_ok              (stack_deep_ok),
+    .deep_staged          (stack_staged),
     .esc_age              (esc_age),
     .box_pick_valid       (box_pick_valid),
     .box_pick_ready       (box_pick_ready),

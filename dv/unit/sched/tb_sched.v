@@ -39,20 +39,26 @@ module tb_sched (
       .NUM_SRC(3),
       .AGE_W  (11)
   ) u_lists (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_prio_valid(s_prio_valid),
-      .s_prio_slot (s_prio_slot),
-      .s_prio_ctx  (s_prio_ctx),
-      .s_enq_valid (s_enq_valid),
-      .s_enq_ready (s_enq_ready),
-      .s_enq_slot  (s_enq_slot),
-      .s_enq_ctx   (s_enq_ctx),
-      .s_deq_valid (m_pick_valid & m_pick_ready),
-      .s_deq_ctx   (m_pick_ctx),
-      .m_deq_slot  (m_pick_slot),
-      .m_ready     (m_ready),
-      .m_head_age  (head_age)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_prio_valid (s_prio_valid),
+      .s_prio_slot  (s_prio_slot),
+      .s_prio_ctx   (s_prio_ctx),
+      .s_prio_age   (11'd0),
+      .s_front_valid(1'b0),
+      .s_front_slot (8'd0),
+      .s_front_ctx  (4'd0),
+      .s_front_age  (11'd0),
+      .s_enq_valid  (s_enq_valid),
+      .s_enq_ready  (s_enq_ready),
+      .s_enq_slot   (s_enq_slot),
+      .s_enq_ctx    (s_enq_ctx),
+      .s_enq_age    (33'd0),
+      .s_deq_valid  (m_pick_valid & m_pick_ready),
+      .s_deq_ctx    (m_pick_ctx),
+      .m_deq_slot   (m_pick_slot),
+      .m_ready      (m_ready),
+      .m_head_age   (head_age)
   );
 
   jrt_sched #(

@@ -38,6 +38,7 @@ module tb_deep (
   wire [1:0] shallow_enq_ready;
   wire [2*`JRT_SLOT_W-1:0] shallow_enq_slot;
   wire [2*`JRT_CTX_W-1:0] shallow_enq_ctx;
+  wire [2*AGE_W-1:0] shallow_enq_age;
   wire box_deq_valid;
   wire [`JRT_SLOT_W-1:0] box_slot;
   wire [`JRT_NUM_CTX-1:0] box_ready;
@@ -57,6 +58,17 @@ module tb_deep (
       .s_enq_ready    (s_enq_ready),
       .s_enq_slot     (s_enq_slot),
       .s_enq_ctx      (s_enq_ctx),
+      .s_front_valid  (1'b0),
+      .s_front_slot   ({`JRT_SLOT_W{1'b0}}),
+      .s_front_ctx    ({`JRT_CTX_W{1'b0}}),
+      .s_front_age    ({AGE_W{1'b0}}),
+      .m_front_valid  (),
+      .m_front_slot   (),
+      .m_front_ctx    (),
+      .m_front_age    (),
+      .s_stamp_valid  (3'd0),
+      .s_stamp_slot   ({3 * `JRT_SLOT_W{1'b0}}),
+      .s_stamp_age    ({3 * AGE_W{1'b0}}),
       .m_prio_valid   (shallow_prio_valid),
       .m_prio_slot    (shallow_prio_slot),
       .m_prio_ctx     (shallow_prio_ctx),
@@ -64,6 +76,7 @@ module tb_deep (
       .m_enq_ready    (shallow_enq_ready),
       .m_enq_slot     (shallow_enq_slot),
       .m_enq_ctx      (shallow_enq_ctx),
+      .m_enq_age      (shallow_enq_age),
       .s_box_ready    (box_ready),
       .s_box_age      (box_age),
       .s_box_slot     (box_slot),
@@ -73,33 +86,41 @@ module tb_deep (
       .s_deep_ok2     (s_deep_ok2),
       .s_ctx_state    (s_ctx_state),
       .s_hold_deep    (s_hold_deep),
+      .m_deep_waiting (),
       .m_ready        (sched_ready),
       .m_head_age     (sched_age),
       .s_pick_valid   (m_pick_valid),
       .s_pick_ready   (s_pick_ready),
       .s_pick_ctx     (m_pick_ctx),
       .m_pick_slot    (m_pick_slot),
-      .m_pick_deep    (m_pick_deep)
+      .m_pick_deep    (m_pick_deep),
+      .m_pick_age     ()
   );
 
   jrt_ready_lists #(
       .NUM_SRC(2),
       .AGE_W  (AGE_W)
   ) u_box_lists (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_prio_valid(shallow_prio_valid),
-      .s_prio_slot (shallow_prio_slot),
-      .s_prio_ctx  (shallow_prio_ctx),
-      .s_enq_valid (shallow_enq_valid),
-      .s_enq_ready (shallow_enq_ready),
-      .s_enq_slot  (shallow_enq_slot),
-      .s_enq_ctx   (shallow_enq_ctx),
-      .s_deq_valid (box_deq_valid),
-      .s_deq_ctx   (m_pick_ctx),
-      .m_deq_slot  (box_slot),
-      .m_ready     (box_ready),
-      .m_head_age  (box_age)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_prio_valid (shallow_prio_valid),
+      .s_prio_slot  (shallow_prio_slot),
+      .s_prio_ctx   (shallow_prio_ctx),
+      .s_prio_age   ({AGE_W{1'b0}}),
+      .s_front_valid(1'b0),
+      .s_front_slot ({`JRT_SLOT_W{1'b0}}),
+      .s_front_ctx  ({`JRT_CTX_W{1'b0}}),
+      .s_front_age  ({AGE_W{1'b0}}),
+      .s_enq_valid  (shallow_enq_valid),
+      .s_enq_ready  (shallow_enq_ready),
+      .s_enq_slot   (shallow_enq_slot),
+      .s_enq_ctx    (shallow_enq_ctx),
+      .s_enq_age    (shallow_enq_age),
+      .s_deq_valid  (box_deq_valid),
+      .s_deq_ctx    (m_pick_ctx),
+      .m_deq_slot   (box_slot),
+      .m_ready      (box_ready),
+      .m_head_age   (box_age)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
