@@ -455,7 +455,7 @@ own record of every ray and checks every pick. It takes about 25 seconds.
    * - Wait bound, one weight-1 context holding 150 slots, three contexts
        toggling eligibility, ``ESC_AGE`` 256, 100 and 8
      - At most ``ESC_AGE + 255``
-     - Largest waits 270, 249 and 249
+     - Largest waits 270, 248 and 248
    * - Two contexts (weights 1 and 15) whose heads wait 2,100 cycles while
        picks are held off, with later rays joining behind them, ``ESC_AGE``
        256
@@ -464,18 +464,40 @@ own record of every ray and checks every pick. It takes about 25 seconds.
        its handshake), every pick after the hold is escalated, the two heads
        that waited past 2047 cycles leave first, and each list keeps its order
      - As expected
+   * - Shares with charges: weights 15 and 1 with 20 % and 3 % of cycles
+       charged to them, and weights 15, 15, 15 and 1 with 10 % and 0.5 %
+       charged to the second 15 and the 1. A charged cycle takes the issue
+       slot from the scheduler
+     - Picks and charges together within 5 % of ``weight / sum``
+     - Worst 2.56 % and 1.66 %
+   * - A context charged past its share (30 % and 30 % of cycles to two
+       contexts at ``ESC_AGE`` 100, and 100 % to the weight-1 context of the
+       two-context set at ``ESC_AGE`` 8)
+     - Debt held at 32, escalation still fires, waits counted in pick cycles
+       at most ``ESC_AGE + 255``
+     - Largest waits 254 and 255 pick cycles (591 and 1,217 cycles)
+   * - Escalation candidate in every loop above
+     - ``m_oldest_age`` is the age of a wanted head, an escalated pick is that
+       head, and no head the tree saw a cycle earlier is older
+     - As expected
    * - Random traffic on all lanes, stalls, eligibility changes, a reset in
        mid-traffic, then a full drain
      - FIFO order per source, no ray lost or duplicated, empty lists after
        reset and a ray accepted in the first cycle after it
      - As expected
 
+A charge rate close to a light context's whole share is not in the table on
+purpose. Its list picks then come rarely enough that its heads reach
+``ESC_AGE``, escalation gives it more than its share, and the debt limit
+drops the excess. Reissues in the block follow the context's own issues, so
+they stay well below its share.
+
 Every share set runs at the reset ``ESC_AGE`` of 256. In the ramp set
 (weights 1 to 15 and one more 15, a sum of 135) a weight-1 context needs two
 rays to stay saturated, and its second ray waits about 270 cycles, so it is
-escalated. The ramp set escalated 1,982 picks and its worst window was 3.95 %
-off (the weight-1 context), and the random set escalated 4,241 picks with a
-worst window 1.29 % off. The all-15 set escalates on most picks and its shares
+escalated. The ramp set escalated 2,441 picks and its worst window was 3.95 %
+off (the weight-1 context), and the random set escalated 4,242 picks with a
+worst window 1.30 % off. The all-15 set escalates on most picks and its shares
 still hold, because every escalation is charged.
 
 The held-off case is the only one in which a second-oldest head reaches the

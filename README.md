@@ -243,7 +243,7 @@ reason.
 - With sixteen contexts (weights 1 to 15 and 15), the weight-1 context's
   second box or leaf ray and its setup ray wait past `ESC_AGE` at their share
   (270 and 810 cycles), so escalation fires in normal operation at the reset
-  `ESC_AGE` of 256. The scheduler unit test shows it (1,982 escalations and a
+  `ESC_AGE` of 256. The scheduler unit test shows it (2,441 escalations and a
   worst window of 3.95% in the ramp set, `make test-sched`).
 - An instance record that finds the instance queue full is held in an
   in-order queue in front of the instance step (`u_hold_queue` in
@@ -281,9 +281,9 @@ reason.
   can be some cycles before the address handshake that the cap rule names.
   MSHRS_HELD is checked at the top level only against the cap and against
   zero when idle, because MSHR allocation is not visible at the ports.
-- A reissued chained ray that is deep and finds no staging block looks up
-  once more before it joins its deep list, because its lookup settles its
-  MSHR.
+- A reissued chained ray that is deep and finds no staging block, or whose
+  context already has a deep ray waiting, looks up once more before it joins
+  its deep list, because its lookup settles its MSHR.
 - The top-level admission test does not check the setup list limit or the
   pacing credit at their boundaries, because neither count is visible at a
   port or register, and no port-visible check of either exists.
@@ -317,23 +317,22 @@ reason.
   reset edges). The AXI master's checker (`quiet_in_reset`) checks the AXI
   valids and readies in every reset cycle, and the register block's unit
   test checks `irq`, both of which held their value in that cycle before.
-- The wait bound fails for box rays on many seeds, and every result check
-  passes in those runs. On seeds 101 to 110, `test-top-stack-brief` fails on
-  seeds 101, 102, 104, 105, 106, 108 and 110 with waits of up to 1,044
-  cycles, and `test-top-stack` fails on seeds 103, 105 and 106 with up to 982
-  (its other seeds were not run after the staging release at writeback). The
-  short drain test fails on seed 107 (545 cycles). `make test-top-stack-wait`
-  (stack-brief on seed 108) and `make test-top-drain-wait` (short drain on
-  seed 107) run both cases in CI and are listed in `dv/known_failing.txt`.
-  The CI seeds pass, with box waits of up to 444 cycles (`test-top-stack`)
-  and 334 (`test-top-stack-brief`). In the runs traced before that change,
-  every late ray in the stack tests was a deep ray of context 0 issued from
-  its deep list, and in drain a deep ray of context 3. Before the hit drop,
-  `+test=all +short` failed only at seeds 104 (resume) and 107 (drain), the
-  full drain test failed on seeds 101, 102, 107 and 109 (up to 883 cycles,
-  including two shallow box rays of context 1, which that test resets), and
-  `test-top-instmask` stayed within the bound on all ten seeds (leaf waits
-  up to 286 cycles).
+- Deep box rays can still pass the 511-cycle bound. While some of a
+  context's staging blocks wait for their spill writes and the last one is
+  only reserved, its deep rays issue one per reservation, about 24 counted
+  cycles each, and the deep rows of the wait budget assume the blocks turn
+  over at least at the context's share. On seeds 101 to 110,
+  `test-top-stack-brief` now passes everywhere except seed 106 (27 late deep
+  rays, up to 574 cycles), which `make test-top-stack-deepwait` runs and
+  `dv/known_failing.txt` lists. The other nine seeds have box waits of 213 to
+  471 cycles, and the short drain test on seed 107 has 240.
+- The landing-gap bound of the box rows (16 gaps within one box wait) is
+  asserted by `box_gaps_16` in `jrt_wait_chk` but not enforced by box issue.
+  A gap follows a stack fill that has waited four cycles for its banks, and
+  nothing limits how often fills ask for one. The stack tests see at most 4.
+- A retried chained ray joins the tail of its box or deep list with its own
+  age, so that list is not strictly in ready order until it drains. Rays
+  picked from a list and retried go back in front of it.
 - `make test-top-bounds` (listed in `dv/known_failing.txt`) runs the short
   top-level suite with `leaf_line_queue_pause` of `jrt_wait_chk`, a stated
   bound that the design misses. The specification lets the leaf line queue
