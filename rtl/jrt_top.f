@@ -27,6 +27,8 @@ rtl/jrt_intake_pick.v
 rtl/jrt_intake_port.v
 rtl/jrt_intake.v
 rtl/jrt_result.v
+rtl/jrt_ray_field.v
+rtl/jrt_ray_seq.v
 rtl/jrt_ray_buffer.v
 rtl/jrt_sched_first.v
 rtl/jrt_sched_oldest.v
@@ -56,6 +58,7 @@ rtl/jrt_hit_pick.v
 rtl/jrt_hit_cmp.v
 rtl/jrt_hit_recip.v
 rtl/jrt_hit_bound.v
+rtl/jrt_hit_list.v
 rtl/jrt_hit_commit.v
 rtl/jrt_node_cache_port.v
 rtl/jrt_node_cache_lines.v

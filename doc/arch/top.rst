@@ -31,9 +31,9 @@ list, commit, or a result list.
    * - ``jrt_pop_ctrl``
      - Pop queue, stack pops and the routing of their results
    * - ``jrt_finish_ctrl``
-     - Finish queue (HIT read, commit finish request), resumes toward commit
-       (HIT and CAND reads), the end queue of rays that finish without
-       commit, and the merge into ``jrt_result``
+     - Resumes toward commit (HIT and CAND reads), the turns of the HIT
+       finish lane between resumes and commit's finish jobs, the end queue of
+       rays that finish without commit, and the merge into ``jrt_result``
    * - ``jrt_resume_ctrl``
      - Parked rays, resume matching, RESUME_DROPS events, the resume queue
        and the ABORTED end of parked rays of a stopped context
@@ -180,43 +180,53 @@ setup and read with WTRI.
 Control state
 ^^^^^^^^^^^^^
 
-The ray buffer's control state has six write lanes and nine read lanes.
+Six units write the ray buffer's control state and nine read it. Each
+writer's lane goes to the field groups its mask can name, in the priority
+order of the table, and each reader gets a 148-bit record built from the
+groups it reads, with zeros elsewhere.
 
 .. list-table::
    :header-rows: 1
 
-   * - Lane
-     - Write
-     - Read
-   * - 0
-     - Admission (owner, state, space, next node at the root, leaf index,
-       sequence)
-     - Box issue
-   * - 1
-     - Box writeback (next node, leaf index)
-     - Leaf issue
-   * - 2
-     - Pop result (next node, leaf index, world space when crossing the
-       boundary)
-     - Commit step (context, leaf index)
-   * - 3
-     - Commit step NEXT (leaf index)
-     - Box queue enqueue (context)
-   * - 4
-     - Instance entry (space, next node, leaf index, BLAS base)
-     - Leaf queue enqueue (context)
-   * - 5
-     - Park (sequence)
-     - Setup writeback (context)
-   * - 6
-     -
-     - Result (owner fields and sequence)
-   * - 7
-     -
-     - Resume match (tag and sequence)
-   * - 8
-     -
-     - Park (context, flags and leaf position)
+   * - Writer, in rising priority
+     - Groups written
+   * - Admission
+     - Owner, space, next node at the root, leaf position, park sequence
+   * - Box writeback
+     - Next node, leaf position
+   * - Pop result
+     - Next node, leaf position, world space when crossing the boundary
+   * - Commit step NEXT
+     - Leaf position
+   * - Instance entry
+     - Space, next node, leaf position, BLAS base
+   * - Park
+     - Park sequence
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reader
+     - Groups read
+   * - Box issue
+     - Context, space, next offset, BLAS base
+   * - Leaf issue
+     - Context, ray flags, instance mask, space, next offset, next code, leaf
+       position, BLAS base
+   * - Commit step
+     - Context, leaf position
+   * - Box queue and leaf queue enqueues, setup writeback
+     - Context
+   * - Result
+     - Context, port, tag, park sequence
+   * - Resume match
+     - Tag, park sequence
+   * - Park
+     - Context, ray flags, next code, leaf position
+
+``jrt_top_chk`` asserts that no unit's mask names a group its lane is not
+wired to (``ctl_lane_fields_wired``) and that every control write other than
+admission lands on a held slot (``ctl_write_held``).
 
 Pops and fills
 ^^^^^^^^^^^^^^
@@ -231,9 +241,10 @@ of a slot in the result unit while its spill writes await their responses.
 Finish and results
 ^^^^^^^^^^^^^^^^^^
 
-A pop that finds the stack empty puts the ray on the finish queue. The finish
-control reads HIT and hands the record to commit, which divides t, u and v
-for a hit and answers with HIT or MISS. Rays that end without commit
+A pop that finds the stack empty puts the ray on commit's divide list. When
+its job starts, commit reads HIT on the finish lane, divides t, u and v for a
+hit and answers with HIT or MISS. The finish control gives the lane to commit
+and to resumes in turn, and leaf issue's own HIT reads come first. Rays that end without commit
 (MEM_ERROR from the cache's fail port, ABORTED, STACK_OVERFLOW and
 BVH_ERROR) wait on the end queue with their status. Commit's results and the
 end queue take turns into ``jrt_result``, which releases the slot once the
@@ -256,9 +267,9 @@ once, so a second resume for the same handle is dropped, and puts the ray on
 the resume queue. A resume that does not match, or carries decision 3, pulses
 ``rsm_drop`` for the context named in it. The finish control reads HIT and
 CAND for a queued resume, the CAND read waiting for a cycle in which commit
-does not write CAND. It then waits for a cycle in which the tri pipe has no
+neither writes CAND nor reads it for an any-hit job. It then waits for a cycle in which the tri pipe has no
 result, borrows the leaf port of the culling distance array, and hands the
-resume to commit.
+resume to commit, which takes it in a cycle without a compare result.
 
 Parked rays of a context in ERROR or RESETTING end with ABORTED, one per
 cycle, in a cycle with no matched resume.

@@ -5,7 +5,7 @@
 
 module jrt_top_chk #(
     parameter NUM_SETS   = 15,
-    parameter NUM_STAGES = 10
+    parameter NUM_STAGES = 9
 ) (
     input                      clk,
     input                      rst_n,
@@ -16,7 +16,6 @@ module jrt_top_chk #(
     input [`JRT_NUM_SLOTS-1:0] box_q_pending,
     input [`JRT_NUM_SLOTS-1:0] leaf_q_pending,
     input [`JRT_NUM_SLOTS-1:0] pop_pending,
-    input [`JRT_NUM_SLOTS-1:0] fin_pending,
     input [`JRT_NUM_SLOTS-1:0] end_pending,
     input [`JRT_NUM_SLOTS-1:0] parked,
     input [`JRT_NUM_SLOTS-1:0] rsm_pending,
@@ -167,7 +166,7 @@ module jrt_top_chk #(
     input [    NUM_SETS*`JRT_SLOT_W-1:0] set_exit_slot,
     input [NUM_SETS*`JRT_SLOT_CNT_W-1:0] set_size,
 
-    // Second lanes: finish requests and leaf ends of commit's jobs, fill
+    // Second lanes: finishing rays and leaf ends of commit's jobs, fill
     // landings and pops that wait for a fill
     input                               job_fin_valid,
     input [            `JRT_SLOT_W-1:0] job_fin_slot,
@@ -186,7 +185,12 @@ module jrt_top_chk #(
     // Stack pop results and the pop step's lanes that carry the entry
     input       pop_result_valid,
     input       pop_result_found,
-    input [2:0] pop_entry_lanes
+    input [2:0] pop_entry_lanes,
+
+    // Control write lanes of the units, in the ray buffer's lane order
+    input [              4:0] ctl_lane_valid,
+    input [5*`JRT_SLOT_W-1:0] ctl_lane_slot,
+    input [             27:0] ctl_lane_fields
 );
 
   localparam NUM_SLOTS = `JRT_NUM_SLOTS;
@@ -255,15 +259,13 @@ module jrt_top_chk #(
 
   // Every place a waiting slot can be
   wire [NUM_SLOTS-1:0] listed = setup_listed_reg | box_listed_reg | leaf_listed_reg;
-  wire [NUM_SLOTS-1:0] queued = box_q_pending | leaf_q_pending | pop_pending | fin_pending |
-                                end_pending | parked | rsm_pending | listed | fill_wait;
+  wire [NUM_SLOTS-1:0] queued = box_q_pending | leaf_q_pending | pop_pending | end_pending |
+                                parked | rsm_pending | listed | fill_wait;
   wire [NUM_SLOTS-1:0] twice =
-      (box_q_pending & (leaf_q_pending | pop_pending | fin_pending | end_pending | parked |
-                        rsm_pending | listed | fill_wait)) |
-      (leaf_q_pending & (pop_pending | fin_pending | end_pending | parked | rsm_pending | listed |
-                         fill_wait)) |
-      (pop_pending & (fin_pending | end_pending | parked | rsm_pending | listed | fill_wait)) |
-      (fin_pending & (end_pending | parked | rsm_pending | listed | fill_wait)) |
+      (box_q_pending & (leaf_q_pending | pop_pending | end_pending | parked | rsm_pending | listed |
+                        fill_wait)) |
+      (leaf_q_pending & (pop_pending | end_pending | parked | rsm_pending | listed | fill_wait)) |
+      (pop_pending & (end_pending | parked | rsm_pending | listed | fill_wait)) |
       (end_pending & (parked | rsm_pending | listed | fill_wait)) |
       (parked & (rsm_pending | listed | fill_wait)) | (rsm_pending & (listed | fill_wait)) |
       (setup_listed_reg & (box_listed_reg | leaf_listed_reg | fill_wait)) |
@@ -551,7 +553,7 @@ module jrt_top_chk #(
   localparam CNT_W = `JRT_SLOT_CNT_W;
   // Sets 0 to 7 are the intake setup queue, setup issue, jrt_setup, the line
   // queue, the instance queue, the instance step, the object queue and the
-  // commit compare. Set 13 is the HIT read of a finish or resume, set 14 the
+  // commit compare. Set 13 is the HIT read of a resume, set 14 the
   // leaf hold queue of instance records.
   localparam SET_JOB = 8;
   localparam SET_TRACKER = 9;
@@ -934,6 +936,29 @@ module jrt_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     pop_entry_lanes != 3'b000 |-> pop_result_valid && pop_result_found);
 
+  // Control field groups. Lanes 0 to 4 are box writeback, pop, leaf step,
+  // instance entry and commit, and commit only advances the park sequence.
+  // The top level wires each lane only to the groups listed here, so a field
+  // outside them would be lost.
+  localparam [27:0] LANE_GROUPS = {7'b0111100, 7'b0010000, 7'b0011100, 7'b0011000};
+
+  genvar ctl_lane;
+  generate
+    for (ctl_lane = 0; ctl_lane < 4; ctl_lane = ctl_lane + 1) begin : g_ctl_lane
+      ctl_lane_fields_wired :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ctl_lane_valid[ctl_lane] |->
+            (ctl_lane_fields[ctl_lane*7+:7] & ~LANE_GROUPS[ctl_lane*7+:7]) == 7'b0);
+    end
+
+    // A late write would land on the next ray admitted to the slot
+    for (ctl_lane = 0; ctl_lane < 5; ctl_lane = ctl_lane + 1) begin : g_ctl_held
+      ctl_write_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ctl_lane_valid[ctl_lane] |-> held_reg[ctl_lane_slot[ctl_lane*SLOT_W+:SLOT_W]]);
+    end
+  endgenerate
+
 endmodule
 
 bind jrt_top jrt_top_chk u_top_chk (
@@ -946,7 +971,6 @@ bind jrt_top jrt_top_chk u_top_chk (
     .box_q_pending(box_q_pending),
     .leaf_q_pending(leaf_q_pending),
     .pop_pending(pop_pending),
-    .fin_pending(fin_pending),
     .end_pending(end_pending),
     .parked(parked),
     .rsm_pending(rsm_pending),
@@ -1083,18 +1107,18 @@ bind jrt_top jrt_top_chk u_top_chk (
     .replay_slot(replay_slot),
     .fail_valid(fail_valid),
     .fail_slot(fail_slot),
-    // Places 14 to 0: leaf hold queue, HIT read for a finish or resume, stack
+    // Places 14 to 0: leaf hold queue, HIT read for a resume, stack
     // pop, leaf and box reissue queues, fill trackers, commit jobs, commit
     // compare, object queue, instance step, instance queue, line queue,
     // jrt_setup, setup issue and the intake setup queue
     .set_enter_valid({
       u_leaf_ctrl.hold_enter,
-      hit_finish_valid && hit_finish_ready,
+      queued_rsm_ready,
       pop_valid && pop_ready,
       replay_valid && replay_leaf && replay_chained,
       replay_valid && !replay_leaf && replay_chained,
       u_stack.u_spill.frd_take,
-      u_commit.decide_alloc,
+      u_commit.decide && u_commit.need_job,
       tri_out_valid,
       u_inst_ctrl.x_enter,
       inst_valid && inst_ready,
@@ -1106,7 +1130,7 @@ bind jrt_top jrt_top_chk u_top_chk (
     }),
     .set_enter_slot({
       u_leaf_ctrl.hold_enter_slot,
-      hit_finish_slot,
+      queued_rsm_slot,
       pop_slot,
       replay_slot,
       replay_slot,
@@ -1160,7 +1184,10 @@ bind jrt_top jrt_top_chk u_top_chk (
       `JRT_SLOT_CNT_W'(u_finish_ctrl.read_busy_reg) + `JRT_SLOT_CNT_W'(u_finish_ctrl.hold_valid_reg),
       `JRT_SLOT_CNT_W'(u_stack.read_valid_reg) + `JRT_SLOT_CNT_W'(u_stack.result_valid_reg),
       {(3 * `JRT_SLOT_CNT_W) {1'b0}},
-      `JRT_SLOT_CNT_W'($countones(u_commit.busy_reg)),
+      `JRT_SLOT_CNT_W'(u_commit.u_list.count_reg) + `JRT_SLOT_CNT_W'(u_commit.join_valid_reg) +
+          `JRT_SLOT_CNT_W'($countones(u_commit.busy_reg)) + `JRT_SLOT_CNT_W'(u_commit.bound_valid_reg) +
+          `JRT_SLOT_CNT_W'($countones(u_commit.u_bound.valid_reg)) +
+          `JRT_SLOT_CNT_W'(u_commit.done_valid_reg),
       `JRT_SLOT_CNT_W'($countones(u_commit.u_cmp.valid_reg)),
       `JRT_SLOT_CNT_W'(u_inst_ctrl.u_obj_queue.count_reg),
       `JRT_SLOT_CNT_W'(u_inst_ctrl.OBJ_DEPTH) - `JRT_SLOT_CNT_W'(u_inst_ctrl.credit_reg) -
@@ -1173,17 +1200,17 @@ bind jrt_top jrt_top_chk u_top_chk (
       `JRT_SLOT_CNT_W'(u_setup_ctrl.WORLD_DEPTH) - `JRT_SLOT_CNT_W'(u_setup_ctrl.credit_reg),
       `JRT_SLOT_CNT_W'(u_intake.u_setup_queue.count_reg)
     }),
-    .job_fin_valid(u_commit.fin_take),
-    .job_fin_slot(fin_slot),
-    .job_done_valid(u_commit.done_fire),
+    .job_fin_valid(fin_set_valid),
+    .job_fin_slot(fin_set_slot),
+    .job_done_valid(done_valid && done_ready),
     .job_done_slot(done_slot),
     .land_valid(u_stack.land_done),
     .land_slot(u_stack.land_slot),
     .pop_fill_valid(u_stack.read_valid_reg && u_stack.pop_fill),
     .pop_fill_slot(u_stack.read_slot_reg),
     .fill_trackers(u_stack.u_spill.m_ctx_fills),
-    // Registers 9 to 0: stack end, fill landed, commit step, triangle issue,
-    // and the outputs of the resume, end, finish, pop, leaf and box queues
+    // Registers 8 to 0: stack end, fill landed, commit step, triangle issue,
+    // and the outputs of the resume, end, pop, leaf and box queues
     .stage_valid({
       stack_end_valid,
       repop_valid,
@@ -1191,7 +1218,6 @@ bind jrt_top jrt_top_chk u_top_chk (
       tri_pipe_valid,
       queued_rsm_valid,
       u_finish_ctrl.end_q_valid,
-      u_finish_ctrl.fin_q_valid,
       pop_valid,
       leaf_q_valid,
       box_q_valid
@@ -1203,12 +1229,14 @@ bind jrt_top jrt_top_chk u_top_chk (
       tri_pipe_tag[`JRT_SLOT_W-1:0],
       queued_rsm_slot,
       u_finish_ctrl.end_q_slot,
-      u_finish_ctrl.fin_q_slot,
       pop_slot,
       leaf_q_slot,
       box_q_slot
     }),
     .pop_result_valid(pop_rvalid),
     .pop_result_found(pop_found),
-    .pop_entry_lanes({pop_ctl_valid, pop_box_valid, pop_leaf_valid})
+    .pop_entry_lanes({pop_ctl_valid, pop_box_valid, pop_leaf_valid}),
+    .ctl_lane_valid({cand_valid, inst_ctl_valid, step_ctl_valid, pop_ctl_valid, box_ctl_valid}),
+    .ctl_lane_slot({rec_slot, inst_ctl_slot, step_ctl_slot, pop_ctl_slot, box_ctl_slot}),
+    .ctl_lane_fields({inst_ctl_fields, step_ctl_fields, pop_ctl_fields, box_ctl_fields})
 );
