@@ -88,7 +88,10 @@ on a failure. ``make test`` runs all of them, several at a time.
        parks. Leaf waits pass the 511-cycle bound there (known failing)
    * - ``test-top-stack-wait``, ``test-top-drain-wait``
      - The short stack test on seed 108 and the short drain test on seed 107,
-       where box waits pass the 511-cycle bound (known failing)
+       where box waits once passed the 511-cycle bound
+   * - ``test-top-stack-deepwait``
+     - The short stack test on seed 110, where deep box waits pass the
+       511-cycle bound (known failing)
    * - ``test-top-bounds``
      - The short suite with ``leaf_line_queue_pause`` of the wait checker,
        which the design misses (known failing)

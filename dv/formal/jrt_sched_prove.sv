@@ -6,9 +6,9 @@ module jrt_sched_prove (
     input                                   rst_n,
     input  [               `JRT_NUM_CTX-1:0] s_ready,
     input  [ `JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_weight,
-    input  [`JRT_NUM_CTX*`JRT_ESC_AGE_W-1:0] s_next_age,
+    input  [                 `JRT_NUM_CTX*11-1:0] s_next_age,
     input  [                            1:0] s_path_ready,
-    input  [          2*`JRT_ESC_AGE_W-1:0] s_next_path_age,
+    input  [                            21:0] s_next_path_age,
     input  [                 `JRT_CTX_W-1:0] s_charge_ctx,
     input                                   s_stall
 );
@@ -16,7 +16,7 @@ module jrt_sched_prove (
   localparam NUM_CTX = `JRT_NUM_CTX;
   localparam CTX_W = `JRT_CTX_W;
   localparam WEIGHT_W = `JRT_WEIGHT_W;
-  localparam AGE_W = `JRT_ESC_AGE_W;
+  localparam AGE_W = 11;
   localparam NUM_PATH = 2;
 
   // Small configuration: four contexts, a reissue path and a held-record

@@ -97,7 +97,7 @@ test-top-drain-wait:
 test-top-stack-deepwait:
 	@mkdir -p $(HARNESS_BUILD)
 	$(TOP_BUILD)
-	$(TOP_RUN) +test=stack-brief +seed=106
+	$(TOP_RUN) +test=stack-brief +seed=110
 
 # Target measurements on saturated cores, kept out of CI, and the share and isolation
 # tests of CI. They run on the same model as the top-level tests.

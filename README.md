@@ -340,10 +340,11 @@ reason.
   only reserved, its deep rays issue one per reservation, about 24 counted
   cycles each, and the deep rows of the wait budget assume the blocks turn
   over at least at the context's share. On seeds 101 to 110,
-  `test-top-stack-brief` now passes everywhere except seed 106 (27 late deep
-  rays, up to 574 cycles), which `make test-top-stack-deepwait` runs and
-  `dv/known_failing.txt` lists. The other nine seeds have box waits of 213 to
-  471 cycles, and the short drain test on seed 107 has 240.
+  `test-top-stack-brief` passes everywhere except seed 110 (16 late deep
+  rays, up to 565 cycles), which `make test-top-stack-deepwait` runs and
+  `dv/known_failing.txt` lists. The other nine seeds have box waits of 229 to
+  475 cycles. Which seed fails moves with small timing changes elsewhere in
+  the block (on slightly earlier RTL seed 106 failed, at 574 cycles).
 - The landing-gap bound of the box rows (16 gaps within one box wait) is
   asserted by `box_gaps_16` in `jrt_wait_chk` but not enforced by box issue.
   A gap follows a stack fill that has waited four cycles for its banks, and
