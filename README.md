@@ -344,7 +344,12 @@ reason.
   rays, up to 565 cycles), which `make test-top-stack-deepwait` runs and
   `dv/known_failing.txt` lists. The other nine seeds have box waits of 229 to
   475 cycles. Which seed fails moves with small timing changes elsewhere in
-  the block (on slightly earlier RTL seed 106 failed, at 574 cycles).
+  the block (on slightly earlier RTL seed 106 failed, at 574 cycles). The
+  CI seed of `make test-top-stack-brief` fails the same way (15 late deep
+  rays, up to 538 cycles), so that target is listed in
+  `dv/known_failing.txt` too. A reissued deep ray that may take a block ahead
+  of its context's deep head moves the failures to other seeds and breaks the
+  26-cycle staging pause, so we keep the rule that it may not.
 - The landing-gap bound of the box rows (16 gaps within one box wait) is
   asserted by `box_gaps_16` in `jrt_wait_chk` but not enforced by box issue.
   A gap follows a stack fill that has waited four cycles for its banks, and
