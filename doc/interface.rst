@@ -415,18 +415,24 @@ goes ahead of rays that have not lost such a race.
 A ray of context ``c`` is admitted only when all of these hold:
 
 - ``held(c) < max(c)``, where ``held(c)`` counts the slots that ``c`` holds,
-- the free slots exceed ``reserved(c)``, the sum over every other RUNNING
-  context ``c'`` of ``max(0, min'(c') - held(c'))``,
-- ``held(c) * W < JRT_SLOT_SHARE * w(c)``, with ``JRT_SLOT_SHARE = 224``,
-  ``w(c)`` the weight of ``c`` and ``W`` the sum of the weights of the RUNNING
-  contexts,
+- ``held + reserved(c) < JRT_SLOT_SHARE``, with ``JRT_SLOT_SHARE = 224``,
+  ``held`` the slots held by all contexts together and ``reserved(c)`` the
+  sum over every other RUNNING context ``c'`` of ``max(0, min'(c') -
+  held(c'))``,
+- ``held(c) * W < JRT_SLOT_SHARE * w(c)``, with ``w(c)`` the weight of ``c``
+  and ``W`` the weight sum defined below,
 - ``setup(c) == 0``, or ``setup(c) * W < JRT_SETUP_SHARE * w(c)`` with
   ``JRT_SETUP_SHARE = 16``, where ``setup(c)`` counts the rays of ``c``
-  admitted and not yet issued by setup,
+  admitted and not yet picked by the setup scheduler, together with its rays
+  on the instance path,
 - ``setup(c) == 0``, or ``credit(c) >= W``.
 
-``reserved(c)`` is never negative, so the second rule also covers the rule
-that a slot must be free. ``min'(c) = min(min(c), L(c))`` is the minimum
+``reserved(c)`` is never negative, so the second rule stops every admission
+while 224 slots are held, and 32 slots always stay free. A ray is on the
+instance path from the cycle its instance record returns from the leaf lookup
+(a held record included) until the cycle its object-space ray enters setup, or until the
+instance step skips or rejects the record, or until its slot is released.
+``min'(c) = min(min(c), L(c))`` is the minimum
 clamped to the context's weighted limit ``L(c) = ceil(224 * w(c) / W)``, which
 is the number of slots the share rule lets ``c`` reach. A minimum above the
 weighted share therefore reserves only the slots that its context can take,
@@ -435,9 +441,31 @@ bounds hold for every setting of the registers. ``L(c)`` is computed in turn
 for every context and may follow the weights and states of up to 130 cycles
 earlier, and for 130 cycles after a global reset it may be zero.
 
+``W`` sums the effective weights ``w'(c)`` of the contexts that are RUNNING
+or hold a slot, so a context that is DRAINING, RESETTING or in ERROR stays in
+``W`` until its last slot is released. The effective weight follows the
+programmed weight, except that a lowered weight comes down one step at a
+time: in every cycle in which ``held(c) > 0`` and ``w(c) < w'(c)``, ``w'(c)``
+drops by one if ``held(c) * W <= 224 * (w'(c) - 1)`` and stays otherwise. A
+raised weight, and any weight of a context that holds no slot, counts at
+once. The context's own share rule uses its programmed weight, so a lowered
+weight stops its admissions at once, while the other contexts' limits rise
+only as its slots are released. An admission uses the ``W`` of the cycle
+before the one whose counts it uses, computed from that cycle's counts and
+effective weights and from the states and weights of the cycle before it.
+
+For example, take context 0 with weight 1 and context 1 with weight 15 (``W``
+= 16). Context 1 holds 210 slots and context 0 holds 14. If context 1 is
+drained, ``W`` stays 16 and context 0 stays at 14 slots until context 1 has
+released all 210. If context 1's weight is lowered to 1 instead, ``w'(1)``
+steps down as its slots are released (to 14 at 196 slots held, to 13 at 194,
+and so on), and context 0's limit ``ceil(224 / W)`` grows with each step. In
+both cases no more than 224 slots are held at any time.
+
 The pacing credit keeps each context's admissions at its weighted share of the
-setup issues actually achieved. Every setup issue, of any context, adds
-``w(c)`` to ``credit(c)`` of every RUNNING context, and the credit is limited
+world setups actually achieved. Every world ray that enters setup, of any
+context, adds ``w(c)`` to ``credit(c)`` of every RUNNING context, and the
+credit is limited
 to ``4 * W``, so an idle context banks at most four admissions. An admission
 takes ``W`` from its context's credit (down to zero) unless the context's setup
 list was empty, in which case it takes nothing. A context that is not RUNNING
@@ -458,9 +486,10 @@ into the port's result queue and the slot has no spill write outstanding.
 
 The limits of the admission are evaluated on the counts at the start of the
 cycle before the admission, as if the admission of that cycle had already
-been made, so two admissions in consecutive cycles see each other. A release
-or a setup issue in cycle ``n`` counts for the admissions from cycle ``n + 2``
-on. The port's own
+been made, so two admissions in consecutive cycles see each other. A release,
+a setup pick or a world ray entering setup in cycle ``n`` counts for the
+admissions from cycle ``n + 2`` on, and a ray entering or leaving the
+instance path from cycle ``n + 3`` on. The port's own
 decision uses counts that can be one or two cycles older, so it may answer
 RETRY where the exact counts would have admitted the ray. RETRY is a legal
 answer to any valid ray of a RUNNING context at any time.
@@ -1044,7 +1073,8 @@ and deep lists count as one list, whose head is the older of the two heads.
 The other paths take turns with the scheduler: when a path and the scheduler
 both offer a ray, the one that did not issue last time goes first.
 
-Each pipeline has its own escalation age. Once the oldest head over every path
+Each pipeline has its own escalation age (ESC_AGE_SETUP, ESC_AGE_BOX and
+ESC_AGE_LEAF). Once the oldest head over every path
 of a pipeline has waited that age, it issues, whatever its path, and the
 ESCALATIONS counter of its context advances. No path gives way to another
 path's escalated issue without its own head's age being compared. An
@@ -1065,19 +1095,19 @@ The bound rests on admission and escalation. The slot limits of `Admission`_
 keep every context's lists short enough to drain at its weighted share in
 about the escalation age, so the weights decide the order. When a ray has
 waited the escalation age, every issue of its pipeline is a ray at least as
-old as it, one per cycle, until it issues. A ready ray therefore issues within
-the escalation age, plus one issue for each ray older than it on all paths of
-its pipeline, plus the cycles in which its pipeline cannot issue at all
-(pauses). Each sum below must be at most 511 cycles.
+old as it, one per issue, until it issues. A ready ray therefore issues
+within the escalation age, plus one issue for each ray older than it on all
+paths of its pipeline, plus the cycles in which its pipeline cannot issue at
+all (pauses). Each sum below must be at most 511 cycles.
 
-The table gives each pipeline and path for three weight sets: 1 and 15
-(``W`` = 16), 15, 15, 15 and 1 (``W`` = 46), and sixteen contexts with weights
-1 to 15 and one more 15 (``W`` = 135). The drain is that of the weight-1
-context's longest list at its share. The older rays are the most that the
-admission limits allow on the pipeline's paths at once, less the waiting ray,
-and admission stops at 224 slots held in all. Box and leaf issue one ray per
-cycle, and a setup issue takes 6 cycles when the divider is shared with
-commit.
+The table gives each pipeline and path for the worst weight sets: 1 and 15
+(``W`` = 16), 15, 15, 15 and 1 (``W`` = 46), and sixteen contexts with
+weights 1 to 15 and one more 15 (``W`` = 135). The drain is that of the
+weight-1 context's longest list at its share. The older rays are the most
+that the admission limits allow on the pipeline's paths at once, less the
+waiting ray, and admission stops at 224 slots held in all. Box and leaf issue
+one ray per cycle, and a setup entry takes at most 9 cycles. Rows that do not
+depend on the weights are given once.
 
 .. list-table::
    :header-rows: 1
@@ -1091,25 +1121,32 @@ commit.
      - Sum
    * - Setup lists
      - 1, 15
-     - 16 issues, 96
+     - 16 issues, 144
      - 256
-     - 15 at 9 cycles, 135
-     - In the cycles per issue
-     - 391
+     - 15 and itself at 9 cycles, 144
+     - Object-space entries, 36
+     - 436
    * - Setup lists
      - 1 to 15, 15
-     - 135 issues, 810
+     - 135 issues, 1,215
      - 256
-     - 23 at 9 cycles, 207
-     - In the cycles per issue
-     - 463
+     - 23 and itself at 9 cycles, 216
+     - Object-space entries, 36
+     - 508
    * - Object-space queue
-     - Any
+     - 1, 15
      - None
      - None
-     - 3 at 6 cycles
-     - World turns, 54
-     - 72
+     - 18 and itself at 9 cycles, 171
+     - None
+     - 171
+   * - Object-space queue
+     - 1 to 15, 15
+     - None
+     - None
+     - 26 and itself at 9 cycles, 243
+     - None
+     - 243
    * - Box lists
      - 1, 15
      - 14 rays, 224
@@ -1159,20 +1196,34 @@ commit.
      - 223
      - Landing gaps, 16
      - 479
-   * - Leaf lists
+   * - Leaf lists, reissue queue
      - 1, 15
      - 14 rays, 224
-     - 256
+     - 280
      - 223
-     - Line queue full
-     - 479 plus pauses
-   * - Leaf lists
+     - None
+     - 503
+   * - Leaf lists, reissue queue
      - 1 to 15, 15
      - 2 rays, 270
-     - 256
+     - 280
      - 229
-     - Line queue full
-     - 485 plus pauses
+     - None
+     - 509
+   * - Held record
+     - 1, 15
+     - 16 records, 96
+     - 280
+     - 15 at 6 cycles, 90
+     - Instance step
+     - 370
+   * - Held record
+     - 1 to 15, 15
+     - 24 records, 144
+     - 280
+     - 23 at 6 cycles, 138
+     - Instance step
+     - 418
    * - Commit divide list
      - Any
      - None
@@ -1182,13 +1233,18 @@ commit.
      - 2,016 plus pauses
 
 The escalation ages in the table are the reset values. Escalation fires in
-normal operation in two places. With sixteen contexts the weight-1 context
-may hold two slots, and at one box issue in 135 its second ray waits 270
-cycles, past the box escalation age of 240. And the box reissue queue drains
-at one ray in two cycles outside escalation, so when a fill hands back more
-than 120 chained rays at once the last of them escalate. In both cases the sum
-holds. A box escalation age of 271 would keep the first case away, but the
-deep rows would then sum to 536.
+normal operation where a weighted share cannot meet the bound by itself.
+With sixteen contexts the weight-1 context may hold two slots, and at one box
+issue in 135 its second ray waits 270 cycles, past the box escalation age of
+240. A box escalation age of 271 would keep that away, but the deep rows would
+then sum to 536. The box reissue queue drains at one ray in two cycles
+outside escalation, so when a fill hands back more than 120 chained rays at
+once the last of them escalate. ``ESC_AGE_LEAF`` is 280 at reset, which keeps
+the leaf case of the second ray away. The weight-1 setup list drains at its
+share in 1,215 cycles with sixteen contexts, so setup escalates in normal
+operation whenever all sixteen contexts keep their setup lists busy, and also
+whenever object-space rays keep setup busy for ``ESC_AGE_SETUP`` cycles,
+which an instanced scene can do. In every case the sum holds.
 
 The pauses of the box pipeline are these:
 
@@ -1206,16 +1262,83 @@ Turns between a path and the scheduler are not pauses of the budget. A normal
 pick waits at most one cycle per ray of another path, and those rays are
 issues of the pipeline. Once escalation runs, turns are not taken.
 
-The setup rows follow the setup scheduler, where the weight-1 context may have
-one ray in setup and a weight-15 context 15 (``W`` = 16) or 2 (``W`` = 135).
-An object-space ray returned by the instance step waits in a four-entry queue
-in front of setup, and its wait counts from the cycle it enters that queue
-until setup takes it. World and object-space rays take turns into setup, two
-world rays for each object-space ray, so the setup scheduler gets a world
-entry at least every 9 cycles, which also covers the pause of setup while its
-world queue has no room. An object-space ray waits for at most its three queue
-neighbours and two world rays before each of them and itself, 12 entries or
-72 cycles.
+The deep rows assume that a context's deep rays can issue as fast as its
+share. A context holds at most ``floor(24 * w / W) + 1`` blocks, so a block
+turns over in 24 cycles faster than the share asks for one. That is not so
+while some of the context's blocks are staged and waiting for their writes,
+because the last block is then reserved and released one ray at a time, and
+those cycles count. Its deep rays then issue about one per 24 cycles, and
+the deep rows do not close.
+
+The setup family has two paths into ``jrt_setup``: the setup lists of world
+rays, and a four-entry queue of object-space rays returned by the instance
+step. An object-space ray does not join a setup list, and its wait counts
+from the cycle it enters that queue until setup takes it. Object-space rays
+go into setup ahead of world rays, because they already hold slots. When the
+oldest setup list head has waited ``ESC_AGE`` and is older than the
+object-space head, world rays go first until it is picked, and when the
+object-space head has waited ``ESC_AGE`` and is the older one, the setup
+scheduler stops picking. Each setup entry takes at most 9 cycles, because
+the divider gives setup at least every other divide, one per 3 cycles, and a
+ray needs three. The setup scheduler picks only while the four-entry world
+queue in front of setup has room, so a pick waits for one setup entry after
+the queue is full.
+
+In the setup rows the weight-1 context may have one ray in setup and a
+weight-15 context 15 (``W`` = 16) or 2 (``W`` = 135), which gives the rays put
+ahead. Rays on the instance path count in ``setup(c)``, so these also bound
+the object-space rays that can be older than a world ray. While object-space
+rays keep setup busy, world rays wait for escalation, and then a world ray
+waits for ``ESC_AGE``, one setup entry for each older ray and for itself, and
+up to four object-space entries that pass while the world queue is empty
+(36 cycles). An object-space ray waits for at most its three queue
+neighbours, the older world rays that escalation puts ahead and itself, one
+setup entry each: 19 entries or 171 cycles with weights 1 and 15, and 27
+entries or 243 cycles with sixteen contexts.
+
+Leaf issue has no pause. It takes a ray from one of three paths in every
+cycle in which one offers: the leaf lists, the reissue queue of chained rays
+handed back by fills (first in first out), and the held instance records.
+The paths take turns, and each head carries the cycle at which its ray became
+ready. Once the oldest head of the three has waited ``ESC_AGE_LEAF``
+(280 at reset), it issues, whatever its path. So a leaf ray waits at most
+``ESC_AGE_LEAF`` and one issue for each older ray on any of the three paths.
+Every reissue and held record is charged to its context's leaf deficit like
+an escalated pick, so chained rays and instance records come out of their own
+context's share. The line queue has room for every lookup from the pick to the
+cycle its room comes back (11 entries), and commit takes a triangle in every
+cycle, so the line queue never stops leaf issue.
+
+Instance records have a two-entry queue toward the instance step. A record
+that finds it full is looked up and then held, so it never holds a triangle
+back. Its leaf wait ends with that lookup, and its wait as a held record
+starts. Held records wait in lists per context and are picked by a deficit
+round-robin scheduler with the context weights whenever the instance queue
+has room, with ``ESC_AGE_LEAF`` as the backstop. A held record is
+looked up again when it is picked. A ray counts against its context's setup
+limit from the return of its instance record to its object-space setup, so
+the records that can be ahead of a held record are those of the setup rows
+(15 and 23). Object-space setups go ahead of world setups and take 6 cycles
+each, and the instance step passes one record per object-space setup. The
+instance step pause, a run of cycles in which a record is held and the
+instance queue is full, lasts at most 22 cycles: three setup entries of 6
+cycles before the object queue frees an entry, and 4 cycles of the instance
+step.
+
+A deep ray waits in its context's deep list until the context may reserve a
+staging block, and its head is served with the box list head of its context,
+the older first. The wait for a block is short next to ``ESC_AGE``. A reserved
+block is released within 24 cycles of its pick unless the ray spilled.
+Staged writes leave by weighted rotation over contexts: a context with a
+block to offer writes up to its weight in blocks in a row, and then the next
+context with a block takes its turn. A staged block therefore waits behind
+the other staged blocks of its own context and one turn of each other
+context, and never behind more than 39 blocks, which is 80 cycles for writes
+of two beats while the slave takes a beat in every cycle. With weights 1 and
+15, context 0's block waits for at most 15 writes of context 1. Its age runs while
+it waits, so once it may reserve it is the oldest head of its context. The
+cycles in which every block the context holds is staged and it may not
+reserve another are a wait on memory and do not count.
 
 The commit divide list is one first-in first-out list for all contexts, so
 weights and ``ESC_AGE`` do not enter its row. A slot has at most one divide
@@ -1235,16 +1358,9 @@ and no bound is stated for that wait, because leaf issue may send a triangle
 in every cycle.
 
 A minimum slot quota above the weighted share adds its extra rays to the
-older rays of every row. A held instance record waits for every older held
-record to pass the instance step, which moves at the pace of object-space
-setup, so a long burst of instance records can still take it past the bound.
-
-Leaf issue stops while its eight-entry line queue of triangles is full, and
-instance records that find the instance queue full are held and looked up
-again in the order in which they were held. The leaf rows do not close on
-saturated cores with weights 15, 15, 15 and 1, where ``make measure-wait``
-found leaf waits of up to 41,569 cycles before the leaf paths were put in one
-wait order.
+older rays of every row. The held record rows hold only while admission
+counts the rays on the instance path against the setup limits. Without that,
+a context can have every ray it holds on the instance path at once.
 
 Node cache and memory traffic
 -----------------------------
@@ -1394,8 +1510,8 @@ never fail.
 A write is refused with PSLVERR when it would make ROOT or SPILL change while
 the context is not DISABLED, make the minimum slots of all contexts sum over
 256, make the caps sum over 32, set a minimum above the maximum or a maximum
-above 256, set an empty way mask, or set a weight of zero. Writes of reserved
-bits are ignored.
+above 256, set an empty way mask, or set a weight or an escalation age of
+zero. Writes of reserved bits are ignored.
 
 The counters and occupancy registers are read-only. Every counter wraps at
 2^32 and is cleared by a global reset and when its context leaves RESETTING.

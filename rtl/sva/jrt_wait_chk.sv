@@ -58,6 +58,8 @@ module jrt_wait_chk (
     input [`JRT_SLOT_W-1:0] leaf_hold_slot,
     input                   leaf_hold_issue_valid,
     input [`JRT_SLOT_W-1:0] leaf_hold_issue_slot,
+    input                   leaf_any_issue_valid,
+    input                   leaf_any_escalated,
 
     // Replay from the node cache, shared by box and leaf
     input [`JRT_SLOT_W-1:0] replay_slot,
@@ -73,7 +75,8 @@ module jrt_wait_chk (
     input [  `JRT_NUM_CTX-1:0] deep_staged,
 
     // Pauses of box and leaf issue
-    input [`JRT_ESC_AGE_W-1:0] esc_age,
+    input [`JRT_ESC_AGE_W-1:0] esc_age_setup,
+    input [`JRT_ESC_AGE_W-1:0] esc_age_leaf,
     input                      box_pick_valid,
     input                      box_pick_ready,
     input                      box_gap,
@@ -82,7 +85,9 @@ module jrt_wait_chk (
     input                      leaf_pick_valid,
     input                      leaf_pick_ready,
     input                      leaf_credit,
-    input                      leaf_head_blocked,
+    input                      leaf_offer,
+    input                      leaf_hold_waiting,
+    input                      leaf_inst_room,
 
     // Spill staging
     input                   reserve_valid,
@@ -128,9 +133,7 @@ module jrt_wait_chk (
 
   reg report_only;
 
-  // The line-queue pause, a stated bound that the design misses, runs only
-  // with +stated_bounds (make test-top-bounds, known failing), so the other
-  // targets keep their results and coverage while the miss stays visible
+  // The line-queue pause runs only with +stated_bounds (make test-top-bounds)
   reg stated_bounds;
 
   reg [31:0] cycle_reg;
@@ -167,8 +170,8 @@ module jrt_wait_chk (
   initial begin
     report_only = $test$plusargs("wait_report_only");
     stated_bounds = $test$plusargs("stated_bounds");
-    timed_reg   = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
-    flight_reg  = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
+    timed_reg = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
+    flight_reg = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
     reissue_wait_reg = {NUM_SLOTS{1'b0}};
   end
 
@@ -307,7 +310,7 @@ module jrt_wait_chk (
 
       escalations_reg = escalations_reg + {63'd0, setup_issue_valid && setup_issue_escalated} +
           {63'd0, box_issue_valid && box_issue_escalated} + {63'd0, box_reissue_escalated} +
-          {63'd0, leaf_issue_valid && leaf_issue_escalated};
+          {63'd0, leaf_any_issue_valid && leaf_any_escalated};
 
       // Rays becoming ready
       if (setup_enter_valid) enter(SETUP, setup_enter_slot);
@@ -324,8 +327,9 @@ module jrt_wait_chk (
       if (leaf_pop_valid) enter(LEAF, leaf_pop_slot);
       if (leaf_retry_valid) resume(LEAF, leaf_retry_slot);
 
-      // A held instance record has not issued either
-      if (leaf_hold_valid) resume(LEAF, leaf_hold_slot);
+      // A held instance record has issued its lookup and now waits for the
+      // instance step, which is a wait of its own
+      if (leaf_hold_valid) enter(LEAF, leaf_hold_slot);
 
       // A deep ray waiting on staged spills waits on memory, so its start
       // moves with the cycle. A chained ray waiting for its reissue is timed
@@ -416,12 +420,14 @@ module jrt_wait_chk (
   end
 
   // Rows of the wait budget
-  // A setup ray waits at most ESC_AGE and nine cycles for each of the 23 rays
-  // that escalation can put ahead (463 cycles at the reset ESC_AGE). We use the
-  // largest ESC_AGE since reset, because a ray that started waiting under a
-  // larger age keeps that bound.
-  localparam [31:0] SETUP_AHEAD_CYCLES = 32'd207;
-  localparam [31:0] OBJECT_BOUND = 32'd72;
+  // A world ray waits at most ESC_AGE_SETUP, nine cycles for each of the 23
+  // rays that escalation can put ahead and for itself, and 36 cycles of
+  // object-space entries (508 cycles at the reset age). An object-space ray
+  // waits for its three queue neighbours, the 23 escalated world rays and
+  // itself, nine cycles each. We use the largest age since reset, because a
+  // ray that started waiting under a larger age keeps that bound.
+  localparam [31:0] SETUP_AHEAD_CYCLES = 32'd252;
+  localparam [31:0] OBJECT_BOUND = 32'd243;
 
   reg [`JRT_ESC_AGE_W-1:0] esc_age_max_reg;
   reg [31:0] setup_row_max_reg;
@@ -434,9 +440,9 @@ module jrt_wait_chk (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      esc_age_max_reg <= `JRT_ESC_AGE_RESET;
-    end else if (esc_age > esc_age_max_reg) begin
-      esc_age_max_reg <= esc_age;
+      esc_age_max_reg <= `JRT_ESC_AGE_SETUP_RESET;
+    end else if (esc_age_setup > esc_age_max_reg) begin
+      esc_age_max_reg <= esc_age_setup;
     end
   end
 
@@ -453,7 +459,7 @@ module jrt_wait_chk (
     end
   end
 
-  setup_row_463 :
+  setup_row_508 :
   assert property (@(posedge clk) disable iff (!rst_n || report_only)
     setup_row_issue |-> setup_wait <= setup_row_bound)
   else
@@ -464,7 +470,7 @@ module jrt_wait_chk (
         cycle_reg
     );
 
-  object_queue_row_72 :
+  object_queue_row_243 :
   assert property (@(posedge clk) disable iff (!rst_n || report_only)
     object_row_issue |-> setup_obj_wait <= OBJECT_BOUND)
   else
@@ -475,47 +481,51 @@ module jrt_wait_chk (
         cycle_reg
     );
 
-  // A round-robin pick waits at most one cycle for a reissue, and an escalated
-  // pick waits only for an older escalated reissue. Leaf issue also stops for
-  // a held instance record and for a full line queue.
+  // A round-robin pick waits at most one cycle for a box reissue, and an
+  // escalated pick waits only for an older escalated reissue. A leaf pick that
+  // is not escalated waits at most two cycles for the turns of reissues and
+  // held records.
   wire box_waits_reissue = box_pick_valid && !box_pick_ready && !box_gap && !box_reissue_escalated;
-  wire leaf_waits_reissue = leaf_pick_valid && !leaf_pick_ready && leaf_credit &&
-      !leaf_hold_issue_valid;
-  wire leaf_waits_credit = leaf_pick_valid && !leaf_credit;
+  wire leaf_waits_turn = leaf_pick_valid && !leaf_pick_ready && leaf_credit && !leaf_any_escalated;
+  wire leaf_waits_credit = leaf_offer && !leaf_credit;
 
   reg box_waited_reg;
-  reg leaf_waited_reg;
+  reg [1:0] leaf_turns_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      box_waited_reg  <= 1'b0;
-      leaf_waited_reg <= 1'b0;
+      box_waited_reg <= 1'b0;
+      leaf_turns_reg <= 2'd0;
     end else begin
-      box_waited_reg  <= box_waits_reissue;
-      leaf_waited_reg <= leaf_waits_reissue;
+      box_waited_reg <= box_waits_reissue;
+      if (!leaf_waits_turn) begin
+        leaf_turns_reg <= 2'd0;
+      end else if (leaf_turns_reg != 2'd3) begin
+        leaf_turns_reg <= leaf_turns_reg + 2'd1;
+      end
     end
   end
 
   reg [63:0] box_reissue_waits_reg;
-  reg [63:0] leaf_reissue_waits_reg;
+  reg [63:0] leaf_turn_waits_reg;
 
   initial begin
-    box_reissue_waits_reg  = 64'd0;
-    leaf_reissue_waits_reg = 64'd0;
+    box_reissue_waits_reg = 64'd0;
+    leaf_turn_waits_reg   = 64'd0;
   end
 
   always @(posedge clk) begin
     if (rst_n && box_waits_reissue) box_reissue_waits_reg <= box_reissue_waits_reg + 64'd1;
-    if (rst_n && leaf_waits_reissue) leaf_reissue_waits_reg <= leaf_reissue_waits_reg + 64'd1;
+    if (rst_n && leaf_waits_turn) leaf_turn_waits_reg <= leaf_turn_waits_reg + 64'd1;
   end
 
   box_reissue_pause_1 :
   assert property (@(posedge clk) disable iff (!rst_n || report_only)
     box_waits_reissue |-> !box_waited_reg && !box_issue_escalated);
 
-  leaf_reissue_pause_1 :
+  leaf_turn_pause_2 :
   assert property (@(posedge clk) disable iff (!rst_n || report_only)
-    leaf_waits_reissue |-> !leaf_waited_reg && !leaf_issue_escalated);
+    leaf_waits_turn |-> leaf_turns_reg < 2'd2);
 
   cover_box_reissue_pause :
   cover property (@(posedge clk) disable iff (!rst_n) box_waits_reissue);
@@ -608,43 +618,85 @@ module jrt_wait_chk (
   else $error("bound-check: deep head kept out by reserved staging past 26 cycles at cycle %0d",
               cycle_reg);
 
-  cover_leaf_reissue_pause :
-  cover property (@(posedge clk) disable iff (!rst_n) leaf_waits_reissue);
+  cover_leaf_turn_pause :
+  cover property (@(posedge clk) disable iff (!rst_n) leaf_waits_turn);
 
-  // The line queue stops leaf issue only while commit has no job entry for
-  // the triangle at its head. A credit comes back a cycle after its triangle
-  // leaves, so a head blocked in the cycle before also counts.
-  reg leaf_head_blocked_reg;
+  // Held instance records
+  // A held record waits at most the leaf ESC_AGE and six cycles of object
+  // setup for each of the 23 records that can be on the instance path ahead
+  // of it. The instance step pause is the longest run of cycles in which a
+  // record is held and the instance queue has no room.
+  localparam [31:0] HOLD_AHEAD_CYCLES = 32'd138;
+  localparam [31:0] INST_PAUSE_BOUND = 32'd22;
+
+  reg [`JRT_ESC_AGE_W-1:0] esc_age_leaf_max_reg;
+  reg [31:0] hold_row_max_reg;
+  reg [31:0] inst_pause_reg;
+  reg [31:0] inst_pause_max_reg;
+
+  initial begin
+    hold_row_max_reg   = 32'd0;
+    inst_pause_max_reg = 32'd0;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      leaf_head_blocked_reg <= 1'b0;
-    end else begin
-      leaf_head_blocked_reg <= leaf_head_blocked;
+      esc_age_leaf_max_reg <= `JRT_ESC_AGE_LEAF_RESET;
+    end else if (esc_age_leaf > esc_age_leaf_max_reg) begin
+      esc_age_leaf_max_reg <= esc_age_leaf;
     end
   end
 
-  wire leaf_queue_held = leaf_head_blocked || leaf_head_blocked_reg;
-
-  reg [63:0] leaf_credit_stalls_reg;
-  reg [63:0] leaf_credit_stalls_free_reg;
-
-  initial begin
-    leaf_credit_stalls_reg = 64'd0;
-    leaf_credit_stalls_free_reg = 64'd0;
-  end
+  wire [31:0] hold_row_bound = {22'd0, esc_age_leaf_max_reg} + HOLD_AHEAD_CYCLES;
+  wire hold_row_issue = leaf_hold_issue_valid && leaf_hold_timed;
+  wire inst_paused = leaf_hold_waiting && !leaf_inst_room;
 
   always @(posedge clk) begin
-    if (rst_n && leaf_waits_credit) begin
-      leaf_credit_stalls_reg <= leaf_credit_stalls_reg + 64'd1;
-      if (!leaf_queue_held) leaf_credit_stalls_free_reg <= leaf_credit_stalls_free_reg + 64'd1;
+    if (!rst_n) begin
+      inst_pause_reg <= 32'd0;
+    end else begin
+      inst_pause_reg <= inst_paused ? inst_pause_reg + 32'd1 : 32'd0;
+      if (inst_paused && inst_pause_reg + 32'd1 > inst_pause_max_reg) begin
+        inst_pause_max_reg <= inst_pause_reg + 32'd1;
+      end
+      if (hold_row_issue && leaf_hold_wait > hold_row_max_reg) begin
+        hold_row_max_reg <= leaf_hold_wait;
+      end
     end
+  end
+
+  hold_row_418 :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only)
+    hold_row_issue |-> leaf_hold_wait <= hold_row_bound)
+  else
+    $error(
+        "bound-check: held record slot %0d waited %0d cycles at cycle %0d",
+        leaf_hold_issue_slot,
+        leaf_hold_wait,
+        cycle_reg
+    );
+
+  instance_step_pause_22 :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only)
+    inst_pause_reg <= INST_PAUSE_BOUND)
+  else
+    $error("bound-check: instance step paused %0d cycles at cycle %0d", inst_pause_reg, cycle_reg);
+
+  // Commit takes a triangle in every cycle and the line queue covers the
+  // loop from a pick to the return of its room, so leaf issue never waits
+  // for line queue room
+  reg [63:0] leaf_credit_stalls_reg;
+
+  initial leaf_credit_stalls_reg = 64'd0;
+
+  always @(posedge clk) begin
+    if (rst_n && leaf_waits_credit) leaf_credit_stalls_reg <= leaf_credit_stalls_reg + 64'd1;
   end
 
   leaf_line_queue_pause :
   assert property (@(posedge clk) disable iff (!rst_n || report_only || !stated_bounds)
-    leaf_waits_credit |-> leaf_queue_held)
-  else $error("bound-check: leaf issue stopped with commit room at cycle %0d", cycle_reg);
+    !leaf_waits_credit)
+  else $error("bound-check: leaf issue stopped for line queue room at cycle %0d", cycle_reg);
 
   // Release of a reserved staging block within 24 cycles of the pick, unless
   // the ray spilled. Box issue reserves in the cycle after the pick, so the
@@ -855,13 +907,17 @@ module jrt_wait_chk (
   cover property (@(posedge clk) disable iff (!rst_n) sweep_end);
 
   final begin
-    $display("bound-check: setup row max=%0d (bound %0d), object queue max=%0d (bound 72)",
-             setup_row_max_reg, setup_row_bound, object_row_max_reg);
+    $display("bound-check: setup row max=%0d (bound %0d), object queue max=%0d (bound %0d)",
+             setup_row_max_reg, setup_row_bound, object_row_max_reg, OBJECT_BOUND);
     $display("bound-check: staging release max=%0d (bound 24), fill landing max=%0d (bound 26)",
              release_max_reg, fill_land_max_reg);
-    $display("bound-check: reissue pauses box=%0d leaf=%0d, leaf line queue stalls=%0d, %0d %s",
-             box_reissue_waits_reg, leaf_reissue_waits_reg, leaf_credit_stalls_reg,
-             leaf_credit_stalls_free_reg, "with commit room");
+    $display(
+        "bound-check: reissue pauses box=%0d, leaf turn pauses=%0d, leaf line queue stalls=%0d",
+        box_reissue_waits_reg, leaf_turn_waits_reg, leaf_credit_stalls_reg);
+    $display(
+        "bound-check: held record max=%0d (bound %0d), instance step pause max=%0d (bound %0d)",
+        hold_row_max_reg, hold_row_bound, inst_pause_max_reg, INST_PAUSE_BOUND);
+
     $display("bound-check: park sequences checked=%0d, sweeps=%0d", seq_checked_reg, sweeps_reg);
     $display("bound-check: box gaps per wait max=%0d (bound 16), staging pause max=%0d (bound 26)",
              gap_max_reg, staging_pause_max_reg);
@@ -917,8 +973,10 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .leaf_look_slot       (leaf_look_slot),
     .leaf_hold_valid      (u_leaf_ctrl.hold_enter),
     .leaf_hold_slot       (u_leaf_ctrl.hold_enter_slot),
-    .leaf_hold_issue_valid(u_leaf_ctrl.hold_take),
-    .leaf_hold_issue_slot (u_leaf_ctrl.hold_q_slot),
+    .leaf_hold_issue_valid(u_leaf_ctrl.issue_hold),
+    .leaf_hold_issue_slot (u_leaf_ctrl.issue_slot),
+    .leaf_any_issue_valid (u_leaf_ctrl.issue_valid),
+    .leaf_any_escalated   (u_leaf_ctrl.issue_escalated),
     .replay_slot          (replay_slot),
     .admit_valid          (adm_take),
     .admit_slot           (adm_slot),
@@ -928,7 +986,8 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .deep_offered         (u_deep_lists.eligible),
     .deep_ok              (stack_deep_ok),
     .deep_staged          (stack_staged),
-    .esc_age              (esc_age),
+    .esc_age_setup        (esc_age_setup),
+    .esc_age_leaf         (esc_age_leaf),
     .box_pick_valid       (box_pick_valid),
     .box_pick_ready       (box_pick_ready),
     .box_gap              (stack_gap),
@@ -937,7 +996,9 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .leaf_pick_valid      (leaf_pick_valid),
     .leaf_pick_ready      (leaf_pick_ready),
     .leaf_credit          (u_leaf_ctrl.has_credit),
-    .leaf_head_blocked    (u_leaf_ctrl.queue_valid && !u_leaf_ctrl.s_room),
+    .leaf_offer           (|u_leaf_ctrl.u_leaf_pick.offer),
+    .leaf_hold_waiting    (u_leaf_ctrl.hold_any),
+    .leaf_inst_room       (u_leaf_ctrl.inst_room),
     .reserve_valid        (reserve_valid),
     .reserve_slot         (reserve_slot),
     .release_valid        (release_valid),
