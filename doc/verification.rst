@@ -382,16 +382,31 @@ depth below is the number of cycles checked.
        MSHR as the node cache does.
      - Unbounded
    * - ``sched``
-     - ``jrt_sched``, 4 of 16 contexts ready, escalation age 4
-     - A ready head is picked within 12 cycles
-     - Weights are fixed and nonzero, a list empties only by a pick, the
-       scheduler is never stalled, and a new head has not yet reached the
-       escalation age
-     - 24
+     - ``jrt_sched`` with ``jrt_sched_paths`` and two paths beside the
+       context lists (a reissue queue and held records), 4 of 16 contexts
+       ready, escalation age 4
+     - The head of every context list and of both paths issues within 14
+       cycles in which the pipeline is not stalled, and at most one ray
+       issues per cycle
+     - Weights are fixed and nonzero, a list or path empties only by an
+       issue, a new head has not yet reached the escalation age, every path
+       issue is charged to one of the four contexts, and stalls come at any
+       time
+     - 16
 
 The slot proof runs ABC's ``pdr`` engine in prove mode. The MSHR proof uses
 k-induction with the bitwuzla solver, which settled the old bounded check
-about four times faster than yices, and the scheduler proof keeps yices.
+about four times faster than yices, and the scheduler proof uses bitwuzla
+too.
+
+The scheduler proof checks 16 cycles from reset, which takes about six
+minutes of wall time, and every further step takes several times as long as
+the one before (step 16 alone ran past four minutes). The wait of 14 cycles
+can therefore only be reached by heads that become ready in the first two
+cycles. ABC's ``pdr`` did not settle the same harness in 17 minutes, because
+the properties are not inductive without invariants that tie the age and
+wait counters of the harness to the scheduler's candidate registers, which
+we have not written.
 
 The MSHR properties alone are not inductive, so the harness also asserts
 invariants that tie ``jrt_mshr`` to its shadow: busy, closed and walked flags

@@ -816,7 +816,7 @@ module jrt_top (
   wire [NUM_CTX-1:0] axi_wroom;
   wire [NUM_CTX-1:0] stack_staged;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the wait checker only
+  // The wait checker works out fully staged contexts on its own, so nothing reads this
   wire [NUM_CTX-1:0] stack_capped;
   /* verilator lint_on UNUSEDSIGNAL */
   wire stack_gap;

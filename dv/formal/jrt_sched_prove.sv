@@ -123,6 +123,7 @@ module jrt_sched_prove (
     for (c = 0; c < NUM_CTX; c = c + 1) begin
       if (c >= USED) assume (!s_ready[c]);
     end
+    assume (s_charge_ctx < USED);
     if (!first_reg) begin
       assume (s_weight == weight_reg);
       assume ((ready_reg & ~picked_reg & ~s_ready) == {NUM_CTX{1'b0}});

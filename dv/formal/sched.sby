@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 30
+depth 16
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang jrt_sched_first.v jrt_sched_oldest.v jrt_sched_rotate.v jrt_sched.v jrt_sched_paths.v jrt_sched_prove.sv --top jrt_sched_prove

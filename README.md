@@ -230,8 +230,8 @@ on this release's RTL; `doc/arch/measure.rst` explains each figure):
 | Throughput on the 4,096-triangle grid (not judged) | 0.883 box-node tests per cycle, 5.92 divides per ray | none | `make measure-throughput` |
 | Fair sharing, 10,000-cycle windows | largest deviation 0.06% of the share with weights 1, 2, 3, 6 and 0.00% with 1, 15 | within 5% | `make measure-fairness` |
 | Isolation, victim on disjoint ways against three aggressors | 97.2% to 99.2% of its solo rate in every case inside its weighted share | at least 90% | `make measure-isolation` |
-| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 34 and 33 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
-| Bounded wait, weights 15, 15, 15 and 1 | largest waits 86, 259 and 35 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
+| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 76 and 21 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
+| Bounded wait, weights 15, 15, 15 and 1 | largest waits 262, 257 and 24 cycles (setup, box, leaf), 13 escalations | 511 cycles | `make measure-wait` |
 
 ## Known issues
 
@@ -312,16 +312,14 @@ reason.
   only reserved, its deep rays issue one per reservation, about 24 counted
   cycles each, and the deep rows of the wait budget assume the blocks turn
   over at least at the context's share. On seeds 101 to 110,
-  `test-top-stack-brief` passes everywhere except seed 110 (16 late deep
-  rays, up to 565 cycles), which `make test-top-stack-deepwait` runs and
-  `dv/known_failing.txt` lists. The other nine seeds have box waits of 229 to
-  475 cycles. Which seed fails moves with small timing changes elsewhere in
-  the block (on slightly earlier RTL seed 106 failed, at 574 cycles). The
-  CI seed of `make test-top-stack-brief` fails the same way (15 late deep
-  rays, up to 538 cycles), so that target is listed in
-  `dv/known_failing.txt` too. A reissued deep ray that may take a block ahead
-  of its context's deep head moves the failures to other seeds and breaks the
-  26-cycle staging pause, so we keep the rule that it may not.
+  `test-top-stack-brief` fails on seeds 101, 102, 106 and 110 (6 to 16 late
+  deep rays each, up to 560 cycles), and seed 110 runs as
+  `make test-top-stack-deepwait`, listed in `dv/known_failing.txt`. The other
+  six seeds have box waits of 281 to 494 cycles, its CI seed 475, and the
+  short drain test on seed 107 passes. Which seeds fail moves with small
+  timing changes elsewhere in the block. A reissued deep ray that may take a
+  block ahead of its context's deep head moves the failures to other seeds
+  and breaks the 26-cycle staging pause, so we keep the rule that it may not.
 - The landing-gap bound of the box rows (16 gaps within one box wait) is
   asserted by `box_gaps_16` in `jrt_wait_chk` but not enforced by box issue.
   A gap follows a stack fill that has waited four cycles for its banks, and
@@ -357,8 +355,10 @@ reason.
   reissue queues for membership only, because they keep no count.
   `reissue_followed` and the release-from-the-result-unit part of
   `release_held_slot` have not been shown to fire on a planted fault.
-- The scheduler proof is bounded and shallow (`make formal`), the
-  scheduler wait to 24 cycles at 4 ready contexts. Slot ownership (ABC's
+- The scheduler proof is bounded and shallow (`make formal`): the wait of
+  the context lists, a reissue path and a held-record path to 16 cycles at 4
+  ready contexts, so only heads ready in the first two cycles can reach its
+  14-cycle bound. Slot ownership (ABC's
   PDR) and MSHR merging with the drop of unsent reads (k-induction) are
   proved unbounded, but only at 4 slots and 2 contexts and at 4 MSHRs.
 - `head_wait_bounded` in `jrt_sched_chk` restarts every count when a head
