@@ -399,14 +399,14 @@ k-induction with the bitwuzla solver, which settled the old bounded check
 about four times faster than yices, and the scheduler proof uses bitwuzla
 too.
 
-The scheduler proof checks 16 cycles from reset, which takes about six
-minutes of wall time, and every further step takes several times as long as
-the one before (step 16 alone ran past four minutes). The wait of 14 cycles
-can therefore only be reached by heads that become ready in the first two
-cycles. ABC's ``pdr`` did not settle the same harness in 17 minutes, because
-the properties are not inductive without invariants that tie the age and
-wait counters of the harness to the scheduler's candidate registers, which
-we have not written.
+The scheduler proof checks 16 cycles from reset, which took 407 s of wall
+time (304 s of process time), and every further step takes several times as
+long as the one before (step 16 alone ran past four minutes). The wait of 14
+cycles can therefore only be reached by heads that become ready in the first
+two cycles. ABC's ``pdr`` did not settle the same harness in 17 minutes,
+because the properties are not inductive without invariants that tie the age
+and wait counters of the harness to the scheduler's candidate registers,
+which we have not written.
 
 The MSHR properties alone are not inductive, so the harness also asserts
 invariants that tie ``jrt_mshr`` to its shadow: busy, closed and walked flags
