@@ -232,12 +232,13 @@ Results
 
 The figures below were measured by ``make model-cache_pipe`` and ``make
 model-cache_msg`` with two verifier threads, one after the other, on an
-eight-core machine shared with other jobs (a load average near 15). The
+eight-core machine shared with other jobs (a load average of 11 to 13). The
 message model is unchanged by the exception of rule 8 and gives the same
-state count as before, but it took 286 s of its 300 s limit. An earlier run
-on the same machine, with a proof and a synthesis run beside it, had explored
-830,000 states after 263 s and was stopped at the limit, so the message model
-has little margin on a busy machine.
+state count as before. Its time depends on the load. At a load average near
+15 it took 286 s of its 300 s limit, and a run beside a proof and a synthesis
+run had explored 830,000 states after 263 s and was stopped at the limit, so
+the message model has little margin on a busy machine. The pipeline model
+took 169 s at a load near 15.
 
 .. list-table::
    :header-rows: 1
@@ -252,13 +253,13 @@ has little margin on a busy machine.
      - 2
      - 868,300
      - 3,933,073
-     - 286 s, liveness pass included
+     - 130 s, liveness pass included
      - No error found
    * - Pipeline model
      - 2
      - 270,751
      - 881,709
-     - 169 s, liveness pass included
+     - 60 s, liveness pass included
      - No error found
 
 The pipeline model had 282,913 states before the exception of rule 8, when a

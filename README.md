@@ -105,8 +105,8 @@ Each figure names the make target that measured it.
 | Ray setup with the real divider, rays per cycle | 0.333 | `make test-setup` |
 | Scheduler unit, worst share error over 10,000-cycle windows at ESC_AGE 256 | 3.95% of the weight share (weights 1 to 15 and 15) | `make test-sched` |
 | Scheduler unit, largest wait at ESC_AGE 256 (bound 511) | 270 cycles | `make test-sched` |
-| Message protocol model, 2 threads, liveness included | 868,300 states, 286 s | `make model` |
-| Pipeline protocol model, 2 threads, liveness included | 270,751 states, 169 s | `make model` |
+| Message protocol model, 2 threads, liveness included | 868,300 states, 130 to 286 s | `make model` |
+| Pipeline protocol model, 2 threads, liveness included | 270,751 states, 60 to 169 s | `make model` |
 
 Synthesis with the stock flow at the ASAP7 slow corner and a 3.0 ns clock,
 before placement, with 40% of the cycle outside every port. The whole design
@@ -375,8 +375,8 @@ reason.
   no test comes near them (90 of 463 and 35 of 72 cycles).
 - The protocol message model runs 3 admissions instead of 4 to stay within
   its five-minute limit, so no run has three live rays after a slot is
-  reused. It took 286 s of its 300 s limit with 2 threads on a machine at a
-  load average near 15 (`make model`), and a run beside a proof and a
+  reused. It takes 130 s of its 300 s limit with 2 threads at a load average
+  near 11 and 286 s near 15 (`make model`), and a run beside a proof and a
   synthesis run was stopped at the limit, so a busy machine can make it fail
   on time. The pipeline model has no caps, contexts, sweep or AXI channel,
   and in it no waiter lacks a way or sees its line go pending.
