@@ -132,10 +132,11 @@ shape with the least area for the array's depth and width, and keeps an array
 of up to 4,096 bits in flops. An instance can name the macro shape instead
 (``MACRO_SHAPE``), which places even a small array on macros. The node cache
 does this for its 16 tag ways (40,960 bits in all), one macro per way, because
-a way is written alone and the macros have no write mask. Arrays read through several ports, or read
-without a clock, are flops at any size. The macro models in ``rtl/`` carry
-the PDK's cell names, so synthesis replaces them with the liberty views and
-every simulation runs through the same tiling.
+a way is written alone and the macros have no write mask. Arrays read
+through several ports, or read without a clock, are flops at any size. The
+macro models in ``rtl/`` carry the PDK's cell names, so synthesis replaces
+them with the liberty views and every simulation runs through the same
+tiling.
 
 Both wrappers return read data one cycle after the address, and the data
 holds until the next read. A 1R1W read of the word written in the same cycle
