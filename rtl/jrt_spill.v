@@ -599,7 +599,8 @@ module jrt_spill (
 
   // Landing, one returned block at a time in the order the blocks returned.
   // A tracker enters the order once per returned block, so the order never
-  // holds more than NUM_TRK entries.
+  // holds more than NUM_TRK entries. The next block starts in the cycle the
+  // last one is written, so blocks that return together land back to back.
   reg land_valid_reg;
   reg [TRK_W-1:0] land_trk_reg;
   reg [TRK_W-1:0] order_reg[0:NUM_TRK-1];
@@ -609,7 +610,7 @@ module jrt_spill (
 
   wire land_any = order_count_reg != {(TRK_W + 1) {1'b0}};
   wire [TRK_W-1:0] land_pick = order_reg[order_head_reg];
-  wire land_start = !land_valid_reg && land_any;
+  wire land_start = land_any && (!land_valid_reg || s_land_done);
 
   always @(posedge clk) begin
     if (!rst_n) begin

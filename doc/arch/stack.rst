@@ -261,8 +261,9 @@ handled by its tracker:
 Landing
 ^^^^^^^
 
-Blocks land one at a time, in the order in which they returned. A landing
-block is written into the slot's eight banks in the cycles in which a push
+Blocks land one at a time, in the order in which they returned, and the
+next block is read from the fill RAM in the cycle the last one is written, so
+blocks that return together land back to back. A landing block is written into the slot's eight banks in the cycles in which a push
 does not use them, because pushes come from box writeback, which never waits.
 A push uses at most three banks, so a landing usually takes one cycle. A landing that has not finished in its
 first four cycles raises ``m_gap_valid`` for one cycle, and box issue leaves
@@ -561,8 +562,10 @@ spill and no count passes 32, that a fill is decided and issued only when its
 slot has no spill write outstanding, that a fill is offered only with a free
 tracker and read room, that responses belong to reading trackers, that a
 write offer is held until taken unless its context loses its room or stops,
-that only a stopped context loses staged blocks, and that a landing block is
-held until written. ``jrt_box_ctrl_chk`` asserts that a gap request empties
+that only a stopped context loses staged blocks, that a write pick always
+finds a block of the chosen context, that no context takes more than 15
+writes in a row while another has a block to offer, and that a landing block
+is held until written. ``jrt_box_ctrl_chk`` asserts that a gap request empties
 the issue cycle and the writeback cycle 22 cycles later, that a box list pick
 is never deep and that only deep rays reserve. ``jrt_axi_master_chk``
 asserts that a read is taken only while the outstanding count plus one for a
@@ -623,6 +626,11 @@ which the slave never sees.
    * - Cap 1 with a fill read out, a staged spill and a second fill waiting
      - Pass, the spill leaves first and the second fill is read 7 cycles
        after the spill's response
+   * - Weights 1 and 15, twenty blocks of context 1 staged ahead of two of
+       context 0 behind a stalled write address channel, then the channel
+       opened
+     - Pass, context 0's blocks leave as writes 16 and 22 of 22, at most 15
+       writes of context 1 ahead of each
    * - Eight contexts with fills waiting and the read address channel
        stalled, their caps lowered to 0, and a ninth context filling
      - Pass, one tracker held (the read the master had taken) and none once
