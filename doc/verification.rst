@@ -199,11 +199,18 @@ handshake allows the event N cycles after the handshake's cycle, and one
      - ``jrt_wait_chk``
      - Sweeps run one at a time and each ends with its done pulse 64 cycles
        after it started
-   * - ``setup_row_463``, ``object_queue_row_72``
+   * - ``setup_row_508``, ``object_queue_row_243``
      - ``jrt_wait_chk``
-     - A setup ray waits at most ``ESC_AGE`` + 23 x 9 cycles (463 at the reset
-       value), taking the largest ``ESC_AGE`` since reset, and an
-       object-space ray at most 72 cycles in its queue
+     - A world ray waits at most ESC_AGE_SETUP + 28 x 9 cycles (508 at the
+       reset value), taking the largest age since reset, and an
+       object-space ray at most 27 x 9 = 243 cycles in its queue
+   * - ``write_turn_within_weight``
+     - ``jrt_spill_chk``
+     - No context sends more than 15 staged writes in a row while another
+       context has a block to offer
+   * - ``total_below_224``
+     - ``jrt_intake_chk``
+     - An admission leaves at least 32 slots free
    * - ``box_reissue_pause_1``, ``leaf_reissue_pause_1``
      - ``jrt_wait_chk``
      - A round-robin pick waits at most one cycle for a reissue, and an
@@ -266,12 +273,12 @@ goes on past a failed assertion and the whole run is counted.
      - 32 (``make test-sched``)
      - None
    * - Setup wait
-     - 463
-     - 90 (``make test-top-stack``)
+     - 508
+     - 260 (``make test-top-drain``), 102 (``make test-top-instburst``)
      - None
    * - Object-space queue wait
-     - 72
-     - 35 (``make test-top-resume``)
+     - 243
+     - 5 (``make test-top-instmask``), 3 (``make test-top-instburst``)
      - None
    * - Park sequence
      - One step per admission and park

@@ -365,8 +365,8 @@ reason.
   depend on the AXI slave. Counter wrap at 2^32 is reached by no test. The
   park sequence is checked only from each slot's first ANYHIT record,
   because its value after reset is not specified. The setup and
-  object-space rows are judged (`setup_row_463`, `object_queue_row_72`), but
-  no test comes near them (90 of 463 and 35 of 72 cycles).
+  object-space rows are judged (`setup_row_508`, `object_queue_row_243`), but
+  no test comes near them (260 of 508 and 5 of 243 cycles).
 - The protocol message model runs 3 admissions instead of 4 to stay within
   its five-minute limit, so no run has three live rays after a slot is
   reused. It takes 166 to 180 s of its 300 s limit with 2 threads on a
