@@ -72,7 +72,7 @@ fails on any failing test before it judges the coverage figures.
 | `make test` | Every unit and top-level test on fixed seeds, with every bound checker asserting | The long runs and measurements (`test-*-long`, `test-*-sweep`, `measure-*`) |
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
-| `make formal` | An unbounded proof of ready-list slot ownership and bounded proofs of MSHR merging with the drop of unsent reads and of the scheduler wait, all at small sizes (`dv/formal/`) | Full sizes, and unbounded MSHR and scheduler proofs |
+| `make formal` | Unbounded proofs of ready-list slot ownership and of MSHR merging with the drop of unsent reads, and a bounded proof of the scheduler wait, all at small sizes (`dv/formal/`) | Full sizes, and an unbounded scheduler proof |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants.tsv`, each against its test or an equivalence proof | Faults on lines outside the drawn rows |
 
 The CI machine has two cores, and `.ci/run` took 1,267 s there on the
@@ -80,8 +80,9 @@ previous release. On this release a clean-clone `.ci/run` took 1,669 s on
 eight cores with a synthesis run beside it. `make coverage` reached 984 of
 984 lines (100.00%) and 1,309 of 1,310 branches (99.92%) with 7 exclusions,
 and hit all 33 cover points, the plan's 23 among them. The one branch
-missed is `jrt_mshr.v` line 332, and the known issues give it. `make
-formal` passed 3 of 3 and `make mutants` 30 of 30 (M18 by its proof).
+missed was `jrt_mshr.v` line 332 (a staged drop held back by a fill), which
+the cache case `drop-beside-fill` reaches since, but `make coverage` has not
+been run again. `make formal` passed 3 of 3 and `make mutants` 30 of 30 (M18 by its proof).
 
 The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
@@ -104,8 +105,8 @@ Each figure names the make target that measured it.
 | Ray setup with the real divider, rays per cycle | 0.333 | `make test-setup` |
 | Scheduler unit, worst share error over 10,000-cycle windows at ESC_AGE 256 | 3.95% of the weight share (weights 1 to 15 and 15) | `make test-sched` |
 | Scheduler unit, largest wait at ESC_AGE 256 (bound 511) | 270 cycles | `make test-sched` |
-| Message protocol model, 2 threads, liveness included | 868,300 states, 166 to 180 s | `make model` |
-| Pipeline protocol model, 2 threads, liveness included | 282,913 states, 78 s | `make model` |
+| Message protocol model, 2 threads, liveness included | 868,300 states, 286 s | `make model` |
+| Pipeline protocol model, 2 threads, liveness included | 270,751 states, 169 s | `make model` |
 
 Synthesis with the stock flow at the ASAP7 slow corner and a 3.0 ns clock,
 before placement, with 40% of the cycle outside every port. The whole design
@@ -114,8 +115,7 @@ macros, tiled by the RAM wrappers as the storage section of
 `doc/architecture.rst` lists. Every unit under `jrt_top`, and the spill, MSHR
 and node cache parts, stays a module of its own (`syn/keep_units.tcl`), so ABC
 maps one unit at a time with the flow's area script. Constants and unused
-outputs still cross the unit ports, which trims the ray buffer's read lanes to
-the fields each reader uses.
+outputs still cross the unit ports.
 
 The whole-design run (`make synth`) on the RTL of commit 986bbd7 took
 1 h 25 min in Yosys, with a peak of 4.47 GB, 60% of it in ABC, and 1 h 33
@@ -149,12 +149,14 @@ Four units failed setup in the first run, and each got two attempts:
 | `u_stack/u_spill` | -332.7 | the staging share check compares registered counts (+339.2) | `rst_n` no longer gates the stack's write and fill-read requests to the AXI master, which resets in the same cycle | +685.7 |
 | `u_regs` | -103.9 | none (-103.9) | each context's ANYHIT count is a popcount of per-port match bits, with each AXI handshake's context decoded once | +232.3 |
 
-The RTL changed after commit 986bbd7 in three places that were not
+The RTL changed after commit 986bbd7 in four places that were not
 synthesized in the whole design: the node cache drops a hit on a way
-allocated in the cycle before (one more mask in P3), box issue releases
-staging blocks through a 16-entry order with a slot compare in front of
-its reservation, and the spill unit lands returned blocks through an
-8-entry order of tracker numbers. Their unit figures are below where a
+allocated in the cycle before (one more mask in P3) and keeps its tag ways
+on 16 fakeregfile_64x64 macros instead of 40,960 flip-flops, box issue
+releases staging blocks through a 16-entry order with a slot compare in
+front of its reservation, the spill unit lands returned blocks through an
+8-entry order of tracker numbers, and the ray buffer's control state is
+split into field groups. Their unit figures are below where a
 build exists.
 
 The largest units are the ray buffer (65,600 um^2, 401,387 cells, 22% of
@@ -162,10 +164,10 @@ the area), the box pipe (21,000 um^2), the node cache with its macros
 (18,500 um^2), the triangle pipe (18,000 um^2), the two node cache ports
 (15,700 um^2 each), the result unit (13,800 um^2 with its macros) and the
 stack with its spill unit (24,300 um^2 with their macros). The ray buffer
-is the largest unit but not a slow one (+779.7 ps). Its control state is
-256 x 148 bits of flops, and the flow already trims each of its read lanes
-to the fields its reader uses, so narrower lanes in the RTL would not make
-it smaller. It was therefore not restructured (see the known issues).
+is the largest unit but not a slow one (+779.7 ps). In that run its control
+state was one 256 x 148 array whose read lanes the flow trimmed to the
+fields each reader uses. The control state is now split into field groups
+with those lanes in the RTL, and the ray buffer builds alone (below).
 
 Units built alone (`make synth UNIT=<build>`):
 
@@ -186,16 +188,31 @@ Units built alone (`make synth UNIT=<build>`):
 | `jrt_stack` (before the share check) | 24,540 with 24 macros | -287.6 |
 | `jrt_spill` (landing order) | 13,226 with 8 macros | +226.5 |
 | `jrt_mshr` (staged drop and early close read) | 2,591 | +665.2 |
+| `jrt_node_cache` (tag ways on macros, 144,161 cells, 15,519 flip-flops, 37 min) | 39,890 with 84 macros | +318.3 |
 | `jrt_axi_master` | 5,942 | +911.7 |
 | `jrt_regs` | 6,791 | +936.7 |
 | `jrt_finish_ctrl` (seven end entries) | 3,377 | +1,170.4 |
 | `jrt_resume_ctrl` | 3,475 | +781.9 |
 | `jrt_inst_ctrl` | 1,229 | +1,465.2 |
 | `jrt_result` | 13,695 with 16 macros | +1,095.4 |
+| `jrt_ray_buffer` (field groups, 475,908 cells, 19 min 37 s) | 73,655 with 42 macros | +1,151.8 |
 
-The ray buffer is slow in ABC (10 minutes in the whole design) because its
-control state is 256 x 148 bits of flops written through six ports and read
-through up to nine lanes. `jrt_box_pipe` is slow because of its size. It
+The node cache built alone has its 16 tag macros beside the 64 data macros
+and the 4 miss-wait line macros. In the whole design of commit 986bbd7 its
+parts took 49,900 um^2 (18,500 for `u_cache` with its macros and 15,700 for
+each port), with +1,314.3 ps. Built alone it takes 39,890 um^2, but with the
+speed script and the unit's port budgets, so not all of the difference is
+the tags. Its worst setup path runs from the input port `s_rd_room` to the
+MSHR's read address. Between flip-flops the worst slack is
++1,259.8 ps, and from a tag macro to the P2 match register it is +2,572.0
+ps.
+
+The ray buffer alone took 17 min 39 s in Yosys with a peak of 1.5 GB. Its
+eleven control field groups are kept as modules in that build, and the
+next offset (12,974 um^2, four write lanes) and BLAS base (10,658 um^2)
+groups are the largest. Its control groups are written through generic
+lanes there, while in the whole design the admission lane's constant
+fields are trimmed. `jrt_box_pipe` is slow because of its size. It
 holds 12 `jrt_fp_mul`, 24 eight-row bound multipliers (`jrt_box_mul`) and 36
 `jrt_fp_add`. The bound multipliers replaced 24 full `jrt_fp_mul` in the
 slabs, bit for bit, but saved only 667 um^2 (19,734 before), because
@@ -295,12 +312,6 @@ reason.
   `top-errors` accepts RETRY for a context from its AXI error response until
   a STATE read returns ERROR, because the specification gives no bound on how
   soon a context enters ERROR.
-- A hit decided in the cycle in which the other port's allocation takes its
-  way still hits the old line, although rule 8 of the protocol models lists
-  that allocation among those whose way is excluded. The data is right,
-  because the way keeps its old data until the fill, at least seven cycles
-  later (rule 13), and excluding it would loop the hit through the port
-  arbitration. The protocol models were not run with this exception.
 - `make test-top-resume-wait` (the short resume test on seed 104, listed in
   `dv/known_failing.txt`) fails the 511-cycle bound. Every hit in the resume
   test is non-opaque and parks. A leaf ray of context 1 (slot 37) waits 530
@@ -369,8 +380,9 @@ reason.
   no test comes near them (260 of 508 and 5 of 243 cycles).
 - The protocol message model runs 3 admissions instead of 4 to stay within
   its five-minute limit, so no run has three live rays after a slot is
-  reused. It takes 166 to 180 s of its 300 s limit with 2 threads on a
-  loaded machine (`make model`), so a much busier machine can make it fail
+  reused. It took 286 s of its 300 s limit with 2 threads on a machine at a
+  load average near 15 (`make model`), and a run beside a proof and a
+  synthesis run was stopped at the limit, so a busy machine can make it fail
   on time. The pipeline model has no caps, contexts, sweep or AXI channel,
   and in it no waiter lacks a way or sees its line go pending.
 - The slot owner checker (`jrt_top_chk`) follows slots and not the data
@@ -379,10 +391,10 @@ reason.
   reissue queues for membership only, because they keep no count.
   `reissue_followed` and the release-from-the-result-unit part of
   `release_held_slot` have not been shown to fire on a planted fault.
-- The MSHR and scheduler proofs are bounded and shallow (`make formal`):
-  MSHR merging with the drop of unsent reads to 10 cycles at 4 MSHRs, and
-  the scheduler wait to 24 cycles at 4 ready contexts. Slot ownership is
-  proved unbounded (ABC's PDR), but only at 4 slots and 2 contexts.
+- The scheduler proof is bounded and shallow (`make formal`), the
+  scheduler wait to 24 cycles at 4 ready contexts. Slot ownership (ABC's
+  PDR) and MSHR merging with the drop of unsent reads (k-induction) are
+  proved unbounded, but only at 4 slots and 2 contexts and at 4 MSHRs.
 - `head_wait_bounded` in `jrt_sched_chk` restarts every count when a head
   arrives already past `ESC_AGE`, which the proof assumes away. Under
   saturation such heads are common, so at the top level it checks only the
@@ -391,8 +403,9 @@ reason.
   `m_pop_entry` compared only while `m_pop_found` is high
   (`dv/mutants/M18.ys`). It relies on the top level never using the entry
   of a pop that found nothing, which `pop_entry_found` in `jrt_top_chk`
-  checks for the pop step's three lanes. That the ray buffer masks each
-  lane's data with the lane's valid is read from the RTL, not checked. The
+  checks for the pop step's three lanes. That a ray buffer write lane with
+  its valid low changes nothing is checked by `idle_lane_writes_nothing` in
+  `jrt_ray_field_chk` and `jrt_ray_seq_chk`, in simulation only. The
   proof takes about two minutes and 2.5 GB and runs on its own before the
   mutant tests.
 - The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
@@ -412,9 +425,7 @@ reason.
 - The node cache's data write enables still depend on the context state in
   the fill cycle (`s_ctx_state` through `resetting[fill_ctx]` to
   `fill_good`), because a fill is discarded by the state in the cycle it
-  arrives. This path has +1,314.3 ps or more in the whole design. A staged
-  drop held back by a fill in the same cycle (`jrt_mshr.v` line 332) is
-  reached by no simulation test, only by the bounded MSHR proof.
+  arrives. This path has +1,314.3 ps or more in the whole design.
 - The spill unit's staging share check compares the registered counts
   against each step from -3 to +3 and picks one with this cycle's changes.
   It matches the old check only while no count wraps, which the 40-block
@@ -424,14 +435,6 @@ reason.
   path `s_ctx_staged` to `s_wr_ready` under the unit build's port budgets
   (1.2 ns on each side). In the whole design every path through the AXI
   master meets setup.
-- `make synth UNIT=jrt_ray_buffer` does not finish: ABC stopped with an
-  error at the 6 GB memory limit of that run, 23 minutes in. Every read lane
-  returns the whole 148-bit control record (37,740 multiplexers per lane in
-  a generic Yosys mapping, 585,645 in all with nine lanes), while the top
-  level uses 298 of the 1,332 bits. In the whole design the flow trims the
-  lanes to those bits (65,600 um^2, +779.7 ps), so narrower lanes were not
-  built. Macros for the BLAS base, next node and tag fields are not built
-  either.
 - `make synth UNIT=jrt_box_pipe` still takes 25 minutes on a loaded
   machine, from the size of the pipe rather than from one structure, and
   its 12 `jrt_fp_mul` of `jrt_box_axis` are full trees.
@@ -443,20 +446,20 @@ reason.
   `m_pick_slot`). Each is a pick made in the same cycle, and registering it
   would change the port timing. In the whole design every path of these
   units meets setup.
-- `make synth UNIT=jrt_node_cache` does not finish in 40 minutes (ABC with
-  the speed script), so the node cache has no unit figure, and
-  `jrt_div_engine` has not been built alone since the six-cycle engine.
+- `jrt_div_engine` has not been built alone since the six-cycle engine.
 - Arrays over 4,096 bits that are read without a clock through several ports
   stay in flops, so the flow's memory limit is raised to 16,384 bits
-  (`syn/config.mk`). These are the ray buffer's owner (256 x 54), BLAS base
-  (256 x 42), next node (256 x 36) and culling distance (256 x 32) arrays and
-  the result links (512 x 9). Macros for them need every reader to present
-  its slot a cycle earlier. The leaf line queue in `jrt_leaf_ctrl` (8 x 544)
+  (`syn/config.mk`). These are the ray buffer's BLAS base (256 x 42), tag
+  (256 x 32) and next offset (256 x 32) groups, each with two readers, its
+  culling distance (256 x 32) and the result links (512 x 9). Macros for
+  them need a copy per reader and every reader to present its slot a cycle
+  earlier. The leaf line queue in `jrt_leaf_ctrl` (8 x 544)
   reads without a clock too and stays in flops.
-- In `jrt_result` and `jrt_spill` alone, and in the whole design, a
-  macro's write address or data comes straight from an input port, and with
-  the 20 ps minimum input delay it misses the macro's 50 ps hold time by
-  30 ps before placement (`make synth UNIT=jrt_result`).
+- In `jrt_result`, `jrt_spill`, `jrt_node_cache` and `jrt_ray_buffer` alone,
+  and in the whole design, a macro's write address or data comes straight
+  from an input port (in the node cache `s_fill_data` to the data macros),
+  and with the 20 ps minimum input delay it misses the macro's 50 ps hold
+  time by 30 ps before placement (`make synth UNIT=jrt_result`).
 - An origin on a stored box face never gives an entry distance of exactly
   zero, because the box test widens each offset outward before scaling it.
   `cover_origin_on_box_face` therefore checks the origin against the
