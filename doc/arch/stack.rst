@@ -197,10 +197,12 @@ stack keeps one reservation per slot, so a ray whose earlier release still
 waits in the order does not reserve. It is held and retries like a deep ray
 without a block. A
 head's age runs from the cycle the ray joined its list, so its wait for a
-block is part of the age that escalation uses. The wait counts against the 512-cycle
-bound, except while every block of its context is staged behind its own cap,
-which is a wait on memory. ``m_ctx_capped`` flags that case for the wait
-checker. A deep head of a context that is not RUNNING or DRAINING is offered
+block is part of the age that escalation uses. The wait counts against the
+512-cycle bound, except while its context may not reserve and every block the
+context holds is a staged write, because its whole share is staged or its
+own cap holds the writes back. That is a wait on memory, since staged writes
+leave by weighted turns over contexts, and ``m_ctx_capped`` flags it for the
+wait checker. A deep head of a context that is not RUNNING or DRAINING is offered
 whatever its room, and box issue aborts it.
 
 Outstanding spill writes
@@ -450,8 +452,8 @@ Ports
    * - ``m_ctx_capped``
      - out
      - 16
-     - Contexts that may not reserve a block and whose blocks are all staged
-       while their write room is closed
+     - Contexts that may not reserve a block and whose blocks are all staged,
+       filling their share or behind a closed write room
    * - ``m_ctx_spills``, ``m_ctx_fills``
      - out
      - 96, 96
