@@ -228,12 +228,13 @@ module jrt_regs (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      irq_enable_reg <= {CTXS{1'b0}};
+      min_sum_reg    <= {CNT_W{1'b0}};
+      cap_sum_reg    <= 7'd32;
+
       esc_age_setup_reg <= `JRT_ESC_AGE_SETUP_RESET;
       esc_age_box_reg   <= `JRT_ESC_AGE_BOX_RESET;
       esc_age_leaf_reg  <= `JRT_ESC_AGE_LEAF_RESET;
-      irq_enable_reg    <= {CTXS{1'b0}};
-      min_sum_reg       <= {CNT_W{1'b0}};
-      cap_sum_reg       <= 7'd32;
     end else begin
       if (write_done && in_global && addr_reg == `JRT_REG_ESC_AGE_SETUP) begin
         esc_age_setup_reg <= wdata_reg[`JRT_ESC_AGE_W-1:0];

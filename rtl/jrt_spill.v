@@ -364,8 +364,6 @@ module jrt_spill (
   reg [BLK_W-1:0] total_reg;
   reg [BLK_W-1:0] total_next;
   reg [NUM_CTX-1:0] deep_ok_reg;
-  reg [NUM_CTX-1:0] share_full_reg;
-  reg [NUM_CTX-1:0] share_full_next;
   reg [NUM_CTX-1:0] deep_ok_next;
   reg [NUM_CTX-1:0] deep_ok2_reg;
   reg [NUM_CTX-1:0] deep_ok2_next;
@@ -426,7 +424,6 @@ module jrt_spill (
           {2'd0, offer_take && offer_ctx == i[CTX_W-1:0]} -
           {2'd0, drop_any && drop_ctx == i[CTX_W-1:0]};
       deep_ok_next[i] = running[i] && share_fits[held_index] && total_fits[total_index];
-      share_full_next[i] = !share_fits[held_index];
       deep_ok2_next[i] = running[i] && share_fits[held_index+3'd1] && total_fits[total_index+3'd1];
     end
   end
@@ -438,18 +435,16 @@ module jrt_spill (
         staged_count_reg[i]   <= {BLK_W{1'b0}};
       end
       total_reg    <= {BLK_W{1'b0}};
-      deep_ok_reg    <= {NUM_CTX{1'b0}};
-      deep_ok2_reg   <= {NUM_CTX{1'b0}};
-      share_full_reg <= {NUM_CTX{1'b0}};
+      deep_ok_reg  <= {NUM_CTX{1'b0}};
+      deep_ok2_reg <= {NUM_CTX{1'b0}};
     end else begin
       for (i = 0; i < NUM_CTX; i = i + 1) begin
         reserved_count_reg[i] <= reserved_next[i];
         staged_count_reg[i]   <= staged_next[i];
       end
       total_reg    <= total_next;
-      deep_ok_reg    <= deep_ok_next;
-      deep_ok2_reg   <= deep_ok2_next;
-      share_full_reg <= share_full_next;
+      deep_ok_reg  <= deep_ok_next;
+      deep_ok2_reg <= deep_ok2_next;
     end
   end
 
@@ -700,11 +695,8 @@ module jrt_spill (
       assign m_ctx_fills[g*CAP_W+:CAP_W] = fills;
       assign m_ctx_spills[g*CAP_W+:CAP_W] = ctx_spills_reg[g];
       assign m_ctx_staged[g] = staged_count_reg[g] != {BLK_W{1'b0}};
-      // Deep rays of a context wait on memory while it may not reserve and
-      // every block it holds is a staged write, either its whole share or
-      // held by its own AXI cap, because staged writes leave by weighted turns
       assign m_ctx_capped[g] = !deep_ok_reg[g] && reserved_count_reg[g] == {BLK_W{1'b0}} &&
-          staged_count_reg[g] != {BLK_W{1'b0}} && (share_full_reg[g] || !s_ctx_wroom[g]);
+          staged_count_reg[g] != {BLK_W{1'b0}} && !s_ctx_wroom[g];
       assign m_ctx_blocks[g*BLK_W+:BLK_W] = reserved_count_reg[g] + staged_count_reg[g];
     end
   endgenerate
