@@ -429,8 +429,8 @@ A ray of context ``c`` is admitted only when all of these hold:
 
 ``reserved(c)`` is never negative, so the second rule stops every admission
 while 224 slots are held, and 32 slots always stay free. A ray is on the
-instance path from the cycle the leaf port hands its instance record to the
-instance step until the cycle its object-space ray enters setup, or until the
+instance path from the cycle its instance record returns from the leaf lookup
+(a held record included) until the cycle its object-space ray enters setup, or until the
 instance step skips or rejects the record, or until its slot is released.
 ``min'(c) = min(min(c), L(c))`` is the minimum
 clamped to the context's weighted limit ``L(c) = ceil(224 * w(c) / W)``, which
@@ -878,22 +878,17 @@ ANYHIT (see `Slot handles and any-hit`_), with ``t = div_rne(T, det)``,
 ``u = div_rne(U, det)`` and ``v = div_rne(V, det)``. Under
 TERMINATE_ON_FIRST_HIT an opaque winner finishes the ray at once.
 
-Commit decides one triangle or one resume per cycle and also starts the
-finish of every ray whose stack ran empty. Work that outlives the decision
-holds one of 32 job entries. Finishing rays and resumes never wait behind
-triangles, and these bounds hold under any triangle traffic:
-
-- a finishing ray gets an entry in every cycle in which one is free,
-- a resume books an entry in every cycle in which one is free after the
-  finishing ray,
-- a booked resume is decided within 32 cycles, because booking keeps leaf
-  issue idle for one cycle and that gap reaches the decision one
-  issue-to-decision latency later,
-- leaf issue takes an entry only while two more stay free.
-
-A finishing ray or a resume therefore waits for an entry only when two others
-arrived within one issue-to-decision latency, or when every entry holds a job
-that waits for its divides or its result port.
+Commit takes a triangle's decision in every cycle and never holds leaf issue
+back. A resume is decided in a cycle in which no triangle reaches the
+decision. A decision that leaves divides to do (an any-hit record, or a
+finish under TERMINATE_ON_FIRST_HIT or accept and terminate) writes HIT or
+CAND at once and puts the slot on the commit divide list with the kind of its
+job. A ray whose stack ran empty joins the same list. The list is first in,
+first out, and its head starts when one of 32 job entries is free, reading
+the numerators from HIT for a finish or from CAND for an any-hit record. The
+entry is held until the job's result has been taken. A finish that reads an
+empty HIT record ends as MISS without a divide. A culling refresh at a leaf
+end needs no divide and no entry (see `Culling distance`_).
 
 The divider serves exactly three reciprocals per ray at setup and per
 instance entry, three quotients at the finish of a ray with a hit and three
@@ -1152,19 +1147,43 @@ Box and leaf issue one ray per cycle.
    * - Leaf
      - 1, 15
      - 14 rays, 224
-     - 256
+     - 280
      - 223
      - 1
-     - Line queue full
-     - 479 plus pauses
+     - None
+     - 503
    * - Leaf
      - 1 to 15, 15
      - 2 rays, 270
-     - 256
+     - 280
      - 229
      - 1
-     - Line queue full
-     - 485 plus pauses
+     - None
+     - 509
+   * - Held record
+     - 1, 15
+     - 16 records, 96
+     - 280
+     - 15
+     - 6
+     - Instance step
+     - 370
+   * - Held record
+     - 1 to 15, 15
+     - 24 records, 144
+     - 280
+     - 23
+     - 6
+     - Instance step
+     - 418
+   * - Commit divide list
+     - Any
+     - None
+     - None
+     - 223
+     - 9
+     - HIT lane turns, result port
+     - 2,016 plus pauses
 
 The setup family has two paths into ``jrt_setup``: the setup lists of world
 rays, and a four-entry queue of object-space rays returned by the instance
@@ -1192,24 +1211,43 @@ neighbours, the older world rays that escalation puts ahead and itself, one
 setup entry each: 19 entries or 171 cycles with weights 1 and 15, and 27
 entries or 243 cycles with sixteen contexts.
 
-The pauses of the box and leaf schedulers are these:
+The pauses of the box scheduler are these:
 
-- A chained ray handed back by a fill is reissued beside the box or leaf
-  scheduler rather than through the lists. When both are waiting they take
-  turns, so a round-robin pick waits at most one cycle for a reissue, and an
-  escalated pick never waits for one.
+- A chained ray handed back by a fill is reissued beside the box scheduler
+  rather than through the lists. When both are waiting they take turns, so a
+  round-robin pick waits at most one cycle for a reissue, and an escalated
+  pick never waits for one.
 - Box issue leaves its pick empty for one cycle when a stack fill has not
   landed in its first four cycles. This happens at most once per stack fill.
-- Leaf issue stops while its eight-entry line queue of triangles is full,
-  which happens only while commit has no free job entry for the triangle at
-  its head. Commit holds a job entry until the job's divides have returned and
-  its result has been taken. Instance records have a two-entry queue of their
-  own toward the instance step. An instance record that finds it full is
-  looked up and then held in a hold queue, so it never holds a triangle back,
-  and its wait continues. Held records are looked up again in the order in
-  which they were held, each when the instance queue has a free entry, and
-  such a lookup takes its leaf issue cycle ahead of the round-robin pick. The
-  instance step frees an entry at most every four cycles.
+
+Leaf issue has no pause. It takes a ray from one of three paths in every
+cycle in which one offers: the leaf lists, the reissue queue of chained rays
+handed back by fills (first in first out), and the held instance records.
+The paths take turns, and each head carries the cycle at which its ray became
+ready. Once the oldest head of the three has waited ``ESC_AGE_LEAF``
+(280 at reset), it issues, whatever its path. So a leaf ray waits at most
+``ESC_AGE_LEAF`` and one issue for each older ray on any of the three paths.
+Every reissue and held record is charged to its context's leaf deficit like
+an escalated pick, so chained rays and instance records come out of their own
+context's share. The line queue has room for every lookup from the pick to the
+cycle its room comes back (11 entries), and commit takes a triangle in every
+cycle, so the line queue never stops leaf issue.
+
+Instance records have a two-entry queue toward the instance step. A record
+that finds it full is looked up and then held, so it never holds a triangle
+back. Its leaf wait ends with that lookup, and its wait as a held record
+starts. Held records wait in lists per context and are picked by a deficit
+round-robin scheduler with the context weights whenever the instance queue
+has room, with ``ESC_AGE_LEAF`` as the backstop. A held record is
+looked up again when it is picked. A ray counts against its context's setup
+limit from the return of its instance record to its object-space setup, so
+the records that can be ahead of a held record are those of the setup rows
+(15 and 23). Object-space setups go ahead of world setups and take 6 cycles
+each, and the instance step passes one record per object-space setup. The
+instance step pause, a run of cycles in which a record is held and the
+instance queue is full, lasts at most 22 cycles: three setup entries of 6
+cycles before the object queue frees an entry, and 4 cycles of the instance
+step.
 
 A deep ray waits in its context's deep list until the context may reserve a
 staging block, and its head is served with the box list head of its context,
@@ -1227,36 +1265,41 @@ and the deep row is the box row. The cycles in which the context may not
 reserve and every block it holds is a staged write, of its whole share or
 behind its own AXI cap, are a wait on memory and do not count.
 
+The commit divide list is one first-in first-out list for all contexts, so
+weights and ``ESC_AGE`` do not enter its row. A slot has at most one divide
+job and admission keeps at most 224 slots held, so at most 223 jobs are
+ahead of a waiting one. Each job takes three divides, and the divider gives
+commit half of its 6 divides per 9 cycles while setup is busy, so the list
+drains one job per 9 cycles. A job's wait counts from the cycle it joins the
+list to the cycle it takes an entry, and it is at most 223 times 9 cycles for
+the jobs ahead and 9 for a free entry, 2,016 cycles. The pauses are the
+cycles in which leaf issue or a resume holds the HIT read lane, so that the
+job ahead cannot read, and those in which every entry holds a result that
+its result port has not taken. The row closes within 511 cycles only while
+at most 55 jobs are ahead. The top-level tests stay well inside that, but
+when every triangle wins and parks on saturated leaf issue the list grows to
+hundreds of jobs. A resume waits for a cycle without a triangle decision,
+and no bound is stated for that wait, because leaf issue may send a triangle
+in every cycle.
+
 Not every row closes with the constants as they stand. In the sixteen-context
 case the weight-1 context may hold two slots, and at one box or leaf issue in
 135 its second ray waits 270 cycles, which is past ``ESC_AGE``. It is then
 escalated in normal operation. The bound still holds, but ``ESC_AGE`` would
-have to be at least 271 at reset (a bound of 500) to keep escalation away. The
-same holds for the weight-1 setup list in that case, whose drain at share is
+have to be at least 271 at reset (a bound of 500) to keep escalation away.
+``ESC_AGE_LEAF`` is 280 at reset for that reason, so leaf escalation stays a
+backstop there. The same holds for the weight-1 setup list in that case, whose drain at share is
 1,215 cycles, so setup escalates in normal operation whenever all sixteen
 contexts keep their setup lists busy. Setup also escalates in normal
 operation whenever object-space rays keep setup busy for ``ESC_AGE`` cycles,
-which an instanced scene can do. The box and leaf rows leave 26 and 32
-cycles for landing gaps and for the time commit has no free job entry, and no
-bound on either is stated, because both follow the stack fill and divide
+which an instanced scene can do. The box rows leave 26 cycles for landing
+gaps, and no bound on them is stated, because they follow the stack fill
 traffic. A deep ray's wait for a staged block relies on the slave taking the
 writes, which the block does not control. A minimum slot quota above the
-weighted share adds its extra rays to the rays put ahead. A held instance
-record has no row either. It waits for every older held record to pass the
-instance step, which moves at the pace of object-space setup, so a long burst
-of instance records can still take it past the bound.
-
-The leaf rows do not close on saturated cores with weights 15, 15, 15 and 1.
-There ``make measure-wait`` finds leaf waits of up to 41,569 cycles, with 49
-rays past the bound and 25,786 escalations, and the weight-1 context finishes
-8 rays in 50,000 cycles. Setup and box waits stay within 102 and 222
-cycles. Leaf issue averages about 0.46 rays per cycle in that run, so the
-leaf heads are past ``ESC_AGE`` most of the time and nearly every leaf pick is
-escalated. An escalated pick never gives its turn to the reissue queue, so a
-chained ray handed back by a fill can wait for as long as the escalations
-last, and meanwhile it keeps its line pinned and its MSHR counted. The table
-has no row for that wait. The reissue queue needs a turn that escalation
-cannot take away, which the bound of the escalated rays must then include.
+weighted share adds its extra rays to the rays put ahead. The held record
+rows hold only while admission counts the rays on the instance path against
+the setup limits. Without that, a context can have every ray it holds on the
+instance path at once.
 
 Node cache and memory traffic
 -----------------------------

@@ -37,7 +37,8 @@ on a failure. ``make test`` runs all of them, several at a time.
        opacity, and bit for bit against the model's triangle test
    * - ``test-commit``
      - Exact compares, ties, tmin and tmax boundaries, culling refresh,
-       finish, park and resume
+       finish, park and resume, the divide list under saturated leaf issue
+       and with every triangle parking
    * - ``test-intake``, ``test-regs``, ``test-result``
      - Admission at every quota boundary, every register and refused write
        through the C register header, result formatting and per-port
@@ -84,13 +85,13 @@ on a failure. ``make test`` runs all of them, several at a time.
        outstanding and a spill staged, while another context fills
    * - ``test-top-resume-wait``
      - The short resume test on seed 104, where every hit is non-opaque and
-       parks. Leaf waits pass the 511-cycle bound there (known failing)
+       parks, with the leaf waits held to the 511-cycle bound
    * - ``test-top-stack-wait``, ``test-top-drain-wait``
      - The short stack test on seed 108 and the short drain test on seed 107,
        where box waits pass the 511-cycle bound (known failing)
    * - ``test-top-bounds``
      - The short suite with ``leaf_line_queue_pause`` of the wait checker,
-       which the design misses (known failing)
+       which asserts that leaf issue never waits for line queue room
 
 Deliberate test bugs are listed in ``dv/mutants.tsv`` and run by ``make
 mutants``. The protocol models of the cache and stack run under ``make
@@ -195,11 +196,16 @@ handshake allows the event N cycles after the handshake's cycle, and one
      - ``jrt_setup_chk``
      - Every setup, in world or object space, sends exactly one reciprocal
        ``1 / d[i]`` per axis and gets three quotients back
-   * - ``three_quotients_per_hit``, ``no_quotient_for_miss``,
-       ``no_quotient_for_refresh``
+   * - ``three_quotients_per_hit``, ``no_quotient_for_miss``
      - ``jrt_hit_commit_chk``
      - A HIT or ANYHIT result leaves after exactly three divides (t, u and v),
-       a MISS and a culling refresh after none
+       a MISS after none. A culling refresh holds no job entry
+   * - ``room_always``, ``done_never_waits``, ``list_in_order``,
+       ``list_head_starts``
+     - ``jrt_hit_commit_chk``
+     - Commit takes a decision in every cycle, the done port never waits, and
+       the divide list starts its jobs in joining order whenever an entry is
+       free
    * - ``sweep_64``
      - ``jrt_wait_chk``
      - Sweeps run one at a time and each ends with its done pulse 64 cycles
@@ -209,22 +215,33 @@ handshake allows the event N cycles after the handshake's cycle, and one
      - A world ray waits at most ESC_AGE_SETUP + 28 x 9 cycles (508 at the
        reset value), taking the largest age since reset, and an
        object-space ray at most 27 x 9 = 243 cycles in its queue
-   * - ``write_turn_within_weight``
-     - ``jrt_spill_chk``
-     - No context sends more than 15 staged writes in a row while another
-       context has a block to offer
    * - ``total_below_224``
      - ``jrt_intake_chk``
      - An admission leaves at least 32 slots free
-   * - ``box_reissue_pause_1``, ``leaf_reissue_pause_1``
+   * - ``box_reissue_pause_1``
      - ``jrt_wait_chk``
-     - A round-robin pick waits at most one cycle for a reissue, and an
+     - A round-robin box pick waits at most one cycle for a reissue, and an
        escalated pick never waits for one
+   * - ``leaf_turn_pause_2``
+     - ``jrt_wait_chk``
+     - A leaf pick that is not escalated waits at most two cycles for the
+       turns of reissues and held records
+   * - ``escalation_takes_oldest``, ``turn_within_two``
+     - ``jrt_leaf_pick_chk``
+     - An escalated leaf issue is the oldest head of the three paths, and
+       outside escalation every path that offers a ray is served within two
+       other turns
+   * - ``hold_row_418``, ``instance_step_pause_22``
+     - ``jrt_wait_chk``
+     - A held instance record waits at most ``ESC_AGE_LEAF`` + 23 x 6 cycles
+       (418 at the reset value), taking the largest ``ESC_AGE_LEAF`` since
+       reset, and the instance queue stays full at most 22 cycles while a
+       record is held
    * - ``leaf_line_queue_pause``
      - ``jrt_wait_chk``
      - Leaf issue stops for line queue room only while the triangle at the
-       queue's head waits for a commit job entry, in that cycle or the one
-       before, because room comes back a cycle after the triangle leaves
+       queue's head waits for commit, in that cycle or the one before,
+       because room comes back a cycle after the triangle leaves
 
 The checks in ``jrt_wait_chk`` run at the top level only. With
 ``+wait_report_only`` (the ``measure-*`` targets) the cycle bounds there are
@@ -232,10 +249,9 @@ printed rather than asserted, like the wait bound. Each model prints the
 largest value it saw of every bound at the end of its run, in lines that
 start with ``bound-check``, ``stack-bound`` and ``sched-bound``.
 
-Some numbers have no check. The box and leaf rows of the wait budget leave
-26 and 32 cycles for landing gaps and for commit having no free job entry,
-which the specification does not bound, so only their sum with the 511-cycle
-total is judged. The 80 cycles of a staged write depend on the AXI slave.
+Some numbers have no check. The box rows of the wait budget leave 26 cycles
+for landing gaps, which the specification does not bound, so only their sum
+with the 511-cycle total is judged. The 80 cycles of a staged write depend on the AXI slave.
 Counters wrap at ``2^32``, which no test reaches. The park sequence is checked
 only from each slot's first ANYHIT record on, because its value after reset
 is not specified.
@@ -268,11 +284,21 @@ goes on past a failed assertion and the whole run is counted.
        ``test-top-stack``, ``test-top-stack-brief``, ``test-top-isolation``,
        ``test-top-resume``, ``test-top-errors``)
      - Each target with 25 or 26
-   * - Leaf issue stopped for line queue room with commit free
+   * - Leaf issue stopped for line queue room
      - Never
-     - 2,376 of 2,376 such stops (``make test-top-deepshare``), 2,639 of
-       2,870 (``make test-top-resume``)
-     - Every top-level target
+     - Never (``make test-top-bounds``, ``test-top-resume``,
+       ``test-top-stack``, ``test-top-counters``)
+     - None
+   * - Held instance record wait
+     - 418
+     - 116 (``make test-top-resume-wait``), 83 (``make test-top-instmask``),
+       77 (``make test-top-errors``)
+     - None
+   * - Instance step pause
+     - 22
+     - 8 (``make test-top-resume-wait``, ``test-top-errors``,
+       ``test-top-instburst``), 7 (``make test-top-instmask``)
+     - None
    * - Escalation debt
      - 32 issues
      - 32 (``make test-sched``)
@@ -298,21 +324,22 @@ goes on past a failed assertion and the whole run is counted.
      - 3
      - 20,000 setups (``make test-setup``), every result of ``make test-commit``
      - None
-   * - Reissue pauses
+   * - Box reissue pauses
      - One cycle, none for an escalated pick
-     - 2,203 leaf and 505 box pauses, none longer (``make test-top-resume``)
+     - 505 pauses, none longer (``make test-top-resume``)
+     - None
+   * - Leaf turn pauses
+     - Two cycles outside escalation
+     - 3,370 pauses, none longer (``make test-top-resume``)
      - None
 
-Three of the bounds fail. A stack fill waits for its landing behind every
+Two of the bounds fail. A stack fill waits for its landing behind every
 returned block of a lower tracker number, so under the deep traffic of
 ``test-top-deepshare`` trackers 4 to 7 (mostly 7) wait up to 167 cycles
 before their landing starts, while the landing itself takes at most 9. Late
 staging releases pass through box issue's release queue, which can take two
 releases in a cycle and gives one, and we think a release that meets another
-is the one that misses, although this has not been traced. Leaf issue
-reserves line queue room at the pick and gets it back only when the triangle
-leaves the queue, about ten cycles later, so eight picks in a row stop leaf
-issue even when commit has room. The wait budget does not list that pause.
+is the one that misses, although this has not been traced.
 
 Formal proofs
 -------------
@@ -424,8 +451,9 @@ through a register or queue that the checker follows. The places are these:
   triangle pipe,
 - the hold queue of instance records waiting for room, the instance queue,
   the instance step (REQ read and transform) and the object queue,
-- commit's compare, its step register and its job entries, and the HIT read
-  that a finish or a resume makes before it reaches commit,
+- commit's compare, its step register, and its divide list, job entries and
+  refresh pipeline taken together, and the HIT read that a resume makes
+  before it reaches commit,
 - the stack pop, the fill wait, the fill trackers up to the landing, the
   landed ray on its way back to the pop queue, and the stack's end register,
 - the node cache lists (MSHR chains, miss-wait lists and their output

@@ -1307,6 +1307,12 @@ module jrt_top (
   wire [CTX_W-1:0] leaf_pick_ctx;
   wire leaf_pick_esc;
   wire [SLOT_W-1:0] leaf_pick_slot;
+  wire leaf_oldest_valid;
+  wire [AGE_W-1:0] leaf_oldest_age;
+  wire leaf_charge_valid;
+  wire [CTX_W-1:0] leaf_charge_ctx;
+  wire leaf_esc_valid;
+  wire [CTX_W-1:0] leaf_esc_ctx;
 
   jrt_ready_lists #(
       .NUM_SRC(1),
@@ -1338,16 +1344,14 @@ module jrt_top (
       .s_weight        (ctx_weight),
       .s_head_age      (leaf_head_age),
       .s_esc_age       (esc_age_leaf),
-      .s_charge_valid  (1'b0),
-      .s_charge_ctx    ({CTX_W{1'b0}}),
+      .s_charge_valid  (leaf_charge_valid),
+      .s_charge_ctx    (leaf_charge_ctx),
       .m_pick_valid    (leaf_pick_valid),
       .m_pick_ready    (leaf_pick_ready),
       .m_pick_ctx      (leaf_pick_ctx),
       .m_pick_escalated(leaf_pick_esc),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .m_oldest_valid  (),
-      .m_oldest_age    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .m_oldest_valid  (leaf_oldest_valid),
+      .m_oldest_age    (leaf_oldest_age)
   );
 
   // Escalations of the three schedulers per context
@@ -1357,8 +1361,7 @@ module jrt_top (
           {1'b0, setup_pick_valid && setup_pick_ready && setup_pick_esc &&
                  setup_pick_ctx == i[CTX_W-1:0]} +
           {1'b0, box_pick_valid && box_pick_ready && box_pick_esc && box_pick_ctx == i[CTX_W-1:0]} +
-          {1'b0, leaf_pick_valid && leaf_pick_ready && leaf_pick_esc &&
-                 leaf_pick_ctx == i[CTX_W-1:0]};
+          {1'b0, leaf_esc_valid && leaf_esc_ctx == i[CTX_W-1:0]};
     end
   end
 
@@ -1683,8 +1686,6 @@ module jrt_top (
   wire tri_out_front;
   wire tri_out_opaque;
 
-  wire commit_room;
-  wire commit_issue;
   wire com_tri_valid;
   wire [SLOT_W-1:0] com_tri_slot;
   wire com_tri_candidate;
@@ -1723,6 +1724,8 @@ module jrt_top (
   wire [SLOT_W-1:0] done_pop_slot;
   wire leaf_abort_valid;
   wire [SLOT_W-1:0] leaf_abort_slot;
+  wire inst_enter_valid;
+  wire [SLOT_W-1:0] inst_enter_slot;
 
   wire [NUM_SLOTS-1:0] leaf_improved;
   wire inst_valid;
@@ -1732,118 +1735,127 @@ module jrt_top (
   wire [`JRT_LINE_W-1:0] inst_line;
 
   jrt_leaf_ctrl #(
+      .AGE_W    (AGE_W),
       .TRI_TAG_W(TRI_TAG_W)
   ) u_leaf_ctrl (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_pick_valid     (leaf_pick_valid),
-      .s_pick_ready     (leaf_pick_ready),
-      .s_pick_escalated (leaf_pick_esc),
-      .s_pick_slot      (leaf_pick_slot),
-      .m_ctl_rd_slot    (leaf_issue_rd_slot),
-      .s_ctl_rd_data    (leaf_issue_ctl),
-      .s_ctx_root       (ctx_root),
-      .s_ctx_state      (ctx_state),
-      .m_look_valid     (leaf_look_valid),
-      .m_look_slot      (leaf_look_slot),
-      .m_look_ctx       (leaf_look_ctx),
-      .m_look_addr      (leaf_look_addr),
-      .m_look_reissue   (leaf_look_reissue),
-      .s_look_valid     (leaf_res_valid),
-      .s_look_slot      (leaf_res_slot),
-      .s_look_outcome   (leaf_res_outcome),
-      .s_look_data      (leaf_res_data),
-      .s_reissue_valid  (replay_valid && replay_leaf && replay_chained),
-      .s_reissue_slot   (replay_slot),
-      .s_tmin_wr_valid  (tmin_wr_valid),
-      .s_tmin_wr_slot   (tmin_wr_slot),
-      .s_tmin_wr_data   (tmin_wr_data),
-      .m_tri_rd_valid   (tri_rd_valid),
-      .m_tri_rd_object  (tri_rd_object),
-      .m_tri_rd_slot    (tri_rd_slot),
-      .s_tri_rd_data    (tri_rd_data),
-      .m_pipe_valid     (tri_pipe_valid),
-      .m_pipe_tag       (tri_pipe_tag),
-      .m_pipe_tri       (tri_pipe_tri),
-      .m_pipe_org       (tri_pipe_org),
-      .m_pipe_axes      (tri_pipe_axes),
-      .m_pipe_shear     (tri_pipe_shear),
-      .m_pipe_ray_flags (tri_pipe_ray_flags),
-      .m_pipe_inst_flags(tri_pipe_inst_flags),
-      .s_res_valid      (tri_out_valid),
-      .s_res_tag        (tri_out_tag),
-      .s_res_candidate  (tri_out_candidate),
-      .s_res_t          (tri_out_t),
-      .s_res_det        (tri_out_det),
-      .s_res_u          (tri_out_u),
-      .s_res_v          (tri_out_v),
-      .s_res_prim       (tri_out_prim),
-      .s_res_front      (tri_out_front),
-      .s_res_opaque     (tri_out_opaque),
-      .m_hit_rd_valid   (hit_leaf_valid),
-      .m_hit_rd_slot    (hit_leaf_slot),
-      .s_hit_rd_data    (hit_rdata),
-      .m_cull_slot      (cull_leaf_slot),
-      .s_cull           (cull_leaf),
-      .s_room           (commit_room),
-      .m_issue          (commit_issue),
-      .m_tri_valid      (com_tri_valid),
-      .m_tri_slot       (com_tri_slot),
-      .m_tri_candidate  (com_tri_candidate),
-      .m_tri_t          (com_tri_t),
-      .m_tri_det        (com_tri_det),
-      .m_tri_u          (com_tri_u),
-      .m_tri_v          (com_tri_v),
-      .m_tri_prim       (com_tri_prim),
-      .m_tri_inst       (com_tri_inst),
-      .m_tri_front      (com_tri_front),
-      .m_tri_opaque     (com_tri_opaque),
-      .m_tri_best_empty (com_tri_best_empty),
-      .m_tri_best_t     (com_tri_best_t),
-      .m_tri_best_det   (com_tri_best_det),
-      .m_tri_best_prim  (com_tri_best_prim),
-      .m_tri_best_inst  (com_tri_best_inst),
-      .m_tri_tmin       (com_tri_tmin),
-      .m_tri_tmax       (com_tri_tmax),
-      .m_tri_cull       (com_tri_cull),
-      .m_tri_flags      (com_tri_flags),
-      .m_tri_last       (com_tri_last),
-      .m_tri_improved   (com_tri_improved),
-      .s_step_valid     (step_valid),
-      .s_step_slot      (step_slot),
-      .s_step_kind      (step_kind),
-      .s_step_improved  (step_improved),
-      .m_step_ctl_slot  (leaf_step_rd_slot),
-      .s_step_ctl_data  (leaf_step_ctl),
-      .s_done_valid     (done_valid),
-      .s_done_ready     (done_ready),
-      .s_done_slot      (done_slot),
-      .s_done_cull      (done_cull),
-      .m_cull_wr_valid  (cull_wr_valid),
-      .m_cull_wr_slot   (cull_wr_slot),
-      .m_cull_wr_data   (cull_wr_data),
-      .m_prio_valid     (leaf_prio_valid),
-      .m_prio_slot      (leaf_prio_slot),
-      .m_prio_ctx       (leaf_prio_ctx),
-      .m_ctl_wr_valid   (step_ctl_valid),
-      .m_ctl_wr_slot    (step_ctl_slot),
-      .m_ctl_wr_fields  (step_ctl_fields),
-      .m_ctl_wr_data    (step_ctl_data),
-      .m_retry_valid    (leaf_retry_valid),
-      .m_retry_slot     (leaf_retry_slot),
-      .m_pop_valid      (step_pop_valid),
-      .m_pop_slot       (step_pop_slot),
-      .m_done_pop_valid (done_pop_valid),
-      .m_done_pop_slot  (done_pop_slot),
-      .m_abort_valid    (leaf_abort_valid),
-      .m_abort_slot     (leaf_abort_slot),
-      .m_inst_valid     (inst_valid),
-      .m_inst_ready     (inst_ready),
-      .m_inst_slot      (inst_slot),
-      .m_inst_mask      (inst_mask),
-      .m_inst_line      (inst_line),
-      .m_improved       (leaf_improved),
-      .m_cnt_leaf       (cnt_leaf)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_pick_valid      (leaf_pick_valid),
+      .s_pick_ready      (leaf_pick_ready),
+      .s_pick_escalated  (leaf_pick_esc),
+      .s_pick_slot       (leaf_pick_slot),
+      .s_oldest_valid    (leaf_oldest_valid),
+      .s_oldest_age      (leaf_oldest_age),
+      .m_charge_valid    (leaf_charge_valid),
+      .m_charge_ctx      (leaf_charge_ctx),
+      .m_esc_valid       (leaf_esc_valid),
+      .m_esc_ctx         (leaf_esc_ctx),
+      .s_weight          (ctx_weight),
+      .s_esc_age         (esc_age_leaf),
+      .m_ctl_rd_slot     (leaf_issue_rd_slot),
+      .s_ctl_rd_data     (leaf_issue_ctl),
+      .s_ctx_root        (ctx_root),
+      .s_ctx_state       (ctx_state),
+      .m_look_valid      (leaf_look_valid),
+      .m_look_slot       (leaf_look_slot),
+      .m_look_ctx        (leaf_look_ctx),
+      .m_look_addr       (leaf_look_addr),
+      .m_look_reissue    (leaf_look_reissue),
+      .s_look_valid      (leaf_res_valid),
+      .s_look_slot       (leaf_res_slot),
+      .s_look_outcome    (leaf_res_outcome),
+      .s_look_data       (leaf_res_data),
+      .s_reissue_valid   (replay_valid && replay_leaf && replay_chained),
+      .s_reissue_slot    (replay_slot),
+      .s_tmin_wr_valid   (tmin_wr_valid),
+      .s_tmin_wr_slot    (tmin_wr_slot),
+      .s_tmin_wr_data    (tmin_wr_data),
+      .m_tri_rd_valid    (tri_rd_valid),
+      .m_tri_rd_object   (tri_rd_object),
+      .m_tri_rd_slot     (tri_rd_slot),
+      .s_tri_rd_data     (tri_rd_data),
+      .m_pipe_valid      (tri_pipe_valid),
+      .m_pipe_tag        (tri_pipe_tag),
+      .m_pipe_tri        (tri_pipe_tri),
+      .m_pipe_org        (tri_pipe_org),
+      .m_pipe_axes       (tri_pipe_axes),
+      .m_pipe_shear      (tri_pipe_shear),
+      .m_pipe_ray_flags  (tri_pipe_ray_flags),
+      .m_pipe_inst_flags (tri_pipe_inst_flags),
+      .s_res_valid       (tri_out_valid),
+      .s_res_tag         (tri_out_tag),
+      .s_res_candidate   (tri_out_candidate),
+      .s_res_t           (tri_out_t),
+      .s_res_det         (tri_out_det),
+      .s_res_u           (tri_out_u),
+      .s_res_v           (tri_out_v),
+      .s_res_prim        (tri_out_prim),
+      .s_res_front       (tri_out_front),
+      .s_res_opaque      (tri_out_opaque),
+      .m_hit_rd_valid    (hit_leaf_valid),
+      .m_hit_rd_slot     (hit_leaf_slot),
+      .s_hit_rd_data     (hit_rdata),
+      .m_cull_slot       (cull_leaf_slot),
+      .s_cull            (cull_leaf),
+      .m_tri_valid       (com_tri_valid),
+      .m_tri_slot        (com_tri_slot),
+      .m_tri_candidate   (com_tri_candidate),
+      .m_tri_t           (com_tri_t),
+      .m_tri_det         (com_tri_det),
+      .m_tri_u           (com_tri_u),
+      .m_tri_v           (com_tri_v),
+      .m_tri_prim        (com_tri_prim),
+      .m_tri_inst        (com_tri_inst),
+      .m_tri_front       (com_tri_front),
+      .m_tri_opaque      (com_tri_opaque),
+      .m_tri_best_empty  (com_tri_best_empty),
+      .m_tri_best_t      (com_tri_best_t),
+      .m_tri_best_det    (com_tri_best_det),
+      .m_tri_best_prim   (com_tri_best_prim),
+      .m_tri_best_inst   (com_tri_best_inst),
+      .m_tri_tmin        (com_tri_tmin),
+      .m_tri_tmax        (com_tri_tmax),
+      .m_tri_cull        (com_tri_cull),
+      .m_tri_flags       (com_tri_flags),
+      .m_tri_last        (com_tri_last),
+      .m_tri_improved    (com_tri_improved),
+      .s_step_valid      (step_valid),
+      .s_step_slot       (step_slot),
+      .s_step_kind       (step_kind),
+      .s_step_improved   (step_improved),
+      .m_step_ctl_slot   (leaf_step_rd_slot),
+      .s_step_ctl_data   (leaf_step_ctl),
+      .s_done_valid      (done_valid),
+      .s_done_ready      (done_ready),
+      .s_done_slot       (done_slot),
+      .s_done_cull       (done_cull),
+      .m_cull_wr_valid   (cull_wr_valid),
+      .m_cull_wr_slot    (cull_wr_slot),
+      .m_cull_wr_data    (cull_wr_data),
+      .m_prio_valid      (leaf_prio_valid),
+      .m_prio_slot       (leaf_prio_slot),
+      .m_prio_ctx        (leaf_prio_ctx),
+      .m_ctl_wr_valid    (step_ctl_valid),
+      .m_ctl_wr_slot     (step_ctl_slot),
+      .m_ctl_wr_fields   (step_ctl_fields),
+      .m_ctl_wr_data     (step_ctl_data),
+      .m_retry_valid     (leaf_retry_valid),
+      .m_retry_slot      (leaf_retry_slot),
+      .m_pop_valid       (step_pop_valid),
+      .m_pop_slot        (step_pop_slot),
+      .m_done_pop_valid  (done_pop_valid),
+      .m_done_pop_slot   (done_pop_slot),
+      .m_abort_valid     (leaf_abort_valid),
+      .m_abort_slot      (leaf_abort_slot),
+      .m_inst_enter_valid(inst_enter_valid),
+      .m_inst_enter_slot (inst_enter_slot),
+      .m_inst_valid      (inst_valid),
+      .m_inst_ready      (inst_ready),
+      .m_inst_slot       (inst_slot),
+      .m_inst_mask       (inst_mask),
+      .m_inst_line       (inst_line),
+      .m_improved        (leaf_improved),
+      .m_cnt_leaf        (cnt_leaf)
   );
 
   jrt_tri_pipe #(
@@ -1871,17 +1883,13 @@ module jrt_top (
       .m_opaque    (tri_out_opaque)
   );
 
-  wire fin_valid;
-  wire fin_ready;
-  wire [SLOT_W-1:0] fin_slot;
-  wire fin_empty;
-  wire [31:0] fin_t;
-  wire [31:0] fin_det;
-  wire [31:0] fin_u;
-  wire [31:0] fin_v;
-  wire [31:0] fin_prim;
-  wire [31:0] fin_inst;
-  wire fin_front;
+  wire fin_set_valid;
+  wire [SLOT_W-1:0] fin_set_slot;
+  wire job_rd_valid;
+  wire job_rd_ready;
+  wire [SLOT_W-1:0] job_rd_slot;
+  wire commit_cand_rd_valid;
+  wire [SLOT_W-1:0] commit_cand_rd_slot;
   wire res_valid;
   wire res_ready;
   wire [SLOT_W-1:0] res_slot;
@@ -1913,8 +1921,6 @@ module jrt_top (
   jrt_hit_commit u_commit (
       .clk             (clk),
       .rst_n           (rst_n),
-      .m_room          (commit_room),
-      .s_issue         (commit_issue),
       .s_tri_valid     (com_tri_valid),
       .s_tri_slot      (com_tri_slot),
       .s_tri_candidate (com_tri_candidate),
@@ -1954,17 +1960,16 @@ module jrt_top (
       .s_rsm_flags     (rsm_flags),
       .s_rsm_last      (rsm_last),
       .s_rsm_improved  (rsm_improved),
-      .s_fin_valid     (fin_valid),
-      .s_fin_ready     (fin_ready),
-      .s_fin_slot      (fin_slot),
-      .s_fin_empty     (fin_empty),
-      .s_fin_t         (fin_t),
-      .s_fin_det       (fin_det),
-      .s_fin_u         (fin_u),
-      .s_fin_v         (fin_v),
-      .s_fin_prim      (fin_prim),
-      .s_fin_inst      (fin_inst),
-      .s_fin_front     (fin_front),
+      .s_fin_valid     (fin_set_valid),
+      .s_fin_slot      (fin_set_slot),
+      .m_hit_rd_valid  (job_rd_valid),
+      .m_hit_rd_ready  (job_rd_ready),
+      .m_hit_rd_slot   (job_rd_slot),
+      .s_hit_rd_valid  (hit_finish_rvalid),
+      .s_hit_rd_data   (hit_rdata),
+      .m_cand_rd_valid (commit_cand_rd_valid),
+      .m_cand_rd_slot  (commit_cand_rd_slot),
+      .s_cand_rdata    (cand_rdata),
       .m_hit_valid     (hit_write),
       .m_cand_valid    (cand_valid),
       .m_rec_slot      (rec_slot),
@@ -2011,6 +2016,13 @@ module jrt_top (
   assign hit_commit_valid = hit_write;
   assign hit_commit_data  = commit_record;
   assign cand_wdata       = commit_record;
+
+  // CAND reads: commit's any-hit jobs, then resumes, both behind commit's write
+  wire rsm_cand_rd_valid;
+  wire [SLOT_W-1:0] rsm_cand_rd_slot;
+
+  assign cand_rd_valid = commit_cand_rd_valid || rsm_cand_rd_valid;
+  assign cand_rd_slot  = commit_cand_rd_valid ? commit_cand_rd_slot : rsm_cand_rd_slot;
 
   // Instance step
   wire xf_in_valid;
@@ -2085,10 +2097,12 @@ module jrt_top (
       .m_obj_inst_flags(obj_inst_flags)
   );
 
-  // Instance path count of admission, from the instance record to the
-  // object-space setup or the instance step's exit
-  assign path_enter_valid  = inst_valid && inst_ready;
-  assign path_enter_slot   = inst_slot;
+  // Instance path count of admission, from the return of the instance record
+  // (held records included) to the object-space setup or the instance step's
+  // exit. Admission counts each slot once, so a record that returns again
+  // after a RETRY or a chained miss is not counted twice.
+  assign path_enter_valid  = inst_enter_valid;
+  assign path_enter_slot   = inst_enter_slot;
   assign path_exit_valid   = inst_pop_valid || inst_end_valid;
   assign path_exit_slot    = inst_pop_valid ? inst_pop_slot : inst_end_slot;
   assign path_object_valid = obj_valid && obj_ready;
@@ -2119,8 +2133,6 @@ module jrt_top (
 
   // Pop step
   wire [NUM_SLOTS-1:0] pop_pending;
-  wire fin_set_valid;
-  wire [SLOT_W-1:0] fin_set_slot;
 
   jrt_pop_ctrl #(
       .NUM_SET(5)
@@ -2168,7 +2180,6 @@ module jrt_top (
   wire [31:0] com_u;
   wire [31:0] com_v;
   wire [31:0] com_inst;
-  wire [NUM_SLOTS-1:0] fin_pending;
   wire [NUM_SLOTS-1:0] end_pending;
 
 
@@ -2220,8 +2231,9 @@ module jrt_top (
   ) u_finish_ctrl (
       .clk(clk),
       .rst_n(rst_n),
-      .s_fin_valid(fin_set_valid),
-      .s_fin_slot(fin_set_slot),
+      .s_job_rd_valid(job_rd_valid),
+      .s_job_rd_ready(job_rd_ready),
+      .s_job_rd_slot(job_rd_slot),
       .s_rsm_valid(queued_rsm_valid),
       .s_rsm_ready(queued_rsm_ready),
       .s_rsm_slot(queued_rsm_slot),
@@ -2234,9 +2246,9 @@ module jrt_top (
       .m_hit_rd_slot(hit_finish_slot),
       .s_hit_rd_valid(hit_finish_rvalid),
       .s_hit_rd_data(hit_rdata),
-      .m_cand_rd_valid(cand_rd_valid),
-      .m_cand_rd_slot(cand_rd_slot),
-      .s_cand_busy(cand_valid),
+      .m_cand_rd_valid(rsm_cand_rd_valid),
+      .m_cand_rd_slot(rsm_cand_rd_slot),
+      .s_cand_busy(cand_valid || commit_cand_rd_valid),
       .s_cand_rdata(cand_rdata),
       .m_cull_slot(cull_rsm_slot),
       .s_cull_free(!tri_out_valid),
@@ -2258,17 +2270,6 @@ module jrt_top (
       .m_rsm_flags(rsm_flags),
       .m_rsm_last(rsm_last),
       .m_rsm_improved(rsm_improved),
-      .m_fin_valid(fin_valid),
-      .m_fin_ready(fin_ready),
-      .m_fin_slot(fin_slot),
-      .m_fin_empty(fin_empty),
-      .m_fin_t(fin_t),
-      .m_fin_det(fin_det),
-      .m_fin_u(fin_u),
-      .m_fin_v(fin_v),
-      .m_fin_prim(fin_prim),
-      .m_fin_inst(fin_inst),
-      .m_fin_front(fin_front),
       .s_end_valid({
         stack_end_valid,
         park_abort_valid,
@@ -2322,7 +2323,6 @@ module jrt_top (
       .m_com_inst(com_inst),
       .m_ctl_rd_slot(finish_rd_slot),
       .s_ctl_rd_data(finish_ctl),
-      .m_fin_pending(fin_pending),
       .m_end_pending(end_pending)
   );
 
@@ -2366,7 +2366,7 @@ module jrt_top (
   // Queue and park sets are read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_sets = &{1'b0, parked, rsm_pending, box_q_pending, leaf_q_pending, pop_pending,
-                       fin_pending, end_pending};
+                       end_pending};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -243,7 +243,8 @@ Ports
    * - ``s_inst_enter_valid``, ``s_inst_enter_slot``
      - in
      - 1, 8
-     - The slot's instance record goes to the instance step
+     - The slot's instance record has returned from its leaf lookup, held or
+       not. A held record can return again
    * - ``s_inst_exit_valid``, ``s_inst_exit_slot``
      - in
      - 1, 8

@@ -25,15 +25,19 @@ list, commit, or a result list.
      - Leaf issue of one record per pick (leaf copy of the cache, line
        queue), the tri pipe input, the best-hit read for commit, and commit's
        next steps and culling refreshes
+   * - ``jrt_leaf_pick``
+     - Leaf issue order over the leaf scheduler's pick, the reissue queue and
+       the held instance records (with their own lists and scheduler), and
+       escalation of the oldest head of the three
    * - ``jrt_inst_ctrl``
      - Instance step (REQ read, instance transform, object queue, control
        state and stack boundary of a ray entering a BLAS)
    * - ``jrt_pop_ctrl``
      - Pop queue, stack pops and the routing of their results
    * - ``jrt_finish_ctrl``
-     - Finish queue (HIT read, commit finish request), resumes toward commit
-       (HIT and CAND reads), the end queue of rays that finish without
-       commit, and the merge into ``jrt_result``
+     - Resumes toward commit (HIT and CAND reads), the turns of the HIT
+       finish lane between resumes and commit's finish jobs, the end queue of
+       rays that finish without commit, and the merge into ``jrt_result``
    * - ``jrt_resume_ctrl``
      - Parked rays, resume matching, RESUME_DROPS events, the resume queue
        and the ABORTED end of parked rays of a stopped context
@@ -116,24 +120,41 @@ waited four cycles for its banks asks box issue for one empty pick
 Leaf path
 ^^^^^^^^^
 
-A leaf pick reads the control state, forms the address of triangle ``index``
-of the leaf (or of the instance record) and looks it up in the leaf copy of
-the cache. Triangle lines wait in an eight-entry line queue, and the leaf
-scheduler picks only while the queue has room for every lookup in flight, so
-the cache result never waits. Instance records wait in a two-entry queue of
-their own, whose room is taken once the control state shows the record. A
-record that finds no room is looked up anyway and then held, so a busy
-instance step never holds triangles back. Held records wait in a hold queue
-(``u_hold_queue``, one entry per slot) in the order in which they were held.
-While the hold queue is busy, a new instance record is held as well, even if
-there is room, so that it does not pass older ones. When the instance queue
-has room, the head of the hold queue takes the next leaf issue cycle ahead of
-round-robin picks and reissues, with its room reserved at once, and is looked
-up again. An escalated pick still goes first. A held record that is answered
-with RETRY goes back to its leaf list like any other retry. A triangle leaves
-the line queue only in a cycle in which commit has a free job entry
-(``m_room``), and its reservation (``s_issue``) is taken in that cycle. WTRI or OTRI and the ray's tmin are read
-as it leaves, and it enters the tri pipe one cycle later.
+Leaf issue takes one ray per cycle from one of three paths, which
+``jrt_leaf_pick`` orders:
+
+- the leaf scheduler's pick from the context lists (which the priority lane
+  of commit's NEXT step feeds),
+- the reissue queue of chained rays handed back by fills, first in first out,
+- held instance records, kept in lists of their own per context and picked by
+  a second deficit round-robin scheduler with the context weights while the
+  instance queue has room.
+
+Each head carries the cycle at which its ray became ready. Normally the paths
+take turns, starting after the path served last, so a path that offers a ray
+issues within three cycles. Once the oldest head of the three has waited the
+leaf escalation age, that head issues instead, whatever its path, and the
+scheduler's pick is simply not taken. A reissue or a held record is charged
+to its context's leaf deficit through the scheduler's charge port two cycles
+later, when leaf control has read the context. For example, with a chain of
+twenty rays handed back by one fill and both lists busy, the chain issues on
+every third cycle, and a ray at its end that reaches the escalation age goes
+ahead of every younger list head.
+
+The issued ray reads the control state, forms the address of triangle
+``index`` of the leaf (or of the instance record) and looks it up in the leaf
+copy of the cache. Triangle lines pass through the line queue, whose room is
+taken at issue. It has 11 entries, one for every issue from the pick to the
+cycle its room comes back, so it never stops leaf issue while commit takes a
+triangle in every cycle. Instance records have a two-entry queue of their own,
+whose room is taken once the control state shows the record. A record that
+finds no room is looked up anyway and then held, so a busy instance step never
+holds triangles back. While any record is held or on its way to the hold
+lists, a new record is held as well, so that it does not pass the others. A
+held record that is picked takes its instance queue room at once and is looked
+up again. One that is answered with RETRY goes back to its leaf list like any
+other retry. WTRI or OTRI and the ray's tmin are read as a triangle leaves the
+line queue, and it enters the tri pipe one cycle later.
 
 The tri pipe tag carries the slot, the last-triangle and improved flags,
 tmin, the instance ID and the ray flags. Seventeen cycles later the control
@@ -151,6 +172,13 @@ boundary and queues the object ray for setup. Room in the object queue is
 taken when a record is accepted, because the transform has no ready. A
 skipped instance goes to the pop queue and a malformed one ends with
 BVH_ERROR.
+
+Leaf control reports every return of an instance record from its lookup
+(``m_inst_enter_*``), held or not. Admission counts the ray against its
+context's setup limit from the first such return to its object-space setup,
+so held records are counted too. A record can come back more than once,
+after a RETRY or a chained miss of a held record, so admission keeps a bit
+per slot and counts each ray once.
 
 Records
 ^^^^^^^
@@ -241,9 +269,10 @@ of a slot in the result unit while its spill writes await their responses.
 Finish and results
 ^^^^^^^^^^^^^^^^^^
 
-A pop that finds the stack empty puts the ray on the finish queue. The finish
-control reads HIT and hands the record to commit, which divides t, u and v
-for a hit and answers with HIT or MISS. Rays that end without commit
+A pop that finds the stack empty puts the ray on commit's divide list. When
+its job starts, commit reads HIT on the finish lane, divides t, u and v for a
+hit and answers with HIT or MISS. The finish control gives the lane to commit
+and to resumes in turn, and leaf issue's own HIT reads come first. Rays that end without commit
 (MEM_ERROR from the cache's fail port, ABORTED, STACK_OVERFLOW and
 BVH_ERROR) wait on the end queue with their status. Commit's results and the
 end queue take turns into ``jrt_result``, which releases the slot once the
@@ -266,9 +295,9 @@ once, so a second resume for the same handle is dropped, and puts the ray on
 the resume queue. A resume that does not match, or carries decision 3, pulses
 ``rsm_drop`` for the context named in it. The finish control reads HIT and
 CAND for a queued resume, the CAND read waiting for a cycle in which commit
-does not write CAND. It then waits for a cycle in which the tri pipe has no
+neither writes CAND nor reads it for an any-hit job. It then waits for a cycle in which the tri pipe has no
 result, borrows the leaf port of the culling distance array, and hands the
-resume to commit.
+resume to commit, which takes it in a cycle without a compare result.
 
 Parked rays of a context in ERROR or RESETTING end with ABORTED, one per
 cycle, in a cycle with no matched resume.
@@ -303,12 +332,13 @@ reserved as listed.
      - World queue credits taken at the setup pick, the single instance
        register
 
-The leaf scheduler is held while the line queue credits are used up and the
-setup scheduler while the world queue credits are used up. Chained reissues
-take turns with the box and leaf schedulers and never delay an escalated pick.
-A reissue is not charged to the context's deficit, because the ray was charged
-when it was first picked. The specification's wait budget lists how long each
-of these pauses can be.
+Leaf issue stops only while the line queue credits are used up, which the
+queue's depth keeps from happening, and the setup scheduler while the world
+queue credits are used up. Chained box reissues take turns with the box
+scheduler and never delay an escalated pick. Leaf reissues and held records
+take turns with the leaf scheduler, and escalation goes to the oldest head of
+the three. The specification's wait budget lists how long each of these
+pauses can be.
 
 Checkers
 ^^^^^^^^

@@ -5,7 +5,7 @@
 
 module jrt_top_chk #(
     parameter NUM_SETS   = 15,
-    parameter NUM_STAGES = 10
+    parameter NUM_STAGES = 9
 ) (
     input                      clk,
     input                      rst_n,
@@ -16,7 +16,6 @@ module jrt_top_chk #(
     input [`JRT_NUM_SLOTS-1:0] box_q_pending,
     input [`JRT_NUM_SLOTS-1:0] leaf_q_pending,
     input [`JRT_NUM_SLOTS-1:0] pop_pending,
-    input [`JRT_NUM_SLOTS-1:0] fin_pending,
     input [`JRT_NUM_SLOTS-1:0] end_pending,
     input [`JRT_NUM_SLOTS-1:0] parked,
     input [`JRT_NUM_SLOTS-1:0] rsm_pending,
@@ -48,7 +47,6 @@ module jrt_top_chk #(
     input [   `JRT_SLOT_W-1:0] leaf_prio_slot,
     input [`JRT_NUM_SLOTS-1:0] fill_wait,
     input [`JRT_NUM_SLOTS-1:0] box_reissue,
-    input [`JRT_NUM_SLOTS-1:0] leaf_reissue,
     input [`JRT_NUM_SLOTS-1:0] staging_release,
 
     // MSHR events
@@ -161,7 +159,7 @@ module jrt_top_chk #(
     input [    NUM_SETS*`JRT_SLOT_W-1:0] set_exit_slot,
     input [NUM_SETS*`JRT_SLOT_CNT_W-1:0] set_size,
 
-    // Second lanes: finish requests and leaf ends of commit's jobs, fill
+    // Second lanes: finishing rays and leaf ends of commit's jobs, fill
     // landings and pops that wait for a fill
     input                               job_fin_valid,
     input [            `JRT_SLOT_W-1:0] job_fin_slot,
@@ -253,15 +251,13 @@ module jrt_top_chk #(
 
   // Every place a waiting slot can be
   wire [NUM_SLOTS-1:0] listed = setup_listed_reg | box_listed_reg | leaf_listed_reg;
-  wire [NUM_SLOTS-1:0] queued = box_q_pending | leaf_q_pending | pop_pending | fin_pending |
-                                end_pending | parked | rsm_pending | listed | fill_wait;
+  wire [NUM_SLOTS-1:0] queued = box_q_pending | leaf_q_pending | pop_pending | end_pending |
+                                parked | rsm_pending | listed | fill_wait;
   wire [NUM_SLOTS-1:0] twice =
-      (box_q_pending & (leaf_q_pending | pop_pending | fin_pending | end_pending | parked |
-                        rsm_pending | listed | fill_wait)) |
-      (leaf_q_pending & (pop_pending | fin_pending | end_pending | parked | rsm_pending | listed |
-                         fill_wait)) |
-      (pop_pending & (fin_pending | end_pending | parked | rsm_pending | listed | fill_wait)) |
-      (fin_pending & (end_pending | parked | rsm_pending | listed | fill_wait)) |
+      (box_q_pending & (leaf_q_pending | pop_pending | end_pending | parked | rsm_pending | listed |
+                        fill_wait)) |
+      (leaf_q_pending & (pop_pending | end_pending | parked | rsm_pending | listed | fill_wait)) |
+      (pop_pending & (end_pending | parked | rsm_pending | listed | fill_wait)) |
       (end_pending & (parked | rsm_pending | listed | fill_wait)) |
       (parked & (rsm_pending | listed | fill_wait)) | (rsm_pending & (listed | fill_wait)) |
       (setup_listed_reg & (box_listed_reg | leaf_listed_reg | fill_wait)) |
@@ -547,20 +543,22 @@ module jrt_top_chk #(
   localparam CNT_W = `JRT_SLOT_CNT_W;
   // Sets 0 to 7 are the intake setup queue, setup issue, jrt_setup, the line
   // queue, the instance queue, the instance step, the object queue and the
-  // commit compare. Set 13 is the HIT read of a finish or resume, set 14 the
-  // leaf hold queue of instance records.
+  // commit compare. Set 13 is the HIT read of a resume, set 14 the held
+  // instance records.
   localparam SET_JOB = 8;
   localparam SET_TRACKER = 9;
   localparam SET_BOX_REISSUE = 10;
   localparam SET_LEAF_REISSUE = 11;
   localparam SET_POP = 12;
 
-  // The slot queues behind the reissue queues show no count, and the fill
-  // trackers are counted per context
+  localparam SET_HOLD = 14;
+
+  // The slot queue behind the box reissue queue and the held record lists show
+  // no count, and the fill trackers are counted per context
   localparam [NUM_SETS-1:0] SET_SIZED =
       ~(({{(NUM_SETS - 1) {1'b0}}, 1'b1} << SET_TRACKER) |
         ({{(NUM_SETS - 1) {1'b0}}, 1'b1} << SET_BOX_REISSUE) |
-        ({{(NUM_SETS - 1) {1'b0}}, 1'b1} << SET_LEAF_REISSUE));
+        ({{(NUM_SETS - 1) {1'b0}}, 1'b1} << SET_HOLD));
 
   reg [NUM_SLOTS-1:0] set_reg[0:NUM_SETS-1];
   reg [NUM_SLOTS-1:0] set_in[0:NUM_SETS-1];
@@ -626,11 +624,10 @@ module jrt_top_chk #(
   set_size_match :
   assert property (@(posedge clk) disable iff (!rst_n) set_miscount == {NUM_SETS{1'b0}});
 
-  // The reissue queues show only their waiting slots, not the one offered
+  // The box reissue queue shows only its waiting slots, not the one offered
   reissue_followed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((box_reissue & ~set_reg[SET_BOX_REISSUE]) | (leaf_reissue & ~set_reg[SET_LEAF_REISSUE])) ==
-        {NUM_SLOTS{1'b0}});
+    (box_reissue & ~set_reg[SET_BOX_REISSUE]) == {NUM_SLOTS{1'b0}});
 
   reg [NUM_SLOTS-1:0] stage_place[0:NUM_STAGES-1];
   integer g;
@@ -965,7 +962,6 @@ bind jrt_top jrt_top_chk u_top_chk (
     .box_q_pending(box_q_pending),
     .leaf_q_pending(leaf_q_pending),
     .pop_pending(pop_pending),
-    .fin_pending(fin_pending),
     .end_pending(end_pending),
     .parked(parked),
     .rsm_pending(rsm_pending),
@@ -995,7 +991,6 @@ bind jrt_top jrt_top_chk u_top_chk (
     .leaf_prio_slot(u_leaf_lists.s_prio_slot),
     .fill_wait(u_stack.u_spill.wait_reg),
     .box_reissue(u_box_ctrl.u_reissue_queue.pending_reg),
-    .leaf_reissue(u_leaf_ctrl.u_reissue_queue.pending_reg),
     .staging_release(u_box_ctrl.order_pending),
     .mshr_alloc_valid(u_cache.u_mshr.s_alloc_valid),
     .mshr_alloc_id(u_cache.u_mshr.s_alloc_id),
@@ -1049,8 +1044,7 @@ bind jrt_top jrt_top_chk u_top_chk (
       u_box_ctrl.a_valid_reg, u_box_ctrl.b_valid_reg, u_box_ctrl.c_valid_reg, u_box_ctrl.d_valid_reg
     }),
     .leaf_look_enter(u_leaf_ctrl.credit_take),
-    .leaf_look_enter_slot(u_leaf_ctrl.hold_take ? u_leaf_ctrl.hold_q_slot :
-                          u_leaf_ctrl.reissue_take ? u_leaf_ctrl.reissue_q_slot : leaf_pick_slot),
+    .leaf_look_enter_slot(u_leaf_ctrl.issue_slot),
     .leaf_look_exit(u_leaf_ctrl.d_valid_reg[6]),
     .leaf_look_exit_slot(u_leaf_ctrl.r_slot),
     .leaf_look_stages({
@@ -1096,18 +1090,18 @@ bind jrt_top jrt_top_chk u_top_chk (
     .replay_slot(replay_slot),
     .fail_valid(fail_valid),
     .fail_slot(fail_slot),
-    // Places 14 to 0: leaf hold queue, HIT read for a finish or resume, stack
+    // Places 14 to 0: held instance records, HIT read for a resume, stack
     // pop, leaf and box reissue queues, fill trackers, commit jobs, commit
     // compare, object queue, instance step, instance queue, line queue,
     // jrt_setup, setup issue and the intake setup queue
     .set_enter_valid({
       u_leaf_ctrl.hold_enter,
-      hit_finish_valid && hit_finish_ready,
+      queued_rsm_ready,
       pop_valid && pop_ready,
       replay_valid && replay_leaf && replay_chained,
       replay_valid && !replay_leaf && replay_chained,
       u_stack.u_spill.frd_take,
-      u_commit.decide_alloc,
+      u_commit.decide && u_commit.need_job,
       tri_out_valid,
       u_inst_ctrl.x_enter,
       inst_valid && inst_ready,
@@ -1119,7 +1113,7 @@ bind jrt_top jrt_top_chk u_top_chk (
     }),
     .set_enter_slot({
       u_leaf_ctrl.hold_enter_slot,
-      hit_finish_slot,
+      queued_rsm_slot,
       pop_slot,
       replay_slot,
       replay_slot,
@@ -1135,10 +1129,10 @@ bind jrt_top jrt_top_chk u_top_chk (
       adm_slot
     }),
     .set_exit_valid({
-      u_leaf_ctrl.hold_take,
+      u_leaf_ctrl.issue_hold,
       u_finish_ctrl.hold_take,
       pop_rvalid,
-      u_leaf_ctrl.reissue_take,
+      u_leaf_ctrl.u_leaf_pick.reissue_take,
       u_box_ctrl.reissue_go,
       u_stack.u_spill.ret_end,
       u_commit.res_fire,
@@ -1146,16 +1140,16 @@ bind jrt_top jrt_top_chk u_top_chk (
       obj_valid && obj_ready,
       xf_out_valid,
       inst_valid && inst_ready,
-      commit_issue,
+      u_leaf_ctrl.tri_take,
       setup_out_valid && setup_out_ready,
       u_setup_ctrl.world_valid && u_setup_ctrl.world_ready,
       intake_setup_valid && intake_setup_ready
     }),
     .set_exit_slot({
-      u_leaf_ctrl.hold_q_slot,
+      u_leaf_ctrl.issue_slot,
       u_finish_ctrl.hold_slot_reg,
       pop_rslot,
-      u_leaf_ctrl.reissue_q_slot,
+      u_leaf_ctrl.u_leaf_pick.reissue_slot,
       u_box_ctrl.reissue_q_slot,
       u_stack.u_spill.trk_slot_reg[u_stack.u_spill.ret_trk],
       res_slot,
@@ -1169,11 +1163,15 @@ bind jrt_top jrt_top_chk u_top_chk (
       intake_setup_slot
     }),
     .set_size({
-      `JRT_SLOT_CNT_W'(u_leaf_ctrl.u_hold_queue.count_reg),
+      {`JRT_SLOT_CNT_W{1'b0}},
       `JRT_SLOT_CNT_W'(u_finish_ctrl.read_busy_reg) + `JRT_SLOT_CNT_W'(u_finish_ctrl.hold_valid_reg),
       `JRT_SLOT_CNT_W'(u_stack.read_valid_reg) + `JRT_SLOT_CNT_W'(u_stack.result_valid_reg),
-      {(3 * `JRT_SLOT_CNT_W) {1'b0}},
-      `JRT_SLOT_CNT_W'($countones(u_commit.busy_reg)),
+      `JRT_SLOT_CNT_W'(u_leaf_ctrl.u_leaf_pick.u_reissue_queue.count_reg),
+      {(2 * `JRT_SLOT_CNT_W) {1'b0}},
+      `JRT_SLOT_CNT_W'(u_commit.u_list.count_reg) + `JRT_SLOT_CNT_W'(u_commit.join_valid_reg) +
+          `JRT_SLOT_CNT_W'($countones(u_commit.busy_reg)) + `JRT_SLOT_CNT_W'(u_commit.bound_valid_reg) +
+          `JRT_SLOT_CNT_W'($countones(u_commit.u_bound.valid_reg)) +
+          `JRT_SLOT_CNT_W'(u_commit.done_valid_reg),
       `JRT_SLOT_CNT_W'($countones(u_commit.u_cmp.valid_reg)),
       `JRT_SLOT_CNT_W'(u_inst_ctrl.u_obj_queue.count_reg),
       `JRT_SLOT_CNT_W'(u_inst_ctrl.OBJ_DEPTH) - `JRT_SLOT_CNT_W'(u_inst_ctrl.credit_reg) -
@@ -1186,17 +1184,17 @@ bind jrt_top jrt_top_chk u_top_chk (
       `JRT_SLOT_CNT_W'(u_setup_ctrl.WORLD_DEPTH) - `JRT_SLOT_CNT_W'(u_setup_ctrl.credit_reg),
       `JRT_SLOT_CNT_W'(u_intake.u_setup_queue.count_reg)
     }),
-    .job_fin_valid(u_commit.fin_take),
-    .job_fin_slot(fin_slot),
-    .job_done_valid(u_commit.done_fire),
+    .job_fin_valid(fin_set_valid),
+    .job_fin_slot(fin_set_slot),
+    .job_done_valid(done_valid && done_ready),
     .job_done_slot(done_slot),
     .land_valid(u_stack.land_done),
     .land_slot(u_stack.land_slot),
     .pop_fill_valid(u_stack.read_valid_reg && u_stack.pop_fill),
     .pop_fill_slot(u_stack.read_slot_reg),
     .fill_trackers(u_stack.u_spill.m_ctx_fills),
-    // Registers 9 to 0: stack end, fill landed, commit step, triangle issue,
-    // and the outputs of the resume, end, finish, pop, leaf and box queues
+    // Registers 8 to 0: stack end, fill landed, commit step, triangle issue,
+    // and the outputs of the resume, end, pop, leaf and box queues
     .stage_valid({
       stack_end_valid,
       repop_valid,
@@ -1204,7 +1202,6 @@ bind jrt_top jrt_top_chk u_top_chk (
       tri_pipe_valid,
       queued_rsm_valid,
       u_finish_ctrl.end_q_valid,
-      u_finish_ctrl.fin_q_valid,
       pop_valid,
       leaf_q_valid,
       box_q_valid
@@ -1216,7 +1213,6 @@ bind jrt_top jrt_top_chk u_top_chk (
       tri_pipe_tag[`JRT_SLOT_W-1:0],
       queued_rsm_slot,
       u_finish_ctrl.end_q_slot,
-      u_finish_ctrl.fin_q_slot,
       pop_slot,
       leaf_q_slot,
       box_q_slot
