@@ -661,9 +661,8 @@ served by the box scheduler together with the context's box list, the older
 head first. It never holds back the context's other rays. A reserved block is
 released at most 24 cycles after the ray is picked, unless the ray spilled,
 and a staged block is free once its write is accepted. The wait for a block
-counts against the wait bound, except while the context may not reserve and
-every block it holds is a staged write, either its whole share of the pool
-or blocks held back by its own AXI cap.
+counts against the wait bound, except while every block the context holds is
+staged behind its own AXI cap.
 
 A staged spill keeps one unit of its context's ``AXICAP``. A read of the
 context is issued only while its outstanding transactions plus one for a
@@ -1031,11 +1030,8 @@ A ray is ready when its next step needs only a pipeline: setup, a box test,
 or a leaf test of one triangle or instance record. A ray that waits on memory
 is not ready. This covers a miss waiting for its fill (on an MSHR or on its
 context's miss-wait list) and a spill or stack fill held back by its own
-context's AXI cap, and a deep ray while every block of its context's share
-of the staging pool holds a staged spill on its way to memory, or its staged
-spills are held back by its own cap. Staged writes leave by weighted turns
-over contexts, so such a deep ray waits only for its own context's share of
-the write channel. Every other wait counts. This includes time in
+context's AXI cap, including a deep ray whose staging is taken only by spills
+that its own cap holds back. Every other wait counts. This includes time in
 the queues in front of the lists, any other wait for spill staging, and a
 lookup answered with RETRY, because a ray that returns from its lookup with
 RETRY has not issued and its wait continues from where it started. A chained
@@ -1252,18 +1248,12 @@ step.
 A deep ray waits in its context's deep list until the context may reserve a
 staging block, and its head is served with the box list head of its context,
 the older first. The wait for a block is short next to ``ESC_AGE``. A reserved
-block is released within 24 cycles of its pick unless the ray spilled.
-Staged writes leave by weighted rotation over contexts: a context with a
-block to offer writes up to its weight in blocks in a row, and then the next
-context with a block takes its turn. A staged block therefore waits behind
-the other staged blocks of its own context and one turn of each other
-context, and never behind more than 39 blocks, which is 80 cycles for writes
-of two beats while the slave takes a beat in every cycle. With weights 1 and
-15, context 0's block waits for at most 15 writes of context 1. Its age runs
-while it waits, so once it may reserve it is the oldest head of its context
-and the deep row is the box row. The cycles in which the context may not
-reserve and every block it holds is a staged write, of its whole share or
-behind its own AXI cap, are a wait on memory and do not count.
+block is released within 24 cycles of its pick unless the ray spilled, and a
+staged block waits behind at most 39 others for a write of two beats, which
+is 80 cycles while the slave takes a beat in every cycle. Its age runs while
+it waits, so once it may reserve it is the oldest head of its context and
+the deep row is the box row. The cycles in which every block of the context
+is staged behind its own AXI cap are a wait on memory and do not count.
 
 The commit divide list is one first-in first-out list for all contexts, so
 weights and ``ESC_AGE`` do not enter its row. A slot has at most one divide

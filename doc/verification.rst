@@ -51,6 +51,10 @@ on a failure. ``make test`` runs all of them, several at a time.
    * - ``test-sched``, ``test-stack``
      - DWRR shares, escalation and the wait bound; the stack with spill and
        fill against an unbounded model through the real AXI master
+   * - ``test-stack-write-order``
+     - Weights 1 and 15 with twenty blocks of context 1 staged ahead of two
+       of context 0: each block of context 0 must leave after at most 15
+       writes of context 1 (known failing)
    * - ``test-cache``
      - Node cache and AXI master against an AXI slave model, the review
        cases and every counterexample of the protocol models

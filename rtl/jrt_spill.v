@@ -1,7 +1,6 @@
 // Spill and fill traffic of the traversal stack. Spilled blocks wait in a
 // shared pool of staging blocks until the AXI master takes them, and a context
-// may reserve a block only within its weighted share of the pool. Staged
-// writes leave by weighted rotation over contexts. Each slot
+// may reserve a block only within its weighted share of the pool. Each slot
 // counts its writes awaiting a response and a fill is issued only when that
 // count is zero, so a fill never overtakes its own spill. A fill tracker is
 // taken in the cycle the AXI master accepts the read, and the trackers keep
@@ -167,9 +166,7 @@ module jrt_spill (
     end
   endfunction
 
-  // Staging pool, and the blocks held per context, reserved or staged
-  reg [BLK_W-1:0] reserved_count_reg[0:NUM_CTX-1];
-  reg [BLK_W-1:0] staged_count_reg[0:NUM_CTX-1];
+  // Staging pool
   reg [NUM_BLK-1:0] blk_full_reg;
   reg [SLOT_W-1:0] blk_slot_reg[0:NUM_BLK-1];
   reg [CTX_W-1:0] blk_ctx_reg[0:NUM_BLK-1];
@@ -209,63 +206,13 @@ module jrt_spill (
   wire offer_free = !offer_valid_reg || offer_take || offer_drop;
   wire [NUM_BLK-1:0] offer_bit = {{(NUM_BLK - 1) {1'b0}}, offer_valid_reg} << offer_blk_reg;
 
-  // Contexts with a block to offer. The offered block is still counted as
-  // staged, so it is taken off its context's count here.
-  reg [NUM_CTX-1:0] ctx_offers;
-
-  always @(*) begin
-    for (i = 0; i < NUM_CTX; i = i + 1) begin
-      ctx_offers[i] = running[i] && s_ctx_wroom[i] &&
-          staged_count_reg[i] > {{(BLK_W - 1) {1'b0}}, offer_valid_reg && offer_ctx == i[CTX_W-1:0]};
-    end
-  end
-
-  // Weighted rotation over contexts. A context keeps the write channel for up
-  // to its weight in writes while it has blocks to offer, then the next
-  // context with blocks takes its turn, so a block waits for at most one turn
-  // of each other context.
-  reg [CTX_W-1:0] turn_ctx_reg;
-  reg [WEIGHT_W-1:0] turn_left_reg;
-  wire next_valid;
-  wire [CTX_W-1:0] next_ctx;
-
-  jrt_sched_rotate u_turn (
-      .s_request(ctx_offers),
-      .s_pointer(turn_ctx_reg + 1'b1),
-      .m_valid  (next_valid),
-      .m_index  (next_ctx)
-  );
-
-  wire stay = ctx_offers[turn_ctx_reg] && turn_left_reg != {WEIGHT_W{1'b0}};
-  wire [CTX_W-1:0] pick_ctx = stay ? turn_ctx_reg : next_ctx;
-
-  // Blocks of the chosen context after the last pick go first
-  reg [NUM_BLK-1:0] of_ctx;
-
-  always @(*) begin
-    for (i = 0; i < NUM_BLK; i = i + 1) begin
-      of_ctx[i] = blk_ctx_reg[i] == pick_ctx;
-    end
-  end
-
-  wire [NUM_BLK-1:0] candidates = blk_full_reg & blk_running & blk_wroom & ~offer_bit & of_ctx;
+  // Blocks after the last pick go first
+  wire [NUM_BLK-1:0] candidates = blk_full_reg & blk_running & blk_wroom & ~offer_bit;
   wire [NUM_BLK-1:0] after = candidates & ~(rotate_reg | (rotate_reg - 1'b1));
   wire [NUM_BLK-1:0] choose = (|after) ? after : candidates;
   wire [NUM_BLK-1:0] pick_bit = choose & (~choose + 1'b1);
-  wire pick = offer_free && (stay || next_valid);
+  wire pick = offer_free && (|candidates);
   reg [BLK_W-1:0] pick_blk;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      turn_ctx_reg  <= {CTX_W{1'b0}};
-      turn_left_reg <= {WEIGHT_W{1'b0}};
-    end else if (pick && stay) begin
-      turn_left_reg <= turn_left_reg - 1'b1;
-    end else if (pick) begin
-      turn_ctx_reg  <= next_ctx;
-      turn_left_reg <= s_ctx_weight[next_ctx*WEIGHT_W+:WEIGHT_W] - 1'b1;
-    end
-  end
 
   always @(*) begin
     pick_blk = {BLK_W{1'b0}};
@@ -359,6 +306,8 @@ module jrt_spill (
 
   // Blocks held per context, reserved or staged. A spilling ray is counted
   // twice from its push to its release, which only makes the rule stricter.
+  reg [BLK_W-1:0] reserved_count_reg[0:NUM_CTX-1];
+  reg [BLK_W-1:0] staged_count_reg[0:NUM_CTX-1];
   reg [BLK_W-1:0] reserved_next[0:NUM_CTX-1];
   reg [BLK_W-1:0] staged_next[0:NUM_CTX-1];
   reg [BLK_W-1:0] total_reg;

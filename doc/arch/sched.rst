@@ -147,8 +147,8 @@ family from the cycle it enters the object queue of ``jrt_inst_ctrl`` until
 setup control takes it, and that entry counts as a setup issue. A deep ray is
 timed in the box family through the deep lists like any other box ray, except
 in the cycles in which the stack flags its context with ``m_ctx_capped``.
-There every block the context holds is staged, filling its share or behind
-its closed write room, so the ray waits on memory, and the checker moves its start cycle on by one
+There every block the context holds is staged and its write room is closed,
+so the ray waits on memory, and the checker moves its start cycle on by one
 cycle. The checker learns each slot's context at admission.
 
 The checker asserts that no wait is above 511 cycles and that every issued

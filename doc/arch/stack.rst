@@ -125,16 +125,9 @@ Spill writes
 ^^^^^^^^^^^^
 
 One staged block at a time is offered on the AXI master's spill-write port
-(``m_wr_*``). The contexts that may offer are those with a staged block that
-is not already on offer, that are RUNNING or DRAINING and that have write
-room (``s_ctx_wroom``, the master's ``m_ctx_wroom``). They take turns by
-weighted rotation: the context whose turn it is keeps the port for up to its
-weight in blocks while it has one to offer, and then the next such context
-after it takes a turn, with a new count of its weight. Within a context the
-blocks are taken in rotation over the pool. So with weights 1 and 15,
-context 0's staged block waits for at most 15 writes of context 1, and a
-context's staged writes are never held behind another context's beyond its
-weighted share of the port. An offer whose context loses its room or stops before it is
+(``m_wr_*``). It is picked in rotation among the staged blocks whose context
+is RUNNING or DRAINING and has write room (``s_ctx_wroom``, the master's
+``m_ctx_wroom``). An offer whose context loses its room or stops before it is
 taken is withdrawn, so a context at its cap never holds up another context's
 spills. The block is free again in the cycle the AXI master takes the write.
 The master then sends the address and data from its own buffer with AXI ID
@@ -197,12 +190,10 @@ stack keeps one reservation per slot, so a ray whose earlier release still
 waits in the order does not reserve. It is held and retries like a deep ray
 without a block. A
 head's age runs from the cycle the ray joined its list, so its wait for a
-block is part of the age that escalation uses. The wait counts against the
-512-cycle bound, except while its context may not reserve and every block the
-context holds is a staged write, because its whole share is staged or its
-own cap holds the writes back. That is a wait on memory, since staged writes
-leave by weighted turns over contexts, and ``m_ctx_capped`` flags it for the
-wait checker. A deep head of a context that is not RUNNING or DRAINING is offered
+block is part of the age that escalation uses. The wait counts against the 512-cycle
+bound, except while every block of its context is staged behind its own cap,
+which is a wait on memory. ``m_ctx_capped`` flags that case for the wait
+checker. A deep head of a context that is not RUNNING or DRAINING is offered
 whatever its room, and box issue aborts it.
 
 Outstanding spill writes
@@ -452,8 +443,8 @@ Ports
    * - ``m_ctx_capped``
      - out
      - 16
-     - Contexts that may not reserve a block and whose blocks are all staged,
-       filling their share or behind a closed write room
+     - Contexts that may not reserve a block and whose blocks are all staged
+       while their write room is closed
    * - ``m_ctx_spills``, ``m_ctx_fills``
      - out
      - 96, 96
@@ -564,10 +555,8 @@ spill and no count passes 32, that a fill is decided and issued only when its
 slot has no spill write outstanding, that a fill is offered only with a free
 tracker and read room, that responses belong to reading trackers, that a
 write offer is held until taken unless its context loses its room or stops,
-that only a stopped context loses staged blocks, that a write pick always
-finds a block of the chosen context, that no context takes more than 15
-writes in a row while another has a block to offer, and that a landing block
-is held until written. ``jrt_box_ctrl_chk`` asserts that a gap request empties
+that only a stopped context loses staged blocks, and that a landing block is
+held until written. ``jrt_box_ctrl_chk`` asserts that a gap request empties
 the issue cycle and the writeback cycle 22 cycles later, that a box list pick
 is never deep and that only deep rays reserve. ``jrt_axi_master_chk``
 asserts that a read is taken only while the outstanding count plus one for a
@@ -628,11 +617,6 @@ which the slave never sees.
    * - Cap 1 with a fill read out, a staged spill and a second fill waiting
      - Pass, the spill leaves first and the second fill is read 7 cycles
        after the spill's response
-   * - Weights 1 and 15, twenty blocks of context 1 staged ahead of two of
-       context 0 behind a stalled write address channel, then the channel
-       opened
-     - Pass, context 0's blocks leave as writes 16 and 22 of 22, at most 15
-       writes of context 1 ahead of each
    * - Eight contexts with fills waiting and the read address channel
        stalled, their caps lowered to 0, and a ninth context filling
      - Pass, one tracker held (the read the master had taken) and none once

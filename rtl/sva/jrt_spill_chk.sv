@@ -36,30 +36,8 @@ module jrt_spill_chk (
     input                    ret_keep,
     input [             3:0] order_count,
     input                    land_start,
-    input [             1:0] land_pick_state,
-    input                    pick,
-    input                    pick_found,
-    input [  `JRT_CTX_W-1:0] pick_ctx,
-    input [`JRT_NUM_CTX-1:0] ctx_offers
+    input [             1:0] land_pick_state
 );
-
-  // Consecutive picks of one context while another has a block to offer
-  reg [4:0] run_reg;
-  reg [`JRT_CTX_W-1:0] last_ctx_reg;
-  wire others_offer = (ctx_offers & ~(`JRT_NUM_CTX'd1 << pick_ctx)) != {`JRT_NUM_CTX{1'b0}};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      run_reg <= 5'd0;
-    end else if (pick) begin
-      last_ctx_reg <= pick_ctx;
-      if (pick_ctx == last_ctx_reg && others_offer) begin
-        run_reg <= run_reg + 5'd1;
-      end else begin
-        run_reg <= 5'd1;
-      end
-    end
-  end
 
   // A spill comes only from a ray holding a reservation, so a block is free
   spill_reserved_ray :
@@ -126,19 +104,6 @@ module jrt_spill_chk (
   land_order_has_data :
   assert property (@(posedge clk) disable iff (!rst_n) land_start |-> land_pick_state == 2'd3);
 
-  // Staged writes leave by weighted rotation over contexts, so no context
-  // takes more than fifteen writes in a row while another one waits
-  write_pick_has_block :
-  assert property (@(posedge clk) disable iff (!rst_n) pick |-> pick_found);
-
-  write_turn_within_weight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pick && pick_ctx == last_ctx_reg && others_offer |-> run_reg < 5'd15);
-
-  cover_write_turn_passed :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    pick && pick_ctx != last_ctx_reg && ctx_offers[last_ctx_reg]);
-
 endmodule
 
 bind jrt_spill jrt_spill_chk u_spill_chk (
@@ -176,9 +141,5 @@ bind jrt_spill jrt_spill_chk u_spill_chk (
     .ret_keep        (ret_keep),
     .order_count     (order_count_reg),
     .land_start      (land_start),
-    .land_pick_state (trk_state_reg[land_pick]),
-    .pick            (pick),
-    .pick_found      (|candidates),
-    .pick_ctx        (pick_ctx),
-    .ctx_offers      (ctx_offers)
+    .land_pick_state (trk_state_reg[land_pick])
 );

@@ -32,3 +32,11 @@ $(STACK_DIR)/deep/Vtb_deep: $(DEEP_RTL) $(DEEP_TB) rtl/sva/jrt_deep_lists_chk.sv
 test-stack: $(STACK_DIR)/Vtb_stack $(STACK_DIR)/deep/Vtb_deep
 	$(STACK_DIR)/Vtb_stack +seed=1 +verilator+rand+reset+2 +verilator+seed+1
 	$(STACK_DIR)/deep/Vtb_deep +seed=1 +verilator+rand+reset+2 +verilator+seed+1
+
+# Staged writes by weight, known failing
+UNIT_TESTS += test-stack-write-order
+
+.PHONY: test-stack-write-order
+
+test-stack-write-order: $(STACK_DIR)/Vtb_stack
+	$(STACK_DIR)/Vtb_stack +seed=1 +write_order +verilator+rand+reset+2 +verilator+seed+1

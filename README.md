@@ -267,6 +267,21 @@ reason.
   two and four contexts, whose rays rarely wait on memory.
 - The weighted slot limit used for a clamped minimum can follow weight
   changes up to 130 cycles late.
+- Staged spill writes still leave in rotation over the blocks of the staging
+  pool, not by weighted rotation over contexts, so with weights 1 and 15
+  context 0's two blocks can wait behind the 23 of context 1.
+  `make test-stack-write-order` (listed in `dv/known_failing.txt`) checks
+  the weighted order and fails. A weighted rotation (a turn of up to the
+  context's weight in writes) passed that case and cut the deep waits of
+  `make test-top-deepshare` from 349 to 205 cycles, but took the deep waits
+  of `make test-top-stack` from 467 to 646 cycles and of `make
+  test-top-stack-brief` to 601, past the bound. Turns of up to twice the
+  weight plus two (712 cycles) or of the blocks staged at the start of the
+  turn (518 and 551) did not help either. In those tests context 0 has the
+  most deep rays at an equal weight, and a deep ray counts every cycle in
+  which one of its context's blocks is only reserved, so the deep list of
+  the context with the most spills grows once its writes are held to its
+  weighted turn.
 - The staging pool's shares use the programmed weights of the RUNNING and
   DRAINING contexts. After a weight is raised or a context is enabled,
   another context can hold more than its new share until its staged blocks
