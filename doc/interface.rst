@@ -429,11 +429,11 @@ A ray of context ``c`` is admitted only when all of these hold:
 
 ``reserved(c)`` is never negative, so the second rule stops every admission
 while 224 slots are held, and 32 slots always stay free. A ray is on the
-instance path from the cycle its instance record returns from the leaf lookup
-(a held record included) until the cycle its object-space ray enters setup, or until the
-instance step skips or rejects the record, or until its slot is released.
-``min'(c) = min(min(c), L(c))`` is the minimum
-clamped to the context's weighted limit ``L(c) = ceil(224 * w(c) / W)``, which
+instance path from the cycle its instance record returns from the leaf
+lookup (a held record included) until the cycle its object-space ray enters
+setup, or until the instance step skips or rejects the record, or until its
+slot is released. ``min'(c) = min(min(c), L(c))`` is the minimum clamped to
+the context's weighted limit ``L(c) = ceil(224 * w(c) / W)``, which
 is the number of slots the share rule lets ``c`` reach. A minimum above the
 weighted share therefore reserves only the slots that its context can take,
 and never lets a context hold more than its share, so the fairness and wait
@@ -465,8 +465,8 @@ both cases no more than 224 slots are held at any time.
 The pacing credit keeps each context's admissions at its weighted share of the
 world setups actually achieved. Every world ray that enters setup, of any
 context, adds ``w(c)`` to ``credit(c)`` of every RUNNING context, and the
-credit is limited
-to ``4 * W``, so an idle context banks at most four admissions. An admission
+credit is limited to ``4 * W``, so an idle context banks at most four
+admissions. An admission
 takes ``W`` from its context's credit (down to zero) unless the context's setup
 list was empty, in which case it takes nothing. A context that is not RUNNING
 has no credit. Because a context with an empty setup list is admitted without
@@ -476,7 +476,7 @@ list runs dry gets one more ray in setup.
 As an example, take contexts 1 and 2 running with weights 1 and 3, so ``W =
 4``. Context 1 can hold 56 slots (``56 * 4 = 224``) and have 4 rays in its
 setup list (``4 * 4 = 16``), and context 2 can hold 168 slots and 12 rays in
-setup. Each setup issue adds 1 to context 1's credit and 3 to context 2's, and
+setup. Each world setup adds 1 to context 1's credit and 3 to context 2's, and
 each admission beyond an empty list costs 4, so with both lists busy the two
 contexts are admitted in the ratio 1 to 3. If context 1's minimum is 80, it is
 clamped to 56, and context 2 is still admitted up to 168 slots.
