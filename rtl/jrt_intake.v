@@ -254,6 +254,7 @@ module jrt_intake (
       end
     end
   end
+
   /* verilator lint_off UNUSEDSIGNAL */
   // Checked by the bound checker, as admission already implies a free slot
   wire                   slot_any;
