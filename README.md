@@ -330,8 +330,14 @@ reason.
   short drain test fails on seed 107 (545 cycles). `make test-top-stack-wait`
   (stack-brief on seed 108) and `make test-top-drain-wait` (short drain on
   seed 107) run both cases in CI and are listed in `dv/known_failing.txt`.
-  The CI seeds pass, with box waits of up to 444 cycles (`test-top-stack`)
-  and 334 (`test-top-stack-brief`). In the runs traced before that change,
+  With the admission, setup order and landing changes of this release the
+  CI seed of `test-top-stack-brief` fails too: a deep ray waits 541 cycles
+  (slot 127), so the target is listed in `dv/known_failing.txt`, while
+  `test-top-stack` passes with 380. Without the back-to-back landing the two
+  trade places (`test-top-stack-brief` 384, `test-top-stack` 683), so the
+  seed-1 results of both targets rest on timing rather than on a bound.
+  Before these changes the CI seeds passed with box waits of up to 444
+  cycles (`test-top-stack`) and 334 (`test-top-stack-brief`). In the runs traced before that change,
   every late ray in the stack tests was a deep ray of context 0 issued from
   its deep list, and in drain a deep ray of context 3. Before the hit drop,
   `+test=all +short` failed only at seeds 104 (resume) and 107 (drain), the
@@ -340,9 +346,9 @@ reason.
   `test-top-instmask` stayed within the bound on all ten seeds (leaf waits
   up to 286 cycles).
 - `fill_landing_26` (a returned stack block in the ring within 26 cycles of
-  its last read beat) passes in every top-level target, with at most 23
+  its last read beat) passes in every top-level target, with at most 16
   cycles in `make test-top-deepshare`, since returned blocks land in the
-  order they returned. A landing that needs its gap still takes 29 cycles
+  order they returned and back to back. A landing that needs its gap still takes 29 cycles
   from the last beat (the gap rises at cycle 7 and the empty pick's
   writeback comes at cycle 29), so the bound holds only from the landing's
   first cycle in that case, and `make test-stack` prints 30 cycles to the
