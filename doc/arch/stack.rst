@@ -695,10 +695,12 @@ The specification puts a returned block in the ring within 26 cycles. Counted
 from the landing's first cycle the design holds this. Counted from the last
 read beat, as ``fill_landing_26`` in ``jrt_wait_chk`` counts, a landing that
 needs its gap takes 29 cycles, and a block that returns while others wait
-also waits for their landings, each of which can take 26 cycles. Neither case
-has come up in the top-level tests since blocks land in return order (``make
-test-top-deepshare`` prints a longest landing of 23 cycles), but neither is
-ruled out. Meeting 26 cycles from the last beat in every case would need the
+also waits for their landings, each of which can take 26 cycles. Blocks land
+back to back, which keeps the second case short. With a weighted order of
+the spill writes (since taken out again) ``make test-top-deepshare`` once
+reached 28 cycles, when four blocks returned close together and each waited
+for the one before. With the back-to-back landing that test prints at most
+16 cycles, but neither case is ruled out. Meeting 26 cycles from the last beat in every case would need the
 gap to be asked for earlier or several blocks to land at once.
 
 A reissued chained ray that is deep and finds no block looks up once more
