@@ -698,8 +698,8 @@ needs its gap takes 29 cycles, and a block that returns while others wait
 also waits for their landings, each of which can take 26 cycles. Blocks land
 back to back, which keeps the second case short. With a weighted order of
 the spill writes (since taken out again) ``make test-top-deepshare`` once
-reached 28 cycles, when four blocks returned close together and each waited
-for the one before. With the back-to-back landing that test prints at most
+reached 28 cycles from the last beat with a longest landing of 11 cycles, so
+the block had waited for the landings before it. With the back-to-back landing that test prints at most
 16 cycles, but neither case is ruled out. Meeting 26 cycles from the last beat in every case would need the
 gap to be asked for earlier or several blocks to land at once.
 
