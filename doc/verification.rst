@@ -533,6 +533,14 @@ about two minutes and 2.5 GB on a loaded machine. Against a copy whose pop
 returns the bank above the top index it fails on ``m_pop_entry``, and
 against mutant M19 it fails too, as it should.
 
+M33 resets intake's ``reserve_dec_reg`` to 1 instead of 0. It survives
+``make test-intake`` and is waived without a proof. The register corrects
+the reserved-slot sum for an admission of the cycle before, and its reset
+value is read only in the first cycle after reset, when no admission is in
+stage 1 or 2, nothing is reserved and 224 slots are below the total, so one
+more slot of margin changes no compare. An induction over the whole unit
+would need that invariant, and no proof was written.
+
 Second, the top level must never use the entry of a pop that found nothing.
 The entry reaches only ``jrt_pop_ctrl``, whose control write and box and
 leaf enqueues carry it, and ``pop_entry_found`` in ``jrt_top_chk`` asserts
