@@ -82,7 +82,10 @@ eight cores with a synthesis run beside it. `make coverage` reached 984 of
 and hit all 33 cover points, the plan's 23 among them. The one branch
 missed was `jrt_mshr.v` line 332 (a staged drop held back by a fill), which
 the cache case `drop-beside-fill` reaches since, but `make coverage` has not
-been run again. `make formal` passed 3 of 3 and `make mutants` 30 of 30 (M18 by its proof) on that release. Row M21's line is gone from `jrt_intake` since, its replacement M33 survives and is waived (see `doc/verification.rst`), and `make mutants` has not been run again.
+been run again. `make formal` passed 3 of 3 and `make mutants` 30 of 30 (M18
+by its proof) on that release. Row M21's line has left `jrt_intake` since,
+its replacement M33 survives `make test-intake` and is waived (see
+`doc/verification.rst`), and `make mutants` has not been run again.
 
 The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
