@@ -51,6 +51,10 @@ on a failure. ``make test`` runs all of them, several at a time.
    * - ``test-sched``, ``test-stack``
      - DWRR shares, escalation and the wait bound; the stack with spill and
        fill against an unbounded model through the real AXI master
+   * - ``test-stack-write-order``
+     - Weights 1 and 15 with twenty blocks of context 1 staged ahead of two
+       of context 0: each block of context 0 must leave after at most 15
+       writes of context 1 (known failing)
    * - ``test-cache``
      - Node cache and AXI master against an AXI slave model, the review
        cases and every counterexample of the protocol models
@@ -210,11 +214,14 @@ handshake allows the event N cycles after the handshake's cycle, and one
      - ``jrt_wait_chk``
      - Sweeps run one at a time and each ends with its done pulse 64 cycles
        after it started
-   * - ``setup_row_463``, ``object_queue_row_72``
+   * - ``setup_row_508``, ``object_queue_row_243``
      - ``jrt_wait_chk``
-     - A setup ray waits at most ``ESC_AGE`` + 23 x 9 cycles (463 at the reset
-       value), taking the largest ``ESC_AGE`` since reset, and an
-       object-space ray at most 72 cycles in its queue
+     - A world ray waits at most ESC_AGE_SETUP + 28 x 9 cycles (508 at the
+       reset value), taking the largest age since reset, and an
+       object-space ray at most 27 x 9 = 243 cycles in its queue
+   * - ``total_below_224``
+     - ``jrt_intake_chk``
+     - An admission leaves at least 32 slots free
    * - ``box_reissue_pause_1``
      - ``jrt_wait_chk``
      - A round-robin box pick waits at most one cycle for a reissue, and an
@@ -301,12 +308,12 @@ goes on past a failed assertion and the whole run is counted.
      - 32 (``make test-sched``)
      - None
    * - Setup wait
-     - 463
-     - 90 (``make test-top-stack``)
+     - 508
+     - 260 (``make test-top-drain``), 102 (``make test-top-instburst``)
      - None
    * - Object-space queue wait
-     - 72
-     - 35 (``make test-top-resume``)
+     - 243
+     - 5 (``make test-top-instmask``), 3 (``make test-top-instburst``)
      - None
    * - Park sequence
      - One step per admission and park
@@ -525,6 +532,14 @@ induction over the whole state settles that, as for M13. The proof took
 about two minutes and 2.5 GB on a loaded machine. Against a copy whose pop
 returns the bank above the top index it fails on ``m_pop_entry``, and
 against mutant M19 it fails too, as it should.
+
+M33 resets intake's ``reserve_dec_reg`` to 1 instead of 0. It survives
+``make test-intake`` and is waived without a proof. The register corrects
+the reserved-slot sum for an admission of the cycle before, and its reset
+value is read only in the first cycle after reset, when no admission is in
+stage 1 or 2, nothing is reserved and 224 slots are below the total, so one
+more slot of margin changes no compare. An induction over the whole unit
+would need that invariant, and no proof was written.
 
 Second, the top level must never use the entry of a pop that found nothing.
 The entry reaches only ``jrt_pop_ctrl``, whose control write and box and
