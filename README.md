@@ -330,14 +330,16 @@ reason.
   only reserved, its deep rays issue one per reservation, about 24 counted
   cycles each, and the deep rows of the wait budget assume the blocks turn
   over at least at the context's share. On seeds 101 to 110,
-  `test-top-stack-brief` fails on seeds 101, 102, 106 and 110 (6 to 16 late
-  deep rays each, up to 560 cycles), and seed 110 runs as
-  `make test-top-stack-deepwait`, listed in `dv/known_failing.txt`. The other
-  six seeds have box waits of 281 to 494 cycles, its CI seed 475, and the
-  short drain test on seed 107 passes. Which seeds fail moves with small
-  timing changes elsewhere in the block. A reissued deep ray that may take a
-  block ahead of its context's deep head moves the failures to other seeds
-  and breaks the 26-cycle staging pause, so we keep the rule that it may not.
+  `test-top-stack-brief` fails on seeds 106 and 110 (11 and 29 late deep
+  rays, up to 595 cycles), and seed 110 runs as
+  `make test-top-stack-deepwait`. Its CI seed fails the same way (7 late
+  deep rays, up to 554 cycles). Both targets are listed in
+  `dv/known_failing.txt`. The other eight seeds have box waits of 272 to 509
+  cycles, and the short drain test on seed 107 passes with 245. Which seeds
+  fail moves with small timing changes elsewhere in the block. A reissued
+  deep ray that may take a block ahead of its context's deep head moves the
+  failures to other seeds and breaks the 26-cycle staging pause, so we keep
+  the rule that it may not.
 - The landing-gap bound of the box rows (16 gaps within one box wait) is
   asserted by `box_gaps_16` in `jrt_wait_chk` but not enforced by box issue.
   A gap follows a stack fill that has waited four cycles for its banks, and
