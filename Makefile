@@ -99,7 +99,7 @@ mutants-draw:
 
 # The suite runs once in CI, on the coverage models: make coverage runs make test's
 # targets and seeds with their assertions and fails on any failing test
-ci: lint elab coverage-gate formal mutants
+ci: lint elab xreset coverage-gate formal mutants
 
 # A coverage miss fails the run unless the target is listed as known failing
 coverage-gate:
@@ -135,3 +135,71 @@ synth:
 	  $(SYN_DIR)/reports/asap7/$(UNIT)/base/synth_stat.txt
 	grep -E "^module" $(SYN_DIR)/timing_wc.txt || test $(UNIT) != jrt_top
 	grep -E "^worst|^tns" $(SYN_DIR)/timing_wc.txt
+
+# Place and route of one build through the stock flow, then timing at both
+# corners and the sign-off figures (UNIT as for synth)
+PNR_CORES ?= 3
+PNR_DIR    = $(abspath $(BUILD))/pnr/$(UNIT)
+PNR_ARGS   = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk JRT_ROOT=$(CURDIR) \
+             DESIGN_NAME=$(UNIT) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-report
+pnr:
+	@test -d $(FLOW_HOME) || { echo "pnr: FLOW_HOME $(FLOW_HOME) is missing"; exit 1; }
+	$(MAKE) $(PNR_ARGS)
+	$(MAKE) pnr-report
+
+pnr-report:
+	$(MAKE) $(PNR_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/corners.tcl RUN_LOG_NAME_STEM=6_corners
+	$(PYTHON) scripts/pnr_report.py $(PNR_DIR)
+
+# The block from unknown values in Icarus: reset, then a few rays through a tiny
+# scene. xreset-data also asks for known payload outputs after reset.
+XRESET_DIR = $(BUILD)/xreset
+XRESET_RTL = $(filter-out +%,$(shell cat rtl/jrt_top.f))
+
+.PHONY: xreset xreset-data xreset-build
+xreset-build:
+	@command -v iverilog >/dev/null || { echo "xreset: iverilog is not installed"; exit 1; }
+	@mkdir -p $(XRESET_DIR)
+	sed 's#@CONTROL@#$(XRESET_DIR)/control_flops.txt#; s#@DATA@#$(XRESET_DIR)/data_flops.txt#' \
+	  dv/xreset/output_flops.ys > $(XRESET_DIR)/output_flops.ys
+	yosys -q -l $(XRESET_DIR)/output_flops.log -s $(XRESET_DIR)/output_flops.ys
+	for list in control data; do \
+	  sed -n '/\$$/d; s#^jrt_top/\(.*\)#      check_flop(^u_top.\1, "\1");#p' \
+	    $(XRESET_DIR)/$${list}_flops.txt > $(XRESET_DIR)/$${list}_flops.vh; \
+	done
+	iverilog -g2012 -Irtl -I$(XRESET_DIR) -s jrt_xreset_tb -o $(XRESET_DIR)/xreset.vvp \
+	  dv/xreset/jrt_xreset_tb.v $(XRESET_RTL)
+
+# The payload check runs too, and fails the target unless it is listed as
+# known failing
+xreset: xreset-build
+	vvp -n $(XRESET_DIR)/xreset.vvp
+	@vvp -n $(XRESET_DIR)/xreset.vvp +data_outputs > $(XRESET_DIR)/data.log 2>&1; rc=$$?; \
+	cat $(XRESET_DIR)/data.log; \
+	if [ $$rc -eq 0 ]; then :; \
+	elif echo " $(KNOWN_FAILING) " | grep -q " xreset-data "; then \
+	  echo "xreset-data: known failing, listed in dv/known_failing.txt"; \
+	else exit 1; fi
+
+xreset-data: xreset-build
+	vvp -n $(XRESET_DIR)/xreset.vvp +data_outputs
+
+# The routed divider pool in Icarus with the platform's cell models, on the
+# unit test's vectors (a finished make pnr UNIT=jrt_div_pool is needed)
+GATE_DIR     = $(BUILD)/gate
+GATE_NETLIST = $(abspath $(BUILD))/pnr/jrt_div_pool/results/asap7/jrt_div_pool/base/6_final.v
+GATE_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) \
+               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_SCALE  ?= 0.02
+
+.PHONY: gate-div
+gate-div:
+	@command -v iverilog >/dev/null || { echo "gate-div: iverilog is not installed"; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "gate-div: $(GATE_NETLIST) is missing, run make pnr UNIT=jrt_div_pool"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	$(PYTHON) dv/unit/div/gen_vectors.py --seed $(DIV_SEED) --scale $(GATE_SCALE) --out $(GATE_DIR)/vectors.txt
+	iverilog -g2012 -s jrt_div_gate_tb -o $(GATE_DIR)/div.vvp dv/gate/jrt_div_gate_tb.v \
+	  $(GATE_NETLIST) $(GATE_CELLS) > $(GATE_DIR)/compile.log 2>&1 || { cat $(GATE_DIR)/compile.log; exit 1; }
+	vvp -n $(GATE_DIR)/div.vvp +vectors=$(GATE_DIR)/vectors.txt +seed=$(DIV_SEED)
