@@ -87,6 +87,43 @@ on a failure. ``make test`` runs all of them, several at a time.
      - The short suite with ``leaf_line_queue_pause`` of the wait checker,
        which the design misses (known failing)
 
+Two checks run in Icarus Verilog, because it keeps unknown values that the
+two-state Verilator models lose:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+   * - ``xreset``
+     - The whole block starts with every flip-flop and RAM word unknown and
+       gets one reset cycle. While ``rst_n`` is low and in the cycle that
+       samples it high, every ready, valid and ``irq`` must be low. In the
+       next cycle every valid, ready, ``irq``, ``PREADY`` and ``PSLVERR``
+       must be known and every port ready, and so must every flip-flop that
+       reaches one of them through logic alone (listed by a Yosys run on the
+       RTL, ``dv/xreset/output_flops.ys``). Context 0 is then enabled on a
+       scene of one node and one triangle, held by a small AXI memory in the
+       testbench, and one ray goes in on each port. Two must hit with t 1.0,
+       u 0.5 and v 0.25, two must miss, and every result beat must be known
+       and carry its ray's tag. ``xreset-data`` asks the same of the AXI
+       address, ID, AxUSER and write data, the result data and ``PRDATA``
+       and their flip-flops, and is known failing
+   * - ``gate-div``
+     - The routed netlist of the divider pool from ``make pnr
+       UNIT=jrt_div_pool``, with the PDK's cell models, on the vectors of
+       ``test-div`` (every directed case and 2% of the random mix), with
+       latency, tags, saturation of all six engines, fairness and a reset in
+       mid-traffic checked as in the unit test. It is not part of CI,
+       because it needs a finished layout. Verilator 5.052 with the same cell
+       models returns the synthesized netlist's quotients a cycle early and
+       some of them wrong, where Icarus and the RTL agree, so this check runs
+       in Icarus
+
+Register arrays that Yosys keeps as memories are not in the flip-flop lists
+of ``xreset``, so an array read straight to an output port (the result
+unit's output records) is checked only at the port.
+
 Deliberate test bugs are listed in ``dv/mutants.tsv`` and run by ``make
 mutants``. The protocol models of the cache and stack run under ``make
 model``. Measurements of the requirements' targets are separate targets

@@ -61,7 +61,7 @@ The test command, run by CI, is
 make ci
 ```
 
-It runs lint, elab, coverage, formal and mutants. The suite of `make test`
+It runs lint, elab, xreset, coverage, formal and mutants. The suite of `make test`
 runs once in CI, inside `make coverage`, which runs the same targets and seeds
 with every bound checker asserting on models that also count coverage, and
 fails on any failing test before it judges the coverage figures.
@@ -71,6 +71,7 @@ fails on any failing test before it judges the coverage figures.
 | `make lint` | Verilator -Wall and slang on every filelist in `rtl/` | Testbenches and checkers beyond what the filelists pull in |
 | `make test` | Every unit and top-level test on fixed seeds, with every bound checker asserting | The long runs and measurements (`test-*-long`, `test-*-sweep`, `measure-*`) |
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
+| `make xreset` | The whole block in Icarus from unknown values in every flip-flop and RAM: one reset cycle, every valid, ready, `irq`, `PREADY` and `PSLVERR` and every flip-flop that reaches them known in the first cycle after reset, then four rays through a two-record scene with their tags, statuses and hits checked | The payload outputs after reset (`make xreset-data`, known failing), and the synthesized netlist |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
 | `make formal` | An unbounded proof of ready-list slot ownership and bounded proofs of MSHR merging with the drop of unsent reads and of the scheduler wait, all at small sizes (`dv/formal/`) | Full sizes, and unbounded MSHR and scheduler proofs |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants.tsv`, each against its test or an equivalence proof | Faults on lines outside the drawn rows |
@@ -87,11 +88,11 @@ The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
 at `-O1`, and the slower simulation costs far less than that.
 
-The tests need Verilator, slang, Yosys, a C++ compiler and Python 3 with
-numpy and softfloatpy, and the proofs need SymbiYosys and eqy with the yices and
-bitwuzla solvers.
-`.ci/run` installs the Python packages in a virtual environment and stops
-with a message if a tool is missing. `make model` runs the protocol models
+The tests need Verilator, slang, Yosys, Icarus Verilog, a C++ compiler and
+Python 3 with numpy and softfloatpy, and the proofs need SymbiYosys and eqy
+with the yices and bitwuzla solvers. `.ci/run` installs the Python packages
+in a virtual environment and Icarus (`iverilog`) with apt if it is missing,
+and stops with a message if another tool is missing. `make model` runs the protocol models
 with rumur and is not part of CI.
 
 ## Measured results
@@ -317,6 +318,14 @@ reason.
   reset edges). The AXI master's checker (`quiet_in_reset`) checks the AXI
   valids and readies in every reset cycle, and the register block's unit
   test checks `irq`, both of which held their value in that cycle before.
+  `make xreset` checks every ready, valid and `irq` of the block from the
+  first reset edge on, but only for the reset that starts the simulation.
+- After a reset from unknown values the AXI address, ID, AxUSER and write
+  data outputs and the result data are unknown, while every valid is low
+  (`make xreset-data`, listed in `dv/known_failing.txt`). The registers
+  behind them (the read address registers of `jrt_axi_master`, the write
+  staging registers of `jrt_axi_write` and the output records of
+  `jrt_result`) have no reset. `PRDATA` is known.
 - The wait bound fails for box rays on many seeds, and every result check
   passes in those runs. On seeds 101 to 110, `test-top-stack-brief` fails on
   seeds 101, 102, 104, 105, 106, 108 and 110 with waits of up to 1,044
