@@ -221,6 +221,42 @@ synthesis had already dropped the zero rows of the old bound operand. Each
 of the 24 still normalizes its step on its own, although the four children
 share one step per axis and side.
 
+The whole design is about two million cells, and the layout flow needs
+about 18 GB for 60,000 ASAP7 cells, so it is placed and routed unit by unit.
+`make pnr UNIT=<build>` takes one build through the stock OpenROAD flow with
+the same `syn/config.mk` and `syn/constraint.sdc` as `make synth`: one clock
+at 3.0 ns, 40% of the cycle outside every port, and minimum delays of 20 ps
+on the inputs and -20 ps on the outputs, so hold is checked at the ports as
+well. After the flow, `syn/corners.tcl` times the routed design at the slow
+(WC) and fast (BC) corners with the parasitics of the final extraction, and
+`scripts/pnr_report.py` prints cells, area, utilization, setup and hold
+slack and TNS at both corners, the router's DRC count, antenna violations,
+run time and peak memory. It fails on a missing report or a line it cannot
+read, and on any DRC or antenna violation or negative slack. `make
+pnr-report UNIT=<build>` prints the figures of a finished layout again. The
+flow runs on three cores (`PNR_CORES`).
+
+No unit of this release has finished routing yet. The divider pool
+(`make pnr UNIT=jrt_div_pool`, 23,677 cells after synthesis) was still in
+detailed routing on three cores of a loaded machine after 1 h 40 min, with
+6,523 violations after the router's first pass. Before detailed routing it
+had 24,896 cells at 42.0% utilization, and after global routing the flow
+found no setup or hold violation to repair and no antenna violation. Its
+worst setup slack there was +8.0 ps, on the clock gating check of an
+engine's clock gate, and its worst hold slack +14.7 ps, both over the two
+corners with global-route parasitics. The MSHR, the AXI master and the
+result unit follow, one at a time.
+
+`make gate-div` simulates the routed netlist of the divider pool in Icarus
+with the PDK's cell models on the vectors of `make test-div` (every directed
+case and 2% of the random mix, 8,490 divides). Until the layout finishes it
+has been run only on the netlist after clock tree synthesis, where all
+8,503 checks passed in 9,038 cycles (10 min in Icarus). Every quotient
+matched softfloatpy with the RTL's latency of 8 cycles, all six engines were
+busy through the 1,200-cycle saturation window, each requester got half of
+the divides, and the ports closed and reopened as specified around a reset
+in mid-traffic.
+
 Top-level targets of the requirements, measured through the ports against
 the reference model on saturated cores (each a make target outside CI, run
 on this release's RTL; `doc/arch/measure.rst` explains each figure):
@@ -416,10 +452,14 @@ reason.
   `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
   liberty views, and they do not follow the `jrt_` prefix.
 - The whole-design timing of `make synth` is before placement, and `make
-  pnr` has not been run on the whole design. Nets that cross kept unit
-  ports stay unbuffered there (in the first run one AO21x1 drove
-  `m_fill_set[0]` at 2,074 ps), so placement with buffering will move these
-  figures.
+  pnr` runs only unit by unit, because the whole design does not fit the
+  layout flow's memory on our machines. Nets that cross kept unit ports stay
+  unbuffered there (in the first run one AO21x1 drove `m_fill_set[0]` at
+  2,074 ps), so placement with buffering will move these figures.
+- No unit has finished `make pnr` in this release, so there are no routed
+  DRC, antenna or corner timing figures, and `make gate-div` has run only
+  on the divider pool's netlist after clock tree synthesis (written from the
+  flow's `4_1_cts.odb`), not on the routed one.
 - The box issue's staging release order, the spill unit's landing order and
   the node cache's hit mask came after the whole-design run of commit
   986bbd7 and have no whole-design figure (`jrt_spill` alone has +226.5 ps
