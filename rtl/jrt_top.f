@@ -57,6 +57,7 @@ rtl/jrt_hit_pick.v
 rtl/jrt_hit_cmp.v
 rtl/jrt_hit_recip.v
 rtl/jrt_hit_bound.v
+rtl/jrt_hit_list.v
 rtl/jrt_hit_commit.v
 rtl/jrt_node_cache_port.v
 rtl/jrt_node_cache_lines.v
@@ -69,6 +70,7 @@ rtl/jrt_axi_master.v
 rtl/jrt_slot_queue.v
 rtl/jrt_setup_ctrl.v
 rtl/jrt_box_ctrl.v
+rtl/jrt_leaf_pick.v
 rtl/jrt_leaf_ctrl.v
 rtl/jrt_inst_ctrl.v
 rtl/jrt_pop_ctrl.v
