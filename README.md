@@ -61,10 +61,11 @@ The test command, run by CI, is
 make ci
 ```
 
-It runs lint, elab, xreset, coverage, formal and mutants. The suite of `make test`
-runs once in CI, inside `make coverage`, which runs the same targets and seeds
-with every bound checker asserting on models that also count coverage, and
-fails on any failing test before it judges the coverage figures.
+It runs lint, elab, xreset, coverage, formal and mutants. The suite of
+`make test` runs once in CI, inside `make coverage`, which runs the same
+targets and seeds with every bound checker asserting on models that also
+count coverage, and fails on any failing test before it judges the coverage
+figures.
 
 | Target | What it checks | What it leaves out |
 |---|---|---|
