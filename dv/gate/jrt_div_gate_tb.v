@@ -137,8 +137,9 @@ module jrt_div_gate_tb;
     input integer index;
     integer tag;
     begin
-      if (!request_valid[index] && feeding && next_vector < vector_count &&
-          (saturate || ($random(random_state) & 1023) >= request_gap[index])) begin
+      if (!request_valid[index] && feeding && next_vector < vector_count && (saturate || ($random(
+              random_state
+          ) & 1023) >= request_gap[index])) begin
         tag = $random(random_state) & (TAGS - 1);
         while (outstanding[index*TAGS+tag]) tag = $random(random_state) & (TAGS - 1);
         request_valid[index]  = 1'b1;
@@ -174,8 +175,17 @@ module jrt_div_gate_tb;
             if (failed <= MAX_FAIL_PRINTS)
               $display(
                   "FAIL seed=%0d cycle=%0d: requester %0d tag=%03x class=%0d a=%08x b=%08x expected=%08x got=%08x latency=%0d",
-                  seed, cycle, index, tag, vector_kind[vector], vector_a[vector], vector_b[vector],
-                  vector_q[vector], q, latency);
+                  seed,
+                  cycle,
+                  index,
+                  tag,
+                  vector_kind[vector],
+                  vector_a[vector],
+                  vector_b[vector],
+                  vector_q[vector],
+                  q,
+                  latency
+              );
           end else begin
             passed = passed + 1;
           end
@@ -281,8 +291,9 @@ module jrt_div_gate_tb;
       window_accepted = accepted[0] + accepted[1] - accepted_before;
       window_setup    = accepted[0] - setup_before;
       window_full     = busy_cycles - full_before;
-      $display("div-gate: saturation over %0d cycles: %0d divides, all engines busy in %0d cycles, setup %0d",
-               SATURATION_WINDOW, window_accepted, window_full, window_setup);
+      $display(
+          "div-gate: saturation over %0d cycles: %0d divides, all engines busy in %0d cycles, setup %0d",
+          SATURATION_WINDOW, window_accepted, window_full, window_setup);
       check(window_accepted == SATURATION_WINDOW, "saturation below one divide per cycle");
       check(window_full == SATURATION_WINDOW, "engines not all busy under saturation");
       check(window_setup * 2 == window_accepted, "requesters not served half each");
@@ -303,12 +314,14 @@ module jrt_div_gate_tb;
 
       // Closed in the cycle that samples reset high, open in the next
       #1;
-      check(s_setup_ready === 1'b0 && s_commit_ready === 1'b0, "ready high in the cycle leaving reset");
+      check(s_setup_ready === 1'b0 && s_commit_ready === 1'b0,
+            "ready high in the cycle leaving reset");
       @(posedge clk);
       cycle = cycle + 1;
       @(negedge clk);
       #1;
-      check(s_setup_ready === 1'b1 && s_commit_ready === 1'b1, "not ready in the first cycle after reset");
+      check(s_setup_ready === 1'b1 && s_commit_ready === 1'b1,
+            "not ready in the first cycle after reset");
       drain;
     end
   endtask
@@ -377,8 +390,8 @@ module jrt_div_gate_tb;
     while (next_vector < vector_count) traffic(1000);
     drain;
 
-    $display("div-gate: %0d vectors used, %0d cycles, setup %0d and commit %0d requests", next_vector, cycle,
-             accepted[0], accepted[1]);
+    $display("div-gate: %0d vectors used, %0d cycles, setup %0d and commit %0d requests",
+             next_vector, cycle, accepted[0], accepted[1]);
     $display("div-gate: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || next_vector != vector_count) $fatal(1, "div-gate: failed");
     $finish;

@@ -228,37 +228,37 @@ module jrt_xreset_tb;
     reg [511:0] triangle;
     begin
       // Node origin (-2, -2, -2) with a scale of 2^-4 on every axis
-      node             = 512'd0;
-      node[31:0]       = MINUS_TWO;
-      node[63:32]      = MINUS_TWO;
-      node[95:64]      = MINUS_TWO;
-      node[103:96]     = 8'd123;
-      node[111:104]    = 8'd123;
-      node[119:112]    = 8'd123;
+      node              = 512'd0;
+      node[31:0]        = MINUS_TWO;
+      node[63:32]       = MINUS_TWO;
+      node[95:64]       = MINUS_TWO;
+      node[103:96]      = 8'd123;
+      node[111:104]     = 8'd123;
+      node[119:112]     = 8'd123;
 
-      // Child 0 holds the triangle: x and y in [-0.0625, 1.0625], z in [-0.0625, 0.0625]
-      node[135:128]    = 8'd31;
-      node[143:136]    = 8'd31;
-      node[151:144]    = 8'd31;
-      node[159:152]    = 8'd49;
-      node[167:160]    = 8'd49;
-      node[175:168]    = 8'd33;
+      // Child 0 box, x and y in [-0.0625, 1.0625] and z in [-0.0625, 0.0625]
+      node[135:128]     = 8'd31;
+      node[143:136]     = 8'd31;
+      node[151:144]     = 8'd31;
+      node[159:152]     = 8'd49;
+      node[167:160]     = 8'd49;
+      node[175:168]     = 8'd33;
 
       // Child 0 is a leaf of one triangle at offset 1, children 1 to 3 are empty
-      node[327:320]    = 8'h02;
-      node[415:384]    = 32'd1;
+      node[327:320]     = 8'h02;
+      node[415:384]     = 32'd1;
 
       // Opaque triangle (0, 0, 0), (1, 0, 0), (0, 1, 0)
-      triangle         = 512'd0;
-      triangle[127:96] = ONE;
+      triangle          = 512'd0;
+      triangle[127:96]  = ONE;
       triangle[255:224] = ONE;
       triangle[319:288] = PRIMITIVE_ID;
       triangle[327:320] = 8'h01;
 
-      scene[0]         = node[255:0];
-      scene[1]         = node[511:256];
-      scene[2]         = triangle[255:0];
-      scene[3]         = triangle[511:256];
+      scene[0]          = node[255:0];
+      scene[1]          = node[511:256];
+      scene[2]          = triangle[255:0];
+      scene[3]          = triangle[511:256];
     end
   endtask
 
@@ -276,12 +276,12 @@ module jrt_xreset_tb;
     input [31:0] dz;
     input [3:0] status;
     begin
-      ray_beat0[port]           = {HUNDRED, ZERO, dz, ZERO, ZERO, oz, oy, ox};
-      expected_tag[port]        = 32'h0a5e_0000 + port;
-      ray_beat1[port]           = {REQ_W{1'b0}};
-      ray_beat1[port][31:0]     = expected_tag[port];
-      ray_beat1[port][55:48]    = 8'hff;
-      expected_status[port]     = status;
+      ray_beat0[port]        = {HUNDRED, ZERO, dz, ZERO, ZERO, oz, oy, ox};
+      expected_tag[port]     = 32'h0a5e_0000 + port;
+      ray_beat1[port]        = {REQ_W{1'b0}};
+      ray_beat1[port][31:0]  = expected_tag[port];
+      ray_beat1[port][55:48] = 8'hff;
+      expected_status[port]  = status;
     end
   endtask
 
@@ -355,13 +355,15 @@ module jrt_xreset_tb;
       end else if (!last) begin
         result_beat0[index] = data;
       end else begin
-        check(result_beat0[index][31:0] == expected_tag[index], "result tag differs from the ray's tag");
+        check(result_beat0[index][31:0] == expected_tag[index],
+              "result tag differs from the ray's tag");
         if (result_beat0[index][35:32] == RETRY) begin
           ray_sent[index] = 1'b0;
         end else begin
-          $display("xreset: port %0d tag %08x status %0d t %08x u %08x v %08x primitive %0d", index,
-                   result_beat0[index][31:0], result_beat0[index][35:32], result_beat0[index][95:64],
-                   data[31:0], data[63:32], result_beat0[index][127:96]);
+          $display("xreset: port %0d tag %08x status %0d t %08x u %08x v %08x primitive %0d",
+                   index, result_beat0[index][31:0], result_beat0[index][35:32],
+                   result_beat0[index][95:64], data[31:0], data[63:32],
+                   result_beat0[index][127:96]);
           check(result_beat0[index][35:32] == expected_status[index], "wrong status");
           if (expected_status[index] == HIT) begin
             check(result_beat0[index][95:64] == ONE, "hit t is not 1.0");
@@ -451,22 +453,22 @@ module jrt_xreset_tb;
 
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 1;
     data_outputs = $test$plusargs("data_outputs");
-    cycle          = 0;
-    failed         = 0;
-    checked        = 0;
-    checking       = 1'b0;
-    rays_on        = 1'b0;
-    read_head      = 0;
-    read_tail      = 0;
-    read_beat      = 0;
-    write_head     = 0;
-    write_tail     = 0;
-    write_beats    = 0;
-    reads          = 0;
-    writes         = 0;
-    ray_sent       = {PORTS{1'b0}};
-    ray_done       = {PORTS{1'b0}};
-    request_beat   = {PORTS{1'b0}};
+    cycle        = 0;
+    failed       = 0;
+    checked      = 0;
+    checking     = 1'b0;
+    rays_on      = 1'b0;
+    read_head    = 0;
+    read_tail    = 0;
+    read_beat    = 0;
+    write_head   = 0;
+    write_tail   = 0;
+    write_beats  = 0;
+    reads        = 0;
+    writes       = 0;
+    ray_sent     = {PORTS{1'b0}};
+    ray_done     = {PORTS{1'b0}};
+    request_beat = {PORTS{1'b0}};
     build_scene;
     make_ray(0, QUARTER, QUARTER, MINUS_ONE, ONE, HIT);
     make_ray(1, QUARTER, QUARTER, ONE, MINUS_ONE, HIT);
@@ -545,7 +547,8 @@ module jrt_xreset_tb;
     for (i = 0; i < RAY_TIMEOUT && ray_done != {PORTS{1'b1}}; i = i + 1) @(negedge clk);
     rays_on = 1'b0;
     check(ray_done == {PORTS{1'b1}}, "not every ray finished");
-    $display("xreset: %0d rays finished by cycle %0d, %0d reads, %0d writes", PORTS, cycle, reads, writes);
+    $display("xreset: %0d rays finished by cycle %0d, %0d reads, %0d writes", PORTS, cycle, reads,
+             writes);
     $display("xreset: %0d checks, %0d failed", checked, failed);
     if (failed != 0) $fatal(1, "xreset: failed");
     $finish;
@@ -574,20 +577,21 @@ module jrt_xreset_tb;
       checked       = checked + 1;
       if (value === 1'bx) begin
         failed = failed + 1;
-        if (failed <= MAX_FAIL_PRINTS) $display("FAIL cycle=%0d: %0s unknown after reset", cycle, name);
+        if (failed <= MAX_FAIL_PRINTS)
+          $display("FAIL cycle=%0d: %0s unknown after reset", cycle, name);
       end
     end
   endtask
 
   task check_control_flops;
     begin
-`include "control_flops.vh"
+      `include "control_flops.vh"
     end
   endtask
 
   task check_data_flops;
     begin
-`include "data_flops.vh"
+      `include "data_flops.vh"
     end
   endtask
 
