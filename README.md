@@ -239,8 +239,9 @@ flow runs on three cores (`PNR_CORES`).
 
 No unit of this release has finished routing yet. The divider pool
 (`make pnr UNIT=jrt_div_pool`, 23,677 cells after synthesis) was still in
-detailed routing on three cores of a loaded machine after 1 h 40 min, with
-6,523 violations after the router's first pass. Before detailed routing it
+detailed routing on three cores of a loaded machine after 2 h 10 min. The
+router's first pass left 6,523 violations (mostly end-of-line keep-out and
+spacing on M2 and M3), and its second pass was a third done with 4,892. Before detailed routing it
 had 24,896 cells at 42.0% utilization, and after global routing the flow
 found no setup or hold violation to repair and no antenna violation. Its
 worst setup slack there was +8.0 ps, on the clock gating check of an
