@@ -125,16 +125,9 @@ Spill writes
 ^^^^^^^^^^^^
 
 One staged block at a time is offered on the AXI master's spill-write port
-(``m_wr_*``). The contexts that may offer are those with a staged block that
-is not already on offer, that are RUNNING or DRAINING and that have write
-room (``s_ctx_wroom``, the master's ``m_ctx_wroom``). They take turns by
-weighted rotation: the context whose turn it is keeps the port for up to its
-weight in blocks while it has one to offer, and then the next such context
-after it takes a turn, with a new count of its weight. Within a context the
-blocks are taken in rotation over the pool. So with weights 1 and 15,
-context 0's staged block waits for at most 15 writes of context 1, and a
-context's staged writes are never held behind another context's beyond its
-weighted share of the port. An offer whose context loses its room or stops before it is
+(``m_wr_*``). It is picked in rotation among the staged blocks whose context
+is RUNNING or DRAINING and has write room (``s_ctx_wroom``, the master's
+``m_ctx_wroom``). An offer whose context loses its room or stops before it is
 taken is withdrawn, so a context at its cap never holds up another context's
 spills. The block is free again in the cycle the AXI master takes the write.
 The master then sends the address and data from its own buffer with AXI ID
@@ -261,8 +254,9 @@ handled by its tracker:
 Landing
 ^^^^^^^
 
-Blocks land one at a time, in the order in which they returned. A landing
-block is written into the slot's eight banks in the cycles in which a push
+Blocks land one at a time, in the order in which they returned, and the
+next block is read from the fill RAM in the cycle the last one is written, so
+blocks that return together land back to back. A landing block is written into the slot's eight banks in the cycles in which a push
 does not use them, because pushes come from box writeback, which never waits.
 A push uses at most three banks, so a landing usually takes one cycle. A landing that has not finished in its
 first four cycles raises ``m_gap_valid`` for one cycle, and box issue leaves
@@ -701,10 +695,12 @@ The specification puts a returned block in the ring within 26 cycles. Counted
 from the landing's first cycle the design holds this. Counted from the last
 read beat, as ``fill_landing_26`` in ``jrt_wait_chk`` counts, a landing that
 needs its gap takes 29 cycles, and a block that returns while others wait
-also waits for their landings, each of which can take 26 cycles. Neither case
-has come up in the top-level tests since blocks land in return order (``make
-test-top-deepshare`` prints a longest landing of 23 cycles), but neither is
-ruled out. Meeting 26 cycles from the last beat in every case would need the
+also waits for their landings, each of which can take 26 cycles. Blocks land
+back to back, which keeps the second case short. With a weighted order of
+the spill writes (since taken out again) ``make test-top-deepshare`` once
+reached 28 cycles from the last beat with a longest landing of 11 cycles, so
+the block had waited for the landings before it. With the back-to-back landing that test prints at most
+16 cycles, but neither case is ruled out. Meeting 26 cycles from the last beat in every case would need the
 gap to be asked for earlier or several blocks to land at once.
 
 A reissued chained ray that is deep and finds no block looks up once more

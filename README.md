@@ -84,7 +84,10 @@ eight cores with a synthesis run beside it. `make coverage` reached 984 of
 and hit all 33 cover points, the plan's 23 among them. The one branch
 missed was `jrt_mshr.v` line 332 (a staged drop held back by a fill), which
 the cache case `drop-beside-fill` reaches since, but `make coverage` has not
-been run again. `make formal` passed 3 of 3 and `make mutants` 30 of 30 (M18 by its proof).
+been run again. `make formal` passed 3 of 3 and `make mutants` 30 of 30 (M18
+by its proof) on that release. Row M21's line has left `jrt_intake` since,
+its replacement M33 survives `make test-intake` and is waived (see
+`doc/verification.rst`), and `make mutants` has not been run again.
 
 The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
@@ -107,8 +110,8 @@ Each figure names the make target that measured it.
 | Ray setup with the real divider, rays per cycle | 0.333 | `make test-setup` |
 | Scheduler unit, worst share error over 10,000-cycle windows at ESC_AGE 256 | 3.95% of the weight share (weights 1 to 15 and 15) | `make test-sched` |
 | Scheduler unit, largest wait at ESC_AGE 256 (bound 511) | 270 cycles | `make test-sched` |
-| Message protocol model, 2 threads, liveness included | 868,300 states, 286 s | `make model` |
-| Pipeline protocol model, 2 threads, liveness included | 270,751 states, 169 s | `make model` |
+| Message protocol model, 2 threads, liveness included | 868,300 states, 130 to 286 s | `make model` |
+| Pipeline protocol model, 2 threads, liveness included | 270,751 states, 60 to 169 s | `make model` |
 
 Synthesis with the stock flow at the ASAP7 slow corner and a 3.0 ns clock,
 before placement, with 40% of the cycle outside every port. The whole design
@@ -306,6 +309,21 @@ reason.
   two and four contexts, whose rays rarely wait on memory.
 - The weighted slot limit used for a clamped minimum can follow weight
   changes up to 130 cycles late.
+- Staged spill writes still leave in rotation over the blocks of the staging
+  pool, not by weighted rotation over contexts, so with weights 1 and 15
+  context 0's two blocks can wait behind the 23 of context 1.
+  `make test-stack-write-order` (listed in `dv/known_failing.txt`) checks
+  the weighted order and fails. A weighted rotation (a turn of up to the
+  context's weight in writes) passed that case and cut the deep waits of
+  `make test-top-deepshare` from 349 to 205 cycles, but took the deep waits
+  of `make test-top-stack` from 467 to 646 cycles and of `make
+  test-top-stack-brief` to 601, past the bound. Turns of up to twice the
+  weight plus two (712 cycles) or of the blocks staged at the start of the
+  turn (518 and 551) did not help either. In those tests context 0 has the
+  most deep rays at an equal weight, and a deep ray counts every cycle in
+  which one of its context's blocks is only reserved, so the deep list of
+  the context with the most spills grows once its writes are held to its
+  weighted turn.
 - The staging pool's shares use the programmed weights of the RUNNING and
   DRAINING contexts. After a weight is raised or a context is enabled,
   another context can hold more than its new share until its staged blocks
@@ -362,8 +380,14 @@ reason.
   short drain test fails on seed 107 (545 cycles). `make test-top-stack-wait`
   (stack-brief on seed 108) and `make test-top-drain-wait` (short drain on
   seed 107) run both cases in CI and are listed in `dv/known_failing.txt`.
-  The CI seeds pass, with box waits of up to 444 cycles (`test-top-stack`)
-  and 334 (`test-top-stack-brief`). In the runs traced before that change,
+  With the admission, setup order and landing changes of this release the
+  CI seed of `test-top-stack-brief` fails too: a deep ray waits 541 cycles
+  (slot 127), so the target is listed in `dv/known_failing.txt`, while
+  `test-top-stack` passes with 380. Without the back-to-back landing the two
+  trade places (`test-top-stack-brief` 384, `test-top-stack` 683), so the
+  seed-1 results of both targets rest on timing rather than on a bound.
+  Before these changes the CI seeds passed with box waits of up to 444
+  cycles (`test-top-stack`) and 334 (`test-top-stack-brief`). In the runs traced before that change,
   every late ray in the stack tests was a deep ray of context 0 issued from
   its deep list, and in drain a deep ray of context 3. Before the hit drop,
   `+test=all +short` failed only at seeds 104 (resume) and 107 (drain), the
@@ -372,9 +396,9 @@ reason.
   `test-top-instmask` stayed within the bound on all ten seeds (leaf waits
   up to 286 cycles).
 - `fill_landing_26` (a returned stack block in the ring within 26 cycles of
-  its last read beat) passes in every top-level target, with at most 23
+  its last read beat) passes in every top-level target, with at most 16
   cycles in `make test-top-deepshare`, since returned blocks land in the
-  order they returned. A landing that needs its gap still takes 29 cycles
+  order they returned and back to back. A landing that needs its gap still takes 29 cycles
   from the last beat (the gap rises at cycle 7 and the empty pick's
   writeback comes at cycle 29), so the bound holds only from the landing's
   first cycle in that case, and `make test-stack` prints 30 cycles to the
@@ -384,12 +408,12 @@ reason.
   depend on the AXI slave. Counter wrap at 2^32 is reached by no test. The
   park sequence is checked only from each slot's first ANYHIT record,
   because its value after reset is not specified. The setup and
-  object-space rows are judged (`setup_row_463`, `object_queue_row_72`), but
-  no test comes near them (90 of 463 and 35 of 72 cycles).
+  object-space rows are judged (`setup_row_508`, `object_queue_row_243`), but
+  no test comes near them (260 of 508 and 5 of 243 cycles).
 - The protocol message model runs 3 admissions instead of 4 to stay within
   its five-minute limit, so no run has three live rays after a slot is
-  reused. It took 286 s of its 300 s limit with 2 threads on a machine at a
-  load average near 15 (`make model`), and a run beside a proof and a
+  reused. It takes 130 s of its 300 s limit with 2 threads at a load average
+  near 11 and 286 s near 15 (`make model`), and a run beside a proof and a
   synthesis run was stopped at the limit, so a busy machine can make it fail
   on time. The pipeline model has no caps, contexts, sweep or AXI channel,
   and in it no waiter lacks a way or sees its line go pending.
