@@ -61,16 +61,18 @@ The test command, run by CI, is
 make ci
 ```
 
-It runs lint, elab, coverage, formal and mutants. The suite of `make test`
-runs once in CI, inside `make coverage`, which runs the same targets and seeds
-with every bound checker asserting on models that also count coverage, and
-fails on any failing test before it judges the coverage figures.
+It runs lint, elab, xreset, coverage, formal and mutants. The suite of
+`make test` runs once in CI, inside `make coverage`, which runs the same
+targets and seeds with every bound checker asserting on models that also
+count coverage, and fails on any failing test before it judges the coverage
+figures.
 
 | Target | What it checks | What it leaves out |
 |---|---|---|
 | `make lint` | Verilator -Wall and slang on every filelist in `rtl/` | Testbenches and checkers beyond what the filelists pull in |
 | `make test` | Every unit and top-level test on fixed seeds, with every bound checker asserting | The long runs and measurements (`test-*-long`, `test-*-sweep`, `measure-*`) |
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
+| `make xreset` | The whole block in Icarus from unknown values in every flip-flop and RAM: one reset cycle, every valid, ready, `irq`, `PREADY` and `PSLVERR` and every flip-flop that reaches them known in the first cycle after reset, then four rays through a two-record scene with their tags, statuses and hits checked | The payload outputs after reset (`make xreset-data`, known failing), and the synthesized netlist |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
 | `make formal` | Unbounded proofs of ready-list slot ownership and of MSHR merging with the drop of unsent reads, and a bounded proof of the scheduler wait, all at small sizes (`dv/formal/`) | Full sizes, and an unbounded scheduler proof |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants.tsv`, each against its test or an equivalence proof | Faults on lines outside the drawn rows |
@@ -91,11 +93,11 @@ The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
 at `-O1`, and the slower simulation costs far less than that.
 
-The tests need Verilator, slang, Yosys, a C++ compiler and Python 3 with
-numpy and softfloatpy, and the proofs need SymbiYosys and eqy with the yices and
-bitwuzla solvers.
-`.ci/run` installs the Python packages in a virtual environment and stops
-with a message if a tool is missing. `make model` runs the protocol models
+The tests need Verilator, slang, Yosys, Icarus Verilog, a C++ compiler and
+Python 3 with numpy and softfloatpy, and the proofs need SymbiYosys and eqy
+with the yices and bitwuzla solvers. `.ci/run` installs the Python packages
+in a virtual environment and Icarus (`iverilog`) with apt if it is missing,
+and stops with a message if another tool is missing. `make model` runs the protocol models
 with rumur and is not part of CI.
 
 ## Measured results
@@ -223,6 +225,43 @@ synthesis had already dropped the zero rows of the old bound operand. Each
 of the 24 still normalizes its step on its own, although the four children
 share one step per axis and side.
 
+The whole design is about two million cells, and the layout flow needs
+about 18 GB for 60,000 ASAP7 cells, so it is placed and routed unit by unit.
+`make pnr UNIT=<build>` takes one build through the stock OpenROAD flow with
+the same `syn/config.mk` and `syn/constraint.sdc` as `make synth`: one clock
+at 3.0 ns, 40% of the cycle outside every port, and minimum delays of 20 ps
+on the inputs and -20 ps on the outputs, so hold is checked at the ports as
+well. After the flow, `syn/corners.tcl` times the routed design at the slow
+(WC) and fast (BC) corners with the parasitics of the final extraction, and
+`scripts/pnr_report.py` prints cells, area, utilization, setup and hold
+slack and TNS at both corners, the router's DRC count, antenna violations,
+run time and peak memory. It fails on a missing report or a line it cannot
+read, and on any DRC or antenna violation or negative slack. `make
+pnr-report UNIT=<build>` prints the figures of a finished layout again. The
+flow runs on three cores (`PNR_CORES`).
+
+No unit of this release has finished routing yet. The divider pool
+(`make pnr UNIT=jrt_div_pool`, 23,677 cells after synthesis) was still in
+detailed routing on three cores of a loaded machine after 2 h 10 min. The
+router's first pass left 6,523 violations (mostly end-of-line keep-out and
+spacing on M2 and M3), and its second pass was a third done with 4,892. Before detailed routing it
+had 24,896 cells at 42.0% utilization, and after global routing the flow
+found no setup or hold violation to repair and no antenna violation. Its
+worst setup slack there was +8.0 ps, on the clock gating check of an
+engine's clock gate, and its worst hold slack +14.7 ps, both over the two
+corners with global-route parasitics. The MSHR, the AXI master and the
+result unit follow, one at a time.
+
+`make gate-div` simulates the routed netlist of the divider pool in Icarus
+with the PDK's cell models on the vectors of `make test-div` (every directed
+case and 2% of the random mix, 8,490 divides). Until the layout finishes it
+has been run only on the netlist after clock tree synthesis, where all
+8,503 checks passed in 9,038 cycles (10 min in Icarus). Every quotient
+matched softfloatpy with the RTL's latency of 8 cycles, all six engines were
+busy through the 1,200-cycle saturation window, each requester got half of
+the divides, and the ports closed and reopened as specified around a reset
+in mid-traffic.
+
 Top-level targets of the requirements, measured through the ports against
 the reference model on saturated cores (each a make target outside CI, run
 on this release's RTL; `doc/arch/measure.rst` explains each figure):
@@ -325,6 +364,14 @@ reason.
   reset edges). The AXI master's checker (`quiet_in_reset`) checks the AXI
   valids and readies in every reset cycle, and the register block's unit
   test checks `irq`, both of which held their value in that cycle before.
+  `make xreset` checks every ready, valid and `irq` of the block from the
+  first reset edge on, but only for the reset that starts the simulation.
+- After a reset from unknown values the AXI address, ID, AxUSER and write
+  data outputs and the result data are unknown, while every valid is low
+  (`make xreset-data`, listed in `dv/known_failing.txt`). The registers
+  behind them (the read address registers of `jrt_axi_master`, the write
+  staging registers of `jrt_axi_write` and the output records of
+  `jrt_result`) have no reset. `PRDATA` is known.
 - Deep box rays can still pass the 511-cycle bound. While some of a
   context's staging blocks wait for their spill writes and the last one is
   only reserved, its deep rays issue one per reservation, about 24 counted
@@ -398,10 +445,14 @@ reason.
   `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
   liberty views, and they do not follow the `jrt_` prefix.
 - The whole-design timing of `make synth` is before placement, and `make
-  pnr` has not been run on the whole design. Nets that cross kept unit
-  ports stay unbuffered there (in the first run one AO21x1 drove
-  `m_fill_set[0]` at 2,074 ps), so placement with buffering will move these
-  figures.
+  pnr` runs only unit by unit, because the whole design does not fit the
+  layout flow's memory on our machines. Nets that cross kept unit ports stay
+  unbuffered there (in the first run one AO21x1 drove `m_fill_set[0]` at
+  2,074 ps), so placement with buffering will move these figures.
+- No unit has finished `make pnr` in this release, so there are no routed
+  DRC, antenna or corner timing figures, and `make gate-div` has run only
+  on the divider pool's netlist after clock tree synthesis (written from the
+  flow's `4_1_cts.odb`), not on the routed one.
 - The box issue's staging release order, the spill unit's landing order and
   the node cache's hit mask came after the whole-design run of commit
   986bbd7 and have no whole-design figure (`jrt_spill` alone has +226.5 ps
