@@ -1152,6 +1152,7 @@ module jrt_top (
   wire replay_chained;
   wire box_q_valid;
   wire [NUM_SLOTS-1:0] box_q_pending;
+  wire box_retry_front;
 
   jrt_slot_queue #(
       .NUM_SET(3)
@@ -1234,7 +1235,6 @@ module jrt_top (
   wire [CTX_W-1:0] box_charge_ctx;
   wire box_esc_valid;
   wire [CTX_W-1:0] box_esc_ctx;
-  wire box_retry_front;
   wire [CTX_W-1:0] box_retry_ctx;
   wire shallow_front_valid;
   wire [SLOT_W-1:0] shallow_front_slot;
