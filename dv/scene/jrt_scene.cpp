@@ -375,6 +375,26 @@ Scene make_scene(const SceneOptions &options) {
       set_opacity(scene.world, rng, options.mixed_opacity);
       return scene;
     }
+    case SceneKind::kTwoInstances: {
+      // Two copies of one soup, the second moved by a small fraction of its size, so
+      // a ray aimed at a triangle of the first passes through both instance boxes
+      scene.name = "two-instances";
+      scene.blases.push_back(soup(rng, options.triangles, 2.0));
+      number(scene.blases[0], 0);
+      set_opacity(scene.blases[0], rng, options.mixed_opacity);
+      const double shift[2] = {0.0, 0.0625};
+      for (uint32_t i = 0; i < 2; i++) {
+        Instance inst;
+        for (int k = 0; k < 12; k++) inst.matrix[k] = k % 5 == 0 ? 1.0f : 0.0f;
+        for (int r = 0; r < 3; r++) inst.matrix[4 * r + 3] = float(-shift[i]);
+        inst.blas = 0;
+        inst.id = 200 + i;
+        inst.mask = 0xFF;
+        inst.flags = 0;
+        scene.instances.push_back(inst);
+      }
+      return scene;
+    }
   }
   number(scene.world, 0);
   set_opacity(scene.world, rng, options.mixed_opacity);

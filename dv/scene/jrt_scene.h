@@ -36,7 +36,7 @@ struct Scene {
   double extent() const;        // largest coordinate magnitude in world space
 };
 
-enum class SceneKind { kSoup, kGrid, kClosed, kAxisBoxes, kDeep, kInstanced, kSphere };
+enum class SceneKind { kSoup, kGrid, kClosed, kAxisBoxes, kDeep, kInstanced, kSphere, kTwoInstances };
 
 struct SceneOptions {
   SceneKind kind = SceneKind::kSoup;

@@ -222,13 +222,21 @@ void Bench::queue_ray(uint32_t port, uint32_t tag, uint64_t not_before) {
 
 void Bench::check_reset_outputs() {
   Vjrt_top &t = *top_;
-  if (t.s_ray_ready || t.s_resume_ready || t.s_apb_pready || t.m_axi_rready || t.m_axi_bready) {
-    fail("a ready output is high during reset");
+  const struct {
+    const char *name;
+    uint32_t value;
+  } outputs[] = {
+      {"s_ray_ready", t.s_ray_ready},     {"s_resume_ready", t.s_resume_ready}, {"s_apb_pready", t.s_apb_pready},
+      {"m_axi_rready", t.m_axi_rready},   {"m_axi_bready", t.m_axi_bready},     {"m_res_valid", t.m_res_valid},
+      {"m_axi_arvalid", t.m_axi_arvalid}, {"m_axi_awvalid", t.m_axi_awvalid},   {"m_axi_wvalid", t.m_axi_wvalid},
+      {"irq", t.irq},
+  };
+  for (const auto &output : outputs) {
+    if (output.value == 0) continue;
+    reset_output_failures++;
+    fail(std::string(output.name) + " is high in reset cycle " + std::to_string(reset_edges_ + 1) + " (cycle " +
+         std::to_string(cycle) + ")");
   }
-  if (t.m_res_valid || t.m_axi_arvalid || t.m_axi_awvalid || t.m_axi_wvalid) {
-    fail("a valid output is high during reset");
-  }
-  if (t.irq && reset_edges_ > 1) fail("irq high during reset");
 }
 
 void Bench::sample_outputs() {
@@ -237,8 +245,9 @@ void Bench::sample_outputs() {
   bool first_after = rst_n_ && rst_n_prev_ && !rst_n_prev2_;
   progress_ = false;
 
-  // Random power-up state is only defined after the first edge in reset
-  if (in_reset && reset_edges_ == 0) {
+  // Power-up state is random until the first edge in reset. A later reset is checked
+  // from its first cycle, before any edge has cleared the registers.
+  if (in_reset && reset_edges_ == 0 && !powered_up_) {
     AxiSlavePins idle;
     axi.sample(AxiMasterPins(), idle, true);
     return;
@@ -317,6 +326,7 @@ void Bench::sample_outputs() {
     RayInfo &ray = rays_[d.tag];
     ray.stage = 1;
     ray.accepted = cycle;
+    accepted_by_ctx_[ray.ctx & 15]++;
     d.active = false;
   }
 
@@ -397,7 +407,10 @@ void Bench::step() {
   sample_outputs();
   top_->clk = 1;
   top_->eval();
-  if (!rst_n_) reset_edges_++;
+  if (!rst_n_) {
+    reset_edges_++;
+    powered_up_ = true;
+  }
   rst_n_prev2_ = rst_n_prev_;
   rst_n_prev_ = rst_n_;
   cycle++;
@@ -447,6 +460,7 @@ void Bench::global_reset(unsigned cycles, bool busy_inputs, const std::function<
   for (auto &item : rays_) {
     if (item.second.stage == 1) {
       item.second.stage = 2;
+      accepted_by_ctx_[item.second.ctx & 15]--;
       open_rays_--;
       open_by_port_[item.second.port]--;
     }
@@ -841,12 +855,14 @@ void Bench::final_result(uint32_t port, RayInfo &ray, const ResultRecord &record
       fail("tag " + std::to_string(tag) + " got RETRY " + std::to_string(ray.retries) + " times");
     } else {
       ray.stage = 0;
+      accepted_by_ctx_[ray.ctx & 15]--;
       ray.anyhits = 0;
       ray.generation = ++generation_;
       queue_ray(ray.port, tag, cycle + 1 + rng.below(256));
       return;
     }
   }
+  if (ray.stage == 1) accepted_by_ctx_[ray.ctx & 15]--;
   ray.stage = 2;
   open_rays_--;
   open_by_port_[ray.port]--;

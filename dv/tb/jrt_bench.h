@@ -92,6 +92,8 @@ class Bench {
     return unsigned(ports_[port].by_context[ctx & 15].size());
   }
   unsigned open_rays() const { return open_rays_; }
+  // Rays of a context taken by the block and not yet answered
+  unsigned accepted(uint32_t ctx) const { return accepted_by_ctx_[ctx & 15]; }
   // Rays of a context whose ANYHIT was taken and whose resume is not yet sent
   unsigned parked_rays(uint32_t ctx) const;
   // Divides the model performed for each tag's prediction
@@ -111,6 +113,7 @@ class Bench {
   // Runs the final blocks and returns what they printed
   std::string end_simulation();
   bool dead() const { return dead_; }
+  bool irq_pin() const { return irq_prev_; }
   unsigned failures() const { return failed_; }
 
   // Hooks for measurements: one call at the start of every cycle, and one at
@@ -157,6 +160,8 @@ class Bench {
   ContextSetup setup[kContexts];
   uint32_t irq_enable = 0;
   bool first_cycle_ready_ok = true;
+  // Outputs seen high while rst_n was low
+  unsigned reset_output_failures = 0;
 
  private:
   struct RayInfo {
@@ -213,6 +218,7 @@ class Bench {
   std::unique_ptr<Vjrt_top> top_;
   std::map<uint32_t, RayInfo> rays_;
   unsigned open_rays_ = 0;
+  unsigned accepted_by_ctx_[kContexts] = {};
   unsigned open_by_port_[kPorts] = {};
   uint32_t next_tag_ = 1;
   unsigned generation_ = 0;
@@ -234,6 +240,7 @@ class Bench {
   bool rst_n_prev_ = false;
   bool rst_n_prev2_ = false;
   unsigned reset_edges_ = 0;
+  bool powered_up_ = false;
   bool busy_in_reset_ = false;
   bool irq_prev_ = false;
   uint64_t irq_enable_changed_ = 0;

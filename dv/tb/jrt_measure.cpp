@@ -43,22 +43,40 @@ struct Stream {
   uint64_t root = 0;
   size_t records = 0;
   Aim aim = Aim::kTriangle;
+  uint32_t flags = 0;
+  uint32_t policy = kAcceptAll;
+  unsigned instance_entries = 0;    // rays drawn again until the model enters this many
+  std::vector<Triangle> targets;    // world-space triangles to aim at
 };
 
-Stream load_stream(Bench &b, unsigned ctx, unsigned triangles, unsigned leaf, Aim aim, uint64_t seed) {
+Stream load_stream(Bench &b, unsigned ctx, unsigned triangles, unsigned leaf, Aim aim, uint64_t seed,
+                   SceneKind kind = SceneKind::kSoup, uint64_t offset = 0) {
   Stream s;
   s.ctx = ctx;
   s.aim = aim;
   SceneOptions scene_options;
-  scene_options.kind = SceneKind::kSoup;
+  scene_options.kind = kind;
   scene_options.seed = seed;
   scene_options.triangles = triangles;
   s.scene = make_scene(scene_options);
   BuildOptions build;
   build.max_leaf = leaf;
   Image image;
-  s.root = b.load_scene(s.scene, build, scene_base(ctx), 1u << ctx, &image);
+  s.root = b.load_scene(s.scene, build, scene_base(ctx) + offset, 1u << ctx, &image);
   s.records = image.memory.records().size();
+  s.targets = s.scene.world;
+
+  // The instances of a two-instance scene only translate, so the first one's
+  // triangles in world space are its BLAS moved back by its translation
+  if (kind == SceneKind::kTwoInstances) {
+    const Instance &first = s.scene.instances[0];
+    for (Triangle t : s.scene.blases[first.blas]) {
+      for (auto &v : t.v) {
+        for (int r = 0; r < 3; r++) v[r] -= first.matrix[4 * r + 3];
+      }
+      s.targets.push_back(t);
+    }
+  }
   return s;
 }
 
@@ -68,7 +86,7 @@ RayRequest random_ray(const Stream &s, Random &rng) {
   double from[3], to[3];
   for (double &c : from) c = rng.range(-radius, radius);
   if (s.aim == Aim::kTriangle) {
-    const Triangle &t = s.scene.world[rng.below(uint32_t(s.scene.world.size()))];
+    const Triangle &t = s.targets[rng.below(uint32_t(s.targets.size()))];
     double a = rng.unit(), c = rng.unit();
     if (a + c > 1) {
       a = 1 - a;
@@ -83,7 +101,7 @@ RayRequest random_ray(const Stream &s, Random &rng) {
     org[i] = fp_bits(float(from[i]));
     dir[i] = fp_bits(float(to[i] - from[i]));
   }
-  return RayRequest::make(org, dir, 0, kPosInf, 0, s.ctx, 0, 0xFF);
+  return RayRequest::make(org, dir, 0, kPosInf, 0, s.ctx, s.flags, 0xFF);
 }
 
 // What the model says each finished ray needed, summed per context while counting
@@ -147,6 +165,7 @@ class Feeder {
   bool counting = false;
   std::map<unsigned, Demand> demand;
   unsigned redrawn = 0;
+  unsigned unfit = 0;   // rays sent after 1,000 draws without the wanted shape
 
  private:
   struct Lane {
@@ -173,12 +192,16 @@ class Feeder {
     config.spill_base = spill_base(s.ctx);
     RayRequest ray = random_ray(s, bench_.rng);
     Prediction p = model_.predict(config, ray);
-    for (unsigned tries = 0; p.max_depth > kOnChipEntries && tries < 1000; tries++) {
+    auto redraw = [&s](const Prediction &q) {
+      return q.max_depth > kOnChipEntries || (s.instance_entries && q.instance_entries != s.instance_entries);
+    };
+    for (unsigned tries = 0; redraw(p) && tries < 1000; tries++) {
       redrawn++;
       ray = random_ray(s, bench_.rng);
       p = model_.predict(config, ray);
     }
-    uint32_t tag = bench_.send(port, ray, kAcceptAll);
+    if (redraw(p)) unfit++;
+    uint32_t tag = bench_.send(port, ray, s.policy);
     sent_[tag] = {index, s.ctx, p.box_steps, p.triangle_tests, bench_.divides_by_tag[tag]};
     bench_.divides_by_tag.erase(tag);
     lane.open++;
@@ -301,7 +324,7 @@ void print_per_ray(const char *label, const std::vector<unsigned> &contexts, con
 // carries rays of every context. Returns the largest deviation from weight / W,
 // relative to weight / W, or a negative value when no figure was measured.
 double saturated_share(const std::string &name, uint64_t seed, const std::vector<uint32_t> &weights, unsigned windows,
-                       uint64_t warm_up, bool quiet_checks) {
+                       uint64_t warm_up, bool quiet_checks, unsigned triangles = 96) {
   Bench b(name, seed, g_argc, g_argv);
   prepare(b, true);
   std::vector<unsigned> contexts;
@@ -310,8 +333,14 @@ double saturated_share(const std::string &name, uint64_t seed, const std::vector
     contexts.push_back(c);
     total_weight += weights[c];
   }
+  // Contexts that share a way get scenes 32 lines apart, so both stay in the cache
   std::vector<Stream> streams;
-  for (unsigned c : contexts) streams.push_back(load_stream(b, c, 96, 2, Aim::kVolume, seed + c));
+  size_t records = 0;
+  for (unsigned c : contexts) {
+    uint64_t offset = contexts.size() > 8 ? 0x800ull * (c / 8) : 0;
+    streams.push_back(load_stream(b, c, triangles, 2, Aim::kVolume, seed + c, SceneKind::kSoup, offset));
+    records = std::max(records, streams.back().records);
+  }
   b.global_reset(10);
 
   // Ways split evenly, no minimum slots
@@ -326,9 +355,16 @@ double saturated_share(const std::string &name, uint64_t seed, const std::vector
     return -1;
   }
 
+  // A context with no ray in the block has no ready box ray, which the ports can show.
+  // Whether a ray in the block is ready for a box test they cannot show.
   Feeder feeder(b);
   for (const Stream &s : streams) feeder.add_saturated(s, all_ports(), kCoreDepth);
-  b.on_cycle = [&feeder]() { feeder.tick(); };
+  std::vector<uint64_t> empty_cycles(contexts.size());
+  b.on_cycle = [&]() {
+    feeder.tick();
+    if (!feeder.counting) return;
+    for (size_t i = 0; i < contexts.size(); i++) empty_cycles[i] += b.accepted(contexts[i]) == 0;
+  };
   b.on_final = [&feeder](uint32_t tag, uint32_t status, uint64_t) { feeder.finished(tag, status); };
 
   // BOX_ISSUES at every window edge, the other counters at the first and last
@@ -383,9 +419,14 @@ double saturated_share(const std::string &name, uint64_t seed, const std::vector
     printf("%s\n", line.str().c_str());
   }
   print_per_ray("", contexts, first, last, feeder);
+  std::ostringstream empty;
+  for (size_t i = 0; i < contexts.size(); i++) empty << (i ? ", " : " ") << contexts[i] << ":" << empty_cycles[i];
+  printf("  measured cycles with no ray of the context in the block, so no ready box ray, by context:%s\n",
+         empty.str().c_str());
   printf("  %.3f box issues per cycle, %" PRIu64 " memory reads, %" PRIu64 " RETRY results, %" PRIu64
-         " port cycles without a ray offered, %u rays drawn again for their stack depth\n",
-         double(all_issues) / double(windows * kWindow), reads, retries, idle, feeder.redrawn);
+         " port cycles without a ray offered, %u rays drawn again for their stack depth, at most %zu records "
+         "per scene\n",
+         double(all_issues) / double(windows * kWindow), reads, retries, idle, feeder.redrawn, records);
   if (idle != 0) {
     no_figure(b, "a port went without a ray to offer, so the cores were not saturated");
     return -1;
@@ -404,14 +445,18 @@ std::string weight_text(const std::vector<uint32_t> &weights) {
   return text;
 }
 
-// Fair share on saturated cores: weights 1, 2, 3 and 6, then 1 and 15
+std::vector<uint32_t> ramp(unsigned count);
+
+// Fair share on saturated cores with a warm cache. Sixteen contexts get scenes of 20
+// triangles, which fit the one way that two of them share.
 int fairness(uint64_t seed) {
-  const std::vector<std::vector<uint32_t>> cases = {{1, 2, 3, 6}, {1, 15}};
+  const std::vector<std::vector<uint32_t>> cases = {{1, 2, 3, 6}, {1, 15}, {15, 15, 15, 1}, ramp(16)};
   bool all_met = true;
   std::vector<std::string> lines;
   for (size_t i = 0; i < cases.size(); i++) {
     std::string name = "measure-fairness-" + std::to_string(i + 1);
-    double worst = saturated_share(name, seed + i, cases[i], 8, 20000, false);
+    unsigned triangles = cases[i].size() > 8 ? 20 : 96;
+    double worst = saturated_share(name, seed + i, cases[i], 8, 20000, false, triangles);
     char text[256];
     if (worst < 0) {
       snprintf(text, sizeof text, "weights %s: no figure", weight_text(cases[i]).c_str());
@@ -525,22 +570,27 @@ struct IsolationRun {
   double divider_use = 0;   // the model's divides for the victim's rays over the divider's rate
   double box_per_ray = 0;
   double leaf_per_ray = 0;
+  double aggressor_miss_rate = 0;   // aggressor reads over aggressor box and leaf issues
 };
 
+// With missing set, each aggressor walks 8,192 triangles through one way of its own,
+// so most of its lookups miss
 IsolationRun isolation_run(uint64_t seed, bool aggressors, unsigned victim_open, uint32_t victim_weight,
-                           unsigned warm_up, unsigned measure_cycles) {
+                           unsigned warm_up, unsigned measure_cycles, bool missing = false) {
   std::string name = "measure-isolation-" + std::to_string(victim_open) + "-w" + std::to_string(victim_weight) +
-                     (aggressors ? "-shared" : "-solo");
+                     (missing ? "-missing" : "") + (aggressors ? "-shared" : "-solo");
   Bench b(name, seed, g_argc, g_argv);
   prepare(b, true);
   std::vector<Stream> streams;
   streams.push_back(load_stream(b, 0, 48, 4, Aim::kTriangle, seed));
-  for (unsigned c = 1; c < 4; c++) streams.push_back(load_stream(b, c, 2048, 4, Aim::kTriangle, seed + c));
+  for (unsigned c = 1; c < 4; c++) {
+    streams.push_back(load_stream(b, c, missing ? 8192 : 2048, 4, Aim::kTriangle, seed + c));
+  }
   b.global_reset(10);
   std::vector<ContextSetup> setups = setups_for(streams);
   setups[0].weight = victim_weight;
   setups[0].waymask = 0x0F;
-  for (unsigned c = 1; c < 4; c++) setups[c].waymask = 0xF0;
+  for (unsigned c = 1; c < 4; c++) setups[c].waymask = missing ? 0x08u << c : 0xF0;
   IsolationRun out;
   if (!b.configure(setups) || !raise_caps(b, streams)) {
     b.finish();
@@ -557,15 +607,15 @@ IsolationRun isolation_run(uint64_t seed, bool aggressors, unsigned victim_open,
   b.on_final = [&feeder](uint32_t tag, uint32_t status, uint64_t) { feeder.finished(tag, status); };
 
   b.run(warm_up);
-  const std::vector<unsigned> victim = {0};
-  Counters first, last;
+  const std::vector<unsigned> victim = {0}, others = {1, 2, 3};
+  Counters first, last, others_first, others_last;
   uint64_t reads0 = b.axi.stats.reads_by_ctx[0];
   uint64_t others0 = b.axi.stats.reads - b.axi.stats.reads_by_ctx[0];
   uint64_t idle0 = idle_port_cycles(b);
   uint64_t start = b.cycle;
-  bool ok = first.read(b, victim);
+  bool ok = first.read(b, victim) && others_first.read(b, others);
   feeder.counting = true;
-  ok = ok && run_to(b, start + measure_cycles) && last.read(b, victim);
+  ok = ok && run_to(b, start + measure_cycles) && last.read(b, victim) && others_last.read(b, others);
   feeder.counting = false;
   uint64_t idle = idle_port_cycles(b) - idle0;
   out.victim_reads = b.axi.stats.reads_by_ctx[0] - reads0;
@@ -577,12 +627,17 @@ IsolationRun isolation_run(uint64_t seed, bool aggressors, unsigned victim_open,
   out.divider_use = double(feeder.demand[0].divides) / (double(measure_cycles) * kDividesPerCycle);
   out.box_per_ray = out.done ? double(last.box[0] - first.box[0]) / out.done : 0;
   out.leaf_per_ray = out.done ? double(last.leaf[0] - first.leaf[0]) / out.done : 0;
+  uint64_t lookups = 0;
+  for (size_t i = 0; i < others.size(); i++) {
+    lookups += uint32_t(others_last.box[i] - others_first.box[i]) + uint32_t(others_last.leaf[i] - others_first.leaf[i]);
+  }
+  out.aggressor_miss_rate = lookups ? double(out.aggressor_reads) / double(lookups) : 0;
   printf("  %u open, weight %u, %s: %u rays in %u cycles (%.4f per cycle), box pipe %.3f, leaf pipe %.3f, divider "
          "%.3f, %.2f box and %.2f leaf issues per finished ray, victim reads %" PRIu64 ", aggressor reads %" PRIu64
-         ", %" PRIu64 " port cycles without a ray offered\n",
+         " (%.2f per aggressor lookup), %" PRIu64 " port cycles without a ray offered\n",
          victim_open, victim_weight, aggressors ? "with aggressors" : "solo", out.done, measure_cycles, out.rate,
          out.box_use, out.leaf_use, out.divider_use, out.box_per_ray, out.leaf_per_ray, out.victim_reads,
-         out.aggressor_reads, idle);
+         out.aggressor_reads, out.aggressor_miss_rate, idle);
   out.valid = ok && settle(b, &feeder, false) && (!aggressors || idle == 0);
   if (aggressors && idle != 0) printf("  a port went without a ray to offer, so the aggressors were not saturated\n");
   b.finish();
@@ -592,19 +647,45 @@ IsolationRun isolation_run(uint64_t seed, bool aggressors, unsigned victim_open,
 // Every case whose solo use is inside the victim's weighted share is judged
 int isolation(uint64_t seed) {
   const unsigned warm_up = 10000, cycles = 30000;
-  const unsigned loads[4] = {4, 8, 16, 32};
-  const uint32_t victim_weights[2] = {1, 4};
+  struct Case {
+    uint32_t weight;
+    unsigned open;
+    bool missing;
+  };
+  bool missing_only = false;
+  for (int i = 1; i < g_argc; i++) missing_only = missing_only || std::string(g_argv[i]) == "+missing_only";
+  std::vector<Case> cases;
+  for (uint32_t weight : {1u, 4u}) {
+    for (unsigned open : {4u, 8u, 16u, 32u}) {
+      if (!missing_only) cases.push_back({weight, open, false});
+    }
+  }
+  cases.push_back({1, 8, true});
   bool all_valid = true, all_met = true;
   unsigned judged = 0;
   std::vector<std::string> lines;
-  for (uint32_t weight : victim_weights) {
+  for (const Case &c : cases) {
+    uint32_t weight = c.weight;
+    unsigned open = c.open;
     double share = double(weight) / double(weight + 3);
-    for (unsigned open : loads) {
-      IsolationRun solo = isolation_run(seed, false, open, weight, warm_up, cycles);
-      IsolationRun shared = solo.valid ? isolation_run(seed, true, open, weight, warm_up, cycles) : IsolationRun();
-      char text[400];
+    {
+      IsolationRun solo = isolation_run(seed, false, open, weight, warm_up, cycles, c.missing);
+      IsolationRun shared =
+          solo.valid ? isolation_run(seed, true, open, weight, warm_up, cycles, c.missing) : IsolationRun();
+      char text[500];
+      const char *label = c.missing ? " against aggressors that miss" : "";
       if (!solo.valid || !shared.valid || solo.done == 0) {
-        snprintf(text, sizeof text, "victim weight %u, %u open: no figure, a run did not finish cleanly", weight, open);
+        snprintf(text, sizeof text, "victim weight %u, %u open%s: no figure, a run did not finish cleanly", weight,
+                 open, label);
+        all_valid = false;
+        lines.push_back(text);
+        continue;
+      }
+      // Aggressors that miss on fewer than half their lookups do not make this case
+      if (c.missing && shared.aggressor_miss_rate < 0.5) {
+        snprintf(text, sizeof text,
+                 "victim weight %u, %u open%s: no figure, the aggressors missed on only %.2f of their lookups",
+                 weight, open, label, shared.aggressor_miss_rate);
         all_valid = false;
         lines.push_back(text);
         continue;
@@ -622,14 +703,17 @@ int isolation(uint64_t seed) {
         judged++;
         all_met = all_met && kept >= 0.9;
         snprintf(text, sizeof text,
-                 "victim weight %u (share %.3f), %u open: keeps %.1f%% of its solo rate, solo use box %.3f, leaf "
-                 "%.3f, divider %.3f, inside its share (target at least 90%%): %s",
-                 weight, share, open, 100 * kept, solo.box_use, solo.leaf_use, solo.divider_use, verdict(kept >= 0.9));
+                 "victim weight %u (share %.3f), %u open%s: keeps %.1f%% of its solo rate, solo use box %.3f, leaf "
+                 "%.3f, divider %.3f, aggressor reads per lookup %.2f, inside its share (target at least 90%%): %s",
+                 weight, share, open, label, 100 * kept, solo.box_use, solo.leaf_use, solo.divider_use,
+                 shared.aggressor_miss_rate, verdict(kept >= 0.9));
       } else {
         snprintf(text, sizeof text,
-                 "victim weight %u (share %.3f), %u open: keeps %.1f%% of its solo rate, solo use box %.3f, leaf "
-                 "%.3f, divider %.3f, not judged because the victim alone uses more than its share of the%s",
-                 weight, share, open, 100 * kept, solo.box_use, solo.leaf_use, solo.divider_use, outside.c_str());
+                 "victim weight %u (share %.3f), %u open%s: keeps %.1f%% of its solo rate, solo use box %.3f, leaf "
+                 "%.3f, divider %.3f, aggressor reads per lookup %.2f, not judged because the victim alone uses "
+                 "more than its share of the%s",
+                 weight, share, open, label, 100 * kept, solo.box_use, solo.leaf_use, solo.divider_use,
+                 shared.aggressor_miss_rate, outside.c_str());
       }
       lines.push_back(text);
     }
@@ -696,122 +780,214 @@ int isolation_smoke(uint64_t seed) {
   return b.finish();
 }
 
-// One line of the wait checker, or false when it is missing
-bool checker_value(const std::string &text, const std::string &key, uint64_t &value) {
-  size_t at = text.find(key);
-  if (at == std::string::npos) return false;
-  value = strtoull(text.c_str() + at + key.size(), nullptr, 10);
-  return true;
+// One figure of the checker's lines, or false when it is missing
+bool checker_value_in(const std::vector<std::string> &lines, const std::string &key, uint64_t &value) {
+  for (const auto &line : lines) {
+    size_t at = line.find(key);
+    if (at == std::string::npos) continue;
+    value = strtoull(line.c_str() + at + key.size(), nullptr, 10);
+    return true;
+  }
+  return false;
 }
 
-// Bounded wait on saturated cores. The wait checker times every ready ray in every
-// list and prints its figures when the simulation ends. The run counts violations
-// instead of stopping (+wait_report_only), so the figures are printed either way.
-bool wait_case(const std::string &name, uint64_t seed, const std::vector<uint32_t> &weights, std::string &summary) {
-  Bench b(name, seed, g_argc, g_argv);
-  prepare(b, true);
+// The end-of-run lines of the wait and bound checkers, without the per-ray lines
+std::vector<std::string> checker_lines(const std::string &text) {
+  std::vector<std::string> lines;
+  std::istringstream in(text);
+  std::string line;
+  while (std::getline(in, line)) {
+    bool ours = line.rfind("wait-check:", 0) == 0 || line.rfind("bound-check:", 0) == 0 ||
+                line.rfind("commit-turn:", 0) == 0;
+    if (ours && line.find("late ray") == std::string::npos && line.find("still waiting") == std::string::npos) {
+      lines.push_back(line);
+    }
+  }
+  return lines;
+}
+
+// The figure after "max=" on the first checker line that names the path
+bool path_max(const std::vector<std::string> &lines, const std::string &name, uint64_t &value) {
+  for (const auto &line : lines) {
+    size_t at = line.find(name);
+    size_t key = at == std::string::npos ? at : line.find("max=", at);
+    if (key == std::string::npos) continue;
+    value = strtoull(line.c_str() + key + 4, nullptr, 10);
+    return true;
+  }
+  return false;
+}
+
+struct PathWaits {
+  bool found = false;          // the setup, box and leaf lines are there
+  uint64_t largest = 0;
+  uint64_t violations = 0;
+  std::string text;            // "setup 57, object-space 12, ..."
+  std::string escalations;     // the checker's own escalation lines
+};
+
+PathWaits path_waits(const std::vector<std::string> &lines) {
+  const std::pair<const char *, const char *> paths[] = {
+      {"setup", "list=setup"}, {"object-space", "object queue"}, {"box", "list=box"},   {"deep", "wait-check: deep"},
+      {"leaf", "list=leaf"},   {"reissues", "reissue"},         {"held records", "held"}, {"finish", "turn: finish"},
+      {"resume", " resume max"},
+  };
+  PathWaits out;
+  unsigned core = 0;
+  for (const auto &path : paths) {
+    uint64_t value = 0;
+    bool seen = path_max(lines, path.second, value);
+    if (seen && (std::string(path.first) == "setup" || std::string(path.first) == "box" ||
+                 std::string(path.first) == "leaf")) {
+      core++;
+    }
+    if (seen) out.largest = std::max(out.largest, value);
+    out.text += std::string(out.text.empty() ? "" : ", ") + path.first + " " +
+                (seen ? std::to_string(value) : std::string("not reported"));
+  }
+  out.found = core == 3 && checker_value_in(lines, "wait-check: violations=", out.violations);
+  for (const auto &line : lines) {
+    if (line.find("escalation") != std::string::npos) out.escalations += "\n    " + line;
+  }
+  return out;
+}
+
+// A saturated run of the given streams from reset, with figures over the measured cycles
+struct SaturatedFigures {
+  bool clean = false;
+  uint64_t idle = 0;
+  uint64_t cycles = 0;
+  double worst_share = 0;
+  Counters first, last;
+  PathWaits waits;
+  std::vector<std::string> checker;
+};
+
+SaturatedFigures saturated_run(Bench &b, const std::vector<Stream> &streams, const std::vector<uint32_t> &weights,
+                               unsigned warm_up, unsigned measure) {
+  SaturatedFigures out;
   std::vector<unsigned> contexts;
   uint32_t total_weight = 0;
-  for (unsigned c = 0; c < weights.size(); c++) {
-    contexts.push_back(c);
-    total_weight += weights[c];
-  }
-  std::vector<Stream> streams;
-  for (unsigned c : contexts) streams.push_back(load_stream(b, c, 96, 2, Aim::kTriangle, seed + c));
-  b.global_reset(10);
+  for (const Stream &s : streams) contexts.push_back(s.ctx);
+  for (uint32_t w : weights) total_weight += w;
   unsigned ways = std::max<unsigned>(1, 8 / unsigned(contexts.size()));
   std::vector<ContextSetup> setups = setups_for(streams);
-  for (unsigned c : contexts) {
-    setups[c].weight = weights[c];
-    setups[c].waymask = ((1u << ways) - 1) << ((ways * c) % 8);
+  for (size_t i = 0; i < contexts.size(); i++) {
+    setups[contexts[i]].weight = weights[i];
+    setups[contexts[i]].waymask = ((1u << ways) - 1) << ((ways * contexts[i]) % 8);
   }
   if (!b.configure(setups) || !raise_caps(b, streams)) {
-    no_figure(b, "the contexts could not be configured");
-    summary = "no figure";
-    return false;
+    b.fail("the contexts could not be configured");
+    return out;
   }
   Feeder feeder(b);
   for (const Stream &s : streams) feeder.add_saturated(s, all_ports(), kCoreDepth);
   b.on_cycle = [&feeder]() { feeder.tick(); };
   b.on_final = [&feeder](uint32_t tag, uint32_t status, uint64_t) { feeder.finished(tag, status); };
 
-  b.run(10000);
-  Counters first, last;
-  bool ok = first.read(b, contexts);
+  b.run(warm_up);
+  bool ok = out.first.read(b, contexts);
   uint64_t idle0 = idle_port_cycles(b);
+  uint64_t start = b.cycle;
   feeder.counting = true;
-  ok = ok && run_to(b, b.cycle + 50000) && last.read(b, contexts);
+  ok = ok && run_to(b, b.cycle + measure) && out.last.read(b, contexts);
   feeder.counting = false;
-  uint64_t idle = idle_port_cycles(b) - idle0;
-  bool clean = ok && settle(b, &feeder, false);
+  out.cycles = b.cycle - start;
+  out.idle = idle_port_cycles(b) - idle0;
+  out.clean = ok && settle(b, &feeder, false);
 
-  // Box shares and issues per ray over the 50,000 cycles
   uint64_t sum = 0;
-  uint32_t escalations = 0;
-  for (size_t i = 0; i < contexts.size(); i++) {
-    sum += uint32_t(last.box[i] - first.box[i]);
-    escalations += last.escalations[i] - first.escalations[i];
-  }
-  double worst_share = 0;
+  for (size_t i = 0; i < contexts.size(); i++) sum += uint32_t(out.last.box[i] - out.first.box[i]);
   std::ostringstream shares;
   for (size_t i = 0; i < contexts.size(); i++) {
     double want = double(weights[i]) / total_weight;
-    double share = sum ? double(uint32_t(last.box[i] - first.box[i])) / double(sum) : 0;
-    worst_share = std::max(worst_share, std::fabs(share / want - 1));
+    double share = sum ? double(uint32_t(out.last.box[i] - out.first.box[i])) / double(sum) : 0;
+    out.worst_share = std::max(out.worst_share, std::fabs(share / want - 1));
     char text[32];
     snprintf(text, sizeof text, " %.4f/%.4f", share, want);
     shares << text;
   }
-  printf("  box share against weight share over 50,000 cycles:%s\n", shares.str().c_str());
-  print_per_ray("", contexts, first, last, feeder);
-  printf("  %u escalations counted over 50,000 cycles, %" PRIu64 " port cycles without a ray offered\n", escalations,
-         idle);
+  printf("  box share against weight share over %" PRIu64 " cycles:%s\n", out.cycles, shares.str().c_str());
+  print_per_ray("", contexts, out.first, out.last, feeder);
+  printf("  %" PRIu64 " port cycles without a ray offered, %u rays drawn again, %u sent without the wanted shape\n",
+         out.idle, feeder.redrawn, feeder.unfit);
   b.finish();
+  out.checker = checker_lines(b.end_simulation());
+  out.waits = path_waits(out.checker);
+  return out;
+}
 
-  // The checker's lines
-  std::string text = b.end_simulation();
-  const char *lists[3] = {"setup", "box", "leaf"};
-  uint64_t largest[3] = {}, issued[3] = {}, checker_escalations = 0, violations = 0;
-  bool found = checker_value(text, "wait-check: escalations=", checker_escalations) &&
-               checker_value(text, "wait-check: violations=", violations);
-  for (int i = 0; i < 3; i++) {
-    std::string head = std::string("wait-check: list=") + lists[i] + " max=";
-    found = found && checker_value(text, head, largest[i]);
-    size_t at = text.find(head);
-    found = found && at != std::string::npos &&
-            checker_value(text.substr(at, text.find('\n', at) - at), "issued=", issued[i]);
+// ESCALATIONS counts a context's escalations in all three schedulers together
+std::string escalation_text(const std::vector<unsigned> &contexts, const SaturatedFigures &f) {
+  std::string text = "ESCALATIONS by context";
+  uint32_t sum = 0;
+  for (size_t i = 0; i < contexts.size(); i++) {
+    uint32_t count = f.last.escalations[i] - f.first.escalations[i];
+    sum += count;
+    text += (i ? ", " : " ") + std::to_string(contexts[i]) + ":" + std::to_string(count);
   }
-  char line[400];
-  if (!found) {
-    snprintf(line, sizeof line, "weights %s: no figure, the wait checker's end-of-run lines are missing",
-             weight_text(weights).c_str());
-    summary = line;
+  text += " (" + std::to_string(sum) + " in all)";
+  bool split = false;
+  for (const char *pipeline : {"setup", "box", "leaf"}) {
+    split = split || f.waits.escalations.find(pipeline) != std::string::npos;
+  }
+  if (!split) text += ". Per pipeline they are not visible, because no register or checker line splits them.";
+  text += " The checker's escalation lines:" + (f.waits.escalations.empty() ? " none" : f.waits.escalations);
+  return text;
+}
+
+std::string weight_list(const std::vector<uint32_t> &weights) {
+  if (weights.size() == 16) return "sixteen contexts at 1 to 15 and 15";
+  if (weights.size() == 15) return "weights 1 to 15";
+  std::string text = "weights";
+  for (size_t i = 0; i < weights.size(); i++) text += (i ? ", " : " ") + std::to_string(weights[i]);
+  return text;
+}
+
+// Bounded wait on saturated cores. The run counts violations instead of stopping
+// (+wait_report_only), so the checker's figures are printed either way.
+bool wait_case(const std::string &name, uint64_t seed, const std::vector<uint32_t> &weights, std::string &summary) {
+  Bench b(name, seed, g_argc, g_argv);
+  prepare(b, true);
+  std::vector<Stream> streams;
+  std::vector<unsigned> contexts;
+  for (unsigned c = 0; c < weights.size(); c++) {
+    contexts.push_back(c);
+    streams.push_back(load_stream(b, c, 96, 2, Aim::kTriangle, seed + c));
+  }
+  b.global_reset(10);
+  SaturatedFigures f = saturated_run(b, streams, weights, 10000, 50000);
+  printf("  %s\n", escalation_text(contexts, f).c_str());
+
+  if (!f.waits.found) {
+    summary = weight_list(weights) + ": no figure, the wait checker's end-of-run lines are missing";
     return false;
   }
-  if (issued[0] == 0 || issued[1] == 0 || issued[2] == 0) {
-    snprintf(line, sizeof line, "weights %s: no figure, the wait checker saw no issue in a list",
-             weight_text(weights).c_str());
-    summary = line;
-    return false;
-  }
-  bool met = clean && idle == 0 && largest[0] <= kWaitTarget && largest[1] <= kWaitTarget &&
-             largest[2] <= kWaitTarget && violations == 0;
+  bool met = f.clean && f.idle == 0 && f.waits.largest <= kWaitTarget && f.waits.violations == 0;
+  char line[600];
   snprintf(line, sizeof line,
-           "weights %s: largest wait setup %" PRIu64 ", box %" PRIu64 ", leaf %" PRIu64 " cycles (target %" PRIu64
-           " at most) over %" PRIu64 ", %" PRIu64 " and %" PRIu64 " issues, %" PRIu64 " violations, %" PRIu64
-           " escalations in the whole run, worst box-share deviation %.1f%%%s%s: %s",
-           weight_text(weights).c_str(), largest[0], largest[1], largest[2], kWaitTarget, issued[0], issued[1],
-           issued[2], violations,
-           checker_escalations, 100 * worst_share, clean ? "" : ", the run did not finish cleanly",
-           idle == 0 ? "" : ", the cores were not saturated", verdict(met));
+           "%s: largest wait per path %s cycles (target %" PRIu64 " at most), %" PRIu64
+           " violations, worst box-share deviation %.1f%%%s%s: %s",
+           weight_list(weights).c_str(), f.waits.text.c_str(), kWaitTarget, f.waits.violations,
+           100 * f.worst_share, f.clean ? "" : ", the run did not finish cleanly",
+           f.idle == 0 ? "" : ", the cores were not saturated", verdict(met));
   summary = line;
+  uint32_t sum = 0;
+  for (size_t i = 0; i < contexts.size(); i++) sum += f.last.escalations[i] - f.first.escalations[i];
+  summary += ", " + std::to_string(sum) + " escalations";
   return met;
 }
 
+std::vector<uint32_t> ramp(unsigned count) {
+  std::vector<uint32_t> weights;
+  for (uint32_t w = 1; w <= 15; w++) weights.push_back(w);
+  if (count == 16) weights.push_back(15);
+  return weights;
+}
+
+// The three worst weight sets of the wait budget
 int wait_bound(uint64_t seed) {
-  std::vector<uint32_t> fifteen;
-  for (uint32_t w = 1; w <= 15; w++) fifteen.push_back(w);
-  const std::vector<std::vector<uint32_t>> cases = {{15, 15, 15, 1}, fifteen};
+  const std::vector<std::vector<uint32_t>> cases = {{15, 15, 15, 1}, ramp(15), ramp(16)};
   bool all_met = true;
   std::vector<std::string> lines;
   for (size_t i = 0; i < cases.size(); i++) {
@@ -822,6 +998,71 @@ int wait_bound(uint64_t seed) {
   for (const auto &line : lines) printf("measure-wait: %s\n", line.c_str());
   printf("measure-wait: %u passed, %u failed\n", all_met ? 1u : 0u, all_met ? 0u : 1u);
   return all_met ? 0 : 1;
+}
+
+// Every hit parks: non-opaque rays on leaves of four triangles, every candidate ignored
+// so the ray walks on, on saturated cores
+int parked(uint64_t seed) {
+  const std::vector<uint32_t> weights = {1, 2, 3, 6};
+  Bench b("measure-parked", seed, g_argc, g_argv);
+  prepare(b, true);
+  b.resume_delay_max = 20;
+  std::vector<Stream> streams;
+  std::vector<unsigned> contexts;
+  for (unsigned c = 0; c < weights.size(); c++) {
+    contexts.push_back(c);
+    streams.push_back(load_stream(b, c, 96, 4, Aim::kTriangle, seed + c));
+    streams.back().flags = JRT_RAY_FORCE_NON_OPAQUE;
+    streams.back().policy = kIgnoreAll;
+  }
+  b.global_reset(10);
+  unsigned anyhits0 = 0;
+  b.on_result_beat0 = [&anyhits0](uint32_t, const uint32_t beat0[4]) {
+    if ((beat0[1] & 0xF) == kAnyHit) anyhits0++;
+  };
+  SaturatedFigures f = saturated_run(b, streams, weights, 10000, 30000);
+  printf("  %s\n", escalation_text(contexts, f).c_str());
+  uint64_t leaf = 0, box = 0;
+  for (size_t i = 0; i < contexts.size(); i++) {
+    leaf += uint32_t(f.last.leaf[i] - f.first.leaf[i]);
+    box += uint32_t(f.last.box[i] - f.first.box[i]);
+  }
+  double cycles = double(std::max<uint64_t>(f.cycles, 1));
+  bool met = f.waits.found && f.clean && f.idle == 0 && f.waits.largest <= kWaitTarget && f.waits.violations == 0;
+  printf("measure-parked: %.3f leaf issues and %.3f box issues per cycle, %u ANYHIT records in the run, largest "
+         "wait per path %s cycles (target %" PRIu64 " at most), %" PRIu64 " violations%s%s: %s\n",
+         double(leaf) / cycles, double(box) / cycles, anyhits0, f.waits.text.c_str(), kWaitTarget,
+         f.waits.violations, f.clean ? "" : ", the run did not finish cleanly",
+         f.idle == 0 ? "" : ", the cores were not saturated", f.waits.found ? verdict(met) : "no figure");
+  printf("measure-parked: %u passed, %u failed\n", met ? 1u : 0u, met ? 0u : 1u);
+  return met ? 0 : 1;
+}
+
+// Every ray enters two instances of one soup, on saturated cores at weights 1 and 15
+int instances(uint64_t seed) {
+  const std::vector<uint32_t> weights = {1, 15};
+  Bench b("measure-instances", seed, g_argc, g_argv);
+  prepare(b, true);
+  std::vector<Stream> streams;
+  std::vector<unsigned> contexts;
+  for (unsigned c = 0; c < weights.size(); c++) {
+    contexts.push_back(c);
+    streams.push_back(load_stream(b, c, 48, 4, Aim::kTriangle, seed + c, SceneKind::kTwoInstances));
+    streams.back().instance_entries = 2;
+  }
+  b.global_reset(10);
+  SaturatedFigures f = saturated_run(b, streams, weights, 10000, 30000);
+  printf("  %s\n", escalation_text(contexts, f).c_str());
+  uint64_t object = 0;
+  bool object_seen = path_max(f.checker, "object queue", object);
+  bool met = f.waits.found && f.clean && f.idle == 0 && f.waits.largest <= kWaitTarget && f.waits.violations == 0;
+  printf("measure-instances: object-space queue largest wait %s, largest wait per path %s cycles (target %" PRIu64
+         " at most), %" PRIu64 " violations%s%s: %s\n",
+         object_seen ? std::to_string(object).c_str() : "not reported", f.waits.text.c_str(), kWaitTarget,
+         f.waits.violations, f.clean ? "" : ", the run did not finish cleanly",
+         f.idle == 0 ? "" : ", the cores were not saturated", f.waits.found ? verdict(met) : "no figure");
+  printf("measure-instances: %u passed, %u failed\n", met ? 1u : 0u, met ? 0u : 1u);
+  return met ? 0 : 1;
 }
 
 // Throughput: coherent primary rays of a pinhole camera in pixel order on saturated
@@ -1011,6 +1252,8 @@ int jrt_measure_main(int argc, char **argv) {
   if (which == "isolation") return isolation(seed ? seed : 33);
   if (which == "isolation-smoke") return isolation_smoke(seed ? seed : 34);
   if (which == "wait") return wait_bound(seed ? seed : 35);
+  if (which == "parked") return parked(seed ? seed : 37);
+  if (which == "instances") return instances(seed ? seed : 38);
   if (which == "throughput") return throughput(seed ? seed : 1);
   printf("unknown measurement %s\n", which.c_str());
   return 2;

@@ -6,8 +6,8 @@ int jrt_top_tests_main(int argc, char **argv);
 int jrt_measure_main(int argc, char **argv);
 
 int main(int argc, char **argv) {
-  static const char *const kMeasurements[] = {"fairness",        "share", "saturated",  "isolation",
-                                              "isolation-smoke", "wait",  "throughput"};
+  static const char *const kMeasurements[] = {"fairness", "share",      "saturated", "isolation", "isolation-smoke",
+                                              "wait",     "throughput", "parked",    "instances"};
   std::string which;
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+test=", 6) == 0) which = argv[i] + 6;

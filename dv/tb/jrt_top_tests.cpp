@@ -862,6 +862,17 @@ int test_reset(uint64_t seed) {
       b.run(300 + b.rng.below(400));
       b.expect(b.open_rays() > 0, "rays in flight before the global reset");
 
+      // The second reset meets a raised interrupt from an idle context's drain
+      if (round == 1) {
+        bool slverr = false;
+        b.apb_write(JRT_REG_IRQ_ENABLE, 1u << 9, slverr);
+        b.command(9, JRT_CMD_ENABLE);
+        b.command(9, JRT_CMD_DRAIN);
+        b.wait_state(9, JRT_STATE_DISABLED, 5000);
+        b.run(4);
+        b.expect(b.irq_pin(), "irq low after an enabled drain event");
+      }
+
       b.global_reset(5 + b.rng.below(5), true, [&]() { b.apb_prime(JRT_REG_ID, false, 0); });
       std::vector<Expectation> expect;
       for (uint32_t p = 0; p < kPorts; p++) {
@@ -1344,12 +1355,15 @@ int test_deepshare(uint64_t seed) {
     uint64_t first_edge = b.cycle + 16;
     uint64_t idle_before = 0;
     for (unsigned p = 0; p < kPorts; p++) idle_before += b.core_idle_cycles[p];
-    std::vector<uint32_t> previous(2), current(2);
+    std::vector<uint32_t> previous(2), current(2), spills_first(2), spills_last(2);
     double worst = 0;
     uint64_t all_issues = 0;
     for (unsigned k = 0; k <= windows && !b.dead(); k++) {
       while (b.cycle < first_edge + k * window && !b.dead()) b.step();
       for (uint32_t c = 0; c < 2; c++) b.apb_read(JRT_CNT_REG(c, JRT_CNT_BOX_ISSUES), current[c]);
+      for (uint32_t c = 0; c < 2; c++) {
+        b.apb_read(JRT_CNT_REG(c, JRT_CNT_SPILLS), k == 0 ? spills_first[c] : spills_last[c]);
+      }
       if (k > 0) {
         uint32_t sum = (current[0] - previous[0]) + (current[1] - previous[1]);
         all_issues += sum;
@@ -1371,6 +1385,13 @@ int test_deepshare(uint64_t seed) {
     printf("  worst share deviation %.2f%% of the weight share (target within 5%%), %.3f box issues per "
            "cycle, %u rays past 8 entries, %" PRIu64 " spill writes, %" PRIu64 " port cycles without a ray\n",
            100 * worst, double(all_issues) / double(windows * window), deep_rays, b.axi.stats.writes, idle);
+
+    // Each deep issue stages one spill block, so SPILLS gives the deep issue rate
+    for (uint32_t c = 0; c < 2; c++) {
+      double rate = double(spills_last[c] - spills_first[c]) / double(windows * window);
+      printf("  context %u (weight %u): %.4f deep issues per cycle from SPILLS, one per %.1f cycles\n", c, weights[c],
+             rate, rate > 0 ? 1 / rate : 0.0);
+    }
     b.expect(idle == 0, "a port had no ray to offer, so the cores were not saturated");
     b.expect(all_issues > 0, "no box issues counted");
     b.expect(worst <= 0.05, "a box share is more than 5% away from its weight share");
@@ -1387,8 +1408,8 @@ struct PortCounts {
 
 // Per-context counters and occupancy registers against the ports, read under traffic so
 // that many reads fall in a cycle with an update, then cleared by a context reset
-int test_counters(uint64_t seed) {
-  Bench b("top-counters", seed, g_argc, g_argv);
+int counters_run(const char *name, uint64_t seed, bool exact_outstanding) {
+  Bench b(name, seed, g_argc, g_argv);
   std::vector<World> worlds;
   std::vector<SceneSpec> specs = {{SceneKind::kDeep, 0, 40, true, false, 1}, kStandard[0], kStandard[1]};
   specs[1].mixed = specs[2].mixed = true;
@@ -1417,7 +1438,7 @@ int test_counters(uint64_t seed) {
 
     const char *names[4] = {"CACHE_MISSES", "SPILLS", "FILLS", "ANYHITS"};
     const uint32_t offsets[4] = {JRT_CNT_CACHE_MISSES, JRT_CNT_SPILLS, JRT_CNT_FILLS, JRT_CNT_ANYHITS};
-    unsigned reads = 0, same_cycle = 0, busy_occupancy = 0;
+    unsigned reads = 0, same_cycle = 0, busy_occupancy = 0, outstanding_ahead = 0;
     auto field = [](const PortCounts &p, unsigned i) {
       return i == 0 ? p.misses : i == 1 ? p.spills : i == 2 ? p.fills : p.anyhits;
     };
@@ -1450,10 +1471,18 @@ int test_counters(uint64_t seed) {
       if (!at_cycle.count(access)) return;
       uint64_t low = at_cycle[access][c].outstanding;
       if (outstanding > 0 || held > 0) busy_occupancy++;
-      b.expect(outstanding >= low && outstanding <= b.setup[c].cap,
-               "AXI_OUTSTANDING of context " + std::to_string(c) + " read in cycle " + std::to_string(access) +
-                   " is " + std::to_string(outstanding) + ", expected " + std::to_string(low) + " to " +
-                   std::to_string(b.setup[c].cap));
+      if (outstanding != low) outstanding_ahead++;
+      if (exact_outstanding) {
+        b.expect(outstanding == low, "seed " + std::to_string(b.seed) + ", AXI_OUTSTANDING of context " +
+                                         std::to_string(c) + " read in cycle " + std::to_string(access) +
+                                         ": expected " + std::to_string(low) + " (address handshakes less last "
+                                         "responses), got " + std::to_string(outstanding));
+      } else {
+        b.expect(outstanding >= low && outstanding <= b.setup[c].cap,
+                 "AXI_OUTSTANDING of context " + std::to_string(c) + " read in cycle " + std::to_string(access) +
+                     " is " + std::to_string(outstanding) + ", expected " + std::to_string(low) + " to " +
+                     std::to_string(b.setup[c].cap));
+      }
     };
 
     for (unsigned round = 0; round < 2 && !b.dead(); round++) {
@@ -1489,11 +1518,113 @@ int test_counters(uint64_t seed) {
     }
     b.on_cycle = nullptr;
     b.on_result_beat0 = nullptr;
-    printf("  %u counter reads, %u of them in a cycle with an update, %u occupancy reads while busy; "
-           "%" PRIu64 " spills, %" PRIu64 " fills, %u ANYHIT\n",
-           reads, same_cycle, busy_occupancy, b.axi.stats.writes, b.axi.stats.fill_reads_by_ctx[0], b.anyhits_total);
+    printf("  %u counter reads, %u of them in a cycle with an update, %u occupancy reads while busy, %u "
+           "AXI_OUTSTANDING reads off the port count; %" PRIu64 " spills, %" PRIu64 " fills, %u ANYHIT\n",
+           reads, same_cycle, busy_occupancy, outstanding_ahead, b.axi.stats.writes, b.axi.stats.fill_reads_by_ctx[0],
+           b.anyhits_total);
     b.expect(same_cycle > 0, "no counter read fell in a cycle with an update");
     b.expect(busy_occupancy > 0, "no occupancy register read while the context was busy");
+  }
+  return b.finish();
+}
+
+int test_counters(uint64_t seed) { return counters_run("top-counters", seed, false); }
+
+// AXI_OUTSTANDING read under traffic must equal the address handshakes less the last
+// responses seen on the ports before the read's access cycle
+int test_outstanding(uint64_t seed) { return counters_run("top-outstanding", seed, true); }
+
+// Context 1 (weight 15) holds its weighted 210 slots beside context 0 (weight 1) on
+// saturated cores. A drain, and later a weight decrease to 1, must never let the
+// slots held by both pass 224, nor context 0 pass its share while context 1 still
+// holds slots in DRAINING (RV08). The wait checker asserts the bound throughout.
+int test_drainweight(uint64_t seed) {
+  Bench b("top-drainweight", seed, g_argc, g_argv);
+  std::vector<World> worlds = load_worlds(b, {kStandard[0], kStandard[0]}, seed);
+  b.global_reset(10);
+  std::vector<ContextSetup> setups = context_setups(b, worlds, false);
+  setups[0].weight = 1;
+  setups[1].weight = 15;
+  setups[0].cap = 4;
+  setups[1].cap = 14;
+  setups[0].waymask = 0x0F;
+  setups[1].waymask = 0xF0;
+  for (unsigned p = 0; p < kPorts; p++) b.sink_ready_pct[p] = 100;
+  b.gap_max = 0;
+  b.max_retries = 1000000000u;
+  b.axi.config.read_latency_min = 60;
+  b.axi.config.read_latency_max = 120;
+  const uint32_t share0 = (224 * 1 + 15) / 16, fill_to = 200;
+  if (b.configure(setups)) {
+    b.saturated = true;
+    bool feed[2] = {true, true};
+    b.on_cycle = [&]() {
+      for (uint32_t p = 0; p < kPorts; p++) {
+        for (uint32_t c = 0; c < 2; c++) {
+          while (feed[c] && b.waiting(p, c) < 4 && !b.dead()) {
+            b.send(p, make_ray(worlds[c], b.rng, Style::kRandom, c, false), kAcceptAll);
+          }
+        }
+      }
+    };
+
+    uint32_t held[2] = {}, most_held = 0, most_first = 0;
+    auto read_held = [&]() {
+      bool ok = b.apb_read(JRT_CTX_REG(0, JRT_CREG_IN_FLIGHT), held[0]) &&
+                b.apb_read(JRT_CTX_REG(1, JRT_CREG_IN_FLIGHT), held[1]);
+      most_held = std::max(most_held, held[0] + held[1]);
+      return ok;
+    };
+    auto fill_context1 = [&](const char *what) {
+      uint64_t start = b.cycle;
+      while (!b.dead() && read_held() && held[1] < fill_to && b.cycle < start + 100000) b.run(64);
+      printf("  %s: context 1 holds %u slots and context 0 %u after %" PRIu64 " cycles\n", what, held[1], held[0],
+             b.cycle - start);
+      b.expect(held[1] >= fill_to, "context 1 never came to hold " + std::to_string(fill_to) + " slots");
+    };
+
+    // Drain of the weight-15 context
+    fill_context1("before the drain");
+    feed[1] = false;
+    b.command(1, JRT_CMD_DRAIN);
+    uint64_t start = b.cycle;
+    unsigned over = 0;
+    std::string first_over;
+    while (!b.dead() && read_held() && held[1] > 0 && b.cycle < start + 200000) {
+      most_first = std::max(most_first, held[0]);
+      if (held[0] > share0 && over++ == 0) {
+        first_over = "seed " + std::to_string(seed) + ", cycle " + std::to_string(b.cycle) + ": context 0 holds " +
+                     std::to_string(held[0]) + " slots while context 1 drains with " + std::to_string(held[1]) +
+                     ", expected at most " + std::to_string(share0);
+      }
+      b.run(16);
+    }
+    b.expect(over == 0, first_over + " (" + std::to_string(over) + " such reads)");
+    b.wait_state(1, JRT_STATE_DISABLED, 200000);
+    printf("  drain: context 1 empty after %" PRIu64 " cycles, context 0 held at most %u slots meanwhile\n",
+           b.cycle - start, most_first);
+    bool slverr = false;
+    b.apb_write(JRT_CTX_REG(1, JRT_CREG_EVENT), 0xF, slverr);
+    b.command(1, JRT_CMD_ENABLE);
+    feed[1] = true;
+
+    // Weight decrease of the same context while it holds its share
+    b.run(2000);
+    fill_context1("before the weight decrease");
+    b.apb_write(JRT_CTX_REG(1, JRT_CREG_WEIGHT), 1, slverr);
+    b.expect(!slverr, "WEIGHT write refused");
+    start = b.cycle;
+    while (!b.dead() && read_held() && b.cycle < start + scaled(40000, 10000)) b.run(16);
+    printf("  weight decrease: context 1 holds %u slots and context 0 %u after %" PRIu64 " cycles\n", held[1],
+           held[0], b.cycle - start);
+
+    feed[0] = feed[1] = false;
+    b.wait_all_done(2000000);
+    b.on_cycle = nullptr;
+    printf("  at most %u slots held by both contexts at a read (limit 224), %u rays\n", most_held, b.checked_rays);
+    b.expect(most_held <= 224, "seed " + std::to_string(seed) + ": both contexts held " + std::to_string(most_held) +
+                                   " slots, expected at most 224");
+    b.check_quiet(true);
   }
   return b.finish();
 }
@@ -2112,6 +2243,8 @@ const Test kTests[] = {
     {"instmask", test_instmask, 34, false},
     {"capzero", test_capzero, 35},
     {"instburst", test_instburst, 36},
+    {"outstanding", test_outstanding, 37, false},
+    {"drainweight", test_drainweight, 38, false},
 };
 
 }  // namespace

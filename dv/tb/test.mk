@@ -27,13 +27,15 @@ TOP_SVA += rtl/sva/jrt_wait_chk.sv
 TOP_TB := dv/tb/jrt_bench.cpp dv/tb/jrt_top_tests.cpp dv/tb/jrt_measure.cpp dv/tb/jrt_top_main.cpp dv/tb/jrt_axi_mem.cpp
 TOP_LIB := $(HARNESS_MODEL) dv/scene/jrt_scene.cpp
 TOP_SIM := $(HARNESS_BUILD)/obj/Vjrt_top
-TOP_RUN := $(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+1
+# SEED=<n> runs a single target on another seed, for example a sweep seed
+TOP_RUN := $(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+1 $(if $(SEED),+seed=$(SEED))
 TOP_BUILD := flock $(HARNESS_BUILD)/top.lock $(MAKE) --no-print-directory $(TOP_SIM)
 
 UNIT_TESTS += test-top test-top-stack test-top-stack-brief test-top-capreset test-top-deepshare test-top-instmask
 
 TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume stack stack-brief capreset deepshare counters \
-    overflow spillwait drainpark slverr bvherror deepreset resumedrop stopsweep instmask capzero instburst
+    overflow spillwait drainpark slverr bvherror deepreset resumedrop stopsweep instmask capzero instburst outstanding \
+    drainweight
 
 .PHONY: test-top $(addprefix test-top-,$(TOP_TESTS))
 
@@ -94,6 +96,10 @@ test-top-drain-wait:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=drain +short +seed=107
 
+# The exact AXI_OUTSTANDING compare and the drain and weight decrease at 210 slots,
+# both known failing
+UNIT_TESTS += test-top-outstanding test-top-drainweight
+
 # Target measurements on saturated cores, kept out of CI, and the share and isolation
 # tests of CI. They run on the same model as the top-level tests.
 MEASURE_RUN := $(TOP_RUN)
@@ -101,7 +107,7 @@ MEASURE_RUN := $(TOP_RUN)
 UNIT_TESTS += test-top-share test-top-isolation test-top-saturated
 
 .PHONY: measure-fairness measure-isolation measure-wait measure-throughput test-top-share test-top-isolation \
-    test-top-saturated
+    test-top-saturated measure-parked measure-instances measure-isolation-missing
 
 # The wait checker counts violations instead of stopping, so every measurement
 # prints its own figure and the wait checker's lines
@@ -110,12 +116,42 @@ measure-fairness measure-isolation measure-throughput: measure-%:
 	$(TOP_BUILD)
 	$(MEASURE_RUN) +test=$* +wait_report_only
 
-measure-wait:
+measure-wait measure-parked measure-instances: measure-%:
 	@mkdir -p $(HARNESS_BUILD)
 	$(TOP_BUILD)
-	$(MEASURE_RUN) +test=wait +wait_report_only
+	$(MEASURE_RUN) +test=$* +wait_report_only
+
+measure-isolation-missing:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(MEASURE_RUN) +test=isolation +missing_only +wait_report_only
 
 test-top-share test-top-isolation test-top-saturated: test-top-%:
 	@mkdir -p $(HARNESS_BUILD)
 	$(TOP_BUILD)
 	$(MEASURE_RUN) +test=$(if $(filter isolation,$*),isolation-smoke,$*)
+
+# Every top-level test in its full form on seeds 101 to 130 with the stated bounds on,
+# outside CI. One line per seed and test gives the verdict and the largest wait that
+# the wait checker printed. SWEEP_SEEDS and SWEEP_TESTS narrow the run.
+SWEEP_SEEDS ?= $(shell seq 101 130)
+SWEEP_TESTS ?= $(TOP_TESTS) share saturated isolation-smoke
+SWEEP_DIR := $(BUILD)/sweep
+
+.PHONY: test-top-sweep
+
+test-top-sweep:
+	@mkdir -p $(HARNESS_BUILD) $(SWEEP_DIR)
+	$(TOP_BUILD)
+	@for s in $(SWEEP_SEEDS); do for t in $(SWEEP_TESTS); do echo "$$s $$t"; done; done | \
+	  xargs -P $(TEST_JOBS) -L 1 sh -c '$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+1 +test=$$1 +seed=$$0 \
+	    +stated_bounds > $(SWEEP_DIR)/$$1-$$0.log 2>&1; echo $$? > $(SWEEP_DIR)/$$1-$$0.rc'
+	@pass=0; fail=0; \
+	for s in $(SWEEP_SEEDS); do for t in $(SWEEP_TESTS); do \
+	  log=$(SWEEP_DIR)/$$t-$$s.log; rc=$$(cat $(SWEEP_DIR)/$$t-$$s.rc 2>/dev/null); \
+	  wait=$$(sed -n 's/.*wait-check: list=[a-z]* max=\([0-9]*\).*/\1/p; s/.*waited \([0-9]*\) cycles.*/\1/p' $$log | sort -n | tail -1); \
+	  if [ "$$rc" = 0 ]; then verdict=PASS; pass=$$((pass+1)); else verdict=FAIL; fail=$$((fail+1)); fi; \
+	  echo "sweep: seed $$s $$t $$verdict, largest wait $${wait:-not printed}"; \
+	done; done; \
+	echo "test-top-sweep: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
