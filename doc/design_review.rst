@@ -350,3 +350,83 @@ Review after the first integration
        rays that wait again in every case) and ``make measure-throughput``
        (6.67 box and 5.80 leaf issues per finished ray against the model's
        6.65 and 5.74)
+
+Review after the second integration
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RV06
+     - Every hit parks, leaves hold four triangles and one in four wins. That
+       makes 0.25 new any-hit jobs per cycle against about 0.17 that commit's
+       half of the divider serves, so the 32 job entries fill within a few
+       hundred cycles and the next winner has nowhere to put its job.
+       Reserving an entry per issued triangle paces leaf issue at the divider
+       instead
+     - Serious
+     - The decision writes HIT or CAND and its job kind into the slot's state
+       and links the slot on a commit divide list. An entry is taken only
+       when a job starts its divides
+     - ``make measure-parked`` (non-opaque rays on leaves of four triangles
+       with every candidate ignored, on saturated cores, with the leaf issue
+       rate and the finish and resume waits of the commit checker printed)
+       and ``make test-top-resume-wait``
+   * - RV07
+     - Weights 1 and 15 with staging shares of 2 and 23 blocks. Staged writes
+       rotate over blocks, so context 0's two blocks wait behind up to 24
+       others and its deep rays issue about once per 36 to 60 cycles against
+       a share of one per 16 to 20. Exempting a context's own staged spills
+       from the wait hides the loss
+     - Serious
+     - Staged writes leave by weighted rotation over contexts, a reserved
+       block counts as a pause, and no path other than memory waits is
+       exempted
+     - ``make test-top-deepshare`` (weights 15 and 1 on deep chains under
+       saturation, with the wait checker asserting, the deep issue rate of
+       each context from SPILLS and the checker's deep and staging lines
+       printed)
+   * - RV08
+     - Context 0 (weight 1) and context 1 (weight 15), context 1 holding 210
+       slots. A drain of context 1 or a decrease of its weight to 1 drops W,
+       context 0's limit rises and it takes the 46 free slots, while context
+       1 keeps weight 15 in the box scheduler, so context 0's 60 box rays
+       drain at 1/16 and the last waits over 537 cycles
+     - Serious
+     - A draining or resetting context stays in W until it holds no slot, a
+       lowered weight reaches the slot limit only as held slots fall, and
+       admission stops at 224 slots held in all
+     - ``make test-top-drainweight`` (this sequence on saturated cores with
+       the wait checker asserting, IN_FLIGHT of both contexts read every 16
+       cycles)
+   * - RV09
+     - Every ray enters two instances. With two world entries per object
+       entry, object-space setup gets about one turn in three while
+       admission lets in twice what the object path can serve, so the hold
+       queue grows and a held record waits thousands of cycles
+     - Serious
+     - Object-space setups go ahead of world setups, admission follows the
+       world setups achieved, and a ray counts against its context's setup
+       limit from its instance record to its object setup
+     - ``make measure-instances`` (a scene of two overlapping instances of one
+       soup, every ray drawn until the model enters both, weights 1 and 15
+       on saturated cores, with the object-space, setup, leaf and held-record
+       waits printed)
+   * - RV10
+     - With sixteen contexts the weight-1 context's second box ray waits 270
+       cycles at its share, so escalation stays away only at an age of at
+       least 271, while 229 rays put ahead and 26 cycles of landing gaps leave
+       at most 256. With weights 15, 15, 15 and 1 the weight-1 setup drain
+       also passes the age
+     - Serious
+     - Each scheduler has its own escalation age, and the budget table
+       states where escalation fires in normal operation
+     - ``make measure-wait`` (weights 15, 15, 15 and 1, weights 1 to 15, and
+       sixteen contexts at 1 to 15 and 15 on saturated cores, with the
+       largest wait per path and ESCALATIONS per context printed)

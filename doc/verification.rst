@@ -86,11 +86,21 @@ on a failure. ``make test`` runs all of them, several at a time.
    * - ``test-top-bounds``
      - The short suite with ``leaf_line_queue_pause`` of the wait checker,
        which the design misses (known failing)
+   * - ``test-top-outstanding``
+     - AXI_OUTSTANDING under traffic compared exactly with the address
+       handshakes less the last responses at the ports (known failing)
+   * - ``test-top-drainweight``
+     - A drain and then a weight decrease of a weight-15 context holding its
+       210 slots beside a weight-1 context, with the slots held by each read
+       every 16 cycles (known failing)
 
 Deliberate test bugs are listed in ``dv/mutants.tsv`` and run by ``make
 mutants``. The protocol models of the cache and stack run under ``make
 model``. Measurements of the requirements' targets are separate targets
-outside CI, described below.
+outside CI, described in the performance measurements of the architecture
+documents. ``make test-top-sweep`` runs the full form of every top-level test
+on seeds 101 to 130 with ``+stated_bounds``, also outside CI, and every test
+target takes ``SEED=<n>`` for a single run on another seed.
 
 Coverage
 --------

@@ -51,6 +51,14 @@ while it is not taken, that valid is never withdrawn, and that
 field from ``sw/include/jrt_regs.h`` and fails an access whose ``PREADY`` is
 low in its access phase.
 
+In every cycle in which ``rst_n`` is low, the bench checks that the ready
+outputs (``s_ray_ready``, ``s_resume_ready``, ``s_apb_pready``,
+``m_axi_rready``, ``m_axi_bready``), the valid outputs (``m_res_valid``,
+``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``) and ``irq`` are low,
+starting with the first cycle of each global reset, before any clock edge has
+reset a register. Only the power-up reset is checked from its second cycle,
+because the registers hold random values until the first edge.
+
 The memory model holds the scene images as a sparse map of 64-byte records,
 each with the contexts that own it. Reads and writes get random latency, so
 responses of different IDs come back out of order, while responses of one ID
@@ -168,7 +176,9 @@ its own target, ``make test-top-<name>``, which runs the full version.
        write error is sent in the short run too
    * - ``reset``
      - Global reset in mid-traffic with random inputs during reset, then rays
-       on every port, a resume and an APB read in the first cycle after reset
+       on every port, a resume and an APB read in the first cycle after reset.
+       The second reset comes while ``irq`` is high from an enabled drain
+       event
    * - ``registers``
      - Reset values of every register, refused writes (read-only, unmapped,
        illegal values and sums, commands in the wrong state, root and spill
@@ -210,7 +220,9 @@ its own target, ``make test-top-<name>``, which runs the full version.
    * - ``deepshare``
      - Weights 15 and 1 on saturated cores over deep chains that spill. Box
        shares from BOX_ISSUES must be within 5% of the weight shares in every
-       10,000-cycle window, and the box issues per cycle are printed
+       10,000-cycle window. The box issues per cycle are printed, and each
+       context's deep issue rate from SPILLS over the windows, since every
+       deep issue stages one block
    * - ``overflow``
      - Rays from below deep chains of 265 and 266 triangles. In the first
        context every stack reaches 264 entries (eight on chip and 32 spilled
@@ -244,17 +256,42 @@ its own target, ``make test-top-<name>``, which runs the full version.
        writes answered 300 to 400 cycles late. The reset must reach DISABLED
        with RESET_DONE and abort some rays, the other context keeps
        spilling, and the context runs again after ENABLE
+   * - ``outstanding``
+     - The ``counters`` traffic with AXI_OUTSTANDING compared exactly with the
+       address handshakes less the last responses that the bench saw before
+       the read's access cycle
+   * - ``drainweight``
+     - Context 0 at weight 1 and context 1 at weight 15 on saturated cores,
+       read latency 60 to 120 cycles. Once context 1 holds 200 slots it is
+       drained, and context 0 must hold no more than 14 slots while context
+       1 still holds any. Context 1 is enabled again, fills up, and its
+       weight is written to 1. IN_FLIGHT of both is read every 16 cycles,
+       and the two must never hold more than 224 slots together
 
-The ``stack``, ``capreset`` and ``deepshare`` tests are left out of ``make
-test-top`` and run as their own CI targets (``test-top-stack``,
-``test-top-capreset`` and ``test-top-deepshare``), so a known failure in one
-of them does not hide the others. ``test-top-stack-brief`` runs the short
+The ``stack``, ``capreset``, ``deepshare``, ``instmask``, ``outstanding``
+and ``drainweight`` tests are left out of ``make test-top`` and run as their
+own CI targets (``test-top-stack`` and so on), so a known failure in one of
+them does not hide the others. ``test-top-stack-brief`` runs the short
 version of ``stack`` (640 rays) the same way.
 
 At the end of most tests the bench waits for the memory to go quiet and reads
 FREE_SLOTS (256), FREE_MSHRS (32), IN_FLIGHT (0), RESUME_DROPS (within the
 range the bench counted) and RAYS_DONE (the number of admitted rays it saw
 finish), and compares ``irq`` with IRQ_STATUS and IRQ_ENABLE.
+
+Seeds and sweeps
+^^^^^^^^^^^^^^^^
+
+Every test target takes ``SEED=<n>`` to run its full form on another seed,
+for example ``make test-top-drain SEED=107``. ``make test-top-sweep`` runs
+the full form of every top-level test, and the CI share, saturated and
+isolation runs, on seeds 101 to 130 with ``+stated_bounds`` and the wait
+checker asserting, two at a time with ``TEST_JOBS=2``. It is not part of CI,
+because it takes hours. Each run goes on past a failed assertion, and the
+sweep prints one line per seed and test with PASS or FAIL, the largest wait
+that the wait checker printed and the first failure. ``SWEEP_SEEDS`` and
+``SWEEP_TESTS`` narrow it, for example ``make test-top-sweep
+SWEEP_SEEDS="101 102" SWEEP_TESTS="drain stack"``.
 
 Adding a test
 ^^^^^^^^^^^^^

@@ -31,6 +31,12 @@ CI, and each exits non-zero and prints the miss when its target is missed.
    * - Bounded wait
      - ``make measure-wait``
      - A ready ray issues within 511 cycles
+   * - Bounded wait with every hit parked
+     - ``make measure-parked``
+     - A ready ray issues within 511 cycles
+   * - Bounded wait through two instances
+     - ``make measure-instances``
+     - A ready ray issues within 511 cycles
 
 Load
 ^^^^
@@ -59,10 +65,20 @@ lack of a resource and are issued again.
 Fair sharing
 ^^^^^^^^^^^^
 
-Two cases run from reset, four contexts with weights 1, 2, 3 and 6 and two
-contexts with weights 1 and 15, every context on every port. Their rays are
-aimed at random points of the scene, so most rays miss and take about five box
-steps each, which keeps the box pipe the busy resource. After 20,000 cycles of
+Four cases run from reset, every context on every port: weights 1, 2, 3 and
+6, weights 1 and 15, weights 15, 15, 15 and 1, and sixteen contexts at 1 to 15
+and 15. Their rays are aimed at random points of the scene, so most rays miss
+and take about five box steps each, which keeps the box pipe the busy
+resource.
+
+The cache must stay warm, so that every context keeps a ready box ray instead
+of waiting on memory. With sixteen contexts two contexts share each way, so
+each gets a soup of 20 triangles (at most 32 records) and the contexts 8 to 15
+place theirs 2 KiB above the others, in the other half of the sets. The
+ports cannot show whether a ray in the block is ready for a box test, but a
+context with no ray in the block certainly has none, so the measurement
+prints the measured cycles in which each context had no ray accepted and
+unanswered. After 20,000 cycles of
 warm-up the testbench reads every context's BOX_ISSUES at the edges of eight
 consecutive 10,000-cycle windows. A read takes two cycles and every edge reads
 the contexts in the same order, so each context's count spans exactly 10,000
@@ -109,6 +125,15 @@ cores on all four ports. The victim keeps 4, 8, 16 or 32 rays open, sent on
 the ports in turn, and runs once with weight 1 (equal weights, a share of 1/4)
 and once with weight 4 against aggressors of weight 1 (a share of 4/7).
 
+A ninth case makes the aggressors miss on most of their lookups. Each walks a
+soup of 8,192 triangles through one way of its own (ways 4, 5 and 6), against
+a victim of weight 1 with 8 rays open. A ray that misses is issued again after
+its fill, so the case takes the aggressors' lookups as their box and leaf
+issues less their reads, and their miss rate as reads over those lookups.
+Issues that found no free MSHR or way count as lookups too, so the rate errs
+low. The case has no figure unless the rate is at least one half, and ``make
+measure-isolation-missing`` runs it alone.
+
 Each case runs twice from reset with the same seed, once with the aggressors
 idle but RUNNING and once with them firing. The victim's completion rate is
 the change of its RAYS_DONE over 30,000 cycles after 10,000 cycles of warm-up.
@@ -129,11 +154,61 @@ each list and the number of escalations. The measurement runs it with
 ``+wait_report_only``, so a violation is counted instead of stopping the run,
 and then judges the figures itself. Missing checker lines give no figure.
 
-Two cases run from reset for 50,000 measured cycles after 10,000 of warm-up:
-weights 15, 15, 15 and 1 on four contexts, and fifteen contexts with weights 1
-to 15. Their rays are aimed at triangles, so all three lists are busy. Box
-shares against the weights and the ESCALATIONS counters over the measured
-cycles are printed beside the checker's figures.
+Three cases run from reset for 50,000 measured cycles after 10,000 of
+warm-up, the worst weight sets of the wait budget: weights 15, 15, 15 and 1 on
+four contexts, fifteen contexts with weights 1 to 15, and sixteen contexts
+with weights 1 to 15 and 15. Their rays are aimed at triangles, so all three
+lists are busy.
+
+Each case prints the largest wait of every path that the checkers report,
+under these names:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Checker line
+   * - setup, box, leaf
+     - ``wait-check: list=setup``, ``list=box``, ``list=leaf``
+   * - deep
+     - ``wait-check: deep``
+   * - object-space
+     - ``object queue`` in the ``bound-check`` line of the setup row
+   * - reissues, held records
+     - any checker line that names them with a ``max=`` figure
+   * - finish, resume
+     - ``commit-turn: finish`` and ``resume``
+
+A path that no line reports is printed as not reported, and the case has no
+figure when the setup, box or leaf line is missing. Box shares against the
+weights and each context's ESCALATIONS over the measured cycles are printed
+beside them. ESCALATIONS counts a context's escalations in all three
+schedulers together, and the wait checker prints one total, so escalations
+per pipeline are not visible. The checker's escalation lines are printed as
+they are, so a per-pipeline figure shows once a checker gives one.
+
+Parked hits
+^^^^^^^^^^^
+
+``make measure-parked`` runs four contexts with weights 1, 2, 3 and 6 on
+saturated cores, each with a soup of 96 triangles in leaves of four. Every ray
+is FORCE_NON_OPAQUE and aimed at a triangle, and every candidate is answered
+with ignore, so every hit parks and the ray walks on. After 10,000 cycles of
+warm-up it measures 30,000 cycles and prints the leaf and box issues per
+cycle, the ANYHIT records, and the largest wait per path with the finish and
+resume waits of the commit checker. It passes when no wait passes 511
+cycles.
+
+Instance entries
+^^^^^^^^^^^^^^^^
+
+``make measure-instances`` gives contexts 0 (weight 1) and 1 (weight 15) each
+a scene of two instances of one 48-triangle soup, the second moved by 0.0625
+in every axis. Rays are aimed at the triangles of the first instance and drawn
+again until the model enters both instances, so every ray takes two
+object-space setups. The measurement prints the largest object-space queue
+wait and the largest wait per path, and passes when no wait passes 511
+cycles.
 
 Tests in CI
 ^^^^^^^^^^^

@@ -19,6 +19,7 @@ namespace {
 
 int g_argc = 0;
 char **g_argv = nullptr;
+int g_case = 0;
 
 constexpr unsigned kOnChipEntries = 8;
 constexpr uint64_t kWindow = 10000;
@@ -454,6 +455,7 @@ int fairness(uint64_t seed) {
   bool all_met = true;
   std::vector<std::string> lines;
   for (size_t i = 0; i < cases.size(); i++) {
+    if (g_case && size_t(g_case) != i + 1) continue;
     std::string name = "measure-fairness-" + std::to_string(i + 1);
     unsigned triangles = cases[i].size() > 8 ? 20 : 96;
     double worst = saturated_share(name, seed + i, cases[i], 8, 20000, false, triangles);
@@ -570,7 +572,8 @@ struct IsolationRun {
   double divider_use = 0;   // the model's divides for the victim's rays over the divider's rate
   double box_per_ray = 0;
   double leaf_per_ray = 0;
-  double aggressor_miss_rate = 0;   // aggressor reads over aggressor box and leaf issues
+  double aggressor_reads_per_issue = 0;   // over their box and leaf issues
+  double aggressor_miss_rate = 0;         // reads over issues less reads
 };
 
 // With missing set, each aggressor walks 8,192 triangles through one way of its own,
@@ -627,17 +630,23 @@ IsolationRun isolation_run(uint64_t seed, bool aggressors, unsigned victim_open,
   out.divider_use = double(feeder.demand[0].divides) / (double(measure_cycles) * kDividesPerCycle);
   out.box_per_ray = out.done ? double(last.box[0] - first.box[0]) / out.done : 0;
   out.leaf_per_ray = out.done ? double(last.leaf[0] - first.leaf[0]) / out.done : 0;
-  uint64_t lookups = 0;
+  // A ray that misses is issued again after its fill, so a read stands for two issues
+  // and the walk's own lookups are the issues less the reads. Issues that found no
+  // free MSHR or way count as lookups too, so the miss rate errs low.
+  uint64_t issues = 0;
   for (size_t i = 0; i < others.size(); i++) {
-    lookups += uint32_t(others_last.box[i] - others_first.box[i]) + uint32_t(others_last.leaf[i] - others_first.leaf[i]);
+    issues += uint32_t(others_last.box[i] - others_first.box[i]) + uint32_t(others_last.leaf[i] - others_first.leaf[i]);
   }
-  out.aggressor_miss_rate = lookups ? double(out.aggressor_reads) / double(lookups) : 0;
+  out.aggressor_reads_per_issue = issues ? double(out.aggressor_reads) / double(issues) : 0;
+  out.aggressor_miss_rate =
+      issues > out.aggressor_reads ? double(out.aggressor_reads) / double(issues - out.aggressor_reads) : 0;
   printf("  %u open, weight %u, %s: %u rays in %u cycles (%.4f per cycle), box pipe %.3f, leaf pipe %.3f, divider "
          "%.3f, %.2f box and %.2f leaf issues per finished ray, victim reads %" PRIu64 ", aggressor reads %" PRIu64
-         " (%.2f per aggressor lookup), %" PRIu64 " port cycles without a ray offered\n",
+         " (%.2f per aggressor issue, a miss rate of at least %.2f), %" PRIu64
+         " port cycles without a ray offered\n",
          victim_open, victim_weight, aggressors ? "with aggressors" : "solo", out.done, measure_cycles, out.rate,
          out.box_use, out.leaf_use, out.divider_use, out.box_per_ray, out.leaf_per_ray, out.victim_reads,
-         out.aggressor_reads, out.aggressor_miss_rate, idle);
+         out.aggressor_reads, out.aggressor_reads_per_issue, out.aggressor_miss_rate, idle);
   out.valid = ok && settle(b, &feeder, false) && (!aggressors || idle == 0);
   if (aggressors && idle != 0) printf("  a port went without a ray to offer, so the aggressors were not saturated\n");
   b.finish();
@@ -704,13 +713,13 @@ int isolation(uint64_t seed) {
         all_met = all_met && kept >= 0.9;
         snprintf(text, sizeof text,
                  "victim weight %u (share %.3f), %u open%s: keeps %.1f%% of its solo rate, solo use box %.3f, leaf "
-                 "%.3f, divider %.3f, aggressor reads per lookup %.2f, inside its share (target at least 90%%): %s",
+                 "%.3f, divider %.3f, aggressor miss rate %.2f, inside its share (target at least 90%%): %s",
                  weight, share, open, label, 100 * kept, solo.box_use, solo.leaf_use, solo.divider_use,
                  shared.aggressor_miss_rate, verdict(kept >= 0.9));
       } else {
         snprintf(text, sizeof text,
                  "victim weight %u (share %.3f), %u open%s: keeps %.1f%% of its solo rate, solo use box %.3f, leaf "
-                 "%.3f, divider %.3f, aggressor reads per lookup %.2f, not judged because the victim alone uses "
+                 "%.3f, divider %.3f, aggressor miss rate %.2f, not judged because the victim alone uses "
                  "more than its share of the%s",
                  weight, share, open, label, 100 * kept, solo.box_use, solo.leaf_use, solo.divider_use,
                  shared.aggressor_miss_rate, outside.c_str());
@@ -991,6 +1000,7 @@ int wait_bound(uint64_t seed) {
   bool all_met = true;
   std::vector<std::string> lines;
   for (size_t i = 0; i < cases.size(); i++) {
+    if (g_case && size_t(g_case) != i + 1) continue;
     std::string summary;
     all_met = wait_case("measure-wait-" + std::to_string(i + 1), seed + i, cases[i], summary) && all_met;
     lines.push_back(summary);
@@ -1245,6 +1255,7 @@ int jrt_measure_main(int argc, char **argv) {
     std::string arg = argv[i];
     if (arg.rfind("+test=", 0) == 0) which = arg.substr(6);
     if (arg.rfind("+seed=", 0) == 0) seed = strtoull(arg.c_str() + 6, nullptr, 0);
+    if (arg.rfind("+case=", 0) == 0) g_case = atoi(arg.c_str() + 6);
   }
   if (which == "fairness") return fairness(seed ? seed : 31);
   if (which == "share") return paced_share(seed ? seed : 32);

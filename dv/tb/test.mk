@@ -132,8 +132,10 @@ test-top-share test-top-isolation test-top-saturated: test-top-%:
 	$(MEASURE_RUN) +test=$(if $(filter isolation,$*),isolation-smoke,$*)
 
 # Every top-level test in its full form on seeds 101 to 130 with the stated bounds on,
-# outside CI. One line per seed and test gives the verdict and the largest wait that
-# the wait checker printed. SWEEP_SEEDS and SWEEP_TESTS narrow the run.
+# outside CI. One line per seed and test gives the verdict, the largest wait that the
+# wait checker printed and the first failure. A run goes on past a failed assertion so
+# that its whole wait figure is printed, and any assertion error fails it.
+# SWEEP_SEEDS and SWEEP_TESTS narrow the run.
 SWEEP_SEEDS ?= $(shell seq 101 130)
 SWEEP_TESTS ?= $(TOP_TESTS) share saturated isolation-smoke
 SWEEP_DIR := $(BUILD)/sweep
@@ -145,13 +147,14 @@ test-top-sweep:
 	$(TOP_BUILD)
 	@for s in $(SWEEP_SEEDS); do for t in $(SWEEP_TESTS); do echo "$$s $$t"; done; done | \
 	  xargs -P $(TEST_JOBS) -L 1 sh -c '$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+1 +test=$$1 +seed=$$0 \
-	    +stated_bounds > $(SWEEP_DIR)/$$1-$$0.log 2>&1; echo $$? > $(SWEEP_DIR)/$$1-$$0.rc'
+	    +stated_bounds +verilator+error+limit+1000000 > $(SWEEP_DIR)/$$1-$$0.log 2>&1; echo $$? > $(SWEEP_DIR)/$$1-$$0.rc'
 	@pass=0; fail=0; \
 	for s in $(SWEEP_SEEDS); do for t in $(SWEEP_TESTS); do \
 	  log=$(SWEEP_DIR)/$$t-$$s.log; rc=$$(cat $(SWEEP_DIR)/$$t-$$s.rc 2>/dev/null); \
 	  wait=$$(sed -n 's/.*wait-check: list=[a-z]* max=\([0-9]*\).*/\1/p; s/.*waited \([0-9]*\) cycles.*/\1/p' $$log | sort -n | tail -1); \
-	  if [ "$$rc" = 0 ]; then verdict=PASS; pass=$$((pass+1)); else verdict=FAIL; fail=$$((fail+1)); fi; \
-	  echo "sweep: seed $$s $$t $$verdict, largest wait $${wait:-not printed}"; \
+	  first=$$(grep -m1 -E "FAIL|WATCHDOG|%Error|Assertion failed" $$log | cut -c1-160); \
+	  if [ "$$rc" = 0 ] && [ -z "$$first" ]; then verdict=PASS; pass=$$((pass+1)); else verdict=FAIL; fail=$$((fail+1)); fi; \
+	  echo "sweep: seed $$s $$t $$verdict, largest wait $${wait:-not printed}$${first:+, first failure: $$first}"; \
 	done; done; \
 	echo "test-top-sweep: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
