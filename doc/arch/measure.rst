@@ -288,6 +288,68 @@ violations (``+wait_report_only``) and prints the checker's lines.
      - 511 cycles
      - MISS
 
+Runs of the new cases
+^^^^^^^^^^^^^^^^^^^^^
+
+The cases added for the wait order were run on the RTL of this release
+before the change (commit bbb9418), on their default seeds. ``+case=<n>``
+runs one case of ``measure-fairness`` or ``measure-wait``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Case
+     - Figure
+     - Result
+   * - ``measure-wait``
+     - Weights 15, 15, 15 and 1
+     - Largest waits 102 (setup), 222 (box) and 41,569 (leaf), 49 late rays,
+       ESCALATIONS 7,444, 7,409, 7,312 and 27, box shares 0.3300, 0.3287,
+       0.3402 and 0.0011
+     - MISS
+   * - ``measure-wait``
+     - Weights 1 to 15
+     - Largest waits 57, 72 and 31, no escalation
+     - PASS
+   * - ``measure-wait``
+     - Sixteen contexts at 1 to 15 and 15
+     - Largest waits 60, 43 and 20, no escalation. Every context gets 0.043
+       to 0.069 of the box issues whatever its weight, because its rays wait
+       on misses
+     - PASS
+   * - ``measure-fairness``
+     - Weights 15, 15, 15 and 1
+     - Largest deviation 0.32% of the weight share
+     - PASS
+   * - ``measure-fairness``
+     - Sixteen contexts at 1 to 15 and 15
+     - Largest deviation 28.2%, 0.68 box issues per cycle, the weight-1
+       context without a ray in the block for 2 cycles and the others never
+     - MISS
+   * - ``measure-isolation-missing``
+     - Victim of weight 1 with 8 open, aggressors missing at a rate of at
+       least 0.56
+     - Keeps 97.3% of its solo rate
+     - PASS
+   * - ``measure-parked``
+     - Weights 1, 2, 3 and 6, every hit parked
+     - 0.540 leaf and 0.408 box issues per cycle, 3,620 ANYHIT records,
+       largest waits 60, 180 and 261 (setup, box, leaf), finish 0 and
+       resume 3 cycles for a commit turn
+     - PASS
+   * - ``measure-instances``
+     - Weights 1 and 15, every ray through two instances
+     - Largest waits 66 (setup), 43 (object-space queue), 16 (box) and 923
+       (leaf), 1,674 late rays, 11,401 escalations
+     - MISS
+
+With sixteen contexts the fairness scenes take about two box steps per ray,
+so setup is the busy resource and the box pipe issues only 0.68 per cycle.
+The box scheduler then rarely has every context ready and the box shares
+follow the admissions. Deeper scenes do not fit the one shared way of each
+context, and with leaves of one triangle the deviation grew to 274%.
+
 Isolation cases where the victim alone uses more than its weighted share are
 printed but not judged. With weight 1 and 16 or 32 rays open the victim keeps
 96.7% and 94.1%, and with weight 4 and 32 open it keeps 94.2%.

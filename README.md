@@ -312,11 +312,42 @@ reason.
 - The full-length `make test-top-counters` (not in CI) stops on the leaf
   wait bound at seed 1 (slot 159 waits 529 cycles). Its short version
   inside `make test-top` passes.
-- The top-level testbench does not check the ports in the first cycle of a
-  global reset (`global_reset` in `dv/tb/jrt_bench.cpp` clears its count of
-  reset edges). The AXI master's checker (`quiet_in_reset`) checks the AXI
-  valids and readies in every reset cycle, and the register block's unit
-  test checks `irq`, both of which held their value in that cycle before.
+- The top-level testbench checks the ready and valid outputs and `irq` from
+  the first cycle of every global reset except the power-up one, whose
+  registers hold random values until the first clock edge.
+- `make test-top-outstanding` (listed in `dv/known_failing.txt`) compares
+  AXI_OUTSTANDING under traffic with the address handshakes less the last
+  responses at the ports, and the register reads one or two above it (seed
+  37, context 1, cycle 216: expected 0, got 1), because the count rises when
+  the AXI master takes the request. The register table of the specification
+  describes that earlier rise, while its cap rule counts from the address
+  handshake.
+- `make test-top-drainweight` (listed in `dv/known_failing.txt`) fails the
+  admission rules of a drain and a weight decrease. With context 1 (weight
+  15) holding 210 slots beside context 0 (weight 1), the drain lets context
+  0 take 26 and then 46 slots while context 1 still holds 210 (seed 38,
+  expected at most 14), and the decrease of context 1's weight to 1 lets the
+  two hold 256 slots (expected at most 224). The wait bound held on that
+  seed (box waits up to 364 cycles).
+- `make measure-instances` misses the wait bound. Every ray enters two
+  instances, at weights 1 and 15 on saturated cores, and leaf waits reach 923
+  cycles with 1,674 late rays and 11,401 escalations, while the object-space
+  queue waits at most 43 cycles.
+- `make measure-fairness` misses the 5% target with sixteen contexts at
+  weights 1 to 15 and 15 (28.2%, the weight-2 context at 0.0190 against
+  0.0148). Their warm scenes of 20 triangles take about two box steps per
+  ray, so the box pipe issues only 0.68 per cycle, setup is the busy
+  resource, and box shares follow admissions rather than the box scheduler.
+  Weights 15, 15, 15 and 1 stay within 0.32%.
+- Escalations per pipeline are not visible at the ports or registers, since
+  ESCALATIONS counts a context's escalations in all three schedulers and the
+  wait checker prints one total. The measurements print ESCALATIONS per
+  context.
+- The largest waits of the reissue queues and of held instance records are
+  not printed by the wait checker, so the measurements print them as not
+  reported. A context with no ray in the block is the only cycle without a
+  ready box ray that the ports can show, so that is what `make
+  measure-fairness` counts.
 - The wait bound fails for box rays on many seeds, and every result check
   passes in those runs. On seeds 101 to 110, `test-top-stack-brief` fails on
   seeds 101, 102, 104, 105, 106, 108 and 110 with waits of up to 1,044
