@@ -329,7 +329,7 @@ runs one case of ``measure-fairness`` or ``measure-wait``.
      - MISS
    * - ``measure-isolation-missing``
      - Victim of weight 1 with 8 open, aggressors missing at a rate of at
-       least 0.56
+       least 0.55
      - Keeps 97.3% of its solo rate
      - PASS
    * - ``measure-parked``
