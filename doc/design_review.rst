@@ -374,7 +374,7 @@ Review after the second integration
      - The decision writes HIT or CAND and its job kind into the slot's state
        and links the slot on a commit divide list. An entry is taken only
        when a job starts its divides
-     - ``make measure-parked`` (non-opaque rays on leaves of four triangles
+     - ``make measure-parked`` and ``make test-top-parked`` (non-opaque rays on leaves of four triangles
        with every candidate ignored, on saturated cores, with the leaf issue
        rate and the finish and resume waits of the commit checker printed)
        and ``make test-top-resume-wait``
@@ -414,7 +414,7 @@ Review after the second integration
      - Object-space setups go ahead of world setups, admission follows the
        world setups achieved, and a ray counts against its context's setup
        limit from its instance record to its object setup
-     - ``make measure-instances`` (a scene of two overlapping instances of one
+     - ``make measure-instances`` and ``make test-top-instances`` (a scene of two overlapping instances of one
        soup, every ray drawn until the model enters both, weights 1 and 15
        on saturated cores, with the object-space, setup, leaf and held-record
        waits printed)

@@ -86,6 +86,9 @@ on a failure. ``make test`` runs all of them, several at a time.
    * - ``test-top-bounds``
      - The short suite with ``leaf_line_queue_pause`` of the wait checker,
        which the design misses (known failing)
+   * - ``test-top-parked``, ``test-top-instances``
+     - Short runs of ``measure-parked`` and ``measure-instances`` with the
+       wait checker asserting (``test-top-instances`` known failing)
    * - ``test-top-outstanding``
      - AXI_OUTSTANDING under traffic compared exactly with the address
        handshakes less the last responses at the ports (known failing)

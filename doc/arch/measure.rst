@@ -197,7 +197,8 @@ with ignore, so every hit parks and the ray walks on. After 10,000 cycles of
 warm-up it measures 30,000 cycles and prints the leaf and box issues per
 cycle, the ANYHIT records, and the largest wait per path with the finish and
 resume waits of the commit checker. It passes when no wait passes 511
-cycles.
+cycles. ``make test-top-parked`` runs it in CI with the wait checker asserting,
+over 10,000 cycles after 5,000 of warm-up.
 
 Instance entries
 ^^^^^^^^^^^^^^^^
@@ -208,7 +209,8 @@ in every axis. Rays are aimed at the triangles of the first instance and drawn
 again until the model enters both instances, so every ray takes two
 object-space setups. The measurement prints the largest object-space queue
 wait and the largest wait per path, and passes when no wait passes 511
-cycles.
+cycles. ``make test-top-instances`` is its short run in CI, like the parked
+one.
 
 Tests in CI
 ^^^^^^^^^^^

@@ -20,6 +20,7 @@ namespace {
 int g_argc = 0;
 char **g_argv = nullptr;
 int g_case = 0;
+bool g_short = false;
 
 constexpr unsigned kOnChipEntries = 8;
 constexpr uint64_t kWindow = 10000;
@@ -1030,7 +1031,7 @@ int parked(uint64_t seed) {
   b.on_result_beat0 = [&anyhits0](uint32_t, const uint32_t beat0[4]) {
     if ((beat0[1] & 0xF) == kAnyHit) anyhits0++;
   };
-  SaturatedFigures f = saturated_run(b, streams, weights, 10000, 30000);
+  SaturatedFigures f = saturated_run(b, streams, weights, g_short ? 5000 : 10000, g_short ? 10000 : 30000);
   printf("  %s\n", escalation_text(contexts, f).c_str());
   uint64_t leaf = 0, box = 0;
   for (size_t i = 0; i < contexts.size(); i++) {
@@ -1061,7 +1062,7 @@ int instances(uint64_t seed) {
     streams.back().instance_entries = 2;
   }
   b.global_reset(10);
-  SaturatedFigures f = saturated_run(b, streams, weights, 10000, 30000);
+  SaturatedFigures f = saturated_run(b, streams, weights, g_short ? 5000 : 10000, g_short ? 10000 : 30000);
   printf("  %s\n", escalation_text(contexts, f).c_str());
   uint64_t object = 0;
   bool object_seen = path_max(f.checker, "object queue", object);
@@ -1256,6 +1257,7 @@ int jrt_measure_main(int argc, char **argv) {
     if (arg.rfind("+test=", 0) == 0) which = arg.substr(6);
     if (arg.rfind("+seed=", 0) == 0) seed = strtoull(arg.c_str() + 6, nullptr, 0);
     if (arg.rfind("+case=", 0) == 0) g_case = atoi(arg.c_str() + 6);
+    if (arg == "+short") g_short = true;
   }
   if (which == "fairness") return fairness(seed ? seed : 31);
   if (which == "share") return paced_share(seed ? seed : 32);

@@ -126,6 +126,16 @@ measure-isolation-missing:
 	$(TOP_BUILD)
 	$(MEASURE_RUN) +test=isolation +missing_only +wait_report_only
 
+# Short runs of the parked and instance measurements with the wait checker asserting
+UNIT_TESTS += test-top-parked test-top-instances
+
+.PHONY: test-top-parked test-top-instances
+
+test-top-parked test-top-instances: test-top-%:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(MEASURE_RUN) +test=$* +short
+
 test-top-share test-top-isolation test-top-saturated: test-top-%:
 	@mkdir -p $(HARNESS_BUILD)
 	$(TOP_BUILD)
@@ -137,7 +147,7 @@ test-top-share test-top-isolation test-top-saturated: test-top-%:
 # that its whole wait figure is printed, and any assertion error fails it.
 # SWEEP_SEEDS and SWEEP_TESTS narrow the run.
 SWEEP_SEEDS ?= $(shell seq 101 130)
-SWEEP_TESTS ?= $(TOP_TESTS) share saturated isolation-smoke
+SWEEP_TESTS ?= $(TOP_TESTS) share saturated isolation-smoke parked instances
 SWEEP_DIR := $(BUILD)/sweep
 
 .PHONY: test-top-sweep

@@ -332,7 +332,9 @@ reason.
 - `make measure-instances` misses the wait bound. Every ray enters two
   instances, at weights 1 and 15 on saturated cores, and leaf waits reach 923
   cycles with 1,674 late rays and 11,401 escalations, while the object-space
-  queue waits at most 43 cycles.
+  queue waits at most 43 cycles. Its short run, `make test-top-instances`
+  (listed in `dv/known_failing.txt`), has its first late ray at cycle 1,022
+  (slot 94, 515 cycles).
 - `make measure-fairness` misses the 5% target with sixteen contexts at
   weights 1 to 15 and 15 (28.2%, the weight-2 context at 0.0190 against
   0.0148). Their warm scenes of 20 triangles take about two box steps per
