@@ -374,10 +374,10 @@ Review after the second integration
      - The decision writes HIT or CAND and its job kind into the slot's state
        and links the slot on a commit divide list. An entry is taken only
        when a job starts its divides
-     - ``make measure-parked`` and ``make test-top-parked`` (non-opaque rays on leaves of four triangles
-       with every candidate ignored, on saturated cores, with the leaf issue
-       rate and the finish and resume waits of the commit checker printed)
-       and ``make test-top-resume-wait``
+     - ``make measure-parked`` and ``make test-top-parked`` (non-opaque rays on
+       leaves of four triangles with every candidate ignored, on saturated
+       cores, with the leaf issue rate and the finish and resume waits of the
+       commit checker printed) and ``make test-top-resume-wait``
    * - RV07
      - Weights 1 and 15 with staging shares of 2 and 23 blocks. Staged writes
        rotate over blocks, so context 0's two blocks wait behind up to 24
@@ -414,10 +414,10 @@ Review after the second integration
      - Object-space setups go ahead of world setups, admission follows the
        world setups achieved, and a ray counts against its context's setup
        limit from its instance record to its object setup
-     - ``make measure-instances`` and ``make test-top-instances`` (a scene of two overlapping instances of one
-       soup, every ray drawn until the model enters both, weights 1 and 15
-       on saturated cores, with the object-space, setup, leaf and held-record
-       waits printed)
+     - ``make measure-instances`` and ``make test-top-instances`` (a scene of
+       two overlapping instances of one soup, every ray drawn until the model
+       enters both, weights 1 and 15 on saturated cores, with the object-space,
+       setup, leaf and held-record waits printed)
    * - RV10
      - With sixteen contexts the weight-1 context's second box ray waits 270
        cycles at its share, so escalation stays away only at an age of at
