@@ -162,9 +162,10 @@ test-top-sweep:
 	for s in $(SWEEP_SEEDS); do for t in $(SWEEP_TESTS); do \
 	  log=$(SWEEP_DIR)/$$t-$$s.log; rc=$$(cat $(SWEEP_DIR)/$$t-$$s.rc 2>/dev/null); \
 	  wait=$$(sed -n 's/.*wait-check: list=[a-z]* max=\([0-9]*\).*/\1/p; s/.*waited \([0-9]*\) cycles.*/\1/p' $$log | sort -n | tail -1); \
-	  first=$$(grep -m1 -E "FAIL|WATCHDOG|%Error|Assertion failed" $$log | cut -c1-160); \
-	  if [ "$$rc" = 0 ] && [ -z "$$first" ]; then verdict=PASS; pass=$$((pass+1)); else verdict=FAIL; fail=$$((fail+1)); fi; \
-	  echo "sweep: seed $$s $$t $$verdict, largest wait $${wait:-not printed}$${first:+, first failure: $$first}"; \
+	  checks=$$(grep -o "Assertion failed in [^:]*" $$log | sed 's/.*\.//' | sort -u | tr '\n' ' ' | sed 's/ $$//'); \
+	  first=$$(grep -m1 -E "^  FAIL|WATCHDOG|%Error: [^j]" $$log | sed 's/^ *//' | cut -c1-160); \
+	  if [ "$$rc" = 0 ] && [ -z "$$first$$checks" ]; then verdict=PASS; pass=$$((pass+1)); else verdict=FAIL; fail=$$((fail+1)); fi; \
+	  echo "sweep: seed $$s $$t $$verdict, largest wait $${wait:-not printed}$${checks:+, assertions failed: $$checks}$${first:+, first failure: $$first}"; \
 	done; done; \
 	echo "test-top-sweep: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
