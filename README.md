@@ -341,6 +341,13 @@ reason.
   ray, so the box pipe issues only 0.68 per cycle, setup is the busy
   resource, and box shares follow admissions rather than the box scheduler.
   Weights 15, 15, 15 and 1 stay within 0.32%.
+- `make test-top-sweep` was run on seed 101 alone, on the RTL before the
+  wait-order change, and 4 of its 32 runs pass. Every run with leaf traffic
+  fails `leaf_line_queue_pause` (see above). `drain` and `stack-brief` pass
+  the 511-cycle bound with box waits of 664 and 709 cycles (first `drain`
+  case: slot 190, 521 cycles at cycle 3,279), and the full `backpressure`
+  test gives up after 60,000 cycles waiting for the three unstalled ports,
+  which it does not do on its default seed. Seeds 102 to 130 were not run.
 - Escalations per pipeline are not visible at the ports or registers, since
   ESCALATIONS counts a context's escalations in all three schedulers and the
   wait checker prints one total. The measurements print ESCALATIONS per
