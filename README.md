@@ -341,13 +341,19 @@ reason.
   ray, so the box pipe issues only 0.68 per cycle, setup is the busy
   resource, and box shares follow admissions rather than the box scheduler.
   Weights 15, 15, 15 and 1 stay within 0.32%.
-- `make test-top-sweep` was run on seed 101 alone, on the RTL before the
-  wait-order change, and 4 of its 32 runs pass. Every run with leaf traffic
-  fails `leaf_line_queue_pause` (see above). `drain` and `stack-brief` pass
-  the 511-cycle bound with box waits of 664 and 709 cycles (first `drain`
-  case: slot 190, 521 cycles at cycle 3,279), and the full `backpressure`
-  test gives up after 60,000 cycles waiting for the three unstalled ports,
-  which it does not do on its default seed. Seeds 102 to 130 were not run.
+- `make test-top-sweep` was run on seeds 101 and 102, on the RTL before the
+  wait-order change, and 4 of 32 and 5 of 34 runs pass. Every run with leaf
+  traffic fails `leaf_line_queue_pause` (see above). The 511-cycle bound
+  fails in `drain` (664 cycles, first case slot 190 at 521 cycles in cycle
+  3,279) and `stack-brief` (709) on seed 101, and in `resume` (leaf, 531),
+  `stack` (box, 677), `stack-brief` (box, 562) and `instances` (leaf, 948)
+  on seed 102, where `deepshare` also fails `fill_landing_26`. The full
+  `backpressure` test gives up on both seeds after 60,000 cycles waiting for
+  the three unstalled ports. Results held for the stalled port keep their
+  slots, so once they fill a context's quota that context's rays get RETRY
+  on every port until the stall ends, which the specification allows, and
+  the test depends on its seed for that not to happen. Seeds 103 to 130 were
+  not run.
 - Escalations per pipeline are not visible at the ports or registers, since
   ESCALATIONS counts a context's escalations in all three schedulers and the
   wait checker prints one total. The measurements print ESCALATIONS per
