@@ -371,13 +371,22 @@ Review after the second integration
        Reserving an entry per issued triangle paces leaf issue at the divider
        instead
      - Serious
-     - The decision writes HIT or CAND and its job kind into the slot's state
-       and links the slot on a commit divide list. An entry is taken only
-       when a job starts its divides
-     - ``make measure-parked`` and ``make test-top-parked`` (non-opaque rays on
-       leaves of four triangles with every candidate ignored, on saturated
-       cores, with the leaf issue rate and the finish and resume waits of the
-       commit checker printed) and ``make test-top-resume-wait``
+     - The decision writes HIT or CAND at once and puts the slot on the
+       commit divide list, a first-in first-out list through a link array of
+       256 x 8 bits with the job kind per slot. Finishing rays join the same
+       list. An entry is taken only when the head starts its job and reads
+       its numerators from HIT or CAND, and a culling refresh needs no entry.
+       Commit takes a decision in every cycle. A resume is decided in a cycle
+       without a triangle decision, and that wait has no stated bound
+     - ``make test-commit`` (every triangle wins and parks with leaf issue in
+       every cycle that has a free ray: 9,850 of 9,850 parked, list up to 248
+       slots, no triangle refused), ``make test-top-resume`` and ``make
+       test-top``, with ``jrt_hit_commit_chk`` asserting a decision in every
+       cycle and the list order. ``make measure-parked`` and ``make
+       test-top-parked`` (non-opaque rays on leaves of four triangles with
+       every candidate ignored, on saturated cores, with the leaf issue rate
+       and the finish and resume waits of the commit checker printed) and
+       ``make test-top-resume-wait``
    * - RV07
      - Weights 1 and 15 with staging shares of 2 and 23 blocks. Staged writes
        rotate over blocks, so context 0's two blocks wait behind up to 24
