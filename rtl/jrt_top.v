@@ -114,7 +114,9 @@ module jrt_top (
   wire [NUM_CTX*`JRT_ADDR_W-1:0] ctx_root;
   wire [NUM_CTX*`JRT_ADDR_W-1:0] ctx_spill;
   wire [NUM_CTX-1:0] sweep_req;
-  wire [`JRT_ESC_AGE_W-1:0] esc_age;
+  wire [`JRT_ESC_AGE_W-1:0] esc_age_setup;
+  wire [`JRT_ESC_AGE_W-1:0] esc_age_box;
+  wire [`JRT_ESC_AGE_W-1:0] esc_age_leaf;
 
   wire [NUM_CTX*`JRT_SLOT_CNT_W-1:0] held_count;
   wire [`JRT_SLOT_CNT_W-1:0] free_slots;
@@ -219,7 +221,9 @@ module jrt_top (
       .ctx_root       (ctx_root),
       .ctx_spill      (ctx_spill),
       .sweep_req      (sweep_req),
-      .esc_age        (esc_age)
+      .esc_age_setup  (esc_age_setup),
+      .esc_age_box    (esc_age_box),
+      .esc_age_leaf   (esc_age_leaf)
   );
 
   // Ray buffer
@@ -497,44 +501,58 @@ module jrt_top (
   wire [`JRT_NUM_PORTS*CTX_W-1:0] imm_ctx;
   wire setup_issue_valid;
   wire [CTX_W-1:0] setup_issue_ctx;
+  wire setup_world_valid;
+  wire path_enter_valid;
+  wire [SLOT_W-1:0] path_enter_slot;
+  wire path_exit_valid;
+  wire [SLOT_W-1:0] path_exit_slot;
+  wire path_object_valid;
+  wire [SLOT_W-1:0] path_object_slot;
   wire free_valid;
   wire [SLOT_W-1:0] free_slot;
 
   jrt_intake u_intake (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_ray_valid  (s_ray_valid),
-      .s_ray_ready  (s_ray_ready),
-      .s_ray_data   (s_ray_data),
-      .cfg_state    (ctx_state),
-      .cfg_weight   (ctx_weight),
-      .cfg_min      (ctx_min),
-      .cfg_max      (ctx_max),
-      .s_free_valid (free_valid),
-      .s_free_slot  (free_slot),
-      .m_adm_valid  (adm_valid),
-      .m_adm_ready  (req_wr_ready),
-      .m_adm_slot   (adm_slot),
-      .m_adm_req    (adm_req),
-      .m_adm_tag    (adm_tag),
-      .m_adm_ctx    (adm_ctx),
-      .m_adm_port   (adm_port),
-      .m_adm_flags  (adm_flags),
-      .m_adm_mask   (adm_mask),
-      .m_setup_valid(intake_setup_valid),
-      .m_setup_ready(intake_setup_ready),
-      .m_setup_slot (intake_setup_slot),
-      .m_setup_ctx  (intake_setup_ctx),
-      .s_issue_valid(setup_issue_valid),
-      .s_issue_ctx  (setup_issue_ctx),
-      .res_room     (res_room),
-      .m_imm_valid  (imm_valid),
-      .m_imm_status (imm_status),
-      .m_imm_tag    (imm_tag),
-      .m_imm_ctx    (imm_ctx),
-      .held_count   (held_count),
-      .free_slots   (free_slots),
-      .slots_idle   (slots_idle)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_ray_valid       (s_ray_valid),
+      .s_ray_ready       (s_ray_ready),
+      .s_ray_data        (s_ray_data),
+      .cfg_state         (ctx_state),
+      .cfg_weight        (ctx_weight),
+      .cfg_min           (ctx_min),
+      .cfg_max           (ctx_max),
+      .s_free_valid      (free_valid),
+      .s_free_slot       (free_slot),
+      .m_adm_valid       (adm_valid),
+      .m_adm_ready       (req_wr_ready),
+      .m_adm_slot        (adm_slot),
+      .m_adm_req         (adm_req),
+      .m_adm_tag         (adm_tag),
+      .m_adm_ctx         (adm_ctx),
+      .m_adm_port        (adm_port),
+      .m_adm_flags       (adm_flags),
+      .m_adm_mask        (adm_mask),
+      .m_setup_valid     (intake_setup_valid),
+      .m_setup_ready     (intake_setup_ready),
+      .m_setup_slot      (intake_setup_slot),
+      .m_setup_ctx       (intake_setup_ctx),
+      .s_issue_valid     (setup_issue_valid),
+      .s_issue_ctx       (setup_issue_ctx),
+      .s_world_valid     (setup_world_valid),
+      .s_inst_enter_valid(path_enter_valid),
+      .s_inst_enter_slot (path_enter_slot),
+      .s_inst_exit_valid (path_exit_valid),
+      .s_inst_exit_slot  (path_exit_slot),
+      .s_obj_issue_valid (path_object_valid),
+      .s_obj_issue_slot  (path_object_slot),
+      .res_room          (res_room),
+      .m_imm_valid       (imm_valid),
+      .m_imm_status      (imm_status),
+      .m_imm_tag         (imm_tag),
+      .m_imm_ctx         (imm_ctx),
+      .held_count        (held_count),
+      .free_slots        (free_slots),
+      .slots_idle        (slots_idle)
   );
 
   wire adm_take = adm_valid && req_wr_ready;
@@ -899,6 +917,10 @@ module jrt_top (
   wire [CTX_W-1:0] setup_pick_ctx;
   wire setup_pick_esc;
   wire [SLOT_W-1:0] setup_pick_slot;
+  wire setup_oldest_valid;
+  wire [AGE_W-1:0] setup_oldest_age;
+  wire setup_charge_valid;
+  wire [CTX_W-1:0] setup_charge_ctx;
 
   jrt_ready_lists #(
       .NUM_SRC(1),
@@ -929,14 +951,18 @@ module jrt_top (
       .s_eligible      ({NUM_CTX{1'b1}}),
       .s_weight        (ctx_weight),
       .s_head_age      (setup_head_age),
-      .s_esc_age       (esc_age),
+      .s_esc_age       (esc_age_setup),
+      .s_charge_valid  (setup_charge_valid),
+      .s_charge_ctx    (setup_charge_ctx),
       .m_pick_valid    (setup_pick_valid),
       .m_pick_ready    (setup_pick_ready),
       .m_pick_ctx      (setup_pick_ctx),
-      .m_pick_escalated(setup_pick_esc)
+      .m_pick_escalated(setup_pick_esc),
+      .m_oldest_valid  (setup_oldest_valid),
+      .m_oldest_age    (setup_oldest_age)
   );
 
-  // Setup issues refill the admission credits
+  // Setup picks leave the setup list counts of admission
   assign setup_issue_valid = setup_pick_valid && setup_pick_ready;
   assign setup_issue_ctx   = setup_pick_ctx;
 
@@ -989,18 +1015,24 @@ module jrt_top (
   wire [`JRT_FP_W-1:0] tmin_wr_data;
 
   jrt_setup_ctrl #(
-      .SETUP_TAG_W(SETUP_TAG_W)
+      .SETUP_TAG_W(SETUP_TAG_W),
+      .AGE_W      (AGE_W)
   ) u_setup_ctrl (
       .clk              (clk),
       .rst_n            (rst_n),
       .s_pick_valid     (setup_pick_valid),
       .s_pick_ready     (setup_pick_ready),
       .s_pick_slot      (setup_pick_slot),
+      .s_oldest_valid   (setup_oldest_valid),
+      .s_oldest_age     (setup_oldest_age),
+      .s_esc_age        (esc_age_setup),
+      .m_world_valid    (setup_world_valid),
       .m_req_valid      (req_setup_valid),
       .m_req_ready      (req_setup_ready),
       .m_req_slot       (req_setup_slot),
       .s_req_valid      (req_setup_rvalid),
       .s_req_data       (req_rdata),
+      .s_obj_enter      (mark_valid),
       .s_obj_valid      (obj_valid),
       .s_obj_ready      (obj_ready),
       .s_obj_slot       (obj_slot),
@@ -1040,6 +1072,8 @@ module jrt_top (
       .m_tmin_wr_valid  (tmin_wr_valid),
       .m_tmin_wr_slot   (tmin_wr_slot),
       .m_tmin_wr_data   (tmin_wr_data),
+      .m_charge_valid   (setup_charge_valid),
+      .m_charge_ctx     (setup_charge_ctx),
       .m_enq_valid      (box_enq_valid),
       .m_enq_ready      (box_enq_ready[0]),
       .m_enq_slot       (box_enq_slot),
@@ -1249,11 +1283,17 @@ module jrt_top (
       .s_eligible      ({NUM_CTX{1'b1}}),
       .s_weight        (ctx_weight),
       .s_head_age      (box_sched_age),
-      .s_esc_age       (esc_age),
+      .s_esc_age       (esc_age_box),
+      .s_charge_valid  (1'b0),
+      .s_charge_ctx    ({CTX_W{1'b0}}),
       .m_pick_valid    (box_pick_valid),
       .m_pick_ready    (box_pick_ready),
       .m_pick_ctx      (box_pick_ctx),
-      .m_pick_escalated(box_pick_esc)
+      .m_pick_escalated(box_pick_esc),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .m_oldest_valid  (),
+      .m_oldest_age    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Leaf lists and scheduler
@@ -1267,6 +1307,12 @@ module jrt_top (
   wire [CTX_W-1:0] leaf_pick_ctx;
   wire leaf_pick_esc;
   wire [SLOT_W-1:0] leaf_pick_slot;
+  wire leaf_oldest_valid;
+  wire [AGE_W-1:0] leaf_oldest_age;
+  wire leaf_charge_valid;
+  wire [CTX_W-1:0] leaf_charge_ctx;
+  wire leaf_esc_valid;
+  wire [CTX_W-1:0] leaf_esc_ctx;
 
   jrt_ready_lists #(
       .NUM_SRC(1),
@@ -1297,11 +1343,15 @@ module jrt_top (
       .s_eligible      ({NUM_CTX{1'b1}}),
       .s_weight        (ctx_weight),
       .s_head_age      (leaf_head_age),
-      .s_esc_age       (esc_age),
+      .s_esc_age       (esc_age_leaf),
+      .s_charge_valid  (leaf_charge_valid),
+      .s_charge_ctx    (leaf_charge_ctx),
       .m_pick_valid    (leaf_pick_valid),
       .m_pick_ready    (leaf_pick_ready),
       .m_pick_ctx      (leaf_pick_ctx),
-      .m_pick_escalated(leaf_pick_esc)
+      .m_pick_escalated(leaf_pick_esc),
+      .m_oldest_valid  (leaf_oldest_valid),
+      .m_oldest_age    (leaf_oldest_age)
   );
 
   // Escalations of the three schedulers per context
@@ -1311,8 +1361,7 @@ module jrt_top (
           {1'b0, setup_pick_valid && setup_pick_ready && setup_pick_esc &&
                  setup_pick_ctx == i[CTX_W-1:0]} +
           {1'b0, box_pick_valid && box_pick_ready && box_pick_esc && box_pick_ctx == i[CTX_W-1:0]} +
-          {1'b0, leaf_pick_valid && leaf_pick_ready && leaf_pick_esc &&
-                 leaf_pick_ctx == i[CTX_W-1:0]};
+          {1'b0, leaf_esc_valid && leaf_esc_ctx == i[CTX_W-1:0]};
     end
   end
 
@@ -1637,8 +1686,6 @@ module jrt_top (
   wire tri_out_front;
   wire tri_out_opaque;
 
-  wire commit_room;
-  wire commit_issue;
   wire com_tri_valid;
   wire [SLOT_W-1:0] com_tri_slot;
   wire com_tri_candidate;
@@ -1677,6 +1724,8 @@ module jrt_top (
   wire [SLOT_W-1:0] done_pop_slot;
   wire leaf_abort_valid;
   wire [SLOT_W-1:0] leaf_abort_slot;
+  wire inst_enter_valid;
+  wire [SLOT_W-1:0] inst_enter_slot;
 
   wire [NUM_SLOTS-1:0] leaf_improved;
   wire inst_valid;
@@ -1686,118 +1735,127 @@ module jrt_top (
   wire [`JRT_LINE_W-1:0] inst_line;
 
   jrt_leaf_ctrl #(
+      .AGE_W    (AGE_W),
       .TRI_TAG_W(TRI_TAG_W)
   ) u_leaf_ctrl (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_pick_valid     (leaf_pick_valid),
-      .s_pick_ready     (leaf_pick_ready),
-      .s_pick_escalated (leaf_pick_esc),
-      .s_pick_slot      (leaf_pick_slot),
-      .m_ctl_rd_slot    (leaf_issue_rd_slot),
-      .s_ctl_rd_data    (leaf_issue_ctl),
-      .s_ctx_root       (ctx_root),
-      .s_ctx_state      (ctx_state),
-      .m_look_valid     (leaf_look_valid),
-      .m_look_slot      (leaf_look_slot),
-      .m_look_ctx       (leaf_look_ctx),
-      .m_look_addr      (leaf_look_addr),
-      .m_look_reissue   (leaf_look_reissue),
-      .s_look_valid     (leaf_res_valid),
-      .s_look_slot      (leaf_res_slot),
-      .s_look_outcome   (leaf_res_outcome),
-      .s_look_data      (leaf_res_data),
-      .s_reissue_valid  (replay_valid && replay_leaf && replay_chained),
-      .s_reissue_slot   (replay_slot),
-      .s_tmin_wr_valid  (tmin_wr_valid),
-      .s_tmin_wr_slot   (tmin_wr_slot),
-      .s_tmin_wr_data   (tmin_wr_data),
-      .m_tri_rd_valid   (tri_rd_valid),
-      .m_tri_rd_object  (tri_rd_object),
-      .m_tri_rd_slot    (tri_rd_slot),
-      .s_tri_rd_data    (tri_rd_data),
-      .m_pipe_valid     (tri_pipe_valid),
-      .m_pipe_tag       (tri_pipe_tag),
-      .m_pipe_tri       (tri_pipe_tri),
-      .m_pipe_org       (tri_pipe_org),
-      .m_pipe_axes      (tri_pipe_axes),
-      .m_pipe_shear     (tri_pipe_shear),
-      .m_pipe_ray_flags (tri_pipe_ray_flags),
-      .m_pipe_inst_flags(tri_pipe_inst_flags),
-      .s_res_valid      (tri_out_valid),
-      .s_res_tag        (tri_out_tag),
-      .s_res_candidate  (tri_out_candidate),
-      .s_res_t          (tri_out_t),
-      .s_res_det        (tri_out_det),
-      .s_res_u          (tri_out_u),
-      .s_res_v          (tri_out_v),
-      .s_res_prim       (tri_out_prim),
-      .s_res_front      (tri_out_front),
-      .s_res_opaque     (tri_out_opaque),
-      .m_hit_rd_valid   (hit_leaf_valid),
-      .m_hit_rd_slot    (hit_leaf_slot),
-      .s_hit_rd_data    (hit_rdata),
-      .m_cull_slot      (cull_leaf_slot),
-      .s_cull           (cull_leaf),
-      .s_room           (commit_room),
-      .m_issue          (commit_issue),
-      .m_tri_valid      (com_tri_valid),
-      .m_tri_slot       (com_tri_slot),
-      .m_tri_candidate  (com_tri_candidate),
-      .m_tri_t          (com_tri_t),
-      .m_tri_det        (com_tri_det),
-      .m_tri_u          (com_tri_u),
-      .m_tri_v          (com_tri_v),
-      .m_tri_prim       (com_tri_prim),
-      .m_tri_inst       (com_tri_inst),
-      .m_tri_front      (com_tri_front),
-      .m_tri_opaque     (com_tri_opaque),
-      .m_tri_best_empty (com_tri_best_empty),
-      .m_tri_best_t     (com_tri_best_t),
-      .m_tri_best_det   (com_tri_best_det),
-      .m_tri_best_prim  (com_tri_best_prim),
-      .m_tri_best_inst  (com_tri_best_inst),
-      .m_tri_tmin       (com_tri_tmin),
-      .m_tri_tmax       (com_tri_tmax),
-      .m_tri_cull       (com_tri_cull),
-      .m_tri_flags      (com_tri_flags),
-      .m_tri_last       (com_tri_last),
-      .m_tri_improved   (com_tri_improved),
-      .s_step_valid     (step_valid),
-      .s_step_slot      (step_slot),
-      .s_step_kind      (step_kind),
-      .s_step_improved  (step_improved),
-      .m_step_ctl_slot  (leaf_step_rd_slot),
-      .s_step_ctl_data  (leaf_step_ctl),
-      .s_done_valid     (done_valid),
-      .s_done_ready     (done_ready),
-      .s_done_slot      (done_slot),
-      .s_done_cull      (done_cull),
-      .m_cull_wr_valid  (cull_wr_valid),
-      .m_cull_wr_slot   (cull_wr_slot),
-      .m_cull_wr_data   (cull_wr_data),
-      .m_prio_valid     (leaf_prio_valid),
-      .m_prio_slot      (leaf_prio_slot),
-      .m_prio_ctx       (leaf_prio_ctx),
-      .m_ctl_wr_valid   (step_ctl_valid),
-      .m_ctl_wr_slot    (step_ctl_slot),
-      .m_ctl_wr_fields  (step_ctl_fields),
-      .m_ctl_wr_data    (step_ctl_data),
-      .m_retry_valid    (leaf_retry_valid),
-      .m_retry_slot     (leaf_retry_slot),
-      .m_pop_valid      (step_pop_valid),
-      .m_pop_slot       (step_pop_slot),
-      .m_done_pop_valid (done_pop_valid),
-      .m_done_pop_slot  (done_pop_slot),
-      .m_abort_valid    (leaf_abort_valid),
-      .m_abort_slot     (leaf_abort_slot),
-      .m_inst_valid     (inst_valid),
-      .m_inst_ready     (inst_ready),
-      .m_inst_slot      (inst_slot),
-      .m_inst_mask      (inst_mask),
-      .m_inst_line      (inst_line),
-      .m_improved       (leaf_improved),
-      .m_cnt_leaf       (cnt_leaf)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_pick_valid      (leaf_pick_valid),
+      .s_pick_ready      (leaf_pick_ready),
+      .s_pick_escalated  (leaf_pick_esc),
+      .s_pick_slot       (leaf_pick_slot),
+      .s_oldest_valid    (leaf_oldest_valid),
+      .s_oldest_age      (leaf_oldest_age),
+      .m_charge_valid    (leaf_charge_valid),
+      .m_charge_ctx      (leaf_charge_ctx),
+      .m_esc_valid       (leaf_esc_valid),
+      .m_esc_ctx         (leaf_esc_ctx),
+      .s_weight          (ctx_weight),
+      .s_esc_age         (esc_age_leaf),
+      .m_ctl_rd_slot     (leaf_issue_rd_slot),
+      .s_ctl_rd_data     (leaf_issue_ctl),
+      .s_ctx_root        (ctx_root),
+      .s_ctx_state       (ctx_state),
+      .m_look_valid      (leaf_look_valid),
+      .m_look_slot       (leaf_look_slot),
+      .m_look_ctx        (leaf_look_ctx),
+      .m_look_addr       (leaf_look_addr),
+      .m_look_reissue    (leaf_look_reissue),
+      .s_look_valid      (leaf_res_valid),
+      .s_look_slot       (leaf_res_slot),
+      .s_look_outcome    (leaf_res_outcome),
+      .s_look_data       (leaf_res_data),
+      .s_reissue_valid   (replay_valid && replay_leaf && replay_chained),
+      .s_reissue_slot    (replay_slot),
+      .s_tmin_wr_valid   (tmin_wr_valid),
+      .s_tmin_wr_slot    (tmin_wr_slot),
+      .s_tmin_wr_data    (tmin_wr_data),
+      .m_tri_rd_valid    (tri_rd_valid),
+      .m_tri_rd_object   (tri_rd_object),
+      .m_tri_rd_slot     (tri_rd_slot),
+      .s_tri_rd_data     (tri_rd_data),
+      .m_pipe_valid      (tri_pipe_valid),
+      .m_pipe_tag        (tri_pipe_tag),
+      .m_pipe_tri        (tri_pipe_tri),
+      .m_pipe_org        (tri_pipe_org),
+      .m_pipe_axes       (tri_pipe_axes),
+      .m_pipe_shear      (tri_pipe_shear),
+      .m_pipe_ray_flags  (tri_pipe_ray_flags),
+      .m_pipe_inst_flags (tri_pipe_inst_flags),
+      .s_res_valid       (tri_out_valid),
+      .s_res_tag         (tri_out_tag),
+      .s_res_candidate   (tri_out_candidate),
+      .s_res_t           (tri_out_t),
+      .s_res_det         (tri_out_det),
+      .s_res_u           (tri_out_u),
+      .s_res_v           (tri_out_v),
+      .s_res_prim        (tri_out_prim),
+      .s_res_front       (tri_out_front),
+      .s_res_opaque      (tri_out_opaque),
+      .m_hit_rd_valid    (hit_leaf_valid),
+      .m_hit_rd_slot     (hit_leaf_slot),
+      .s_hit_rd_data     (hit_rdata),
+      .m_cull_slot       (cull_leaf_slot),
+      .s_cull            (cull_leaf),
+      .m_tri_valid       (com_tri_valid),
+      .m_tri_slot        (com_tri_slot),
+      .m_tri_candidate   (com_tri_candidate),
+      .m_tri_t           (com_tri_t),
+      .m_tri_det         (com_tri_det),
+      .m_tri_u           (com_tri_u),
+      .m_tri_v           (com_tri_v),
+      .m_tri_prim        (com_tri_prim),
+      .m_tri_inst        (com_tri_inst),
+      .m_tri_front       (com_tri_front),
+      .m_tri_opaque      (com_tri_opaque),
+      .m_tri_best_empty  (com_tri_best_empty),
+      .m_tri_best_t      (com_tri_best_t),
+      .m_tri_best_det    (com_tri_best_det),
+      .m_tri_best_prim   (com_tri_best_prim),
+      .m_tri_best_inst   (com_tri_best_inst),
+      .m_tri_tmin        (com_tri_tmin),
+      .m_tri_tmax        (com_tri_tmax),
+      .m_tri_cull        (com_tri_cull),
+      .m_tri_flags       (com_tri_flags),
+      .m_tri_last        (com_tri_last),
+      .m_tri_improved    (com_tri_improved),
+      .s_step_valid      (step_valid),
+      .s_step_slot       (step_slot),
+      .s_step_kind       (step_kind),
+      .s_step_improved   (step_improved),
+      .m_step_ctl_slot   (leaf_step_rd_slot),
+      .s_step_ctl_data   (leaf_step_ctl),
+      .s_done_valid      (done_valid),
+      .s_done_ready      (done_ready),
+      .s_done_slot       (done_slot),
+      .s_done_cull       (done_cull),
+      .m_cull_wr_valid   (cull_wr_valid),
+      .m_cull_wr_slot    (cull_wr_slot),
+      .m_cull_wr_data    (cull_wr_data),
+      .m_prio_valid      (leaf_prio_valid),
+      .m_prio_slot       (leaf_prio_slot),
+      .m_prio_ctx        (leaf_prio_ctx),
+      .m_ctl_wr_valid    (step_ctl_valid),
+      .m_ctl_wr_slot     (step_ctl_slot),
+      .m_ctl_wr_fields   (step_ctl_fields),
+      .m_ctl_wr_data     (step_ctl_data),
+      .m_retry_valid     (leaf_retry_valid),
+      .m_retry_slot      (leaf_retry_slot),
+      .m_pop_valid       (step_pop_valid),
+      .m_pop_slot        (step_pop_slot),
+      .m_done_pop_valid  (done_pop_valid),
+      .m_done_pop_slot   (done_pop_slot),
+      .m_abort_valid     (leaf_abort_valid),
+      .m_abort_slot      (leaf_abort_slot),
+      .m_inst_enter_valid(inst_enter_valid),
+      .m_inst_enter_slot (inst_enter_slot),
+      .m_inst_valid      (inst_valid),
+      .m_inst_ready      (inst_ready),
+      .m_inst_slot       (inst_slot),
+      .m_inst_mask       (inst_mask),
+      .m_inst_line       (inst_line),
+      .m_improved        (leaf_improved),
+      .m_cnt_leaf        (cnt_leaf)
   );
 
   jrt_tri_pipe #(
@@ -1863,8 +1921,6 @@ module jrt_top (
   jrt_hit_commit u_commit (
       .clk             (clk),
       .rst_n           (rst_n),
-      .m_room          (commit_room),
-      .s_issue         (commit_issue),
       .s_tri_valid     (com_tri_valid),
       .s_tri_slot      (com_tri_slot),
       .s_tri_candidate (com_tri_candidate),
@@ -2040,6 +2096,17 @@ module jrt_top (
       .m_obj_inst_id   (obj_inst_id),
       .m_obj_inst_flags(obj_inst_flags)
   );
+
+  // Instance path count of admission, from the return of the instance record
+  // (held records included) to the object-space setup or the instance step's
+  // exit. Admission counts each slot once, so a record that returns again
+  // after a RETRY or a chained miss is not counted twice.
+  assign path_enter_valid  = inst_enter_valid;
+  assign path_enter_slot   = inst_enter_slot;
+  assign path_exit_valid   = inst_pop_valid || inst_end_valid;
+  assign path_exit_slot    = inst_pop_valid ? inst_pop_slot : inst_end_slot;
+  assign path_object_valid = obj_valid && obj_ready;
+  assign path_object_slot  = obj_slot;
 
   jrt_inst_xform #(
       .TAG_W(XF_TAG_W)
