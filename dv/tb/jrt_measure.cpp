@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <map>
+#include <regex>
 #include <sstream>
 #include <string>
 #include <vector>
@@ -836,6 +837,7 @@ struct PathWaits {
   uint64_t violations = 0;
   std::string text;            // "setup 57, object-space 12, ..."
   std::string escalations;     // the checker's own escalation lines
+  std::string over_rows;       // figures above the bound that their checker line states
 };
 
 PathWaits path_waits(const std::vector<std::string> &lines) {
@@ -871,6 +873,18 @@ PathWaits path_waits(const std::vector<std::string> &lines) {
   out.found = core == 3 && checker_value_in(lines, "wait-check: violations=", out.violations);
   for (const auto &line : lines) {
     if (line.find("escalation") != std::string::npos) out.escalations += "\n    " + line;
+  }
+
+  // Figures written as "<name> max=N (bound M)"
+  const std::regex stated("([a-z][a-z ]*) max=([0-9]+) \\(bound ([0-9]+)\\)");
+  for (const auto &line : lines) {
+    for (std::sregex_iterator it(line.begin(), line.end(), stated), end; it != end; ++it) {
+      uint64_t value = strtoull((*it)[2].str().c_str(), nullptr, 10);
+      uint64_t bound = strtoull((*it)[3].str().c_str(), nullptr, 10);
+      if (value <= bound) continue;
+      out.over_rows += (out.over_rows.empty() ? "" : ", ") + (*it)[1].str() + " " + std::to_string(value) +
+                       " against " + std::to_string(bound);
+    }
   }
   return out;
 }
@@ -996,6 +1010,7 @@ bool wait_case(const std::string &name, uint64_t seed, const std::vector<uint32_
            100 * f.worst_share, f.clean ? "" : ", the run did not finish cleanly",
            f.idle == 0 ? "" : ", the cores were not saturated", verdict(met));
   summary = line;
+  if (!f.waits.over_rows.empty()) summary += ", over the bounds their checker states: " + f.waits.over_rows;
   uint32_t sum = 0;
   for (size_t i = 0; i < contexts.size(); i++) sum += f.last.escalations[i] - f.first.escalations[i];
   summary += ", " + std::to_string(sum) + " escalations";
@@ -1060,6 +1075,9 @@ int parked(uint64_t seed) {
          double(leaf) / cycles, double(box) / cycles, anyhits0, f.waits.text.c_str(), kWaitTarget, kCommitRow,
          f.waits.violations, f.clean ? "" : ", the run did not finish cleanly",
          f.idle == 0 ? "" : ", the cores were not saturated", f.waits.found ? verdict(met) : "no figure");
+  if (!f.waits.over_rows.empty()) {
+    printf("measure-parked: over the bounds their checker states: %s\n", f.waits.over_rows.c_str());
+  }
   printf("measure-parked: %u passed, %u failed\n", met ? 1u : 0u, met ? 0u : 1u);
   return met ? 0 : 1;
 }
@@ -1088,6 +1106,9 @@ int instances(uint64_t seed) {
          object_seen ? std::to_string(object).c_str() : "not reported", f.waits.text.c_str(), kWaitTarget, kCommitRow,
          f.waits.violations, f.clean ? "" : ", the run did not finish cleanly",
          f.idle == 0 ? "" : ", the cores were not saturated", f.waits.found ? verdict(met) : "no figure");
+  if (!f.waits.over_rows.empty()) {
+    printf("measure-instances: over the bounds their checker states: %s\n", f.waits.over_rows.c_str());
+  }
   printf("measure-instances: %u passed, %u failed\n", met ? 1u : 0u, met ? 0u : 1u);
   return met ? 0 : 1;
 }

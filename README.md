@@ -312,25 +312,25 @@ reason.
   the AXI master takes the request. The register table of the specification
   describes that earlier rise, while its cap rule counts from the address
   handshake.
-- `make test-top-drainweight` (listed in `dv/known_failing.txt`) fails the
-  admission rules of a drain and a weight decrease. With context 1 (weight
-  15) holding 210 slots beside context 0 (weight 1), the drain lets context
-  0 take 26 and then 46 slots while context 1 still holds 210 (seed 38,
-  expected at most 14), and the decrease of context 1's weight to 1 lets the
-  two hold 256 slots (expected at most 224). The wait bound held on that
-  seed (box waits up to 364 cycles).
-- `make measure-instances` misses the wait bound. Every ray enters two
-  instances, at weights 1 and 15 on saturated cores, and leaf waits reach 923
-  cycles with 1,674 late rays and 11,401 escalations, while the object-space
-  queue waits at most 43 cycles. Its short run, `make test-top-instances`
-  (listed in `dv/known_failing.txt`), has its first late ray at cycle 1,022
-  (slot 94, 515 cycles).
+- `make test-top-instances` (listed in `dv/known_failing.txt`) stops on
+  `hold_row_418` of the wait checker. Every ray enters two instances, at
+  weights 1 and 15 on saturated cores, and a held instance record waits 430
+  cycles against its row of 418 (seed 38, slot 102, cycle 1,512). The full
+  `make measure-instances` stays within 511 cycles on every scheduler path
+  (leaf and held records 430, setup 265, object-space queue 13).
 - `make measure-fairness` misses the 5% target with sixteen contexts at
-  weights 1 to 15 and 15 (28.2%, the weight-2 context at 0.0190 against
-  0.0148). Their warm scenes of 20 triangles take about two box steps per
-  ray, so the box pipe issues only 0.68 per cycle, setup is the busy
-  resource, and box shares follow admissions rather than the box scheduler.
-  Weights 15, 15, 15 and 1 stay within 0.32%.
+  weights 1 to 15 and 15 (seed 34). The weight-1 context gets 0.0265 of the
+  box issues against 0.0074 in the first window, and the largest deviation is
+  264.0%. Their warm scenes of 20 triangles take about two box steps per ray,
+  so the box pipe issues only 0.74 per cycle, setup is the busy resource, and
+  box shares follow the admissions rather than the box scheduler. Weights 15,
+  15, 15 and 1 stay within 0.33%.
+- The commit divide list of `make measure-wait` holds a finishing ray for up
+  to 938 cycles with weights 15, 15, 15 and 1 (`commit-list: finish max` of
+  `jrt_hit_commit_chk`). The specification's commit row allows 2,016 cycles
+  plus pauses, while the architecture expects commit to meet the 511-cycle
+  bound by capacity and order. The measurements print the commit waits and
+  judge the 511 cycles on the scheduler paths only.
 - `make test-top-sweep` was run on seeds 101 and 102, on the RTL before the
   wait-order change, and 4 of 32 and 5 of 34 runs pass. Every run with leaf
   traffic fails `leaf_line_queue_pause` (see above). The 511-cycle bound
@@ -348,9 +348,8 @@ reason.
   ESCALATIONS counts a context's escalations in all three schedulers and the
   wait checker prints one total. The measurements print ESCALATIONS per
   context.
-- The largest waits of the reissue queues and of held instance records are
-  not printed by the wait checker, so the measurements print them as not
-  reported. A context with no ray in the block is the only cycle without a
+- The largest waits of the reissue queues are not printed by the wait
+  checker, so the measurements print them as not reported. A context with no ray in the block is the only cycle without a
   ready box ray that the ports can show, so that is what `make
   measure-fairness` counts.
 - The wait bound fails for box rays on many seeds, and every result check
