@@ -294,61 +294,82 @@ violations (``+wait_report_only``) and prints the checker's lines.
 Runs of the new cases
 ^^^^^^^^^^^^^^^^^^^^^
 
-The cases added for the wait order were run on the RTL of this release
-before the change (commit bbb9418), on their default seeds. ``+case=<n>``
-runs one case of ``measure-fairness`` or ``measure-wait``.
+The cases added for the wait order were run on their default seeds on the RTL
+of this release before the change (commit bbb9418) and on the main branch
+after the commit divide list, the leaf path and the new admission rules had
+landed (commit 92d6b14). ``+case=<n>`` runs one case of ``measure-fairness``
+or ``measure-wait``. Waits are in cycles, and the commit waits are those of
+``commit-list`` (or ``commit-turn`` before the change) in the commit checker.
 
 .. list-table::
    :header-rows: 1
 
-   * - Make target
-     - Case
-     - Figure
-     - Result
-   * - ``measure-wait``
-     - Weights 15, 15, 15 and 1
-     - Largest waits 102 (setup), 222 (box) and 41,569 (leaf), 49 late rays,
-       ESCALATIONS 7,444, 7,409, 7,312 and 27, box shares 0.3300, 0.3287,
-       0.3402 and 0.0011
-     - MISS
-   * - ``measure-wait``
-     - Weights 1 to 15
-     - Largest waits 57, 72 and 31, no escalation
-     - PASS
-   * - ``measure-wait``
-     - Sixteen contexts at 1 to 15 and 15
-     - Largest waits 60, 43 and 20, no escalation. Every context gets 0.043
-       to 0.069 of the box issues whatever its weight, because its rays wait
-       on misses
-     - PASS
-   * - ``measure-fairness``
-     - Weights 15, 15, 15 and 1
-     - Largest deviation 0.32% of the weight share
-     - PASS
-   * - ``measure-fairness``
-     - Sixteen contexts at 1 to 15 and 15
-     - Largest deviation 28.2%, 0.68 box issues per cycle, the weight-1
-       context without a ray in the block for 2 cycles and the others never
-     - MISS
-   * - ``measure-isolation-missing``
-     - Victim of weight 1 with 8 open, aggressors missing at a rate of at
-       least 0.55
-     - Keeps 97.3% of its solo rate
-     - PASS
-   * - ``measure-parked``
-     - Weights 1, 2, 3 and 6, every hit parked
-     - 0.540 leaf and 0.408 box issues per cycle, 3,620 ANYHIT records,
-       largest waits 60, 180 and 261 (setup, box, leaf), finish 0 and
-       resume 3 cycles for a commit turn
-     - PASS
-   * - ``measure-instances``
-     - Weights 1 and 15, every ray through two instances
-     - Largest waits 66 (setup), 43 (object-space queue), 16 (box) and 923
-       (leaf), 1,674 late rays, 11,401 escalations
-     - MISS
+   * - Make target and case
+     - Before the change
+     - Commit 92d6b14
+   * - ``measure-wait``, weights 15, 15, 15 and 1
+     - MISS. Setup 102, box 222, leaf 41,569, 49 late rays, ESCALATIONS
+       7,444, 7,409, 7,312 and 27, box shares 0.3300, 0.3287, 0.3402 and
+       0.0011
+     - PASS. Setup 86, box 259, leaf 35, held records 0, no escalation, box
+       shares 0.3347, 0.3208, 0.3225 and 0.0220. Commit finish 938
+   * - ``measure-wait``, weights 1 to 15
+     - PASS. Setup 57, box 72, leaf 31, no escalation
+     - PASS. Setup 57, box 34, leaf 33, no escalation
+   * - ``measure-wait``, sixteen contexts at 1 to 15 and 15
+     - PASS. Setup 60, box 43, leaf 20, no escalation
+     - PASS. Setup 60, box 38, leaf 20, no escalation
+   * - ``measure-fairness``, weights 15, 15, 15 and 1
+     - PASS, 0.32%
+     - PASS, 0.33%
+   * - ``measure-fairness``, sixteen contexts at 1 to 15 and 15
+     - MISS, 28.2%, 0.68 box issues per cycle
+     - MISS, 264.0%, 0.74 box issues per cycle, the weight-1 context at
+       0.0265 against 0.0074 and without a ray in the block for 255 cycles
+   * - ``measure-isolation-missing``, victim of weight 1 with 8 open
+     - PASS, keeps 97.3% with an aggressor miss rate of at least 0.55
+     - PASS, keeps 101.7% with an aggressor miss rate of at least 0.54
+   * - ``measure-parked``, weights 1, 2, 3 and 6
+     - PASS. 0.540 leaf and 0.408 box issues per cycle, 3,620 ANYHIT
+       records, setup 60, box 180, leaf 261, commit finish 0 and resume 3
+     - PASS. 0.622 leaf and 0.471 box issues per cycle, 4,074 ANYHIT
+       records, setup 70, box 153, leaf 132, commit finish 313, any-hit 320
+       and resume 3
+   * - ``measure-instances``, weights 1 and 15
+     - MISS. Setup 66, object-space queue 43, box 16, leaf 923, 1,674 late
+       rays, 11,401 escalations
+     - PASS on the 511 cycles. Setup 265, object-space queue 13, box 16,
+       leaf 430, held records 430, over the held-record row of 418
+
+The same runs gave these results for the new tests, which CI runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Before the change
+     - Commit 92d6b14
+   * - ``test-top-drainweight``
+     - Fails. During the drain context 0 takes 26 and then 46 slots while
+       context 1 still holds 210, and after the weight decrease both hold 256
+     - Passes. Context 0 holds at most 14 slots during the drain and both
+       hold at most 224
+   * - ``test-top-outstanding``
+     - Fails, AXI_OUTSTANDING one or two above the port count
+     - Fails the same way
+   * - ``test-top-parked``
+     - Passes
+     - Passes
+   * - ``test-top-instances``
+     - Fails, leaf wait of 515 cycles (slot 94)
+     - Fails, held record of 430 cycles against 418 (slot 102)
+   * - ``test-top`` with the first reset cycle checked
+     - Passes
+     - Passes
 
 With sixteen contexts the fairness scenes take about two box steps per ray,
-so setup is the busy resource and the box pipe issues only 0.68 per cycle.
+so setup is the busy resource and the box pipe issues only 0.68 to 0.74 per
+cycle.
 The box scheduler then rarely has every context ready and the box shares
 follow the admissions. Deeper scenes do not fit the one shared way of each
 context, and with leaves of one triangle the deviation grew to 274%.
