@@ -386,7 +386,9 @@ Review after the second integration
        test-top-parked`` (non-opaque rays on leaves of four triangles with
        every candidate ignored, on saturated cores, with the leaf issue rate
        and the finish and resume waits of the commit checker printed) and
-       ``make test-top-resume-wait``
+       ``make test-top-resume-wait``. The commit divide list holds a finishing
+       ray for up to 938 cycles in ``make measure-wait``, inside the commit
+       row but past 511
    * - RV07
      - Weights 1 and 15 with staging shares of 2 and 23 blocks. Staged writes
        rotate over blocks, so context 0's two blocks wait behind up to 24
@@ -400,7 +402,8 @@ Review after the second integration
      - ``make test-top-deepshare`` (weights 15 and 1 on deep chains under
        saturation, with the wait checker asserting, the deep issue rate of
        each context from SPILLS and the checker's deep and staging lines
-       printed)
+       printed). It passes with one deep issue per 6.7 cycles for weight 15
+       and one per 102 for weight 1
    * - RV08
      - Context 0 (weight 1) and context 1 (weight 15), context 1 holding 210
        slots. A drain of context 1 or a decrease of its weight to 1 drops W,
@@ -413,7 +416,7 @@ Review after the second integration
        admission stops at 224 slots held in all
      - ``make test-top-drainweight`` (this sequence on saturated cores with
        the wait checker asserting, IN_FLIGHT of both contexts read every 16
-       cycles)
+       cycles). It failed before the fix and passes now
    * - RV09
      - Every ray enters two instances. With two world entries per object
        entry, object-space setup gets about one turn in three while
@@ -426,7 +429,9 @@ Review after the second integration
      - ``make measure-instances`` and ``make test-top-instances`` (a scene of
        two overlapping instances of one soup, every ray drawn until the model
        enters both, weights 1 and 15 on saturated cores, with the object-space,
-       setup, leaf and held-record waits printed)
+       setup, leaf and held-record waits printed). Every path stays within 511
+       cycles, but a held record waits 430 cycles against its row of 418, so
+       ``test-top-instances`` is known failing
    * - RV10
      - With sixteen contexts the weight-1 context's second box ray waits 270
        cycles at its share, so escalation stays away only at an age of at
@@ -438,4 +443,6 @@ Review after the second integration
        states where escalation fires in normal operation
      - ``make measure-wait`` (weights 15, 15, 15 and 1, weights 1 to 15, and
        sixteen contexts at 1 to 15 and 15 on saturated cores, with the
-       largest wait per path and ESCALATIONS per context printed)
+       largest wait per path and ESCALATIONS per context printed). All three
+       stay within 511 cycles with no escalation. Escalations per pipeline
+       are not visible at the ports
