@@ -342,8 +342,12 @@ reason.
   the three unstalled ports. Results held for the stalled port keep their
   slots, so once they fill a context's quota that context's rays get RETRY
   on every port until the stall ends, which the specification allows, and
-  the test depends on its seed for that not to happen. Seeds 103 to 130 were
-  not run.
+  the test depends on its seed for that not to happen. On the main branch at
+  commit 92d6b14, seed 101 passes 30 of 34 runs. `drain` still passes the
+  bound (box slot 102 waits 524 cycles at cycle 2,909, and 652 at most),
+  `deepshare` fails `fill_landing_26` (tracker 0 at cycle 46,575, 33 cycles
+  against 26), and `backpressure` and `outstanding` fail as above. Seeds 103
+  to 130 were not run.
 - Escalations per pipeline are not visible at the ports or registers, since
   ESCALATIONS counts a context's escalations in all three schedulers and the
   wait checker prints one total. The measurements print ESCALATIONS per
