@@ -346,8 +346,12 @@ reason.
   commit 92d6b14, seed 101 passes 30 of 34 runs. `drain` still passes the
   bound (box slot 102 waits 524 cycles at cycle 2,909, and 652 at most),
   `deepshare` fails `fill_landing_26` (tracker 0 at cycle 46,575, 33 cycles
-  against 26), and `backpressure` and `outstanding` fail as above. Seeds 103
-  to 130 were not run.
+  against 26), and `backpressure` and `outstanding` fail as above. Seed 102
+  passes 28 of 34. Box waits pass the bound in `drain` (slot 17, 589 cycles
+  at cycle 1,181), `resume` (slot 59, 530 cycles at cycle 1,359), `stack`
+  (slot 151, 514 cycles at cycle 4,398, and 819 at most) and `stack-brief`
+  (slot 187, 514 cycles at cycle 4,361, and 821 at most), and `backpressure`
+  and `outstanding` fail as on seed 101. Seeds 103 to 130 were not run.
 - Escalations per pipeline are not visible at the ports or registers, since
   ESCALATIONS counts a context's escalations in all three schedulers and the
   wait checker prints one total. The measurements print ESCALATIONS per
