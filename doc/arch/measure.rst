@@ -297,8 +297,11 @@ Runs of the new cases
 The cases added for the wait order were run on their default seeds on the RTL
 of this release before the change (commit bbb9418) and on the main branch
 after the commit divide list, the leaf path and the new admission rules had
-landed (commit 92d6b14). ``+case=<n>`` runs one case of ``measure-fairness``
-or ``measure-wait``. Waits are in cycles, and the commit waits are those of
+landed (commit 92d6b14). The wait, parked and instance measurements and the
+drain, outstanding, parked, instance and reset tests and ``make test-top``
+gave the same results again on commit b4c3692, with the rest of the admission
+and register changes.
+``+case=<n>`` runs one case of ``measure-fairness`` or ``measure-wait``. Waits are in cycles, and the commit waits are those of
 ``commit-list`` (or ``commit-turn`` before the change) in the commit checker.
 
 .. list-table::
