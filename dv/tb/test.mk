@@ -79,11 +79,11 @@ test-top-bounds:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=all +short +stated_bounds
 
-# The short stack and drain tests on seeds whose deep box waits pass the bound,
-# known failing
-UNIT_TESTS += test-top-stack-wait test-top-drain-wait
+# The short stack and drain tests on seeds whose deep box waits once passed the
+# bound, and the short stack test on a seed where they still do (known failing)
+UNIT_TESTS += test-top-stack-wait test-top-drain-wait test-top-stack-deepwait
 
-.PHONY: test-top-stack-wait test-top-drain-wait
+.PHONY: test-top-stack-wait test-top-drain-wait test-top-stack-deepwait
 
 test-top-stack-wait:
 	@mkdir -p $(HARNESS_BUILD)
@@ -95,8 +95,13 @@ test-top-drain-wait:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=drain +short +seed=107
 
-# The exact AXI_OUTSTANDING compare and the drain and weight decrease at 210 slots,
-# both known failing
+test-top-stack-deepwait:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=stack-brief +seed=110
+
+# The exact AXI_OUTSTANDING compare (known failing) and the drain and weight
+# decrease at 210 slots
 UNIT_TESTS += test-top-outstanding test-top-drainweight
 
 # Target measurements on saturated cores, kept out of CI, and the share and isolation

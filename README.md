@@ -272,8 +272,8 @@ on this release's RTL; `doc/arch/measure.rst` explains each figure):
 | Throughput on the 4,096-triangle grid (not judged) | 0.883 box-node tests per cycle, 5.92 divides per ray | none | `make measure-throughput` |
 | Fair sharing, 10,000-cycle windows | largest deviation 0.06% of the share with weights 1, 2, 3, 6 and 0.00% with 1, 15 | within 5% | `make measure-fairness` |
 | Isolation, victim on disjoint ways against three aggressors | 97.2% to 99.2% of its solo rate in every case inside its weighted share | at least 90% | `make measure-isolation` |
-| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 34 and 33 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
-| Bounded wait, weights 15, 15, 15 and 1 | largest waits 86, 259 and 35 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
+| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 76 and 21 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
+| Bounded wait, weights 15, 15, 15 and 1 | largest waits 262, 257 and 24 cycles (setup, box, leaf), 13 escalations | 511 cycles | `make measure-wait` |
 
 ## Known issues
 
@@ -283,7 +283,7 @@ reason.
 - With sixteen contexts (weights 1 to 15 and 15), the weight-1 context's
   second box ray and its setup ray wait past their escalation ages at their
   share (270 and 810 cycles), so escalation fires in normal operation at the
-  reset value of 256. The scheduler unit test shows it (1,982 escalations
+  reset value of 256. The scheduler unit test shows it (2,441 escalations
   and a worst window of 3.95% in the ramp set, `make test-sched`). The leaf
   escalation age is 280 at reset, which covers the 270 cycles of the second
   leaf ray.
@@ -350,9 +350,9 @@ reason.
   can be some cycles before the address handshake that the cap rule names.
   MSHRS_HELD is checked at the top level only against the cap and against
   zero when idle, because MSHR allocation is not visible at the ports.
-- A reissued chained ray that is deep and finds no staging block looks up
-  once more before it joins its deep list, because its lookup settles its
-  MSHR.
+- A reissued chained ray that is deep and finds no staging block, or whose
+  context already has a deep ray waiting, looks up once more before it joins
+  its deep list, because its lookup settles its MSHR.
 - The top-level admission test does not check the setup list limit or the
   pacing credit at their boundaries, because neither count is visible at a
   port or register, and no port-visible check of either exists.
@@ -426,29 +426,28 @@ reason.
   behind them (the read address registers of `jrt_axi_master`, the write
   staging registers of `jrt_axi_write` and the output records of
   `jrt_result`) have no reset. `PRDATA` is known.
-- The wait bound fails for box rays on many seeds, and every result check
-  passes in those runs. On seeds 101 to 110, `test-top-stack-brief` fails on
-  seeds 101, 102, 104, 105, 106, 108 and 110 with waits of up to 1,044
-  cycles, and `test-top-stack` fails on seeds 103, 105 and 106 with up to 982
-  (its other seeds were not run after the staging release at writeback). The
-  short drain test fails on seed 107 (545 cycles). `make test-top-stack-wait`
-  (stack-brief on seed 108) and `make test-top-drain-wait` (short drain on
-  seed 107) run both cases in CI and are listed in `dv/known_failing.txt`.
-  With the admission, setup order and landing changes of this release the
-  CI seed of `test-top-stack-brief` fails too: a deep ray waits 541 cycles
-  (slot 127), so the target is listed in `dv/known_failing.txt`, while
-  `test-top-stack` passes with 380. Without the back-to-back landing the two
-  trade places (`test-top-stack-brief` 384, `test-top-stack` 683), so the
-  seed-1 results of both targets rest on timing rather than on a bound.
-  Before these changes the CI seeds passed with box waits of up to 444
-  cycles (`test-top-stack`) and 334 (`test-top-stack-brief`). In the runs traced before that change,
-  every late ray in the stack tests was a deep ray of context 0 issued from
-  its deep list, and in drain a deep ray of context 3. Before the hit drop,
-  `+test=all +short` failed only at seeds 104 (resume) and 107 (drain), the
-  full drain test failed on seeds 101, 102, 107 and 109 (up to 883 cycles,
-  including two shallow box rays of context 1, which that test resets), and
-  `test-top-instmask` stayed within the bound on all ten seeds (leaf waits
-  up to 286 cycles).
+- Deep box rays can still pass the 511-cycle bound. While some of a
+  context's staging blocks wait for their spill writes and the last one is
+  only reserved, its deep rays issue one per reservation, about 24 counted
+  cycles each, and the deep rows of the wait budget assume the blocks turn
+  over at least at the context's share. On seeds 101 to 110,
+  `test-top-stack-brief` fails on seeds 106 and 110 (11 and 29 late deep
+  rays, up to 595 cycles), and seed 110 runs as
+  `make test-top-stack-deepwait`. Its CI seed fails the same way (7 late
+  deep rays, up to 554 cycles). Both targets are listed in
+  `dv/known_failing.txt`. The other eight seeds have box waits of 272 to 509
+  cycles, and the short drain test on seed 107 passes with 245. Which seeds
+  fail moves with small timing changes elsewhere in the block. A reissued
+  deep ray that may take a block ahead of its context's deep head moves the
+  failures to other seeds and breaks the 26-cycle staging pause, so we keep
+  the rule that it may not.
+- The landing-gap bound of the box rows (16 gaps within one box wait) is
+  asserted by `box_gaps_16` in `jrt_wait_chk` but not enforced by box issue.
+  A gap follows a stack fill that has waited four cycles for its banks, and
+  nothing limits how often fills ask for one. The stack tests see at most 4.
+- A retried chained ray joins the tail of its box or deep list with its own
+  age, so that list is not strictly in ready order until it drains. Rays
+  picked from a list and retried go back in front of it.
 - `fill_landing_26` (a returned stack block in the ring within 26 cycles of
   its last read beat) passes in every top-level target, with at most 16
   cycles in `make test-top-deepshare`, since returned blocks land in the
@@ -477,8 +476,10 @@ reason.
   reissue queues for membership only, because they keep no count.
   `reissue_followed` and the release-from-the-result-unit part of
   `release_held_slot` have not been shown to fire on a planted fault.
-- The scheduler proof is bounded and shallow (`make formal`), the
-  scheduler wait to 24 cycles at 4 ready contexts. Slot ownership (ABC's
+- The scheduler proof is bounded and shallow (`make formal`): the wait of
+  the context lists, a reissue path and a held-record path to 16 cycles at 4
+  ready contexts, so only heads ready in the first two cycles can reach its
+  14-cycle bound. Slot ownership (ABC's
   PDR) and MSHR merging with the drop of unsent reads (k-induction) are
   proved unbounded, but only at 4 slots and 2 contexts and at 4 MSHRs.
 - `head_wait_bounded` in `jrt_sched_chk` restarts every count when a head
