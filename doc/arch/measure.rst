@@ -300,7 +300,11 @@ after the commit divide list, the leaf path and the new admission rules had
 landed (commit 92d6b14). The wait, parked and instance measurements and the
 drain, outstanding, parked, instance and reset tests and ``make test-top``
 gave the same results again on commit b4c3692, with the rest of the admission
-and register changes.
+and register changes. On commit 3950164, with the box path changes, weights
+15, 15, 15 and 1 give setup 262, box 241 and leaf 22 with a commit finish of
+591, ``test-top-instances`` passes with held records at 348, and
+``test-top-drainweight``, ``test-top-parked`` and ``test-top-outstanding``
+keep their results.
 ``+case=<n>`` runs one case of ``measure-fairness`` or ``measure-wait``. Waits are in cycles, and the commit waits are those of
 ``commit-list`` (or ``commit-turn`` before the change) in the commit checker.
 

@@ -371,12 +371,10 @@ reason.
   the AXI master takes the request. The register table of the specification
   describes that earlier rise, while its cap rule counts from the address
   handshake.
-- `make test-top-instances` (listed in `dv/known_failing.txt`) stops on
-  `hold_row_418` of the wait checker. Every ray enters two instances, at
-  weights 1 and 15 on saturated cores, and a held instance record waits 430
-  cycles against its row of 418 (seed 38, slot 102, cycle 1,512). The full
-  `make measure-instances` stays within 511 cycles on every scheduler path
-  (leaf and held records 430, setup 265, object-space queue 13).
+- `make test-top-instances` stopped on `hold_row_418` before the box path
+  changes (a held instance record waited 430 cycles against 418, seed 38,
+  slot 102, cycle 1,512). On main at commit 3950164 it passes with held
+  records at 348 cycles.
 - `make measure-fairness` misses the 5% target with sixteen contexts at
   weights 1 to 15 and 15 (seed 34). The weight-1 context gets 0.0265 of the
   box issues against 0.0074 in the first window, and the largest deviation is
