@@ -430,8 +430,8 @@ Review after the second integration
        two overlapping instances of one soup, every ray drawn until the model
        enters both, weights 1 and 15 on saturated cores, with the object-space,
        setup, leaf and held-record waits printed). Every path stays within 511
-       cycles, but a held record waits 430 cycles against its row of 418, so
-       ``test-top-instances`` is known failing
+       cycles, and held records wait at most 348 cycles against their row of
+       418
    * - RV10
      - With sixteen contexts the weight-1 context's second box ray waits 270
        cycles at its share, so escalation stays away only at an age of at
