@@ -62,6 +62,10 @@ on a failure. ``make test`` runs all of them, several at a time.
    * - ``test-sched``, ``test-stack``
      - DWRR shares, escalation and the wait bound; the stack with spill and
        fill against an unbounded model through the real AXI master
+   * - ``test-stack-write-order``
+     - Weights 1 and 15 with twenty blocks of context 1 staged ahead of two
+       of context 0: each block of context 0 must leave after at most 15
+       writes of context 1 (known failing)
    * - ``test-cache``
      - Node cache and AXI master against an AXI slave model, the review
        cases and every counterexample of the protocol models
@@ -99,15 +103,68 @@ on a failure. ``make test`` runs all of them, several at a time.
        parks, with the leaf waits held to the 511-cycle bound
    * - ``test-top-stack-wait``, ``test-top-drain-wait``
      - The short stack test on seed 108 and the short drain test on seed 107,
-       where box waits pass the 511-cycle bound (known failing)
+       where box waits once passed the 511-cycle bound
+   * - ``test-top-stack-deepwait``
+     - The short stack test on seed 110, where deep box waits pass the
+       511-cycle bound (known failing)
    * - ``test-top-bounds``
      - The short suite with ``leaf_line_queue_pause`` of the wait checker,
        which asserts that leaf issue never waits for line queue room
+   * - ``test-top-parked``, ``test-top-instances``
+     - Short runs of ``measure-parked`` and ``measure-instances`` with the
+       wait checker asserting (``test-top-instances`` known failing)
+   * - ``test-top-outstanding``
+     - AXI_OUTSTANDING under traffic compared exactly with the address
+       handshakes less the last responses at the ports (known failing)
+   * - ``test-top-drainweight``
+     - A drain and then a weight decrease of a weight-15 context holding its
+       210 slots beside a weight-1 context, with the slots held by each read
+       every 16 cycles (known failing)
+
+Two checks run in Icarus Verilog, because it keeps unknown values that the
+two-state Verilator models lose:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+   * - ``xreset``
+     - The whole block starts with every flip-flop and RAM word unknown and
+       gets one reset cycle. While ``rst_n`` is low and in the cycle that
+       samples it high, every ready, valid and ``irq`` must be low. In the
+       next cycle every valid, ready, ``irq``, ``PREADY`` and ``PSLVERR``
+       must be known and every port ready, and so must every flip-flop that
+       reaches one of them through logic alone (listed by a Yosys run on the
+       RTL, ``dv/xreset/output_flops.ys``). Context 0 is then enabled on a
+       scene of one node and one triangle, held by a small AXI memory in the
+       testbench, and one ray goes in on each port. Two must hit with t 1.0,
+       u 0.5 and v 0.25, two must miss, and every result beat must be known
+       and carry its ray's tag. ``xreset-data`` asks the same of the AXI
+       address, ID, AxUSER and write data, the result data and ``PRDATA``
+       and their flip-flops, and is known failing
+   * - ``gate-div``
+     - The routed netlist of the divider pool from ``make pnr
+       UNIT=jrt_div_pool``, with the PDK's cell models, on the vectors of
+       ``test-div`` (every directed case and 2% of the random mix), with
+       latency, tags, saturation of all six engines, fairness and a reset in
+       mid-traffic checked as in the unit test. It is not part of CI,
+       because it needs a finished layout. Verilator 5.052 with the same cell
+       models returns the synthesized netlist's quotients a cycle early and
+       some of them wrong, where Icarus and the RTL agree, so this check runs
+       in Icarus
+
+Register arrays that Yosys keeps as memories are not in the flip-flop lists
+of ``xreset``, so an array read straight to an output port (the result
+unit's output records) is checked only at the port.
 
 Deliberate test bugs are listed in ``dv/mutants.tsv``. ``make mutants`` runs
 the CI sample of them and ``make mutants-all`` runs all of them (see below). The protocol models of the cache and stack run under ``make
 model``. Measurements of the requirements' targets are separate targets
-outside CI, described below.
+outside CI, described in the performance measurements of the architecture
+documents. ``make test-top-sweep`` runs the full form of every top-level test
+on seeds 101 to 130 with ``+stated_bounds``, also outside CI, and every test
+target takes ``SEED=<n>`` for a single run on another seed.
 
 Coverage
 --------
@@ -221,11 +278,14 @@ handshake allows the event N cycles after the handshake's cycle, and one
      - ``jrt_wait_chk``
      - Sweeps run one at a time and each ends with its done pulse 64 cycles
        after it started
-   * - ``setup_row_463``, ``object_queue_row_72``
+   * - ``setup_row_508``, ``object_queue_row_243``
      - ``jrt_wait_chk``
-     - A setup ray waits at most ``ESC_AGE`` + 23 x 9 cycles (463 at the reset
-       value), taking the largest ``ESC_AGE`` since reset, and an
-       object-space ray at most 72 cycles in its queue
+     - A world ray waits at most ESC_AGE_SETUP + 28 x 9 cycles (508 at the
+       reset value), taking the largest age since reset, and an
+       object-space ray at most 27 x 9 = 243 cycles in its queue
+   * - ``total_below_224``
+     - ``jrt_intake_chk``
+     - An admission leaves at least 32 slots free
    * - ``box_reissue_pause_1``
      - ``jrt_wait_chk``
      - A round-robin box pick waits at most one cycle for a reissue, and an
@@ -312,12 +372,12 @@ goes on past a failed assertion and the whole run is counted.
      - 32 (``make test-sched``)
      - None
    * - Setup wait
-     - 463
-     - 90 (``make test-top-stack``)
+     - 508
+     - 260 (``make test-top-drain``), 102 (``make test-top-instburst``)
      - None
    * - Object-space queue wait
-     - 72
-     - 35 (``make test-top-resume``)
+     - 243
+     - 5 (``make test-top-instmask``), 3 (``make test-top-instburst``)
      - None
    * - Park sequence
      - One step per admission and park
@@ -480,6 +540,45 @@ slot unchanged, so the written data is then unused too, and
 ``idle_lane_writes_nothing`` in ``jrt_ray_field_chk`` and ``jrt_ray_seq_chk``
 asserts that for every lane of every field group.
 
+M68 resets the head of commit's divide list (``jrt_hit_list``) to 255
+instead of 0. The list is empty after reset, and an empty list loads its
+head from the joining slot in every cycle, so the reset value shows at
+``m_slot`` and ``m_kind`` only while ``m_valid`` is low. ``dv/mutants/M68.ys``
+checks ``jrt_hit_list_valid`` (a wrapper in ``dv/mutants`` that shows the
+head only while ``m_valid`` is high) against the same wrapper around the
+mutant's list, with the head register left unmatched. The shown head holds by
+induction, because a head that is shown was either shown in the cycle
+before or loaded then. The proof takes about 25 s, and against mutant M69 it
+fails on the link array, as it should. ``jrt_hit_commit`` takes the head
+only while ``m_valid`` is high.
+
+Waived mutants
+~~~~~~~~~~~~~~
+
+Three rows are waived as equivalent without a proof, one more than the
+requirements allow, so ``make mutants-all`` fails until one of them gets a
+proof.
+
+M109 resets intake's ``reserve_dec_reg`` to 1 instead of 0. It survives
+``make test-intake``. The register corrects the reserved-slot sum for an
+admission of the cycle before, and its reset value is read only in the first
+cycle after reset, when no admission is in stage 1 or 2, nothing is reserved
+and 224 slots are below the total, so one more slot of margin changes no
+compare. An induction over the whole unit would need that invariant, and no
+proof was written.
+
+M80 resets the leaf issue timestamp (``now_reg`` in ``jrt_leaf_pick``) to
+all ones. The timestamp is read only as the age ``now_reg`` minus a stamp
+taken from it, and every stamp in the reissue queue is taken after reset,
+so the offset cancels in every age. A Yosys encoding map would have to pair
+every stamp of the 256-entry queue with its offset value, which is too large.
+
+M69 writes the link of the list's tail in every cycle in which the list
+keeps a slot, not only when a slot joins. The tail's link is read only once
+another slot has joined behind it, and that join writes the link again, so
+the extra write is never read. The link array differs from the design's in
+reachable states, so the matched-name induction used for M68 cannot show it.
+
 Formal proofs
 -------------
 
@@ -521,16 +620,31 @@ depth below is the number of cycles checked.
        MSHR as the node cache does.
      - Unbounded
    * - ``sched``
-     - ``jrt_sched``, 4 of 16 contexts ready, escalation age 4
-     - A ready head is picked within 12 cycles
-     - Weights are fixed and nonzero, a list empties only by a pick, the
-       scheduler is never stalled, and a new head has not yet reached the
-       escalation age
-     - 24
+     - ``jrt_sched`` with ``jrt_sched_paths`` and two paths beside the
+       context lists (a reissue queue and held records), 4 of 16 contexts
+       ready, escalation age 4
+     - The head of every context list and of both paths issues within 14
+       cycles in which the pipeline is not stalled, and at most one ray
+       issues per cycle
+     - Weights are fixed and nonzero, a list or path empties only by an
+       issue, a new head has not yet reached the escalation age, every path
+       issue is charged to one of the four contexts, and stalls come at any
+       time
+     - 16
 
 The slot proof runs ABC's ``pdr`` engine in prove mode. The MSHR proof uses
 k-induction with the bitwuzla solver, which settled the old bounded check
-about four times faster than yices, and the scheduler proof keeps yices.
+about four times faster than yices, and the scheduler proof uses bitwuzla
+too.
+
+The scheduler proof checks 16 cycles from reset, which took 407 s of wall
+time (304 s of process time), and every further step takes several times as
+long as the one before (step 16 alone ran past four minutes). The wait of 14
+cycles can therefore only be reached by heads that become ready in the first
+two cycles. ABC's ``pdr`` did not settle the same harness in 17 minutes,
+because the properties are not inductive without invariants that tie the age
+and wait counters of the harness to the scheduler's candidate registers,
+which we have not written.
 
 The MSHR properties alone are not inductive, so the harness also asserts
 invariants that tie ``jrt_mshr`` to its shadow: busy, closed and walked flags

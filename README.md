@@ -61,16 +61,18 @@ The test command, run by CI, is
 make ci
 ```
 
-It runs lint, elab, coverage, formal and mutants. The suite of `make test`
-runs once in CI, inside `make coverage`, which runs the same targets and seeds
-with every bound checker asserting on models that also count coverage, and
-fails on any failing test before it judges the coverage figures.
+It runs lint, elab, xreset, coverage, formal and mutants. The suite of
+`make test` runs once in CI, inside `make coverage`, which runs the same
+targets and seeds with every bound checker asserting on models that also
+count coverage, and fails on any failing test before it judges the coverage
+figures.
 
 | Target | What it checks | What it leaves out |
 |---|---|---|
 | `make lint` | Verilator -Wall and slang on every filelist in `rtl/` | Testbenches and checkers beyond what the filelists pull in |
 | `make test` | Every unit and top-level test on fixed seeds, with every bound checker asserting | The long runs and measurements (`test-*-long`, `test-*-sweep`, `measure-*`) |
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
+| `make xreset` | The whole block in Icarus from unknown values in every flip-flop and RAM: one reset cycle, every valid, ready, `irq`, `PREADY` and `PSLVERR` and every flip-flop that reaches them known in the first cycle after reset, then four rays through a two-record scene with their tags, statuses and hits checked | The payload outputs after reset (`make xreset-data`, known failing), and the synthesized netlist |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
 | `make formal` | Unbounded proofs of ready-list slot ownership and of MSHR merging with the drop of unsent reads, and a bounded proof of the scheduler wait, all at small sizes (`dv/formal/`) | Full sizes, and an unbounded scheduler proof |
 | `make mutants` | The CI sample of the deliberate test bugs in `dv/mutants.tsv` (the rows marked in its `ci` column), each against its test or an equivalence proof | The other rows, which `make mutants-all` runs outside CI, and faults on lines outside the drawn rows |
@@ -82,17 +84,20 @@ eight cores with a synthesis run beside it. `make coverage` reached 984 of
 and hit all 33 cover points, the plan's 23 among them. The one branch
 missed was `jrt_mshr.v` line 332 (a staged drop held back by a fill), which
 the cache case `drop-beside-fill` reaches since, but `make coverage` has not
-been run again. `make formal` passed 3 of 3 and `make mutants` 30 of 30 (M18 by its proof).
+been run again. `make formal` passed 3 of 3 and `make mutants` 30 of 30 (M18
+by its proof) on that release. Row M21's line has left `jrt_intake` since,
+its replacement M109 (drawn as M33 on another branch) survives `make test-intake` and is waived (see
+`doc/verification.rst`), and `make mutants` has not been run again.
 
 The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
 at `-O1`, and the slower simulation costs far less than that.
 
-The tests need Verilator, slang, Yosys, a C++ compiler and Python 3 with
-numpy and softfloatpy, and the proofs need SymbiYosys and eqy with the yices and
-bitwuzla solvers.
-`.ci/run` installs the Python packages in a virtual environment and stops
-with a message if a tool is missing. `make model` runs the protocol models
+The tests need Verilator, slang, Yosys, Icarus Verilog, a C++ compiler and
+Python 3 with numpy and softfloatpy, and the proofs need SymbiYosys and eqy
+with the yices and bitwuzla solvers. `.ci/run` installs the Python packages
+in a virtual environment and Icarus (`iverilog`) with apt if it is missing,
+and stops with a message if another tool is missing. `make model` runs the protocol models
 with rumur and is not part of CI.
 
 ## Measured results
@@ -105,8 +110,8 @@ Each figure names the make target that measured it.
 | Ray setup with the real divider, rays per cycle | 0.333 | `make test-setup` |
 | Scheduler unit, worst share error over 10,000-cycle windows at ESC_AGE 256 | 3.95% of the weight share (weights 1 to 15 and 15) | `make test-sched` |
 | Scheduler unit, largest wait at ESC_AGE 256 (bound 511) | 270 cycles | `make test-sched` |
-| Message protocol model, 2 threads, liveness included | 868,300 states, 286 s | `make model` |
-| Pipeline protocol model, 2 threads, liveness included | 270,751 states, 169 s | `make model` |
+| Message protocol model, 2 threads, liveness included | 868,300 states, 130 to 286 s | `make model` |
+| Pipeline protocol model, 2 threads, liveness included | 270,751 states, 60 to 169 s | `make model` |
 
 Synthesis with the stock flow at the ASAP7 slow corner and a 3.0 ns clock,
 before placement, with 40% of the cycle outside every port. The whole design
@@ -220,6 +225,43 @@ synthesis had already dropped the zero rows of the old bound operand. Each
 of the 24 still normalizes its step on its own, although the four children
 share one step per axis and side.
 
+The whole design is about two million cells, and the layout flow needs
+about 18 GB for 60,000 ASAP7 cells, so it is placed and routed unit by unit.
+`make pnr UNIT=<build>` takes one build through the stock OpenROAD flow with
+the same `syn/config.mk` and `syn/constraint.sdc` as `make synth`: one clock
+at 3.0 ns, 40% of the cycle outside every port, and minimum delays of 20 ps
+on the inputs and -20 ps on the outputs, so hold is checked at the ports as
+well. After the flow, `syn/corners.tcl` times the routed design at the slow
+(WC) and fast (BC) corners with the parasitics of the final extraction, and
+`scripts/pnr_report.py` prints cells, area, utilization, setup and hold
+slack and TNS at both corners, the router's DRC count, antenna violations,
+run time and peak memory. It fails on a missing report or a line it cannot
+read, and on any DRC or antenna violation or negative slack. `make
+pnr-report UNIT=<build>` prints the figures of a finished layout again. The
+flow runs on three cores (`PNR_CORES`).
+
+No unit of this release has finished routing yet. The divider pool
+(`make pnr UNIT=jrt_div_pool`, 23,677 cells after synthesis) was still in
+detailed routing on three cores of a loaded machine after 2 h 10 min. The
+router's first pass left 6,523 violations (mostly end-of-line keep-out and
+spacing on M2 and M3), and its second pass was a third done with 4,892. Before detailed routing it
+had 24,896 cells at 42.0% utilization, and after global routing the flow
+found no setup or hold violation to repair and no antenna violation. Its
+worst setup slack there was +8.0 ps, on the clock gating check of an
+engine's clock gate, and its worst hold slack +14.7 ps, both over the two
+corners with global-route parasitics. The MSHR, the AXI master and the
+result unit follow, one at a time.
+
+`make gate-div` simulates the routed netlist of the divider pool in Icarus
+with the PDK's cell models on the vectors of `make test-div` (every directed
+case and 2% of the random mix, 8,490 divides). Until the layout finishes it
+has been run only on the netlist after clock tree synthesis, where all
+8,503 checks passed in 9,038 cycles (10 min in Icarus). Every quotient
+matched softfloatpy with the RTL's latency of 8 cycles, all six engines were
+busy through the 1,200-cycle saturation window, each requester got half of
+the divides, and the ports closed and reopened as specified around a reset
+in mid-traffic.
+
 Top-level targets of the requirements, measured through the ports against
 the reference model on saturated cores (each a make target outside CI, run
 on this release's RTL; `doc/arch/measure.rst` explains each figure):
@@ -230,8 +272,8 @@ on this release's RTL; `doc/arch/measure.rst` explains each figure):
 | Throughput on the 4,096-triangle grid (not judged) | 0.883 box-node tests per cycle, 5.92 divides per ray | none | `make measure-throughput` |
 | Fair sharing, 10,000-cycle windows | largest deviation 0.06% of the share with weights 1, 2, 3, 6 and 0.00% with 1, 15 | within 5% | `make measure-fairness` |
 | Isolation, victim on disjoint ways against three aggressors | 97.2% to 99.2% of its solo rate in every case inside its weighted share | at least 90% | `make measure-isolation` |
-| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 34 and 33 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
-| Bounded wait, weights 15, 15, 15 and 1 | largest waits 86, 259 and 35 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
+| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 76 and 21 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
+| Bounded wait, weights 15, 15, 15 and 1 | largest waits 262, 257 and 24 cycles (setup, box, leaf), 13 escalations | 511 cycles | `make measure-wait` |
 
 ## Known issues
 
@@ -241,7 +283,7 @@ reason.
 - With sixteen contexts (weights 1 to 15 and 15), the weight-1 context's
   second box ray and its setup ray wait past their escalation ages at their
   share (270 and 810 cycles), so escalation fires in normal operation at the
-  reset value of 256. The scheduler unit test shows it (1,982 escalations
+  reset value of 256. The scheduler unit test shows it (2,441 escalations
   and a worst window of 3.95% in the ramp set, `make test-sched`). The leaf
   escalation age is 280 at reset, which covers the 270 cycles of the second
   leaf ray.
@@ -267,6 +309,21 @@ reason.
   two and four contexts, whose rays rarely wait on memory.
 - The weighted slot limit used for a clamped minimum can follow weight
   changes up to 130 cycles late.
+- Staged spill writes still leave in rotation over the blocks of the staging
+  pool, not by weighted rotation over contexts, so with weights 1 and 15
+  context 0's two blocks can wait behind the 23 of context 1.
+  `make test-stack-write-order` (listed in `dv/known_failing.txt`) checks
+  the weighted order and fails. A weighted rotation (a turn of up to the
+  context's weight in writes) passed that case and cut the deep waits of
+  `make test-top-deepshare` from 349 to 205 cycles, but took the deep waits
+  of `make test-top-stack` from 467 to 646 cycles and of `make
+  test-top-stack-brief` to 601, past the bound. Turns of up to twice the
+  weight plus two (712 cycles) or of the blocks staged at the start of the
+  turn (518 and 551) did not help either. In those tests context 0 has the
+  most deep rays at an equal weight, and a deep ray counts every cycle in
+  which one of its context's blocks is only reserved, so the deep list of
+  the context with the most spills grows once its writes are held to its
+  weighted turn.
 - The staging pool's shares use the programmed weights of the RUNNING and
   DRAINING contexts. After a weight is raised or a context is enabled,
   another context can hold more than its new share until its staged blocks
@@ -293,41 +350,106 @@ reason.
   can be some cycles before the address handshake that the cap rule names.
   MSHRS_HELD is checked at the top level only against the cap and against
   zero when idle, because MSHR allocation is not visible at the ports.
-- A reissued chained ray that is deep and finds no staging block looks up
-  once more before it joins its deep list, because its lookup settles its
-  MSHR.
+- A reissued chained ray that is deep and finds no staging block, or whose
+  context already has a deep ray waiting, looks up once more before it joins
+  its deep list, because its lookup settles its MSHR.
 - The top-level admission test does not check the setup list limit or the
   pacing credit at their boundaries, because neither count is visible at a
   port or register, and no port-visible check of either exists.
   `top-errors` accepts RETRY for a context from its AXI error response until
   a STATE read returns ERROR, because the specification gives no bound on how
   soon a context enters ERROR.
-- The top-level testbench does not check the ports in the first cycle of a
-  global reset (`global_reset` in `dv/tb/jrt_bench.cpp` clears its count of
-  reset edges). The AXI master's checker (`quiet_in_reset`) checks the AXI
-  valids and readies in every reset cycle, and the register block's unit
-  test checks `irq`, both of which held their value in that cycle before.
-- The wait bound fails for box rays on many seeds, and every result check
-  passes in those runs. On seeds 101 to 110, `test-top-stack-brief` fails on
-  seeds 101, 102, 104, 105, 106, 108 and 110 with waits of up to 1,044
-  cycles, and `test-top-stack` fails on seeds 103, 105 and 106 with up to 982
-  (its other seeds were not run after the staging release at writeback). The
-  short drain test fails on seed 107 (545 cycles). `make test-top-stack-wait`
-  (stack-brief on seed 108) and `make test-top-drain-wait` (short drain on
-  seed 107) run both cases in CI and are listed in `dv/known_failing.txt`.
-  The CI seeds pass, with box waits of up to 444 cycles (`test-top-stack`)
-  and 334 (`test-top-stack-brief`). In the runs traced before that change,
-  every late ray in the stack tests was a deep ray of context 0 issued from
-  its deep list, and in drain a deep ray of context 3. Before the hit drop,
-  `+test=all +short` failed only at seeds 104 (resume) and 107 (drain), the
-  full drain test failed on seeds 101, 102, 107 and 109 (up to 883 cycles,
-  including two shallow box rays of context 1, which that test resets), and
-  `test-top-instmask` stayed within the bound on all ten seeds (leaf waits
-  up to 286 cycles).
+- The top-level testbench checks the ready and valid outputs and `irq` from
+  the first cycle of every global reset except the power-up one, whose
+  registers hold random values until the first clock edge. `make xreset`
+  checks every ready, valid and `irq` of the block from the first reset edge
+  on, but only for the reset that starts the simulation.
+- `make test-top-outstanding` (listed in `dv/known_failing.txt`) compares
+  AXI_OUTSTANDING under traffic with the address handshakes less the last
+  responses at the ports, and the register reads one or two above it (seed
+  37, context 1, cycle 216: expected 0, got 1), because the count rises when
+  the AXI master takes the request. The register table of the specification
+  describes that earlier rise, while its cap rule counts from the address
+  handshake.
+- `make test-top-instances` stopped on `hold_row_418` before the box path
+  changes (a held instance record waited 430 cycles against 418, seed 38,
+  slot 102, cycle 1,512). On main at commit 3950164 it passes with held
+  records at 348 cycles.
+- `make measure-fairness` misses the 5% target with sixteen contexts at
+  weights 1 to 15 and 15 (seed 34). The weight-1 context gets 0.0265 of the
+  box issues against 0.0074 in the first window, and the largest deviation is
+  264.0%. Their warm scenes of 20 triangles take about two box steps per ray,
+  so the box pipe issues only 0.74 per cycle, setup is the busy resource, and
+  box shares follow the admissions rather than the box scheduler. Weights 15,
+  15, 15 and 1 stay within 0.33%.
+- The commit divide list of `make measure-wait` holds a finishing ray for up
+  to 938 cycles with weights 15, 15, 15 and 1 (`commit-list: finish max` of
+  `jrt_hit_commit_chk`). The specification's commit row allows 2,016 cycles
+  plus pauses, while the architecture expects commit to meet the 511-cycle
+  bound by capacity and order. The measurements print the commit waits and
+  judge the 511 cycles on the scheduler paths only.
+- `make test-top-sweep` was run on seeds 101 and 102, on the RTL before the
+  wait-order change, and 4 of 32 and 5 of 34 runs pass. Every run with leaf
+  traffic fails `leaf_line_queue_pause` (see above). The 511-cycle bound
+  fails in `drain` (664 cycles, first case slot 190 at 521 cycles in cycle
+  3,279) and `stack-brief` (709) on seed 101, and in `resume` (leaf, 531),
+  `stack` (box, 677), `stack-brief` (box, 562) and `instances` (leaf, 948)
+  on seed 102, where `deepshare` also fails `fill_landing_26`. The full
+  `backpressure` test gives up on both seeds after 60,000 cycles waiting for
+  the three unstalled ports. Results held for the stalled port keep their
+  slots, so once they fill a context's quota that context's rays get RETRY
+  on every port until the stall ends, which the specification allows, and
+  the test depends on its seed for that not to happen. On the main branch at
+  commit 92d6b14, seed 101 passes 30 of 34 runs. `drain` still passes the
+  bound (box slot 102 waits 524 cycles at cycle 2,909, and 652 at most),
+  `deepshare` fails `fill_landing_26` (tracker 0 at cycle 46,575, 33 cycles
+  against 26), and `backpressure` and `outstanding` fail as above. Seed 102
+  passes 28 of 34. Box waits pass the bound in `drain` (slot 17, 589 cycles
+  at cycle 1,181), `resume` (slot 59, 530 cycles at cycle 1,359), `stack`
+  (slot 151, 514 cycles at cycle 4,398, and 819 at most) and `stack-brief`
+  (slot 187, 514 cycles at cycle 4,361, and 821 at most), and `backpressure`
+  and `outstanding` fail as on seed 101. Seeds 103 to 130 were not run.
+- Escalations per pipeline are not visible at the ports or registers, since
+  ESCALATIONS counts a context's escalations in all three schedulers and the
+  wait checker prints one total. The measurements print ESCALATIONS per
+  context.
+- The largest waits of the reissue queues are not printed by the wait
+  checker, so the measurements print them as not reported. The only cycles
+  without a ready box ray that the ports can show are those in which a
+  context has no ray in the block, so those are what `make measure-fairness`
+  counts.
+- After a reset from unknown values the AXI address, ID, AxUSER and write
+  data outputs and the result data are unknown, while every valid is low
+  (`make xreset-data`, listed in `dv/known_failing.txt`). The registers
+  behind them (the read address registers of `jrt_axi_master`, the write
+  staging registers of `jrt_axi_write` and the output records of
+  `jrt_result`) have no reset. `PRDATA` is known.
+- Deep box rays can still pass the 511-cycle bound. While some of a
+  context's staging blocks wait for their spill writes and the last one is
+  only reserved, its deep rays issue one per reservation, about 24 counted
+  cycles each, and the deep rows of the wait budget assume the blocks turn
+  over at least at the context's share. On seeds 101 to 110,
+  `test-top-stack-brief` fails on seeds 106 and 110 (11 and 29 late deep
+  rays, up to 595 cycles), and seed 110 runs as
+  `make test-top-stack-deepwait`. Its CI seed fails the same way (7 late
+  deep rays, up to 554 cycles). Both targets are listed in
+  `dv/known_failing.txt`. The other eight seeds have box waits of 272 to 509
+  cycles, and the short drain test on seed 107 passes with 245. Which seeds
+  fail moves with small timing changes elsewhere in the block. A reissued
+  deep ray that may take a block ahead of its context's deep head moves the
+  failures to other seeds and breaks the 26-cycle staging pause, so we keep
+  the rule that it may not.
+- The landing-gap bound of the box rows (16 gaps within one box wait) is
+  asserted by `box_gaps_16` in `jrt_wait_chk` but not enforced by box issue.
+  A gap follows a stack fill that has waited four cycles for its banks, and
+  nothing limits how often fills ask for one. The stack tests see at most 4.
+- A retried chained ray joins the tail of its box or deep list with its own
+  age, so that list is not strictly in ready order until it drains. Rays
+  picked from a list and retried go back in front of it.
 - `fill_landing_26` (a returned stack block in the ring within 26 cycles of
-  its last read beat) passes in every top-level target, with at most 23
+  its last read beat) passes in every top-level target, with at most 16
   cycles in `make test-top-deepshare`, since returned blocks land in the
-  order they returned. A landing that needs its gap still takes 29 cycles
+  order they returned and back to back. A landing that needs its gap still takes 29 cycles
   from the last beat (the gap rises at cycle 7 and the empty pick's
   writeback comes at cycle 29), so the bound holds only from the landing's
   first cycle in that case, and `make test-stack` prints 30 cycles to the
@@ -337,12 +459,12 @@ reason.
   depend on the AXI slave. Counter wrap at 2^32 is reached by no test. The
   park sequence is checked only from each slot's first ANYHIT record,
   because its value after reset is not specified. The setup and
-  object-space rows are judged (`setup_row_463`, `object_queue_row_72`), but
-  no test comes near them (90 of 463 and 35 of 72 cycles).
+  object-space rows are judged (`setup_row_508`, `object_queue_row_243`), but
+  no test comes near them (260 of 508 and 5 of 243 cycles).
 - The protocol message model runs 3 admissions instead of 4 to stay within
   its five-minute limit, so no run has three live rays after a slot is
-  reused. It took 286 s of its 300 s limit with 2 threads on a machine at a
-  load average near 15 (`make model`), and a run beside a proof and a
+  reused. It takes 130 s of its 300 s limit with 2 threads at a load average
+  near 11 and 286 s near 15 (`make model`), and a run beside a proof and a
   synthesis run was stopped at the limit, so a busy machine can make it fail
   on time. The pipeline model has no caps, contexts, sweep or AXI channel,
   and in it no waiter lacks a way or sees its line go pending.
@@ -352,8 +474,10 @@ reason.
   reissue queues for membership only, because they keep no count.
   `reissue_followed` and the release-from-the-result-unit part of
   `release_held_slot` have not been shown to fire on a planted fault.
-- The scheduler proof is bounded and shallow (`make formal`), the
-  scheduler wait to 24 cycles at 4 ready contexts. Slot ownership (ABC's
+- The scheduler proof is bounded and shallow (`make formal`): the wait of
+  the context lists, a reissue path and a held-record path to 16 cycles at 4
+  ready contexts, so only heads ready in the first two cycles can reach its
+  14-cycle bound. Slot ownership (ABC's
   PDR) and MSHR merging with the drop of unsent reads (k-induction) are
   proved unbounded, but only at 4 slots and 2 contexts and at 4 MSHRs.
 - `head_wait_bounded` in `jrt_sched_chk` restarts every count when a head
@@ -373,10 +497,14 @@ reason.
   `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
   liberty views, and they do not follow the `jrt_` prefix.
 - The whole-design timing of `make synth` is before placement, and `make
-  pnr` has not been run on the whole design. Nets that cross kept unit
-  ports stay unbuffered there (in the first run one AO21x1 drove
-  `m_fill_set[0]` at 2,074 ps), so placement with buffering will move these
-  figures.
+  pnr` runs only unit by unit, because the whole design does not fit the
+  layout flow's memory on our machines. Nets that cross kept unit ports stay
+  unbuffered there (in the first run one AO21x1 drove `m_fill_set[0]` at
+  2,074 ps), so placement with buffering will move these figures.
+- No unit has finished `make pnr` in this release, so there are no routed
+  DRC, antenna or corner timing figures, and `make gate-div` has run only
+  on the divider pool's netlist after clock tree synthesis (written from the
+  flow's `4_1_cts.odb`), not on the routed one.
 - The box issue's staging release order, the spill unit's landing order and
   the node cache's hit mask came after the whole-design run of commit
   986bbd7 and have no whole-design figure (`jrt_spill` alone has +226.5 ps
