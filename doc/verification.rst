@@ -433,10 +433,10 @@ has two rows, one on a control line and one on a data line where the file
 has both. A second ``shuf`` picks the operator of each line. A file with a
 single candidate line gets a second operator on that line. The step of a
 ``for`` loop is never changed, because a step that runs away leaves Yosys
-elaborating forever and the model looping inside one cycle. Five files have
+elaborating forever and the model looping inside one cycle. Six files have
 a single row because their one line takes only one operator
 (``jrt_box_delay.v``, ``jrt_div_low.v``, ``jrt_fp_minmax.v``,
-``jrt_hit_unpack.v`` and ``jrt_tri_delay.v``).
+``jrt_hit_unpack.v``, ``jrt_setup_axes.v`` and ``jrt_tri_delay.v``).
 
 Draws only add rows. A row leaves the table only when its copy does not
 build or its line is gone from the RTL. A line that has moved is found by
@@ -447,7 +447,7 @@ reversed the step of the loops in ``jrt_box_delay.v`` and
 ``jrt_tri_delay.v``, left because Yosys never finished elaborating them.
 
 The test of a row is its unit's own test. Files that only the top level
-reaches (``jrt_box_ctrl``, ``jrt_setup_ctrl``, ``jrt_leaf_ctrl``,
+reaches (``jrt_box_ctrl``, ``jrt_sched_paths``, ``jrt_setup_ctrl``, ``jrt_leaf_ctrl``,
 ``jrt_leaf_pick``, ``jrt_inst_ctrl``, ``jrt_pop_ctrl``,
 ``jrt_finish_ctrl``, ``jrt_resume_ctrl``, ``jrt_slot_queue`` and
 ``jrt_top``) are tested by ``test-top``.

@@ -20,7 +20,7 @@ import time
 UNITS = [
     (r"jrt_fp_\w+\.v", "fp", "test-fp"),
     (r"jrt_(lzc|div_\w+|clock_gate)\.v", "div", "test-div"),
-    (r"jrt_box_ctrl\.v", "box", "top-short-random"),
+    (r"jrt_(box_ctrl|sched_paths)\.v", "box", "top-short-random"),
     (r"jrt_box_\w+\.v", "box", "test-box"),
     (r"jrt_tri_\w+\.v", "tri", "test-tri"),
     (r"jrt_hit_\w+\.v", "commit", "test-commit"),
