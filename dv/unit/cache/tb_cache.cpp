@@ -2330,7 +2330,14 @@ void test_drop_beside_fill(VerilatedContext *context) {
     longest = std::max(longest, int(b.cycle - start));
     handed_back += b.discarded - discarded;
     b.slave.b_valid = 80;
-    while (b.alive_all() > 0 || !b.writes.empty()) b.step();
+    int64_t settle = b.cycle;
+    while ((b.alive_all() > 0 || !b.writes.empty()) && b.cycle < settle + 20000) b.step();
+    if (b.alive_all() > 0 || !b.writes.empty()) {
+      std::printf("cache: WATCHDOG %d rays and %d writes left 20000 cycles after the reset of context 5\n",
+                  b.alive_all(), int(b.writes.size()));
+      b.check(false, "rays or writes left after the reset of context 5");
+      break;
+    }
     b.sweep_req = 1 << 5;
     for (int i = 0; i < 200 && !((b.sweep_done >> 5) & 1); i++) b.step();
     b.sweep_req = 0;
