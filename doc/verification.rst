@@ -552,6 +552,14 @@ before or loaded then. The proof takes about 25 s, and against mutant M69 it
 fails on the link array, as it should. ``jrt_hit_commit`` takes the head
 only while ``m_valid`` is high.
 
+M103 resets the output slot of ``jrt_slot_queue`` to 255 instead of 0, and
+``dv/mutants/M103.ys`` proves it the same way, with the wrapper
+``jrt_slot_queue_valid`` and six sources as in the end queue. The output
+register is loaded with the pick in every cycle in which valid rises. The
+queue's users take ``m_slot`` only while ``m_valid`` is high, or use it as a
+control read address whose data is then unused. The proof takes about a
+minute.
+
 Waived mutants
 ~~~~~~~~~~~~~~
 
