@@ -86,6 +86,13 @@ class Bench {
   }
 
   uint32_t FreeTag(const Requester& requester) {
+    // Six engines never hold a thousand requests, and with every tag taken the search below never ends
+    if (requester.outstanding.size() >= 1024) {
+      std::printf("div: WATCHDOG seed %" PRIu64 ", %zu %s requests outstanding\n", seed_, requester.outstanding.size(),
+                  requester.name);
+      Fail("requests accepted and never answered");
+      throw WatchdogStop{};
+    }
     for (;;) {
       uint32_t tag = static_cast<uint32_t>(rng_() % kTagCount);
       if (!requester.outstanding.count(tag)) return tag;
