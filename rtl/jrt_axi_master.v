@@ -151,8 +151,9 @@ module jrt_axi_master (
   assign m_axi_rready = ready_reg && rst_n;
   assign m_axi_bready = ready_reg && rst_n;
 
-  // Outstanding counts
+  // Cap reservations, and transactions outstanding on the bus
   reg [  CAP_W-1:0] count_reg[0:NUM_CTX-1];
+  reg [  CAP_W-1:0] issued_reg[0:NUM_CTX-1];
   reg [NUM_CTX-1:0] room;
   reg [NUM_CTX-1:0] wroom;
 
@@ -166,10 +167,16 @@ module jrt_axi_master (
     end
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checker
+  wire [NUM_CTX*CAP_W-1:0] reserved;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   genvar g;
   generate
     for (g = 0; g < NUM_CTX; g = g + 1) begin : g_count
-      assign m_ctx_outstanding[g*CAP_W+:CAP_W] = count_reg[g];
+      assign m_ctx_outstanding[g*CAP_W+:CAP_W] = issued_reg[g];
+      assign reserved[g*CAP_W+:CAP_W] = count_reg[g];
       assign m_ctx_idle[g] = count_reg[g] == {CAP_W{1'b0}};
     end
   endgenerate
@@ -344,6 +351,7 @@ module jrt_axi_master (
   wire [      CTX_W-1:0] wresp_ctx;
   wire [            1:0] wresp_kind;
   wire [`JRT_ADDR_W-1:0] wresp_addr;
+  wire [      CTX_W-1:0] b_ctx;
 
   wire                   aw_valid;
   wire                   w_valid;
@@ -363,6 +371,7 @@ module jrt_axi_master (
       .m_resp_ctx   (wresp_ctx),
       .m_resp_kind  (wresp_kind),
       .m_resp_addr  (wresp_addr),
+      .m_bus_ctx    (b_ctx),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awuser (m_axi_awuser),
@@ -409,7 +418,9 @@ module jrt_axi_master (
       .m_addr       (m_err_addr)
   );
 
-  // Counts rise at acceptance and fall at the last response
+  // A request reserves a unit of its context's cap when it is taken, and the
+  // unit returns once the response has been passed on. The reservation spans
+  // the whole bus transaction, so the count on the bus stays within the cap.
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < NUM_CTX; i = i + 1) begin
@@ -421,6 +432,28 @@ module jrt_axi_master (
                         {{(CAP_W - 1) {1'b0}}, (|grant) && grant_ctx == i[CTX_W-1:0]} -
                         {{(CAP_W - 1) {1'b0}}, done_valid_reg && done_ctx == i[CTX_W-1:0]} -
                         {{(CAP_W - 1) {1'b0}}, m_wresp_valid && wresp_ctx == i[CTX_W-1:0]};
+      end
+    end
+  end
+
+  // Bus count, from the address handshake to the last read beat or the write
+  // response handshake
+  wire             ar_take = m_axi_arvalid && m_axi_arready;
+  wire             aw_take = m_axi_awvalid && m_axi_awready;
+  wire             b_take = m_axi_bvalid && m_axi_bready;
+  wire [CTX_W-1:0] r_last_ctx = read_ctx_reg[m_axi_rid];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        issued_reg[i] <= {CAP_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        issued_reg[i] <= issued_reg[i] +
+                         {{(CAP_W - 1) {1'b0}}, ar_take && m_axi_aruser[CTX_W-1:0] == i[CTX_W-1:0]} +
+                         {{(CAP_W - 1) {1'b0}}, aw_take && m_axi_awuser[CTX_W-1:0] == i[CTX_W-1:0]} -
+                         {{(CAP_W - 1) {1'b0}}, r_last && r_last_ctx == i[CTX_W-1:0]} -
+                         {{(CAP_W - 1) {1'b0}}, b_take && b_ctx == i[CTX_W-1:0]};
       end
     end
   end

@@ -30,6 +30,9 @@ module jrt_axi_write (
     output reg [            1:0] m_resp_kind,
     output reg [`JRT_ADDR_W-1:0] m_resp_addr,
 
+    // Context of the write whose response is on the bus
+    output [`JRT_CTX_W-1:0] m_bus_ctx,
+
     // AXI write channels
     output [  `JRT_AXI_ID_W-1:0] m_axi_awid,
     output [    `JRT_ADDR_W-1:0] m_axi_awaddr,
@@ -173,6 +176,15 @@ module jrt_axi_write (
     m_resp_kind  <= b_error ? (b_resp_reg[0] ? `JRT_ERR_DECERR : `JRT_ERR_SLVERR) : `JRT_ERR_NONE;
     m_resp_addr  <= {line_reg[done_trk], 6'd0};
   end
+
+  // Owner of the response on the bus. The head of its ID moves only a cycle
+  // after a response, so a second response of the same ID in the next cycle
+  // belongs to the tracker behind that head.
+  wire [TRK_W-1:0] bus_id = m_axi_bid[TRK_W-1:0];
+  wire [TRK_W-1:0] bus_head = head_reg[bus_id];
+  wire [TRK_W-1:0] bus_trk = (b_valid_reg && b_id_reg == bus_id) ? next_reg[bus_head] : bus_head;
+
+  assign m_bus_ctx = ctx_reg[bus_trk];
 
   // Tracker lists per ID
   reg [NUM-1:0] filled_next;

@@ -87,9 +87,9 @@ OCCUPANCY = [
     (0x0, "MSHRS_HELD", "MSHRs held by the context, from the allocation until the MSHR is freed, "
      "bits 5:0"),
     (0x4, "AXI_OUTSTANDING", "AXI transactions of the context outstanding (node reads, stack fills "
-     "and spill writes), bits 5:0. The count rises when the AXI master takes the request, which can "
-     "be some cycles before the address handshake, and falls after the last read beat or the write "
-     "response"),
+     "and spill writes), bits 5:0. A transaction counts from its address handshake until its last "
+     "read beat or its write response is taken, and a read returns the count before its access "
+     "cycle"),
 ]
 
 HEADER_TAIL = """

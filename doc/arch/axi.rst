@@ -43,10 +43,25 @@ therefore leaves as soon as one transaction of its context completes. For
 example, with a cap of 1, one read outstanding and a staged spill, the next
 transaction of the context is the spill write, even if a fill is waiting. A read also needs the read address
 register to be free or leaving, and a write needs the staging buffer and one
-of 32 write trackers. The context's count of outstanding transactions rises
-when a request is taken and falls when the read's line or the write's response
-is passed on. This count is never less than the one the specification defines
-from the address handshake to the last response, so the cap holds.
+of 32 write trackers.
+
+Each context has two counts. Its reservation rises when a request is taken
+and falls when the read's line or the write's response is passed on, and the
+cap and the room outputs are judged on it. Its bus count rises at the address
+handshake and falls when the last read beat or the write response is taken.
+This is the count the specification defines, and it is what
+``m_ctx_outstanding`` shows and AXI_OUTSTANDING reads. A transaction holds its
+reservation for its whole time on the bus, so the bus count never exceeds the
+reservation and the cap holds on the specification's count. For example, a
+read taken in cycle n puts up ``ARVALID`` in cycle n+1 and counts on the bus
+from its handshake, but its unit of the cap is held from cycle n, and that
+unit returns two cycles after the last beat, when the line has been passed
+on.
+
+The bus count finds a read's context from its ID. A write response finds its
+context through the head tracker of ``BID``. That head moves a cycle after the
+response, so when the same ID was answered in the cycle before, the tracker
+behind the head is used.
 
 ``m_ctx_room[c]`` tells the cache and the stack's fills which contexts may
 offer a read now, ``m_ctx_wroom[c]`` tells the stack which may offer a spill
@@ -165,7 +180,8 @@ Ports
    * - ``m_ctx_outstanding``
      - out
      - 96
-     - Outstanding transactions of context ``c`` at ``6c+5:6c``
+     - Bus count of context ``c`` at ``6c+5:6c``, from the address handshake
+       to the last response
    * - ``m_axi_*``
      - in/out
      - as specified
@@ -185,9 +201,10 @@ Checker
 ``jrt_axi_master_chk`` asserts that the address and data channels hold their
 payload until taken, that addresses are 64-byte aligned, that ``RREADY`` and
 ``BREADY`` are high outside reset, that a transaction is taken only below its
-context's cap, that a read leaves one unit of the cap to a staged spill, that
-no read ID is used twice while outstanding, and that read data arrives only
-for an outstanding ID. The AXI master is tested together
+context's reservation is below its cap, that a read leaves one unit of the
+cap to a staged spill, that no bus count exceeds its reservation, that no read
+ID is used twice while outstanding, and that read data arrives only for an
+outstanding ID. The AXI master is tested together
 with the node cache by ``make test-cache`` (see the node cache section), with
 random spills and fills on the stack side whose responses, slots and data are
 checked against the testbench's memory.

@@ -10,6 +10,7 @@ module jrt_axi_master_chk (
     input [                        2:0] grant,
     input [             `JRT_CTX_W-1:0] grant_ctx,
     input [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_outstanding,
+    input [`JRT_NUM_CTX*`JRT_CAP_W-1:0] reserved,
     input                               read_grant,
     input [          `JRT_AXI_ID_W-1:0] read_id,
     input                               done_valid_reg,
@@ -82,15 +83,28 @@ module jrt_axi_master_chk (
   // A context takes a transaction only below its cap
   grant_under_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|grant) |-> m_ctx_outstanding[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W] <
+      (|grant) |-> reserved[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W] <
       s_ctx_cap[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W]);
 
   // A read leaves one unit of the cap to a staged spill of its context
   read_leaves_spill_unit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_grant |-> {1'b0, m_ctx_outstanding[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W]} +
+      read_grant |-> {1'b0, reserved[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W]} +
       {`JRT_CAP_W'd0, s_ctx_staged[grant_ctx]} <
       {1'b0, s_ctx_cap[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W]});
+
+  // Every transaction on the bus holds a reservation
+  reg [`JRT_NUM_CTX-1:0] over_reservation;
+  integer c;
+
+  always @(*) begin
+    for (c = 0; c < `JRT_NUM_CTX; c = c + 1) begin
+      over_reservation[c] = m_ctx_outstanding[c*`JRT_CAP_W+:`JRT_CAP_W] > reserved[c*`JRT_CAP_W+:`JRT_CAP_W];
+    end
+  end
+
+  bus_within_reservation :
+  assert property (@(posedge clk) disable iff (!rst_n) over_reservation == {`JRT_NUM_CTX{1'b0}});
 
   // One read per ID, and read data only for an ID that is outstanding
   reg [63:0] busy_reg;
@@ -125,6 +139,7 @@ bind jrt_axi_master jrt_axi_master_chk u_axi_master_chk (
     .grant            (grant),
     .grant_ctx        (grant_ctx),
     .m_ctx_outstanding(m_ctx_outstanding),
+    .reserved         (reserved),
     .read_grant       (read_grant),
     .read_id          (read_id),
     .done_valid_reg   (done_valid_reg),

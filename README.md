@@ -289,9 +289,7 @@ reason.
   MSHRs for a line that went pending. Across contexts, waiters are woken in
   rotation rather than strictly oldest first, because waiting rays carry no
   age stamp.
-- AXI_OUTSTANDING counts from the AXI master's acceptance of a request, which
-  can be some cycles before the address handshake that the cap rule names.
-  MSHRS_HELD is checked at the top level only against the cap and against
+- MSHRS_HELD is checked at the top level only against the cap and against
   zero when idle, because MSHR allocation is not visible at the ports.
 - A reissued chained ray that is deep and finds no staging block looks up
   once more before it joins its deep list, because its lookup settles its
