@@ -82,9 +82,10 @@ formal:
 	@pass=0; fail=0; \
 	for p in $(PROOFS); do \
 	  grep -E "summary: (engine|failed|counterexample)|DONE" $(BUILD)/formal/$$p.log | sed "s/^SBY [0-9:]* //"; \
+	  mode=$$(sed -n 's/^mode //p' dv/formal/$$p.sby); \
 	  depth=$$(sed -n 's/^depth //p' dv/formal/$$p.sby); \
-	  if [ -n "$$depth" ]; then depth="to depth $$depth"; else depth=unbounded; fi; \
-	  echo "$$p: $$(sed -n 's/^mode //p' dv/formal/$$p.sby) $$depth"; \
+	  if [ "$$mode" = prove ]; then depth=unbounded; else depth="to depth $$depth"; fi; \
+	  echo "$$p: $$mode $$depth"; \
 	  if [ "$$(cat $(BUILD)/formal/$$p.rc 2>/dev/null)" = 0 ]; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
 	done; \
 	echo "formal: $$pass passed, $$fail failed"; \

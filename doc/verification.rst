@@ -359,11 +359,12 @@ depth below is the number of cycles checked.
      - Assumptions
      - Depth
    * - ``slot``
-     - ``jrt_ready_lists``, 4 slots, 2 contexts, one skid source and the
+     - ``jrt_ready_lists``, 8 slots, 4 contexts, one skid source and the
        priority lane
-     - A slot leaves the lists only if it is in them, a watched slot leaves
-       exactly at its turn in its own list and at no other time, a list is
-       ready exactly while it holds rays
+     - A slot leaves the lists only if it is in them and only from the front
+       of its own list, the arbiter hands on the oldest entry of the skid
+       buffer, a held slot is in one place at one position, a list is ready
+       exactly while it holds rays
      - Only free slots are enqueued, only ready lists are dequeued
      - Unbounded
    * - ``mshr``
@@ -386,9 +387,8 @@ depth below is the number of cycles checked.
        escalation age
      - 24
 
-The slot proof runs ABC's ``pdr`` engine in prove mode. The MSHR proof uses
-k-induction with the bitwuzla solver, which settled the old bounded check
-about four times faster than yices, and the scheduler proof keeps yices.
+The slot and MSHR proofs use k-induction with the bitwuzla solver, and the
+scheduler proof keeps yices.
 
 The MSHR properties alone are not inductive, so the harness also asserts
 invariants that tie ``jrt_mshr`` to its shadow: busy, closed and walked flags
@@ -406,23 +406,32 @@ in the pending set. None passes. The first gives a counterexample four
 cycles from reset (base case to 10 cycles), and the other two fail the
 induction step at a length of three (base case to three cycles).
 
-The slot proof used to be a bounded check to depth 8 with bitwuzla, because
-its solver time grew four to five times per step from about the sixth step
-on. The growth was in the three properties about dequeued slots, where from
-that step on a dequeued slot can have come back through the link array.
-PDR does not unroll the design, and it proves the properties outright. On a
-machine loaded about three times over, ``pdr`` took 92 s of process time
-(492 s of wall time) on its own, against 29 s for the depth-8 check. In a
-whole ``make formal`` on a less loaded machine it took 90 s of process time,
-the scheduler proof 332 s and the MSHR proof 29 s, and the target ended
-after 355 s of wall time, so the scheduler proof still sets its length.
-Two slots would have been faster, but then a list never holds three entries
-and the link reads would not be covered, so we keep four.
+The slot harness follows every slot, not a single watched one. For each slot
+it keeps whether the slot is listed, in which list, and how many rays are
+ahead of it, and it keeps the two entries of the skid buffer. The properties
+then say that a dequeue returns the slot with no ray ahead of it in the
+dequeued list. To make them inductive the harness also asserts that the list
+registers agree with that shadow: the head is the listed slot with none
+ahead, the tail the one with ``length - 1`` ahead, the cached successor (when
+its list was not dequeued in the cycle before) the one with one ahead, and
+the link entry of every listed slot that is not a tail names the slot one
+place further back. Each list length equals the unit's count, positions in a
+list are distinct, and the list lengths and skid entries add up to the slots
+held. The skid FIFO's count, pointers and the entries it holds match the
+shadow too. Each check starts from the slot that a register names and looks
+it up in the shadow, so none counts the members of a list. With these the
+induction closes at a length of one.
 
-To see that the assumptions leave the proof something to do, we ran the
-same harness with mutant M16 applied (the cached successor refreshed
-whenever a list is not empty). PDR failed ``watched_leaves_in_order`` with a
-trace of ten cycles, which the depth-8 check could not have found.
+At 8 slots and 4 contexts the proof took 325 s of wall time (128 s of
+process time) on a machine with a load average near 16. The old harness,
+which followed one watched slot and left PDR to find the invariants, was
+stopped after eight minutes of ``pdr`` at this size. So was k-induction on
+a shadow that kept each list as an ordered array and counted the copies of
+every slot, after four minutes in the induction step. With four contexts,
+three different lists can change in one cycle (a dequeue, the priority lane
+and the arbiter), which two contexts cannot show.
+
+@M16@
 
 The same rules run as concurrent assertions in every top-level test. In
 ``jrt_top_chk`` these are list membership (a slot joins a list only from
@@ -473,7 +482,30 @@ top-level run. A slot put in a second place (at setup entry, at the line
 queue, at a commit job) failed ``place_owner_onehot``, a slot dropped (at
 setup writeback, at a leaf end, at a fill landing) failed ``slot_not_lost``,
 an object-space ray missing from its queue failed ``set_size_match``, and a
-job that recorded the wrong slot failed ``set_enter_exit``.
+job that recorded the wrong slot failed ``set_enter_exit``. Two further
+faults stop a run on the checks that follow the box reissue queue and the
+release. Each was applied to a copy of the RTL and run against the test
+named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Test
+     - Message
+   * - ``jrt_top.v`` passes leaf replays to the box reissue queue too
+       (``s_reissue_valid`` of ``u_box_ctrl`` becomes ``replay_valid &&
+       replay_chained``)
+     - ``make test-top-random``
+     - ``reissue_followed`` fails in the cycle after the first chained leaf
+       replay, and the checker prints ``slot N waits for a box reissue it
+       never joined``
+   * - ``jrt_result.v`` marks a slot for release after every record it
+       reads, ANYHIT records included (``if (read_valid_reg)`` in place of
+       ``if (read_final)`` at ``release_reg``)
+     - ``make test-top-resume``
+     - ``release_held_slot`` fails at the release of the first parked ray,
+       and the checker prints ``slot N released with no result record``
 
 The checker leaves some things out. It follows slots, not what they carry,
 so a ray whose data is corrupted in a place is caught only by the result

@@ -714,9 +714,18 @@ module jrt_top_chk #(
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (free_valid && !reported_reg[free_slot]) begin
+        $display("jrt_top_chk: slot %0d released with no result record", free_slot);
+      end
+      if (free_valid && unreleased[free_slot]) begin
+        $display("jrt_top_chk: slot %0d released while in another place", free_slot);
+      end
       for (report_slot = 0; report_slot < NUM_SLOTS; report_slot = report_slot + 1) begin
         if (lost[report_slot]) begin
           $display("jrt_top_chk: slot %0d held and in no place", report_slot);
+        end
+        if (box_reissue[report_slot] && !set_reg[SET_BOX_REISSUE][report_slot]) begin
+          $display("jrt_top_chk: slot %0d waits for a box reissue it never joined", report_slot);
         end
         if (placed_twice[report_slot]) begin
           for (report_place = 0; report_place < PLACES; report_place = report_place + 1) begin

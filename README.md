@@ -72,7 +72,7 @@ fails on any failing test before it judges the coverage figures.
 | `make test` | Every unit and top-level test on fixed seeds, with every bound checker asserting | The long runs and measurements (`test-*-long`, `test-*-sweep`, `measure-*`) |
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
-| `make formal` | Unbounded proofs of ready-list slot ownership and of MSHR merging with the drop of unsent reads, and a bounded proof of the scheduler wait, all at small sizes (`dv/formal/`) | Full sizes, and an unbounded scheduler proof |
+| `make formal` | Unbounded proofs (k-induction, bitwuzla) of ready-list slot ownership at 8 slots and 4 contexts and of MSHR merging with the drop of unsent reads at 4 MSHRs, and a bounded proof of the scheduler wait (`dv/formal/`) | Full sizes, and an unbounded scheduler proof |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants.tsv`, each against its test or an equivalence proof | Faults on lines outside the drawn rows |
 
 The CI machine has two cores, and `.ci/run` took 1,267 s there on the
@@ -348,12 +348,10 @@ reason.
   they carry, and it does not check that a slot ever leaves a place (the
   wait checker and the testbench watchdog do). It checks the box and leaf
   reissue queues for membership only, because they keep no count.
-  `reissue_followed` and the release-from-the-result-unit part of
-  `release_held_slot` have not been shown to fire on a planted fault.
 - The scheduler proof is bounded and shallow (`make formal`), the
-  scheduler wait to 24 cycles at 4 ready contexts. Slot ownership (ABC's
-  PDR) and MSHR merging with the drop of unsent reads (k-induction) are
-  proved unbounded, but only at 4 slots and 2 contexts and at 4 MSHRs.
+  scheduler wait to 24 cycles at 4 ready contexts. Slot ownership and MSHR
+  merging with the drop of unsent reads are proved unbounded by k-induction
+  with bitwuzla, but only at 8 slots and 4 contexts and at 4 MSHRs.
 - `head_wait_bounded` in `jrt_sched_chk` restarts every count when a head
   arrives already past `ESC_AGE`, which the proof assumes away. Under
   saturation such heads are common, so at the top level it checks only the
