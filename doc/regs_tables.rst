@@ -216,4 +216,4 @@ Context ``c``'s registers sit at ``0x100 + 0x40 * c``.
      - AXI_OUTSTANDING
      - RO
      - 0
-     - AXI transactions of the context outstanding (node reads, stack fills and spill writes), bits 5:0. A transaction counts from its address handshake until its last read beat or its write response is taken, and a read returns the count before its access cycle
+     - AXI transactions of the context outstanding (node reads, stack fills and spill writes), bits 5:0. A transaction counts from its address handshake until its last read beat or its write response is taken

@@ -88,8 +88,7 @@ OCCUPANCY = [
      "bits 5:0"),
     (0x4, "AXI_OUTSTANDING", "AXI transactions of the context outstanding (node reads, stack fills "
      "and spill writes), bits 5:0. A transaction counts from its address handshake until its last "
-     "read beat or its write response is taken, and a read returns the count before its access "
-     "cycle"),
+     "read beat or its write response is taken"),
 ]
 
 HEADER_TAIL = """
