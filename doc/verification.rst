@@ -92,10 +92,50 @@ on a failure. ``make test`` runs all of them, several at a time.
        parks, with the leaf waits held to the 511-cycle bound
    * - ``test-top-stack-wait``, ``test-top-drain-wait``
      - The short stack test on seed 108 and the short drain test on seed 107,
-       where box waits pass the 511-cycle bound (known failing)
+       where box waits once passed the 511-cycle bound
+   * - ``test-top-stack-deepwait``
+     - The short stack test on seed 110, where deep box waits pass the
+       511-cycle bound (known failing)
    * - ``test-top-bounds``
      - The short suite with ``leaf_line_queue_pause`` of the wait checker,
        which asserts that leaf issue never waits for line queue room
+
+Two checks run in Icarus Verilog, because it keeps unknown values that the
+two-state Verilator models lose:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+   * - ``xreset``
+     - The whole block starts with every flip-flop and RAM word unknown and
+       gets one reset cycle. While ``rst_n`` is low and in the cycle that
+       samples it high, every ready, valid and ``irq`` must be low. In the
+       next cycle every valid, ready, ``irq``, ``PREADY`` and ``PSLVERR``
+       must be known and every port ready, and so must every flip-flop that
+       reaches one of them through logic alone (listed by a Yosys run on the
+       RTL, ``dv/xreset/output_flops.ys``). Context 0 is then enabled on a
+       scene of one node and one triangle, held by a small AXI memory in the
+       testbench, and one ray goes in on each port. Two must hit with t 1.0,
+       u 0.5 and v 0.25, two must miss, and every result beat must be known
+       and carry its ray's tag. ``xreset-data`` asks the same of the AXI
+       address, ID, AxUSER and write data, the result data and ``PRDATA``
+       and their flip-flops, and is known failing
+   * - ``gate-div``
+     - The routed netlist of the divider pool from ``make pnr
+       UNIT=jrt_div_pool``, with the PDK's cell models, on the vectors of
+       ``test-div`` (every directed case and 2% of the random mix), with
+       latency, tags, saturation of all six engines, fairness and a reset in
+       mid-traffic checked as in the unit test. It is not part of CI,
+       because it needs a finished layout. Verilator 5.052 with the same cell
+       models returns the synthesized netlist's quotients a cycle early and
+       some of them wrong, where Icarus and the RTL agree, so this check runs
+       in Icarus
+
+Register arrays that Yosys keeps as memories are not in the flip-flop lists
+of ``xreset``, so an array read straight to an output port (the result
+unit's output records) is checked only at the port.
 
 Deliberate test bugs are listed in ``dv/mutants.tsv`` and run by ``make
 mutants``. The protocol models of the cache and stack run under ``make
@@ -387,15 +427,29 @@ depth below is the number of cycles checked.
        MSHR as the node cache does.
      - Unbounded
    * - ``sched``
-     - ``jrt_sched``, 4 of 16 contexts ready, escalation age 4
-     - A ready head is picked within 12 cycles
-     - Weights are fixed and nonzero, a list empties only by a pick, the
-       scheduler is never stalled, and a new head has not yet reached the
-       escalation age
-     - 24
+     - ``jrt_sched`` with ``jrt_sched_paths`` and two paths beside the
+       context lists (a reissue queue and held records), 4 of 16 contexts
+       ready, escalation age 4
+     - The head of every context list and of both paths issues within 14
+       cycles in which the pipeline is not stalled, and at most one ray
+       issues per cycle
+     - Weights are fixed and nonzero, a list or path empties only by an
+       issue, a new head has not yet reached the escalation age, every path
+       issue is charged to one of the four contexts, and stalls come at any
+       time
+     - 16
 
 The slot and MSHR proofs use k-induction with the bitwuzla solver, and the
-scheduler proof keeps yices.
+scheduler proof uses bitwuzla too.
+
+The scheduler proof checks 16 cycles from reset, which took 407 s of wall
+time (304 s of process time), and every further step takes several times as
+long as the one before (step 16 alone ran past four minutes). The wait of 14
+cycles can therefore only be reached by heads that become ready in the first
+two cycles. ABC's ``pdr`` did not settle the same harness in 17 minutes,
+because the properties are not inductive without invariants that tie the age
+and wait counters of the harness to the scheduler's candidate registers,
+which we have not written.
 
 The MSHR properties alone are not inductive, so the harness also asserts
 invariants that tie ``jrt_mshr`` to its shadow: busy, closed and walked flags

@@ -109,20 +109,26 @@ module jrt_leaf_pick #(
       .NUM_SRC(1),
       .AGE_W  (AGE_W)
   ) u_hold_lists (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_prio_valid(s_hold_valid),
-      .s_prio_slot (s_hold_slot),
-      .s_prio_ctx  (s_hold_ctx),
-      .s_enq_valid (1'b0),
-      .s_enq_ready (),
-      .s_enq_slot  ({SLOT_W{1'b0}}),
-      .s_enq_ctx   ({`JRT_CTX_W{1'b0}}),
-      .s_deq_valid (hold_take),
-      .s_deq_ctx   (hold_pick_ctx),
-      .m_deq_slot  (hold_slot),
-      .m_ready     (hold_ready),
-      .m_head_age  (hold_head_age)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_prio_valid (s_hold_valid),
+      .s_prio_slot  (s_hold_slot),
+      .s_prio_ctx   (s_hold_ctx),
+      .s_prio_age   ({AGE_W{1'b0}}),
+      .s_front_valid(1'b0),
+      .s_front_slot ({SLOT_W{1'b0}}),
+      .s_front_ctx  ({`JRT_CTX_W{1'b0}}),
+      .s_front_age  ({AGE_W{1'b0}}),
+      .s_enq_valid  (1'b0),
+      .s_enq_ready  (),
+      .s_enq_slot   ({SLOT_W{1'b0}}),
+      .s_enq_ctx    ({`JRT_CTX_W{1'b0}}),
+      .s_enq_age    ({AGE_W{1'b0}}),
+      .s_deq_valid  (hold_take),
+      .s_deq_ctx    (hold_pick_ctx),
+      .m_deq_slot   (hold_slot),
+      .m_ready      (hold_ready),
+      .m_head_age   (hold_head_age)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

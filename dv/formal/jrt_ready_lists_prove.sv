@@ -10,6 +10,9 @@ module jrt_ready_lists_prove (
     input                         s_prio_valid,
     input [`JRT_PROVE_SLOT_W-1:0] s_prio_slot,
     input [ `JRT_PROVE_CTX_W-1:0] s_prio_ctx,
+    input                         s_front_valid,
+    input [`JRT_PROVE_SLOT_W-1:0] s_front_slot,
+    input [ `JRT_PROVE_CTX_W-1:0] s_front_ctx,
     input                         s_enq_valid,
     input [`JRT_PROVE_SLOT_W-1:0] s_enq_slot,
     input [ `JRT_PROVE_CTX_W-1:0] s_enq_ctx,
@@ -46,10 +49,16 @@ module jrt_ready_lists_prove (
       .s_prio_valid(s_prio_valid),
       .s_prio_slot (s_prio_slot),
       .s_prio_ctx  (s_prio_ctx),
+      .s_prio_age  ({AGE_W{1'b0}}),
+      .s_front_valid(s_front_valid),
+      .s_front_slot (s_front_slot),
+      .s_front_ctx  (s_front_ctx),
+      .s_front_age  ({AGE_W{1'b0}}),
       .s_enq_valid (s_enq_valid),
       .s_enq_ready (enq_ready),
       .s_enq_slot  (s_enq_slot),
       .s_enq_ctx   (s_enq_ctx),
+      .s_enq_age   ({AGE_W{1'b0}}),
       .s_deq_valid (s_deq_valid),
       .s_deq_ctx   (s_deq_ctx),
       .m_deq_slot  (deq_slot),
@@ -72,8 +81,8 @@ module jrt_ready_lists_prove (
   wire [        1:0] skid_count = u_lists.g_skid[0].u_skid.count_reg;
   wire               skid_rd = u_lists.g_skid[0].u_skid.rd_ptr_reg;
   wire               skid_wr = u_lists.g_skid[0].u_skid.wr_ptr_reg;
-  wire [ENTRY_W-1:0] skid_front = u_lists.g_skid[0].u_skid.mem_reg[skid_rd];
-  wire [ENTRY_W-1:0] skid_back = u_lists.g_skid[0].u_skid.mem_reg[!skid_rd];
+  wire [ENTRY_W-1:0] skid_front = u_lists.g_skid[0].u_skid.mem_reg[skid_rd][ENTRY_W-1:0];
+  wire [ENTRY_W-1:0] skid_back = u_lists.g_skid[0].u_skid.mem_reg[!skid_rd][ENTRY_W-1:0];
 
   // Shadow of every slot: listed, its list, and the rays ahead of it
   reg [NUM_SLOTS-1:0] listed_reg;
@@ -94,7 +103,10 @@ module jrt_ready_lists_prove (
       if (s_deq_valid) assume (ready[s_deq_ctx]);
       if (s_prio_valid) assume (!inside_reg[s_prio_slot]);
       if (s_enq_valid) assume (!inside_reg[s_enq_slot]);
+      if (s_front_valid) assume (!inside_reg[s_front_slot]);
       if (s_prio_valid && s_enq_valid) assume (s_prio_slot != s_enq_slot);
+      if (s_front_valid && s_prio_valid) assume (s_front_slot != s_prio_slot);
+      if (s_front_valid && s_enq_valid) assume (s_front_slot != s_enq_slot);
     end
   end
 
@@ -219,13 +231,17 @@ module jrt_ready_lists_prove (
   end
 
   // Shadow update
-  // In one cycle the front of a list may leave, and the priority lane joins
-  // ahead of the arbiter.
+  // In one cycle the front of a list may leave, the priority lane joins ahead
+  // of the arbiter, and a returned ray goes in front of the list as it then
+  // stands.
   wire [COUNT_W-1:0] prio_ahead = length_reg[s_prio_ctx] -
       {{(COUNT_W - 1) {1'b0}}, s_deq_valid && s_deq_ctx == s_prio_ctx};
   wire [COUNT_W-1:0] arb_ahead = length_reg[arb_ctx] +
       {{(COUNT_W - 1) {1'b0}}, s_prio_valid && s_prio_ctx == arb_ctx} -
       {{(COUNT_W - 1) {1'b0}}, s_deq_valid && s_deq_ctx == arb_ctx};
+  wire [COUNT_W-1:0] prio_behind = {{(COUNT_W - 1) {1'b0}}, s_front_valid && s_front_ctx == s_prio_ctx};
+  wire [COUNT_W-1:0] arb_behind = {{(COUNT_W - 1) {1'b0}}, s_front_valid && s_front_ctx == arb_ctx};
+  reg  [COUNT_W-1:0] behind_front;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -237,29 +253,38 @@ module jrt_ready_lists_prove (
       if (s_deq_valid) inside_reg[deq_slot] <= 1'b0;
       if (s_prio_valid) inside_reg[s_prio_slot] <= 1'b1;
       if (enq_take) inside_reg[s_enq_slot] <= 1'b1;
+      if (s_front_valid) inside_reg[s_front_slot] <= 1'b1;
 
       for (c = 0; c < NUM_CTX; c = c + 1) begin
         length_reg[c] <= length_reg[c] +
             {{(COUNT_W - 1) {1'b0}}, s_prio_valid && s_prio_ctx == c[CTX_W-1:0]} +
-            {{(COUNT_W - 1) {1'b0}}, arb_valid && arb_ctx == c[CTX_W-1:0]} -
+            {{(COUNT_W - 1) {1'b0}}, arb_valid && arb_ctx == c[CTX_W-1:0]} +
+            {{(COUNT_W - 1) {1'b0}}, s_front_valid && s_front_ctx == c[CTX_W-1:0]} -
             {{(COUNT_W - 1) {1'b0}}, s_deq_valid && s_deq_ctx == c[CTX_W-1:0]};
       end
 
       for (s = 0; s < NUM_SLOTS; s = s + 1) begin
-        if (s_prio_valid && s_prio_slot == s[SLOT_W-1:0]) begin
+        behind_front = {{(COUNT_W - 1) {1'b0}}, s_front_valid && s_front_ctx == list_reg[s]};
+        if (s_front_valid && s_front_slot == s[SLOT_W-1:0]) begin
+          listed_reg[s] <= 1'b1;
+          list_reg[s]   <= s_front_ctx;
+          ahead_reg[s]  <= {COUNT_W{1'b0}};
+        end else if (s_prio_valid && s_prio_slot == s[SLOT_W-1:0]) begin
           listed_reg[s] <= 1'b1;
           list_reg[s]   <= s_prio_ctx;
-          ahead_reg[s]  <= prio_ahead;
+          ahead_reg[s]  <= prio_ahead + prio_behind;
         end else if (arb_valid && arb_slot == s[SLOT_W-1:0]) begin
           listed_reg[s] <= 1'b1;
           list_reg[s]   <= arb_ctx;
-          ahead_reg[s]  <= arb_ahead;
+          ahead_reg[s]  <= arb_ahead + arb_behind;
         end else if (listed_reg[s] && s_deq_valid && s_deq_ctx == list_reg[s]) begin
           if (ahead_reg[s] == {COUNT_W{1'b0}}) begin
             listed_reg[s] <= 1'b0;
           end else begin
-            ahead_reg[s] <= ahead_reg[s] - ONE;
+            ahead_reg[s] <= ahead_reg[s] - ONE + behind_front;
           end
+        end else begin
+          ahead_reg[s] <= ahead_reg[s] + behind_front;
         end
       end
 

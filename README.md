@@ -61,16 +61,18 @@ The test command, run by CI, is
 make ci
 ```
 
-It runs lint, elab, coverage, formal and mutants. The suite of `make test`
-runs once in CI, inside `make coverage`, which runs the same targets and seeds
-with every bound checker asserting on models that also count coverage, and
-fails on any failing test before it judges the coverage figures.
+It runs lint, elab, xreset, coverage, formal and mutants. The suite of
+`make test` runs once in CI, inside `make coverage`, which runs the same
+targets and seeds with every bound checker asserting on models that also
+count coverage, and fails on any failing test before it judges the coverage
+figures.
 
 | Target | What it checks | What it leaves out |
 |---|---|---|
 | `make lint` | Verilator -Wall and slang on every filelist in `rtl/` | Testbenches and checkers beyond what the filelists pull in |
 | `make test` | Every unit and top-level test on fixed seeds, with every bound checker asserting | The long runs and measurements (`test-*-long`, `test-*-sweep`, `measure-*`) |
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
+| `make xreset` | The whole block in Icarus from unknown values in every flip-flop and RAM: one reset cycle, every valid, ready, `irq`, `PREADY` and `PSLVERR` and every flip-flop that reaches them known in the first cycle after reset, then four rays through a two-record scene with their tags, statuses and hits checked | The payload outputs after reset (`make xreset-data`, known failing), and the synthesized netlist |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
 | `make formal` | Unbounded proofs (k-induction, bitwuzla) of ready-list slot ownership at 8 slots and 4 contexts and of MSHR merging with the drop of unsent reads at 4 MSHRs, and a bounded proof of the scheduler wait (`dv/formal/`) | Full sizes, and an unbounded scheduler proof |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants.tsv`, each against its test or an equivalence proof | Faults on lines outside the drawn rows |
@@ -91,11 +93,11 @@ The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
 at `-O1`, and the slower simulation costs far less than that.
 
-The tests need Verilator, slang, Yosys, a C++ compiler and Python 3 with
-numpy and softfloatpy, and the proofs need SymbiYosys and eqy with the yices and
-bitwuzla solvers.
-`.ci/run` installs the Python packages in a virtual environment and stops
-with a message if a tool is missing. `make model` runs the protocol models
+The tests need Verilator, slang, Yosys, Icarus Verilog, a C++ compiler and
+Python 3 with numpy and softfloatpy, and the proofs need SymbiYosys and eqy
+with the yices and bitwuzla solvers. `.ci/run` installs the Python packages
+in a virtual environment and Icarus (`iverilog`) with apt if it is missing,
+and stops with a message if another tool is missing. `make model` runs the protocol models
 with rumur and is not part of CI.
 
 ## Measured results
@@ -223,6 +225,43 @@ synthesis had already dropped the zero rows of the old bound operand. Each
 of the 24 still normalizes its step on its own, although the four children
 share one step per axis and side.
 
+The whole design is about two million cells, and the layout flow needs
+about 18 GB for 60,000 ASAP7 cells, so it is placed and routed unit by unit.
+`make pnr UNIT=<build>` takes one build through the stock OpenROAD flow with
+the same `syn/config.mk` and `syn/constraint.sdc` as `make synth`: one clock
+at 3.0 ns, 40% of the cycle outside every port, and minimum delays of 20 ps
+on the inputs and -20 ps on the outputs, so hold is checked at the ports as
+well. After the flow, `syn/corners.tcl` times the routed design at the slow
+(WC) and fast (BC) corners with the parasitics of the final extraction, and
+`scripts/pnr_report.py` prints cells, area, utilization, setup and hold
+slack and TNS at both corners, the router's DRC count, antenna violations,
+run time and peak memory. It fails on a missing report or a line it cannot
+read, and on any DRC or antenna violation or negative slack. `make
+pnr-report UNIT=<build>` prints the figures of a finished layout again. The
+flow runs on three cores (`PNR_CORES`).
+
+No unit of this release has finished routing yet. The divider pool
+(`make pnr UNIT=jrt_div_pool`, 23,677 cells after synthesis) was still in
+detailed routing on three cores of a loaded machine after 2 h 10 min. The
+router's first pass left 6,523 violations (mostly end-of-line keep-out and
+spacing on M2 and M3), and its second pass was a third done with 4,892. Before detailed routing it
+had 24,896 cells at 42.0% utilization, and after global routing the flow
+found no setup or hold violation to repair and no antenna violation. Its
+worst setup slack there was +8.0 ps, on the clock gating check of an
+engine's clock gate, and its worst hold slack +14.7 ps, both over the two
+corners with global-route parasitics. The MSHR, the AXI master and the
+result unit follow, one at a time.
+
+`make gate-div` simulates the routed netlist of the divider pool in Icarus
+with the PDK's cell models on the vectors of `make test-div` (every directed
+case and 2% of the random mix, 8,490 divides). Until the layout finishes it
+has been run only on the netlist after clock tree synthesis, where all
+8,503 checks passed in 9,038 cycles (10 min in Icarus). Every quotient
+matched softfloatpy with the RTL's latency of 8 cycles, all six engines were
+busy through the 1,200-cycle saturation window, each requester got half of
+the divides, and the ports closed and reopened as specified around a reset
+in mid-traffic.
+
 Top-level targets of the requirements, measured through the ports against
 the reference model on saturated cores (each a make target outside CI, run
 on this release's RTL; `doc/arch/measure.rst` explains each figure):
@@ -233,8 +272,8 @@ on this release's RTL; `doc/arch/measure.rst` explains each figure):
 | Throughput on the 4,096-triangle grid (not judged) | 0.883 box-node tests per cycle, 5.92 divides per ray | none | `make measure-throughput` |
 | Fair sharing, 10,000-cycle windows | largest deviation 0.06% of the share with weights 1, 2, 3, 6 and 0.00% with 1, 15 | within 5% | `make measure-fairness` |
 | Isolation, victim on disjoint ways against three aggressors | 97.2% to 99.2% of its solo rate in every case inside its weighted share | at least 90% | `make measure-isolation` |
-| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 34 and 33 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
-| Bounded wait, weights 15, 15, 15 and 1 | largest waits 86, 259 and 35 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
+| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 76 and 21 cycles (setup, box, leaf), no escalation | 511 cycles | `make measure-wait` |
+| Bounded wait, weights 15, 15, 15 and 1 | largest waits 262, 257 and 24 cycles (setup, box, leaf), 13 escalations | 511 cycles | `make measure-wait` |
 
 ## Known issues
 
@@ -244,7 +283,7 @@ reason.
 - With sixteen contexts (weights 1 to 15 and 15), the weight-1 context's
   second box ray and its setup ray wait past their escalation ages at their
   share (270 and 810 cycles), so escalation fires in normal operation at the
-  reset value of 256. The scheduler unit test shows it (1,982 escalations
+  reset value of 256. The scheduler unit test shows it (2,441 escalations
   and a worst window of 3.95% in the ramp set, `make test-sched`). The leaf
   escalation age is 280 at reset, which covers the 270 cycles of the second
   leaf ray.
@@ -309,9 +348,9 @@ reason.
   age stamp.
 - MSHRS_HELD is checked at the top level only against the cap and against
   zero when idle, because MSHR allocation is not visible at the ports.
-- A reissued chained ray that is deep and finds no staging block looks up
-  once more before it joins its deep list, because its lookup settles its
-  MSHR.
+- A reissued chained ray that is deep and finds no staging block, or whose
+  context already has a deep ray waiting, looks up once more before it joins
+  its deep list, because its lookup settles its MSHR.
 - The top-level admission test does not check the setup list limit or the
   pacing credit at their boundaries, because neither count is visible at a
   port or register, and no port-visible check of either exists.
@@ -323,29 +362,36 @@ reason.
   reset edges). The AXI master's checker (`quiet_in_reset`) checks the AXI
   valids and readies in every reset cycle, and the register block's unit
   test checks `irq`, both of which held their value in that cycle before.
-- The wait bound fails for box rays on many seeds, and every result check
-  passes in those runs. On seeds 101 to 110, `test-top-stack-brief` fails on
-  seeds 101, 102, 104, 105, 106, 108 and 110 with waits of up to 1,044
-  cycles, and `test-top-stack` fails on seeds 103, 105 and 106 with up to 982
-  (its other seeds were not run after the staging release at writeback). The
-  short drain test fails on seed 107 (545 cycles). `make test-top-stack-wait`
-  (stack-brief on seed 108) and `make test-top-drain-wait` (short drain on
-  seed 107) run both cases in CI and are listed in `dv/known_failing.txt`.
-  With the admission, setup order and landing changes of this release the
-  CI seed of `test-top-stack-brief` fails too: a deep ray waits 541 cycles
-  (slot 127), so the target is listed in `dv/known_failing.txt`, while
-  `test-top-stack` passes with 380. Without the back-to-back landing the two
-  trade places (`test-top-stack-brief` 384, `test-top-stack` 683), so the
-  seed-1 results of both targets rest on timing rather than on a bound.
-  Before these changes the CI seeds passed with box waits of up to 444
-  cycles (`test-top-stack`) and 334 (`test-top-stack-brief`). In the runs traced before that change,
-  every late ray in the stack tests was a deep ray of context 0 issued from
-  its deep list, and in drain a deep ray of context 3. Before the hit drop,
-  `+test=all +short` failed only at seeds 104 (resume) and 107 (drain), the
-  full drain test failed on seeds 101, 102, 107 and 109 (up to 883 cycles,
-  including two shallow box rays of context 1, which that test resets), and
-  `test-top-instmask` stayed within the bound on all ten seeds (leaf waits
-  up to 286 cycles).
+  `make xreset` checks every ready, valid and `irq` of the block from the
+  first reset edge on, but only for the reset that starts the simulation.
+- After a reset from unknown values the AXI address, ID, AxUSER and write
+  data outputs and the result data are unknown, while every valid is low
+  (`make xreset-data`, listed in `dv/known_failing.txt`). The registers
+  behind them (the read address registers of `jrt_axi_master`, the write
+  staging registers of `jrt_axi_write` and the output records of
+  `jrt_result`) have no reset. `PRDATA` is known.
+- Deep box rays can still pass the 511-cycle bound. While some of a
+  context's staging blocks wait for their spill writes and the last one is
+  only reserved, its deep rays issue one per reservation, about 24 counted
+  cycles each, and the deep rows of the wait budget assume the blocks turn
+  over at least at the context's share. On seeds 101 to 110,
+  `test-top-stack-brief` fails on seeds 106 and 110 (11 and 29 late deep
+  rays, up to 595 cycles), and seed 110 runs as
+  `make test-top-stack-deepwait`. Its CI seed fails the same way (7 late
+  deep rays, up to 554 cycles). Both targets are listed in
+  `dv/known_failing.txt`. The other eight seeds have box waits of 272 to 509
+  cycles, and the short drain test on seed 107 passes with 245. Which seeds
+  fail moves with small timing changes elsewhere in the block. A reissued
+  deep ray that may take a block ahead of its context's deep head moves the
+  failures to other seeds and breaks the 26-cycle staging pause, so we keep
+  the rule that it may not.
+- The landing-gap bound of the box rows (16 gaps within one box wait) is
+  asserted by `box_gaps_16` in `jrt_wait_chk` but not enforced by box issue.
+  A gap follows a stack fill that has waited four cycles for its banks, and
+  nothing limits how often fills ask for one. The stack tests see at most 4.
+- A retried chained ray joins the tail of its box or deep list with its own
+  age, so that list is not strictly in ready order until it drains. Rays
+  picked from a list and retried go back in front of it.
 - `fill_landing_26` (a returned stack block in the ring within 26 cycles of
   its last read beat) passes in every top-level target, with at most 16
   cycles in `make test-top-deepshare`, since returned blocks land in the
@@ -372,10 +418,13 @@ reason.
   they carry, and it does not check that a slot ever leaves a place (the
   wait checker and the testbench watchdog do). It checks the box and leaf
   reissue queues for membership only, because they keep no count.
-- The scheduler proof is bounded and shallow (`make formal`), the
-  scheduler wait to 24 cycles at 4 ready contexts. Slot ownership and MSHR
-  merging with the drop of unsent reads are proved unbounded by k-induction
-  with bitwuzla, but only at 8 slots and 4 contexts and at 4 MSHRs.
+- The scheduler proof is bounded and shallow (`make formal`): the wait of
+  the context lists, a reissue path and a held-record path to 16 cycles at 4
+  ready contexts, so only heads ready in the first two cycles can reach its
+  14-cycle bound. Slot ownership and MSHR merging with the drop of unsent
+  reads are proved unbounded by k-induction with bitwuzla, but only at 8
+  slots and 4 contexts (without the front lane of the ready lists) and at 4
+  MSHRs.
 - `head_wait_bounded` in `jrt_sched_chk` restarts every count when a head
   arrives already past `ESC_AGE`, which the proof assumes away. Under
   saturation such heads are common, so at the top level it checks only the
@@ -393,10 +442,14 @@ reason.
   `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
   liberty views, and they do not follow the `jrt_` prefix.
 - The whole-design timing of `make synth` is before placement, and `make
-  pnr` has not been run on the whole design. Nets that cross kept unit
-  ports stay unbuffered there (in the first run one AO21x1 drove
-  `m_fill_set[0]` at 2,074 ps), so placement with buffering will move these
-  figures.
+  pnr` runs only unit by unit, because the whole design does not fit the
+  layout flow's memory on our machines. Nets that cross kept unit ports stay
+  unbuffered there (in the first run one AO21x1 drove `m_fill_set[0]` at
+  2,074 ps), so placement with buffering will move these figures.
+- No unit has finished `make pnr` in this release, so there are no routed
+  DRC, antenna or corner timing figures, and `make gate-div` has run only
+  on the divider pool's netlist after clock tree synthesis (written from the
+  flow's `4_1_cts.odb`), not on the routed one.
 - The box issue's staging release order, the spill unit's landing order and
   the node cache's hit mask came after the whole-design run of commit
   986bbd7 and have no whole-design figure (`jrt_spill` alone has +226.5 ps
