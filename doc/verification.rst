@@ -406,13 +406,14 @@ depth below is the number of cycles checked.
      - Assumptions
      - Depth
    * - ``slot``
-     - ``jrt_ready_lists``, 8 slots, 4 contexts, one skid source and the
-       priority lane
+     - ``jrt_ready_lists``, 8 slots, 4 contexts, one skid source, the
+       priority lane and the return to the front
      - A slot leaves the lists only if it is in them and only from the front
        of its own list, the arbiter hands on the oldest entry of the skid
        buffer, a held slot is in one place at one position, a list is ready
        exactly while it holds rays
-     - Only free slots are enqueued, only ready lists are dequeued
+     - Only free slots are enqueued or returned, only ready lists are
+       dequeued
      - Unbounded
    * - ``mshr``
      - ``jrt_mshr``, 4 MSHRs, 16 contexts, with the drop of unsent reads
@@ -471,7 +472,8 @@ The slot harness follows every slot, not a single watched one. For each slot
 it keeps whether the slot is listed, in which list, and how many rays are
 ahead of it, and it keeps the two entries of the skid buffer. The properties
 then say that a dequeue returns the slot with no ray ahead of it in the
-dequeued list. To make them inductive the harness also asserts that the list
+dequeued list. A slot returned to the front has none ahead of it, and every
+slot of its list moves one place back. To make them inductive the harness also asserts that the list
 registers agree with that shadow: the head is the listed slot with none
 ahead, the tail the one with ``length - 1`` ahead, the cached successor (when
 its list was not dequeued in the cycle before) the one with one ahead, and

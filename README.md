@@ -423,8 +423,7 @@ reason.
   ready contexts, so only heads ready in the first two cycles can reach its
   14-cycle bound. Slot ownership and MSHR merging with the drop of unsent
   reads are proved unbounded by k-induction with bitwuzla, but only at 8
-  slots and 4 contexts (without the front lane of the ready lists) and at 4
-  MSHRs.
+  slots and 4 contexts and at 4 MSHRs.
 - `head_wait_bounded` in `jrt_sched_chk` restarts every count when a head
   arrives already past `ESC_AGE`, which the proof assumes away. Under
   saturation such heads are common, so at the top level it checks only the
