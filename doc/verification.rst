@@ -571,7 +571,7 @@ named.
        ``if (read_final)`` at ``release_reg``)
      - ``make test-top-resume``
      - ``release_held_slot`` fails at the release of the first parked ray,
-       and the checker prints ``slot N released with no result record``
+       whose slot has no final result record
 
 The checker leaves some things out. It follows slots, not what they carry,
 so a ray whose data is corrupted in a place is caught only by the result
