@@ -357,13 +357,65 @@ reason.
   `top-errors` accepts RETRY for a context from its AXI error response until
   a STATE read returns ERROR, because the specification gives no bound on how
   soon a context enters ERROR.
-- The top-level testbench does not check the ports in the first cycle of a
-  global reset (`global_reset` in `dv/tb/jrt_bench.cpp` clears its count of
-  reset edges). The AXI master's checker (`quiet_in_reset`) checks the AXI
-  valids and readies in every reset cycle, and the register block's unit
-  test checks `irq`, both of which held their value in that cycle before.
-  `make xreset` checks every ready, valid and `irq` of the block from the
-  first reset edge on, but only for the reset that starts the simulation.
+- The top-level testbench checks the ready and valid outputs and `irq` from
+  the first cycle of every global reset except the power-up one, whose
+  registers hold random values until the first clock edge. `make xreset`
+  checks every ready, valid and `irq` of the block from the first reset edge
+  on, but only for the reset that starts the simulation.
+- `make test-top-outstanding` (listed in `dv/known_failing.txt`) compares
+  AXI_OUTSTANDING under traffic with the address handshakes less the last
+  responses at the ports, and the register reads one or two above it (seed
+  37, context 1, cycle 216: expected 0, got 1), because the count rises when
+  the AXI master takes the request. The register table of the specification
+  describes that earlier rise, while its cap rule counts from the address
+  handshake.
+- `make test-top-instances` stopped on `hold_row_418` before the box path
+  changes (a held instance record waited 430 cycles against 418, seed 38,
+  slot 102, cycle 1,512). On main at commit 3950164 it passes with held
+  records at 348 cycles.
+- `make measure-fairness` misses the 5% target with sixteen contexts at
+  weights 1 to 15 and 15 (seed 34). The weight-1 context gets 0.0265 of the
+  box issues against 0.0074 in the first window, and the largest deviation is
+  264.0%. Their warm scenes of 20 triangles take about two box steps per ray,
+  so the box pipe issues only 0.74 per cycle, setup is the busy resource, and
+  box shares follow the admissions rather than the box scheduler. Weights 15,
+  15, 15 and 1 stay within 0.33%.
+- The commit divide list of `make measure-wait` holds a finishing ray for up
+  to 938 cycles with weights 15, 15, 15 and 1 (`commit-list: finish max` of
+  `jrt_hit_commit_chk`). The specification's commit row allows 2,016 cycles
+  plus pauses, while the architecture expects commit to meet the 511-cycle
+  bound by capacity and order. The measurements print the commit waits and
+  judge the 511 cycles on the scheduler paths only.
+- `make test-top-sweep` was run on seeds 101 and 102, on the RTL before the
+  wait-order change, and 4 of 32 and 5 of 34 runs pass. Every run with leaf
+  traffic fails `leaf_line_queue_pause` (see above). The 511-cycle bound
+  fails in `drain` (664 cycles, first case slot 190 at 521 cycles in cycle
+  3,279) and `stack-brief` (709) on seed 101, and in `resume` (leaf, 531),
+  `stack` (box, 677), `stack-brief` (box, 562) and `instances` (leaf, 948)
+  on seed 102, where `deepshare` also fails `fill_landing_26`. The full
+  `backpressure` test gives up on both seeds after 60,000 cycles waiting for
+  the three unstalled ports. Results held for the stalled port keep their
+  slots, so once they fill a context's quota that context's rays get RETRY
+  on every port until the stall ends, which the specification allows, and
+  the test depends on its seed for that not to happen. On the main branch at
+  commit 92d6b14, seed 101 passes 30 of 34 runs. `drain` still passes the
+  bound (box slot 102 waits 524 cycles at cycle 2,909, and 652 at most),
+  `deepshare` fails `fill_landing_26` (tracker 0 at cycle 46,575, 33 cycles
+  against 26), and `backpressure` and `outstanding` fail as above. Seed 102
+  passes 28 of 34. Box waits pass the bound in `drain` (slot 17, 589 cycles
+  at cycle 1,181), `resume` (slot 59, 530 cycles at cycle 1,359), `stack`
+  (slot 151, 514 cycles at cycle 4,398, and 819 at most) and `stack-brief`
+  (slot 187, 514 cycles at cycle 4,361, and 821 at most), and `backpressure`
+  and `outstanding` fail as on seed 101. Seeds 103 to 130 were not run.
+- Escalations per pipeline are not visible at the ports or registers, since
+  ESCALATIONS counts a context's escalations in all three schedulers and the
+  wait checker prints one total. The measurements print ESCALATIONS per
+  context.
+- The largest waits of the reissue queues are not printed by the wait
+  checker, so the measurements print them as not reported. The only cycles
+  without a ready box ray that the ports can show are those in which a
+  context has no ray in the block, so those are what `make measure-fairness`
+  counts.
 - After a reset from unknown values the AXI address, ID, AxUSER and write
   data outputs and the result data are unknown, while every valid is low
   (`make xreset-data`, listed in `dv/known_failing.txt`). The registers
