@@ -362,13 +362,6 @@ reason.
   registers hold random values until the first clock edge. `make xreset`
   checks every ready, valid and `irq` of the block from the first reset edge
   on, but only for the reset that starts the simulation.
-- `make test-top-outstanding` (listed in `dv/known_failing.txt`) compares
-  AXI_OUTSTANDING under traffic with the address handshakes less the last
-  responses at the ports, and the register reads one or two above it (seed
-  37, context 1, cycle 216: expected 0, got 1), because the count rises when
-  the AXI master takes the request. The register table of the specification
-  describes that earlier rise, while its cap rule counts from the address
-  handshake.
 - `make test-top-instances` stopped on `hold_row_418` before the box path
   changes (a held instance record waited 430 cycles against 418, seed 38,
   slot 102, cycle 1,512). On main at commit 3950164 it passes with held
@@ -401,7 +394,8 @@ reason.
   commit 92d6b14, seed 101 passes 30 of 34 runs. `drain` still passes the
   bound (box slot 102 waits 524 cycles at cycle 2,909, and 652 at most),
   `deepshare` fails `fill_landing_26` (tracker 0 at cycle 46,575, 33 cycles
-  against 26), and `backpressure` and `outstanding` fail as above. Seed 102
+  against 26), `backpressure` fails as above, and `outstanding` fails
+  because that commit's AXI_OUTSTANDING rose at acceptance. Seed 102
   passes 28 of 34. Box waits pass the bound in `drain` (slot 17, 589 cycles
   at cycle 1,181), `resume` (slot 59, 530 cycles at cycle 1,359), `stack`
   (slot 151, 514 cycles at cycle 4,398, and 819 at most) and `stack-brief`
