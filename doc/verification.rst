@@ -498,8 +498,8 @@ shadow too. A list register is checked by looking up the slot it names in
 the shadow, rather than by counting the members of its list. With these the
 induction closes at a length of one.
 
-At 8 slots and 4 contexts the proof took 325 s of wall time (128 s of
-process time) on a machine with a load average near 16. The old harness,
+At 8 slots and 4 contexts the proof took 1,040 s of wall time (424 s of
+process time) on a machine with a load average near 20. The old harness,
 which followed one watched slot and left PDR to find the invariants, was
 stopped after eight minutes of ``pdr`` at this size. So was k-induction on
 a shadow that kept each list as an ordered array and counted the copies of
@@ -562,8 +562,8 @@ queue, at a commit job) failed ``place_owner_onehot``, a slot dropped (at
 setup writeback, at a leaf end, at a fill landing) failed ``slot_not_lost``,
 an object-space ray missing from its queue failed ``set_size_match``, and a
 job that recorded the wrong slot failed ``set_enter_exit``. Two further
-faults stop a run on the checks that follow the box reissue queue and the
-release. Each was applied to a copy of the RTL and run against the test
+faults show the checks that follow the box reissue queue and the release
+failing. Each was applied to a copy of the RTL and run against the test
 named.
 
 .. list-table::
@@ -576,9 +576,11 @@ named.
        (``s_reissue_valid`` of ``u_box_ctrl`` becomes ``replay_valid &&
        replay_chained``)
      - ``make test-top-random``
-     - ``reissue_followed`` fails in the cycle after the first chained leaf
-       replay, and the checker prints ``slot N waits for a box reissue it
-       never joined``
+     - The queue hands the first chained leaf replay on in the cycle it
+       arrives, so ``set_enter_exit`` stops the run in that cycle. Run past
+       its first error (``+verilator+error+limit+5``), the test fails
+       ``reissue_followed`` in the next cycle, and the checker prints
+       ``slot 0 waits for a box reissue it never joined``
    * - ``jrt_result.v`` marks a slot for release after every record it
        reads, ANYHIT records included (``if (read_valid_reg)`` in place of
        ``if (read_final)`` at ``release_reg``)

@@ -625,13 +625,6 @@ module jrt_top_chk #(
     end
   end
 
-  // The box reissue queue shows only its waiting slots, not the one offered.
-  // This is checked ahead of set_enter_exit, which fails in the same cycle
-  // when a slot the queue never should have taken leaves it at once.
-  reissue_followed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (box_reissue & ~set_reg[SET_BOX_REISSUE]) == {NUM_SLOTS{1'b0}});
-
   // A slot enters a place from outside, and only a member leaves it
   set_enter_exit :
   assert property (@(posedge clk) disable iff (!rst_n) set_stale == {NUM_SETS{1'b0}});
@@ -639,6 +632,11 @@ module jrt_top_chk #(
   // Where the unit counts its slots, the place holds exactly that many
   set_size_match :
   assert property (@(posedge clk) disable iff (!rst_n) set_miscount == {NUM_SETS{1'b0}});
+
+  // The box reissue queue shows only its waiting slots, not the one offered
+  reissue_followed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (box_reissue & ~set_reg[SET_BOX_REISSUE]) == {NUM_SLOTS{1'b0}});
 
   reg [NUM_SLOTS-1:0] stage_place[0:NUM_STAGES-1];
   integer g;

@@ -463,7 +463,10 @@ reason.
 - The slot owner checker (`jrt_top_chk`) follows slots and not the data
   they carry, and it does not check that a slot ever leaves a place (the
   wait checker and the testbench watchdog do). It checks the box and leaf
-  reissue queues for membership only, because they keep no count.
+  reissue queues for membership only, because they keep no count. A slot
+  that the box reissue queue takes by mistake is usually handed on in the
+  cycle it arrives, so `set_enter_exit` reports it a cycle before
+  `reissue_followed` does.
 - The scheduler proof is bounded and shallow (`make formal`): the wait of
   the context lists, a reissue path and a held-record path to 16 cycles at 4
   ready contexts, so only heads ready in the first two cycles can reach its
