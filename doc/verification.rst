@@ -509,7 +509,7 @@ and the arbiter), which two contexts cannot show.
 
 To see that the invariants do not hide a fault, we ran the harness with
 mutant M16 applied (the cached successor refreshed whenever a list is not
-empty). The induction step fails on ``next_matches`` after 3 s of process
+empty). The induction step fails on ``next_matches`` after 5 s of process
 time.
 
 The same rules run as concurrent assertions in every top-level test. In
