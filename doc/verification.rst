@@ -486,8 +486,9 @@ it keeps whether the slot is listed, in which list, and how many rays are
 ahead of it, and it keeps the two entries of the skid buffer. The properties
 then say that a dequeue returns the slot with no ray ahead of it in the
 dequeued list. A slot returned to the front has none ahead of it, and every
-slot of its list moves one place back. To make them inductive the harness also asserts that the list
-registers agree with that shadow: the head is the listed slot with none
+slot of its list moves one place back. To make the properties inductive the
+harness also asserts that the list registers agree with that shadow: the
+head is the listed slot with none
 ahead, the tail the one with ``length - 1`` ahead, the cached successor (when
 its list was not dequeued in the cycle before) the one with one ahead, and
 the link entry of every listed slot that is not a tail names the slot one
@@ -499,13 +500,16 @@ the shadow, rather than by counting the members of its list. With these the
 induction closes at a length of one.
 
 At 8 slots and 4 contexts the proof took 1,040 s of wall time (424 s of
-process time) on a machine with a load average near 20. The old harness,
+process time) on a machine with a load average near 20. Together with the
+scheduler proof (304 s) and the MSHR proof (106 s) that is about 14 minutes
+of process time, so ``make formal`` stays within the CI budget on two cores.
+The old harness,
 which followed one watched slot and left PDR to find the invariants, was
 stopped after eight minutes of ``pdr`` at this size. So was k-induction on
 a shadow that kept each list as an ordered array and counted the copies of
-every slot, after four minutes in the induction step. With four contexts,
-three different lists can change in one cycle (a dequeue, the priority lane
-and the arbiter), which two contexts cannot show.
+every slot, after four minutes in the induction step. With four contexts a
+dequeue, the priority lane, the arbiter and a return to the front can each
+change a different list in one cycle, which two contexts cannot show.
 
 To see that the invariants do not hide a fault, we ran the harness with
 mutant M16 applied (the cached successor refreshed whenever a list is not
