@@ -503,11 +503,10 @@ At 8 slots and 4 contexts the proof took 1,040 s of wall time (424 s of
 process time) on a machine with a load average near 20. Together with the
 scheduler proof (304 s) and the MSHR proof (106 s) that is about 14 minutes
 of process time, so ``make formal`` stays within the CI budget on two cores.
-The old harness,
-which followed one watched slot and left PDR to find the invariants, was
-stopped after eight minutes of ``pdr`` at this size. So was k-induction on
-a shadow that kept each list as an ordered array and counted the copies of
-every slot, after four minutes in the induction step. With four contexts a
+The old harness, which followed one watched slot and left PDR to find the
+invariants, was stopped after eight minutes of ``pdr`` at this size. So was
+k-induction on a shadow that kept each list as an ordered array and counted
+the copies of every slot, after four minutes in the induction step. With four contexts a
 dequeue, the priority lane, the arbiter and a return to the front can each
 change a different list in one cycle, which two contexts cannot show.
 
