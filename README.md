@@ -75,7 +75,7 @@ figures.
 | `make xreset` | The whole block in Icarus from unknown values in every flip-flop and RAM: one reset cycle, every valid, ready, `irq`, `PREADY` and `PSLVERR` and every flip-flop that reaches them known in the first cycle after reset, then four rays through a two-record scene with their tags, statuses and hits checked | The payload outputs after reset (`make xreset-data`, known failing), and the synthesized netlist |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
 | `make formal` | Unbounded proofs (k-induction, bitwuzla) of ready-list slot ownership at 8 slots and 4 contexts and of MSHR merging with the drop of unsent reads at 4 MSHRs, and a bounded proof of the scheduler wait (`dv/formal/`) | Full sizes, and an unbounded scheduler proof |
-| `make mutants` | The 30 deliberate test bugs of `dv/mutants.tsv`, each against its test or an equivalence proof | Faults on lines outside the drawn rows |
+| `make mutants` | The CI sample of the deliberate test bugs in `dv/mutants.tsv` (the rows marked in its `ci` column), each against its test or an equivalence proof | The other rows, which `make mutants-all` runs outside CI, and faults on lines outside the drawn rows |
 
 The CI machine has two cores, and `.ci/run` took 1,267 s there on the
 previous release. On this release a clean-clone `.ci/run` took 1,669 s on
@@ -86,7 +86,7 @@ missed was `jrt_mshr.v` line 332 (a staged drop held back by a fill), which
 the cache case `drop-beside-fill` reaches since, but `make coverage` has not
 been run again. `make formal` passed 3 of 3 and `make mutants` 30 of 30 (M18
 by its proof) on that release. Row M21's line has left `jrt_intake` since,
-its replacement M33 survives `make test-intake` and is waived (see
+its replacement M109 (drawn as M33 on another branch) survives `make test-intake` and is waived (see
 `doc/verification.rst`), and `make mutants` has not been run again.
 
 The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
