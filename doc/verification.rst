@@ -608,12 +608,14 @@ depth below is the number of cycles checked.
      - Assumptions
      - Depth
    * - ``slot``
-     - ``jrt_ready_lists``, 4 slots, 2 contexts, one skid source and the
-       priority lane
-     - A slot leaves the lists only if it is in them, a watched slot leaves
-       exactly at its turn in its own list and at no other time, a list is
-       ready exactly while it holds rays
-     - Only free slots are enqueued, only ready lists are dequeued
+     - ``jrt_ready_lists``, 8 slots, 4 contexts, one skid source, the
+       priority lane and the return to the front
+     - A slot leaves the lists only if it is in them and only from the front
+       of its own list, the arbiter hands on the oldest entry of the skid
+       buffer, a held slot is in one place at one position, a list is ready
+       exactly while it holds rays
+     - Only free slots are enqueued or returned, only ready lists are
+       dequeued
      - Unbounded
    * - ``mshr``
      - ``jrt_mshr``, 4 MSHRs, 16 contexts, with the drop of unsent reads
@@ -640,10 +642,8 @@ depth below is the number of cycles checked.
        time
      - 16
 
-The slot proof runs ABC's ``pdr`` engine in prove mode. The MSHR proof uses
-k-induction with the bitwuzla solver, which settled the old bounded check
-about four times faster than yices, and the scheduler proof uses bitwuzla
-too.
+The slot and MSHR proofs use k-induction with the bitwuzla solver, and the
+scheduler proof uses bitwuzla too.
 
 The scheduler proof checks 16 cycles from reset, which took 407 s of wall
 time (304 s of process time), and every further step takes several times as
@@ -670,23 +670,39 @@ in the pending set. None passes. The first gives a counterexample four
 cycles from reset (base case to 10 cycles), and the other two fail the
 induction step at a length of three (base case to three cycles).
 
-The slot proof used to be a bounded check to depth 8 with bitwuzla, because
-its solver time grew four to five times per step from about the sixth step
-on. The growth was in the three properties about dequeued slots, where from
-that step on a dequeued slot can have come back through the link array.
-PDR does not unroll the design, and it proves the properties outright. On a
-machine loaded about three times over, ``pdr`` took 92 s of process time
-(492 s of wall time) on its own, against 29 s for the depth-8 check. In a
-whole ``make formal`` on a less loaded machine it took 90 s of process time,
-the scheduler proof 332 s and the MSHR proof 29 s, and the target ended
-after 355 s of wall time, so the scheduler proof still sets its length.
-Two slots would have been faster, but then a list never holds three entries
-and the link reads would not be covered, so we keep four.
+The slot harness follows every slot, not a single watched one. For each slot
+it keeps whether the slot is listed, in which list, and how many rays are
+ahead of it, and it keeps the two entries of the skid buffer. The properties
+then say that a dequeue returns the slot with no ray ahead of it in the
+dequeued list. A slot returned to the front has none ahead of it, and every
+slot of its list moves one place back. To make the properties inductive the
+harness also asserts that the list registers agree with that shadow: the
+head is the listed slot with none
+ahead, the tail the one with ``length - 1`` ahead, the cached successor (when
+its list was not dequeued in the cycle before) the one with one ahead, and
+the link entry of every listed slot that is not a tail names the slot one
+place further back. Each list length equals the unit's count, positions in a
+list are distinct, and the list lengths and skid entries add up to the slots
+held. The skid FIFO's count, pointers and the entries it holds match the
+shadow too. A list register is checked by looking up the slot it names in
+the shadow, rather than by counting the members of its list. With these the
+induction closes at a length of one.
 
-To see that the assumptions leave the proof something to do, we ran the
-same harness with mutant M16 applied (the cached successor refreshed
-whenever a list is not empty). PDR failed ``watched_leaves_in_order`` with a
-trace of ten cycles, which the depth-8 check could not have found.
+At 8 slots and 4 contexts the proof took 1,040 s of wall time (424 s of
+process time) on a machine with a load average near 20. Together with the
+scheduler proof (304 s) and the MSHR proof (106 s) that is about 14 minutes
+of process time, so ``make formal`` stays within the CI budget on two cores.
+The old harness, which followed one watched slot and left PDR to find the
+invariants, was stopped after eight minutes of ``pdr`` at this size. So was
+k-induction on a shadow that kept each list as an ordered array and counted
+the copies of every slot, after four minutes in the induction step. With four contexts a
+dequeue, the priority lane, the arbiter and a return to the front can each
+change a different list in one cycle, which two contexts cannot show.
+
+To see that the invariants do not hide a fault, we ran the harness with
+mutant M16 applied (the cached successor refreshed whenever a list is not
+empty). The induction step fails on ``next_matches`` after 5 s of process
+time.
 
 The same rules run as concurrent assertions in every top-level test. In
 ``jrt_top_chk`` these are list membership (a slot joins a list only from
@@ -737,7 +753,32 @@ top-level run. A slot put in a second place (at setup entry, at the line
 queue, at a commit job) failed ``place_owner_onehot``, a slot dropped (at
 setup writeback, at a leaf end, at a fill landing) failed ``slot_not_lost``,
 an object-space ray missing from its queue failed ``set_size_match``, and a
-job that recorded the wrong slot failed ``set_enter_exit``.
+job that recorded the wrong slot failed ``set_enter_exit``. Two further
+faults show the checks that follow the box reissue queue and the release
+failing. Each was applied to a copy of the RTL and run against the test
+named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Test
+     - Message
+   * - ``jrt_top.v`` passes leaf replays to the box reissue queue too
+       (``s_reissue_valid`` of ``u_box_ctrl`` becomes ``replay_valid &&
+       replay_chained``)
+     - ``make test-top-random``
+     - The queue hands the first chained leaf replay on in the cycle it
+       arrives, so ``set_enter_exit`` stops the run in that cycle. Run past
+       its first error (``+verilator+error+limit+5``), the test fails
+       ``reissue_followed`` in the next cycle, and the checker prints
+       ``slot 0 waits for a box reissue it never joined``
+   * - ``jrt_result.v`` marks a slot for release after every record it
+       reads, ANYHIT records included (``if (read_valid_reg)`` in place of
+       ``if (read_final)`` at ``release_reg``)
+     - ``make test-top-resume``
+     - ``release_held_slot`` fails at the release of the first parked ray,
+       whose slot has no final result record
 
 The checker leaves some things out. It follows slots, not what they carry,
 so a ray whose data is corrupted in a place is caught only by the result

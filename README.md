@@ -74,7 +74,7 @@ figures.
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
 | `make xreset` | The whole block in Icarus from unknown values in every flip-flop and RAM: one reset cycle, every valid, ready, `irq`, `PREADY` and `PSLVERR` and every flip-flop that reaches them known in the first cycle after reset, then four rays through a two-record scene with their tags, statuses and hits checked | The payload outputs after reset (`make xreset-data`, known failing), and the synthesized netlist |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
-| `make formal` | Unbounded proofs of ready-list slot ownership and of MSHR merging with the drop of unsent reads, and a bounded proof of the scheduler wait, all at small sizes (`dv/formal/`) | Full sizes, and an unbounded scheduler proof |
+| `make formal` | Unbounded proofs (k-induction, bitwuzla) of ready-list slot ownership at 8 slots and 4 contexts and of MSHR merging with the drop of unsent reads at 4 MSHRs, and a bounded proof of the scheduler wait (`dv/formal/`) | Full sizes, and an unbounded scheduler proof |
 | `make mutants` | The CI sample of the deliberate test bugs in `dv/mutants.tsv` (the rows marked in its `ci` column), each against its test or an equivalence proof | The other rows, which `make mutants-all` runs outside CI, and faults on lines outside the drawn rows |
 
 The CI machine has two cores, and `.ci/run` took 1,267 s there on the
@@ -346,9 +346,7 @@ reason.
   MSHRs for a line that went pending. Across contexts, waiters are woken in
   rotation rather than strictly oldest first, because waiting rays carry no
   age stamp.
-- AXI_OUTSTANDING counts from the AXI master's acceptance of a request, which
-  can be some cycles before the address handshake that the cap rule names.
-  MSHRS_HELD is checked at the top level only against the cap and against
+- MSHRS_HELD is checked at the top level only against the cap and against
   zero when idle, because MSHR allocation is not visible at the ports.
 - A reissued chained ray that is deep and finds no staging block, or whose
   context already has a deep ray waiting, looks up once more before it joins
@@ -364,13 +362,6 @@ reason.
   registers hold random values until the first clock edge. `make xreset`
   checks every ready, valid and `irq` of the block from the first reset edge
   on, but only for the reset that starts the simulation.
-- `make test-top-outstanding` (listed in `dv/known_failing.txt`) compares
-  AXI_OUTSTANDING under traffic with the address handshakes less the last
-  responses at the ports, and the register reads one or two above it (seed
-  37, context 1, cycle 216: expected 0, got 1), because the count rises when
-  the AXI master takes the request. The register table of the specification
-  describes that earlier rise, while its cap rule counts from the address
-  handshake.
 - `make test-top-instances` stopped on `hold_row_418` before the box path
   changes (a held instance record waited 430 cycles against 418, seed 38,
   slot 102, cycle 1,512). On main at commit 3950164 it passes with held
@@ -403,7 +394,8 @@ reason.
   commit 92d6b14, seed 101 passes 30 of 34 runs. `drain` still passes the
   bound (box slot 102 waits 524 cycles at cycle 2,909, and 652 at most),
   `deepshare` fails `fill_landing_26` (tracker 0 at cycle 46,575, 33 cycles
-  against 26), and `backpressure` and `outstanding` fail as above. Seed 102
+  against 26), `backpressure` fails as above, and `outstanding` fails
+  because that commit's AXI_OUTSTANDING rose at acceptance. Seed 102
   passes 28 of 34. Box waits pass the bound in `drain` (slot 17, 589 cycles
   at cycle 1,181), `resume` (slot 59, 530 cycles at cycle 1,359), `stack`
   (slot 151, 514 cycles at cycle 4,398, and 819 at most) and `stack-brief`
@@ -471,15 +463,16 @@ reason.
 - The slot owner checker (`jrt_top_chk`) follows slots and not the data
   they carry, and it does not check that a slot ever leaves a place (the
   wait checker and the testbench watchdog do). It checks the box and leaf
-  reissue queues for membership only, because they keep no count.
-  `reissue_followed` and the release-from-the-result-unit part of
-  `release_held_slot` have not been shown to fire on a planted fault.
+  reissue queues for membership only, because they keep no count. A slot
+  that the box reissue queue takes by mistake is usually handed on in the
+  cycle it arrives, so `set_enter_exit` reports it a cycle before
+  `reissue_followed` does.
 - The scheduler proof is bounded and shallow (`make formal`): the wait of
   the context lists, a reissue path and a held-record path to 16 cycles at 4
   ready contexts, so only heads ready in the first two cycles can reach its
-  14-cycle bound. Slot ownership (ABC's
-  PDR) and MSHR merging with the drop of unsent reads (k-induction) are
-  proved unbounded, but only at 4 slots and 2 contexts and at 4 MSHRs.
+  14-cycle bound. Slot ownership and MSHR merging with the drop of unsent
+  reads are proved unbounded by k-induction with bitwuzla, but only at 8
+  slots and 4 contexts and at 4 MSHRs.
 - `head_wait_bounded` in `jrt_sched_chk` restarts every count when a head
   arrives already past `ESC_AGE`, which the proof assumes away. Under
   saturation such heads are common, so at the top level it checks only the
