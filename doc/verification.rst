@@ -493,7 +493,47 @@ beside the other targets. The later rows are left to ``make mutants-all``
 because about a fifth of them need the top-level model, which takes about
 two minutes of two cores to build at ``-O0`` before its test runs.
 
-@RESULTS@
+Results
+~~~~~~~
+
+No full run of ``make mutants-all`` has been made. We ran 64 of the 131
+rows in batches (``scripts/mutants.py run --ids``) on two cores, the rows up
+to M88 on the RTL before the last merge of main and the later ones on the
+merged RTL. The other 67 rows have not been run on this release. They are
+the 28 rows of the first draw, which last passed in ``make mutants``, and
+M89, M92 to M100, M107 and M110 to M137.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+   * - killed
+     - 56
+   * - proved equivalent
+     - 2 (M68, M103)
+   * - survived
+     - 2 (M75, M106)
+   * - waived
+     - 3 (M69, M80, M109)
+   * - not decided
+     - 1 (M90, wall-clock time-out)
+
+Nine rows survived or stopped in their first run and are killed now by
+new or stronger tests. M56 is killed by ``test-finish``, M70 and M71 by
+``test-pick``, M81 by ``test-leaf-pick`` and M105 by the short counters test.
+M43 and M44 stop the divider's clock and hung ``test-div`` until its
+testbench got a cycle watchdog and a limit on outstanding requests. M67 made
+the commit testbench index past its rays, which it now reports as a failure.
+
+M75 sets the unwritten bits of the instance entry's control write to ones,
+which makes the leaf index 7 instead of 0. Every later move of the ray to a
+leaf goes through the box or pop control, which write the leaf index with the
+next pointer, so we expect it to be equivalent at the top level, but no proof
+or waiver was written. M106 inverts a context compare in the leaf escalation
+count of ``jrt_top`` and has no killing test yet. M90 clears the pop
+control's field mask, so popped rays are never moved on, and the short random
+test ran out its 20 minutes without the bench's watchdog firing.
 
 Equivalent mutants
 ~~~~~~~~~~~~~~~~~~

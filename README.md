@@ -85,9 +85,11 @@ and hit all 33 cover points, the plan's 23 among them. The one branch
 missed was `jrt_mshr.v` line 332 (a staged drop held back by a fill), which
 the cache case `drop-beside-fill` reaches since, but `make coverage` has not
 been run again. `make formal` passed 3 of 3 and `make mutants` 30 of 30 (M18
-by its proof) on that release. Row M21's line has left `jrt_intake` since,
-its replacement M109 (drawn as M33 on another branch) survives `make test-intake` and is waived (see
-`doc/verification.rst`), and `make mutants` has not been run again.
+by its proof) on that release. The lines of rows M21 and M30 have left
+`jrt_intake` and `jrt_regs` since, M109 and M124 have taken their places in
+the CI sample, and `make mutants` has not been run again. `make mutants-all`
+runs all 131 rows of `dv/mutants.tsv` outside CI. On this release 64 of them ran (56 killed, 2 proved equivalent, 3 waived, 2
+survived and 1 time-out), and 67 did not run (see `doc/verification.rst`).
 
 The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
@@ -486,6 +488,12 @@ reason.
   `jrt_ray_field_chk` and `jrt_ray_seq_chk`, in simulation only. The
   proof takes about two minutes and 2.5 GB and runs on its own before the
   mutant tests.
+- `make mutants-all` fails on this release. Three rows are waived as
+  equivalent without a proof (M69, M80, M109), one more than the
+  requirements allow, M75 and M106 survive their tests, M90 runs out its
+  wall-clock limit, and 67 rows have not been run. The cache testbench goes
+  on after a failed case and can then run for many minutes before it ends,
+  so a cache mutant costs up to ten minutes.
 - The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
   `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
   liberty views, and they do not follow the `jrt_` prefix.
