@@ -486,12 +486,15 @@ The CI sample
 ~~~~~~~~~~~~~
 
 ``make mutants`` runs only the rows marked ``yes`` in the table's ``ci``
-column. These are the rows of the first draw that are still in the table,
-which gave each unit its share of 30 with half of them in control logic.
-They took about 1,700 CPU seconds, which fits CI's half hour on two cores
-beside the other targets. The later rows are left to ``make mutants-all``
-because about a fifth of them need the top-level model, which takes about
-two minutes of two cores to build at ``-O0`` before its test runs.
+column. These are the 28 rows of the first draw that are still in the
+table, which gave each unit its share of 30 with half of them in control
+logic, and M109 and M124, which replace M21 and M30 in the same units and
+kinds. The first draw's 30 rows took about 1,700 CPU seconds, which fits
+CI's half hour on two cores beside the other targets, and the sample has not
+been timed since the two replacements. The later rows are left to ``make
+mutants-all`` because a fifth of them need the top-level model, which takes
+about two minutes of two cores to build at ``-O0`` before its test runs, and
+a unit row takes about a minute.
 
 Results
 ~~~~~~~
