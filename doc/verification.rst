@@ -499,12 +499,12 @@ a unit row takes about a minute.
 Results
 ~~~~~~~
 
-No full run of ``make mutants-all`` has been made. We ran 64 of the 131
+No full run of ``make mutants-all`` has been made. We ran 82 of the 131
 rows in batches (``scripts/mutants.py run --ids``) on two cores, the rows up
 to M88 on the RTL before the last merge of main and the later ones on the
-merged RTL. The other 67 rows have not been run on this release. They are
+merged RTL. The other 49 rows have not been run on this release. They are
 the 28 rows of the first draw, which last passed in ``make mutants``, and
-M89, M92 to M100, M107 and M110 to M137.
+M89, M92 to M100, M107, M110 to M113, M128, M129, M132, M133, M136 and M137.
 
 .. list-table::
    :header-rows: 1
@@ -512,15 +512,16 @@ M89, M92 to M100, M107 and M110 to M137.
    * - Outcome
      - Rows
    * - killed
-     - 56
+     - 66
    * - proved equivalent
      - 2 (M68, M103)
    * - survived
-     - 2 (M75, M106)
+     - 8 (M75, M106, M117, M118, M125, M126, M134, M135)
    * - waived
      - 3 (M69, M80, M109)
    * - not decided
-     - 1 (M90, wall-clock time-out)
+     - 3 (M90, wall-clock time-out, and M122 and M123, whose intake test
+       stopped without a failing check)
 
 Nine rows survived or stopped in their first run and are killed now by
 new or stronger tests. M56 is killed by ``test-finish``, M70 and M71 by
@@ -536,7 +537,10 @@ next pointer, so we expect it to be equivalent at the top level, but no proof
 or waiver was written. M106 inverts a context compare in the leaf escalation
 count of ``jrt_top`` and has no killing test yet. M90 clears the pop
 control's field mask, so popped rays are never moved on, and the short random
-test ran out its 20 minutes without the bench's watchdog firing.
+test ran out its 20 minutes without the bench's watchdog firing. The
+survivors M117 (``jrt_deep_lists``), M118 (``jrt_intake_limit``), M125 and
+M126 (``jrt_sched``, ``jrt_sched_oldest``) and M134 and M135
+(``jrt_setup_pick``) ran last and have not been looked at.
 
 Equivalent mutants
 ~~~~~~~~~~~~~~~~~~

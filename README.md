@@ -88,8 +88,8 @@ been run again. `make formal` passed 3 of 3 and `make mutants` 30 of 30 (M18
 by its proof) on that release. The lines of rows M21 and M30 have left
 `jrt_intake` and `jrt_regs` since, M109 and M124 have taken their places in
 the CI sample, and `make mutants` has not been run again. `make mutants-all`
-runs all 131 rows of `dv/mutants.tsv` outside CI. On this release 64 of them ran (56 killed, 2 proved equivalent, 3 waived, 2
-survived and 1 time-out), and 67 did not run (see `doc/verification.rst`).
+runs all 131 rows of `dv/mutants.tsv` outside CI. On this release 82 of them ran (66 killed, 2 proved equivalent, 3 waived, 8
+survived and 3 not decided), and 49 did not run (see `doc/verification.rst`).
 
 The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
@@ -490,8 +490,10 @@ reason.
   mutant tests.
 - `make mutants-all` fails on this release. Three rows are waived as
   equivalent without a proof (M69, M80, M109), one more than the
-  requirements allow, M75 and M106 survive their tests, M90 runs out its
-  wall-clock limit, and 67 rows have not been run. The cache testbench goes
+  requirements allow, eight rows survive their tests (M75, M106, M117,
+  M118, M125, M126, M134, M135), M90 runs out its wall-clock limit, M122
+  and M123 stop `make test-intake` without a failing check, and 49 rows
+  have not been run. The cache testbench goes
   on after a failed case and can then run for many minutes before it ends,
   so a cache mutant costs up to ten minutes.
 - The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
