@@ -179,8 +179,9 @@ under these names:
    * - finish, resume
      - ``commit-turn: finish`` and ``resume``
 
-A path that no line reports is printed as not reported, and the case has no
-figure when the setup, box or leaf line is missing. Box shares against the
+A case passes only when no path, commit's divide list included, waits past
+511 cycles. A path that no line reports is printed as not reported, and the
+case has no figure when the setup, box or leaf line is missing. Box shares against the
 weights and each context's ESCALATIONS over the measured cycles are printed
 beside them. ESCALATIONS counts a context's escalations in all three
 schedulers together, and the wait checker prints one total, so escalations

@@ -1000,11 +1000,11 @@ bool wait_case(const std::string &name, uint64_t seed, const std::vector<uint32_
     summary = weight_list(weights) + ": no figure, the wait checker's end-of-run lines are missing";
     return false;
   }
-  bool met = f.clean && f.idle == 0 && f.waits.largest <= kWaitTarget && f.waits.violations == 0;
+  bool met = f.clean && f.idle == 0 && std::max(f.waits.largest, f.waits.commit_largest) <= kWaitTarget && f.waits.violations == 0;
   char line[1000];
   snprintf(line, sizeof line,
-           "%s: largest wait per path %s cycles (target %" PRIu64 " at most on the scheduler paths, and the "
-           "specification's commit row allows %" PRIu64 " plus pauses), %" PRIu64
+           "%s: largest wait per path %s cycles (target %" PRIu64 " at most on every path, commit's divide "
+           "list included, against the specification's commit row of %" PRIu64 " plus pauses), %" PRIu64
            " violations, worst box-share deviation %.1f%%%s%s: %s",
            weight_list(weights).c_str(), f.waits.text.c_str(), kWaitTarget, kCommitRow, f.waits.violations,
            100 * f.worst_share, f.clean ? "" : ", the run did not finish cleanly",
@@ -1068,10 +1068,10 @@ int parked(uint64_t seed) {
     box += uint32_t(f.last.box[i] - f.first.box[i]);
   }
   double cycles = double(std::max<uint64_t>(f.cycles, 1));
-  bool met = f.waits.found && f.clean && f.idle == 0 && f.waits.largest <= kWaitTarget && f.waits.violations == 0;
+  bool met = f.waits.found && f.clean && f.idle == 0 && std::max(f.waits.largest, f.waits.commit_largest) <= kWaitTarget && f.waits.violations == 0;
   printf("measure-parked: %.3f leaf issues and %.3f box issues per cycle, %u ANYHIT records in the run, largest "
-         "wait per path %s cycles (target %" PRIu64 " at most on the scheduler paths, and the specification's "
-         "commit row allows %" PRIu64 " plus pauses), %" PRIu64 " violations%s%s: %s\n",
+         "wait per path %s cycles (target %" PRIu64 " at most on every path, commit's divide list "
+         "included, against the specification's commit row of %" PRIu64 " plus pauses), %" PRIu64 " violations%s%s: %s\n",
          double(leaf) / cycles, double(box) / cycles, anyhits0, f.waits.text.c_str(), kWaitTarget, kCommitRow,
          f.waits.violations, f.clean ? "" : ", the run did not finish cleanly",
          f.idle == 0 ? "" : ", the cores were not saturated", f.waits.found ? verdict(met) : "no figure");
@@ -1099,9 +1099,9 @@ int instances(uint64_t seed) {
   printf("  %s\n", escalation_text(contexts, f).c_str());
   uint64_t object = 0;
   bool object_seen = path_max(f.checker, "object queue", object);
-  bool met = f.waits.found && f.clean && f.idle == 0 && f.waits.largest <= kWaitTarget && f.waits.violations == 0;
+  bool met = f.waits.found && f.clean && f.idle == 0 && std::max(f.waits.largest, f.waits.commit_largest) <= kWaitTarget && f.waits.violations == 0;
   printf("measure-instances: object-space queue largest wait %s, largest wait per path %s cycles (target %" PRIu64
-         " at most on the scheduler paths, and the specification's commit row allows %" PRIu64 " plus pauses), %" PRIu64
+         " at most on every path, commit's divide list included, against the specification's commit row of %" PRIu64 " plus pauses), %" PRIu64
          " violations%s%s: %s\n",
          object_seen ? std::to_string(object).c_str() : "not reported", f.waits.text.c_str(), kWaitTarget, kCommitRow,
          f.waits.violations, f.clean ? "" : ", the run did not finish cleanly",

@@ -373,12 +373,14 @@ reason.
   so the box pipe issues only 0.74 per cycle, setup is the busy resource, and
   box shares follow the admissions rather than the box scheduler. Weights 15,
   15, 15 and 1 stay within 0.33%.
-- The commit divide list of `make measure-wait` holds a finishing ray for up
-  to 938 cycles with weights 15, 15, 15 and 1 (`commit-list: finish max` of
-  `jrt_hit_commit_chk`). The specification's commit row allows 2,016 cycles
-  plus pauses, while the architecture expects commit to meet the 511-cycle
-  bound by capacity and order. The measurements print the commit waits and
-  judge the 511 cycles on the scheduler paths only.
+- `make measure-wait` misses the 511-cycle bound with weights 15, 15, 15 and
+  1, because commit's divide list holds a finishing ray for up to 591 cycles
+  (`commit-list: finish max` of `jrt_hit_commit_chk`, 938 on an earlier
+  commit). Every scheduler path stays within the bound in that run (setup
+  262, box 241, leaf 22). The specification's commit row allows 2,016 cycles
+  plus pauses, which is itself past the bound, while the architecture
+  expects commit to meet it by capacity and order. The measurements judge
+  every path, commit's divide list included, against 511 cycles.
 - `make test-top-sweep` was run on seeds 101 and 102, on the RTL before the
   wait-order change, and 4 of 32 and 5 of 34 runs pass. Every run with leaf
   traffic fails `leaf_line_queue_pause` (see above). The 511-cycle bound
@@ -416,21 +418,19 @@ reason.
   behind them (the read address registers of `jrt_axi_master`, the write
   staging registers of `jrt_axi_write` and the output records of
   `jrt_result`) have no reset. `PRDATA` is known.
-- Deep box rays can still pass the 511-cycle bound. While some of a
-  context's staging blocks wait for their spill writes and the last one is
-  only reserved, its deep rays issue one per reservation, about 24 counted
-  cycles each, and the deep rows of the wait budget assume the blocks turn
-  over at least at the context's share. On seeds 101 to 110,
-  `test-top-stack-brief` fails on seeds 106 and 110 (11 and 29 late deep
-  rays, up to 595 cycles), and seed 110 runs as
-  `make test-top-stack-deepwait`. Its CI seed fails the same way (7 late
-  deep rays, up to 554 cycles). Both targets are listed in
-  `dv/known_failing.txt`. The other eight seeds have box waits of 272 to 509
-  cycles, and the short drain test on seed 107 passes with 245. Which seeds
-  fail moves with small timing changes elsewhere in the block. A reissued
-  deep ray that may take a block ahead of its context's deep head moves the
-  failures to other seeds and breaks the 26-cycle staging pause, so we keep
-  the rule that it may not.
+- The deep rows of the wait budget assume that a context's staging blocks
+  turn over at least at its share. While some of a context's blocks wait for
+  their spill writes and the last one is only reserved, its deep rays issue
+  one per reservation, about 24 counted cycles each, and no row covers that
+  case. With the box escalation age at 240, `test-top-stack-brief` passes on
+  its CI seed (deep waits up to 503 cycles) and on seeds 101 to 110 (269 to
+  485 cycles), and so do `make test-top-stack-deepwait` (seed 110, 418) and
+  `make test-top-stack-wait` (seed 108, 418). At a box escalation age of 256
+  the CI seed and seeds 106 and 110 failed with up to 595 cycles, so the
+  margin is small and can move with timing changes elsewhere in the block.
+  A reissued deep ray that may take a block ahead of its context's deep
+  head moved the failures to other seeds and broke the 26-cycle staging
+  pause, so a reissued deep ray may not.
 - The landing-gap bound of the box rows (16 gaps within one box wait) is
   asserted by `box_gaps_16` in `jrt_wait_chk` but not enforced by box issue.
   A gap follows a stack fill that has waited four cycles for its banks, and
