@@ -67,7 +67,7 @@ test-finish: $(FINISH_SIM)
 $(FINISH_SIM): $(FINISH_RTL) dv/unit/commit/tb_finish.sv rtl/jrt_defs.vh rtl/jrt_finish_ctrl.f dv/unit/commit/test.mk
 	@mkdir -p $(COMMIT_BUILD)
 	verilator --binary --timing -j 2 --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Irtl --top-module tb_finish -Mdir $(COMMIT_BUILD)/finish -CFLAGS "$(SIM_OPT)" \
+	  -Wno-fatal -Irtl --top-module tb_finish -Mdir $(COMMIT_BUILD)/finish $(if $(SIM_OPT),-CFLAGS "$(SIM_OPT)") \
 	  $(FINISH_RTL) rtl/sva/jrt_finish_ctrl_chk.sv rtl/sva/jrt_slot_queue_chk.sv \
 	  dv/unit/commit/tb_finish.sv >$(COMMIT_BUILD)/finish_verilate.log
 
@@ -84,5 +84,5 @@ test-pick: $(PICK_SIM)
 $(PICK_SIM): rtl/jrt_hit_pick.v dv/unit/commit/tb_pick.sv dv/unit/commit/test.mk
 	@mkdir -p $(COMMIT_BUILD)
 	verilator --binary --timing -j 2 --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Irtl --top-module tb_pick -Mdir $(COMMIT_BUILD)/pick -CFLAGS "$(SIM_OPT)" \
+	  -Wno-fatal -Irtl --top-module tb_pick -Mdir $(COMMIT_BUILD)/pick $(if $(SIM_OPT),-CFLAGS "$(SIM_OPT)") \
 	  rtl/jrt_hit_pick.v dv/unit/commit/tb_pick.sv >$(COMMIT_BUILD)/pick_verilate.log

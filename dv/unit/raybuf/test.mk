@@ -19,5 +19,5 @@ $(RAYBUF_SIM): $(RAYBUF_RTL) $(RAYBUF_SVA) $(RAYBUF_TB) rtl/jrt_defs.vh rtl/jrt_
 	@mkdir -p $(RAYBUF_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Irtl --top-module jrt_ray_buffer -Mdir $(RAYBUF_BUILD)/obj \
-	  -CFLAGS "$(SIM_OPT)" \
+	  $(if $(SIM_OPT),-CFLAGS "$(SIM_OPT)") \
 	  $(RAYBUF_RTL) $(RAYBUF_SVA) $(CURDIR)/$(RAYBUF_TB) >$(RAYBUF_BUILD)/verilate.log

@@ -19,6 +19,7 @@ module tb_leaf_pick;
   reg hold_valid = 1'b0;
   reg [SLOT_W-1:0] hold_slot = {SLOT_W{1'b0}};
   reg room = 1'b1;
+  reg [`JRT_ESC_AGE_W-1:0] esc_age = {`JRT_ESC_AGE_W{1'b1}};
 
   wire pick_ready;
   wire issue_valid;
@@ -34,7 +35,7 @@ module tb_leaf_pick;
       .clk              (clk),
       .rst_n            (rst_n),
       .s_weight         ({NUM_CTX{4'd1}}),
-      .s_esc_age        ({`JRT_ESC_AGE_W{1'b1}}),
+      .s_esc_age        (esc_age),
       .s_pick_valid     (pick_valid),
       .s_pick_ready     (pick_ready),
       .s_pick_slot      (pick_slot),
@@ -67,6 +68,8 @@ module tb_leaf_pick;
   integer path;
   integer last_path;
   integer repeats;
+  integer escalated;
+  integer next_slot[0:2];
 
   initial begin
     repeat (4) @(posedge clk);
@@ -115,6 +118,41 @@ module tb_leaf_pick;
       end else begin
         passed = passed + 1;
       end
+    end
+
+    // Every remaining reissue and held record is past a short escalation age,
+    // so each goes ahead of the pick in its own path's order
+    esc_age = 10'd8;
+    room = 1'b1;
+    escalated = 0;
+    next_slot[1] = 8;
+    next_slot[2] = 108;
+    repeats = 0;
+    count[1] = 0;
+    count[2] = 0;
+    while (count[1] + count[2] < 2 * (RAYS - 8) && repeats < 200) begin
+      #1;
+      if (issue_valid) begin
+        path = issue_hold ? 2 : issue_reissue ? 1 : 0;
+        if (path == 0 || !issue_escalated || issue_slot != next_slot[path]) begin
+          $display("leaf-pick: FAIL escalation issued slot %0d on path %0d, escalated %0d", issue_slot, path,
+                   issue_escalated);
+          failed = failed + 1;
+          repeats = 200;
+        end else begin
+          next_slot[path] = next_slot[path] + 1;
+          count[path] = count[path] + 1;
+          escalated = escalated + 1;
+        end
+      end
+      repeats = repeats + 1;
+      @(negedge clk);
+    end
+    if (count[1] != RAYS - 8 || count[2] != RAYS - 8) begin
+      $display("leaf-pick: FAIL escalation gave %0d reissues and %0d held records", count[1], count[2]);
+      failed = failed + 1;
+    end else begin
+      passed = passed + 1;
     end
 
     $display("leaf-pick: %0d passed, %0d failed", passed, failed);

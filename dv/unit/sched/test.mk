@@ -34,6 +34,6 @@ $(LEAF_PICK_SIM): $(SCHED_RTL) rtl/jrt_leaf_pick.v rtl/sva/jrt_leaf_pick_chk.sv 
     dv/unit/sched/tb_leaf_pick.sv rtl/jrt_defs.vh dv/unit/sched/test.mk
 	@mkdir -p $(SCHED_DIR)
 	verilator --binary --timing -j 2 --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Irtl --top-module tb_leaf_pick -Mdir $(SCHED_DIR)/leaf_pick -CFLAGS "$(SIM_OPT)" \
+	  -Wno-fatal -Irtl --top-module tb_leaf_pick -Mdir $(SCHED_DIR)/leaf_pick $(if $(SIM_OPT),-CFLAGS "$(SIM_OPT)") \
 	  $(SCHED_RTL) rtl/jrt_leaf_pick.v $(SCHED_SVA) rtl/sva/jrt_leaf_pick_chk.sv \
 	  dv/unit/sched/tb_leaf_pick.sv >$(SCHED_DIR)/leaf_pick_verilate.log
