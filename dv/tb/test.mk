@@ -80,10 +80,11 @@ test-top-bounds:
 	$(TOP_RUN) +test=all +short +stated_bounds
 
 # The short stack and drain tests on seeds whose deep box waits once passed the
-# bound, and the short stack test on a seed where they still do (known failing)
-UNIT_TESTS += test-top-stack-wait test-top-drain-wait test-top-stack-deepwait
+# bound, and the deep-share test on a seed whose stack fills take over 20
+# cycles to land
+UNIT_TESTS += test-top-stack-wait test-top-drain-wait test-top-stack-deepwait test-top-deepshare-landing
 
-.PHONY: test-top-stack-wait test-top-drain-wait test-top-stack-deepwait
+.PHONY: test-top-stack-wait test-top-drain-wait test-top-stack-deepwait test-top-deepshare-landing
 
 test-top-stack-wait:
 	@mkdir -p $(HARNESS_BUILD)
@@ -99,6 +100,11 @@ test-top-stack-deepwait:
 	@mkdir -p $(HARNESS_BUILD)
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=stack-brief +seed=110
+
+test-top-deepshare-landing:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=deepshare +seed=102
 
 # The exact AXI_OUTSTANDING compare (known failing) and the drain and weight
 # decrease at 210 slots
