@@ -124,28 +124,65 @@ and node cache parts, stays a module of its own (`syn/keep_units.tcl`), so ABC
 maps one unit at a time with the flow's area script. Constants and unused
 outputs still cross the unit ports.
 
-The whole-design run (`make synth`) on the RTL of commit 986bbd7 took
-1 h 25 min in Yosys, with a peak of 4.47 GB, 60% of it in ABC, and 1 h 33
-min with the timing report. The first run, on the RTL before the timing
-fixes below, is given beside it.
+The latest whole-design run (`make synth`) is of commit 95cd663, with the
+node cache's tag ways on macros and the ray buffer's control state in field
+groups. It took 2 h 33 min in Yosys on a loaded machine (82 min of CPU time,
+62% of it in ABC) with a peak of 4.2 GB, and 2 h 43 min with the timing
+report. The run of commit 986bbd7 and the first run, on the RTL before the
+timing fixes below, are given beside it.
 
-| Figure | First run | Commit 986bbd7 |
-|---|---|---|
-| Area with macros | 301,931 um^2 | 302,174 um^2 |
-| Cells | 2,036,693 | 2,033,527 |
-| Flip-flops | 231,811 | 233,886 |
-| RAM macros | 156 | 156 |
-| Worst setup slack to a flip-flop | -2,352.2 ps | +101.8 ps |
-| Total negative setup slack | -2,158,381 ps | 0 ps |
-| Worst hold slack | -30.0 ps | -30.0 ps |
+| Figure | First run | Commit 986bbd7 | Commit 95cd663 |
+|---|---|---|---|
+| Area with macros | 301,931 um^2 | 302,174 um^2 | 274,788 um^2 |
+| Cells | 2,036,693 | 2,033,527 | 1,813,033 |
+| Flip-flops | 231,811 | 233,886 | 191,985 |
+| RAM macros | 156 | 156 | 172 |
+| Worst setup slack to a flip-flop | -2,352.2 ps | +101.8 ps | +98.0 ps |
+| Total negative setup slack | -2,158,381 ps | 0 ps | 0 ps |
+| Worst hold slack | -30.0 ps | -30.0 ps | -30.0 ps |
 
-Every flip-flop and macro input now meets setup at the slow corner. The
-only other setup check is the enable latch of each divider engine's clock
-gate, which borrows 155.9 ps of the 1,477.3 ps it may borrow from `rst_n`,
-so the flow's overall worst slack reads 0.0 ps. The tightest units are
-commit (+101.8 ps, `res_ptr` to `used`), the result unit (+192.9 ps),
-finish control (+217.7 ps), the register block (+232.3 ps) and resume
-control (+312.0 ps).
+Every flip-flop and macro input meets setup at the slow corner. The only
+other setup check is the enable latch of each divider engine's clock gate,
+which borrows from `rst_n`, so the flow's overall worst slack reads 0.0 ps.
+In commit 95cd663 the tightest units are the result unit (+98.0 ps,
+commit's `res_ptr` to a result link), the register block (+138.2 ps),
+commit (+184.0 ps), finish control (+256.2 ps) and resume control (+358.5
+ps). The commit also carries the three changes that the run of 986bbd7
+missed (the node cache's hit mask, box issue's staging release order and
+the spill unit's landing order).
+
+The flip-flops per unit of commit 95cd663, largest first (`make synth`,
+from the flow's `synth_stat.txt`):
+
+| Unit | Flip-flops | Macros | Cells | Area (um^2) |
+|---|---|---|---|---|
+| `u_ray_buffer` | 45,068 | 42 | 401,379 | 65,520 |
+| `u_box_pipe` | 12,449 | 0 | 181,471 | 21,128 |
+| node cache (`u_cache` with its lines, lists, MSHR and two ports) | 15,488 | 84 | 147,967 | 40,852 |
+| `u_stack/u_spill` | 11,009 | 8 | 87,247 | 12,870 |
+| `u_commit` | 9,508 | 0 | 92,767 | 11,472 |
+| `u_result` | 9,209 | 16 | 74,863 | 13,766 |
+| `u_tri_pipe` | 7,864 | 0 | 157,341 | 17,922 |
+| `u_intake` | 7,774 | 0 | 57,585 | 7,634 |
+| `u_leaf_ctrl` | 7,526 | 2 | 44,196 | 6,359 |
+| `u_regs` | 7,367 | 0 | 43,794 | 6,152 |
+| `u_axi` | 6,614 | 4 | 35,603 | 5,982 |
+| `u_deep_lists` | 5,823 | 0 | 45,523 | 5,804 |
+| `u_box_lists`, `u_setup_lists`, `u_leaf_lists` | 5,819, 5,789, 5,789 | 0 | 116,258 | 15,518 |
+| `u_setup` | 5,720 | 0 | 40,429 | 5,343 |
+| `u_stack` | 5,395 | 16 | 57,724 | 11,454 |
+| `u_inst_xform` | 3,966 | 0 | 76,578 | 8,768 |
+| `u_resume_ctrl` | 3,105 | 0 | 32,888 | 3,993 |
+| `u_finish_ctrl` | 2,519 | 0 | 23,367 | 2,809 |
+| `u_div_pool` | 2,228 | 0 | 27,857 | 3,424 |
+| Other units (instance, setup, box and pop control, slot queues, schedulers) | 5,956 | 0 | 68,196 | 8,021 |
+
+The 16 tag macros replace the 40,960 flip-flops of the tag ways. The ray
+buffer kept its size (65,600 um^2 and 401,387 cells in the run of commit
+986bbd7), because the flow had already trimmed each read lane of the single
+record to the fields its reader uses. Its 45,068 flip-flops are the control
+groups and the culling distances, none of which has one writer and one
+reader per cycle (see the known issues).
 
 Four units failed setup in the first run, and each got two attempts:
 
@@ -156,25 +193,11 @@ Four units failed setup in the first run, and each got two attempts:
 | `u_stack/u_spill` | -332.7 | the staging share check compares registered counts (+339.2) | `rst_n` no longer gates the stack's write and fill-read requests to the AXI master, which resets in the same cycle | +685.7 |
 | `u_regs` | -103.9 | none (-103.9) | each context's ANYHIT count is a popcount of per-port match bits, with each AXI handshake's context decoded once | +232.3 |
 
-The RTL changed after commit 986bbd7 in four places that were not
-synthesized in the whole design: the node cache drops a hit on a way
-allocated in the cycle before (one more mask in P3) and keeps its tag ways
-on 16 fakeregfile_64x64 macros instead of 40,960 flip-flops, box issue
-releases staging blocks through a 16-entry order with a slot compare in
-front of its reservation, the spill unit lands returned blocks through an
-8-entry order of tracker numbers, and the ray buffer's control state is
-split into field groups. Their unit figures are below where a
-build exists.
-
-The largest units are the ray buffer (65,600 um^2, 401,387 cells, 22% of
-the area), the box pipe (21,000 um^2), the node cache with its macros
-(18,500 um^2), the triangle pipe (18,000 um^2), the two node cache ports
-(15,700 um^2 each), the result unit (13,800 um^2 with its macros) and the
-stack with its spill unit (24,300 um^2 with their macros). The ray buffer
-is the largest unit but not a slow one (+779.7 ps). In that run its control
-state was one 256 x 148 array whose read lanes the flow trimmed to the
-fields each reader uses. The control state is now split into field groups
-with those lanes in the RTL, and the ray buffer builds alone (below).
+The RTL after commit 95cd663 has not been synthesized in the whole design:
+the wait-order change (schedulers with charges and the oldest head, box and
+leaf issue order, held record lists, commit's divide list, admission and
+setup order) and the AXI_OUTSTANDING count at the address handshake. Their
+unit figures are below where a build exists.
 
 Units built alone (`make synth UNIT=<build>`):
 
@@ -512,12 +535,13 @@ reason.
   DRC, antenna or corner timing figures, and `make gate-div` has run only
   on the divider pool's netlist after clock tree synthesis (written from the
   flow's `4_1_cts.odb`), not on the routed one.
-- The box issue's staging release order, the spill unit's landing order and
-  the node cache's hit mask came after the whole-design run of commit
-  986bbd7 and have no whole-design figure (`jrt_spill` alone has +226.5 ps
-  with the landing order). `jrt_box_ctrl` has no unit build,
-  so the 16-way slot compare in front of its reservation has no timing
-  figure at all.
+- The wait-order change (schedulers, box and leaf issue order, held record
+  lists, commit's divide list, admission and setup order, the back-to-back
+  landing of stack fills) and the AXI_OUTSTANDING count at the address
+  handshake came after the whole-design run of commit 95cd663 and have no
+  whole-design figure. `jrt_box_ctrl` and `jrt_leaf_pick` have no unit
+  build, so the age compares in front of the box and leaf picks have no
+  timing figure at all.
 - The node cache's data write enables still depend on the context state in
   the fill cycle (`s_ctx_state` through `resetting[fill_ctx]` to
   `fill_good`), because a fill is discarded by the state in the cycle it
