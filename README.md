@@ -265,17 +265,16 @@ read, and on any DRC or antenna violation or negative slack. `make
 pnr-report UNIT=<build>` prints the figures of a finished layout again. The
 flow runs on three cores (`PNR_CORES`).
 
-No unit of this release has finished routing yet. The divider pool
-(`make pnr UNIT=jrt_div_pool`, 23,677 cells after synthesis) was still in
-detailed routing on three cores of a loaded machine after 2 h 10 min. The
-router's first pass left 6,523 violations (mostly end-of-line keep-out and
-spacing on M2 and M3), and its second pass was a third done with 4,892. Before detailed routing it
-had 24,896 cells at 42.0% utilization, and after global routing the flow
-found no setup or hold violation to repair and no antenna violation. Its
-worst setup slack there was +8.0 ps, on the clock gating check of an
-engine's clock gate, and its worst hold slack +14.7 ps, both over the two
-corners with global-route parasitics. The MSHR, the AXI master and the
-result unit follow, one at a time.
+One unit has been laid out so far, on three cores of a loaded machine:
+
+| Unit | Cells | Area (um^2) | Utilization | WC setup / hold (ps) | BC setup / hold (ps) | TNS | DRC | Antenna | Time | Peak memory | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `jrt_div_pool` | 24,896 | 3,346 | 42.0% | +80.7 / +62.9 | +204.9 / +17.1 | 0 at both corners | 0 | 0 | 3 h 40 min | 7.6 GB | `make pnr UNIT=jrt_div_pool` |
+
+Its worst flip-flop setup slack at WC is the same +80.7 ps, and at BC it is
++1,043.5 ps. The MSHR
+(`make pnr UNIT=jrt_mshr`) was started after it, and the AXI master and the
+result unit follow, one at a time. No other unit has a layout.
 
 `make gate-div` simulates the routed netlist of the divider pool in Icarus
 with the PDK's cell models on the vectors of `make test-div` (every directed
