@@ -278,9 +278,9 @@ result unit follow, one at a time. No other unit has a layout.
 
 `make gate-div` simulates the routed netlist of the divider pool in Icarus
 with the PDK's cell models on the vectors of `make test-div` (every directed
-case and 2% of the random mix, 8,490 divides). Until the layout finishes it
-has been run only on the netlist after clock tree synthesis, where all
-8,503 checks passed in 9,038 cycles (10 min in Icarus). Every quotient
+case and 2% of the random mix, 8,490 divides). On the routed netlist of
+`make pnr UNIT=jrt_div_pool` all 8,503 checks passed in 9,038 cycles (11
+min in Icarus), as they did on the netlist after clock tree synthesis. Every quotient
 matched softfloatpy with the RTL's latency of 8 cycles, all six engines were
 busy through the 1,200-cycle saturation window, each requester got half of
 the divides, and the ports closed and reopened as specified around a reset
@@ -530,10 +530,10 @@ reason.
   layout flow's memory on our machines. Nets that cross kept unit ports stay
   unbuffered there (in the first run one AO21x1 drove `m_fill_set[0]` at
   2,074 ps), so placement with buffering will move these figures.
-- No unit has finished `make pnr` in this release, so there are no routed
-  DRC, antenna or corner timing figures, and `make gate-div` has run only
-  on the divider pool's netlist after clock tree synthesis (written from the
-  flow's `4_1_cts.odb`), not on the routed one.
+- Only `jrt_div_pool` has finished `make pnr`. The MSHR, the AXI master,
+  the result unit and the other units under about 60,000 cells have no
+  layout yet, because the divider pool alone took 3 h 40 min on three cores
+  of a loaded machine.
 - The wait-order change (schedulers, box and leaf issue order, held record
   lists, commit's divide list, admission and setup order, the back-to-back
   landing of stack fills) and the AXI_OUTSTANDING count at the address
