@@ -77,18 +77,19 @@ figures.
 | `make formal` | Unbounded proofs (k-induction, bitwuzla) of ready-list slot ownership at 8 slots and 4 contexts and of MSHR merging with the drop of unsent reads at 4 MSHRs, and a bounded proof of the scheduler wait (`dv/formal/`) | Full sizes, and an unbounded scheduler proof |
 | `make mutants` | The CI sample of the deliberate test bugs in `dv/mutants.tsv` (the rows marked in its `ci` column), each against its test or an equivalence proof | The other rows, which `make mutants-all` runs outside CI, and faults on lines outside the drawn rows |
 
-The CI machine has two cores, and `.ci/run` took 1,267 s there on the
-previous release. On this release a clean-clone `.ci/run` took 1,669 s on
-eight cores with a synthesis run beside it. `make coverage` reached 984 of
-984 lines (100.00%) and 1,309 of 1,310 branches (99.92%) with 7 exclusions,
-and hit all 33 cover points, the plan's 23 among them. The one branch
-missed was `jrt_mshr.v` line 332 (a staged drop held back by a fill), which
-the cache case `drop-beside-fill` reaches since, but `make coverage` has not
-been run again. `make formal` passed 3 of 3 and `make mutants` 30 of 30 (M18
-by its proof) on that release. The lines of rows M21 and M30 have left
-`jrt_intake` and `jrt_regs` since, M109 and M124 have taken their places in
-the CI sample, and `make mutants` has not been run again. `make mutants-all`
-runs all 131 rows of `dv/mutants.tsv` outside CI. On this release 82 of them ran (66 killed, 2 proved equivalent, 3 waived, 8
+The CI machine has two cores, and `.ci/run` took 1,267 s there on an
+earlier release. On this release a clean-clone `.ci/run` of commit 7ac438d
+took 2,093 s on eight cores with an empty HOME, beside a layout and its
+netlist test. Lint and elab passed on 29 builds, `make xreset` passed its
+426 checks (`xreset-data` is known failing), and `make coverage` ran the
+suite with 39 targets passing, none failing and `test-stack-write-order`
+known failing, reaching 1,036 of 1,036 lines and 1,410 of 1,410 branches (100.00%) with 7
+exclusions, and hitting all 37 cover points, the plan's 23 among them.
+`make formal` passed 3 of 3 (slot ownership and MSHR merging unbounded, the
+scheduler wait to depth 16), and `make mutants` ran its CI sample of 30 rows
+in 1,623 CPU seconds: 26 killed, 3 proved equivalent and 1 waived (M109).
+`make mutants-all` runs all 131 rows of `dv/mutants.tsv` outside CI. On
+this release 82 of them ran (66 killed, 2 proved equivalent, 3 waived, 8
 survived and 3 not decided), and 49 did not run (see `doc/verification.rst`).
 
 The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
