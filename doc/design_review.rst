@@ -94,8 +94,9 @@ First review
      - 1R1W arrays on every issue path and one data copy per lookup port
      - ``make test-sched`` reports the largest wait (270 cycles at
        ``ESC_AGE`` 256). ``make measure-wait`` misses the bound in the setup
-       list when the divider is the busy resource (a known issue). Not yet
-       run: the formal bounded-wait proof
+       list when the divider is the busy resource (a known issue).
+       ``make formal`` proves the scheduler wait with its side paths
+       unbounded at 4 contexts
    * - DR09
      - MSHRs held for replay after their transaction completes let three
        aggressors hold 48 MSHRs' worth, and spill buffers held until the write

@@ -645,10 +645,9 @@ Formal proofs
 instantiates one unit at a small size, set through the unit's parameters,
 drives its inputs freely under the assumptions listed below, and states its
 properties as immediate assertions, which is the form Yosys accepts. A proof
-that fails, times out or ends undecided fails the target. The slot and MSHR
-proofs are unbounded, so their properties hold in every reachable state of
-the harness. The scheduler proof is a bounded model check from reset, and its
-depth below is the number of cycles checked.
+that fails, times out or ends undecided fails the target. All three proofs
+are unbounded, so their properties hold in every reachable state of the
+harness.
 
 .. list-table::
    :header-rows: 1
@@ -683,27 +682,55 @@ depth below is the number of cycles checked.
    * - ``sched``
      - ``jrt_sched`` with ``jrt_sched_paths`` and two paths beside the
        context lists (a reissue queue and held records), 4 of 16 contexts
-       ready, escalation age 4
-     - The head of every context list and of both paths issues within 14
-       cycles in which the pipeline is not stalled, and at most one ray
-       issues per cycle
-     - Weights are fixed and nonzero, a list or path empties only by an
-       issue, a new head has not yet reached the escalation age, every path
-       issue is charged to one of the four contexts, and stalls come at any
-       time
-     - 16
+       used, every list and path a queue of two rays, escalation age 4,
+       10-bit ages
+     - Every ray issues within 16 cycles in which the pipeline is not
+       stalled, and at most one ray issues per cycle
+     - A ray joins a queue with room, at most one per queue and cycle, and
+       ages from the cycle it joins. Weights and charged contexts are free in
+       every cycle, every path issue is charged, and a stall lasts at most
+       two cycles in a row.
+     - Unbounded
 
-The slot and MSHR proofs use k-induction with the bitwuzla solver, and the
-scheduler proof uses bitwuzla too.
+All three proofs use k-induction with the bitwuzla solver.
 
-The scheduler proof checks 16 cycles from reset, which took 407 s of wall
-time (304 s of process time), and every further step takes several times as
-long as the one before (step 16 alone ran past four minutes). The wait of 14
-cycles can therefore only be reached by heads that become ready in the first
-two cycles. ABC's ``pdr`` did not settle the same harness in 17 minutes,
-because the properties are not inductive without invariants that tie the age
-and wait counters of the harness to the scheduler's candidate registers,
-which we have not written.
+The scheduler harness follows every ray, not only the heads. Each context
+list and each path is a queue of two rays, and every ray keeps its age (every
+cycle since it joined) and its wait (the cycles since then in which the
+pipeline was not stalled). The scheduler sees the age of each list head, so a
+ray that reaches the head behind an older one arrives there already past the
+escalation age, which the old bounded harness assumed away. The bound of 16
+is the escalation age and one cycle for each of the 12 rays the harness can
+hold. The argument is the escalation backstop alone. Once a ray has waited
+the escalation age, every unstalled cycle issues a ray at least as old as it,
+and rays that join later are younger, so it waits at most one cycle for each
+ray that was at least as old when it reached the age. The deficits, the
+round-robin pointer and the turns of the paths do not enter the bound.
+
+The harness asserts these invariants on its ray model, and with them the
+induction closes at a length of three:
+
+- every queue is packed toward its head and strictly older toward it,
+- a ray's wait is at most its age, and its age is at most three times its
+  wait plus the stalls of the current run, so no age saturates,
+- a ray at the escalation age or older has a wait that, added to the number
+  of other rays at least as old, stays below the bound.
+
+None is needed on the state of ``jrt_sched``. The candidate registers, the
+last pick and the turn of the paths are written from the cycle before, so an
+induction of three cycles sees them consistent with the ages. The run took
+139 s of wall time (105 s of process time) on a machine loaded about four
+times over. The harness keeps 6-bit ray ages, and stalls are limited to two
+in a row so that no age can saturate. With stalls of any length the
+scheduler's ages do saturate, equal ages are then broken by context number,
+and an old ray can lose every tie, which is one reason the wait budget
+bounds every pause.
+
+To see that the invariants do not hide a fault, we ran the harness on two
+faulty copies: ``jrt_sched`` without escalation of the last-picked context's
+new head, and ``jrt_sched_paths`` giving a path precedence only when it is
+two cycles older than the scheduler's candidate. Both fail the induction step
+on ``wait_and_rays_ahead`` and ``wait_bounded`` after 21 s of process time.
 
 The MSHR properties alone are not inductive, so the harness also asserts
 invariants that tie ``jrt_mshr`` to its shadow: busy, closed and walked flags
@@ -841,10 +868,11 @@ followed.
 The scheduler bound also runs as ``head_wait_bounded`` in
 ``jrt_sched_chk``, on all three schedulers. A wanted context must be picked
 within ``ESC_AGE`` + 2 x 16 cycles in which the pick can be taken. A head
-that takes over without a pick starts its own count again. The proof assumes
-that a new head has not reached the escalation age, so at the top level a
-head that arrives older than that, or a new ``ESC_AGE``, starts every count
-again.
+that takes over without a pick starts its own count again. The checker sees
+only heads, not the rays behind them, so at the top level a head that
+arrives older than the escalation age, or a new ``ESC_AGE``, starts every
+count again. The proof follows the rays behind the heads and needs no such
+restart.
 
 .. include:: arch/model.rst
 .. include:: arch/harness.rst

@@ -2,35 +2,44 @@
 `include "jrt_defs.vh"
 
 module jrt_sched_prove (
-    input                                   clk,
-    input                                   rst_n,
-    input  [               `JRT_NUM_CTX-1:0] s_ready,
-    input  [ `JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_weight,
-    input  [                 `JRT_NUM_CTX*11-1:0] s_next_age,
-    input  [                            1:0] s_path_ready,
-    input  [                            21:0] s_next_path_age,
-    input  [                 `JRT_CTX_W-1:0] s_charge_ctx,
-    input                                   s_stall
+    input                                  clk,
+    input                                  rst_n,
+    input  [             `JRT_NUM_CTX-1:0] s_push,
+    input  [                          1:0] s_path_push,
+    input  [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_weight,
+    input  [                `JRT_CTX_W-1:0] s_charge_ctx,
+    input                                  s_stall
 );
 
   localparam NUM_CTX = `JRT_NUM_CTX;
   localparam CTX_W = `JRT_CTX_W;
-  localparam WEIGHT_W = `JRT_WEIGHT_W;
-  localparam AGE_W = 11;
+  localparam AGE_W = `JRT_ESC_AGE_W;
   localparam NUM_PATH = 2;
 
-  // Small configuration: four contexts, a reissue path and a held-record
-  // path, escalation after four cycles
+  // Small configuration: four contexts and two paths, each a queue of two
+  // rays, escalation after four cycles, stalls of at most two cycles in a row
   localparam USED = 4;
-  localparam [`JRT_ESC_AGE_W-1:0] ESC_AGE = 4;
-  localparam BOUND = 14;
+  localparam NUM_SRC = USED + NUM_PATH;
+  localparam DEPTH = 2;
+  localparam NUM_RAY = NUM_SRC * DEPTH;
+  localparam ESC_AGE = 4;
+  localparam STALL_MAX = 2;
+  localparam BOUND = ESC_AGE + NUM_RAY;
+  localparam RAY_AGE_W = 6;
+  localparam WAIT_W = 5;
+  localparam COUNT_W = 4;
 
-  reg  [        AGE_W-1:0] age_reg      [0:NUM_CTX-1];
-  reg  [              4:0] wait_reg     [0:NUM_CTX-1];
-  reg  [        AGE_W-1:0] path_age_reg [0:NUM_PATH-1];
-  reg  [              4:0] path_wait_reg[0:NUM_PATH-1];
+  // Rays of every source, entry 0 at the head. Sources 0 to 3 are the
+  // context lists and sources 4 and 5 the two paths.
+  reg  [      NUM_RAY-1:0] valid_reg;
+  reg  [    RAY_AGE_W-1:0] age_reg     [0:NUM_RAY-1];
+  reg  [       WAIT_W-1:0] wait_reg    [0:NUM_RAY-1];
+  reg  [              1:0] stall_run_reg;
+
   wire [NUM_CTX*AGE_W-1:0] head_age;
   wire [ NUM_PATH*AGE_W-1:0] path_age;
+  wire [      NUM_CTX-1:0] list_ready;
+  wire [     NUM_PATH-1:0] path_ready;
   wire                     pick_valid;
   wire                     pick_ready;
   wire [        CTX_W-1:0] pick_ctx;
@@ -42,11 +51,18 @@ module jrt_sched_prove (
 
   genvar g;
   generate
-    for (g = 0; g < NUM_CTX; g = g + 1) begin : g_age
-      assign head_age[g*AGE_W+:AGE_W] = age_reg[g];
+    for (g = 0; g < NUM_CTX; g = g + 1) begin : g_list
+      if (g < USED) begin : g_used
+        assign list_ready[g] = valid_reg[g*DEPTH];
+        assign head_age[g*AGE_W+:AGE_W] = {{(AGE_W - RAY_AGE_W) {1'b0}}, age_reg[g*DEPTH]};
+      end else begin : g_unused
+        assign list_ready[g] = 1'b0;
+        assign head_age[g*AGE_W+:AGE_W] = {AGE_W{1'b0}};
+      end
     end
-    for (g = 0; g < NUM_PATH; g = g + 1) begin : g_path_age
-      assign path_age[g*AGE_W+:AGE_W] = path_age_reg[g];
+    for (g = 0; g < NUM_PATH; g = g + 1) begin : g_path
+      assign path_ready[g] = valid_reg[(USED+g)*DEPTH];
+      assign path_age[g*AGE_W+:AGE_W] = {{(AGE_W - RAY_AGE_W) {1'b0}}, age_reg[(USED+g)*DEPTH]};
     end
   endgenerate
 
@@ -58,11 +74,11 @@ module jrt_sched_prove (
   ) u_sched (
       .clk             (clk),
       .rst_n           (rst_n),
-      .s_ready         (s_ready),
+      .s_ready         (list_ready),
       .s_eligible      ({NUM_CTX{1'b1}}),
       .s_weight        (s_weight),
       .s_head_age      (head_age),
-      .s_esc_age       (ESC_AGE),
+      .s_esc_age       (ESC_AGE[`JRT_ESC_AGE_W-1:0]),
       .s_charge_valid  (|path_take),
       .s_charge_ctx    (s_charge_ctx),
       .m_pick_valid    (pick_valid),
@@ -80,13 +96,13 @@ module jrt_sched_prove (
       .clk             (clk),
       .rst_n           (rst_n),
       .s_stall         (s_stall),
-      .s_esc_age       (ESC_AGE),
+      .s_esc_age       (ESC_AGE[`JRT_ESC_AGE_W-1:0]),
       .s_pick_valid    (pick_valid),
       .s_pick_escalated(pick_escalated),
       .s_oldest_valid  (oldest_valid),
       .s_oldest_age    (oldest_age),
       .m_pick_ready    (pick_ready),
-      .s_path_valid    (s_path_ready),
+      .s_path_valid    (path_ready),
       .s_path_age      (path_age),
       .m_path_take     (path_take),
       .m_path_escalated(path_escalated)
@@ -99,100 +115,145 @@ module jrt_sched_prove (
 
   always @(*) assume (rst_n == !first_reg);
 
-  // List and path behaviour: weights hold, and a list or path empties only by
-  // an issue. A new head has not yet reached the escalation age, because an
-  // older one would have its wait counted against the list that held it.
-  reg [NUM_CTX*WEIGHT_W-1:0] weight_reg;
-  reg [NUM_CTX-1:0] ready_reg;
-  reg [NUM_CTX-1:0] picked_reg;
-  reg [NUM_PATH-1:0] path_ready_reg;
-  reg [NUM_PATH-1:0] path_taken_reg;
-  integer c;
+  // Issue and arrival per source
+  wire [NUM_SRC-1:0] issue;
+  wire [NUM_SRC-1:0] push;
 
-  always @(posedge clk) begin
-    weight_reg     <= s_weight;
-    ready_reg      <= s_ready;
-    path_ready_reg <= s_path_ready;
-    path_taken_reg <= path_take;
-    for (c = 0; c < NUM_CTX; c = c + 1) begin
-      picked_reg[c] <= take && pick_ctx == c[CTX_W-1:0];
-    end
-  end
-
-  always @(*) begin
-    for (c = 0; c < NUM_CTX; c = c + 1) begin
-      if (c >= USED) assume (!s_ready[c]);
-    end
-    assume (s_charge_ctx < USED);
-    if (!first_reg) begin
-      assume (s_weight == weight_reg);
-      assume ((ready_reg & ~picked_reg & ~s_ready) == {NUM_CTX{1'b0}});
-      assume ((path_ready_reg & ~path_taken_reg & ~s_path_ready) == {NUM_PATH{1'b0}});
-    end
-    for (c = 0; c < NUM_CTX; c = c + 1) begin
-      assume (s_weight[c*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}});
-    end
-  end
-
-  // Head ages count every cycle, waits count the cycles that could issue
-  always @(posedge clk) begin
-    for (c = 0; c < NUM_CTX; c = c + 1) begin
-      if (!rst_n || !s_ready[c]) begin
-        age_reg[c]  <= {AGE_W{1'b0}};
-        wait_reg[c] <= 5'd0;
-      end else if (take && pick_ctx == c[CTX_W-1:0]) begin
-        age_reg[c]  <= s_next_age[c*AGE_W+:AGE_W];
-        wait_reg[c] <= 5'd0;
-      end else begin
-        age_reg[c] <= (age_reg[c] == {AGE_W{1'b1}}) ? age_reg[c] : age_reg[c] + 1'b1;
-        if (!s_stall) wait_reg[c] <= (wait_reg[c] == 5'd31) ? wait_reg[c] : wait_reg[c] + 5'd1;
+  generate
+    for (g = 0; g < NUM_SRC; g = g + 1) begin : g_source
+      if (g < USED) begin : g_list_source
+        assign issue[g] = take && pick_ctx == g;
+        assign push[g]  = s_push[g];
+      end else begin : g_path_source
+        assign issue[g] = path_take[g-USED];
+        assign push[g]  = s_path_push[g-USED];
       end
     end
-    for (c = 0; c < NUM_PATH; c = c + 1) begin
-      if (!rst_n || !s_path_ready[c]) begin
-        path_age_reg[c]  <= {AGE_W{1'b0}};
-        path_wait_reg[c] <= 5'd0;
-      end else if (path_take[c]) begin
-        path_age_reg[c]  <= s_next_path_age[c*AGE_W+:AGE_W];
-        path_wait_reg[c] <= 5'd0;
-      end else begin
-        path_age_reg[c] <= (path_age_reg[c] == {AGE_W{1'b1}}) ? path_age_reg[c] :
-            path_age_reg[c] + 1'b1;
-        if (!s_stall) begin
-          path_wait_reg[c] <= (path_wait_reg[c] == 5'd31) ? path_wait_reg[c] :
-              path_wait_reg[c] + 5'd1;
+  endgenerate
+
+  // Environment: a ray joins only a queue with room, one per source and
+  // cycle, and a stall lasts at most two cycles
+  integer e;
+
+  always @(*) begin
+    for (e = 0; e < NUM_SRC; e = e + 1) begin
+      if (push[e]) assume (!valid_reg[e*DEPTH+DEPTH-1] || issue[e]);
+    end
+    if (stall_run_reg == STALL_MAX[1:0]) assume (!s_stall);
+  end
+
+  // Queues shift on an issue, every waiting ray ages, and its wait counts
+  // the cycles that are not stalled. A new ray takes the first free entry.
+  wire [NUM_RAY-1:0] kept_valid;
+  wire [RAY_AGE_W-1:0] kept_age[0:NUM_RAY-1];
+  wire [WAIT_W-1:0] kept_wait[0:NUM_RAY-1];
+  wire [NUM_RAY-1:0] fill;
+
+  generate
+    for (g = 0; g < NUM_RAY; g = g + 1) begin : g_ray
+      localparam SRC = g / DEPTH;
+      localparam POS = g % DEPTH;
+      wire from_valid;
+      wire [RAY_AGE_W-1:0] from_age;
+      wire [WAIT_W-1:0] from_wait;
+
+      if (POS == DEPTH - 1) begin : g_tail
+        assign from_valid = !issue[SRC] && valid_reg[g];
+        assign from_age   = age_reg[g];
+        assign from_wait  = wait_reg[g];
+      end else begin : g_inner
+        assign from_valid = issue[SRC] ? valid_reg[g+1] : valid_reg[g];
+        assign from_age   = issue[SRC] ? age_reg[g+1] : age_reg[g];
+        assign from_wait  = issue[SRC] ? wait_reg[g+1] : wait_reg[g];
+      end
+      if (POS == 0) begin : g_first
+        assign fill[g] = push[SRC] && !from_valid;
+      end else begin : g_later
+        assign fill[g] = push[SRC] && !from_valid && kept_valid[g-1];
+      end
+
+      assign kept_valid[g] = from_valid;
+      assign kept_age[g] = (from_age == {RAY_AGE_W{1'b1}}) ? from_age : from_age + 1'b1;
+      assign kept_wait[g] = (from_wait == {WAIT_W{1'b1}} || s_stall) ? from_wait :
+          from_wait + 1'b1;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg[g] <= 1'b0;
+        end else begin
+          valid_reg[g] <= from_valid || fill[g];
         end
+        age_reg[g]  <= fill[g] ? {RAY_AGE_W{1'b0}} : kept_age[g];
+        wait_reg[g] <= fill[g] ? {WAIT_W{1'b0}} : kept_wait[g];
       end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stall_run_reg <= 2'd0;
+    end else begin
+      stall_run_reg <= s_stall ? stall_run_reg + 2'd1 : 2'd0;
     end
   end
 
-  always @(*) begin
-    for (c = 0; c < NUM_CTX; c = c + 1) begin
-      if (s_ready[c] && take && pick_ctx == c[CTX_W-1:0]) begin
-        assume (s_next_age[c*AGE_W+:AGE_W] < ESC_AGE);
-      end
-    end
-    for (c = 0; c < NUM_PATH; c = c + 1) begin
-      if (s_path_ready[c] && path_take[c]) begin
-        assume (s_next_path_age[c*AGE_W+:AGE_W] < ESC_AGE);
-      end
-    end
-  end
-
-  // A ready head of every list and path issues within the bound
+  // Properties: every ray issues within the bound, one ray per cycle
   reg late;
+  integer w;
 
   always @(*) begin
     late = 1'b0;
-    for (c = 0; c < USED; c = c + 1) begin
-      if (wait_reg[c] >= BOUND) late = 1'b1;
-    end
-    for (c = 0; c < NUM_PATH; c = c + 1) begin
-      if (path_wait_reg[c] >= BOUND) late = 1'b1;
+    for (w = 0; w < NUM_RAY; w = w + 1) begin
+      if (valid_reg[w] && wait_reg[w] >= BOUND) late = 1'b1;
     end
     if (rst_n) begin
       wait_bounded : assert (!late);
       one_issue : assert (!(take && (|path_take)));
+    end
+  end
+
+  // Invariants of the ray model. Queues are packed and strictly older toward
+  // the head, and an age counts every cycle a wait counts. Once a ray has
+  // reached the escalation age, every issue is of a ray at least as old, so
+  // its wait and the rays at least as old as it never sum past the bound.
+  reg [COUNT_W-1:0] ahead;
+  reg packed_wrong;
+  reg order_wrong;
+  reg age_wrong;
+  reg rank_wrong;
+  integer s;
+  integer i;
+  integer r;
+  integer x;
+
+  always @(*) begin
+    packed_wrong = 1'b0;
+    order_wrong  = 1'b0;
+    age_wrong    = 1'b0;
+    rank_wrong   = 1'b0;
+    for (s = 0; s < NUM_SRC; s = s + 1) begin
+      for (i = 0; i + 1 < DEPTH; i = i + 1) begin
+        r = s * DEPTH + i;
+        if (valid_reg[r+1] && !valid_reg[r]) packed_wrong = 1'b1;
+        if (valid_reg[r+1] && age_reg[r] <= age_reg[r+1]) order_wrong = 1'b1;
+      end
+    end
+    for (r = 0; r < NUM_RAY; r = r + 1) begin
+      if (valid_reg[r]) begin
+        if ({1'b0, wait_reg[r]} > {1'b0, age_reg[r]}) age_wrong = 1'b1;
+        if ({1'b0, age_reg[r]} > (STALL_MAX + 1) * wait_reg[r] + stall_run_reg) age_wrong = 1'b1;
+        ahead = {COUNT_W{1'b0}};
+        for (x = 0; x < NUM_RAY; x = x + 1) begin
+          if (x != r && valid_reg[x] && age_reg[x] >= age_reg[r]) ahead = ahead + 1'b1;
+        end
+        if (age_reg[r] >= ESC_AGE && wait_reg[r] + ahead > BOUND - 1) rank_wrong = 1'b1;
+      end
+    end
+    if (rst_n) begin
+      queue_packed : assert (!packed_wrong);
+      queue_in_age_order : assert (!order_wrong);
+      age_counts_wait : assert (!age_wrong);
+      wait_and_rays_ahead : assert (!rank_wrong);
     end
   end
 
