@@ -59,6 +59,7 @@ module jrt_wait_chk (
     input                   leaf_hold_issue_valid,
     input [`JRT_SLOT_W-1:0] leaf_hold_issue_slot,
     input                   leaf_any_issue_valid,
+    input [`JRT_SLOT_W-1:0] leaf_any_issue_slot,
     input                   leaf_any_escalated,
 
     // Replay from the node cache, shared by box and leaf
@@ -143,6 +144,7 @@ module jrt_wait_chk (
   reg [31:0] max_wait_reg[0:NUM_LISTS-1];
   reg [63:0] issued_reg[0:NUM_LISTS-1];
   reg [63:0] escalations_reg;
+  reg [63:0] pipe_escalations_reg[0:NUM_LISTS*`JRT_NUM_CTX-1];
   reg [63:0] violations_reg;
   reg [31:0] late_reg[0:NUM_LISTS-1];
   reg [`JRT_CTX_W-1:0] ctx_reg[0:NUM_SLOTS-1];
@@ -283,6 +285,50 @@ module jrt_wait_chk (
     end
   endtask
 
+  // Paths beside the lists
+  localparam NUM_PATHS = 4;
+  localparam BOX_REISSUE = 0;
+  localparam LEAF_REISSUE = 1;
+  localparam HELD = 2;
+  localparam OBJECT = 3;
+
+  reg [31:0] path_max_reg[0:NUM_PATHS-1];
+  reg [63:0] path_issued_reg[0:NUM_PATHS-1];
+
+  function string path_name;
+    input integer path_index;
+    begin
+      case (path_index)
+        BOX_REISSUE:  path_name = "box-reissue";
+        LEAF_REISSUE: path_name = "leaf-reissue";
+        HELD:         path_name = "held";
+        default:      path_name = "object";
+      endcase
+    end
+  endfunction
+
+  task automatic path_issued;
+    input integer path_index;
+    input integer index;
+    input [31:0] wait_cycles;
+    begin
+      if (timed_reg[index] && wait_cycles > path_max_reg[path_index]) begin
+        path_max_reg[path_index] = wait_cycles;
+      end
+      path_issued_reg[path_index] = path_issued_reg[path_index] + 1;
+    end
+  endtask
+
+  task automatic escalated;
+    input integer list_index;
+    input [`JRT_SLOT_W-1:0] slot;
+    integer index;
+    begin
+      index = list_index * `JRT_NUM_CTX + {28'd0, ctx_reg[slot]};
+      pipe_escalations_reg[index] = pipe_escalations_reg[index] + 1;
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle_reg <= 32'd0;
@@ -291,6 +337,25 @@ module jrt_wait_chk (
       reissue_wait_reg = {NUM_SLOTS{1'b0}};
     end else begin
       cycle_reg <= cycle_reg + 32'd1;
+
+      // Paths beside the lists and escalations per context, taken before the
+      // issues below clear the timing flags
+      if (setup_obj_issue_valid) begin
+        path_issued(OBJECT, SETUP * NUM_SLOTS + {24'd0, setup_obj_issue_slot}, setup_obj_wait);
+      end
+      if (box_reissue_issue) begin
+        path_issued(BOX_REISSUE, BOX * NUM_SLOTS + {24'd0, box_look_slot}, box_reissue_wait);
+      end
+      if (leaf_reissue_issue) begin
+        path_issued(LEAF_REISSUE, LEAF * NUM_SLOTS + {24'd0, leaf_look_slot}, leaf_reissue_wait);
+      end
+      if (leaf_hold_issue_valid) begin
+        path_issued(HELD, LEAF * NUM_SLOTS + {24'd0, leaf_hold_issue_slot}, leaf_hold_wait);
+      end
+      if (setup_issue_valid && setup_issue_escalated) escalated(SETUP, setup_issue_slot);
+      if (box_issue_valid && box_issue_escalated) escalated(BOX, box_issue_slot);
+      if (box_reissue_escalated) escalated(BOX, box_reissue_slot);
+      if (leaf_any_issue_valid && leaf_any_escalated) escalated(LEAF, leaf_any_issue_slot);
 
       // Issues first, a slot can only join a list after its issue
       if (setup_issue_valid) issue(SETUP, setup_issue_slot, setup_wait);
@@ -386,6 +451,13 @@ module jrt_wait_chk (
       late_reg[list]     = 32'd0;
     end
     escalations_reg   = 64'd0;
+    for (i = 0; i < NUM_LISTS * `JRT_NUM_CTX; i = i + 1) begin
+      pipe_escalations_reg[i] = 64'd0;
+    end
+    for (i = 0; i < NUM_PATHS; i = i + 1) begin
+      path_max_reg[i]    = 32'd0;
+      path_issued_reg[i] = 64'd0;
+    end
     violations_reg    = 64'd0;
     deep_max_reg      = 32'd0;
     deep_issued_reg   = 64'd0;
@@ -413,6 +485,16 @@ module jrt_wait_chk (
     $display("wait-check: deep max=%0d issued=%0d staged=%0d", deep_max_reg, deep_issued_reg,
              staged_cycles_reg);
     $display("wait-check: escalations=%0d", escalations_reg);
+    for (i = 0; i < NUM_LISTS * `JRT_NUM_CTX; i = i + 1) begin
+      if (pipe_escalations_reg[i] != 64'd0) begin
+        $display("wait-check: escalations pipe=%s ctx=%0d count=%0d", list_name(
+                 i / `JRT_NUM_CTX), i % `JRT_NUM_CTX, pipe_escalations_reg[i]);
+      end
+    end
+    for (i = 0; i < NUM_PATHS; i = i + 1) begin
+      $display("wait-check: path=%s max=%0d issued=%0d", path_name(i), path_max_reg[i],
+               path_issued_reg[i]);
+    end
     $display("wait-check: violations=%0d", violations_reg);
     if (!report_only && violations_reg != 64'd0) begin
       $error("wait-check: %0d ready rays waited more than %0d cycles", violations_reg, WAIT_BOUND);
@@ -976,6 +1058,7 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .leaf_hold_issue_valid(u_leaf_ctrl.issue_hold),
     .leaf_hold_issue_slot (u_leaf_ctrl.issue_slot),
     .leaf_any_issue_valid (u_leaf_ctrl.issue_valid),
+    .leaf_any_issue_slot  (u_leaf_ctrl.issue_slot),
     .leaf_any_escalated   (u_leaf_ctrl.issue_escalated),
     .replay_slot          (replay_slot),
     .admit_valid          (adm_take),

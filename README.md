@@ -74,7 +74,7 @@ figures.
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
 | `make xreset` | The whole block in Icarus from unknown values in every flip-flop and RAM: one reset cycle, every valid, ready, `irq`, `PREADY` and `PSLVERR` and every flip-flop that reaches them known in the first cycle after reset, then four rays through a two-record scene with their tags, statuses and hits checked | The payload outputs after reset (`make xreset-data`, known failing), and the synthesized netlist |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
-| `make formal` | Unbounded proofs (k-induction, bitwuzla) of ready-list slot ownership at 8 slots and 4 contexts and of MSHR merging with the drop of unsent reads at 4 MSHRs, and a bounded proof of the scheduler wait (`dv/formal/`) | Full sizes, and an unbounded scheduler proof |
+| `make formal` | Unbounded proofs (k-induction, bitwuzla) of ready-list slot ownership at 8 slots and 4 contexts, of MSHR merging with the drop of unsent reads at 4 MSHRs, and of the scheduler wait at 4 contexts and two side paths with queues of two rays and an escalation age of 4 (`dv/formal/`) | Full sizes |
 | `make mutants` | The CI sample of the deliberate test bugs in `dv/mutants.tsv` (the rows marked in its `ci` column), each against its test or an equivalence proof | The other rows, which `make mutants-all` runs outside CI, and faults on lines outside the drawn rows |
 
 The CI machine has two cores, and `.ci/run` took 1,267 s there on an
@@ -432,15 +432,9 @@ reason.
   (slot 151, 514 cycles at cycle 4,398, and 819 at most) and `stack-brief`
   (slot 187, 514 cycles at cycle 4,361, and 821 at most), and `backpressure`
   and `outstanding` fail as on seed 101. Seeds 103 to 130 were not run.
-- Escalations per pipeline are not visible at the ports or registers, since
-  ESCALATIONS counts a context's escalations in all three schedulers and the
-  wait checker prints one total. The measurements print ESCALATIONS per
-  context.
-- The largest waits of the reissue queues are not printed by the wait
-  checker, so the measurements print them as not reported. The only cycles
-  without a ready box ray that the ports can show are those in which a
-  context has no ray in the block, so those are what `make measure-fairness`
-  counts.
+- The only cycles without a ready box ray that the ports can show are those
+  in which a context has no ray in the block, so those are what `make
+  measure-fairness` counts.
 - After a reset from unknown values the AXI address, ID, AxUSER and write
   data outputs and the result data are unknown, while every valid is low
   (`make xreset-data`, listed in `dv/known_failing.txt`). The registers
@@ -496,16 +490,18 @@ reason.
   that the box reissue queue takes by mistake is usually handed on in the
   cycle it arrives, so `set_enter_exit` reports it a cycle before
   `reissue_followed` does.
-- The scheduler proof is bounded and shallow (`make formal`): the wait of
-  the context lists, a reissue path and a held-record path to 16 cycles at 4
-  ready contexts, so only heads ready in the first two cycles can reach its
-  14-cycle bound. Slot ownership and MSHR merging with the drop of unsent
-  reads are proved unbounded by k-induction with bitwuzla, but only at 8
-  slots and 4 contexts and at 4 MSHRs.
+- The proofs of `make formal` hold only at their small sizes: slot ownership
+  at 8 slots and 4 contexts, MSHR merging at 4 MSHRs, and the scheduler wait
+  at 4 contexts, a reissue path and a held-record path, each a queue of two
+  rays, with an escalation age of 4. The scheduler proof counts the wait in
+  unstalled cycles, allows stalls of at most two cycles in a row, and keeps
+  every context eligible, so a change of eligibility and the swap of a
+  context's box and deep heads are left to simulation.
 - `head_wait_bounded` in `jrt_sched_chk` restarts every count when a head
-  arrives already past `ESC_AGE`, which the proof assumes away. Under
+  arrives already past `ESC_AGE`, because it sees only heads. Under
   saturation such heads are common, so at the top level it checks only the
-  windows without them.
+  windows without them. The scheduler proof follows the rays behind each
+  head and covers such arrivals.
 - Mutant M18 is killed by an equivalence proof of `jrt_stack` with
   `m_pop_entry` compared only while `m_pop_found` is high
   (`dv/mutants/M18.ys`). It relies on the top level never using the entry
