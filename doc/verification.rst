@@ -645,9 +645,9 @@ Formal proofs
 instantiates one unit at a small size, set through the unit's parameters,
 drives its inputs freely under the assumptions listed below, and states its
 properties as immediate assertions, which is the form Yosys accepts. A proof
-that fails, times out or ends undecided fails the target. All three proofs
-are unbounded, so their properties hold in every reachable state of the
-harness.
+that fails, times out or ends undecided fails the target. The three proofs
+below are unbounded, so their properties hold in every reachable state of
+the harness, and a cover check of the scheduler harness runs beside them.
 
 .. list-table::
    :header-rows: 1
@@ -689,7 +689,7 @@ harness.
      - A ray joins a queue with room, at most one per queue and cycle, and
        ages from the cycle it joins. Weights and charged contexts are free in
        every cycle, every path issue is charged, and a stall lasts at most
-       two cycles in a row.
+       31 cycles in a row.
      - Unbounded
 
 All three proofs use k-induction with the bitwuzla solver.
@@ -698,8 +698,8 @@ The scheduler harness follows every ray, not only the heads. Each context
 list and each path is a queue of two rays, and every ray keeps its age (every
 cycle since it joined) and its wait (the cycles since then in which the
 pipeline was not stalled). The scheduler sees the age of each list head, so a
-ray that reaches the head behind an older one arrives there already past the
-escalation age, which the old bounded harness assumed away. The bound of 16
+ray that reaches the head behind an older one can arrive there already past
+the escalation age. The bound of 16
 is the escalation age and one cycle for each of the 12 rays the harness can
 hold. The argument is the escalation backstop alone. Once a ray has waited
 the escalation age, every unstalled cycle issues a ray at least as old as it,
@@ -711,26 +711,37 @@ The harness asserts these invariants on its ray model, and with them the
 induction closes at a length of three:
 
 - every queue is packed toward its head and strictly older toward it,
-- a ray's wait is at most its age, and its age is at most three times its
-  wait plus the stalls of the current run, so no age saturates,
+- a ray's wait is at most its age, and its age is at most 32 times its wait
+  plus the stalls of the current run, so no age saturates,
 - a ray at the escalation age or older has a wait that, added to the number
   of other rays at least as old, stays below the bound.
 
-None is needed on the state of ``jrt_sched``. The candidate registers, the
-last pick and the turn of the paths are written from the cycle before, so an
-induction of three cycles sees them consistent with the ages. The run took
-139 s of wall time (105 s of process time) on a machine loaded about four
-times over. The harness keeps 6-bit ray ages, and stalls are limited to two
-in a row so that no age can saturate. With stalls of any length the
+None is needed on the state of ``jrt_sched``. Its candidate registers and
+last pick are written from the cycle before, so an induction of three cycles
+sees them consistent with the ages, and the deficits, the round-robin
+pointer and the turn of the paths may hold any value without changing the
+bound. The run took
+137 s of wall time (134 s of process time) alone, and 196 s of wall time
+(155 s of process time) beside the cover check below, on a machine loaded
+about three times over. The harness keeps 10-bit ray ages, and a stall run is
+limited to 31 cycles, longer than any pause the wait budget states, so that
+no age can reach 1,023 and saturate. With stalls of any length the
 scheduler's ages do saturate, equal ages are then broken by context number,
 and an old ray can lose every tie, which is one reason the wait budget
 bounds every pause.
+
+To show that the assumptions leave the harness room to reach the cases the
+proof is about, ``sched_cover.sby`` runs the same harness as a cover check
+to 12 cycles, in ``make formal`` too, and fails if a cover point is not
+reached. It reaches an escalated list pick and an escalated path issue at
+cycle 6, a head that arrives past the escalation age at cycle 7, and a wait
+of 8 unstalled cycles at cycle 11, in 109 s of wall time.
 
 To see that the invariants do not hide a fault, we ran the harness on two
 faulty copies: ``jrt_sched`` without escalation of the last-picked context's
 new head, and ``jrt_sched_paths`` giving a path precedence only when it is
 two cycles older than the scheduler's candidate. Both fail the induction step
-on ``wait_and_rays_ahead`` and ``wait_bounded`` after 21 s of process time.
+on ``wait_and_rays_ahead`` and ``wait_bounded`` after 18 s of process time.
 
 The MSHR properties alone are not inductive, so the harness also asserts
 invariants that tie ``jrt_mshr`` to its shadow: busy, closed and walked flags

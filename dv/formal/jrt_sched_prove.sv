@@ -17,15 +17,16 @@ module jrt_sched_prove (
   localparam NUM_PATH = 2;
 
   // Small configuration: four contexts and two paths, each a queue of two
-  // rays, escalation after four cycles, stalls of at most two cycles in a row
+  // rays, escalation after four cycles, stalls of at most 31 cycles in a row
   localparam USED = 4;
   localparam NUM_SRC = USED + NUM_PATH;
   localparam DEPTH = 2;
   localparam NUM_RAY = NUM_SRC * DEPTH;
   localparam ESC_AGE = 4;
-  localparam STALL_MAX = 2;
+  localparam STALL_MAX = 31;
   localparam BOUND = ESC_AGE + NUM_RAY;
-  localparam RAY_AGE_W = 6;
+  localparam LONG_WAIT = 8;
+  localparam RAY_AGE_W = 10;
   localparam WAIT_W = 5;
   localparam COUNT_W = 4;
 
@@ -34,7 +35,7 @@ module jrt_sched_prove (
   reg  [      NUM_RAY-1:0] valid_reg;
   reg  [    RAY_AGE_W-1:0] age_reg     [0:NUM_RAY-1];
   reg  [       WAIT_W-1:0] wait_reg    [0:NUM_RAY-1];
-  reg  [              1:0] stall_run_reg;
+  reg  [              4:0] stall_run_reg;
 
   wire [NUM_CTX*AGE_W-1:0] head_age;
   wire [ NUM_PATH*AGE_W-1:0] path_age;
@@ -132,14 +133,14 @@ module jrt_sched_prove (
   endgenerate
 
   // Environment: a ray joins only a queue with room, one per source and
-  // cycle, and a stall lasts at most two cycles
+  // cycle, and a stall lasts at most 31 cycles
   integer e;
 
   always @(*) begin
     for (e = 0; e < NUM_SRC; e = e + 1) begin
       if (push[e]) assume (!valid_reg[e*DEPTH+DEPTH-1] || issue[e]);
     end
-    if (stall_run_reg == STALL_MAX[1:0]) assume (!s_stall);
+    if (stall_run_reg == STALL_MAX[4:0]) assume (!s_stall);
   end
 
   // Queues shift on an issue, every waiting ray ages, and its wait counts
@@ -191,24 +192,40 @@ module jrt_sched_prove (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stall_run_reg <= 2'd0;
+      stall_run_reg <= 5'd0;
     end else begin
-      stall_run_reg <= s_stall ? stall_run_reg + 2'd1 : 2'd0;
+      stall_run_reg <= s_stall ? stall_run_reg + 5'd1 : 5'd0;
     end
   end
 
   // Properties: every ray issues within the bound, one ray per cycle
   reg late;
+  reg long_wait;
   integer w;
 
   always @(*) begin
     late = 1'b0;
+    long_wait = 1'b0;
     for (w = 0; w < NUM_RAY; w = w + 1) begin
       if (valid_reg[w] && wait_reg[w] >= BOUND) late = 1'b1;
+      if (valid_reg[w] && wait_reg[w] >= LONG_WAIT) long_wait = 1'b1;
     end
     if (rst_n) begin
       wait_bounded : assert (!late);
       one_issue : assert (!(take && (|path_take)));
+    end
+  end
+
+  // Covers, reached by sched_cover.sby: both kinds of escalation, a head that
+  // arrives past the escalation age, and a long wait
+  wire old_arrival = issue[0] && valid_reg[1] && age_reg[1] >= ESC_AGE;
+
+  always @(*) begin
+    if (rst_n) begin
+      cover_list_escalated : cover (take && pick_escalated);
+      cover_path_escalated : cover (path_escalated);
+      cover_old_arrival : cover (old_arrival);
+      cover_long_wait : cover (long_wait);
     end
   end
 

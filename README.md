@@ -74,7 +74,7 @@ figures.
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
 | `make xreset` | The whole block in Icarus from unknown values in every flip-flop and RAM: one reset cycle, every valid, ready, `irq`, `PREADY` and `PSLVERR` and every flip-flop that reaches them known in the first cycle after reset, then four rays through a two-record scene with their tags, statuses and hits checked | The payload outputs after reset (`make xreset-data`, known failing), and the synthesized netlist |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
-| `make formal` | Unbounded proofs (k-induction, bitwuzla) of ready-list slot ownership at 8 slots and 4 contexts, of MSHR merging with the drop of unsent reads at 4 MSHRs, and of the scheduler wait at 4 contexts and two side paths with queues of two rays and an escalation age of 4 (`dv/formal/`) | Full sizes |
+| `make formal` | Unbounded proofs (k-induction, bitwuzla) of ready-list slot ownership at 8 slots and 4 contexts, of MSHR merging with the drop of unsent reads at 4 MSHRs, and of the scheduler wait at 4 contexts and two side paths with queues of two rays and an escalation age of 4, with a cover check of that harness to 12 cycles (`dv/formal/`) | Full sizes |
 | `make mutants` | The CI sample of the deliberate test bugs in `dv/mutants.tsv` (the rows marked in its `ci` column), each against its test or an equivalence proof | The other rows, which `make mutants-all` runs outside CI, and faults on lines outside the drawn rows |
 
 The CI machine has two cores, and `.ci/run` took 1,267 s there on an
@@ -494,7 +494,7 @@ reason.
   at 8 slots and 4 contexts, MSHR merging at 4 MSHRs, and the scheduler wait
   at 4 contexts, a reissue path and a held-record path, each a queue of two
   rays, with an escalation age of 4. The scheduler proof counts the wait in
-  unstalled cycles, allows stalls of at most two cycles in a row, and keeps
+  unstalled cycles, allows stalls of at most 31 cycles in a row, and keeps
   every context eligible, so a change of eligibility and the swap of a
   context's box and deep heads are left to simulation.
 - `head_wait_bounded` in `jrt_sched_chk` restarts every count when a head
