@@ -146,7 +146,7 @@ two-state Verilator models lose:
        u 0.5 and v 0.25, two must miss, and every result beat must be known
        and carry its ray's tag. ``xreset-data`` asks the same of the AXI
        address, ID, AxUSER and write data, the result data and ``PRDATA``
-       and their flip-flops, and is known failing
+       and their flip-flops
    * - ``gate-div``
      - The routed netlist of the divider pool from ``make pnr
        UNIT=jrt_div_pool``, with the PDK's cell models, on the vectors of

@@ -221,15 +221,20 @@ module jrt_axi_master (
   always @(posedge clk) begin
     if (!rst_n) begin
       ar_valid_reg <= 1'b0;
-    end else if (read_grant) begin
-      ar_valid_reg <= 1'b1;
-    end else if (m_axi_arready) begin
-      ar_valid_reg <= 1'b0;
-    end
-    if (read_grant) begin
-      m_axi_arid   <= read_id;
-      m_axi_araddr <= {read_line, 6'd0};
-      m_axi_aruser <= grant_ctx;
+      m_axi_arid   <= {ID_W{1'b0}};
+      m_axi_araddr <= {`JRT_ADDR_W{1'b0}};
+      m_axi_aruser <= {`JRT_AXI_USER_W{1'b0}};
+    end else begin
+      if (read_grant) begin
+        ar_valid_reg <= 1'b1;
+      end else if (m_axi_arready) begin
+        ar_valid_reg <= 1'b0;
+      end
+      if (read_grant) begin
+        m_axi_arid   <= read_id;
+        m_axi_araddr <= {read_line, 6'd0};
+        m_axi_aruser <= grant_ctx;
+      end
     end
   end
 

@@ -130,7 +130,15 @@ module jrt_axi_write (
         stage_valid_reg <= 1'b0;
       end
     end
-    if (accept) begin
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_id_reg   <= {TRK_W{1'b0}};
+      stage_line_reg <= {LINE_W{1'b0}};
+      stage_ctx_reg  <= {CTX_W{1'b0}};
+      stage_data_reg <= {2 * DATA_W{1'b0}};
+    end else if (accept) begin
       stage_id_reg   <= accept_id;
       stage_line_reg <= s_addr[`JRT_ADDR_W-1:6];
       stage_ctx_reg  <= s_ctx;

@@ -356,7 +356,9 @@ module jrt_result (
 
   always @(posedge clk) begin
     for (p = 0; p < PORTS; p = p + 1) begin
-      if (imm_take[p]) begin
+      if (!rst_n) begin
+        out_record_reg[p] <= {REC_W{1'b0}};
+      end else if (imm_take[p]) begin
         out_record_reg[p] <= {{(REC_W - IMM_W) {1'b0}}, imm_data[p*IMM_W+:IMM_W]};
       end else if (main_take[p]) begin
         out_record_reg[p] <= main_data[p*REC_W+:REC_W];

@@ -192,8 +192,10 @@ Reset
 
 During reset ``ARVALID``, ``AWVALID`` and ``WVALID`` fall after the first
 clock edge, and ``RREADY`` and ``BREADY`` stay low until the first edge at
-which ``rst_n`` is high. Every request port can be taken in the first cycle
-after reset.
+which ``rst_n`` is high. The read address, ID and AxUSER registers and the
+write staging registers clear to zero in reset, so the AXI payload outputs
+are known from the first edge in reset. Every request port can be taken in
+the first cycle after reset.
 
 Checker
 ^^^^^^^

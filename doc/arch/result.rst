@@ -88,7 +88,8 @@ Ports
      - out, in, out, out
      - 4, 4, 4, 512
      - Result ports as in the specification. Valid is low in reset and in
-       the cycle in which reset is released
+       the cycle in which reset is released, and the data is zero from the
+       first edge in reset
    * - ``s_com_valid``, ``s_com_ready``
      - in, out
      - 1

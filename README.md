@@ -72,7 +72,7 @@ figures.
 | `make lint` | Verilator -Wall and slang on every filelist in `rtl/` | Testbenches and checkers beyond what the filelists pull in |
 | `make test` | Every unit and top-level test on fixed seeds, with every bound checker asserting | The long runs and measurements (`test-*-long`, `test-*-sweep`, `measure-*`) |
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
-| `make xreset` | The whole block in Icarus from unknown values in every flip-flop and RAM: one reset cycle, every valid, ready, `irq`, `PREADY` and `PSLVERR` and every flip-flop that reaches them known in the first cycle after reset, then four rays through a two-record scene with their tags, statuses and hits checked | The payload outputs after reset (`make xreset-data`, known failing), and the synthesized netlist |
+| `make xreset` | The whole block in Icarus from unknown values in every flip-flop and RAM: one reset cycle, every valid, ready, `irq`, `PREADY` and `PSLVERR` and every flip-flop that reaches them known in the first cycle after reset, then the same for the AXI address, ID, AxUSER and write data, the result data and `PRDATA` (`make xreset-data`), then four rays through a two-record scene with their tags, statuses and hits checked | The synthesized netlist |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
 | `make formal` | Unbounded proofs (k-induction, bitwuzla) of ready-list slot ownership at 8 slots and 4 contexts and of MSHR merging with the drop of unsent reads at 4 MSHRs, and a bounded proof of the scheduler wait (`dv/formal/`) | Full sizes, and an unbounded scheduler proof |
 | `make mutants` | The CI sample of the deliberate test bugs in `dv/mutants.tsv` (the rows marked in its `ci` column), each against its test or an equivalence proof | The other rows, which `make mutants-all` runs outside CI, and faults on lines outside the drawn rows |
@@ -441,12 +441,6 @@ reason.
   without a ready box ray that the ports can show are those in which a
   context has no ray in the block, so those are what `make measure-fairness`
   counts.
-- After a reset from unknown values the AXI address, ID, AxUSER and write
-  data outputs and the result data are unknown, while every valid is low
-  (`make xreset-data`, listed in `dv/known_failing.txt`). The registers
-  behind them (the read address registers of `jrt_axi_master`, the write
-  staging registers of `jrt_axi_write` and the output records of
-  `jrt_result`) have no reset. `PRDATA` is known.
 - The deep rows of the wait budget assume that a context's staging blocks
   turn over at least at its share. While some of a context's blocks wait for
   their spill writes and the last one is only reserved, its deep rays issue
