@@ -708,7 +708,7 @@ ray that was at least as old when it reached the age. The deficits, the
 round-robin pointer and the turns of the paths do not enter the bound.
 
 The harness asserts these invariants on its ray model, and with them the
-induction closes at a length of three:
+induction closes at a length of two:
 
 - every queue is packed toward its head and strictly older toward it,
 - a ray's wait is at most its age, and its age is at most 32 times its wait
@@ -717,13 +717,12 @@ induction closes at a length of three:
   of other rays at least as old, stays below the bound.
 
 None is needed on the state of ``jrt_sched``. Its candidate registers and
-last pick are written from the cycle before, so an induction of three cycles
+last pick are written from the cycle before, so an induction of two cycles
 sees them consistent with the ages, and the deficits, the round-robin
 pointer and the turn of the paths may hold any value without changing the
 bound. The run took
-137 s of wall time (134 s of process time) alone, and 196 s of wall time
-(155 s of process time) beside the cover check below, on a machine loaded
-about three times over. The harness keeps 10-bit ray ages, and a stall run is
+119 s of wall time (95 s of process time) and, in a second run beside a
+simulation, 139 s (110 s), on a machine loaded about three times over. The harness keeps 10-bit ray ages, and a stall run is
 limited to 31 cycles, longer than any pause the wait budget states, so that
 no age can reach 1,023 and saturate. With stalls of any length the
 scheduler's ages do saturate, equal ages are then broken by context number,
@@ -741,7 +740,7 @@ To see that the invariants do not hide a fault, we ran the harness on two
 faulty copies: ``jrt_sched`` without escalation of the last-picked context's
 new head, and ``jrt_sched_paths`` giving a path precedence only when it is
 two cycles older than the scheduler's candidate. Both fail the induction step
-on ``wait_and_rays_ahead`` and ``wait_bounded`` after 18 s of process time.
+on ``wait_and_rays_ahead`` and ``wait_bounded`` after 10 s of process time.
 
 The MSHR properties alone are not inductive, so the harness also asserts
 invariants that tie ``jrt_mshr`` to its shadow: busy, closed and walked flags
@@ -778,9 +777,12 @@ the shadow, rather than by counting the members of its list. With these the
 induction closes at a length of one.
 
 At 8 slots and 4 contexts the proof took 1,040 s of wall time (424 s of
-process time) on a machine with a load average near 20. Together with the
-scheduler proof (304 s) and the MSHR proof (106 s) that is about 14 minutes
-of process time, so ``make formal`` stays within the CI budget on two cores.
+process time) on a machine with a load average near 20. A whole ``make
+formal`` with two runs at a time took 11 min 40 s of wall time and 637 s of
+process time on a machine loaded about three times over, with 272 s of
+process time for the slot proof, 134 s for the MSHR proof, 158 s for the
+scheduler proof at an induction length of three and 71 s for its cover
+check, so it stays within the CI budget on two cores.
 The old harness, which followed one watched slot and left PDR to find the
 invariants, was stopped after eight minutes of ``pdr`` at this size. So was
 k-induction on a shadow that kept each list as an ordered array and counted
