@@ -424,20 +424,42 @@ void Bench::run(unsigned cycles) {
 bool Bench::run_until(const std::function<bool()> &done, uint64_t limit, const std::string &what) {
   uint64_t start = cycle;
   if (last_progress_ < cycle) last_progress_ = cycle;
+
+  // Results so far, and the last cycle in which a ray finished or none was inside
+  auto results = [this] {
+    uint64_t count = 0;
+    for (unsigned status : status_count) count += status;
+    return count;
+  };
+  uint64_t results_seen = results();
+  uint64_t last_finish = cycle;
   while (!dead_) {
     if (done()) return true;
     step();
-    if (cycle - last_progress_ > watchdog_limit) {
+
+    // A sink that the test stalls holds every result back, so its cycles count as moving
+    unsigned inside = 0;
+    for (unsigned count : accepted_by_ctx_) inside += count;
+    bool sink_held = false;
+    for (unsigned p = 0; p < kPorts; p++) sink_held = sink_held || cycle < sink_stall_until[p];
+    if (results() != results_seen || inside == 0 || sink_held) {
+      results_seen = results();
+      last_finish = cycle;
+    }
+
+    bool ports_still = cycle - last_progress_ > watchdog_limit;
+    bool rays_still = cycle - last_finish > watchdog_limit;
+    if (ports_still || rays_still) {
       unsigned queued = 0;
       for (const auto &d : ports_) {
         queued += unsigned(d.queue.size()) + (d.active ? 1 : 0);
         for (const auto &waiting : d.by_context) queued += unsigned(waiting.size());
       }
-      printf("WATCHDOG %s seed %" PRIu64 ": no progress at any port for %" PRIu64
-             " cycles at cycle %" PRIu64 " while waiting for %s (%u rays open, %u not yet accepted,"
+      printf("WATCHDOG %s seed %" PRIu64 ": %s for %" PRIu64
+             " cycles at cycle %" PRIu64 " while waiting for %s (%u rays open, %u inside, %u not yet accepted,"
              " %zu resumes queued, AXI %s)\n",
-             name.c_str(), seed, watchdog_limit, cycle, what.c_str(), open_rays_, queued, resumes_.size(),
-             axi.idle() ? "idle" : "waiting");
+             name.c_str(), seed, ports_still ? "no progress at any port" : "no ray finished", watchdog_limit,
+             cycle, what.c_str(), open_rays_, inside, queued, resumes_.size(), axi.idle() ? "idle" : "waiting");
       failed_++;
       dead_ = true;
       return false;

@@ -1007,6 +1007,12 @@ void report(const std::string &name, Bench &b, const std::string &detail) {
     g_result.failed++;
     std::printf("  FAIL %s (seed %u): %s\n", name.c_str(), g_seed, detail.c_str());
     for (auto &f : b.failures) std::printf("    %s\n", f.c_str());
+
+    // Stop at the first failed case, because the later cases can run on for minutes
+    // against a broken cache
+    std::printf("cache: %d passed, %d failed, later cases not run\n", g_result.passed, g_result.failed);
+    std::fflush(stdout);
+    std::exit(1);
   }
 }
 

@@ -1353,6 +1353,10 @@ void test_instance_path(Bench& b) {
   burst(b, 1, 4);
   std::vector<int> slots = b.issued_slots_of(1);
   b.check(slots.size() == 4, "instance path: four rays of context 1 expected, got " + std::to_string(slots.size()));
+  if (slots.size() != 4) {
+    quota_reset(b);
+    return;
+  }
 
   // Context 2's traffic refills context 1's pacing credit to its cap
   b.free_mask = 1u << 2;
@@ -1770,6 +1774,8 @@ void test_random(Bench& b, int cycles) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  // Line buffered, so the failures before a crash are still in the log
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   // A failing assertion is reported and counted rather than stopping the run
   Verilated::fatalOnError(false);
   int seed = 1;
