@@ -278,11 +278,24 @@ def prepare(row, build):
 
 
 def proof_of(row):
-    for suffix in (".eqy", ".ys"):
+    for suffix in (".eqy", ".ys", ".sby"):
         path = f"dv/mutants/{row['id']}{suffix}"
         if os.path.exists(path):
             return path
     return None
+
+
+def run_limited(command, limit):
+    """Run a proof tool in its own process group, so a time-out stops its solvers too."""
+    proc = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
+                            start_new_session=True)
+    try:
+        stdout, stderr = proc.communicate(timeout=limit)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
+        raise
+    return subprocess.CompletedProcess(command, proc.returncode, stdout, stderr)
 
 
 def prove_one(row, build):
@@ -291,23 +304,31 @@ def prove_one(row, build):
     work = prepare(row, build)
     if work is None:
         return "line gone", ""
-    # The script names the mutant's copy as @MUTANT@ and runs from the repository root
+    # The script names the mutant's copy as @MUTANT@ and runs from the repository root.
+    # SymbiYosys runs in its own folder, so its script names the root as @ROOT@.
     with open(proof) as handle:
         text = handle.read().replace("@MUTANT@", os.path.join(work, "src"))
+    text = text.replace("@ROOT@", os.getcwd())
     script = os.path.join(work, os.path.basename(proof))
     with open(script, "w") as handle:
         handle.write(text)
-    if proof.endswith(".ys"):
-        log = os.path.join(work, "proof.log")
-        proc = subprocess.run(["yosys", "-q", "-l", log, "-s", script], capture_output=True,
-                              text=True)
-        output = open(log).read() if os.path.exists(log) else ""
-        proved = proc.returncode == 0 and "Equivalence successfully proven!" in output
-    else:
-        proc = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), script],
-                              capture_output=True, text=True)
-        output = proc.stdout
-        proved = proc.returncode == 0 and "Successfully proved designs equivalent" in output
+    limit = TIME_LIMIT.get(row["id"], DEFAULT_LIMIT)
+    try:
+        if proof.endswith(".ys"):
+            log = os.path.join(work, "proof.log")
+            proc = run_limited(["yosys", "-q", "-l", log, "-s", script], limit)
+            output = open(log).read() if os.path.exists(log) else ""
+            proved = proc.returncode == 0 and "Equivalence successfully proven!" in output
+        elif proof.endswith(".sby"):
+            proc = run_limited(["sby", "-f", "-d", os.path.join(work, "sby"), script], limit)
+            output = proc.stdout
+            proved = proc.returncode == 0 and "DONE (PASS" in output
+        else:
+            proc = run_limited(["eqy", "-f", "-d", os.path.join(work, "eqy"), script], limit)
+            output = proc.stdout
+            proved = proc.returncode == 0 and "Successfully proved designs equivalent" in output
+    except subprocess.TimeoutExpired:
+        return "time-out", ""
     if proved:
         return "proved equivalent", ""
     return "not proved", (output + proc.stderr)[-400:]
