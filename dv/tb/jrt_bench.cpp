@@ -425,13 +425,10 @@ bool Bench::run_until(const std::function<bool()> &done, uint64_t limit, const s
   uint64_t start = cycle;
   if (last_progress_ < cycle) last_progress_ = cycle;
 
-  // Results so far, and the last cycle in which a ray finished or none was inside
-  auto results = [this] {
-    uint64_t count = 0;
-    for (unsigned status : status_count) count += status;
-    return count;
-  };
-  uint64_t results_seen = results();
+  // Rays finished so far, and the last cycle in which one finished or none was
+  // inside. A RETRY is not counted, because a hang that holds every slot keeps
+  // refusing the rays sent again.
+  unsigned finished_seen = checked_rays;
   uint64_t last_finish = cycle;
   while (!dead_) {
     if (done()) return true;
@@ -442,8 +439,8 @@ bool Bench::run_until(const std::function<bool()> &done, uint64_t limit, const s
     for (unsigned count : accepted_by_ctx_) inside += count;
     bool sink_held = false;
     for (unsigned p = 0; p < kPorts; p++) sink_held = sink_held || cycle < sink_stall_until[p];
-    if (results() != results_seen || inside == 0 || sink_held) {
-      results_seen = results();
+    if (checked_rays != finished_seen || inside == 0 || sink_held) {
+      finished_seen = checked_rays;
       last_finish = cycle;
     }
 
