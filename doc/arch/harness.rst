@@ -127,10 +127,13 @@ match the model in every field, and any other status must carry zeros in every
 hit field. A RETRY sends the ray again after a random delay, which is what a
 shader would do.
 
-A watchdog ends a test when no handshake happens at any port for 20,000
-cycles while the test waits for something. It prints a ``WATCHDOG`` line with
-the test, seed, cycle and what was pending, and the test fails. A deliberate
-stall of a result sink counts as progress. Every test ends with
+A watchdog ends a test when, for 20,000 cycles while the test waits for
+something, no handshake happens at any port or no ray finishes although some
+are inside the design. A RETRY does not count as finishing, because a design
+that holds every slot keeps refusing the rays that are sent again. The
+watchdog prints a ``WATCHDOG`` line with the test, seed, cycle, the condition
+and what was pending, and the test fails. A deliberate stall of a result sink
+counts as progress for both conditions. Every test ends with
 ``<name>: N passed, M failed`` and exits non-zero on a failure, and every
 failure prints the seed, the ray, the expected and the received record.
 
