@@ -243,6 +243,48 @@ class Bench {
     cycle_++;
   }
 
+  // One clock with only the HIT record port driven. Returns what the port
+  // shows after the edge.
+  struct HitPort {
+    bool commit = false, init = false, leaf = false, finish = false;
+    int commit_slot = 0, init_slot = 0, leaf_slot = 0, finish_slot = 0;
+    uint32_t commit_data[8] = {}, init_data[8] = {};
+  };
+  struct HitOut {
+    bool init_ready, finish_ready, leaf_valid, finish_valid;
+    uint32_t data[8];
+  };
+  HitOut hit_cycle(const HitPort& in) {
+    top_->s_hit_commit_valid = in.commit;
+    top_->s_hit_commit_slot = in.commit_slot;
+    top_->s_hit_init_valid = in.init;
+    top_->s_hit_init_slot = in.init_slot;
+    top_->s_hit_leaf_valid = in.leaf;
+    top_->s_hit_leaf_slot = in.leaf_slot;
+    top_->s_hit_finish_valid = in.finish;
+    top_->s_hit_finish_slot = in.finish_slot;
+    for (int w = 0; w < 8; w++) {
+      top_->s_hit_commit_data[w] = in.commit_data[w];
+      top_->s_hit_init_data[w] = in.init_data[w];
+    }
+    HitOut out;
+    top_->clk = 0;
+    top_->eval();
+    out.init_ready = top_->s_hit_init_ready;
+    out.finish_ready = top_->s_hit_finish_ready;
+    Write none[kNumWriters];
+    int reads[kNumReaders] = {};
+    cycle(none, reads, false);
+    out.leaf_valid = top_->m_hit_leaf_valid;
+    out.finish_valid = top_->m_hit_finish_valid;
+    for (int w = 0; w < 8; w++) out.data[w] = top_->m_hit_data[w];
+    top_->s_hit_commit_valid = 0;
+    top_->s_hit_init_valid = 0;
+    top_->s_hit_leaf_valid = 0;
+    top_->s_hit_finish_valid = 0;
+    return out;
+  }
+
   // Read every field of every slot through the readers, nine slots per cycle
   void sweep() {
     Write none[kNumWriters];
@@ -511,6 +553,68 @@ void test_reset(Bench& b) {
   preload(b);
 }
 
+// HIT record: commit and setup writes, then leaf and finish reads, each read
+// shown one cycle later with its own valid. Commit is never refused and holds
+// off setup's write, and a leaf read holds off the finish read.
+void test_hit_record(Bench& b) {
+  std::vector<std::vector<uint32_t>> written(kSlots);
+  for (int i = 0; i < 32; i++) {
+    Bench::HitPort in;
+    const int slot = i < 16 ? i : 64 + i;
+    std::vector<uint32_t> data(8);
+    for (auto& word : data) word = static_cast<uint32_t>(b.rng_());
+    if (i < 16) {
+      in.commit = true;
+      in.commit_slot = slot;
+      std::copy(data.begin(), data.end(), in.commit_data);
+    } else {
+      in.init = true;
+      in.init_slot = slot;
+      std::copy(data.begin(), data.end(), in.init_data);
+    }
+    const Bench::HitOut out = b.hit_cycle(in);
+    b.check(i < 16 || out.init_ready, "HIT setup write refused with no commit write");
+    b.check(!out.leaf_valid && !out.finish_valid, "HIT read valid after a write-only cycle");
+    written[slot] = data;
+  }
+
+  // A commit write in the same cycle holds off setup's write
+  Bench::HitPort both;
+  both.commit = true;
+  both.commit_slot = 200;
+  both.init = true;
+  both.init_slot = 201;
+  b.check(!b.hit_cycle(both).init_ready, "HIT setup write ready beside a commit write");
+
+  for (int slot = 0; slot < kSlots; slot++) {
+    if (written[slot].empty()) continue;
+    const bool by_leaf = slot % 2 == 0;
+    Bench::HitPort in;
+    in.leaf = by_leaf;
+    in.finish = !by_leaf;
+    in.leaf_slot = in.finish_slot = slot;
+    const Bench::HitOut out = b.hit_cycle(in);
+    const std::string who = std::string(by_leaf ? "leaf" : "finish") + " read of HIT slot " +
+                            std::to_string(slot);
+    b.check(by_leaf || out.finish_ready, who + " refused with no leaf read");
+    b.check(out.leaf_valid == by_leaf && out.finish_valid == !by_leaf, who + " shown with the wrong valid");
+    b.check(std::equal(written[slot].begin(), written[slot].end(), out.data), who + " returned other data");
+  }
+
+  // A leaf read holds off the finish read, and an idle cycle shows neither
+  Bench::HitPort reads;
+  reads.leaf = true;
+  reads.leaf_slot = 3;
+  reads.finish = true;
+  reads.finish_slot = 4;
+  Bench::HitOut out = b.hit_cycle(reads);
+  b.check(!out.finish_ready, "HIT finish read ready beside a leaf read");
+  b.check(out.leaf_valid && !out.finish_valid, "HIT leaf and finish reads shown together");
+  b.check(std::equal(written[3].begin(), written[3].end(), out.data), "HIT leaf read beside a finish read");
+  out = b.hit_cycle(Bench::HitPort());
+  b.check(!out.leaf_valid && !out.finish_valid, "HIT read valid in an idle cycle");
+}
+
 bool stop_on_failure(const Bench& b) {
   const bool asserted = Verilated::threadContextp()->gotError();
   if (b.failed == 0 && !asserted) return false;
@@ -545,6 +649,8 @@ int main(int argc, char** argv) {
   test_reset(b);
   if (stop_on_failure(b)) return 1;
   test_random(b, count / 4);
+  if (stop_on_failure(b)) return 1;
+  test_hit_record(b);
   if (stop_on_failure(b)) return 1;
 
   b.check(b.field_wins > 0, "no two writers met on one field of a slot");
