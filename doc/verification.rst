@@ -166,7 +166,7 @@ Deliberate test bugs are listed in ``dv/mutants.tsv``. ``make mutants`` runs
 the CI sample of them and ``make mutants-all`` runs all of them (see below). The protocol models of the cache and stack run under ``make
 model``. Measurements of the requirements' targets are separate targets
 outside CI, described in the performance measurements of the architecture
-documents. ``make test-top-sweep`` runs the full form of every top-level test
+documents. ``make test-top-sweep`` runs the long form of every top-level test
 on seeds 101 to 130 with ``+stated_bounds``, also outside CI, and every test
 target takes ``SEED=<n>`` for a single run on another seed.
 

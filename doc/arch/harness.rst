@@ -166,8 +166,12 @@ its own target, ``make test-top-<name>``, which runs the full version.
        weighted limit clamped for its own context and for the others,
        REJECTED in DISABLED, DRAINING, RESETTING and ERROR
    * - ``backpressure``
-     - One result port stalled for a long window while the other three finish
-       their rays
+     - One result port stalled while the other three finish their rays. A
+       result held for a stalled port keeps its slot and can keep a commit
+       entry, so the stalled port gets only 24 rays, all of context 2. The
+       rays of contexts 0, 1 and 3 must all finish before the port is
+       released, which happens as soon as they have or after 400,000 cycles
+       (30,000 in the short run)
    * - ``errors``
      - SLVERR mid-traversal in one context, DECERR on one node in another and
        an error on a spill write in a third, with ERR_INFO, ERR_ADDR, EVENT,
@@ -282,16 +286,26 @@ finish), and compares ``irq`` with IRQ_STATUS and IRQ_ENABLE.
 Seeds and sweeps
 ^^^^^^^^^^^^^^^^
 
+A top-level test has three forms. ``+short`` is the form that ``make
+test-top`` runs in CI, the full form runs with no option, and the long form
+(``+long``) is the one the sweep runs. For the tests that run in ``make
+test-top`` the long form is the full form. The tests that CI runs as their
+own targets in the full form (``stack``, ``capreset``, ``deepshare``,
+``instmask``, ``outstanding`` and ``drainweight``) take more rays, rounds,
+windows or cycles under ``+long``, and the long form of ``stack-brief`` is
+that of ``stack``.
+
 Every test target takes ``SEED=<n>`` to run its full form on another seed,
 for example ``make test-top-drain SEED=107``. ``make test-top-sweep`` runs
-the full form of every top-level test, and the CI share, saturated and
+the long form of every top-level test, and the share, saturated and
 isolation runs, on seeds 101 to 130 with ``+stated_bounds`` and the wait
 checker asserting, two at a time with ``TEST_JOBS=2``. It is not part of CI,
-because it takes hours. Each run goes on past a failed assertion, and the
-sweep prints one line per seed and test with PASS or FAIL, the largest wait
-that the wait checker printed and the first failure. ``SWEEP_SEEDS`` and
-``SWEEP_TESTS`` narrow it, for example ``make test-top-sweep
-SWEEP_SEEDS="101 102" SWEEP_TESTS="drain stack"``.
+because it takes hours. The tests that have come closest to the wait bounds
+(``SWEEP_FIRST``) run on every seed before the others start. Each run goes on
+past a failed assertion, and the sweep prints one line per seed and test
+with PASS or FAIL, the largest wait that the wait checker printed and the
+first failure. ``SWEEP_SEEDS`` and ``SWEEP_TESTS`` narrow it, for example
+``make test-top-sweep SWEEP_SEEDS="101 102" SWEEP_TESTS="drain stack"``.
 
 Adding a test
 ^^^^^^^^^^^^^

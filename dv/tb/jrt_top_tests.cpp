@@ -20,8 +20,12 @@ namespace {
 int g_argc = 0;
 char **g_argv = nullptr;
 bool g_short = false;
+bool g_long = false;
 
+// The CI form (+short), the full form and the sweep's long form (+long). Tests whose
+// own CI target runs the full form take a longer size under +long.
 unsigned scaled(unsigned full, unsigned brief) { return g_short ? brief : full; }
+unsigned lengthened(unsigned full, unsigned sweep) { return g_long ? sweep : full; }
 
 uint32_t bits(double value) { return fp_bits(float(value)); }
 
@@ -527,7 +531,7 @@ int test_admission(uint64_t seed) {
                      false);
   auto valid_ray = [&](uint32_t ctx) { return make_ray(worlds[ctx % 4], b.rng, Style::kRandom, ctx, false); };
   if (ok) {
-    // INVALID, one ray per rule, on a running and on a disabled context
+    // INVALID, one ray per rule and round, on a running and on a disabled context
     const uint32_t nan = kQuietNan, inf = kPosInf;
     struct Rule {
       const char *what;
@@ -552,13 +556,17 @@ int test_admission(uint64_t seed) {
         {"tmin equal tmax is valid", [&](RayRequest &r) { r.beat0[6] = r.beat0[7] = bits(3.0); }, false},
         {"direction 2^-100 is valid", [&](RayRequest &r) { r.beat0[3] = 27u << 23; r.beat0[4] = 0; r.beat0[5] = 0; }, false},
     };
-    for (uint32_t ctx : {0u, 7u}) {
-      for (const auto &rule : rules) {
-        RayRequest r = valid_ray(ctx);
-        rule.edit(r);
-        uint32_t tag = b.send(b.rng.below(kPorts), r);
-        uint32_t want = rule.invalid ? kInvalid : (ctx == 7 ? kRejected : 0xFE);
-        if (want != 0xFE) expect.push_back({tag, want, std::string(rule.what) + " on context " + std::to_string(ctx)});
+    for (unsigned round = 0; round < scaled(8, 1); round++) {
+      for (uint32_t ctx : {0u, 7u}) {
+        for (const auto &rule : rules) {
+          RayRequest r = valid_ray(ctx);
+          rule.edit(r);
+          uint32_t tag = b.send(b.rng.below(kPorts), r);
+          uint32_t want = rule.invalid ? kInvalid : (ctx == 7 ? kRejected : 0xFE);
+          if (want != 0xFE) {
+            expect.push_back({tag, want, std::string(rule.what) + " on context " + std::to_string(ctx)});
+          }
+        }
       }
     }
     b.wait_all_done();
@@ -704,27 +712,45 @@ int test_admission(uint64_t seed) {
   return b.finish();
 }
 
-// One result port stalls for a long time while the other three keep completing
+// One result port stalls while the other three keep completing. A result held for the
+// stalled port keeps its slot and can keep a commit entry, so the stalled port gets
+// only rays of context 2 and fewer of them than commit has entries. Rays of context 2 on the other ports may wait for the release, and the
+// rays of contexts 0, 1 and 3 must all finish before it. The port is released as soon
+// as they have, so the stall limit can be generous: the full run takes about 60,000
+// cycles on seed 101 with no stall at all.
 int test_backpressure(uint64_t seed) {
   Bench b("top-backpressure", seed, g_argc, g_argv);
   std::vector<World> worlds;
   if (bring_up(b, worlds, {kStandard[0], kStandard[1], kStandard[2], kStandard[3]})) {
-    const uint32_t stalled = 2;
+    const uint32_t stalled = 2, held_ctx = 2, held_most = 24;
+    const uint32_t others[3] = {0, 1, 3};
     for (unsigned p = 0; p < kPorts; p++) b.sink_ready_pct[p] = 40 + 20 * p;
-    uint64_t stall = scaled(60000, 30000);
+    uint64_t stall = scaled(400000, 30000);
     b.sink_stall_until[stalled] = b.cycle + stall;
-    unsigned count = scaled(1600, 300);
+    unsigned count = scaled(1600, 300), held_sent = 0;
+    std::vector<uint32_t> free_tags;
     for (unsigned i = 0; i < count; i++) {
-      uint32_t ctx = b.rng.below(4);
-      b.send(i % kPorts, make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false), kAcceptAll, i / 4);
+      uint32_t port = i % kPorts;
+      if (port == stalled && held_sent == held_most) port = others[(i / kPorts) % 3];
+      uint32_t ctx = port == stalled ? held_ctx : b.rng.below(4);
+      if (port == stalled) held_sent++;
+      uint32_t tag = b.send(port, make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false), kAcceptAll, i / 4);
+      if (ctx != held_ctx) free_tags.push_back(tag);
     }
-    bool others = b.run_until(
-        [&]() { return b.open_on_port(0) + b.open_on_port(1) + b.open_on_port(3) == 0; }, stall,
-        "the unstalled ports");
-    b.expect(!others || b.cycle < b.sink_stall_until[stalled],
-             "the other ports finished only after the stalled port was released");
+    size_t free_next = 0;
+    auto free_done = [&]() {
+      while (free_next < free_tags.size() && b.final_by_tag.count(free_tags[free_next])) free_next++;
+      return free_next == free_tags.size();
+    };
+    b.run_until(free_done, stall, "the rays of contexts 0, 1 and 3");
+    uint64_t free_end = b.cycle;
+    b.expect(b.dead() || free_end < b.sink_stall_until[stalled],
+             "seed " + std::to_string(seed) + ": the rays of contexts 0, 1 and 3 finished only after the stall");
     b.expect(b.dead() || b.open_on_port(stalled) > 0, "the stalled port had nothing pending");
+    b.sink_stall_until[stalled] = b.cycle;
     b.wait_all_done();
+    printf("  %zu rays of contexts 0, 1 and 3 done at cycle %" PRIu64 ", %u rays of context 2 on the stalled port\n",
+           free_tags.size(), free_end, held_sent);
     b.check_quiet(true);
   }
   return b.finish();
@@ -1198,7 +1224,7 @@ int test_stack(uint64_t seed) {
     const uint32_t policies[3] = {kIgnoreAll, kAcceptAll, kAcceptAll};
     unsigned by_depth[4] = {};
     unsigned deep_terminations = 0;
-    unsigned count = scaled(1600, 640);
+    unsigned count = lengthened(scaled(1600, 640), 4800);
     std::vector<DeepRay> rays;
     while (rays.size() < count) {
       uint32_t ctx = b.rng.below(4);
@@ -1263,7 +1289,7 @@ int test_capreset(uint64_t seed) {
     b.axi.config.write_latency_min = 20;
     b.axi.config.write_latency_max = 120;
     std::map<uint32_t, RayRequest> sent;
-    for (unsigned round = 0; round < scaled(4, 2) && !b.dead(); round++) {
+    for (unsigned round = 0; round < lengthened(scaled(4, 2), 12) && !b.dead(); round++) {
       unsigned count = scaled(96, 48);
       for (unsigned i = 0; i < count; i++) {
         uint32_t ctx = i % 2;
@@ -1275,7 +1301,7 @@ int test_capreset(uint64_t seed) {
       uint64_t writes_before = b.axi.stats.writes_by_ctx[0];
       bool ready = b.run_until([&]() {
         return b.axi.stats.writes_by_ctx[0] > writes_before && b.axi.outstanding(0) == 1 &&
-               b.cycle % 7 == round;
+               b.cycle % 7 == round % 7;
       }, 200000, "context 0 to spill with a read out");
       if (!ready) break;
       bool slverr = false;
@@ -1360,7 +1386,7 @@ int test_deepshare(uint64_t seed) {
     };
 
     // Counters of both contexts read at the same offsets from every window edge
-    unsigned windows = scaled(4, 2);
+    unsigned windows = lengthened(scaled(4, 2), 12);
     b.run(5000);
     uint64_t first_edge = b.cycle + 16;
     uint64_t idle_before = 0;
@@ -1496,7 +1522,7 @@ int counters_run(const char *name, uint64_t seed, bool exact_outstanding) {
     };
 
     for (unsigned round = 0; round < 2 && !b.dead(); round++) {
-      unsigned count = scaled(600, 150);
+      unsigned count = lengthened(scaled(600, 150), 2400);
       for (unsigned i = 0; i < count; i++) {
         uint32_t ctx = i % contexts;
         if (ctx == 0) {
@@ -1624,7 +1650,7 @@ int test_drainweight(uint64_t seed) {
     b.apb_write(JRT_CTX_REG(1, JRT_CREG_WEIGHT), 1, slverr);
     b.expect(!slverr, "WEIGHT write refused");
     start = b.cycle;
-    while (!b.dead() && read_held() && b.cycle < start + scaled(40000, 10000)) b.run(16);
+    while (!b.dead() && read_held() && b.cycle < start + lengthened(scaled(40000, 10000), 160000)) b.run(16);
     printf("  weight decrease: context 1 holds %u slots and context 0 %u after %" PRIu64 " cycles\n", held[1],
            held[0], b.cycle - start);
 
@@ -1666,7 +1692,8 @@ int test_overflow(uint64_t seed) {
   if (bring_up(b, worlds, specs, false)) {
     b.axi.config.read_latency_max = 12;
     unsigned full[2] = {}, overflows[2] = {};
-    for (unsigned i = 0; i < 12; i++) {
+    const unsigned count = scaled(48, 12), each = count / 2;
+    for (unsigned i = 0; i < count; i++) {
       uint32_t ctx = i % 2;
       uint32_t flags = (i / 2) % 3 == 0 ? JRT_RAY_TERMINATE : (i / 2) % 3 == 1 ? JRT_RAY_FORCE_NON_OPAQUE : 0;
       uint32_t policy = flags == JRT_RAY_FORCE_NON_OPAQUE ? kMixed : kAcceptAll;
@@ -1676,9 +1703,10 @@ int test_overflow(uint64_t seed) {
       if (p.final.status != kStackOverflow && p.max_depth == 264) full[ctx]++;
       b.send(i % kPorts, ray, policy, 40 * i);
     }
-    b.expect(full[0] == 6 && overflows[0] == 0, "context 0 rays should fill exactly 32 blocks, " +
-                                                     std::to_string(full[0]) + " of 6 do");
-    b.expect(overflows[1] == 6, "context 1 rays should overflow, " + std::to_string(overflows[1]) + " of 6 do");
+    b.expect(full[0] == each && overflows[0] == 0, "context 0 rays should fill exactly 32 blocks, " +
+                                                        std::to_string(full[0]) + " of " + std::to_string(each) + " do");
+    b.expect(overflows[1] == each, "context 1 rays should overflow, " + std::to_string(overflows[1]) + " of " +
+                                       std::to_string(each) + " do");
     b.wait_all_done(200000);
     printf("  %u rays, %u STACK_OVERFLOW, %" PRIu64 " and %" PRIu64 " spill writes, %" PRIu64 " fills, %" PRIu64
            " cycles\n",
@@ -1698,7 +1726,7 @@ int test_spillwait(uint64_t seed) {
     b.axi.config.write_latency_max = 300;
     b.axi.config.read_latency_max = 12;
     unsigned open_at_final = 0, held_reads = 0;
-    for (unsigned i = 0; i < 4 && !b.dead(); i++) {
+    for (unsigned i = 0; i < scaled(16, 4) && !b.dead(); i++) {
       // The first hit ends the ray right after its deepest push
       RayRequest ray = ray_from_below(b, 0, JRT_RAY_TERMINATE);
       Prediction p = predict_ray(b, worlds[0], 0, ray, kAcceptAll);
@@ -1746,7 +1774,7 @@ int test_drainpark(uint64_t seed) {
   std::vector<SceneSpec> specs = {{SceneKind::kSoup, 256, 0, false, true, 4}, {SceneKind::kGrid, 0, 0, false, false, 4}};
   if (bring_up(b, worlds, specs, false)) {
     b.resume_delay_max = 800;
-    for (unsigned i = 0; i < 64; i++) {
+    for (unsigned i = 0; i < scaled(192, 64); i++) {
       uint32_t ctx = i % 2;
       RayRequest ray = make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false);
       if (ctx == 0) ray.beat1[1] |= JRT_RAY_FORCE_NON_OPAQUE << 8;
@@ -1787,7 +1815,7 @@ int test_slverr(uint64_t seed) {
   std::vector<World> worlds;
   if (bring_up(b, worlds, {kStandard[0], kStandard[1], kStandard[2]}, false)) {
     b.axi.config.read_latency_max = 60;
-    for (unsigned i = 0; i < 96; i++) {
+    for (unsigned i = 0; i < scaled(288, 96); i++) {
       uint32_t ctx = i % 3;
       b.send(i % kPorts, make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false), kMixed, i / 2);
     }
@@ -1883,7 +1911,7 @@ int test_bvherror(uint64_t seed) {
   b.global_reset(10);
   if (b.configure(context_setups(b, worlds, false))) {
     std::vector<uint32_t> tags[3];
-    for (unsigned i = 0; i < 180; i++) {
+    for (unsigned i = 0; i < scaled(720, 180); i++) {
       uint32_t ctx = i % 3;
       tags[ctx].push_back(b.send(i % kPorts, make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false), kMixed, i / 3));
     }
@@ -1922,14 +1950,16 @@ int test_deepreset(uint64_t seed) {
     b.axi.config.write_latency_min = 300;
     b.axi.config.write_latency_max = 400;
     b.axi.config.read_latency_max = 20;
-    unsigned deep[2] = {};
-    for (unsigned i = 0; i < 48; i++) {
+    unsigned deep[2] = {}, sent[2] = {};
+    for (unsigned i = 0; i < scaled(144, 48); i++) {
       uint32_t ctx = i % 3 == 0 ? 0 : 1;
       RayRequest ray = ray_from_below(b, ctx, 0);
       if (predict_ray(b, worlds[ctx], ctx, ray, kAcceptAll).max_depth > 8) deep[ctx]++;
+      sent[ctx]++;
       b.send(i % kPorts, ray, kAcceptAll, i / 4);
     }
-    b.expect(deep[1] == 32, "only " + std::to_string(deep[1]) + " of context 1's 32 rays spill");
+    b.expect(deep[1] == sent[1], "only " + std::to_string(deep[1]) + " of context 1's " + std::to_string(sent[1]) +
+                                     " rays spill");
 
     // Context 1 may hold two blocks and writes one at a time, so its other deep rays wait
     b.run_until([&]() { return b.axi.stats.writes_by_ctx[1] >= 2; }, 20000, "context 1 to spill twice");
@@ -1979,7 +2009,7 @@ int test_resumedrop(uint64_t seed) {
     b.abuse.wrong_ctx_pct = 100;
     b.abuse.reserved_pct = 100;
     b.resume_delay_max = 2;
-    for (unsigned i = 0; i < 48; i++) {
+    for (unsigned i = 0; i < scaled(144, 48); i++) {
       uint32_t ctx = i % 3 == 2 ? 2 : 0;
       RayRequest ray = make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false);
       if (ctx == 0) ray.beat1[1] |= JRT_RAY_FORCE_NON_OPAQUE << 8;
@@ -2113,7 +2143,7 @@ int test_instmask(uint64_t seed) {
   if (b.configure(context_setups(b, worlds, false))) {
     const uint32_t masks[6] = {0xFF, 0x00, 0x01, 0x80, 0x7E, 0xFF};
     unsigned changed = 0, entered = 0, errors = 0;
-    for (unsigned i = 0; i < 96; i++) {
+    for (unsigned i = 0; i < lengthened(96, 384); i++) {
       RayRequest ray = make_ray(w, b.rng, Style::kRandom, 0, false);
       uint32_t mask = masks[i % 6];
       ray.beat1[1] = (ray.beat1[1] & ~(0xFFu << 16)) | (mask << 16);
@@ -2148,7 +2178,7 @@ int test_capzero(uint64_t seed) {
     b.axi.config.write_latency_min = 40;
     b.axi.config.write_latency_max = 80;
     b.axi.config.read_latency_max = 20;
-    for (unsigned round = 0; round < 2 && !b.dead(); round++) {
+    for (unsigned round = 0; round < scaled(6, 2) && !b.dead(); round++) {
       std::vector<uint32_t> others;
       uint64_t writes = b.axi.stats.writes_by_ctx[0];
       for (unsigned i = 0; i < 32; i++) {
@@ -2179,7 +2209,7 @@ int test_capzero(uint64_t seed) {
       printf("  round %u: %u rays held %" PRIu64 " cycles at a cap of zero\n", round, b.open_rays(),
              b.cycle - held_from);
 
-      if (round == 0) {
+      if (round % 2 == 0) {
         b.apb_write(JRT_CTX_REG(0, JRT_CREG_AXICAP), 2, slverr);
       } else {
         unsigned aborted = b.status_count[kAborted];
@@ -2269,6 +2299,7 @@ int jrt_top_tests_main(int argc, char **argv) {
     if (arg.rfind("+test=", 0) == 0) which = arg.substr(6);
     if (arg.rfind("+seed=", 0) == 0) seed = strtoull(arg.c_str() + 6, nullptr, 0);
     if (arg == "+short") g_short = true;
+    if (arg == "+long") g_long = true;
   }
 
   int passed = 0, failed = 0;

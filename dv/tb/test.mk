@@ -151,13 +151,15 @@ test-top-share test-top-isolation test-top-saturated: test-top-%:
 	$(TOP_BUILD)
 	$(MEASURE_RUN) +test=$(if $(filter isolation,$*),isolation-smoke,$*)
 
-# Every top-level test in its full form on seeds 101 to 130 with the stated bounds on,
-# outside CI. One line per seed and test gives the verdict, the largest wait that the
-# wait checker printed and the first failure. A run goes on past a failed assertion so
-# that its whole wait figure is printed, and any assertion error fails it.
-# SWEEP_SEEDS and SWEEP_TESTS narrow the run.
+# Every top-level test in its long form (+long) on seeds 101 to 130 with the stated
+# bounds on, outside CI. One line per seed and test gives the verdict, the largest wait
+# that the wait checker printed and the first failure. A run goes on past a failed
+# assertion so that its whole wait figure is printed, and any assertion error fails it.
+# SWEEP_SEEDS and SWEEP_TESTS narrow the run. The tests of SWEEP_FIRST, which have
+# come closest to the wait bounds, run on every seed before the others start.
 SWEEP_SEEDS ?= $(shell seq 101 130)
 SWEEP_TESTS ?= $(TOP_TESTS) share saturated isolation-smoke parked instances
+SWEEP_FIRST ?= stack stack-brief drain resume instances parked deepshare instmask drainweight backpressure outstanding
 SWEEP_DIR := $(BUILD)/sweep
 
 .PHONY: test-top-sweep
@@ -165,8 +167,9 @@ SWEEP_DIR := $(BUILD)/sweep
 test-top-sweep:
 	@mkdir -p $(HARNESS_BUILD) $(SWEEP_DIR)
 	$(TOP_BUILD)
-	@for s in $(SWEEP_SEEDS); do for t in $(SWEEP_TESTS); do echo "$$s $$t"; done; done | \
-	  xargs -P $(TEST_JOBS) -L 1 sh -c '$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+1 +test=$$1 +seed=$$0 \
+	@{ for s in $(SWEEP_SEEDS); do for t in $(filter $(SWEEP_FIRST),$(SWEEP_TESTS)); do echo "$$s $$t"; done; done; \
+	  for s in $(SWEEP_SEEDS); do for t in $(filter-out $(SWEEP_FIRST),$(SWEEP_TESTS)); do echo "$$s $$t"; done; done; } | \
+	  xargs -P $(TEST_JOBS) -L 1 sh -c '$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+1 +test=$$1 +seed=$$0 +long \
 	    +stated_bounds +verilator+error+limit+1000000 > $(SWEEP_DIR)/$$1-$$0.log 2>&1; echo $$? > $(SWEEP_DIR)/$$1-$$0.rc'
 	@pass=0; fail=0; \
 	for s in $(SWEEP_SEEDS); do for t in $(SWEEP_TESTS); do \
