@@ -292,8 +292,9 @@ test-top`` runs in CI, the full form runs with no option, and the long form
 test-top`` the long form is the full form. The tests that CI runs as their
 own targets in the full form (``stack``, ``capreset``, ``deepshare``,
 ``instmask``, ``outstanding`` and ``drainweight``) take more rays, rounds,
-windows or cycles under ``+long``, and the long form of ``stack-brief`` is
-that of ``stack``.
+windows or cycles under ``+long``, and so does ``counters``, which shares its
+traffic with ``outstanding``. The long form of ``stack-brief`` is that of
+``stack``.
 
 Every test target takes ``SEED=<n>`` to run its full form on another seed,
 for example ``make test-top-drain SEED=107``. ``make test-top-sweep`` runs
