@@ -425,7 +425,9 @@ A ray of context ``c`` is admitted only when all of these hold:
   ``JRT_SETUP_SHARE = 16``, where ``setup(c)`` counts the rays of ``c``
   admitted and not yet picked by the setup scheduler, together with its rays
   on the instance path,
-- ``setup(c) == 0``, or ``credit(c) >= W``.
+- ``setup(c) == 0``, or ``credit(c) >= W``,
+- commit's divide list holds fewer than ``JRT_COMMIT_HOLD`` jobs (see
+  `Hit commit`_).
 
 ``reserved(c)`` is never negative, so the second rule stops every admission
 while 224 slots are held, and 32 slots always stay free. A ray is on the
@@ -889,6 +891,11 @@ entry is held until the job's result has been taken. A finish that reads an
 empty HIT record ends as MISS without a divide. A culling refresh at a leaf
 end needs no divide and no entry (see `Culling distance`_).
 
+While the list holds ``JRT_COMMIT_HOLD = 24`` jobs or more, admission stops
+(see `Admission`_). The hold follows the list count with one cycle of delay.
+Setup then runs out of world rays, and the divider's arbitration gives commit
+every divide that setup does not ask for.
+
 The divider serves exactly three reciprocals per ray at setup and per
 instance entry, three quotients at the finish of a ray with a hit and three
 per any-hit candidate.
@@ -1229,8 +1236,15 @@ depend on the weights are given once.
      - None
      - None
      - 223 at 9 cycles, 2,007
-     - HIT lane turns, result port
+     - HIT lane turns, CAND writes, result ports
      - 2,016 plus pauses
+   * - Resume turn in commit
+     - Any
+     - None
+     - None
+     - None
+     - Every cycle with a triangle decision
+     - No bound
 
 The escalation ages in the table are the reset values. Escalation fires in
 normal operation where a weighted share cannot meet the bound by itself.
@@ -1340,17 +1354,29 @@ weights and ``ESC_AGE`` do not enter its row. A slot has at most one divide
 job and admission keeps at most 224 slots held, so at most 223 jobs are
 ahead of a waiting one. Each job takes three divides, and the divider gives
 commit half of its 6 divides per 9 cycles while setup is busy, so the list
-drains one job per 9 cycles. A job's wait counts from the cycle it joins the
-list to the cycle it takes an entry, and it is at most 223 times 9 cycles for
-the jobs ahead and 9 for a free entry, 2,016 cycles. The pauses are the
-cycles in which leaf issue or a resume holds the HIT read lane, so that the
-job ahead cannot read, and those in which every entry holds a result that
-its result port has not taken. The row closes within 511 cycles only while
-at most 55 jobs are ahead. The top-level tests stay well inside that, but
-when every triangle wins and parks on saturated leaf issue the list grows to
-hundreds of jobs. A resume waits for a cycle without a triangle decision,
-and no bound is stated for that wait, because leaf issue may send a triangle
-in every cycle.
+drains one job per 9 cycles, and one per 4.5 cycles once setup has nothing
+to divide. A job's wait counts from the cycle it joins the list to the cycle
+it takes an entry. The pauses are the cycles in which leaf issue or a resume
+holds the HIT read lane, those in which commit writes CAND, so that an any-hit
+job at the head cannot read, and those in which every entry holds a result
+that its result port has not taken.
+
+The row does not close within 511 cycles. It would need at most 55 jobs
+ahead at 9 cycles each, or 112 at 4.5 cycles, and any ray in flight past
+setup may join the list, so only a limit on the rays in flight could give
+that. The admission hold at ``JRT_COMMIT_HOLD`` jobs stops the list from
+growing through new admissions and lets it drain at the faster rate, but the
+rays already admitted still join. For example, with every hit parked on
+saturated cores the list holds up to 107 jobs.
+
+A resume has no row that closes either. It is decided in a cycle without a
+triangle decision, because both need the HIT write and the step port, and it
+reads HIT on the finish lane and the culling distance in cycles without leaf
+issue's own reads. Leaf issue may send a triangle in every cycle and does not
+leave a cycle for a resume, so the resume's wait has no bound. A bound needs
+the resume to be a path into leaf issue, picked in the wait order of the leaf
+paths and carried down the triangle pipe as an empty issue, so that it takes
+the HIT read, the culling read and the decision stage of its own issue slot.
 
 A minimum slot quota above the weighted share adds its extra rays to the
 older rays of every row. The held record rows hold only while admission

@@ -39,6 +39,9 @@ on a failure. ``make test`` runs all of them, several at a time.
      - Exact compares, ties, tmin and tmax boundaries, culling refresh,
        finish, park and resume, the divide list under saturated leaf issue
        and with every triangle parking
+   * - ``test-commit-bounds``
+     - The ``test-commit`` run with the divide list wait and a resume's wait
+       for the decision stage asserted against 511 cycles (known failing)
    * - ``test-leaf-pick``
      - Turns of leaf issue (``jrt_leaf_pick``) between the scheduler's pick,
        fill reissues and held records, with the line queue room back every

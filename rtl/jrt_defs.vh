@@ -40,6 +40,9 @@
 `define JRT_SLOT_SHARE       224
 `define JRT_SETUP_SHARE      16
 
+// Commit divide list jobs at which admission stops
+`define JRT_COMMIT_HOLD      24
+
 // External widths
 `define JRT_REQ_W            256
 `define JRT_RES_W            128

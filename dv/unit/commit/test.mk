@@ -24,6 +24,14 @@ test-commit: $(COMMIT_SIM) $(BOUND_SIM) $(RATIO_SIM)
 	$(RATIO_SIM) +seed+1 +pairs+200000
 	$(COMMIT_SIM) +verilator+rand+reset+2 +verilator+seed+1 +seed+1
 
+# The same run with the 511-cycle bounds of the divide list and of a resume's turn asserted
+UNIT_TESTS += test-commit-bounds
+
+.PHONY: test-commit-bounds
+
+test-commit-bounds: $(COMMIT_SIM)
+	$(COMMIT_SIM) +verilator+rand+reset+2 +verilator+seed+1 +seed+$(or $(SEED),1) +stated_bounds
+
 # More seeds and rounds, kept out of CI
 test-commit-sweep: $(COMMIT_SIM) $(BOUND_SIM) $(RATIO_SIM)
 	@set -e; for seed in $(COMMIT_SWEEP_SEEDS); do \

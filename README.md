@@ -358,18 +358,30 @@ reason.
   another context can hold more than its new share until its staged blocks
   leave, and a context at its AXI cap keeps them, so the new share is not
   available at once.
-- Commit's divide list drains at commit's half of the divider, one job per
-  9 cycles, so the budget's bound for a job in it is 2,016 cycles with 223
-  jobs ahead, and it meets the 511-cycle bound only while at most 55 jobs
-  are ahead. When every triangle wins and parks the list grows to 248 slots
-  and a job waits up to 1,540 cycles (`make test-commit`). A result port that
+- Commit's divide list misses the 511-cycle bound by capacity. Any ray in
+  flight past setup may join it, and it drains one job per 9 cycles while
+  setup is busy and one per 4.5 cycles while setup is idle, so its row of the
+  wait budget closes only with at most 55 jobs ahead, while 224 slots allow
+  223. Admission stops while the list holds 24 jobs or more
+  (`JRT_COMMIT_HOLD`). This keeps new rays from piling up behind a finishing
+  cohort, but it cannot help rays already admitted: with every hit parked the
+  list reaches 107 jobs and a job waits up to 386 cycles (`make
+  test-top-parked`), and `make test-commit-bounds` (listed in
+  `dv/known_failing.txt`), where 200 to 250 rays park at once with no
+  admission in front, fails with 248 jobs and 1,540 cycles. A result port that
   stops taking results keeps entries busy and stops the list for every
   context.
 - A resume is decided only in a cycle without a triangle decision, because
-  both use the HIT write and the step port, and leaf issue no longer leaves
-  such a cycle on purpose. With a triangle in every cycle that has a free
-  ray a resume waits up to 1,980 cycles (`make test-commit`). No bound is
-  stated for that wait.
+  both use the HIT write and the step port, and it reads HIT and the culling
+  distance only in cycles without leaf issue's own reads. Leaf issue may send
+  a triangle in every cycle, so with a triangle in every cycle that has a free
+  ray a resume waits up to 1,980 cycles (`make test-commit`), and `make
+  test-commit-bounds` fails on it. No bound is stated. A short queue of
+  deferred triangle decisions in commit, which let a resume go first, left
+  the wait at 1,957 cycles, because the queue stays full while a triangle
+  comes in every cycle. A bound needs the resume to be one of the paths into
+  leaf issue, so that its HIT read, culling read and decision use an issue
+  slot of its own, and leaf issue has no such path.
 - A context's miss-wait list is served from its head. A head waiting for a
   way holds back the rays behind it, and only the head is compared with the
   MSHRs for a line that went pending. Across contexts, waiters are woken in
@@ -402,14 +414,14 @@ reason.
   so the box pipe issues only 0.74 per cycle, setup is the busy resource, and
   box shares follow the admissions rather than the box scheduler. Weights 15,
   15, 15 and 1 stay within 0.32%.
-- `make measure-wait` misses the 511-cycle bound with weights 15, 15, 15 and
-  1, because commit's divide list holds a finishing ray for up to 591 cycles
-  (`commit-list: finish max` of `jrt_hit_commit_chk`, 938 on an earlier
-  commit). Every scheduler path stays within the bound in that run (setup
-  262, box 241, leaf 22). The specification's commit row allows 2,016 cycles
-  plus pauses, which is itself past the bound, while the architecture
-  expects commit to meet it by capacity and order. The measurements judge
-  every path, commit's divide list included, against 511 cycles.
+- `make measure-wait` with weights 15, 15, 15 and 1 held a finishing ray on
+  commit's divide list for up to 591 cycles before the admission hold
+  (`commit-list: finish max` of `jrt_hit_commit_chk`), and holds it for up
+  to 156 cycles with the hold, so that case passes on its seed (box 241,
+  setup 257 and leaf 22 cycles). The specification's commit row still allows
+  2,016 cycles plus pauses (see the divide list above), so the pass rests on
+  the load of the measurement and not on a stated bound. The measurements
+  judge every path, commit's divide list included, against 511 cycles.
 - `make test-top-sweep` was run on seeds 101 and 102, on the RTL before the
   wait-order change, and 4 of 32 and 5 of 34 runs pass. Every run with leaf
   traffic fails `leaf_line_queue_pause` (see above). The 511-cycle bound
