@@ -387,7 +387,7 @@ Review after the second integration
        every candidate ignored, on saturated cores, with the leaf issue rate
        and the finish and resume waits of the commit checker printed) and
        ``make test-top-resume-wait``. Admission stops while the list holds 24
-       jobs or more, and a finishing ray then waits up to 156 cycles with
+       jobs or more, and a finishing ray then waits up to 149 cycles with
        weights 15, 15, 15 and 1 in ``make measure-wait`` (591 without the
        hold). The commit row itself stays past 511, and ``make
        test-commit-bounds``, which asserts 511 cycles for the list and for a

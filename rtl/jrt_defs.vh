@@ -40,8 +40,9 @@
 `define JRT_SLOT_SHARE       224
 `define JRT_SETUP_SHARE      16
 
-// Commit divide list jobs at which admission stops
+// Commit divide list jobs at which admission stops, and below which it goes on
 `define JRT_COMMIT_HOLD      24
+`define JRT_COMMIT_RELEASE   8
 
 // External widths
 `define JRT_REQ_W            256

@@ -9,7 +9,8 @@
 module jrt_hit_commit #(
     parameter JOBS    = 32,
     parameter JOB_W   = 5,
-    parameter HOLD_AT = `JRT_COMMIT_HOLD
+    parameter HOLD_AT = `JRT_COMMIT_HOLD,
+    parameter RELEASE = `JRT_COMMIT_RELEASE
 ) (
     input clk,
     input rst_n,
@@ -135,7 +136,7 @@ module jrt_hit_commit #(
     output [             31:0] m_res_inst,
     output                     m_res_front,
 
-    // Divide list at HOLD_AT jobs or more, toward admission
+    // Divide list long, from HOLD_AT jobs until it falls below RELEASE, toward admission
     output m_hold
 );
 
@@ -417,14 +418,18 @@ module jrt_hit_commit #(
   );
 
   // Admission stops while the list is long. Setup then runs dry and leaves every divide to
-  // commit, which doubles the rate at which the list drains.
+  // commit, which doubles the rate at which the list drains. The hold lasts until the list
+  // is nearly empty, because each release lets every context with an empty setup list in
+  // without credit, which favours the light contexts if it happens often.
   reg hold_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       hold_reg <= 1'b0;
-    end else begin
-      hold_reg <= list_count >= HOLD_AT[`JRT_SLOT_W:0];
+    end else if (list_count >= HOLD_AT[`JRT_SLOT_W:0]) begin
+      hold_reg <= 1'b1;
+    end else if (list_count < RELEASE[`JRT_SLOT_W:0]) begin
+      hold_reg <= 1'b0;
     end
   end
 

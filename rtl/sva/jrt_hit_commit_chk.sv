@@ -3,7 +3,8 @@
 module jrt_hit_commit_chk #(
     parameter JOBS    = 32,
     parameter JOB_W   = 5,
-    parameter HOLD_AT = `JRT_COMMIT_HOLD
+    parameter HOLD_AT = `JRT_COMMIT_HOLD,
+    parameter RELEASE = `JRT_COMMIT_RELEASE
 ) (
     input                      clk,
     input                      rst_n,
@@ -185,10 +186,18 @@ module jrt_hit_commit_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !stated_bounds) resume_wait_reg <= 32'd511)
   else $error("bound-check: resume waited %0d cycles for commit", resume_wait_reg);
 
-  // Admission is held only while the list is long
-  hold_follows_list :
+  // Admission is held from HOLD_AT jobs until the list falls below RELEASE
+  hold_rises :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_hold |-> $past(ring_count_reg) >= HOLD_AT[SLOT_W:0]);
+    ring_count_reg >= HOLD_AT[SLOT_W:0] |=> m_hold);
+
+  hold_falls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_count_reg < RELEASE[SLOT_W:0] |=> !m_hold);
+
+  hold_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_hold && ring_count_reg >= RELEASE[SLOT_W:0] |=> m_hold);
 
   final begin
     $display("commit-list: finish max=%0d anyhit max=%0d length max=%0d resume max=%0d",
@@ -278,7 +287,8 @@ endmodule
 bind jrt_hit_commit jrt_hit_commit_chk #(
     .JOBS   (JOBS),
     .JOB_W  (JOB_W),
-    .HOLD_AT(HOLD_AT)
+    .HOLD_AT(HOLD_AT),
+    .RELEASE(RELEASE)
 ) u_hit_commit_chk (
     .clk            (clk),
     .rst_n          (rst_n),
