@@ -1364,10 +1364,10 @@ that its result port has not taken.
 The row does not close within 511 cycles. It would need at most 55 jobs
 ahead at 9 cycles each, or 112 at 4.5 cycles, and any ray in flight past
 setup may join the list, so only a limit on the rays in flight could give
-that. Commit's hold of admission stops the list from
-growing through new admissions and lets it drain at the faster rate, but the
-rays already admitted still join. For example, with every hit parked on
-saturated cores the list holds up to 106 jobs.
+that. Commit's hold of admission stops the list from growing through new
+admissions and lets it drain at the faster rate, but the rays already
+admitted still join. For example, with every hit parked on saturated cores
+the list holds up to 106 jobs.
 
 A resume has no row that closes either. It is decided in a cycle without a
 triangle decision, because both need the HIT write and the step port, and it
