@@ -386,12 +386,10 @@ Review after the second integration
        test-top-parked`` (non-opaque rays on leaves of four triangles with
        every candidate ignored, on saturated cores, with the leaf issue rate
        and the finish and resume waits of the commit checker printed) and
-       ``make test-top-resume-wait``. Admission stops while the list holds 24
-       jobs or more, and a finishing ray then waits up to 149 cycles with
-       weights 15, 15, 15 and 1 in ``make measure-wait`` (591 without the
-       hold). The commit row itself stays past 511, and ``make
-       test-commit-bounds``, which asserts 511 cycles for the list and for a
-       resume, is known failing
+       ``make test-top-resume-wait``. The commit divide list holds a finishing
+       ray for up to 591 cycles in ``make measure-wait``, inside the commit
+       row but past 511, and ``make test-commit-bounds``, which asserts 511
+       cycles for the list and for a resume, is known failing
    * - RV07
      - Weights 1 and 15 with staging shares of 2 and 23 blocks. Staged writes
        rotate over blocks, so context 0's two blocks wait behind up to 24

@@ -425,8 +425,7 @@ A ray of context ``c`` is admitted only when all of these hold:
   ``JRT_SETUP_SHARE = 16``, where ``setup(c)`` counts the rays of ``c``
   admitted and not yet picked by the setup scheduler, together with its rays
   on the instance path,
-- ``setup(c) == 0``, or ``credit(c) >= W``,
-- commit does not hold admission (see `Hit commit`_).
+- ``setup(c) == 0``, or ``credit(c) >= W``.
 
 ``reserved(c)`` is never negative, so the second rule stops every admission
 while 224 slots are held, and 32 slots always stay free. A ray is on the
@@ -889,12 +888,6 @@ the numerators from HIT for a finish or from CAND for an any-hit record. The
 entry is held until the job's result has been taken. A finish that reads an
 empty HIT record ends as MISS without a divide. A culling refresh at a leaf
 end needs no divide and no entry (see `Culling distance`_).
-
-Commit holds admission (see `Admission`_) from the cycle after its list
-reaches ``JRT_COMMIT_HOLD = 24`` jobs until the cycle after the list falls
-below ``JRT_COMMIT_RELEASE = 8`` jobs. Setup then runs out of world rays, and
-the divider's arbitration gives commit every divide that setup does not ask
-for.
 
 The divider serves exactly three reciprocals per ray at setup and per
 instance entry, three quotients at the finish of a ray with a hit and three
@@ -1364,10 +1357,9 @@ that its result port has not taken.
 The row does not close within 511 cycles. It would need at most 55 jobs
 ahead at 9 cycles each, or 112 at 4.5 cycles, and any ray in flight past
 setup may join the list, so only a limit on the rays in flight could give
-that. Commit's hold of admission stops the list from growing through new
-admissions and lets it drain at the faster rate, but the rays already
-admitted still join. For example, with every hit parked on saturated cores
-the list holds up to 106 jobs.
+that. For example, with every hit parked on saturated cores the list holds up
+to 111 jobs. Stopping admission while the list is long does not bound it
+either, because the rays already admitted still join.
 
 A resume has no row that closes either. It is decided in a cycle without a
 triangle decision, because both need the HIT write and the step port, and it

@@ -40,10 +40,6 @@
 `define JRT_SLOT_SHARE       224
 `define JRT_SETUP_SHARE      16
 
-// Commit divide list jobs at which admission stops, and below which it goes on
-`define JRT_COMMIT_HOLD      24
-`define JRT_COMMIT_RELEASE   8
-
 // External widths
 `define JRT_REQ_W            256
 `define JRT_RES_W            128

@@ -7,10 +7,8 @@
 // any-hit record leaves only its kind and a place on the divide list (jrt_hit_list), and a
 // job entry is taken when the list head starts and reads its numerators from HIT or CAND.
 module jrt_hit_commit #(
-    parameter JOBS    = 32,
-    parameter JOB_W   = 5,
-    parameter HOLD_AT = `JRT_COMMIT_HOLD,
-    parameter RELEASE = `JRT_COMMIT_RELEASE
+    parameter JOBS  = 32,
+    parameter JOB_W = 5
 ) (
     input clk,
     input rst_n,
@@ -134,10 +132,7 @@ module jrt_hit_commit #(
     output [             31:0] m_res_v,
     output [             31:0] m_res_prim,
     output [             31:0] m_res_inst,
-    output                     m_res_front,
-
-    // Divide list long, from HOLD_AT jobs until it falls below RELEASE, toward admission
-    output m_hold
+    output                     m_res_front
 );
 
   localparam [1:0] STEP_NEXT = 2'd0;
@@ -402,7 +397,6 @@ module jrt_hit_commit #(
   wire list_ready;
   wire [`JRT_SLOT_W-1:0] list_slot;
   wire list_kind;
-  wire [`JRT_SLOT_W:0] list_count;
 
   jrt_hit_list u_list (
       .clk         (clk),
@@ -413,27 +407,8 @@ module jrt_hit_commit #(
       .m_valid     (list_valid),
       .m_ready     (list_ready),
       .m_slot      (list_slot),
-      .m_kind      (list_kind),
-      .m_count     (list_count)
+      .m_kind      (list_kind)
   );
-
-  // Admission stops while the list is long. Setup then runs dry and leaves every divide to
-  // commit, which doubles the rate at which the list drains. The hold lasts until the list
-  // is nearly empty, because each release lets every context with an empty setup list in
-  // without credit, which favours the light contexts if it happens often.
-  reg hold_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hold_reg <= 1'b0;
-    end else if (list_count >= HOLD_AT[`JRT_SLOT_W:0]) begin
-      hold_reg <= 1'b1;
-    end else if (list_count < RELEASE[`JRT_SLOT_W:0]) begin
-      hold_reg <= 1'b0;
-    end
-  end
-
-  assign m_hold = hold_reg;
 
   // Job table state
   reg [JOBS-1:0] busy_reg;

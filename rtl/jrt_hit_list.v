@@ -17,8 +17,7 @@ module jrt_hit_list (
     output                   m_valid,
     input                    m_ready,
     output [`JRT_SLOT_W-1:0] m_slot,
-    output                   m_kind,
-    output [  `JRT_SLOT_W:0] m_count
+    output                   m_kind
 );
 
   localparam NUM_SLOTS = `JRT_NUM_SLOTS;
@@ -34,7 +33,6 @@ module jrt_hit_list (
   assign m_valid = count_reg != {COUNT_W{1'b0}};
   assign m_slot  = head_reg;
   assign m_kind  = kind_reg[head_reg];
-  assign m_count = count_reg;
 
   // Joining order
   wire [SLOT_W-1:0] slot0 = s_join_slot[SLOT_W-1:0];

@@ -47,9 +47,6 @@ module jrt_intake (
     input [`JRT_CTX_W-1:0] s_issue_ctx,
     input                  s_world_valid,
 
-    // Commit's divide list is long
-    input s_hold,
-
     // Instance path, from the instance record to the object-space setup
     input                   s_inst_enter_valid,
     input [`JRT_SLOT_W-1:0] s_inst_enter_slot,
@@ -314,7 +311,7 @@ module jrt_intake (
       view_own = (run2_reg[c] && held_reg[c] < min2_reg[c]) ? (min2_reg[c] - held_reg[c]) : {CNT_W{1'b0}};
       view_margin = total_room + $signed({4'd0, view_own}) - $signed({3'd0, reserve_sum_reg}) +
           $signed({12'd0, reserve_dec_reg}) - $signed({12'd0, reserve_inc_reg});
-      view_next[c] = !s_hold & (held_reg[c] < max2_reg[c]) & (view_margin > 13'sd0) &
+      view_next[c] = (held_reg[c] < max2_reg[c]) & (view_margin > 13'sd0) &
                      (slot_product[c] < {5'd0, share_limit(weight2_reg[c])}) &
           ((setup_reg[c] == {CNT_W{1'b0}}) | ((view_setup_product < {5'd0, weight2_reg[c], 4'd0}) &
                                               (credit_reg[c] >= {2'b0, weight_sum2_reg})));
@@ -479,10 +476,8 @@ module jrt_intake (
 
   // The reserved count is never negative, so the reservation compare also
   // stops admission at 224 slots held in all
-  wire ok_alone = below_max_alone & reserve_alone & share_alone & setup_alone & credit_alone &
-      !s_hold;
-  wire ok_after = below_max_after & reserve_after & share_after & setup_after & credit_after &
-      !s_hold;
+  wire ok_alone = below_max_alone & reserve_alone & share_alone & setup_alone & credit_alone;
+  wire ok_after = below_max_after & reserve_after & share_after & setup_after & credit_after;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -510,7 +510,6 @@ module jrt_top (
   wire [SLOT_W-1:0] path_object_slot;
   wire free_valid;
   wire [SLOT_W-1:0] free_slot;
-  wire commit_hold;
 
   jrt_intake u_intake (
       .clk               (clk),
@@ -540,7 +539,6 @@ module jrt_top (
       .s_issue_valid     (setup_issue_valid),
       .s_issue_ctx       (setup_issue_ctx),
       .s_world_valid     (setup_world_valid),
-      .s_hold            (commit_hold),
       .s_inst_enter_valid(path_enter_valid),
       .s_inst_enter_slot (path_enter_slot),
       .s_inst_exit_valid (path_exit_valid),
@@ -2070,8 +2068,7 @@ module jrt_top (
       .m_res_v         (res_v),
       .m_res_prim      (res_prim),
       .m_res_inst      (res_inst),
-      .m_res_front     (res_front),
-      .m_hold          (commit_hold)
+      .m_res_front     (res_front)
   );
 
   // Best hit and parked candidate records

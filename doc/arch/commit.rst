@@ -126,21 +126,6 @@ commit's share of the divider, about one job per 9 cycles while setup keeps
 its half of the pool busy. The wait budget of the specification gives the
 bound.
 
-Commit also asks admission to stop (``m_hold``) once the list holds
-``HOLD_AT`` jobs (24, ``JRT_COMMIT_HOLD``), and keeps asking until it falls
-below ``RELEASE`` jobs (8, ``JRT_COMMIT_RELEASE``). The request is a register
-on the list count, so it rises and falls a cycle after the count. With no new
-rays, setup runs out of work and the pool gives commit the divides that setup
-would have taken, so the list drains at up to one job per 4.5 cycles. The hold
-keeps finishing cohorts from piling up behind each other. It lasts until the
-list is nearly empty because every release lets each context whose setup list
-ran dry in without pacing credit, and frequent short holds would favour the
-light contexts that way.
-With weights 15, 15, 15 and 1 on saturated cores a finishing ray waited up to
-591 cycles before the hold and waits up to 149 with it (``make
-measure-wait``). It cannot help rays that are already admitted, so with every
-hit parked the list still reaches about a hundred jobs.
-
 Culling bound
 ^^^^^^^^^^^^^
 

@@ -1,10 +1,8 @@
 // Decision, divide list, handshake and quotient checks for jrt_hit_commit
 `include "jrt_defs.vh"
 module jrt_hit_commit_chk #(
-    parameter JOBS    = 32,
-    parameter JOB_W   = 5,
-    parameter HOLD_AT = `JRT_COMMIT_HOLD,
-    parameter RELEASE = `JRT_COMMIT_RELEASE
+    parameter JOBS  = 32,
+    parameter JOB_W = 5
 ) (
     input                      clk,
     input                      rst_n,
@@ -42,7 +40,6 @@ module jrt_hit_commit_chk #(
     input [              31:0] m_res_prim,
     input [              31:0] m_res_inst,
     input                      m_res_front,
-    input                      m_hold,
     input                      cmp_valid,
     input                      join_valid_reg,
     input                      join_kind_reg,
@@ -166,15 +163,9 @@ module jrt_hit_commit_chk #(
 
   // The 511-cycle bound on the list and on a resume's turn, asserted with +stated_bounds
   reg stated_bounds;
-  reg [63:0] hold_cycles_reg;
 
   initial begin
-    stated_bounds   = $test$plusargs("stated_bounds");
-    hold_cycles_reg = 64'd0;
-  end
-
-  always @(posedge clk) begin
-    if (rst_n && m_hold) hold_cycles_reg <= hold_cycles_reg + 64'd1;
+    stated_bounds = $test$plusargs("stated_bounds");
   end
 
   commit_list_row_511 :
@@ -186,23 +177,9 @@ module jrt_hit_commit_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !stated_bounds) resume_wait_reg <= 32'd511)
   else $error("bound-check: resume waited %0d cycles for commit", resume_wait_reg);
 
-  // Admission is held from HOLD_AT jobs until the list falls below RELEASE
-  hold_rises :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ring_count_reg >= HOLD_AT[SLOT_W:0] |=> m_hold);
-
-  hold_falls :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ring_count_reg < RELEASE[SLOT_W:0] |=> !m_hold);
-
-  hold_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_hold && ring_count_reg >= RELEASE[SLOT_W:0] |=> m_hold);
-
   final begin
     $display("commit-list: finish max=%0d anyhit max=%0d length max=%0d resume max=%0d",
              finish_max_reg, anyhit_max_reg, length_max_reg, resume_max_reg);
-    $display("commit-hold: cycles=%0d", hold_cycles_reg);
   end
 
   candidate_det_nonzero :
@@ -285,10 +262,8 @@ module jrt_hit_commit_chk #(
 endmodule
 
 bind jrt_hit_commit jrt_hit_commit_chk #(
-    .JOBS   (JOBS),
-    .JOB_W  (JOB_W),
-    .HOLD_AT(HOLD_AT),
-    .RELEASE(RELEASE)
+    .JOBS (JOBS),
+    .JOB_W(JOB_W)
 ) u_hit_commit_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -326,7 +301,6 @@ bind jrt_hit_commit jrt_hit_commit_chk #(
     .m_res_prim     (m_res_prim),
     .m_res_inst     (m_res_inst),
     .m_res_front    (m_res_front),
-    .m_hold         (m_hold),
     .cmp_valid      (cmp_valid),
     .join_valid_reg (join_valid_reg),
     .join_kind_reg  (join_kind_reg),

@@ -603,7 +603,6 @@ void Bench::step() {
     }
   }
   t.s_world_valid = t.s_issue_valid;
-  t.s_hold = 0;
 
   // Instance path events, directed or random, on issued slots
   if (live) {

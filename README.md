@@ -362,14 +362,17 @@ reason.
   flight past setup may join it, and it drains one job per 9 cycles while
   setup is busy and one per 4.5 cycles while setup is idle, so its row of the
   wait budget closes only with at most 55 jobs ahead, while 224 slots allow
-  223. Admission stops once the list holds 24 jobs (`JRT_COMMIT_HOLD`) until
-  it falls below 8 (`JRT_COMMIT_RELEASE`). This keeps new rays from piling up
-  behind a finishing cohort, but it cannot help rays already admitted: with
-  every hit parked the list reaches 106 jobs and a job waits up to 380 cycles
-  (`make test-top-parked`, 402 before the hold), and `make
-  test-commit-bounds` (listed in `dv/known_failing.txt`), where 200 to 250
-  rays park at once with no admission in front, fails with 248 jobs and 1,540
-  cycles. A result port that stops taking results keeps entries busy and
+  223. With every hit parked the list reaches 111 jobs and a job waits up to
+  402 cycles (`make test-top-parked`), and `make test-commit-bounds` (listed
+  in `dv/known_failing.txt`), where 200 to 250 rays park at once with no
+  admission in front, fails with 248 jobs and 1,540 cycles. Stopping
+  admission from 24 jobs on the list until it fell below 8 was tried. It cut
+  the finishing wait of `make measure-wait` with weights 15, 15, 15 and 1
+  from 591 to 149 cycles and that of `make test-top-parked` from 402 to 380,
+  but it held admission in 126,312 of 128,952 cycles of `make
+  measure-throughput`, where the list still reached 198 jobs, and the box
+  rate fell to 0.732 box-node tests per cycle against 0.8, so it is not in
+  the RTL. A result port that stops taking results keeps entries busy and
   stops the list for every context.
 - A resume is decided only in a cycle without a triangle decision, because
   both use the HIT write and the step port, and it reads HIT and the culling
@@ -414,19 +417,14 @@ reason.
   so the box pipe issues only 0.74 per cycle, setup is the busy resource, and
   box shares follow the admissions rather than the box scheduler. Weights 15,
   15, 15 and 1 stay within 0.32%.
-- `make measure-wait` with weights 15, 15, 15 and 1 held a finishing ray on
-  commit's divide list for up to 591 cycles before the admission hold
-  (`commit-list: finish max` of `jrt_hit_commit_chk`), and holds it for up
-  to 149 cycles with the hold, so that case passes on its seed (box 241,
-  setup 257 and leaf 22 cycles). The specification's commit row still allows
-  2,016 cycles plus pauses (see the divide list above), so the pass rests on
-  the load of the measurement and not on a stated bound. The measurements
-  judge every path, commit's divide list included, against 511 cycles. The
-  hold is on for 466 of the run's 50,032 cycles, and while it lasts the heavy
-  contexts' box lists run lower than the light one's, so the weight-1 context
-  gets 0.0264 of the box issues against its share of 0.0217 (0.0235 before
-  the hold). `make measure-fairness` is not affected, because its lists never
-  reach the hold.
+- `make measure-wait` misses the 511-cycle bound with weights 15, 15, 15 and
+  1, because commit's divide list holds a finishing ray for up to 591 cycles
+  (`commit-list: finish max` of `jrt_hit_commit_chk`, 938 on an earlier
+  commit). Every scheduler path stays within the bound in that run (setup
+  262, box 241, leaf 22). The specification's commit row allows 2,016 cycles
+  plus pauses, which is itself past the bound (see the divide list above).
+  The measurements judge every path, commit's divide list included, against
+  511 cycles.
 - `make test-top-sweep` was run on seeds 101 and 102, on the RTL before the
   wait-order change, and 4 of 32 and 5 of 34 runs pass. Every run with leaf
   traffic fails `leaf_line_queue_pause` (see above). The 511-cycle bound
