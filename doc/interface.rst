@@ -1228,9 +1228,9 @@ depend on the weights are given once.
      - Any
      - None
      - None
-     - 223 at 9 cycles, 2,007
+     - 223 at 6 cycles, 1,338
      - HIT lane turns, CAND writes, result ports
-     - 2,016 plus pauses
+     - 1,344 plus pauses
    * - Resume turn in commit
      - Any
      - None
@@ -1346,16 +1346,17 @@ The commit divide list is one first-in first-out list for all contexts, so
 weights and ``ESC_AGE`` do not enter its row. A slot has at most one divide
 job and admission keeps at most 224 slots held, so at most 223 jobs are
 ahead of a waiting one. Each job takes three divides, and the divider gives
-commit half of its 6 divides per 9 cycles while setup is busy, so the list
-drains one job per 9 cycles, and one per 4.5 cycles once setup has nothing
+commit every other divide of its one per cycle while setup is busy, so the
+list drains one job per 6 cycles, and one per 3 cycles once setup has nothing
 to divide. A job's wait counts from the cycle it joins the list to the cycle
-it takes an entry. The pauses are the cycles in which leaf issue or a resume
-holds the HIT read lane, those in which commit writes CAND, so that an any-hit
-job at the head cannot read, and those in which every entry holds a result
-that its result port has not taken.
+it takes an entry, and it is at most 223 times 6 cycles for the jobs ahead
+and 6 for a free entry, 1,344 cycles. The pauses are the cycles in which leaf
+issue or a resume holds the HIT read lane, those in which commit writes CAND,
+so that an any-hit job at the head cannot read, and those in which every
+entry holds a result that its result port has not taken.
 
-The row does not close within 511 cycles. It would need at most 55 jobs
-ahead at 9 cycles each, or 112 at 4.5 cycles, and any ray in flight past
+The row does not close within 511 cycles. It would need at most 84 jobs
+ahead at 6 cycles each, or 168 at 3 cycles, and any ray in flight past
 setup may join the list, so only a limit on the rays in flight could give
 that. For example, with every hit parked on saturated cores the list holds up
 to 111 jobs. Stopping admission while the list is long does not bound it

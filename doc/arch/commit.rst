@@ -122,7 +122,7 @@ entry is done when its third quotient is back.
 
 A job's wait in the list is the time the jobs ahead of it take to start. A job
 holds its entry only from its start to its result, so the list drains at
-commit's share of the divider, about one job per 9 cycles while setup keeps
+commit's share of the divider, about one job per 6 cycles while setup keeps
 its half of the pool busy. The wait budget of the specification gives the
 bound.
 

@@ -359,10 +359,10 @@ reason.
   leave, and a context at its AXI cap keeps them, so the new share is not
   available at once.
 - Commit's divide list misses the 511-cycle bound by capacity. Any ray in
-  flight past setup may join it, and it drains one job per 9 cycles while
-  setup is busy and one per 4.5 cycles while setup is idle, so its row of the
-  wait budget closes only with at most 55 jobs ahead, while 224 slots allow
-  223. With every hit parked the list reaches 111 jobs and a job waits up to
+  flight past setup may join it, and it drains one job per 6 cycles while
+  setup is busy and one per 3 cycles while setup is idle, so its row of the
+  wait budget (1,344 cycles plus pauses) closes only with at most 84 jobs
+  ahead, while 224 slots allow 223. With every hit parked the list reaches 111 jobs and a job waits up to
   402 cycles (`make test-top-parked`), and `make test-commit-bounds` (listed
   in `dv/known_failing.txt`), where 200 to 250 rays park at once with no
   admission in front, fails with 248 jobs and 1,540 cycles. Stopping
@@ -421,8 +421,9 @@ reason.
   1, because commit's divide list holds a finishing ray for up to 591 cycles
   (`commit-list: finish max` of `jrt_hit_commit_chk`, 938 on an earlier
   commit). Every scheduler path stays within the bound in that run (setup
-  262, box 241, leaf 22). The specification's commit row allows 2,016 cycles
-  plus pauses, which is itself past the bound (see the divide list above).
+  262, box 241, leaf 22). The specification's commit row allows 1,344 cycles
+  plus pauses (2,016 before the row took the divider's rate of one divide
+  per cycle), which is itself past the bound (see the divide list above).
   The measurements judge every path, commit's divide list included, against
   511 cycles.
 - `make test-top-sweep` was run on seeds 101 and 102, on the RTL before the
