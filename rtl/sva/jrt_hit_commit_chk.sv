@@ -161,6 +161,22 @@ module jrt_hit_commit_chk #(
   list_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n) list_valid == (ring_count_reg != 0));
 
+  // The 511-cycle bound on the list and on a resume's turn, asserted with +stated_bounds
+  reg stated_bounds;
+
+  initial begin
+    stated_bounds = $test$plusargs("stated_bounds");
+  end
+
+  commit_list_row_511 :
+  assert property (@(posedge clk) disable iff (!rst_n || !stated_bounds)
+    start_take |-> list_wait <= 32'd511)
+  else $error("bound-check: commit divide list wait %0d cycles, slot %0d", list_wait, list_slot);
+
+  resume_turn_511 :
+  assert property (@(posedge clk) disable iff (!rst_n || !stated_bounds) resume_wait_reg <= 32'd511)
+  else $error("bound-check: resume waited %0d cycles for commit", resume_wait_reg);
+
   final begin
     $display("commit-list: finish max=%0d anyhit max=%0d length max=%0d resume max=%0d",
              finish_max_reg, anyhit_max_reg, length_max_reg, resume_max_reg);

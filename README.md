@@ -358,18 +358,33 @@ reason.
   another context can hold more than its new share until its staged blocks
   leave, and a context at its AXI cap keeps them, so the new share is not
   available at once.
-- Commit's divide list drains at commit's half of the divider, one job per
-  9 cycles, so the budget's bound for a job in it is 2,016 cycles with 223
-  jobs ahead, and it meets the 511-cycle bound only while at most 55 jobs
-  are ahead. When every triangle wins and parks the list grows to 248 slots
-  and a job waits up to 1,540 cycles (`make test-commit`). A result port that
-  stops taking results keeps entries busy and stops the list for every
-  context.
+- Commit's divide list misses the 511-cycle bound by capacity. Any ray in
+  flight past setup may join it, and it drains one job per 6 cycles while
+  setup is busy and one per 3 cycles while setup is idle, so its row of the
+  wait budget (1,344 cycles plus pauses) closes only with at most 84 jobs
+  ahead, while 224 slots allow 223. With every hit parked the list reaches 111 jobs and a job waits up to
+  402 cycles (`make test-top-parked`), and `make test-commit-bounds` (listed
+  in `dv/known_failing.txt`), where 200 to 250 rays park at once with no
+  admission in front, fails with 248 jobs and 1,540 cycles. Stopping
+  admission from 24 jobs on the list until it fell below 8 was tried. It cut
+  the finishing wait of `make measure-wait` with weights 15, 15, 15 and 1
+  from 591 to 149 cycles and that of `make test-top-parked` from 402 to 380,
+  but it held admission in 126,312 of 128,952 cycles of `make
+  measure-throughput`, where the list still reached 198 jobs, and the box
+  rate fell to 0.732 box-node tests per cycle against 0.8, so it is not in
+  the RTL. A result port that stops taking results keeps entries busy and
+  stops the list for every context.
 - A resume is decided only in a cycle without a triangle decision, because
-  both use the HIT write and the step port, and leaf issue no longer leaves
-  such a cycle on purpose. With a triangle in every cycle that has a free
-  ray a resume waits up to 1,980 cycles (`make test-commit`). No bound is
-  stated for that wait.
+  both use the HIT write and the step port, and it reads HIT and the culling
+  distance only in cycles without leaf issue's own reads. Leaf issue may send
+  a triangle in every cycle, so with a triangle in every cycle that has a free
+  ray a resume waits up to 1,980 cycles (`make test-commit`), and `make
+  test-commit-bounds` fails on it. No bound is stated. A short queue of
+  deferred triangle decisions in commit, which let a resume go first, left
+  the wait at 1,957 cycles, because the queue stays full while a triangle
+  comes in every cycle. A bound needs the resume to be one of the paths into
+  leaf issue, so that its HIT read, culling read and decision use an issue
+  slot of its own, and leaf issue has no such path.
 - A context's miss-wait list is served from its head. A head waiting for a
   way holds back the rays behind it, and only the head is compared with the
   MSHRs for a line that went pending. Across contexts, waiters are woken in
@@ -406,10 +421,11 @@ reason.
   1, because commit's divide list holds a finishing ray for up to 591 cycles
   (`commit-list: finish max` of `jrt_hit_commit_chk`, 938 on an earlier
   commit). Every scheduler path stays within the bound in that run (setup
-  262, box 241, leaf 22). The specification's commit row allows 2,016 cycles
-  plus pauses, which is itself past the bound, while the architecture
-  expects commit to meet it by capacity and order. The measurements judge
-  every path, commit's divide list included, against 511 cycles.
+  262, box 241, leaf 22). The specification's commit row allows 1,344 cycles
+  plus pauses (2,016 before the row took the divider's rate of one divide
+  per cycle), which is itself past the bound (see the divide list above).
+  The measurements judge every path, commit's divide list included, against
+  511 cycles.
 - `make test-top-sweep` was run on seeds 101 and 102, on the RTL before the
   wait-order change, and 4 of 32 and 5 of 34 runs pass. Every run with leaf
   traffic fails `leaf_line_queue_pause` (see above). The 511-cycle bound
