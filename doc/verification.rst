@@ -477,9 +477,9 @@ Outcomes
        be waived.
    * - not decided
      - The copy did not build, the test stopped without a failing check (a
-       crash, or a generator that could not run), the test ran past its
-       wall-clock limit (20 minutes, and an hour for ``test-top``), the line
-       is gone or the proof failed.
+       crash, or a generator that could not run), the test or proof ran past
+       its wall-clock limit (20 minutes, and an hour for ``test-top``), the
+       line is gone or the proof failed.
 
 Both targets print one line per row with its outcome and time, write
 ``results.tsv`` in their build folder and end with the count of each
@@ -550,9 +550,10 @@ Equivalent mutants
 ~~~~~~~~~~~~~~~~~~
 
 A mutant whose fault cannot change the design's behaviour gets its reason
-in the table and a proof in ``dv/mutants/``, named after the row. The script
-runs the proof in place of the test and counts the row as proved equivalent
-only when the proof succeeds. ``dv/mutants/M03.eqy`` checks the operand unpack of the
+in the table and a proof in ``dv/mutants/``, named after the row. A proof is
+an eqy script (``.eqy``), a Yosys script (``.ys``) or a SymbiYosys job
+(``.sby``). The script runs the proof in place of the test and counts the
+row as proved equivalent only when the proof succeeds. ``dv/mutants/M03.eqy`` checks the operand unpack of the
 divider with the mutant's ``jrt_lzc`` against the design. It matches only
 the ports, so eqy solves one combinational partition per output with the
 SAT strategy, in a few seconds instead of the ten minutes of one partition
@@ -611,6 +612,36 @@ queue's users take ``m_slot`` only while ``m_valid`` is high, or use it as a
 control read address whose data is then unused. The proof takes about a
 minute.
 
+M125 resets the scheduler's first escalation candidate (``first_valid_reg``
+in ``jrt_sched``) to valid. The register is read only in the first cycle
+after reset, and then ``s_ready`` is low at every instance, because each
+instance's ready bits come from ``jrt_ready_lists`` counts that reset to
+zero (the box family ORs the box and deep lists' bits). No context is wanted,
+so the candidate is dropped either way. ``dv/mutants/M125.sby`` puts both
+copies inside ``jrt_sched_started``, a wrapper that holds ``s_ready`` low in
+the first cycle after reset, and ``jrt_sched_miter`` starts them in reset
+and asserts that every output agrees. PDR proves it in about three minutes
+of CPU time. Against a copy that loads the candidate as valid in every cycle
+the job fails within a minute, as it should. We first tried Yosys's
+temporal induction (``sat -tempinduct``) with every register exposed, but
+its base case also passed against that broken copy, so we do not use it.
+
+M134 sets the default index of ``jrt_setup_pick`` to all ones. The index
+differs only while no request bit is set, and then no setup entry is free,
+``s_ready`` is low and ``jrt_setup`` takes no ray. ``dv/mutants/M134.ys``
+compares ``jrt_setup_pick_found`` (the pick at setup's size of eight, with
+the index shown only while ``m_found`` is high) on both sides by SAT.
+
+M92, M94 and M95 are in the RAM wrappers. ``jrt_ram_sp`` is used only at
+256 words of 256 bits (REQ and CAND of the ray buffer), where one macro row
+holds the whole depth, so the row decode that M94 and M95 change is never
+elaborated. M92 takes the padded branch of ``jrt_ram_1r1w`` when the tiles
+are exactly as wide as the data, and the pad is then empty.
+``dv/mutants/M92.ys``, ``M94.ys`` and ``M95.ys`` prove the wrappers at
+that size with the macros as black boxes. M92's proof covers the ray buffer's
+size only. The other sizes either pad in both copies or have no pad, so the
+same argument holds, but no proof was run for them.
+
 Waived mutants
 ~~~~~~~~~~~~~~
 
@@ -623,8 +654,12 @@ M109 resets intake's ``reserve_dec_reg`` to 1 instead of 0. It survives
 admission of the cycle before, and its reset value is read only in the first
 cycle after reset, when no admission is in stage 1 or 2, nothing is reserved
 and 224 slots are below the total, so one more slot of margin changes no
-compare. An induction over the whole unit would need that invariant, and no
-proof was written.
+compare. An induction over the whole unit would need that invariant. A
+SymbiYosys PDR job in the style of M125, with both copies started from their
+reset state, was tried on the whole unit and stopped after four minutes, still
+in its netlist preparation (two copies of the 256-slot unit), so the row stays
+waived. A proof cut to the compares of the first cycle after reset would need
+the unit's reset state as an assumption and has not been written.
 
 M80 resets the leaf issue timestamp (``now_reg`` in ``jrt_leaf_pick``) to
 all ones. The timestamp is read only as the age ``now_reg`` minus a stamp
