@@ -4,4 +4,6 @@ rtl/fakeregfile_64x64.v
 rtl/fakeregfile_128x64.v
 rtl/jrt_ram_1r1w.v
 rtl/jrt_intake_pick.v
+rtl/jrt_sched_first.v
+rtl/jrt_sched_rotate.v
 rtl/jrt_spill.v

@@ -1,10 +1,12 @@
 // Spill and fill traffic of the traversal stack. Spilled blocks wait in a
-// shared pool of staging blocks until the AXI master takes them, and a context
-// may reserve a block only within its weighted share of the pool. Each slot
-// counts its writes awaiting a response and a fill is issued only when that
-// count is zero, so a fill never overtakes its own spill. A fill tracker is
-// taken in the cycle the AXI master accepts the read, and the trackers keep
-// the returned blocks until the stack has written them into the ring.
+// shared pool of staging blocks until the AXI master takes them, by weighted
+// rotation over contexts. A context may reserve a block within its weighted
+// share of the pool, or as a loan of the blocks the shares leave idle while its
+// own staged blocks wait for their writes. Each slot counts its writes awaiting
+// a response and a fill is issued only when that count is zero, so a fill never
+// overtakes its own spill. A fill tracker is taken in the cycle the AXI master
+// accepts the read, and the trackers keep the returned blocks until the stack
+// has written them into the ring.
 `include "jrt_defs.vh"
 
 module jrt_spill (
@@ -112,6 +114,7 @@ module jrt_spill (
 
   localparam [PRODUCT_W-1:0] SHARE = `JRT_STAGE_SHARE;
   localparam [BLK_W:0] TOTAL_LIMIT = NUM_BLK + 3;
+  localparam [BLK_W-1:0] LEND_BLOCKS = NUM_BLK - `JRT_STAGE_SHARE;
 
   integer i;
   integer j;
@@ -166,7 +169,9 @@ module jrt_spill (
     end
   endfunction
 
-  // Staging pool
+  // Staging pool, and the blocks held per context, reserved or staged
+  reg [BLK_W-1:0] reserved_count_reg[0:NUM_CTX-1];
+  reg [BLK_W-1:0] staged_count_reg[0:NUM_CTX-1];
   reg [NUM_BLK-1:0] blk_full_reg;
   reg [SLOT_W-1:0] blk_slot_reg[0:NUM_BLK-1];
   reg [CTX_W-1:0] blk_ctx_reg[0:NUM_BLK-1];
@@ -206,13 +211,62 @@ module jrt_spill (
   wire offer_free = !offer_valid_reg || offer_take || offer_drop;
   wire [NUM_BLK-1:0] offer_bit = {{(NUM_BLK - 1) {1'b0}}, offer_valid_reg} << offer_blk_reg;
 
-  // Blocks after the last pick go first
-  wire [NUM_BLK-1:0] candidates = blk_full_reg & blk_running & blk_wroom & ~offer_bit;
+  // Contexts with a block to offer. The offered block is still counted as
+  // staged, so it is taken off its context's count here.
+  reg [NUM_CTX-1:0] ctx_offers;
+
+  always @(*) begin
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      ctx_offers[i] = running[i] && s_ctx_wroom[i] &&
+          staged_count_reg[i] > {{(BLK_W - 1) {1'b0}}, offer_valid_reg && offer_ctx == i[CTX_W-1:0]};
+    end
+  end
+
+  // Weighted rotation over contexts. A context keeps the write channel for up
+  // to its weight in writes while it has blocks to offer, and gives its turn
+  // away as soon as it has none.
+  reg [CTX_W-1:0] turn_ctx_reg;
+  reg [WEIGHT_W-1:0] turn_left_reg;
+  wire next_valid;
+  wire [CTX_W-1:0] next_ctx;
+
+  jrt_sched_rotate u_turn (
+      .s_request(ctx_offers),
+      .s_pointer(turn_ctx_reg + 1'b1),
+      .m_valid  (next_valid),
+      .m_index  (next_ctx)
+  );
+
+  wire stay = ctx_offers[turn_ctx_reg] && turn_left_reg != {WEIGHT_W{1'b0}};
+  wire [CTX_W-1:0] pick_ctx = stay ? turn_ctx_reg : next_ctx;
+
+  // Blocks of the chosen context after the last pick go first
+  reg [NUM_BLK-1:0] of_ctx;
+
+  always @(*) begin
+    for (i = 0; i < NUM_BLK; i = i + 1) begin
+      of_ctx[i] = blk_ctx_reg[i] == pick_ctx;
+    end
+  end
+
+  wire [NUM_BLK-1:0] candidates = blk_full_reg & blk_running & blk_wroom & ~offer_bit & of_ctx;
   wire [NUM_BLK-1:0] after = candidates & ~(rotate_reg | (rotate_reg - 1'b1));
   wire [NUM_BLK-1:0] choose = (|after) ? after : candidates;
   wire [NUM_BLK-1:0] pick_bit = choose & (~choose + 1'b1);
-  wire pick = offer_free && (|candidates);
+  wire pick = offer_free && (stay || next_valid);
   reg [BLK_W-1:0] pick_blk;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      turn_ctx_reg  <= {CTX_W{1'b0}};
+      turn_left_reg <= {WEIGHT_W{1'b0}};
+    end else if (pick && stay) begin
+      turn_left_reg <= turn_left_reg - 1'b1;
+    end else if (pick) begin
+      turn_ctx_reg  <= next_ctx;
+      turn_left_reg <= s_ctx_weight[next_ctx*WEIGHT_W+:WEIGHT_W] - 1'b1;
+    end
+  end
 
   always @(*) begin
     pick_blk = {BLK_W{1'b0}};
@@ -306,8 +360,6 @@ module jrt_spill (
 
   // Blocks held per context, reserved or staged. A spilling ray is counted
   // twice from its push to its release, which only makes the rule stricter.
-  reg [BLK_W-1:0] reserved_count_reg[0:NUM_CTX-1];
-  reg [BLK_W-1:0] staged_count_reg[0:NUM_CTX-1];
   reg [BLK_W-1:0] reserved_next[0:NUM_CTX-1];
   reg [BLK_W-1:0] staged_next[0:NUM_CTX-1];
   reg [BLK_W-1:0] total_reg;
@@ -327,6 +379,21 @@ module jrt_spill (
   reg [6:0] total_fits;
   reg [2:0] held_index;
   reg [2:0] total_index;
+
+  // Lent blocks. The limits sum to at most SHARE plus one block for each
+  // context that may run, and the rest of the pool is lent to contexts at
+  // their limit whose staged blocks wait for their writes.
+  reg [BLK_W-1:0] lent_reg[0:NUM_CTX-1];
+  reg [BLK_W-1:0] lent_next[0:NUM_CTX-1];
+  reg [BLK_W-1:0] lent_total_reg;
+  reg [BLK_W-1:0] lent_total_next;
+  reg [BLK_W-1:0] spare_reg;
+  reg [BLK_W-1:0] spare_next;
+  reg [NUM_CTX-1:0] share_now;
+  reg [NUM_CTX-1:0] lend_one;
+  reg [NUM_CTX-1:0] lend_two;
+  reg [BLK_W-1:0] lent_up;
+  reg [1:0] returned;
 
   always @(*) begin
     total_next = total_reg;
@@ -367,13 +434,43 @@ module jrt_spill (
       share_fits[4] = weight_one <= margin;
       share_fits[5] = weight_two <= margin;
       share_fits[6] = weight_three <= margin;
+      share_now[i] = share_fits[3];
       held_index = 3'd3 + {2'd0, s_reserve_valid && reserve_ctx == i[CTX_W-1:0]} -
           {2'd0, release_hit && release_ctx == i[CTX_W-1:0]} +
           {2'd0, s_spill_valid && spill_ctx == i[CTX_W-1:0]} -
           {2'd0, offer_take && offer_ctx == i[CTX_W-1:0]} -
           {2'd0, drop_any && drop_ctx == i[CTX_W-1:0]};
-      deep_ok_next[i] = running[i] && share_fits[held_index] && total_fits[total_index];
-      deep_ok2_next[i] = running[i] && share_fits[held_index+3'd1] && total_fits[total_index+3'd1];
+
+      // A lent block is checked on registered counts. Three blocks are kept
+      // back for this cycle's reservation, one already picked and the one
+      // being allowed, so the pool is never overcommitted.
+      lend_one[i] = staged_count_reg[i] != {BLK_W{1'b0}} &&
+          {1'b0, lent_total_reg} + {{(BLK_W - 1) {1'b0}}, 2'd3} <= {1'b0, spare_reg};
+      lend_two[i] = staged_count_reg[i] != {BLK_W{1'b0}} &&
+          {1'b0, lent_total_reg} + {{(BLK_W - 2) {1'b0}}, 3'd4} <= {1'b0, spare_reg};
+      deep_ok_next[i] = running[i] && total_fits[total_index] &&
+          (share_fits[held_index] || lend_one[i]);
+      deep_ok2_next[i] = running[i] && total_fits[total_index+3'd1] &&
+          (share_fits[held_index+3'd1] || (share_fits[held_index] && lend_one[i]) || lend_two[i]);
+    end
+
+    // A reservation beyond the share is a loan, and the context's blocks
+    // that leave pay its loans back first
+    lent_total_next = {BLK_W{1'b0}};
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      lent_up = lent_reg[i] +
+          {{(BLK_W - 1) {1'b0}}, s_reserve_valid && reserve_ctx == i[CTX_W-1:0] && !share_now[i]};
+      returned = {1'b0, release_hit && release_ctx == i[CTX_W-1:0]} +
+          {1'b0, offer_take && offer_ctx == i[CTX_W-1:0]} +
+          {1'b0, drop_any && drop_ctx == i[CTX_W-1:0]};
+      lent_next[i] = lent_up > {{(BLK_W - 2) {1'b0}}, returned} ?
+          lent_up - {{(BLK_W - 2) {1'b0}}, returned} : {BLK_W{1'b0}};
+      lent_total_next = lent_total_next + lent_next[i];
+    end
+
+    spare_next = LEND_BLOCKS;
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      spare_next = spare_next - {{(BLK_W - 1) {1'b0}}, running[i]};
     end
   end
 
@@ -383,17 +480,25 @@ module jrt_spill (
         reserved_count_reg[i] <= {BLK_W{1'b0}};
         staged_count_reg[i]   <= {BLK_W{1'b0}};
       end
-      total_reg    <= {BLK_W{1'b0}};
-      deep_ok_reg  <= {NUM_CTX{1'b0}};
-      deep_ok2_reg <= {NUM_CTX{1'b0}};
+      total_reg      <= {BLK_W{1'b0}};
+      deep_ok_reg    <= {NUM_CTX{1'b0}};
+      deep_ok2_reg   <= {NUM_CTX{1'b0}};
+      lent_total_reg <= {BLK_W{1'b0}};
+      spare_reg      <= {BLK_W{1'b0}};
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        lent_reg[i] <= {BLK_W{1'b0}};
+      end
     end else begin
       for (i = 0; i < NUM_CTX; i = i + 1) begin
         reserved_count_reg[i] <= reserved_next[i];
         staged_count_reg[i]   <= staged_next[i];
+        lent_reg[i]           <= lent_next[i];
       end
-      total_reg    <= total_next;
-      deep_ok_reg  <= deep_ok_next;
-      deep_ok2_reg <= deep_ok2_next;
+      total_reg      <= total_next;
+      deep_ok_reg    <= deep_ok_next;
+      deep_ok2_reg   <= deep_ok2_next;
+      lent_total_reg <= lent_total_next;
+      spare_reg      <= spare_next;
     end
   end
 

@@ -44,6 +44,33 @@ module jrt_deep_lists_chk (
   pick_of_ready_context :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> m_ready[s_pick_ctx]);
 
+  // Deep issues per context, printed at the end of the run
+  reg [63:0] cycles_reg;
+  reg [63:0] deep_issues_reg[0:`JRT_NUM_CTX-1];
+  integer c;
+
+  initial begin
+    cycles_reg = 64'd0;
+    for (c = 0; c < `JRT_NUM_CTX; c = c + 1) deep_issues_reg[c] = 64'd0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycles_reg = cycles_reg + 64'd1;
+      if (take_deep) deep_issues_reg[s_pick_ctx] = deep_issues_reg[s_pick_ctx] + 64'd1;
+    end
+  end
+
+  final begin
+    for (c = 0; c < `JRT_NUM_CTX; c = c + 1) begin
+      if (deep_issues_reg[c] != 64'd0) begin
+        $display("deep-lists: ctx=%0d deep-list issues=%0d, %0.4f per cycle, one per %0.1f cycles", c,
+                 deep_issues_reg[c], real'(deep_issues_reg[c]) / real'(cycles_reg),
+                 real'(cycles_reg) / real'(deep_issues_reg[c]));
+      end
+    end
+  end
+
 endmodule
 
 bind jrt_deep_lists jrt_deep_lists_chk u_deep_lists_chk (

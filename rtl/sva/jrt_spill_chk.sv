@@ -36,7 +36,19 @@ module jrt_spill_chk (
     input                    ret_keep,
     input [             3:0] order_count,
     input                    land_start,
-    input [             1:0] land_pick_state
+    input [             1:0] land_pick_state,
+
+    // Staged-write waits per context
+    input                    stage_valid,
+    input [`JRT_STAGE_W-1:0] stage_blk,
+    input [  `JRT_CTX_W-1:0] stage_ctx,
+    input                    take_valid,
+    input [  `JRT_CTX_W-1:0] take_ctx,
+    input                    drop_valid,
+    input [`JRT_STAGE_W-1:0] drop_blk,
+    input [`JRT_NUM_CTX-1:0] ctx_free,
+    input [  `JRT_CTX_W-1:0] blk_ctx     [0:`JRT_STAGE_BLOCKS-1],
+    input [`JRT_STAGE_BLOCKS-1:0] blk_full
 );
 
   // A spill comes only from a ray holding a reservation, so a block is free
@@ -104,6 +116,68 @@ module jrt_spill_chk (
   land_order_has_data :
   assert property (@(posedge clk) disable iff (!rst_n) land_start |-> land_pick_state == 2'd3);
 
+  // Staged-write waits, from staging to the write's acceptance. The turn
+  // wait leaves out the cycles in which the context had no write room.
+  localparam NUM_CTX = `JRT_NUM_CTX;
+  localparam NUM_BLK = `JRT_STAGE_BLOCKS;
+
+  reg [31:0] blk_wait_reg[0:NUM_BLK-1];
+  reg [31:0] blk_turn_reg[0:NUM_BLK-1];
+  reg [63:0] writes_reg[0:NUM_CTX-1];
+  reg [63:0] wait_sum_reg[0:NUM_CTX-1];
+  reg [31:0] wait_max_reg[0:NUM_CTX-1];
+  reg [31:0] turn_max_reg[0:NUM_CTX-1];
+  integer c;
+  integer b;
+
+  initial begin
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      writes_reg[c]   = 64'd0;
+      wait_sum_reg[c] = 64'd0;
+      wait_max_reg[c] = 32'd0;
+      turn_max_reg[c] = 32'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (take_valid) begin
+        writes_reg[take_ctx]   = writes_reg[take_ctx] + 64'd1;
+        wait_sum_reg[take_ctx] = wait_sum_reg[take_ctx] + {32'd0, blk_wait_reg[offer_blk]};
+        if (blk_wait_reg[offer_blk] > wait_max_reg[take_ctx]) begin
+          wait_max_reg[take_ctx] = blk_wait_reg[offer_blk];
+        end
+        if (blk_turn_reg[offer_blk] > turn_max_reg[take_ctx]) begin
+          turn_max_reg[take_ctx] = blk_turn_reg[offer_blk];
+        end
+      end
+      for (b = 0; b < NUM_BLK; b = b + 1) begin
+        if (blk_full[b]) begin
+          blk_wait_reg[b] = blk_wait_reg[b] + 32'd1;
+          if (ctx_free[blk_ctx[b]]) blk_turn_reg[b] = blk_turn_reg[b] + 32'd1;
+        end
+      end
+      if (drop_valid) begin
+        blk_wait_reg[drop_blk] = 32'd0;
+        blk_turn_reg[drop_blk] = 32'd0;
+      end
+      if (stage_valid) begin
+        blk_wait_reg[stage_blk] = 32'd0;
+        blk_turn_reg[stage_blk] = 32'd0;
+      end
+    end
+  end
+
+  final begin
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      if (writes_reg[c] != 64'd0) begin
+        $display("spill-check: ctx=%0d staged writes=%0d wait mean=%0.1f max=%0d, with write room max=%0d",
+                 c, writes_reg[c], real'(wait_sum_reg[c]) / real'(writes_reg[c]), wait_max_reg[c],
+                 turn_max_reg[c]);
+      end
+    end
+  end
+
 endmodule
 
 bind jrt_spill jrt_spill_chk u_spill_chk (
@@ -141,5 +215,15 @@ bind jrt_spill jrt_spill_chk u_spill_chk (
     .ret_keep        (ret_keep),
     .order_count     (order_count_reg),
     .land_start      (land_start),
-    .land_pick_state (trk_state_reg[land_pick])
+    .land_pick_state (trk_state_reg[land_pick]),
+    .stage_valid     (s_spill_valid),
+    .stage_blk       (spill_blk),
+    .stage_ctx       (spill_ctx),
+    .take_valid      (offer_take),
+    .take_ctx        (offer_ctx),
+    .drop_valid      (drop_any),
+    .drop_blk        (drop_blk),
+    .ctx_free        (s_ctx_wroom & running),
+    .blk_ctx         (blk_ctx_reg),
+    .blk_full        (blk_full_reg)
 );

@@ -1503,6 +1503,89 @@ void test_write_order(VerilatedContext *context) {
                        std::to_string(most_ahead) + " writes of context 1 ahead of each"));
 }
 
+// Four contexts of weight 1 have limits of 7 and leave 12 blocks to lend. With
+// the write channel stalled, context 0 stages its blocks and then takes
+// loans while at most 13 - 4 blocks are lent, and every other context still
+// reaches its own limit.
+void test_lent_blocks(VerilatedContext *context) {
+  Bench bench(context, g_seed + 32);
+  bench.reset(3);
+  const int contexts = 4;
+  for (int x = 0; x < kCtx; x++) {
+    bench.ctx_state[x] = x < contexts ? kRunning : 0;
+    bench.weight[x] = 1;
+    bench.cap[x] = 8;
+  }
+  bench.run(3);
+  int value = 0;
+  int limit = bench.stage_limit(0);
+  std::vector<int> spillers;
+  for (int i = 0; i < limit; i++) {
+    build(bench, 100 + i, 0, 8, value);
+    spillers.push_back(100 + i);
+  }
+  bench.settle(20000, true);
+  bench.aw_ready_rate = 0.0;
+  for (int s : spillers) {
+    value++;
+    bench.push_reserved(s, {make_entry(uint32_t(value), 0, as_bits(float(value)))});
+    bench.step();
+  }
+  bench.run(20);
+  int staged = bench.ctx_blocks(0);
+
+  // Reservations that never spill, taken one at a time
+  int next_slot = 0;
+  std::vector<int> held;
+  auto take = [&](int x) {
+    int got = 0;
+    while (bench.deep_ok(x) && got < kStageBlocks) {
+      int s = next_slot++;
+      bench.init(s, x);
+      bench.step();
+      bench.reserve(s);
+      bench.step();
+      bench.step();
+      held.push_back(s);
+      got++;
+    }
+    return got;
+  };
+  // The AXI master takes one write into its own buffer, so a block can be
+  // free below the limit, and its reservation is not a loan
+  int taken = take(0);
+  int loans = taken - (limit - staged);
+  int spare = kStageBlocks - kStageShare - contexts;
+  bool others = true;
+  int total = staged + taken;
+  for (int x = 1; x < contexts; x++) {
+    int got = take(x);
+    total += got;
+    others = others && got == bench.stage_limit(x);
+  }
+  for (int s : held) {
+    bench.release(s);
+    bench.step();
+  }
+  bench.aw_ready_rate = 1.0;
+  bench.settle(20000, true);
+  for (int s : spillers) bench.pop_all(s);
+  for (int x = 0; x < kCtx; x++) {
+    bench.ctx_state[x] = kRunning;
+    bench.weight[x] = 1;
+    bench.cap[x] = 8;
+  }
+  check(bench.errors == 0 && staged >= limit - 1 && loans == spare - 2 && others &&
+            total <= kStageBlocks,
+        "lent blocks",
+        summary(bench, "context 0 staged " + std::to_string(staged) + " blocks with a limit of " +
+                           std::to_string(limit) + ", reserved " + std::to_string(taken) +
+                           " more of which " + std::to_string(loans) + " were loans of the " +
+                           std::to_string(spare) +
+                           " spare blocks, the other contexts reached their limits, " +
+                           std::to_string(total) + " of 40 held"));
+}
+
 // Eight contexts whose cap falls to zero hold no fill tracker, and a ninth
 // context still fills
 void test_trackers_at_cap_zero(VerilatedContext *context) {
@@ -2196,6 +2279,7 @@ int main(int argc, char **argv) {
   test_boundary(&context);
   test_reservation(&context);
   test_pool_shares(&context);
+  test_lent_blocks(&context);
   test_reset_at_cap_zero(&context);
   test_staged_spill_unit(&context);
   test_trackers_at_cap_zero(&context);

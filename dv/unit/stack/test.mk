@@ -33,7 +33,7 @@ test-stack: $(STACK_DIR)/Vtb_stack $(STACK_DIR)/deep/Vtb_deep
 	$(STACK_DIR)/Vtb_stack +seed=1 +verilator+rand+reset+2 +verilator+seed+1
 	$(STACK_DIR)/deep/Vtb_deep +seed=1 +verilator+rand+reset+2 +verilator+seed+1
 
-# Staged writes by weight, known failing
+# Staged writes by weighted rotation over contexts, as a case of its own
 UNIT_TESTS += test-stack-write-order
 
 .PHONY: test-stack-write-order
