@@ -398,12 +398,19 @@ Review after the second integration
      - Serious
      - Staged writes leave by weighted rotation over contexts, a reserved
        block counts as a pause, and no path other than memory waits is
-       exempted
-     - ``make test-top-deepshare`` (weights 15 and 1 on deep chains under
-       saturation, with the wait checker asserting, the deep issue rate of
-       each context from SPILLS and the checker's deep and staging lines
-       printed). It passes with one deep issue per 6.7 cycles for weight 15
-       and one per 102 for weight 1
+       exempted. Held to its weighted turn, a context whose staged blocks
+       wait for its cap kept one block to reserve, so its deep rays issued
+       one per 24 counted cycles. The pool's idle blocks are therefore lent
+       to a context at its limit with staged blocks, and the deep rows state
+       a staging pause of at most 26 cycles per wait
+     - ``make test-stack-write-order`` (20 blocks of weight 15 staged ahead
+       of 2 of weight 1 behind a stalled write channel, at most 15 writes
+       ahead of each weight-1 block), ``make test-stack`` (loans with the
+       other contexts' limits kept), and ``make test-top-deepshare``
+       (weights 15 and 1 on deep chains under saturation, with the wait
+       checker asserting, the deep issue rate of each context from SPILLS
+       and from the deep lists, and the staged-write waits per context
+       printed)
    * - RV08
      - Context 0 (weight 1) and context 1 (weight 15), context 1 holding 210
        slots. A drain of context 1 or a decrease of its weight to 1 drops W,

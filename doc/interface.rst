@@ -655,14 +655,35 @@ while ``held * W <= 24 * w``, where ``held`` counts its reserved and staged
 blocks and ``w`` is its weight. It therefore holds at most
 ``floor(24 * w / W) + 1`` blocks, and these limits sum to at most 40, so no
 context can take the blocks that another context's share needs. For example,
-weights 15 and 1 give limits of 23 and 2. A deep ray that cannot reserve a
-block waits in its context's deep list, which is first-in first-out and is
-served by the box scheduler together with the context's box list, the older
-head first. It never holds back the context's other rays. A reserved block is
-released at most 24 cycles after the ray is picked, unless the ray spilled,
-and a staged block is free once its write is accepted. The wait for a block
-counts against the wait bound, except while every block the context holds is
-a staged spill and the context may not reserve another (see `Scheduling`_).
+weights 15 and 1 give limits of 23 and 2.
+
+With ``n`` RUNNING and DRAINING contexts the limits sum to at most ``24 + n``,
+and the ``16 - n`` blocks that they leave in the pool are lent. A context at
+its limit that holds a staged block may reserve one more as a loan while at
+most ``13 - n`` blocks are lent. The check uses counts that lag by up to two
+reservations, so at most ``16 - n`` are ever lent and the other contexts'
+limits stay covered. Any block of the context that leaves the pool (a release,
+an accepted write or a drop) pays back one of its loans first. For example,
+four contexts of weight 1 have limits of 7, and a context whose 7 blocks are
+staged behind its cap can still take 10 loans, so its deep rays keep issuing
+while its writes wait.
+
+A deep ray that cannot reserve a block waits in its context's deep list, which
+is first-in first-out and is served by the box scheduler together with the
+context's box list, the older head first. It never holds back the context's
+other rays. A reserved block is released at most 24 cycles after the ray is
+picked, unless the ray spilled, and a staged block is free once its write is
+accepted. The wait for a block counts against the wait bound, except while
+every block the context holds is a staged spill and the context may not
+reserve another (see `Scheduling`_).
+
+Staged writes leave by weighted rotation over the contexts. The context whose
+turn it is sends up to its weight in writes while it has a staged block and
+write room under its cap, and it gives the turn to the next such context as
+soon as it has none. A staged block therefore waits for the blocks of its own
+context staged before it and for at most one turn of every other context.
+With weights 1 and 15, a block of the weight-1 context waits behind at most 15
+writes of the other context.
 
 A staged spill keeps one unit of its context's ``AXICAP``. A read of the
 context is issued only while its outstanding transactions plus one for a
@@ -1256,19 +1277,27 @@ The pauses of the box pipeline are these:
   not reserve a staging block and some block of the context is only reserved.
   A reserved block is released within 24 cycles of its pick unless the ray
   spilled, and a reissued chained deep ray reserves only when its context has
-  no deep ray waiting, so the deep head gets a block within 26 cycles.
+  no deep ray waiting, so the deep head gets a block within 26 cycles. In the
+  deep rows the staging pause of a ray is a cycle after it has waited
+  ``ESC_AGE_BOX`` in which no ray at least as old as it issues to the box
+  pipe while its context is kept out in this way, and one deep wait holds at
+  most 26 such cycles.
 
 Turns between a path and the scheduler are not pauses of the budget. A normal
 pick waits at most one cycle per ray of another path, and those rays are
 issues of the pipeline. Once escalation runs, turns are not taken.
 
 The deep rows assume that a context's deep rays can issue as fast as its
-share. A context holds at most ``floor(24 * w / W) + 1`` blocks, so a block
-turns over in 24 cycles faster than the share asks for one. That is not so
-while some of the context's blocks are staged and waiting for their writes,
-because the last block is then reserved and released one ray at a time, and
-those cycles count. Its deep rays then issue about one per 24 cycles, and
-the deep rows do not close.
+share. A context holds up to ``floor(24 * w / W) + 1`` blocks, more than the
+``24 * w / W`` that its share needs when each block turns over in 24 cycles,
+so while none of its blocks is staged its reservations keep up with its share.
+Staged blocks that wait for their writes would take that margin away, and with
+only one block left to reserve the deep rays would issue one per 24 cycles,
+all of them counted. Loans restore it, so a context with staged blocks keeps
+its full limit of reservations while the lent blocks last. The staging pause
+stays for the cycles in which every loan is out. The rays that hold the
+context's reservations were picked ahead of the waiting one, so each block
+comes back within 24 cycles and goes to the oldest deep head.
 
 The setup family has two paths into ``jrt_setup``: the setup lists of world
 rays, and a four-entry queue of object-space rays returned by the instance
@@ -1329,10 +1358,10 @@ A deep ray waits in its context's deep list until the context may reserve a
 staging block, and its head is served with the box list head of its context,
 the older first. The wait for a block is short next to ``ESC_AGE``. A reserved
 block is released within 24 cycles of its pick unless the ray spilled, and a
-staged block waits behind at most 39 others for a write of two beats, which
-is 80 cycles while the slave takes a beat in every cycle. Its age runs while
-it waits, so once it may reserve it is the oldest head of its context. The
-cycles in which every block the context holds is staged and it may not
+staged block waits for the blocks of its context staged before it and one turn
+of each other context (see `Stack entries and spill memory`_). Its age runs
+while it waits, so once it may reserve it is the oldest head of its context.
+The cycles in which every block the context holds is staged and it may not
 reserve another are a wait on memory and do not count.
 
 The commit divide list is one first-in first-out list for all contexts, so

@@ -61,11 +61,12 @@ on a failure. ``make test`` runs all of them, several at a time.
        a reset in mid-traffic
    * - ``test-sched``, ``test-stack``
      - DWRR shares, escalation and the wait bound; the stack with spill and
-       fill against an unbounded model through the real AXI master
+       fill against an unbounded model through the real AXI master, and the
+       loans of idle staging blocks with every other context's limit kept
    * - ``test-stack-write-order``
      - Weights 1 and 15 with twenty blocks of context 1 staged ahead of two
        of context 0: each block of context 0 must leave after at most 15
-       writes of context 1 (known failing)
+       writes of context 1
    * - ``test-cache``
      - Node cache and AXI master against an AXI slave model, the review
        cases and every counterexample of the protocol models
@@ -109,11 +110,13 @@ on a failure. ``make test`` runs all of them, several at a time.
      - The short stack test on seed 108 and the short drain test on seed 107,
        where box waits once passed the 511-cycle bound
    * - ``test-top-stack-deepwait``
-     - The short stack test on seed 110, where deep box waits pass the
-       511-cycle bound (known failing)
+     - The short stack test on seed 110, where deep box waits once passed
+       the 511-cycle bound
    * - ``test-top-bounds``
      - The short suite with ``leaf_line_queue_pause`` of the wait checker,
-       which asserts that leaf issue never waits for line queue room
+       which asserts that leaf issue never waits for line queue room, and
+       ``deep_row_pause_26``, which holds each deep wait to 26 cycles of
+       staging pause
    * - ``test-top-parked``, ``test-top-instances``
      - Short runs of ``measure-parked`` and ``measure-instances`` with the
        wait checker asserting (``test-top-instances`` known failing)

@@ -121,14 +121,33 @@ previous cycle, and ``W`` is registered too, so a change of weights or states
 takes effect one cycle later. A context that holds more than its new limit
 after such a change takes no block until it is back under it.
 
+The limits leave ``16 - n`` blocks of the pool idle, with ``n`` the number of
+contexts that may run, so we lend them. The case they are for is a context
+whose blocks sit staged behind its own AXI cap. Without loans its deep rays
+would get one reservation at a time, 24 cycles each, and a deep list of a
+few dozen rays would then wait past the 512-cycle bound. A context at its limit with a
+staged block may reserve a loan while ``lent_total_reg`` is at most ``13 -
+n``. Each context counts its loans in ``lent_reg``, a reservation made
+beyond the share check adds one, and any block of the context that leaves
+the pool (release, write or drop) pays one back first. The check reads
+registered counts only, so it stays off the request path, and the margin of
+three covers this cycle's reservation, one already picked in another context
+and the one being allowed. The total therefore never passes ``16 - n`` and
+the pool never holds more than 40 blocks.
+
 Spill writes
 ^^^^^^^^^^^^
 
 One staged block at a time is offered on the AXI master's spill-write port
-(``m_wr_*``). It is picked in rotation among the staged blocks whose context
-is RUNNING or DRAINING and has write room (``s_ctx_wroom``, the master's
-``m_ctx_wroom``). An offer whose context loses its room or stops before it is
-taken is withdrawn, so a context at its cap never holds up another context's
+(``m_wr_*``). Contexts take turns by weighted rotation. A context offers
+while it is RUNNING or DRAINING, has write room (``s_ctx_wroom``, the
+master's ``m_ctx_wroom``) and has a staged block not yet offered. The context
+whose turn it is (``turn_ctx_reg``) sends up to its weight in writes
+(``turn_left_reg``), and the turn moves to the next offering context as soon
+as it has sent them or has nothing to offer, so no cycle is lost to a context
+without blocks. Within a context the blocks are picked in rotation over the
+pool. An offer whose context loses its room or stops before it is taken is
+withdrawn, so a context at its cap never holds up another context's
 spills. The block is free again in the cycle the AXI master takes the write.
 The master then sends the address and data from its own buffer with AXI ID
 ``slot mod 32``, so all writes of a slot complete in order. Blocks of one

@@ -76,6 +76,7 @@ module jrt_wait_chk (
 
     // Pauses of box and leaf issue
     input [`JRT_ESC_AGE_W-1:0] esc_age_setup,
+    input [`JRT_ESC_AGE_W-1:0] esc_age_box,
     input [`JRT_ESC_AGE_W-1:0] esc_age_leaf,
     input                      box_pick_valid,
     input                      box_pick_ready,
@@ -149,6 +150,13 @@ module jrt_wait_chk (
   reg [31:0] deep_max_reg;
   reg [63:0] deep_issued_reg;
   reg [63:0] staged_cycles_reg;
+
+  // Staging pauses of each deep ray's wait, for the deep rows
+  reg [31:0] deep_pause_reg[0:NUM_SLOTS-1];
+  reg [31:0] deep_pause_max_reg;
+  reg [`JRT_ESC_AGE_W-1:0] esc_age_box_max_reg;
+  reg [31:0] older_start;
+  reg older_issue;
 
   // Open staging reservations, per slot and per context
   reg [NUM_SLOTS-1:0] reserved_open_reg;
@@ -292,6 +300,29 @@ module jrt_wait_chk (
     end else begin
       cycle_reg <= cycle_reg + 32'd1;
 
+      // Staging pause: a deep ray has waited ESC_AGE_BOX, no ray at least as
+      // old issues, and its context may not reserve while one of its blocks
+      // is only reserved
+      older_issue = 1'b0;
+      older_start = 32'd0;
+      if (box_issue_valid && box_timed) begin
+        older_issue = 1'b1;
+        older_start = start_reg[BOX*NUM_SLOTS+box_issue_slot];
+      end
+      if (box_reissue_issue && box_reissue_timed &&
+          (!older_issue || start_reg[BOX*NUM_SLOTS+box_look_slot] > older_start)) begin
+        older_issue = 1'b1;
+        older_start = start_reg[BOX*NUM_SLOTS+box_look_slot];
+      end
+      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+        if (timed_reg[BOX*NUM_SLOTS+i] && deep_slots[i] && !reissue_wait_reg[i] &&
+            cycle_reg - start_reg[BOX*NUM_SLOTS+i] >= {22'd0, esc_age_box_max_reg} &&
+            !(older_issue && older_start <= start_reg[BOX*NUM_SLOTS+i]) &&
+            !deep_ok[ctx_reg[i]] && ctx_reserving[ctx_reg[i]] && !deep_full_staged[ctx_reg[i]]) begin
+          deep_pause_reg[i] = deep_pause_reg[i] + 32'd1;
+        end
+      end
+
       // Issues first, a slot can only join a list after its issue
       if (setup_issue_valid) issue(SETUP, setup_issue_slot, setup_wait);
       if (setup_obj_issue_valid) issue(SETUP, setup_obj_issue_slot, setup_obj_wait);
@@ -299,6 +330,10 @@ module jrt_wait_chk (
         if (box_wait > deep_max_reg) deep_max_reg = box_wait;
         deep_issued_reg = deep_issued_reg + 1;
       end
+      if (box_issue_valid && deep_pause_reg[box_issue_slot] > deep_pause_max_reg) begin
+        deep_pause_max_reg = deep_pause_reg[box_issue_slot];
+      end
+      if (box_issue_valid) deep_pause_reg[box_issue_slot] = 32'd0;
       if (box_issue_valid) issue(BOX, box_issue_slot, box_wait);
       if (box_reissue_issue) begin
         issue(BOX, box_look_slot, box_reissue_wait);
@@ -390,6 +425,8 @@ module jrt_wait_chk (
     deep_max_reg      = 32'd0;
     deep_issued_reg   = 64'd0;
     staged_cycles_reg = 64'd0;
+    deep_pause_max_reg = 32'd0;
+    for (i = 0; i < NUM_SLOTS; i = i + 1) deep_pause_reg[i] = 32'd0;
   end
 
   // Rays still waiting at the end count with their age so far
@@ -617,6 +654,32 @@ module jrt_wait_chk (
     staging_pause_late == {`JRT_NUM_CTX{1'b0}})
   else $error("bound-check: deep head kept out by reserved staging past 26 cycles at cycle %0d",
               cycle_reg);
+
+  // Staging pauses of one deep wait, at most 26 cycles in the deep rows. The
+  // largest box ESC_AGE since reset is used, as in the setup row.
+  localparam [31:0] DEEP_PAUSE_BOUND = 32'd26;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      esc_age_box_max_reg <= `JRT_ESC_AGE_BOX_RESET;
+    end else if (esc_age_box > esc_age_box_max_reg) begin
+      esc_age_box_max_reg <= esc_age_box;
+    end
+  end
+
+  deep_row_pause_26 :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only || !stated_bounds)
+    !(box_issue_valid && box_issue_deep && deep_pause_reg[box_issue_slot] > DEEP_PAUSE_BOUND))
+  else
+    $error(
+        "bound-check: deep slot %0d had %0d staging pause cycles at cycle %0d",
+        box_issue_slot,
+        deep_pause_reg[box_issue_slot],
+        cycle_reg
+    );
+
+  final $display("bound-check: deep row staging pause max=%0d (bound %0d)", deep_pause_max_reg,
+                 DEEP_PAUSE_BOUND);
 
   cover_leaf_turn_pause :
   cover property (@(posedge clk) disable iff (!rst_n) leaf_waits_turn);
@@ -987,6 +1050,7 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .deep_ok              (stack_deep_ok),
     .deep_staged          (stack_staged),
     .esc_age_setup        (esc_age_setup),
+    .esc_age_box          (esc_age_box),
     .esc_age_leaf         (esc_age_leaf),
     .box_pick_valid       (box_pick_valid),
     .box_pick_ready       (box_pick_ready),

@@ -33,7 +33,8 @@ FP32 digit-recurrence divider. It is written in Verilog-2005 for one clock at
 - Deferred division with exact candidate compares, and a culling distance
   bounded from a reciprocal table without the divider
 - Refusals decided at every port in parallel, and admission paced by weight
-- A shared pool of 40 spill staging blocks with a deep list per context
+- A shared pool of 40 spill staging blocks with a deep list per context,
+  loans of its idle blocks and staged writes by weighted rotation
 - Per-context counters (finished rays, box and leaf issues, escalations,
   misses, spills, fills, any-hit records) and occupancy registers
 
@@ -338,26 +339,18 @@ reason.
   two and four contexts, whose rays rarely wait on memory.
 - The weighted slot limit used for a clamped minimum can follow weight
   changes up to 130 cycles late.
-- Staged spill writes still leave in rotation over the blocks of the staging
-  pool, not by weighted rotation over contexts, so with weights 1 and 15
-  context 0's two blocks can wait behind the 23 of context 1.
-  `make test-stack-write-order` (listed in `dv/known_failing.txt`) checks
-  the weighted order and fails. A weighted rotation (a turn of up to the
-  context's weight in writes) passed that case and cut the deep waits of
-  `make test-top-deepshare` from 349 to 205 cycles, but took the deep waits
-  of `make test-top-stack` from 467 to 646 cycles and of `make
-  test-top-stack-brief` to 601, past the bound. Turns of up to twice the
-  weight plus two (712 cycles) or of the blocks staged at the start of the
-  turn (518 and 551) did not help either. In those tests context 0 has the
-  most deep rays at an equal weight, and a deep ray counts every cycle in
-  which one of its context's blocks is only reserved, so the deep list of
-  the context with the most spills grows once its writes are held to its
-  weighted turn.
 - The staging pool's shares use the programmed weights of the RUNNING and
   DRAINING contexts. After a weight is raised or a context is enabled,
   another context can hold more than its new share until its staged blocks
   leave, and a context at its AXI cap keeps them, so the new share is not
-  available at once.
+  available at once. Loans of the pool's idle blocks follow the number of
+  running contexts in the same way, so a context that is enabled can find
+  up to `16 - n` of the old loans still out.
+- Loans of idle staging blocks go to whichever context at its limit asks
+  first, with no share among the borrowers, so one context whose staged
+  blocks sit behind its cap can hold every loan while another context's
+  staged blocks wait too. The loan check and the weighted write turn are
+  new since the last whole-design synthesis and have no timing figure.
 - Commit's divide list drains at commit's half of the divider, one job per
   9 cycles, so the budget's bound for a job in it is 2,016 cycles with 223
   jobs ahead, and it meets the 511-cycle bound only while at most 55 jobs
@@ -447,16 +440,21 @@ reason.
   behind them (the read address registers of `jrt_axi_master`, the write
   staging registers of `jrt_axi_write` and the output records of
   `jrt_result`) have no reset. `PRDATA` is known.
-- The deep rows of the wait budget assume that a context's staging blocks
-  turn over at least at its share. While some of a context's blocks wait for
-  their spill writes and the last one is only reserved, its deep rays issue
-  one per reservation, about 24 counted cycles each, and no row covers that
-  case. With the box escalation age at 240, `test-top-stack-brief` passes on
-  its CI seed (deep waits up to 503 cycles) and on seeds 101 to 110 (269 to
-  485 cycles), and so do `make test-top-stack-deepwait` (seed 110, 418) and
-  `make test-top-stack-wait` (seed 108, 418). At a box escalation age of 256
-  the CI seed and seeds 106 and 110 failed with up to 595 cycles, so the
-  margin is small and can move with timing changes elsewhere in the block.
+- The deep rows of the wait budget rest on loans of the staging pool's idle
+  blocks. Without them, a context whose staged blocks wait behind its cap
+  (context 0 in the stack tests, with the most deep rays at an equal
+  weight) had one block left to reserve, so its deep rays issued one per
+  reservation, about 24 counted cycles each, and once its writes were held
+  to its weighted turn its deep list grew past the bound: `make
+  test-top-stack-brief` waited up to 627 cycles on seed 106 and 533 on
+  seed 108 with the weighted order alone. With loans the deep waits are
+  233 cycles on the CI seed and 221 to 297 on seeds 101 to 110, 234 in
+  `make test-top-stack` and 204 in `make test-top-deepshare`. The staging
+  pause of one deep wait (`deep_row_pause_26`, asserted under
+  `+stated_bounds`) is bounded by argument only while loans remain. When
+  every loan is out, a context can again have several of its older deep
+  rays each wait for a block, and the 26 cycles then rest on the
+  measurements (at most 5 cycles so far).
   A reissued deep ray that may take a block ahead of its context's deep
   head moved the failures to other seeds and broke the 26-cycle staging
   pause, so a reissued deep ray may not.
