@@ -196,7 +196,8 @@ that cycle the deep lists offer no head, so at most one block is reserved
 per cycle. A reissued deep ray that finds no block looks up, which settles
 its MSHR, and then returns through the box queue to its deep list.
 
-A deep head waits for a block only while its context holds its whole share.
+A deep head waits for a block only while its context holds its whole share
+and, if it has a staged block, no loan is left.
 A reserved block is released at most 24 cycles after its pick (22 cycles to
 writeback, one to route the ray and one in the release register) unless the
 ray spilled, and a staged block is free once the master takes its write. Box
