@@ -359,6 +359,11 @@ goes on past a failed assertion and the whole run is counted.
        ``test-top-stack``, ``test-top-stack-brief``, ``test-top-isolation``,
        ``test-top-resume``, ``test-top-errors``)
      - Each target with 25 or 26
+   * - Staging pause within one deep wait
+     - 26
+     - 17 (``make test-top-stack-brief SEED=103``), 5 (``SEED=101``), 0
+       (``make test-top-bounds``, ``test-top-stack``, ``test-top-deepshare``)
+     - None
    * - Leaf issue stopped for line queue room
      - Never
      - Never (``make test-top-bounds``, ``test-top-resume``,

@@ -441,14 +441,15 @@ reason.
   reservation, about 24 counted cycles each, and once its writes were held
   to its weighted turn its deep list grew past the bound: `make
   test-top-stack-brief` waited up to 627 cycles on seed 106 and 533 on
-  seed 108 with the weighted order alone. With loans the deep waits are
+  seed 108 with the weighted order alone, with staging pauses of 334 and
+  179 cycles (seed 106 and the CI seed). With loans the deep waits are
   233 cycles on the CI seed and 221 to 297 on seeds 101 to 110, 234 in
   `make test-top-stack` and 204 in `make test-top-deepshare`. The staging
   pause of one deep wait (`deep_row_pause_26`, asserted under
   `+stated_bounds`) is bounded by argument only while loans remain. When
   every loan is out, a context can again have several of its older deep
   rays each wait for a block, and the 26 cycles then rest on the
-  measurements (at most 5 cycles so far).
+  measurements (at most 17 cycles, `test-top-stack-brief` on seed 103).
   A reissued deep ray that may take a block ahead of its context's deep
   head moved the failures to other seeds and broke the 26-cycle staging
   pause, so a reissued deep ray may not.
