@@ -220,12 +220,12 @@ Units built alone (`make synth UNIT=<build>`):
 | `jrt_spill` (landing order) | 13,226 with 8 macros | +226.5 |
 | `jrt_mshr` (staged drop and early close read) | 2,591 | +665.2 |
 | `jrt_node_cache` (tag ways on macros, 144,161 cells, 15,519 flip-flops, 37 min) | 39,890 with 84 macros | +318.3 |
-| `jrt_axi_master` | 5,942 | +911.7 |
+| `jrt_axi_master` (bus count at the address handshake, payload registers reset) | 6,194 | +636.5 |
 | `jrt_regs` | 6,791 | +936.7 |
 | `jrt_finish_ctrl` (seven end entries) | 3,377 | +1,170.4 |
 | `jrt_resume_ctrl` | 3,475 | +781.9 |
 | `jrt_inst_ctrl` | 1,229 | +1,465.2 |
-| `jrt_result` | 13,695 with 16 macros | +1,095.4 |
+| `jrt_result` (output records reset) | 13,639 with 16 macros | +1,007.9 |
 | `jrt_ray_buffer` (field groups, 475,908 cells, 19 min 37 s) | 73,655 with 42 macros | +1,151.8 |
 
 The node cache built alone has its 16 tag macros beside the 64 data macros
