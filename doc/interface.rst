@@ -1303,6 +1303,9 @@ The paths take turns, and each head carries the cycle at which its ray became
 ready. Once the oldest head of the three has waited ``ESC_AGE_LEAF``
 (280 at reset), it issues, whatever its path. So a leaf ray waits at most
 ``ESC_AGE_LEAF`` and one issue for each older ray on any of the three paths.
+A lookup answered with RETRY does not restart the wait. The ray goes back in
+front of its context's leaf list and keeps the cycle at which it first became
+ready.
 Every reissue and held record is charged to its context's leaf deficit like
 an escalated pick, so chained rays and instance records come out of their own
 context's share. The line queue has room for every lookup from the pick to the

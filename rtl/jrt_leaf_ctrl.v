@@ -21,6 +21,7 @@ module jrt_leaf_ctrl #(
     input                    s_pick_valid,
     output                   s_pick_ready,
     input  [`JRT_SLOT_W-1:0] s_pick_slot,
+    input  [      AGE_W-1:0] s_pick_age,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the checker compares it with the issue order
     input                    s_pick_escalated,
@@ -168,6 +169,8 @@ module jrt_leaf_ctrl #(
     // Retries, pops at a leaf end, aborts
     output                   m_retry_valid,
     output [`JRT_SLOT_W-1:0] m_retry_slot,
+    output [ `JRT_CTX_W-1:0] m_retry_ctx,
+    output [      AGE_W-1:0] m_retry_age,
     output                   m_pop_valid,
     output [`JRT_SLOT_W-1:0] m_pop_slot,
     output                   m_done_pop_valid,
@@ -215,6 +218,10 @@ module jrt_leaf_ctrl #(
   localparam INST_DEPTH = 2;
   localparam INST_CREDIT_W = 2;
 
+  // Cycles from the issue to the first cycle back in the list
+  localparam [AGE_W-1:0] RETRY_DELAY = CACHE_LATENCY + 4;
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+
   integer i;
 
   // Line queue room, taken at the issue and returned when the lookup ends or
@@ -237,6 +244,7 @@ module jrt_leaf_ctrl #(
   wire issue_reissue;
   wire issue_hold;
   wire issue_escalated;
+  wire [AGE_W-1:0] issue_age;
 
   jrt_leaf_pick #(
       .AGE_W(AGE_W)
@@ -248,6 +256,7 @@ module jrt_leaf_ctrl #(
       .s_pick_valid     (s_pick_valid),
       .s_pick_ready     (s_pick_ready),
       .s_pick_slot      (s_pick_slot),
+      .s_pick_age       (s_pick_age),
       .s_oldest_valid   (s_oldest_valid),
       .s_oldest_age     (s_oldest_age),
       .s_reissue_valid  (s_reissue_valid),
@@ -262,7 +271,8 @@ module jrt_leaf_ctrl #(
       .m_issue_slot     (issue_slot),
       .m_issue_reissue  (issue_reissue),
       .m_issue_hold     (issue_hold),
-      .m_issue_escalated(issue_escalated)
+      .m_issue_escalated(issue_escalated),
+      .m_issue_age      (issue_age)
   );
 
   assign credit_take = issue_valid;
@@ -283,6 +293,7 @@ module jrt_leaf_ctrl #(
   reg a_hold_reg;
   reg a_escalated_reg;
   reg [SLOT_W-1:0] a_slot_reg;
+  reg [AGE_W-1:0] a_age_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -294,6 +305,7 @@ module jrt_leaf_ctrl #(
     a_hold_reg      <= issue_hold;
     a_escalated_reg <= issue_escalated;
     a_slot_reg      <= issue_slot;
+    a_age_reg       <= issue_age;
   end
 
   // B: leaf position and record index
@@ -353,6 +365,7 @@ module jrt_leaf_ctrl #(
   reg [7:0] b_mask_reg;
   reg [OFFSET_W-1:0] b_record_reg;
   reg [ADDR_W-1:0] b_base_reg;
+  reg [AGE_W-1:0] b_age_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -375,6 +388,7 @@ module jrt_leaf_ctrl #(
     b_mask_reg      <= s_ctl_rd_data[`JRT_CTL_MASK];
     b_record_reg    <= ctl_offset + {{(OFFSET_W - 3) {1'b0}}, ctl_index};
     b_base_reg      <= ctl_space ? {ctl_blas, 6'b0} : s_ctx_root[ctl_ctx*ADDR_W+:ADDR_W];
+    b_age_reg       <= a_age_reg;
   end
 
   // C: record address
@@ -385,6 +399,7 @@ module jrt_leaf_ctrl #(
   reg c_reissue_reg;
   reg c_owned_reg;
   reg [SLOT_W+FLAGS_W+8+4-1:0] c_side_reg;
+  reg [AGE_W-1:0] c_age_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -398,6 +413,7 @@ module jrt_leaf_ctrl #(
     c_reissue_reg <= b_reissue_reg;
     c_owned_reg <= b_owned_reg;
     c_held_reg <= b_held_reg;
+    c_age_reg <= b_age_reg;
     c_side_reg <= {
       b_mask_reg, b_flags_reg, b_improved_reg, b_last_reg, b_inst_reg, b_space_reg, b_slot_reg
     };
@@ -430,6 +446,7 @@ module jrt_leaf_ctrl #(
   reg [CACHE_LATENCY:1] d_owned_reg;
   reg [SIDE_W-1:0] d_side_reg[1:CACHE_LATENCY];
   reg [CTX_W-1:0] d_ctx_reg[1:CACHE_LATENCY];
+  reg [AGE_W-1:0] d_age_reg[1:CACHE_LATENCY];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -441,9 +458,11 @@ module jrt_leaf_ctrl #(
     d_owned_reg   <= {d_owned_reg[CACHE_LATENCY-1:1], c_owned_reg};
     d_side_reg[1] <= c_side_reg;
     d_ctx_reg[1]  <= c_ctx_reg;
+    d_age_reg[1]  <= c_age_reg;
     for (i = 2; i <= CACHE_LATENCY; i = i + 1) begin
       d_side_reg[i] <= d_side_reg[i-1];
       d_ctx_reg[i]  <= d_ctx_reg[i-1];
+      d_age_reg[i]  <= d_age_reg[i-1];
     end
   end
 
@@ -465,6 +484,14 @@ module jrt_leaf_ctrl #(
   assign m_abort_slot = r_slot;
   assign m_retry_valid = r_retry && !r_stopped;
   assign m_retry_slot = r_slot;
+  assign m_retry_ctx = r_ctx;
+
+  // A retry goes back in front of its context's leaf list with the age it had
+  // at its issue, so it keeps its place and its wait counts for escalation
+  wire [AGE_W-1:0] r_age = d_age_reg[CACHE_LATENCY];
+  wire [AGE_W:0] retry_age = {1'b0, r_age} + {1'b0, RETRY_DELAY};
+
+  assign m_retry_age = retry_age[AGE_W] ? AGE_MAX : retry_age[AGE_W-1:0];
   assign hold_enter = r_hit && r_held && !r_stopped;
   assign m_inst_enter_valid = r_hit && r_inst && !r_stopped;
   assign m_inst_enter_slot = r_slot;

@@ -19,6 +19,7 @@ module jrt_leaf_pick #(
     input                    s_pick_valid,
     output                   s_pick_ready,
     input  [`JRT_SLOT_W-1:0] s_pick_slot,
+    input  [      AGE_W-1:0] s_pick_age,
     input                    s_oldest_valid,
     input  [      AGE_W-1:0] s_oldest_age,
 
@@ -41,7 +42,8 @@ module jrt_leaf_pick #(
     output [`JRT_SLOT_W-1:0] m_issue_slot,
     output                   m_issue_reissue,
     output                   m_issue_hold,
-    output                   m_issue_escalated
+    output                   m_issue_escalated,
+    output [      AGE_W-1:0] m_issue_age
 );
 
   localparam NUM_CTX = `JRT_NUM_CTX;
@@ -223,5 +225,10 @@ module jrt_leaf_pick #(
   assign m_issue_reissue = reissue_take;
   assign m_issue_hold = hold_take;
   assign m_issue_escalated = escalate && go;
+
+  // Age of the issued ray, kept in case its lookup is answered with RETRY
+  wire [AGE_W-1:0] hold_pick_age = hold_head_age[hold_pick_ctx*AGE_W+:AGE_W];
+
+  assign m_issue_age = hold_take ? hold_pick_age : reissue_take ? reissue_age : s_pick_age;
 
 endmodule

@@ -1175,6 +1175,8 @@ module jrt_top (
   wire [SLOT_W-1:0] box_leaf_slot;
   wire leaf_retry_valid;
   wire [SLOT_W-1:0] leaf_retry_slot;
+  wire [CTX_W-1:0] leaf_retry_ctx;
+  wire [AGE_W-1:0] leaf_retry_age;
   wire pop_leaf_valid;
   wire [SLOT_W-1:0] pop_leaf_slot;
   wire leaf_q_valid;
@@ -1182,17 +1184,12 @@ module jrt_top (
   wire [NUM_SLOTS-1:0] leaf_q_pending;
 
   jrt_slot_queue #(
-      .NUM_SET(4)
+      .NUM_SET(3)
   ) u_leaf_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .s_set_valid({
-        replay_valid && replay_leaf && !replay_chained,
-        pop_leaf_valid,
-        leaf_retry_valid,
-        box_leaf_valid
-      }),
-      .s_set_slot({replay_slot, pop_leaf_slot, leaf_retry_slot, box_leaf_slot}),
+      .s_set_valid({replay_valid && replay_leaf && !replay_chained, pop_leaf_valid, box_leaf_valid}),
+      .s_set_slot({replay_slot, pop_leaf_slot, box_leaf_slot}),
       .m_valid(leaf_q_valid),
       .m_ready(leaf_q_ready),
       .m_slot(leaf_q_slot),
@@ -1357,7 +1354,9 @@ module jrt_top (
   wire [CTX_W-1:0] leaf_charge_ctx;
   wire leaf_esc_valid;
   wire [CTX_W-1:0] leaf_esc_ctx;
+  wire [AGE_W-1:0] leaf_pick_age = leaf_head_age[leaf_pick_ctx*AGE_W+:AGE_W];
 
+  // Leaf retries go back in front of their lists with their age
   jrt_ready_lists #(
       .NUM_SRC(1),
       .AGE_W  (AGE_W)
@@ -1368,10 +1367,10 @@ module jrt_top (
       .s_prio_slot  (leaf_prio_slot),
       .s_prio_ctx   (leaf_prio_ctx),
       .s_prio_age   ({AGE_W{1'b0}}),
-      .s_front_valid(1'b0),
-      .s_front_slot ({SLOT_W{1'b0}}),
-      .s_front_ctx  ({CTX_W{1'b0}}),
-      .s_front_age  ({AGE_W{1'b0}}),
+      .s_front_valid(leaf_retry_valid),
+      .s_front_slot (leaf_retry_slot),
+      .s_front_ctx  (leaf_retry_ctx),
+      .s_front_age  (leaf_retry_age),
       .s_enq_valid  (leaf_q_valid),
       .s_enq_ready  (leaf_q_ready),
       .s_enq_slot   (leaf_q_slot),
@@ -1807,6 +1806,7 @@ module jrt_top (
       .s_pick_ready      (leaf_pick_ready),
       .s_pick_escalated  (leaf_pick_esc),
       .s_pick_slot       (leaf_pick_slot),
+      .s_pick_age        (leaf_pick_age),
       .s_oldest_valid    (leaf_oldest_valid),
       .s_oldest_age      (leaf_oldest_age),
       .m_charge_valid    (leaf_charge_valid),
@@ -1904,6 +1904,8 @@ module jrt_top (
       .m_ctl_wr_data     (step_ctl_data),
       .m_retry_valid     (leaf_retry_valid),
       .m_retry_slot      (leaf_retry_slot),
+      .m_retry_ctx       (leaf_retry_ctx),
+      .m_retry_age       (leaf_retry_age),
       .m_pop_valid       (step_pop_valid),
       .m_pop_slot        (step_pop_slot),
       .m_done_pop_valid  (done_pop_valid),

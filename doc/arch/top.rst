@@ -152,8 +152,10 @@ finds no room is looked up anyway and then held, so a busy instance step never
 holds triangles back. While any record is held or on its way to the hold
 lists, a new record is held as well, so that it does not pass the others. A
 held record that is picked takes its instance queue room at once and is looked
-up again. One that is answered with RETRY goes back to its leaf list like any
-other retry. WTRI or OTRI and the ray's tmin are read as a triangle leaves the
+up again. A ray whose lookup is answered with RETRY goes back in front of its
+context's leaf list with the age it had at its issue plus the ten cycles of
+the lookup, so it keeps its place in the wait order and its age for
+escalation. WTRI or OTRI and the ray's tmin are read as a triangle leaves the
 line queue, and it enters the tri pipe one cycle later.
 
 The tri pipe tag carries the slot, the last-triangle and improved flags,

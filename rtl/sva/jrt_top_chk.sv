@@ -47,6 +47,8 @@ module jrt_top_chk #(
     input [   `JRT_SLOT_W-1:0] leaf_enq_slot,
     input                      leaf_prio_valid,
     input [   `JRT_SLOT_W-1:0] leaf_prio_slot,
+    input                      leaf_front_valid,
+    input [   `JRT_SLOT_W-1:0] leaf_front_slot,
     input [`JRT_NUM_SLOTS-1:0] fill_wait,
     input [`JRT_NUM_SLOTS-1:0] box_reissue,
     input [`JRT_NUM_SLOTS-1:0] staging_release,
@@ -219,7 +221,8 @@ module jrt_top_chk #(
       (box_prio_valid ? (SLOT_ONE << box_prio_slot) : {NUM_SLOTS{1'b0}}) |
       (box_front_valid ? (SLOT_ONE << box_front_slot) : {NUM_SLOTS{1'b0}});
   wire [NUM_SLOTS-1:0] leaf_join = (leaf_enq_valid ? (SLOT_ONE << leaf_enq_slot) : {NUM_SLOTS{1'b0}}) |
-      (leaf_prio_valid ? (SLOT_ONE << leaf_prio_slot) : {NUM_SLOTS{1'b0}});
+      (leaf_prio_valid ? (SLOT_ONE << leaf_prio_slot) : {NUM_SLOTS{1'b0}}) |
+      (leaf_front_valid ? (SLOT_ONE << leaf_front_slot) : {NUM_SLOTS{1'b0}});
   wire setup_take = setup_pick_valid && setup_pick_ready;
   wire leaf_take = leaf_pick_valid && leaf_pick_ready;
 
@@ -1009,6 +1012,8 @@ bind jrt_top jrt_top_chk u_top_chk (
     .leaf_enq_slot(u_leaf_lists.s_enq_slot),
     .leaf_prio_valid(u_leaf_lists.s_prio_valid),
     .leaf_prio_slot(u_leaf_lists.s_prio_slot),
+    .leaf_front_valid(u_leaf_lists.s_front_valid),
+    .leaf_front_slot(u_leaf_lists.s_front_slot),
     .fill_wait(u_stack.u_spill.wait_reg),
     .box_reissue(u_box_ctrl.reissue_pending),
     .staging_release(u_box_ctrl.order_pending),

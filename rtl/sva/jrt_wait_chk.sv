@@ -60,6 +60,8 @@ module jrt_wait_chk (
     input [`JRT_SLOT_W-1:0] leaf_hold_issue_slot,
     input                   leaf_any_issue_valid,
     input                   leaf_any_escalated,
+    input [`JRT_SLOT_W-1:0] leaf_any_issue_slot,
+    input [  `JRT_AGE_W-1:0] leaf_any_issue_age,
 
     // Replay from the node cache, shared by box and leaf
     input [`JRT_SLOT_W-1:0] replay_slot,
@@ -698,6 +700,62 @@ module jrt_wait_chk (
     !leaf_waits_credit)
   else $error("bound-check: leaf issue stopped for line queue room at cycle %0d", cycle_reg);
 
+  // Leaf RETRY age
+  // A ray answered with RETRY must come back with the age it had at its issue
+  // plus every cycle since, so at its next issue the age the leaf order used
+  // is exactly that. Waits that reach the largest age are left out, because
+  // the list ages saturate there.
+  localparam [`JRT_AGE_W-1:0] LEAF_AGE_MAX = {`JRT_AGE_W{1'b1}};
+
+  reg [`JRT_AGE_W-1:0] retry_issue_age_reg[0:NUM_SLOTS-1];
+  reg [31:0] retry_issue_cycle_reg[0:NUM_SLOTS-1];
+  reg [NUM_SLOTS-1:0] retry_back_reg;
+  reg [63:0] retry_checked_reg;
+
+  initial retry_checked_reg = 64'd0;
+
+  wire [31:0] retry_expected = {21'd0, retry_issue_age_reg[leaf_any_issue_slot]} + cycle_reg -
+      retry_issue_cycle_reg[leaf_any_issue_slot];
+  wire retry_check = stated_bounds && leaf_any_issue_valid && retry_back_reg[leaf_any_issue_slot] &&
+      retry_expected < {21'd0, LEAF_AGE_MAX};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retry_back_reg <= {NUM_SLOTS{1'b0}};
+    end else begin
+      if (leaf_any_issue_valid) begin
+        retry_back_reg[leaf_any_issue_slot] <= 1'b0;
+        retry_issue_age_reg[leaf_any_issue_slot] <= leaf_any_issue_age;
+        retry_issue_cycle_reg[leaf_any_issue_slot] <= cycle_reg;
+      end
+      if (retry_check) retry_checked_reg <= retry_checked_reg + 64'd1;
+      if (leaf_prio_valid) retry_back_reg[leaf_prio_slot] <= 1'b0;
+      if (leaf_box_valid) retry_back_reg[leaf_box_slot] <= 1'b0;
+      if (leaf_replay_valid || leaf_reissue_valid) retry_back_reg[replay_slot] <= 1'b0;
+      if (leaf_pop_valid) retry_back_reg[leaf_pop_slot] <= 1'b0;
+      if (leaf_hold_valid) retry_back_reg[leaf_hold_slot] <= 1'b0;
+      if (admit_valid) retry_back_reg[admit_slot] <= 1'b0;
+      if (leaf_retry_valid) retry_back_reg[leaf_retry_slot] <= 1'b1;
+    end
+  end
+
+  leaf_retry_keeps_age :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only)
+    retry_check |-> {21'd0, leaf_any_issue_age} == retry_expected)
+  else
+    $error(
+        "bound-check: leaf slot %0d issued after RETRY with age %0d, waited %0d at cycle %0d",
+        leaf_any_issue_slot,
+        leaf_any_issue_age,
+        retry_expected,
+        cycle_reg
+    );
+
+  cover_leaf_retry_age :
+  cover property (@(posedge clk) disable iff (!rst_n) retry_check);
+
+  final $display("bound-check: leaf issues after RETRY checked=%0d", retry_checked_reg);
+
   // Release of a reserved staging block within 24 cycles of the pick, unless
   // the ray spilled. Box issue reserves in the cycle after the pick, so the
   // line below starts two cycles after the pick.
@@ -977,6 +1035,8 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .leaf_hold_issue_slot (u_leaf_ctrl.issue_slot),
     .leaf_any_issue_valid (u_leaf_ctrl.issue_valid),
     .leaf_any_escalated   (u_leaf_ctrl.issue_escalated),
+    .leaf_any_issue_slot  (u_leaf_ctrl.issue_slot),
+    .leaf_any_issue_age   (u_leaf_ctrl.issue_age),
     .replay_slot          (replay_slot),
     .admit_valid          (adm_take),
     .admit_slot           (adm_slot),

@@ -39,6 +39,7 @@ module tb_leaf_pick;
       .s_pick_valid     (pick_valid),
       .s_pick_ready     (pick_ready),
       .s_pick_slot      (pick_slot),
+      .s_pick_age       ({AGE_W{1'b0}}),
       .s_oldest_valid   (1'b0),
       .s_oldest_age     ({AGE_W{1'b0}}),
       .s_reissue_valid  (reissue_valid),
@@ -53,7 +54,8 @@ module tb_leaf_pick;
       .m_issue_slot     (issue_slot),
       .m_issue_reissue  (issue_reissue),
       .m_issue_hold     (issue_hold),
-      .m_issue_escalated(issue_escalated)
+      .m_issue_escalated(issue_escalated),
+      .m_issue_age      ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

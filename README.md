@@ -316,11 +316,13 @@ reason.
   and a worst window of 3.95% in the ramp set, `make test-sched`). The leaf
   escalation age is 280 at reset, which covers the 270 cycles of the second
   leaf ray.
-- A leaf ray answered with RETRY goes back to the tail of its list with a new
-  ready cycle, while its wait continues from where it started, so leaf
-  escalation sees it as younger than it is. The bound of such a ray is the
-  leaf row twice over in the worst case. No test has shown a late ray of
-  this kind.
+- A leaf ray answered with RETRY goes back in front of its context's leaf
+  list with its age. For a ray picked from that list the order stays the
+  ready order, but a reissued chained ray or a held instance record can be
+  younger than the head it passes, and that head's age is then hidden from
+  leaf escalation until the returned ray issues at its context's next turn.
+  `leaf_retry_keeps_age` of the wait checker (`+stated_bounds`) checks the
+  age of every ray issued after a RETRY, not the order behind it.
 - The leaf reissue queue keeps 256 entries of slot and ready cycle (4,864
   flip-flops), over the 4,096 bits that may stay in flops, and the held
   record lists keep a link array of the same size. The leaf issue order
