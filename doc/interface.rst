@@ -1309,7 +1309,7 @@ ready.
 Every reissue and held record is charged to its context's leaf deficit like
 an escalated pick, so chained rays and instance records come out of their own
 context's share. The line queue has room for every lookup from the pick to the
-cycle its room comes back (11 entries), and commit takes a triangle in every
+cycle its room comes back (11 credits), and commit takes a triangle in every
 cycle, so the line queue never stops leaf issue.
 
 Instance records have a two-entry queue toward the instance step. A record

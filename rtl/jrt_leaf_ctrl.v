@@ -209,10 +209,11 @@ module jrt_leaf_ctrl #(
 
   localparam [6:0] FIELDS_LEAF = 7'b0010000;
 
-  // Line queue entry: line, slot, context, space, instance, last, improved, flags, mask.
-  // Room comes back two cycles after the lookup result at the earliest, so the
-  // queue covers every issue from the pick to that cycle.
-  localparam QUEUE_DEPTH = CACHE_LATENCY + 5;
+  // Line stage entry: line, slot, context, space, instance, last, improved, flags, mask.
+  // Room taken at an issue comes back 11 cycles later, in the cycle after the
+  // line leaves the stage, so 11 credits keep leaf issue going in every cycle.
+  // Commit takes a line in every cycle, so one register holds the lines.
+  localparam ROOM_CREDITS = CACHE_LATENCY + 5;
   localparam QUEUE_W = LINE_W + SLOT_W + CTX_W + 4 + FLAGS_W + 8;
   localparam CREDIT_W = 4;
   localparam INST_DEPTH = 2;
@@ -279,7 +280,7 @@ module jrt_leaf_ctrl #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      credit_reg <= QUEUE_DEPTH[CREDIT_W-1:0];
+      credit_reg <= ROOM_CREDITS[CREDIT_W-1:0];
     end else begin
       credit_reg <= credit_reg - {{(CREDIT_W - 1) {1'b0}}, credit_take} +
                     {{(CREDIT_W - 1) {1'b0}}, credit_back[0]} +
@@ -500,30 +501,23 @@ module jrt_leaf_ctrl #(
   assign credit_back[0] = d_valid_reg[CACHE_LATENCY] && !r_push;
   assign inst_credit_back[0] = d_valid_reg[CACHE_LATENCY] && r_owned && !r_push_inst;
 
-  // Line queue
-  wire queue_valid;
-  wire queue_ready;
-  wire [QUEUE_W-1:0] queue_head;
+  // Line stage
+  reg queue_valid_reg;
+  reg [QUEUE_W-1:0] queue_head_reg;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The count is not needed, room is tracked by the credits
-  jrt_fifo #(
-      .WIDTH  (QUEUE_W),
-      .DEPTH  (QUEUE_DEPTH),
-      .PTR_W  (4),
-      .COUNT_W(4)
-  ) u_line_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(r_push),
-      .s_ready(),
-      .s_data ({s_look_data, r_ctx, r_side}),
-      .m_valid(queue_valid),
-      .m_ready(queue_ready),
-      .m_data (queue_head),
-      .m_count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_valid_reg <= 1'b0;
+    end else begin
+      queue_valid_reg <= r_push;
+    end
+    if (r_push) begin
+      queue_head_reg <= {s_look_data, r_ctx, r_side};
+    end
+  end
+
+  wire queue_valid = queue_valid_reg;
+  wire [QUEUE_W-1:0] queue_head = queue_head_reg;
 
   wire [SLOT_W-1:0] q_slot = queue_head[SLOT_W-1:0];
   wire q_space = queue_head[SLOT_W];
@@ -534,7 +528,6 @@ module jrt_leaf_ctrl #(
 
   wire tri_take = queue_valid;
 
-  assign queue_ready    = tri_take;
   assign credit_back[1] = tri_take;
 
   // Instance queue

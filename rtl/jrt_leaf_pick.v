@@ -68,29 +68,71 @@ module jrt_leaf_pick #(
   // Reissue queue
   // Fills hand back at most one chained ray per cycle and a slot is in one
   // place at a time, so one entry per slot is enough and no ready is needed.
+  // The entries sit in a RAM, and the head is either the read data of the
+  // last cycle's read or a register, so it can be taken in every cycle. A ray
+  // that arrives while no head follows goes straight to the head register.
+  localparam REISSUE_W = SLOT_W + AGE_W;
+
   wire reissue_valid;
   wire reissue_take;
-  wire [SLOT_W+AGE_W-1:0] reissue_head;
+  wire [REISSUE_W-1:0] reissue_head;
+  wire [REISSUE_W-1:0] reissue_entry = {now_reg, s_reissue_slot};
+  wire [REISSUE_W-1:0] reissue_rdata;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Room is one entry per slot
-  jrt_fifo #(
-      .WIDTH  (SLOT_W + AGE_W),
-      .DEPTH  (NUM_SLOTS),
-      .PTR_W  (SLOT_W),
-      .COUNT_W(SLOT_W + 1)
-  ) u_reissue_queue (
+  reg [SLOT_W-1:0] reissue_wr_ptr_reg;
+  reg [SLOT_W-1:0] reissue_rd_ptr_reg;
+  reg [SLOT_W:0] reissue_stored_reg;
+  reg reissue_read_reg;
+  reg reissue_held_reg;
+  reg [REISSUE_W-1:0] reissue_held_entry_reg;
+
+  assign reissue_valid = reissue_read_reg || reissue_held_reg;
+  assign reissue_head = reissue_read_reg ? reissue_rdata : reissue_held_entry_reg;
+
+  wire reissue_next = !reissue_valid || reissue_take;
+  wire reissue_read = reissue_next && reissue_stored_reg != {(SLOT_W + 1) {1'b0}};
+  wire reissue_direct = s_reissue_valid && reissue_next && !reissue_read;
+  wire reissue_store = s_reissue_valid && !reissue_direct;
+
+  jrt_ram_1r1w #(
+      .DEPTH (NUM_SLOTS),
+      .WIDTH (REISSUE_W),
+      .ADDR_W(SLOT_W)
+  ) u_reissue_ram (
       .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_reissue_valid),
-      .s_ready(),
-      .s_data ({now_reg, s_reissue_slot}),
-      .m_valid(reissue_valid),
-      .m_ready(reissue_take),
-      .m_data (reissue_head),
-      .m_count()
+      .s_we   (reissue_store),
+      .s_waddr(reissue_wr_ptr_reg),
+      .s_wdata(reissue_entry),
+      .s_re   (reissue_read),
+      .s_raddr(reissue_rd_ptr_reg),
+      .m_rdata(reissue_rdata)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reissue_wr_ptr_reg <= {SLOT_W{1'b0}};
+      reissue_rd_ptr_reg <= {SLOT_W{1'b0}};
+      reissue_stored_reg <= {(SLOT_W + 1) {1'b0}};
+      reissue_read_reg   <= 1'b0;
+      reissue_held_reg   <= 1'b0;
+    end else begin
+      reissue_wr_ptr_reg <= reissue_wr_ptr_reg + {{(SLOT_W - 1) {1'b0}}, reissue_store};
+      reissue_rd_ptr_reg <= reissue_rd_ptr_reg + {{(SLOT_W - 1) {1'b0}}, reissue_read};
+      reissue_stored_reg <= reissue_stored_reg + {{SLOT_W{1'b0}}, reissue_store} -
+          {{SLOT_W{1'b0}}, reissue_read};
+      reissue_read_reg <= reissue_read;
+      reissue_held_reg <= !reissue_read && (reissue_direct || (reissue_valid && !reissue_take));
+    end
+  end
+
+  // Read data is kept in the head register when the head waits
+  always @(posedge clk) begin
+    if (reissue_direct) begin
+      reissue_held_entry_reg <= reissue_entry;
+    end else if (reissue_read_reg && !reissue_take) begin
+      reissue_held_entry_reg <= reissue_rdata;
+    end
+  end
 
   wire [SLOT_W-1:0] reissue_slot = reissue_head[SLOT_W-1:0];
   wire [AGE_W-1:0] reissue_age = now_reg - reissue_head[SLOT_W+:AGE_W];

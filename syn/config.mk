@@ -17,7 +17,8 @@ export ADDITIONAL_LIBS     = $(foreach m,$(JRT_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 
 # Arrays with several read or write ports, or read without a clock, stay in
 # flops at any size (the ray buffer's control fields, the result links and the
-# leaf line queue). Every other array over 4,096 bits sits behind a RAM wrapper.
+# link arrays of the ready lists). Every other array over 4,096 bits sits
+# behind a RAM wrapper.
 export SYNTH_MEMORY_MAX_BITS = 16384
 
 # The speed script's five choice rounds in ABC ran for over 20 minutes on the

@@ -147,7 +147,8 @@ pick and the dequeue. That path has not been synthesized at the top level.
 
 Leaf issue has three paths, which ``jrt_leaf_pick`` orders (see the leaf path
 in the top-level description): the leaf scheduler's pick, a first-in
-first-out reissue queue with a ready cycle per entry, and the held instance
+first-out reissue queue with a ready cycle per entry (on a 1R1W macro, with
+the head in a register or on the macro's read data), and the held instance
 records with a scheduler of their own. The leaf scheduler's candidate for
 escalation and its age (``m_oldest_*``) are compared with the heads of the
 other two paths, and the oldest head issues once it has waited the leaf

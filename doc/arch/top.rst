@@ -143,10 +143,12 @@ ahead of every younger list head.
 
 The issued ray reads the control state, forms the address of triangle
 ``index`` of the leaf (or of the instance record) and looks it up in the leaf
-copy of the cache. Triangle lines pass through the line queue, whose room is
-taken at issue. It has 11 entries, one for every issue from the pick to the
-cycle its room comes back, so it never stops leaf issue while commit takes a
-triangle in every cycle. Instance records have a two-entry queue of their own,
+copy of the cache. Triangle lines pass through the line stage, whose room is
+taken at issue as one of 11 credits. A credit comes back in the cycle after
+its line leaves the stage, or after a lookup that gives no line, so the 11
+credits cover every issue from the pick to that cycle and leaf issue never
+waits for them. Commit takes a triangle in every cycle, so the stage is a
+single register and never holds more than one line. Instance records have a two-entry queue of their own,
 whose room is taken once the control state shows the record. A record that
 finds no room is looked up anyway and then held, so a busy instance step never
 holds triangles back. While any record is held or on its way to the hold
@@ -316,7 +318,7 @@ reserved as listed.
    * - Source
      - Room
    * - Node cache lookup results (fixed latency of 6)
-     - Box: the box pipe never stalls. Leaf: line queue credits taken at the
+     - Box: the box pipe never stalls. Leaf: line stage credits taken at the
        pick
    * - Box and tri pipe results
      - Writeback goes to the stack, the priority lane of a list, or a slot
@@ -334,8 +336,8 @@ reserved as listed.
      - World queue credits taken at the setup pick, the single instance
        register
 
-Leaf issue stops only while the line queue credits are used up, which the
-queue's depth keeps from happening, and the setup scheduler while the world
+Leaf issue stops only while the line stage credits are used up, which their
+number keeps from happening, and the setup scheduler while the world
 queue credits are used up. Chained box reissues take turns with the box
 scheduler and never delay an escalated pick. Leaf reissues and held records
 take turns with the leaf scheduler, and escalation goes to the oldest head of

@@ -22,8 +22,7 @@ module jrt_leaf_ctrl_chk #(
     input                   s_res_valid,
     input [`JRT_SLOT_W-1:0] e_slot,
     input                   s_step_valid,
-    input [`JRT_STEP_W-1:0] s_step_kind,
-    input [            3:0] line_count
+    input [`JRT_STEP_W-1:0] s_step_kind
 );
 
   credit_in_range :
@@ -53,17 +52,6 @@ module jrt_leaf_ctrl_chk #(
       m_hit_rd_slot
   ));
 
-  // Line queue high-water mark
-  reg [3:0] line_max_reg;
-
-  initial line_max_reg = 4'd0;
-
-  always @(posedge clk) begin
-    if (rst_n && line_count > line_max_reg) line_max_reg <= line_count;
-  end
-
-  final $display("leaf-check: line queue max=%0d", line_max_reg);
-
   step_kind_known :
   assert property (@(posedge clk) disable iff (!rst_n) s_step_valid |-> s_step_kind != 2'd3);
 
@@ -90,6 +78,5 @@ bind jrt_leaf_ctrl jrt_leaf_ctrl_chk #(
     .s_res_valid     (s_res_valid),
     .e_slot          (e_slot),
     .s_step_valid    (s_step_valid),
-    .s_step_kind     (s_step_kind),
-    .line_count      (u_line_queue.m_count)
+    .s_step_kind     (s_step_kind)
 );

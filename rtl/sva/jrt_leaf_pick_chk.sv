@@ -18,7 +18,11 @@ module jrt_leaf_pick_chk #(
     input             s_pick_ready,
     input             reissue_take,
     input             hold_take,
-    input             go
+    input             go,
+    input [      8:0] reissue_stored,
+    input             reissue_read_reg,
+    input             reissue_held_reg,
+    input             s_reissue_valid
 );
 
   wire [AGE_W-1:0] issue_age = s_pick_ready ? s_oldest_age : hold_take ? hold_oldest_age :
@@ -33,6 +37,18 @@ module jrt_leaf_pick_chk #(
 
   escalation_issues :
   assert property (@(posedge clk) disable iff (!rst_n) escalate && s_room |-> go);
+
+  // Reissue queue: one head at a time, and never more entries than slots
+  reissue_one_head :
+  assert property (@(posedge clk) disable iff (!rst_n) !(reissue_read_reg && reissue_held_reg));
+
+  reissue_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    {1'b0, reissue_stored} + {9'd0, reissue_read_reg || reissue_held_reg} <= 10'd256);
+
+  reissue_never_full_on_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_reissue_valid |-> {1'b0, reissue_stored} + {9'd0, reissue_read_reg || reissue_held_reg} < 10'd256);
 
   one_path :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -86,5 +102,9 @@ bind jrt_leaf_pick jrt_leaf_pick_chk #(
     .s_pick_ready     (s_pick_ready),
     .reissue_take     (reissue_take),
     .hold_take        (hold_take),
-    .go               (go)
+    .go               (go),
+    .reissue_stored   (reissue_stored_reg),
+    .reissue_read_reg (reissue_read_reg),
+    .reissue_held_reg (reissue_held_reg),
+    .s_reissue_valid  (s_reissue_valid)
 );

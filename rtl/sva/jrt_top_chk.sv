@@ -1195,7 +1195,9 @@ bind jrt_top jrt_top_chk u_top_chk (
       {`JRT_SLOT_CNT_W{1'b0}},
       `JRT_SLOT_CNT_W'(u_finish_ctrl.read_busy_reg) + `JRT_SLOT_CNT_W'(u_finish_ctrl.hold_valid_reg),
       `JRT_SLOT_CNT_W'(u_stack.read_valid_reg) + `JRT_SLOT_CNT_W'(u_stack.result_valid_reg),
-      `JRT_SLOT_CNT_W'(u_leaf_ctrl.u_leaf_pick.u_reissue_queue.count_reg),
+      `JRT_SLOT_CNT_W'(u_leaf_ctrl.u_leaf_pick.reissue_stored_reg) +
+          `JRT_SLOT_CNT_W'(u_leaf_ctrl.u_leaf_pick.reissue_read_reg) +
+          `JRT_SLOT_CNT_W'(u_leaf_ctrl.u_leaf_pick.reissue_held_reg),
       {(2 * `JRT_SLOT_CNT_W) {1'b0}},
       `JRT_SLOT_CNT_W'(u_commit.u_list.count_reg) + `JRT_SLOT_CNT_W'(u_commit.join_valid_reg) +
           `JRT_SLOT_CNT_W'($countones(u_commit.busy_reg)) + `JRT_SLOT_CNT_W'(u_commit.bound_valid_reg) +
@@ -1206,7 +1208,7 @@ bind jrt_top jrt_top_chk u_top_chk (
       `JRT_SLOT_CNT_W'(u_inst_ctrl.OBJ_DEPTH) - `JRT_SLOT_CNT_W'(u_inst_ctrl.credit_reg) -
           `JRT_SLOT_CNT_W'(u_inst_ctrl.u_obj_queue.count_reg),
       `JRT_SLOT_CNT_W'(u_leaf_ctrl.u_inst_queue.count_reg),
-      `JRT_SLOT_CNT_W'(u_leaf_ctrl.u_line_queue.count_reg),
+      `JRT_SLOT_CNT_W'(u_leaf_ctrl.queue_valid_reg),
       `JRT_SLOT_CNT_W'($countones(
           {u_setup.busy_reg, u_setup.mul_valid_reg}
       )) + `JRT_SLOT_CNT_W'(u_setup.u_out_fifo.count_reg),

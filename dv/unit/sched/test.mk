@@ -30,10 +30,12 @@ UNIT_TESTS += test-leaf-pick
 test-leaf-pick: $(LEAF_PICK_SIM)
 	$(LEAF_PICK_SIM) +verilator+rand+reset+2 +verilator+seed+1
 
-$(LEAF_PICK_SIM): $(SCHED_RTL) rtl/jrt_leaf_pick.v rtl/sva/jrt_leaf_pick_chk.sv $(SCHED_SVA) \
+LEAF_PICK_RAM := rtl/jrt_ram_1r1w.v rtl/fakeregfile_32x46.v rtl/fakeregfile_64x64.v rtl/fakeregfile_128x64.v
+
+$(LEAF_PICK_SIM): $(SCHED_RTL) $(LEAF_PICK_RAM) rtl/jrt_leaf_pick.v rtl/sva/jrt_leaf_pick_chk.sv $(SCHED_SVA) \
     dv/unit/sched/tb_leaf_pick.sv rtl/jrt_defs.vh dv/unit/sched/test.mk
 	@mkdir -p $(SCHED_DIR)
 	verilator --binary --timing -j 2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Irtl --top-module tb_leaf_pick -Mdir $(SCHED_DIR)/leaf_pick $(if $(SIM_OPT),-CFLAGS "$(SIM_OPT)") \
-	  $(SCHED_RTL) rtl/jrt_leaf_pick.v $(SCHED_SVA) rtl/sva/jrt_leaf_pick_chk.sv \
+	  $(SCHED_RTL) $(LEAF_PICK_RAM) rtl/jrt_leaf_pick.v $(SCHED_SVA) rtl/sva/jrt_leaf_pick_chk.sv \
 	  dv/unit/sched/tb_leaf_pick.sv >$(SCHED_DIR)/leaf_pick_verilate.log

@@ -323,14 +323,17 @@ reason.
   leaf escalation until the returned ray issues at its context's next turn.
   `leaf_retry_keeps_age` of the wait checker (`+stated_bounds`) checks the
   age of every ray issued after a RETRY, not the order behind it.
-- The leaf reissue queue keeps 256 entries of slot and ready cycle (4,864
-  flip-flops), over the 4,096 bits that may stay in flops, and the held
-  record lists keep a link array of the same size. The leaf issue order
-  (`jrt_leaf_pick`) puts an age compare and a three-way select in front of
-  the leaf scheduler's pick ready. None of this has been synthesized.
-- Commit takes a triangle in every cycle, so the 11-entry leaf line queue
-  never holds more than one line, and its other entries (545 bits each) could
-  be cut to a register stage.
+- The held record lists of `jrt_leaf_pick` keep a link array of 256 entries
+  of slot and ready cycle (4,864 flip-flops), over the 4,096 bits that may
+  stay in flops. It has one write and one read per cycle, but it is the link
+  array of `jrt_ready_lists`, which is read without a clock at the slot that
+  the dequeue of the same cycle makes head. On a macro the read address must
+  come a cycle earlier, which puts the scheduler's pick in front of the
+  macro's address pins, and a link written in that cycle must be bypassed,
+  so it stays in flops for now. The leaf issue order puts an age compare and
+  a three-way select in front of the leaf scheduler's pick ready, and the
+  reissue queue's head comes from its macro's read data. None of this has
+  been synthesized.
 - With fifteen saturated contexts (weights 1 to 15, an AXI cap of 2 and one
   shared cache way each) every context gets about the same box share
   whatever its weight, and rays take 6.5 to 9.0 box issues per finished ray
@@ -569,8 +572,7 @@ reason.
   (256 x 32) and next offset (256 x 32) groups, each with two readers, its
   culling distance (256 x 32) and the result links (512 x 9). Macros for
   them need a copy per reader and every reader to present its slot a cycle
-  earlier. The leaf line queue in `jrt_leaf_ctrl` (11 x 544)
-  reads without a clock too and stays in flops.
+  earlier.
 - In `jrt_result`, `jrt_spill`, `jrt_node_cache` and `jrt_ray_buffer` alone,
   and in the whole design, a macro's write address or data comes straight
   from an input port (in the node cache `s_fill_data` to the data macros),
