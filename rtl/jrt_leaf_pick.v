@@ -19,6 +19,7 @@ module jrt_leaf_pick #(
     input                    s_pick_valid,
     output                   s_pick_ready,
     input  [`JRT_SLOT_W-1:0] s_pick_slot,
+    input  [      AGE_W-1:0] s_pick_age,
     input                    s_oldest_valid,
     input  [      AGE_W-1:0] s_oldest_age,
 
@@ -41,7 +42,8 @@ module jrt_leaf_pick #(
     output [`JRT_SLOT_W-1:0] m_issue_slot,
     output                   m_issue_reissue,
     output                   m_issue_hold,
-    output                   m_issue_escalated
+    output                   m_issue_escalated,
+    output [      AGE_W-1:0] m_issue_age
 );
 
   localparam NUM_CTX = `JRT_NUM_CTX;
@@ -66,29 +68,71 @@ module jrt_leaf_pick #(
   // Reissue queue
   // Fills hand back at most one chained ray per cycle and a slot is in one
   // place at a time, so one entry per slot is enough and no ready is needed.
+  // The entries sit in a RAM, and the head is either the read data of the
+  // last cycle's read or a register, so it can be taken in every cycle. A ray
+  // that arrives while no head follows goes straight to the head register.
+  localparam REISSUE_W = SLOT_W + AGE_W;
+
   wire reissue_valid;
   wire reissue_take;
-  wire [SLOT_W+AGE_W-1:0] reissue_head;
+  wire [REISSUE_W-1:0] reissue_head;
+  wire [REISSUE_W-1:0] reissue_entry = {now_reg, s_reissue_slot};
+  wire [REISSUE_W-1:0] reissue_rdata;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Room is one entry per slot
-  jrt_fifo #(
-      .WIDTH  (SLOT_W + AGE_W),
-      .DEPTH  (NUM_SLOTS),
-      .PTR_W  (SLOT_W),
-      .COUNT_W(SLOT_W + 1)
-  ) u_reissue_queue (
+  reg [SLOT_W-1:0] reissue_wr_ptr_reg;
+  reg [SLOT_W-1:0] reissue_rd_ptr_reg;
+  reg [SLOT_W:0] reissue_stored_reg;
+  reg reissue_read_reg;
+  reg reissue_held_reg;
+  reg [REISSUE_W-1:0] reissue_held_entry_reg;
+
+  assign reissue_valid = reissue_read_reg || reissue_held_reg;
+  assign reissue_head = reissue_read_reg ? reissue_rdata : reissue_held_entry_reg;
+
+  wire reissue_next = !reissue_valid || reissue_take;
+  wire reissue_read = reissue_next && reissue_stored_reg != {(SLOT_W + 1) {1'b0}};
+  wire reissue_direct = s_reissue_valid && reissue_next && !reissue_read;
+  wire reissue_store = s_reissue_valid && !reissue_direct;
+
+  jrt_ram_1r1w #(
+      .DEPTH (NUM_SLOTS),
+      .WIDTH (REISSUE_W),
+      .ADDR_W(SLOT_W)
+  ) u_reissue_ram (
       .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_reissue_valid),
-      .s_ready(),
-      .s_data ({now_reg, s_reissue_slot}),
-      .m_valid(reissue_valid),
-      .m_ready(reissue_take),
-      .m_data (reissue_head),
-      .m_count()
+      .s_we   (reissue_store),
+      .s_waddr(reissue_wr_ptr_reg),
+      .s_wdata(reissue_entry),
+      .s_re   (reissue_read),
+      .s_raddr(reissue_rd_ptr_reg),
+      .m_rdata(reissue_rdata)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reissue_wr_ptr_reg <= {SLOT_W{1'b0}};
+      reissue_rd_ptr_reg <= {SLOT_W{1'b0}};
+      reissue_stored_reg <= {(SLOT_W + 1) {1'b0}};
+      reissue_read_reg   <= 1'b0;
+      reissue_held_reg   <= 1'b0;
+    end else begin
+      reissue_wr_ptr_reg <= reissue_wr_ptr_reg + {{(SLOT_W - 1) {1'b0}}, reissue_store};
+      reissue_rd_ptr_reg <= reissue_rd_ptr_reg + {{(SLOT_W - 1) {1'b0}}, reissue_read};
+      reissue_stored_reg <= reissue_stored_reg + {{SLOT_W{1'b0}}, reissue_store} -
+          {{SLOT_W{1'b0}}, reissue_read};
+      reissue_read_reg <= reissue_read;
+      reissue_held_reg <= !reissue_read && (reissue_direct || (reissue_valid && !reissue_take));
+    end
+  end
+
+  // Read data is kept in the head register when the head waits
+  always @(posedge clk) begin
+    if (reissue_direct) begin
+      reissue_held_entry_reg <= reissue_entry;
+    end else if (reissue_read_reg && !reissue_take) begin
+      reissue_held_entry_reg <= reissue_rdata;
+    end
+  end
 
   wire [SLOT_W-1:0] reissue_slot = reissue_head[SLOT_W-1:0];
   wire [AGE_W-1:0] reissue_age = now_reg - reissue_head[SLOT_W+:AGE_W];
@@ -223,5 +267,10 @@ module jrt_leaf_pick #(
   assign m_issue_reissue = reissue_take;
   assign m_issue_hold = hold_take;
   assign m_issue_escalated = escalate && go;
+
+  // Age of the issued ray, kept in case its lookup is answered with RETRY
+  wire [AGE_W-1:0] hold_pick_age = hold_head_age[hold_pick_ctx*AGE_W+:AGE_W];
+
+  assign m_issue_age = hold_take ? hold_pick_age : reissue_take ? reissue_age : s_pick_age;
 
 endmodule

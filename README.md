@@ -221,12 +221,12 @@ Units built alone (`make synth UNIT=<build>`):
 | `jrt_spill` (landing order) | 13,226 with 8 macros | +226.5 |
 | `jrt_mshr` (staged drop and early close read) | 2,591 | +665.2 |
 | `jrt_node_cache` (tag ways on macros, 144,161 cells, 15,519 flip-flops, 37 min) | 39,890 with 84 macros | +318.3 |
-| `jrt_axi_master` | 5,942 | +911.7 |
+| `jrt_axi_master` (bus count at the address handshake, payload registers reset) | 6,194 | +636.5 |
 | `jrt_regs` | 6,791 | +936.7 |
 | `jrt_finish_ctrl` (seven end entries) | 3,377 | +1,170.4 |
 | `jrt_resume_ctrl` | 3,475 | +781.9 |
 | `jrt_inst_ctrl` | 1,229 | +1,465.2 |
-| `jrt_result` | 13,695 with 16 macros | +1,095.4 |
+| `jrt_result` (output records reset) | 13,639 with 16 macros | +1,007.9 |
 | `jrt_ray_buffer` (field groups, 475,908 cells, 19 min 37 s) | 73,655 with 42 macros | +1,151.8 |
 
 The node cache built alone has its 16 tag macros beside the 64 data macros
@@ -317,19 +317,24 @@ reason.
   and a worst window of 3.95% in the ramp set, `make test-sched`). The leaf
   escalation age is 280 at reset, which covers the 270 cycles of the second
   leaf ray.
-- A leaf ray answered with RETRY goes back to the tail of its list with a new
-  ready cycle, while its wait continues from where it started, so leaf
-  escalation sees it as younger than it is. The bound of such a ray is the
-  leaf row twice over in the worst case. No test has shown a late ray of
-  this kind.
-- The leaf reissue queue keeps 256 entries of slot and ready cycle (4,864
-  flip-flops), over the 4,096 bits that may stay in flops, and the held
-  record lists keep a link array of the same size. The leaf issue order
-  (`jrt_leaf_pick`) puts an age compare and a three-way select in front of
-  the leaf scheduler's pick ready. None of this has been synthesized.
-- Commit takes a triangle in every cycle, so the 11-entry leaf line queue
-  never holds more than one line, and its other entries (545 bits each) could
-  be cut to a register stage.
+- A leaf ray answered with RETRY goes back in front of its context's leaf
+  list with its age. For a ray picked from that list the order stays the
+  ready order, but a reissued chained ray or a held instance record can be
+  younger than the head it passes, and that head's age is then hidden from
+  leaf escalation until the returned ray issues at its context's next turn.
+  `leaf_retry_keeps_age` of the wait checker (`+stated_bounds`) checks the
+  age of every ray issued after a RETRY, not the order behind it.
+- The held record lists of `jrt_leaf_pick` keep a link array of 256 entries
+  of slot and ready cycle (4,864 flip-flops), over the 4,096 bits that may
+  stay in flops. It has one write and one read per cycle, but it is the link
+  array of `jrt_ready_lists`, which is read without a clock at the slot that
+  the dequeue of the same cycle makes head. On a macro the read address must
+  come a cycle earlier, which puts the scheduler's pick in front of the
+  macro's address pins, and a link written in that cycle must be bypassed,
+  so it stays in flops for now. The leaf issue order puts an age compare and
+  a three-way select in front of the leaf scheduler's pick ready, and the
+  reissue queue's head comes from its macro's read data. None of this has
+  been synthesized.
 - With fifteen saturated contexts (weights 1 to 15, an AXI cap of 2 and one
   shared cache way each) every context gets about the same box share
   whatever its weight, and rays take 6.5 to 9.0 box issues per finished ray
@@ -578,8 +583,7 @@ reason.
   (256 x 32) and next offset (256 x 32) groups, each with two readers, its
   culling distance (256 x 32) and the result links (512 x 9). Macros for
   them need a copy per reader and every reader to present its slot a cycle
-  earlier. The leaf line queue in `jrt_leaf_ctrl` (11 x 544)
-  reads without a clock too and stays in flops.
+  earlier.
 - In `jrt_result`, `jrt_spill`, `jrt_node_cache` and `jrt_ray_buffer` alone,
   and in the whole design, a macro's write address or data comes straight
   from an input port (in the node cache `s_fill_data` to the data macros),
