@@ -36,12 +36,12 @@ struct Scene {
   double extent() const;        // largest coordinate magnitude in world space
 };
 
-enum class SceneKind { kSoup, kGrid, kClosed, kAxisBoxes, kDeep, kInstanced, kSphere, kTwoInstances };
+enum class SceneKind { kSoup, kGrid, kClosed, kAxisBoxes, kDeep, kInstanced, kSphere, kTwoInstances, kLayers };
 
 struct SceneOptions {
   SceneKind kind = SceneKind::kSoup;
   uint64_t seed = 1;
-  unsigned triangles = 512;     // soup size
+  unsigned triangles = 512;     // soup and layer sizes
   unsigned depth = 40;          // triangles of a deep scene, one per level
   bool mixed_opacity = false;   // random geometry opaque flags
 };

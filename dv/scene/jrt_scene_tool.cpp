@@ -26,6 +26,7 @@ int main(int argc, char **argv) {
       else if (kind == "deep") scene.kind = SceneKind::kDeep;
       else if (kind == "instanced") scene.kind = SceneKind::kInstanced;
       else if (kind == "sphere") scene.kind = SceneKind::kSphere;
+      else if (kind == "layers") scene.kind = SceneKind::kLayers;
       else {
         fprintf(stderr, "unknown kind %s\n", value);
         return 2;
@@ -55,7 +56,7 @@ int main(int argc, char **argv) {
       scene.mixed_opacity = true;
     } else {
       fprintf(stderr,
-              "usage: %s --kind soup|grid|closed|axis|deep|instanced [--seed N] [--triangles N]\n"
+              "usage: %s --kind soup|grid|closed|axis|deep|instanced|sphere|layers [--seed N] [--triangles N]\n"
               "  [--depth N] [--leaf 1-8] [--chain] [--mixed] [--base ADDR] --out STEM\n",
               argv[0]);
       return 2;

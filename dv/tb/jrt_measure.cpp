@@ -38,8 +38,9 @@ const char *verdict(bool met) { return met ? "PASS" : "MISS"; }
 
 std::vector<unsigned> all_ports() { return {0, 1, 2, 3}; }
 
-// Rays aimed at a point on a random triangle or at a random point of the scene's volume
-enum class Aim { kTriangle, kVolume };
+// Rays aimed at a point on a random triangle, at a random point of the scene's volume,
+// or from above the scene to below it
+enum class Aim { kTriangle, kVolume, kDown };
 
 struct Stream {
   unsigned ctx = 0;
@@ -54,7 +55,7 @@ struct Stream {
 };
 
 Stream load_stream(Bench &b, unsigned ctx, unsigned triangles, unsigned leaf, Aim aim, uint64_t seed,
-                   SceneKind kind = SceneKind::kSoup, uint64_t offset = 0) {
+                   SceneKind kind = SceneKind::kSoup, uint64_t offset = 0, bool chain = false) {
   Stream s;
   s.ctx = ctx;
   s.aim = aim;
@@ -65,6 +66,7 @@ Stream load_stream(Bench &b, unsigned ctx, unsigned triangles, unsigned leaf, Ai
   s.scene = make_scene(scene_options);
   BuildOptions build;
   build.max_leaf = leaf;
+  build.chain = chain;
   Image image;
   s.root = b.load_scene(s.scene, build, scene_base(ctx) + offset, 1u << ctx, &image);
   s.records = image.memory.records().size();
@@ -89,7 +91,14 @@ RayRequest random_ray(const Stream &s, Random &rng) {
   double radius = 1.5 * extent + 1;
   double from[3], to[3];
   for (double &c : from) c = rng.range(-radius, radius);
-  if (s.aim == Aim::kTriangle) {
+  if (s.aim == Aim::kDown) {
+    for (int i = 0; i < 2; i++) {
+      from[i] = rng.range(-0.75 * extent, 0.75 * extent);
+      to[i] = rng.range(-0.75 * extent, 0.75 * extent);
+    }
+    from[2] = 1.5 * extent;
+    to[2] = -1.5 * extent;
+  } else if (s.aim == Aim::kTriangle) {
     const Triangle &t = s.targets[rng.below(uint32_t(s.targets.size()))];
     double a = rng.unit(), c = rng.unit();
     if (a + c > 1) {
@@ -324,11 +333,33 @@ void print_per_ray(const char *label, const std::vector<unsigned> &contexts, con
   }
 }
 
+// The scene each context of a share measurement gets
+struct ShareScene {
+  SceneKind kind = SceneKind::kSoup;
+  unsigned triangles = 96;
+  unsigned leaf = 2;
+  bool chain = false;
+  Aim aim = Aim::kVolume;
+};
+
+// Per context figures of a share measurement, kept for the miss report
+struct ShareContext {
+  unsigned ctx = 0;
+  uint32_t weight = 0;
+  double want = 0;
+  double mean = 0;          // over all windows
+  double worst_share = 0;   // in the window where it strays most
+  unsigned worst_window = 0;
+  double deviation = 0;     // relative to want, in that window
+  uint64_t empty = 0;       // measured cycles with no ray of the context in the block
+};
+
 // Box shares of the contexts over 10,000-cycle windows on saturated cores. Every port
 // carries rays of every context. Returns the largest deviation from weight / W,
 // relative to weight / W, or a negative value when no figure was measured.
 double saturated_share(const std::string &name, uint64_t seed, const std::vector<uint32_t> &weights, unsigned windows,
-                       uint64_t warm_up, bool quiet_checks, unsigned triangles = 96) {
+                       uint64_t warm_up, bool quiet_checks, const ShareScene &scene = ShareScene(),
+                       std::vector<ShareContext> *report = nullptr) {
   Bench b(name, seed, g_argc, g_argv);
   prepare(b, true);
   std::vector<unsigned> contexts;
@@ -342,7 +373,7 @@ double saturated_share(const std::string &name, uint64_t seed, const std::vector
   size_t records = 0;
   for (unsigned c : contexts) {
     uint64_t offset = contexts.size() > 8 ? 0x800ull * (c / 8) : 0;
-    streams.push_back(load_stream(b, c, triangles, 2, Aim::kVolume, seed + c, SceneKind::kSoup, offset));
+    streams.push_back(load_stream(b, c, scene.triangles, scene.leaf, scene.aim, seed + c, scene.kind, offset, scene.chain));
     records = std::max(records, streams.back().records);
   }
   b.global_reset(10);
@@ -406,6 +437,8 @@ double saturated_share(const std::string &name, uint64_t seed, const std::vector
   // Shares per window against weight / W
   double worst = 0;
   uint64_t all_issues = 0;
+  std::vector<ShareContext> per(contexts.size());
+  std::vector<uint64_t> totals(contexts.size());
   for (unsigned k = 1; k <= windows; k++) {
     uint64_t sum = 0;
     for (size_t i = 0; i < contexts.size(); i++) sum += uint32_t(issues[k][i] - issues[k - 1][i]);
@@ -414,8 +447,15 @@ double saturated_share(const std::string &name, uint64_t seed, const std::vector
     line << "  window " << k << ", " << sum << " box issues, share against weight share:";
     for (size_t i = 0; i < contexts.size(); i++) {
       double want = double(weights[i]) / total_weight;
-      double share = sum ? double(uint32_t(issues[k][i] - issues[k - 1][i])) / double(sum) : 0;
+      uint32_t count = uint32_t(issues[k][i] - issues[k - 1][i]);
+      double share = sum ? double(count) / double(sum) : 0;
+      totals[i] += count;
       worst = std::max(worst, std::fabs(share / want - 1));
+      if (k == 1 || std::fabs(share / want - 1) > per[i].deviation) {
+        per[i].worst_share = share;
+        per[i].worst_window = k;
+        per[i].deviation = std::fabs(share / want - 1);
+      }
       char text[48];
       snprintf(text, sizeof text, " %.4f/%.4f", share, want);
       line << text;
@@ -423,9 +463,21 @@ double saturated_share(const std::string &name, uint64_t seed, const std::vector
     printf("%s\n", line.str().c_str());
   }
   print_per_ray("", contexts, first, last, feeder);
+  for (size_t i = 0; i < contexts.size(); i++) {
+    per[i].ctx = contexts[i];
+    per[i].weight = weights[i];
+    per[i].want = double(weights[i]) / total_weight;
+    per[i].mean = all_issues ? double(totals[i]) / double(all_issues) : 0;
+    per[i].empty = empty_cycles[i];
+  }
+  if (report) *report = per;
+
+  // The ports show a context with no ray in the block, which certainly has no ready box
+  // ray. A ray in the block that waits on setup, a leaf or memory they cannot show.
   std::ostringstream empty;
   for (size_t i = 0; i < contexts.size(); i++) empty << (i ? ", " : " ") << contexts[i] << ":" << empty_cycles[i];
-  printf("  measured cycles with no ray of the context in the block, so no ready box ray, by context:%s\n",
+  printf("  measured cycles without a ready box ray by context, as far as the ports show it (cycles with no ray of "
+         "the context in the block; a ray inside that is not ready for a box test is not visible):%s\n",
          empty.str().c_str());
   printf("  %.3f box issues per cycle, %" PRIu64 " memory reads, %" PRIu64 " RETRY results, %" PRIu64
          " port cycles without a ray offered, %u rays drawn again for their stack depth, at most %zu records "
@@ -451,17 +503,39 @@ std::string weight_text(const std::vector<uint32_t> &weights) {
 
 std::vector<uint32_t> ramp(unsigned count);
 
-// Fair share on saturated cores with a warm cache. Sixteen contexts get scenes of 20
-// triangles, which fit the one way that two of them share.
+// Fair share on saturated cores with a warm cache. Every context walks a chain BVH of
+// 72 layered triangles from the top down, about 24 box steps per ray over 24 node
+// lines, so its nodes fit the half way it gets with sixteen contexts and the box pipe
+// is the busy resource.
 int fairness(uint64_t seed) {
   const std::vector<std::vector<uint32_t>> cases = {{1, 2, 3, 6}, {1, 15}, {15, 15, 15, 1}, ramp(16)};
+  ShareScene scene;
+  scene.kind = SceneKind::kLayers;
+  scene.triangles = 72;
+  scene.leaf = 1;
+  scene.chain = true;
+  scene.aim = Aim::kDown;
   bool all_met = true;
-  std::vector<std::string> lines;
+  std::vector<std::string> lines, cases_missed;
   for (size_t i = 0; i < cases.size(); i++) {
     if (g_case && size_t(g_case) != i + 1) continue;
     std::string name = "measure-fairness-" + std::to_string(i + 1);
-    unsigned triangles = cases[i].size() > 8 ? 20 : 96;
-    double worst = saturated_share(name, seed + i, cases[i], 8, 20000, false, triangles);
+    std::vector<ShareContext> per;
+    double worst = saturated_share(name, seed + i, cases[i], 8, 20000, false, scene, &per);
+    if (worst > 0.05) {
+      std::ostringstream missed;
+      missed << "measure-fairness: case for the box scheduler, seed " << seed + i << ", weights "
+             << weight_text(cases[i]) << ", 8 windows of " << kWindow << " cycles\n";
+      for (const ShareContext &c : per) {
+        char text[300];
+        snprintf(text, sizeof text,
+                 "  context %u, weight %u: expected share %.4f, got %.4f over all windows and %.4f in window %u "
+                 "(%.2f%% off), %" PRIu64 " cycles with no ray in the block\n",
+                 c.ctx, c.weight, c.want, c.mean, c.worst_share, c.worst_window, 100 * c.deviation, c.empty);
+        missed << text;
+      }
+      cases_missed.push_back(missed.str());
+    }
     char text[256];
     if (worst < 0) {
       snprintf(text, sizeof text, "weights %s: no figure", weight_text(cases[i]).c_str());
@@ -474,6 +548,7 @@ int fairness(uint64_t seed) {
     }
     lines.push_back(text);
   }
+  for (const auto &missed : cases_missed) printf("%s", missed.c_str());
   for (const auto &line : lines) printf("measure-fairness: %s\n", line.c_str());
   printf("measure-fairness: %u passed, %u failed\n", all_met ? 1u : 0u, all_met ? 0u : 1u);
   return all_met ? 0 : 1;
@@ -832,11 +907,15 @@ bool path_max(const std::vector<std::string> &lines, const std::string &name, ui
 
 struct PathWaits {
   bool found = false;          // the setup, box and leaf lines are there
+  bool paths_found = false;    // a path= line for each reissue and held path
+  std::string paths_missing;   // those path= lines that are missing
   uint64_t largest = 0;          // scheduler paths
   uint64_t commit_largest = 0;   // commit divide list and resume
   uint64_t violations = 0;
   std::string text;            // "setup 57, object-space 12, ..."
   std::string escalations;     // the checker's own escalation lines
+  // pipe=<setup|box|leaf> ctx=<n> count=<n>, by pipeline and context
+  std::map<std::string, std::map<unsigned, uint64_t>> escalations_by_pipe;
   std::string over_rows;       // figures above the bound that their checker line states
 };
 
@@ -849,12 +928,13 @@ PathWaits path_waits(const std::vector<std::string> &lines) {
     bool scheduler;
   } paths[] = {
       {"setup", "list=setup", "", true},
-      {"object-space", "object queue", "", true},
+      {"object-space", "path=object ", "object queue", true},
       {"box", "list=box", "", true},
+      {"box reissue", "path=box-reissue ", "", true},
       {"deep", "wait-check: deep", "", true},
       {"leaf", "list=leaf", "", true},
-      {"reissues", "reissue", "", true},
-      {"held records", "held", "", true},
+      {"leaf reissue", "path=leaf-reissue ", "", true},
+      {"held records", "path=held ", "held record", true},
       {"commit finish", "commit-list: finish", "turn: finish", false},
       {"commit any-hit", " anyhit max", "", false},
       {"commit resume", " resume max", "", false},
@@ -873,6 +953,21 @@ PathWaits path_waits(const std::vector<std::string> &lines) {
   out.found = core == 3 && checker_value_in(lines, "wait-check: violations=", out.violations);
   for (const auto &line : lines) {
     if (line.find("escalation") != std::string::npos) out.escalations += "\n    " + line;
+  }
+
+  // The wait checker's lines per path and per pipeline and context
+  for (const char *path : {"box-reissue", "leaf-reissue", "held", "object"}) {
+    uint64_t ignored = 0;
+    if (!path_max(lines, std::string("wait-check: path=") + path + " ", ignored)) {
+      out.paths_missing += (out.paths_missing.empty() ? "" : ", ") + std::string(path);
+    }
+  }
+  out.paths_found = out.paths_missing.empty();
+  const std::regex escalation("wait-check: escalations pipe=([a-z]+) ctx=([0-9]+) count=([0-9]+)");
+  for (const auto &line : lines) {
+    std::smatch m;
+    if (!std::regex_search(line, m, escalation)) continue;
+    out.escalations_by_pipe[m[1].str()][unsigned(std::stoul(m[2].str()))] += std::stoull(m[3].str());
   }
 
   // Figures written as "<name> max=N (bound M)"
@@ -964,12 +1059,27 @@ std::string escalation_text(const std::vector<unsigned> &contexts, const Saturat
     text += (i ? ", " : " ") + std::to_string(contexts[i]) + ":" + std::to_string(count);
   }
   text += " (" + std::to_string(sum) + " in all)";
-  bool split = false;
+
+  // The checker prints a line only for a pipeline and context that escalated, and its
+  // path lines show that it prints them at all
+  text += "\n  escalations by pipeline and context (wait checker, whole run):";
   for (const char *pipeline : {"setup", "box", "leaf"}) {
-    split = split || f.waits.escalations.find(pipeline) != std::string::npos;
+    text += std::string("\n    ") + pipeline + ":";
+    if (!f.waits.paths_found) {
+      text += " not reported";
+      continue;
+    }
+    auto found = f.waits.escalations_by_pipe.find(pipeline);
+    uint64_t all = 0;
+    for (unsigned ctx : contexts) {
+      uint64_t count = 0;
+      if (found != f.waits.escalations_by_pipe.end() && found->second.count(ctx)) count = found->second.at(ctx);
+      all += count;
+      text += " " + std::to_string(ctx) + ":" + std::to_string(count);
+    }
+    text += " (" + std::to_string(all) + " in all)";
   }
-  if (!split) text += ". Per pipeline they are not visible, because no register or checker line splits them.";
-  text += " The checker's escalation lines:" + (f.waits.escalations.empty() ? " none" : f.waits.escalations);
+  text += "\n  the checker's escalation lines:" + (f.waits.escalations.empty() ? " none" : f.waits.escalations);
   return text;
 }
 
@@ -1000,20 +1110,33 @@ bool wait_case(const std::string &name, uint64_t seed, const std::vector<uint32_
     summary = weight_list(weights) + ": no figure, the wait checker's end-of-run lines are missing";
     return false;
   }
-  bool met = f.clean && f.idle == 0 && std::max(f.waits.largest, f.waits.commit_largest) <= kWaitTarget && f.waits.violations == 0;
-  char line[1000];
+  // A path that the checker does not report is not judged, so the case cannot pass
+  bool met = f.clean && f.idle == 0 && f.waits.paths_found &&
+             std::max(f.waits.largest, f.waits.commit_largest) <= kWaitTarget && f.waits.violations == 0;
+  std::string missing = f.waits.paths_found ? "" : ", not reported by the wait checker: " + f.waits.paths_missing;
+  char line[1200];
   snprintf(line, sizeof line,
            "%s: largest wait per path %s cycles (target %" PRIu64 " at most on every path, commit's divide "
            "list included, against the specification's commit row of %" PRIu64 " plus pauses), %" PRIu64
-           " violations, worst box-share deviation %.1f%%%s%s: %s",
+           " violations, worst box-share deviation %.1f%%%s%s%s: %s",
            weight_list(weights).c_str(), f.waits.text.c_str(), kWaitTarget, kCommitRow, f.waits.violations,
            100 * f.worst_share, f.clean ? "" : ", the run did not finish cleanly",
-           f.idle == 0 ? "" : ", the cores were not saturated", verdict(met));
+           f.idle == 0 ? "" : ", the cores were not saturated", missing.c_str(), verdict(met));
   summary = line;
   if (!f.waits.over_rows.empty()) summary += ", over the bounds their checker states: " + f.waits.over_rows;
   uint32_t sum = 0;
   for (size_t i = 0; i < contexts.size(); i++) sum += f.last.escalations[i] - f.first.escalations[i];
-  summary += ", " + std::to_string(sum) + " escalations";
+  summary += ", " + std::to_string(sum) + " escalations in ESCALATIONS over the measured cycles";
+  std::string split;
+  for (const char *pipeline : {"setup", "box", "leaf"}) {
+    uint64_t all = 0;
+    auto found = f.waits.escalations_by_pipe.find(pipeline);
+    if (found != f.waits.escalations_by_pipe.end()) {
+      for (const auto &ctx : found->second) all += ctx.second;
+    }
+    split += (split.empty() ? "" : ", ") + std::string(pipeline) + " " + std::to_string(all);
+  }
+  summary += f.waits.paths_found ? ", by pipeline over the whole run " + split : ", by pipeline not reported";
   return met;
 }
 
