@@ -48,8 +48,9 @@ refused with RETRY goes to the back of its context's queue on the same port.
 The bench counts the cycles in which a port had nothing to offer over each
 measured span, and a figure counts only when that count is zero.
 
-The fairness and wait scenes are random soups of 96 triangles with two
-triangles per leaf (about 120 records), one per context. The cache ways and
+The wait scenes are random soups of 96 triangles with two triangles per leaf
+(about 120 records), one per context, and the fairness scenes are described
+below. The cache ways and
 the 32 AXI caps are split evenly over the active contexts (at most eight each,
 and with fifteen contexts two share each way), and no context has a minimum
 slot quota. Rays are drawn again when the model
@@ -67,18 +68,26 @@ Fair sharing
 
 Four cases run from reset, every context on every port: weights 1, 2, 3 and
 6, weights 1 and 15, weights 15, 15, 15 and 1, and sixteen contexts at 1 to 15
-and 15. Their rays are aimed at random points of the scene, so most rays miss
-and take about five box steps each, which keeps the box pipe the busy
-resource.
+and 15.
 
-The cache must stay warm, so that every context keeps a ready box ray instead
-of waiting on memory. With sixteen contexts two contexts share each way, so
-each gets a soup of 20 triangles (at most 32 records) and the contexts 8 to 15
-place theirs 2 KiB above the others, in the other half of the sets. The
-ports cannot show whether a ray in the block is ready for a box test, but a
+The requirement measures the shares on a warm cache where every context keeps
+a ready box ray, so the box pipe has to be the busy resource and every
+context's nodes have to stay in its ways. With sixteen contexts two contexts
+share each way, which leaves each of them 32 lines. Every context therefore
+walks a layered scene (``SceneKind::kLayers``): 72 small triangles spread
+over a 16 x 16 square, one per depth, built as a chain with one inner child and
+three one-triangle leaves per node. The 24 nodes are the first 24 records, and
+every inner box covers nearly the whole square, so a ray sent from above the
+scene to a random point below it visits about 23 nodes and enters a leaf on
+about one ray in a hundred. At three divides per ray, setup needs only about
+0.04 rays per cycle to keep the box pipe busy. Contexts 8 to 15 place their
+scenes 2 KiB above the others, in the other half of the sets. The same scene is
+used for every case, so the figures of the four cases compare directly.
+
+The ports cannot show whether a ray in the block is ready for a box test, but a
 context with no ray in the block certainly has none, so the measurement
-prints the measured cycles in which each context had no ray accepted and
-unanswered. After 20,000 cycles of
+prints, as its count of cycles without a ready box ray, the measured cycles in
+which each context had no ray accepted and unanswered. After 20,000 cycles of
 warm-up the testbench reads every context's BOX_ISSUES at the edges of eight
 consecutive 10,000-cycle windows. A read takes two cycles and every edge reads
 the contexts in the same order, so each context's count spans exactly 10,000
@@ -86,6 +95,16 @@ cycles. The share of a context is its count over the sum of the counts, and
 the figure is the largest deviation from ``weight / W`` over every window and
 context, relative to ``weight / W``. Consecutive windows are measured, not
 every sliding window.
+
+A case that misses 5% is printed again as a case for the box scheduler: its
+seed and weights, and for every context the expected share, the share over all
+windows, the share and deviation in its worst window, and its cycles without a
+ray in the block.
+
+The soups used before (96 triangles, and 20 with sixteen contexts) took about
+five and two box steps per ray. With sixteen contexts setup was then the busy
+resource, the box pipe issued only 0.74 per cycle and the shares followed the
+admissions rather than the box scheduler.
 
 
 Throughput
@@ -172,21 +191,36 @@ under these names:
      - ``wait-check: list=setup``, ``list=box``, ``list=leaf``
    * - deep
      - ``wait-check: deep``
+   * - box reissue, leaf reissue
+     - ``wait-check: path=box-reissue``, ``path=leaf-reissue``
+   * - held records
+     - ``wait-check: path=held``, else ``held record`` in the ``bound-check``
+       line of the held-record row
    * - object-space
-     - ``object queue`` in the ``bound-check`` line of the setup row
-   * - reissues, held records
-     - any checker line that names them with a ``max=`` figure
-   * - finish, resume
-     - ``commit-turn: finish`` and ``resume``
+     - ``wait-check: path=object``, else ``object queue`` in the
+       ``bound-check`` line of the setup row
+   * - finish, any-hit, resume
+     - ``commit-list: finish``, ``anyhit`` and ``resume`` (``commit-turn``
+       before the divide list)
 
 A case passes only when no path, commit's divide list included, waits past
-511 cycles. A path that no line reports is printed as not reported, and the
-case has no figure when the setup, box or leaf line is missing. Box shares against the
-weights and each context's ESCALATIONS over the measured cycles are printed
-beside them. ESCALATIONS counts a context's escalations in all three
-schedulers together, and the wait checker prints one total, so escalations
-per pipeline are not visible. The checker's escalation lines are printed as
-they are, so a per-pipeline figure shows once a checker gives one.
+511 cycles. A path that no line reports is printed as not reported. The case
+has no figure when the setup, box or leaf line is missing, and it fails when
+any of the four ``path=`` lines is missing, because that path was not judged.
+
+Box shares against the weights and each context's ESCALATIONS over the
+measured cycles are printed beside them. ESCALATIONS counts a context's
+escalations in all three schedulers together, so the split by pipeline comes
+from the wait checker, which prints one line for each pipeline and context
+that escalated during the whole run:
+
+.. code-block:: text
+
+   wait-check: escalations pipe=box ctx=3 count=17
+
+The measurement prints a count for every pipeline and context, zero where no
+line was printed. Without the ``path=`` lines the checker is taken to be one
+that does not print the split, and the split is printed as not reported.
 
 Parked hits
 ^^^^^^^^^^^
