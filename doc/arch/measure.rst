@@ -276,55 +276,74 @@ RAYS_DONE) and takes a few seconds once built.
 Results
 ^^^^^^^
 
-These figures were measured on saturated cores with the merged RTL of this
-release (before the last scheduler and MSHR-drop changes, which do not touch
-these loads). Every measurement runs with the wait checker counting its
-violations (``+wait_report_only``) and prints the checker's lines.
+These figures were measured on saturated cores on commit 72597e5, whose RTL
+is that of commit 13025a5. Every measurement runs with the wait checker
+counting its violations (``+wait_report_only``) and prints the checker's
+lines. Waits are in cycles.
 
 .. list-table::
    :header-rows: 1
 
    * - Make target
-     - Figure
+     - Case and figure
      - Target
      - Result
    * - ``measure-throughput``
-     - Sphere, 0.827 box-node tests per cycle (0.829 box issues), 6.00 divides
-       per ray, divider utilization 0.75, 6.67 box and 5.80 leaf issues per
-       finished ray against the model's 6.65 and 5.74, miss rate 0.0031.
-       Largest waits 19, 274 and 865 cycles (setup, box, leaf), 292 late rays
+     - Sphere, 0.878 box-node tests per cycle (0.880 box issues), 6.00 divides
+       per ray, divider utilization 0.79, 6.68 box and 5.87 leaf issues per
+       finished ray against the model's 6.66 and 5.76, miss rate 0.0034
      - 0.8
      - PASS
    * - ``measure-throughput``
-     - Grid, 0.722 box-node tests per cycle (0.727 box issues), 5.92 divides
-       per ray, 6.43 box and 6.45 leaf issues per finished ray against the
-       model's 6.39 and 6.05
+     - Grid, 0.886 box-node tests per cycle (0.892 box issues), 5.92 divides
+       per ray, 6.42 box and 6.53 leaf issues per finished ray against the
+       model's 6.38 and 6.05
      - not judged
      -
    * - ``measure-fairness``
-     - Weights 1, 2, 3, 6, largest deviation 0.06% of ``weight / W``
+     - Weights 1, 2, 3, 6, largest deviation 0.06% of ``weight / W``, box
+       waits up to 241
      - 5%
      - PASS
    * - ``measure-fairness``
-     - Weights 1, 15, largest deviation 0.00% of ``weight / W``
+     - Weights 1, 15, largest deviation 0.00%, box waits up to 234
+     - 5%
+     - PASS
+   * - ``measure-fairness``
+     - Weights 15, 15, 15, 1, largest deviation 0.32%, box waits up to 242
+     - 5%
+     - PASS
+   * - ``measure-fairness``
+     - Sixteen contexts at 1 to 15 and 15, largest deviation 2.81%, box waits
+       up to 252, ESCALATIONS 37,839 over the 80,000 measured cycles
      - 5%
      - PASS
    * - ``measure-isolation``
-     - Judged cases keep 97.2% to 99.2% of the solo rate (weight 1 with 4 and
-       8 rays open, weight 4 with 4, 8 and 16)
+     - Judged cases keep 96.7% to 103.1% of the solo rate (weight 1 with 4 and
+       8 rays open, weight 4 with 4, 8 and 16, and weight 1 with 8 open
+       against aggressors that miss on 0.54 of their lookups, 100.0%)
      - 90%
      - PASS
    * - ``measure-wait``
-     - Fifteen contexts at weights 1 to 15, largest waits 57, 34 and 33
-       cycles (setup, box, leaf), no escalation
-     - 511 cycles
-     - PASS
+     - Weights 15, 15, 15 and 1, setup 262, box 241, leaf 22, commit finish
+       591, reissue and held paths not reported, 4 escalations
+     - 511
+     - MISS
    * - ``measure-wait``
-     - Weights 15, 15, 15 and 1, largest waits 86, 259 and 35 cycles
-       (setup, box, leaf), no escalation, worst box share 2.7% from its
-       weight
-     - 511 cycles
-     - PASS
+     - Fifteen contexts at weights 1 to 15, setup 57, box 76, leaf 21, commit
+       finish 2, reissue and held paths not reported, no escalation
+     - 511
+     - MISS (paths not reported)
+   * - ``measure-wait``
+     - Sixteen contexts at 1 to 15 and 15, setup 60, box 25, leaf 20, commit
+       finish 2, reissue and held paths not reported, no escalation
+     - 511
+     - MISS (paths not reported)
+
+On the layered scenes every context had a ray in the block in every measured
+cycle, the box pipe issued 1.000 per cycle and the AXI reads were 11 to 30 in
+each case, so the cache stayed warm. Rays took 21.6 to 23.4 box issues per
+finished ray against the model's 22.1 to 23.9 box steps.
 
 Runs of the new cases
 ^^^^^^^^^^^^^^^^^^^^^
@@ -409,12 +428,12 @@ The same runs gave these results for the new tests, which CI runs:
      - Passes
      - Passes
 
-With sixteen contexts the fairness scenes take about two box steps per ray,
-so setup is the busy resource and the box pipe issues only 0.68 to 0.74 per
-cycle.
-The box scheduler then rarely has every context ready and the box shares
-follow the admissions. Deeper scenes do not fit the one shared way of each
-context, and with leaves of one triangle the deviation grew to 274%.
+With sixteen contexts the soups of 20 triangles used on those commits took
+about two box steps per ray, so setup was the busy resource and the box pipe
+issued only 0.68 to 0.74 per cycle. The box scheduler then rarely had every
+context ready and the box shares followed the admissions. Deeper soups did
+not fit the one shared way of each context, and with leaves of one triangle
+the deviation grew to 274%.
 
 Isolation cases where the victim alone uses more than its weighted share are
 printed but not judged. With weight 1 and 16 or 32 rays open the victim keeps
