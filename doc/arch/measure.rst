@@ -358,9 +358,10 @@ and register changes. On commit 3950164, with the box path changes, weights
 15, 15, 15 and 1 give setup 262, box 241 and leaf 22 with a commit finish of
 591, ``test-top-instances`` passes with held records at 348, and
 ``test-top-drainweight``, ``test-top-parked`` and ``test-top-outstanding``
-keep their results.
-``+case=<n>`` runs one case of ``measure-fairness`` or ``measure-wait``. Waits are in cycles, and the commit waits are those of
+keep their results. Waits are in cycles, and the commit waits are those of
 ``commit-list`` (or ``commit-turn`` before the change) in the commit checker.
+``+case=<n>`` runs one case of ``measure-fairness`` or ``measure-wait``, and
+``make measure-fairness CASE=4`` passes it on.
 
 .. list-table::
    :header-rows: 1

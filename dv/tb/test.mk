@@ -112,7 +112,8 @@ UNIT_TESTS += test-top-outstanding test-top-drainweight
 
 # Target measurements on saturated cores, kept out of CI, and the share and isolation
 # tests of CI. They run on the same model as the top-level tests.
-MEASURE_RUN := $(TOP_RUN)
+# CASE=<n> runs one case of measure-fairness or measure-wait
+MEASURE_RUN := $(TOP_RUN) $(if $(CASE),+case=$(CASE))
 
 UNIT_TESTS += test-top-share test-top-isolation test-top-saturated
 
