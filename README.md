@@ -405,6 +405,15 @@ reason.
   drains at its share of 15/135 in about 225 cycles. The shares still stay
   within 2.81%, and no wait passes 511 cycles. With four contexts the same
   scenes give 0 to 195 escalations in the whole run.
+- The sixteen-context case of `make measure-fairness` passes on its fixed
+  seed (34, 2.81%) and on seed 234 (2.83%), but misses the 5% target by one
+  window of a low-weight context on seeds 134, 334 and 434 (5.55%, 5.54%
+  and 5.51%, `SEED=131`, `331` and `431` with `CASE=4`). On seed 134 the
+  weight-2 context gets 0.0140 of the box issues in window 2 against 0.0148,
+  and had a ray in the block in every measured cycle. On seeds 334 and 434
+  the weight-1 context gets 0.0070 in window 5 against 0.0074, and had no
+  ray in the block for 75 and 88 measured cycles. A window holds only about
+  74 issues of the weight-1 context, so 5% is four issues.
 - `make measure-wait` misses the 511-cycle bound with weights 15, 15, 15 and
   1, because commit's divide list holds a finishing ray for up to 591 cycles
   (`commit-list: finish max` of `jrt_hit_commit_chk`, 938 on an earlier
