@@ -345,6 +345,13 @@ cycle, the box pipe issued 1.000 per cycle and the AXI reads were 11 to 30 in
 each case, so the cache stayed warm. Rays took 21.6 to 23.4 box issues per
 finished ray against the model's 22.1 to 23.9 box steps.
 
+The sixteen-context case was also run on four other seeds (``make
+measure-fairness CASE=4 SEED=131``, ``231``, ``331`` and ``431``). Seed 234
+gives 2.83%, and seeds 134, 334 and 434 miss with 5.55%, 5.54% and 5.51%, each
+in one window of the weight-1 or weight-2 context (0.0070 against 0.0074, and
+0.0140 against 0.0148). On seeds 334 and 434 the weight-1 context had no ray
+in the block for 75 and 88 of the measured cycles.
+
 Runs of the new cases
 ^^^^^^^^^^^^^^^^^^^^^
 
