@@ -48,8 +48,9 @@ refused with RETRY goes to the back of its context's queue on the same port.
 The bench counts the cycles in which a port had nothing to offer over each
 measured span, and a figure counts only when that count is zero.
 
-The fairness and wait scenes are random soups of 96 triangles with two
-triangles per leaf (about 120 records), one per context. The cache ways and
+The wait scenes are random soups of 96 triangles with two triangles per leaf
+(about 120 records), one per context, and the fairness scenes are described
+below. The cache ways and
 the 32 AXI caps are split evenly over the active contexts (at most eight each,
 and with fifteen contexts two share each way), and no context has a minimum
 slot quota. Rays are drawn again when the model
@@ -67,18 +68,26 @@ Fair sharing
 
 Four cases run from reset, every context on every port: weights 1, 2, 3 and
 6, weights 1 and 15, weights 15, 15, 15 and 1, and sixteen contexts at 1 to 15
-and 15. Their rays are aimed at random points of the scene, so most rays miss
-and take about five box steps each, which keeps the box pipe the busy
-resource.
+and 15.
 
-The cache must stay warm, so that every context keeps a ready box ray instead
-of waiting on memory. With sixteen contexts two contexts share each way, so
-each gets a soup of 20 triangles (at most 32 records) and the contexts 8 to 15
-place theirs 2 KiB above the others, in the other half of the sets. The
-ports cannot show whether a ray in the block is ready for a box test, but a
+The requirement measures the shares on a warm cache where every context keeps
+a ready box ray, so the box pipe has to be the busy resource and every
+context's nodes have to stay in its ways. With sixteen contexts two contexts
+share each way, which leaves each of them 32 lines. Every context therefore
+walks a layered scene (``SceneKind::kLayers``): 72 small triangles spread
+over a 16 x 16 square, one per depth, built as a chain with one inner child and
+three one-triangle leaves per node. The 24 nodes are the first 24 records, and
+every inner box covers nearly the whole square, so a ray sent from above the
+scene to a random point below it visits about 23 nodes and enters a leaf on
+about one ray in a hundred. At three divides per ray, setup needs only about
+0.04 rays per cycle to keep the box pipe busy. Contexts 8 to 15 place their
+scenes 2 KiB above the others, in the other half of the sets. The same scene is
+used for every case, so the figures of the four cases compare directly.
+
+The ports cannot show whether a ray in the block is ready for a box test, but a
 context with no ray in the block certainly has none, so the measurement
-prints the measured cycles in which each context had no ray accepted and
-unanswered. After 20,000 cycles of
+prints, as its count of cycles without a ready box ray, the measured cycles in
+which each context had no ray accepted and unanswered. After 20,000 cycles of
 warm-up the testbench reads every context's BOX_ISSUES at the edges of eight
 consecutive 10,000-cycle windows. A read takes two cycles and every edge reads
 the contexts in the same order, so each context's count spans exactly 10,000
@@ -86,6 +95,16 @@ cycles. The share of a context is its count over the sum of the counts, and
 the figure is the largest deviation from ``weight / W`` over every window and
 context, relative to ``weight / W``. Consecutive windows are measured, not
 every sliding window.
+
+A case that misses 5% is printed again as a case for the box scheduler: its
+seed and weights, and for every context the expected share, the share over all
+windows, the share and deviation in its worst window, and its cycles without a
+ray in the block.
+
+The soups used before (96 triangles, and 20 with sixteen contexts) took about
+five and two box steps per ray. With sixteen contexts setup was then the busy
+resource, the box pipe issued only 0.74 per cycle and the shares followed the
+admissions rather than the box scheduler.
 
 
 Throughput
@@ -172,21 +191,36 @@ under these names:
      - ``wait-check: list=setup``, ``list=box``, ``list=leaf``
    * - deep
      - ``wait-check: deep``
+   * - box reissue, leaf reissue
+     - ``wait-check: path=box-reissue``, ``path=leaf-reissue``
+   * - held records
+     - ``wait-check: path=held``, else ``held record`` in the ``bound-check``
+       line of the held-record row
    * - object-space
-     - ``object queue`` in the ``bound-check`` line of the setup row
-   * - reissues, held records
-     - any checker line that names them with a ``max=`` figure
-   * - finish, resume
-     - ``commit-turn: finish`` and ``resume``
+     - ``wait-check: path=object``, else ``object queue`` in the
+       ``bound-check`` line of the setup row
+   * - finish, any-hit, resume
+     - ``commit-list: finish``, ``anyhit`` and ``resume`` (``commit-turn``
+       before the divide list)
 
 A case passes only when no path, commit's divide list included, waits past
-511 cycles. A path that no line reports is printed as not reported, and the
-case has no figure when the setup, box or leaf line is missing. Box shares against the
-weights and each context's ESCALATIONS over the measured cycles are printed
-beside them. ESCALATIONS counts a context's escalations in all three
-schedulers together, and the wait checker prints one total, so escalations
-per pipeline are not visible. The checker's escalation lines are printed as
-they are, so a per-pipeline figure shows once a checker gives one.
+511 cycles. A path that no line reports is printed as not reported. The case
+has no figure when the setup, box or leaf line is missing, and it fails when
+any of the four ``path=`` lines is missing, because that path was not judged.
+
+Box shares against the weights and each context's ESCALATIONS over the
+measured cycles are printed beside them. ESCALATIONS counts a context's
+escalations in all three schedulers together, so the split by pipeline comes
+from the wait checker, which prints one line for each pipeline and context
+that escalated during the whole run:
+
+.. code-block:: text
+
+   wait-check: escalations pipe=box ctx=3 count=17
+
+The measurement prints a count for every pipeline and context, zero where no
+line was printed. Without the ``path=`` lines the checker is taken to be one
+that does not print the split, and the split is printed as not reported.
 
 Parked hits
 ^^^^^^^^^^^
@@ -242,55 +276,81 @@ RAYS_DONE) and takes a few seconds once built.
 Results
 ^^^^^^^
 
-These figures were measured on saturated cores with the merged RTL of this
-release (before the last scheduler and MSHR-drop changes, which do not touch
-these loads). Every measurement runs with the wait checker counting its
-violations (``+wait_report_only``) and prints the checker's lines.
+These figures were measured on saturated cores on commit 72597e5, whose RTL
+is that of commit 13025a5. Every measurement runs with the wait checker
+counting its violations (``+wait_report_only``) and prints the checker's
+lines. Waits are in cycles.
 
 .. list-table::
    :header-rows: 1
 
    * - Make target
-     - Figure
+     - Case and figure
      - Target
      - Result
    * - ``measure-throughput``
-     - Sphere, 0.827 box-node tests per cycle (0.829 box issues), 6.00 divides
-       per ray, divider utilization 0.75, 6.67 box and 5.80 leaf issues per
-       finished ray against the model's 6.65 and 5.74, miss rate 0.0031.
-       Largest waits 19, 274 and 865 cycles (setup, box, leaf), 292 late rays
+     - Sphere, 0.878 box-node tests per cycle (0.880 box issues), 6.00 divides
+       per ray, divider utilization 0.79, 6.68 box and 5.87 leaf issues per
+       finished ray against the model's 6.66 and 5.76, miss rate 0.0034
      - 0.8
      - PASS
    * - ``measure-throughput``
-     - Grid, 0.722 box-node tests per cycle (0.727 box issues), 5.92 divides
-       per ray, 6.43 box and 6.45 leaf issues per finished ray against the
-       model's 6.39 and 6.05
+     - Grid, 0.886 box-node tests per cycle (0.892 box issues), 5.92 divides
+       per ray, 6.42 box and 6.53 leaf issues per finished ray against the
+       model's 6.38 and 6.05
      - not judged
      -
    * - ``measure-fairness``
-     - Weights 1, 2, 3, 6, largest deviation 0.06% of ``weight / W``
+     - Weights 1, 2, 3, 6, largest deviation 0.06% of ``weight / W``, box
+       waits up to 241
      - 5%
      - PASS
    * - ``measure-fairness``
-     - Weights 1, 15, largest deviation 0.00% of ``weight / W``
+     - Weights 1, 15, largest deviation 0.00%, box waits up to 234
+     - 5%
+     - PASS
+   * - ``measure-fairness``
+     - Weights 15, 15, 15, 1, largest deviation 0.32%, box waits up to 242
+     - 5%
+     - PASS
+   * - ``measure-fairness``
+     - Sixteen contexts at 1 to 15 and 15, largest deviation 2.81%, box waits
+       up to 252, ESCALATIONS 37,839 over the 80,000 measured cycles
      - 5%
      - PASS
    * - ``measure-isolation``
-     - Judged cases keep 97.2% to 99.2% of the solo rate (weight 1 with 4 and
-       8 rays open, weight 4 with 4, 8 and 16)
+     - Judged cases keep 96.7% to 103.1% of the solo rate (weight 1 with 4 and
+       8 rays open, weight 4 with 4, 8 and 16, and weight 1 with 8 open
+       against aggressors that miss on 0.54 of their lookups, 100.0%)
      - 90%
      - PASS
    * - ``measure-wait``
-     - Fifteen contexts at weights 1 to 15, largest waits 57, 34 and 33
-       cycles (setup, box, leaf), no escalation
-     - 511 cycles
-     - PASS
+     - Weights 15, 15, 15 and 1, setup 262, box 241, leaf 22, commit finish
+       591, reissue and held paths not reported, 4 escalations
+     - 511
+     - MISS
    * - ``measure-wait``
-     - Weights 15, 15, 15 and 1, largest waits 86, 259 and 35 cycles
-       (setup, box, leaf), no escalation, worst box share 2.7% from its
-       weight
-     - 511 cycles
-     - PASS
+     - Fifteen contexts at weights 1 to 15, setup 57, box 76, leaf 21, commit
+       finish 2, reissue and held paths not reported, no escalation
+     - 511
+     - MISS (paths not reported)
+   * - ``measure-wait``
+     - Sixteen contexts at 1 to 15 and 15, setup 60, box 25, leaf 20, commit
+       finish 2, reissue and held paths not reported, no escalation
+     - 511
+     - MISS (paths not reported)
+
+On the layered scenes every context had a ray in the block in every measured
+cycle, the box pipe issued 1.000 per cycle and the AXI reads were 11 to 30 in
+each case, so the cache stayed warm. Rays took 21.6 to 23.4 box issues per
+finished ray against the model's 22.1 to 23.9 box steps.
+
+The sixteen-context case was also run on four other seeds (``make
+measure-fairness CASE=4 SEED=131``, ``231``, ``331`` and ``431``). Seed 234
+gives 2.83%, and seeds 134, 334 and 434 miss with 5.55%, 5.54% and 5.51%, each
+in one window of the weight-1 or weight-2 context (0.0070 against 0.0074, and
+0.0140 against 0.0148). On seeds 334 and 434 the weight-1 context had no ray
+in the block for 75 and 88 of the measured cycles.
 
 Runs of the new cases
 ^^^^^^^^^^^^^^^^^^^^^
@@ -305,9 +365,10 @@ and register changes. On commit 3950164, with the box path changes, weights
 15, 15, 15 and 1 give setup 262, box 241 and leaf 22 with a commit finish of
 591, ``test-top-instances`` passes with held records at 348, and
 ``test-top-drainweight``, ``test-top-parked`` and ``test-top-outstanding``
-keep their results.
-``+case=<n>`` runs one case of ``measure-fairness`` or ``measure-wait``. Waits are in cycles, and the commit waits are those of
+keep their results. Waits are in cycles, and the commit waits are those of
 ``commit-list`` (or ``commit-turn`` before the change) in the commit checker.
+``+case=<n>`` runs one case of ``measure-fairness`` or ``measure-wait``, and
+``make measure-fairness CASE=4`` passes it on.
 
 .. list-table::
    :header-rows: 1
@@ -375,12 +436,12 @@ The same runs gave these results for the new tests, which CI runs:
      - Passes
      - Passes
 
-With sixteen contexts the fairness scenes take about two box steps per ray,
-so setup is the busy resource and the box pipe issues only 0.68 to 0.74 per
-cycle.
-The box scheduler then rarely has every context ready and the box shares
-follow the admissions. Deeper scenes do not fit the one shared way of each
-context, and with leaves of one triangle the deviation grew to 274%.
+With sixteen contexts the soups of 20 triangles used on those commits took
+about two box steps per ray, so setup was the busy resource and the box pipe
+issued only 0.68 to 0.74 per cycle. The box scheduler then rarely had every
+context ready and the box shares followed the admissions. Deeper soups did
+not fit the one shared way of each context, and with leaves of one triangle
+the deviation grew to 274%.
 
 Isolation cases where the victim alone uses more than its weighted share are
 printed but not judged. With weight 1 and 16 or 32 rays open the victim keeps
