@@ -56,8 +56,10 @@ outputs (``s_ray_ready``, ``s_resume_ready``, ``s_apb_pready``,
 ``m_axi_rready``, ``m_axi_bready``), the valid outputs (``m_res_valid``,
 ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``) and ``irq`` are low,
 starting with the first cycle of each global reset, before any clock edge has
-reset a register. Only the power-up reset is checked from its second cycle,
-because the registers hold random values until the first edge.
+reset a register. The power-up reset is checked from its first cycle too,
+while the registers still hold the random values Verilator gives them, so an
+output that reaches a port without ``rst_n`` gating it would fail there. The
+AXI monitor sees idle pins in that one cycle.
 
 The memory model holds the scene images as a sparse map of 64-byte records,
 each with the contexts that own it. Reads and writes get random latency, so

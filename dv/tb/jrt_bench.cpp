@@ -245,14 +245,15 @@ void Bench::sample_outputs() {
   bool first_after = rst_n_ && rst_n_prev_ && !rst_n_prev2_;
   progress_ = false;
 
-  // Power-up state is random until the first edge in reset. A later reset is checked
-  // from its first cycle, before any edge has cleared the registers.
+  // Every reset is checked from its first cycle, before any edge has cleared the
+  // registers. In the power-up one the registers hold random values, so the AXI
+  // monitor sees idle pins until the first edge.
+  if (in_reset) check_reset_outputs();
   if (in_reset && reset_edges_ == 0 && !powered_up_) {
     AxiSlavePins idle;
     axi.sample(AxiMasterPins(), idle, true);
     return;
   }
-  if (in_reset) check_reset_outputs();
   if (first_after) {
     bool ready = t.s_ray_ready == 0xF && t.s_resume_ready && t.s_apb_pready;
     first_cycle_ready_ok = ready;
