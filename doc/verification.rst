@@ -123,9 +123,13 @@ on a failure. ``make test`` runs all of them, several at a time.
    * - ``test-top-parked``, ``test-top-instances``
      - Short runs of ``measure-parked`` and ``measure-instances`` with the
        wait checker asserting (``test-top-instances`` known failing)
-   * - ``test-top-outstanding``
-     - AXI_OUTSTANDING under traffic compared exactly with the address
-       handshakes less the last responses at the ports (known failing)
+   * - ``test-top-counters``, ``test-top-outstanding``
+     - Every per-context counter and occupancy register read under traffic
+       against the counts at the ports before the read's access cycle, and
+       cleared by a context reset. AXI_OUTSTANDING must equal the address
+       handshakes less the last responses of its context. The short form
+       runs in ``test-top``, and ``test-top-outstanding`` runs the full form
+       on its own seed in CI
    * - ``test-top-drainweight``
      - A drain and then a weight decrease of a weight-15 context holding its
        210 slots beside a weight-1 context, with the slots held by each read
@@ -740,6 +744,16 @@ the harness, and a cover check of the scheduler harness runs beside them.
 
 All three proofs use k-induction with the bitwuzla solver.
 
+The scheduler proof covers the order of the box pipe, where
+``jrt_sched_paths`` sets the box reissue queue beside the scheduler's pick.
+The harness gives ``jrt_sched_paths`` two paths, and the box pipe uses it with
+one. The leaf pipe's order is ``jrt_leaf_pick``, which takes its own turns
+among the leaf scheduler's pick, the fill reissues and the held records and
+has no proof. Its rules are asserted by ``escalation_takes_oldest`` and
+``turn_within_two`` in ``jrt_leaf_pick_chk`` in every top-level test, and
+``test-leaf-pick`` runs it alone. The setup order, with object-space rays
+ahead of world rays, has no proof either. No proof includes ``jrt_spill``.
+
 The scheduler harness follows every ray, not only the heads. Each context
 list and each path is a queue of two rays, and every ray keeps its age (every
 cycle since it joined) and its wait (the cycles since then in which the
@@ -829,6 +843,10 @@ process time on a machine loaded about three times over, with 272 s of
 process time for the slot proof, 134 s for the MSHR proof, 158 s for the
 scheduler proof at an induction length of three and 71 s for its cover
 check, so it stays within the CI budget on two cores.
+On the RTL of commit 8a948b1, ``make formal PROOF_JOBS=2`` passed all four
+jobs in 561 s of wall time on a machine with a load average near 20. The slot
+proof took 389 s (265 s of process time), the MSHR proof 132 s (80 s), the
+scheduler proof 170 s (94 s) and its cover check 156 s (58 s).
 The old harness, which followed one watched slot and left PDR to find the
 invariants, was stopped after eight minutes of ``pdr`` at this size. So was
 k-induction on a shadow that kept each list as an ordered array and counted

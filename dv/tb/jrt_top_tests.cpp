@@ -1443,8 +1443,10 @@ struct PortCounts {
 };
 
 // Per-context counters and occupancy registers against the ports, read under traffic so
-// that many reads fall in a cycle with an update, then cleared by a context reset
-int counters_run(const char *name, uint64_t seed, bool exact_outstanding) {
+// that many reads fall in a cycle with an update, then cleared by a context reset.
+// AXI_OUTSTANDING must equal the address handshakes less the last responses seen on
+// the ports before the read's access cycle.
+int counters_run(const char *name, uint64_t seed) {
   Bench b(name, seed, g_argc, g_argv);
   std::vector<World> worlds;
   std::vector<SceneSpec> specs = {{SceneKind::kDeep, 0, 40, true, false, 1}, kStandard[0], kStandard[1]};
@@ -1474,7 +1476,7 @@ int counters_run(const char *name, uint64_t seed, bool exact_outstanding) {
 
     const char *names[4] = {"CACHE_MISSES", "SPILLS", "FILLS", "ANYHITS"};
     const uint32_t offsets[4] = {JRT_CNT_CACHE_MISSES, JRT_CNT_SPILLS, JRT_CNT_FILLS, JRT_CNT_ANYHITS};
-    unsigned reads = 0, same_cycle = 0, busy_occupancy = 0, outstanding_ahead = 0;
+    unsigned reads = 0, same_cycle = 0, busy_occupancy = 0, outstanding_reads = 0;
     auto field = [](const PortCounts &p, unsigned i) {
       return i == 0 ? p.misses : i == 1 ? p.spills : i == 2 ? p.fills : p.anyhits;
     };
@@ -1505,20 +1507,13 @@ int counters_run(const char *name, uint64_t seed, bool exact_outstanding) {
       if (!b.apb_read(JRT_OCC_REG(c, JRT_OCC_AXI_OUTSTANDING), outstanding)) return;
       uint64_t access = b.cycle - 1;
       if (!at_cycle.count(access)) return;
-      uint64_t low = at_cycle[access][c].outstanding;
+      uint64_t on_bus = at_cycle[access][c].outstanding;
       if (outstanding > 0 || held > 0) busy_occupancy++;
-      if (outstanding != low) outstanding_ahead++;
-      if (exact_outstanding) {
-        b.expect(outstanding == low, "seed " + std::to_string(b.seed) + ", AXI_OUTSTANDING of context " +
-                                         std::to_string(c) + " read in cycle " + std::to_string(access) +
-                                         ": expected " + std::to_string(low) + " (address handshakes less last "
-                                         "responses), got " + std::to_string(outstanding));
-      } else {
-        b.expect(outstanding >= low && outstanding <= b.setup[c].cap,
-                 "AXI_OUTSTANDING of context " + std::to_string(c) + " read in cycle " + std::to_string(access) +
-                     " is " + std::to_string(outstanding) + ", expected " + std::to_string(low) + " to " +
-                     std::to_string(b.setup[c].cap));
-      }
+      if (on_bus > 0) outstanding_reads++;
+      b.expect(outstanding == on_bus, "seed " + std::to_string(b.seed) + ", AXI_OUTSTANDING of context " +
+                                          std::to_string(c) + " read in cycle " + std::to_string(access) +
+                                          ": expected " + std::to_string(on_bus) + " (address handshakes less last "
+                                          "responses), got " + std::to_string(outstanding));
     };
 
     for (unsigned round = 0; round < 2 && !b.dead(); round++) {
@@ -1555,20 +1550,20 @@ int counters_run(const char *name, uint64_t seed, bool exact_outstanding) {
     b.on_cycle = nullptr;
     b.on_result_beat0 = nullptr;
     printf("  %u counter reads, %u of them in a cycle with an update, %u occupancy reads while busy, %u "
-           "AXI_OUTSTANDING reads off the port count; %" PRIu64 " spills, %" PRIu64 " fills, %u ANYHIT\n",
-           reads, same_cycle, busy_occupancy, outstanding_ahead, b.axi.stats.writes, b.axi.stats.fill_reads_by_ctx[0],
+           "AXI_OUTSTANDING reads with transactions on the bus; %" PRIu64 " spills, %" PRIu64 " fills, %u ANYHIT\n",
+           reads, same_cycle, busy_occupancy, outstanding_reads, b.axi.stats.writes, b.axi.stats.fill_reads_by_ctx[0],
            b.anyhits_total);
     b.expect(same_cycle > 0, "no counter read fell in a cycle with an update");
     b.expect(busy_occupancy > 0, "no occupancy register read while the context was busy");
+    b.expect(outstanding_reads > 0, "no AXI_OUTSTANDING read while a transaction was on the bus");
   }
   return b.finish();
 }
 
-int test_counters(uint64_t seed) { return counters_run("top-counters", seed, false); }
+int test_counters(uint64_t seed) { return counters_run("top-counters", seed); }
 
-// AXI_OUTSTANDING read under traffic must equal the address handshakes less the last
-// responses seen on the ports before the read's access cycle
-int test_outstanding(uint64_t seed) { return counters_run("top-outstanding", seed, true); }
+// The same run on its own seed, in CI at full length
+int test_outstanding(uint64_t seed) { return counters_run("top-outstanding", seed); }
 
 // Context 1 (weight 15) holds its weighted 210 slots beside context 0 (weight 1) on
 // saturated cores. A drain, and later a weight decrease to 1, must never let the
