@@ -180,6 +180,15 @@ documents. ``make test-top-sweep`` runs the long form of every top-level test
 on seeds 101 to 130 with ``+stated_bounds``, also outside CI, and every test
 target takes ``SEED=<n>`` for a single run on another seed.
 
+Every top-level test's long form (``+long``) is longer than the form CI runs.
+A test that CI runs short gets its full form. The tests that CI runs in full
+take larger sizes. The stack, capreset, deepshare, instmask, counters,
+outstanding and drainweight tests send more rays or run more rounds, the
+share and saturated tests measure four 10,000-cycle windows instead of one,
+and the isolation test runs its aggressors for 30,000 cycles instead of
+3,000. On seed 101 the long forms of the share, saturated and isolation
+tests passed in 16, 20 and 28 s.
+
 Coverage
 --------
 

@@ -22,6 +22,7 @@ int g_argc = 0;
 char **g_argv = nullptr;
 int g_case = 0;
 bool g_short = false;
+bool g_long = false;
 
 constexpr unsigned kOnChipEntries = 8;
 constexpr uint64_t kWindow = 10000;
@@ -554,9 +555,10 @@ int fairness(uint64_t seed) {
   return all_met ? 0 : 1;
 }
 
-// The short version in CI: one window on saturated cores, weights 1, 2, 3 and 6
+// The short version in CI: one window on saturated cores, weights 1, 2, 3 and 6.
+// The sweep's long form (+long) measures four windows.
 int saturated_share_test(uint64_t seed) {
-  double worst = saturated_share("top-saturated-share", seed, {1, 2, 3, 6}, 1, 5000, true);
+  double worst = saturated_share("top-saturated-share", seed, {1, 2, 3, 6}, g_long ? 4 : 1, 5000, true);
   bool met = worst >= 0 && worst <= 0.05;
   if (worst >= 0) {
     printf("top-saturated: worst box-share deviation %.2f%% of the weight share (target within 5%%): %s\n",
@@ -567,7 +569,8 @@ int saturated_share_test(uint64_t seed) {
 }
 
 // The paced share test, kept from before the saturated cores: every context is held
-// eight rays above its weighted slot limit and sends on its ports in turn
+// eight rays above its weighted slot limit and sends on its ports in turn. One window
+// is measured, and four in the sweep's long form (+long).
 int paced_share(uint64_t seed) {
   Bench b("top-share", seed, g_argc, g_argv);
   prepare(b, false);
@@ -613,27 +616,35 @@ int paced_share(uint64_t seed) {
     }
     return read;
   };
+  const unsigned windows = g_long ? 4 : 1;
   bool ok = run_to(b, edge) && read_counters(b, contexts, JRT_CNT_BOX_ISSUES, issues0, at0) && check_held();
-  ok = ok && run_to(b, edge + kWindow) && read_counters(b, contexts, JRT_CNT_BOX_ISSUES, issues1, at1);
-  ok = ok && check_held();
-  if (!ok || !settle(b, &feeder, true)) return no_figure(b, "the run did not finish cleanly");
   uint64_t sum = 0;
-  for (size_t i = 0; i < 4; i++) sum += uint32_t(issues1[i] - issues0[i]);
   double worst = 0;
-  printf("  paced load, shares");
-  for (size_t i = 0; i < 4; i++) {
-    double want = double(weights[i]) / total_weight;
-    double share = sum ? double(uint32_t(issues1[i] - issues0[i])) / double(sum) : 0;
-    worst = std::max(worst, std::fabs(share / want - 1));
-    printf(" %.4f", share);
+  for (unsigned k = 1; k <= windows && ok; k++) {
+    ok = run_to(b, edge + k * kWindow) && read_counters(b, contexts, JRT_CNT_BOX_ISSUES, issues1, at1);
+    ok = ok && check_held();
+    if (!ok) break;
+    uint64_t window_sum = 0;
+    for (size_t i = 0; i < 4; i++) window_sum += uint32_t(issues1[i] - issues0[i]);
+    printf("  paced load, window %u, shares", k);
+    for (size_t i = 0; i < 4; i++) {
+      double want = double(weights[i]) / total_weight;
+      double share = window_sum ? double(uint32_t(issues1[i] - issues0[i])) / double(window_sum) : 0;
+      worst = std::max(worst, std::fabs(share / want - 1));
+      printf(" %.4f", share);
+    }
+    printf("\n");
+    sum += window_sum;
+    issues0 = issues1;
   }
-  printf(" (weight shares 0.0833 0.1667 0.2500 0.5000), fewest slots held %u\n", least_held);
+  if (!ok || !settle(b, &feeder, true)) return no_figure(b, "the run did not finish cleanly");
+  printf("  weight shares 0.0833 0.1667 0.2500 0.5000, fewest slots held %u\n", least_held);
   b.expect(sum > 0, "no box issues at all");
   b.expect(saturated, "a context below its slot limit had no ray left to offer at a window edge");
   b.expect(within, "a context held more slots than its weighted limit at a window edge");
   b.expect(worst <= 0.05, "a context's box share is more than 5% away from its weight");
   printf("  worst share deviation %.1f%% of the weight share, %.3f box issues per cycle\n", 100 * worst,
-         double(sum) / kWindow);
+         double(sum) / double(windows * kWindow));
   return b.finish();
 }
 
@@ -851,12 +862,13 @@ int isolation_smoke(uint64_t seed) {
   uint32_t done0 = 0, done1 = 0;
   uint64_t others0 = b.axi.stats.reads - b.axi.stats.reads_by_ctx[0];
   bool ok = b.apb_read(JRT_CNT_REG(0, JRT_CNT_RAYS_DONE), done0);
-  ok = ok && run_to(b, b.cycle + 3000) && b.apb_read(JRT_CNT_REG(0, JRT_CNT_RAYS_DONE), done1);
+  const uint64_t shared_cycles = g_long ? 30000 : 3000;
+  ok = ok && run_to(b, b.cycle + shared_cycles) && b.apb_read(JRT_CNT_REG(0, JRT_CNT_RAYS_DONE), done1);
   uint64_t shared_reads = b.axi.stats.reads_by_ctx[0] - shared_from;
   uint64_t aggressor_reads = b.axi.stats.reads - b.axi.stats.reads_by_ctx[0] - others0;
-  printf("  victim finished %u rays in 3000 cycles with aggressors, victim reads %" PRIu64 " solo and %" PRIu64
+  printf("  victim finished %u rays in %" PRIu64 " cycles with aggressors, victim reads %" PRIu64 " solo and %" PRIu64
          " shared, aggressor reads %" PRIu64 "\n",
-         done1 - done0, solo_reads, shared_reads, aggressor_reads);
+         done1 - done0, shared_cycles, solo_reads, shared_reads, aggressor_reads);
   b.expect(solo_reads == 0, "the warmed victim read memory " + std::to_string(solo_reads) + " times on its own");
   b.expect(shared_reads == 0, "the warmed victim read memory " + std::to_string(shared_reads) +
                                   " times while the aggressors ran, so its lines were evicted");
@@ -1418,6 +1430,7 @@ int jrt_measure_main(int argc, char **argv) {
     if (arg.rfind("+seed=", 0) == 0) seed = strtoull(arg.c_str() + 6, nullptr, 0);
     if (arg.rfind("+case=", 0) == 0) g_case = atoi(arg.c_str() + 6);
     if (arg == "+short") g_short = true;
+    if (arg == "+long") g_long = true;
   }
   if (which == "fairness") return fairness(seed ? seed : 31);
   if (which == "share") return paced_share(seed ? seed : 32);
