@@ -113,8 +113,9 @@ First review
        compare and a select
      - Serious
      - One triangle per ray in flight, so commit is a pipeline with no loop
-     - ``make synth UNIT=jrt_hit_commit`` (see the known issues for its
-       state)
+     - ``make synth UNIT=jrt_hit_commit`` (+727.0 ps of worst setup slack
+       to a flip-flop at 3.0 ns), and ``make synth`` of commit 95cd663, where
+       commit has +184.0 ps
    * - DR11
      - At 8.5 divides per ray the divider caps box issue below the target,
        and setup in arrival order ignores the weights
@@ -158,23 +159,26 @@ First review
      - Minor
      - The budget counts streaming misses and the throughput test reports the
        miss rate
-     - ``make measure-throughput`` reports a miss rate of 0.061 on the
-       4,096-triangle scene
+     - ``make measure-throughput`` reports the miss rate, 0.0034 on the
+       4,096-triangle closed mesh at commit 72597e5
    * - DR17
      - A victim's miss may queue behind aggressor read beats
      - Minor
      - None. The victim's warm working set rarely misses, the isolation test
        measures it, and a per-context read rate limit is the remedy if the
        target is missed
-     - ``make measure-isolation``: the victim read no memory with the
-       aggressors running and kept 97.4% of its solo rate at four open rays
+     - ``make measure-isolation`` at commit 72597e5, where the victim kept
+       96.7% to 103.1% of its solo rate in every case inside its weighted
+       share. ``make test-top-isolation`` checks in CI that a warmed victim
+       reads no memory while the aggressors run
    * - DR18
      - Escalation does not fit the one-cycle pick
      - Minor
      - The oldest head is found a cycle ahead, excluding the context picked in
        the cycle before
-     - Not yet run with ``make synth``. The scheduler unit test checks the
-       escalation in the pick cycle (``make test-sched``)
+     - ``make synth UNIT=jrt_sched`` (+127.5 ps of worst setup slack to a
+       flip-flop). The scheduler unit test checks the escalation in the pick
+       cycle (``make test-sched``)
 
 Second review
 -------------
