@@ -23,7 +23,7 @@ UNIT_TESTS :=
 # Tests that are known to fail; they run, are reported, and do not fail the suite
 KNOWN_FAILING := $(strip $(shell sed -n 's/^\([a-z0-9-]*\)[[:space:]].*/\1/p' dv/known_failing.txt 2>/dev/null))
 
-.PHONY: all lint test elab coverage coverage-gate formal mutants mutants-all mutants-draw ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
+.PHONY: all lint test elab coverage coverage-gate formal mutants mutants-all mutants-draw checker-faults ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
 
 all: lint test elab
 
@@ -98,6 +98,11 @@ mutants:
 
 mutants-all:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants-all --jobs $(JOBS)
+
+# Planted faults that must each stop a top-level run on one named slot owner check,
+# outside CI
+checker-faults:
+	$(PYTHON) scripts/mutants.py run --table dv/checker_faults.tsv --build $(BUILD)/checker-faults --jobs $(JOBS)
 
 # One top-level test in its short form, for the rows of files that only the top level reaches
 top-short-%:

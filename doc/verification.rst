@@ -122,7 +122,8 @@ on a failure. ``make test`` runs all of them, several at a time.
        staging pause
    * - ``test-top-parked``, ``test-top-instances``
      - Short runs of ``measure-parked`` and ``measure-instances`` with the
-       wait checker asserting (``test-top-instances`` known failing)
+       wait checker asserting. ``test-top-parked`` fails on commit 633ec08,
+       where commit's divide list holds a job for up to 532 cycles
    * - ``test-top-counters``, ``test-top-outstanding``
      - Every per-context counter and occupancy register read under traffic
        against the counts at the ports before the read's access cycle, and
@@ -133,7 +134,7 @@ on a failure. ``make test`` runs all of them, several at a time.
    * - ``test-top-drainweight``
      - A drain and then a weight decrease of a weight-15 context holding its
        210 slots beside a weight-1 context, with the slots held by each read
-       every 16 cycles (known failing)
+       every 16 cycles
 
 Two checks run in Icarus Verilog, because it keeps unknown values that the
 two-state Verilator models lose:
@@ -917,32 +918,44 @@ top-level run. A slot put in a second place (at setup entry, at the line
 queue, at a commit job) failed ``place_owner_onehot``, a slot dropped (at
 setup writeback, at a leaf end, at a fill landing) failed ``slot_not_lost``,
 an object-space ray missing from its queue failed ``set_size_match``, and a
-job that recorded the wrong slot failed ``set_enter_exit``. Two further
-faults show the checks that follow the box reissue queue and the release
-failing. Each was applied to a copy of the RTL and run against the test
-named.
+job that recorded the wrong slot failed ``set_enter_exit``.
+
+Two further faults, kept in ``dv/checker_faults.tsv``, show the check that
+follows the box reissue queue and the check on the release each stopping a
+run. ``make checker-faults`` runs them outside CI with ``scripts/mutants.py``,
+which applies each row to a copy of the RTL, builds the copy at ``-O0`` and
+runs the row's test. A row counts as killed only when the assertion it names
+is the first to fail, and the target fails otherwise.
 
 .. list-table::
    :header-rows: 1
 
-   * - Fault
+   * - Row
+     - Fault
      - Test
-     - Message
-   * - ``jrt_top.v`` passes leaf replays to the box reissue queue too
+     - First failure
+   * - C1
+     - ``jrt_top.v`` passes leaf replays to the box reissue queue too
        (``s_reissue_valid`` of ``u_box_ctrl`` becomes ``replay_valid &&
        replay_chained``)
-     - ``make test-top-random``
-     - The queue hands the first chained leaf replay on in the cycle it
-       arrives, so ``set_enter_exit`` stops the run in that cycle. Run past
-       its first error (``+verilator+error+limit+5``), the test fails
-       ``reissue_followed`` in the next cycle, and the checker prints
-       ``slot 0 waits for a box reissue it never joined``
-   * - ``jrt_result.v`` marks a slot for release after every record it
+     - ``make top-short-drain``
+     - ``reissue_followed``
+   * - C2
+     - ``jrt_result.v`` marks a slot for release after every record it
        reads, ANYHIT records included (``if (read_valid_reg)`` in place of
        ``if (read_final)`` at ``release_reg``)
-     - ``make test-top-resume``
-     - ``release_held_slot`` fails at the release of the first parked ray,
-       whose slot has no final result record
+     - ``make top-short-resume``
+     - ``release_held_slot``, at the release of the first parked ray, whose
+       slot has no final result record
+
+The box reissue queue can hand a slot on in the cycle after it arrives. When
+a mistaken leaf replay goes at once, ``set_enter_exit`` fails in the same
+cycle as ``reissue_followed`` and is reported first, which is what the short
+random, stack, saturated and resume tests show with C1. In the short drain,
+deep-share and counters tests the first mistaken replay waits a cycle for its
+turn, so ``reissue_followed`` stops the run, and C1 runs the drain test.
+On commit 633ec08 both rows were killed, in 422 s of wall time with two rows
+at a time.
 
 The checker leaves some things out. It follows slots, not what they carry,
 so a ray whose data is corrupted in a place is caught only by the result

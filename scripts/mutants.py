@@ -341,6 +341,7 @@ BUILD_ERROR = re.compile(r"%Error: Exiting due to|^\S+\.(cpp|h|c):\d+:\d+: error
 NO_TEST = re.compile(r"Traceback|No module named|not available|no vectors|command not found")
 KILL = re.compile(r"^\S+: \d+ passed, [1-9]\d* failed|\bFAIL\b|Assertion failed|WATCHDOG|"
                   r"^%(Error|Fatal): \S+:\d+:", re.M)
+FIRST_ASSERTION = re.compile(r"Assertion failed in (\S+?):?\s")
 
 
 def test_one(row, build):
@@ -367,6 +368,13 @@ def test_one(row, build):
         return "no build", output[-400:]
     if NO_TEST.search(output):
         return "no test", output[-400:]
+    # A row that names a check is killed only when that assertion is the first to fail
+    if row.get("check"):
+        first = FIRST_ASSERTION.search(output)
+        if first and first.group(1).split(".")[-1] == row["check"]:
+            return "killed", ""
+        stopper = first.group(1) if first else "no assertion"
+        return "not stopped by " + row["check"], "first failure: " + stopper
     if KILL.search(output):
         return "killed", ""
     if proc.returncode != 0:
