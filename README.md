@@ -75,7 +75,7 @@ figures.
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets | Synthesis and timing (`make synth`) |
 | `make xreset` | The whole block in Icarus from unknown values in every flip-flop and RAM: one reset cycle, every valid, ready, `irq`, `PREADY` and `PSLVERR` and every flip-flop that reaches them known in the first cycle after reset, then the same for the AXI address, ID, AxUSER and write data, the result data and `PRDATA` (`make xreset-data`), then four rays through a two-record scene with their tags, statuses and hits checked | The synthesized netlist |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
-| `make formal` | Unbounded proofs (k-induction, bitwuzla) of ready-list slot ownership at 8 slots and 4 contexts, of MSHR merging with the drop of unsent reads at 4 MSHRs, and of the scheduler wait at 4 contexts and two side paths with queues of two rays and an escalation age of 4, with a cover check of that harness to 12 cycles (`dv/formal/`) | Full sizes |
+| `make formal` | Unbounded proofs (k-induction, bitwuzla) of ready-list slot ownership at 8 slots and 4 contexts, of MSHR merging with the drop of unsent reads at 4 MSHRs, and of the scheduler wait at 4 contexts and two side paths with queues of two rays and an escalation age of 4, with a cover check of that harness to 12 cycles (`dv/formal/`) | Full sizes, and the leaf issue order of `jrt_leaf_pick` and the setup order, which have no proof |
 | `make mutants` | The CI sample of the deliberate test bugs in `dv/mutants.tsv` (the rows marked in its `ci` column), each against its test or an equivalence proof | The other rows, which `make mutants-all` runs outside CI, and faults on lines outside the drawn rows |
 
 The CI machine has two cores, and `.ci/run` took 1,267 s there on an
@@ -92,6 +92,15 @@ in 1,623 CPU seconds: 26 killed, 3 proved equivalent and 1 waived (M109).
 `make mutants-all` runs all 131 rows of `dv/mutants.tsv` outside CI. On
 this release 82 of them ran (66 killed, 2 proved equivalent, 3 waived, 8
 survived and 3 not decided), and 49 did not run (see `doc/verification.rst`).
+
+On the RTL of commit 8a948b1, `make formal PROOF_JOBS=2` passed 4 of 4 in
+561 s of wall time at a load average near 20 (slot 389 s, MSHR 132 s,
+scheduler 170 s, its cover check 156 s), and `make model` passed both models
+(the message model in 183 s, the pipeline model in 98 s). `make
+checker-faults`, outside CI, applies the two planted faults of
+`dv/checker_faults.tsv` to copies of the RTL and passes only if each stops
+its top-level test on the slot owner check it names (`reissue_followed` and
+`release_held_slot`).
 
 The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
@@ -360,8 +369,11 @@ reason.
   flight past setup may join it, and it drains one job per 6 cycles while
   setup is busy and one per 3 cycles while setup is idle, so its row of the
   wait budget (1,344 cycles plus pauses) closes only with at most 84 jobs
-  ahead, while 224 slots allow 223. With every hit parked the list reaches 111 jobs and a job
-  waits up to 402 cycles (`make test-top-parked`), and `make test-commit-bounds` (listed
+  ahead, while 224 slots allow 223. With every hit parked the list reached 111 jobs and a job
+  waited up to 402 cycles (`make test-top-parked`) at commit f33a315. At
+  commit 633ec08 it reaches 130 jobs, and a finishing job waits 530 cycles
+  and an any-hit job 532 on the test's seed 37, so `make test-top-parked`
+  fails its 511-cycle judgement in CI. `make test-commit-bounds` (listed
   in `dv/known_failing.txt`), where 200 to 250 rays park at once with no
   admission in front, fails with 248 jobs and 1,540 cycles. Stopping
   admission from 24 jobs on the list until it fell below 8 was tried. It cut
@@ -390,6 +402,15 @@ reason.
   age stamp.
 - MSHRS_HELD is checked at the top level only against the cap and against
   zero when idle, because MSHR allocation is not visible at the ports.
+- The AXI master judges the cap on its reservation count, which rises when
+  a request is taken and falls once the read's line or the write's response
+  has been passed on. AXI_OUTSTANDING and the specification's cap count from
+  the address handshake to the last response. The reservation always covers
+  the bus count, so the cap holds on the specification's count, but the cap
+  rule and the register count different events, and a read's unit of the cap
+  comes back two cycles after its last beat. The testbench judges both the
+  cap and AXI_OUTSTANDING on the address handshakes and responses it sees at
+  the ports.
 - A reissued chained ray that is deep and finds no staging block, or whose
   context already has a deep ray waiting, looks up once more before it joins
   its deep list, because its lookup settles its MSHR.
@@ -399,11 +420,11 @@ reason.
   `top-errors` accepts RETRY for a context from its AXI error response until
   a STATE read returns ERROR, because the specification gives no bound on how
   soon a context enters ERROR.
-- The top-level testbench checks the ready and valid outputs and `irq` from
-  the first cycle of every global reset except the power-up one, whose
-  registers hold random values until the first clock edge. `make xreset`
-  checks every ready, valid and `irq` of the block from the first reset edge
-  on, but only for the reset that starts the simulation.
+- `make xreset` checks every ready, valid and `irq` of the block from
+  unknown values only from the first reset edge on, and only for the reset
+  that starts the simulation. The top-level testbench checks them from the
+  first cycle of every global reset, the power-up one included, but on the
+  random two-state values of Verilator.
 - `make test-top-instances` stopped on `hold_row_418` before the box path
   changes (a held instance record waited 430 cycles against 418, seed 38,
   slot 102, cycle 1,512). On main at commit 3950164 it passes with held
@@ -513,16 +534,20 @@ reason.
   they carry, and it does not check that a slot ever leaves a place (the
   wait checker and the testbench watchdog do). It checks the box and leaf
   reissue queues for membership only, because they keep no count. A slot
-  that the box reissue queue takes by mistake is usually handed on in the
-  cycle it arrives, so `set_enter_exit` reports it a cycle before
-  `reissue_followed` does.
+  that the box reissue queue takes by mistake and hands on in the next cycle
+  fails `set_enter_exit` in the same cycle as `reissue_followed`, and
+  `set_enter_exit` is reported first. `make checker-faults` shows
+  `reissue_followed` stopping a run where the slot waits a cycle longer.
 - The proofs of `make formal` hold only at their small sizes: slot ownership
   at 8 slots and 4 contexts, MSHR merging at 4 MSHRs, and the scheduler wait
   at 4 contexts, a reissue path and a held-record path, each a queue of two
   rays, with an escalation age of 4. The scheduler proof counts the wait in
   unstalled cycles, allows stalls of at most 31 cycles in a row, and keeps
   every context eligible, so a change of eligibility and the swap of a
-  context's box and deep heads are left to simulation.
+  context's box and deep heads are left to simulation. Its side paths go
+  through `jrt_sched_paths`, which orders the box pipe. The leaf issue order
+  of `jrt_leaf_pick` and the setup order have no proof, and only their
+  checkers and tests judge them.
 - `head_wait_bounded` in `jrt_sched_chk` restarts every count when a head
   arrives already past `ESC_AGE`, because it sees only heads. Under
   saturation such heads are common, so at the top level it checks only the
