@@ -686,11 +686,11 @@ With weights 1 and 15, a block of the weight-1 context waits behind at most 15
 writes of the other context.
 
 A staged spill keeps one unit of its context's ``AXICAP``. A read of the
-context is issued only while its outstanding transactions plus one for a
-staged spill are below the cap, and a spill write while its outstanding
+context is issued only while its transactions charged to the cap plus one
+for a staged spill are below the cap, and a spill write while its charged
 transactions are below the cap, so a staged spill leaves once one transaction
-of its context completes, unless the cap has been lowered below the
-outstanding count. A stack fill tracker is taken only in the cycle the
+of its context completes, unless the cap has been lowered below the charged
+count. A stack fill tracker is taken only in the cycle the
 fill's read is accepted for issue, so a context whose cap is reached or
 lowered holds no tracker. A returned block is written into the ray's on-chip
 ring within 26 cycles, whatever the traffic of other rays.
@@ -1419,9 +1419,16 @@ misses to the same line wait on that MSHR without another read. The cache
 never writes memory.
 
 Each context may hold at most ``AXICAP`` MSHRs (counted from allocation until
-the MSHR is freed) and, separately, at most ``AXICAP`` outstanding AXI
-transactions (reads and spill writes, counted from the address handshake until
-the last response). A ray whose miss cannot get an MSHR, an evictable way of
+the MSHR is freed) and, separately, at most ``AXICAP`` AXI transactions (reads
+and spill writes). A transaction is charged to the cap from the cycle the AXI
+master takes its request until its line or write response has been passed
+on, which is up to two cycles after the last response. The charge starts
+before the address handshake because a taken request waits for ``ARREADY`` or
+``AWREADY``, which the block does not control, and a charge from the handshake
+would let several taken requests of a context wait at once and put more than
+``AXICAP`` of them on the bus. AXI_OUTSTANDING shows the bus count, from the
+address handshake to the last read beat or the write response, so it is
+never above the charge and never above the cap. A ray whose miss cannot get an MSHR, an evictable way of
 its context or room under its cap waits on its context's miss-wait list.
 Waiters are woken one per freed resource, oldest first within a context: a
 waiter returns to its ready list only while a free MSHR, room under its cap

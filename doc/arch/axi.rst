@@ -48,11 +48,12 @@ of 32 write trackers.
 Each context has two counts. Its reservation rises when a request is taken
 and falls when the read's line or the write's response is passed on, and the
 cap and the room outputs are judged on it. Its bus count rises at the address
-handshake and falls when the last read beat or the write response is taken.
-This is the count the specification defines, and it is what
-``m_ctx_outstanding`` shows and AXI_OUTSTANDING reads. A transaction holds its
-reservation for its whole time on the bus, so the bus count never exceeds the
-reservation and the cap holds on the specification's count. For example, a
+handshake and falls when the last read beat or the write response is taken,
+and it is what ``m_ctx_outstanding`` shows and AXI_OUTSTANDING reads. The
+specification charges the cap from the take, as the reservation does, so that
+requests waiting for the address handshake cannot put more than the cap on
+the bus. A transaction holds its reservation for its whole time on the bus,
+so the bus count never exceeds the reservation. For example, a
 read taken in cycle n puts up ``ARVALID`` in cycle n+1 and counts on the bus
 from its handshake, but its unit of the cap is held from cycle n, and that
 unit returns two cycles after the last beat, when the line has been passed

@@ -402,15 +402,6 @@ reason.
   age stamp.
 - MSHRS_HELD is checked at the top level only against the cap and against
   zero when idle, because MSHR allocation is not visible at the ports.
-- The AXI master judges the cap on its reservation count, which rises when
-  a request is taken and falls once the read's line or the write's response
-  has been passed on. AXI_OUTSTANDING and the specification's cap count from
-  the address handshake to the last response. The reservation always covers
-  the bus count, so the cap holds on the specification's count, but the cap
-  rule and the register count different events, and a read's unit of the cap
-  comes back two cycles after its last beat. The testbench judges both the
-  cap and AXI_OUTSTANDING on the address handshakes and responses it sees at
-  the ports.
 - A reissued chained ray that is deep and finds no staging block, or whose
   context already has a deep ray waiting, looks up once more before it joins
   its deep list, because its lookup settles its MSHR.
