@@ -222,6 +222,15 @@ The measurement prints a count for every pipeline and context, zero where no
 line was printed. Without the ``path=`` lines the checker is taken to be one
 that does not print the split, and the split is printed as not reported.
 
+The two figures cover different spans, so they do not agree: in ``make
+test-top-instances`` context 0 shows 12 escalations over the 10,000 measured
+cycles and 45 in the checker's lines for the whole run (15 setup and 30 leaf).
+After the run has settled, each context's ESCALATIONS is read once more. No
+context is reset in these runs, so that value covers the whole run, and it
+must equal the sum of the context's checker lines over the three pipelines.
+A difference is printed and fails the case, in ``measure-wait``,
+``measure-parked`` and ``measure-instances`` alike.
+
 Parked hits
 ^^^^^^^^^^^
 

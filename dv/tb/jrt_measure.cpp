@@ -991,6 +991,9 @@ struct SaturatedFigures {
   uint64_t cycles = 0;
   double worst_share = 0;
   Counters first, last;
+  // Counters after the run has settled, since reset
+  bool end_read = false;
+  Counters end;
   PathWaits waits;
   std::vector<std::string> checker;
 };
@@ -1027,6 +1030,7 @@ SaturatedFigures saturated_run(Bench &b, const std::vector<Stream> &streams, con
   out.cycles = b.cycle - start;
   out.idle = idle_port_cycles(b) - idle0;
   out.clean = ok && settle(b, &feeder, false);
+  out.end_read = !b.dead() && out.end.read(b, contexts);
 
   uint64_t sum = 0;
   for (size_t i = 0; i < contexts.size(); i++) sum += uint32_t(out.last.box[i] - out.first.box[i]);
@@ -1080,6 +1084,32 @@ std::string escalation_text(const std::vector<unsigned> &contexts, const Saturat
     text += " (" + std::to_string(all) + " in all)";
   }
   text += "\n  the checker's escalation lines:" + (f.waits.escalations.empty() ? " none" : f.waits.escalations);
+  if (f.end_read) {
+    text += "\n  ESCALATIONS since reset, read after the run:";
+    for (size_t i = 0; i < contexts.size(); i++) {
+      text += " " + std::to_string(contexts[i]) + ":" + std::to_string(f.end.escalations[i]);
+    }
+  }
+  return text;
+}
+
+// ESCALATIONS read after the run against the wait checker's count at the scheduler
+// outputs. No context is reset during a saturated run, so both cover the whole run.
+std::string escalation_mismatch(const std::vector<unsigned> &contexts, const SaturatedFigures &f) {
+  if (!f.end_read) return "ESCALATIONS could not be read after the run";
+  if (!f.waits.paths_found) return "the wait checker did not print its escalations by pipeline";
+  std::string text;
+  for (size_t i = 0; i < contexts.size(); i++) {
+    uint64_t counted = 0;
+    for (const auto &pipeline : f.waits.escalations_by_pipe) {
+      auto found = pipeline.second.find(contexts[i]);
+      if (found != pipeline.second.end()) counted += found->second;
+    }
+    if (uint64_t(f.end.escalations[i]) == counted) continue;
+    text += (text.empty() ? "" : ", ") + std::string("ESCALATIONS of context ") + std::to_string(contexts[i]) +
+            " is " + std::to_string(f.end.escalations[i]) + " after the run, the wait checker counted " +
+            std::to_string(counted);
+  }
   return text;
 }
 
@@ -1111,8 +1141,10 @@ bool wait_case(const std::string &name, uint64_t seed, const std::vector<uint32_
     return false;
   }
   // A path that the checker does not report is not judged, so the case cannot pass
+  std::string counted = escalation_mismatch(contexts, f);
   bool met = f.clean && f.idle == 0 && f.waits.paths_found &&
-             std::max(f.waits.largest, f.waits.commit_largest) <= kWaitTarget && f.waits.violations == 0;
+             std::max(f.waits.largest, f.waits.commit_largest) <= kWaitTarget && f.waits.violations == 0 &&
+             counted.empty();
   std::string missing = f.waits.paths_found ? "" : ", not reported by the wait checker: " + f.waits.paths_missing;
   char line[1200];
   snprintf(line, sizeof line,
@@ -1124,6 +1156,7 @@ bool wait_case(const std::string &name, uint64_t seed, const std::vector<uint32_
            f.idle == 0 ? "" : ", the cores were not saturated", missing.c_str(), verdict(met));
   summary = line;
   if (!f.waits.over_rows.empty()) summary += ", over the bounds their checker states: " + f.waits.over_rows;
+  if (!counted.empty()) summary += ", " + counted;
   uint32_t sum = 0;
   for (size_t i = 0; i < contexts.size(); i++) sum += f.last.escalations[i] - f.first.escalations[i];
   summary += ", " + std::to_string(sum) + " escalations in ESCALATIONS over the measured cycles";
@@ -1191,7 +1224,10 @@ int parked(uint64_t seed) {
     box += uint32_t(f.last.box[i] - f.first.box[i]);
   }
   double cycles = double(std::max<uint64_t>(f.cycles, 1));
-  bool met = f.waits.found && f.clean && f.idle == 0 && std::max(f.waits.largest, f.waits.commit_largest) <= kWaitTarget && f.waits.violations == 0;
+  std::string counted = escalation_mismatch(contexts, f);
+  bool met = f.waits.found && f.clean && f.idle == 0 && std::max(f.waits.largest, f.waits.commit_largest) <= kWaitTarget && f.waits.violations == 0 &&
+             counted.empty();
+  if (!counted.empty()) printf("measure-parked: %s\n", counted.c_str());
   printf("measure-parked: %.3f leaf issues and %.3f box issues per cycle, %u ANYHIT records in the run, largest "
          "wait per path %s cycles (target %" PRIu64 " at most on every path, commit's divide list "
          "included, against the specification's commit row of %" PRIu64 " plus pauses), %" PRIu64 " violations%s%s: %s\n",
@@ -1222,7 +1258,10 @@ int instances(uint64_t seed) {
   printf("  %s\n", escalation_text(contexts, f).c_str());
   uint64_t object = 0;
   bool object_seen = path_max(f.checker, "object queue", object);
-  bool met = f.waits.found && f.clean && f.idle == 0 && std::max(f.waits.largest, f.waits.commit_largest) <= kWaitTarget && f.waits.violations == 0;
+  std::string counted = escalation_mismatch(contexts, f);
+  bool met = f.waits.found && f.clean && f.idle == 0 && std::max(f.waits.largest, f.waits.commit_largest) <= kWaitTarget && f.waits.violations == 0 &&
+             counted.empty();
+  if (!counted.empty()) printf("measure-instances: %s\n", counted.c_str());
   printf("measure-instances: object-space queue largest wait %s, largest wait per path %s cycles (target %" PRIu64
          " at most on every path, commit's divide list included, against the specification's commit row of %" PRIu64 " plus pauses), %" PRIu64
          " violations%s%s: %s\n",
