@@ -379,9 +379,11 @@ goes on past a failed assertion and the whole run is counted.
      - None
    * - Instance step pause
      - 22
-     - 8 (``make test-top-resume-wait``, ``test-top-errors``,
-       ``test-top-instburst``), 7 (``make test-top-instmask``)
-     - None
+     - 23 (``make test-top-counters-pause``), 18 (``make
+       test-top-counters``), 8 (``make test-top-resume-wait``,
+       ``test-top-errors``, ``test-top-instburst``), 7 (``make
+       test-top-instmask``)
+     - ``test-top-counters-pause``
    * - Escalation debt
      - 32 issues
      - 32 (``make test-sched``)
@@ -416,13 +418,18 @@ goes on past a failed assertion and the whole run is counted.
      - 3,370 pauses, none longer (``make test-top-resume``)
      - None
 
-Two of the bounds fail. A stack fill waits for its landing behind every
+Three of the bounds fail. A stack fill waits for its landing behind every
 returned block of a lower tracker number, so under the deep traffic of
 ``test-top-deepshare`` trackers 4 to 7 (mostly 7) wait up to 167 cycles
 before their landing starts, while the landing itself takes at most 9. Late
 staging releases pass through box issue's release queue, which can take two
 releases in a cycle and gives one, and we think a release that meets another
-is the one that misses, although this has not been traced.
+is the one that misses, although this has not been traced. The instance
+step pause counts only object-space setups ahead of a held record, but a
+world setup that has waited ``ESC_AGE_SETUP`` and is older than the
+object-space head goes first. The counters test runs its second round at
+escalation ages of 12, and on seed 37 the instance queue then stays full for
+23 cycles.
 
 Deliberate test bugs
 --------------------

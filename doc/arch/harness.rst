@@ -223,7 +223,12 @@ its own target, ``make test-top-<name>``, which runs the full version.
        update are checked too. AXI_OUTSTANDING must lie between the
        transactions outstanding on the ports and the cap, and MSHRS_HELD must
        not exceed the cap. A context reset clears its counters and no other
-       context's
+       context's. The second of the two rounds runs at escalation ages of 12,
+       so that all three schedulers escalate, and at the end each context's
+       ESCALATIONS, with what its resets cleared, must equal the escalated
+       issues that the wait checker counted for it at the scheduler and path
+       outputs. The test fails if a pipeline did not escalate.
+       ``test-top-counters-pause`` runs it on seed 37
    * - ``deepshare``
      - Weights 15 and 1 on saturated cores over deep chains that spill. Box
        shares from BOX_ISSUES must be within 5% of the weight shares in every
@@ -264,9 +269,9 @@ its own target, ``make test-top-<name>``, which runs the full version.
        with RESET_DONE and abort some rays, the other context keeps
        spilling, and the context runs again after ENABLE
    * - ``outstanding``
-     - The ``counters`` traffic with AXI_OUTSTANDING compared exactly with the
-       address handshakes less the last responses that the bench saw before
-       the read's access cycle
+     - The ``counters`` traffic at the reset escalation ages, with
+       AXI_OUTSTANDING compared exactly with the address handshakes less the
+       last responses that the bench saw before the read's access cycle
    * - ``drainweight``
      - Context 0 at weight 1 and context 1 at weight 15 on saturated cores,
        read latency 60 to 120 cycles. Once context 1 holds 200 slots it is
@@ -296,7 +301,8 @@ test-top`` the long form is the full form. The tests that CI runs as their
 own targets in the full form (``stack``, ``capreset``, ``deepshare``,
 ``instmask``, ``outstanding`` and ``drainweight``) take more rays, rounds,
 windows or cycles under ``+long``, and so does ``counters``, which shares its
-traffic with ``outstanding``. The long form of ``stack-brief`` is that of
+traffic with ``outstanding`` except for the escalation ages of its second
+round. The long form of ``stack-brief`` is that of
 ``stack``.
 
 Every test target takes ``SEED=<n>`` to run its full form on another seed,

@@ -6,6 +6,8 @@
 #include <cstdlib>
 #include <cstring>
 #include <functional>
+#include <map>
+#include <regex>
 #include <string>
 #include <vector>
 
@@ -1442,9 +1444,49 @@ struct PortCounts {
   uint64_t misses = 0, spills = 0, fills = 0, anyhits = 0, outstanding = 0;
 };
 
+// Escalation age of the counters test's second round
+constexpr uint32_t kShortEscalationAge = 12;
+
+// ESCALATIONS since the start of the run against the wait checker's escalation lines,
+// one per pipeline and context that escalated. Every pipeline must have escalated, or
+// its part of the register was not compared.
+void check_escalations(Bench &b, const std::string &checker, const uint64_t *registered, unsigned contexts) {
+  const std::regex total("wait-check: escalations=([0-9]+)");
+  const std::regex line("wait-check: escalations pipe=([a-z]+) ctx=([0-9]+) count=([0-9]+)");
+  std::smatch m;
+  if (!std::regex_search(checker, m, total)) {
+    b.fail("the wait checker printed no escalation count");
+    return;
+  }
+  std::map<std::string, uint64_t> by_pipeline;
+  std::vector<uint64_t> counted(kContexts, 0);
+  for (std::sregex_iterator it(checker.begin(), checker.end(), line), end; it != end; ++it) {
+    unsigned ctx = unsigned(std::stoul((*it)[2].str()));
+    uint64_t count = std::stoull((*it)[3].str());
+    by_pipeline[(*it)[1].str()] += count;
+    if (ctx < kContexts) counted[ctx] += count;
+  }
+  for (const char *pipeline : {"setup", "box", "leaf"}) {
+    b.expect(by_pipeline[pipeline] > 0, std::string("no escalation in the ") + pipeline +
+                                            " pipeline, so ESCALATIONS was not compared for it");
+  }
+  for (unsigned c = 0; c < kContexts; c++) {
+    uint64_t want = counted[c];
+    uint64_t got = c < contexts ? registered[c] : 0;
+    b.expect(got == want, "ESCALATIONS of context " + std::to_string(c) + " is " + std::to_string(got) +
+                              " over the run, the wait checker counted " + std::to_string(want));
+  }
+  printf("  escalations by pipeline (wait checker): setup %" PRIu64 ", box %" PRIu64 ", leaf %" PRIu64
+         "; ESCALATIONS over the run:",
+         by_pipeline["setup"], by_pipeline["box"], by_pipeline["leaf"]);
+  for (unsigned c = 0; c < contexts; c++) printf(" %u:%" PRIu64, c, registered[c]);
+  printf("\n");
+}
+
 // Per-context counters and occupancy registers against the ports, read under traffic so
-// that many reads fall in a cycle with an update, then cleared by a context reset
-int counters_run(const char *name, uint64_t seed, bool exact_outstanding) {
+// that many reads fall in a cycle with an update, then cleared by a context reset.
+// With short_ages the second round runs at short escalation ages.
+int counters_run(const char *name, uint64_t seed, bool exact_outstanding, bool short_ages) {
   Bench b(name, seed, g_argc, g_argv);
   std::vector<World> worlds;
   std::vector<SceneSpec> specs = {{SceneKind::kDeep, 0, 40, true, false, 1}, kStandard[0], kStandard[1]};
@@ -1521,7 +1563,18 @@ int counters_run(const char *name, uint64_t seed, bool exact_outstanding) {
       }
     };
 
+    // ESCALATIONS of each context cleared by its context resets
+    uint64_t escalations_cleared[kContexts] = {};
+
     for (unsigned round = 0; round < 2 && !b.dead(); round++) {
+      // Short escalation ages, so that every scheduler escalates
+      if (short_ages && round == 1) {
+        bool slverr = false;
+        for (uint32_t address : {JRT_REG_ESC_AGE_SETUP, JRT_REG_ESC_AGE_BOX, JRT_REG_ESC_AGE_LEAF}) {
+          b.apb_write(address, kShortEscalationAge, slverr);
+          b.expect(!slverr, "escalation age of " + std::to_string(kShortEscalationAge) + " refused");
+        }
+      }
       unsigned count = lengthened(scaled(600, 150), 2400);
       for (unsigned i = 0; i < count; i++) {
         uint32_t ctx = i % contexts;
@@ -1539,6 +1592,8 @@ int counters_run(const char *name, uint64_t seed, bool exact_outstanding) {
       for (uint32_t c = 0; c < contexts; c++) check_context(c);
 
       // A context reset clears every counter of its context and no other
+      uint32_t cleared = 0;
+      if (short_ages && b.apb_read(JRT_CNT_REG(1, JRT_CNT_ESCALATIONS), cleared)) escalations_cleared[1] += cleared;
       b.command(1, JRT_CMD_RESET);
       b.wait_state(1, JRT_STATE_DISABLED, 50000);
       b.run(2);
@@ -1560,15 +1615,24 @@ int counters_run(const char *name, uint64_t seed, bool exact_outstanding) {
            b.anyhits_total);
     b.expect(same_cycle > 0, "no counter read fell in a cycle with an update");
     b.expect(busy_occupancy > 0, "no occupancy register read while the context was busy");
+
+    // ESCALATIONS against the wait checker, which counts the escalated issues of the
+    // setup, box and leaf schedulers and of the reissue and held-record paths beside them
+    uint64_t registered[kContexts] = {};
+    for (uint32_t c = 0; c < contexts && short_ages && !b.dead(); c++) {
+      uint32_t value = 0;
+      if (b.apb_read(JRT_CNT_REG(c, JRT_CNT_ESCALATIONS), value)) registered[c] = value + escalations_cleared[c];
+    }
+    if (!b.dead() && short_ages) check_escalations(b, b.end_simulation(), registered, contexts);
   }
   return b.finish();
 }
 
-int test_counters(uint64_t seed) { return counters_run("top-counters", seed, false); }
+int test_counters(uint64_t seed) { return counters_run("top-counters", seed, false, true); }
 
 // AXI_OUTSTANDING read under traffic must equal the address handshakes less the last
 // responses seen on the ports before the read's access cycle
-int test_outstanding(uint64_t seed) { return counters_run("top-outstanding", seed, true); }
+int test_outstanding(uint64_t seed) { return counters_run("top-outstanding", seed, true, false); }
 
 // Context 1 (weight 15) holds its weighted 210 slots beside context 0 (weight 1) on
 // saturated cores. A drain, and later a weight decrease to 1, must never let the

@@ -106,6 +106,17 @@ test-top-deepshare-landing:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=deepshare +seed=102
 
+# The counters test on seed 37, whose second round at escalation ages of 12
+# holds the instance queue full past the instance step pause (known failing)
+UNIT_TESTS += test-top-counters-pause
+
+.PHONY: test-top-counters-pause
+
+test-top-counters-pause:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=counters +seed=37
+
 # The exact AXI_OUTSTANDING compare (known failing) and the drain and weight
 # decrease at 210 slots
 UNIT_TESTS += test-top-outstanding test-top-drainweight

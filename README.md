@@ -484,6 +484,15 @@ reason.
   asserted by `box_gaps_16` in `jrt_wait_chk` but not enforced by box issue.
   A gap follows a stack fill that has waited four cycles for its banks, and
   nothing limits how often fills ask for one. The stack tests see at most 4.
+- `make test-top-counters-pause` (listed in `dv/known_failing.txt`) fails
+  `instance_step_pause_22` with 23 cycles at cycle 9,459. It is the counters
+  test on seed 37, whose second round runs at escalation ages of 12. The 22
+  cycles of the instance step pause count only the object-space setups ahead
+  of a held record, but a world setup that has waited `ESC_AGE_SETUP` and is
+  older than the object-space head goes first, so the instance queue stays
+  full for longer. At the reset ages this needs world setups to escalate,
+  which sixteen busy contexts or a long run of object-space setups can cause.
+  On its own seed 25, `make test-top-counters` reaches 18 cycles.
 - A retried chained ray joins the tail of its box or deep list with its own
   age, so that list is not strictly in ready order until it drains. Rays
   picked from a list and retried go back in front of it.
