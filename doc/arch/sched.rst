@@ -238,7 +238,9 @@ kept out by reserved blocks for at most 26 cycles in a row
 line. The gap bound is not enforced by box issue. A gap follows a landing
 that has waited four cycles for its banks, and nothing stops landings from
 asking for gaps more often than 16 in 511 cycles, so the assertion is what
-would show such traffic.
+would show such traffic. Box issue does not refuse a 17th gap, because the
+landing would then have no bound of its own and the returned block would
+miss its 26 cycles to the ring.
 
 Timing
 ^^^^^^

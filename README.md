@@ -484,6 +484,14 @@ reason.
   asserted by `box_gaps_16` in `jrt_wait_chk` but not enforced by box issue.
   A gap follows a stack fill that has waited four cycles for its banks, and
   nothing limits how often fills ask for one. The stack tests see at most 4.
+  Box issue could refuse a gap that would be the 17th within the oldest box
+  head's wait, but the landing would then wait for its banks with no bound,
+  because pushes from box writeback never wait and may take the same bank in
+  every cycle. The interface's 26 cycles for a returned block to reach the
+  ring (`fill_landing_26`, and the 32 cycles that `jrt_stack_chk` asserts)
+  would then fail in place of the gap bound, and the blocks behind it would
+  wait too. Both bounds hold only with a limit on how often fills land,
+  which the specification does not give, so the RTL is unchanged.
 - `make test-top-counters-pause` (listed in `dv/known_failing.txt`) fails
   `instance_step_pause_22` with 23 cycles at cycle 9,459. It is the counters
   test on seed 37, whose second round runs at escalation ages of 12. The 22
