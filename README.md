@@ -388,6 +388,12 @@ reason.
   MSHRs for a line that went pending. Across contexts, waiters are woken in
   rotation rather than strictly oldest first, because waiting rays carry no
   age stamp.
+- ESCALATIONS takes a box or leaf escalation two cycles after the pick, once
+  the ray's context has been read from its control state, while the register
+  table counts it in the cycle of the pick. A read whose access phase falls in
+  those two cycles returns the count without it. The box and leaf reissue
+  queues keep no context, so counting at the pick would need one stored with
+  every entry. The tests compare ESCALATIONS only once a run has settled.
 - MSHRS_HELD is checked at the top level only against the cap and against
   zero when idle, because MSHR allocation is not visible at the ports.
 - A reissued chained ray that is deep and finds no staging block, or whose
