@@ -400,6 +400,12 @@ reason.
   MSHRs for a line that went pending. Across contexts, waiters are woken in
   rotation rather than strictly oldest first, because waiting rays carry no
   age stamp.
+- ESCALATIONS takes a box or leaf escalation two cycles after the pick, once
+  the ray's context has been read from its control state, while the register
+  table counts it in the cycle of the pick. A read whose access phase falls in
+  those two cycles returns the count without it. The box and leaf reissue
+  queues keep no context, so counting at the pick would need one stored with
+  every entry. The tests compare ESCALATIONS only once a run has settled.
 - MSHRS_HELD is checked at the top level only against the cap and against
   zero when idle, because MSHR allocation is not visible at the ports.
 - A reissued chained ray that is deep and finds no staging block, or whose
@@ -496,6 +502,23 @@ reason.
   asserted by `box_gaps_16` in `jrt_wait_chk` but not enforced by box issue.
   A gap follows a stack fill that has waited four cycles for its banks, and
   nothing limits how often fills ask for one. The stack tests see at most 4.
+  Box issue could refuse a gap that would be the 17th within the oldest box
+  head's wait, but the landing would then wait for its banks with no bound,
+  because pushes from box writeback never wait and may take the same bank in
+  every cycle. The interface's 26 cycles for a returned block to reach the
+  ring (`fill_landing_26`, and the 32 cycles that `jrt_stack_chk` asserts)
+  would then fail in place of the gap bound, and the blocks behind it would
+  wait too. Both bounds hold only with a limit on how often fills land,
+  which the specification does not give, so the RTL is unchanged.
+- `make test-top-counters-pause` (listed in `dv/known_failing.txt`) fails
+  `instance_step_pause_22` with 23 cycles at cycle 9,459. It is the counters
+  test on seed 37, whose second round runs at escalation ages of 12. The 22
+  cycles of the instance step pause count only the object-space setups ahead
+  of a held record, but a world setup that has waited `ESC_AGE_SETUP` and is
+  older than the object-space head goes first, so the instance queue stays
+  full for longer. At the reset ages this needs world setups to escalate,
+  which sixteen busy contexts or a long run of object-space setups can cause.
+  On its own seed 25, `make test-top-counters` reaches 18 cycles.
 - A retried chained ray joins the tail of its box or deep list with its own
   age, so that list is not strictly in ready order until it drains. Rays
   picked from a list and retried go back in front of it.
