@@ -61,7 +61,6 @@ module jrt_wait_chk (
     input                   leaf_any_issue_valid,
     input [`JRT_SLOT_W-1:0] leaf_any_issue_slot,
     input                   leaf_any_escalated,
-    input [`JRT_SLOT_W-1:0] leaf_any_issue_slot,
     input [  `JRT_AGE_W-1:0] leaf_any_issue_age,
 
     // Replay from the node cache, shared by box and leaf
@@ -1180,7 +1179,6 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .leaf_any_issue_valid (u_leaf_ctrl.issue_valid),
     .leaf_any_issue_slot  (u_leaf_ctrl.issue_slot),
     .leaf_any_escalated   (u_leaf_ctrl.issue_escalated),
-    .leaf_any_issue_slot  (u_leaf_ctrl.issue_slot),
     .leaf_any_issue_age   (u_leaf_ctrl.issue_age),
     .replay_slot          (replay_slot),
     .admit_valid          (adm_take),
