@@ -388,8 +388,8 @@ Review after the second integration
        every candidate ignored, on saturated cores, with the leaf issue rate
        and the finish and resume waits of the commit checker printed) and
        ``make test-top-resume-wait``. The commit divide list holds a finishing
-       ray for up to 591 cycles in ``make measure-wait``, inside the commit
-       row but past 511, and ``make test-commit-bounds``, which asserts 511
+       ray for up to 877 cycles in ``make measure-wait`` on commit 8a948b1,
+       inside the commit row but past 511, and ``make test-commit-bounds``, which asserts 511
        cycles for the list and for a resume, is known failing
    * - RV07
      - Weights 1 and 15 with staging shares of 2 and 23 blocks. Staged writes

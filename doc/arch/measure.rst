@@ -276,10 +276,13 @@ RAYS_DONE) and takes a few seconds once built.
 Results
 ^^^^^^^
 
-These figures were measured on saturated cores on commit 72597e5, whose RTL
-is that of commit 13025a5. Every measurement runs with the wait checker
-counting its violations (``+wait_report_only``) and prints the checker's
-lines. Waits are in cycles.
+These figures were measured on saturated cores on the RTL of commit 8a948b1.
+That commit's wait checker declares and connects ``leaf_any_issue_slot``
+twice, so the top-level model does not build. The runs used that RTL with
+the second port removed (commit cbe7cac). Commit 2228a52 only corrects the
+commit row that the wait measurements print beside their figures. Every
+measurement runs with the wait checker counting its violations
+(``+wait_report_only``) and prints the checker's lines. Waits are in cycles.
 
 .. list-table::
    :header-rows: 1
@@ -289,13 +292,13 @@ lines. Waits are in cycles.
      - Target
      - Result
    * - ``measure-throughput``
-     - Sphere, 0.878 box-node tests per cycle (0.880 box issues), 6.00 divides
-       per ray, divider utilization 0.79, 6.68 box and 5.87 leaf issues per
+     - Sphere, 0.875 box-node tests per cycle (0.878 box issues), 6.00 divides
+       per ray, divider utilization 0.79, 6.69 box and 5.89 leaf issues per
        finished ray against the model's 6.66 and 5.76, miss rate 0.0034
      - 0.8
      - PASS
    * - ``measure-throughput``
-     - Grid, 0.886 box-node tests per cycle (0.892 box issues), 5.92 divides
+     - Grid, 0.882 box-node tests per cycle (0.886 box issues), 5.92 divides
        per ray, 6.42 box and 6.53 leaf issues per finished ray against the
        model's 6.38 and 6.05
      - not judged
@@ -314,43 +317,128 @@ lines. Waits are in cycles.
      - 5%
      - PASS
    * - ``measure-fairness``
-     - Sixteen contexts at 1 to 15 and 15, largest deviation 2.81%, box waits
-       up to 252, ESCALATIONS 37,839 over the 80,000 measured cycles
+     - Sixteen contexts at 1 to 15 and 15 (seed 34), largest deviation
+       2.81%, box waits up to 252, ESCALATIONS 37,839 over the 80,000
+       measured cycles
      - 5%
      - PASS
+   * - ``measure-fairness CASE=4 SEED=131``
+     - Sixteen contexts, seed 134, 5.55%. The weight-2 context gets 0.0140 of
+       the box issues in window 2 against 0.0148
+     - 5%
+     - MISS
+   * - ``measure-fairness CASE=4 SEED=231``
+     - Sixteen contexts, seed 234, 2.83%
+     - 5%
+     - PASS
+   * - ``measure-fairness CASE=4 SEED=331``
+     - Sixteen contexts, seed 334, 5.54%. The weight-1 context gets 0.0070 in
+       window 5 against 0.0074 and had no ray in the block for 75 cycles
+     - 5%
+     - MISS
+   * - ``measure-fairness CASE=4 SEED=431``
+     - Sixteen contexts, seed 434, 5.51%. The weight-1 context gets 0.0070 in
+       window 5 against 0.0074 and had no ray in the block for 88 cycles
+     - 5%
+     - MISS
    * - ``measure-isolation``
-     - Judged cases keep 96.7% to 103.1% of the solo rate (weight 1 with 4 and
-       8 rays open, weight 4 with 4, 8 and 16, and weight 1 with 8 open
-       against aggressors that miss on 0.54 of their lookups, 100.0%)
+     - Judged cases keep 96.3% to 99.2% of the solo rate (weight 1 with 4 and
+       8 rays open, weight 4 with 4, 8 and 16), and 100.1% with weight 1 and 8
+       open against aggressors that miss on 0.54 of their lookups
      - 90%
      - PASS
    * - ``measure-wait``
-     - Weights 15, 15, 15 and 1, setup 262, box 241, leaf 22, commit finish
-       591, reissue and held paths not reported, 4 escalations
+     - Weights 15, 15, 15 and 1. Setup 126, box 241, leaf 24, deep 0, box
+       reissue 3, leaf reissue 3, held records 0, object-space 0, commit
+       finish 877, any-hit 0 and resume 0
      - 511
-     - MISS
+     - MISS (commit finish)
    * - ``measure-wait``
-     - Fifteen contexts at weights 1 to 15, setup 57, box 76, leaf 21, commit
-       finish 2, reissue and held paths not reported, no escalation
+     - Weights 1 to 15. Setup 57, box 56, leaf 17, deep 0, box reissue 3,
+       leaf reissue 2, held records 0, object-space 0, commit finish 2
      - 511
-     - MISS (paths not reported)
+     - PASS
    * - ``measure-wait``
-     - Sixteen contexts at 1 to 15 and 15, setup 60, box 25, leaf 20, commit
-       finish 2, reissue and held paths not reported, no escalation
+     - Sixteen contexts at 1 to 15 and 15. Setup 60, box 25, leaf 16, deep 0,
+       box reissue 4, leaf reissue 3, held records 0, object-space 0, commit
+       finish 2
      - 511
-     - MISS (paths not reported)
+     - PASS
+   * - ``measure-parked``
+     - Weights 1, 2, 3 and 6, every hit parked. 0.622 leaf and 0.474 box
+       issues per cycle, 4,084 ANYHIT records, setup 70, box 126, leaf 86,
+       box reissue 3, leaf reissue 2, commit finish 530, any-hit 532 and
+       resume 3
+     - 511
+     - MISS (commit's divide list)
+   * - ``test-top-parked``
+     - The short run of the same case, with the same waits and 0.623 leaf
+       issues per cycle
+     - 511
+     - MISS (commit's divide list)
+   * - ``measure-instances``
+     - Weights 1 and 15, two instances per ray. Setup 264, object-space 14,
+       box 16, leaf 299, held records 299 (row 418), box reissue 4, leaf
+       reissue 9, commit finish 13
+     - 511
+     - PASS
+   * - ``test-top-instances``
+     - The short run of the same case. Setup 264, object-space 12, box 11,
+       leaf 299, held records 299
+     - 511
+     - PASS
 
 On the layered scenes every context had a ray in the block in every measured
-cycle, the box pipe issued 1.000 per cycle and the AXI reads were 11 to 30 in
-each case, so the cache stayed warm. Rays took 21.6 to 23.4 box issues per
-finished ray against the model's 22.1 to 23.9 box steps.
+cycle of the fixed seeds, the box pipe issued 1.000 per cycle and the AXI
+reads were 11 to 30 in each case, so the cache stayed warm. Rays took 21.6 to
+23.4 box issues per finished ray against the model's 22.1 to 23.9 box steps.
+The fairness figures are the same as on commit 72597e5, seeds 134, 334 and
+434 included. These scenes take about one leaf test per hundred rays and no
+deep ray, so the leaf and staging changes since then hardly reach them. A
+window holds only about 74 issues of the weight-1 context, so 5% is four
+issues.
 
-The sixteen-context case was also run on four other seeds (``make
-measure-fairness CASE=4 SEED=131``, ``231``, ``331`` and ``431``). Seed 234
-gives 2.83%, and seeds 134, 334 and 434 miss with 5.55%, 5.54% and 5.51%, each
-in one window of the weight-1 or weight-2 context (0.0070 against 0.0074, and
-0.0140 against 0.0148). On seeds 334 and 434 the weight-1 context had no ray
-in the block for 75 and 88 of the measured cycles.
+In ``measure-wait`` the wait checker counted no violation on any scheduler
+path in the three cases, and ESCALATIONS stayed at zero over the measured
+cycles. The escalations of the whole run, split by pipeline and context,
+are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Setup
+     - Box
+     - Leaf
+   * - Weights 15, 15, 15 and 1
+     - none
+     - 6, all of context 3
+     - none
+   * - Weights 1 to 15
+     - none
+     - none
+     - none
+   * - Sixteen contexts at 1 to 15 and 15
+     - none
+     - none
+     - none
+
+The first case misses on commit's divide list alone. The list reached 147
+jobs, and a finishing ray waited up to 877 cycles for its entry. We ran the
+same case again on the model of ``make measure-wait`` with the plusargs
+``+case=1 +wait_report_only +stated_bounds`` and the error limit raised.
+The only assertion that failed was ``commit_list_row_511`` of
+``jrt_hit_commit_chk``, in 9,656 takes of the list, and the longest of them
+was slot 206 at 877 cycles. The row of the wait budget for that list is 1,344 cycles plus
+pauses, which is itself past 511 cycles (see ``doc/interface.rst``).
+
+``measure-parked`` and its short run ``test-top-parked`` miss on the same
+list. With every hit parked the list reached 130 jobs, and run with
+``+stated_bounds`` the full case fails ``commit_list_row_511`` in 7 takes,
+from 515 to 532 cycles (slot 164 at 532). No other assertion fails. On commit
+92d6b14 the same case gave 313 and 320 cycles and passed. The short run gives
+377 and 402 cycles on commit d47647f and 530 and 532 from commit 3fe4d44 on,
+which returns a leaf RETRY to the front of its list with its age.
 
 Runs of the new cases
 ^^^^^^^^^^^^^^^^^^^^^
@@ -444,14 +532,14 @@ not fit the one shared way of each context, and with leaves of one triangle
 the deviation grew to 274%.
 
 Isolation cases where the victim alone uses more than its weighted share are
-printed but not judged. With weight 1 and 16 or 32 rays open the victim keeps
-96.7% and 94.1%, and with weight 4 and 32 open it keeps 94.2%.
+printed but not judged. On commit 8a948b1 the victim keeps 98.4% and 99.8%
+with weight 1 and 16 or 32 rays open, and 97.8% with weight 4 and 32 open.
 
-With fifteen contexts at weights 1 to 15 every context got between 0.05 and
-0.10 of the box issues whatever its weight, and rays took 6.5 to 9.0 box
-issues per finished ray against the model's 4.5 to 5.3. In this case each
-context has an AXI cap of 2 and one cache way, which it shares with the
-context eight above or below it, so most of its rays wait on misses and the
-box scheduler rarely sees every context ready. With weights 15, 15, 15 and 1
-leaf issue never stops for commit, so the leaf lists drain at up to one ray
-per cycle and no leaf pick is escalated.
+With fifteen contexts at weights 1 to 15 every context got between 0.038 and
+0.098 of the box issues whatever its weight, and rays took 6.6 to 9.1 box
+issues per finished ray against the model's 4.6 to 5.4 (commit 8a948b1).
+In this case each context has an AXI cap of 2 and one cache way, which it
+shares with the context eight above or below it, so most of its rays wait on
+misses and the box scheduler rarely sees every context ready. With weights
+15, 15, 15 and 1 leaf issue never stops for commit, so the leaf lists drain
+at up to one ray per cycle and no leaf pick is escalated.

@@ -289,21 +289,30 @@ the divides, and the ports closed and reopened as specified around a reset
 in mid-traffic.
 
 Top-level targets of the requirements, measured through the ports against
-the reference model on saturated cores (each a make target outside CI, on the
-commit given; `doc/arch/measure.rst` explains each figure):
+the reference model on saturated cores. Each is a make target outside CI, and
+`doc/arch/measure.rst` explains each figure. The wait checker of commit
+8a948b1 declares `leaf_any_issue_slot` twice, so its model does not build,
+and the runs of that commit used its RTL with the second port removed
+(commit cbe7cac).
 
-| Target | Figure | Required | Make target | Commit |
-|---|---|---|---|---|
-| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.878 box-node tests per cycle, divider utilization 0.79, miss rate 0.0034 | at least 0.8 | `make measure-throughput` | 72597e5 |
-| Throughput on the 4,096-triangle grid (not judged) | 0.886 box-node tests per cycle, 5.92 divides per ray | none | `make measure-throughput` | 72597e5 |
-| Fair sharing, 10,000-cycle windows, layered chain scenes of about 23 box steps per ray, box pipe at 1.000 issues per cycle | largest deviation 0.06% of the share with weights 1, 2, 3, 6, 0.00% with 1, 15 and 0.32% with 15, 15, 15, 1 | within 5% | `make measure-fairness` | 72597e5 |
-| Fair sharing, sixteen contexts at weights 1 to 15 and 15, same scenes | largest deviation 2.81% of the share, every context with a ray in the block in every measured cycle | within 5% | `make measure-fairness` | 72597e5 |
-| Isolation, victim on disjoint ways against three aggressors | 96.7% to 103.1% of its solo rate in every case inside its weighted share, 100.0% against aggressors that miss on 54% of lookups | at least 90% | `make measure-isolation` | 72597e5 |
-| Bounded wait, weights 15, 15, 15 and 1 | largest waits 262, 241 and 22 cycles (setup, box, leaf), commit's divide list 591 (missed), reissue and held paths not reported | 511 cycles | `make measure-wait` | 72597e5 |
-| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 76 and 21 cycles (setup, box, leaf), commit 2, no escalation, reissue and held paths not reported | 511 cycles | `make measure-wait` | 72597e5 |
-| Bounded wait, sixteen contexts at weights 1 to 15 and 15 | largest waits 60, 25 and 20 cycles (setup, box, leaf), commit 2, no escalation, reissue and held paths not reported | 511 cycles | `make measure-wait` | 72597e5 |
-| Bounded wait, every hit parked (short run in CI) | largest waits 73, 145 and 83 cycles (setup, box, leaf), commit's divide list 402, 0.623 leaf issues per cycle | 511 cycles | `make test-top-parked` | f33a315 |
-| Bounded wait, every ray enters two instances (short run in CI) | largest waits 264, 13 and 348 cycles (setup, box, leaf), held records 348, object-space queue 13 | 511 cycles | `make test-top-instances` | f33a315 |
+| Target | Figure | Required | Result | Make target | Commit |
+|---|---|---|---|---|---|
+| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.875 box-node tests per cycle, divider utilization 0.79, miss rate 0.0034 | at least 0.8 | pass | `make measure-throughput` | 8a948b1 |
+| Throughput on the 4,096-triangle grid (not judged) | 0.882 box-node tests per cycle, 5.92 divides per ray | none | | `make measure-throughput` | 8a948b1 |
+| Fair sharing, 10,000-cycle windows, layered chain scenes of about 23 box steps per ray, box pipe at 1.000 issues per cycle | largest deviation 0.06% of the share with weights 1, 2, 3, 6, 0.00% with 1, 15 and 0.32% with 15, 15, 15, 1 | within 5% | pass | `make measure-fairness` | 8a948b1 |
+| Fair sharing, sixteen contexts at weights 1 to 15 and 15, same scenes, fixed seed 34 | largest deviation 2.81% of the share, every context with a ray in the block in every measured cycle | within 5% | pass | `make measure-fairness` | 8a948b1 |
+| Fair sharing, sixteen contexts, seed 134 | 5.55%, the weight-2 context at 0.0140 against 0.0148 in window 2 | within 5% | miss | `make measure-fairness CASE=4 SEED=131` | 8a948b1 |
+| Fair sharing, sixteen contexts, seed 234 | 2.83% | within 5% | pass | `make measure-fairness CASE=4 SEED=231` | 8a948b1 |
+| Fair sharing, sixteen contexts, seed 334 | 5.54%, the weight-1 context at 0.0070 against 0.0074 in window 5 | within 5% | miss | `make measure-fairness CASE=4 SEED=331` | 8a948b1 |
+| Fair sharing, sixteen contexts, seed 434 | 5.51%, the weight-1 context at 0.0070 against 0.0074 in window 5 | within 5% | miss | `make measure-fairness CASE=4 SEED=431` | 8a948b1 |
+| Isolation, victim on disjoint ways against three aggressors | 96.3% to 99.2% of its solo rate in every case inside its weighted share, 100.1% against aggressors that miss on 54% of lookups | at least 90% | pass | `make measure-isolation` | 8a948b1 |
+| Bounded wait, weights 15, 15, 15 and 1 | largest waits 126, 241 and 24 cycles (setup, box, leaf), reissue paths 3 and 3, held records, deep and object-space 0, commit's divide list 877 | 511 cycles | miss (commit's divide list) | `make measure-wait` | 8a948b1 |
+| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 56 and 17 cycles (setup, box, leaf), reissue paths 3 and 2, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | 8a948b1 |
+| Bounded wait, sixteen contexts at weights 1 to 15 and 15 | largest waits 60, 25 and 16 cycles (setup, box, leaf), reissue paths 4 and 3, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | 8a948b1 |
+| Bounded wait, every hit parked, weights 1, 2, 3 and 6 | largest waits 70, 126 and 86 cycles (setup, box, leaf), reissue paths 3 and 2, commit's divide list 530 (finish) and 532 (any-hit), 130 jobs on the list, 0.622 leaf issues per cycle | 511 cycles | miss (commit's divide list) | `make measure-parked` | 8a948b1 |
+| Bounded wait, every hit parked (short run in CI) | the same waits as the full run, commit's divide list 530 and 532, 0.623 leaf issues per cycle | 511 cycles | miss (commit's divide list) | `make test-top-parked` | 8a948b1 |
+| Bounded wait, every ray enters two instances, weights 1 and 15 | largest waits 264, 16 and 299 cycles (setup, box, leaf), held records 299, object-space queue 14, reissue paths 4 and 9, commit 13 | 511 cycles | pass | `make measure-instances` | 8a948b1 |
+| Bounded wait, every ray enters two instances (short run in CI) | largest waits 264, 11 and 299 cycles (setup, box, leaf), held records 299, object-space queue 12 | 511 cycles | pass | `make test-top-instances` | 8a948b1 |
 
 ## Known issues
 
@@ -337,10 +346,10 @@ reason.
   been synthesized.
 - With fifteen saturated contexts (weights 1 to 15, an AXI cap of 2 and one
   shared cache way each) every context gets about the same box share
-  whatever its weight, and rays take 6.5 to 9.0 box issues per finished ray
-  against the model's 4.5 to 5.3 (`make measure-wait`). These contexts
-  spend most of their time waiting on misses, so the box scheduler rarely
-  sees them all ready. `make measure-fairness` measures
+  whatever its weight, and rays take 6.6 to 9.1 box issues per finished ray
+  against the model's 4.6 to 5.4 (`make measure-wait`, commit 8a948b1).
+  These contexts spend most of their time waiting on misses, so the box
+  scheduler rarely sees them all ready. `make measure-fairness` measures
   two and four contexts, whose rays rarely wait on memory.
 - The weighted slot limit used for a clamped minimum can follow weight
   changes up to 130 cycles late.
@@ -360,9 +369,10 @@ reason.
   flight past setup may join it, and it drains one job per 6 cycles while
   setup is busy and one per 3 cycles while setup is idle, so its row of the
   wait budget (1,344 cycles plus pauses) closes only with at most 84 jobs
-  ahead, while 224 slots allow 223. With every hit parked the list reaches 111 jobs and a job
-  waits up to 402 cycles (`make test-top-parked`), and `make test-commit-bounds` (listed
-  in `dv/known_failing.txt`), where 200 to 250 rays park at once with no
+  ahead, while 224 slots allow 223. With every hit parked the list reaches
+  130 jobs and a job waits up to 532 cycles on commit 8a948b1 (`make
+  test-top-parked`, see below), and `make test-commit-bounds` (listed in
+  `dv/known_failing.txt`), where 200 to 250 rays park at once with no
   admission in front, fails with 248 jobs and 1,540 cycles. Stopping
   admission from 24 jobs on the list until it fell below 8 was tried. It cut
   the finishing wait of `make measure-wait` with weights 15, 15, 15 and 1
@@ -370,8 +380,10 @@ reason.
   but it held admission in 126,312 of 128,952 cycles of `make
   measure-throughput`, where the list still reached 198 jobs, and the box
   rate fell to 0.732 box-node tests per cycle against 0.8, so it is not in
-  the RTL. A result port that stops taking results keeps entries busy and
-  stops the list for every context.
+  the RTL. On commit 8a948b1 `make measure-throughput` prints up to 205 jobs
+  on the list and a finishing wait of 1,736 cycles on the sphere and 1,479
+  on the grid, which that target does not judge. A result port that stops
+  taking results keeps entries busy and stops the list for every context.
 - A resume is decided only in a cycle without a triangle decision, because
   both use the HIT write and the step port, and it reads HIT and the culling
   distance only in cycles without leaf issue's own reads. Leaf issue may send
@@ -406,36 +418,50 @@ reason.
   on, but only for the reset that starts the simulation.
 - `make test-top-instances` stopped on `hold_row_418` before the box path
   changes (a held instance record waited 430 cycles against 418, seed 38,
-  slot 102, cycle 1,512). On main at commit 3950164 it passes with held
-  records at 348 cycles.
+  slot 102, cycle 1,512). On commit 8a948b1 it passes with held records at
+  299 cycles, as does `make measure-instances`.
 - On the layered scenes of `make measure-fairness`, where the box pipe issues
   in every cycle, box escalation fires in normal operation with sixteen
-  contexts at weights 1 to 15 and 15. ESCALATIONS counts 592 to 4,461 per
-  context over the 80,000 measured cycles, 37,839 in all against about
-  80,000 box issues, while the setup and leaf waits stay below 61 cycles and
-  the box lists wait up to 252 cycles against the box escalation age of
-  240. Each weight-15 context holds about 25 slots, and a list of that length
-  drains at its share of 15/135 in about 225 cycles. The shares still stay
+  contexts at weights 1 to 15 and 15. On commit 8a948b1, as on 72597e5,
+  ESCALATIONS counts 592 to 4,461 per context over the 80,000 measured
+  cycles, 37,839 in all against about 80,000 box issues, while the setup and
+  leaf waits stay below 61 cycles and the box lists wait up to 252 cycles
+  against the box escalation age of 240. Each weight-15 context holds about
+  25 slots, and a list of that length drains at its share of 15/135 in about
+  225 cycles. The shares still stay
   within 2.81%, and no wait passes 511 cycles. With four contexts the same
   scenes give 0 to 195 escalations in the whole run.
 - The sixteen-context case of `make measure-fairness` passes on its fixed
   seed (34, 2.81%) and on seed 234 (2.83%), but misses the 5% target by one
   window of a low-weight context on seeds 134, 334 and 434 (5.55%, 5.54%
-  and 5.51%, `SEED=131`, `331` and `431` with `CASE=4`). On seed 134 the
-  weight-2 context gets 0.0140 of the box issues in window 2 against 0.0148,
-  and had a ray in the block in every measured cycle. On seeds 334 and 434
-  the weight-1 context gets 0.0070 in window 5 against 0.0074, and had no
-  ray in the block for 75 and 88 measured cycles. A window holds only about
-  74 issues of the weight-1 context, so 5% is four issues.
+  and 5.51%, `SEED=131`, `331` and `431` with `CASE=4`, commit 8a948b1,
+  the same figures as on commit 72597e5). On seed 134 the weight-2 context
+  (context 1) gets 0.0140 of the box issues in window 2 against 0.0148, and
+  had a ray in the block in every measured cycle. On seeds 334 and 434 the
+  weight-1 context (context 0) gets 0.0070 in window 5 against 0.0074, and
+  had no ray in the block for 75 and 88 measured cycles. A window holds only
+  about 74 issues of the weight-1 context, so 5% is four issues.
 - `make measure-wait` misses the 511-cycle bound with weights 15, 15, 15 and
-  1, because commit's divide list holds a finishing ray for up to 591 cycles
-  (`commit-list: finish max` of `jrt_hit_commit_chk`, 938 on an earlier
-  commit). Every scheduler path stays within the bound in that run (setup
-  262, box 241, leaf 22). The specification's commit row allows 1,344 cycles
-  plus pauses (2,016 before the row took the divider's rate of one divide
-  per cycle), which is itself past the bound (see the divide list above).
-  The measurements judge every path, commit's divide list included, against
-  511 cycles.
+  1 on commit 8a948b1, because commit's divide list holds a finishing ray for
+  up to 877 cycles (`commit-list: finish max` of `jrt_hit_commit_chk`, with
+  up to 147 jobs on the list). The run on commit 72597e5 gave 591. Every
+  scheduler path stays within the bound in that run (setup 126, box 241,
+  leaf 24, both reissue paths 3, held records, deep and object-space 0).
+  The same case run with `+stated_bounds` fails only `commit_list_row_511`,
+  in 9,656 takes of the list, the longest being slot 206 at 877 cycles. The
+  specification's commit row allows 1,344 cycles plus pauses (2,016 before
+  the row took the divider's rate of one divide per cycle), which is itself
+  past the bound (see the divide list above). The measurements judge every
+  path, commit's divide list included, against 511 cycles.
+- `make test-top-parked` fails on commit 8a948b1, and so does `make
+  measure-parked`. Commit's divide list holds a parked ray's any-hit job
+  for 532 cycles and a finishing ray for 530 (seed 37, 130 jobs on the
+  list), against the 511-cycle bound that both targets judge. Run with
+  `+stated_bounds`, the full case fails only `commit_list_row_511`, in 7
+  takes from 515 to 532 cycles (slot 164 at 532). The short run passed with
+  377 and 402 cycles on commit d47647f and fails from commit 3fe4d44 on,
+  which returns a leaf RETRY to the front of its list with its age. Every
+  scheduler path stays within 126 cycles in both runs.
 - `make test-top-sweep` was run on seeds 101 and 102, on the RTL before the
   wait-order change, and 4 of 32 and 5 of 34 runs pass. Every run with leaf
   traffic fails `leaf_line_queue_pause` (see above). The 511-cycle bound
