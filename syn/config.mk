@@ -40,6 +40,15 @@ export SYNTH_OPT_HIER          = 1
 export SYNTH_CANONICALIZE_TCL  = $(JRT_ROOT)/syn/keep_units.tcl
 endif
 
+# Yosys fails an assertion in memory_share on the held record lists of the
+# leaf issue order when flattening first ties off their unused enqueue lane.
+# These builds run the coarse passes module by module, as the whole design
+# does, and then flatten everything.
+ifneq ($(filter $(DESIGN_NAME),jrt_leaf_pick jrt_leaf_ctrl),)
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 100000000
+endif
+
 export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
