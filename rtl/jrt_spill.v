@@ -175,7 +175,8 @@ module jrt_spill (
   reg [NUM_BLK-1:0] blk_full_reg;
   reg [SLOT_W-1:0] blk_slot_reg[0:NUM_BLK-1];
   reg [CTX_W-1:0] blk_ctx_reg[0:NUM_BLK-1];
-  reg [ROW_W-1:0] blk_row_reg[0:NUM_BLK-1];
+  reg [BASE_W-1:0] blk_base_reg[0:NUM_BLK-1];
+  reg [4:0] blk_block_reg[0:NUM_BLK-1];
 
   wire [CTX_W-1:0] spill_ctx = ctx_reg[s_spill_slot];
   reg [BLK_W-1:0] spill_blk;
@@ -190,12 +191,10 @@ module jrt_spill (
   end
 
   reg [NUM_BLK-1:0] blk_running;
-  reg [NUM_BLK-1:0] blk_wroom;
 
   always @(*) begin
     for (i = 0; i < NUM_BLK; i = i + 1) begin
       blk_running[i] = running[blk_ctx_reg[i]];
-      blk_wroom[i]   = s_ctx_wroom[blk_ctx_reg[i]];
     end
   end
 
@@ -240,21 +239,38 @@ module jrt_spill (
   wire stay = ctx_offers[turn_ctx_reg] && turn_left_reg != {WEIGHT_W{1'b0}};
   wire [CTX_W-1:0] pick_ctx = stay ? turn_ctx_reg : next_ctx;
 
-  // Blocks of the chosen context after the last pick go first
-  reg [NUM_BLK-1:0] of_ctx;
+  // Next block of every context, blocks after the last pick first. These
+  // come from registers alone, so the context state and room inputs only
+  // choose among them. The chosen context runs and has room whenever it is
+  // picked, which makes a running or room test per block unnecessary.
+  wire [NUM_BLK-1:0] waiting = blk_full_reg & ~offer_bit;
+  wire [NUM_BLK-1:0] behind = ~(rotate_reg | (rotate_reg - 1'b1));
+  reg [NUM_BLK-1:0] ctx_blocks;
+  reg [NUM_BLK-1:0] ctx_after;
+  reg [NUM_BLK-1:0] ctx_choose;
+  reg [NUM_BLK-1:0] ctx_first;
+  reg [BLK_W-1:0] ctx_next_blk[0:NUM_CTX-1];
 
   always @(*) begin
-    for (i = 0; i < NUM_BLK; i = i + 1) begin
-      of_ctx[i] = blk_ctx_reg[i] == pick_ctx;
+    for (j = 0; j < NUM_CTX; j = j + 1) begin
+      for (i = 0; i < NUM_BLK; i = i + 1) begin
+        ctx_blocks[i] = waiting[i] && blk_ctx_reg[i] == j[CTX_W-1:0];
+      end
+      ctx_after = ctx_blocks & behind;
+      ctx_choose = (|ctx_after) ? ctx_after : ctx_blocks;
+      ctx_first = ctx_choose & (~ctx_choose + 1'b1);
+      ctx_next_blk[j] = {BLK_W{1'b0}};
+      for (i = 0; i < NUM_BLK; i = i + 1) begin
+        if (ctx_first[i]) begin
+          ctx_next_blk[j] = ctx_next_blk[j] | i[BLK_W-1:0];
+        end
+      end
     end
   end
 
-  wire [NUM_BLK-1:0] candidates = blk_full_reg & blk_running & blk_wroom & ~offer_bit & of_ctx;
-  wire [NUM_BLK-1:0] after = candidates & ~(rotate_reg | (rotate_reg - 1'b1));
-  wire [NUM_BLK-1:0] choose = (|after) ? after : candidates;
-  wire [NUM_BLK-1:0] pick_bit = choose & (~choose + 1'b1);
   wire pick = offer_free && (stay || next_valid);
-  reg [BLK_W-1:0] pick_blk;
+  wire [BLK_W-1:0] pick_blk = ctx_next_blk[pick_ctx];
+  wire [NUM_BLK-1:0] pick_bit = {{(NUM_BLK - 1) {1'b0}}, 1'b1} << pick_blk;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -265,15 +281,6 @@ module jrt_spill (
     end else if (pick) begin
       turn_ctx_reg  <= next_ctx;
       turn_left_reg <= s_ctx_weight[next_ctx*WEIGHT_W+:WEIGHT_W] - 1'b1;
-    end
-  end
-
-  always @(*) begin
-    pick_blk = {BLK_W{1'b0}};
-    for (i = 0; i < NUM_BLK; i = i + 1) begin
-      if (pick_bit[i]) begin
-        pick_blk = pick_blk | i[BLK_W-1:0];
-      end
     end
   end
 
@@ -313,7 +320,10 @@ module jrt_spill (
   assign m_wr_valid = offer_valid_reg;
   assign m_wr_ctx   = offer_ctx;
   assign m_wr_slot  = blk_slot_reg[offer_blk_reg];
-  assign m_wr_addr  = {blk_row_reg[offer_blk_reg], 6'd0};
+  assign m_wr_addr = {
+    block_row(blk_base_reg[offer_blk_reg], blk_slot_reg[offer_blk_reg], blk_block_reg[offer_blk_reg]),
+    6'd0
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -347,9 +357,8 @@ module jrt_spill (
     if (s_spill_valid) begin
       blk_slot_reg[spill_blk] <= s_spill_slot;
       blk_ctx_reg[spill_blk] <= spill_ctx;
-      blk_row_reg[spill_blk] <= block_row(
-          s_ctx_spill[spill_ctx*ADDR_W+11+:BASE_W], s_spill_slot, s_spill_block
-      );
+      blk_base_reg[spill_blk] <= s_ctx_spill[spill_ctx*ADDR_W+11+:BASE_W];
+      blk_block_reg[spill_blk] <= s_spill_block;
     end
   end
 
@@ -392,8 +401,12 @@ module jrt_spill (
   reg [NUM_CTX-1:0] share_now;
   reg [NUM_CTX-1:0] lend_one;
   reg [NUM_CTX-1:0] lend_two;
+  reg loan;
+  reg loan_taken;
   reg [BLK_W-1:0] lent_up;
   reg [1:0] returned;
+  reg [1:0] repaid;
+  reg [1:0] repaid_total;
 
   always @(*) begin
     total_next = total_reg;
@@ -455,18 +468,24 @@ module jrt_spill (
     end
 
     // A reservation beyond the share is a loan, and the context's blocks
-    // that leave pay its loans back first
-    lent_total_next = {BLK_W{1'b0}};
+    // that leave pay its loans back first. At most three blocks leave in a
+    // cycle, so the total follows the loan and the repayments instead of
+    // adding up every context's loans.
+    loan_taken = 1'b0;
+    repaid_total = 2'd0;
     for (i = 0; i < NUM_CTX; i = i + 1) begin
-      lent_up = lent_reg[i] +
-          {{(BLK_W - 1) {1'b0}}, s_reserve_valid && reserve_ctx == i[CTX_W-1:0] && !share_now[i]};
+      loan = s_reserve_valid && reserve_ctx == i[CTX_W-1:0] && !share_now[i];
+      lent_up = lent_reg[i] + {{(BLK_W - 1) {1'b0}}, loan};
       returned = {1'b0, release_hit && release_ctx == i[CTX_W-1:0]} +
           {1'b0, offer_take && offer_ctx == i[CTX_W-1:0]} +
           {1'b0, drop_any && drop_ctx == i[CTX_W-1:0]};
-      lent_next[i] = lent_up > {{(BLK_W - 2) {1'b0}}, returned} ?
-          lent_up - {{(BLK_W - 2) {1'b0}}, returned} : {BLK_W{1'b0}};
-      lent_total_next = lent_total_next + lent_next[i];
+      repaid = lent_up > {{(BLK_W - 2) {1'b0}}, returned} ? returned : lent_up[1:0];
+      lent_next[i] = lent_up - {{(BLK_W - 2) {1'b0}}, repaid};
+      loan_taken = loan_taken || loan;
+      repaid_total = repaid_total + repaid;
     end
+    lent_total_next = lent_total_reg + {{(BLK_W - 1) {1'b0}}, loan_taken} -
+        {{(BLK_W - 2) {1'b0}}, repaid_total};
 
     spare_next = LEND_BLOCKS;
     for (i = 0; i < NUM_CTX; i = i + 1) begin

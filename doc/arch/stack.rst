@@ -90,9 +90,11 @@ Staging pool
 
 A spilled block waits in a staging pool until the AXI master takes its
 write. The pool holds 40 blocks of 512 bits in a 40 x 512 ``jrt_ram_1r1w``,
-with the slot, context and block address of each block in flops. The address
-is formed when the block enters the pool. The spill base is 2 KiB aligned, so
-the slot is added to base bits 47:11 and the block number fills bits 10:6.
+with the slot, context, spill base and block number of each block in flops.
+The spill base is taken when the block enters the pool, and the address is
+formed from these fields when the block is offered. The spill base is 2 KiB
+aligned, so the slot is added to base bits 47:11 and the block number fills
+bits 10:6.
 
 Box writeback never waits, so a spilling push must always find a free block.
 A ray whose ring holds six or more entries (``m_deep``) may spill at its next
@@ -129,7 +131,9 @@ few dozen rays would then wait past the 512-cycle bound. A context at its limit 
 staged block may reserve a loan while ``lent_total_reg`` is at most ``13 -
 n``. Each context counts its loans in ``lent_reg``, a reservation made
 beyond the share check adds one, and any block of the context that leaves
-the pool (release, write or drop) pays one back first. The check reads
+the pool (release, write or drop) pays one back first. ``lent_total_reg``
+moves by the loan and the repayments of the cycle rather than adding up
+every context's count. The check reads
 registered counts only, so it stays off the request path, and the margin of
 three covers this cycle's reservation, one already picked in another context
 and the one being allowed. The total therefore never passes ``16 - n`` and
@@ -146,9 +150,11 @@ whose turn it is (``turn_ctx_reg``) sends up to its weight in writes
 (``turn_left_reg``), and the turn moves to the next offering context as soon
 as it has sent them or has nothing to offer, so no cycle is lost to a context
 without blocks. Within a context the blocks are picked in rotation over the
-pool. An offer whose context loses its room or stops before it is taken is
-withdrawn, so a context at its cap never holds up another context's
-spills. The block is free again in the cycle the AXI master takes the write.
+pool. The next block of every context is found from registers in each cycle,
+and the turn only selects one of them, which keeps the context state and room
+inputs away from the staging macros' read address. An offer whose context
+loses its room or stops before it is taken is withdrawn, so a context at its
+cap never holds up another context's spills. The block is free again in the cycle the AXI master takes the write.
 The master then sends the address and data from its own buffer with AXI ID
 ``slot mod 32``, so all writes of a slot complete in order. Blocks of one
 slot may leave the pool in any order, because they have different addresses
