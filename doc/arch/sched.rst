@@ -144,6 +144,10 @@ bounds the staging pause of the deep rows in the budget.
 
 The path turn adds a compare of two 11-bit ages and a few gates between the
 pick and the dequeue. That path has not been synthesized at the top level.
+Built alone (``make synth UNIT=jrt_box_ctrl``), box issue takes 4,424 um^2
+and 33,700 cells. Its worst path to a flip-flop runs from ``s_oldest_age``
+through the turn to the reissue queue with +1,181.8 ps, and the same compare
+reaches ``s_pick_ready`` with +162.8 ps of the port budget.
 
 Leaf issue has three paths, which ``jrt_leaf_pick`` orders (see the leaf path
 in the top-level description): the leaf scheduler's pick, a first-in
@@ -156,7 +160,18 @@ escalation age, so an escalation burst of the lists no longer starves a
 chained ray. Reissues and held records come into the leaf scheduler's
 deficit on its charge port. The compare adds an age comparator and a
 three-way select between the scheduler's candidate and its pick ready, a path
-that has not been synthesized at the top level.
+that has not been synthesized at the top level. Built alone (``make synth
+UNIT=jrt_leaf_pick``), the leaf issue order takes 6,024 um^2 with its two
+reissue macros and 41,244 cells, and its worst path to a flip-flop runs from
+``s_inst_room`` through the held-record scheduler with +204.1 ps. Inside
+``jrt_leaf_ctrl``, where the instance room comes from a register, the worst
+path to a flip-flop is the held-record scheduler's deficit update from
+``s_weight`` with +441.3 ps. From input to output both builds miss the port
+budget (-917.5 ps from ``s_inst_room`` to ``m_issue_age`` alone, -179.2 ps
+from ``s_weight`` to ``s_pick_ready`` in leaf control). In the whole design
+the first is 1.5 ns of logic between two registers of leaf control, and the
+second is 0.8 ns of logic ahead of the leaf scheduler's dequeue, which has
+no figure there yet.
 
 Setup has a pause of its own. Setup control feeds ``jrt_setup`` from two
 queues, the four-entry world queue of picked rays and the four-entry object

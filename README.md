@@ -217,8 +217,11 @@ Units built alone (`make synth UNIT=<build>`):
 | `jrt_intake` | 7,713 | +686.8 |
 | `jrt_deep_lists` | 5,558 | +688.3 |
 | `jrt_sched` | 742 | +127.5 |
+| `jrt_box_ctrl` (33,700 cells, 5,559 flip-flops) | 4,424 | +1,181.8 |
+| `jrt_leaf_pick` (41,244 cells, 5,954 flip-flops) | 6,024 with 2 macros | +204.1 |
+| `jrt_leaf_ctrl` (55,860 cells, 9,017 flip-flops) | 8,593 with 4 macros | +441.3 |
 | `jrt_stack` (before the share check) | 24,540 with 24 macros | -287.6 |
-| `jrt_spill` (landing order) | 13,226 with 8 macros | +226.5 |
+| `jrt_spill` (loans and weighted write turn, 96,433 cells, 11,221 flip-flops) | 13,887 with 8 macros | +63.5 |
 | `jrt_mshr` (staged drop and early close read) | 2,591 | +665.2 |
 | `jrt_node_cache` (tag ways on macros, 144,161 cells, 15,519 flip-flops, 37 min) | 39,890 with 84 macros | +318.3 |
 | `jrt_axi_master` (bus count at the address handshake, payload registers reset) | 6,194 | +636.5 |
@@ -238,6 +241,36 @@ the tags. Its worst setup path runs from the input port `s_rd_room` to the
 MSHR's read address. Between flip-flops the worst slack is
 +1,259.8 ps, and from a tag macro to the P2 match register it is +2,572.0
 ps.
+
+The box and leaf issue builds time the age compares in front of their picks.
+In `jrt_box_ctrl` the worst path to a flip-flop runs from `s_oldest_age`
+through the turn between the scheduler and the reissue queue (+1,181.8 ps),
+and the same compare reaches the output `s_pick_ready` with +162.8 ps. In
+`jrt_leaf_pick` it runs from `s_inst_room` through the held-record scheduler
+(+204.1 ps). Inside `jrt_leaf_ctrl` that input comes from a register, and
+the worst path to a flip-flop is the held-record scheduler's deficit update
+from `s_weight` (+441.3 ps). Both leaf builds miss the port budget from an
+input to an output (see the known issues). Yosys stops on a failed assertion
+in `memory_share` when it flattens either leaf build before its coarse
+passes, so these two builds run the coarse passes module by module and are
+flattened afterwards, as the whole design is (`syn/config.mk`).
+
+`jrt_spill` took two changes to meet setup to its flip-flops. With loans and
+the weighted write turn it first missed by 47.4 ps (94,959 cells and 13,784
+um^2). The context state input decided the turn, and the turn then compared
+every staged block's context with it ahead of the staging macros' read
+address. The unit now finds the next block of every context from registers
+and lets the turn select one. That build missed by 161.5 ps into the total
+of lent blocks, through a stopped context's drop, and by 82.9 ps into the
+stored block address, through the slot's context and spill base. The total
+now moves by the cycle's loan and repayments, and each block keeps its spill
+base and block number, so the address is added when the block is offered.
+The figure in the table is of commit 1f6fb21. The changes are meant to
+leave every pick, count and address as it was. `make test-stack`,
+`test-stack-write-order`, `test-top-random`, `test-top-stack` and
+`test-top-deepshare` pass on that commit, and `test-top-deepshare` gives the
+same check counts and waits as on the commit before it. The unit's one
+remaining miss is on an output (see the known issues).
 
 The ray buffer alone took 17 min 39 s in Yosys with a peak of 1.5 GB. Its
 eleven control field groups are kept as modules in that build, and the
@@ -333,8 +366,9 @@ reason.
   macro's address pins, and a link written in that cycle must be bypassed,
   so it stays in flops for now. The leaf issue order puts an age compare and
   a three-way select in front of the leaf scheduler's pick ready, and the
-  reissue queue's head comes from its macro's read data. None of this has
-  been synthesized.
+  reissue queue's head comes from its macro's read data. These paths have
+  unit figures only (`make synth UNIT=jrt_leaf_pick` and
+  `UNIT=jrt_leaf_ctrl`).
 - With fifteen saturated contexts (weights 1 to 15, an AXI cap of 2 and one
   shared cache way each) every context gets about the same box share
   whatever its weight, and rays take 6.5 to 9.0 box issues per finished ray
@@ -561,9 +595,7 @@ reason.
   lists, commit's divide list, admission and setup order, the back-to-back
   landing of stack fills) and the AXI_OUTSTANDING count at the address
   handshake came after the whole-design run of commit 95cd663 and have no
-  whole-design figure. `jrt_box_ctrl` and `jrt_leaf_pick` have no unit
-  build, so the age compares in front of the box and leaf picks have no
-  timing figure at all.
+  whole-design figure.
 - The node cache's data write enables still depend on the context state in
   the fill cycle (`s_ctx_state` through `resetting[fill_ctx]` to
   `fill_good`), because a fill is discarded by the state in the cycle it
@@ -577,6 +609,12 @@ reason.
   path `s_ctx_staged` to `s_wr_ready` under the unit build's port budgets
   (1.2 ns on each side). In the whole design every path through the AXI
   master meets setup.
+- `make synth UNIT=jrt_spill` misses by 16.0 ps from the offered block's
+  register to the output `m_wr_addr` under the unit build's output budget,
+  after the two changes described under Measured results. About 1.5 ns of
+  that path is a chain of buffers that synthesis builds for the fanout of
+  the block select before placement. Every path to a flip-flop meets setup,
+  the tightest (+63.5 ps) from `s_ctx_state` into the total of lent blocks.
 - `make synth UNIT=jrt_box_pipe` still takes 25 minutes on a loaded
   machine, from the size of the pipe rather than from one structure, and
   its 12 `jrt_fp_mul` of `jrt_box_axis` are full trees.
@@ -584,10 +622,15 @@ reason.
   port that fails the port budget (40% of the cycle on each side): `jrt_sched`
   (-568.8 ps, `s_eligible` to `m_pick_ctx`), `jrt_stack` (-428.4 ps,
   `s_push_slot` to `s_pop_ready`), `jrt_resume_ctrl` (-289.9 ps, the abort
-  pick to `m_abort_slot`) and `jrt_deep_lists` (-114.4 ps, `s_box_age` to
-  `m_pick_slot`). Each is a pick made in the same cycle, and registering it
-  would change the port timing. In the whole design every path of these
-  units meets setup.
+  pick to `m_abort_slot`), `jrt_deep_lists` (-114.4 ps, `s_box_age` to
+  `m_pick_slot`), `jrt_leaf_pick` (-917.5 ps, `s_inst_room` to
+  `m_issue_age`) and `jrt_leaf_ctrl` (-179.2 ps, `s_weight` to
+  `s_pick_ready`). Each is a pick made in the same cycle, and registering it
+  would change the port timing. In the whole design of commit 95cd663 every
+  path of the first four units meets setup. The two leaf builds came later
+  and have no whole-design figure. Their paths hold 1.5 ns of logic between
+  two registers of leaf control and 0.8 ns ahead of the leaf scheduler's
+  dequeue.
 - `jrt_div_engine` has not been built alone since the six-cycle engine.
 - Arrays over 4,096 bits that are read without a clock through several ports
   stay in flops, so the flow's memory limit is raised to 16,384 bits
