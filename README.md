@@ -267,10 +267,12 @@ now moves by the cycle's loan and repayments, and each block keeps its spill
 base and block number, so the address is added when the block is offered.
 The figure in the table is of commit 1f6fb21. The changes are meant to
 leave every pick, count and address as it was. `make test-stack`,
-`test-stack-write-order`, `test-top-random`, `test-top-stack` and
-`test-top-deepshare` pass on that commit, and `test-top-deepshare` gives the
-same check counts and waits as on the commit before it. The unit's one
-remaining miss is on an output (see the known issues).
+`test-stack-write-order`, `test-top-random`, `test-top-stack`,
+`test-top-stack-brief`, `test-top-capreset` and `test-top-deepshare` pass
+on that commit, `make xreset` passes its 426 and 444 checks, and
+`test-top-deepshare` gives the same check counts and waits as on the commit
+before it. The unit's one remaining miss is on an output (see the known
+issues).
 
 The ray buffer alone took 17 min 39 s in Yosys with a peak of 1.5 GB. Its
 eleven control field groups are kept as modules in that build, and the
