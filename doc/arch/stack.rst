@@ -90,9 +90,11 @@ Staging pool
 
 A spilled block waits in a staging pool until the AXI master takes its
 write. The pool holds 40 blocks of 512 bits in a 40 x 512 ``jrt_ram_1r1w``,
-with the slot, context and block address of each block in flops. The address
-is formed when the block enters the pool. The spill base is 2 KiB aligned, so
-the slot is added to base bits 47:11 and the block number fills bits 10:6.
+with the slot, context, spill base and block number of each block in flops.
+The spill base is taken when the block enters the pool, and the address is
+formed from these fields when the block is offered. The spill base is 2 KiB
+aligned, so the slot is added to base bits 47:11 and the block number fills
+bits 10:6.
 
 Box writeback never waits, so a spilling push must always find a free block.
 A ray whose ring holds six or more entries (``m_deep``) may spill at its next
@@ -124,16 +126,17 @@ after such a change takes no block until it is back under it.
 The limits leave ``16 - n`` blocks of the pool idle, with ``n`` the number of
 contexts that may run, so we lend them. The case they are for is a context
 whose blocks sit staged behind its own AXI cap. Without loans its deep rays
-would get one reservation at a time, 24 cycles each, and a deep list of a
-few dozen rays would then wait past the 512-cycle bound. A context at its limit with a
-staged block may reserve a loan while ``lent_total_reg`` is at most ``13 -
-n``. Each context counts its loans in ``lent_reg``, a reservation made
-beyond the share check adds one, and any block of the context that leaves
-the pool (release, write or drop) pays one back first. The check reads
-registered counts only, so it stays off the request path, and the margin of
-three covers this cycle's reservation, one already picked in another context
-and the one being allowed. The total therefore never passes ``16 - n`` and
-the pool never holds more than 40 blocks.
+would get one reservation at a time, 24 cycles each, and a deep list of a few
+dozen rays would then wait past the 512-cycle bound. A context at its limit
+with a staged block may reserve a loan while ``lent_total_reg`` is at most
+``13 - n``. Each context counts its loans in ``lent_reg``, a reservation made
+beyond the share check adds one, and any block of the context that leaves the
+pool (release, write or drop) pays one back first. ``lent_total_reg`` moves by
+the loan and the repayments of the cycle rather than adding up every context's
+count. The check reads registered counts only, so it stays off the request
+path, and the margin of three covers this cycle's reservation, one already
+picked in another context and the one being allowed. The total therefore never
+passes ``16 - n`` and the pool never holds more than 40 blocks.
 
 Spill writes
 ^^^^^^^^^^^^
@@ -146,9 +149,11 @@ whose turn it is (``turn_ctx_reg``) sends up to its weight in writes
 (``turn_left_reg``), and the turn moves to the next offering context as soon
 as it has sent them or has nothing to offer, so no cycle is lost to a context
 without blocks. Within a context the blocks are picked in rotation over the
-pool. An offer whose context loses its room or stops before it is taken is
-withdrawn, so a context at its cap never holds up another context's
-spills. The block is free again in the cycle the AXI master takes the write.
+pool. The next block of every context is found from registers in each cycle,
+and the turn only selects one of them, which keeps the context state and room
+inputs away from the staging macros' read address. An offer whose context
+loses its room or stops before it is taken is withdrawn, so a context at its
+cap never holds up another context's spills. The block is free again in the cycle the AXI master takes the write.
 The master then sends the address and data from its own buffer with AXI ID
 ``slot mod 32``, so all writes of a slot complete in order. Blocks of one
 slot may leave the pool in any order, because they have different addresses
@@ -736,12 +741,11 @@ The staged flag that keeps a unit of the cap is registered, so a read taken
 in the cycle a block is staged may still take the last unit. The spill then
 waits for one more completion of its context.
 
-``jrt_spill`` was synthesized alone before the staging pool, with the flow's
-default settings except that its two small RAMs were allowed to become flops
-(15,000 um2 of cells, 698 ps of slack at the slow corner). The pool, the
-weighted limit and the fetch register have not been synthesized since. The
-limit multiplies a 6-bit count by the registered 8-bit weight sum for each
-context and feeds a flop, so it is expected to fit, but this has not been
-checked. ``jrt_stack`` itself has not been synthesized, because the flow
-configuration does not yet map its 256 x 64 banks to macros and ``make synth
-UNIT=jrt_stack`` stops at the memory size limit.
+``make synth UNIT=jrt_spill`` builds the unit with the staging pool on eight
+64 x 64 macros. With loans and the weighted write turn it takes 13,887 um^2
+and 96,433 cells, and every path to a flip-flop meets setup at the slow
+corner before placement. The tightest of them (+63.5 ps) runs from
+``s_ctx_state`` through a stopped context's drop into ``lent_total_reg``. The
+offered block's address reaches ``m_wr_addr`` 16.0 ps late under the unit
+build's output budget. ``jrt_stack`` was last built alone before the staging
+share check.
