@@ -262,7 +262,29 @@ module jrt_axi_master (
   wire r_take = m_axi_rvalid && m_axi_rready;
   wire r_first = r_take && !m_axi_rlast;
   wire r_last = r_take && m_axi_rlast;
-  wire [DATA_W-1:0] first_beat;
+  wire [DATA_W-1:0] stored_beat;
+
+  // A first beat is registered before the buffer is written, because the
+  // port's input budget leaves too little of the cycle for the macro's data
+  // setup. A last beat that follows its first beat at once reads the register.
+  reg first_we_reg;
+  reg [ID_W-1:0] first_id_reg;
+  reg [DATA_W-1:0] first_data_reg;
+  reg first_bypass_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_we_reg     <= 1'b0;
+      first_bypass_reg <= 1'b0;
+    end else begin
+      first_we_reg     <= r_first;
+      first_bypass_reg <= r_last && first_we_reg && first_id_reg == m_axi_rid;
+    end
+    if (r_first) begin
+      first_id_reg   <= m_axi_rid;
+      first_data_reg <= m_axi_rdata;
+    end
+  end
 
   jrt_ram_1r1w #(
       .DEPTH (READ_IDS),
@@ -270,13 +292,15 @@ module jrt_axi_master (
       .ADDR_W(ID_W)
   ) u_first_beat (
       .clk    (clk),
-      .s_we   (r_first),
-      .s_waddr(m_axi_rid),
-      .s_wdata(m_axi_rdata),
+      .s_we   (first_we_reg),
+      .s_waddr(first_id_reg),
+      .s_wdata(first_data_reg),
       .s_re   (r_last),
       .s_raddr(m_axi_rid),
-      .m_rdata(first_beat)
+      .m_rdata(stored_beat)
   );
+
+  wire [DATA_W-1:0] first_beat = first_bypass_reg ? first_data_reg : stored_beat;
 
   always @(posedge clk) begin
     if (r_first) begin

@@ -84,6 +84,14 @@ DECERR on either beat makes the kind DECERR.
 We use a macro for the first beats rather than flops because 10 Kbit of flops
 would cost more area than the one cycle of latency that the macro adds.
 
+A first beat is held in a register for a cycle before it is written into the
+macro. The port's input budget leaves 1.8 ns of the cycle, and the macro's
+data setup and the fanout of 256 data bits did not fit in it. In the first
+layout the worst slack stayed at -325.9 ps on the macro's ``wdata_in`` for
+over 5,000 repair iterations of the clock tree step. When the
+last beat of the same ID follows at once, the macro has not been written yet,
+so the line takes its first half from the register.
+
 Writes
 ^^^^^^
 
