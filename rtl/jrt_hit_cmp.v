@@ -39,7 +39,14 @@ module jrt_hit_cmp #(
     output [      31:0] m_inst,
     output              m_front,
     output              m_opaque,
-    output [PASS_W-1:0] m_pass
+    output [PASS_W-1:0] m_pass,
+
+    // The item and its verdict a cycle before they leave
+    output              m_early_valid,
+    output              m_early_wins,
+    output              m_early_opaque,
+    output [     192:0] m_early_record,
+    output [PASS_W-1:0] m_early_pass
 );
 
   localparam LATENCY = 4;
@@ -104,23 +111,41 @@ module jrt_hit_cmp #(
   wire empty_late = flags_late[1];
   wire tie_late = flags_late[0];
   wire closer = empty_late ? (best_lt | best_eq) : (best_lt | (best_eq & tie_late));
+  wire wins_late = candidate_late & ~tmin_lt & closer;
   reg  wins_reg;
 
   always @(posedge clk) begin
-    wins_reg <= candidate_late & ~tmin_lt & closer;
+    wins_reg <= wins_late;
   end
 
   // Passthrough
+  wire [ITEM_W-1:0] item_early;
   wire [ITEM_W-1:0] item_late;
 
   jrt_tri_delay #(
       .WIDTH(ITEM_W),
-      .DEPTH(LATENCY)
+      .DEPTH(LATENCY - 1)
   ) u_item_delay (
       .clk   (clk),
       .s_data({s_pass, s_candidate, s_front, s_opaque, s_inst, s_prim, s_v, s_u, s_det, s_t}),
+      .m_data(item_early)
+  );
+
+  jrt_tri_delay #(
+      .WIDTH(ITEM_W),
+      .DEPTH(1)
+  ) u_item_last (
+      .clk   (clk),
+      .s_data(item_early),
       .m_data(item_late)
   );
+
+  // Record order of HIT and CAND: T, det, U, V, primitive, instance, front
+  assign m_early_valid = valid_reg[LATENCY-2];
+  assign m_early_wins = wins_late;
+  assign m_early_opaque = item_early[192];
+  assign m_early_record = {item_early[193], item_early[191:0]};
+  assign m_early_pass = item_early[ITEM_W-1:195];
 
   assign m_valid = valid_reg[LATENCY-1];
   assign m_wins = wins_reg;

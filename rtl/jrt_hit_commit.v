@@ -1,11 +1,14 @@
 `include "jrt_defs.vh"
 
-// Commits one triangle result per cycle and runs the divides that a committed hit needs.
-// jrt_hit_cmp decides the winner, and the decision stage writes HIT or CAND and picks the
-// ray's next step in every cycle without waiting for room. A leaf end that improved the best
-// takes its culling bound from jrt_hit_bound on its way to the done port. A finish or an
-// any-hit record leaves only its kind and a place on the divide list (jrt_hit_list), and a
-// job entry is taken when the list head starts and reads its numerators from HIT or CAND.
+// Commits one triangle result or resume per cycle and runs the divides that a committed hit
+// needs. jrt_hit_cmp decides the winner, and the decision stage writes HIT, parks the ray or
+// picks its next step in every cycle without waiting for room. A resume comes in leaf issue's
+// slot like a triangle and reads its parked candidate from CAND a cycle before its decision,
+// which is why a parking candidate is written to CAND at that stage. A leaf end that
+// improved the best takes its culling bound from jrt_hit_bound on its way to the done port.
+// A finish or an any-hit record leaves only its kind and a place on the divide list
+// (jrt_hit_list), and a job entry is taken when the list head starts and reads its
+// numerators from HIT or CAND.
 module jrt_hit_commit #(
     parameter JOBS  = 32,
     parameter JOB_W = 5
@@ -40,26 +43,9 @@ module jrt_hit_commit #(
     input                    s_tri_last,
     input                    s_tri_improved,
 
-    // Resume of a parked ray, with its CAND record and ray state
-    input                     s_rsm_valid,
-    output                    s_rsm_ready,
-    input  [ `JRT_SLOT_W-1:0] s_rsm_slot,
-    input  [             1:0] s_rsm_decision,
-    input  [            31:0] s_rsm_t,
-    input  [            31:0] s_rsm_det,
-    input  [            31:0] s_rsm_u,
-    input  [            31:0] s_rsm_v,
-    input  [            31:0] s_rsm_prim,
-    input  [            31:0] s_rsm_inst,
-    input                     s_rsm_front,
-    input  [            31:0] s_rsm_best_t,
-    input  [            31:0] s_rsm_best_det,
-    input  [            31:0] s_rsm_cull,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  [`JRT_RFLAG_W-1:0] s_rsm_flags,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input                     s_rsm_last,
-    input                     s_rsm_improved,
+    // Resume of a parked ray in place of a triangle, never a candidate
+    input                    s_tri_resume,
+    input [             1:0] s_tri_decision,
 
     // Ray whose stack ran empty, joins the divide list
     input                   s_fin_valid,
@@ -76,16 +62,21 @@ module jrt_hit_commit #(
     input  [ `JRT_REQ_W-1:0] s_hit_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // CAND read of an any-hit job, in a cycle without a CAND write
+    // CAND read of a resume or an any-hit job, in a cycle without a CAND write
     output                   m_cand_rd_valid,
     output [`JRT_SLOT_W-1:0] m_cand_rd_slot,
     /* verilator lint_off UNUSEDSIGNAL */
     input  [ `JRT_REQ_W-1:0] s_cand_rdata,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // HIT and CAND writes, sharing one record
-    output                   m_hit_valid,
+    // CAND write of a parking candidate, a cycle before its decision
     output                   m_cand_valid,
+    output [`JRT_SLOT_W-1:0] m_cand_slot,
+    output [          192:0] m_cand_record,
+
+    // HIT write and park, sharing one slot and record
+    output                   m_hit_valid,
+    output                   m_park_valid,
     output [`JRT_SLOT_W-1:0] m_rec_slot,
     output [           31:0] m_rec_t,
     output [           31:0] m_rec_det,
@@ -148,7 +139,7 @@ module jrt_hit_commit #(
   localparam [1:0] JOB_ANYHIT = 2'd2;
   localparam [1:0] JOB_MISS = 2'd3;
 
-  localparam PASS_W = `JRT_SLOT_W + 3 + 3 * 32;
+  localparam PASS_W = `JRT_SLOT_W + 6 + 3 * 32;
   localparam EMPTY_BIT = 193;
 
   // Exact compare
@@ -167,6 +158,11 @@ module jrt_hit_commit #(
   wire cmp_front;
   wire cmp_opaque;
   wire [PASS_W-1:0] cmp_pass;
+  wire early_valid;
+  wire early_wins;
+  wire early_opaque;
+  wire [192:0] early_record;
+  wire [PASS_W-1:0] early_pass;
 
   jrt_hit_cmp #(
       .PASS_W(PASS_W)
@@ -192,6 +188,8 @@ module jrt_hit_commit #(
       .s_tmax(s_tri_tmax),
       .s_pass({
         s_tri_slot,
+        s_tri_resume,
+        s_tri_decision,
         s_tri_flags[`JRT_RF_TERMINATE],
         s_tri_last,
         s_tri_improved,
@@ -210,40 +208,55 @@ module jrt_hit_commit #(
       .m_inst(cmp_inst),
       .m_front(cmp_front),
       .m_opaque(cmp_opaque),
-      .m_pass(cmp_pass)
+      .m_pass(cmp_pass),
+      .m_early_valid(early_valid),
+      .m_early_wins(early_wins),
+      .m_early_opaque(early_opaque),
+      .m_early_record(early_record),
+      .m_early_pass(early_pass)
   );
 
-  // Decision source. A compare result always decides, and a resume takes a cycle without one.
+  // A parking candidate is written to CAND from the compare's verdict, a cycle before its
+  // decision, so that the cycle a resume's own slot leaves free comes before the resume's
+  // decision. A resume in stage 3 reads CAND in that cycle instead.
+  wire [`JRT_SLOT_W-1:0] early_slot = early_pass[PASS_W-1-:`JRT_SLOT_W];
+  wire early_resume = early_pass[PASS_W-1-`JRT_SLOT_W];
+  wire rsm_cand_read = early_valid & early_resume;
+
+  assign m_cand_valid  = early_valid & early_wins & ~early_opaque & ~early_resume;
+  assign m_cand_slot   = early_slot;
+  assign m_cand_record = early_record;
+
+  // Decision source. A resume decides with its CAND record as an opaque candidate that wins
+  // or loses by the shader's decision.
   wire [`JRT_SLOT_W-1:0] pass_slot = cmp_pass[PASS_W-1-:`JRT_SLOT_W];
+  wire pass_resume = cmp_pass[101];
+  wire [1:0] pass_decision = cmp_pass[100:99];
   wire pass_terminate = cmp_pass[98];
   wire pass_last = cmp_pass[97];
   wire pass_improved = cmp_pass[96];
   wire [31:0] pass_cull = cmp_pass[95:64];
   wire [31:0] pass_best_det = cmp_pass[63:32];
   wire [31:0] pass_best_t = cmp_pass[31:0];
-  wire rsm_accept = (s_rsm_decision == `JRT_DEC_ACCEPT) | (s_rsm_decision == `JRT_DEC_ACCEPT_TERM);
+  wire rsm_accept = (pass_decision == `JRT_DEC_ACCEPT) | (pass_decision == `JRT_DEC_ACCEPT_TERM);
 
-  assign s_rsm_ready = ~cmp_valid;
-
-  wire rsm_take = s_rsm_valid & ~cmp_valid;
-  wire decide = cmp_valid | rsm_take;
-  wire [`JRT_SLOT_W-1:0] d_slot = cmp_valid ? pass_slot : s_rsm_slot;
-  wire d_win = cmp_valid ? cmp_wins : rsm_accept;
-  wire d_opaque = cmp_valid ? cmp_opaque : 1'b1;
-  wire d_terminate = cmp_valid ? pass_terminate :
-      (s_rsm_decision == `JRT_DEC_ACCEPT_TERM) | s_rsm_flags[`JRT_RF_TERMINATE];
-  wire d_last = cmp_valid ? pass_last : s_rsm_last;
-  wire d_improved = cmp_valid ? pass_improved : s_rsm_improved;
-  wire [31:0] d_t = cmp_valid ? cmp_t : s_rsm_t;
-  wire [31:0] d_det = cmp_valid ? cmp_det : s_rsm_det;
-  wire [31:0] d_u = cmp_valid ? cmp_u : s_rsm_u;
-  wire [31:0] d_v = cmp_valid ? cmp_v : s_rsm_v;
-  wire [31:0] d_prim = cmp_valid ? cmp_prim : s_rsm_prim;
-  wire [31:0] d_inst = cmp_valid ? cmp_inst : s_rsm_inst;
-  wire d_front = cmp_valid ? cmp_front : s_rsm_front;
-  wire [31:0] d_best_t = cmp_valid ? pass_best_t : s_rsm_best_t;
-  wire [31:0] d_best_det = cmp_valid ? pass_best_det : s_rsm_best_det;
-  wire [31:0] d_cull = cmp_valid ? pass_cull : s_rsm_cull;
+  wire decide = cmp_valid;
+  wire [`JRT_SLOT_W-1:0] d_slot = pass_slot;
+  wire d_win = pass_resume ? rsm_accept : cmp_wins;
+  wire d_opaque = pass_resume | cmp_opaque;
+  wire d_terminate = pass_terminate | (pass_resume & (pass_decision == `JRT_DEC_ACCEPT_TERM));
+  wire d_last = pass_last;
+  wire d_improved = pass_improved;
+  wire [31:0] d_t = pass_resume ? s_cand_rdata[31:0] : cmp_t;
+  wire [31:0] d_det = pass_resume ? s_cand_rdata[63:32] : cmp_det;
+  wire [31:0] d_u = pass_resume ? s_cand_rdata[95:64] : cmp_u;
+  wire [31:0] d_v = pass_resume ? s_cand_rdata[127:96] : cmp_v;
+  wire [31:0] d_prim = pass_resume ? s_cand_rdata[159:128] : cmp_prim;
+  wire [31:0] d_inst = pass_resume ? s_cand_rdata[191:160] : cmp_inst;
+  wire d_front = pass_resume ? s_cand_rdata[192] : cmp_front;
+  wire [31:0] d_best_t = pass_best_t;
+  wire [31:0] d_best_det = pass_best_det;
+  wire [31:0] d_cull = pass_cull;
 
   // Next step
   wire opaque_win = d_win & d_opaque;
@@ -257,7 +270,7 @@ module jrt_hit_commit #(
   wire decide_refresh = decide & refresh;
 
   reg hit_valid_reg;
-  reg cand_valid_reg;
+  reg park_valid_reg;
   reg step_valid_reg;
   reg join_valid_reg;
   reg join_kind_reg;
@@ -275,12 +288,12 @@ module jrt_hit_commit #(
   always @(posedge clk) begin
     if (!rst_n) begin
       hit_valid_reg  <= 1'b0;
-      cand_valid_reg <= 1'b0;
+      park_valid_reg <= 1'b0;
       step_valid_reg <= 1'b0;
       join_valid_reg <= 1'b0;
     end else begin
       hit_valid_reg  <= decide & opaque_win;
-      cand_valid_reg <= decide & park;
+      park_valid_reg <= decide & park;
       step_valid_reg <= decide;
       join_valid_reg <= decide_job;
     end
@@ -301,7 +314,7 @@ module jrt_hit_commit #(
   end
 
   assign m_hit_valid = hit_valid_reg;
-  assign m_cand_valid = cand_valid_reg;
+  assign m_park_valid = park_valid_reg;
   assign m_rec_slot = rec_slot_reg;
   assign m_rec_t = rec_t_reg;
   assign m_rec_det = rec_det_reg;
@@ -391,7 +404,7 @@ module jrt_hit_commit #(
   assign m_done_slot  = done_slot_reg;
   assign m_done_cull  = done_cull_reg;
 
-  // Divide list. A decision joins in the cycle of its HIT or CAND write, so the head's read
+  // Divide list. A decision joins in the cycle of its HIT write or park, so the head's read
   // is always at least a cycle after the write.
   wire list_valid;
   wire list_ready;
@@ -438,7 +451,7 @@ module jrt_hit_commit #(
   wire entry_free = ~&busy_reg;
 
   // Job start: the head takes an entry, then reads HIT for a finish or CAND for an any-hit
-  // record. The CAND read waits for a cycle without commit's own CAND write.
+  // record. The CAND read waits for a cycle without a CAND write or a resume's read.
   reg start_valid_reg;
   reg start_kind_reg;
   reg [`JRT_SLOT_W-1:0] start_slot_reg;
@@ -446,10 +459,13 @@ module jrt_hit_commit #(
 
   assign m_hit_rd_valid  = start_valid_reg & (start_kind_reg == LIST_FINISH);
   assign m_hit_rd_slot   = start_slot_reg;
-  assign m_cand_rd_valid = start_valid_reg & (start_kind_reg == LIST_ANYHIT) & ~cand_valid_reg;
-  assign m_cand_rd_slot  = start_slot_reg;
+  wire job_cand_read = start_valid_reg & (start_kind_reg == LIST_ANYHIT) & ~m_cand_valid &
+      ~rsm_cand_read;
 
-  wire start_read = (m_hit_rd_valid & m_hit_rd_ready) | m_cand_rd_valid;
+  assign m_cand_rd_valid = rsm_cand_read | job_cand_read;
+  assign m_cand_rd_slot  = rsm_cand_read ? early_slot : start_slot_reg;
+
+  wire start_read = (m_hit_rd_valid & m_hit_rd_ready) | job_cand_read;
   wire start_take = list_valid & entry_free & (~start_valid_reg | start_read);
 
   assign list_ready = start_take;

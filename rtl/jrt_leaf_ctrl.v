@@ -5,14 +5,16 @@
 // and a triangle's best hit is read from HIT one cycle before its tri pipe
 // result reaches commit. Instance records have a queue of their own toward the
 // instance step, and a record that finds it full is held until it is picked
-// again by weight.
+// again by weight. A resumed ray issues from the leaf lists like any other, skips
+// the lookup and takes its issue slot down to commit, where it decides in place
+// of a triangle.
 `include "jrt_defs.vh"
 
 module jrt_leaf_ctrl #(
     parameter AGE_W         = 11,
     parameter CACHE_LATENCY = 6,
     parameter TRI_LATENCY   = 18,
-    parameter TRI_TAG_W     = 82
+    parameter TRI_TAG_W     = 83
 ) (
     input clk,
     input rst_n,
@@ -67,6 +69,11 @@ module jrt_leaf_ctrl #(
     // Chained ray handed back by the cache, reissued beside the scheduler
     input                   s_reissue_valid,
     input [`JRT_SLOT_W-1:0] s_reissue_slot,
+
+    // Resumed slots, and the issue of one
+    input  [`JRT_NUM_SLOTS-1:0] s_resumed,
+    output                      m_resume_take_valid,
+    output [   `JRT_SLOT_W-1:0] m_resume_take_slot,
 
     // tmin of each slot, written at world setup
     input                   s_tmin_wr_valid,
@@ -136,6 +143,7 @@ module jrt_leaf_ctrl #(
     output [`JRT_RFLAG_W-1:0] m_tri_flags,
     output                    m_tri_last,
     output                    m_tri_improved,
+    output                    m_tri_resume,
 
     // Commit's next step
     input                    s_step_valid,
@@ -187,9 +195,6 @@ module jrt_leaf_ctrl #(
     output [`JRT_SLOT_W-1:0] m_inst_slot,
     output [            7:0] m_inst_mask,
     output [`JRT_LINE_W-1:0] m_inst_line,
-
-    // Improved flags, kept for parked rays
-    output [`JRT_NUM_SLOTS-1:0] m_improved,
 
     // Leaf issues per context
     output [`JRT_NUM_CTX-1:0] m_cnt_leaf
@@ -336,11 +341,15 @@ module jrt_leaf_ctrl #(
 
   wire hold_busy = hold_any || (b_valid_reg && b_held_reg) || (c_valid_reg && c_held_reg) ||
       ((d_valid_reg & d_held_reg) != {CACHE_LATENCY{1'b0}});
-  wire a_inst = ctl_code == `JRT_CODE_INSTANCE;
+  wire a_resume = a_valid_reg && !a_reissue_reg && !a_hold_reg && s_resumed[a_slot_reg];
+  wire a_inst = ctl_code == `JRT_CODE_INSTANCE && !a_resume;
   wire inst_new_take = a_valid_reg && !a_hold_reg && a_inst && inst_room && !hold_busy;
   wire inst_credit_take = issue_hold || inst_new_take;
   wire a_owned = a_hold_reg || inst_new_take;
   wire a_held = a_inst && !a_owned;
+
+  assign m_resume_take_valid = a_resume;
+  assign m_resume_take_slot  = a_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -353,6 +362,7 @@ module jrt_leaf_ctrl #(
   end
 
   reg b_reissue_reg;
+  reg b_resume_reg;
   reg b_charged_reg;
   reg b_escalated_reg;
   reg b_owned_reg;
@@ -375,6 +385,7 @@ module jrt_leaf_ctrl #(
       b_valid_reg <= a_valid_reg;
     end
     b_reissue_reg   <= a_reissue_reg;
+    b_resume_reg    <= a_resume;
     b_charged_reg   <= a_reissue_reg || a_hold_reg;
     b_escalated_reg <= a_escalated_reg;
     b_owned_reg     <= a_owned;
@@ -398,6 +409,7 @@ module jrt_leaf_ctrl #(
   reg [CTX_W-1:0] c_ctx_reg;
   reg [ADDR_W-1:0] c_addr_reg;
   reg c_reissue_reg;
+  reg c_resume_reg;
   reg c_owned_reg;
   reg [SLOT_W+FLAGS_W+8+4-1:0] c_side_reg;
   reg [AGE_W-1:0] c_age_reg;
@@ -412,6 +424,7 @@ module jrt_leaf_ctrl #(
     c_ctx_reg <= b_ctx_reg;
     c_addr_reg <= b_base_reg + {{(ADDR_W - OFFSET_W - 6) {1'b0}}, b_record_reg, 6'b0};
     c_reissue_reg <= b_reissue_reg;
+    c_resume_reg <= b_resume_reg;
     c_owned_reg <= b_owned_reg;
     c_held_reg <= b_held_reg;
     c_age_reg <= b_age_reg;
@@ -420,7 +433,10 @@ module jrt_leaf_ctrl #(
     };
   end
 
-  assign m_look_valid   = c_valid_reg;
+  // A resume has no record to look up
+  wire c_look = c_valid_reg && !c_resume_reg;
+
+  assign m_look_valid   = c_look;
   assign m_look_slot    = c_slot_reg;
   assign m_look_ctx     = c_ctx_reg;
   assign m_look_addr    = c_addr_reg;
@@ -430,7 +446,7 @@ module jrt_leaf_ctrl #(
 
   always @(*) begin
     cnt_leaf = {`JRT_NUM_CTX{1'b0}};
-    cnt_leaf[c_ctx_reg] = c_valid_reg;
+    cnt_leaf[c_ctx_reg] = c_look;
   end
 
   assign m_cnt_leaf = cnt_leaf;
@@ -445,15 +461,18 @@ module jrt_leaf_ctrl #(
   localparam SIDE_W = SLOT_W + FLAGS_W + 8 + 4;
 
   reg [CACHE_LATENCY:1] d_owned_reg;
+  reg [CACHE_LATENCY:1] d_resume_reg;
   reg [SIDE_W-1:0] d_side_reg[1:CACHE_LATENCY];
   reg [CTX_W-1:0] d_ctx_reg[1:CACHE_LATENCY];
   reg [AGE_W-1:0] d_age_reg[1:CACHE_LATENCY];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      d_valid_reg <= {CACHE_LATENCY{1'b0}};
+      d_valid_reg  <= {CACHE_LATENCY{1'b0}};
+      d_resume_reg <= {CACHE_LATENCY{1'b0}};
     end else begin
-      d_valid_reg <= {d_valid_reg[CACHE_LATENCY-1:1], c_valid_reg};
+      d_valid_reg  <= {d_valid_reg[CACHE_LATENCY-1:1], c_look};
+      d_resume_reg <= {d_resume_reg[CACHE_LATENCY-1:1], c_valid_reg && c_resume_reg};
     end
     d_held_reg    <= {d_held_reg[CACHE_LATENCY-1:1], c_held_reg};
     d_owned_reg   <= {d_owned_reg[CACHE_LATENCY-1:1], c_owned_reg};
@@ -478,10 +497,11 @@ module jrt_leaf_ctrl #(
   wire r_inst = r_side[SLOT_W+1];
   wire r_held = d_held_reg[CACHE_LATENCY];
   wire r_owned = d_owned_reg[CACHE_LATENCY];
-  wire r_push = r_hit && !r_stopped && !r_inst;
+  wire r_resume = d_resume_reg[CACHE_LATENCY];
+  wire r_push = ((r_hit && !r_inst) || r_resume) && !r_stopped;
   wire r_push_inst = r_hit && !r_stopped && r_inst && r_owned;
 
-  assign m_abort_valid = (r_hit || r_retry) && r_stopped;
+  assign m_abort_valid = (r_hit || r_retry || r_resume) && r_stopped;
   assign m_abort_slot = r_slot;
   assign m_retry_valid = r_retry && !r_stopped;
   assign m_retry_slot = r_slot;
@@ -498,11 +518,12 @@ module jrt_leaf_ctrl #(
   assign m_inst_enter_slot = r_slot;
   assign hold_enter_slot = r_slot;
   assign hold_enter_ctx = r_ctx;
-  assign credit_back[0] = d_valid_reg[CACHE_LATENCY] && !r_push;
+  assign credit_back[0] = (d_valid_reg[CACHE_LATENCY] || r_resume) && !r_push;
   assign inst_credit_back[0] = d_valid_reg[CACHE_LATENCY] && r_owned && !r_push_inst;
 
   // Line stage
   reg queue_valid_reg;
+  reg queue_resume_reg;
   reg [QUEUE_W-1:0] queue_head_reg;
 
   always @(posedge clk) begin
@@ -512,7 +533,8 @@ module jrt_leaf_ctrl #(
       queue_valid_reg <= r_push;
     end
     if (r_push) begin
-      queue_head_reg <= {s_look_data, r_ctx, r_side};
+      queue_resume_reg <= r_resume;
+      queue_head_reg   <= {s_look_data, r_ctx, r_side};
     end
   end
 
@@ -585,7 +607,10 @@ module jrt_leaf_ctrl #(
       .m_rdata(tmin_rdata)
   );
 
+  // A resume rides the tri pipe as an item whose result is ignored, so its HIT and
+  // culling reads and its decision take the cycles its slot left free
   reg t1_valid_reg;
+  reg t1_resume_reg;
   reg [SLOT_W-1:0] t1_slot_reg;
   reg t1_last_reg;
   reg t1_improved_reg;
@@ -598,6 +623,7 @@ module jrt_leaf_ctrl #(
     end else begin
       t1_valid_reg <= tri_take;
     end
+    t1_resume_reg   <= queue_resume_reg;
     t1_slot_reg     <= q_slot;
     t1_last_reg     <= q_last;
     t1_improved_reg <= q_improved;
@@ -610,7 +636,7 @@ module jrt_leaf_ctrl #(
 
   assign m_pipe_valid = t1_valid_reg;
   assign m_pipe_tag = {
-    t1_flags_reg, t1_inst_id, tmin_rdata, t1_improved_reg, t1_last_reg, t1_slot_reg
+    t1_resume_reg, t1_flags_reg, t1_inst_id, tmin_rdata, t1_improved_reg, t1_last_reg, t1_slot_reg
   };
   assign m_pipe_tri = t1_line_reg;
   assign m_pipe_org = s_tri_rd_data[95:0];
@@ -650,7 +676,8 @@ module jrt_leaf_ctrl #(
   assign m_tri_tmin       = s_res_tag[SLOT_W+2+:32];
   assign m_tri_inst       = s_res_tag[SLOT_W+34+:32];
   assign m_tri_flags      = s_res_tag[SLOT_W+66+:FLAGS_W];
-  assign m_tri_candidate  = s_res_candidate;
+  assign m_tri_resume     = s_res_tag[SLOT_W+66+FLAGS_W];
+  assign m_tri_candidate  = s_res_candidate && !m_tri_resume;
   assign m_tri_t          = s_res_t;
   assign m_tri_det        = s_res_det;
   assign m_tri_u          = s_res_u;
@@ -695,7 +722,6 @@ module jrt_leaf_ctrl #(
     end
   end
 
-  assign m_improved       = improved_reg;
   assign m_pop_valid      = s_step_valid && s_step_kind == `JRT_STEP_POP;
   assign m_pop_slot       = s_step_slot;
 

@@ -1,10 +1,10 @@
-// Parked rays and resumes. When commit writes a candidate to CAND we keep what
-// the ray's resume will need (context, last triangle, improved flag,
-// TERMINATE_ON_FIRST_HIT), and the ray counts as parked once its ANYHIT record
-// has left commit. A resume is matched against the slot's parked flag,
-// context, park sequence and tag in the cycle it is taken, and a matching one
-// puts the ray on the resume queue. Parked rays of a context in ERROR or
-// RESETTING end with ABORTED at once, one per cycle.
+// Parked rays and resumes. When commit parks a ray we keep its context, and the
+// ray counts as parked once its ANYHIT record has left commit. A resume is
+// matched against the slot's parked flag, context, park sequence and tag in the
+// cycle it is taken, and a matching one puts the ray on the resume queue, from
+// which it joins its context's leaf list with the age it has from the match. The slot stays marked as resumed
+// until leaf issue takes it, and its decision is kept for commit. Parked rays of
+// a context in ERROR or RESETTING end with ABORTED at once, one per cycle.
 `include "jrt_defs.vh"
 
 module jrt_resume_ctrl (
@@ -26,7 +26,7 @@ module jrt_resume_ctrl (
     input  [ `JRT_CTL_W-1:0] s_match_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Park, with the control state of the parking slot
+    // Park, with the context of the parking slot
     input                   s_park_valid,
     input [`JRT_SLOT_W-1:0] s_park_slot,
 
@@ -34,12 +34,11 @@ module jrt_resume_ctrl (
     input                   s_parked_valid,
     input [`JRT_SLOT_W-1:0] s_parked_slot,
 
-    output [   `JRT_SLOT_W-1:0] m_park_rd_slot,
+    output [`JRT_SLOT_W-1:0] m_park_rd_slot,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the context, flags and leaf position are kept
-    input  [    `JRT_CTL_W-1:0] s_park_rd_data,
+    // Only the context is kept
+    input  [ `JRT_CTL_W-1:0] s_park_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  [`JRT_NUM_SLOTS-1:0] s_improved,
 
     // Context states
     input [`JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
@@ -51,14 +50,19 @@ module jrt_resume_ctrl (
     output                   m_abort_valid,
     output [`JRT_SLOT_W-1:0] m_abort_slot,
 
-    // Matched resumes toward commit
+    // Matched resumes toward the leaf lists
     output                   m_rsm_valid,
     input                    m_rsm_ready,
     output [`JRT_SLOT_W-1:0] m_rsm_slot,
-    output [            1:0] m_rsm_decision,
-    output                   m_rsm_last,
-    output                   m_rsm_improved,
-    output                   m_rsm_terminate,
+    output [ `JRT_CTX_W-1:0] m_rsm_ctx,
+    output [            8:0] m_rsm_age,
+
+    // Leaf issue of a resumed slot, and its decision at commit
+    output [`JRT_NUM_SLOTS-1:0] m_resumed,
+    input                       s_take_valid,
+    input  [   `JRT_SLOT_W-1:0] s_take_slot,
+    input  [   `JRT_SLOT_W-1:0] s_decision_rd_slot,
+    output [               1:0] m_decision_rd_data,
 
     // Parked slots and waiting resumes, for the checkers
     output [`JRT_NUM_SLOTS-1:0] m_parked,
@@ -74,10 +78,10 @@ module jrt_resume_ctrl (
 
   reg alive_reg;
   reg [NUM_SLOTS-1:0] parked_reg;
+  reg [NUM_SLOTS-1:0] resumed_reg;
   reg [CTX_W-1:0] ctx_reg[0:NUM_SLOTS-1];
-  reg [NUM_SLOTS-1:0] last_reg;
-  reg [NUM_SLOTS-1:0] improved_reg;
-  reg [NUM_SLOTS-1:0] terminate_reg;
+  reg [8:0] now_reg;
+  reg [8:0] stamp_reg[0:NUM_SLOTS-1];
   reg [1:0] decision_reg[0:NUM_SLOTS-1];
   reg [NUM_CTX-1:0] drop_reg;
 
@@ -131,23 +135,26 @@ module jrt_resume_ctrl (
   // Park
   assign m_park_rd_slot = s_park_slot;
 
-  wire [2:0] park_index = s_park_rd_data[`JRT_CTL_LEAF_INDEX];
-  wire [`JRT_CODE_W-1:0] park_code = s_park_rd_data[`JRT_CTL_NEXT_CODE];
-  wire park_terminate = (s_park_rd_data[`JRT_CTL_FLAGS] & (8'd1 << `JRT_RF_TERMINATE)) != 8'd0;
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      alive_reg  <= 1'b0;
-      parked_reg <= {NUM_SLOTS{1'b0}};
-      drop_reg   <= {NUM_CTX{1'b0}};
+      alive_reg   <= 1'b0;
+      now_reg     <= 9'd0;
+      parked_reg  <= {NUM_SLOTS{1'b0}};
+      resumed_reg <= {NUM_SLOTS{1'b0}};
+      drop_reg    <= {NUM_CTX{1'b0}};
     end else begin
       alive_reg <= 1'b1;
+      now_reg   <= now_reg + 9'd1;
       drop_reg  <= {NUM_CTX{1'b0}};
       if (take && !match) begin
         drop_reg[r_ctx] <= 1'b1;
       end
+      if (s_take_valid) begin
+        resumed_reg[s_take_slot] <= 1'b0;
+      end
       if (resume) begin
-        parked_reg[r_slot] <= 1'b0;
+        parked_reg[r_slot]  <= 1'b0;
+        resumed_reg[r_slot] <= 1'b1;
       end
       if (abort) begin
         parked_reg[doomed_slot] <= 1'b0;
@@ -160,13 +167,11 @@ module jrt_resume_ctrl (
 
   always @(posedge clk) begin
     if (s_park_valid) begin
-      ctx_reg[s_park_slot]       <= s_park_rd_data[`JRT_CTL_CTX];
-      last_reg[s_park_slot]      <= {1'b0, park_index} + 4'd1 == park_code;
-      improved_reg[s_park_slot]  <= s_improved[s_park_slot] && park_index != 3'd0;
-      terminate_reg[s_park_slot] <= park_terminate;
+      ctx_reg[s_park_slot] <= s_park_rd_data[`JRT_CTL_CTX];
     end
     if (resume) begin
       decision_reg[r_slot] <= r_decision;
+      stamp_reg[r_slot]    <= now_reg;
     end
   end
 
@@ -186,10 +191,12 @@ module jrt_resume_ctrl (
       .m_pending  (m_pending)
   );
 
-  assign m_rsm_decision  = decision_reg[m_rsm_slot];
-  assign m_rsm_last      = last_reg[m_rsm_slot];
-  assign m_rsm_improved  = improved_reg[m_rsm_slot];
-  assign m_rsm_terminate = terminate_reg[m_rsm_slot];
-  assign m_parked        = parked_reg;
+  // The queue hands on a slot at least every other cycle and holds at most 224,
+  // so a resume waits there under 512 cycles and 9-bit stamps are enough
+  assign m_rsm_ctx          = ctx_reg[m_rsm_slot];
+  assign m_rsm_age          = now_reg - stamp_reg[m_rsm_slot];
+  assign m_resumed          = resumed_reg;
+  assign m_decision_rd_data = decision_reg[s_decision_rd_slot];
+  assign m_parked           = parked_reg;
 
 endmodule

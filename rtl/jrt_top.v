@@ -95,7 +95,7 @@ module jrt_top (
   localparam STATUS_W = `JRT_STATUS_W;
   localparam SETUP_TAG_W = 81;
   localparam BOX_TAG_W = 13;
-  localparam TRI_TAG_W = 82;
+  localparam TRI_TAG_W = 83;
   localparam XF_TAG_W = 40;
   localparam NUM_END = 7;
   localparam [STATUS_W-1:0] ST_MEM_ERROR = `JRT_ST_MEM_ERROR;
@@ -269,7 +269,10 @@ module jrt_top (
   wire hit_finish_rvalid;
   wire [REC_W-1:0] hit_rdata;
 
+  wire park_valid;
   wire cand_valid;
+  wire [SLOT_W-1:0] cand_slot;
+  wire [192:0] cand_record;
   wire hit_write;
   wire [SLOT_W-1:0] rec_slot;
   wire [31:0] rec_t;
@@ -282,7 +285,6 @@ module jrt_top (
   wire [REC_W-1:0] cand_wdata;
   wire cand_rd_valid;
   wire [SLOT_W-1:0] cand_rd_slot;
-  wire [SLOT_W-1:0] cull_rsm_slot;
   wire tri_out_valid;
   wire [REC_W-1:0] cand_rdata;
 
@@ -321,8 +323,8 @@ module jrt_top (
   wire [`JRT_PORT_W-1:0] ctl_port_rd_data;
   wire [2*SLOT_W-1:0] ctl_tag_rd_slot;
   wire [2*`JRT_TAG_W-1:0] ctl_tag_rd_data;
-  wire [2*SLOT_W-1:0] ctl_flags_rd_slot;
-  wire [2*FLAGS_W-1:0] ctl_flags_rd_data;
+  wire [SLOT_W-1:0] ctl_flags_rd_slot;
+  wire [FLAGS_W-1:0] ctl_flags_rd_data;
   wire [SLOT_W-1:0] ctl_mask_rd_slot;
   wire [MASK_W-1:0] ctl_mask_rd_data;
   wire [2:0] ctl_space_wr_valid;
@@ -336,13 +338,13 @@ module jrt_top (
   wire [4*CODE_W-1:0] ctl_next_wr_code;
   wire [2*SLOT_W-1:0] ctl_offset_rd_slot;
   wire [2*OFFSET_W-1:0] ctl_offset_rd_data;
-  wire [2*SLOT_W-1:0] ctl_code_rd_slot;
-  wire [2*CODE_W-1:0] ctl_code_rd_data;
+  wire [SLOT_W-1:0] ctl_code_rd_slot;
+  wire [CODE_W-1:0] ctl_code_rd_data;
   wire [4:0] ctl_leaf_wr_valid;
   wire [5*SLOT_W-1:0] ctl_leaf_wr_slot;
   wire [5*LEAF_W-1:0] ctl_leaf_wr_data;
-  wire [3*SLOT_W-1:0] ctl_leaf_rd_slot;
-  wire [3*LEAF_W-1:0] ctl_leaf_rd_data;
+  wire [2*SLOT_W-1:0] ctl_leaf_rd_slot;
+  wire [2*LEAF_W-1:0] ctl_leaf_rd_data;
   wire ctl_blas_wr_valid;
   wire [SLOT_W-1:0] ctl_blas_wr_slot;
   wire [BLAS_W-1:0] ctl_blas_wr_data;
@@ -360,14 +362,14 @@ module jrt_top (
   jrt_ray_buffer #(
       .NUM_CTX_RD   (8),
       .NUM_TAG_RD   (2),
-      .NUM_FLAGS_RD (2),
+      .NUM_FLAGS_RD (1),
       .NUM_SPACE_WR (3),
       .NUM_SPACE_RD (2),
       .NUM_NEXT_WR  (4),
       .NUM_OFFSET_RD(2),
-      .NUM_CODE_RD  (2),
+      .NUM_CODE_RD  (1),
       .NUM_LEAF_WR  (5),
-      .NUM_LEAF_RD  (3),
+      .NUM_LEAF_RD  (2),
       .NUM_BLAS_RD  (2),
       .NUM_SEQ_WR   (2),
       .NUM_SEQ_RD   (2)
@@ -423,7 +425,7 @@ module jrt_top (
       .m_hit_data        (hit_rdata),
       .s_cand_valid      (cand_valid || cand_rd_valid),
       .s_cand_write      (cand_valid),
-      .s_cand_slot       (cand_valid ? rec_slot : cand_rd_slot),
+      .s_cand_slot       (cand_valid ? cand_slot : cand_rd_slot),
       .s_cand_wdata      (cand_wdata),
       .m_cand_rdata      (cand_rdata),
       .s_cull_init_valid (cull_init_valid),
@@ -434,7 +436,7 @@ module jrt_top (
       .s_cull_wr_data    (cull_wr_data),
       .s_cull_box_slot   (cull_box_slot),
       .m_cull_box        (cull_box),
-      .s_cull_leaf_slot  (tri_out_valid ? cull_leaf_slot : cull_rsm_slot),
+      .s_cull_leaf_slot  (cull_leaf_slot),
       .m_cull_leaf       (cull_leaf),
       .s_cull_stack_slot (cull_stack_slot),
       .m_cull_stack      (cull_stack),
@@ -639,7 +641,7 @@ module jrt_top (
   assign ctl_blas_wr_slot = inst_ctl_slot;
   assign ctl_blas_wr_data = inst_ctl_data[`JRT_CTL_BLAS];
 
-  assign ctl_seq_wr_valid = {cand_valid, adm_take};
+  assign ctl_seq_wr_valid = {park_valid, adm_take};
   assign ctl_seq_wr_slot = {rec_slot, adm_slot};
 
   // Fields a lane never writes
@@ -667,16 +669,13 @@ module jrt_top (
   wire [`JRT_TAG_W-1:0] finish_tag;
   wire [`JRT_TAG_W-1:0] match_tag;
   wire [FLAGS_W-1:0] leaf_issue_flags;
-  wire [FLAGS_W-1:0] park_flags;
   wire box_issue_space;
   wire leaf_issue_space;
   wire [OFFSET_W-1:0] box_issue_offset;
   wire [OFFSET_W-1:0] leaf_issue_offset;
   wire [CODE_W-1:0] leaf_issue_code;
-  wire [CODE_W-1:0] park_code;
   wire [LEAF_W-1:0] leaf_issue_index;
   wire [LEAF_W-1:0] leaf_step_index;
-  wire [LEAF_W-1:0] park_index;
   wire [BLAS_W-1:0] box_issue_blas;
   wire [BLAS_W-1:0] leaf_issue_blas;
   wire [SEQ_W-1:0] finish_seq;
@@ -706,18 +705,18 @@ module jrt_top (
   assign ctl_port_rd_slot = finish_rd_slot;
   assign ctl_tag_rd_slot = {match_rd_slot, finish_rd_slot};
   assign {match_tag, finish_tag} = ctl_tag_rd_data;
-  assign ctl_flags_rd_slot = {park_rd_slot, leaf_issue_rd_slot};
-  assign {park_flags, leaf_issue_flags} = ctl_flags_rd_data;
+  assign ctl_flags_rd_slot = leaf_issue_rd_slot;
+  assign leaf_issue_flags = ctl_flags_rd_data;
   assign ctl_mask_rd_slot = leaf_issue_rd_slot;
 
   assign ctl_space_rd_slot = {leaf_issue_rd_slot, box_issue_rd_slot};
   assign {leaf_issue_space, box_issue_space} = ctl_space_rd_data;
   assign ctl_offset_rd_slot = {leaf_issue_rd_slot, box_issue_rd_slot};
   assign {leaf_issue_offset, box_issue_offset} = ctl_offset_rd_data;
-  assign ctl_code_rd_slot = {park_rd_slot, leaf_issue_rd_slot};
-  assign {park_code, leaf_issue_code} = ctl_code_rd_data;
-  assign ctl_leaf_rd_slot = {park_rd_slot, leaf_step_rd_slot, leaf_issue_rd_slot};
-  assign {park_index, leaf_step_index, leaf_issue_index} = ctl_leaf_rd_data;
+  assign ctl_code_rd_slot = leaf_issue_rd_slot;
+  assign leaf_issue_code = ctl_code_rd_data;
+  assign ctl_leaf_rd_slot = {leaf_step_rd_slot, leaf_issue_rd_slot};
+  assign {leaf_step_index, leaf_issue_index} = ctl_leaf_rd_data;
   assign ctl_blas_rd_slot = {leaf_issue_rd_slot, box_issue_rd_slot};
   assign {leaf_issue_blas, box_issue_blas} = ctl_blas_rd_data;
   assign ctl_seq_rd_slot = {match_rd_slot, finish_rd_slot};
@@ -776,9 +775,6 @@ module jrt_top (
 
     park_ctl = {CTL_W{1'b0}};
     park_ctl[`JRT_CTL_CTX] = park_ctx;
-    park_ctl[`JRT_CTL_FLAGS] = park_flags;
-    park_ctl[`JRT_CTL_NEXT_CODE] = park_code;
-    park_ctl[`JRT_CTL_LEAF_INDEX] = park_index;
   end
 
   // Stack
@@ -1356,9 +1352,16 @@ module jrt_top (
   wire [CTX_W-1:0] leaf_esc_ctx;
   wire [AGE_W-1:0] leaf_pick_age = leaf_head_age[leaf_pick_ctx*AGE_W+:AGE_W];
 
-  // Leaf retries go back in front of their lists with their age
+  // Leaf retries go back in front of their lists with their age. Resumed rays
+  // join on a second source.
+  wire rsm_enq_valid;
+  wire rsm_enq_ready;
+  wire [SLOT_W-1:0] rsm_enq_slot;
+  wire [CTX_W-1:0] rsm_enq_ctx;
+  wire [8:0] rsm_enq_age;
+
   jrt_ready_lists #(
-      .NUM_SRC(1),
+      .NUM_SRC(2),
       .AGE_W  (AGE_W)
   ) u_leaf_lists (
       .clk          (clk),
@@ -1371,11 +1374,11 @@ module jrt_top (
       .s_front_slot (leaf_retry_slot),
       .s_front_ctx  (leaf_retry_ctx),
       .s_front_age  (leaf_retry_age),
-      .s_enq_valid  (leaf_q_valid),
-      .s_enq_ready  (leaf_q_ready),
-      .s_enq_slot   (leaf_q_slot),
-      .s_enq_ctx    (leaf_q_ctl[`JRT_CTL_CTX]),
-      .s_enq_age    ({AGE_W{1'b0}}),
+      .s_enq_valid  ({rsm_enq_valid, leaf_q_valid}),
+      .s_enq_ready  ({rsm_enq_ready, leaf_q_ready}),
+      .s_enq_slot   ({rsm_enq_slot, leaf_q_slot}),
+      .s_enq_ctx    ({rsm_enq_ctx, leaf_q_ctl[`JRT_CTL_CTX]}),
+      .s_enq_age    ({{(AGE_W - 9) {1'b0}}, rsm_enq_age, {AGE_W{1'b0}}}),
       .s_deq_valid  (leaf_pick_valid && leaf_pick_ready),
       .s_deq_ctx    (leaf_pick_ctx),
       .m_deq_slot   (leaf_pick_slot),
@@ -1789,7 +1792,10 @@ module jrt_top (
   wire inst_enter_valid;
   wire [SLOT_W-1:0] inst_enter_slot;
 
-  wire [NUM_SLOTS-1:0] leaf_improved;
+  wire [NUM_SLOTS-1:0] resumed;
+  wire resume_take_valid;
+  wire [SLOT_W-1:0] resume_take_slot;
+  wire com_tri_resume;
   wire inst_valid;
   wire inst_ready;
   wire [SLOT_W-1:0] inst_slot;
@@ -1830,6 +1836,9 @@ module jrt_top (
       .s_look_data       (leaf_res_data),
       .s_reissue_valid   (replay_valid && replay_leaf && replay_chained),
       .s_reissue_slot    (replay_slot),
+      .s_resumed         (resumed),
+      .m_resume_take_valid(resume_take_valid),
+      .m_resume_take_slot(resume_take_slot),
       .s_tmin_wr_valid   (tmin_wr_valid),
       .s_tmin_wr_slot    (tmin_wr_slot),
       .s_tmin_wr_data    (tmin_wr_data),
@@ -1882,6 +1891,7 @@ module jrt_top (
       .m_tri_flags       (com_tri_flags),
       .m_tri_last        (com_tri_last),
       .m_tri_improved    (com_tri_improved),
+      .m_tri_resume      (com_tri_resume),
       .s_step_valid      (step_valid),
       .s_step_slot       (step_slot),
       .s_step_kind       (step_kind),
@@ -1919,7 +1929,6 @@ module jrt_top (
       .m_inst_slot       (inst_slot),
       .m_inst_mask       (inst_mask),
       .m_inst_line       (inst_line),
-      .m_improved        (leaf_improved),
       .m_cnt_leaf        (cnt_leaf)
   );
 
@@ -1950,11 +1959,6 @@ module jrt_top (
 
   wire fin_set_valid;
   wire [SLOT_W-1:0] fin_set_slot;
-  wire job_rd_valid;
-  wire job_rd_ready;
-  wire [SLOT_W-1:0] job_rd_slot;
-  wire commit_cand_rd_valid;
-  wire [SLOT_W-1:0] commit_cand_rd_slot;
   wire res_valid;
   wire res_ready;
   wire [SLOT_W-1:0] res_slot;
@@ -1965,23 +1969,7 @@ module jrt_top (
   wire [31:0] res_prim;
   wire [31:0] res_inst;
   wire res_front;
-  wire rsm_valid;
-  wire rsm_ready;
-  wire [SLOT_W-1:0] rsm_slot;
-  wire [1:0] rsm_decision;
-  wire [31:0] rsm_t;
-  wire [31:0] rsm_det;
-  wire [31:0] rsm_u;
-  wire [31:0] rsm_v;
-  wire [31:0] rsm_prim;
-  wire [31:0] rsm_inst;
-  wire rsm_front;
-  wire [31:0] rsm_best_t;
-  wire [31:0] rsm_best_det;
-  wire [31:0] rsm_cull;
-  wire [`JRT_RFLAG_W-1:0] rsm_flags;
-  wire rsm_last;
-  wire rsm_improved;
+  wire [1:0] com_tri_decision;
 
   jrt_hit_commit u_commit (
       .clk             (clk),
@@ -2008,35 +1996,23 @@ module jrt_top (
       .s_tri_flags     (com_tri_flags),
       .s_tri_last      (com_tri_last),
       .s_tri_improved  (com_tri_improved),
-      .s_rsm_valid     (rsm_valid),
-      .s_rsm_ready     (rsm_ready),
-      .s_rsm_slot      (rsm_slot),
-      .s_rsm_decision  (rsm_decision),
-      .s_rsm_t         (rsm_t),
-      .s_rsm_det       (rsm_det),
-      .s_rsm_u         (rsm_u),
-      .s_rsm_v         (rsm_v),
-      .s_rsm_prim      (rsm_prim),
-      .s_rsm_inst      (rsm_inst),
-      .s_rsm_front     (rsm_front),
-      .s_rsm_best_t    (rsm_best_t),
-      .s_rsm_best_det  (rsm_best_det),
-      .s_rsm_cull      (rsm_cull),
-      .s_rsm_flags     (rsm_flags),
-      .s_rsm_last      (rsm_last),
-      .s_rsm_improved  (rsm_improved),
+      .s_tri_resume    (com_tri_resume),
+      .s_tri_decision  (com_tri_decision),
       .s_fin_valid     (fin_set_valid),
       .s_fin_slot      (fin_set_slot),
-      .m_hit_rd_valid  (job_rd_valid),
-      .m_hit_rd_ready  (job_rd_ready),
-      .m_hit_rd_slot   (job_rd_slot),
+      .m_hit_rd_valid  (hit_finish_valid),
+      .m_hit_rd_ready  (hit_finish_ready),
+      .m_hit_rd_slot   (hit_finish_slot),
       .s_hit_rd_valid  (hit_finish_rvalid),
       .s_hit_rd_data   (hit_rdata),
-      .m_cand_rd_valid (commit_cand_rd_valid),
-      .m_cand_rd_slot  (commit_cand_rd_slot),
+      .m_cand_rd_valid (cand_rd_valid),
+      .m_cand_rd_slot  (cand_rd_slot),
       .s_cand_rdata    (cand_rdata),
-      .m_hit_valid     (hit_write),
       .m_cand_valid    (cand_valid),
+      .m_cand_slot     (cand_slot),
+      .m_cand_record   (cand_record),
+      .m_hit_valid     (hit_write),
+      .m_park_valid    (park_valid),
       .m_rec_slot      (rec_slot),
       .m_rec_t         (rec_t),
       .m_rec_det       (rec_det),
@@ -2080,14 +2056,7 @@ module jrt_top (
 
   assign hit_commit_valid = hit_write;
   assign hit_commit_data  = commit_record;
-  assign cand_wdata       = commit_record;
-
-  // CAND reads: commit's any-hit jobs, then resumes, both behind commit's write
-  wire rsm_cand_rd_valid;
-  wire [SLOT_W-1:0] rsm_cand_rd_slot;
-
-  assign cand_rd_valid = commit_cand_rd_valid || rsm_cand_rd_valid;
-  assign cand_rd_slot  = commit_cand_rd_valid ? commit_cand_rd_slot : rsm_cand_rd_slot;
+  assign cand_wdata       = {63'h0, cand_record};
 
   // Instance step
   wire xf_in_valid;
@@ -2249,46 +2218,41 @@ module jrt_top (
 
 
   // Parked rays and resumes
-  wire queued_rsm_valid;
-  wire queued_rsm_ready;
-  wire [SLOT_W-1:0] queued_rsm_slot;
-  wire [1:0] queued_rsm_decision;
-  wire queued_rsm_last;
-  wire queued_rsm_improved;
-  wire queued_rsm_terminate;
   wire park_abort_valid;
   wire [SLOT_W-1:0] park_abort_slot;
   wire [NUM_SLOTS-1:0] parked;
   wire [NUM_SLOTS-1:0] rsm_pending;
 
   jrt_resume_ctrl u_resume_ctrl (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_resume_valid (s_resume_valid),
-      .s_resume_ready (s_resume_ready),
-      .s_resume_data  (s_resume_data),
-      .m_match_rd_slot(match_rd_slot),
-      .s_match_rd_data(match_ctl),
-      .s_park_valid   (cand_valid),
-      .s_park_slot    (rec_slot),
-      .s_parked_valid (com_valid && com_ready && com_status == `JRT_ST_ANYHIT),
-      .s_parked_slot  (com_slot),
-      .m_park_rd_slot (park_rd_slot),
-      .s_park_rd_data (park_ctl),
-      .s_improved     (leaf_improved),
-      .s_ctx_state    (ctx_state),
-      .m_drop         (rsm_drop),
-      .m_abort_valid  (park_abort_valid),
-      .m_abort_slot   (park_abort_slot),
-      .m_rsm_valid    (queued_rsm_valid),
-      .m_rsm_ready    (queued_rsm_ready),
-      .m_rsm_slot     (queued_rsm_slot),
-      .m_rsm_decision (queued_rsm_decision),
-      .m_rsm_last     (queued_rsm_last),
-      .m_rsm_improved (queued_rsm_improved),
-      .m_rsm_terminate(queued_rsm_terminate),
-      .m_parked       (parked),
-      .m_pending      (rsm_pending)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_resume_valid    (s_resume_valid),
+      .s_resume_ready    (s_resume_ready),
+      .s_resume_data     (s_resume_data),
+      .m_match_rd_slot   (match_rd_slot),
+      .s_match_rd_data   (match_ctl),
+      .s_park_valid      (park_valid),
+      .s_park_slot       (rec_slot),
+      .s_parked_valid    (com_valid && com_ready && com_status == `JRT_ST_ANYHIT),
+      .s_parked_slot     (com_slot),
+      .m_park_rd_slot    (park_rd_slot),
+      .s_park_rd_data    (park_ctl),
+      .s_ctx_state       (ctx_state),
+      .m_drop            (rsm_drop),
+      .m_abort_valid     (park_abort_valid),
+      .m_abort_slot      (park_abort_slot),
+      .m_rsm_valid       (rsm_enq_valid),
+      .m_rsm_ready       (rsm_enq_ready),
+      .m_rsm_slot        (rsm_enq_slot),
+      .m_rsm_ctx         (rsm_enq_ctx),
+      .m_rsm_age         (rsm_enq_age),
+      .m_resumed         (resumed),
+      .s_take_valid      (resume_take_valid),
+      .s_take_slot       (resume_take_slot),
+      .s_decision_rd_slot(com_tri_slot),
+      .m_decision_rd_data(com_tri_decision),
+      .m_parked          (parked),
+      .m_pending         (rsm_pending)
   );
 
   jrt_finish_ctrl #(
@@ -2296,45 +2260,6 @@ module jrt_top (
   ) u_finish_ctrl (
       .clk(clk),
       .rst_n(rst_n),
-      .s_job_rd_valid(job_rd_valid),
-      .s_job_rd_ready(job_rd_ready),
-      .s_job_rd_slot(job_rd_slot),
-      .s_rsm_valid(queued_rsm_valid),
-      .s_rsm_ready(queued_rsm_ready),
-      .s_rsm_slot(queued_rsm_slot),
-      .s_rsm_decision(queued_rsm_decision),
-      .s_rsm_last(queued_rsm_last),
-      .s_rsm_improved(queued_rsm_improved),
-      .s_rsm_terminate(queued_rsm_terminate),
-      .m_hit_rd_valid(hit_finish_valid),
-      .m_hit_rd_ready(hit_finish_ready),
-      .m_hit_rd_slot(hit_finish_slot),
-      .s_hit_rd_valid(hit_finish_rvalid),
-      .s_hit_rd_data(hit_rdata),
-      .m_cand_rd_valid(rsm_cand_rd_valid),
-      .m_cand_rd_slot(rsm_cand_rd_slot),
-      .s_cand_busy(cand_valid || commit_cand_rd_valid),
-      .s_cand_rdata(cand_rdata),
-      .m_cull_slot(cull_rsm_slot),
-      .s_cull_free(!tri_out_valid),
-      .s_cull(cull_leaf),
-      .m_rsm_valid(rsm_valid),
-      .m_rsm_ready(rsm_ready),
-      .m_rsm_slot(rsm_slot),
-      .m_rsm_decision(rsm_decision),
-      .m_rsm_t(rsm_t),
-      .m_rsm_det(rsm_det),
-      .m_rsm_u(rsm_u),
-      .m_rsm_v(rsm_v),
-      .m_rsm_prim(rsm_prim),
-      .m_rsm_inst(rsm_inst),
-      .m_rsm_front(rsm_front),
-      .m_rsm_best_t(rsm_best_t),
-      .m_rsm_best_det(rsm_best_det),
-      .m_rsm_cull(rsm_cull),
-      .m_rsm_flags(rsm_flags),
-      .m_rsm_last(rsm_last),
-      .m_rsm_improved(rsm_improved),
       .s_end_valid({
         stack_end_valid,
         park_abort_valid,

@@ -910,7 +910,7 @@ struct PathWaits {
   bool paths_found = false;    // a path= line for each reissue and held path
   std::string paths_missing;   // those path= lines that are missing
   uint64_t largest = 0;          // scheduler paths
-  uint64_t commit_largest = 0;   // commit divide list and resume
+  uint64_t commit_largest = 0;   // commit divide list
   uint64_t violations = 0;
   std::string text;            // "setup 57, object-space 12, ..."
   std::string escalations;     // the checker's own escalation lines
@@ -921,8 +921,9 @@ struct PathWaits {
 
 PathWaits path_waits(const std::vector<std::string> &lines) {
   // A path may be named by either of two checker lines, the first one found counts.
-  // The commit paths are not scheduler waits and have a row of their own in the
-  // budget, so they are printed but kept out of the largest wait.
+  // The commit divide list is not a scheduler wait and has a row of its own in the
+  // budget, so it is printed but kept out of the largest wait. Resumed rays are leaf
+  // rays.
   const struct {
     const char *name, *key, *other;
     bool scheduler;
@@ -937,7 +938,6 @@ PathWaits path_waits(const std::vector<std::string> &lines) {
       {"held records", "path=held ", "held record", true},
       {"commit finish", "commit-list: finish", "turn: finish", false},
       {"commit any-hit", " anyhit max", "", false},
-      {"commit resume", " resume max", "", false},
   };
   PathWaits out;
   unsigned core = 0;

@@ -1,4 +1,4 @@
-// Finish: handshakes toward commit and the result unit, final statuses only
+// Finish: handshakes toward the result unit, final statuses only
 `include "jrt_defs.vh"
 
 module jrt_finish_ctrl_chk #(
@@ -8,13 +8,9 @@ module jrt_finish_ctrl_chk #(
     input                             rst_n,
     input [              NUM_END-1:0] s_end_valid,
     input [NUM_END*`JRT_STATUS_W-1:0] s_end_status,
-    input                             s_job_rd_ready,
     input                             m_com_valid,
     input                             m_com_ready,
-    input [        `JRT_STATUS_W-1:0] m_com_status,
-    input                             s_hit_rd_valid,
-    input                             s_rsm_ready,
-    input                             read_busy_reg
+    input [        `JRT_STATUS_W-1:0] m_com_status
 );
 
   genvar g;
@@ -34,23 +30,6 @@ module jrt_finish_ctrl_chk #(
 
   com_status_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_com_valid |-> m_com_status <= 4'd9);
-
-  // Every HIT read returns to a resume here or to a commit job
-  reg job_read_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      job_read_reg <= 1'b0;
-    end else begin
-      job_read_reg <= s_job_rd_ready;
-    end
-  end
-
-  hit_read_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) s_hit_rd_valid |-> read_busy_reg || job_read_reg);
-
-  one_read_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(s_job_rd_ready && s_rsm_ready));
 endmodule
 
 bind jrt_finish_ctrl jrt_finish_ctrl_chk #(
@@ -60,11 +39,7 @@ bind jrt_finish_ctrl jrt_finish_ctrl_chk #(
     .rst_n         (rst_n),
     .s_end_valid   (s_end_valid),
     .s_end_status  (s_end_status),
-    .s_job_rd_ready(s_job_rd_ready),
     .m_com_valid   (m_com_valid),
     .m_com_ready   (m_com_ready),
-    .m_com_status  (m_com_status),
-    .s_hit_rd_valid(s_hit_rd_valid),
-    .s_rsm_ready   (s_rsm_ready),
-    .read_busy_reg (read_busy_reg)
+    .m_com_status  (m_com_status)
 );

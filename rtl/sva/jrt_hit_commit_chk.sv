@@ -9,8 +9,8 @@ module jrt_hit_commit_chk #(
     input                      s_tri_valid,
     input                      s_tri_candidate,
     input [              31:0] s_tri_det,
-    input                      s_rsm_valid,
-    input                      s_rsm_ready,
+    input [   `JRT_SLOT_W-1:0] s_tri_slot,
+    input                      s_tri_resume,
     input                      s_fin_valid,
     input [   `JRT_SLOT_W-1:0] s_fin_slot,
     input                      m_hit_rd_valid,
@@ -20,6 +20,8 @@ module jrt_hit_commit_chk #(
     input                      m_cand_rd_valid,
     input                      m_hit_valid,
     input                      m_cand_valid,
+    input [   `JRT_SLOT_W-1:0] m_cand_slot,
+    input                      m_park_valid,
     input [   `JRT_SLOT_W-1:0] m_rec_slot,
     input                      m_div_valid,
     input                      m_div_ready,
@@ -40,7 +42,6 @@ module jrt_hit_commit_chk #(
     input [              31:0] m_res_prim,
     input [              31:0] m_res_inst,
     input                      m_res_front,
-    input                      cmp_valid,
     input                      join_valid_reg,
     input                      join_kind_reg,
     input                      list_valid,
@@ -58,9 +59,40 @@ module jrt_hit_commit_chk #(
   localparam NUM_SLOTS = `JRT_NUM_SLOTS;
   localparam SLOT_W = `JRT_SLOT_W;
 
-  // A resume is taken in every cycle without a compare result
-  resume_taken_in_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rsm_valid && !cmp_valid |-> s_rsm_ready);
+  // A resume is never a candidate, and the CAND record of a parked slot is never
+  // overwritten before its resume reads it. A parked ray that is aborted never comes
+  // back, so any item of the slot ends its park here.
+  resume_not_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) s_tri_valid && s_tri_resume |-> !s_tri_candidate);
+
+  reg [`JRT_NUM_SLOTS-1:0] parked_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      parked_reg <= {`JRT_NUM_SLOTS{1'b0}};
+    end else begin
+      if (s_tri_valid) parked_reg[s_tri_slot] <= 1'b0;
+      if (m_park_valid) parked_reg[m_rec_slot] <= 1'b1;
+    end
+  end
+
+  park_unparked :
+  assert property (@(posedge clk) disable iff (!rst_n) m_park_valid |-> !parked_reg[m_rec_slot]);
+
+  resume_of_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_tri_valid && s_tri_resume |-> parked_reg[s_tri_slot]);
+
+  parked_cand_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cand_valid |-> !parked_reg[m_cand_slot]);
+
+  // Every CAND write is the candidate of a park two cycles later, and every park has one
+  cand_write_parks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_cand_valid |-> ##2 m_park_valid && m_rec_slot == $past(m_cand_slot, 2));
+
+  park_written :
+  assert property (@(posedge clk) disable iff (!rst_n) m_park_valid |-> $past(m_cand_valid, 2));
 
   done_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n) m_done_valid |-> m_done_ready);
@@ -99,8 +131,6 @@ module jrt_hit_commit_chk #(
   reg [31:0] finish_max_reg;
   reg [31:0] anyhit_max_reg;
   reg [SLOT_W:0] length_max_reg;
-  reg [31:0] resume_wait_reg;
-  reg [31:0] resume_max_reg;
 
   wire [SLOT_W:0] ring_joins = {{SLOT_W{1'b0}}, join_valid_reg} + {{SLOT_W{1'b0}}, s_fin_valid};
   wire [31:0] list_wait = cycle_reg - joined_reg[list_slot];
@@ -112,11 +142,8 @@ module jrt_hit_commit_chk #(
       ring_tail_reg <= {SLOT_W{1'b0}};
       ring_count_reg <= {(SLOT_W + 1) {1'b0}};
       cycle_reg <= 32'd0;
-      resume_wait_reg <= 32'd0;
     end else begin
       cycle_reg <= cycle_reg + 32'd1;
-      resume_wait_reg <= (s_rsm_valid && !s_rsm_ready) ? resume_wait_reg + 32'd1 : 32'd0;
-      if (resume_wait_reg > resume_max_reg) resume_max_reg <= resume_wait_reg;
       ring_count_reg <= ring_count_reg + ring_joins - {{SLOT_W{1'b0}}, start_take};
       if (start_take) begin
         listed_reg[list_slot] <= 1'b0;
@@ -145,7 +172,6 @@ module jrt_hit_commit_chk #(
     finish_max_reg = 32'd0;
     anyhit_max_reg = 32'd0;
     length_max_reg = {(SLOT_W + 1) {1'b0}};
-    resume_max_reg = 32'd0;
   end
 
   one_job_per_decision :
@@ -161,7 +187,7 @@ module jrt_hit_commit_chk #(
   list_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n) list_valid == (ring_count_reg != 0));
 
-  // The 511-cycle bound on the list and on a resume's turn, asserted with +stated_bounds
+  // The 511-cycle bound on the list, asserted with +stated_bounds
   reg stated_bounds;
 
   initial begin
@@ -173,13 +199,9 @@ module jrt_hit_commit_chk #(
     start_take |-> list_wait <= 32'd511)
   else $error("bound-check: commit divide list wait %0d cycles, slot %0d", list_wait, list_slot);
 
-  resume_turn_511 :
-  assert property (@(posedge clk) disable iff (!rst_n || !stated_bounds) resume_wait_reg <= 32'd511)
-  else $error("bound-check: resume waited %0d cycles for commit", resume_wait_reg);
-
   final begin
-    $display("commit-list: finish max=%0d anyhit max=%0d length max=%0d resume max=%0d",
-             finish_max_reg, anyhit_max_reg, length_max_reg, resume_max_reg);
+    $display("commit-list: finish max=%0d anyhit max=%0d length max=%0d", finish_max_reg,
+             anyhit_max_reg, length_max_reg);
   end
 
   candidate_det_nonzero :
@@ -270,8 +292,8 @@ bind jrt_hit_commit jrt_hit_commit_chk #(
     .s_tri_valid    (s_tri_valid),
     .s_tri_candidate(s_tri_candidate),
     .s_tri_det      (s_tri_det),
-    .s_rsm_valid    (s_rsm_valid),
-    .s_rsm_ready    (s_rsm_ready),
+    .s_tri_slot     (s_tri_slot),
+    .s_tri_resume   (s_tri_resume),
     .s_fin_valid    (s_fin_valid),
     .s_fin_slot     (s_fin_slot),
     .m_hit_rd_valid (m_hit_rd_valid),
@@ -281,6 +303,8 @@ bind jrt_hit_commit jrt_hit_commit_chk #(
     .m_cand_rd_valid(m_cand_rd_valid),
     .m_hit_valid    (m_hit_valid),
     .m_cand_valid   (m_cand_valid),
+    .m_cand_slot    (m_cand_slot),
+    .m_park_valid   (m_park_valid),
     .m_rec_slot     (m_rec_slot),
     .m_div_valid    (m_div_valid),
     .m_div_ready    (m_div_ready),
@@ -301,7 +325,6 @@ bind jrt_hit_commit jrt_hit_commit_chk #(
     .m_res_prim     (m_res_prim),
     .m_res_inst     (m_res_inst),
     .m_res_front    (m_res_front),
-    .cmp_valid      (cmp_valid),
     .join_valid_reg (join_valid_reg),
     .join_kind_reg  (join_kind_reg),
     .list_valid     (list_valid),

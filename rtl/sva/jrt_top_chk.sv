@@ -4,7 +4,7 @@
 `include "jrt_defs.vh"
 
 module jrt_top_chk #(
-    parameter NUM_SETS   = 15,
+    parameter NUM_SETS   = 14,
     parameter NUM_STAGES = 9
 ) (
     input                      clk,
@@ -45,6 +45,8 @@ module jrt_top_chk #(
     input [   `JRT_SLOT_W-1:0] box_front_slot,
     input                      leaf_enq_valid,
     input [   `JRT_SLOT_W-1:0] leaf_enq_slot,
+    input                      leaf_enq2_valid,
+    input [   `JRT_SLOT_W-1:0] leaf_enq2_slot,
     input                      leaf_prio_valid,
     input [   `JRT_SLOT_W-1:0] leaf_prio_slot,
     input                      leaf_front_valid,
@@ -221,6 +223,7 @@ module jrt_top_chk #(
       (box_prio_valid ? (SLOT_ONE << box_prio_slot) : {NUM_SLOTS{1'b0}}) |
       (box_front_valid ? (SLOT_ONE << box_front_slot) : {NUM_SLOTS{1'b0}});
   wire [NUM_SLOTS-1:0] leaf_join = (leaf_enq_valid ? (SLOT_ONE << leaf_enq_slot) : {NUM_SLOTS{1'b0}}) |
+      (leaf_enq2_valid ? (SLOT_ONE << leaf_enq2_slot) : {NUM_SLOTS{1'b0}}) |
       (leaf_prio_valid ? (SLOT_ONE << leaf_prio_slot) : {NUM_SLOTS{1'b0}}) |
       (leaf_front_valid ? (SLOT_ONE << leaf_front_slot) : {NUM_SLOTS{1'b0}});
   wire setup_take = setup_pick_valid && setup_pick_ready;
@@ -555,15 +558,13 @@ module jrt_top_chk #(
   localparam CNT_W = `JRT_SLOT_CNT_W;
   // Sets 0 to 7 are the intake setup queue, setup issue, jrt_setup, the line
   // queue, the instance queue, the instance step, the object queue and the
-  // commit compare. Set 13 is the HIT read of a resume, set 14 the held
-  // instance records.
+  // commit compare. Set 13 is the held instance records.
   localparam SET_JOB = 8;
   localparam SET_TRACKER = 9;
   localparam SET_BOX_REISSUE = 10;
   localparam SET_LEAF_REISSUE = 11;
   localparam SET_POP = 12;
-
-  localparam SET_HOLD = 14;
+  localparam SET_HOLD = 13;
 
   // The slot queue behind the box reissue queue and the held record lists show
   // no count, and the fill trackers are counted per context
@@ -1009,7 +1010,9 @@ bind jrt_top jrt_top_chk u_top_chk (
     .box_front_valid(u_deep_lists.s_front_valid),
     .box_front_slot(u_deep_lists.s_front_slot),
     .leaf_enq_valid(u_leaf_lists.s_enq_valid[0] && u_leaf_lists.s_enq_ready[0]),
-    .leaf_enq_slot(u_leaf_lists.s_enq_slot),
+    .leaf_enq_slot(u_leaf_lists.s_enq_slot[`JRT_SLOT_W-1:0]),
+    .leaf_enq2_valid(u_leaf_lists.s_enq_valid[1] && u_leaf_lists.s_enq_ready[1]),
+    .leaf_enq2_slot(u_leaf_lists.s_enq_slot[2*`JRT_SLOT_W-1:`JRT_SLOT_W]),
     .leaf_prio_valid(u_leaf_lists.s_prio_valid),
     .leaf_prio_slot(u_leaf_lists.s_prio_slot),
     .leaf_front_valid(u_leaf_lists.s_front_valid),
@@ -1070,13 +1073,13 @@ bind jrt_top jrt_top_chk u_top_chk (
     }),
     .leaf_look_enter(u_leaf_ctrl.credit_take),
     .leaf_look_enter_slot(u_leaf_ctrl.issue_slot),
-    .leaf_look_exit(u_leaf_ctrl.d_valid_reg[6]),
+    .leaf_look_exit(u_leaf_ctrl.d_valid_reg[6] || u_leaf_ctrl.d_resume_reg[6]),
     .leaf_look_exit_slot(u_leaf_ctrl.r_slot),
     .leaf_look_stages({
       u_leaf_ctrl.a_valid_reg,
       u_leaf_ctrl.b_valid_reg,
       u_leaf_ctrl.c_valid_reg,
-      u_leaf_ctrl.d_valid_reg
+      u_leaf_ctrl.d_valid_reg | u_leaf_ctrl.d_resume_reg
     }),
     .box_pipe_slot(box_pipe_tag[`JRT_SLOT_W-1:0]),
     .box_out_slot(box_out_tag[`JRT_SLOT_W-1:0]),
@@ -1119,13 +1122,12 @@ bind jrt_top jrt_top_chk u_top_chk (
     .replay_slot(replay_slot),
     .fail_valid(fail_valid),
     .fail_slot(fail_slot),
-    // Places 14 to 0: held instance records, HIT read for a resume, stack
-    // pop, leaf and box reissue queues, fill trackers, commit jobs, commit
-    // compare, object queue, instance step, instance queue, line queue,
-    // jrt_setup, setup issue and the intake setup queue
+    // Places 13 to 0: held instance records, stack pop, leaf and box reissue
+    // queues, fill trackers, commit jobs, commit compare, object queue,
+    // instance step, instance queue, line queue, jrt_setup, setup issue and
+    // the intake setup queue
     .set_enter_valid({
       u_leaf_ctrl.hold_enter,
-      queued_rsm_ready,
       pop_valid && pop_ready,
       replay_valid && replay_leaf && replay_chained,
       replay_valid && !replay_leaf && replay_chained,
@@ -1142,7 +1144,6 @@ bind jrt_top jrt_top_chk u_top_chk (
     }),
     .set_enter_slot({
       u_leaf_ctrl.hold_enter_slot,
-      queued_rsm_slot,
       pop_slot,
       replay_slot,
       replay_slot,
@@ -1159,7 +1160,6 @@ bind jrt_top jrt_top_chk u_top_chk (
     }),
     .set_exit_valid({
       u_leaf_ctrl.issue_hold,
-      u_finish_ctrl.hold_take,
       pop_rvalid,
       u_leaf_ctrl.u_leaf_pick.reissue_take,
       u_box_ctrl.reissue_go,
@@ -1176,7 +1176,6 @@ bind jrt_top jrt_top_chk u_top_chk (
     }),
     .set_exit_slot({
       u_leaf_ctrl.issue_slot,
-      u_finish_ctrl.hold_slot_reg,
       pop_rslot,
       u_leaf_ctrl.u_leaf_pick.reissue_slot,
       u_box_ctrl.reissue_q_slot,
@@ -1193,7 +1192,6 @@ bind jrt_top jrt_top_chk u_top_chk (
     }),
     .set_size({
       {`JRT_SLOT_CNT_W{1'b0}},
-      `JRT_SLOT_CNT_W'(u_finish_ctrl.read_busy_reg) + `JRT_SLOT_CNT_W'(u_finish_ctrl.hold_valid_reg),
       `JRT_SLOT_CNT_W'(u_stack.read_valid_reg) + `JRT_SLOT_CNT_W'(u_stack.result_valid_reg),
       `JRT_SLOT_CNT_W'(u_leaf_ctrl.u_leaf_pick.reissue_stored_reg) +
           `JRT_SLOT_CNT_W'(u_leaf_ctrl.u_leaf_pick.reissue_read_reg) +
@@ -1231,7 +1229,7 @@ bind jrt_top jrt_top_chk u_top_chk (
       repop_valid,
       step_valid && step_kind != `JRT_STEP_WAIT,
       tri_pipe_valid,
-      queued_rsm_valid,
+      rsm_enq_valid,
       u_finish_ctrl.end_q_valid,
       pop_valid,
       leaf_q_valid,
@@ -1242,7 +1240,7 @@ bind jrt_top jrt_top_chk u_top_chk (
       repop_slot,
       step_slot,
       tri_pipe_tag[`JRT_SLOT_W-1:0],
-      queued_rsm_slot,
+      rsm_enq_slot,
       u_finish_ctrl.end_q_slot,
       pop_slot,
       leaf_q_slot,
@@ -1251,7 +1249,7 @@ bind jrt_top jrt_top_chk u_top_chk (
     .pop_result_valid(pop_rvalid),
     .pop_result_found(pop_found),
     .pop_entry_lanes({pop_ctl_valid, pop_box_valid, pop_leaf_valid}),
-    .ctl_lane_valid({cand_valid, inst_ctl_valid, step_ctl_valid, pop_ctl_valid, box_ctl_valid}),
+    .ctl_lane_valid({park_valid, inst_ctl_valid, step_ctl_valid, pop_ctl_valid, box_ctl_valid}),
     .ctl_lane_slot({rec_slot, inst_ctl_slot, step_ctl_slot, pop_ctl_slot, box_ctl_slot}),
     .ctl_lane_fields({inst_ctl_fields, step_ctl_fields, pop_ctl_fields, box_ctl_fields})
 );

@@ -47,6 +47,8 @@ module jrt_wait_chk (
     input [`JRT_SLOT_W-1:0] leaf_pop_slot,
     input                   leaf_retry_valid,
     input [`JRT_SLOT_W-1:0] leaf_retry_slot,
+    input                   leaf_resume_valid,
+    input [`JRT_SLOT_W-1:0] leaf_resume_slot,
     input                   leaf_reissue_valid,
     input                   leaf_issue_valid,
     input [`JRT_SLOT_W-1:0] leaf_issue_slot,
@@ -426,6 +428,9 @@ module jrt_wait_chk (
       if (leaf_replay_valid || leaf_reissue_valid) enter(LEAF, replay_slot);
       if (leaf_pop_valid) enter(LEAF, leaf_pop_slot);
       if (leaf_retry_valid) resume(LEAF, leaf_retry_slot);
+
+      // A resumed ray is ready from the cycle its resume is matched
+      if (leaf_resume_valid) enter(LEAF, leaf_resume_slot);
 
       // A held instance record has issued its lookup and now waits for the
       // instance step, which is a wait of its own
@@ -876,6 +881,7 @@ module jrt_wait_chk (
       if (leaf_box_valid) retry_back_reg[leaf_box_slot] <= 1'b0;
       if (leaf_replay_valid || leaf_reissue_valid) retry_back_reg[replay_slot] <= 1'b0;
       if (leaf_pop_valid) retry_back_reg[leaf_pop_slot] <= 1'b0;
+      if (leaf_resume_valid) retry_back_reg[leaf_resume_slot] <= 1'b0;
       if (leaf_hold_valid) retry_back_reg[leaf_hold_slot] <= 1'b0;
       if (admit_valid) retry_back_reg[admit_slot] <= 1'b0;
       if (leaf_retry_valid) retry_back_reg[leaf_retry_slot] <= 1'b1;
@@ -1165,6 +1171,8 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .leaf_pop_slot        (pop_leaf_slot),
     .leaf_retry_valid     (leaf_retry_valid),
     .leaf_retry_slot      (leaf_retry_slot),
+    .leaf_resume_valid    (u_resume_ctrl.resume),
+    .leaf_resume_slot     (u_resume_ctrl.r_slot),
     .leaf_reissue_valid   (replay_valid && replay_leaf && replay_chained),
     .leaf_issue_valid     (leaf_pick_valid && leaf_pick_ready),
     .leaf_issue_slot      (leaf_pick_slot),
@@ -1215,7 +1223,7 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .fill_drop_tracker    (u_stack.u_spill.ret_trk),
     .land_done            (u_stack.land_done),
     .land_tracker         (u_stack.u_spill.land_trk_reg),
-    .park_valid           (cand_valid),
+    .park_valid           (park_valid),
     .park_slot            (rec_slot),
     .anyhit_valid         (com_valid && com_ready && com_status == `JRT_ST_ANYHIT),
     .anyhit_slot          (com_slot),

@@ -1,7 +1,8 @@
 // Hit commit testbench: rays walk leaves of crafted candidates through jrt_hit_commit,
 // and every HIT write, step, culling refresh and result is checked against exact
 // rational arithmetic on the candidates and the culling bound rule. HIT and CAND are
-// modelled as the ray buffer keeps them, written by commit and read back by its jobs.
+// modelled as the ray buffer keeps them, written by commit and read back by its jobs and
+// resumes. A resumed ray waits for leaf issue like any ready ray and comes in its slot.
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
@@ -139,6 +140,9 @@ struct Ray {
   bool busy = false;  // something of the ray is inside commit or waiting on the testbench
   bool await_step = false;
   bool await_job = false;
+  bool resume_ready = false;
+  int resume_decision = 0;
+  uint64_t resume_since = 0;
 
   // Expectations of the decision in flight
   bool expect_hit = false, expect_cand = false;
@@ -154,6 +158,7 @@ struct Ray {
 
 struct TriInput {
   bool valid = false;
+  bool resume = false;
   int ray = -1;
 };
 
@@ -178,7 +183,6 @@ struct Bench {
   std::vector<DivideInFlight> divides;
   std::deque<int> finish_queue;
   std::deque<std::pair<uint64_t, int>> resume_queue;  // (earliest cycle, ray)
-  int resume_decision = 0;
   // HIT and CAND arrays, and the reads that return in the next cycle
   std::vector<Record> hit_mem = std::vector<Record>(kSlots);
   std::vector<bool> hit_empty = std::vector<bool>(kSlots, true);
@@ -195,7 +199,7 @@ struct Bench {
   bool burst_finish = false;  // finishes held back and offered in bursts
   bool all_park = false;  // every triangle a non-opaque winner
   long cycles_saturated = 0, triangles_saturated = 0;
-  long fin_wait_max = 0, rsm_wait = 0, rsm_wait_max = 0;
+  long fin_wait_max = 0, rsm_wait_max = 0;
   long park_triangles = 0, park_wins = 0, park_cycles = 0;
 
   void fail(const Ray& ray, const std::string& what) {
@@ -422,6 +426,45 @@ void issue_triangle(Bench& bench, int r) {
   d->s_tri_flags = ray.flags;
   d->s_tri_last = last;
   d->s_tri_improved = improved_before;
+  d->s_tri_resume = 0;
+}
+
+// A resume reaches commit where its triangle would, with the ray state read at issue
+void issue_resume(Bench& bench, int r) {
+  Ray& ray = bench.rays[r];
+  Record before = ray.best;
+  bool empty_before = ray.empty;
+  uint32_t cull_before = ray.cull;
+  bool improved_before = ray.improved;
+  int decision = ray.resume_decision;
+  bool terminate = decision == kAcceptTerminate || (ray.flags & kTerminate);
+  expect_decision(bench, ray, decision != kIgnore, true, terminate, ray.parked, ray.parked_last);
+  ray.await_step = true;
+
+  Vjrt_hit_commit* d = bench.dut.get();
+  d->s_tri_slot = ray.slot;
+  d->s_tri_candidate = 0;
+  d->s_tri_t = bench.rng.next32();
+  d->s_tri_det = bench.rng.next32();
+  d->s_tri_u = 0;
+  d->s_tri_v = 0;
+  d->s_tri_prim = 0;
+  d->s_tri_inst = 0;
+  d->s_tri_front = 0;
+  d->s_tri_opaque = bench.rng.below(2);
+  d->s_tri_best_empty = empty_before;
+  d->s_tri_best_t = empty_before ? ray.tmax : before.t;
+  d->s_tri_best_det = empty_before ? kOne : before.det;
+  d->s_tri_best_prim = before.prim;
+  d->s_tri_best_inst = before.inst;
+  d->s_tri_tmin = ray.tmin;
+  d->s_tri_tmax = ray.tmax;
+  d->s_tri_cull = cull_before;
+  d->s_tri_flags = ray.flags;
+  d->s_tri_last = ray.parked_last;
+  d->s_tri_improved = improved_before;
+  d->s_tri_resume = 1;
+  d->s_tri_decision = decision;
 }
 
 void next_leaf_or_finish(Bench& bench, Ray& ray) {
@@ -440,27 +483,16 @@ void finish_expectation(Ray& ray) {
   ray.job_rec = ray.best;
 }
 
-void drive_resume(Bench& bench) {
-  Vjrt_hit_commit* d = bench.dut.get();
-  d->s_rsm_valid = 0;
-  if (bench.resume_queue.empty() || bench.resume_queue.front().first > bench.cycle) return;
-  Ray& ray = bench.rays[bench.resume_queue.front().second];
-  d->s_rsm_valid = 1;
-  d->s_rsm_slot = ray.slot;
-  d->s_rsm_decision = bench.resume_decision;
-  d->s_rsm_t = ray.parked.t;
-  d->s_rsm_det = ray.parked.det;
-  d->s_rsm_u = ray.parked.u;
-  d->s_rsm_v = ray.parked.v;
-  d->s_rsm_prim = ray.parked.prim;
-  d->s_rsm_inst = ray.parked.inst;
-  d->s_rsm_front = ray.parked.front;
-  d->s_rsm_best_t = ray.empty ? ray.tmax : ray.best.t;
-  d->s_rsm_best_det = ray.empty ? kOne : ray.best.det;
-  d->s_rsm_cull = ray.cull;
-  d->s_rsm_flags = ray.flags;
-  d->s_rsm_last = ray.parked_last;
-  d->s_rsm_improved = ray.improved;
+// Resumes become ready rays once their delay has passed
+void release_resumes(Bench& bench) {
+  while (!bench.resume_queue.empty() && bench.resume_queue.front().first <= bench.cycle) {
+    Ray& ray = bench.rays[bench.resume_queue.front().second];
+    bench.resume_queue.pop_front();
+    ray.resume_ready = true;
+    ray.resume_decision = int(bench.rng.below(bench.all_park ? 2 : 3));
+    ray.resume_since = bench.cycle;
+    ray.busy = false;
+  }
 }
 
 // A finishing ray joins the divide list at once, so bursts reach commit unthrottled
@@ -533,9 +565,9 @@ void observe(Bench& bench) {
                d->m_rec_prim, d->m_rec_inst, bool(d->m_rec_front)};
     bench.check(bool(d->m_hit_valid) == ray.expect_hit, ray, "HIT write expected " +
                 std::to_string(ray.expect_hit) + " got " + std::to_string(d->m_hit_valid));
-    bench.check(bool(d->m_cand_valid) == ray.expect_cand, ray, "CAND write expected " +
-                std::to_string(ray.expect_cand) + " got " + std::to_string(d->m_cand_valid));
-    if (d->m_hit_valid || d->m_cand_valid) {
+    bench.check(bool(d->m_park_valid) == ray.expect_cand, ray, "park expected " +
+                std::to_string(ray.expect_cand) + " got " + std::to_string(d->m_park_valid));
+    if (d->m_hit_valid || d->m_park_valid) {
       bench.check(same_record(got, ray.expect_rec), ray,
                   "record expected " + record_text(ray.expect_rec) + " got " + record_text(got));
     }
@@ -551,7 +583,7 @@ void observe(Bench& bench) {
     } else if (ray.expect_step == kPop) {
       next_leaf_or_finish(bench, ray);
     }
-  } else if (d->m_hit_valid || d->m_cand_valid) {
+  } else if (d->m_hit_valid || d->m_park_valid) {
     bench.failed++;
     std::printf("commit: FAIL seed %ld record write without a step\n", bench.seed);
   }
@@ -561,7 +593,10 @@ void observe(Bench& bench) {
     bench.hit_mem[d->m_rec_slot] = written;
     bench.hit_empty[d->m_rec_slot] = false;
   }
-  if (d->m_cand_valid) bench.cand_mem[d->m_rec_slot] = written;
+  if (d->m_cand_valid) {
+    const VlWide<7>& c = d->m_cand_record;
+    bench.cand_mem[d->m_cand_slot] = Record{c[0], c[1], c[2], c[3], c[4], c[5], bool(c[6] & 1)};
+  }
 
   if (d->m_done_valid && d->m_done_ready && !bench.rays[d->m_done_slot].await_job) {
     bench.fail(bench.rays[d->m_done_slot], "leaf end without a refresh in flight");
@@ -608,19 +643,11 @@ void observe(Bench& bench) {
   }
 }
 
-void apply_resume(Bench& bench, int r) {
-  Ray& ray = bench.rays[r];
-  int decision = bench.resume_decision;
-  bool terminate = decision == kAcceptTerminate || (ray.flags & kTerminate);
-  expect_decision(bench, ray, decision != kIgnore, true, terminate, ray.parked, ray.parked_last);
-}
-
 // Runs until every ray has its final result or the cycle limit passes
 bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
   Vjrt_hit_commit* d = bench.dut.get();
   uint64_t start = bench.cycle;
   bench.pipe.assign(kPipeDelay, TriInput());
-  bench.resume_decision = int(bench.rng.below(bench.all_park ? 2 : 3));
   size_t next_ray = 0;
   while (bench.cycle - start < limit && bench.failed < 200) {
     if (stop_early && bench.cycle - start == limit / 2) return false;
@@ -629,7 +656,10 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
     TriInput arriving = bench.pipe.front();
     bench.pipe.pop_front();
     d->s_tri_valid = 0;
-    if (arriving.valid) {
+    if (arriving.valid && arriving.resume) {
+      issue_resume(bench, arriving.ray);
+      d->s_tri_valid = 1;
+    } else if (arriving.valid) {
       issue_triangle(bench, arriving.ray);
       d->s_tri_valid = 1;
       if (bench.all_park) {
@@ -639,8 +669,8 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
     }
     drive_reads(bench);
 
-    // Leaf issue, one ready ray per cycle in rotation
-    drive_resume(bench);
+    // Leaf issue, one ready ray per cycle in rotation, resumed rays among them
+    release_resumes(bench);
     drive_finish(bench);
     d->eval();
     TriInput issued;
@@ -651,7 +681,12 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
         if (!ray.busy && !ray.finished && ray.leaf < ray.leaves.size()) {
           ray.busy = true;
           issued.valid = true;
+          issued.resume = ray.resume_ready;
           issued.ray = int(r);
+          if (ray.resume_ready && bench.saturate) {
+            bench.rsm_wait_max = std::max(bench.rsm_wait_max, long(bench.cycle - ray.resume_since));
+          }
+          ray.resume_ready = false;
           next_ray = r + 1;
           break;
         }
@@ -678,26 +713,16 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
     d->m_res_ready = bench.slow_drain ? bench.rng.below(8) == 0 : bench.rng.below(3) != 0;
     d->eval();
 
-    bool resume_taken = d->s_rsm_valid && d->s_rsm_ready;
     bool finish_joined = d->s_fin_valid;
-    bench.rsm_wait = d->s_rsm_valid && !resume_taken ? bench.rsm_wait + 1 : 0;
     if (bench.saturate) {
       bench.cycles_saturated++;
       bench.triangles_saturated += d->s_tri_valid;
-      bench.rsm_wait_max = std::max(bench.rsm_wait_max, bench.rsm_wait);
     }
     if (bench.all_park) bench.park_cycles++;
     if (d->m_div_valid && d->m_div_ready) {
       bench.divides_sent++;
       bench.divides.push_back({bench.cycle + 9 + bench.rng.below(12),
                                divide(d->m_div_a, d->m_div_b), d->m_div_tag});
-    }
-    if (resume_taken) {
-      int r = bench.resume_queue.front().second;
-      bench.resume_queue.pop_front();
-      apply_resume(bench, r);
-      bench.rays[r].await_step = true;
-      bench.resume_decision = int(bench.rng.below(bench.all_park ? 2 : 3));
     }
     if (finish_joined) {
       Ray& ray = bench.rays[bench.finish_queue.front()];
@@ -723,7 +748,6 @@ void reset(Bench& bench, int cycles) {
   Vjrt_hit_commit* d = bench.dut.get();
   d->rst_n = 0;
   d->s_tri_valid = 0;
-  d->s_rsm_valid = 0;
   d->s_fin_valid = 0;
   d->s_hit_rd_valid = 0;
   d->m_hit_rd_ready = 0;
@@ -766,7 +790,7 @@ int main(int argc, char** argv) {
   bool quiet = true;
   for (int i = 0; i < 30; i++) {
     d->eval();
-    quiet = quiet && !d->m_step_valid && !d->m_hit_valid && !d->m_cand_valid &&
+    quiet = quiet && !d->m_step_valid && !d->m_hit_valid && !d->m_park_valid && !d->m_cand_valid &&
             !d->m_div_valid && !d->m_done_valid && !d->m_res_valid && !d->m_hit_rd_valid &&
             !d->m_cand_rd_valid;
     bench.tick();
@@ -801,8 +825,8 @@ int main(int argc, char** argv) {
       break;
     }
   }
-  std::printf("commit: saturated issue, triangles in %ld of %ld cycles, longest wait %ld cycles "
-              "for a finish and %ld for a resume\n",
+  std::printf("commit: saturated issue, triangles and resumes in %ld of %ld cycles, longest "
+              "wait %ld cycles for a finish and %ld for a resume's issue\n",
               bench.triangles_saturated, bench.cycles_saturated, bench.fin_wait_max,
               bench.rsm_wait_max);
 
