@@ -377,20 +377,20 @@ Review after the second integration
        256 x 8 bits with the job kind per slot. Finishing rays join the same
        list. An entry is taken only when the head starts its job and reads
        its numerators from HIT or CAND, and a culling refresh needs no entry.
-       Commit takes a decision in every cycle. A resume is decided in a cycle
-       without a triangle decision, and that wait has no stated bound
+       Commit takes a decision in every cycle. A resumed ray waits in the leaf
+       lists and is decided in the slot of its own leaf issue
      - ``make test-commit`` (every triangle wins and parks with leaf issue in
-       every cycle that has a free ray: 9,850 of 9,850 parked, list up to 248
+       every cycle that has a free ray: 10,216 of 10,216 parked, list up to 242
        slots, no triangle refused), ``make test-top-resume`` and ``make
        test-top``, with ``jrt_hit_commit_chk`` asserting a decision in every
        cycle and the list order. ``make measure-parked`` and ``make
        test-top-parked`` (non-opaque rays on leaves of four triangles with
        every candidate ignored, on saturated cores, with the leaf issue rate
-       and the finish and resume waits of the commit checker printed) and
+       and the finish and any-hit waits of the commit checker printed) and
        ``make test-top-resume-wait``. The commit divide list holds a finishing
        ray for up to 591 cycles in ``make measure-wait``, inside the commit
        row but past 511, and ``make test-commit-bounds``, which asserts 511
-       cycles for the list and for a resume, is known failing
+       cycles for the list, is known failing
    * - RV07
      - Weights 1 and 15 with staging shares of 2 and 23 blocks. Staged writes
        rotate over blocks, so context 0's two blocks wait behind up to 24

@@ -899,14 +899,17 @@ ANYHIT (see `Slot handles and any-hit`_), with ``t = div_rne(T, det)``,
 TERMINATE_ON_FIRST_HIT an opaque winner finishes the ray at once.
 
 Commit takes a triangle's decision in every cycle and never holds leaf issue
-back. A resume is decided in a cycle in which no triangle reaches the
-decision. A decision that leaves divides to do (an any-hit record, or a
-finish under TERMINATE_ON_FIRST_HIT or accept and terminate) writes HIT or
-CAND at once and puts the slot on the commit divide list with the kind of its
-job. A ray whose stack ran empty joins the same list. The list is first in,
-first out, and its head starts when one of 32 job entries is free, reading
-the numerators from HIT for a finish or from CAND for an any-hit record. The
-entry is held until the job's result has been taken. A finish that reads an
+back. A matched resume makes its ray ready in its context's leaf list, and
+leaf issue sends it to commit in the slot of its own issue, where it is
+decided in place of a triangle. A decision that leaves divides to do (an
+any-hit record, or a finish under TERMINATE_ON_FIRST_HIT or accept and
+terminate) writes HIT or parks the ray at once and puts the slot on the
+commit divide list with the kind of its job. A parking candidate is written
+to CAND a cycle before its decision. A ray whose stack ran empty joins the
+same list. The list is first in, first out, and its head starts when one of
+32 job entries is free, reading the numerators from HIT for a finish or from
+CAND for an any-hit record. The entry is held until the job's result has
+been taken. A finish that reads an
 empty HIT record ends as MISS without a divide. A culling refresh at a leaf
 end needs no divide and no entry (see `Culling distance`_).
 
@@ -1252,13 +1255,20 @@ depend on the weights are given once.
      - 223 at 6 cycles, 1,338
      - HIT lane turns, CAND writes, result ports
      - 1,344 plus pauses
-   * - Resume turn in commit
-     - Any
+   * - Resumed ray, up to 140 resumes queued
+     - 1, 15
+     - 14 rays, 224
+     - 280
+     - 223
      - None
+     - 503
+   * - Resumed ray, up to 140 resumes queued
+     - 1 to 15, 15
+     - 2 rays, 270
+     - 280
+     - 229
      - None
-     - None
-     - Every cycle with a triangle decision
-     - No bound
+     - 509
 
 The escalation ages in the table are the reset values. Escalation fires in
 normal operation where a weighted share cannot meet the bound by itself.
@@ -1383,9 +1393,9 @@ list drains one job per 6 cycles, and one per 3 cycles once setup has nothing
 to divide. A job's wait counts from the cycle it joins the list to the cycle
 it takes an entry, and it is at most 223 times 6 cycles for the jobs ahead
 and 6 for a free entry, 1,344 cycles. The pauses are the cycles in which leaf
-issue or a resume holds the HIT read lane, those in which commit writes CAND,
-so that an any-hit job at the head cannot read, and those in which every
-entry holds a result that its result port has not taken.
+issue holds the HIT read lane, those in which commit writes CAND or reads it
+for a resume, so that an any-hit job at the head cannot read, and those in
+which every entry holds a result that its result port has not taken.
 
 The row does not close within 511 cycles. It would need at most 84 jobs
 ahead at 6 cycles each, or 168 at 3 cycles, and any ray in flight past
@@ -1394,14 +1404,19 @@ that. For example, with every hit parked on saturated cores the list holds up
 to 111 jobs. Stopping admission while the list is long does not bound it
 either, because the rays already admitted still join.
 
-A resume has no row that closes either. It is decided in a cycle without a
-triangle decision, because both need the HIT write and the step port, and it
-reads HIT on the finish lane and the culling distance in cycles without leaf
-issue's own reads. Leaf issue may send a triangle in every cycle and does not
-leave a cycle for a resume, so the resume's wait has no bound. A bound needs
-the resume to be a path into leaf issue, picked in the wait order of the leaf
-paths and carried down the triangle pipe as an empty issue, so that it takes
-the HIT read, the culling read and the decision stage of its own issue slot.
+A resumed ray is ready from the cycle its resume is matched. It waits in the
+resume queue of ``jrt_resume_ctrl`` and then in its context's leaf list, and
+once picked it goes down the triangle pipe as an issue without a lookup, so
+its HIT read, culling read and decision take the cycles of its own issue
+slot. The queue hands one slot per cycle to the lists when the other leaf
+source is idle and one every other cycle when it is not, so a resume waits
+there up to 2 cycles for each resume ahead of it in the queue's rotation.
+The ray joins its list with the age it has from the match, so the leaf rows
+hold for it as long as it reaches the list within the escalation age, which
+is the case with up to 140 resumes queued. With more, the wait in the queue
+past 280 cycles adds to the row, up to 446 cycles with 224 resumes queued. The wait
+checker times a resumed ray from its match and asserts 511 cycles in every
+top-level test.
 
 A minimum slot quota above the weighted share adds its extra rays to the
 older rays of every row. The held record rows hold only while admission

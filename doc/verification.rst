@@ -40,8 +40,8 @@ on a failure. ``make test`` runs all of them, several at a time.
        finish, park and resume, the divide list under saturated leaf issue
        and with every triangle parking
    * - ``test-commit-bounds``
-     - The ``test-commit`` run with the divide list wait and a resume's wait
-       for the decision stage asserted against 511 cycles (known failing)
+     - The ``test-commit`` run with the divide list wait asserted against 511
+       cycles (known failing)
    * - ``test-leaf-pick``
      - Turns of leaf issue (``jrt_leaf_pick``) between the scheduler's pick,
        fill reissues and held records, with the line queue room back every
@@ -122,7 +122,7 @@ on a failure. ``make test`` runs all of them, several at a time.
        staging pause
    * - ``test-top-parked``, ``test-top-instances``
      - Short runs of ``measure-parked`` and ``measure-instances`` with the
-       wait checker asserting (``test-top-instances`` known failing)
+       wait checker asserting (``test-top-parked`` known failing)
    * - ``test-top-outstanding``
      - AXI_OUTSTANDING under traffic compared exactly with the address
        handshakes less the last responses at the ports (known failing)

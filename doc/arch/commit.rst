@@ -2,9 +2,10 @@ Hit commit
 ~~~~~~~~~~
 
 ``jrt_hit_commit`` takes the triangle pipe's result for one triangle per cycle,
-decides whether it beats the ray's best hit, writes HIT (or CAND for a
-non-opaque winner) and tells the ray buffer what the ray does next. It takes a
-decision in every cycle and never asks leaf issue to wait. Work that outlives
+decides whether it beats the ray's best hit, writes HIT or parks the ray (for
+a non-opaque winner) and tells the ray buffer what the ray does next. It takes
+a decision in every cycle and never asks leaf issue to wait. A resume arrives
+on the same input in the slot of its own leaf issue. Work that outlives
 the decision is of two sorts. A culling refresh at a leaf end runs through a
 fixed pipeline to the done port. A finish or an any-hit record needs three
 divides, so the slot joins the commit divide list and waits there until the
@@ -64,21 +65,29 @@ opaque win.
      - NEXT, with ``improved``
      - none
 
-A resume enters the same decision stage as if it were a triangle that is
-opaque and wins (accept, accept and terminate) or loses (ignore), with the
-CAND record as the candidate. Accept and terminate counts as
-TERMINATE_ON_FIRST_HIT. The ray buffer matches the resume against the slot
-handle, context and tag before it reaches commit.
+A resume decides as if it were a triangle that is opaque and wins (accept,
+accept and terminate) or loses (ignore), with the CAND record as the
+candidate. Accept and terminate counts as TERMINATE_ON_FIRST_HIT. The resume
+control matches the resume against the slot handle, context and tag and puts
+the ray on its context's leaf list, so the resume waits in the leaf wait
+order like any ready ray. Leaf issue sends it down the leaf pipeline without
+a lookup, through the triangle pipe as an item whose result is ignored, and it
+reaches ``s_tri_*`` with ``s_tri_resume`` set, its decision on
+``s_tri_decision``, and the best hit and culling distance read in the cycles
+of its own slot. The compare stages carry it like a triangle, and in the
+cycle before the decision it reads its CAND record, which the decision takes
+in place of the compare's candidate.
 
-A compare result always takes the decision stage. A resume is taken in a cycle
-without one (``s_rsm_ready`` is the inverted compare valid), because both
-need the HIT write and the step port, which carry one record per cycle. Leaf
-issue does not leave such cycles on purpose, so a resume waits for a gap in
-the triangle stream. In the unit testbench with a triangle in every cycle
-that has a free ray, the longest such wait is 1,980 cycles (see
-Verification).
+That CAND read needs a cycle without a CAND write. Commit writes a parking
+candidate to CAND from the compare's verdict in the cycle before its
+decision, rather than from the record registers a cycle after it, so the
+CAND cycle that the resume's own slot leaves free is the one it reads in.
+The park itself (``m_park_valid``) still comes from flops a cycle after the
+decision, and it advances the park sequence and joins the divide list. The
+write enable comes straight from the last stage of the ratio compares, a
+path that has not been synthesized.
 
-The HIT and CAND writes, the step and the record all come from flops, 5
+The HIT write, the park, the step and the record all come from flops, 5
 cycles after the triangle is presented on ``s_tri_*``. The step kinds are 0
 NEXT (next triangle of the leaf), 1 POP (leaf end, no refresh, the ray goes to
 the stack) and 2 WAIT (the ray stays with commit until its work leaves).
@@ -94,7 +103,7 @@ a finish, whose numerators are in HIT, and 1 for an any-hit record, whose
 numerators are in CAND. Two slots can join in one cycle, the decision first
 and then a finishing ray.
 
-A decision joins in the cycle of its HIT or CAND write, one cycle after the
+A decision joins in the cycle of its HIT write or park, one cycle after the
 decision, so the head can be read no earlier than the cycle after the write.
 For example, an opaque winner under TERMINATE_ON_FIRST_HIT decided in cycle
 ``n`` writes HIT and joins in ``n + 1``, can be the head in ``n + 2`` and is
@@ -106,9 +115,9 @@ Jobs and divides
 The start stage takes the head whenever an entry is free and the stage is
 empty or its read goes out in that cycle. The entry is the lowest free one.
 A finish reads HIT on the ray buffer's finish lane (``m_hit_rd_*``), which
-``jrt_finish_ctrl`` shares between commit and resumes in turn and which leaf
-issue's own HIT reads hold off. An any-hit job reads CAND (``m_cand_rd_*``)
-in any cycle in which commit does not write CAND. The record arrives one
+leaf issue's own HIT reads hold off. An any-hit job reads CAND
+(``m_cand_rd_*``) in any cycle in which commit neither writes CAND nor reads
+it for a resume. The record arrives one
 cycle later and fills the entry. A finish whose HIT record is empty becomes a
 MISS and is done at once. Every other job goes into the divide queue, a FIFO
 of entry numbers in start order.
@@ -178,17 +187,20 @@ Checks
 ^^^^^^
 
 ``jrt_hit_commit_chk`` asserts that a decision is taken in every cycle
-(``room_always``), that a resume is taken in every cycle without a compare
-result (``resume_taken_in_gap``) and that the done port never waits
-(``done_never_waits``). On the list it keeps a shadow ring and asserts one job
+(``room_always``), that the done port never waits (``done_never_waits``),
+that a resume is never a candidate (``resume_not_candidate``), that a resume
+finds its slot parked (``resume_of_parked``), that no CAND write meets a
+parked slot (``parked_cand_kept``) and that every CAND write is followed by
+its park two cycles later and every park by its write (``cand_write_parks``,
+``park_written``). On the list it keeps a shadow ring and asserts one job
 per slot (``one_job_per_decision``, ``one_job_per_finish``), start in joining
 order (``list_in_order``, ``list_not_lost``) and that the head starts
 whenever an entry and the start stage are free (``list_head_starts``). It
-also asserts that a job's CAND read never meets a CAND write and that its HIT
+also asserts that a CAND read never meets a CAND write and that a job's HIT
 read never meets a write of its slot. At the end of a simulation it prints
-the longest wait from joining to start per kind, the longest list and the
-longest wait of a resume for its decision cycle as ``commit-list: finish
-max=<cycles> anyhit max=<cycles> length max=<slots> resume max=<cycles>``.
+the longest wait from joining to start per kind and the longest list as
+``commit-list: finish max=<cycles> anyhit max=<cycles> length
+max=<slots>``.
 
 Ports
 ^^^^^
@@ -234,23 +246,11 @@ Ports
      - in
      - 1 each
      - Last triangle of the leaf, best improved earlier in the leaf
-   * - ``s_rsm_valid``, ``s_rsm_ready``
-     - in, out
-     - 1 each
-     - Matched resume
-   * - ``s_rsm_slot``, ``s_rsm_decision``
+   * - ``s_tri_resume``, ``s_tri_decision``
      - in
-     - 8, 2
-     - Slot and decision (0 ignore, 1 accept, 2 accept and terminate)
-   * - ``s_rsm_t`` to ``s_rsm_front``
-     - in
-     - 32 or 1
-     - The CAND record (T, det, U, V, primitive ID, instance ID, front)
-   * - ``s_rsm_best_t``, ``s_rsm_best_det``, ``s_rsm_cull``, ``s_rsm_flags``,
-       ``s_rsm_last``, ``s_rsm_improved``
-     - in
-     - 32, 8 or 1
-     - Ray state as for a triangle, with ``last`` for the parked triangle
+     - 1, 2
+     - The item is a resume, never a candidate, with its decision (0 ignore,
+       1 accept, 2 accept and terminate)
    * - ``s_fin_valid``, ``s_fin_slot``
      - in
      - 1, 8
@@ -266,15 +266,20 @@ Ports
    * - ``m_cand_rd_valid``, ``m_cand_rd_slot``
      - out
      - 1, 8
-     - CAND read of an any-hit job, never in a cycle of ``m_cand_valid``
+     - CAND read of a resume or an any-hit job, never in a cycle of
+       ``m_cand_valid``
    * - ``s_cand_rdata``
      - in
      - 256
      - The CAND record, one cycle after the read
-   * - ``m_hit_valid``, ``m_cand_valid``
+   * - ``m_cand_valid``, ``m_cand_slot``, ``m_cand_record``
+     - out
+     - 1, 8, 193
+     - Write a parking candidate to CAND, a cycle before its decision
+   * - ``m_hit_valid``, ``m_park_valid``
      - out
      - 1 each
-     - Write the record to HIT or to CAND, valid only
+     - Write the record to HIT, or park the ray, valid only
    * - ``m_rec_slot``, ``m_rec_t`` to ``m_rec_front``
      - out
      - 8, 32 or 1
@@ -334,8 +339,10 @@ four leaves of one to eight crafted candidates through the module, with a fixed
 20-cycle path from leaf issue to ``s_tri_valid``, a divider model with random
 acceptance and a latency of 9 to 20 cycles, random ready on the result port
 and on the HIT read lane, random resume decisions and one reset in
-mid-traffic. HIT and CAND are modelled as arrays that commit writes and its
-jobs read back a cycle later, and HIT starts empty for every ray. The
+mid-traffic. A ray whose ANYHIT result has been taken becomes ready again 1
+to 30 cycles later and is issued as a resume in its turn. HIT and CAND are
+modelled as arrays that commit writes and its jobs and resumes read back a
+cycle later, and HIT starts empty for every ray. The
 candidates are small rationals in both signs, some scaled into the subnormal
 or the top exponent range, so equal distances, ``t`` exactly at ``tmin`` and
 ``tmax``, negative ``t`` and empty bests are frequent. Expected wins come from
@@ -343,8 +350,8 @@ exact ``__int128`` cross products in the testbench, and the culling refresh
 from ``cull_bound.h``. The testbench counts the divides and checks that only
 finishes with a hit and any-hit records ask for them, three each.
 
-A second phase of 34 rounds with 160 to 249 rays issues a triangle in every
-cycle that has a free ray while finishes and resumes keep arriving. In every
+A second phase of 34 rounds with 160 to 249 rays issues a triangle or a
+resume in every cycle that has a free ray while finishes keep arriving. In every
 other round half of the rays have a single triangle, in the last two of every
 four rounds finishing rays are held back and let in as bursts (48 cycles in
 256), and in the last of every four the divider model and the result port
@@ -361,20 +368,24 @@ On seed 1 it prints:
 
    * - Figure
      - Value
-   * - Saturated phase, cycles with a triangle
-     - 51,726 of 83,686
+   * - Saturated phase, cycles with a triangle or a resume
+     - 51,986 of 75,030
    * - Longest wait of a finishing ray from joining to its HIT read
-     - 1,542 cycles
-   * - Longest wait of a resume for a cycle without a compare result
-     - 1,980 cycles
+     - 1,121 cycles
+   * - Longest wait of a ready resume for its issue
+     - 194 cycles
    * - Parking phase, triangles won and parked
-     - 9,850 of 9,850, in 50,356 cycles
+     - 10,216 of 10,216, in 52,789 cycles
    * - Longest list wait (checker), finish and any-hit
-     - 1,540 and 1,491 cycles
+     - 1,120 and 996 cycles
    * - Longest list (checker)
-     - 248 slots
+     - 242 slots
+
+The resume's wait in this testbench is that of the testbench's own rotation
+over ready rays. Its bound in the design comes from the leaf wait order and
+is checked at the top level against the wait budget of the interface document.
 
 The testbench also checks ``jrt::compare_ratio`` of the reference model
 against its own exact order. ``make test-commit-sweep`` runs eight more seeds
-and is not part of CI. On seeds 2 to 9 the longest list wait is 1,729 cycles,
-the longest list 247 slots and the longest resume wait 2,060 cycles.
+and is not part of CI. On seeds 2 to 9 the longest list wait is 1,751 cycles
+and the longest list 246 slots.

@@ -199,9 +199,9 @@ under these names:
    * - object-space
      - ``wait-check: path=object``, else ``object queue`` in the
        ``bound-check`` line of the setup row
-   * - finish, any-hit, resume
-     - ``commit-list: finish``, ``anyhit`` and ``resume`` (``commit-turn``
-       before the divide list)
+   * - finish, any-hit
+     - ``commit-list: finish`` and ``anyhit`` (``commit-turn`` before the
+       divide list)
 
 A case passes only when no path, commit's divide list included, waits past
 511 cycles. A path that no line reports is printed as not reported. The case
@@ -230,8 +230,8 @@ saturated cores, each with a soup of 96 triangles in leaves of four. Every ray
 is FORCE_NON_OPAQUE and aimed at a triangle, and every candidate is answered
 with ignore, so every hit parks and the ray walks on. After 10,000 cycles of
 warm-up it measures 30,000 cycles and prints the leaf and box issues per
-cycle, the ANYHIT records, and the largest wait per path with the finish and
-resume waits of the commit checker. It passes when no wait passes 511
+cycle, the ANYHIT records, and the largest wait per path, resumed rays among
+the leaf rays, with the finish and any-hit waits of the commit checker. It passes when no wait passes 511
 cycles. ``make test-top-parked`` runs it in CI with the wait checker asserting,
 over 10,000 cycles after 5,000 of warm-up.
 

@@ -101,7 +101,7 @@ cycle returns the old value.
    * - Ray flags
      - 49:42
      - Admission
-     - Leaf issue, park
+     - Leaf issue
      - \-
    * - Instance mask
      - 57:50
@@ -121,12 +121,12 @@ cycle returns the old value.
    * - Next code
      - 94:91
      - Admission, box writeback, pop, instance entry
-     - Leaf issue, park
+     - Leaf issue
      - \-
    * - Leaf position (next triangle)
      - 97:95
      - Admission, box writeback, pop, leaf step, instance entry
-     - Leaf issue, leaf step, park
+     - Leaf issue, leaf step
      - \-
    * - BLAS base (address bits 47:6)
      - 139:98

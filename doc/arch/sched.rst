@@ -158,6 +158,13 @@ deficit on its charge port. The compare adds an age comparator and a
 three-way select between the scheduler's candidate and its pick ready, a path
 that has not been synthesized at the top level.
 
+A resumed ray is a leaf ray like any other. The resume control hands matched
+resumes from its slot queue to the leaf lists on a second skid source, so the
+ray joins its context's list, is picked by weight or by escalation and comes
+out of its context's deficit. At issue, leaf control sees the slot marked as
+resumed and sends the ray down the leaf pipeline without a lookup, so its HIT
+read, culling read and commit decision use the cycles of its own slot.
+
 Setup has a pause of its own. Setup control feeds ``jrt_setup`` from two
 queues, the four-entry world queue of picked rays and the four-entry object
 queue of rays returned by the instance step, and the setup scheduler picks
@@ -182,7 +189,8 @@ Wait checker
 ``jrt_wait_chk`` is bound to ``jrt_top`` and runs in every top-level test. It
 keeps a start cycle per slot and list family. A ray starts its wait when it is
 handed to a family (a skid buffer, the priority lane, a slot queue in front of
-the lists, or the reissue queue) and stops it when it issues, which is the
+the lists, or the reissue queue), and a resumed ray when its resume is
+matched, and stops it when it issues, which is the
 scheduler's taken pick or, for a reissued ray, its lookup less the three
 cycles from the turn to the lookup. A ray that comes back from its lookup
 with RETRY keeps its start cycle. An instance record that leaf control holds

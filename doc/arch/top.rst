@@ -35,12 +35,12 @@ list, commit, or a result list.
    * - ``jrt_pop_ctrl``
      - Pop queue, stack pops and the routing of their results
    * - ``jrt_finish_ctrl``
-     - Resumes toward commit (HIT and CAND reads), the turns of the HIT
-       finish lane between resumes and commit's finish jobs, the end queue of
-       rays that finish without commit, and the merge into ``jrt_result``
+     - The end queue of rays that finish without commit, and the merge into
+       ``jrt_result``
    * - ``jrt_resume_ctrl``
      - Parked rays, resume matching, RESUME_DROPS events, the resume queue
-       and the ABORTED end of parked rays of a stopped context
+       toward the leaf lists, the resumed slots and their decisions, and the
+       ABORTED end of parked rays of a stopped context
    * - ``jrt_slot_queue``
      - The slot queue used by all of the above
 

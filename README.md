@@ -360,10 +360,12 @@ reason.
   flight past setup may join it, and it drains one job per 6 cycles while
   setup is busy and one per 3 cycles while setup is idle, so its row of the
   wait budget (1,344 cycles plus pauses) closes only with at most 84 jobs
-  ahead, while 224 slots allow 223. With every hit parked the list reaches 111 jobs and a job
-  waits up to 402 cycles (`make test-top-parked`), and `make test-commit-bounds` (listed
-  in `dv/known_failing.txt`), where 200 to 250 rays park at once with no
-  admission in front, fails with 248 jobs and 1,540 cycles. Stopping
+  ahead, while 224 slots allow 223. With every hit parked the list reaches
+  193 jobs and a job waits up to 874 cycles, so `make test-top-parked` fails. It gave 530 cycles
+  and 130 jobs at commit 633ec08, before resumed rays came through leaf
+  issue and took less time to come back. `make test-commit-bounds`, where 200
+  to 250 rays park at once with no admission in front, fails with 242 jobs
+  and 1,120 cycles. Both are listed in `dv/known_failing.txt`. Stopping
   admission from 24 jobs on the list until it fell below 8 was tried. It cut
   the finishing wait of `make measure-wait` with weights 15, 15, 15 and 1
   from 591 to 149 cycles and that of `make test-top-parked` from 402 to 380,
@@ -372,17 +374,15 @@ reason.
   rate fell to 0.732 box-node tests per cycle against 0.8, so it is not in
   the RTL. A result port that stops taking results keeps entries busy and
   stops the list for every context.
-- A resume is decided only in a cycle without a triangle decision, because
-  both use the HIT write and the step port, and it reads HIT and the culling
-  distance only in cycles without leaf issue's own reads. Leaf issue may send
-  a triangle in every cycle, so with a triangle in every cycle that has a free
-  ray a resume waits up to 1,980 cycles (`make test-commit`), and `make
-  test-commit-bounds` fails on it. No bound is stated. A short queue of
-  deferred triangle decisions in commit, which let a resume go first, left
-  the wait at 1,957 cycles, because the queue stays full while a triangle
-  comes in every cycle. A bound needs the resume to be one of the paths into
-  leaf issue, so that its HIT read, culling read and decision use an issue
-  slot of its own, and leaf issue has no such path.
+- A resumed ray waits in the resume queue before it joins its leaf list with
+  the age it has from the match, and the queue hands on one resume at least
+  every other cycle. The leaf rows of the wait budget hold for a resume while
+  at most 140 resumes are queued. With more, its wait in the queue past the
+  leaf escalation age adds to the row, up to 446 cycles with 224 resumes
+  queued, so the 511-cycle bound is not shown for that case (see the wait
+  budget in `doc/interface.rst`). Commit's CAND write enable and its job's
+  CAND read now come straight from the last stage of the ratio compares,
+  which has not been synthesized.
 - A context's miss-wait list is served from its head. A head waiting for a
   way holds back the rays behind it, and only the head is compared with the
   MSHRs for a line that went pending. Across contexts, waiters are woken in
