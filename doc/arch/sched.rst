@@ -219,6 +219,7 @@ measurements read:
    wait-check: list=setup max=<cycles> issued=<count>
    wait-check: list=box max=<cycles> issued=<count>
    wait-check: list=leaf max=<cycles> issued=<count>
+   wait-check: resumed max=<cycles> issued=<count>
    wait-check: deep max=<cycles> issued=<count> staged=<cycles>
    wait-check: escalations=<count>
    wait-check: escalations pipe=<setup|box|leaf> ctx=<n> count=<count>
@@ -230,7 +231,9 @@ and its counts add up to the total above. An escalated box reissue counts in
 the box pipeline, and a leaf escalation of any path in the leaf pipeline. The
 four path lines are always printed. They give the largest wait and the issues
 of the box and leaf reissue queues, the held instance records and the
-object-space queue, each of which is also in its family's figures. The deep
+object-space queue, each of which is also in its family's figures. The
+resumed line gives the largest wait of resumed rays from their match to
+their leaf issue, which are also in the leaf figures. The deep
 line gives the largest wait of rays picked from a deep list, which
 are also in the box figures, and the ray-cycles left out while a context's
 blocks were all staged. A ray still waiting at the end counts with its age so far. With

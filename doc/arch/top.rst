@@ -161,7 +161,7 @@ escalation. WTRI or OTRI and the ray's tmin are read as a triangle leaves the
 line queue, and it enters the tri pipe one cycle later.
 
 The tri pipe tag carries the slot, the last-triangle and improved flags,
-tmin, the instance ID and the ray flags. Seventeen cycles later the control
+tmin, the instance ID, the ray flags and a resume flag. Seventeen cycles later the control
 reads the ray's best hit from HIT, so that the record arrives at commit with
 the tri pipe result. Commit's step NEXT sends the ray back to its leaf list on
 the priority lane with its leaf index advanced and its improved flag stored,
@@ -254,7 +254,7 @@ groups it reads, with zeros elsewhere.
    * - Resume match
      - Tag, park sequence
    * - Park
-     - Context, ray flags, next code, leaf position
+     - Context
 
 ``jrt_top_chk`` asserts that no unit's mask names a group its lane is not
 wired to (``ctl_lane_fields_wired``) and that every control write other than
@@ -275,8 +275,8 @@ Finish and results
 
 A pop that finds the stack empty puts the ray on commit's divide list. When
 its job starts, commit reads HIT on the finish lane, divides t, u and v for a
-hit and answers with HIT or MISS. The finish control gives the lane to commit
-and to resumes in turn, and leaf issue's own HIT reads come first. Rays that end without commit
+hit and answers with HIT or MISS. Leaf issue's own HIT reads come first on
+that lane. Rays that end without commit
 (MEM_ERROR from the cache's fail port, ABORTED, STACK_OVERFLOW and
 BVH_ERROR) wait on the end queue with their status. Commit's results and the
 end queue take turns into ``jrt_result``, which releases the slot once the
@@ -285,23 +285,25 @@ final record is in its port queue.
 Any-hit and resumes
 ^^^^^^^^^^^^^^^^^^^
 
-When commit writes a non-opaque winner to CAND, the park advances the slot's
-park sequence and the resume control keeps what the resume will need: the
-context, whether the parked triangle is the last of its leaf, the ray's
-improved flag and TERMINATE_ON_FIRST_HIT. The ray counts as parked only once
+When a non-opaque winner parks its ray, commit has written it to CAND a cycle
+before the decision, the park advances the slot's park sequence and the
+resume control keeps the ray's context. The ray counts as parked only once
 its ANYHIT record has left commit for the result unit, because until then
 commit still owns a job for it.
 
 A resume is matched in the cycle it is taken, against the parked flag, the
 context, the park sequence and the tag of the slot, and the resume port is
 ready in every cycle outside reset. A matched resume clears the parked flag at
-once, so a second resume for the same handle is dropped, and puts the ray on
-the resume queue. A resume that does not match, or carries decision 3, pulses
-``rsm_drop`` for the context named in it. The finish control reads HIT and
-CAND for a queued resume, the CAND read waiting for a cycle in which commit
-neither writes CAND nor reads it for an any-hit job. It then waits for a cycle in which the tri pipe has no
-result, borrows the leaf port of the culling distance array, and hands the
-resume to commit, which takes it in a cycle without a compare result.
+once, so a second resume for the same handle is dropped, keeps the decision
+and marks the slot as resumed, and puts the ray on the resume queue. A
+resume that does not match, or carries decision 3, pulses ``rsm_drop`` for
+the context named in it. The resume queue hands the ray to its context's leaf
+list on the second skid source, with the age it has from the match. When
+leaf issue picks a resumed slot, it clears the mark and sends the ray down
+the leaf pipeline without a lookup and through the tri pipe like a triangle.
+Its best hit and culling distance are read where a triangle's would be, and
+commit reads its CAND record in the cycle before its decision and decides it
+with the kept decision.
 
 Parked rays of a context in ERROR or RESETTING end with ABORTED, one per
 cycle, in a cycle with no matched resume.

@@ -168,6 +168,11 @@ module jrt_wait_chk (
   reg [NUM_SLOTS-1:0] reissue_wait_reg;
   reg [`JRT_NUM_CTX-1:0] ctx_reserving;
 
+  // Resumed rays among the leaf waits
+  reg [NUM_SLOTS-1:0] resumed_reg;
+  reg [31:0] resumed_max_reg;
+  reg [63:0] resumed_issued_reg;
+
   // A deep ray is not ready while its context may not reserve and every block
   // the context holds is a staged spill on its way to memory. A block that is
   // only reserved is a pause, so its cycles count.
@@ -186,6 +191,9 @@ module jrt_wait_chk (
     timed_reg = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
     flight_reg = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
     reissue_wait_reg = {NUM_SLOTS{1'b0}};
+    resumed_reg = {NUM_SLOTS{1'b0}};
+    resumed_max_reg = 32'd0;
+    resumed_issued_reg = 64'd0;
   end
 
   function [31:0] wait_of;
@@ -346,6 +354,7 @@ module jrt_wait_chk (
       timed_reg  = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
       flight_reg = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
       reissue_wait_reg = {NUM_SLOTS{1'b0}};
+      resumed_reg = {NUM_SLOTS{1'b0}};
     end else begin
       cycle_reg <= cycle_reg + 32'd1;
 
@@ -406,6 +415,11 @@ module jrt_wait_chk (
         issue(BOX, box_look_slot, box_reissue_wait);
         reissue_wait_reg[box_look_slot] = 1'b0;
       end
+      if (leaf_issue_valid && resumed_reg[leaf_issue_slot]) begin
+        if (leaf_wait > resumed_max_reg) resumed_max_reg = leaf_wait;
+        resumed_issued_reg = resumed_issued_reg + 1;
+        resumed_reg[leaf_issue_slot] = 1'b0;
+      end
       if (leaf_issue_valid) issue(LEAF, leaf_issue_slot, leaf_wait);
       if (leaf_reissue_issue) issue(LEAF, leaf_look_slot, leaf_reissue_wait);
       if (leaf_hold_issue_valid) issue(LEAF, leaf_hold_issue_slot, leaf_hold_wait);
@@ -430,7 +444,10 @@ module jrt_wait_chk (
       if (leaf_retry_valid) resume(LEAF, leaf_retry_slot);
 
       // A resumed ray is ready from the cycle its resume is matched
-      if (leaf_resume_valid) enter(LEAF, leaf_resume_slot);
+      if (leaf_resume_valid) begin
+        enter(LEAF, leaf_resume_slot);
+        resumed_reg[leaf_resume_slot] = 1'b1;
+      end
 
       // A held instance record has issued its lookup and now waits for the
       // instance step, which is a wait of its own
@@ -524,6 +541,7 @@ module jrt_wait_chk (
     $display("wait-check: list=setup max=%0d issued=%0d", max_wait_reg[SETUP], issued_reg[SETUP]);
     $display("wait-check: list=box max=%0d issued=%0d", max_wait_reg[BOX], issued_reg[BOX]);
     $display("wait-check: list=leaf max=%0d issued=%0d", max_wait_reg[LEAF], issued_reg[LEAF]);
+    $display("wait-check: resumed max=%0d issued=%0d", resumed_max_reg, resumed_issued_reg);
     $display("wait-check: deep max=%0d issued=%0d staged=%0d", deep_max_reg, deep_issued_reg,
              staged_cycles_reg);
     $display("wait-check: escalations=%0d", escalations_reg);
