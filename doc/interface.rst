@@ -1416,7 +1416,8 @@ hold for it as long as it reaches the list within the escalation age, which
 is the case with up to 140 resumes queued. With more, the wait in the queue
 past 280 cycles adds to the row, up to 446 cycles with 224 resumes queued. The wait
 checker times a resumed ray from its match and asserts 511 cycles in every
-top-level test.
+top-level test. The longest wait of a resumed ray is 224 cycles in ``make
+test-top-parked`` and 71 in ``make test-top-resume``.
 
 A minimum slot quota above the weighted share adds its extra rays to the
 older rays of every row. The held record rows hold only while admission

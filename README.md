@@ -294,16 +294,16 @@ commit given; `doc/arch/measure.rst` explains each figure):
 
 | Target | Figure | Required | Make target | Commit |
 |---|---|---|---|---|
-| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.878 box-node tests per cycle, divider utilization 0.79, miss rate 0.0034 | at least 0.8 | `make measure-throughput` | 72597e5 |
-| Throughput on the 4,096-triangle grid (not judged) | 0.886 box-node tests per cycle, 5.92 divides per ray | none | `make measure-throughput` | 72597e5 |
+| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.875 box-node tests per cycle, divider utilization 0.79, miss rate 0.0034 | at least 0.8 | `make measure-throughput` | e2a9fb7 |
+| Throughput on the 4,096-triangle grid (not judged) | 0.882 box-node tests per cycle, 5.92 divides per ray | none | `make measure-throughput` | e2a9fb7 |
 | Fair sharing, 10,000-cycle windows, layered chain scenes of about 23 box steps per ray, box pipe at 1.000 issues per cycle | largest deviation 0.06% of the share with weights 1, 2, 3, 6, 0.00% with 1, 15 and 0.32% with 15, 15, 15, 1 | within 5% | `make measure-fairness` | 72597e5 |
 | Fair sharing, sixteen contexts at weights 1 to 15 and 15, same scenes | largest deviation 2.81% of the share, every context with a ray in the block in every measured cycle | within 5% | `make measure-fairness` | 72597e5 |
 | Isolation, victim on disjoint ways against three aggressors | 96.7% to 103.1% of its solo rate in every case inside its weighted share, 100.0% against aggressors that miss on 54% of lookups | at least 90% | `make measure-isolation` | 72597e5 |
 | Bounded wait, weights 15, 15, 15 and 1 | largest waits 262, 241 and 22 cycles (setup, box, leaf), commit's divide list 591 (missed), reissue and held paths not reported | 511 cycles | `make measure-wait` | 72597e5 |
 | Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 76 and 21 cycles (setup, box, leaf), commit 2, no escalation, reissue and held paths not reported | 511 cycles | `make measure-wait` | 72597e5 |
 | Bounded wait, sixteen contexts at weights 1 to 15 and 15 | largest waits 60, 25 and 20 cycles (setup, box, leaf), commit 2, no escalation, reissue and held paths not reported | 511 cycles | `make measure-wait` | 72597e5 |
-| Bounded wait, every hit parked (short run in CI) | largest waits 73, 145 and 83 cycles (setup, box, leaf), commit's divide list 402, 0.623 leaf issues per cycle | 511 cycles | `make test-top-parked` | f33a315 |
-| Bounded wait, every ray enters two instances (short run in CI) | largest waits 264, 13 and 348 cycles (setup, box, leaf), held records 348, object-space queue 13 | 511 cycles | `make test-top-instances` | f33a315 |
+| Bounded wait, every hit parked (short run in CI) | largest waits 102, 119 and 266 cycles (setup, box, leaf), resumed rays 224, commit's divide list 874 (missed), 0.729 leaf issues per cycle with resumes | 511 cycles | `make test-top-parked` | 50b1d72 |
+| Bounded wait, every ray enters two instances (short run in CI) | largest waits 264, 11 and 299 cycles (setup, box, leaf), held records 299, object-space queue 12 | 511 cycles | `make test-top-instances` | 50b1d72 |
 
 ## Known issues
 
