@@ -40,8 +40,8 @@ on a failure. ``make test`` runs all of them, several at a time.
        finish, park and resume, the divide list under saturated leaf issue
        and with every triangle parking
    * - ``test-commit-bounds``
-     - The ``test-commit`` run with the divide list wait and a resume's wait
-       for the decision stage asserted against 511 cycles (known failing)
+     - The ``test-commit`` run with the divide list wait asserted against 511
+       cycles (known failing)
    * - ``test-leaf-pick``
      - Turns of leaf issue (``jrt_leaf_pick``) between the scheduler's pick,
        fill reissues and held records, with the line queue room back every
@@ -122,8 +122,8 @@ on a failure. ``make test`` runs all of them, several at a time.
        staging pause
    * - ``test-top-parked``, ``test-top-instances``
      - Short runs of ``measure-parked`` and ``measure-instances`` with the
-       wait checker asserting. ``test-top-parked`` fails on commit 633ec08,
-       where commit's divide list holds a job for up to 532 cycles
+       wait checker asserting. ``test-top-parked`` is known
+       failing, because commit's divide list holds a job for up to 874 cycles
    * - ``test-top-counters``, ``test-top-outstanding``
      - Every per-context counter and occupancy register read under traffic
        against the counts at the ports before the read's access cycle, and

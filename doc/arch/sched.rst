@@ -173,6 +173,13 @@ the first is 1.5 ns of logic between two registers of leaf control, and the
 second is 0.8 ns of logic ahead of the leaf scheduler's dequeue, which has
 no figure there yet.
 
+A resumed ray is a leaf ray like any other. The resume control hands matched
+resumes from its slot queue to the leaf lists on a second skid source, so the
+ray joins its context's list, is picked by weight or by escalation and comes
+out of its context's deficit. At issue, leaf control sees the slot marked as
+resumed and sends the ray down the leaf pipeline without a lookup, so its HIT
+read, culling read and commit decision use the cycles of its own slot.
+
 Setup has a pause of its own. Setup control feeds ``jrt_setup`` from two
 queues, the four-entry world queue of picked rays and the four-entry object
 queue of rays returned by the instance step, and the setup scheduler picks
@@ -197,7 +204,8 @@ Wait checker
 ``jrt_wait_chk`` is bound to ``jrt_top`` and runs in every top-level test. It
 keeps a start cycle per slot and list family. A ray starts its wait when it is
 handed to a family (a skid buffer, the priority lane, a slot queue in front of
-the lists, or the reissue queue) and stops it when it issues, which is the
+the lists, or the reissue queue), and a resumed ray when its resume is
+matched, and stops it when it issues, which is the
 scheduler's taken pick or, for a reissued ray, its lookup less the three
 cycles from the turn to the lookup. A ray that comes back from its lookup
 with RETRY keeps its start cycle. An instance record that leaf control holds
@@ -226,6 +234,7 @@ measurements read:
    wait-check: list=setup max=<cycles> issued=<count>
    wait-check: list=box max=<cycles> issued=<count>
    wait-check: list=leaf max=<cycles> issued=<count>
+   wait-check: resumed max=<cycles> issued=<count>
    wait-check: deep max=<cycles> issued=<count> staged=<cycles>
    wait-check: escalations=<count>
    wait-check: escalations pipe=<setup|box|leaf> ctx=<n> count=<count>
@@ -237,7 +246,9 @@ and its counts add up to the total above. An escalated box reissue counts in
 the box pipeline, and a leaf escalation of any path in the leaf pipeline. The
 four path lines are always printed. They give the largest wait and the issues
 of the box and leaf reissue queues, the held instance records and the
-object-space queue, each of which is also in its family's figures. The deep
+object-space queue, each of which is also in its family's figures. The
+resumed line gives the largest wait of resumed rays from their match to
+their leaf issue, which are also in the leaf figures. The deep
 line gives the largest wait of rays picked from a deep list, which
 are also in the box figures, and the ray-cycles left out while a context's
 blocks were all staged. A ray still waiting at the end counts with its age so far. With

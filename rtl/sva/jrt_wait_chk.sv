@@ -47,6 +47,8 @@ module jrt_wait_chk (
     input [`JRT_SLOT_W-1:0] leaf_pop_slot,
     input                   leaf_retry_valid,
     input [`JRT_SLOT_W-1:0] leaf_retry_slot,
+    input                   leaf_resume_valid,
+    input [`JRT_SLOT_W-1:0] leaf_resume_slot,
     input                   leaf_reissue_valid,
     input                   leaf_issue_valid,
     input [`JRT_SLOT_W-1:0] leaf_issue_slot,
@@ -166,6 +168,11 @@ module jrt_wait_chk (
   reg [NUM_SLOTS-1:0] reissue_wait_reg;
   reg [`JRT_NUM_CTX-1:0] ctx_reserving;
 
+  // Resumed rays among the leaf waits
+  reg [NUM_SLOTS-1:0] resumed_reg;
+  reg [31:0] resumed_max_reg;
+  reg [63:0] resumed_issued_reg;
+
   // A deep ray is not ready while its context may not reserve and every block
   // the context holds is a staged spill on its way to memory. A block that is
   // only reserved is a pause, so its cycles count.
@@ -184,6 +191,9 @@ module jrt_wait_chk (
     timed_reg = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
     flight_reg = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
     reissue_wait_reg = {NUM_SLOTS{1'b0}};
+    resumed_reg = {NUM_SLOTS{1'b0}};
+    resumed_max_reg = 32'd0;
+    resumed_issued_reg = 64'd0;
   end
 
   function [31:0] wait_of;
@@ -344,6 +354,7 @@ module jrt_wait_chk (
       timed_reg  = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
       flight_reg = {(NUM_LISTS * NUM_SLOTS) {1'b0}};
       reissue_wait_reg = {NUM_SLOTS{1'b0}};
+      resumed_reg = {NUM_SLOTS{1'b0}};
     end else begin
       cycle_reg <= cycle_reg + 32'd1;
 
@@ -404,6 +415,11 @@ module jrt_wait_chk (
         issue(BOX, box_look_slot, box_reissue_wait);
         reissue_wait_reg[box_look_slot] = 1'b0;
       end
+      if (leaf_issue_valid && resumed_reg[leaf_issue_slot]) begin
+        if (leaf_wait > resumed_max_reg) resumed_max_reg = leaf_wait;
+        resumed_issued_reg = resumed_issued_reg + 1;
+        resumed_reg[leaf_issue_slot] = 1'b0;
+      end
       if (leaf_issue_valid) issue(LEAF, leaf_issue_slot, leaf_wait);
       if (leaf_reissue_issue) issue(LEAF, leaf_look_slot, leaf_reissue_wait);
       if (leaf_hold_issue_valid) issue(LEAF, leaf_hold_issue_slot, leaf_hold_wait);
@@ -426,6 +442,12 @@ module jrt_wait_chk (
       if (leaf_replay_valid || leaf_reissue_valid) enter(LEAF, replay_slot);
       if (leaf_pop_valid) enter(LEAF, leaf_pop_slot);
       if (leaf_retry_valid) resume(LEAF, leaf_retry_slot);
+
+      // A resumed ray is ready from the cycle its resume is matched
+      if (leaf_resume_valid) begin
+        enter(LEAF, leaf_resume_slot);
+        resumed_reg[leaf_resume_slot] = 1'b1;
+      end
 
       // A held instance record has issued its lookup and now waits for the
       // instance step, which is a wait of its own
@@ -519,6 +541,7 @@ module jrt_wait_chk (
     $display("wait-check: list=setup max=%0d issued=%0d", max_wait_reg[SETUP], issued_reg[SETUP]);
     $display("wait-check: list=box max=%0d issued=%0d", max_wait_reg[BOX], issued_reg[BOX]);
     $display("wait-check: list=leaf max=%0d issued=%0d", max_wait_reg[LEAF], issued_reg[LEAF]);
+    $display("wait-check: resumed max=%0d issued=%0d", resumed_max_reg, resumed_issued_reg);
     $display("wait-check: deep max=%0d issued=%0d staged=%0d", deep_max_reg, deep_issued_reg,
              staged_cycles_reg);
     $display("wait-check: escalations=%0d", escalations_reg);
@@ -876,6 +899,7 @@ module jrt_wait_chk (
       if (leaf_box_valid) retry_back_reg[leaf_box_slot] <= 1'b0;
       if (leaf_replay_valid || leaf_reissue_valid) retry_back_reg[replay_slot] <= 1'b0;
       if (leaf_pop_valid) retry_back_reg[leaf_pop_slot] <= 1'b0;
+      if (leaf_resume_valid) retry_back_reg[leaf_resume_slot] <= 1'b0;
       if (leaf_hold_valid) retry_back_reg[leaf_hold_slot] <= 1'b0;
       if (admit_valid) retry_back_reg[admit_slot] <= 1'b0;
       if (leaf_retry_valid) retry_back_reg[leaf_retry_slot] <= 1'b1;
@@ -1165,6 +1189,8 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .leaf_pop_slot        (pop_leaf_slot),
     .leaf_retry_valid     (leaf_retry_valid),
     .leaf_retry_slot      (leaf_retry_slot),
+    .leaf_resume_valid    (u_resume_ctrl.resume),
+    .leaf_resume_slot     (u_resume_ctrl.r_slot),
     .leaf_reissue_valid   (replay_valid && replay_leaf && replay_chained),
     .leaf_issue_valid     (leaf_pick_valid && leaf_pick_ready),
     .leaf_issue_slot      (leaf_pick_slot),
@@ -1215,7 +1241,7 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .fill_drop_tracker    (u_stack.u_spill.ret_trk),
     .land_done            (u_stack.land_done),
     .land_tracker         (u_stack.u_spill.land_trk_reg),
-    .park_valid           (cand_valid),
+    .park_valid           (park_valid),
     .park_slot            (rec_slot),
     .anyhit_valid         (com_valid && com_ready && com_status == `JRT_ST_ANYHIT),
     .anyhit_slot          (com_slot),

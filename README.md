@@ -354,7 +354,7 @@ and the runs of that commit used its RTL with the second port removed
 | Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 56 and 17 cycles (setup, box, leaf), reissue paths 3 and 2, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | 8a948b1 |
 | Bounded wait, sixteen contexts at weights 1 to 15 and 15 | largest waits 60, 25 and 16 cycles (setup, box, leaf), reissue paths 4 and 3, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | 8a948b1 |
 | Bounded wait, every hit parked, weights 1, 2, 3 and 6 | largest waits 70, 126 and 86 cycles (setup, box, leaf), reissue paths 3 and 2, commit's divide list 530 (finish) and 532 (any-hit), 130 jobs on the list, 0.622 leaf issues per cycle | 511 cycles | miss (commit's divide list) | `make measure-parked` | 8a948b1 |
-| Bounded wait, every hit parked (short run in CI) | the same waits as the full run, commit's divide list 530 and 532, 0.623 leaf issues per cycle | 511 cycles | miss (commit's divide list) | `make test-top-parked` | 8a948b1 |
+| Bounded wait, every hit parked (short run in CI) | largest waits 102, 119 and 266 cycles (setup, box, leaf), resumed rays 224, commit's divide list 874 (missed), 0.729 leaf issues per cycle with resumes | 511 cycles | miss (commit's divide list) | `make test-top-parked` | 50b1d72 |
 | Bounded wait, every ray enters two instances, weights 1 and 15 | largest waits 264, 16 and 299 cycles (setup, box, leaf), held records 299, object-space queue 14, reissue paths 4 and 9, commit 13 | 511 cycles | pass | `make measure-instances` | 8a948b1 |
 | Bounded wait, every ray enters two instances (short run in CI) | largest waits 264, 11 and 299 cycles (setup, box, leaf), held records 299, object-space queue 12 | 511 cycles | pass | `make test-top-instances` | 8a948b1 |
 
@@ -415,10 +415,11 @@ reason.
   setup is busy and one per 3 cycles while setup is idle, so its row of the
   wait budget (1,344 cycles plus pauses) closes only with at most 84 jobs
   ahead, while 224 slots allow 223. With every hit parked the list reaches
-  130 jobs and a job waits up to 532 cycles on commit 8a948b1 (`make
-  test-top-parked`, see below), and `make test-commit-bounds` (listed in
-  `dv/known_failing.txt`), where 200 to 250 rays park at once with no
-  admission in front, fails with 248 jobs and 1,540 cycles. Stopping
+  193 jobs and a job waits up to 874 cycles, so `make test-top-parked`
+  fails. It gave 530 cycles and 130 jobs at commit 633ec08, before resumed rays came through leaf
+  issue and took less time to come back. `make test-commit-bounds`, where 200
+  to 250 rays park at once with no admission in front, fails with 242 jobs
+  and 1,120 cycles. Both are listed in `dv/known_failing.txt`. Stopping
   admission from 24 jobs on the list until it fell below 8 was tried. It cut
   the finishing wait of `make measure-wait` with weights 15, 15, 15 and 1
   from 591 to 149 cycles and that of `make test-top-parked` from 402 to 380,
@@ -429,17 +430,15 @@ reason.
   on the list and a finishing wait of 1,736 cycles on the sphere and 1,479
   on the grid, which that target does not judge. A result port that stops
   taking results keeps entries busy and stops the list for every context.
-- A resume is decided only in a cycle without a triangle decision, because
-  both use the HIT write and the step port, and it reads HIT and the culling
-  distance only in cycles without leaf issue's own reads. Leaf issue may send
-  a triangle in every cycle, so with a triangle in every cycle that has a free
-  ray a resume waits up to 1,980 cycles (`make test-commit`), and `make
-  test-commit-bounds` fails on it. No bound is stated. A short queue of
-  deferred triangle decisions in commit, which let a resume go first, left
-  the wait at 1,957 cycles, because the queue stays full while a triangle
-  comes in every cycle. A bound needs the resume to be one of the paths into
-  leaf issue, so that its HIT read, culling read and decision use an issue
-  slot of its own, and leaf issue has no such path.
+- A resumed ray waits in the resume queue before it joins its leaf list with
+  the age it has from the match, and the queue hands on one resume at least
+  every other cycle. The leaf rows of the wait budget hold for a resume while
+  at most 140 resumes are queued. With more, its wait in the queue past the
+  leaf escalation age adds to the row, up to 446 cycles with 224 resumes
+  queued, so the 511-cycle bound is not shown for that case (see the wait
+  budget in `doc/interface.rst`). Commit's CAND write enable and its job's
+  CAND read now come straight from the last stage of the ratio compares,
+  which has not been synthesized.
 - A context's miss-wait list is served from its head. A head waiting for a
   way holds back the rays behind it, and only the head is compared with the
   MSHRs for a line that went pending. Across contexts, waiters are woken in
@@ -504,15 +503,13 @@ reason.
   the row took the divider's rate of one divide per cycle), which is itself
   past the bound (see the divide list above). The measurements judge every
   path, commit's divide list included, against 511 cycles.
-- `make test-top-parked` fails on commit 8a948b1, and so does `make
-  measure-parked`. Commit's divide list holds a parked ray's any-hit job
-  for 532 cycles and a finishing ray for 530 (seed 37, 130 jobs on the
-  list), against the 511-cycle bound that both targets judge. Run with
-  `+stated_bounds`, the full case fails only `commit_list_row_511`, in 7
-  takes from 515 to 532 cycles (slot 164 at 532). The short run passed with
-  377 and 402 cycles on commit d47647f and fails from commit 3fe4d44 on,
-  which returns a leaf RETRY to the front of its list with its age. Every
-  scheduler path stays within 126 cycles in both runs.
+- `make test-top-parked` (listed in `dv/known_failing.txt`) and `make
+  measure-parked` miss the bound on commit's divide list. The short run
+  passed with 377 and 402 cycles on commit d47647f, failed with 530 and 532
+  (seed 37, 130 jobs, `commit_list_row_511` only) from commit 3fe4d44 on,
+  which returns a leaf RETRY to the front of its list with its age, and
+  waits 874 cycles with 193 jobs since resumed rays come back through leaf
+  issue (commit 50b1d72). Every scheduler path stays within 266 cycles.
 - `make test-top-sweep` was run on seeds 101 and 102, on the RTL before the
   wait-order change, and 4 of 32 and 5 of 34 runs pass. Every run with leaf
   traffic fails `leaf_line_queue_pause` (see above). The 511-cycle bound
