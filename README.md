@@ -574,7 +574,11 @@ reason.
   older than the object-space head goes first, so the instance queue stays
   full for longer. At the reset ages this needs world setups to escalate,
   which sixteen busy contexts or a long run of object-space setups can cause.
-  On its own seed 25, `make test-top-counters` reaches 18 cycles.
+  On its own seed 25, `make test-top-counters` reached 18 cycles before
+  resumed rays came through leaf issue, and on commit 1730c71 it fails the
+  same way with 23 cycles at cycle 11,622, so the full-length counters test
+  does not pass on this release. Its short form in `make test-top` and
+  `make test-top-outstanding` pass.
 - A retried chained ray joins the tail of its box or deep list with its own
   age, so that list is not strictly in ready order until it drains. Rays
   picked from a list and retried go back in front of it.
