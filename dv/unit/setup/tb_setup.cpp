@@ -82,6 +82,21 @@ int main(int argc, char **argv) {
     rays.push_back(r);
   }
 
+  // Every request vector of the entry pick: the lowest free entry
+  int pick_errors = 0;
+  for (uint32_t request = 0; request < 256; ++request) {
+    dut->s_pick_request = request;
+    dut->eval();
+    bool found = request != 0;
+    uint32_t lowest = found ? uint32_t(__builtin_ctz(request)) : 0;
+    bool ok = dut->m_pick_found == found && (!found || dut->m_pick_index == lowest);
+    if (!ok && ++pick_errors < 5) {
+      printf("setup: pick of request %02x gave entry %u found %u, expected entry %u found %d\n",
+             request, dut->m_pick_index, dut->m_pick_found, lowest, int(found));
+    }
+  }
+  dut->s_pick_request = 0;
+
   dut->clk = 0;
   dut->rst_n = 0;
   dut->s_valid = 0;
@@ -93,7 +108,9 @@ int main(int argc, char **argv) {
 
   std::map<uint32_t, size_t> in_flight;  // tag -> ray index
   size_t next = 0;
-  int passed = 0, failed = 0;
+  int passed = pick_errors ? 0 : 1, failed = pick_errors ? 1 : 0;
+  printf("setup: %s entry pick, 256 request vectors, %d wrong\n", pick_errors ? "FAIL" : "pass",
+         pick_errors);
   uint64_t cycle = 0, watchdog = 0;
   uint32_t next_tag = 0;
 

@@ -16,8 +16,19 @@ module tb_setup (
     output [95:0] m_dir,
     output [95:0] m_inv,
     output [ 5:0] m_axes,
-    output [95:0] m_shear
+    output [95:0] m_shear,
+
+    // Entry pick on its own
+    input  [ 7:0] s_pick_request,
+    output [ 2:0] m_pick_index,
+    output        m_pick_found
 );
+
+  jrt_setup_pick u_pick (
+      .s_request(s_pick_request),
+      .m_index  (m_pick_index),
+      .m_found  (m_pick_found)
+  );
 
   wire                        div_valid;
   wire                        div_ready;
