@@ -801,12 +801,61 @@ void test_random_lists(VerilatedContext *context) {
 
 }  // namespace
 
+// The oldest pair of heads against a sort of the valid contexts, with ages
+// drawn from a few values so that ties are common. Equal ages go to the lower
+// context in both places.
+void test_oldest_pair(VerilatedContext *context) {
+  Vtb_sched *top = new Vtb_sched(context);
+  std::mt19937 rng(g_seed + 11);
+  int wrong = 0;
+  std::string first_wrong;
+  const int kVectors = 20000;
+  for (int v = 0; v < kVectors; v++) {
+    uint32_t valid = rng() & 0xffff;
+    if (v % 4 == 0) valid &= rng();
+    int spread = v % 2 ? 4 : 2048;
+    std::vector<int> age(kContexts);
+    for (int c = 0; c < kContexts; c++) age[c] = int(rng() % uint32_t(spread)) * (spread == 4 ? 500 : 1);
+    top->s_pair_valid = valid;
+    for (int w = 0; w < 6; w++) top->s_pair_age[w] = 0;
+    for (int c = 0; c < kContexts; c++) {
+      for (int b = 0; b < 11; b++) {
+        if (age[c] >> b & 1) top->s_pair_age[(c * 11 + b) / 32] |= 1u << ((c * 11 + b) % 32);
+      }
+    }
+    top->eval();
+
+    std::vector<int> order;
+    for (int c = 0; c < kContexts; c++) {
+      if (valid >> c & 1) order.push_back(c);
+    }
+    std::stable_sort(order.begin(), order.end(), [&](int a, int b) { return age[a] > age[b]; });
+    bool ok = top->m_first_valid == (order.size() > 0) && top->m_second_valid == (order.size() > 1);
+    if (order.size() > 0) ok = ok && top->m_first_ctx == order[0] && top->m_first_age == age[order[0]];
+    if (order.size() > 1) ok = ok && top->m_second_ctx == order[1] && top->m_second_age == age[order[1]];
+    if (!ok && wrong++ == 0) {
+      char text[160];
+      std::snprintf(text, sizeof text,
+                    "vector %d, valid %04x: got contexts %d and %d, expected %d and %d", v, valid,
+                    top->m_first_ctx, top->m_second_ctx, order.size() > 0 ? order[0] : -1,
+                    order.size() > 1 ? order[1] : -1);
+      first_wrong = text;
+    }
+  }
+  top->final();
+  delete top;
+  check(wrong == 0, "two oldest heads",
+        wrong ? first_wrong + " (" + std::to_string(wrong) + " wrong)"
+              : std::to_string(kVectors) + " vectors, half of them with four distinct ages");
+}
+
 int main(int argc, char **argv) {
   VerilatedContext context;
   context.commandArgs(argc, argv);
   const char *seed_arg = context.commandArgsPlusMatch("seed=");
   if (seed_arg && *seed_arg) g_seed = uint32_t(std::strtoul(seed_arg + 6, nullptr, 10));
   std::printf("sched: seed %u\n", g_seed);
+  test_oldest_pair(&context);
 
   // Share tests
   std::vector<int> equal(kContexts, 1);

@@ -28,8 +28,31 @@ module tb_sched (
     output [   `JRT_NUM_CTX-1:0] m_ready,
     output                       m_oldest_valid,
     output [               10:0] m_oldest_age,
-    output [`JRT_NUM_CTX*11-1:0] m_head_age
+    output [`JRT_NUM_CTX*11-1:0] m_head_age,
+
+    // Oldest pair on its own
+    input  [    15:0] s_pair_valid,
+    input  [16*11-1:0] s_pair_age,
+    output            m_first_valid,
+    output [     3:0] m_first_ctx,
+    output [    10:0] m_first_age,
+    output            m_second_valid,
+    output [     3:0] m_second_ctx,
+    output [    10:0] m_second_age
 );
+
+  jrt_sched_oldest #(
+      .AGE_W(11)
+  ) u_pair (
+      .s_valid       (s_pair_valid),
+      .s_age         (s_pair_age),
+      .m_first_valid (m_first_valid),
+      .m_first_ctx   (m_first_ctx),
+      .m_first_age   (m_first_age),
+      .m_second_valid(m_second_valid),
+      .m_second_ctx  (m_second_ctx),
+      .m_second_age  (m_second_age)
+  );
 
   wire [`JRT_NUM_CTX*11-1:0] head_age;
 
