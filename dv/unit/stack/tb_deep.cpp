@@ -70,6 +70,8 @@ struct Bench {
   double spill_rate = 0.0;
   bool hold_deep = false;
 
+  std::vector<int64_t> pick_cycle = std::vector<int64_t>(kSlots, -1);
+  std::vector<int> pick_age = std::vector<int>(kSlots, -1);
   std::vector<int64_t> picks = std::vector<int64_t>(kCtx, 0);
   std::vector<int64_t> deep_picks = std::vector<int64_t>(kCtx, 0);
   std::vector<int64_t> max_shallow_wait = std::vector<int64_t>(kCtx, 0);
@@ -107,6 +109,7 @@ struct Bench {
     top->s_prio_valid = 0;
     top->s_enq_valid = 0;
     top->s_pick_ready = 1;
+    top->s_stamp_valid = 0;
     for (int i = 0; i < 4; i++) {
       top->clk = 0;
       top->eval();
@@ -226,6 +229,10 @@ struct Bench {
       return;
     }
     fifo.erase(at);
+    if (pick_cycle[slot] < 0) {
+      pick_cycle[slot] = cycle;
+      pick_age[slot] = top->m_pick_age;
+    }
     Ray &ray = rays[slot];
     if (std::getenv("DEEP_TRACE")) {
       std::printf("%lld pick ctx %d slot %d deep %d\n", (long long)cycle, c, slot, int(deep));
@@ -367,6 +374,49 @@ void test_stopped_and_held(VerilatedContext *context) {
                        "RESETTING context with no room picked for abort"));
 }
 
+// A ray that comes back through the box queue keeps the age it had when it
+// joined the queue, and its wait there counts too. One deep and one shallow
+// ray are stamped with age 37, wait 100 cycles and then join on source 1.
+// Their age at the first pick must be the cycles since they became ready,
+// within one cycle for where the stamp is counted.
+void test_queue_age(VerilatedContext *context) {
+  Bench bench(context, g_seed + 3);
+  bench.reset();
+  bench.state[4] = kRunning;
+  bench.weight[4] = 3;
+  const int kStampAge = 37;
+  const int kQueueWait = 100;
+  const int slots[2] = {40, 41};
+  bench.rays[slots[0]].ctx = 4;
+  bench.rays[slots[0]].deep = true;
+  bench.rays[slots[1]].ctx = 4;
+  bench.rays[slots[1]].deep = false;
+  for (int i = 0; i < 8; i++) bench.step();
+
+  bench.top->s_stamp_valid = 3;
+  bench.top->s_stamp_slot = uint32_t(slots[0]) | uint32_t(slots[1]) << 8;
+  bench.top->s_stamp_age = uint32_t(kStampAge) | uint32_t(kStampAge) << 11;
+  int64_t ready = bench.cycle - kStampAge;
+  bench.step();
+  bench.top->s_stamp_valid = 0;
+  for (int i = 1; i < kQueueWait; i++) bench.step();
+  bench.enq_wait.push_back(slots[0]);
+  bench.enq_wait.push_back(slots[1]);
+  for (int i = 0; i < 100; i++) bench.step();
+
+  bool ok = bench.errors == 0;
+  std::string detail;
+  for (int slot : slots) {
+    int64_t expected = bench.pick_cycle[slot] - ready;
+    bool picked = bench.pick_cycle[slot] >= 0;
+    ok = ok && picked && std::llabs(bench.pick_age[slot] - expected) <= 1;
+    detail += std::string(detail.empty() ? "" : ", ") + (bench.rays[slot].deep ? "deep" : "shallow") +
+              " ray age " + std::to_string(bench.pick_age[slot]) + " at its pick, " +
+              (picked ? std::to_string(expected) : std::string("never picked")) + " cycles after it became ready";
+  }
+  check(ok, "age through the box queue", summary(bench, detail));
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -378,6 +428,7 @@ int main(int argc, char **argv) {
   test_saturated(&context);
   test_blocked_deep(&context);
   test_stopped_and_held(&context);
+  test_queue_age(&context);
   std::printf("deep lists: %d passed, %d failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;
 }

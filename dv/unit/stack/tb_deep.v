@@ -23,10 +23,15 @@ module tb_deep (
     input                      s_hold_deep,
     input                      s_pick_ready,
 
+    input  [              2:0] s_stamp_valid,
+    input  [3*`JRT_SLOT_W-1:0] s_stamp_slot,
+    input  [ 3*`JRT_AGE_W-1:0] s_stamp_age,
+
     output                   m_pick_valid,
     output [ `JRT_CTX_W-1:0] m_pick_ctx,
     output [`JRT_SLOT_W-1:0] m_pick_slot,
-    output                   m_pick_deep
+    output                   m_pick_deep,
+    output [ `JRT_AGE_W-1:0] m_pick_age
 );
 
   localparam AGE_W = `JRT_AGE_W;
@@ -66,9 +71,9 @@ module tb_deep (
       .m_front_slot   (),
       .m_front_ctx    (),
       .m_front_age    (),
-      .s_stamp_valid  (3'd0),
-      .s_stamp_slot   ({3 * `JRT_SLOT_W{1'b0}}),
-      .s_stamp_age    ({3 * AGE_W{1'b0}}),
+      .s_stamp_valid  (s_stamp_valid),
+      .s_stamp_slot   (s_stamp_slot),
+      .s_stamp_age    (s_stamp_age),
       .m_prio_valid   (shallow_prio_valid),
       .m_prio_slot    (shallow_prio_slot),
       .m_prio_ctx     (shallow_prio_ctx),
@@ -94,7 +99,7 @@ module tb_deep (
       .s_pick_ctx     (m_pick_ctx),
       .m_pick_slot    (m_pick_slot),
       .m_pick_deep    (m_pick_deep),
-      .m_pick_age     ()
+      .m_pick_age     (m_pick_age)
   );
 
   jrt_ready_lists #(
