@@ -67,6 +67,8 @@ OPERATORS = [
     ("drop-invert", r"~(?=[\w(])", ""),
     ("one-to-zero", r"1'b1", "1'b0"),
     ("zero-to-one", r"1'b0", "1'b1"),
+    ("swap-select", r"\?\s*([\w`']+)\s*:\s*([\w`']+)", r"? \2 : \1"),
+    ("reduce-or-to-and", r"(?<=[\s(~!])\|(?=[\w(])", "&"),
 ]
 
 CONTROL_WORDS = re.compile(
@@ -75,6 +77,8 @@ CONTROL_WORDS = re.compile(
 SKIP_LINE = re.compile(
     r"^\s*(//|input|output|inout|wire|reg|localparam|parameter|`|module|endmodule|"
     r"function|endfunction|integer|genvar|\)|\.|/\*|\*)")
+# A net declared with its assignment is logic like any assign
+NET_ASSIGN = re.compile(r"^\s*wire\b[^;=]*[^=!<>]=[^=]")
 
 COLUMNS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "ci", "reason"]
 
@@ -132,7 +136,7 @@ def candidates(path):
         lines = handle.read().split("\n")
     for number, text in enumerate(lines, 1):
         code = text.split("//")[0]
-        if SKIP_LINE.match(code) or not code.strip():
+        if (SKIP_LINE.match(code) and not NET_ASSIGN.match(code)) or not code.strip():
             continue
         if not re.search(r"(<=|=|\bif\b|\?)", code):
             continue
