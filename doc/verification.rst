@@ -437,21 +437,30 @@ product is never changed.
 Drawing rows
 ~~~~~~~~~~~~
 
-Every RTL file with logic has at least two rows. The RAM macro models
-(``fakeram*``, ``fakeregfile*``) hold none of our logic and have none. A
-line is a candidate when it assigns or tests something and one of the fixed
-operators applies to it (``==`` to ``!=``, ``&&`` to ``||``, ``+`` to
-``-``, ``1'b0`` to ``1'b1``, dropping a ``!`` and so on). For each file
+Every RTL file with a candidate line has two rows, except the two named
+below. The RAM macro models (``fakeram*``, ``fakeregfile*``) hold none of
+our logic and have none. A line is a candidate when it assigns or tests
+something, a net declared with its value (``wire x = ...``) included, and
+one of the fixed operators applies to it (``==`` to ``!=``, ``&&`` to
+``||``, ``+`` to ``-``, ``1'b0`` to ``1'b1``, dropping a ``!``, swapping the
+arms of a select, a reduction ``|`` to ``&`` and so on). For each file
 ``make mutants-draw FILES="rtl/jrt_fifo.v ..."`` shuffles the candidates
 with ``shuf``, seeded with the file's name, and takes lines until the file
 has two rows, one on a control line and one on a data line where the file
 has both. A second ``shuf`` picks the operator of each line. A file with a
 single candidate line gets a second operator on that line. The step of a
 ``for`` loop is never changed, because a step that runs away leaves Yosys
-elaborating forever and the model looping inside one cycle. Six files have
-a single row because their one line takes only one operator
-(``jrt_box_delay.v``, ``jrt_div_low.v``, ``jrt_fp_minmax.v``,
-``jrt_hit_unpack.v``, ``jrt_setup_axes.v`` and ``jrt_tri_delay.v``).
+elaborating forever and the model looping inside one cycle.
+``jrt_box_delay.v`` and ``jrt_tri_delay.v`` have a single row because their
+one line takes only one operator. ``jrt_box_slab.v`` (registers and
+instances) and ``jrt_hit_recip.v`` (a generated table of constants) have no
+candidate line and no row.
+
+Rows M138 to M149 came from a later draw, after net declarations and the
+last two operators joined the candidates. Before it, ``jrt_div_low.v``,
+``jrt_fp_minmax.v``, ``jrt_hit_unpack.v`` and ``jrt_setup_axes.v`` had one
+row each, and ``jrt_box_axis.v``, ``jrt_div_round.v``,
+``jrt_sched_first.v`` and ``jrt_sched_rotate.v`` had none.
 
 Draws only add rows. A row leaves the table only when its copy does not
 build or its line is gone from the RTL. A line that has moved is found by
@@ -505,8 +514,8 @@ column. These are the 28 rows of the first draw that are still in the
 table, which gave each unit its share of 30 with half of them in control
 logic, and M109 and M124, which replace M21 and M30 in the same units and
 kinds. The first draw's 30 rows took about 1,700 CPU seconds, which fits
-CI's half hour on two cores beside the other targets, and the sample has not
-been timed since the two replacements. The later rows are left to ``make
+CI's half hour on two cores beside the other targets, and on commit 8e102bc
+the sample took 1,444 CPU seconds. The later rows are left to ``make
 mutants-all`` because a fifth of them need the top-level model, which takes
 about two minutes of two cores to build at ``-O0`` before its test runs, and
 a unit row takes about a minute.
@@ -514,12 +523,18 @@ a unit row takes about a minute.
 Results
 ~~~~~~~
 
-No full run of ``make mutants-all`` has been made. We ran 82 of the 131
-rows in batches (``scripts/mutants.py run --ids``) on two cores, the rows up
-to M88 on the RTL before the last merge of main and the later ones on the
-merged RTL. The other 49 rows have not been run on this release. They are
-the 28 rows of the first draw, which last passed in ``make mutants``, and
-M89, M92 to M100, M107, M110 to M113, M128, M129, M132, M133, M136 and M137.
+``make mutants-all JOBS=2`` ran one row at a time, beside other work on the
+machine, from the branch point 8a948b1 with the M18 proof reading the
+scheduler pick files. Each row copies the working tree when it starts, so a
+row that started after one of the test commits 6c3c556, 1821537 and 4539fbd
+ran with it. We stopped the run after 109 of the 143 rows, the proofs and M01
+to M113. The other rows ran with ``scripts/mutants.py run --ids`` on commit
+8e102bc: M114 to M137 in one batch, and M116, M117, M122, M123, M126, M127,
+M135 and the new rows M138 to M149 as their tests changed. M124 ran in
+``make mutants``. The top model builds of M90 and M129 were stopped by a
+SIGTERM from outside the run, so both ran again with ``--ids``. M129
+survived its test and was then proved equivalent. M137 ran past the
+20-minute limit of ``test-stack`` and is not decided.
 
 .. list-table::
    :header-rows: 1
@@ -527,35 +542,60 @@ M89, M92 to M100, M107, M110 to M113, M128, M129, M132, M133, M136 and M137.
    * - Outcome
      - Rows
    * - killed
-     - 66
+     - 121
    * - proved equivalent
-     - 2 (M68, M103)
+     - 11 (M03, M13, M18, M68, M92, M94, M95, M103, M125, M129, M134)
    * - survived
-     - 8 (M75, M106, M117, M118, M125, M126, M134, M135)
+     - 7 (M75, M93, M106, M112, M118, M128, M133)
    * - waived
      - 3 (M69, M80, M109)
    * - not decided
-     - 3 (M90, wall-clock time-out, and M122 and M123, whose intake test
-       stopped without a failing check)
+     - 1 (M137)
+   * - not run
+     - 0
 
-Nine rows survived or stopped in their first run and are killed now by
-new or stronger tests. M56 is killed by ``test-finish``, M70 and M71 by
+Fourteen rows survived or stopped in earlier runs and are killed now by new
+or stronger tests. M56 is killed by ``test-finish``, M70 and M71 by
 ``test-pick``, M81 by ``test-leaf-pick`` and M105 by the short counters test.
 M43 and M44 stop the divider's clock and hung ``test-div`` until its
 testbench got a cycle watchdog and a limit on outstanding requests. M67 made
 the commit testbench index past its rays, which it now reports as a failure.
+M117 stops the clock that the deep lists count a queued ray's ready cycle
+from, and the deep lists test now stamps a deep and a shallow ray in the box
+queue and checks each age at its first pick. M126 gives a tie for second
+place in ``jrt_sched_oldest`` to the higher context, and ``test-sched`` now
+checks the two oldest heads against a sort of 20,000 vectors. M135 never
+picks setup entry 0 while another entry is free, and ``test-setup`` now
+drives ``jrt_setup_pick`` with all 256 request vectors. The tie rule and the
+lowest free entry are rules of those two modules. The architecture leaves
+both open, and at the scheduler and setup ports the two faults only change
+which of several equal choices is taken. M122 and M123 now fail checks of
+``make test-intake``, and M90 fails result checks of ``top-short-random``
+until the bench's watchdog stops it (85 failures and the watchdog at cycle
+28,560 in our run).
 
 M75 sets the unwritten bits of the instance entry's control write to ones,
 which makes the leaf index 7 instead of 0. Every later move of the ray to a
 leaf goes through the box or pop control, which write the leaf index with the
-next pointer, so we expect it to be equivalent at the top level, but no proof
-or waiver was written. M106 inverts a context compare in the leaf escalation
-count of ``jrt_top`` and has no killing test yet. M90 clears the pop
-control's field mask, so popped rays are never moved on, and the short random
-test ran out its 20 minutes without the bench's watchdog firing. The
-survivors M117 (``jrt_deep_lists``), M118 (``jrt_intake_limit``), M125 and
-M126 (``jrt_sched``, ``jrt_sched_oldest``) and M134 and M135
-(``jrt_setup_pick``) ran last and have not been looked at.
+next pointer, so we expect it to be equivalent at the top level, but there is
+no proof. M93 changes the area estimate with which ``jrt_ram_1r1w`` picks its
+macro shape, so a wrapper may be built from another macro. Every shape stores
+the same data, so no test can see it, and we have not proved which sizes it
+changes. M112 clears the slots that ``jrt_box_ctrl`` shows as waiting in its
+release order. That vector feeds only ``jrt_top_chk`` (the staging release
+place of slot ownership), and the checker does not fail without it, which we
+have not traced. M106 inverts a context compare in the leaf
+escalation count of ``jrt_top``, M128 keeps ``jrt_sched_paths`` from ever
+seeing an old path head, and M133 shifts the ages of the object-space queue
+of ``jrt_setup_ctrl`` in every cycle instead of on a take. All three touch
+only escalation, and the short random test has none (its wait checker counts no
+escalation), so they need a top-level case that drives paths past the
+escalation age and checks the escalation counters. M118 walks the contexts
+of ``jrt_intake_limit`` downwards. Every limit is still rewritten every 112
+cycles, which is all the limit's timing promises, so no check drawn from the
+specification tells the two orders apart. The limits do differ cycle by
+cycle after a reset or a weight change, so the row is not equivalent either,
+and a waiver would be the fourth.
 
 Equivalent mutants
 ~~~~~~~~~~~~~~~~~~
@@ -643,6 +683,14 @@ differs only while no request bit is set, and then no setup entry is free,
 compares ``jrt_setup_pick_found`` (the pick at setup's size of eight, with
 the index shown only while ``m_found`` is high) on both sides by SAT.
 
+M129 starts the search for the oldest path head of ``jrt_sched_paths`` at
+the largest age instead of zero. The start value is read only while no path
+head is valid, and then no path can be old, so the outputs never differ.
+``dv/mutants/M129.ys`` matches the two copies at box issue's size (one path,
+11-bit ages) with the oldest age left unmatched, and SAT with induction over
+the turn register settles every output in a second. Against the copy of
+M128, which never marks a path head as found, it fails.
+
 M92, M94 and M95 are in the RAM wrappers. ``jrt_ram_sp`` is used only at
 256 words of 256 bits (REQ and CAND of the ray buffer), where one macro row
 holds the whole depth, so the row decode that M94 and M95 change is never
@@ -669,8 +717,11 @@ compare. An induction over the whole unit would need that invariant. A
 SymbiYosys PDR job in the style of M125, with both copies started from their
 reset state, was tried on the whole unit and stopped after four minutes, still
 in its netlist preparation (two copies of the 256-slot unit), so the row stays
-waived. A proof cut to the compares of the first cycle after reset would need
-the unit's reset state as an assumption and has not been written.
+waived. We also tried a one-cycle check in Yosys with every flip-flop turned
+into an input and an output (``expose -evert-dff``) and the reserve registers
+tied to their reset values. Our Yosys build leaves the flip-flops in place
+under that option, so the check passed even against a copy with the free
+count tied to zero. It proves nothing and is not used.
 
 M80 resets the leaf issue timestamp (``now_reg`` in ``jrt_leaf_pick``) to
 all ones. The timestamp is read only as the age ``now_reg`` minus a stamp

@@ -89,9 +89,13 @@ exclusions, and hitting all 37 cover points, the plan's 23 among them.
 `make formal` passed 3 of 3 (slot ownership and MSHR merging unbounded, the
 scheduler wait to depth 16), and `make mutants` ran its CI sample of 30 rows
 in 1,623 CPU seconds: 26 killed, 3 proved equivalent and 1 waived (M109).
-`make mutants-all` runs all 131 rows of `dv/mutants.tsv` outside CI. On
-this release 82 of them ran (66 killed, 2 proved equivalent, 3 waived, 8
-survived and 3 not decided), and 49 did not run (see `doc/verification.rst`).
+`make mutants-all` runs all 143 rows of `dv/mutants.tsv` outside CI. We
+stopped it after 109 rows and ran the others with `scripts/mutants.py run
+--ids` on commit 8e102bc: 121 rows are killed, 11 proved equivalent, 7
+survive, 3 are waived, 1 is not decided and none is left unrun (see
+`doc/verification.rst`).
+`make mutants` on commit 8e102bc ran the CI sample of 30 rows in 1,444 CPU
+seconds, again 26 killed, 3 proved equivalent and 1 waived.
 
 The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
@@ -538,13 +542,12 @@ reason.
   proof takes about two minutes and 2.5 GB and runs on its own before the
   mutant tests.
 - `make mutants-all` fails on this release. Three rows are waived as
-  equivalent without a proof (M69, M80, M109), one more than the
-  requirements allow, eight rows survive their tests (M75, M106, M117,
-  M118, M125, M126, M134, M135), M90 runs out its wall-clock limit, M122
-  and M123 stop `make test-intake` without a failing check, and 49 rows
-  have not been run. The cache testbench goes
-  on after a failed case and can then run for many minutes before it ends,
-  so a cache mutant costs up to ten minutes.
+  equivalent without a proof (M69, M80 and M109), one more than the
+  requirements allow, seven rows survive their tests (M75, M93, M106, M112,
+  M118, M128 and M133), and M137 runs past the 20-minute limit of
+  `test-stack`. No single run of `make mutants-all` has finished. The last
+  one was stopped after 109 of 143 rows, and the rest ran in batches with
+  `scripts/mutants.py run --ids`.
 - The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
   `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
   liberty views, and they do not follow the `jrt_` prefix.
