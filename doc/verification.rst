@@ -524,7 +524,7 @@ Results
 ~~~~~~~
 
 ``make mutants-all JOBS=2`` ran one row at a time, beside other work on the
-machine, from the branch point 8a948b1 with the M18 proof reading the
+machine, from commit 633ec08 with the M18 proof reading the
 scheduler pick files. Each row copies the working tree when it starts, so a
 row that started after one of the test commits 6c3c556, 1821537 and 4539fbd
 ran with it. We stopped the run after 109 of the 143 rows, the proofs and M01
