@@ -117,19 +117,46 @@ module jrt_result (
 
   assign s_com_ready = alive_reg & rst_n & !(replace & pop_valid & (pop_entry == com_entry));
 
+  // A record is registered before the macro is written, because the port's
+  // input budget leaves too little of the cycle for the macro's data setup. A
+  // pop of the entry being written reads the register instead.
+  reg record_we_reg;
+  reg [ENTRY_W-1:0] record_entry_reg;
+  reg [STORE_W-1:0] record_word_reg;
+  reg bypass_reg;
+  reg [STORE_W-1:0] bypass_word_reg;
+  wire [STORE_W-1:0] stored_word;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      record_we_reg <= 1'b0;
+      bypass_reg    <= 1'b0;
+    end else begin
+      record_we_reg <= take;
+      bypass_reg    <= pop_valid && record_we_reg && pop_entry == record_entry_reg;
+    end
+    if (take) begin
+      record_entry_reg <= com_entry;
+      record_word_reg  <= store_word;
+    end
+    bypass_word_reg <= record_word_reg;
+  end
+
   jrt_ram_1r1w #(
       .DEPTH (ENTRIES),
       .WIDTH (STORE_W),
       .ADDR_W(ENTRY_W)
   ) u_records (
       .clk    (clk),
-      .s_we   (take),
-      .s_waddr(com_entry),
-      .s_wdata(store_word),
+      .s_we   (record_we_reg),
+      .s_waddr(record_entry_reg),
+      .s_wdata(record_word_reg),
       .s_re   (pop_valid),
       .s_raddr(pop_entry),
-      .m_rdata(read_word)
+      .m_rdata(stored_word)
   );
+
+  assign read_word = bypass_reg ? bypass_word_reg : stored_word;
 
   // Port lists, linked through one array by entry
   reg  [    ENTRY_W-1:0] link_reg       [0:ENTRIES-1];

@@ -40,6 +40,12 @@ sequence only for ANYHIT, so commit does not have to clean them. The record
 array is a ``jrt_ram_1r1w`` of 512 x 209 bits (tag, status, context,
 front-facing bit, park sequence, t, primitive ID, u, v, instance ID).
 
+A record is held in a register for a cycle before it is written into the
+array, because commit's outputs reach the unit with 40% of the cycle gone
+and the macros' data setup did not fit in the rest (the first layout's
+clock tree step held at -365.0 ps on ``wdata_in``). A pop of the entry being
+written in that cycle takes the record from the register.
+
 Commit records of one port leave in the order they were appended, and
 immediate results of one port in the order they arrived. The two kinds take
 turns when both are waiting, so an immediate result can overtake a ray's
@@ -146,10 +152,8 @@ in ``n + 2`` at the earliest. A port delivers one result every two cycles, and
 the list pop serves one record per cycle for all ports together. A final
 record's slot is released in ``n + 4`` at the earliest.
 
-``make synth UNIT=jrt_result`` stops at the memory check, because the
-record array is above the flow's limit for arrays built from flops and the
-synthesis configuration does not map ``jrt_ram_1r1w`` to the PDK's
-register-file macros yet. Its timing has therefore not been measured.
+``make synth UNIT=jrt_result`` builds the record array from sixteen of the
+PDK's 128 x 64 register-file macros (see the README for its figures).
 
 ``jrt_result_chk`` asserts that an entry is never appended while it is on a
 list, that a pop takes a listed entry, that neither queue overflows, that a

@@ -707,11 +707,16 @@ reason.
   culling distance (256 x 32) and the result links (512 x 9). Macros for
   them need a copy per reader and every reader to present its slot a cycle
   earlier.
-- In `jrt_result`, `jrt_spill`, `jrt_node_cache` and `jrt_ray_buffer` alone,
-  and in the whole design, a macro's write address or data comes straight
-  from an input port (in the node cache `s_fill_data` to the data macros),
-  and with the 20 ps minimum input delay it misses the macro's 50 ps hold
-  time by 30 ps before placement (`make synth UNIT=jrt_result`).
+- In `jrt_spill`, `jrt_node_cache` and `jrt_ray_buffer` alone, and in the
+  whole design, a macro's write address or data comes straight from an input
+  port (in the node cache `s_fill_data` to the data macros), and with the
+  20 ps minimum input delay it misses the macro's 50 ps hold time by 30 ps
+  before placement (`make synth UNIT=jrt_result` showed the same before its
+  records were registered ahead of the macros). The first layouts of the AXI
+  master and the result unit also missed setup into such macros, by 325.9 ps
+  and 365.0 ps, so `jrt_axi_master` and `jrt_result` now register the first
+  beat and the record before the macro write, with a bypass for a read of
+  the entry being written.
 - An origin on a stored box face never gives an entry distance of exactly
   zero, because the box test widens each offset outward before scaling it.
   `cover_origin_on_box_face` therefore checks the origin against the
