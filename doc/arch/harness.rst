@@ -308,7 +308,11 @@ because it takes hours. The tests that have come closest to the wait bounds
 (``SWEEP_FIRST``) run on every seed before the others start. Each run goes on
 past a failed assertion, and the sweep prints one line per seed and test
 with PASS or FAIL, the largest wait that the wait checker printed and the
-first failure. ``SWEEP_SEEDS`` and ``SWEEP_TESTS`` narrow it, for example
+first failure. The lines are also kept in ``build/sweep/summary.txt``. A run
+passes only when it exits with 0, prints the wait checker's figures and has
+no failed check or assertion. A run that cannot start, leaves no exit code or
+runs past ``SWEEP_TIMEOUT`` seconds (3,600) fails, and the target fails when
+any run fails. ``SWEEP_SEEDS`` and ``SWEEP_TESTS`` narrow it, for example
 ``make test-top-sweep SWEEP_SEEDS="101 102" SWEEP_TESTS="drain stack"``.
 
 Adding a test

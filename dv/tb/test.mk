@@ -161,25 +161,40 @@ test-top-share test-top-isolation test-top-saturated: test-top-%:
 SWEEP_SEEDS ?= $(shell seq 101 130)
 SWEEP_TESTS ?= $(TOP_TESTS) share saturated isolation-smoke parked instances
 SWEEP_FIRST ?= stack stack-brief drain resume instances parked deepshare instmask drainweight backpressure outstanding
+SWEEP_TIMEOUT ?= 3600
 SWEEP_DIR := $(BUILD)/sweep
 
 .PHONY: test-top-sweep
 
+# The old logs go first, so a run that leaves no exit code fails instead of
+# being judged by an earlier sweep's result
 test-top-sweep:
 	@mkdir -p $(HARNESS_BUILD) $(SWEEP_DIR)
 	$(TOP_BUILD)
+	@for s in $(SWEEP_SEEDS); do for t in $(SWEEP_TESTS); do rm -f $(SWEEP_DIR)/$$t-$$s.log $(SWEEP_DIR)/$$t-$$s.rc; done; done
 	@{ for s in $(SWEEP_SEEDS); do for t in $(filter $(SWEEP_FIRST),$(SWEEP_TESTS)); do echo "$$s $$t"; done; done; \
 	  for s in $(SWEEP_SEEDS); do for t in $(filter-out $(SWEEP_FIRST),$(SWEEP_TESTS)); do echo "$$s $$t"; done; done; } | \
-	  xargs -P $(TEST_JOBS) -L 1 sh -c '$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+1 +test=$$1 +seed=$$0 +long \
-	    +stated_bounds +verilator+error+limit+1000000 > $(SWEEP_DIR)/$$1-$$0.log 2>&1; echo $$? > $(SWEEP_DIR)/$$1-$$0.rc'
-	@pass=0; fail=0; \
-	for s in $(SWEEP_SEEDS); do for t in $(SWEEP_TESTS); do \
+	  xargs -P $(TEST_JOBS) -L 1 sh -c 'timeout $(SWEEP_TIMEOUT) $(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+1 +test=$$1 \
+	    +seed=$$0 +long +stated_bounds +verilator+error+limit+1000000 > $(SWEEP_DIR)/$$1-$$0.log 2>&1; \
+	    echo $$? > $(SWEEP_DIR)/$$1-$$0.rc'
+	@for s in $(SWEEP_SEEDS); do for t in $(SWEEP_TESTS); do \
 	  log=$(SWEEP_DIR)/$$t-$$s.log; rc=$$(cat $(SWEEP_DIR)/$$t-$$s.rc 2>/dev/null); \
-	  wait=$$(sed -n 's/.*wait-check: list=[a-z]* max=\([0-9]*\).*/\1/p; s/.*waited \([0-9]*\) cycles.*/\1/p' $$log | sort -n | tail -1); \
-	  checks=$$(grep -o "Assertion failed in [^:]*" $$log | sed 's/.*\.//' | sort -u | tr '\n' ' ' | sed 's/ $$//'); \
-	  first=$$(grep -m1 -E "^  FAIL|WATCHDOG|%Error: [^j]" $$log | sed 's/^ *//' | cut -c1-160); \
-	  if [ "$$rc" = 0 ] && [ -z "$$first$$checks" ]; then verdict=PASS; pass=$$((pass+1)); else verdict=FAIL; fail=$$((fail+1)); fi; \
+	  wait=$$(sed -n 's/.*wait-check: list=[a-z]* max=\([0-9]*\).*/\1/p; s/.*wait-check: path=[a-z-]* max=\([0-9]*\).*/\1/p; \
+	    s/.*waited \([0-9]*\) cycles.*/\1/p' $$log 2>/dev/null | sort -n | tail -1); \
+	  checks=$$(grep -o "Assertion failed in [^:]*" $$log 2>/dev/null | sed 's/.*\.//' | sort -u | tr '\n' ' ' | sed 's/ $$//'); \
+	  first=$$(grep -m1 -E "^  FAIL|WATCHDOG|%Error: [^j]|^unknown (test|measurement)" $$log 2>/dev/null | sed 's/^ *//' | cut -c1-160); \
+	  case "$$rc" in \
+	    "") first="the run did not start or left no exit code";; \
+	    126|127) first="the simulator could not start (exit code $$rc)";; \
+	    124) first="timed out after $(SWEEP_TIMEOUT) s$${first:+, $$first}";; \
+	    0) [ -n "$$wait" ] || first="$${first:-the wait checker printed no figure}";; \
+	    *) counts=$$(grep -E ': [0-9]+ passed, [0-9]+ failed' $$log 2>/dev/null | tail -1); \
+	      [ -n "$$first$$checks" ] || first="exit code $$rc$${counts:+, $$counts}";; \
+	  esac; \
+	  verdict=FAIL; [ "$$rc" = 0 ] && [ -z "$$first$$checks" ] && verdict=PASS; \
 	  echo "sweep: seed $$s $$t $$verdict, largest wait $${wait:-not printed}$${checks:+, assertions failed: $$checks}$${first:+, first failure: $$first}"; \
-	done; done; \
+	done; done | tee $(SWEEP_DIR)/summary.txt; \
+	pass=$$(grep -c "^sweep: seed [0-9]* [^ ]* PASS, " $(SWEEP_DIR)/summary.txt); \
+	fail=$$(grep -c "^sweep: seed [0-9]* [^ ]* FAIL, " $(SWEEP_DIR)/summary.txt); \
 	echo "test-top-sweep: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
