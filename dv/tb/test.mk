@@ -183,6 +183,7 @@ test-top-sweep:
 	    s/.*waited \([0-9]*\) cycles.*/\1/p' $$log 2>/dev/null | sort -n | tail -1); \
 	  checks=$$(grep -o "Assertion failed in [^:]*" $$log 2>/dev/null | sed 's/.*\.//' | sort -u | tr '\n' ' ' | sed 's/ $$//'); \
 	  first=$$(grep -m1 -E "^  FAIL|WATCHDOG|%Error: [^j]|^unknown (test|measurement)" $$log 2>/dev/null | sed 's/^ *//' | cut -c1-160); \
+	  [ -n "$$first" ] || first=$$(grep -m1 "Assertion failed in" $$log 2>/dev/null | sed 's/.*Assertion failed in [^:]*: //' | cut -c1-160); \
 	  case "$$rc" in \
 	    "") first="the run did not start or left no exit code";; \
 	    126|127) first="the simulator could not start (exit code $$rc)";; \
