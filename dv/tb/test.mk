@@ -106,8 +106,36 @@ test-top-deepshare-landing:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=deepshare +seed=102
 
-# The exact AXI_OUTSTANDING compare (known failing) and the drain and weight
-# decrease at 210 slots
+# The deep-reset test with the stated bounds on a seed where context 0's writes
+# take 300 to 400 cycles and its deep rays pause past 26 cycles, and the long stack
+# test on a seed where a deep head is kept out by reserved staging for 44 cycles
+# (both known failing)
+UNIT_TESTS += test-top-deep-pause test-top-staging-pause
+
+.PHONY: test-top-deep-pause test-top-staging-pause
+
+test-top-staging-pause:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=stack +long +seed=104
+
+test-top-deep-pause:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=deepreset +stated_bounds +seed=102
+
+# The admission test on a seed where context 1, running alone, stops finishing
+# rays with 229 inside (known failing)
+UNIT_TESTS += test-top-admission-hang
+
+.PHONY: test-top-admission-hang
+
+test-top-admission-hang:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=admission +seed=108
+
+# The exact AXI_OUTSTANDING compare and the drain and weight decrease at 210 slots
 UNIT_TESTS += test-top-outstanding test-top-drainweight
 
 # Target measurements on saturated cores, kept out of CI, and the share and isolation

@@ -436,28 +436,29 @@ reason.
   per cycle), which is itself past the bound (see the divide list above).
   The measurements judge every path, commit's divide list included, against
   511 cycles.
-- `make test-top-sweep` was run on seeds 101 and 102, on the RTL before the
-  wait-order change, and 4 of 32 and 5 of 34 runs pass. Every run with leaf
-  traffic fails `leaf_line_queue_pause` (see above). The 511-cycle bound
-  fails in `drain` (664 cycles, first case slot 190 at 521 cycles in cycle
-  3,279) and `stack-brief` (709) on seed 101, and in `resume` (leaf, 531),
-  `stack` (box, 677), `stack-brief` (box, 562) and `instances` (leaf, 948)
-  on seed 102, where `deepshare` also fails `fill_landing_26`. The full
-  `backpressure` test gives up on both seeds after 60,000 cycles waiting for
-  the three unstalled ports. Results held for the stalled port keep their
-  slots, so once they fill a context's quota that context's rays get RETRY
-  on every port until the stall ends, which the specification allows, and
-  the test depends on its seed for that not to happen. On the main branch at
-  commit 92d6b14, seed 101 passes 30 of 34 runs. `drain` still passes the
-  bound (box slot 102 waits 524 cycles at cycle 2,909, and 652 at most),
-  `deepshare` fails `fill_landing_26` (tracker 0 at cycle 46,575, 33 cycles
-  against 26), `backpressure` fails as above, and `outstanding` fails
-  because that commit's AXI_OUTSTANDING rose at acceptance. Seed 102
-  passes 28 of 34. Box waits pass the bound in `drain` (slot 17, 589 cycles
-  at cycle 1,181), `resume` (slot 59, 530 cycles at cycle 1,359), `stack`
-  (slot 151, 514 cycles at cycle 4,398, and 819 at most) and `stack-brief`
-  (slot 187, 514 cycles at cycle 4,361, and 821 at most), and `backpressure`
-  and `outstanding` fail as on seed 101. Seeds 103 to 130 were not run.
+- `make test-top-sweep` was run on the RTL of commit 633ec08, two runs at
+  a time, on seeds 101 to 109 in full and on the first eight tests of seed 110
+  (`stack`, `stack-brief`, `drain`, `resume`, `instances`, `parked`,
+  `instmask` and `deepshare`). The rest of seed 110 and seeds 111 to 130
+  were not run. Of the 306 runs of seeds 101 to 109, 283 pass, and the
+  eight runs of seed 110 pass. Every failure but one is a bound checker's
+  assertion, and the wait checker counted no ready ray over 511 cycles in
+  any run (commit's divide list has its own check, below). `backpressure`
+  passed on all nine seeds, with the rays of contexts 0, 1 and 3 done by
+  cycle 27,712 to 78,509 of the 400,000-cycle stall.
+
+  | Failing check | Class | Failed runs | Example |
+  |---|---|---|---|
+  | `deep_row_pause_26` | RTL, the deep rows allow 26 staging pause cycles per wait | `capzero` on every seed, `deepreset` on 102 to 107 and 109 | `deepreset` seed 102, slot 11, 45 pause cycles at cycle 1,807 (161 at most), `make test-top-deep-pause` |
+  | `staging_pause_26` | RTL, a deep head kept out by reserved staging gets a block within 26 cycles | `stack` and `stack-brief` (the same long run) on 104 and 106 | `stack` seed 104, kept out 44 cycles, past 26 from cycle 5,390 (70 cycles on seed 106), `make test-top-staging-pause` |
+  | `commit_list_row_511` | Bound miss listed above (commit's divide list) | `errors` on 104 and 109 | `errors` seed 104, slot 77 waits 532 cycles (723 at most) |
+  | Watchdog | Hang, not yet traced to the RTL or the bench | `admission` on 108 | Context 1 alone at 224 slots finishes no ray from cycle 16,990 with 229 rays inside and the AXI memory model not idle, `make test-top-admission-hang` |
+
+  The deep-row pauses come in tests whose context has slow writes
+  (`deepreset`, 300 to 400 cycles) or a cap of zero (`capzero`), where
+  the context's staged writes wait up to 2,538 cycles to leave (`deepreset`
+  on seed 102). The three targets named in the table are listed in `dv/known_failing.txt`.
+  No bench fault was found in these runs.
 - The only cycles without a ready box ray that the ports can show are those
   in which a context has no ray in the block, so those are what `make
   measure-fairness` counts.
