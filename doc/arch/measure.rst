@@ -285,13 +285,18 @@ RAYS_DONE) and takes a few seconds once built.
 Results
 ^^^^^^^
 
-These figures were measured on saturated cores on the RTL of commit 8a948b1.
-That commit's wait checker declares and connects ``leaf_any_issue_slot``
-twice, so the top-level model does not build. The runs used that RTL with
-the second port removed (commit cbe7cac). Commit 2228a52 only corrects the
-commit row that the wait measurements print beside their figures. Every
+These figures were measured on saturated cores on the RTL of commit 1730c71,
+the release candidate. Since commit 8a948b1 a resumed ray joins its
+context's leaf list with its age and issues through leaf issue, the first
+beat of an AXI read is registered ahead of its buffer, and the spill unit
+has timing changes that are not meant to change its behaviour. Every
 measurement runs with the wait checker counting its violations
 (``+wait_report_only``) and prints the checker's lines. Waits are in cycles.
+
+Only the parked case moved. Throughput, fairness, isolation, instances and
+the three wait cases give the same figures as on commit 8a948b1. None of
+their rays parks, and the wait checker's ``resumed`` line counts no issue
+in any of them.
 
 .. list-table::
    :header-rows: 1
@@ -374,15 +379,16 @@ measurement runs with the wait checker counting its violations
      - 511
      - PASS
    * - ``measure-parked``
-     - Weights 1, 2, 3 and 6, every hit parked. 0.622 leaf and 0.474 box
-       issues per cycle, 4,084 ANYHIT records, setup 70, box 126, leaf 86,
-       box reissue 3, leaf reissue 2, commit finish 530, any-hit 532 and
-       resume 3
+     - Weights 1, 2, 3 and 6, every hit parked. 0.728 leaf and 0.548 box
+       issues per cycle, 4,667 ANYHIT records, setup 117, box 119, leaf 266,
+       resumed rays 224, box reissue 3, leaf reissue 3, commit finish 933
+       and any-hit 933, 202 jobs on the list
      - 511
      - MISS (commit's divide list)
    * - ``test-top-parked``
-     - The short run of the same case, with the same waits and 0.623 leaf
-       issues per cycle
+     - The short run of the same case (seed 37). 0.729 leaf and 0.549 box
+       issues per cycle, setup 102, box 119, leaf 266, resumed rays 224,
+       commit finish 874 and any-hit 874, 193 jobs on the list
      - 511
      - MISS (commit's divide list)
    * - ``measure-instances``
@@ -401,8 +407,8 @@ On the layered scenes every context had a ray in the block in every measured
 cycle of the fixed seeds, the box pipe issued 1.000 per cycle and the AXI
 reads were 11 to 30 in each case, so the cache stayed warm. Rays took 21.6 to
 23.4 box issues per finished ray against the model's 22.1 to 23.9 box steps.
-The fairness figures are the same as on commit 72597e5, seeds 134, 334 and
-434 included. These scenes take about one leaf test per hundred rays and no
+The fairness figures are the same as on commits 8a948b1 and 72597e5, seeds
+134, 334 and 434 included. These scenes take about one leaf test per hundred rays and no
 deep ray, so the leaf and staging changes since then hardly reach them. A
 window holds only about 74 issues of the weight-1 context, so 5% is four
 issues.
@@ -434,7 +440,7 @@ are these:
 
 The first case misses on commit's divide list alone. The list reached 147
 jobs, and a finishing ray waited up to 877 cycles for its entry. We ran the
-same case again on the model of ``make measure-wait`` with the plusargs
+same case again on commit 1730c71 on the model of ``make measure-wait`` with the plusargs
 ``+case=1 +wait_report_only +stated_bounds`` and the error limit raised.
 The only assertion that failed was ``commit_list_row_511`` of
 ``jrt_hit_commit_chk``, in 9,656 takes of the list, and the longest of them
@@ -442,12 +448,17 @@ was slot 206 at 877 cycles. The row of the wait budget for that list is 1,344 cy
 pauses, which is itself past 511 cycles (see ``doc/interface.rst``).
 
 ``measure-parked`` and its short run ``test-top-parked`` miss on the same
-list. With every hit parked the list reached 130 jobs, and run with
-``+stated_bounds`` the full case fails ``commit_list_row_511`` in 7 takes,
-from 515 to 532 cycles (slot 164 at 532). No other assertion fails. On commit
-92d6b14 the same case gave 313 and 320 cycles and passed. The short run gives
-377 and 402 cycles on commit d47647f and 530 and 532 from commit 3fe4d44 on,
-which returns a leaf RETRY to the front of its list with its age.
+list. With every hit parked the list reached 202 jobs, and run with
+``+stated_bounds`` the full case fails ``commit_list_row_511`` in 8,385
+takes, the longest at 933 cycles (slots 86 and 188). No other assertion
+fails. Resumed rays now come back through leaf issue and take less time to
+return, so more rays park per cycle (4,667 ANYHIT records against 4,084 on
+commit 8a948b1) and the list holds more jobs. On commit 8a948b1 the full case
+gave 530 and 532 cycles with 130 jobs and failed in 7 takes, and on commit
+92d6b14 it gave 313 and 320 cycles and passed. The short run gives 377 and
+402 cycles on commit d47647f, 530 and 532 from commit 3fe4d44 on, which
+returns a leaf RETRY to the front of its list with its age, and 874 from
+commit 50b1d72 on.
 
 Runs of the new cases
 ^^^^^^^^^^^^^^^^^^^^^
@@ -541,12 +552,12 @@ not fit the one shared way of each context, and with leaves of one triangle
 the deviation grew to 274%.
 
 Isolation cases where the victim alone uses more than its weighted share are
-printed but not judged. On commit 8a948b1 the victim keeps 98.4% and 99.8%
+printed but not judged. On commit 1730c71 the victim keeps 98.4% and 99.8%
 with weight 1 and 16 or 32 rays open, and 97.8% with weight 4 and 32 open.
 
 With fifteen contexts at weights 1 to 15 every context got between 0.038 and
 0.098 of the box issues whatever its weight, and rays took 6.6 to 9.1 box
-issues per finished ray against the model's 4.6 to 5.4 (commit 8a948b1).
+issues per finished ray against the model's 4.6 to 5.4 (commit 1730c71).
 In this case each context has an AXI cap of 2 and one cache way, which it
 shares with the context eight above or below it, so most of its rays wait on
 misses and the box scheduler rarely sees every context ready. With weights

@@ -334,29 +334,28 @@ in mid-traffic.
 
 Top-level targets of the requirements, measured through the ports against
 the reference model on saturated cores. Each is a make target outside CI, and
-`doc/arch/measure.rst` explains each figure. The wait checker of commit
-8a948b1 declares `leaf_any_issue_slot` twice, so its model does not build,
-and the runs of that commit used its RTL with the second port removed
-(commit cbe7cac).
+`doc/arch/measure.rst` explains each figure. Every measurement was run on
+commit 1730c71, the release candidate, with the resumed rays in the leaf
+lists, the registered first read beat and the spill unit's timing changes.
 
 | Target | Figure | Required | Result | Make target | Commit |
 |---|---|---|---|---|---|
-| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.875 box-node tests per cycle, divider utilization 0.79, miss rate 0.0034 | at least 0.8 | pass | `make measure-throughput` | 8a948b1 |
-| Throughput on the 4,096-triangle grid (not judged) | 0.882 box-node tests per cycle, 5.92 divides per ray | none | | `make measure-throughput` | 8a948b1 |
-| Fair sharing, 10,000-cycle windows, layered chain scenes of about 23 box steps per ray, box pipe at 1.000 issues per cycle | largest deviation 0.06% of the share with weights 1, 2, 3, 6, 0.00% with 1, 15 and 0.32% with 15, 15, 15, 1 | within 5% | pass | `make measure-fairness` | 8a948b1 |
-| Fair sharing, sixteen contexts at weights 1 to 15 and 15, same scenes, fixed seed 34 | largest deviation 2.81% of the share, every context with a ray in the block in every measured cycle | within 5% | pass | `make measure-fairness` | 8a948b1 |
-| Fair sharing, sixteen contexts, seed 134 | 5.55%, the weight-2 context at 0.0140 against 0.0148 in window 2 | within 5% | miss | `make measure-fairness CASE=4 SEED=131` | 8a948b1 |
-| Fair sharing, sixteen contexts, seed 234 | 2.83% | within 5% | pass | `make measure-fairness CASE=4 SEED=231` | 8a948b1 |
-| Fair sharing, sixteen contexts, seed 334 | 5.54%, the weight-1 context at 0.0070 against 0.0074 in window 5 | within 5% | miss | `make measure-fairness CASE=4 SEED=331` | 8a948b1 |
-| Fair sharing, sixteen contexts, seed 434 | 5.51%, the weight-1 context at 0.0070 against 0.0074 in window 5 | within 5% | miss | `make measure-fairness CASE=4 SEED=431` | 8a948b1 |
-| Isolation, victim on disjoint ways against three aggressors | 96.3% to 99.2% of its solo rate in every case inside its weighted share, 100.1% against aggressors that miss on 54% of lookups | at least 90% | pass | `make measure-isolation` | 8a948b1 |
-| Bounded wait, weights 15, 15, 15 and 1 | largest waits 126, 241 and 24 cycles (setup, box, leaf), reissue paths 3 and 3, held records, deep and object-space 0, commit's divide list 877 | 511 cycles | miss (commit's divide list) | `make measure-wait` | 8a948b1 |
-| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 56 and 17 cycles (setup, box, leaf), reissue paths 3 and 2, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | 8a948b1 |
-| Bounded wait, sixteen contexts at weights 1 to 15 and 15 | largest waits 60, 25 and 16 cycles (setup, box, leaf), reissue paths 4 and 3, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | 8a948b1 |
-| Bounded wait, every hit parked, weights 1, 2, 3 and 6 | largest waits 70, 126 and 86 cycles (setup, box, leaf), reissue paths 3 and 2, commit's divide list 530 (finish) and 532 (any-hit), 130 jobs on the list, 0.622 leaf issues per cycle | 511 cycles | miss (commit's divide list) | `make measure-parked` | 8a948b1 |
-| Bounded wait, every hit parked (short run in CI) | largest waits 102, 119 and 266 cycles (setup, box, leaf), resumed rays 224, commit's divide list 874 (missed), 0.729 leaf issues per cycle with resumes | 511 cycles | miss (commit's divide list) | `make test-top-parked` | 50b1d72 |
-| Bounded wait, every ray enters two instances, weights 1 and 15 | largest waits 264, 16 and 299 cycles (setup, box, leaf), held records 299, object-space queue 14, reissue paths 4 and 9, commit 13 | 511 cycles | pass | `make measure-instances` | 8a948b1 |
-| Bounded wait, every ray enters two instances (short run in CI) | largest waits 264, 11 and 299 cycles (setup, box, leaf), held records 299, object-space queue 12 | 511 cycles | pass | `make test-top-instances` | 8a948b1 |
+| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.875 box-node tests per cycle, divider utilization 0.79, miss rate 0.0034 | at least 0.8 | pass | `make measure-throughput` | 1730c71 |
+| Throughput on the 4,096-triangle grid (not judged) | 0.882 box-node tests per cycle, 5.92 divides per ray | none | | `make measure-throughput` | 1730c71 |
+| Fair sharing, 10,000-cycle windows, layered chain scenes of about 23 box steps per ray, box pipe at 1.000 issues per cycle | largest deviation 0.06% of the share with weights 1, 2, 3, 6, 0.00% with 1, 15 and 0.32% with 15, 15, 15, 1 | within 5% | pass | `make measure-fairness` | 1730c71 |
+| Fair sharing, sixteen contexts at weights 1 to 15 and 15, same scenes, fixed seed 34 | largest deviation 2.81% of the share, every context with a ray in the block in every measured cycle | within 5% | pass | `make measure-fairness` | 1730c71 |
+| Fair sharing, sixteen contexts, seed 134 | 5.55%, the weight-2 context at 0.0140 against 0.0148 in window 2 | within 5% | miss | `make measure-fairness CASE=4 SEED=131` | 1730c71 |
+| Fair sharing, sixteen contexts, seed 234 | 2.83% | within 5% | pass | `make measure-fairness CASE=4 SEED=231` | 1730c71 |
+| Fair sharing, sixteen contexts, seed 334 | 5.54%, the weight-1 context at 0.0070 against 0.0074 in window 5 | within 5% | miss | `make measure-fairness CASE=4 SEED=331` | 1730c71 |
+| Fair sharing, sixteen contexts, seed 434 | 5.51%, the weight-1 context at 0.0070 against 0.0074 in window 5 | within 5% | miss | `make measure-fairness CASE=4 SEED=431` | 1730c71 |
+| Isolation, victim on disjoint ways against three aggressors | 96.3% to 99.2% of its solo rate in every case inside its weighted share, 100.1% against aggressors that miss on 54% of lookups | at least 90% | pass | `make measure-isolation` | 1730c71 |
+| Bounded wait, weights 15, 15, 15 and 1 | largest waits 126, 241 and 24 cycles (setup, box, leaf), reissue paths 3 and 3, held records, deep and object-space 0, commit's divide list 877 | 511 cycles | miss (commit's divide list) | `make measure-wait` | 1730c71 |
+| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 56 and 17 cycles (setup, box, leaf), reissue paths 3 and 2, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | 1730c71 |
+| Bounded wait, sixteen contexts at weights 1 to 15 and 15 | largest waits 60, 25 and 16 cycles (setup, box, leaf), reissue paths 4 and 3, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | 1730c71 |
+| Bounded wait, every hit parked, weights 1, 2, 3 and 6 | largest waits 117, 119 and 266 cycles (setup, box, leaf), resumed rays 224, reissue paths 3 and 3, commit's divide list 933 (finish and any-hit), 202 jobs on the list, 0.728 leaf issues per cycle with resumes | 511 cycles | miss (commit's divide list) | `make measure-parked` | 1730c71 |
+| Bounded wait, every hit parked (short run in CI) | largest waits 102, 119 and 266 cycles (setup, box, leaf), resumed rays 224, commit's divide list 874 (finish and any-hit), 193 jobs on the list, 0.729 leaf issues per cycle with resumes | 511 cycles | miss (commit's divide list) | `make test-top-parked` | 1730c71 |
+| Bounded wait, every ray enters two instances, weights 1 and 15 | largest waits 264, 16 and 299 cycles (setup, box, leaf), held records 299, object-space queue 14, reissue paths 4 and 9, commit 13 | 511 cycles | pass | `make measure-instances` | 1730c71 |
+| Bounded wait, every ray enters two instances (short run in CI) | largest waits 264, 11 and 299 cycles (setup, box, leaf), held records 299, object-space queue 12 | 511 cycles | pass | `make test-top-instances` | 1730c71 |
 
 ## Known issues
 
@@ -392,7 +391,7 @@ reason.
 - With fifteen saturated contexts (weights 1 to 15, an AXI cap of 2 and one
   shared cache way each) every context gets about the same box share
   whatever its weight, and rays take 6.6 to 9.1 box issues per finished ray
-  against the model's 4.6 to 5.4 (`make measure-wait`, commit 8a948b1).
+  against the model's 4.6 to 5.4 (`make measure-wait`, commit 1730c71).
   These contexts spend most of their time waiting on misses, so the box
   scheduler rarely sees them all ready. `make measure-fairness` measures
   two and four contexts, whose rays rarely wait on memory.
@@ -415,10 +414,11 @@ reason.
   setup is busy and one per 3 cycles while setup is idle, so its row of the
   wait budget (1,344 cycles plus pauses) closes only with at most 84 jobs
   ahead, while 224 slots allow 223. With every hit parked the list reaches
-  193 jobs and a job waits up to 874 cycles, so `make test-top-parked`
-  fails. It gave 530 cycles and 130 jobs at commit 633ec08, before resumed rays came through leaf
-  issue and took less time to come back. `make test-commit-bounds`, where 200
-  to 250 rays park at once with no admission in front, fails with 242 jobs
+  202 jobs and a job waits up to 933 cycles in `make measure-parked` on
+  commit 1730c71, and `make test-top-parked` fails with 193 jobs and 874
+  cycles. The full run gave 530 cycles and 130 jobs on commit 8a948b1,
+  before resumed rays came through leaf issue and took less time to come
+  back. `make test-commit-bounds`, where 200 to 250 rays park at once with no admission in front, fails with 242 jobs
   and 1,120 cycles. Both are listed in `dv/known_failing.txt`. Stopping
   admission from 24 jobs on the list until it fell below 8 was tried. It cut
   the finishing wait of `make measure-wait` with weights 15, 15, 15 and 1
@@ -426,10 +426,11 @@ reason.
   but it held admission in 126,312 of 128,952 cycles of `make
   measure-throughput`, where the list still reached 198 jobs, and the box
   rate fell to 0.732 box-node tests per cycle against 0.8, so it is not in
-  the RTL. On commit 8a948b1 `make measure-throughput` prints up to 205 jobs
-  on the list and a finishing wait of 1,736 cycles on the sphere and 1,479
-  on the grid, which that target does not judge. A result port that stops
-  taking results keeps entries busy and stops the list for every context.
+  the RTL. On commit 1730c71, as on 8a948b1, `make measure-throughput`
+  prints up to 205 jobs on the list and a finishing wait of 1,736 cycles on
+  the sphere and 1,479 on the grid, which that target does not judge. A
+  result port that stops taking results keeps entries busy and stops the
+  list for every context.
 - A resumed ray waits in the resume queue before it joins its leaf list with
   the age it has from the match, and the queue hands on one resume at least
   every other cycle. The leaf rows of the wait budget hold for a resume while
@@ -468,11 +469,11 @@ reason.
   random two-state values of Verilator.
 - `make test-top-instances` stopped on `hold_row_418` before the box path
   changes (a held instance record waited 430 cycles against 418, seed 38,
-  slot 102, cycle 1,512). On commit 8a948b1 it passes with held records at
-  299 cycles, as does `make measure-instances`.
+  slot 102, cycle 1,512). On commit 1730c71, as on 8a948b1, it passes with
+  held records at 299 cycles, as does `make measure-instances`.
 - On the layered scenes of `make measure-fairness`, where the box pipe issues
   in every cycle, box escalation fires in normal operation with sixteen
-  contexts at weights 1 to 15 and 15. On commit 8a948b1, as on 72597e5,
+  contexts at weights 1 to 15 and 15. On commit 1730c71, as on 8a948b1,
   ESCALATIONS counts 592 to 4,461 per context over the 80,000 measured
   cycles, 37,839 in all against about 80,000 box issues, while the setup and
   leaf waits stay below 61 cycles and the box lists wait up to 252 cycles
@@ -484,18 +485,18 @@ reason.
 - The sixteen-context case of `make measure-fairness` passes on its fixed
   seed (34, 2.81%) and on seed 234 (2.83%), but misses the 5% target by one
   window of a low-weight context on seeds 134, 334 and 434 (5.55%, 5.54%
-  and 5.51%, `SEED=131`, `331` and `431` with `CASE=4`, commit 8a948b1,
-  the same figures as on commit 72597e5). On seed 134 the weight-2 context
-  (context 1) gets 0.0140 of the box issues in window 2 against 0.0148, and
+  and 5.51%, `SEED=131`, `331` and `431` with `CASE=4`, commit 1730c71,
+  the same figures as on commits 8a948b1 and 72597e5). On seed 134 the
+  weight-2 context (context 1) gets 0.0140 of the box issues in window 2 against 0.0148, and
   had a ray in the block in every measured cycle. On seeds 334 and 434 the
   weight-1 context (context 0) gets 0.0070 in window 5 against 0.0074, and
   had no ray in the block for 75 and 88 measured cycles. A window holds only
   about 74 issues of the weight-1 context, so 5% is four issues.
 - `make measure-wait` misses the 511-cycle bound with weights 15, 15, 15 and
-  1 on commit 8a948b1, because commit's divide list holds a finishing ray for
+  1 on commit 1730c71, because commit's divide list holds a finishing ray for
   up to 877 cycles (`commit-list: finish max` of `jrt_hit_commit_chk`, with
-  up to 147 jobs on the list). The run on commit 72597e5 gave 591. Every
-  scheduler path stays within the bound in that run (setup 126, box 241,
+  up to 147 jobs on the list). Commit 8a948b1 gave the same figures, and
+  the run on commit 72597e5 gave 591. Every scheduler path stays within the bound in that run (setup 126, box 241,
   leaf 24, both reissue paths 3, held records, deep and object-space 0).
   The same case run with `+stated_bounds` fails only `commit_list_row_511`,
   in 9,656 takes of the list, the longest being slot 206 at 877 cycles. The
@@ -504,12 +505,17 @@ reason.
   past the bound (see the divide list above). The measurements judge every
   path, commit's divide list included, against 511 cycles.
 - `make test-top-parked` (listed in `dv/known_failing.txt`) and `make
-  measure-parked` miss the bound on commit's divide list. The short run
-  passed with 377 and 402 cycles on commit d47647f, failed with 530 and 532
-  (seed 37, 130 jobs, `commit_list_row_511` only) from commit 3fe4d44 on,
-  which returns a leaf RETRY to the front of its list with its age, and
-  waits 874 cycles with 193 jobs since resumed rays come back through leaf
-  issue (commit 50b1d72). Every scheduler path stays within 266 cycles.
+  measure-parked` miss the bound on commit's divide list. On commit 1730c71
+  the full run holds a finishing or any-hit job for up to 933 cycles with
+  202 jobs on the list, and run with `+stated_bounds` it fails only
+  `commit_list_row_511`, in 8,385 takes of the list, the longest being
+  slots 86 and 188 at 933 cycles. It gave 530 and 532 cycles with 130 jobs
+  on commit 8a948b1. The short run (seed 37) waits 874 cycles with 193 jobs,
+  as it has since resumed rays came back through leaf issue (commit
+  50b1d72). It passed with 377 and 402 cycles on commit d47647f and failed
+  with 530 and 532 from commit 3fe4d44 on, which returns a leaf RETRY to the
+  front of its list with its age. Every scheduler path stays within 266
+  cycles, and a resumed ray waits up to 224 cycles.
 - `make test-top-sweep` was run on seeds 101 and 102, on the RTL before the
   wait-order change, and 4 of 32 and 5 of 34 runs pass. Every run with leaf
   traffic fails `leaf_line_queue_pause` (see above). The 511-cycle bound
