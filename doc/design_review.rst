@@ -392,7 +392,8 @@ Review after the second integration
        every candidate ignored, on saturated cores, with the leaf issue rate
        and the finish and any-hit waits of the commit checker printed) and
        ``make test-top-resume-wait``. The commit divide list holds a finishing
-       ray for up to 877 cycles in ``make measure-wait`` on commit 8a948b1,
+       ray for up to 877 cycles in ``make measure-wait`` on commits 8a948b1
+       and 1730c71,
        inside the commit row but past 511, and ``make test-commit-bounds``, which asserts 511
        cycles for the list, is known failing
    * - RV07
