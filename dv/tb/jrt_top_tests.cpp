@@ -591,6 +591,12 @@ int test_admission(uint64_t seed) {
     b.expect(b.dead() || b.retries_total > before, "no RETRY with the context at its maximum slots");
     b.expect(most <= 4, "IN_FLIGHT " + std::to_string(most) + " above the maximum of 4");
 
+    // Memory goes back to its usual latency before the floods below. At 300 to 400
+    // cycles a flood of 224 rays shares a handful of reads, and its first ray takes
+    // over 26,000 cycles to finish, which the watchdog takes for a hang.
+    b.axi.config.read_latency_min = 2;
+    b.axi.config.read_latency_max = 40;
+
     // Highest IN_FLIGHT of each context over a flood of rays, sampled every 50 cycles
     auto flood = [&](const std::vector<std::pair<uint32_t, unsigned>> &load, std::vector<uint32_t> &peaks) {
       peaks.assign(load.size(), 0);
@@ -672,8 +678,6 @@ int test_admission(uint64_t seed) {
     b.command(2, JRT_CMD_RESET);
     b.wait_state(2, JRT_STATE_DISABLED, 20000);
     b.command(2, JRT_CMD_ENABLE);
-    b.axi.config.read_latency_min = 2;
-    b.axi.config.read_latency_max = 40;
 
     // REJECTED in DISABLED (context 0 after its drain), DRAINING, RESETTING and ERROR
     for (unsigned i = 0; i < 8; i++) {

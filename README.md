@@ -536,13 +536,24 @@ reason.
   | `deep_row_pause_26` | RTL, the deep rows allow 26 staging pause cycles per wait | `capzero` on every seed, `deepreset` on 102 to 107 and 109 | `deepreset` seed 102, slot 11, 45 pause cycles at cycle 1,807 (161 at most), `make test-top-deep-pause` |
   | `staging_pause_26` | RTL, a deep head kept out by reserved staging gets a block within 26 cycles | `stack` and `stack-brief` (the same long run) on 104 and 106 | `stack` seed 104, kept out 44 cycles, past 26 from cycle 5,390 (70 cycles on seed 106), `make test-top-staging-pause` |
   | `commit_list_row_511` | Bound miss listed above (commit's divide list) | `errors` on 104 and 109 | `errors` seed 104, slot 77 waits 532 cycles (723 at most) |
-  | Watchdog | Hang, not yet traced to the RTL or the bench | `admission` on 108 | Context 1 alone at 224 slots finishes no ray from cycle 16,990 with 229 rays inside and the AXI memory model not idle, `make test-top-admission-hang` |
+  | Watchdog | Bench, the test kept the 300 to 400 cycle read latency of its RETRY case for the floods after it (fixed) | `admission` on 108 | Context 1 alone at 224 slots finishes no ray for 20,000 cycles from cycle 16,990, `make test-top-admission-hang` (passes with the fix) |
 
   The deep-row pauses come in tests whose context has slow writes
   (`deepreset`, 300 to 400 cycles) or a cap of zero (`capzero`), where
   the context's staged writes wait up to 2,538 cycles to leave (`deepreset`
-  on seed 102). The three targets named in the table are listed in `dv/known_failing.txt`.
-  No bench fault was found in these runs.
+  on seed 102). The deep-pause and staging-pause targets named in the table
+  are listed in `dv/known_failing.txt`.
+
+  The watchdog stop was a bench fault. Context 1's flood of 400 rays ran
+  with every read taking 300 to 400 cycles, and with five of its reads
+  outstanding at a time it fetched one new line about every 70 cycles, each
+  a line no earlier read had brought in. When the run goes on, its first ray
+  finishes at cycle 41,408 and 364 have finished by cycle 206,869, so the
+  rays were slow rather than lost. The 229 rays inside are the 224 slots
+  held plus rays whose second beat was taken and whose RETRY had not yet
+  been taken from the result port. The test now returns memory to 2 to 40
+  cycles after its RETRY case, as it already did before its error cases.
+  No other bench fault was found in these runs.
 - The only cycles without a ready box ray that the ports can show are those
   in which a context has no ray in the block, so those are what `make
   measure-fairness` counts.
