@@ -545,13 +545,14 @@ reason.
   are listed in `dv/known_failing.txt`.
 
   The watchdog stop was a bench fault. Context 1's flood of 400 rays ran
-  with every read taking 300 to 400 cycles, and with five of its reads
-  outstanding at a time it fetched one new line about every 70 cycles, each
-  a line no earlier read had brought in. When the run goes on, its first ray
-  finishes at cycle 41,408 and 364 have finished by cycle 206,869, so the
-  rays were slow rather than lost. The 229 rays inside are the 224 slots
-  held plus rays whose second beat was taken and whose RETRY had not yet
-  been taken from the result port. The test now returns memory to 2 to 40
+  with every read taking 300 to 400 cycles. At its AXI cap of five reads it
+  fetched one new line about every 70 cycles, each a line no earlier read
+  had brought in. In a run with the watchdog limit raised, its first ray
+  finished at cycle 41,408 and 364 had finished when the run was stopped at
+  cycle 206,869, so the rays were slow rather than lost. The 229 rays inside
+  are the 224 slots held (IN_FLIGHT read 224 and FREE_SLOTS 32 in every
+  sample up to cycle 16,939) plus rays whose second beat was taken and whose
+  RETRY had not yet been taken from the result port. The test now returns memory to 2 to 40
   cycles after its RETRY case, as it already did before its error cases.
   No other bench fault was found in these runs.
 - The only cycles without a ready box ray that the ports can show are those
