@@ -135,8 +135,8 @@ test-top-deep-pause:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=deepreset +stated_bounds +seed=102
 
-# The admission test on a seed where context 1, running alone, stops finishing
-# rays with 229 inside (known failing)
+# The admission test on a seed where context 1, running alone, ran past the
+# watchdog while its flood still had slow memory
 UNIT_TESTS += test-top-admission-hang
 
 .PHONY: test-top-admission-hang
