@@ -19,7 +19,12 @@ UNIT_TESTS += test-commit
 
 .PHONY: test-commit test-commit-sweep
 
-test-commit: $(COMMIT_SIM) $(BOUND_SIM) $(RATIO_SIM)
+# test-commit and test-commit-bounds run at once in make test and share the
+# model, so it is built under a lock
+COMMIT_LOCKED_BUILD = mkdir -p $(COMMIT_BUILD) && flock $(COMMIT_BUILD)/model.lock $(MAKE) --no-print-directory $(COMMIT_SIM)
+
+test-commit: $(BOUND_SIM) $(RATIO_SIM)
+	$(COMMIT_LOCKED_BUILD)
 	$(BOUND_SIM) +seed+1 +pairs+1000000
 	$(RATIO_SIM) +seed+1 +pairs+200000
 	$(COMMIT_SIM) +verilator+rand+reset+2 +verilator+seed+1 +seed+1
@@ -29,7 +34,8 @@ UNIT_TESTS += test-commit-bounds
 
 .PHONY: test-commit-bounds
 
-test-commit-bounds: $(COMMIT_SIM)
+test-commit-bounds:
+	$(COMMIT_LOCKED_BUILD)
 	$(COMMIT_SIM) +verilator+rand+reset+2 +verilator+seed+1 +seed+$(or $(SEED),1) +stated_bounds
 
 # More seeds and rounds, kept out of CI

@@ -29,7 +29,12 @@ $(STACK_DIR)/deep/Vtb_deep: $(DEEP_RTL) $(DEEP_TB) rtl/sva/jrt_deep_lists_chk.sv
 	  $(DEEP_RTL) rtl/sva/jrt_fifo_chk.sv rtl/sva/jrt_deep_lists_chk.sv dv/unit/stack/tb_deep.v \
 	  $(CURDIR)/dv/unit/stack/tb_deep.cpp -o Vtb_deep >$(STACK_DIR)/deep/verilate.log
 
-test-stack: $(STACK_DIR)/Vtb_stack $(STACK_DIR)/deep/Vtb_deep
+# test-stack and test-stack-write-order run at once in make test and share the
+# model, so it is built under a lock
+STACK_LOCKED_BUILD = mkdir -p $(STACK_DIR) && flock $(STACK_DIR)/model.lock $(MAKE) --no-print-directory $(STACK_DIR)/Vtb_stack
+
+test-stack: $(STACK_DIR)/deep/Vtb_deep
+	$(STACK_LOCKED_BUILD)
 	$(STACK_DIR)/Vtb_stack +seed=1 +verilator+rand+reset+2 +verilator+seed+1
 	$(STACK_DIR)/deep/Vtb_deep +seed=1 +verilator+rand+reset+2 +verilator+seed+1
 
@@ -38,5 +43,6 @@ UNIT_TESTS += test-stack-write-order
 
 .PHONY: test-stack-write-order
 
-test-stack-write-order: $(STACK_DIR)/Vtb_stack
+test-stack-write-order:
+	$(STACK_LOCKED_BUILD)
 	$(STACK_DIR)/Vtb_stack +seed=1 +write_order +verilator+rand+reset+2 +verilator+seed+1
