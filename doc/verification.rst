@@ -394,11 +394,11 @@ goes on past a failed assertion and the whole run is counted.
      - None
    * - Instance step pause
      - 22
-     - 23 (``make test-top-counters-pause``), 18 (``make
-       test-top-counters``), 8 (``make test-top-resume-wait``,
+     - 23 (``make test-top-counters`` on commit 1730c71), 17 (``make
+       test-top-counters-pause``), 8 (``make test-top-resume-wait``,
        ``test-top-errors``, ``test-top-instburst``), 7 (``make
        test-top-instmask``)
-     - ``test-top-counters-pause``
+     - ``test-top-counters`` at full length
    * - Escalation debt
      - 32 issues
      - 32 (``make test-sched``)

@@ -107,7 +107,7 @@ test-top-deepshare-landing:
 	$(TOP_RUN) +test=deepshare +seed=105
 
 # The counters test on seed 37, whose second round at escalation ages of 12
-# holds the instance queue full past the instance step pause (known failing)
+# holds the instance queue full close to the instance step pause
 UNIT_TESTS += test-top-counters-pause
 
 .PHONY: test-top-counters-pause
@@ -118,9 +118,9 @@ test-top-counters-pause:
 	$(TOP_RUN) +test=counters +seed=37
 
 # The deep-reset test with the stated bounds on a seed where context 0's writes
-# take 300 to 400 cycles and its deep rays pause past 26 cycles, and the long stack
-# test on a seed where a deep head is kept out by reserved staging for 44 cycles
-# (both known failing)
+# take 300 to 400 cycles and its deep rays pause past 26 cycles (known failing),
+# and the long stack test on a seed where a deep head is kept out by reserved
+# staging close to 26 cycles
 UNIT_TESTS += test-top-deep-pause test-top-staging-pause
 
 .PHONY: test-top-deep-pause test-top-staging-pause

@@ -24,11 +24,11 @@ FP32 digit-recurrence divider. It is written in Verilog-2005 for one clock at
 ## Release 1.0
 
 Release 1.0 has the features below. Every target of the requirements is in
-the table with its figure and the make target that measured it. Three of
+the table with its figure and the make target that measured it. Some of
 them miss: the wait bound on commit's divide list, the sixteen-context
-fairness case on three of four extra seeds, and the timing of two of the
-four units that must be laid out. The known issues give each miss with its
-reason.
+fairness case on three of four extra seeds, the layout timing of three of
+the four units that must be laid out, and the mutant table, which has
+survivors. The known issues give each miss with its reason.
 
 - Four 256-bit ray request ports, four 128-bit result ports and a resume
   port for any-hit decisions
@@ -58,10 +58,10 @@ reason.
 | Wait on commit's divide list | at most 511 cycles | 877 cycles with weights 15, 15, 15 and 1, 933 with every hit parked (commit 1730c71) | miss | `make measure-wait`, `make measure-parked` |
 | Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +98.0 ps to every flip-flop (commit 95cd663) | pass, before the wait-order change | `make synth` |
 | Layout of `jrt_div_pool` | no DRC, antenna or negative slack at WC and BC | +80.7 / +62.9 ps WC, +204.9 / +17.1 ps BC, 0 DRC | pass | `make pnr UNIT=jrt_div_pool` |
-| Layout of `jrt_mshr` | as above | @MSHR@ | @MSHRRES@ | `make pnr UNIT=jrt_mshr` |
+| Layout of `jrt_mshr` | as above | routed with 0 DRC and antenna violations, WC setup -16.8 ps on the port-to-port probe path, hold +79.8 ps (WC) and +29.0 ps (BC) | miss (one run) | `make pnr UNIT=jrt_mshr` |
 | Layout of `jrt_axi_master` | as above | first run -325.9 ps setup into the first-beat macros in the clock tree step; second run -194.5 ps setup (`s_wr_ready`) and -196.3 ps hold when the clock tree step ran out of hold buffers | miss after two runs | `make pnr UNIT=jrt_axi_master` |
-| Layout of `jrt_result` | as above | @RESULT@ | miss | `make pnr UNIT=jrt_result` |
-| Line and branch coverage, cover points | 90%, every point hit | @COV@ | @COVRES@ | `make coverage` |
+| Layout of `jrt_result` | as above | first run -365.0 ps setup into the record macros in the clock tree step; second run -57.8 ps setup on the port-to-port path to `s_com_ready` and hold repair still at -338.8 ps when the release was cut | miss, second run not finished | `make pnr UNIT=jrt_result` |
+| Line and branch coverage, cover points | 90%, every point hit | lines 1,050 of 1,050 (100.00%), branches 1,415 of 1,416 (99.93%), 38 of 38 cover points (commit 58bce9f) | pass | `make coverage` |
 | Proofs | unbounded at their sizes | 4 of 4 (slot ownership, MSHR merging, scheduler wait, and its cover check) | pass | `make formal` |
 | Deliberate test bugs | every row killed, proved equivalent or waived with a reason | 121 killed, 11 proved equivalent, 3 waived, 7 survived, 1 not decided of 143 | miss | `make mutants-all` |
 | CI | passes from a clean clone with an empty HOME | @CI@ | @CIRES@ | `.ci/run` |
@@ -349,10 +349,17 @@ other runs:
 | Unit | Cells | Area (um^2) | Utilization | WC setup / hold (ps) | BC setup / hold (ps) | TNS | DRC | Antenna | Time | Peak memory | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `jrt_div_pool` | 24,896 | 3,346 | 42.0% | +80.7 / +62.9 | +204.9 / +17.1 | 0 at both corners | 0 | 0 | 3 h 40 min | 7.6 GB | `make pnr UNIT=jrt_div_pool` |
-@MSHRROW@
+| `jrt_mshr` | 21,574 | 2,746 | 42.6% | -16.8 / +79.8 | +301.8 / +29.0 | -40.2 ps at WC, 0 at BC | 0 | 0 | 2 h 41 min | 7.1 GB | `make pnr UNIT=jrt_mshr` |
+
 Its worst flip-flop setup slack at WC is the same +80.7 ps, and at BC it is
 +1,043.5 ps.
-@MSHRTEXT@
+The MSHR (commit dcab89a) routes with no DRC or antenna violation and meets
+hold at both corners, but misses setup at WC by 16.8 ps on the path from
+the input `s_probe_line` to the output `m_probe_id`. That path compares a
+line with every MSHR and gets only the 600 ps that the two port budgets of
+40% leave. Between flip-flops its worst setup slack is +288.4 ps at WC and
++1,084.2 ps at BC.
+
 The AXI master and the result unit have no routed layout. In their first
 runs (commit dcab89a) the clock tree step's timing repair held at -325.9 ps
 into the data pins of the AXI master's first-beat macros and at -365.0 ps
@@ -370,7 +377,11 @@ constraint rather than the unit. The 20 ps minimum input delay is taken from
 the ideal clock at the port, while the unit's own flip-flops and macros see
 the clock after five levels of clock buffers, and the divider pool has
 fewer inputs that reach a flip-flop directly. The second run of the result
-unit (commit c0deac2) @RESULTTEXT@ No other unit has a layout.
+unit (commit c0deac2) no longer shows the macro path either. Its clock tree
+step left setup at -57.8 ps on the port-to-port path to `s_com_ready`, and
+its hold repair was still at -338.8 ps after 1,500 iterations, on inputs
+that reach flip-flops directly, when this release was cut. No other unit
+has a layout.
 
 `make gate-div` simulates the routed netlist of the divider pool in Icarus
 with the PDK's cell models on the vectors of `make test-div` (every directed
@@ -587,8 +598,10 @@ reason.
   The deep-row pauses come in tests whose context has slow writes
   (`deepreset`, 300 to 400 cycles) or a cap of zero (`capzero`), where
   the context's staged writes wait up to 2,538 cycles to leave (`deepreset`
-  on seed 102). The deep-pause and staging-pause targets named in the table
-  are listed in `dv/known_failing.txt`. Since resumed rays come through leaf
+  on seed 102). `make test-top-deep-pause` is listed in
+  `dv/known_failing.txt`. `make test-top-staging-pause` failed on commit
+  633ec08 and passes on commit 58bce9f with a staging pause of 24 cycles, so
+  it left the list. Since resumed rays come through leaf
   issue (commit 1730c71), `staging_pause_26` also fails in `make
   test-top-stack-deepwait` (the short stack test on seed 110, at cycle
   5,441), which passed before that commit and is now listed in
@@ -641,8 +654,9 @@ reason.
   would then fail in place of the gap bound, and the blocks behind it would
   wait too. Both bounds hold only with a limit on how often fills land,
   which the specification does not give, so the RTL is unchanged.
-- `make test-top-counters-pause` (listed in `dv/known_failing.txt`) fails
-  `instance_step_pause_22` with 23 cycles at cycle 9,459. It is the counters
+- `make test-top-counters-pause` failed `instance_step_pause_22` with 23
+  cycles at cycle 9,459 on the RTL before resumed rays came through leaf
+  issue, and passes on commit 58bce9f with 17 cycles. It is the counters
   test on seed 37, whose second round runs at escalation ages of 12. The 22
   cycles of the instance step pause count only the object-space setups ahead
   of a held record, but a world setup that has waited `ESC_AGE_SETUP` and is
@@ -726,10 +740,12 @@ reason.
   layout flow's memory on our machines. Nets that cross kept unit ports stay
   unbuffered there (in the first run one AO21x1 drove `m_fill_set[0]` at
   2,074 ps), so placement with buffering will move these figures.
-- The AXI master and the result unit miss timing in layout after two runs
-  each (see the layout section for the figures), so only @ROUTED@ have a
-  routed layout. The minimum input delay of `syn/constraint.sdc` (20 ps from
-  the ideal clock) does not include the clock tree's insertion delay that a
+- Only the divider pool meets every layout target. The MSHR routes clean
+  but misses setup by 16.8 ps on a port-to-port path after one run, the AXI
+  master misses after two runs, and the result unit missed in its first run
+  and its second run did not finish (see the layout section for the
+  figures). The minimum input delay of `syn/constraint.sdc` (20 ps from the
+  ideal clock) does not include the clock tree's insertion delay that a
   partner's flip-flops would share, and the AXI master's second run ran out
   of hold buffers on it. The other units under about 60,000 cells have no
   layout, because each run takes one to four hours.
