@@ -64,7 +64,7 @@ survivors. The known issues give each miss with its reason.
 | Line and branch coverage, cover points | 90%, every point hit | lines 1,050 of 1,050 (100.00%), branches 1,415 of 1,416 (99.93%), 38 of 38 cover points (commit 58bce9f) | pass | `make coverage` |
 | Proofs | unbounded at their sizes | 4 of 4 (slot ownership, MSHR merging, scheduler wait, and its cover check) | pass | `make formal` |
 | Deliberate test bugs | every row killed, proved equivalent or waived with a reason | 121 killed, 11 proved equivalent, 3 waived, 7 survived, 1 not decided of 143 | miss | `make mutants-all` |
-| CI | passes from a clean clone with an empty HOME | @CI@ | @CIRES@ | `.ci/run` |
+| CI | passes from a clean clone with an empty HOME | 1,424 s on eight cores for commit 58bce9f, lint, elab, xreset, coverage, formal and the mutant sample all passing | pass | `.ci/run` |
 
 The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, the verification plan `doc/verification.rst`, and the
@@ -107,16 +107,17 @@ figures.
 | `make mutants` | The CI sample of the deliberate test bugs in `dv/mutants.tsv` (the rows marked in its `ci` column), each against its test or an equivalence proof | The other rows, which `make mutants-all` runs outside CI, and faults on lines outside the drawn rows |
 
 The CI machine has two cores, and `.ci/run` took 1,267 s there on an
-earlier release. On this release a clean-clone `.ci/run` of commit 7ac438d
-took 2,093 s on eight cores with an empty HOME, beside a layout and its
-netlist test. Lint and elab passed on 29 builds, `make xreset` passed its
-426 checks (`xreset-data` is known failing), and `make coverage` ran the
-suite with 39 targets passing, none failing and `test-stack-write-order`
-known failing, reaching 1,036 of 1,036 lines and 1,410 of 1,410 branches (100.00%) with 7
-exclusions, and hitting all 37 cover points, the plan's 23 among them.
-`make formal` passed 3 of 3 (slot ownership and MSHR merging unbounded, the
-scheduler wait to depth 16), and `make mutants` ran its CI sample of 30 rows
-in 1,623 CPU seconds: 26 killed, 3 proved equivalent and 1 waived (M109).
+earlier release. On this release a clean-clone `.ci/run` of commit 58bce9f
+took 1,424 s on eight cores with an empty HOME, beside two layouts. Lint
+and elab passed on 32 builds, `make xreset` passed its 426 and 444 checks,
+and `make coverage` ran the suite with 41 targets passing, none failing
+and 4 known failing (`test-commit-bounds`, `test-top-parked`,
+`test-top-deep-pause` and `test-top-stack-deepwait`), reaching 1,050 of
+1,050 lines and 1,415 of 1,416 branches (99.93%) with 7 exclusions, and
+hitting all 38 cover points, the plan's 23 among them. `make formal` passed
+4 of 4 (slot ownership, MSHR merging and the scheduler wait unbounded, and
+the scheduler harness's cover check), and `make mutants` ran its CI sample
+of 30 rows: 26 killed, 3 proved equivalent and 1 waived (M109), in 1,234 CPU seconds.
 `make mutants-all` runs all 143 rows of `dv/mutants.tsv` outside CI. We
 stopped it after 109 rows and ran the others with `scripts/mutants.py run
 --ids` on commit 8e102bc: 121 rows are killed, 11 proved equivalent, 7
