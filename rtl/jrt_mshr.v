@@ -29,7 +29,7 @@ module jrt_mshr #(
     input [       2:0] s_inc_valid,
     input [3*ID_W-1:0] s_inc_id,
 
-    // Open MSHR of a line, for miss waiters
+    // Open MSHR of a line, for miss waiters, registered: the answer comes a cycle later
     input  [ `JRT_CTX_W-1:0] s_probe_ctx,
     input  [`JRT_ADDR_W-7:0] s_probe_line,
     output                   m_probe_hit,
@@ -140,8 +140,12 @@ module jrt_mshr #(
   assign m_free_now   = free_count;
 
   // Probe of a waiting ray's line. At most one open MSHR holds a line of a context.
+  // The result is registered here, so the compare has the whole cycle from the
+  // walker's register, and the walker reads it in the next cycle.
   reg [ NUM-1:0] probe_match;
   reg [ID_W-1:0] probe_id;
+  reg            probe_hit_reg;
+  reg [ID_W-1:0] probe_id_reg;
 
   always @(*) begin
     probe_id = {ID_W{1'b0}};
@@ -154,8 +158,13 @@ module jrt_mshr #(
     end
   end
 
-  assign m_probe_hit = |probe_match;
-  assign m_probe_id  = probe_id;
+  always @(posedge clk) begin
+    probe_hit_reg <= |probe_match;
+    probe_id_reg  <= probe_id;
+  end
+
+  assign m_probe_hit = probe_hit_reg;
+  assign m_probe_id  = probe_id_reg;
 
   // Release: the lowest walked MSHR whose count is zero
   reg [ NUM-1:0] releasable;

@@ -38,7 +38,7 @@ module jrt_node_cache_lists (
     input [`JRT_NUM_MSHR*`JRT_CTX_W-1:0] s_mshr_ctx,
     input [           `JRT_NUM_MSHR-1:0] s_mshr_closed,
 
-    // Open MSHR of the line of a miss-wait head
+    // Open MSHR of the line of a miss-wait head, answered in the next cycle
     output [ `JRT_CTX_W-1:0] m_probe_ctx,
     output [`JRT_ADDR_W-7:0] m_probe_line,
     input                    s_probe_hit,
@@ -135,8 +135,6 @@ module jrt_node_cache_lists (
   reg     [NUM_MSHR-1:0] discard_reg;
   reg     [   LISTS-1:0] chain_turn_reg;
   reg     [   LISTS-1:0] head_turn_list_reg;
-  reg                    probe_hit_reg;
-  reg     [  MSHR_W-1:0] probe_id_reg;
 
   // Replayed-ray lookups
   genvar g;
@@ -252,12 +250,12 @@ module jrt_node_cache_lists (
   wire replay_ready;
   wire [LIST_W-1:0] list0 = s_append_list[0+:LIST_W];
   wire [LIST_W-1:0] list1 = s_append_list[LIST_W+:LIST_W];
-  wire [LIST_W-1:0] move_list = {1'b0, probe_id_reg};
+  wire [LIST_W-1:0] move_list = {1'b0, s_probe_id};
   wire move_clash = (s_append_valid[0] && list0 == move_list) ||
                     (s_append_valid[1] && list1 == move_list);
   wire head_emit = (state_reg == HEAD_EMIT);
   wire head_live = !s_stopped[head_ctx];
-  wire move_ready = head_live && probe_hit_reg && !s_mshr_closed[probe_id_reg];
+  wire move_ready = head_live && s_probe_hit && !s_mshr_closed[s_probe_id];
   wire head_move = head_emit && move_ready && !move_clash;
   wire head_wake = head_emit && !move_ready && head_ok[head_ctx] && replay_ready;
   wire head_pop = head_move || head_wake;
@@ -266,7 +264,7 @@ module jrt_node_cache_lists (
   wire [SLOT_W-1:0] head_next = link_reg[cursor_reg];
 
   assign m_inc_valid = head_move;
-  assign m_inc_id    = probe_id_reg;
+  assign m_inc_id    = s_probe_id;
 
   // Output queues
   wire fail_ready;
@@ -373,8 +371,6 @@ module jrt_node_cache_lists (
     end else if (emit) begin
       cursor_reg <= link_reg[cursor_reg];
     end
-    probe_hit_reg <= s_probe_hit;
-    probe_id_reg  <= s_probe_id;
   end
 
   // Pending walks: chains closed by a fill
