@@ -1111,7 +1111,7 @@ bind jrt_top jrt_top_chk u_top_chk (
     .list_walk_list(u_cache.u_lists.list_reg),
     .list_cursor(u_cache.u_lists.cursor_reg),
     .list_move_valid(u_cache.u_lists.head_move),
-    .list_move_id(u_cache.u_lists.probe_id_reg),
+    .list_move_id(u_cache.u_lists.s_probe_id),
     .list_emit_valid(u_cache.u_lists.emit),
     .list_wake_valid(u_cache.u_lists.head_wake),
     .list_walk_done_valid(u_cache.u_lists.m_walk_done_valid),
