@@ -196,7 +196,9 @@ because the first promise ends it.
 
 A visit to a head takes four cycles: the walker picks the context, reads the
 head's line from the line macro, compares the line with the 32 MSHRs, and
-then acts. If the line has since gone pending on an open MSHR of the same
+then acts. The compare result is registered inside ``jrt_mshr``, so the
+compare has the whole cycle from the walker's register and no combinational
+path crosses the MSHR's ports. If the line has since gone pending on an open MSHR of the same
 context, the ray is moved onto that MSHR's chain and counted there, and the
 next head is looked at.
 Such a ray holds no promise and comes back with ``m_replay_chained`` set, as
