@@ -35,6 +35,12 @@ constexpr int kStageBlocks = 40;
 constexpr int kStageShare = 24;
 constexpr int kLandBound = 32;
 constexpr int kGapDelay = 22;
+// Liveness limits of the bench. A deep push waits at most the 511-cycle wait
+// bound, and longer only while every block of its context is staged and waits
+// for the slave, which writes the whole pool well within the limit at its
+// slowest settings here. Pops and fills settle far sooner than theirs.
+constexpr int kStagingWait = 5000;
+constexpr int kSettleWait = 20000;
 
 int g_passed = 0;
 int g_failed = 0;
@@ -255,6 +261,16 @@ struct Bench {
 
   void error(const std::string &text) {
     if (errors++ == 0) first_error = "cycle " + std::to_string(cycle) + ": " + text;
+  }
+
+  // A design that has stopped would make every later case wait out its limit
+  // again, and some cases loop until a push lands, so the run ends here.
+  [[noreturn]] void watchdog(const std::string &text) {
+    std::printf("stack: WATCHDOG seed %u, cycle %lld: %s\n", g_seed, (long long)cycle,
+                text.c_str());
+    std::printf("stack: %d passed, %d failed\n", g_passed, g_failed + 1);
+    std::fflush(stdout);
+    std::exit(1);
   }
 
   void drive_config() {
@@ -834,7 +850,7 @@ struct Bench {
   int dropped_blocks = 0;
 
   // A push that may spill: wait for the staging, reserve it, push with the release
-  bool push_reserved(int slot, const std::vector<uint64_t> &entries, int limit = 5000) {
+  bool push_reserved(int slot, const std::vector<uint64_t> &entries, int limit = kStagingWait) {
     int ctx = model[slot].ctx;
     if (deep(slot) != (model[slot].ring >= 6)) {
       error("slot " + std::to_string(slot) + " deep flag " + std::to_string(deep(slot)) +
@@ -845,8 +861,8 @@ struct Bench {
       while (!deep_ok(ctx)) {
         step();
         if (++waited > limit) {
-          error("staging of context " + std::to_string(ctx) + " never free");
-          return false;
+          watchdog("staging of context " + std::to_string(ctx) + " not free after " +
+                   std::to_string(limit) + " cycles");
         }
       }
       reserve(slot);
@@ -859,7 +875,7 @@ struct Bench {
   }
 
   // Run until every pop has answered and every fill has landed or ended
-  bool settle(int limit = 20000, bool writes = false) {
+  void settle(int limit = kSettleWait, bool writes = false) {
     for (int i = 0; i < limit; i++) {
       bool busy = pop_staged || !pop_queue.empty() || !expected.empty();
       for (auto &m : model) busy |= m.wait != 0;
@@ -869,12 +885,11 @@ struct Bench {
       }
       if (!busy) {
         for (int k = 0; k < 4; k++) step();
-        return true;
+        return;
       }
       step();
     }
-    error("stack did not settle");
-    return false;
+    watchdog("stack did not settle in " + std::to_string(limit) + " cycles");
   }
 
   // Pop until the slot is empty, with an infinite culling distance
@@ -882,7 +897,7 @@ struct Bench {
     int count = 0;
     while (!model[slot].entries.empty()) {
       pop(slot, 0x7f800000u);
-      if (!settle()) break;
+      settle();
       count++;
     }
     pop(slot, 0x7f800000u);
