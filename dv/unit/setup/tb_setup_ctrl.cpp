@@ -148,8 +148,8 @@ struct Bench {
     bool world_valid = !world_queue.empty();
     bool pick_ready_expected = credits > 0 && !object_first;
     if (bool(top->s_pick_ready) != pick_ready_expected) {
-      error("pick ready " + std::to_string(top->s_pick_ready) + " with " +
-            std::to_string(credits) + " credits, object head " +
+      error("pick ready " + std::to_string(top->s_pick_ready) + " with world queue room " +
+            std::to_string(credits) + ", object head " +
             (have_object ? "of age " + std::to_string(object_age()) : std::string("absent")) +
             ", oldest world head of age " + std::to_string(oldest_age));
     }
