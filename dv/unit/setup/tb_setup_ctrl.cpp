@@ -256,8 +256,8 @@ int main(int argc, char **argv) {
   if (seed_arg && *seed_arg) g_seed = uint32_t(std::strtoul(seed_arg + 6, nullptr, 10));
   std::printf("setup_ctrl: seed %u\n", g_seed);
 
-  // Escalation ages from a few cycles to past the object queue's longest wait,
-  // with setup slow enough that both paths back up
+  // Escalation ages of 4 to 100 cycles, with setup slow enough that both paths
+  // back up
   const Phase phases[] = {
       {"light object load, escalation age 40", 40, 0.2, 0.05, 0.4, 20000},
       {"object queue kept full, escalation age 12", 12, 0.3, 0.5, 0.3, 20000},

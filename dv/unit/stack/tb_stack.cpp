@@ -37,14 +37,16 @@ constexpr int kLandBound = 32;
 constexpr int kGapDelay = 22;
 // Liveness limits of the bench. A deep push waits at most the 511-cycle wait
 // bound, and longer only while every block of its context is staged and waits
-// for the slave, which writes the whole pool well within the limit at its
-// slowest settings here. Pops and fills settle far sooner than theirs.
+// for the slave. Only the directed cases wait here, with the default slave,
+// and the run prints its longest waits so the margin stays visible.
 constexpr int kStagingWait = 5000;
 constexpr int kSettleWait = 20000;
 
 int g_passed = 0;
 int g_failed = 0;
 uint32_t g_seed = 1;
+int g_longest_staging = 0;
+int g_longest_settle = 0;
 
 void check(bool ok, const std::string &name, const std::string &detail) {
   if (ok) {
@@ -865,6 +867,7 @@ struct Bench {
                    std::to_string(limit) + " cycles");
         }
       }
+      g_longest_staging = std::max(g_longest_staging, waited);
       reserve(slot);
       step();
       bool overflow = push(slot, entries);
@@ -884,6 +887,7 @@ struct Bench {
         for (auto &queue : spill_expect) busy |= !queue.empty();
       }
       if (!busy) {
+        g_longest_settle = std::max(g_longest_settle, i);
         for (int k = 0; k < 4; k++) step();
         return;
       }
@@ -2310,6 +2314,8 @@ int main(int argc, char **argv) {
   test_random(&context, cycles / 2, true);
   test_after_reset(&context);
 
+  std::printf("stack: longest staging wait %d cycles (limit %d), longest settle %d cycles "
+              "(limit %d)\n", g_longest_staging, kStagingWait, g_longest_settle, kSettleWait);
   std::printf("stack: %d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;
 }
