@@ -29,6 +29,14 @@ on a failure. ``make test`` runs all of them, several at a time.
        special class, throughput, latency and fairness between requesters
    * - ``test-setup``, ``test-inst``
      - Setup and the instance transform against the model's kernels
+   * - ``test-setup-ctrl``
+     - Setup issue (``jrt_setup_ctrl``) alone, with the ages counted by the
+       testbench: object-space rays go ahead of world rays, a world ray goes
+       first only once the oldest setup list head has waited ``ESC_AGE`` and
+       is older than the object-space head, and the setup pick is held only
+       while the object-space head has waited ``ESC_AGE`` and is the older
+       one. Each decision acts one cycle after the ages that make it. Four
+       loads run at escalation ages of 4, 12, 40 and 100
    * - ``test-box``
      - Box pipe against exact GMP arithmetic (no entered box culled) and bit
        for bit against the model's box test
@@ -607,9 +615,8 @@ changes. M112 clears the slots that ``jrt_box_ctrl`` shows as waiting in its
 release order. That vector feeds only ``jrt_top_chk`` (the staging release
 place of slot ownership), and the checker does not fail without it, which we
 have not traced. M106 inverts a context compare in the leaf
-escalation count of ``jrt_top``, M128 keeps ``jrt_sched_paths`` from ever
-seeing an old path head, and M133 shifts the ages of the object-space queue
-of ``jrt_setup_ctrl`` in every cycle instead of on a take. All three touch
+escalation count of ``jrt_top`` and M128 keeps ``jrt_sched_paths`` from ever
+seeing an old path head. Both touch
 only escalation, and the short random test has none (its wait checker counts no
 escalation), so they need a top-level case that drives paths past the
 escalation age and checks the escalation counters. M118 walks the contexts
@@ -618,6 +625,33 @@ cycles, which is all the limit's timing promises, so no check drawn from the
 specification tells the two orders apart. The limits do differ cycle by
 cycle after a reset or a weight change, so the row is not equivalent either,
 and a waiver would be the fourth.
+
+We ran three rows again with ``scripts/mutants.py run --ids`` on the commit
+that names their tests:
+
+- M133 is killed by ``test-setup-ctrl`` in 21 s. Its ages move down the
+  queue in every cycle, so the object-space head takes the age of the stale
+  entries behind it, and the setup pick is held for a head two cycles old.
+- M137 is killed by ``test-stack`` in 82 s. The fault counts a RUNNING
+  context as stopped in ``jrt_spill``, so no deep push ever gets a staging
+  block. The stack bench used to report a wait of 5,000 cycles and go on,
+  and the cases that push until a block lands then looped forever. It now
+  stops the run with a WATCHDOG line at the first staging wait past 5,000
+  cycles or settle past 20,000 (cycle 5,004 for M137). A deep push waits at
+  most the 511-cycle wait bound, and longer only while its context's blocks
+  are staged behind the bench's slave. On the clean RTL ``make test-stack``
+  prints a longest staging wait of 1 cycle and a longest settle of 339
+  cycles.
+- M75 still survives ``top-short-instburst`` (248 s) and has no proof. The
+  leaf index it writes should never be read, because the ray leaves the
+  instance step at a node, and box writeback and the pop write the leaf
+  index to 0 with every next pointer, before leaf issue or a commit step can
+  read it. A proof of ``jrt_inst_ctrl`` alone cannot succeed, because the
+  entry write differs at its port whenever a ray enters an instance. The
+  only module that contains both the entry write and the leaf readers is
+  ``jrt_top``, and a miter of the whole block (191,985 flip-flops after
+  synthesis) is out of reach of our Yosys and SymbiYosys proofs. The row is
+  not waived, since three waivers already pass the limit of two.
 
 Equivalent mutants
 ~~~~~~~~~~~~~~~~~~

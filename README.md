@@ -728,9 +728,13 @@ reason.
   mutant tests.
 - `make mutants-all` fails on this release. Three rows are waived as
   equivalent without a proof (M69, M80 and M109), one more than the
-  requirements allow, seven rows survive their tests (M75, M93, M106, M112,
-  M118, M128 and M133), and M137 runs past the 20-minute limit of
-  `test-stack`. No single run of `make mutants-all` has finished. The last
+  requirements allow, and six rows survive their tests (M75, M93, M106,
+  M112, M118 and M128). M133 survived `top-short-random` and M137 ran past
+  the 20-minute limit of `test-stack` in the release's run, and both are
+  now killed, by `make test-setup-ctrl` and by the watchdog of `make
+  test-stack`. We expect M75 to be equivalent at the top level, but it has
+  no proof (see `doc/verification.rst`).
+  No single run of `make mutants-all` has finished. The last
   one was stopped after 109 of 143 rows, and the rest ran in batches with
   `scripts/mutants.py run --ids`.
 - The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
