@@ -626,13 +626,13 @@ specification tells the two orders apart. The limits do differ cycle by
 cycle after a reset or a weight change, so the row is not equivalent either,
 and a waiver would be the fourth.
 
-We ran three rows again with ``scripts/mutants.py run --ids`` on the commit
-that names their tests:
+We ran three rows again with ``scripts/mutants.py run --ids``, M133 and M137
+on commit 0e4802e and M75 on the same RTL and top-level bench:
 
-- M133 is killed by ``test-setup-ctrl`` in 21 s. Its ages move down the
+- M133 is killed by ``test-setup-ctrl`` in 30 s. Its ages move down the
   queue in every cycle, so the object-space head takes the age of the stale
   entries behind it, and the setup pick is held for a head two cycles old.
-- M137 is killed by ``test-stack`` in 82 s. The fault counts a RUNNING
+- M137 is killed by ``test-stack`` in 104 s. The fault counts a RUNNING
   context as stopped in ``jrt_spill``, so no deep push ever gets a staging
   block. The stack bench used to report a wait of 5,000 cycles and go on,
   and the cases that push until a block lands then looped forever. It now
