@@ -39,3 +39,19 @@ $(LEAF_PICK_SIM): $(SCHED_RTL) $(LEAF_PICK_RAM) rtl/jrt_leaf_pick.v rtl/sva/jrt_
 	  -Wno-fatal -Irtl --top-module tb_leaf_pick -Mdir $(SCHED_DIR)/leaf_pick $(if $(SIM_OPT),-CFLAGS "$(SIM_OPT)") \
 	  $(SCHED_RTL) $(LEAF_PICK_RAM) rtl/jrt_leaf_pick.v $(SCHED_SVA) rtl/sva/jrt_leaf_pick_chk.sv \
 	  dv/unit/sched/tb_leaf_pick.sv >$(SCHED_DIR)/leaf_pick_verilate.log
+
+# Issue turns and path escalation of jrt_sched_paths, at box issue's one path and at three
+SCHED_PATHS_SIM := $(SCHED_DIR)/sched_paths/Vtb_sched_paths
+
+UNIT_TESTS += test-sched-paths
+
+.PHONY: test-sched-paths
+
+test-sched-paths: $(SCHED_PATHS_SIM)
+	$(SCHED_PATHS_SIM) +seed=1 +verilator+rand+reset+2 +verilator+seed+1
+
+$(SCHED_PATHS_SIM): rtl/jrt_sched_paths.v dv/unit/sched/tb_sched_paths.sv rtl/jrt_defs.vh dv/unit/sched/test.mk
+	@mkdir -p $(SCHED_DIR)
+	verilator --binary --timing -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Irtl --top-module tb_sched_paths -Mdir $(SCHED_DIR)/sched_paths $(if $(SIM_OPT),-CFLAGS "$(SIM_OPT)") \
+	  rtl/jrt_sched_paths.v dv/unit/sched/tb_sched_paths.sv >$(SCHED_DIR)/sched_paths_verilate.log
