@@ -46,6 +46,10 @@ on a failure. ``make test`` runs all of them, several at a time.
      - Turns of leaf issue (``jrt_leaf_pick``) between the scheduler's pick,
        fill reissues and held records, with the line queue room back every
        first to fourth cycle
+   * - ``test-sched-paths``
+     - Turns and path escalation of box issue (``jrt_sched_paths``) at one
+       path and at three, against a model of the wait order on 20,000 random
+       cycles each
    * - ``test-pick``
      - The round robin that picks commit's next result (``jrt_hit_pick``)
        against a loop from the start, on 200,000 random request patterns
@@ -603,21 +607,65 @@ next pointer, so we expect it to be equivalent at the top level, but there is
 no proof. M93 changes the area estimate with which ``jrt_ram_1r1w`` picks its
 macro shape, so a wrapper may be built from another macro. Every shape stores
 the same data, so no test can see it, and we have not proved which sizes it
-changes. M112 clears the slots that ``jrt_box_ctrl`` shows as waiting in its
-release order. That vector feeds only ``jrt_top_chk`` (the staging release
-place of slot ownership), and the checker does not fail without it, which we
-have not traced. M106 inverts a context compare in the leaf
-escalation count of ``jrt_top``, M128 keeps ``jrt_sched_paths`` from ever
-seeing an old path head, and M133 shifts the ages of the object-space queue
-of ``jrt_setup_ctrl`` in every cycle instead of on a take. All three touch
+changes. M133 shifts the ages of the object-space queue
+of ``jrt_setup_ctrl`` in every cycle instead of on a take. It touches
 only escalation, and the short random test has none (its wait checker counts no
-escalation), so they need a top-level case that drives paths past the
-escalation age and checks the escalation counters. M118 walks the contexts
+escalation), so it needs a top-level case that drives paths past the
+escalation age. M118 walks the contexts
 of ``jrt_intake_limit`` downwards. Every limit is still rewritten every 112
 cycles, which is all the limit's timing promises, so no check drawn from the
 specification tells the two orders apart. The limits do differ cycle by
 cycle after a reset or a weight change, so the row is not equivalent either,
 and a waiver would be the fourth.
+
+Three of the survivors of that run were decided later, each row run on its
+own with ``scripts/mutants.py run --ids``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Decided by
+     - Outcome
+   * - M106
+     - ``top-short-counters``, the ESCALATIONS compare
+     - killed
+   * - M112
+     - ``dv/mutants/M112.ys``, every output of ``jrt_box_ctrl``
+     - proved equivalent
+   * - M128
+     - ``test-sched-paths``
+     - killed
+
+M106 adds every leaf escalation to the count of each context except its own.
+The counters test already compares each context's ESCALATIONS with the
+escalated issues that the wait checker counts per pipeline and context, and
+its second round runs at an escalation age of 12, so all three pipelines
+escalate. In the short form on seed 25 the mutant's counts were off by four
+to six on all three contexts, so the row now names ``top-short-counters``.
+
+M128 never marks a path head as found, so the reissue queue of box issue can
+never escalate, and a reissue past the escalation age gives way to every
+escalated pick of the scheduler, however young. ``test-sched-paths`` drives
+``jrt_sched_paths`` with random path heads, ages, stalls and escalation ages
+and checks every cycle against the wait order. A path head at or past the
+escalation age must issue, flagged as escalated, unless the scheduler's
+escalated pick is older. An escalated pick never waits for a younger path,
+a stall issues nothing, and below the escalation age the scheduler and the
+offering paths take turns in rotation. At equal ages either may go. The
+mutant fails at both sizes within the first 420 cycles. The test builds and
+runs in about 25 s.
+
+M112 clears the slots that ``jrt_box_ctrl`` shows as waiting in its release
+order (``order_pending``). No output of the module reads that vector. It
+reaches only ``staging_release_held`` in ``jrt_top_chk``, through a
+hierarchical name, and under the fault the assertion sees an empty vector
+and checks nothing, which is why no test fails. The design itself is
+unchanged. ``dv/mutants/M112.ys`` compares every output of ``jrt_box_ctrl``
+at the top level's sizes in every cycle, with the queue arrays mapped to
+flip-flops and every register matched by name, and settles them by SAT and
+induction in 252 CPU seconds. Against the copy of M113, which subtracts the
+child offset from the node address, it fails on 41 bits of the address.
 
 Equivalent mutants
 ~~~~~~~~~~~~~~~~~~
