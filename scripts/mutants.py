@@ -281,12 +281,20 @@ def prepare(row, build):
     return work
 
 
-def proof_of(row):
-    for suffix in (".eqy", ".ys", ".sby"):
-        path = f"dv/mutants/{row['id']}{suffix}"
-        if os.path.exists(path):
-            return path
-    return None
+PROOF_SUFFIXES = (".eqy", ".ys", ".sby")
+
+
+def proofs_of(row):
+    """The row's proof files: <id>.<suffix> and any named part, <id>.<part>.<suffix>."""
+    folder = "dv/mutants"
+    if not os.path.isdir(folder):
+        return []
+    found = []
+    for name in sorted(os.listdir(folder)):
+        stem, suffix = os.path.splitext(name)
+        if suffix in PROOF_SUFFIXES and (stem == row["id"] or stem.startswith(row["id"] + ".")):
+            found.append(os.path.join(folder, name))
+    return found
 
 
 def run_limited(command, limit):
@@ -303,32 +311,42 @@ def run_limited(command, limit):
 
 
 def prove_one(row, build):
-    """Equivalence of a mutant with the design, by the row's eqy or Yosys script."""
-    proof = proof_of(row)
+    """Equivalence of a mutant with the design: every proof file of the row must pass."""
     work = prepare(row, build)
     if work is None:
         return "line gone", ""
+    for proof in proofs_of(row):
+        status, detail = run_proof(proof, work, TIME_LIMIT.get(row["id"], DEFAULT_LIMIT))
+        if status != "proved equivalent":
+            return status, os.path.basename(proof) + ": " + detail
+    return "proved equivalent", ""
+
+
+def run_proof(proof, work, limit):
     # The script names the mutant's copy as @MUTANT@ and runs from the repository root.
     # SymbiYosys runs in its own folder, so its script names the root as @ROOT@.
     with open(proof) as handle:
         text = handle.read().replace("@MUTANT@", os.path.join(work, "src"))
     text = text.replace("@ROOT@", os.getcwd())
-    script = os.path.join(work, os.path.basename(proof))
+    name = os.path.basename(proof)
+    stem = os.path.splitext(name)[0]
+    script = os.path.join(work, name)
     with open(script, "w") as handle:
         handle.write(text)
-    limit = TIME_LIMIT.get(row["id"], DEFAULT_LIMIT)
     try:
         if proof.endswith(".ys"):
-            log = os.path.join(work, "proof.log")
+            log = os.path.join(work, stem + ".log")
             proc = run_limited(["yosys", "-q", "-l", log, "-s", script], limit)
             output = open(log).read() if os.path.exists(log) else ""
             proved = proc.returncode == 0 and "Equivalence successfully proven!" in output
         elif proof.endswith(".sby"):
-            proc = run_limited(["sby", "-f", "-d", os.path.join(work, "sby"), script], limit)
+            proc = run_limited(["sby", "-f", "-d", os.path.join(work, stem + "-sby"), script],
+                               limit)
             output = proc.stdout
             proved = proc.returncode == 0 and "DONE (PASS" in output
         else:
-            proc = run_limited(["eqy", "-f", "-d", os.path.join(work, "eqy"), script], limit)
+            proc = run_limited(["eqy", "-f", "-d", os.path.join(work, stem + "-eqy"), script],
+                               limit)
             output = proc.stdout
             proved = proc.returncode == 0 and "Successfully proved designs equivalent" in output
     except subprocess.TimeoutExpired:
@@ -388,7 +406,7 @@ def test_one(row, build):
 
 def judge(row, build):
     started = time.time()
-    if proof_of(row):
+    if proofs_of(row):
         status, detail = prove_one(row, build)
     elif row["reason"]:
         status, detail = "waived", ""
@@ -407,8 +425,8 @@ def run(table, build, jobs, only=(), sample=False):
                 and (not sample or row["ci"] == "yes")]
 
     # Proofs first, one at a time, because the stack proof needs 2.5 GB
-    ordered = [row for row in selected if proof_of(row)]
-    ordered += [row for row in selected if not proof_of(row)]
+    ordered = [row for row in selected if proofs_of(row)]
+    ordered += [row for row in selected if not proofs_of(row)]
     results = {}
     report = open(os.path.join(build, "results.tsv"), "w")
     report.write("id\tunit\tfile\tline\toperator\ttest\toutcome\tseconds\n")
@@ -425,7 +443,7 @@ def run(table, build, jobs, only=(), sample=False):
                      f"{row['operator']}\t{row['test']}\t{status}\t{seconds:.0f}\n")
         report.flush()
 
-    proofs = [row for row in ordered if proof_of(row)]
+    proofs = [row for row in ordered if proofs_of(row)]
     for row in proofs:
         show(*judge(row, build))
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
