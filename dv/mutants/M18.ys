@@ -1,6 +1,7 @@
 # Mutant M18 against the design: jrt_stack at its default size, inside
 # jrt_stack_found, which shows m_pop_entry only while m_pop_found is high.
-# @MUTANT@ is the mutant's copy of the repository.
+# M18.consumer.ys covers the entry while nothing is found. @MUTANT@ is the
+# mutant's copy of the repository.
 
 # The bank RAMs and jrt_spill are the same files on both sides. They are cut
 # out as ports, so their inputs are compared and their outputs are shared.
@@ -33,6 +34,8 @@ select -set differ w:*top_index_gold w:*top_index_gate %u %ci*:-$dff,$dffe,$sdff
 equiv_struct -icells @differ %n
 equiv_simple -short
 
-# The held pop entry needs the cycle before, so induction settles m_pop_entry
-equiv_induct -undef -seq 2
+# The held pop entry needs the cycle before, so induction settles m_pop_entry.
+# Its step starts from one cycle in which every matched signal agrees, which
+# the two copies do in the state they start in.
+equiv_induct -undef -seq 1
 equiv_status -assert
