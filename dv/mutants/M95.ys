@@ -18,5 +18,4 @@ design -copy-from gate_design -as gate gate
 equiv_make gold gate equiv
 hierarchy -top equiv
 equiv_simple
-equiv_induct
 equiv_status -assert
