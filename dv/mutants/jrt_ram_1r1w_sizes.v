@@ -1,12 +1,13 @@
-// jrt_ram_1r1w at every size the design builds, side by side on shared
-// inputs, for the equivalence proof of mutant M92
+// Written by scripts/ram_sizes.py from the instances of jrt_top. jrt_ram_1r1w
+// at every size the design builds, side by side on shared inputs, for the
+// equivalence proof of mutant M92
 module jrt_ram_1r1w_sizes (
-    input          clk,
-    input          s_we,
-    input  [  8:0] s_waddr,
-    input  [511:0] s_wdata,
-    input          s_re,
-    input  [  8:0] s_raddr,
+    input clk,
+    input s_we,
+    input [8:0] s_waddr,
+    input [511:0] s_wdata,
+    input s_re,
+    input [8:0] s_raddr,
     output [2453:0] m_rdata
 );
 
