@@ -556,7 +556,9 @@ M135 and the new rows M138 to M149 as their tests changed. M124 ran in
 ``make mutants``. The top model builds of M90 and M129 were stopped by a
 SIGTERM from outside the run, so both ran again with ``--ids``. M129
 survived its test and was then proved equivalent. M137 ran past the
-20-minute limit of ``test-stack`` and is not decided.
+20-minute limit of ``test-stack`` and is not decided. The ten proof rows and
+M103 ran again with ``--ids`` after their proofs changed (see Equivalent
+mutants), and the table gives those outcomes.
 
 .. list-table::
    :header-rows: 1
@@ -566,9 +568,9 @@ survived its test and was then proved equivalent. M137 ran past the
    * - killed
      - 121
    * - proved equivalent
-     - 11 (M03, M13, M18, M68, M92, M94, M95, M103, M125, M129, M134)
+     - 10 (M03, M13, M18, M68, M92, M94, M95, M125, M129, M134)
    * - survived
-     - 7 (M75, M93, M106, M112, M118, M128, M133)
+     - 8 (M75, M93, M103, M106, M112, M118, M128, M133)
    * - waived
      - 3 (M69, M80, M109)
    * - not decided
@@ -617,7 +619,8 @@ of ``jrt_intake_limit`` downwards. Every limit is still rewritten every 112
 cycles, which is all the limit's timing promises, so no check drawn from the
 specification tells the two orders apart. The limits do differ cycle by
 cycle after a reset or a weight change, so the row is not equivalent either,
-and a waiver would be the fourth.
+and a waiver would be the fourth. M103 lost its proof, for the reason given
+under Equivalent mutants, and survives ``top-short-resume``.
 
 Equivalent mutants
 ~~~~~~~~~~~~~~~~~~
@@ -625,22 +628,97 @@ Equivalent mutants
 A mutant whose fault cannot change the design's behaviour gets its reason
 in the table and a proof in ``dv/mutants/``, named after the row. A proof is
 an eqy script (``.eqy``), a Yosys script (``.ys``) or a SymbiYosys job
-(``.sby``). The script runs the proof in place of the test and counts the
-row as proved equivalent only when the proof succeeds. ``dv/mutants/M03.eqy`` checks the operand unpack of the
-divider with the mutant's ``jrt_lzc`` against the design. It matches only
-the ports, so eqy solves one combinational partition per output with the
-SAT strategy, in a few seconds instead of the ten minutes of one partition
-per internal bit. ``dv/mutants/M13.ys`` checks ``jrt_setup`` by induction
-with Yosys's equivalence passes. The mutant's quotient count runs 0, 3, 2
-where the design's runs 0, 1, 2, so ``dv/mutants/M13.enc`` matches each
-count with its negative, and the multiplier, which is the same file on both
-sides, is kept as one black box. These two proofs together take under a
-minute on two cores.
+(``.sby``). A row can have more than one proof file, the others named
+``<ID>.<part>.<suffix>`` (``M18.consumer.ys``, for example), and
+``scripts/mutants.py`` counts the row as proved equivalent only when every
+one of them succeeds. The Yosys scripts match the signals of the two copies
+by name and prove each pair equal by SAT, given the pairs in the cycle
+before. They start both copies in the same state, as two copies of one
+netlist do.
+
+A proof that compares an output only while its valid is high covers only the
+unit that drives it. It needs a second proof, at the unit that consumes the
+output, that any value at all while the valid is low leaves every output of
+the consumer unchanged in every cycle. In a consumer proof both sides are the
+unmutated RTL, and on one side the output is replaced by a free input
+whenever its valid is low. The table gives each proof row with its wall time
+in ``scripts/mutants.py run --ids`` on commit d6084c8, one proof at a time
+beside other work on the machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Proof files
+     - Compared
+     - Restriction
+     - Time (s)
+   * - M03
+     - ``M03.eqy``
+     - Every output of ``jrt_div_unpack``, which holds both ``jrt_lzc``
+       instances and has no registers, one SAT step per output
+     - None
+     - 6
+   * - M13
+     - ``M13.ys``
+     - Every output and register of ``jrt_setup`` at ``TAG_W`` 81, the
+       quotient counts matched through ``M13.enc``
+     - None
+     - 23
+   * - M18
+     - ``M18.ys``, ``M18.consumer.ys``
+     - Every output of ``jrt_stack``, with ``m_pop_entry`` only while
+       ``m_pop_found`` is high. Every output of ``jrt_pop_ctrl`` and the
+       offset and code fields it writes, wired as in ``jrt_top``
+     - The entry reaches only ``jrt_pop_ctrl`` in ``jrt_top``, which is read
+       from the RTL. The first cycle of the induction is argued
+     - 266
+   * - M68
+     - ``M68.ys``, ``M68.consumer.ys``
+     - Every output of ``jrt_hit_list``, with ``m_slot`` and ``m_kind`` only
+       while ``m_valid`` is high. Every output of ``jrt_hit_commit``
+     - The first cycle of the induction is argued
+     - 92
+   * - M92
+     - ``M92.ys``
+     - Every output of ``jrt_ram_1r1w`` at the eleven sizes the design builds
+     - A new size needs the proof again
+     - 42
+   * - M94, M95
+     - ``M94.ys``, ``M95.ys``
+     - Every output of ``jrt_ram_sp`` at 256 words of 256 bits, its only size
+     - A new size needs the proof again
+     - Under 1 each
+   * - M125
+     - ``M125.sby``
+     - Every output of ``jrt_sched`` from reset, by PDR
+     - ``s_ready`` is held low in the first cycle after reset
+     - 161
+   * - M129
+     - ``M129.ys``
+     - Every output of ``jrt_sched_paths`` at one path, its only size
+     - A new size needs the proof again
+     - 1
+   * - M134
+     - ``M134.ys``
+     - Every output and register of ``jrt_setup`` at ``TAG_W`` 81
+     - None
+     - 39
+
+``dv/mutants/M03.eqy`` checks the operand unpack of the divider with the
+mutant's ``jrt_lzc`` against the design. It matches only the ports, so eqy
+solves one combinational partition per output with the SAT strategy, in a
+few seconds instead of the ten minutes of one partition per internal bit.
+Because the unpack has no registers, the single SAT step is a complete proof.
+``dv/mutants/M13.ys`` checks ``jrt_setup`` as ``jrt_top`` builds it. The
+mutant's quotient count runs 0, 3, 2 where the design's runs 0, 1, 2, so
+``dv/mutants/M13.enc`` matches each count with its negative, and the
+multiplier, which is the same file on both sides, is kept as one black box.
+Reset clears every count to 0 on both sides, where the map starts.
 
 M18 sets the stack's default top index to 7 instead of 0. That index only
 picks the bank read when no entry was kept, so the fault changes
-``m_pop_entry`` only while ``m_pop_found`` is low, and the entry has no
-meaning then. The argument has two parts. First, ``dv/mutants/M18.ys``
+``m_pop_entry`` only while ``m_pop_found`` is low. ``dv/mutants/M18.ys``
 checks ``jrt_stack_found`` (a wrapper in ``dv/mutants`` that passes every
 port of ``jrt_stack`` through and shows ``m_pop_entry`` only while
 ``m_pop_found`` is high) against the same wrapper around the mutant's stack,
@@ -651,19 +729,23 @@ out as ports, which compares their inputs and shares their outputs. Yosys
 matches the rest of the two netlists by structure, except in the top index
 logic, where the two sides really differ. The SAT pass then settles every
 signal but ``m_pop_entry``, whose held value needs the cycle before, and
-induction over the whole state settles that, as for M13. The proof took
-about two minutes and 2.5 GB on a loaded machine. Against a copy whose pop
-returns the bank above the top index it fails on ``m_pop_entry``, and
-against mutant M19 it fails too, as it should.
+``equiv_induct`` settles that with a one-cycle step. The step starts from a
+cycle in which every matched signal agrees. The two copies do so in the
+state they start in, but no tool checks that first cycle. Against a copy
+whose pop returns the bank above the top index the proof fails on
+``m_pop_entry``, and against mutant M19 it fails too, as it should.
 
-Second, the top level must never use the entry of a pop that found nothing.
-The entry reaches only ``jrt_pop_ctrl``, whose control write and box and
-leaf enqueues carry it, and ``pop_entry_found`` in ``jrt_top_chk`` asserts
-in every top-level test that none of the three is valid without a found
-pop. A control write lane of the ray buffer whose valid is low leaves its
-slot unchanged, so the written data is then unused too, and
-``idle_lane_writes_nothing`` in ``jrt_ray_field_chk`` and ``jrt_ray_seq_chk``
-asserts that for every lane of every field group.
+In ``jrt_top`` the pop entry goes only to ``jrt_pop_ctrl``. Its control write
+carries the entry's offset and code into the next-item lanes of the ray
+buffer's offset and code fields, with a lane valid that includes the write's
+valid, and its box and leaf enqueues use the code only for a found pop.
+``dv/mutants/M18.consumer.ys`` checks ``jrt_pop_next``, a wrapper that holds
+``jrt_pop_ctrl`` and the two ``jrt_ray_field`` instances with the lane wiring
+of ``jrt_top``, against the same wrapper with ``IDLE`` set, where the entry
+is replaced by a free input whenever ``m_pop_found`` is low. Every output
+(the pop step's own and the two fields' reads) matches in every cycle.
+Against a wrapper that replaces the entry on ``s_res_to_world`` instead, the
+proof fails.
 
 M68 resets the head of commit's divide list (``jrt_hit_list``) to 255
 instead of 0. The list is empty after reset, and an empty list loads its
@@ -673,17 +755,14 @@ checks ``jrt_hit_list_valid`` (a wrapper in ``dv/mutants`` that shows the
 head only while ``m_valid`` is high) against the same wrapper around the
 mutant's list, with the head register left unmatched. The shown head holds by
 induction, because a head that is shown was either shown in the cycle
-before or loaded then. The proof takes about 25 s, and against mutant M69 it
-fails on the link array, as it should. ``jrt_hit_commit`` takes the head
-only while ``m_valid`` is high.
-
-M103 resets the output slot of ``jrt_slot_queue`` to 255 instead of 0, and
-``dv/mutants/M103.ys`` proves it the same way, with the wrapper
-``jrt_slot_queue_valid`` and six sources as in the end queue. The output
-register is loaded with the pick in every cycle in which valid rises. The
-queue's users take ``m_slot`` only while ``m_valid`` is high, or use it as a
-control read address whose data is then unused. The proof takes about a
-minute.
+before or loaded then, and the first cycle is argued as for M18. Against
+mutant M69 the proof fails on the link array, as it should.
+``dv/mutants/M68.consumer.ys`` then reads ``jrt_hit_commit`` with its list
+as a black box and puts one of the two stand-ins of
+``dv/mutants/jrt_hit_list_idle.v`` in its place. Both hold the real list,
+and the idle one shows a free slot and kind while ``m_valid`` is low. Every
+output and register of commit matches. A stand-in that always shows the free
+slot fails.
 
 M125 resets the scheduler's first escalation candidate (``first_valid_reg``
 in ``jrt_sched``) to valid. The register is read only in the first cycle
@@ -694,34 +773,53 @@ so the candidate is dropped either way. ``dv/mutants/M125.sby`` puts both
 copies inside ``jrt_sched_started``, a wrapper that holds ``s_ready`` low in
 the first cycle after reset, and ``jrt_sched_miter`` starts them in reset
 and asserts that every output agrees. PDR proves it in about three minutes
-of CPU time. Against a copy that loads the candidate as valid in every cycle
+of CPU time. That ``s_ready`` is low in that cycle at all four instances
+(three in ``jrt_top`` and one in ``jrt_leaf_pick``) is read from the RTL and
+not proved. Against a copy that loads the candidate as valid in every cycle
 the job fails within a minute, as it should. We first tried Yosys's
 temporal induction (``sat -tempinduct``) with every register exposed, but
 its base case also passed against that broken copy, so we do not use it.
-
-M134 sets the default index of ``jrt_setup_pick`` to all ones. The index
-differs only while no request bit is set, and then no setup entry is free,
-``s_ready`` is low and ``jrt_setup`` takes no ray. ``dv/mutants/M134.ys``
-compares ``jrt_setup_pick_found`` (the pick at setup's size of eight, with
-the index shown only while ``m_found`` is high) on both sides by SAT.
 
 M129 starts the search for the oldest path head of ``jrt_sched_paths`` at
 the largest age instead of zero. The start value is read only while no path
 head is valid, and then no path can be old, so the outputs never differ.
 ``dv/mutants/M129.ys`` matches the two copies at box issue's size (one path,
-11-bit ages) with the oldest age left unmatched, and SAT with induction over
-the turn register settles every output in a second. Against the copy of
+11-bit ages), the only instance in the design, with the oldest age left
+unmatched, and SAT settles every output in a second. Against the copy of
 M128, which never marks a path head as found, it fails.
+
+M134 sets the default index of ``jrt_setup_pick`` to all ones. The index
+differs only while no request bit is set, and then no setup entry is free,
+``s_ready`` is low and ``jrt_setup`` takes no ray. ``dv/mutants/M134.ys``
+compares ``jrt_setup`` with the mutant's pick against the design, with
+``TAG_W`` 81 as in ``jrt_top``. Only the picked entry is left unmatched.
+Setup loads it only on an accepted ray, so SAT settles every register and
+output. Against mutant M135, which never picks entry 0 while another entry is
+free, the proof fails.
 
 M92, M94 and M95 are in the RAM wrappers. ``jrt_ram_sp`` is used only at
 256 words of 256 bits (REQ and CAND of the ray buffer), where one macro row
 holds the whole depth, so the row decode that M94 and M95 change is never
 elaborated. M92 takes the padded branch of ``jrt_ram_1r1w`` when the tiles
-are exactly as wide as the data, and the pad is then empty.
-``dv/mutants/M92.ys``, ``M94.ys`` and ``M95.ys`` prove the wrappers at
-that size with the macros as black boxes. M92's proof covers the ray buffer's
-size only. The other sizes either pad in both copies or have no pad, so the
-same argument holds, but no proof was run for them.
+are exactly as wide as the data, and the pad is then empty. That happens at
+three of the eleven sizes the design builds (40 by 256, 256 by 256 and 512
+by 512 bits). ``dv/mutants/jrt_ram_1r1w_sizes.v`` places one wrapper of each
+size on shared inputs, and ``dv/mutants/M92.ys`` compares all of them.
+``scripts/ram_sizes.py`` writes that wrapper. It elaborates ``jrt_top`` with
+the RAM wrappers as black boxes and reads the parameters of every instance,
+and it stops if ``jrt_ram_sp`` is built at any size but 256 by 256, the one
+that the proofs of M94 and M95 cover. It must be run again when a RAM is
+added or resized. Against a copy that pads with ones the proof fails.
+
+M103 resets the output slot of ``jrt_slot_queue`` to 255 instead of 0. It
+had only the first half of a proof, at six sources, while the design builds
+the queue with 1, 3, 5 and 7 sources. The queue's users read ``m_slot``
+while ``m_valid`` is low: the pop step sends it to the stack as the bank read
+address and to the ray buffer's cull read, and the box and leaf queues send
+it to control read lanes. As far as we have traced, the data those reads
+return is then unused, but a consumer proof would have to take in the
+stack's bank macros and most of ``jrt_top``, and we have not written one.
+The row is judged by its test again (see Results).
 
 Waived mutants
 ~~~~~~~~~~~~~~

@@ -63,7 +63,7 @@ survivors. The known issues give each miss with its reason.
 | Layout of `jrt_result` | as above | first run -365.0 ps setup into the record macros in the clock tree step; second run -57.8 ps setup on the port-to-port path to `s_com_ready` and hold repair still at -338.8 ps when the release was cut | miss, second run not finished | `make pnr UNIT=jrt_result` |
 | Line and branch coverage, cover points | 90%, every point hit | lines 1,050 of 1,050 (100.00%), branches 1,415 of 1,416 (99.93%), 38 of 38 cover points (commit 58bce9f) | pass | `make coverage` |
 | Proofs | unbounded at their sizes | 4 of 4 (slot ownership, MSHR merging, scheduler wait, and its cover check) | pass | `make formal` |
-| Deliberate test bugs | every row killed, proved equivalent or waived with a reason | 121 killed, 11 proved equivalent, 3 waived, 7 survived, 1 not decided of 143 | miss | `make mutants-all` |
+| Deliberate test bugs | every row killed, proved equivalent or waived with a reason | 121 killed, 10 proved equivalent, 3 waived, 8 survived, 1 not decided of 143 | miss | `make mutants-all` |
 | CI | passes from a clean clone with an empty HOME | 1,424 s on eight cores for commit 58bce9f, lint, elab, xreset, coverage, formal and the mutant sample all passing | pass | `.ci/run` |
 
 The specification is `doc/interface.rst`, the microarchitecture
@@ -121,8 +121,9 @@ of 30 rows: 26 killed, 3 proved equivalent and 1 waived (M109), in 1,234 CPU sec
 `make mutants-all` runs all 143 rows of `dv/mutants.tsv` outside CI. We
 stopped it after 109 rows and ran the others with `scripts/mutants.py run
 --ids` on commit 8e102bc: 121 rows are killed, 11 proved equivalent, 7
-survive, 3 are waived, 1 is not decided and none is left unrun (see
-`doc/verification.rst`).
+survive, 3 are waived, 1 is not decided and none is left unrun. The proof
+rows and M103 ran again after their proofs changed, which leaves 10 proved
+equivalent and 8 surviving (see `doc/verification.rst`).
 `make mutants` on commit 8e102bc ran the CI sample of 30 rows in 1,444 CPU
 seconds, again 26 killed, 3 proved equivalent and 1 waived.
 
@@ -717,21 +718,30 @@ reason.
   saturation such heads are common, so at the top level it checks only the
   windows without them. The scheduler proof follows the rays behind each
   head and covers such arrivals.
-- Mutant M18 is killed by an equivalence proof of `jrt_stack` with
-  `m_pop_entry` compared only while `m_pop_found` is high
-  (`dv/mutants/M18.ys`). It relies on the top level never using the entry
-  of a pop that found nothing, which `pop_entry_found` in `jrt_top_chk`
-  checks for the pop step's three lanes. That a ray buffer write lane with
-  its valid low changes nothing is checked by `idle_lane_writes_nothing` in
-  `jrt_ray_field_chk` and `jrt_ray_seq_chk`, in simulation only. The
+- The equivalence proofs of the mutant table keep four restrictions. M18
+  and M68 compare the stack's pop entry and the divide list's head only
+  while their valid is high, and a second proof at the consumer
+  (`jrt_pop_ctrl` with the ray buffer's offset and code fields, and
+  `jrt_hit_commit`) shows that any value while the valid is low changes
+  nothing. That `jrt_top` sends the pop entry nowhere else is read from the
+  RTL, and the first cycle of their one-cycle induction is argued from the
+  common start state, not run. M125 holds the scheduler's `s_ready` low in
+  the first cycle after reset, which is read from the RTL of its four
+  instances and not proved. M92, M94, M95 and M129 are proved at the sizes
+  the design builds, so a new size needs the proof again
+  (`scripts/ram_sizes.py` stops when `jrt_ram_sp` gets one). The M18 stack
   proof takes about two minutes and 2.5 GB and runs on its own before the
   mutant tests.
 - `make mutants-all` fails on this release. Three rows are waived as
   equivalent without a proof (M69, M80 and M109), one more than the
-  requirements allow, seven rows survive their tests (M75, M93, M106, M112,
-  M118, M128 and M133), and M137 runs past the 20-minute limit of
-  `test-stack`. No single run of `make mutants-all` has finished. The last
-  one was stopped after 109 of 143 rows, and the rest ran in batches with
+  requirements allow, eight rows survive their tests (M75, M93, M103, M106,
+  M112, M118, M128 and M133), and M137 runs past the 20-minute limit of
+  `test-stack`. M103 had only a proof at `jrt_slot_queue` with its slot
+  compared while `m_valid` is high, and its users read the slot while
+  `m_valid` is low as read addresses of the stack's banks and the ray
+  buffer, so it has no consumer proof and is judged by `top-short-resume`
+  again. No single run of `make mutants-all` has finished. The last one was
+  stopped after 109 of 143 rows, and the rest ran in batches with
   `scripts/mutants.py run --ids`.
 - The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
   `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
