@@ -510,8 +510,9 @@ Outcomes
      - The test built and then failed. A failed check, an assertion, the
        testbench's cycle watchdog and a simulator error all count.
    * - proved equivalent
-     - The row's proof in ``dv/mutants/`` shows that the fault cannot change
-       what the design does. The reason is in the table.
+     - Every proof of the row in ``dv/mutants/`` succeeds, which shows that
+       the fault cannot change what the design does. The reason is in the
+       table.
    * - survived
      - The test passed. The row needs a test case that kills it or a proof.
    * - waived
@@ -819,7 +820,10 @@ address and to the ray buffer's cull read, and the box and leaf queues send
 it to control read lanes. As far as we have traced, the data those reads
 return is then unused, but a consumer proof would have to take in the
 stack's bank macros and most of ``jrt_top``, and we have not written one.
-The row is judged by its test again (see Results).
+A first try at ``jrt_top`` with every unit but the pop, finish and resume
+steps as black boxes had settled 1,250 of its 12,666 signal pairs after ten
+minutes at 2.4 GB, and we stopped it. The row is judged by its test again
+(see Results).
 
 Waived mutants
 ~~~~~~~~~~~~~~
