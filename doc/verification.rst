@@ -678,7 +678,7 @@ beside other work on the machine.
      - ``M68.ys``, ``M68.consumer.ys``
      - Every output of ``jrt_hit_list``, with ``m_slot`` and ``m_kind`` only
        while ``m_valid`` is high. Every output of ``jrt_hit_commit``
-     - The first cycle of the induction is argued
+     - None
      - 92
    * - M92
      - ``M92.ys``
@@ -731,8 +731,9 @@ matches the rest of the two netlists by structure, except in the top index
 logic, where the two sides really differ. The SAT pass then settles every
 signal but ``m_pop_entry``, whose held value needs the cycle before, and
 ``equiv_induct`` settles that with a one-cycle step. The step starts from a
-cycle in which every matched signal agrees. The two copies do so in the
-state they start in, but no tool checks that first cycle. Against a copy
+cycle in which every matched signal agrees. We expect the first cycle to be
+one, because there the found entry is picked by its own index and not by the
+default, but no tool checks that cycle. Against a copy
 whose pop returns the bank above the top index the proof fails on
 ``m_pop_entry``, and against mutant M19 it fails too, as it should.
 
@@ -756,7 +757,9 @@ checks ``jrt_hit_list_valid`` (a wrapper in ``dv/mutants`` that shows the
 head only while ``m_valid`` is high) against the same wrapper around the
 mutant's list, with the head register left unmatched. The shown head holds by
 induction, because a head that is shown was either shown in the cycle
-before or loaded then, and the first cycle is argued as for M18. Against
+before or loaded then. The step starts from a cycle in which every matched
+signal agrees, and the first cycle is one, because the two copies start in
+the same state and differ only in what reset loads into the head. Against
 mutant M69 the proof fails on the link array, as it should.
 ``dv/mutants/M68.consumer.ys`` then reads ``jrt_hit_commit`` with its list
 as a black box and puts one of the two stand-ins of

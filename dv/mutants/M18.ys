@@ -35,7 +35,8 @@ equiv_struct -icells @differ %n
 equiv_simple -short
 
 # The held pop entry needs the cycle before, so induction settles m_pop_entry.
-# Its step starts from one cycle in which every matched signal agrees, which
-# the two copies do in the state they start in.
+# Its step starts from one cycle in which every matched signal agrees. The
+# first cycle should be one, since a found entry is picked by its own index,
+# but nothing here checks it.
 equiv_induct -undef -seq 1
 equiv_status -assert

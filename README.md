@@ -718,20 +718,20 @@ reason.
   saturation such heads are common, so at the top level it checks only the
   windows without them. The scheduler proof follows the rays behind each
   head and covers such arrivals.
-- The equivalence proofs of the mutant table keep four restrictions. M18
+- The equivalence proofs of the mutant table keep some restrictions. M18
   and M68 compare the stack's pop entry and the divide list's head only
   while their valid is high, and a second proof at the consumer
   (`jrt_pop_ctrl` with the ray buffer's offset and code fields, and
   `jrt_hit_commit`) shows that any value while the valid is low changes
   nothing. That `jrt_top` sends the pop entry nowhere else is read from the
-  RTL, and the first cycle of their one-cycle induction is argued from the
-  common start state, not run. M125 holds the scheduler's `s_ready` low in
-  the first cycle after reset, which is read from the RTL of its four
-  instances and not proved. M92, M94, M95 and M129 are proved at the sizes
-  the design builds, so a new size needs the proof again
-  (`scripts/ram_sizes.py` stops when `jrt_ram_sp` gets one). The M18 stack
-  proof takes about two minutes and 2.5 GB and runs on its own before the
-  mutant tests.
+  RTL, and the first cycle of the one-cycle induction of M18 is argued, not
+  run. M125 holds the scheduler's `s_ready` low in the first cycle after
+  reset, which is read from the RTL of its four instances and not proved.
+  M92, M94, M95 and M129 are proved at the sizes the design builds, so a new
+  size needs the proof again (`scripts/ram_sizes.py` stops when
+  `jrt_ram_sp` gets one). The two M18 proofs take about four and a half
+  minutes, the stack proof 2.5 GB, and the proofs run one at a time before
+  the mutant tests.
 - `make mutants-all` fails on this release. Three rows are waived as
   equivalent without a proof (M69, M80 and M109), one more than the
   requirements allow, eight rows survive their tests (M75, M93, M103, M106,
