@@ -643,8 +643,8 @@ output, that any value at all while the valid is low leaves every output of
 the consumer unchanged in every cycle. In a consumer proof both sides are the
 unmutated RTL, and on one side the output is replaced by a free input
 whenever its valid is low. The table gives each proof row with its wall time
-in ``scripts/mutants.py run --ids`` on commit d6084c8, one proof at a time
-beside other work on the machine.
+in ``scripts/mutants.py run --ids``, one proof at a time beside other work on
+the machine, on commit d6084c8 and for M18 on commit 335a5a6.
 
 .. list-table::
    :header-rows: 1
@@ -671,9 +671,9 @@ beside other work on the machine.
      - Every output of ``jrt_stack``, with ``m_pop_entry`` only while
        ``m_pop_found`` is high. Every output of ``jrt_pop_ctrl`` and the
        offset and code fields it writes, wired as in ``jrt_top``
-     - The entry reaches only ``jrt_pop_ctrl`` in ``jrt_top``, which is read
-       from the RTL. The first cycle of the induction is argued
-     - 266
+     - The wrapper repeats the lane wiring of ``jrt_top``. The first cycle
+       of the induction is argued
+     - 182
    * - M68
      - ``M68.ys``, ``M68.consumer.ys``
      - Every output of ``jrt_hit_list``, with ``m_slot`` and ``m_kind`` only
@@ -732,22 +732,24 @@ logic, where the two sides really differ. The SAT pass then settles every
 signal but ``m_pop_entry``, whose held value needs the cycle before, and
 ``equiv_induct`` settles that with a one-cycle step. The step starts from a
 cycle in which every matched signal agrees. We expect the first cycle to be
-one, because there the found entry is picked by its own index and not by the
-default, but no tool checks that cycle. Against a copy
+one, because the two copies start in the same state and ``m_pop_entry`` is a
+register (``result_entry_reg``), but no tool checks that cycle. Against a copy
 whose pop returns the bank above the top index the proof fails on
 ``m_pop_entry``, and against mutant M19 it fails too, as it should.
 
-In ``jrt_top`` the pop entry goes only to ``jrt_pop_ctrl``. Its control write
-carries the entry's offset and code into the next-item lanes of the ray
-buffer's offset and code fields, with a lane valid that includes the write's
-valid, and its box and leaf enqueues use the code only for a found pop.
-``dv/mutants/M18.consumer.ys`` checks ``jrt_pop_next``, a wrapper that holds
-``jrt_pop_ctrl`` and the two ``jrt_ray_field`` instances with the lane wiring
-of ``jrt_top``, against the same wrapper with ``IDLE`` set, where the entry
-is replaced by a free input whenever ``m_pop_found`` is low. Every output
-(the pop step's own and the two fields' reads) matches in every cycle.
-Against a wrapper that replaces the entry on ``s_res_to_world`` instead, the
-proof fails.
+``dv/mutants/M18.consumer.ys`` first reads ``jrt_top`` with every unit as a
+black box and checks that the pop entry goes to ``jrt_pop_ctrl`` and to no
+other cell. The control write of ``jrt_pop_ctrl`` carries the entry's offset
+and code into the next-item lanes of the ray buffer's offset and code
+fields, with a lane valid that includes the write's valid, and its box and
+leaf enqueues use the code only for a found pop. The script then checks
+``jrt_pop_next``, a wrapper that holds ``jrt_pop_ctrl`` and the two
+``jrt_ray_field`` instances with the lane wiring of ``jrt_top`` written out
+again by hand, against the same wrapper with ``IDLE`` set, where the entry is
+replaced by a free input whenever ``m_pop_found`` is low. Every output (the
+pop step's own and the two fields' reads) matches in every cycle. Against a
+wrapper that replaces the entry on ``s_res_to_world`` instead, the proof
+fails.
 
 M68 resets the head of commit's divide list (``jrt_hit_list``) to 255
 instead of 0. The list is empty after reset, and an empty list loads its

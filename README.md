@@ -723,9 +723,9 @@ reason.
   while their valid is high, and a second proof at the consumer
   (`jrt_pop_ctrl` with the ray buffer's offset and code fields, and
   `jrt_hit_commit`) shows that any value while the valid is low changes
-  nothing. That `jrt_top` sends the pop entry nowhere else is read from the
-  RTL, and the first cycle of the one-cycle induction of M18 is argued, not
-  run. M125 holds the scheduler's `s_ready` low in the first cycle after
+  nothing. The M18 consumer proof repeats the ray buffer lane wiring of
+  `jrt_top` by hand, and the first cycle of the one-cycle induction of M18
+  is argued, not run. M125 holds the scheduler's `s_ready` low in the first cycle after
   reset, which is read from the RTL of its four instances and not proved.
   M92, M94, M95 and M129 are proved at the sizes the design builds, so a new
   size needs the proof again (`scripts/ram_sizes.py` stops when
