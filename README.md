@@ -725,11 +725,11 @@ reason.
   `jrt_hit_commit`) shows that any value while the valid is low changes
   nothing. The M18 consumer proof repeats the ray buffer lane wiring of
   `jrt_top` by hand, and the first cycle of the one-cycle induction of M18
-  is argued, not run. M125 holds the scheduler's `s_ready` low in the first cycle after
-  reset, which is read from the RTL of its four instances and not proved.
-  M92, M94, M95 and M129 are proved at the sizes the design builds, so a new
-  size needs the proof again (`scripts/ram_sizes.py` stops when
-  `jrt_ram_sp` gets one). The two M18 proofs take about four and a half
+  is argued, not run. M125 holds the scheduler's `s_ready` low in the first
+  cycle after reset, which is read from the RTL of its four instances and
+  not proved. M92, M94, M95 and M129 are proved at the sizes the design
+  builds, so a new size needs the proof again (`scripts/ram_sizes.py` stops
+  when `jrt_ram_sp` gets one). The two M18 proofs take three to five
   minutes, the stack proof 2.5 GB, and the proofs run one at a time before
   the mutant tests.
 - `make mutants-all` fails on this release. Three rows are waived as
