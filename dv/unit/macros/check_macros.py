@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+"""Check the RAM macros of every array in the storage table of doc/architecture.rst."""
+
+import argparse
+import collections
+import json
+import os
+import subprocess
+import sys
+
+MACROS = ["fakeram7_256x256", "fakeram_256x64", "fakeregfile_32x46", "fakeregfile_64x64",
+          "fakeregfile_128x64"]
+
+# Array, RAM wrapper instances below jrt_top, macro and macros per instance, as the
+# storage table gives them. A macro of None means flops.
+STORAGE = [
+    ("REQ", ["u_ray_buffer.u_req"], "fakeram7_256x256", 1),
+    ("WBOX, OBOX", ["u_ray_buffer.u_wbox", "u_ray_buffer.u_obox"], "fakeregfile_128x64", 8),
+    ("WTRI, OTRI", ["u_ray_buffer.u_wtri", "u_ray_buffer.u_otri"], "fakeregfile_128x64", 8),
+    ("HIT", ["u_ray_buffer.u_hit"], "fakeregfile_128x64", 8),
+    ("CAND", ["u_ray_buffer.u_cand"], "fakeram7_256x256", 1),
+    ("Leaf tmin", ["u_leaf_ctrl.u_tmin"], "fakeregfile_128x64", 2),
+    ("Stack ring", [f"u_stack.g_bank[{bank}].u_bank" for bank in range(8)],
+     "fakeregfile_128x64", 2),
+    ("Spill staging", ["u_stack.u_spill.u_stage"], "fakeregfile_64x64", 8),
+    ("Fill landing", ["u_stack.u_spill.u_fill_data"], None, 0),
+    ("Cache data", ["u_cache.u_box_data", "u_cache.u_leaf_data"], "fakeregfile_128x64", 32),
+    ("Cache tags", [f"u_cache.u_{port}_port.g_tag[{way}].u_tag" for port in ("box", "leaf")
+                    for way in range(8)], "fakeregfile_64x64", 1),
+    ("Miss-wait lines", ["u_cache.u_lists.u_box_line", "u_cache.u_lists.u_leaf_line"],
+     "fakeregfile_128x64", 2),
+    ("Read first beats", ["u_axi.u_first_beat"], "fakeregfile_64x64", 4),
+    ("Result records", ["u_result.u_records"], "fakeregfile_128x64", 16),
+]
+
+
+def elaborate(build):
+    """Macro cells of every RAM wrapper instance, by instance path."""
+    os.makedirs(build, exist_ok=True)
+    netlist = os.path.join(build, "rams.json")
+    blackboxes = " ".join(f"--blackboxed-module {name}" for name in MACROS)
+    script = (f"read_slang -f rtl/jrt_top.f --top jrt_top --keep-hierarchy {blackboxes}; "
+              "hierarchy -top jrt_top; "
+              "select jrt_ram_1r1w$* jrt_ram_sp$*; "
+              f"write_json -selected {netlist}")
+    subprocess.run(["yosys", "-q", "-l", os.path.join(build, "yosys.log"), "-p", script],
+                   check=True)
+    with open(netlist) as handle:
+        modules = json.load(handle)["modules"]
+    found = {}
+    for name, module in modules.items():
+        path = name.split("$jrt_top.", 1)[1]
+        found[path] = collections.Counter(cell["type"] for cell in module["cells"].values()
+                                          if cell["type"] in MACROS)
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/macros")
+    args = parser.parse_args()
+
+    found = elaborate(args.build)
+    if not found:
+        print("FAIL no RAM wrapper instance found in jrt_top")
+        print("macros: 0 passed, 1 failed")
+        return 1
+
+    passed = failed = 0
+    listed = set()
+    for array, paths, macro, per_instance in STORAGE:
+        want = collections.Counter({macro: per_instance} if macro else {})
+        for path in paths:
+            listed.add(path)
+            got = found.get(path)
+            if got == want:
+                passed += 1
+                continue
+            failed += 1
+            shown = dict(got) if got is not None else "no such instance"
+            print(f"FAIL {array} ({path}): expected {dict(want) or 'flops'}, got {shown or 'flops'}")
+
+    for path in sorted(set(found) - listed):
+        print(f"not in the storage table, not checked: {path} {dict(found[path]) or 'flops'}")
+    print(f"macros: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,10 @@
+# Macros of the arrays in the storage table
+
+BUILD ?= build
+
+UNIT_TESTS += test-macros
+
+.PHONY: test-macros
+
+test-macros:
+	$(PYTHON) dv/unit/macros/check_macros.py --build $(BUILD)/macros
