@@ -62,6 +62,11 @@ on a failure. ``make test`` runs all of them, several at a time.
        every write and read lane busy on different slots, each pair of
        writers and all six on one slot, random lanes on a few hot slots and
        a reset in mid-traffic
+   * - ``test-macros``
+     - Elaborates ``jrt_top`` and checks that every array of the storage
+       table in ``doc/architecture.rst`` sits on the macros the table gives
+       (the reissue queue of ``jrt_leaf_pick`` is not in the table and is
+       listed unchecked)
    * - ``test-sched``, ``test-stack``
      - DWRR shares, escalation and the wait bound; the stack with spill and
        fill against an unbounded model through the real AXI master, and the
@@ -601,10 +606,11 @@ which makes the leaf index 7 instead of 0. Every later move of the ray to a
 leaf goes through the box or pop control, which write the leaf index with the
 next pointer, so we expect it to be equivalent at the top level, but there is
 no proof. M93 changes the area estimate with which ``jrt_ram_1r1w`` picks its
-macro shape, so a wrapper may be built from another macro. Every shape stores
-the same data, so no test can see it, and we have not proved which sizes it
-changes. M112 clears the slots that ``jrt_box_ctrl`` shows as waiting in its
-release order. That vector feeds only ``jrt_top_chk`` (the staging release
+macro shape, and the read first beats and the spill staging then sit on
+fakeregfile_128x64 instead of fakeregfile_64x64. Every shape stores the same
+data, so no simulation sees it, and ``test-macros`` now checks the macros of
+each array against the storage table. M112 clears the slots that
+``jrt_box_ctrl`` shows as waiting in its release order. That vector feeds only ``jrt_top_chk`` (the staging release
 place of slot ownership), and the checker does not fail without it, which we
 have not traced. M106 inverts a context compare in the leaf
 escalation count of ``jrt_top``, M128 keeps ``jrt_sched_paths`` from ever
@@ -617,7 +623,41 @@ of ``jrt_intake_limit`` downwards. Every limit is still rewritten every 112
 cycles, which is all the limit's timing promises, so no check drawn from the
 specification tells the two orders apart. The limits do differ cycle by
 cycle after a reset or a weight change, so the row is not equivalent either,
-and a waiver would be the fourth.
+and it is waived (see below).
+
+Five rows were decided after that run. Each ran on its own with
+``scripts/mutants.py run --ids``, on the commit that decided it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Outcome
+     - How
+     - Time
+   * - M93
+     - killed
+     - ``test-macros`` finds the read first beats and the spill staging on
+       the wrong macro
+     - 28 s
+   * - M109
+     - proved equivalent
+     - ``dv/mutants/M109.ys``, matched-name induction of ``jrt_intake``
+     - 339 s
+   * - M80
+     - proved equivalent
+     - ``dv/mutants/M80.sby``, k-induction of two copies of
+       ``jrt_leaf_pick`` in ``jrt_leaf_pick_miter``
+     - 4 s
+   * - M69
+     - proved equivalent
+     - ``dv/mutants/M69.sby``, k-induction of two copies of ``jrt_hit_list``
+       in ``jrt_hit_list_miter``
+     - 97 s
+   * - M118
+     - waived
+     - the order in which the limits are refreshed is not specified
+     - 0 s
 
 Equivalent mutants
 ~~~~~~~~~~~~~~~~~~
@@ -723,39 +763,79 @@ that size with the macros as black boxes. M92's proof covers the ray buffer's
 size only. The other sizes either pad in both copies or have no pad, so the
 same argument holds, but no proof was run for them.
 
+M109 resets intake's ``reserve_dec_reg`` to 1 instead of 0. The register
+corrects the reserved-slot sum for an admission of the cycle before, and its
+reset value is read only in the first cycle after reset. Then no admission
+is in stage 1 or 2, nothing is reserved and 224 slots are below the total,
+so one more slot of margin changes no compare. ``dv/mutants/M109.ys``
+matches ``jrt_intake`` against the mutant's copy as for M68, with the flag
+and the two margins it feeds (``view_margin`` and ``reserve_margin``) left
+unmatched (``dv/mutants/M109.names``). The SAT pass looks one cycle back
+from every matched signal. Where that cycle is a reset, the counts are at
+their reset values too, and otherwise both flags come from the same
+``reserve_dec_next``, so every compare of a margin agrees and all 21,837
+matched signals are proved. It takes about six minutes and 0.7 GB.
+
+M80 resets the leaf issue timestamp (``now_reg`` in ``jrt_leaf_pick``) to
+all ones, so the mutant's timestamp runs one behind the design's. The
+timestamp is read only as the stamp written into the reissue queue and in
+the age ``now_reg`` minus a stamp read back, and the queue only reads words
+written after the reset, so the offset cancels in every age.
+``dv/mutants/M80.sby`` runs both copies in ``jrt_leaf_pick_miter`` from a
+reset and asserts that every output agrees, with the offset, the equal
+queue pointers and the head register as invariants for k-induction. Two cuts
+keep the job small. The hold lists and hold scheduler are the same files in
+both copies, so the gate copy takes the gold copy's outputs, which are left
+free, and the miter asserts that their inputs agree. The two queue RAMs are
+replaced by one RAM model with the read and write behaviour that
+``jrt_ram_1r1w`` documents. It holds the gold copy's words, and the gate copy
+reads them with the stamp one lower. That is what the gate copy's own RAM
+would return, because the miter asserts that the gate copy writes exactly
+those words and reads only words written since the reset (checked for any
+one word, chosen by the solver, so for every word). Yices proves it in a few
+seconds. Against a copy that also stamps the queue with ``now_reg`` plus one
+it fails, and against the design itself it fails on the offset, as it
+should. A first version that asserted the written words one by one, 256
+invariants, ran for over five minutes without an answer.
+
+M69 writes the link of the divide list's tail in every cycle in which the
+list keeps a slot, not only when a slot joins, and the link of the old tail
+when a slot joins an emptied list. The tail's link is read only once another
+slot has joined behind it, and that join writes the link in both copies, so
+the extra writes are never read. The link arrays differ in reachable states,
+so the matched-name induction of M68 cannot show it. ``dv/mutants/M69.sby``
+runs both copies in ``jrt_hit_list_miter`` from a reset and asserts that
+every output agrees. The miter keeps a shadow of the list: which slots are
+in it, the place each took in the order of joins and which slot holds each
+place. For one slot, chosen freely by the solver and fixed for the run, it
+checks that a slot in the list lies between the head and the tail, owns its
+place and links to the slot that joined next, the same in both copies,
+unless it is the tail. The step from one head to the next needs the same
+property for the old head, which is assumed one cycle late. That is sound,
+because in the first cycle in which any slot broke the property, the check
+on that slot would fail. The miter assumes the list's protocol (a slot that
+joins is not in the list, the head leaving in that cycle included, two
+joining slots differ, and the list holds at most 256 jobs), and the kinds,
+which have no reset, start equal in both copies. Yices proves it in about
+100 s. Against a copy that links the two joining slots the wrong way round,
+and against the copy of M68, it fails, as it should. Our first versions
+checked all 256 slots at once, and one counted the slots in the list, and
+none of them gave an answer within ten minutes with Yices, Bitwuzla or Z3.
+
 Waived mutants
 ~~~~~~~~~~~~~~
 
-Three rows are waived as equivalent without a proof, one more than the
-requirements allow, so ``make mutants-all`` fails until one of them gets a
-proof.
+One row is waived, which the requirements allow.
 
-M109 resets intake's ``reserve_dec_reg`` to 1 instead of 0. It survives
-``make test-intake``. The register corrects the reserved-slot sum for an
-admission of the cycle before, and its reset value is read only in the first
-cycle after reset, when no admission is in stage 1 or 2, nothing is reserved
-and 224 slots are below the total, so one more slot of margin changes no
-compare. An induction over the whole unit would need that invariant. A
-SymbiYosys PDR job in the style of M125, with both copies started from their
-reset state, was tried on the whole unit and stopped after four minutes, still
-in its netlist preparation (two copies of the 256-slot unit), so the row stays
-waived. We also tried a one-cycle check in Yosys with every flip-flop turned
-into an input and an output (``expose -evert-dff``) and the reserve registers
-tied to their reset values. Our Yosys build leaves the flip-flops in place
-under that option, so the check passed even against a copy with the free
-count tied to zero. It proves nothing and is not used.
-
-M80 resets the leaf issue timestamp (``now_reg`` in ``jrt_leaf_pick``) to
-all ones. The timestamp is read only as the age ``now_reg`` minus a stamp
-taken from it, and every stamp in the reissue queue is taken after reset,
-so the offset cancels in every age. A Yosys encoding map would have to pair
-every stamp of the 256-entry queue with its offset value, which is too large.
-
-M69 writes the link of the list's tail in every cycle in which the list
-keeps a slot, not only when a slot joins. The tail's link is read only once
-another slot has joined behind it, and that join writes the link again, so
-the extra write is never read. The link array differs from the design's in
-reachable states, so the matched-name induction used for M68 cannot show it.
+M118 walks the contexts of ``jrt_intake_limit`` downwards (0, 15, 14 and so
+on) instead of upwards. ``doc/arch/intake.rst`` says only that the divider
+works through the contexts in turn and that a limit may lag its
+configuration by up to 130 cycles. Both orders rewrite every limit every 112
+cycles, which ``test-intake`` checks with its 130-cycle lag, so a test that
+fixed the order would take its expected values from the RTL. The two orders
+give different limits for a few cycles after a reset or a weight change, so
+the row is not equivalent either, and it is waived as a fault that the
+specification allows.
 
 Formal proofs
 -------------

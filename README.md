@@ -726,13 +726,18 @@ reason.
   `jrt_ray_field_chk` and `jrt_ray_seq_chk`, in simulation only. The
   proof takes about two minutes and 2.5 GB and runs on its own before the
   mutant tests.
-- `make mutants-all` fails on this release. Three rows are waived as
-  equivalent without a proof (M69, M80 and M109), one more than the
-  requirements allow, seven rows survive their tests (M75, M93, M106, M112,
-  M118, M128 and M133), and M137 runs past the 20-minute limit of
-  `test-stack`. No single run of `make mutants-all` has finished. The last
+- `make mutants-all` fails on this release. Five rows survive their tests
+  (M75, M106, M112, M128 and M133), and M137 runs past the 20-minute limit
+  of `test-stack`. M69, M80 and M109 are now proved equivalent and M93 is
+  killed by `test-macros`. M118 is waived, because the order in which the
+  intake limits are refreshed is not specified, and it is the only waived
+  row. No single run of `make mutants-all` has finished. The last
   one was stopped after 109 of 143 rows, and the rest ran in batches with
   `scripts/mutants.py run --ids`.
+- The storage table of `doc/architecture.rst` leaves out the reissue queue
+  of `jrt_leaf_pick` (256 x 19 on two fakeregfile_128x64), so its total of
+  172 macros is two short. `make test-macros` checks every array of the
+  table and reports that RAM as unchecked.
 - The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
   `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
   liberty views, and they do not follow the `jrt_` prefix.
