@@ -774,7 +774,9 @@ unmatched (``dv/mutants/M109.names``). The SAT pass looks one cycle back
 from every matched signal. Where that cycle is a reset, the counts are at
 their reset values too, and otherwise both flags come from the same
 ``reserve_dec_next``, so every compare of a margin agrees and all 21,837
-matched signals are proved. It takes about six minutes and 0.7 GB.
+matched signals are proved. It takes about six minutes and 0.7 GB. Against a
+copy that loads the flag with 1 in every cycle it fails on 18 signals of the
+margin compares, as it should.
 
 M80 resets the leaf issue timestamp (``now_reg`` in ``jrt_leaf_pick``) to
 all ones, so the mutant's timestamp runs one behind the design's. The
