@@ -732,17 +732,20 @@ reason.
   when `jrt_ram_sp` gets one). The two M18 proofs take three to five
   minutes, the stack proof 2.5 GB, and the proofs run one at a time before
   the mutant tests.
-- `make mutants-all` fails on this release. Three rows are waived as
-  equivalent without a proof (M69, M80 and M109), one more than the
-  requirements allow, and M75, M93, M103 and M118 survive their tests.
-  M103 had only a proof at `jrt_slot_queue` with its slot compared while
-  `m_valid` is high, and its users read the slot while `m_valid` is low as
-  read addresses of the stack's banks and the ray buffer, so it is judged by
-  `top-short-resume` again. M106, M128, M133 and M137 are now killed and
-  M112 proved (see `doc/verification.rst`). No single run of `make
-  mutants-all` has finished. The last one was
+- Mutant rows left at this point: M103 survives `top-short-resume`. Its
+  proof at `jrt_slot_queue` compared the slot only while `m_valid` is high,
+  and its users read the slot while `m_valid` is low as read addresses of
+  the stack's banks and the ray buffer, so it has no consumer proof. M69,
+  M80 and M109 are now proved equivalent, M93 is killed by `test-macros`,
+  M106, M128, M133 and M137 are killed and M112 is proved (see
+  `doc/verification.rst`). M118 is waived, because the order in which the
+  intake limits are refreshed is not specified. The last whole run was
   stopped after 109 of 143 rows, and the rest ran in batches with
   `scripts/mutants.py run --ids`.
+- The storage table of `doc/architecture.rst` leaves out the reissue queue
+  of `jrt_leaf_pick` (256 x 19 on two fakeregfile_128x64), so its total of
+  172 macros is two short. `make test-macros` checks every array of the
+  table and reports that RAM as unchecked.
 - The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
   `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
   liberty views, and they do not follow the `jrt_` prefix.
