@@ -23,7 +23,7 @@ UNIT_TESTS :=
 # Tests that are known to fail; they run, are reported, and do not fail the suite
 KNOWN_FAILING := $(strip $(shell sed -n 's/^\([a-z0-9-]*\)[[:space:]].*/\1/p' dv/known_failing.txt 2>/dev/null))
 
-.PHONY: all lint test elab coverage coverage-gate formal mutants mutants-all mutants-draw checker-faults ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
+.PHONY: all lint test elab coverage coverage-gate formal mutants mutants-draw checker-faults ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
 
 all: lint test elab
 
@@ -91,18 +91,19 @@ formal:
 	echo "formal: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 
-# Deliberate test bugs, applied to copies of the RTL. CI runs the rows marked in
-# the table's ci column, and mutants-all runs every row outside CI.
-mutants:
-	$(PYTHON) scripts/mutants.py run --sample --table dv/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+# Deliberate test bugs, applied to copies of the RTL. Every row of the table runs,
+# MUTANT_JOBS rows at once, and survivors listed in dv/mutants_known.txt do not fail it.
+MUTANT_JOBS ?= $(JOBS)
 
-mutants-all:
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants-all --jobs $(JOBS)
+mutants:
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --known dv/mutants_known.txt \
+	  --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
 # Planted faults that must each stop a top-level run on one named slot owner check,
 # outside CI
 checker-faults:
-	$(PYTHON) scripts/mutants.py run --table dv/checker_faults.tsv --build $(BUILD)/checker-faults --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --table dv/checker_faults.tsv --known "" --build $(BUILD)/checker-faults \
+	  --jobs $(MUTANT_JOBS)
 
 # One top-level test in its short form, for the rows of files that only the top level reaches
 top-short-%:

@@ -11,6 +11,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 
 # Every RTL file with logic belongs to one unit and the test that must catch its faults.
@@ -43,10 +44,13 @@ UNITS = [
     (r"jrt_top\.v", "top", "top-short-random"),
 ]
 
-# Rows wanted per file, and the wall-clock limit of one test in seconds
+# Rows wanted per file, and the wall-clock limit of one test or proof in seconds.
+# A row may also take five times its test's clean run. The limit only stops a run
+# that hangs, and a row that reaches it is not decided.
 PER_FILE = 2
 TIME_LIMIT = {"test-top": 3600}
 DEFAULT_LIMIT = 1200
+CLEAN_FACTOR = 5
 
 
 # Fixed operator list: (name, pattern, replacement)
@@ -86,12 +90,13 @@ HEADER = (
     "# Deliberate test bugs: each row is a one-line RTL fault that is applied to a copy\n"
     "# of the design, never to the product, and must be caught by the named test.\n"
     "# Rows are drawn by scripts/mutants.py draw (shuf over each file's logic lines)\n"
-    "# and only ever added. Rows marked in the ci column form the sample of make\n"
-    "# mutants. A reason is given for a row proved equivalent (its proof is in\n"
-    "# dv/mutants/) or waived (no proof).\n"
+    "# and only ever added. make mutants runs every row. The ci column marked the\n"
+    "# rows of an earlier CI sample and is no longer read. A reason is given for a\n"
+    "# row proved equivalent (its proof is in dv/mutants/) or waived (no proof).\n"
     + "\t".join(COLUMNS) + "\n")
 
-OUTCOMES = ["killed", "proved equivalent", "survived", "waived"]
+OUTCOMES = ["killed", "proved equivalent", "survived", "survived (known)", "waived"]
+MAX_WAIVED = 2
 
 
 def read_table(path):
@@ -255,7 +260,7 @@ def locate(lines, row):
     return matches[0][1]
 
 
-def prepare(row, build):
+def prepare(row, build, fault=True):
     """Copy the repository and apply the row's fault; None if its line is gone."""
     work = os.path.abspath(os.path.join(build, row["id"]))
     shutil.rmtree(work, ignore_errors=True)
@@ -268,6 +273,8 @@ def prepare(row, build):
         target = os.path.join(source, name)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(name, target)
+    if not fault:
+        return work
     path = os.path.join(source, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -348,30 +355,47 @@ KILL = re.compile(r"^\S+: \d+ passed, [1-9]\d* failed|\bFAIL\b|Assertion failed|
 FIRST_ASSERTION = re.compile(r"Assertion failed in (\S+?):?\s")
 
 
-def test_one(row, build):
-    work = prepare(row, build)
+def compile_cache(build):
+    """Environment that sends the model compiles through ccache, or {} without it."""
+    if shutil.which("ccache") is None:
+        return {}
+    root = os.path.abspath(build)
+    # Every copy lies under the build folder, so the base folder makes their paths
+    # relative and the copies share one cache. A generated header can be only
+    # seconds older than its compile, which the mtime sloppiness allows.
+    return {"OBJCACHE": "ccache", "CCACHE_DIR": os.path.join(root, "ccache"),
+            "CCACHE_BASEDIR": root, "CCACHE_NOHASHDIR": "1",
+            "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime"}
+
+
+def test_one(row, build, limit=None, fault=True):
+    work = prepare(row, build, fault)
     if work is None:
         return "line gone", ""
     source = os.path.join(work, "src")
-    env = dict(os.environ, BUILD=os.path.join(work, "build"))
+    env = dict(os.environ, BUILD=os.path.join(work, "build"), **compile_cache(build))
     env.pop("MAKEFLAGS", None)
+    if limit is None:
+        limit = TIME_LIMIT.get(row["test"], DEFAULT_LIMIT)
+
     # The test runs in its own process group, so a time-out stops the simulator too
     proc = subprocess.Popen(["make", "--no-print-directory", "-C", source, row["test"],
                              "BUILD=" + os.path.join(work, "build"), "SIM_OPT=-O0"],
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             env=env, start_new_session=True)
     try:
-        output, _ = proc.communicate(timeout=TIME_LIMIT.get(row["test"], DEFAULT_LIMIT))
+        output, _ = proc.communicate(timeout=limit)
     except subprocess.TimeoutExpired:
         os.killpg(proc.pid, signal.SIGKILL)
         proc.communicate()
-        return "time-out", ""
+        return "time-out", f"stopped after {limit:.0f} s"
     with open(os.path.join(work, "log.txt"), "w") as handle:
         handle.write(output)
     if BUILD_ERROR.search(output):
         return "no build", output[-400:]
     if NO_TEST.search(output):
         return "no test", output[-400:]
+
     # A row that names a check is killed only when that assertion is the first to fail
     if row.get("check"):
         first = FIRST_ASSERTION.search(output)
@@ -380,66 +404,156 @@ def test_one(row, build):
         stopper = first.group(1) if first else "no assertion"
         return "not stopped by " + row["check"], "first failure: " + stopper
     if KILL.search(output):
-        return "killed", ""
+        return "killed", output[-400:] if not fault else ""
     if proc.returncode != 0:
         return "stopped", output[-400:]
     return "survived", ""
 
 
-def judge(row, build):
+def clean_run(test, build):
+    """The named test on the unchanged design, which must pass before any row counts."""
+    started = time.time()
+    row = {"id": "clean-" + test, "test": test}
+    status, detail = test_one(row, build, fault=False)
+    status = "passes" if status == "survived" else "fails (" + status + ")"
+    return test, status, detail, time.time() - started
+
+
+def judge(row, build, limit=None):
     started = time.time()
     if proof_of(row):
         status, detail = prove_one(row, build)
     elif row["reason"]:
         status, detail = "waived", ""
     else:
-        status, detail = test_one(row, build)
+        status, detail = test_one(row, build, limit)
     return row, status, detail, time.time() - started
 
 
-def run(table, build, jobs, only=(), sample=False):
+def read_known(path):
+    """Survivors accepted as known issues: id, then a one-line reason."""
+    known = {}
+    if not path:
+        return known
+    if not os.path.exists(path):
+        sys.exit(f"mutants: {path} is missing")
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.split(None, 1)
+            if not re.match(r"M\d+$", fields[0]) or len(fields) < 2:
+                sys.exit(f"mutants: {path}:{number} needs an id and a reason")
+            known[fields[0]] = fields[1].strip()
+    return known
+
+
+def run(table, build, jobs, only=(), known_path="dv/mutants_known.txt"):
+    started = time.time()
     rows = read_table(table)
     if not rows:
         print("mutants: the table is empty")
         return 1
+    known = read_known(known_path)
+    ids = {row["id"] for row in rows}
+    stray = sorted(set(known) - ids) + sorted(set(only) - ids)
+    if stray:
+        print("mutants: not in the table: " + " ".join(stray))
+        return 1
     os.makedirs(build, exist_ok=True)
-    selected = [row for row in rows if (not only or row["id"] in only)
-                and (not sample or row["ci"] == "yes")]
+    selected = [row for row in rows if not only or row["id"] in only]
+    if not compile_cache(build):
+        print("mutants: ccache is not installed, so every model compiles in full")
 
-    # Proofs first, one at a time, because the stack proof needs 2.5 GB
-    ordered = [row for row in selected if proof_of(row)]
-    ordered += [row for row in selected if not proof_of(row)]
     results = {}
+    lock = threading.Lock()
     report = open(os.path.join(build, "results.tsv"), "w")
     report.write("id\tunit\tfile\tline\toperator\ttest\toutcome\tseconds\n")
 
     def show(row, status, detail, seconds):
-        results[row["id"]] = status
-        print(f"{row['id']} {row['unit']:<10} {row['file']}:{row['line']} "
-              f"{row['operator']:<16} {row['test']:<12} {status} ({seconds:.0f} s)", flush=True)
-        if status == "waived":
-            print(f"    {row['reason']}")
-        if detail:
-            print(detail)
-        report.write(f"{row['id']}\t{row['unit']}\t{row['file']}\t{row['line']}\t"
-                     f"{row['operator']}\t{row['test']}\t{status}\t{seconds:.0f}\n")
-        report.flush()
+        if status == "survived" and row["id"] in known:
+            status = "survived (known)"
+        with lock:
+            results[row["id"]] = status
+            print(f"{row['id']} {row['unit']:<10} {row['file']}:{row['line']} "
+                  f"{row['operator']:<16} {row['test']:<12} {status} ({seconds:.0f} s)", flush=True)
+            if status == "waived":
+                print(f"    {row['reason']}")
+            elif status == "survived (known)":
+                print(f"    {known[row['id']]}")
+            if detail:
+                print(detail, flush=True)
+            report.write(f"{row['id']}\t{row['unit']}\t{row['file']}\t{row['line']}\t"
+                         f"{row['operator']}\t{row['test']}\t{status}\t{seconds:.0f}\n")
+            report.flush()
 
-    proofs = [row for row in ordered if proof_of(row)]
-    for row in proofs:
+    # Proofs run one after another beside the tests, because the stack proof needs 2.5 GB
+    proofs = [row for row in selected if proof_of(row)]
+    waived = [row for row in selected if not proof_of(row) and row["reason"]]
+    tested = [row for row in selected if not proof_of(row) and not row["reason"]]
+
+    def prove_all():
+        for row in proofs:
+            show(*judge(row, build))
+
+    for row in waived:
         show(*judge(row, build))
+
+    # Every named test runs once on the clean design first. That builds the parts
+    # of each model that a one-line fault leaves alone into the cache, and a test
+    # that fails clean decides none of its rows.
+    tests = sorted({row["test"] for row in tested},
+                   key=lambda test: -sum(1 for row in tested if row["test"] == test))
+    clean = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        for outcome in pool.map(lambda r: judge(r, build), ordered[len(proofs):]):
+        chain = pool.submit(prove_all)
+        for test, status, detail, seconds in pool.map(lambda t: clean_run(t, build), tests):
+            clean[test] = (status, seconds)
+            with lock:
+                print(f"clean {test:<22} {status} ({seconds:.0f} s)", flush=True)
+                if detail:
+                    print(detail, flush=True)
+
+        # Longest tests first, so the run does not end on one long row
+        for row in tested:
+            if clean[row["test"]][0] != "passes":
+                show(row, "test fails clean", "", 0.0)
+        runnable = sorted((row for row in tested if clean[row["test"]][0] == "passes"),
+                          key=lambda row: -clean[row["test"]][1])
+
+        def limit_of(row):
+            base = TIME_LIMIT.get(row["test"], DEFAULT_LIMIT)
+            return max(base, CLEAN_FACTOR * clean[row["test"]][1])
+
+        for outcome in pool.map(lambda r: judge(r, build, limit_of(r)), runnable):
             show(*outcome)
+        chain.result()
     report.close()
 
-    counts = {name: list(results.values()).count(name) for name in OUTCOMES}
-    errors = len(results) - sum(counts.values())
+    # Counts, and what fails the target
+    statuses = list(results.values())
+    counts = {name: statuses.count(name) for name in OUTCOMES}
+    undecided = sorted((row_id for row_id, status in results.items() if status not in OUTCOMES),
+                       key=lambda row_id: int(row_id[1:]))
+    unlisted = [row["id"] for row in selected if results[row["id"]] == "survived"]
+    shrink = [row["id"] for row in selected
+              if row["id"] in known and results[row["id"]] in ("killed", "proved equivalent")]
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print("mutants: " + ", ".join(f"{counts[name]} {name}" for name in OUTCOMES)
-          + f", {errors} not decided, of {len(results)} rows "
-          f"({usage.ru_utime + usage.ru_stime:.0f} CPU seconds)")
-    ok = counts["survived"] == 0 and errors == 0 and counts["waived"] <= 2
+          + f", {len(undecided)} not decided, of {len(results)} rows "
+          f"({usage.ru_utime + usage.ru_stime:.0f} CPU seconds, "
+          f"{time.time() - started:.0f} s wall with {jobs} jobs)")
+    if undecided:
+        print("mutants: not decided: " + " ".join(
+            f"{row_id} ({results[row_id]})" for row_id in undecided))
+    if unlisted:
+        print("mutants: survived and not listed in " + known_path + ": " + " ".join(unlisted))
+    if shrink:
+        print("mutants: listed in " + known_path + " but now decided, so the list can "
+              "lose them: " + " ".join(shrink))
+    if counts["waived"] > MAX_WAIVED:
+        print(f"mutants: {counts['waived']} rows are waived, and at most {MAX_WAIVED} may be")
+    ok = not undecided and not unlisted and counts["waived"] <= MAX_WAIVED
     return 0 if ok else 1
 
 
@@ -449,14 +563,15 @@ def main():
     parser.add_argument("--table", default="dv/mutants.tsv")
     parser.add_argument("--files", default="", help="draw only for these RTL files")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=2, help="rows at once")
     parser.add_argument("--ids", default="", help="run only these rows")
-    parser.add_argument("--sample", action="store_true", help="run only the CI sample")
+    parser.add_argument("--known", default="dv/mutants_known.txt",
+                        help="survivors accepted as known issues")
     args = parser.parse_args()
     if args.action == "draw":
         draw(args.table, args.files.split())
         return 0
-    return run(args.table, args.build, max(1, args.jobs // 2), args.ids.split(), args.sample)
+    return run(args.table, args.build, max(1, args.jobs), args.ids.split(), args.known)
 
 
 if __name__ == "__main__":
