@@ -525,8 +525,10 @@ def run(table, build, jobs, only=(), known_path="dv/mutants_known.txt"):
             base = TIME_LIMIT.get(row["test"], DEFAULT_LIMIT)
             return max(base, CLEAN_FACTOR * clean[row["test"]][1])
 
-        for outcome in pool.map(lambda r: judge(r, build, limit_of(r)), runnable):
-            show(*outcome)
+        # Rows are shown as they finish, so a long row holds back no others
+        futures = [pool.submit(judge, row, build, limit_of(row)) for row in runnable]
+        for future in concurrent.futures.as_completed(futures):
+            show(*future.result())
         chain.result()
     report.close()
 
