@@ -4,8 +4,9 @@ BUILD  ?= build
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
 
-# C++ optimization of the Verilator models. The mutant runs build at -O0, which
-# compiles several times faster, and the coverage runs set it per file (see
+# C++ optimization of the Verilator models. The mutant runs build the unit models
+# at -O0, which compiles several times faster, and the top-level model at -O1 (see
+# scripts/mutants.py). The coverage runs set it per file (see
 # scripts/verilator-coverage).
 SIM_OPT ?= -O1
 

@@ -174,8 +174,8 @@ Register arrays that Yosys keeps as memories are not in the flip-flop lists
 of ``xreset``, so an array read straight to an output port (the result
 unit's output records) is checked only at the port.
 
-Deliberate test bugs are listed in ``dv/mutants.tsv``. ``make mutants`` runs
-the CI sample of them and ``make mutants-all`` runs all of them (see below). The protocol models of the cache and stack run under ``make
+Deliberate test bugs are listed in ``dv/mutants.tsv``, and ``make mutants``
+runs every row of it in CI (see below). The protocol models of the cache and stack run under ``make
 model``. Measurements of the requirements' targets are separate targets
 outside CI, described in the performance measurements of the architecture
 documents. ``make test-top-sweep`` runs the long form of every top-level test
@@ -453,7 +453,7 @@ A deliberate test bug (a mutant) is a one-line fault in a copy of the RTL.
 Each row of ``dv/mutants.tsv`` gives the file and line, the old and new text,
 the operator that made the fault and the test that must catch it.
 ``scripts/mutants.py`` copies the repository into the build folder, applies
-the row there and runs the row's test on the copy, built at ``-O0``. The
+the row there and runs the row's test on the copy. The
 product is never changed.
 
 Drawing rows
@@ -484,19 +484,19 @@ last two operators joined the candidates. Before it, ``jrt_div_low.v``,
 row each, and ``jrt_box_axis.v``, ``jrt_div_round.v``,
 ``jrt_sched_first.v`` and ``jrt_sched_rotate.v`` had none.
 
-Draws only add rows. A row leaves the table only when its copy does not
-build or its line is gone from the RTL. A line that has moved is found by
-its text, and of several equal lines the one nearest the drawn line number
-is taken. Rows M21 and M30 left this way when their lines in
-``jrt_intake.v`` and ``jrt_regs.v`` were rewritten, and M39 and M108, which
-reversed the step of the loops in ``jrt_box_delay.v`` and
-``jrt_tri_delay.v``, left because Yosys never finished elaborating them.
+Draws only add rows. A line that has moved is found by its text, and of
+several equal lines the one nearest the drawn line number is taken. How rows
+left and came back in earlier revisions is told under `History of the
+table`_ below.
 
 The test of a row is its unit's own test. Files that only the top level
-reaches (``jrt_box_ctrl``, ``jrt_sched_paths``, ``jrt_setup_ctrl``, ``jrt_leaf_ctrl``,
-``jrt_leaf_pick``, ``jrt_inst_ctrl``, ``jrt_pop_ctrl``,
+reaches (``jrt_box_ctrl``, ``jrt_sched_paths``, ``jrt_setup_ctrl``,
+``jrt_leaf_ctrl``, ``jrt_leaf_pick``, ``jrt_inst_ctrl``, ``jrt_pop_ctrl``,
 ``jrt_finish_ctrl``, ``jrt_resume_ctrl``, ``jrt_slot_queue`` and
-``jrt_top``) are tested by ``test-top``.
+``jrt_top``) are tested by one short top-level test
+(``top-short-random``, ``top-short-resume`` or ``top-short-instburst``),
+and a row may name a closer test that was added for it (for example
+``test-finish`` or ``top-short-counters``).
 
 Outcomes
 ~~~~~~~~
@@ -514,49 +514,90 @@ Outcomes
        what the design does. The reason is in the table.
    * - survived
      - The test passed. The row needs a test case that kills it or a proof.
+   * - survived (known)
+     - The test passed, and the row is listed in ``dv/mutants_known.txt``
+       with a one-line reason, as a known issue of the release.
    * - waived
      - The table gives a reason and there is no proof. At most two rows may
        be waived.
    * - not decided
-     - The copy did not build, the test stopped without a failing check (a
-       crash, or a generator that could not run), the test or proof ran past
-       its wall-clock limit (20 minutes, and an hour for ``test-top``), the
-       line is gone or the proof failed.
+     - The named test failed on the unchanged design, the copy did not
+       build, the test stopped without a failing check (a crash, or a
+       generator that could not run), the test or proof ran past its
+       wall-clock limit, the line is gone or the proof failed.
 
-Both targets print one line per row with its outcome and time, write
-``results.tsv`` in their build folder and end with the count of each
-outcome. They fail if a row survives or is not decided, or if more than two
-are waived.
+``make mutants`` prints one line per row with its outcome and time, writes
+``results.tsv`` in ``$(BUILD)/mutants`` and ends with the count of each
+outcome, the number of rows, the CPU seconds of everything it ran and its
+wall time. It fails if a row survives without being listed, if any row is
+not decided, or if more than two rows are waived. A listed row that is now
+killed or proved equivalent is printed as well, so that the list can
+shrink. The list stays empty during a release, and at its end the rows that
+still survive after a real effort go into it and into the README's known
+issues.
 
-The CI sample
-~~~~~~~~~~~~~
+Running the table in CI
+~~~~~~~~~~~~~~~~~~~~~~~
 
-``make mutants`` runs only the rows marked ``yes`` in the table's ``ci``
-column. These are the 28 rows of the first draw that are still in the
-table, which gave each unit its share of 30 with half of them in control
-logic, and M109 and M124, which replace M21 and M30 in the same units and
-kinds. The first draw's 30 rows took about 1,700 CPU seconds, which fits
-CI's half hour on two cores beside the other targets, and on commit 8e102bc
-the sample took 1,444 CPU seconds. The later rows are left to ``make
-mutants-all`` because a fifth of them need the top-level model, which takes
-about two minutes of two cores to build at ``-O0`` before its test runs, and
-a unit row takes about a minute.
+``make mutants`` runs in ``make ci`` and covers every row, ``MUTANT_JOBS``
+rows at once (the number of cores by default, so two on the CI machine).
+Most of a row's time used to go into compiling its model, so the run is
+arranged to compile as little as it can without changing how any row is
+judged.
+
+* Every test that a row names runs once on the unchanged design first, and
+  its rows start as soon as that run ends. A row counts only if its test
+  passes there, and a test that fails on the clean design leaves all its
+  rows not decided.
+* The models are compiled through ``ccache`` (``OBJCACHE=ccache`` in
+  Verilator's makefile). The cache is placed in ``$(BUILD)/mutants/ccache``
+  with the build folder as its base folder, so the copies of different rows
+  hit the same entries. The clean runs fill the cache, and a row then
+  compiles only the Verilator files that its one line changes, while the
+  testbench C++ and the Verilator runtime come from the cache. ``.ci/run``
+  installs ``ccache`` and stops without it.
+* The top-level tests take longest, so they go first. ``test-top`` leads,
+  because it runs the whole short suite and its build fills the cache for
+  the other top-level tests, and the unit tests follow with the most rows
+  first.
+* The unit models are built at ``-O0`` and the top-level model at
+  ``-O1``. The top model runs ``top-short-random`` in 9 s at ``-O1`` and in
+  46 s at ``-O0``, while the Verilator class file that a one-line fault
+  touches recompiles in 49 to 81 s at ``-O1`` and 21 to 33 s at ``-O0``.
+  Run with ``scripts/mutants.py run --ids`` on commit c7ffc7e, the 18
+  top-level rows took 2,453 s at ``-O1`` against 2,184 s at ``-O0``,
+  and their five clean runs 799 s against 1,269 s (``test-top`` alone 383 s
+  against 739 s), so ``-O1`` saves about 200 s of job time over them. The
+  unit models were not measured at ``-O1``.
+* The proofs run one at a time beside the tests, because the M18 proof
+  needs 2.5 GB.
+* The wall-clock limit of a row is 20 minutes (an hour for ``test-top``)
+  or five times the clean run of its test, whichever is longer. It only
+  stops a row that hangs, and such a row is not decided, never killed.
 
 Results
 ~~~~~~~
 
-``make mutants-all JOBS=2`` ran one row at a time, beside other work on the
-machine, from commit 633ec08 with the M18 proof reading the
-scheduler pick files. Each row copies the working tree when it starts, so a
-row that started after one of the test commits 6c3c556, 1821537 and 4539fbd
-ran with it. We stopped the run after 109 of the 143 rows, the proofs and M01
-to M113. The other rows ran with ``scripts/mutants.py run --ids`` on commit
-8e102bc: M114 to M137 in one batch, and M116, M117, M122, M123, M126, M127,
-M135 and the new rows M138 to M149 as their tests changed. M124 ran in
-``make mutants``. The top model builds of M90 and M129 were stopped by a
-SIGTERM from outside the run, so both ran again with ``--ids``. M129
-survived its test and was then proved equivalent. M137 ran past the
-20-minute limit of ``test-stack`` and is not decided.
+``make mutants MUTANT_JOBS=2`` ran all 146 rows on commit c7ffc7e, with
+every model at ``-O0`` and the clean runs all ending before the first row
+started. It ran on the eight-core machine beside other work, at a load
+average near 14, and took 4,325 s of wall time and 6,055 CPU seconds. The
+CPU figure leaves out the simulator of M137, which was stopped at its
+20-minute limit and is not counted by the run's own accounting, so the table
+needs about 7,250 CPU seconds. The two jobs were busy for 8,057 s between
+them (2,069 s of clean runs, 739 s of them ``test-top``, and 5,988 s of
+rows and proofs). Both jobs shared the machine's cores with other work, so
+the job times are longer than on idle cores, and we expect the table to take
+3,600 to 4,000 s on the two-core CI machine (the CPU seconds and the job
+time, each over two jobs), less about 100 s for the top-level model at
+``-O1`` and the rows that now start as soon as their own clean run ends.
+M137 alone holds one job for 1,200 s. With the rest of ``.ci/run`` (about
+1,270 s there) CI then takes 80 to 90 minutes, under the 120-minute limit
+but well over the half hour it aims at.
+
+The three rows that came back (M150 to M152) are killed. The survivors are
+not listed in ``dv/mutants_known.txt`` yet, so the run failed on them, on
+M137 and on the third waiver.
 
 .. list-table::
    :header-rows: 1
@@ -564,17 +605,17 @@ survived its test and was then proved equivalent. M137 ran past the
    * - Outcome
      - Rows
    * - killed
-     - 121
+     - 124
    * - proved equivalent
      - 11 (M03, M13, M18, M68, M92, M94, M95, M103, M125, M129, M134)
    * - survived
      - 7 (M75, M93, M106, M112, M118, M128, M133)
+   * - survived (known)
+     - 0
    * - waived
      - 3 (M69, M80, M109)
    * - not decided
-     - 1 (M137)
-   * - not run
-     - 0
+     - 1 (M137, past its 20-minute limit in ``test-stack``)
 
 Fourteen rows survived or stopped in earlier runs and are killed now by new
 or stronger tests. M56 is killed by ``test-finish``, M70 and M71 by
@@ -618,6 +659,71 @@ cycles, which is all the limit's timing promises, so no check drawn from the
 specification tells the two orders apart. The limits do differ cycle by
 cycle after a reset or a weight change, so the row is not equivalent either,
 and a waiver would be the fourth.
+
+History of the table
+~~~~~~~~~~~~~~~~~~~~
+
+Up to this release a row left the table when its copy did not build or its
+line was gone from the RTL, and six rows left that way. Three of them left
+only because their lines were reworded, and one line of the same file still
+does the same job today. Those come back as new rows at the end of the table
+with their original faults, and their old ids stay unused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Why it left
+     - Now
+   * - M12
+     - ``==`` to ``!=`` in the compare that frees a commit job when its
+       result leaves (``jrt_hit_commit.v``)
+     - The condition lost its second term, the free of a job at the leaf
+       end after a culling refresh, when that end stopped going through the
+       job table
+     - M150, on ``if (res_fire && (res_job == k[JOB_W-1:0])) begin``
+   * - M21
+     - ``+`` to ``-`` in intake's sum of the weights of the running
+       contexts (``jrt_intake.v``)
+     - The line was rewritten to sum ``effective_reg`` over ``counted1``
+     - M151, on the rewritten sum
+   * - M30
+     - ``1'b0`` to ``1'b1`` in the reset of ``irq_enable_reg``
+       (``jrt_regs.v``)
+     - The line was realigned, so its text no longer matched
+     - M152, on the same statement
+   * - M23
+     - ``-`` to ``+`` in the replication width of the ``IRQ_ENABLE`` read
+       (``jrt_regs.v``)
+     - The copy does not build. The wider concatenation is cut to
+       ``global_data``, and Verilator's ``WIDTHTRUNC`` warning stops the
+       ``test-regs`` build.
+     - No row
+   * - M39, M108
+     - The step of the one loop in ``jrt_box_delay.v`` and
+       ``jrt_tri_delay.v`` made to count down
+     - The copies do not build, because the loop never ends and Yosys never
+       finished elaborating them
+     - No row
+
+None of M23, M39 and M108 ever got a verdict from its test, so none of them
+was a survivor. A fault that cannot build tells us nothing about the tests,
+so they get no row, and the draw now leaves the step of a ``for`` loop
+alone.
+
+The intake row on ``reserve_dec_reg`` was drawn as M32 to replace M21 in
+its unit and kind. It became M33 when it was merged beside the commit row
+M32 (drawn to replace M12), and M109 in a later merge, after the rows
+that the scheduler, box, setup and admission files had drawn meanwhile. Its reason was later
+rewritten from an equivalence without proof to a waiver. The ids M32 and
+M33 now belong to a commit row and an AXI row. Rows whose lines moved (M17,
+M24, M25 and M32 among them) were followed to the moved line with the same
+text and fault.
+
+The ``ci`` column marks the 30 rows that formed the CI sample before every
+row ran in CI. ``scripts/mutants.py`` no longer reads it, and it is kept so
+that no row has to change.
 
 Equivalent mutants
 ~~~~~~~~~~~~~~~~~~
@@ -727,7 +833,7 @@ Waived mutants
 ~~~~~~~~~~~~~~
 
 Three rows are waived as equivalent without a proof, one more than the
-requirements allow, so ``make mutants-all`` fails until one of them gets a
+requirements allow, so ``make mutants`` fails until one of them gets a
 proof.
 
 M109 resets intake's ``reserve_dec_reg`` to 1 instead of 0. It survives
@@ -982,7 +1088,7 @@ job that recorded the wrong slot failed ``set_enter_exit``.
 Two further faults, kept in ``dv/checker_faults.tsv``, show the check that
 follows the box reissue queue and the check on the release each stopping a
 run. ``make checker-faults`` runs them outside CI with ``scripts/mutants.py``,
-which applies each row to a copy of the RTL, builds the copy at ``-O0`` and
+which applies each row to a copy of the RTL, builds the copy at ``-O1`` and
 runs the row's test. A row counts as killed only when the assertion it names
 is the first to fail, and the target fails otherwise.
 

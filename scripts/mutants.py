@@ -53,6 +53,13 @@ DEFAULT_LIMIT = 1200
 CLEAN_FACTOR = 5
 
 
+# C++ optimization of the models. The top-level model simulates five times faster
+# at -O1, which more than pays for its slower compile over the top-level tests, and
+# the unit models stay at -O0, which compiles faster.
+def model_opt(test):
+    return "-O1" if test.startswith(("top-", "test-top")) else "-O0"
+
+
 # Fixed operator list: (name, pattern, replacement)
 OPERATORS = [
     ("eq-to-ne", r"==", "!="),
@@ -380,7 +387,7 @@ def test_one(row, build, limit=None, fault=True):
 
     # The test runs in its own process group, so a time-out stops the simulator too
     proc = subprocess.Popen(["make", "--no-print-directory", "-C", source, row["test"],
-                             "BUILD=" + os.path.join(work, "build"), "SIM_OPT=-O0"],
+                             "BUILD=" + os.path.join(work, "build"), "SIM_OPT=" + model_opt(row["test"])],
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             env=env, start_new_session=True)
     try:
@@ -501,33 +508,39 @@ def run(table, build, jobs, only=(), known_path="dv/mutants_known.txt"):
 
     # Every named test runs once on the clean design first. That builds the parts
     # of each model that a one-line fault leaves alone into the cache, and a test
-    # that fails clean decides none of its rows.
+    # that fails clean decides none of its rows. A test's rows start as soon as
+    # its own clean run ends. The whole short top-level suite (test-top) takes
+    # longest and builds the top model for every other top-level test, so it
+    # goes first, and the other top-level tests follow.
     tests = sorted({row["test"] for row in tested},
-                   key=lambda test: -sum(1 for row in tested if row["test"] == test))
-    clean = {}
+                   key=lambda test: (test != "test-top", not test.startswith("top-"),
+                                     -sum(1 for row in tested if row["test"] == test), test))
+    futures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        chain = pool.submit(prove_all)
-        for test, status, detail, seconds in pool.map(lambda t: clean_run(t, build), tests):
-            clean[test] = (status, seconds)
+
+        def clean_then_rows(test):
+            test, status, detail, seconds = clean_run(test, build)
+            limit = max(TIME_LIMIT.get(test, DEFAULT_LIMIT), CLEAN_FACTOR * seconds)
             with lock:
                 print(f"clean {test:<22} {status} ({seconds:.0f} s)", flush=True)
                 if detail:
                     print(detail, flush=True)
+            for row in tested:
+                if row["test"] != test:
+                    continue
+                if status != "passes":
+                    show(row, "test fails clean", "", 0.0)
+                    continue
+                with lock:
+                    futures.append(pool.submit(judge, row, build, limit))
 
-        # Longest tests first, so the run does not end on one long row
-        for row in tested:
-            if clean[row["test"]][0] != "passes":
-                show(row, "test fails clean", "", 0.0)
-        runnable = sorted((row for row in tested if clean[row["test"]][0] == "passes"),
-                          key=lambda row: -clean[row["test"]][1])
-
-        def limit_of(row):
-            base = TIME_LIMIT.get(row["test"], DEFAULT_LIMIT)
-            return max(base, CLEAN_FACTOR * clean[row["test"]][1])
+        chain = pool.submit(prove_all)
+        cleans = [pool.submit(clean_then_rows, test) for test in tests]
+        for future in cleans:
+            future.result()
 
         # Rows are shown as they finish, so a long row holds back no others
-        futures = [pool.submit(judge, row, build, limit_of(row)) for row in runnable]
-        for future in concurrent.futures.as_completed(futures):
+        for future in concurrent.futures.as_completed(list(futures)):
             show(*future.result())
         chain.result()
     report.close()

@@ -63,7 +63,7 @@ survivors. The known issues give each miss with its reason.
 | Layout of `jrt_result` | as above | first run -365.0 ps setup into the record macros in the clock tree step; second run -57.8 ps setup on the port-to-port path to `s_com_ready` and hold repair still at -338.8 ps when the release was cut | miss, second run not finished | `make pnr UNIT=jrt_result` |
 | Line and branch coverage, cover points | 90%, every point hit | lines 1,050 of 1,050 (100.00%), branches 1,415 of 1,416 (99.93%), 38 of 38 cover points (commit 58bce9f) | pass | `make coverage` |
 | Proofs | unbounded at their sizes | 4 of 4 (slot ownership, MSHR merging, scheduler wait, and its cover check) | pass | `make formal` |
-| Deliberate test bugs | every row killed, proved equivalent or waived with a reason | 121 killed, 11 proved equivalent, 3 waived, 7 survived, 1 not decided of 143 | miss | `make mutants-all` |
+| Deliberate test bugs | every row killed, proved equivalent or waived with a reason | 124 killed, 11 proved equivalent, 3 waived, 7 survived, 1 not decided of 146 (commit c7ffc7e) | miss | `make mutants` |
 | CI | passes from a clean clone with an empty HOME | 1,424 s on eight cores for commit 58bce9f, lint, elab, xreset, coverage, formal and the mutant sample all passing | pass | `.ci/run` |
 
 The specification is `doc/interface.rst`, the microarchitecture
@@ -104,7 +104,7 @@ figures.
 | `make xreset` | The whole block in Icarus from unknown values in every flip-flop and RAM: one reset cycle, every valid, ready, `irq`, `PREADY` and `PSLVERR` and every flip-flop that reaches them known in the first cycle after reset, then the same for the AXI address, ID, AxUSER and write data, the result data and `PRDATA` (`make xreset-data`), then four rays through a two-record scene with their tags, statuses and hits checked | The synthesized netlist |
 | `make coverage` | The `make test` suite on coverage models, then 90% of the lines and branches of `rtl/jrt_*.v` after the exclusions of `dv/coverage/exclusions.txt`, and every cover point of `dv/coverage/cover_points.txt` hit | Toggle and expression coverage, and the measurements |
 | `make formal` | Unbounded proofs (k-induction, bitwuzla) of ready-list slot ownership at 8 slots and 4 contexts, of MSHR merging with the drop of unsent reads at 4 MSHRs, and of the scheduler wait at 4 contexts and two side paths with queues of two rays and an escalation age of 4, with a cover check of that harness to 12 cycles (`dv/formal/`) | Full sizes, and the leaf issue order of `jrt_leaf_pick` and the setup order, which have no proof |
-| `make mutants` | The CI sample of the deliberate test bugs in `dv/mutants.tsv` (the rows marked in its `ci` column), each against its test or an equivalence proof | The other rows, which `make mutants-all` runs outside CI, and faults on lines outside the drawn rows |
+| `make mutants` | Every row of the deliberate test bugs in `dv/mutants.tsv`, each against its named test or an equivalence proof, after each named test has passed once on the unchanged design | Faults on lines outside the drawn rows |
 
 The CI machine has two cores, and `.ci/run` took 1,267 s there on an
 earlier release. On this release a clean-clone `.ci/run` of commit 58bce9f
@@ -116,15 +116,23 @@ and 4 known failing (`test-commit-bounds`, `test-top-parked`,
 1,050 lines and 1,415 of 1,416 branches (99.93%) with 7 exclusions, and
 hitting all 38 cover points, the plan's 23 among them. `make formal` passed
 4 of 4 (slot ownership, MSHR merging and the scheduler wait unbounded, and
-the scheduler harness's cover check), and `make mutants` ran its CI sample
-of 30 rows: 26 killed, 3 proved equivalent and 1 waived (M109), in 1,234 CPU seconds.
-`make mutants-all` runs all 143 rows of `dv/mutants.tsv` outside CI. We
-stopped it after 109 rows and ran the others with `scripts/mutants.py run
---ids` on commit 8e102bc: 121 rows are killed, 11 proved equivalent, 7
-survive, 3 are waived, 1 is not decided and none is left unrun (see
-`doc/verification.rst`).
-`make mutants` on commit 8e102bc ran the CI sample of 30 rows in 1,444 CPU
-seconds, again 26 killed, 3 proved equivalent and 1 waived.
+the scheduler harness's cover check), and `make mutants`, which then ran a
+sample of 30 rows, found 26 killed, 3 proved equivalent and 1 waived (M109),
+in 1,234 CPU seconds.
+
+`make mutants` now runs all 146 rows of `dv/mutants.tsv` in CI. Each named
+test first runs once on the unchanged design, the models compile through
+ccache so that a row recompiles only what its fault changes, and the
+top-level tests, which take longest, go first. On commit c7ffc7e, with every model at `-O0`,
+`make mutants MUTANT_JOBS=2` took 4,325 s of wall time and 6,055 CPU seconds
+on the eight-core machine beside other work, and about 7,250 CPU seconds
+with the simulator of M137, which ran to its limit. We expect 3,600 to
+4,000 s on the two-core CI machine, so CI as a whole takes 80 to 90 minutes
+(see `doc/verification.rst`). Survivors that are accepted as known
+issues are listed in `dv/mutants_known.txt` and do not fail the target, and
+any other survivor, any row not decided and a third waiver do. Rows M150 to
+M152 bring back the faults of M12, M21 and M30, which had left the table
+when their lines were reworded (see `doc/verification.rst`).
 
 On the RTL of commit 8a948b1, `make formal PROOF_JOBS=2` passed 4 of 4 in
 561 s of wall time at a load average near 20 (slot 389 s, MSHR 132 s,
@@ -135,7 +143,8 @@ checker-faults`, outside CI, applies the two planted faults of
 its top-level test on the slot owner check it names (`reissue_followed` and
 `release_held_slot`).
 
-The coverage and mutant models are built at `-O0` (`SIM_OPT`). The box pipe's
+The coverage models are built at `-O0` (`SIM_OPT`), and the mutant runs build
+the unit models at `-O0` and the top-level model at `-O1`. The box pipe's
 coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
 at `-O1`, and the slower simulation costs far less than that.
 
@@ -724,15 +733,15 @@ reason.
   checks for the pop step's three lanes. That a ray buffer write lane with
   its valid low changes nothing is checked by `idle_lane_writes_nothing` in
   `jrt_ray_field_chk` and `jrt_ray_seq_chk`, in simulation only. The
-  proof takes about two minutes and 2.5 GB and runs on its own before the
-  mutant tests.
-- `make mutants-all` fails on this release. Three rows are waived as
+  proof takes about two minutes and 2.5 GB, and the proofs run one at a
+  time beside the mutant tests.
+- `make mutants` fails on this release. Three rows are waived as
   equivalent without a proof (M69, M80 and M109), one more than the
-  requirements allow, seven rows survive their tests (M75, M93, M106, M112,
-  M118, M128 and M133), and M137 runs past the 20-minute limit of
-  `test-stack`. No single run of `make mutants-all` has finished. The last
-  one was stopped after 109 of 143 rows, and the rest ran in batches with
-  `scripts/mutants.py run --ids`.
+  requirements allow. On commit c7ffc7e seven rows survive
+  their tests (M75, M93, M106, M112, M118, M128 and M133) and none is listed
+  in `dv/mutants_known.txt`, and M137 runs past the 20-minute limit of
+  `test-stack`, so it is not decided. `make ci` fails with it until M137 is
+  decided and one of the waived rows gets a proof, whatever the list holds.
 - The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
   `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
   liberty views, and they do not follow the `jrt_` prefix.
