@@ -529,7 +529,7 @@ Outcomes
 ``make mutants`` prints one line per row with its outcome and time, writes
 ``results.tsv`` in ``$(BUILD)/mutants`` and ends with the count of each
 outcome, the number of rows, the CPU seconds of everything it ran and its
-wall time. It fails if a row survives without being listed, if any row is
+wall time. A simulator stopped at its limit is missing from the CPU seconds. It fails if a row survives without being listed, if any row is
 not decided, or if more than two rows are waived. A listed row that is now
 killed or proved equivalent is printed as well, so that the list can
 shrink. The list stays empty during a release, and at its end the rows that
