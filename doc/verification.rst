@@ -596,40 +596,8 @@ judged.
 Results
 ~~~~~~~
 
-``make mutants-all JOBS=2`` ran one row at a time, beside other work on the
-machine, from commit 633ec08 with the M18 proof reading the
-scheduler pick files. Each row copies the working tree when it starts, so a
-row that started after one of the test commits 6c3c556, 1821537 and 4539fbd
-ran with it. We stopped the run after 109 of the 143 rows, the proofs and M01
-to M113. The other rows ran with ``scripts/mutants.py run --ids`` on commit
-8e102bc: M114 to M137 in one batch, and M116, M117, M122, M123, M126, M127,
-M135 and the new rows M138 to M149 as their tests changed. M124 ran in
-``make mutants``. The top model builds of M90 and M129 were stopped by a
-SIGTERM from outside the run, so both ran again with ``--ids``. M129
-survived its test and was then proved equivalent. M137 ran past the
-20-minute limit of ``test-stack`` and is not decided. The ten proof rows and
-M103 ran again with ``--ids`` after their proofs changed (see Equivalent
-mutants), and the table gives those outcomes.
-``make mutants MUTANT_JOBS=2`` ran all 146 rows on commit c7ffc7e, with
-every model at ``-O0`` and the clean runs all ending before the first row
-started. It ran on the eight-core machine beside other work, at a load
-average near 14, and took 4,325 s of wall time and 6,055 CPU seconds. The
-CPU figure leaves out the simulator of M137, which was stopped at its
-20-minute limit and is not counted by the run's own accounting, so the table
-needs about 7,250 CPU seconds. The two jobs were busy for 8,057 s between
-them (2,069 s of clean runs, 739 s of them ``test-top``, and 5,988 s of
-rows and proofs). Both jobs shared the machine's cores with other work, so
-the job times are longer than on idle cores, and we expect the table to take
-3,600 to 4,000 s on the two-core CI machine (the CPU seconds and the job
-time, each over two jobs), less about 100 s for the top-level model at
-``-O1`` and the rows that now start as soon as their own clean run ends.
-M137 alone holds one job for 1,200 s. With the rest of ``.ci/run`` (about
-1,270 s there) CI then takes 80 to 90 minutes, under the 120-minute limit
-but well over the half hour it aims at.
-
-The three rows that came back (M150 to M152) are killed. The survivors are
-not listed in ``dv/mutants_known.txt`` yet, so the run failed on them, on
-M137 and on the third waiver.
+The clean-clone run of ``.ci/run`` on commit @COMMIT@ ran all 146 rows in
+``make mutants``, with eight rows at once on an eight-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -637,172 +605,154 @@ M137 and on the third waiver.
    * - Outcome
      - Rows
    * - killed
-     - 124
+     - @KILLED@
    * - proved equivalent
-     - 10 (M03, M13, M18, M68, M92, M94, M95, M125, M129, M134)
+     - 14 (M03, M13, M18, M68, M69, M80, M92, M94, M95, M109, M112, M125,
+       M129, M134)
    * - survived
-     - 8 (M75, M93, M103, M106, M112, M118, M128, M133)
-     - 7 (M75, M93, M106, M112, M118, M128, M133)
-   * - survived (known)
      - 0
+   * - survived (known)
+     - 1 (M103)
    * - waived
-     - 3 (M69, M80, M109)
+     - 2 (M75, M118)
    * - not decided
-     - 1 (M137, past its 20-minute limit in ``test-stack``)
+     - 0
 
-Fourteen rows survived or stopped in earlier runs and are killed now by new
-or stronger tests. M56 is killed by ``test-finish``, M70 and M71 by
-``test-pick``, M81 by ``test-leaf-pick`` and M105 by the short counters test.
-M43 and M44 stop the divider's clock and hung ``test-div`` until its
-testbench got a cycle watchdog and a limit on outstanding requests. M67 made
-the commit testbench index past its rays, which it now reports as a failure.
-M117 stops the clock that the deep lists count a queued ray's ready cycle
-from, and the deep lists test now stamps a deep and a shallow ray in the box
-queue and checks each age at its first pick. M126 gives a tie for second
-place in ``jrt_sched_oldest`` to the higher context, and ``test-sched`` now
-checks the two oldest heads against a sort of 20,000 vectors. M135 never
-picks setup entry 0 while another entry is free, and ``test-setup`` now
-drives ``jrt_setup_pick`` with all 256 request vectors. The tie rule and the
-lowest free entry are rules of those two modules. The architecture leaves
-both open, and at the scheduler and setup ports the two faults only change
-which of several equal choices is taken. M122 and M123 now fail checks of
-``make test-intake``, and M90 fails result checks of ``top-short-random``
-until the bench's watchdog stops it (85 failures and the watchdog at cycle
-28,560 in our run).
+@TIMES@
 
-M75 sets the unwritten bits of the instance entry's control write to ones,
-which makes the leaf index 7 instead of 0. Every later move of the ray to a
-leaf goes through the box or pop control, which write the leaf index with the
-next pointer, so we expect it to be equivalent at the top level, but there is
-no proof. M93 changes the area estimate with which ``jrt_ram_1r1w`` picks its
-macro shape, so a wrapper may be built from another macro. Every shape stores
-the same data, so no test can see it, and we have not proved which sizes it
-changes. M118 walks the contexts
-macro shape, and the read first beats and the spill staging then sit on
-fakeregfile_128x64 instead of fakeregfile_64x64. Every shape stores the same
-data, so no simulation sees it, and ``test-macros`` now checks the macros of
-each array against the storage table. M112 clears the slots that
-``jrt_box_ctrl`` shows as waiting in its release order. That vector feeds only ``jrt_top_chk`` (the staging release
-place of slot ownership), and the checker does not fail without it, which we
-have not traced. M106 inverts a context compare in the leaf
-escalation count of ``jrt_top``, M128 keeps ``jrt_sched_paths`` from ever
-seeing an old path head, and M133 shifts the ages of the object-space queue
-of ``jrt_setup_ctrl`` in every cycle instead of on a take. All three touch
-only escalation, and the short random test has none (its wait checker counts no
-escalation), so they need a top-level case that drives paths past the
-escalation age and checks the escalation counters. M118 walks the contexts
-of ``jrt_intake_limit`` downwards. Every limit is still rewritten every 112
-cycles, which is all the limit's timing promises, so no check drawn from the
-specification tells the two orders apart. The limits do differ cycle by
-cycle after a reset or a weight change, so the row is not equivalent either,
-and a waiver would be the fourth. M103 lost its proof, for the reason given
-under Equivalent mutants, and survives ``top-short-resume``.
-
-Three of the survivors of that run were decided later, each row run on its
-own with ``scripts/mutants.py run --ids``.
-and it is waived (see below).
-
-Five rows were decided after that run. Each ran on its own with
-``scripts/mutants.py run --ids``, on the commit that decided it.
+The rows below were decided in this release. Each ran on its own with
+``scripts/mutants.py run --ids`` on the commit that decided it, and again in
+the whole run above.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
+     - Fault
      - Decided by
      - Outcome
-   * - M106
-     - ``top-short-counters``, the ESCALATIONS compare
-     - killed
-   * - M112
-     - ``dv/mutants/M112.ys``, every output of ``jrt_box_ctrl``
+   * - M69
+     - ``&&`` to ``||`` in the tail link write of ``jrt_hit_list``
+     - ``dv/mutants/M69.sby``
      - proved equivalent
+   * - M75
+     - leaf index 7 instead of 0 in the instance entry write of
+       ``jrt_inst_ctrl``
+     - its reason (see `Waived mutants`_)
+     - waived
+   * - M80
+     - reset value of ``now_reg`` in ``jrt_leaf_pick``
+     - ``dv/mutants/M80.sby``
+     - proved equivalent
+   * - M93
+     - tile count of the macro shape choice in ``jrt_ram_1r1w``
+     - ``test-macros``
+     - killed
+   * - M103
+     - reset value of the leaving slot of ``jrt_slot_queue``
+     - ``top-short-resume``
+     - survived (known)
+   * - M106
+     - context compare of the leaf escalation count in ``jrt_top``
+     - ``top-short-counters``
+     - killed
+   * - M109
+     - reset value of ``reserve_dec_reg`` in ``jrt_intake``
+     - ``dv/mutants/M109.ys``
+     - proved equivalent
+   * - M112
+     - the release order's waiting slots in ``jrt_box_ctrl``
+     - ``dv/mutants/M112.ys``
+     - proved equivalent
+   * - M118
+     - the intake limits refreshed in the other order
+     - its reason (see `Waived mutants`_)
+     - waived
    * - M128
+     - ``path_any`` never set in ``jrt_sched_paths``
      - ``test-sched-paths``
+     - killed
+   * - M133
+     - object-space ages shifted in every cycle in ``jrt_setup_ctrl``
+     - ``test-setup-ctrl``
+     - killed
+   * - M137
+     - a RUNNING context counted as stopped in ``jrt_spill``
+     - the cycle watchdog of ``test-stack``
+     - killed
+   * - M150 to M152
+     - the faults of M12, M21 and M30 (see `History of the table`_)
+     - ``test-commit``, ``test-intake``, ``test-regs``
      - killed
 
 M106 adds every leaf escalation to the count of each context except its own.
-The counters test already compares each context's ESCALATIONS with the
-escalated issues that the wait checker counts per pipeline and context, and
-its second round runs at an escalation age of 12, so all three pipelines
-escalate. In the short form on seed 25 the mutant's counts were off by four
-to six on all three contexts, so the row now names ``top-short-counters``.
+The counters test compares each context's ESCALATIONS with the escalated
+issues that the wait checker counts per pipeline and context, and its
+second round runs at an escalation age of 12, so all three pipelines
+escalate. In the short form on seed 25 the counts were off by four to six on
+all three contexts.
 
-M128 never marks a path head as found, so the reissue queue of box issue can
-never escalate, and a reissue past the escalation age gives way to every
-escalated pick of the scheduler, however young. ``test-sched-paths`` drives
-``jrt_sched_paths`` with random path heads, ages, stalls and escalation ages
-and checks every cycle against the wait order. A path head at or past the
+M128 never marks a path head as found, so a reissue past the escalation age
+gives way to every escalated pick of the scheduler, however young.
+``test-sched-paths`` drives ``jrt_sched_paths`` at one path and at three
+with random heads, ages, stalls and escalation ages, and checks every cycle
+against the wait order of the architecture. A path head at or past the
 escalation age must issue, flagged as escalated, unless the scheduler's
-escalated pick is older. An escalated pick never waits for a younger path,
-a stall issues nothing, and below the escalation age the scheduler and the
-offering paths take turns in rotation. At equal ages either may go. The
-mutant fails at both sizes within the first 420 cycles. The test builds and
-runs in about 25 s.
+escalated pick is older. An escalated pick never waits for a younger path, a
+stall issues nothing, and below the escalation age the scheduler and the
+offering paths take turns. The mutant fails at both sizes within 420
+cycles.
+
+M133 moves the ages of the object-space queue of ``jrt_setup_ctrl`` down
+the queue in every cycle, so the head takes the age of the stale entries
+behind it and the setup pick is held for a head two cycles old.
+``test-setup-ctrl`` drives the module alone with escalation ages 4, 12, 40
+and 100 and keeps its own count of the object-space ages. It checks the
+order of ``doc/interface.rst``: object-space rays first, an escalated and
+older world head ahead of them, and the pick held only for an escalated
+object-space head that is the older one.
+
+M137 counts a RUNNING context as stopped in ``jrt_spill``, so no deep push
+gets a staging block. The stack bench used to report a 5,000-cycle wait and
+go on, and its cases that push until a block lands then looped until the
+wall-clock limit. It now stops with a WATCHDOG line at the first staging
+wait past 5,000 cycles or settle past 20,000 (cycle 5,004 for M137). On the
+clean RTL ``make test-stack`` prints a longest staging wait of 1 cycle and a
+longest settle of 339 cycles.
+
+M93 changes the area estimate with which ``jrt_ram_1r1w`` picks its macro
+shape, and the read first beats and the spill staging then sit on
+``fakeregfile_128x64`` instead of ``fakeregfile_64x64``. Every shape stores
+the same data, so no simulation sees it. ``test-macros`` checks the macros
+of every array against the storage table of ``doc/architecture.rst``. A
+first proof of the row passed for the wrong reason, because Yosys took the
+outputs of the black-box macros as free inputs, and it was dropped.
 
 M112 clears the slots that ``jrt_box_ctrl`` shows as waiting in its release
 order (``order_pending``). No output of the module reads that vector. It
 reaches only ``staging_release_held`` in ``jrt_top_chk``, through a
-hierarchical name, and under the fault the assertion sees an empty vector
-and checks nothing, which is why no test fails. The design itself is
-unchanged. ``dv/mutants/M112.ys`` compares every output of ``jrt_box_ctrl``
-at the top level's sizes in every cycle, with the queue arrays mapped to
-flip-flops and every register matched by name, and settles them by SAT and
-induction in 252 CPU seconds. Against the copy of M113, which subtracts the
-child offset from the node address, it fails on 41 bits of the address.
+hierarchical name, so under the fault that assertion checks nothing while
+the design is unchanged. ``dv/mutants/M112.ys`` compares every output of
+``jrt_box_ctrl`` at the top level's sizes in every cycle, and fails on 41
+bits of the node address against the copy of M113.
 
-We ran three rows again with ``scripts/mutants.py run --ids``, M133 and M137
-on commit 0e4802e and M75 on the same RTL and top-level bench:
+M103 sets the reset value of the slot that ``jrt_slot_queue`` shows to all
+ones. Its earlier proof compared the slot only while ``m_valid`` is high,
+and its users read it while ``m_valid`` is low, as read addresses of the
+stack banks, the cull read and the control read lanes. The data read then is
+unused as far as we traced it, but a consumer proof at ``jrt_top`` had
+settled only 1,250 of 12,666 signal pairs after ten minutes at 2.4 GB, and
+no test can see the fault. It is listed in ``dv/mutants_known.txt`` and in
+the README's known issues.
 
-- M133 is killed by ``test-setup-ctrl`` in 30 s. Its ages move down the
-  queue in every cycle, so the object-space head takes the age of the stale
-  entries behind it, and the setup pick is held for a head two cycles old.
-- M137 is killed by ``test-stack`` in 104 s. The fault counts a RUNNING
-  context as stopped in ``jrt_spill``, so no deep push ever gets a staging
-  block. The stack bench used to report a wait of 5,000 cycles and go on,
-  and the cases that push until a block lands then looped forever. It now
-  stops the run with a WATCHDOG line at the first staging wait past 5,000
-  cycles or settle past 20,000 (cycle 5,004 for M137). A deep push waits at
-  most the 511-cycle wait bound, and longer only while its context's blocks
-  are staged behind the bench's slave. On the clean RTL ``make test-stack``
-  prints a longest staging wait of 1 cycle and a longest settle of 339
-  cycles.
-- M75 still survives ``top-short-instburst`` (248 s) and has no proof. The
-  leaf index it writes should never be read, because the ray leaves the
-  instance step at a node, and box writeback and the pop write the leaf
-  index to 0 with every next pointer, before leaf issue or a commit step can
-  read it. A proof of ``jrt_inst_ctrl`` alone cannot succeed, because the
-  entry write differs at its port whenever a ray enters an instance. The
-  only module that contains both the entry write and the leaf readers is
-  ``jrt_top``, and a miter of the whole block (191,985 flip-flops after
-  synthesis) is out of reach of our Yosys and SymbiYosys proofs. The row is
-  not waived, since three waivers already pass the limit of two.
-     - Outcome
-     - How
-     - Time
-   * - M93
-     - killed
-     - ``test-macros`` finds the read first beats and the spill staging on
-       the wrong macro
-     - 28 s
-   * - M109
-     - proved equivalent
-     - ``dv/mutants/M109.ys``, matched-name induction of ``jrt_intake``
-     - 339 s
-   * - M80
-     - proved equivalent
-     - ``dv/mutants/M80.sby``, k-induction of two copies of
-       ``jrt_leaf_pick`` in ``jrt_leaf_pick_miter``
-     - 4 s
-   * - M69
-     - proved equivalent
-     - ``dv/mutants/M69.sby``, k-induction of two copies of ``jrt_hit_list``
-       in ``jrt_hit_list_miter``
-     - 97 s
-   * - M118
-     - waived
-     - the order in which the limits are refreshed is not specified
-     - 0 s
+Fourteen rows survived or stopped in earlier releases and were killed then
+by new or stronger tests: M56 by ``test-finish``, M70 and M71 by
+``test-pick``, M81 by ``test-leaf-pick``, M105 by the short counters test,
+M43 and M44 by the divider bench's cycle watchdog, M67 by the commit bench's
+index check, M117 by the deep lists test's age check, M126 by the sort check
+of ``test-sched``, M135 by ``test-setup``'s 256 request vectors, M122 and
+M123 by ``test-intake``, and M90 by the result checks of
+``top-short-random``.
 
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
@@ -1140,10 +1090,7 @@ none of them gave an answer within ten minutes with Yices, Bitwuzla or Z3.
 Waived mutants
 ~~~~~~~~~~~~~~
 
-One row is waived, which the requirements allow.
-Three rows are waived as equivalent without a proof, one more than the
-requirements allow, so ``make mutants`` fails until one of them gets a
-proof.
+Two rows are waived, which is as many as the requirements allow.
 
 M118 walks the contexts of ``jrt_intake_limit`` downwards (0, 15, 14 and so
 on) instead of upwards. ``doc/arch/intake.rst`` says only that the divider
@@ -1154,6 +1101,16 @@ fixed the order would take its expected values from the RTL. The two orders
 give different limits for a few cycles after a reset or a weight change, so
 the row is not equivalent either, and it is waived as a fault that the
 specification allows.
+
+M75 sets the unwritten bits of the instance entry's control write in
+``jrt_inst_ctrl`` to ones, which makes the leaf index 7 instead of 0. The
+ray leaves the instance step at a node, and box writeback and the pop write
+the leaf index with every next pointer before leaf issue or a commit step
+reads it, so we expect it to be equivalent at the top level. A proof of
+``jrt_inst_ctrl`` alone fails, because the entry write differs at its port
+whenever a ray enters an instance, and the only module that holds both the
+write and the leaf readers is ``jrt_top`` (191,985 flip-flops after
+synthesis), which is beyond our Yosys and SymbiYosys proofs.
 
 Formal proofs
 -------------

@@ -726,22 +726,30 @@ reason.
   saturation such heads are common, so at the top level it checks only the
   windows without them. The scheduler proof follows the rays behind each
   head and covers such arrivals.
-- Mutant M18 is killed by an equivalence proof of `jrt_stack` with
-  `m_pop_entry` compared only while `m_pop_found` is high
-  (`dv/mutants/M18.ys`). It relies on the top level never using the entry
-  of a pop that found nothing, which `pop_entry_found` in `jrt_top_chk`
-  checks for the pop step's three lanes. That a ray buffer write lane with
-  its valid low changes nothing is checked by `idle_lane_writes_nothing` in
-  `jrt_ray_field_chk` and `jrt_ray_seq_chk`, in simulation only. The
-  proof takes about two minutes and 2.5 GB, and the proofs run one at a
-  time beside the mutant tests.
-- `make mutants` fails on this release. Three rows are waived as
-  equivalent without a proof (M69, M80 and M109), one more than the
-  requirements allow. On commit c7ffc7e seven rows survive
-  their tests (M75, M93, M106, M112, M118, M128 and M133) and none is listed
-  in `dv/mutants_known.txt`, and M137 runs past the 20-minute limit of
-  `test-stack`, so it is not decided. `make ci` fails with it until M137 is
-  decided and one of the waived rows gets a proof, whatever the list holds.
+- The equivalence proofs of the mutant table keep some restrictions. M18
+  and M68 compare the stack's pop entry and the divide list's head only
+  while their valid is high, and a second proof at the consumer
+  (`jrt_pop_ctrl` with the ray buffer's offset and code fields, and
+  `jrt_hit_commit`) shows that any value while the valid is low changes
+  nothing. The M18 consumer proof repeats the ray buffer lane wiring of
+  `jrt_top` by hand, and the first cycle of the one-cycle induction of M18
+  is argued, not run. M125 holds the scheduler's `s_ready` low in the first
+  cycle after reset, which is read from the RTL of its four instances and
+  not proved. M92, M94, M95 and M129 are proved at the sizes the design
+  builds, so a new size needs the proof again (`scripts/ram_sizes.py` stops
+  when `jrt_ram_sp` gets one). M80 replaces the reissue queue's RAM by a
+  model of the read and write behaviour of `jrt_ram_1r1w`, and M69 assumes
+  the divide list's protocol (a joining slot is not on the list, two
+  joining slots differ, at most 256 jobs) and checks one slot that the
+  solver picks. The two M18 proofs take three to five minutes and the stack
+  proof 2.5 GB, so the proofs run one at a time beside the mutant tests.
+- Mutant M103 survives `top-short-resume` and is listed in
+  `dv/mutants_known.txt`. It sets the reset value of the slot that
+  `jrt_slot_queue` shows to all ones, and that slot is read while `m_valid`
+  is low as a read address of the stack banks and the ray buffer. The data
+  read then is unused as far as we traced it, but a proof at `jrt_top` did
+  not finish, and no test can see the fault. M75 and M118 are waived, the two
+  waivers the requirements allow (see `doc/verification.rst`).
 - The simulation models of the PDK's RAM macros (`rtl/fakeram*.v`,
   `rtl/fakeregfile*.v`) carry the macro names, so the flow swaps in the
   liberty views, and they do not follow the `jrt_` prefix.
