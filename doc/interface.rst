@@ -663,7 +663,9 @@ its limit that holds a staged block may reserve one more as a loan while at
 most ``13 - n`` blocks are lent. The check uses counts that lag by up to two
 reservations, so at most ``16 - n`` are ever lent and the other contexts'
 limits stay covered. Any block of the context that leaves the pool (a release,
-an accepted write or a drop) pays back one of its loans first. For example,
+an accepted write or a drop) pays back one of its loans first. The release of
+a ray that spilled pays nothing back, because its block is still in the pool
+as a staged spill until its write is accepted. For example,
 four contexts of weight 1 have limits of 7, and a context whose 7 blocks are
 staged behind its cap can still take 10 loans, so its deep rays keep issuing
 while its writes wait.

@@ -367,6 +367,12 @@ module jrt_spill (
   wire [CTX_W-1:0] release_ctx = ctx_reg[s_release_slot];
   wire release_hit = s_release_valid && reserved_reg[s_release_slot];
 
+  // A reservation whose ray spilled has become a staged block, so its release
+  // frees nothing and pays back no loan. Otherwise a context at its AXI cap
+  // borrows again after every spill and ends up holding the whole pool.
+  reg [NUM_SLOTS-1:0] spilled_reg;
+  wire release_frees = release_hit && !spilled_reg[s_release_slot];
+
   // Blocks held per context, reserved or staged. A spilling ray is counted
   // twice from its push to its release, which only makes the rule stricter.
   reg [BLK_W-1:0] reserved_next[0:NUM_CTX-1];
@@ -476,7 +482,7 @@ module jrt_spill (
     for (i = 0; i < NUM_CTX; i = i + 1) begin
       loan = s_reserve_valid && reserve_ctx == i[CTX_W-1:0] && !share_now[i];
       lent_up = lent_reg[i] + {{(BLK_W - 1) {1'b0}}, loan};
-      returned = {1'b0, release_hit && release_ctx == i[CTX_W-1:0]} +
+      returned = {1'b0, release_frees && release_ctx == i[CTX_W-1:0]} +
           {1'b0, offer_take && offer_ctx == i[CTX_W-1:0]} +
           {1'b0, drop_any && drop_ctx == i[CTX_W-1:0]};
       repaid = lent_up > {{(BLK_W - 2) {1'b0}}, returned} ? returned : lent_up[1:0];
@@ -784,6 +790,7 @@ module jrt_spill (
       failed_reg   <= {NUM_SLOTS{1'b0}};
       wait_reg     <= {NUM_SLOTS{1'b0}};
       reserved_reg <= {NUM_SLOTS{1'b0}};
+      spilled_reg  <= {NUM_SLOTS{1'b0}};
     end else begin
       for (i = 0; i < NUM_SLOTS; i = i + 1) begin
         count_reg[i] <= count_reg[i] +
@@ -808,9 +815,14 @@ module jrt_spill (
       end
       if (release_hit) begin
         reserved_reg[s_release_slot] <= 1'b0;
+        spilled_reg[s_release_slot]  <= 1'b0;
+      end
+      if (s_spill_valid && reserved_reg[s_spill_slot]) begin
+        spilled_reg[s_spill_slot] <= 1'b1;
       end
       if (s_reserve_valid) begin
         reserved_reg[s_reserve_slot] <= 1'b1;
+        spilled_reg[s_reserve_slot]  <= 1'b0;
       end
       if (s_init_valid) begin
         ctx_reg[s_init_slot]    <= s_init_ctx;

@@ -131,7 +131,14 @@ dozen rays would then wait past the 512-cycle bound. A context at its limit
 with a staged block may reserve a loan while ``lent_total_reg`` is at most
 ``13 - n``. Each context counts its loans in ``lent_reg``, a reservation made
 beyond the share check adds one, and any block of the context that leaves the
-pool (release, write or drop) pays one back first. ``lent_total_reg`` moves by
+pool (release, write or drop) pays one back first. A release pays back only
+when the ray did not spill. A ray that spilled has turned its reservation into
+a staged block, which stays in the pool until its write is taken, so we mark
+its slot in ``spilled_reg`` at the spill and let only the write or drop pay the
+loan back. Without this rule a context at its AXI cap had its loan paid back
+at every spilling writeback, borrowed again and could end up holding all 40
+blocks, so the deep heads of the other contexts waited for its slow writes.
+``lent_total_reg`` moves by
 the loan and the repayments of the cycle rather than adding up every context's
 count. The check reads registered counts only, so it stays off the request
 path, and the margin of three covers this cycle's reservation, one already

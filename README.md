@@ -602,13 +602,20 @@ reason.
   on seed 102). `make test-top-deep-pause` is listed in
   `dv/known_failing.txt`. `make test-top-staging-pause` failed on commit
   633ec08 and passes on commit 58bce9f with a staging pause of 24 cycles, so
-  it left the list. Since resumed rays come through leaf
-  issue (commit 1730c71), `staging_pause_26` also fails in `make
+  it left the list. From commit 1730c71, where resumed rays came through
+  leaf issue, `staging_pause_26` also failed in `make
   test-top-stack-deepwait` (the short stack test on seed 110, at cycle
-  5,441), which passed before that commit and is now listed in
-  `dv/known_failing.txt` too. The change moves the timing of deep picks and
-  staging reservations, and the staging pause rests on measurements, not on
-  an argument, once every loan is out (see the deep rows above).
+  5,441). The fault was in the loans of the staging pool. The release of a
+  ray that had spilled paid back a loan, although its block stayed in the
+  pool as a staged spill. Context 0, at its AXI cap, therefore borrowed
+  again at every spilling writeback and held all 40 blocks (2 reserved and
+  38 staged, with 2 loans on record), and the deep heads of contexts 1 and
+  3 waited for its writes. Now only a release without a spill, a write or a
+  drop pays a loan back. `make test-top-stack-deepwait` passes with a
+  staging pause of at most 23 cycles, `make test-top-staging-pause` with
+  22, and the long stack test on seed 106 (`+test=stack +long +seed=106`
+  on the top-level model) with 23. `make test-top-deep-pause` still fails,
+  now first at slot 59 with 28 pause cycles at cycle 1,569.
 
   The watchdog stop was a bench fault. Context 1's flood of 400 rays ran
   with every read taking 300 to 400 cycles. At its AXI cap of five reads it
