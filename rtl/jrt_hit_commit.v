@@ -55,6 +55,7 @@ module jrt_hit_commit #(
     output                   m_hit_rd_valid,
     input                    m_hit_rd_ready,
     output [`JRT_SLOT_W-1:0] m_hit_rd_slot,
+    input                    s_hit_rd_empty,
     /* verilator lint_off UNUSEDSIGNAL */
     // The read has a fixed latency, the valid is for the checker
     input                    s_hit_rd_valid,
@@ -457,7 +458,12 @@ module jrt_hit_commit #(
   reg [`JRT_SLOT_W-1:0] start_slot_reg;
   reg [JOB_W-1:0] start_job_reg;
 
-  assign m_hit_rd_valid  = start_valid_reg & (start_kind_reg == LIST_FINISH);
+  // A finish whose HIT is empty is a miss and skips the read, because leaf
+  // issue's own HIT reads can hold the finish lane off for many cycles
+  wire start_finish = start_valid_reg & (start_kind_reg == LIST_FINISH);
+  wire start_empty = start_finish & s_hit_rd_empty;
+
+  assign m_hit_rd_valid  = start_finish & ~s_hit_rd_empty;
   assign m_hit_rd_slot   = start_slot_reg;
   wire job_cand_read = start_valid_reg & (start_kind_reg == LIST_ANYHIT) & ~m_cand_valid &
       ~rsm_cand_read;
@@ -465,7 +471,7 @@ module jrt_hit_commit #(
   assign m_cand_rd_valid = rsm_cand_read | job_cand_read;
   assign m_cand_rd_slot  = rsm_cand_read ? early_slot : start_slot_reg;
 
-  wire start_read = (m_hit_rd_valid & m_hit_rd_ready) | job_cand_read;
+  wire start_read = (m_hit_rd_valid & m_hit_rd_ready) | start_empty | job_cand_read;
   wire start_take = list_valid & entry_free & (~start_valid_reg | start_read);
 
   assign list_ready = start_take;
@@ -491,6 +497,7 @@ module jrt_hit_commit #(
   // Numerators arrive a cycle after the read
   reg fetch_valid_reg;
   reg fetch_kind_reg;
+  reg fetch_empty_reg;
   reg [JOB_W-1:0] fetch_job_reg;
 
   always @(posedge clk) begin
@@ -502,13 +509,14 @@ module jrt_hit_commit #(
   end
 
   always @(posedge clk) begin
-    fetch_kind_reg <= start_kind_reg;
-    fetch_job_reg  <= start_job_reg;
+    fetch_kind_reg  <= start_kind_reg;
+    fetch_empty_reg <= start_empty;
+    fetch_job_reg   <= start_job_reg;
   end
 
   wire [EMPTY_BIT:0] fetch_rec = (fetch_kind_reg == LIST_ANYHIT) ? s_cand_rdata[EMPTY_BIT:0] :
       s_hit_rd_data[EMPTY_BIT:0];
-  wire fetch_miss = (fetch_kind_reg == LIST_FINISH) & fetch_rec[EMPTY_BIT];
+  wire fetch_miss = (fetch_kind_reg == LIST_FINISH) & (fetch_empty_reg | fetch_rec[EMPTY_BIT]);
   wire fetch_divides = fetch_valid_reg & ~fetch_miss;
 
   // Divide queue in start order

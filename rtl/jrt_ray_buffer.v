@@ -71,6 +71,7 @@ module jrt_ray_buffer #(
     input                    s_hit_finish_valid,
     output                   s_hit_finish_ready,
     input  [`JRT_SLOT_W-1:0] s_hit_finish_slot,
+    output                   m_hit_finish_empty,
     output                   m_hit_leaf_valid,
     output                   m_hit_finish_valid,
     output [ `JRT_REQ_W-1:0] m_hit_data,
@@ -351,6 +352,23 @@ module jrt_ray_buffer #(
 
   assign m_hit_leaf_valid   = hit_leaf_valid_reg;
   assign m_hit_finish_valid = hit_finish_valid_reg;
+
+  // Empty flags of HIT, written with it, so that a finish without a hit needs
+  // no read. Leaf issue takes the read port in most cycles of a busy tri pipe.
+  localparam HIT_EMPTY_BIT = 193;
+
+  reg [NUM_SLOTS-1:0] hit_empty_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hit_empty_reg <= {NUM_SLOTS{1'b1}};
+    end else if (hit_we) begin
+      hit_empty_reg[s_hit_commit_valid ? s_hit_commit_slot : s_hit_init_slot] <=
+          s_hit_commit_valid ? s_hit_commit_data[HIT_EMPTY_BIT] : s_hit_init_data[HIT_EMPTY_BIT];
+    end
+  end
+
+  assign m_hit_finish_empty = hit_empty_reg[s_hit_finish_slot];
 
   // CAND
   jrt_ram_sp #(

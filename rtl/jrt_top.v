@@ -266,6 +266,7 @@ module jrt_top (
   wire hit_finish_valid;
   wire hit_finish_ready;
   wire [SLOT_W-1:0] hit_finish_slot;
+  wire hit_finish_empty;
   wire hit_finish_rvalid;
   wire [REC_W-1:0] hit_rdata;
 
@@ -417,6 +418,7 @@ module jrt_top (
       .s_hit_finish_valid(hit_finish_valid),
       .s_hit_finish_ready(hit_finish_ready),
       .s_hit_finish_slot (hit_finish_slot),
+      .m_hit_finish_empty(hit_finish_empty),
       // The best-hit read of leaf issue has a fixed latency
       /* verilator lint_off PINCONNECTEMPTY */
       .m_hit_leaf_valid  (),
@@ -2003,6 +2005,7 @@ module jrt_top (
       .m_hit_rd_valid  (hit_finish_valid),
       .m_hit_rd_ready  (hit_finish_ready),
       .m_hit_rd_slot   (hit_finish_slot),
+      .s_hit_rd_empty  (hit_finish_empty),
       .s_hit_rd_valid  (hit_finish_rvalid),
       .s_hit_rd_data   (hit_rdata),
       .m_cand_rd_valid (cand_rd_valid),

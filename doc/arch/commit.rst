@@ -122,6 +122,20 @@ cycle later and fills the entry. A finish whose HIT record is empty becomes a
 MISS and is done at once. Every other job goes into the divide queue, a FIFO
 of entry numbers in start order.
 
+Leaf issue reads HIT for every item of the triangle pipe, resumes included,
+so a busy pipe leaves the finish lane few free cycles, and a finish that waits
+at the start stage holds back every job behind it on the list. The ray buffer
+therefore keeps an empty flag per slot beside HIT, written with every HIT
+write, and returns the flag of the finish lane's slot on
+``s_hit_rd_empty``. A finish whose flag is set does not read HIT at all. It
+starts in the cycle it reaches the start stage and becomes a MISS, so only a
+finish of a ray with a hit waits for a free read cycle. For example, with
+every hit parked and every candidate ignored (``make test-top-parked``),
+every finish is a miss. Without the flag the divider stood idle for long
+stretches behind a waiting finish, the list grew to 193 jobs and a job waited
+up to 874 cycles. With it the list holds at most 5 jobs and a job waits at
+most 9 cycles (the ``commit-list`` line of that test).
+
 The issue stage takes one job at a time from the divide queue and sends its
 three divides in the order t, u, v. The divide tag is ``{2'b0 padding,
 operand, job}`` with the operand (0 t, 1 u, 2 v) in bits ``JOB_W+1:JOB_W`` and
@@ -196,8 +210,9 @@ its park two cycles later and every park by its write (``cand_write_parks``,
 per slot (``one_job_per_decision``, ``one_job_per_finish``), start in joining
 order (``list_in_order``, ``list_not_lost``) and that the head starts
 whenever an entry and the start stage are free (``list_head_starts``). It
-also asserts that a CAND read never meets a CAND write and that a job's HIT
-read never meets a write of its slot. At the end of a simulation it prints
+also asserts that a CAND read never meets a CAND write, that a job's HIT
+read never meets a write of its slot and that a finish which reads HIT finds
+a hit there, as its empty flag said (``hit_flag_matches``). At the end of a simulation it prints
 the longest wait from joining to start per kind and the longest list as
 ``commit-list: finish max=<cycles> anyhit max=<cycles> length
 max=<slots>``.
@@ -259,6 +274,11 @@ Ports
      - out, in, out
      - 1, 1, 8
      - HIT read of a finish job on the finish lane
+   * - ``s_hit_rd_empty``
+     - in
+     - 1
+     - Empty flag of the HIT record at ``m_hit_rd_slot``, valid whether or
+       not the read is asked for
    * - ``s_hit_rd_valid``, ``s_hit_rd_data``
      - in
      - 1, 256

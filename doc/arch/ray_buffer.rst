@@ -227,6 +227,9 @@ defaults are the top level's.
    * - ``m_hit_leaf_valid``, ``m_hit_finish_valid``, ``m_hit_data``
      - out
      - HIT read data, one cycle after the read
+   * - ``m_hit_finish_empty``
+     - out
+     - Empty flag of the HIT record at ``s_hit_finish_slot``, combinational
    * - ``s_cand_valid``, ``s_cand_write``, ``s_cand_slot``, ``s_cand_wdata``,
        ``m_cand_rdata``
      - in, in, in, in, out
@@ -361,9 +364,13 @@ position 0 and world space), so the whole design can trim more.
 Notes
 ^^^^^
 
-The finish read of HIT waits while leaf issue reads in every cycle. Leaf issue
-runs at about 0.3 per cycle in the throughput budget, so the wait is short in
-practice, but it is not bounded by the ray buffer itself.
+The finish read of HIT waits while leaf issue reads in every cycle, and the
+triangle pipe can keep leaf issue reading in nearly every cycle. We keep one
+empty flag per slot in flops (``hit_empty_reg``), written with every HIT
+write from bit 193 of the record, so that commit can finish a ray without a
+hit without the read (see the commit divide list). A finish of a ray with a
+hit still waits for a cycle without a leaf read, and that wait is not bounded
+by the ray buffer itself.
 
 The unit test (``make test-raybuf``) covers the control groups only. It drives
 the six writers and nine readers through the group lanes the way ``jrt_top``

@@ -51,6 +51,8 @@ module jrt_hit_commit_chk #(
     input                      entry_free,
     input                      fetch_valid_reg,
     input                      fetch_kind_reg,
+    input                      fetch_empty_reg,
+    input                      fetch_hit_empty,
     input [          JOBS-1:0] busy_reg,
     input [         JOB_W-1:0] low_free,
     input [         JOB_W-1:0] res_job
@@ -108,7 +110,12 @@ module jrt_hit_commit_chk #(
 
   hit_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_valid_reg && !fetch_kind_reg |-> s_hit_rd_valid);
+    fetch_valid_reg && !fetch_kind_reg && !fetch_empty_reg |-> s_hit_rd_valid);
+
+  // A finish that reads HIT finds the hit its empty flag promised
+  hit_flag_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_valid_reg && !fetch_kind_reg && !fetch_empty_reg |-> !fetch_hit_empty);
 
   // The head starts whenever an entry and the start stage are free
   list_head_starts :
@@ -334,6 +341,8 @@ bind jrt_hit_commit jrt_hit_commit_chk #(
     .entry_free     (entry_free),
     .fetch_valid_reg(fetch_valid_reg),
     .fetch_kind_reg (fetch_kind_reg),
+    .fetch_empty_reg(fetch_empty_reg),
+    .fetch_hit_empty(s_hit_rd_data[EMPTY_BIT]),
     .busy_reg       (busy_reg),
     .low_free       (low_free),
     .res_job        (res_job)
