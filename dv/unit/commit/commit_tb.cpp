@@ -710,6 +710,7 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
     // the finish lane now and then
     d->m_done_ready = 1;
     d->m_hit_rd_ready = bench.rng.below(4) != 0;
+    d->s_hit_rd_empty = bench.hit_empty[d->m_hit_rd_slot];
     d->m_res_ready = bench.slow_drain ? bench.rng.below(8) == 0 : bench.rng.below(3) != 0;
     d->eval();
 
@@ -751,6 +752,7 @@ void reset(Bench& bench, int cycles) {
   d->s_fin_valid = 0;
   d->s_hit_rd_valid = 0;
   d->m_hit_rd_ready = 0;
+  d->s_hit_rd_empty = 0;
   d->s_div_valid = 0;
   d->m_div_ready = 0;
   d->m_done_ready = 0;
@@ -826,7 +828,7 @@ int main(int argc, char** argv) {
     }
   }
   std::printf("commit: saturated issue, triangles and resumes in %ld of %ld cycles, longest "
-              "wait %ld cycles for a finish and %ld for a resume's issue\n",
+              "wait %ld cycles for a finish that reads HIT and %ld for a resume's issue\n",
               bench.triangles_saturated, bench.cycles_saturated, bench.fin_wait_max,
               bench.rsm_wait_max);
 
