@@ -123,8 +123,9 @@ on a failure. ``make test`` runs all of them, several at a time.
        staging pause
    * - ``test-top-parked``, ``test-top-instances``
      - Short runs of ``measure-parked`` and ``measure-instances`` with the
-       wait checker asserting. ``test-top-parked`` is known
-       failing, because commit's divide list holds a job for up to 874 cycles
+       wait checker asserting. In ``test-top-parked`` every finish is a
+       miss, so it also shows that a finish without a hit does not wait for a
+       HIT read
    * - ``test-top-counters``, ``test-top-outstanding``
      - Every per-context counter and occupancy register read under traffic
        against the counts at the ports before the read's access cycle, and

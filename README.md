@@ -50,12 +50,12 @@ survivors. The known issues give each miss with its reason.
 
 | Target | Required | Figure | Result | Make target |
 |---|---|---|---|---|
-| Throughput on the closed mesh | at least 0.8 box-node tests per cycle | 0.875 (commit 1730c71) | pass | `make measure-throughput` |
+| Throughput on the closed mesh | at least 0.8 box-node tests per cycle | 0.876 (commit f897705) | pass | `make measure-throughput` |
 | Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.06%, 0.00%, 0.32% (commit 1730c71) | pass | `make measure-fairness` |
 | Fair sharing, sixteen contexts at 1 to 15 and 15 | within 5% | 2.81% on seed 34 and 2.83% on seed 234, 5.55%, 5.54% and 5.51% on seeds 134, 334 and 434 (commit 1730c71) | miss on three seeds | `make measure-fairness`, `CASE=4 SEED=131` to `431` |
 | Isolation inside the victim's share | at least 90% | 96.3% to 99.2%, and 100.1% against aggressors that miss on 54% of lookups (commit 1730c71) | pass | `make measure-isolation` |
 | Wait of a ready ray, every scheduler path | at most 511 cycles | at most 299 cycles in every measurement (commit 1730c71) | pass | `make measure-wait`, `make measure-instances`, `make measure-parked` |
-| Wait on commit's divide list | at most 511 cycles | 877 cycles with weights 15, 15, 15 and 1, 933 with every hit parked (commit 1730c71) | miss | `make measure-wait`, `make measure-parked` |
+| Wait on commit's divide list | at most 511 cycles | 877 cycles with weights 15, 15, 15 and 1, 9 with every hit parked (commit f897705) | miss | `make measure-wait`, `make measure-parked` |
 | Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +98.0 ps to every flip-flop (commit 95cd663) | pass, before the wait-order change | `make synth` |
 | Layout of `jrt_div_pool` | no DRC, antenna or negative slack at WC and BC | +80.7 / +62.9 ps WC, +204.9 / +17.1 ps BC, 0 DRC | pass | `make pnr UNIT=jrt_div_pool` |
 | Layout of `jrt_mshr` | as above | routed with 0 DRC and antenna violations, WC setup -16.8 ps on the port-to-port probe path, hold +79.8 ps (WC) and +29.0 ps (BC) | miss (one run) | `make pnr UNIT=jrt_mshr` |
@@ -402,8 +402,8 @@ lists, the registered first read beat and the spill unit's timing changes.
 
 | Target | Figure | Required | Result | Make target | Commit |
 |---|---|---|---|---|---|
-| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.875 box-node tests per cycle, divider utilization 0.79, miss rate 0.0034 | at least 0.8 | pass | `make measure-throughput` | 1730c71 |
-| Throughput on the 4,096-triangle grid (not judged) | 0.882 box-node tests per cycle, 5.92 divides per ray | none | | `make measure-throughput` | 1730c71 |
+| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.876 box-node tests per cycle, divider utilization 0.79, miss rate 0.0034 | at least 0.8 | pass | `make measure-throughput` | f897705 |
+| Throughput on the 4,096-triangle grid (not judged) | 0.886 box-node tests per cycle, 5.91 divides per ray | none | | `make measure-throughput` | f897705 |
 | Fair sharing, 10,000-cycle windows, layered chain scenes of about 23 box steps per ray, box pipe at 1.000 issues per cycle | largest deviation 0.06% of the share with weights 1, 2, 3, 6, 0.00% with 1, 15 and 0.32% with 15, 15, 15, 1 | within 5% | pass | `make measure-fairness` | 1730c71 |
 | Fair sharing, sixteen contexts at weights 1 to 15 and 15, same scenes, fixed seed 34 | largest deviation 2.81% of the share, every context with a ray in the block in every measured cycle | within 5% | pass | `make measure-fairness` | 1730c71 |
 | Fair sharing, sixteen contexts, seed 134 | 5.55%, the weight-2 context at 0.0140 against 0.0148 in window 2 | within 5% | miss | `make measure-fairness CASE=4 SEED=131` | 1730c71 |
@@ -411,11 +411,11 @@ lists, the registered first read beat and the spill unit's timing changes.
 | Fair sharing, sixteen contexts, seed 334 | 5.54%, the weight-1 context at 0.0070 against 0.0074 in window 5 | within 5% | miss | `make measure-fairness CASE=4 SEED=331` | 1730c71 |
 | Fair sharing, sixteen contexts, seed 434 | 5.51%, the weight-1 context at 0.0070 against 0.0074 in window 5 | within 5% | miss | `make measure-fairness CASE=4 SEED=431` | 1730c71 |
 | Isolation, victim on disjoint ways against three aggressors | 96.3% to 99.2% of its solo rate in every case inside its weighted share, 100.1% against aggressors that miss on 54% of lookups | at least 90% | pass | `make measure-isolation` | 1730c71 |
-| Bounded wait, weights 15, 15, 15 and 1 | largest waits 126, 241 and 24 cycles (setup, box, leaf), reissue paths 3 and 3, held records, deep and object-space 0, commit's divide list 877 | 511 cycles | miss (commit's divide list) | `make measure-wait` | 1730c71 |
+| Bounded wait, weights 15, 15, 15 and 1 | largest waits 126, 241 and 24 cycles (setup, box, leaf), reissue paths 3 and 3, held records, deep and object-space 0, commit's divide list 877 | 511 cycles | miss (commit's divide list) | `make measure-wait` | f897705 |
 | Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 56 and 17 cycles (setup, box, leaf), reissue paths 3 and 2, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | 1730c71 |
 | Bounded wait, sixteen contexts at weights 1 to 15 and 15 | largest waits 60, 25 and 16 cycles (setup, box, leaf), reissue paths 4 and 3, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | 1730c71 |
-| Bounded wait, every hit parked, weights 1, 2, 3 and 6 | largest waits 117, 119 and 266 cycles (setup, box, leaf), resumed rays 224, reissue paths 3 and 3, commit's divide list 933 (finish and any-hit), 202 jobs on the list, 0.728 leaf issues per cycle with resumes | 511 cycles | miss (commit's divide list) | `make measure-parked` | 1730c71 |
-| Bounded wait, every hit parked (short run in CI) | largest waits 102, 119 and 266 cycles (setup, box, leaf), resumed rays 224, commit's divide list 874 (finish and any-hit), 193 jobs on the list, 0.729 leaf issues per cycle with resumes | 511 cycles | miss (commit's divide list) | `make test-top-parked` | 1730c71 |
+| Bounded wait, every hit parked, weights 1, 2, 3 and 6 | largest waits 70, 119 and 281 cycles (setup, box, leaf), resumed rays 281, reissue paths 3 and 3, commit's divide list 9 (finish and any-hit), 5 jobs on the list, 0.864 leaf issues per cycle with resumes | 511 cycles | pass | `make measure-parked` | f897705 |
+| Bounded wait, every hit parked (short run in CI) | largest waits 70, 119 and 281 cycles (setup, box, leaf), resumed rays 281, commit's divide list 9 (finish and any-hit), 5 jobs on the list, 0.865 leaf issues per cycle with resumes | 511 cycles | pass | `make test-top-parked` | f897705 |
 | Bounded wait, every ray enters two instances, weights 1 and 15 | largest waits 264, 16 and 299 cycles (setup, box, leaf), held records 299, object-space queue 14, reissue paths 4 and 9, commit 13 | 511 cycles | pass | `make measure-instances` | 1730c71 |
 | Bounded wait, every ray enters two instances (short run in CI) | largest waits 264, 11 and 299 cycles (setup, box, leaf), held records 299, object-space queue 12 | 511 cycles | pass | `make test-top-instances` | 1730c71 |
 
@@ -475,22 +475,23 @@ reason.
   flight past setup may join it, and it drains one job per 6 cycles while
   setup is busy and one per 3 cycles while setup is idle, so its row of the
   wait budget (1,344 cycles plus pauses) closes only with at most 84 jobs
-  ahead, while 224 slots allow 223. With every hit parked the list reaches
-  202 jobs and a job waits up to 933 cycles in `make measure-parked` on
-  commit 1730c71, and `make test-top-parked` fails with 193 jobs and 874
-  cycles. The full run gave 530 cycles and 130 jobs on commit 8a948b1,
-  before resumed rays came through leaf issue and took less time to come
-  back. `make test-commit-bounds`, where 200 to 250 rays park at once with no admission in front, fails with 242 jobs
-  and 1,120 cycles. Both are listed in `dv/known_failing.txt`. Stopping
+  ahead, while 224 slots allow 223. `make test-commit-bounds`, where 200 to
+  250 rays park at once with no admission in front, fails with 242 jobs and
+  1,120 cycles and is listed in `dv/known_failing.txt`. With every hit
+  parked the list once reached 202 jobs, but that was not capacity (see
+  `make test-top-parked` below). Stopping
   admission from 24 jobs on the list until it fell below 8 was tried. It cut
   the finishing wait of `make measure-wait` with weights 15, 15, 15 and 1
   from 591 to 149 cycles and that of `make test-top-parked` from 402 to 380,
   but it held admission in 126,312 of 128,952 cycles of `make
   measure-throughput`, where the list still reached 198 jobs, and the box
   rate fell to 0.732 box-node tests per cycle against 0.8, so it is not in
-  the RTL. On commit 1730c71, as on 8a948b1, `make measure-throughput`
-  prints up to 205 jobs on the list and a finishing wait of 1,736 cycles on
-  the sphere and 1,479 on the grid, which that target does not judge. A
+  the RTL. On commit f897705 `make measure-throughput` prints up to 201 jobs
+  on the list and a finishing wait of 1,820 cycles on the sphere and 1,458
+  on the grid (1,736 and 1,479 with 205 jobs on commit 1730c71), which that
+  target does not judge. Its finishes have hits, so they still read HIT
+  between leaf issue's reads, and the divider is busy in 79% of the cycles
+  on the sphere. A
   result port that stops taking results keeps entries busy and stops the
   list for every context.
 - A resumed ray waits in the resume queue before it joins its leaf list with
@@ -566,18 +567,20 @@ reason.
   the row took the divider's rate of one divide per cycle), which is itself
   past the bound (see the divide list above). The measurements judge every
   path, commit's divide list included, against 511 cycles.
-- `make test-top-parked` (listed in `dv/known_failing.txt`) and `make
-  measure-parked` miss the bound on commit's divide list. On commit 1730c71
-  the full run holds a finishing or any-hit job for up to 933 cycles with
-  202 jobs on the list, and run with `+stated_bounds` it fails only
-  `commit_list_row_511`, in 8,385 takes of the list, the longest being
-  slots 86 and 188 at 933 cycles. It gave 530 and 532 cycles with 130 jobs
-  on commit 8a948b1. The short run (seed 37) waits 874 cycles with 193 jobs,
-  as it has since resumed rays came back through leaf issue (commit
-  50b1d72). It passed with 377 and 402 cycles on commit d47647f and failed
-  with 530 and 532 from commit 3fe4d44 on, which returns a leaf RETRY to the
-  front of its list with its age. Every scheduler path stays within 266
-  cycles, and a resumed ray waits up to 224 cycles.
+- `make test-top-parked` and `make measure-parked` pass on commit f897705,
+  with commit's divide list at 5 jobs and 9 cycles. They failed from commit
+  3fe4d44 on (530 and 532 cycles), and the short run (seed 37) waited 874
+  cycles with 193 jobs from commit 1730c71 on, against 402 cycles before.
+  The divider was not the limit. Every finish there is a miss, but a finish
+  still read HIT on the finish lane, which leaf issue's own HIT reads hold
+  off. Leaf issue reads HIT for every item of the triangle pipe, and each of
+  the two commits put more items into it (retries back in front of their
+  lists, then resumes riding the pipe), so the finish at the start stage
+  found a free read cycle less and less often and held every job behind it
+  on the list while the divider stood idle. The ray buffer now keeps an
+  empty flag beside HIT, and a finish of a ray without a hit becomes a MISS
+  without the read. Every scheduler path stays within 281 cycles, and a
+  resumed ray waits up to 281 cycles.
 - `make test-top-sweep` was run on the RTL of commit 633ec08, two runs at
   a time, on seeds 101 to 109 in full and on the first eight tests of seed 110
   (`stack`, `stack-brief`, `drain`, `resume`, `instances`, `parked`,
@@ -611,11 +614,13 @@ reason.
   again at every spilling writeback and held all 40 blocks (2 reserved and
   38 staged, with 2 loans on record), and the deep heads of contexts 1 and
   3 waited for its writes. Now only a release without a spill, a write or a
-  drop pays a loan back. `make test-top-stack-deepwait` passes with a
-  staging pause of at most 23 cycles, `make test-top-staging-pause` with
-  22, and the long stack test on seed 106 (`+test=stack +long +seed=106`
-  on the top-level model) with 23. `make test-top-deep-pause` still fails,
-  now first at slot 59 with 28 pause cycles at cycle 1,569.
+  drop pays a loan back (commit 295c5b7). On commit f897705 `make
+  test-top-stack-deepwait` passes with a staging pause of at most 20
+  cycles, `make test-top-staging-pause` with 24, and the long stack test on
+  seed 106 (`+test=stack +long +seed=106` on the top-level model) with 22.
+  The 24 cycles of seed 104 are close to the bound and rest on
+  measurement, as before. `make test-top-deep-pause` still fails, now
+  first at slot 59 with 28 pause cycles at cycle 1,569.
 
   The watchdog stop was a bench fault. Context 1's flood of 400 rays ran
   with every read taking 300 to 400 cycles. At its AXI cap of five reads it
