@@ -51,9 +51,9 @@ survivors. The known issues give each miss with its reason.
 | Target | Required | Figure | Result | Make target |
 |---|---|---|---|---|
 | Throughput on the closed mesh | at least 0.8 box-node tests per cycle | 0.876 (commit f897705) | pass | `make measure-throughput` |
-| Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.06%, 0.00%, 0.32% (commit 1730c71) | pass | `make measure-fairness` |
+| Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.06%, 0.00%, 0.32% (commit f897705) | pass | `make measure-fairness` |
 | Fair sharing, sixteen contexts at 1 to 15 and 15 | within 5% | 2.81% on seed 34 and 2.83% on seed 234, 5.55%, 5.54% and 5.51% on seeds 134, 334 and 434 (commit 1730c71) | miss on three seeds | `make measure-fairness`, `CASE=4 SEED=131` to `431` |
-| Isolation inside the victim's share | at least 90% | 96.3% to 99.2%, and 100.1% against aggressors that miss on 54% of lookups (commit 1730c71) | pass | `make measure-isolation` |
+| Isolation inside the victim's share | at least 90% | 96.3% to 99.2%, and 100.1% against aggressors that miss on 54% of lookups (commit f897705) | pass | `make measure-isolation` |
 | Wait of a ready ray, every scheduler path | at most 511 cycles | at most 299 cycles in every measurement (commit 1730c71) | pass | `make measure-wait`, `make measure-instances`, `make measure-parked` |
 | Wait on commit's divide list | at most 511 cycles | 877 cycles with weights 15, 15, 15 and 1, 9 with every hit parked (commit f897705) | miss | `make measure-wait`, `make measure-parked` |
 | Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +98.0 ps to every flip-flop (commit 95cd663) | pass, before the wait-order change | `make synth` |
@@ -404,13 +404,13 @@ lists, the registered first read beat and the spill unit's timing changes.
 |---|---|---|---|---|---|
 | Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.876 box-node tests per cycle, divider utilization 0.79, miss rate 0.0034 | at least 0.8 | pass | `make measure-throughput` | f897705 |
 | Throughput on the 4,096-triangle grid (not judged) | 0.886 box-node tests per cycle, 5.91 divides per ray | none | | `make measure-throughput` | f897705 |
-| Fair sharing, 10,000-cycle windows, layered chain scenes of about 23 box steps per ray, box pipe at 1.000 issues per cycle | largest deviation 0.06% of the share with weights 1, 2, 3, 6, 0.00% with 1, 15 and 0.32% with 15, 15, 15, 1 | within 5% | pass | `make measure-fairness` | 1730c71 |
-| Fair sharing, sixteen contexts at weights 1 to 15 and 15, same scenes, fixed seed 34 | largest deviation 2.81% of the share, every context with a ray in the block in every measured cycle | within 5% | pass | `make measure-fairness` | 1730c71 |
+| Fair sharing, 10,000-cycle windows, layered chain scenes of about 23 box steps per ray, box pipe at 1.000 issues per cycle | largest deviation 0.06% of the share with weights 1, 2, 3, 6, 0.00% with 1, 15 and 0.32% with 15, 15, 15, 1 | within 5% | pass | `make measure-fairness` | f897705 |
+| Fair sharing, sixteen contexts at weights 1 to 15 and 15, same scenes, fixed seed 34 | largest deviation 2.81% of the share, every context with a ray in the block in every measured cycle | within 5% | pass | `make measure-fairness` | f897705 |
 | Fair sharing, sixteen contexts, seed 134 | 5.55%, the weight-2 context at 0.0140 against 0.0148 in window 2 | within 5% | miss | `make measure-fairness CASE=4 SEED=131` | 1730c71 |
 | Fair sharing, sixteen contexts, seed 234 | 2.83% | within 5% | pass | `make measure-fairness CASE=4 SEED=231` | 1730c71 |
 | Fair sharing, sixteen contexts, seed 334 | 5.54%, the weight-1 context at 0.0070 against 0.0074 in window 5 | within 5% | miss | `make measure-fairness CASE=4 SEED=331` | 1730c71 |
 | Fair sharing, sixteen contexts, seed 434 | 5.51%, the weight-1 context at 0.0070 against 0.0074 in window 5 | within 5% | miss | `make measure-fairness CASE=4 SEED=431` | 1730c71 |
-| Isolation, victim on disjoint ways against three aggressors | 96.3% to 99.2% of its solo rate in every case inside its weighted share, 100.1% against aggressors that miss on 54% of lookups | at least 90% | pass | `make measure-isolation` | 1730c71 |
+| Isolation, victim on disjoint ways against three aggressors | 96.3% to 99.2% of its solo rate in every case inside its weighted share, 100.1% against aggressors that miss on 54% of lookups | at least 90% | pass | `make measure-isolation` | f897705 |
 | Bounded wait, weights 15, 15, 15 and 1 | largest waits 126, 241 and 24 cycles (setup, box, leaf), reissue paths 3 and 3, held records, deep and object-space 0, commit's divide list 877 | 511 cycles | miss (commit's divide list) | `make measure-wait` | f897705 |
 | Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 56 and 17 cycles (setup, box, leaf), reissue paths 3 and 2, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | 1730c71 |
 | Bounded wait, sixteen contexts at weights 1 to 15 and 15 | largest waits 60, 25 and 16 cycles (setup, box, leaf), reissue paths 4 and 3, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | 1730c71 |
