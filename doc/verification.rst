@@ -100,10 +100,12 @@ on a failure. ``make test`` runs all of them, several at a time.
      - Box shares of weights 15 and 1 on saturated cores over deep chains
        that spill, in four 10,000-cycle windows
    * - ``test-top-deepshare-landing``
-     - The deep-share test on seed 105, whose returned stack blocks take up
+     - The deep-share test on seed 101, whose returned stack blocks take up
        to 23 cycles to land, so the slow landings of
        ``cover_fill_landing_20_cycles`` are reached under ``fill_landing_26``.
-       Seed 102 took up to 22 cycles before the resume change and 17 after it
+       Seed 102 took up to 22 cycles before the resume change and 17 after
+       it, and seed 105 took 23 before the HIT empty flag (commit f897705)
+       and 14 after it
    * - ``test-top-capreset``
      - A context reset after the context's AXICAP is written to 0 with a read
        outstanding and a spill staged, while another context fills

@@ -104,7 +104,7 @@ test-top-stack-deepwait:
 test-top-deepshare-landing:
 	@mkdir -p $(HARNESS_BUILD)
 	$(TOP_BUILD)
-	$(TOP_RUN) +test=deepshare +seed=105
+	$(TOP_RUN) +test=deepshare +seed=101
 
 # The counters test on seed 37, whose second round at escalation ages of 12
 # holds the instance queue full close to the instance step pause
