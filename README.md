@@ -58,9 +58,9 @@ survivors. The known issues give each miss with its reason.
 | Wait on commit's divide list | at most 511 cycles | 877 cycles with weights 15, 15, 15 and 1, 9 with every hit parked (commit f897705) | miss | `make measure-wait`, `make measure-parked` |
 | Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +98.0 ps to every flip-flop (commit 95cd663) | pass, before the wait-order change | `make synth` |
 | Layout of `jrt_div_pool` | no DRC, antenna or negative slack at WC and BC | +80.7 / +62.9 ps WC, +204.9 / +17.1 ps BC, 0 DRC | pass | `make pnr UNIT=jrt_div_pool` |
-| Layout of `jrt_mshr` | as above | routed with 0 DRC and antenna violations, WC setup -16.8 ps on the port-to-port probe path, hold +79.8 ps (WC) and +29.0 ps (BC) | miss (one run) | `make pnr UNIT=jrt_mshr` |
+| Layout of `jrt_mshr` | as above | +176.4 / +72.1 ps WC, +405.4 / +31.0 ps BC, 0 DRC, 0 antenna (commit 9625127) | pass | `make pnr UNIT=jrt_mshr` |
 | Layout of `jrt_axi_master` | as above | first run -325.9 ps setup into the first-beat macros in the clock tree step; second run -194.5 ps setup (`s_wr_ready`) and -196.3 ps hold when the clock tree step ran out of hold buffers | miss after two runs | `make pnr UNIT=jrt_axi_master` |
-| Layout of `jrt_result` | as above | first run -365.0 ps setup into the record macros in the clock tree step; second run -57.8 ps setup on the port-to-port path to `s_com_ready` and hold repair still at -338.8 ps when the release was cut | miss, second run not finished | `make pnr UNIT=jrt_result` |
+| Layout of `jrt_result` | as above | first run -365.0 ps setup into the record macros in the clock tree step; second run -57.8 ps setup on the port-to-port path to `s_com_ready` and hold repair stopped at -339.7 ps in the clock tree step | miss after two runs | `make pnr UNIT=jrt_result` |
 | Line and branch coverage, cover points | 90%, every point hit | lines 1,050 of 1,050 (100.00%), branches 1,415 of 1,416 (99.93%), 38 of 38 cover points (commit 58bce9f) | pass | `make coverage` |
 | Proofs | unbounded at their sizes | 4 of 4 (slot ownership, MSHR merging, scheduler wait, and its cover check) | pass | `make formal` |
 | Deliberate test bugs | every row killed, proved equivalent or waived with a reason | 124 killed, 11 proved equivalent, 3 waived, 7 survived, 1 not decided of 146 (commit c7ffc7e) | miss | `make mutants` |
@@ -359,16 +359,19 @@ other runs:
 | Unit | Cells | Area (um^2) | Utilization | WC setup / hold (ps) | BC setup / hold (ps) | TNS | DRC | Antenna | Time | Peak memory | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `jrt_div_pool` | 24,896 | 3,346 | 42.0% | +80.7 / +62.9 | +204.9 / +17.1 | 0 at both corners | 0 | 0 | 3 h 40 min | 7.6 GB | `make pnr UNIT=jrt_div_pool` |
-| `jrt_mshr` | 21,574 | 2,746 | 42.6% | -16.8 / +79.8 | +301.8 / +29.0 | -40.2 ps at WC, 0 at BC | 0 | 0 | 2 h 41 min | 7.1 GB | `make pnr UNIT=jrt_mshr` |
+| `jrt_mshr` | 21,034 | 2,698 | 42.4% | +176.4 / +72.1 | +405.4 / +31.0 | 0 at both corners | 0 | 0 | 2 h 14 min | 6.9 GB | `make pnr UNIT=jrt_mshr` |
 
 Its worst flip-flop setup slack at WC is the same +80.7 ps, and at BC it is
 +1,043.5 ps.
-The MSHR (commit dcab89a) routes with no DRC or antenna violation and meets
-hold at both corners, but misses setup at WC by 16.8 ps on the path from
-the input `s_probe_line` to the output `m_probe_id`. That path compares a
-line with every MSHR and gets only the 600 ps that the two port budgets of
-40% leave. Between flip-flops its worst setup slack is +288.4 ps at WC and
-+1,084.2 ps at BC.
+The MSHR's first run (commit dcab89a, 21,574 cells) routed clean but missed
+setup at WC by 16.8 ps on the path from the input `s_probe_line` to the
+output `m_probe_id`. That path compares a line with every MSHR and got only
+the 600 ps that the two port budgets of 40% leave. The probe answer is now
+registered inside the MSHR and read by the miss-wait walker in the same
+cycle as before (commit 9625127), so the compare has the cycle from the
+input budget to a flip-flop. The second run (commit 9625127) meets every
+target. Its worst setup slack between flip-flops is +190.0 ps at WC and
++1,020.3 ps at BC.
 
 The AXI master and the result unit have no routed layout. In their first
 runs (commit dcab89a) the clock tree step's timing repair held at -325.9 ps
@@ -390,8 +393,36 @@ fewer inputs that reach a flip-flop directly. The second run of the result
 unit (commit c0deac2) no longer shows the macro path either. Its clock tree
 step left setup at -57.8 ps on the port-to-port path to `s_com_ready`, and
 its hold repair was still at -338.8 ps after 1,500 iterations, on inputs
-that reach flip-flops directly, when this release was cut. No other unit
-has a layout.
+that reach flip-flops directly, and it was still there (-339.7 ps, TNS
+-717,554 ps) after the same 1,500 iterations when the run was resumed from
+its placement and stopped. Both units have had their two runs and are
+listed as misses in the known issues.
+
+The port delays of `syn/constraint.sdc` are taken from the ideal clock at
+the port. A partner on the same clock tree launches and captures about one
+insertion delay later (102 to 235 ps in the MSHR layouts), so the hold
+checks at inputs are stricter than such a partner needs, and the setup
+checks from inputs are looser by the same amount, with the output side the
+other way round. The MSHR's worst setup slack between flip-flops, +190.0 ps
+at WC, is about what an input path would lose. A virtual clock with the
+tree's insertion delay would model both sides, and it has not been tried.
+
+Units without a layout:
+
+| Build | Cells | Reason |
+|---|---|---|
+| `jrt_axi_master` | not counted | two runs missed (see above) |
+| `jrt_result` | not counted | two runs missed (see above) |
+| `jrt_box_ctrl` | 33,700 | not run, each run takes two to four hours here |
+| `jrt_leaf_pick` | 41,244 | not run, as above |
+| `jrt_leaf_ctrl` | 55,860 | not run, as above |
+| `jrt_fp_add`, `jrt_fp_mul`, `jrt_box_mul`, `jrt_setup`, `jrt_inst_xform`, `jrt_tri_pipe`, `jrt_hit_commit`, `jrt_intake`, `jrt_deep_lists`, `jrt_sched`, `jrt_regs`, `jrt_finish_ctrl`, `jrt_resume_ctrl`, `jrt_inst_ctrl` | not counted (each under 15,000 um^2 in `make synth`) | not run, as above |
+| `jrt_spill` | 96,433 | over the about 60,000 cells the flow can place in 24 GB |
+| `jrt_node_cache` | 144,161 | as above |
+| `jrt_box_pipe` | 148,090 | as above |
+| `jrt_ray_buffer` | 475,908 | as above |
+| `jrt_stack`, `jrt_top` | over 96,433 (they hold `jrt_spill`) | as above |
+
 
 `make gate-div` simulates the routed netlist of the divider pool in Icarus
 with the PDK's cell models on the vectors of `make test-div` (every directed
@@ -770,15 +801,19 @@ reason.
   layout flow's memory on our machines. Nets that cross kept unit ports stay
   unbuffered there (in the first run one AO21x1 drove `m_fill_set[0]` at
   2,074 ps), so placement with buffering will move these figures.
-- Only the divider pool meets every layout target. The MSHR routes clean
-  but misses setup by 16.8 ps on a port-to-port path after one run, the AXI
-  master misses after two runs, and the result unit missed in its first run
-  and its second run did not finish (see the layout section for the
-  figures). The minimum input delay of `syn/constraint.sdc` (20 ps from the
-  ideal clock) does not include the clock tree's insertion delay that a
-  partner's flip-flops would share, and the AXI master's second run ran out
-  of hold buffers on it. The other units under about 60,000 cells have no
-  layout, because each run takes one to four hours.
+- Of the four units that must be laid out, the divider pool and the MSHR
+  meet every layout target, and the AXI master and the result unit miss
+  after two runs each. The AXI master's best figures are -194.5 ps setup on
+  the port-to-port path to `s_wr_ready` and -196.3 ps hold when its clock
+  tree step ran out of hold buffers, and the result unit's are -57.8 ps
+  setup on the port-to-port path to `s_com_ready` and -339.7 ps hold in the
+  clock tree step (see the layout section). Both hold misses are on inputs
+  that reach flip-flops directly. The port delays of `syn/constraint.sdc`
+  are taken from the ideal clock, which leaves out the clock tree's
+  insertion delay that a partner would share, so hold at the inputs is
+  checked more strictly, and setup from the inputs less strictly, than such
+  a partner needs. The other units under about 60,000 cells have no layout,
+  because each run takes two to four hours here.
 - The wait-order change (schedulers, box and leaf issue order, held record
   lists, commit's divide list, admission and setup order, the back-to-back
   landing of stack fills) and the AXI_OUTSTANDING count at the address
