@@ -26,9 +26,9 @@ FP32 digit-recurrence divider. It is written in Verilog-2005 for one clock at
 Release 1.0 has the features below. Every target of the requirements is in
 the table with its figure and the make target that measured it. Some of
 them miss: the wait bound on commit's divide list, the sixteen-context
-fairness case on three of four extra seeds, the layout timing of three of
-the four units that must be laid out, and the mutant table, which has
-survivors. The known issues give each miss with its reason.
+fairness case on three of four extra seeds, the layout timing of two of
+the four units that must be laid out, and the mutant table, which has one
+known survivor. The known issues give each miss with its reason.
 
 - Four 256-bit ray request ports, four 128-bit result ports and a resume
   port for any-hit decisions
