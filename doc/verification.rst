@@ -599,8 +599,8 @@ judged.
 Results
 ~~~~~~~
 
-The clean-clone run of ``.ci/run`` on commit @COMMIT@ ran all 146 rows in
-``make mutants``, with eight rows at once on an eight-core machine.
+The clean-clone run of ``.ci/run`` on commit eb729f7 ran all 146 rows in
+``make mutants``, with five rows at once on five cores.
 
 .. list-table::
    :header-rows: 1
@@ -608,7 +608,7 @@ The clean-clone run of ``.ci/run`` on commit @COMMIT@ ran all 146 rows in
    * - Outcome
      - Rows
    * - killed
-     - @KILLED@
+     - 129
    * - proved equivalent
      - 14 (M03, M13, M18, M68, M69, M80, M92, M94, M95, M109, M112, M125,
        M129, M134)
@@ -621,7 +621,13 @@ The clean-clone run of ``.ci/run`` on commit @COMMIT@ ran all 146 rows in
    * - not decided
      - 0
 
-@TIMES@
+The run took 8,636 CPU seconds and 1,861 s of wall time, the clean runs of
+the 24 named tests included (``test-top`` 396 s, the three short top-level
+tests 301 to 341 s each). On the two-core CI machine that is about 4,300 s,
+and ``.ci/run`` as a whole about an hour and a half, under its 120-minute
+limit and three times the half hour it aims at. The longest rows are the
+ten of ``top-short-random`` (1,687 s of wall time between them) and the
+proofs of M109 (371 s) and M18 (172 s).
 
 The rows below were decided in this release. Each ran on its own with
 ``scripts/mutants.py run --ids`` on the commit that decided it, and again in

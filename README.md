@@ -61,10 +61,10 @@ known survivor. The known issues give each miss with its reason.
 | Layout of `jrt_mshr` | as above | +176.4 / +72.1 ps WC, +405.4 / +31.0 ps BC, 0 DRC, 0 antenna (commit 9625127) | pass | `make pnr UNIT=jrt_mshr` |
 | Layout of `jrt_axi_master` | as above | first run -325.9 ps setup into the first-beat macros in the clock tree step; second run -194.5 ps setup (`s_wr_ready`) and -196.3 ps hold when the clock tree step ran out of hold buffers | miss after two runs | `make pnr UNIT=jrt_axi_master` |
 | Layout of `jrt_result` | as above | first run -365.0 ps setup into the record macros in the clock tree step; second run -57.8 ps setup on the port-to-port path to `s_com_ready` and hold repair stopped at -339.7 ps in the clock tree step | miss after two runs | `make pnr UNIT=jrt_result` |
-| Line and branch coverage, cover points | 90%, every point hit | lines 1,050 of 1,050 (100.00%), branches 1,415 of 1,416 (99.93%), 38 of 38 cover points (commit 58bce9f) | pass | `make coverage` |
+| Line and branch coverage, cover points | 90%, every point hit | lines 1,053 of 1,053 (100.00%), branches 1,421 of 1,422 (99.93%), 38 of 38 cover points (commit eb729f7) | pass | `make coverage` |
 | Proofs | unbounded at their sizes | 4 of 4 (slot ownership, MSHR merging, scheduler wait, and its cover check) | pass | `make formal` |
-| Deliberate test bugs | every row killed, proved equivalent or waived with a reason | 124 killed, 11 proved equivalent, 3 waived, 7 survived, 1 not decided of 146 (commit c7ffc7e) | miss | `make mutants` |
-| CI | passes from a clean clone with an empty HOME | 1,424 s on eight cores for commit 58bce9f, lint, elab, xreset, coverage, formal and the mutant sample all passing | pass | `.ci/run` |
+| Deliberate test bugs | every row killed, proved equivalent or waived with a reason, at most two waived | 129 killed, 14 proved equivalent, 2 waived, 1 survived (M103, a known issue), 0 not decided of 146 (commit eb729f7) | miss (one survivor) | `make mutants` |
+| CI | passes from a clean clone with an empty HOME | 2,909 s on five cores for commit eb729f7, with lint, elab, xreset, coverage, formal and the whole mutant table passing | pass | `.ci/run` |
 
 The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, the verification plan `doc/verification.rst`, and the
@@ -106,33 +106,31 @@ figures.
 | `make formal` | Unbounded proofs (k-induction, bitwuzla) of ready-list slot ownership at 8 slots and 4 contexts, of MSHR merging with the drop of unsent reads at 4 MSHRs, and of the scheduler wait at 4 contexts and two side paths with queues of two rays and an escalation age of 4, with a cover check of that harness to 12 cycles (`dv/formal/`) | Full sizes, and the leaf issue order of `jrt_leaf_pick` and the setup order, which have no proof |
 | `make mutants` | Every row of the deliberate test bugs in `dv/mutants.tsv`, each against its named test or an equivalence proof, after each named test has passed once on the unchanged design | Faults on lines outside the drawn rows |
 
-The CI machine has two cores, and `.ci/run` took 1,267 s there on an
-earlier release. On this release a clean-clone `.ci/run` of commit 58bce9f
-took 1,424 s on eight cores with an empty HOME, beside two layouts. Lint
-and elab passed on 32 builds, `make xreset` passed its 426 and 444 checks,
-and `make coverage` ran the suite with 41 targets passing, none failing
-and 4 known failing (`test-commit-bounds`, `test-top-parked`,
-`test-top-deep-pause` and `test-top-stack-deepwait`), reaching 1,050 of
-1,050 lines and 1,415 of 1,416 branches (99.93%) with 7 exclusions, and
-hitting all 38 cover points, the plan's 23 among them. `make formal` passed
-4 of 4 (slot ownership, MSHR merging and the scheduler wait unbounded, and
-the scheduler harness's cover check), and `make mutants`, which then ran a
-sample of 30 rows, found 26 killed, 3 proved equivalent and 1 waived (M109),
-in 1,234 CPU seconds.
+A clean-clone `.ci/run` of commit eb729f7 with an empty HOME passed in
+2,909 s on five cores of the eight-core machine (`taskset -c 0-4`, so
+`make` saw five). Lint and elab passed on 32 builds, `make xreset` passed
+its 426 and 444 checks, and `make coverage` ran the suite with 46 targets
+passing, none failing and 2 known failing (`test-commit-bounds` and
+`test-top-deep-pause`), reaching 1,053 of 1,053 lines and 1,421 of 1,422
+branches (99.93%) with 7 exclusions, and hitting all 38 cover points, the
+plan's 23 among them. `make formal` passed 4 of 4 (slot ownership, MSHR
+merging and the scheduler wait unbounded, and the scheduler harness's cover
+check).
 
-`make mutants` now runs all 146 rows of `dv/mutants.tsv` in CI. Each named
-test first runs once on the unchanged design, the models compile through
-ccache so that a row recompiles only what its fault changes, and the
-top-level tests, which take longest, go first. On commit c7ffc7e, with every model at `-O0`,
-`make mutants MUTANT_JOBS=2` took 4,325 s of wall time and 6,055 CPU seconds
-on the eight-core machine beside other work, and about 7,250 CPU seconds
-with the simulator of M137, which ran to its limit. We expect 3,600 to
-4,000 s on the two-core CI machine, so CI as a whole takes 80 to 90 minutes
-(see `doc/verification.rst`). Survivors that are accepted as known
-issues are listed in `dv/mutants_known.txt` and do not fail the target, and
-any other survivor, any row not decided and a third waiver do. Rows M150 to
-M152 bring back the faults of M12, M21 and M30, which had left the table
-when their lines were reworded (see `doc/verification.rst`).
+`make mutants` runs all 146 rows of `dv/mutants.tsv` in CI and prints the
+count of each outcome. In that run it found 129 killed, 14 proved
+equivalent, 2 waived (M75 and M118), M103 surviving as listed in
+`dv/mutants_known.txt`, and no row undecided, in 8,636 CPU seconds and
+1,861 s of wall time with five rows at once. Each named test first runs once
+on the unchanged design, the models compile through ccache so that a row
+recompiles only what its fault changes, and the top-level tests, which take
+longest, go first. Any survivor not listed as known, any row not decided and
+a third waiver fail the target. Rows M150 to M152 bring back the faults of
+M12, M21 and M30, which had left the table when their lines were reworded
+(see `doc/verification.rst`). On the two-core CI machine the table needs
+about 4,300 s from its CPU seconds, so `.ci/run` takes about an hour and a
+half there. That is under the 120-minute limit but three times the half
+hour that CI aims at.
 
 On the RTL of commit 8a948b1, `make formal PROOF_JOBS=2` passed 4 of 4 in
 561 s of wall time at a load average near 20 (slot 389 s, MSHR 132 s,
