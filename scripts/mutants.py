@@ -435,11 +435,26 @@ def test_one(row, build, limit=None, fault=True):
     return "survived", ""
 
 
+def tidy(work):
+    """Drop a finished row's copy and model, keeping the logs at its top level.
+
+    Each copy with its model takes up to a quarter of a gigabyte, and the whole
+    table would otherwise leave about 18 GB behind it.
+    """
+    if os.environ.get("MUTANT_KEEP") or not os.path.isdir(work):
+        return
+    for name in os.listdir(work):
+        path = os.path.join(work, name)
+        if os.path.isdir(path) and not os.path.islink(path):
+            shutil.rmtree(path, ignore_errors=True)
+
+
 def clean_run(test, build):
     """The named test on the unchanged design, which must pass before any row counts."""
     started = time.time()
     row = {"id": "clean-" + test, "test": test}
     status, detail = test_one(row, build, fault=False)
+    tidy(os.path.abspath(os.path.join(build, row["id"])))
     status = "passes" if status == "survived" else "fails (" + status + ")"
     return test, status, detail, time.time() - started
 
@@ -452,6 +467,7 @@ def judge(row, build, limit=None):
         status, detail = "waived", ""
     else:
         status, detail = test_one(row, build, limit)
+    tidy(os.path.abspath(os.path.join(build, row["id"])))
     return row, status, detail, time.time() - started
 
 
