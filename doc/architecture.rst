@@ -179,6 +179,10 @@ an issue cycle.
      - 256 x 32, 1R1W
      - 2 fakeregfile_128x64
      - World setup writes, leaf issue reads
+   * - Leaf reissue queue
+     - 256 x 19, 1R1W
+     - 2 fakeregfile_128x64
+     - Fills hand back chained leaf rays, leaf issue reads the head
    * - Culling distance
      - 256 x 32
      - flops
@@ -235,8 +239,8 @@ an issue cycle.
      - 16 fakeregfile_128x64
      - Commit writes, the result ports read
 
-That is 172 macros: 2 fakeram7_256x256, 142 fakeregfile_128x64 and
-28 fakeregfile_64x64. By their liberty areas they take 51,001 um^2.
+That is 174 macros: 2 fakeram7_256x256, 144 fakeregfile_128x64 and
+28 fakeregfile_64x64. By their liberty areas they take 51,552 um^2.
 
 The per-slot control state is split into field groups, each with the lanes of
 its own writers and readers (listed under the ray buffer below). Nine readers

@@ -20,6 +20,7 @@ STORAGE = [
     ("HIT", ["u_ray_buffer.u_hit"], "fakeregfile_128x64", 8),
     ("CAND", ["u_ray_buffer.u_cand"], "fakeram7_256x256", 1),
     ("Leaf tmin", ["u_leaf_ctrl.u_tmin"], "fakeregfile_128x64", 2),
+    ("Leaf reissue queue", ["u_leaf_ctrl.u_leaf_pick.u_reissue_ram"], "fakeregfile_128x64", 2),
     ("Stack ring", [f"u_stack.g_bank[{bank}].u_bank" for bank in range(8)],
      "fakeregfile_128x64", 2),
     ("Spill staging", ["u_stack.u_spill.u_stage"], "fakeregfile_64x64", 8),
@@ -80,8 +81,10 @@ def main():
             shown = dict(got) if got is not None else "no such instance"
             print(f"FAIL {array} ({path}): expected {dict(want) or 'flops'}, got {shown or 'flops'}")
 
+    # A wrapper the table leaves out is a miss of the table
     for path in sorted(set(found) - listed):
-        print(f"not in the storage table, not checked: {path} {dict(found[path]) or 'flops'}")
+        failed += 1
+        print(f"FAIL not in the storage table: {path} {dict(found[path]) or 'flops'}")
     print(f"macros: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
