@@ -285,18 +285,23 @@ RAYS_DONE) and takes a few seconds once built.
 Results
 ^^^^^^^
 
-These figures were measured on saturated cores on the RTL of commit 1730c71,
-the release candidate. Since commit 8a948b1 a resumed ray joins its
-context's leaf list with its age and issues through leaf issue, the first
-beat of an AXI read is registered ahead of its buffer, and the spill unit
-has timing changes that are not meant to change its behaviour. Every
-measurement runs with the wait checker counting its violations
-(``+wait_report_only``) and prints the checker's lines. Waits are in cycles.
+These figures were measured on saturated cores on the RTL of commit be7cd23,
+the head of release 1.0, whose RTL and measurement code are those of commit
+f897705. Since commit 1730c71 the MSHR registers its probe answer, only a
+release without a spill, a write or a drop pays back a staging loan, and the
+ray buffer keeps an empty flag beside HIT, so a finish of a ray without a hit
+needs no HIT read. Every measurement runs with the wait checker counting its
+violations (``+wait_report_only``) and prints the checker's lines. Waits are
+in cycles.
 
-Only the parked case moved. Throughput, fairness, isolation, instances and
-the three wait cases give the same figures as on commit 8a948b1. None of
-their rays parks, and the wait checker's ``resumed`` line counts no issue
-in any of them.
+Every figure is the same as in its last run, on commit f897705 or 1730c71,
+except the sixteen-context fairness case on seed 434, which now passes (see
+below). Between those two commits the parked case moved, because of the
+empty flag, and the throughput figures moved by at most 0.004 per cycle and
+0.01 issues per ray. Fairness, isolation, instances and the three wait
+cases give the same figures as on commits 1730c71 and 8a948b1. None of their
+rays parks, and the wait checker's ``resumed`` line counts no issue in any
+of them.
 
 .. list-table::
    :header-rows: 1
@@ -306,15 +311,15 @@ in any of them.
      - Target
      - Result
    * - ``measure-throughput``
-     - Sphere, 0.875 box-node tests per cycle (0.878 box issues), 6.00 divides
-       per ray, divider utilization 0.79, 6.69 box and 5.89 leaf issues per
-       finished ray against the model's 6.66 and 5.76, miss rate 0.0034
+     - Sphere, 0.876 box-node tests per cycle (0.881 box issues), 6.00 divides
+       per ray, divider utilization 0.79, 6.70 box and 5.89 leaf issues per
+       finished ray against the model's 6.66 and 5.75, miss rate 0.0034
      - 0.8
      - PASS
    * - ``measure-throughput``
-     - Grid, 0.882 box-node tests per cycle (0.886 box issues), 5.92 divides
-       per ray, 6.42 box and 6.53 leaf issues per finished ray against the
-       model's 6.38 and 6.05
+     - Grid, 0.886 box-node tests per cycle (0.890 box issues), 5.91 divides
+       per ray, divider utilization 0.82, 6.41 box and 6.52 leaf issues per
+       finished ray against the model's 6.38 and 6.05, miss rate 0.0380
      - not judged
      -
    * - ``measure-fairness``
@@ -351,10 +356,10 @@ in any of them.
      - 5%
      - MISS
    * - ``measure-fairness CASE=4 SEED=431``
-     - Sixteen contexts, seed 434, 5.51%. The weight-1 context gets 0.0070 in
-       window 5 against 0.0074 and had no ray in the block for 88 cycles
+     - Sixteen contexts, seed 434, 2.56%. The weight-1 context had no ray in
+       the block for 18 cycles
      - 5%
-     - MISS
+     - PASS
    * - ``measure-isolation``
      - Judged cases keep 96.3% to 99.2% of the solo rate (weight 1 with 4 and
        8 rays open, weight 4 with 4, 8 and 16), and 100.1% with weight 1 and 8
@@ -379,18 +384,18 @@ in any of them.
      - 511
      - PASS
    * - ``measure-parked``
-     - Weights 1, 2, 3 and 6, every hit parked. 0.728 leaf and 0.548 box
-       issues per cycle, 4,667 ANYHIT records, setup 117, box 119, leaf 266,
-       resumed rays 224, box reissue 3, leaf reissue 3, commit finish 933
-       and any-hit 933, 202 jobs on the list
+     - Weights 1, 2, 3 and 6, every hit parked. 0.864 leaf and 0.657 box
+       issues per cycle, 5,529 ANYHIT records, setup 70, box 119, leaf 281,
+       resumed rays 281, box reissue 3, leaf reissue 3, commit finish 9 and
+       any-hit 9, 5 jobs on the list
      - 511
-     - MISS (commit's divide list)
+     - PASS
    * - ``test-top-parked``
-     - The short run of the same case (seed 37). 0.729 leaf and 0.549 box
-       issues per cycle, setup 102, box 119, leaf 266, resumed rays 224,
-       commit finish 874 and any-hit 874, 193 jobs on the list
+     - The short run of the same case (seed 37). 0.865 leaf and 0.660 box
+       issues per cycle, setup 70, box 119, leaf 281, resumed rays 281,
+       commit finish 9 and any-hit 9, 5 jobs on the list
      - 511
-     - MISS (commit's divide list)
+     - PASS
    * - ``measure-instances``
      - Weights 1 and 15, two instances per ray. Setup 264, object-space 14,
        box 16, leaf 299, held records 299 (row 418), box reissue 4, leaf
@@ -407,11 +412,17 @@ On the layered scenes every context had a ray in the block in every measured
 cycle of the fixed seeds, the box pipe issued 1.000 per cycle and the AXI
 reads were 11 to 30 in each case, so the cache stayed warm. Rays took 21.6 to
 23.4 box issues per finished ray against the model's 22.1 to 23.9 box steps.
-The fairness figures are the same as on commits 8a948b1 and 72597e5, seeds
-134, 334 and 434 included. These scenes take about one leaf test per hundred rays and no
-deep ray, so the leaf and staging changes since then hardly reach them. A
-window holds only about 74 issues of the weight-1 context, so 5% is four
-issues.
+The fairness figures are the same as on commits 1730c71, 8a948b1 and
+72597e5, seeds 134 and 334 included. These scenes take about one leaf test
+per hundred rays and no deep ray, so the leaf and staging changes of those
+commits hardly reach them. A window holds only about 74 issues of the
+weight-1 context, so 5% is four issues.
+
+Seed 434 is the one figure that moved. On those commits it missed with
+5.51%, with the weight-1 context at 0.0070 of the box issues in window 5
+against 0.0074 and without a ray in the block for 88 measured cycles. On
+commit be7cd23 it gives 2.56% in two runs, with 45 AXI reads, and the
+weight-1 context is without a ray in the block for 18 cycles.
 
 In ``measure-wait`` the wait checker counted no violation on any scheduler
 path in the three cases, and ESCALATIONS stayed at zero over the measured
@@ -440,25 +451,30 @@ are these:
 
 The first case misses on commit's divide list alone. The list reached 147
 jobs, and a finishing ray waited up to 877 cycles for its entry. We ran the
-same case again on commit 1730c71 on the model of ``make measure-wait`` with the plusargs
-``+case=1 +wait_report_only +stated_bounds`` and the error limit raised.
+same case again on commits 1730c71 and be7cd23 on the model of ``make
+measure-wait`` with the plusargs ``+case=1 +wait_report_only
++stated_bounds`` and the error limit raised.
 The only assertion that failed was ``commit_list_row_511`` of
 ``jrt_hit_commit_chk``, in 9,656 takes of the list, and the longest of them
 was slot 206 at 877 cycles. The row of the wait budget for that list is 1,344 cycles plus
 pauses, which is itself past 511 cycles (see ``doc/interface.rst``).
 
-``measure-parked`` and its short run ``test-top-parked`` miss on the same
-list. With every hit parked the list reached 202 jobs, and run with
-``+stated_bounds`` the full case fails ``commit_list_row_511`` in 8,385
-takes, the longest at 933 cycles (slots 86 and 188). No other assertion
-fails. Resumed rays now come back through leaf issue and take less time to
-return, so more rays park per cycle (4,667 ANYHIT records against 4,084 on
-commit 8a948b1) and the list holds more jobs. On commit 8a948b1 the full case
-gave 530 and 532 cycles with 130 jobs and failed in 7 takes, and on commit
-92d6b14 it gave 313 and 320 cycles and passed. The short run gives 377 and
-402 cycles on commit d47647f, 530 and 532 from commit 3fe4d44 on, which
-returns a leaf RETRY to the front of its list with its age, and 874 from
-commit 50b1d72 on.
+``measure-parked`` and its short run ``test-top-parked`` pass, with
+commit's divide list at 5 jobs and 9 cycles. They missed on that list from
+commit 3fe4d44 to commit 1730c71. Every finish in this case is a miss, but
+it still read HIT on the finish lane, and leaf issue's own HIT reads held
+that read off, so the job at the head of the list held every job behind it
+while the divider stood idle. On commit 1730c71 the list reached 202 jobs,
+and with ``+stated_bounds`` the full case failed ``commit_list_row_511`` in
+8,385 takes, the longest at 933 cycles (slots 86 and 188). Since commit
+f897705 the ray buffer keeps an empty flag beside HIT, and a finish of a ray
+without a hit becomes a MISS without the read. Run with ``+stated_bounds``
+on commit be7cd23, the full case fails no assertion. Before that, the full
+case gave 530 and 532 cycles with 130 jobs on commit 8a948b1 and failed in 7
+takes, and 313 and 320 cycles on commit 92d6b14, where it passed. The short
+run gave 377 and 402 cycles on commit d47647f, 530 and 532 from commit
+3fe4d44 on, which returns a leaf RETRY to the front of its list with its
+age, and 874 from commit 50b1d72 on.
 
 Runs of the new cases
 ^^^^^^^^^^^^^^^^^^^^^

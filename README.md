@@ -26,7 +26,7 @@ FP32 digit-recurrence divider. It is written in Verilog-2005 for one clock at
 Release 1.0 has the features below. Every target of the requirements is in
 the table with its figure and the make target that measured it. Some of
 them miss: the wait bound on commit's divide list, the sixteen-context
-fairness case on three of four extra seeds, the layout timing of two of
+fairness case on two of four extra seeds, the layout timing of two of
 the four units that must be laid out, and the mutant table, which has one
 known survivor. The known issues give each miss with its reason.
 
@@ -50,12 +50,12 @@ known survivor. The known issues give each miss with its reason.
 
 | Target | Required | Figure | Result | Make target |
 |---|---|---|---|---|
-| Throughput on the closed mesh | at least 0.8 box-node tests per cycle | 0.876 (commit f897705) | pass | `make measure-throughput` |
-| Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.06%, 0.00%, 0.32% (commit f897705) | pass | `make measure-fairness` |
-| Fair sharing, sixteen contexts at 1 to 15 and 15 | within 5% | 2.81% on seed 34 and 2.83% on seed 234, 5.55%, 5.54% and 5.51% on seeds 134, 334 and 434 (commit 1730c71) | miss on three seeds | `make measure-fairness`, `CASE=4 SEED=131` to `431` |
-| Isolation inside the victim's share | at least 90% | 96.3% to 99.2%, and 100.1% against aggressors that miss on 54% of lookups (commit f897705) | pass | `make measure-isolation` |
-| Wait of a ready ray, every scheduler path | at most 511 cycles | at most 299 cycles in every measurement (commit 1730c71) | pass | `make measure-wait`, `make measure-instances`, `make measure-parked` |
-| Wait on commit's divide list | at most 511 cycles | 877 cycles with weights 15, 15, 15 and 1, 9 with every hit parked (commit f897705) | miss | `make measure-wait`, `make measure-parked` |
+| Throughput on the closed mesh | at least 0.8 box-node tests per cycle | 0.876 (commit be7cd23) | pass | `make measure-throughput` |
+| Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.06%, 0.00%, 0.32% (commit be7cd23) | pass | `make measure-fairness` |
+| Fair sharing, sixteen contexts at 1 to 15 and 15 | within 5% | 2.81% on seed 34, 2.83% on seed 234 and 2.56% on seed 434, 5.55% and 5.54% on seeds 134 and 334 (commit be7cd23) | miss on two seeds | `make measure-fairness`, `CASE=4 SEED=131` to `431` |
+| Isolation inside the victim's share | at least 90% | 96.3% to 99.2%, and 100.1% against aggressors that miss on 54% of lookups (commit be7cd23) | pass | `make measure-isolation` |
+| Wait of a ready ray, every scheduler path | at most 511 cycles | at most 299 cycles in every measurement (commit be7cd23) | pass | `make measure-wait`, `make measure-instances`, `make measure-parked` |
+| Wait on commit's divide list | at most 511 cycles | 877 cycles with weights 15, 15, 15 and 1, 9 with every hit parked (commit be7cd23) | miss | `make measure-wait`, `make measure-parked` |
 | Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +98.0 ps to every flip-flop (commit 95cd663) | pass, before the wait-order change | `make synth` |
 | Layout of `jrt_div_pool` | no DRC, antenna or negative slack at WC and BC | +80.7 / +62.9 ps WC, +204.9 / +17.1 ps BC, 0 DRC | pass | `make pnr UNIT=jrt_div_pool` |
 | Layout of `jrt_mshr` | as above | +176.4 / +72.1 ps WC, +405.4 / +31.0 ps BC, 0 DRC, 0 antenna (commit 9625127) | pass | `make pnr UNIT=jrt_mshr` |
@@ -434,28 +434,32 @@ in mid-traffic.
 
 Top-level targets of the requirements, measured through the ports against
 the reference model on saturated cores. Each is a make target outside CI, and
-`doc/arch/measure.rst` explains each figure. Every measurement was run on
-commit 1730c71, the release candidate, with the resumed rays in the leaf
-lists, the registered first read beat and the spill unit's timing changes.
+`doc/arch/measure.rst` explains each figure. The measurements were run
+again on commit be7cd23, the head of this release, whose RTL and
+measurement code are those of commit f897705. Since commit 1730c71 the MSHR
+registers its probe answer, a staging loan is paid back only when a block
+leaves the pool, and the ray buffer keeps an empty flag beside HIT. Every
+figure came out as in its last run on commit f897705 or 1730c71, except the
+sixteen-context fairness case on seed 434, which now passes.
 
 | Target | Figure | Required | Result | Make target | Commit |
 |---|---|---|---|---|---|
-| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.876 box-node tests per cycle, divider utilization 0.79, miss rate 0.0034 | at least 0.8 | pass | `make measure-throughput` | f897705 |
-| Throughput on the 4,096-triangle grid (not judged) | 0.886 box-node tests per cycle, 5.91 divides per ray | none | | `make measure-throughput` | f897705 |
-| Fair sharing, 10,000-cycle windows, layered chain scenes of about 23 box steps per ray, box pipe at 1.000 issues per cycle | largest deviation 0.06% of the share with weights 1, 2, 3, 6, 0.00% with 1, 15 and 0.32% with 15, 15, 15, 1 | within 5% | pass | `make measure-fairness` | f897705 |
-| Fair sharing, sixteen contexts at weights 1 to 15 and 15, same scenes, fixed seed 34 | largest deviation 2.81% of the share, every context with a ray in the block in every measured cycle | within 5% | pass | `make measure-fairness` | f897705 |
-| Fair sharing, sixteen contexts, seed 134 | 5.55%, the weight-2 context at 0.0140 against 0.0148 in window 2 | within 5% | miss | `make measure-fairness CASE=4 SEED=131` | 1730c71 |
-| Fair sharing, sixteen contexts, seed 234 | 2.83% | within 5% | pass | `make measure-fairness CASE=4 SEED=231` | 1730c71 |
-| Fair sharing, sixteen contexts, seed 334 | 5.54%, the weight-1 context at 0.0070 against 0.0074 in window 5 | within 5% | miss | `make measure-fairness CASE=4 SEED=331` | 1730c71 |
-| Fair sharing, sixteen contexts, seed 434 | 5.51%, the weight-1 context at 0.0070 against 0.0074 in window 5 | within 5% | miss | `make measure-fairness CASE=4 SEED=431` | 1730c71 |
-| Isolation, victim on disjoint ways against three aggressors | 96.3% to 99.2% of its solo rate in every case inside its weighted share, 100.1% against aggressors that miss on 54% of lookups | at least 90% | pass | `make measure-isolation` | f897705 |
-| Bounded wait, weights 15, 15, 15 and 1 | largest waits 126, 241 and 24 cycles (setup, box, leaf), reissue paths 3 and 3, held records, deep and object-space 0, commit's divide list 877 | 511 cycles | miss (commit's divide list) | `make measure-wait` | f897705 |
-| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 56 and 17 cycles (setup, box, leaf), reissue paths 3 and 2, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | 1730c71 |
-| Bounded wait, sixteen contexts at weights 1 to 15 and 15 | largest waits 60, 25 and 16 cycles (setup, box, leaf), reissue paths 4 and 3, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | 1730c71 |
-| Bounded wait, every hit parked, weights 1, 2, 3 and 6 | largest waits 70, 119 and 281 cycles (setup, box, leaf), resumed rays 281, reissue paths 3 and 3, commit's divide list 9 (finish and any-hit), 5 jobs on the list, 0.864 leaf issues per cycle with resumes | 511 cycles | pass | `make measure-parked` | f897705 |
-| Bounded wait, every hit parked (short run in CI) | largest waits 70, 119 and 281 cycles (setup, box, leaf), resumed rays 281, commit's divide list 9 (finish and any-hit), 5 jobs on the list, 0.865 leaf issues per cycle with resumes | 511 cycles | pass | `make test-top-parked` | f897705 |
-| Bounded wait, every ray enters two instances, weights 1 and 15 | largest waits 264, 16 and 299 cycles (setup, box, leaf), held records 299, object-space queue 14, reissue paths 4 and 9, commit 13 | 511 cycles | pass | `make measure-instances` | 1730c71 |
-| Bounded wait, every ray enters two instances (short run in CI) | largest waits 264, 11 and 299 cycles (setup, box, leaf), held records 299, object-space queue 12 | 511 cycles | pass | `make test-top-instances` | 1730c71 |
+| Throughput, coherent primary rays, 4,096-triangle closed mesh, warm cache | 0.876 box-node tests per cycle, divider utilization 0.79, miss rate 0.0034 | at least 0.8 | pass | `make measure-throughput` | be7cd23 |
+| Throughput on the 4,096-triangle grid (not judged) | 0.886 box-node tests per cycle, 5.91 divides per ray | none | | `make measure-throughput` | be7cd23 |
+| Fair sharing, 10,000-cycle windows, layered chain scenes of about 23 box steps per ray, box pipe at 1.000 issues per cycle | largest deviation 0.06% of the share with weights 1, 2, 3, 6, 0.00% with 1, 15 and 0.32% with 15, 15, 15, 1 | within 5% | pass | `make measure-fairness` | be7cd23 |
+| Fair sharing, sixteen contexts at weights 1 to 15 and 15, same scenes, fixed seed 34 | largest deviation 2.81% of the share, every context with a ray in the block in every measured cycle | within 5% | pass | `make measure-fairness` | be7cd23 |
+| Fair sharing, sixteen contexts, seed 134 | 5.55%, the weight-2 context at 0.0140 against 0.0148 in window 2 | within 5% | miss | `make measure-fairness CASE=4 SEED=131` | be7cd23 |
+| Fair sharing, sixteen contexts, seed 234 | 2.83% | within 5% | pass | `make measure-fairness CASE=4 SEED=231` | be7cd23 |
+| Fair sharing, sixteen contexts, seed 334 | 5.54%, the weight-1 context at 0.0070 against 0.0074 in window 5 | within 5% | miss | `make measure-fairness CASE=4 SEED=331` | be7cd23 |
+| Fair sharing, sixteen contexts, seed 434 | 2.56%, the weight-1 context without a ray in the block for 18 measured cycles (5.51% and 88 cycles on commit 1730c71) | within 5% | pass | `make measure-fairness CASE=4 SEED=431` | be7cd23 |
+| Isolation, victim on disjoint ways against three aggressors | 96.3% to 99.2% of its solo rate in every case inside its weighted share, 100.1% against aggressors that miss on 54% of lookups | at least 90% | pass | `make measure-isolation` | be7cd23 |
+| Bounded wait, weights 15, 15, 15 and 1 | largest waits 126, 241 and 24 cycles (setup, box, leaf), reissue paths 3 and 3, held records, deep and object-space 0, commit's divide list 877 | 511 cycles | miss (commit's divide list) | `make measure-wait` | be7cd23 |
+| Bounded wait, fifteen contexts at weights 1 to 15 | largest waits 57, 56 and 17 cycles (setup, box, leaf), reissue paths 3 and 2, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | be7cd23 |
+| Bounded wait, sixteen contexts at weights 1 to 15 and 15 | largest waits 60, 25 and 16 cycles (setup, box, leaf), reissue paths 4 and 3, held records, deep and object-space 0, commit 2, no escalation | 511 cycles | pass | `make measure-wait` | be7cd23 |
+| Bounded wait, every hit parked, weights 1, 2, 3 and 6 | largest waits 70, 119 and 281 cycles (setup, box, leaf), resumed rays 281, reissue paths 3 and 3, commit's divide list 9 (finish and any-hit), 5 jobs on the list, 0.864 leaf issues per cycle with resumes | 511 cycles | pass | `make measure-parked` | be7cd23 |
+| Bounded wait, every hit parked (short run in CI) | largest waits 70, 119 and 281 cycles (setup, box, leaf), resumed rays 281, commit's divide list 9 (finish and any-hit), 5 jobs on the list, 0.865 leaf issues per cycle with resumes | 511 cycles | pass | `make test-top-parked` | be7cd23 |
+| Bounded wait, every ray enters two instances, weights 1 and 15 | largest waits 264, 16 and 299 cycles (setup, box, leaf), held records 299, object-space queue 14, reissue paths 4 and 9, commit 13 | 511 cycles | pass | `make measure-instances` | be7cd23 |
+| Bounded wait, every ray enters two instances (short run in CI) | largest waits 264, 11 and 299 cycles (setup, box, leaf), held records 299, object-space queue 12 | 511 cycles | pass | `make test-top-instances` | be7cd23 |
 
 ## Known issues
 
@@ -491,7 +495,7 @@ reason.
 - With fifteen saturated contexts (weights 1 to 15, an AXI cap of 2 and one
   shared cache way each) every context gets about the same box share
   whatever its weight, and rays take 6.6 to 9.1 box issues per finished ray
-  against the model's 4.6 to 5.4 (`make measure-wait`, commit 1730c71).
+  against the model's 4.6 to 5.4 (`make measure-wait`, commit be7cd23).
   These contexts spend most of their time waiting on misses, so the box
   scheduler rarely sees them all ready. `make measure-fairness` measures
   two and four contexts, whose rays rarely wait on memory.
@@ -524,14 +528,14 @@ reason.
   but it held admission in 126,312 of 128,952 cycles of `make
   measure-throughput`, where the list still reached 198 jobs, and the box
   rate fell to 0.732 box-node tests per cycle against 0.8, so it is not in
-  the RTL. On commit f897705 `make measure-throughput` prints up to 201 jobs
-  on the list and a finishing wait of 1,820 cycles on the sphere and 1,458
-  on the grid (1,736 and 1,479 with 205 jobs on commit 1730c71), which that
-  target does not judge. Its finishes have hits, so they still read HIT
-  between leaf issue's reads, and the divider is busy in 79% of the cycles
-  on the sphere. A
-  result port that stops taking results keeps entries busy and stops the
-  list for every context.
+  the RTL. On commit be7cd23, as on f897705, `make measure-throughput`
+  prints up to 201 jobs on the list and a finishing wait of 1,820 cycles on
+  the sphere and 1,458 on the grid, where the list reaches 193 jobs (1,736
+  and 1,479 with 205 jobs on commit 1730c71), which that target does not
+  judge. Its finishes have hits, so they still read HIT between leaf issue's reads, and
+  the divider is busy in 79% of the cycles on the sphere. A result port
+  that stops taking results keeps entries busy and stops the list for every
+  context.
 - A resumed ray waits in the resume queue before it joins its leaf list with
   the age it has from the match, and the queue hands on one resume at least
   every other cycle. The leaf rows of the wait budget hold for a resume while
@@ -570,44 +574,49 @@ reason.
   random two-state values of Verilator.
 - `make test-top-instances` stopped on `hold_row_418` before the box path
   changes (a held instance record waited 430 cycles against 418, seed 38,
-  slot 102, cycle 1,512). On commit 1730c71, as on 8a948b1, it passes with
-  held records at 299 cycles, as does `make measure-instances`.
+  slot 102, cycle 1,512). On commit be7cd23, as on 1730c71 and 8a948b1, it
+  passes with held records at 299 cycles, as does `make measure-instances`.
 - On the layered scenes of `make measure-fairness`, where the box pipe issues
   in every cycle, box escalation fires in normal operation with sixteen
-  contexts at weights 1 to 15 and 15. On commit 1730c71, as on 8a948b1,
-  ESCALATIONS counts 592 to 4,461 per context over the 80,000 measured
-  cycles, 37,839 in all against about 80,000 box issues, while the setup and
-  leaf waits stay below 61 cycles and the box lists wait up to 252 cycles
-  against the box escalation age of 240. Each weight-15 context holds about
-  25 slots, and a list of that length drains at its share of 15/135 in about
-  225 cycles. The shares still stay
-  within 2.81%, and no wait passes 511 cycles. With four contexts the same
-  scenes give 0 to 195 escalations in the whole run.
+  contexts at weights 1 to 15 and 15. On commit be7cd23, as on 1730c71 and
+  8a948b1, ESCALATIONS counts 592 to 4,461 per context over the 80,000
+  measured cycles, 37,839 in all against about 80,000 box issues, while the
+  setup and leaf waits stay below 61 cycles and the box lists wait up to 252
+  cycles against the box escalation age of 240. Each weight-15 context holds
+  about 25 slots, and a list of that length drains at its share of 15/135 in
+  about 225 cycles. The shares still stay within 2.81%, and no wait passes
+  511 cycles. With four contexts the same scenes give 0 to 195 escalations
+  in the whole run.
 - The sixteen-context case of `make measure-fairness` passes on its fixed
-  seed (34, 2.81%) and on seed 234 (2.83%), but misses the 5% target by one
-  window of a low-weight context on seeds 134, 334 and 434 (5.55%, 5.54%
-  and 5.51%, `SEED=131`, `331` and `431` with `CASE=4`, commit 1730c71,
-  the same figures as on commits 8a948b1 and 72597e5). On seed 134 the
-  weight-2 context (context 1) gets 0.0140 of the box issues in window 2 against 0.0148, and
-  had a ray in the block in every measured cycle. On seeds 334 and 434 the
-  weight-1 context (context 0) gets 0.0070 in window 5 against 0.0074, and
-  had no ray in the block for 75 and 88 measured cycles. A window holds only
-  about 74 issues of the weight-1 context, so 5% is four issues.
+  seed (34, 2.81%) and on seeds 234 and 434 (2.83% and 2.56%), but misses
+  the 5% target by one window of a low-weight context on seeds 134 and 334
+  (5.55% and 5.54%, `SEED=131` and `331` with `CASE=4`, commit be7cd23, the
+  same figures as on commits 1730c71, 8a948b1 and 72597e5). On seed 134 the
+  weight-2 context (context 1) gets 0.0140 of the box issues in window 2
+  against 0.0148, and had a ray in the block in every measured cycle. On
+  seed 334 the weight-1 context (context 0) gets 0.0070 in window 5 against
+  0.0074, and had no ray in the block for 75 measured cycles. Seed 434
+  missed the same way on those commits (5.51%, 88 cycles without a ray in
+  the block), and on commit be7cd23 its weight-1 context is without a ray in
+  the block for 18 cycles only. A window holds only about 74 issues of the
+  weight-1 context, so 5% is four issues.
 - `make measure-wait` misses the 511-cycle bound with weights 15, 15, 15 and
-  1 on commit 1730c71, because commit's divide list holds a finishing ray for
+  1 on commit be7cd23, because commit's divide list holds a finishing ray for
   up to 877 cycles (`commit-list: finish max` of `jrt_hit_commit_chk`, with
-  up to 147 jobs on the list). Commit 8a948b1 gave the same figures, and
-  the run on commit 72597e5 gave 591. Every scheduler path stays within the bound in that run (setup 126, box 241,
-  leaf 24, both reissue paths 3, held records, deep and object-space 0).
-  The same case run with `+stated_bounds` fails only `commit_list_row_511`,
+  up to 147 jobs on the list). Commits 1730c71 and 8a948b1 gave the same
+  figures, and the run on commit 72597e5 gave 591. Every scheduler path
+  stays within the bound in that run (setup 126, box 241, leaf 24, both
+  reissue paths 3, held records, deep and object-space 0). The same case
+  run with `+stated_bounds` fails only `commit_list_row_511`,
   in 9,656 takes of the list, the longest being slot 206 at 877 cycles. The
   specification's commit row allows 1,344 cycles plus pauses (2,016 before
   the row took the divider's rate of one divide per cycle), which is itself
   past the bound (see the divide list above). The measurements judge every
   path, commit's divide list included, against 511 cycles.
-- `make test-top-parked` and `make measure-parked` pass on commit f897705,
-  with commit's divide list at 5 jobs and 9 cycles. They failed from commit
-  3fe4d44 on (530 and 532 cycles), and the short run (seed 37) waited 874
+- `make test-top-parked` and `make measure-parked` pass on commits f897705
+  and be7cd23, with commit's divide list at 5 jobs and 9 cycles, and the
+  full case run with `+stated_bounds` fails no assertion. They failed from
+  commit 3fe4d44 on (530 and 532 cycles), and the short run (seed 37) waited 874
   cycles with 193 jobs from commit 1730c71 on, against 402 cycles before.
   The divider was not the limit. Every finish there is a miss, but a finish
   still read HIT on the finish lane, which leaf issue's own HIT reads hold
