@@ -580,7 +580,10 @@ reason.
   leaf waits stay below 61 cycles and the box lists wait up to 252 cycles
   against the box escalation age of 240. Each weight-15 context holds about
   25 slots, and a list of that length drains at its share of 15/135 in about
-  225 cycles. The shares still stay
+  225 cycles. The scheduler keeps its pointer on a context until the
+  context's credit runs out, so a weight-15 context takes its 15 issues in a
+  row and then waits about 120 cycles, and the heads that land behind such a
+  gap pass 240. The shares still stay
   within 2.81%, and no wait passes 511 cycles. With four contexts the same
   scenes give 0 to 195 escalations in the whole run.
 - The sixteen-context case of `make measure-fairness` passes on its fixed
@@ -593,6 +596,34 @@ reason.
   weight-1 context (context 0) gets 0.0070 in window 5 against 0.0074, and
   had no ray in the block for 75 and 88 measured cycles. A window holds only
   about 74 issues of the weight-1 context, so 5% is four issues.
+  The cause lies in the debt of these two contexts. They hold two and four
+  slots, so at their share a ray waits about two rounds of 135 issues, and
+  their heads reach the box escalation age before their turn comes. Every
+  pick of context 0 in the measured windows is escalated, on seeds 134 and
+  334 alike. Each escalation is charged, and in the first 6,000 cycles,
+  while the block fills, both contexts are escalated far ahead of their
+  credit. By cycle 6,000 context 0 owes 30 issues on seed 134 and 27 on
+  seed 334, and context 1 owes 31 on seed 134. A context that owes more
+  than its weight gets no round-robin pick, so its count in a window is its
+  number of escalations, and the scheduler cannot make up a window in which
+  the context pays back debt or waits for a new ray. On seed 134 context 1
+  enters window 2 owing 10 issues and leaves it owing 2, so 8 of its 148
+  issues went to the debt. On seed 334 context 0 pays back 4 issues in
+  window 5 (from 29 to 25) and its box list was empty for 115 cycles of it.
+  Contexts 7 to 10 are above their share in that window.
+  These figures come from a trace of the box scheduler's picks and deficits
+  in a copy of commit be7cd23, where `make measure-fairness CASE=4` gives
+  the same shares as above.
+  Two scheduler changes were measured and are not in the RTL. Moving the
+  pointer on after every pick spreads each context's issues over the round
+  and cuts the box escalations of the whole run on seed 134 from 49,709 to
+  3,993, and after the first 12,000 cycles only contexts 0 and 1 escalate.
+  The case still misses (6.20% on seed 134, 5.54% on seed 334), because
+  those two contexts still enter the measured windows in debt. Limiting
+  the debt to the context's weight on top of that meets the target on all
+  five seeds (1.98% to 4.16%), but `make test-sched` then fails its pair
+  charged, quad charged and escalation charged cases, because charges and
+  escalations beyond one weight of debt are no longer recorded.
 - `make measure-wait` misses the 511-cycle bound with weights 15, 15, 15 and
   1 on commit 1730c71, because commit's divide list holds a finishing ray for
   up to 877 cycles (`commit-list: finish max` of `jrt_hit_commit_chk`, with
