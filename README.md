@@ -614,16 +614,20 @@ reason.
   These figures come from a trace of the box scheduler's picks and deficits
   in a copy of commit be7cd23, where `make measure-fairness CASE=4` gives
   the same shares as above.
-  Two scheduler changes were measured and are not in the RTL. Moving the
+  Three scheduler changes were measured and none is in the RTL. Moving the
   pointer on after every pick spreads each context's issues over the round
   and cuts the box escalations of the whole run on seed 134 from 49,709 to
   3,993, and after the first 12,000 cycles only contexts 0 and 1 escalate.
   The case still misses (6.20% on seed 134, 5.54% on seed 334), because
-  those two contexts still enter the measured windows in debt. Limiting
-  the debt to the context's weight on top of that meets the target on all
-  five seeds (1.98% to 4.16%), but `make test-sched` then fails its pair
-  charged, quad charged and escalation charged cases, because charges and
-  escalations beyond one weight of debt are no longer recorded.
+  those two contexts still enter the measured windows in debt. With the
+  box escalation age also raised to 246, the most that keeps the deep rows
+  of the wait budget at 511, contexts 0 and 1 still escalate and the case
+  misses by more (5.40% on seed 134, 10.83% on seed 334). Limiting the
+  debt to the context's weight together with the pointer change, at the
+  age of 240, meets the target on all five seeds (1.98% to 4.16%), but
+  `make test-sched` then fails its pair charged, quad charged and
+  escalation charged cases, because charges and escalations beyond one
+  weight of debt are no longer recorded.
 - `make measure-wait` misses the 511-cycle bound with weights 15, 15, 15 and
   1 on commit 1730c71, because commit's divide list holds a finishing ray for
   up to 877 cycles (`commit-list: finish max` of `jrt_hit_commit_chk`, with
