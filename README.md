@@ -660,6 +660,51 @@ reason.
   measurement, as before. `make test-top-deep-pause` still fails, now
   first at slot 59 with 28 pause cycles at cycle 1,569.
 
+  The deep-row pauses come from the way a context that waits on memory gets
+  its blocks. In `make test-top-deep-pause` context 0 holds 36 staged
+  blocks against a limit of 25, with all 13 loans out. Each accepted write
+  frees one block, the head of context 0's deep list reserves it, and that
+  ray holds it for about 20 cycles until its writeback spills into it. For
+  those cycles the context holds a block that is only reserved, so each of
+  its other deep rays counts them, as wait and, once it has waited
+  `ESC_AGE_BOX`, as staging pause. A deep ray with two older deep rays of
+  its context ahead of it counts two such windows, and the 26 cycles hold
+  only while at most one is ahead. Because the window runs from the pick
+  to the writeback and a freed block serves one ray, we found no RTL change
+  that keeps it within 26 cycles. In the long runs of `deepreset` and
+  `capzero` on seed 102, 645 of the 661 and 2,396 of the 2,407 cycles in
+  which context 0 could not reserve while one of its blocks was only
+  reserved came while its staged blocks alone filled its share (counted by
+  a monitor bound to the model for this measurement, which is not in the
+  repository). The architecture counts a deep ray as waiting on memory
+  while every block of its context's share holds a staged spill, which is
+  the case here, because the reserved block is a loan. The wait checker and
+  `doc/interface.rst` exempt the wait only while every block the context
+  holds is staged. The specification has to settle which rule covers a
+  reserved loan before this test can pass, so the check is unchanged.
+
+  A smaller fault of the loan check in `jrt_spill` causes the first
+  failure on seed 102. The check compares the registered loan total, which
+  does not yet hold a loan taken in the same cycle, so `m_deep_ok` can
+  grant a block for one cycle and take it back in the next. A deep ray
+  picked in that cycle fails to reserve, looks up and retries into the
+  front of its deep list, and younger rays that reach the head meanwhile
+  take the next blocks. Slot 59 was picked at cycle 1,517 without a block,
+  and slots 56 and 8, both younger, reserved ahead of it. Counting the
+  loan of the current cycle in the check removes those failed picks. The
+  first failure then moves to slot 17 with 32 cycles at cycle 1,635, which
+  counts 14 cycles of the window of slot 15 and 18 of that of slot 16, both
+  older. This change is not in the RTL, because the test still fails with it.
+
+  `make test-top-sweep SWEEP_SEEDS="102 103" SWEEP_TESTS="deepreset
+  capzero"` on commit be7cd23 fails all four runs on `deep_row_pause_26`,
+  with at most 184 and 197 pause cycles in `deepreset` (seeds 102 and 103)
+  and 171 and 142 in `capzero`. `capzero` on seed 102 also fails
+  `box_wait_bound`, where deep slot 4 waits 519 cycles at cycle 22,895.
+  With the loan of the current cycle counted, the same runs give 214, 184,
+  191 and 173 pause cycles and largest waits of 486, 454, 451 and 433
+  cycles, so the 519-cycle wait is gone on that seed.
+
   The watchdog stop was a bench fault. Context 1's flood of 400 rays ran
   with every read taking 300 to 400 cycles. At its AXI cap of five reads it
   fetched one new line about every 70 cycles, each a line no earlier read
