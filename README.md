@@ -694,7 +694,13 @@ reason.
   loan of the current cycle in the check removes those failed picks. The
   first failure then moves to slot 17 with 32 cycles at cycle 1,635, which
   counts 14 cycles of the window of slot 15 and 18 of that of slot 16, both
-  older. This change is not in the RTL, because the test still fails with it.
+  older. This change is not in the RTL. The test still fails with it, and
+  although `make test-top-stack`, `test-top-stack-deepwait`,
+  `test-top-staging-pause`, `test-top-random`, `test-top`,
+  `top-short-random` and `test-stack` pass with it, the largest deep wait
+  of `make test-top-stack` rises from 238 to 390 cycles and its largest
+  deep-row pause (not asserted there) from 0 to 112, and those of `make
+  test-top-stack-deepwait` from 339 to 362 and from 42 to 107 cycles.
 
   `make test-top-sweep SWEEP_SEEDS="102 103" SWEEP_TESTS="deepreset
   capzero"` on commit be7cd23 fails all four runs on `deep_row_pause_26`,
