@@ -117,7 +117,9 @@ mutants-draw:
 
 # The suite runs once in CI, on the coverage models: make coverage runs make test's
 # targets and seeds with their assertions and fails on any failing test
-ci: lint elab xreset coverage-gate formal mutants
+ci:
+	$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint elab
+	$(MAKE) --no-print-directory xreset coverage-gate formal mutants
 
 # A coverage miss fails the run unless the target is listed as known failing
 coverage-gate:

@@ -393,12 +393,28 @@ def compile_cache(build):
             "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime"}
 
 
+def split_models(build):
+    """Environment that puts scripts/verilator-mutant in front of verilator on PATH."""
+    real = shutil.which("verilator")
+    if real is None or os.environ.get("JRT_SPLIT") == "0":
+        return {}
+    shim_dir = os.path.abspath(os.path.join(build, "bin"))
+    os.makedirs(shim_dir, exist_ok=True)
+    shim = os.path.join(shim_dir, "verilator")
+    try:
+        os.symlink(os.path.abspath("scripts/verilator-mutant"), shim)
+    except FileExistsError:
+        pass
+    return {"PATH": shim_dir + os.pathsep + os.environ["PATH"], "JRT_VERILATOR": real}
+
+
 def test_one(row, build, limit=None, fault=True):
     work = prepare(row, build, fault)
     if work is None:
         return "line gone", ""
     source = os.path.join(work, "src")
-    env = dict(os.environ, BUILD=os.path.join(work, "build"), **compile_cache(build))
+    env = dict(os.environ, BUILD=os.path.join(work, "build"), **compile_cache(build),
+               **split_models(build))
     env.pop("MAKEFLAGS", None)
     if limit is None:
         limit = TIME_LIMIT.get(row["test"], DEFAULT_LIMIT)
