@@ -140,6 +140,16 @@ on a failure. ``make test`` runs all of them, several at a time.
        which asserts that leaf issue never waits for line queue room, and
        ``deep_row_pause_26``, which holds each deep wait to 26 cycles of
        staging pause
+   * - ``test-top-deep-pause``
+     - The deep-reset test on seed 102 with the stated bounds asserted.
+       Context 0's writes take 300 to 400 cycles there, and its deep rays
+       pause past 26 cycles (known failing)
+   * - ``test-top-staging-pause``
+     - The long stack test on seed 104, where reserved staging keeps a deep
+       head out for close to 26 cycles
+   * - ``test-top-admission-hang``
+     - The admission test on seed 108, where context 1, running alone, once
+       ran past the watchdog while its flood still had slow memory
    * - ``test-top-parked``, ``test-top-instances``
      - Short runs of ``measure-parked`` and ``measure-instances`` with the
        wait checker asserting. In ``test-top-parked`` every finish is a
@@ -194,11 +204,15 @@ Register arrays that Yosys keeps as memories are not in the flip-flop lists
 of ``xreset``, so an array read straight to an output port (the result
 unit's output records) is checked only at the port.
 
+``make ci`` runs ``lint`` and ``elab`` in parallel first (``JOBS`` at a
+time, with each target's output kept together), and then ``xreset``,
+``coverage-gate``, ``formal`` and ``mutants`` one after another.
+
 Deliberate test bugs are listed in ``dv/mutants.tsv``, and ``make mutants``
-runs every row of it in CI (see below). The protocol models of the cache and stack run under ``make
-model``. Measurements of the requirements' targets are separate targets
-outside CI, described in the performance measurements of the architecture
-documents. ``make test-top-sweep`` runs the long form of every top-level test
+runs every row of it in CI (see below). The protocol models of the cache
+and stack run under ``make model``. Measurements of the requirements'
+targets are separate targets outside CI, described in the performance
+measurements of the architecture documents. ``make test-top-sweep`` runs the long form of every top-level test
 on seeds 101 to 130 with ``+stated_bounds``, also outside CI, and every test
 target takes ``SEED=<n>`` for a single run on another seed.
 
@@ -256,6 +270,9 @@ that is renamed or dropped also fails the target.
    * - ``cover_axis_parallel_ray``
      - A request with one or two zero direction components is accepted
    * - ``cover_origin_on_box_face``
+     - A child passes the box test while the ray's origin lies on its box
+       face, judged in exact arithmetic from the quantized bounds
+   * - ``cover_zero_entry_distance``
      - A passing child leaves the box pipe with an entry distance of zero
    * - ``cover_origin_on_triangle_edge``
      - The triangle pipe gives a candidate at t = 0 with U or V zero
@@ -313,12 +330,12 @@ handshake allows the event N cycles after the handshake's cycle, and one
      - ``jrt_hit_commit_chk``
      - A HIT or ANYHIT result leaves after exactly three divides (t, u and v),
        a MISS after none. A culling refresh holds no job entry
-   * - ``room_always``, ``done_never_waits``, ``list_in_order``,
-       ``list_head_starts``
+   * - ``done_never_waits``, ``list_in_order``, ``list_head_starts``
      - ``jrt_hit_commit_chk``
-     - Commit takes a decision in every cycle, the done port never waits, and
-       the divide list starts its jobs in joining order whenever an entry is
-       free
+     - The done port never waits, and the divide list starts its jobs in
+       joining order whenever an entry is free. Commit has no ready on its
+       triangle input, so it takes a decision in every cycle by construction
+       and no assertion is needed for that
    * - ``sweep_64``
      - ``jrt_wait_chk``
      - Sweeps run one at a time and each ends with its done pulse 64 cycles
@@ -480,7 +497,10 @@ Drawing rows
 ~~~~~~~~~~~~
 
 Every RTL file with a candidate line has two rows, except the two named
-below. The RAM macro models (``fakeram*``, ``fakeregfile*``) hold none of
+below and four with a third row. ``jrt_node_cache.v`` has had three rows
+(M26 to M28) since its rows were first drawn, and ``jrt_hit_commit.v``,
+``jrt_intake.v`` and ``jrt_regs.v`` each got a third when a lost row came
+back (see `History of the table`_). The RAM macro models (``fakeram*``, ``fakeregfile*``) hold none of
 our logic and have none. A line is a candidate when it assigns or tests
 something, a net declared with its value (``wire x = ...``) included, and
 one of the fixed operators applies to it (``==`` to ``!=``, ``&&`` to
@@ -573,25 +593,37 @@ judged.
 * The models are compiled through ``ccache`` (``OBJCACHE=ccache`` in
   Verilator's makefile). The cache is placed in ``$(BUILD)/mutants/ccache``
   with the build folder as its base folder, so the copies of different rows
-  hit the same entries. The clean runs fill the cache, and a row then
-  compiles only the Verilator files that its one line changes, while the
-  testbench C++ and the Verilator runtime come from the cache. ``.ci/run``
-  installs ``ccache`` and stops without it.
+  hit the same entries. ``.ci/run`` installs ``ccache`` and stops without it.
+* ``scripts/mutants.py`` puts ``scripts/verilator-mutant`` in front of
+  ``verilator`` on the path of every row. It adds ``--output-split 3000``,
+  ``--output-split-cfuncs 3000`` and ``--output-groups 0`` to each build, so
+  the model is split into small files that are not grouped. A one-line
+  fault then changes one or two of them, and ``ccache`` compiles only those,
+  while the rest of the model, the testbench C++ and the Verilator runtime
+  come from the clean runs' entries. ``JRT_SPLIT`` sets the split size, and
+  ``JRT_SPLIT=0`` turns the wrapper off.
 * The top-level tests take longest, so they go first. ``test-top`` leads,
   because it runs the whole short suite and its build fills the cache for
   the other top-level tests, and the unit tests follow with the most rows
   first.
 * The unit models are built at ``-O0`` and the top-level model at
-  ``-O1``. The top model runs ``top-short-random`` in 9 s at ``-O1`` and in
-  46 s at ``-O0``, while the Verilator class file that a one-line fault
+  ``-O1``, and the wrapper compiles the run-once code of every model at
+  ``-O0`` (``OPT_SLOW``), as ``make coverage`` does. The top model runs
+  ``top-short-random`` in 9 s at ``-O1`` and in 46 s at ``-O0``, while the Verilator class file that a one-line fault
   touches recompiles in 49 to 81 s at ``-O1`` and 21 to 33 s at ``-O0``.
   Run with ``scripts/mutants.py run --ids`` on commit c7ffc7e, the 18
   top-level rows took 2,453 s at ``-O1`` against 2,184 s at ``-O0``,
   and their five clean runs 799 s against 1,269 s (``test-top`` alone 383 s
   against 739 s), so ``-O1`` saves about 200 s of job time over them. The
-  unit models were not measured at ``-O1``.
+  unit models were not measured at ``-O1``. These times were taken before
+  the models were split, and the recompile of a row has not been measured
+  since.
 * The proofs run one at a time beside the tests, because the M18 proof
   needs 2.5 GB.
+* Once a row has its verdict, its copy of the repository and its model are
+  deleted and only the logs at the top of its folder are kept, because the
+  whole table would otherwise leave about 18 GB behind. ``MUTANT_KEEP=1``
+  keeps them for debugging.
 * The wall-clock limit of a row is 20 minutes (an hour for ``test-top``)
   or five times the clean run of its test, whichever is longer. It only
   stops a row that hangs, and such a row is not decided, never killed.
@@ -622,12 +654,18 @@ The clean-clone run of ``.ci/run`` on commit eb729f7 ran all 146 rows in
      - 0
 
 The run took 8,636 CPU seconds and 1,861 s of wall time, the clean runs of
-the 24 named tests included (``test-top`` 396 s, the three short top-level
+the 25 tests that the tested rows name included (``test-top`` 396 s, the three short top-level
 tests 301 to 341 s each). On the two-core CI machine that is about 4,300 s,
 and ``.ci/run`` as a whole about an hour and a half, under its 120-minute
 limit and three times the half hour it aims at. The longest rows are the
-ten of ``top-short-random`` (1,687 s of wall time between them) and the
-proofs of M109 (371 s) and M18 (172 s).
+ten that name ``top-short-random`` (1,687 s of wall time between them,
+though three of them, M80, M112 and M129, are decided by their proofs) and
+the proofs of M109 (371 s) and M18 (172 s).
+
+That run came before each row's copy and model were deleted after its
+verdict and before the models were split for ``ccache``. Neither change
+alters how a row is judged, but ``make mutants`` has not been run in full
+since, so its time at this head is not known.
 
 The rows below were decided in this release. Each ran on its own with
 ``scripts/mutants.py run --ids`` on the commit that decided it, and again in
@@ -819,7 +857,8 @@ The intake row on ``reserve_dec_reg`` was drawn as M32 to replace M21 in
 its unit and kind. It became M33 when it was merged beside the commit row
 M32 (drawn to replace M12), and M109 in a later merge, after the rows
 that the scheduler, box, setup and admission files had drawn meanwhile. Its reason was later
-rewritten from an equivalence without proof to a waiver. The ids M32 and
+rewritten from an equivalence without proof to a waiver, and it is now
+proved equivalent by ``dv/mutants/M109.ys``. The ids M32 and
 M33 now belong to a commit row and an AXI row. Rows whose lines moved (M17,
 M24, M25 and M32 among them) were followed to the moved line with the same
 text and fault.
