@@ -93,10 +93,12 @@ First review
      - Serious
      - 1R1W arrays on every issue path and one data copy per lookup port
      - ``make test-sched`` reports the largest wait (270 cycles at
-       ``ESC_AGE`` 256). ``make measure-wait`` misses the bound in the setup
-       list when the divider is the busy resource (a known issue).
-       ``make formal`` proves the scheduler wait with its side paths
-       unbounded at 4 contexts
+       ``ESC_AGE`` 256). On commit be7cd23 ``make measure-wait`` keeps
+       every scheduler list and path within 511 cycles, and with weights 15,
+       15, 15 and 1 it misses only on commit's divide list (877 cycles, a
+       known issue). ``make formal`` proves the scheduler wait with its side
+       paths by k-induction, without a depth bound, at 4 of 16 contexts,
+       queues of two rays and an escalation age of 4
    * - DR09
      - MSHRs held for replay after their transaction completes let three
        aggressors hold 48 MSHRs' worth, and spill buffers held until the write
@@ -113,9 +115,10 @@ First review
        compare and a select
      - Serious
      - One triangle per ray in flight, so commit is a pipeline with no loop
-     - ``make synth UNIT=jrt_hit_commit`` (+727.0 ps of worst setup slack
-       to a flip-flop at 3.0 ns), and ``make synth`` of commit 95cd663, where
-       commit has +184.0 ps
+     - ``make synth UNIT=jrt_hit_commit`` gave +727.0 ps of worst setup
+       slack to a flip-flop at 3.0 ns, and ``make synth`` of commit 95cd663
+       gave commit +184.0 ps. Both ran before commits e2a9fb7 and f897705
+       changed ``jrt_hit_commit``, and neither has been run since
    * - DR11
      - At 8.5 divides per ray the divider caps box issue below the target,
        and setup in arrival order ignores the weights
@@ -160,16 +163,17 @@ First review
      - The budget counts streaming misses and the throughput test reports the
        miss rate
      - ``make measure-throughput`` reports the miss rate, 0.0034 on the
-       4,096-triangle closed mesh at commit 72597e5
+       4,096-triangle closed mesh at commits 72597e5 and be7cd23
    * - DR17
      - A victim's miss may queue behind aggressor read beats
      - Minor
      - None. The victim's warm working set rarely misses, the isolation test
        measures it, and a per-context read rate limit is the remedy if the
        target is missed
-     - ``make measure-isolation`` at commit 72597e5, where the victim kept
-       96.7% to 103.1% of its solo rate in every case inside its weighted
-       share. ``make test-top-isolation`` checks in CI that a warmed victim
+     - ``make measure-isolation`` at commit be7cd23, where the victim kept
+       96.3% to 99.2% of its solo rate in the judged cases, and 100.1% with
+       weight 1 and eight rays open against aggressors that miss on 0.54 of
+       their lookups. ``make test-top-isolation`` checks in CI that a warmed victim
        reads no memory while the aggressors run
    * - DR18
      - Escalation does not fit the one-cycle pick
@@ -214,10 +218,11 @@ own words with what was done about it.
        the cap, and each context has its own staging block that holds back
        only its own box issue
      - ``make test-stack`` (staging reservation, caps) and the message
-       protocol model (``make model``, combined-count and staging cases). The
-       top level lets a deep ray whose staging is busy take its issue slot and
-       return to its list instead of holding it back, which is listed in the
-       known issues
+       protocol model (``make model``, combined-count and staging cases). A
+       deep ray waits in its context's deep list until it can reserve a
+       block, so it never takes a box issue slot without one. A reissued
+       chained ray that is deep and finds no block looks up once more before
+       it joins its deep list, which is listed in the known issues
    * - SR3
      - A ray crossing a shared edge just inside L is given to R by the FP32
        tie-break, and R's box is culled because the slab test widens only for
@@ -244,9 +249,12 @@ own words with what was done about it.
        escalation age and the split follows occupancy, about 50/50
      - Serious
      - Admission also limits each context to its weight's share of the slots,
-       and ESC_AGE resets to 256, keeping the bound at 511 cycles
+       and each scheduler's escalation age resets to a value that keeps its
+       rows of the wait budget at 511 cycles (ESC_AGE_SETUP 256, ESC_AGE_BOX
+       240, ESC_AGE_LEAF 280)
      - ``make test-intake`` (weight-share admission), ``make test-sched`` and
-       ``make measure-fairness`` (largest deviation 0.04% of the share)
+       ``make measure-fairness`` (largest deviation 0.06% of the share with
+       weights 1, 2, 3 and 6 on commit be7cd23)
    * - SR6
      - Aggressor rays that cannot get an MSHR reissue and fail in a loop and
        take the victim's issue slots
@@ -283,7 +291,8 @@ Review after the first integration
        admission, the race for the last slot, rotation over contexts) and
        ``make test-result`` (all four lanes in every cycle), and ``make
        measure-fairness`` with weights 1 and 15 sharing every port on
-       saturated cores (largest deviation 0.00% of the share)
+       saturated cores (largest deviation 0.00% of the share on commit
+       be7cd23)
    * - RV02
      - With hitting rays the divider gave setup about 0.11 rays per cycle.
        Fifteen contexts of weights 1 to 15 held 44 rays in their setup lists,
@@ -303,8 +312,8 @@ Review after the first integration
      - ``jrt_wait_chk`` asserts 511 cycles in every top-level test,
        ``make test-intake`` (every boundary, credit refill, no stall, the
        clamp), ``make test-sched`` (shares at ESC_AGE 256) and ``make
-       measure-wait`` (met with weights 1 to 15, missed with weights 15, 15,
-       15 and 1, see the known issues)
+       measure-wait`` (met with weights 1 to 15, and missed with weights 15,
+       15, 15 and 1 on commit's divide list alone, see the known issues)
    * - RV03
      - A deep ray holds its context's only staging block from pick to push,
        about 23 cycles, so a context issues at most one deep ray per 23
@@ -353,8 +362,8 @@ Review after the first integration
        MSHR's chain instead of being replayed
      - ``make test-cache`` (rv05-wake-per-release, and the bound on woken
        rays that wait again in every case) and ``make measure-throughput``
-       (6.67 box and 5.80 leaf issues per finished ray against the model's
-       6.65 and 5.74)
+       (6.70 box and 5.89 leaf issues per finished ray on the sphere against
+       the model's 6.66 and 5.75, on commit be7cd23)
 
 Review after the second integration
 -----------------------------------
@@ -386,16 +395,17 @@ Review after the second integration
      - ``make test-commit`` (every triangle wins and parks with leaf issue in
        every cycle that has a free ray: 10,216 of 10,216 parked, list up to 242
        slots, no triangle refused), ``make test-top-resume`` and ``make
-       test-top``, with ``jrt_hit_commit_chk`` asserting a decision in every
-       cycle and the list order. ``make measure-parked`` and ``make
+       test-top``, with ``jrt_hit_commit_chk`` asserting the list order.
+       Commit has no ready on its triangle input, so it takes a decision in
+       every cycle by construction. ``make measure-parked`` and ``make
        test-top-parked`` (non-opaque rays on leaves of four triangles with
        every candidate ignored, on saturated cores, with the leaf issue rate
        and the finish and any-hit waits of the commit checker printed) and
        ``make test-top-resume-wait``. The commit divide list holds a finishing
-       ray for up to 877 cycles in ``make measure-wait`` on commits 8a948b1
-       and 1730c71,
-       inside the commit row but past 511, and ``make test-commit-bounds``, which asserts 511
-       cycles for the list, is known failing
+       ray for up to 877 cycles in ``make measure-wait`` on commits 8a948b1,
+       1730c71 and be7cd23, inside the commit row but past 511, and ``make
+       test-commit-bounds``, which asserts 511 cycles for the list, is known
+       failing
    * - RV07
      - Weights 1 and 15 with staging shares of 2 and 23 blocks. Staged writes
        rotate over blocks, so context 0's two blocks wait behind up to 24
@@ -443,9 +453,9 @@ Review after the second integration
      - ``make measure-instances`` and ``make test-top-instances`` (a scene of
        two overlapping instances of one soup, every ray drawn until the model
        enters both, weights 1 and 15 on saturated cores, with the object-space,
-       setup, leaf and held-record waits printed). Every path stays within 511
-       cycles, and held records wait at most 348 cycles against their row of
-       418
+       setup, leaf and held-record waits printed). On commit be7cd23 every
+       path stays within 511 cycles, and held records wait at most 299
+       cycles against their row of 418
    * - RV10
      - With sixteen contexts the weight-1 context's second box ray waits 270
        cycles at its share, so escalation stays away only at an age of at
@@ -457,6 +467,10 @@ Review after the second integration
        states where escalation fires in normal operation
      - ``make measure-wait`` (weights 15, 15, 15 and 1, weights 1 to 15, and
        sixteen contexts at 1 to 15 and 15 on saturated cores, with the
-       largest wait per path and ESCALATIONS per context printed). All three
-       stay within 511 cycles with no escalation. Escalations per pipeline
-       are not visible at the ports
+       largest wait per path and ESCALATIONS per context printed). On
+       commit be7cd23 every scheduler list and path stays within 511 cycles
+       in all three, and ESCALATIONS stays at zero over the measured cycles.
+       Over the whole run the box scheduler escalated six times for context
+       3 with weights 15, 15, 15 and 1, which the wait checker reports per
+       pipeline, because the ports do not show it. That case still misses on
+       commit's divide list (see RV06)
