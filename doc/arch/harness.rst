@@ -309,9 +309,10 @@ round. The long form of ``stack-brief`` is that of
 
 Every test target takes ``SEED=<n>`` to run its full form on another seed,
 for example ``make test-top-drain SEED=107``. ``make test-top-sweep`` runs
-the long form of every top-level test, and the share, saturated and
-isolation runs, on seeds 101 to 130 with ``+stated_bounds`` and the wait
-checker asserting, two at a time with ``TEST_JOBS=2``. It is not part of CI,
+the long form of every top-level test, and the share, saturated,
+isolation, parked and instance runs, on seeds 101 to 130 with
+``+stated_bounds`` and the wait checker asserting, ``TEST_JOBS`` runs at a
+time (four by default). It is not part of CI,
 because it takes hours. The tests that have come closest to the wait bounds
 (``SWEEP_FIRST``) run on every seed before the others start. Each run goes on
 past a failed assertion, and the sweep prints one line per seed and test
@@ -334,4 +335,4 @@ configures the contexts, queues rays with ``Bench::send`` and waits with
 checks them with ``check_statuses`` after the run. Add the function to
 ``kTests`` with its seed and its name to ``TOP_TESTS`` in ``test.mk``, and
 scale its ray count with ``scaled(full, short)`` so that ``make test-top``
-stays short. Test inputs written by hand go in ``dv/tests/cases``.
+stays short.
