@@ -200,10 +200,10 @@ them are busy the list stops draining for every context.
 Checks
 ^^^^^^
 
-``jrt_hit_commit_chk`` asserts that a decision is taken in every cycle
-(``room_always``), that the done port never waits (``done_never_waits``),
-that a resume is never a candidate (``resume_not_candidate``), that a resume
-finds its slot parked (``resume_of_parked``), that no CAND write meets a
+Commit has no ready on its triangle input, so it takes a decision in every
+cycle by construction. ``jrt_hit_commit_chk`` asserts that the done port
+never waits (``done_never_waits``), that a resume is never a candidate
+(``resume_not_candidate``), that a resume finds its slot parked (``resume_of_parked``), that no CAND write meets a
 parked slot (``parked_cand_kept``) and that every CAND write is followed by
 its park two cycles later and every park by its write (``cand_write_parks``,
 ``park_written``). On the list it keeps a shadow ring and asserts one job
