@@ -549,9 +549,10 @@ purpose. Its list picks then come rarely enough that its heads reach
 drops the excess. Reissues in the block follow the context's own issues, so
 they stay well below its share.
 
-Every share set runs at the reset ``ESC_AGE`` of 256. In the ramp set
-(weights 1 to 15 and one more 15, a sum of 135) a weight-1 context needs two
-rays to stay saturated, and its second ray waits about 270 cycles, so it is
+Every share set runs at an ``ESC_AGE`` of 256, the reset value of
+ESC_AGE_SETUP (ESC_AGE_BOX resets to 240 and ESC_AGE_LEAF to 280). In the
+ramp set (weights 1 to 15 and one more 15, a sum of 135) a weight-1 context
+needs two rays to stay saturated, and its second ray waits about 270 cycles, so it is
 escalated. The ramp set escalated 2,441 picks and its worst window was 3.95 %
 off (the weight-1 context), and the random set escalated 4,242 picks with a
 worst window 1.30 % off. The all-15 set escalates on most picks and its shares
