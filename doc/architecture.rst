@@ -252,12 +252,16 @@ has no reader. The tag, next offset and BLAS base groups are over 4,096 bits
 but stay in flops, because each has two readers that take their data in the
 cycle they present the slot.
 
-The whole design has no synthesis figure yet. Flattened, it ran ABC out of
-memory. ``make synth`` now keeps every unit as a module of
-its own so that ABC maps one unit at a time, and the first such run is
-described in ``README.md``. The result unit alone synthesizes to 13,695 um^2,
-of which its 16 record macros take 4,403 um^2, with 1,095 ps of setup slack to
-the worst flip-flop (``make synth UNIT=jrt_result``).
+Flattened, the whole design ran ABC out of memory, so ``make synth`` keeps
+every unit as a module of its own and ABC maps one unit at a time. The last
+whole-design run is of commit 95cd663, and its figures are in ``README.md``.
+The RTL since then, with the wait-order changes and the two macros of the
+leaf reissue queue, has not been synthesized as a whole. The result unit
+alone gave 13,639 um^2, of which its 16 record macros take 4,403 um^2, with
++1,007.9 ps of setup slack to the worst flip-flop (``make synth
+UNIT=jrt_result`` with the output records reset, as recorded in commit
+d47647f). Commit b9b1aed then put a register in front of the record macros,
+and the unit has not been synthesized since.
 
 Node cache
 ----------
@@ -309,16 +313,22 @@ Setup, box and leaf each have a FIFO list per context and a DWRR scheduler
 over the sixteen contexts with the context weights as quanta. Every issue
 costs one. Each source of enqueues has a skid buffer in front of an enqueue
 arbiter, and box writeback has a port of its own. Every list head carries the
-cycle at which it became ready. When the oldest head has waited ``ESC_AGE``
-cycles it is issued ahead of the DWRR choice. The oldest head is found a cycle
-ahead, excluding the context picked in the cycle before, so the pick stays one
-cycle deep. Box and leaf issue never stall, which gives the wait bound of
-``ESC_AGE + 255`` cycles.
+cycle at which it became ready. When the oldest head has waited its
+pipeline's escalation age (ESC_AGE_SETUP, ESC_AGE_BOX and ESC_AGE_LEAF, 256,
+240 and 280 at reset), it is issued ahead of the DWRR choice. The oldest head
+is found a cycle ahead, excluding the context picked in the cycle before, so
+the pick stays one cycle deep. A ready ray then issues within the escalation
+age, plus one issue for each older ray of its pipeline, plus the pipeline's
+pauses. The wait budget in ``doc/interface.rst`` sums these per path, and
+every sum must stay within 511 cycles.
 
 Admission keeps each context's slots in proportion to its weight, so under
-saturation the list lengths follow the weights and the waits of all contexts
-are about equal and below ``ESC_AGE``. Escalation is then the exception that
-it is meant to be, and the shares follow the weights.
+saturation the list lengths follow the weights and the waits of most
+contexts are about equal and below the escalation age. Escalation is then the
+exception, and the shares follow the weights. With sixteen contexts the
+weight-1 context's second box ray and its setup ray wait past their
+escalation ages at their share, so escalation fires there in normal
+operation (see the wait budget).
 
 Budgets at the throughput target
 --------------------------------
