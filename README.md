@@ -90,7 +90,8 @@ The test command, run by CI, is
 make ci
 ```
 
-It runs lint, elab, xreset, coverage, formal and mutants. The suite of
+It runs lint and elab side by side, then xreset, coverage, formal and
+mutants one after another. The suite of
 `make test` runs once in CI, inside `make coverage`, which runs the same
 targets and seeds with every bound checker asserting on models that also
 count coverage, and fails on any failing test before it judges the coverage
@@ -141,10 +142,12 @@ checker-faults`, outside CI, applies the two planted faults of
 its top-level test on the slot owner check it names (`reissue_followed` and
 `release_held_slot`).
 
-The coverage models are built at `-O0` (`SIM_OPT`), and the mutant runs build
-the unit models at `-O0` and the top-level model at `-O1`. The box pipe's
-coverage model compiles in 98 s of CPU time at `-O0` against over ten minutes
-at `-O1`, and the slower simulation costs far less than that.
+The coverage models compile their evaluation code at `-O1` and their
+run-once code (constructors and initial blocks) at `-O0`
+(`scripts/verilator-coverage`), because the run-once files of the top-level
+coverage model take over ten minutes at `-O1`. The mutant runs build the
+unit models at `-O0` and the top-level model at `-O1`, also with the
+run-once code at `-O0`.
 
 The tests need Verilator, slang, Yosys, Icarus Verilog, a C++ compiler and
 Python 3 with numpy and softfloatpy, and the proofs need SymbiYosys and eqy
