@@ -257,11 +257,9 @@ every unit as a module of its own and ABC maps one unit at a time. The last
 whole-design run is of commit 95cd663, and its figures are in ``README.md``.
 The RTL since then, with the wait-order changes and the two macros of the
 leaf reissue queue, has not been synthesized as a whole. The result unit
-alone gave 13,639 um^2, of which its 16 record macros take 4,403 um^2, with
-+1,007.9 ps of setup slack to the worst flip-flop (``make synth
-UNIT=jrt_result`` with the output records reset, as recorded in commit
-d47647f). Commit b9b1aed then put a register in front of the record macros,
-and the unit has not been synthesized since.
+alone, with the register in front of its record macros, gives 13,962 um^2
+with 16 record macros and +1,057.0 ps of setup slack to the worst
+flip-flop (``make synth UNIT=jrt_result`` on commit be7cd23).
 
 Node cache
 ----------

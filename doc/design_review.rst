@@ -115,10 +115,11 @@ First review
        compare and a select
      - Serious
      - One triangle per ray in flight, so commit is a pipeline with no loop
-     - ``make synth UNIT=jrt_hit_commit`` gave +727.0 ps of worst setup
-       slack to a flip-flop at 3.0 ns, and ``make synth`` of commit 95cd663
-       gave commit +184.0 ps. Both ran before commits e2a9fb7 and f897705
-       changed ``jrt_hit_commit``, and neither has been run since
+     - ``make synth UNIT=jrt_hit_commit`` on commit be7cd23, after the
+       changes of commits e2a9fb7 and f897705, gives +748.0 ps of worst
+       setup slack to a flip-flop at 3.0 ns. ``make synth`` of commit
+       95cd663, before those changes, gave commit +184.0 ps in the whole
+       design, and the whole design has not been run since
    * - DR11
      - At 8.5 divides per ray the divider caps box issue below the target,
        and setup in arrival order ignores the weights
@@ -180,8 +181,8 @@ First review
      - Minor
      - The oldest head is found a cycle ahead, excluding the context picked in
        the cycle before
-     - ``make synth UNIT=jrt_sched`` (+127.5 ps of worst setup slack to a
-       flip-flop). The scheduler unit test checks the escalation in the pick
+     - ``make synth UNIT=jrt_sched`` (+62.3 ps of worst setup slack to a
+       flip-flop on commit be7cd23). The scheduler unit test checks the escalation in the pick
        cycle (``make test-sched``)
 
 Second review

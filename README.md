@@ -265,10 +265,10 @@ Units built alone (`make synth UNIT=<build>`):
 | `jrt_inst_xform` | 7,353 | +140.6 |
 | `jrt_box_pipe` (148,090 cells, 25 min 13 s) | 19,067 | +1,099.8 |
 | `jrt_tri_pipe` | 14,472 | +1,146.5 |
-| `jrt_hit_commit` | 10,301 | +727.0 |
+| `jrt_hit_commit` (commit be7cd23, 82,704 cells) | 10,937 | +748.0 |
 | `jrt_intake` | 7,713 | +686.8 |
 | `jrt_deep_lists` | 5,558 | +688.3 |
-| `jrt_sched` | 742 | +127.5 |
+| `jrt_sched` (commit be7cd23) | 770 | +62.3 |
 | `jrt_box_ctrl` (33,700 cells, 5,559 flip-flops) | 4,424 | +1,181.8 |
 | `jrt_leaf_pick` (41,244 cells, 5,954 flip-flops) | 6,024 with 2 macros | +204.1 |
 | `jrt_leaf_ctrl` (55,860 cells, 9,017 flip-flops) | 8,593 with 4 macros | +441.3 |
@@ -281,7 +281,7 @@ Units built alone (`make synth UNIT=<build>`):
 | `jrt_finish_ctrl` (seven end entries) | 3,377 | +1,170.4 |
 | `jrt_resume_ctrl` | 3,475 | +781.9 |
 | `jrt_inst_ctrl` | 1,229 | +1,465.2 |
-| `jrt_result` (output records reset) | 13,639 with 16 macros | +1,007.9 |
+| `jrt_result` (commit be7cd23, with the record register) | 13,962 with 16 macros | +1,057.0 |
 | `jrt_ray_buffer` (field groups, 475,908 cells, 19 min 37 s) | 73,655 with 42 macros | +1,151.8 |
 
 The node cache built alone has its 16 tag macros beside the 64 data macros
