@@ -619,58 +619,64 @@ reason.
   empty flag beside HIT, and a finish of a ray without a hit becomes a MISS
   without the read. Every scheduler path stays within 281 cycles, and a
   resumed ray waits up to 281 cycles.
-- `make test-top-sweep` was run on the RTL of commit 633ec08, two runs at
-  a time, on seeds 101 to 109 in full and on the first eight tests of seed 110
-  (`stack`, `stack-brief`, `drain`, `resume`, `instances`, `parked`,
-  `instmask` and `deepshare`). The rest of seed 110 and seeds 111 to 130
-  were not run. Of the 306 runs of seeds 101 to 109, 283 pass, and the
-  eight runs of seed 110 pass. Every failure but one is a bound checker's
-  assertion, and the wait checker counted no ready ray over 511 cycles in
-  any run (commit's divide list has its own check, below). `backpressure`
-  passed on all nine seeds, with the rays of contexts 0, 1 and 3 done by
-  cycle 27,712 to 78,509 of the 400,000-cycle stall.
+- `make test-top-sweep` was run on the RTL of commit be7cd23 on seeds 101
+  to 111 in full, one run at a time up to seed 109 and two at a time after
+  it. Seeds 112 to 130 were not run. A seed has 34 runs, the long forms of
+  the 29 top-level tests and of `share`, `saturated`, `isolation-smoke`,
+  `parked` and `instances`, all with `+stated_bounds`. Of the 374 runs,
+  323 pass and 51 fail. Every failure is a bound checker's assertion
+  on the RTL. No run disagreed with the reference model, stopped on the
+  watchdog or timed out, and no bench fault was found, so the testbench is
+  unchanged. `backpressure` passed on every seed, with the rays of
+  contexts 0, 1 and 3 done by cycle 28,845 to 78,778 of the 400,000-cycle
+  stall.
 
-  | Failing check | Class | Failed runs | Example |
+  | Failing check | Class | Failed runs | First case |
   |---|---|---|---|
-  | `deep_row_pause_26` | RTL, the deep rows allow 26 staging pause cycles per wait | `capzero` on every seed, `deepreset` on 102 to 107 and 109 | `deepreset` seed 102, slot 11, 45 pause cycles at cycle 1,807 (161 at most), `make test-top-deep-pause` |
-  | `staging_pause_26` | RTL, a deep head kept out by reserved staging gets a block within 26 cycles | `stack` and `stack-brief` (the same long run) on 104 and 106 | `stack` seed 104, kept out 44 cycles, past 26 from cycle 5,390 (70 cycles on seed 106), `make test-top-staging-pause` |
-  | `commit_list_row_511` | Bound miss listed above (commit's divide list) | `errors` on 104 and 109 | `errors` seed 104, slot 77 waits 532 cycles (723 at most) |
-  | Watchdog | Bench, the test kept the 300 to 400 cycle read latency of its RETRY case for the floods after it (fixed) | `admission` on 108 | Context 1 alone at 224 slots finishes no ray for 20,000 cycles from cycle 16,990, `make test-top-admission-hang` (passes with the fix) |
+  | `commit_list_row_511` | RTL, commit's divide list (the capacity miss above) | `stack` and `stack-brief` (the same long run) on every seed, `errors` on 104, 109 and 110, `drain` on 109 | `stack` seed 101, slot 89 taken from the list after 513 cycles against 511, at cycle 5,101 of the bench |
+  | `deep_row_pause_26` | RTL, one deep wait holds at most 26 staging pause cycles | `capzero` on every seed, `deepreset` on 102 to 105 and 109 to 111, `stack` and `stack-brief` on 102, 103, 104, 106, 109, 110 and 111 | `deepreset` seed 102, slot 59 with 28 pause cycles at cycle 1,569 and 184 at most, `make test-top-deep-pause` |
+  | `box_wait_bound` and the wait checker's final count | RTL, a ready ray issues within 511 cycles | `capzero` on 101, 102, 108, 110 and 111, `deepreset` on 111 | `capzero` seed 101, box slot 8 (a deep ray) waited 516 cycles at cycle 26,311 and 537 at cycle 26,346 |
+  | `instance_step_pause_22` | RTL, the instance step pauses at most 22 cycles | `counters` on 101, 102, 103, 106, 107, 109 and 111 | `counters` seed 101, 23 cycles at cycle 35,092 |
 
-  The deep-row pauses come in tests whose context has slow writes
-  (`deepreset`, 300 to 400 cycles) or a cap of zero (`capzero`), where
-  the context's staged writes wait up to 2,538 cycles to leave (`deepreset`
-  on seed 102). `make test-top-deep-pause` is listed in
-  `dv/known_failing.txt`. `make test-top-staging-pause` failed on commit
-  633ec08 and passes on commit 58bce9f with a staging pause of 24 cycles, so
-  it left the list. From commit 1730c71, where resumed rays came through
-  leaf issue, `staging_pause_26` also failed in `make
-  test-top-stack-deepwait` (the short stack test on seed 110, at cycle
-  5,441). The fault was in the loans of the staging pool. The release of a
-  ray that had spilled paid back a loan, although its block stayed in the
-  pool as a staged spill. Context 0, at its AXI cap, therefore borrowed
-  again at every spilling writeback and held all 40 blocks (2 reserved and
-  38 staged, with 2 loans on record), and the deep heads of contexts 1 and
-  3 waited for its writes. Now only a release without a spill, a write or a
-  drop pays a loan back (commit 295c5b7). On commit f897705 `make
-  test-top-stack-deepwait` passes with a staging pause of at most 20
-  cycles, `make test-top-staging-pause` with 24, and the long stack test on
-  seed 106 (`+test=stack +long +seed=106` on the top-level model) with 22.
-  The 24 cycles of seed 104 are close to the bound and rest on
-  measurement, as before. `make test-top-deep-pause` still fails, now
-  first at slot 59 with 28 pause cycles at cycle 1,569.
+  A case is rerun by narrowing the sweep to it, for example `make
+  test-top-sweep SWEEP_SEEDS=101 SWEEP_TESTS=stack`. The cycles are those
+  that the wait checker prints. `commit_list_row_511` prints no cycle, so
+  its cycles come from a rerun of the same runs on a copy of the bench that
+  advances the simulation time once per cycle, a count that runs 10 cycles
+  ahead of the wait checker's. There the first take past 511 cycles falls
+  at cycle 5,101 of `stack` on seed 101 and at cycle 10,212 of `errors` on
+  seed 104 (slot 27, 520 cycles).
 
-  The watchdog stop was a bench fault. Context 1's flood of 400 rays ran
-  with every read taking 300 to 400 cycles. At its AXI cap of five reads it
-  fetched one new line about every 70 cycles, each a line no earlier read
-  had brought in. In a run with the watchdog limit raised, its first ray
-  finished at cycle 41,408 and 364 had finished when the run was stopped at
-  cycle 206,869, so the rays were slow rather than lost. The 229 rays inside
-  are the 224 slots held (IN_FLIGHT read 224 and FREE_SLOTS 32 in every
-  sample up to cycle 16,939) plus rays whose second beat was taken and whose
-  RETRY had not yet been taken from the result port. The test now returns memory to 2 to 40
-  cycles after its RETRY case, as it already did before its error cases.
-  No other bench fault was found in these runs.
+  The long stack run keeps a finish or an any-hit record on commit's
+  divide list for 527 to 614 cycles with 160 to 182 jobs at most, on every
+  seed. In `errors` the list reaches 699 cycles with 107 jobs on seed 104
+  and 1,203 cycles with 185 jobs on seed 110, and in `drain` on seed 109
+  552 cycles with 97 jobs. In `capzero` the deep-row pauses reach 209
+  cycles, and on five seeds they hold a deep ray past 511 cycles (537,
+  519, 528, 538 and 586 cycles). `deepreset` on seed 111 does the same
+  with 256 pause cycles, and box slots 45, 47, 57 and 59 wait 520 to 572
+  cycles between cycles 3,876 and 3,934. These are the only runs in which
+  the wait checker counted a ready ray over the bound. In both tests the
+  context's staged writes leave slowly or not at all (a cap of zero, or
+  writes of 300 to 400 cycles), and the specification counts its deep head
+  as ready while any of its blocks is only reserved. The largest wait
+  in a passing run is 380 cycles, a held instance record in
+  `instances` on seed 101, against the 418 cycles of `hold_row_418`.
+
+  Against the sweep of commit 633ec08 (seeds 101 to 109 and eight tests of
+  seed 110, 283 of 306 runs passing on seeds 101 to 109), four failures
+  are new. The long stack run now fails `commit_list_row_511` on every
+  seed and `deep_row_pause_26` on seven of eleven, `drain` fails
+  `commit_list_row_511` on seed 109, `counters` fails
+  `instance_step_pause_22` by one cycle on seven seeds, as the full-length
+  counters test does on its own seed (see below), and `capzero` and
+  `deepreset` now hold a ready ray past 511 cycles on five seeds and one.
+  The `staging_pause_26` failures of the stack run on seeds 104 and 106 are gone, with a staging pause of at
+  most 24 cycles on every seed, and `admission` on seed 108 passes with the
+  bench's memory fix. `make test-top-deep-pause` still fails as listed in
+  `dv/known_failing.txt`, first at slot 59 with 28 pause cycles at cycle
+  1,569. The sweep is outside CI, and its failing runs were not added to
+  CI or to `dv/known_failing.txt`.
 - The only cycles without a ready box ray that the ports can show are those
   in which a context has no ray in the block, so those are what `make
   measure-fairness` counts.
