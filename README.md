@@ -25,7 +25,8 @@ FP32 digit-recurrence divider. It is written in Verilog-2005 for one clock at
 
 Release 1.0 has the features below. Every target of the requirements is in
 the table with its figure and the make target that measured it. Some of
-them miss: the wait bound on commit's divide list, the sixteen-context
+them miss: the wait bound on commit's divide list, the wait bound of deep
+rays in the seed sweep's slow-write tests, the sixteen-context
 fairness case on two of four extra seeds, the layout timing of two of
 the four units that must be laid out, and the mutant table, which has one
 known survivor. The known issues give each miss with its reason.
@@ -55,6 +56,7 @@ known survivor. The known issues give each miss with its reason.
 | Fair sharing, sixteen contexts at 1 to 15 and 15 | within 5% | 2.81% on seed 34, 2.83% on seed 234 and 2.56% on seed 434, 5.55% and 5.54% on seeds 134 and 334 (commit be7cd23) | miss on two seeds | `make measure-fairness`, `CASE=4 SEED=131` to `431` |
 | Isolation inside the victim's share | at least 90% | 96.3% to 99.2%, and 100.1% against aggressors that miss on 54% of lookups (commit be7cd23) | pass | `make measure-isolation` |
 | Wait of a ready ray, every scheduler path | at most 511 cycles | at most 299 cycles in every measurement (commit be7cd23) | pass | `make measure-wait`, `make measure-instances`, `make measure-parked` |
+| Wait of a ready ray in the seed sweep (seeds 101 to 111) | at most 511 cycles | deep rays wait 519 to 586 cycles in `capzero` on five seeds and in `deepreset` on one, where the context's staged writes leave slowly or not at all (commit be7cd23) | miss | `make test-top-sweep` |
 | Wait on commit's divide list | at most 511 cycles | 877 cycles with weights 15, 15, 15 and 1, 9 with every hit parked (commit be7cd23) | miss | `make measure-wait`, `make measure-parked` |
 | Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +98.0 ps to every flip-flop (commit 95cd663) | pass, before the wait-order change | `make synth` |
 | Layout of `jrt_div_pool` | no DRC, antenna or negative slack at WC and BC | +80.7 / +62.9 ps WC, +204.9 / +17.1 ps BC, 0 DRC | pass | `make pnr UNIT=jrt_div_pool` |
