@@ -363,6 +363,15 @@ other runs:
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `jrt_div_pool` | 24,896 | 3,346 | 42.0% | +80.7 / +62.9 | +204.9 / +17.1 | 0 at both corners | 0 | 0 | 3 h 40 min | 7.6 GB | `make pnr UNIT=jrt_div_pool` |
 | `jrt_mshr` | 21,034 | 2,698 | 42.4% | +176.4 / +72.1 | +405.4 / +31.0 | 0 at both corners | 0 | 0 | 2 h 14 min | 6.9 GB | `make pnr UNIT=jrt_mshr` |
+| `jrt_box_ctrl` (commit be7cd23) | 38,280 | 4,860 | 44.0% | +9.4 / 0.0 | +292.4 / 0.0 | 0 at both corners | 0 | 0 | 2 h 27 min | 11.3 GB | `make pnr UNIT=jrt_box_ctrl` |
+
+The box control unit meets every target on its first run. Its worst setup
+path at WC runs from the input `s_oldest_age` to the output
+`s_pick_ready` through the unit, within the two port budgets, and its
+worst flip-flop setup slack is +624.5 ps at WC and +1,254.7 ps at BC. The
+hold slack of 0.0 ps at both corners is on the node word, which passes
+from `s_look_data` to `m_pipe_node` as a plain wire with no cell on the
+path.
 
 Its worst flip-flop setup slack at WC is the same +80.7 ps, and at BC it is
 +1,043.5 ps.
@@ -416,8 +425,7 @@ Units without a layout:
 |---|---|---|
 | `jrt_axi_master` | not counted | two runs missed (see above) |
 | `jrt_result` | not counted | two runs missed (see above) |
-| `jrt_box_ctrl` | 33,700 | not run, each run takes two to four hours here |
-| `jrt_leaf_pick` | 41,244 | not run, as above |
+| `jrt_leaf_pick` | 41,244 | not run, each run takes two to four hours here |
 | `jrt_leaf_ctrl` | 55,860 | not run, as above |
 | `jrt_fp_add`, `jrt_fp_mul`, `jrt_box_mul`, `jrt_setup`, `jrt_inst_xform`, `jrt_tri_pipe`, `jrt_hit_commit`, `jrt_intake`, `jrt_deep_lists`, `jrt_sched`, `jrt_regs`, `jrt_finish_ctrl`, `jrt_resume_ctrl`, `jrt_inst_ctrl` | not counted (each under 15,000 um^2 in `make synth`) | not run, as above |
 | `jrt_spill` | 96,433 | over the about 60,000 cells the flow can place in 24 GB |
