@@ -631,8 +631,8 @@ judged.
 Results
 ~~~~~~~
 
-The clean-clone run of ``.ci/run`` on commit eb729f7 ran all 146 rows in
-``make mutants``, with five rows at once on five cores.
+The clean-clone run of ``.ci/run`` on commit 3a2e4af ran all 146 rows in
+``make mutants``, with two rows at once on two cores.
 
 .. list-table::
    :header-rows: 1
@@ -653,19 +653,17 @@ The clean-clone run of ``.ci/run`` on commit eb729f7 ran all 146 rows in
    * - not decided
      - 0
 
-The run took 8,636 CPU seconds and 1,861 s of wall time, the clean runs of
-the 25 tests that the tested rows name included (``test-top`` 396 s, the three short top-level
-tests 301 to 341 s each). On the two-core CI machine that is about 4,300 s,
-and ``.ci/run`` as a whole about an hour and a half, under its 120-minute
-limit and three times the half hour it aims at. The longest rows are the
-ten that name ``top-short-random`` (1,687 s of wall time between them,
-though three of them, M80, M112 and M129, are decided by their proofs) and
-the proofs of M109 (371 s) and M18 (172 s).
-
-That run came before each row's copy and model were deleted after its
-verdict and before the models were split for ``ccache``. Neither change
-alters how a row is judged, but ``make mutants`` has not been run in full
-since, so its time at this head is not known.
+The run took 6,762 CPU seconds and 3,400 s of wall time, the clean runs of
+the 25 tests that the tested rows name included (``test-top`` 510 s, the
+four short top-level tests 36 to 50 s each once ``test-top`` had filled the
+cache). The whole ``.ci/run`` took 5,599 s on two cores, under its
+120-minute limit and about three times the half hour it aims at. The
+longest rows are the proofs of M109 (349 s) and M112 (253 s) and four
+top-level rows, M90, M91, M105 and M132 (319 to 352 s). The other killed
+top-level rows took 36 to 51 s each. The earlier run of commit eb729f7, on
+five cores and before the models were split, took 8,636 CPU seconds. Before
+the split, the first killed top-level rows of a two-core run of commit
+be7cd23 (stopped early) took 118 to 208 s each.
 
 The rows below were decided in this release. Each ran on its own with
 ``scripts/mutants.py run --ids`` on the commit that decided it, and again in

@@ -66,7 +66,7 @@ known survivor. The known issues give each miss with its reason.
 | Line and branch coverage, cover points | 90%, every point hit | lines 1,053 of 1,053 (100.00%), branches 1,421 of 1,422 (99.93%), 38 of 38 cover points (commit eb729f7) | pass | `make coverage` |
 | Proofs | unbounded at their sizes | 4 of 4 (slot ownership, MSHR merging, scheduler wait, and its cover check) | pass | `make formal` |
 | Deliberate test bugs | every row killed, proved equivalent or waived with a reason, at most two waived | 129 killed, 14 proved equivalent, 2 waived, 1 survived (M103, a known issue), 0 not decided of 146 (commit eb729f7) | miss (one survivor) | `make mutants` |
-| CI | passes from a clean clone with an empty HOME | 2,909 s on five cores for commit eb729f7, with lint, elab, xreset, coverage, formal and the whole mutant table passing | pass | `.ci/run` |
+| CI | passes from a clean clone with an empty HOME | 5,599 s on two cores for commit 3a2e4af, with lint, elab, xreset, coverage, formal and the whole mutant table passing | pass, over the half-hour aim | `.ci/run` |
 
 The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, the verification plan `doc/verification.rst`, and the
@@ -109,31 +109,38 @@ figures.
 | `make formal` | Unbounded proofs (k-induction, bitwuzla) of ready-list slot ownership at 8 slots and 4 contexts, of MSHR merging with the drop of unsent reads at 4 MSHRs, and of the scheduler wait at 4 contexts and two side paths with queues of two rays and an escalation age of 4, with a cover check of that harness to 12 cycles (`dv/formal/`) | Full sizes, and the leaf issue order of `jrt_leaf_pick` and the setup order, which have no proof |
 | `make mutants` | Every row of the deliberate test bugs in `dv/mutants.tsv`, each against its named test or an equivalence proof, after each named test has passed once on the unchanged design | Faults on lines outside the drawn rows |
 
-A clean-clone `.ci/run` of commit eb729f7 with an empty HOME passed in
-2,909 s on five cores of the eight-core machine (`taskset -c 0-4`, so
-`make` saw five). Lint and elab passed on 32 builds, `make xreset` passed
-its 426 and 444 checks, and `make coverage` ran the suite with 46 targets
-passing, none failing and 2 known failing (`test-commit-bounds` and
+A clean-clone `.ci/run` of commit 3a2e4af with an empty HOME passed in
+5,599 s on two cores of the eight-core machine (`taskset -c 0,1`, so `make`
+saw two), while other simulations and a layout ran on the other cores.
+Lint and elab passed on 32 builds, `make xreset` passed its 426 and 444
+checks, and `make coverage` ran the suite with 46 targets passing, none
+failing and 2 known failing (`test-commit-bounds` and
 `test-top-deep-pause`), reaching 1,053 of 1,053 lines and 1,421 of 1,422
 branches (99.93%) with 7 exclusions, and hitting all 38 cover points, the
 plan's 23 among them. `make formal` passed 4 of 4 (slot ownership, MSHR
 merging and the scheduler wait unbounded, and the scheduler harness's cover
-check).
+check). Lint, elab and xreset took about 7 minutes, coverage about 25,
+formal about 7 and the mutant table 57. That is under the 120-minute limit
+of the CI machine but about three times the half hour that CI aims at. The
+commits after 3a2e4af change only the documents.
 
 `make mutants` runs all 146 rows of `dv/mutants.tsv` in CI and prints the
 count of each outcome. In that run it found 129 killed, 14 proved
 equivalent, 2 waived (M75 and M118), M103 surviving as listed in
-`dv/mutants_known.txt`, and no row undecided, in 8,636 CPU seconds and
-1,861 s of wall time with five rows at once. Each named test first runs once
-on the unchanged design, the models compile through ccache so that a row
-recompiles only what its fault changes, and the top-level tests, which take
-longest, go first. Any survivor not listed as known, any row not decided and
-a third waiver fail the target. Rows M150 to M152 bring back the faults of
-M12, M21 and M30, which had left the table when their lines were reworded
-(see `doc/verification.rst`). On the two-core CI machine the table needs
-about 4,300 s from its CPU seconds, so `.ci/run` takes about an hour and a
-half there. That is under the 120-minute limit but three times the half
-hour that CI aims at.
+`dv/mutants_known.txt`, and no row undecided, in 6,762 CPU seconds and
+3,400 s of wall time with two rows at once. Each named test first runs once
+on the unchanged design, and the top-level tests, which take longest, go
+first. The models compile through ccache and through
+`scripts/verilator-mutant`, which has Verilator split each model finely
+and compile every file on its own, so that a row recompiles only the one
+or two files its fault changes. Most killed top-level rows now take 36 to 51 s
+against 118 to 208 s before. M90, M91, M105 and M132 took 319 to 352 s,
+and their time was not broken down into compile and simulation. Each row's copy and model
+are deleted once it is judged, and its logs are kept. Any survivor not
+listed as known, any row not decided and a third waiver fail the target.
+Rows M150 to M152 bring back the faults of M12, M21 and M30, which had
+left the table when their lines were reworded (see
+`doc/verification.rst`).
 
 On the RTL of commit 8a948b1, `make formal PROOF_JOBS=2` passed 4 of 4 in
 561 s of wall time at a load average near 20 (slot 389 s, MSHR 132 s,
