@@ -486,6 +486,12 @@ sixteen-context fairness case on seed 434, which now passes.
 Each line names the missing piece, failing test or missed target and the
 reason.
 
+- `.ci/run` takes about 93 minutes on two cores (5,599 s for commit
+  3a2e4af, with other runs on the machine's other cores), against the half
+  hour that CI aims at. The whole mutant table takes 57 minutes of it and
+  `make coverage` about 25. The table runs in full because every row must
+  be decided in CI.
+
 - With sixteen contexts (weights 1 to 15 and 15), the weight-1 context's
   second box ray and its setup ray wait past their escalation ages at their
   share (270 and 810 cycles), so escalation fires in normal operation at the
