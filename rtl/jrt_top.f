@@ -22,6 +22,7 @@ rtl/jrt_div_engine.v
 rtl/jrt_div_pool.v
 rtl/jrt_ctx_table.v
 rtl/jrt_regs.v
+rtl/jrt_counters.v
 rtl/jrt_intake_limit.v
 rtl/jrt_intake_pick.v
 rtl/jrt_intake_port.v

@@ -102,8 +102,6 @@ module jrt_top (
   localparam [STATUS_W-1:0] ST_BVH_ERROR = `JRT_ST_BVH_ERROR;
   localparam [STATUS_W-1:0] ST_ABORTED = `JRT_ST_ABORTED;
 
-  integer i;
-
   // Register file and contexts
   wire [NUM_CTX*`JRT_CST_W-1:0] ctx_state;
   wire [NUM_CTX*`JRT_WEIGHT_W-1:0] ctx_weight;
@@ -134,49 +132,13 @@ module jrt_top (
   wire [NUM_CTX-1:0] rays_done;
   wire [NUM_CTX-1:0] cnt_box;
   wire [NUM_CTX-1:0] cnt_leaf;
-  reg [2*NUM_CTX-1:0] cnt_esc;
-  reg [NUM_CTX-1:0] cnt_miss;
-  reg [NUM_CTX-1:0] cnt_spill;
-  reg [NUM_CTX-1:0] cnt_fill;
-  reg [3*NUM_CTX-1:0] cnt_anyhit;
+  wire [2*NUM_CTX-1:0] cnt_esc;
+  wire [NUM_CTX-1:0] cnt_miss;
+  wire [NUM_CTX-1:0] cnt_spill;
+  wire [NUM_CTX-1:0] cnt_fill;
+  wire [3*NUM_CTX-1:0] cnt_anyhit;
   wire [NUM_CTX*`JRT_CAP_W-1:0] mshrs_held;
   wire [NUM_CTX*`JRT_CAP_W-1:0] axi_outstanding;
-
-  // Counter events, taken at the AXI and result port handshakes. Each
-  // handshake's context is decoded once and ANYHIT records are counted as a
-  // popcount of per-port match bits, because the ready inputs arrive late and
-  // feed the counter adders in the same cycle.
-  localparam NUM_PORTS = `JRT_NUM_PORTS;
-
-  wire ar_take = m_axi_arvalid && m_axi_arready;
-  wire aw_take = m_axi_awvalid && m_axi_awready;
-  wire ar_mshr = m_axi_arid < `JRT_NUM_MSHR;
-  reg [NUM_CTX-1:0] ar_ctx;
-  reg [NUM_CTX-1:0] aw_ctx;
-  reg [NUM_PORTS-1:0] res_anyhit;
-  reg [NUM_PORTS*NUM_CTX-1:0] res_match;
-  integer port;
-
-  always @(*) begin
-    for (port = 0; port < NUM_PORTS; port = port + 1) begin
-      res_anyhit[port] = m_res_valid[port] && !m_res_last[port] &&
-                         m_res_data[`JRT_RES_W*port+32+:4] == `JRT_ST_ANYHIT;
-      for (i = 0; i < NUM_CTX; i = i + 1) begin
-        res_match[NUM_CTX*port+i] = res_anyhit[port] &&
-            m_res_data[`JRT_RES_W*port+36+:`JRT_CTX_W] == i[`JRT_CTX_W-1:0] && m_res_ready[port];
-      end
-    end
-
-    for (i = 0; i < NUM_CTX; i = i + 1) begin
-      ar_ctx[i] = m_axi_aruser == i[`JRT_CTX_W-1:0];
-      aw_ctx[i] = m_axi_awuser == i[`JRT_CTX_W-1:0];
-      cnt_miss[i] = ar_take && ar_mshr && ar_ctx[i];
-      cnt_fill[i] = ar_take && !ar_mshr && ar_ctx[i];
-      cnt_spill[i] = aw_take && aw_ctx[i];
-      cnt_anyhit[3*i+:3] = ({2'd0, res_match[i]} + {2'd0, res_match[NUM_CTX+i]}) +
-                           ({2'd0, res_match[2*NUM_CTX+i]} + {2'd0, res_match[3*NUM_CTX+i]});
-    end
-  end
 
   jrt_regs u_regs (
       .clk            (clk),
@@ -1408,16 +1370,33 @@ module jrt_top (
       .m_oldest_age    (leaf_oldest_age)
   );
 
-  // Escalations of the three schedulers per context
-  always @(*) begin
-    for (i = 0; i < NUM_CTX; i = i + 1) begin
-      cnt_esc[2*i+:2] =
-          {1'b0, setup_pick_valid && setup_pick_ready && setup_pick_esc &&
-                 setup_pick_ctx == i[CTX_W-1:0]} +
-          {1'b0, box_esc_valid && box_esc_ctx == i[CTX_W-1:0]} +
-          {1'b0, leaf_esc_valid && leaf_esc_ctx == i[CTX_W-1:0]};
-    end
-  end
+  // Counter events
+  jrt_counters u_counters (
+      .s_ar_valid        (m_axi_arvalid),
+      .s_ar_ready        (m_axi_arready),
+      .s_ar_id           (m_axi_arid),
+      .s_ar_user         (m_axi_aruser),
+      .s_aw_valid        (m_axi_awvalid),
+      .s_aw_ready        (m_axi_awready),
+      .s_aw_user         (m_axi_awuser),
+      .s_res_valid       (m_res_valid),
+      .s_res_ready       (m_res_ready),
+      .s_res_last        (m_res_last),
+      .s_res_data        (m_res_data),
+      .s_setup_pick_valid(setup_pick_valid),
+      .s_setup_pick_ready(setup_pick_ready),
+      .s_setup_pick_esc  (setup_pick_esc),
+      .s_setup_pick_ctx  (setup_pick_ctx),
+      .s_box_esc_valid   (box_esc_valid),
+      .s_box_esc_ctx     (box_esc_ctx),
+      .s_leaf_esc_valid  (leaf_esc_valid),
+      .s_leaf_esc_ctx    (leaf_esc_ctx),
+      .m_cnt_miss        (cnt_miss),
+      .m_cnt_fill        (cnt_fill),
+      .m_cnt_spill       (cnt_spill),
+      .m_cnt_anyhit      (cnt_anyhit),
+      .m_cnt_esc         (cnt_esc)
+  );
 
   // Node cache and AXI master
   wire box_look_valid;

@@ -128,11 +128,14 @@ cycle (``cnt_rays_done``, ``cnt_box``, ``cnt_leaf``, ``cnt_miss``,
 update returns the old value. An increment in the cycle the context leaves
 RESETTING is lost, because the clear wins.
 
-The top level forms the new increments from its own ports. ``cnt_miss`` and
-``cnt_fill`` come from the AR handshake, split by ARID (MSHR reads below 32,
-stack fills from 32), ``cnt_spill`` from the AW handshake, each for the
-context on AxUSER. ``cnt_anyhit`` counts the beat-0 handshakes of ANYHIT
-results on the four result ports by the context field of the result.
+The increments that come from the block's own ports are formed by
+``jrt_counters``, a combinational unit next to the register block in
+``jrt_top``. ``cnt_miss`` and ``cnt_fill`` come from the AR handshake, split
+by ARID (MSHR reads below 32, stack fills from 32), and ``cnt_spill`` from the
+AW handshake, each for the context on AxUSER. ``cnt_anyhit`` counts the beat-0
+handshakes of ANYHIT results on the four result ports by the context field of
+the result. ``cnt_esc`` adds the setup scheduler's escalated picks to the
+escalations reported by box and leaf issue.
 
 The ready inputs of these ports arrive 1.2 ns into the cycle, so the
 increments and the counter adders are built for a short path. Each port's

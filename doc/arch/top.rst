@@ -346,6 +346,36 @@ take turns with the leaf scheduler, and escalation goes to the oldest head of
 the three. The specification's wait budget lists how long each of these
 pauses can be.
 
+Counter events
+^^^^^^^^^^^^^^
+
+The per-context counters in the register block count events that only the
+top level sees: AR and AW handshakes, ANYHIT first beats taken on the result
+ports, and scheduler escalations. ``jrt_counters`` turns these into the
+``cnt_miss``, ``cnt_fill``, ``cnt_spill``, ``cnt_anyhit`` and ``cnt_esc``
+increments of ``jrt_regs`` in the same cycle. It has no registers, because
+the counters must count a handshake in the cycle it happens (the register
+block's documentation gives the timing). The unit reads the status and
+context fields of each port's result beat by their names in
+``jrt_defs.vh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Increment
+     - Event
+   * - ``cnt_miss``, ``cnt_fill``
+     - AR handshake with ARID below 32 (a line read) or from 32 (a stack
+       fill), for the context on ARUSER
+   * - ``cnt_spill``
+     - AW handshake, for the context on AWUSER
+   * - ``cnt_anyhit``
+     - First beats with status ANYHIT taken on the four result ports, 0 to 4
+       per context
+   * - ``cnt_esc``
+     - Escalated setup picks taken, and box and leaf issue escalations, 0 to
+       3 per context
+
 Checkers
 ^^^^^^^^
 
@@ -355,7 +385,10 @@ one place in every cycle (a queue, list, register, pipeline, job entry or
 tracker), that every placed or picked slot is held, and that a slot is
 released only from the result unit. ``doc/verification.rst`` lists the places.
 ``jrt_slot_queue_chk`` asserts that a slot joins a queue only when it is not
-already there.
+already there. ``jrt_counters_chk`` is bound to ``jrt_top``, because
+``jrt_counters`` has no clock, and asserts that every AR and AW handshake
+lands in exactly one context's counter and that the ANYHIT and escalation
+increments add up to the events of the cycle.
 
 Verification
 ^^^^^^^^^^^^
