@@ -88,6 +88,9 @@
 `define JRT_RF_CULL_NONOPQ   6
 
 // Request beat 0
+`define JRT_VEC_W            96
+`define JRT_REQ0_ORG         95:0
+`define JRT_REQ0_DIR         191:96
 `define JRT_REQ0_ORG_X       31:0
 `define JRT_REQ0_ORG_Y       63:32
 `define JRT_REQ0_ORG_Z       95:64
@@ -174,6 +177,7 @@
 `define JRT_INST_ID          479:448
 `define JRT_INST_MASK        487:480
 `define JRT_INST_FLAGS       495:488
+`define JRT_IFLAG_W          8
 `define JRT_IF_FORCE_OPAQUE  0
 `define JRT_IF_FORCE_NONOPQ  1
 `define JRT_IF_NO_CULL       2
@@ -227,6 +231,28 @@
 `define JRT_CTL_LEAF_INDEX   97:95
 `define JRT_CTL_BLAS         139:98
 `define JRT_CTL_SEQ          147:140
+
+// Box ray record (WBOX, OBOX)
+`define JRT_WBOX_ORG         95:0
+`define JRT_WBOX_INV         191:96
+`define JRT_WBOX_TMIN        223:192
+
+// Triangle ray record (WTRI, OTRI)
+`define JRT_WTRI_ORG         95:0
+`define JRT_WTRI_SHEAR       191:96
+`define JRT_WTRI_AXES        197:192
+`define JRT_WTRI_INST_FLAGS  205:198
+`define JRT_WTRI_INST_ID     237:206
+
+// Best hit and candidate record (HIT, CAND)
+`define JRT_HIT_T            31:0
+`define JRT_HIT_DET          63:32
+`define JRT_HIT_U            95:64
+`define JRT_HIT_V            127:96
+`define JRT_HIT_PRIM         159:128
+`define JRT_HIT_INST         191:160
+`define JRT_HIT_FRONT        192
+`define JRT_HIT_EMPTY        193
 
 // Commit's next step for a ray
 `define JRT_STEP_W           2
