@@ -78,9 +78,19 @@ module jrt_inst_ctrl #(
 
   localparam SLOT_W = `JRT_SLOT_W;
   localparam LINE_W = `JRT_LINE_W;
+  localparam FP_W = `JRT_FP_W;
+  localparam VEC_W = `JRT_VEC_W;
   localparam OBJ_DEPTH = 4;
-  localparam OBJ_W = SLOT_W + 96 + 96 + 32 + 32 + 8;
   localparam CREDIT_W = 3;
+
+  // Transform tag and object queue entry
+  localparam TAG_TMIN = SLOT_W;
+  localparam OBJ_ORG = SLOT_W;
+  localparam OBJ_DIR = OBJ_ORG + VEC_W;
+  localparam OBJ_TMIN = OBJ_DIR + VEC_W;
+  localparam OBJ_INST_ID = OBJ_TMIN + FP_W;
+  localparam OBJ_INST_FLAGS = OBJ_INST_ID + `JRT_ID32_W;
+  localparam OBJ_W = OBJ_INST_FLAGS + `JRT_IFLAG_W;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_READ = 2'd1;
@@ -136,8 +146,8 @@ module jrt_inst_ctrl #(
       line_reg <= s_inst_line;
     end
     if (state_reg == ST_DATA && s_req_valid) begin
-      org_reg  <= s_req_data[95:0];
-      dir_reg  <= s_req_data[191:96];
+      org_reg  <= s_req_data[`JRT_REQ0_ORG];
+      dir_reg  <= s_req_data[`JRT_REQ0_DIR];
       tmin_reg <= s_req_data[`JRT_REQ0_TMIN];
     end
   end
@@ -197,7 +207,7 @@ module jrt_inst_ctrl #(
       .rst_n  (rst_n),
       .s_valid(x_enter),
       .s_ready(),
-      .s_data ({s_xf_inst_flags, s_xf_inst_id, s_xf_tag[SLOT_W+:32], s_xf_dir, s_xf_org, x_slot}),
+      .s_data ({s_xf_inst_flags, s_xf_inst_id, s_xf_tag[TAG_TMIN+:FP_W], s_xf_dir, s_xf_org, x_slot}),
       .m_valid(m_obj_valid),
       .m_ready(m_obj_ready),
       .m_data (obj_head),
@@ -206,10 +216,10 @@ module jrt_inst_ctrl #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign m_obj_slot       = obj_head[SLOT_W-1:0];
-  assign m_obj_org        = obj_head[SLOT_W+:96];
-  assign m_obj_dir        = obj_head[SLOT_W+96+:96];
-  assign m_obj_tmin       = obj_head[SLOT_W+192+:32];
-  assign m_obj_inst_id    = obj_head[SLOT_W+224+:32];
-  assign m_obj_inst_flags = obj_head[SLOT_W+256+:8];
+  assign m_obj_org        = obj_head[OBJ_ORG+:VEC_W];
+  assign m_obj_dir        = obj_head[OBJ_DIR+:VEC_W];
+  assign m_obj_tmin       = obj_head[OBJ_TMIN+:FP_W];
+  assign m_obj_inst_id    = obj_head[OBJ_INST_ID+:`JRT_ID32_W];
+  assign m_obj_inst_flags = obj_head[OBJ_INST_FLAGS+:`JRT_IFLAG_W];
 
 endmodule
