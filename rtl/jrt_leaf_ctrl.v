@@ -208,18 +208,30 @@ module jrt_leaf_ctrl #(
   localparam OFFSET_W = `JRT_OFFSET_W;
   localparam LINE_W = `JRT_LINE_W;
   localparam FLAGS_W = `JRT_RFLAG_W;
+  localparam MASK_W = 8;
+  localparam FP_W = `JRT_FP_W;
 
   localparam [1:0] OUT_HIT = 2'd0;
   localparam [1:0] OUT_RETRY = 2'd3;
 
   localparam [6:0] FIELDS_LEAF = 7'b0010000;
 
-  // Line stage entry: line, slot, context, space, instance, last, improved, flags, mask.
-  // Room taken at an issue comes back 11 cycles later, in the cycle after the
-  // line leaves the stage, so 11 credits keep leaf issue going in every cycle.
-  // Commit takes a line in every cycle, so one register holds the lines.
+  // Issue side fields, carried through the lookup
+  localparam SIDE_SPACE = SLOT_W;
+  localparam SIDE_INST = SLOT_W + 1;
+  localparam SIDE_LAST = SLOT_W + 2;
+  localparam SIDE_IMPROVED = SLOT_W + 3;
+  localparam SIDE_FLAGS = SLOT_W + 4;
+  localparam SIDE_MASK = SIDE_FLAGS + FLAGS_W;
+  localparam SIDE_W = SIDE_MASK + MASK_W;
+
+  // Line stage entry: the side fields, context and line. Room taken at an
+  // issue comes back 11 cycles later, in the cycle after the line leaves the
+  // stage, so 11 credits keep leaf issue going in every cycle. Commit takes a
+  // line in every cycle, so one register holds the lines.
   localparam ROOM_CREDITS = CACHE_LATENCY + 5;
-  localparam QUEUE_W = LINE_W + SLOT_W + CTX_W + 4 + FLAGS_W + 8;
+  localparam QUEUE_LINE = SIDE_W + CTX_W;
+  localparam QUEUE_W = QUEUE_LINE + LINE_W;
   localparam CREDIT_W = 4;
   localparam INST_DEPTH = 2;
   localparam INST_CREDIT_W = 2;
@@ -373,7 +385,7 @@ module jrt_leaf_ctrl #(
   reg b_last_reg;
   reg b_improved_reg;
   reg [FLAGS_W-1:0] b_flags_reg;
-  reg [7:0] b_mask_reg;
+  reg [MASK_W-1:0] b_mask_reg;
   reg [OFFSET_W-1:0] b_record_reg;
   reg [ADDR_W-1:0] b_base_reg;
   reg [AGE_W-1:0] b_age_reg;
@@ -411,7 +423,7 @@ module jrt_leaf_ctrl #(
   reg c_reissue_reg;
   reg c_resume_reg;
   reg c_owned_reg;
-  reg [SLOT_W+FLAGS_W+8+4-1:0] c_side_reg;
+  reg [SIDE_W-1:0] c_side_reg;
   reg [AGE_W-1:0] c_age_reg;
 
   always @(posedge clk) begin
@@ -458,8 +470,6 @@ module jrt_leaf_ctrl #(
   assign m_esc_ctx = b_ctx_reg;
 
   // Lookup delay line
-  localparam SIDE_W = SLOT_W + FLAGS_W + 8 + 4;
-
   reg [CACHE_LATENCY:1] d_owned_reg;
   reg [CACHE_LATENCY:1] d_resume_reg;
   reg [SIDE_W-1:0] d_side_reg[1:CACHE_LATENCY];
@@ -494,7 +504,7 @@ module jrt_leaf_ctrl #(
   wire r_stopped = r_state != `JRT_CST_RUNNING && r_state != `JRT_CST_DRAINING;
   wire r_hit = s_look_valid && s_look_outcome == OUT_HIT;
   wire r_retry = s_look_valid && s_look_outcome == OUT_RETRY;
-  wire r_inst = r_side[SLOT_W+1];
+  wire r_inst = r_side[SIDE_INST];
   wire r_held = d_held_reg[CACHE_LATENCY];
   wire r_owned = d_owned_reg[CACHE_LATENCY];
   wire r_resume = d_resume_reg[CACHE_LATENCY];
@@ -542,11 +552,11 @@ module jrt_leaf_ctrl #(
   wire [QUEUE_W-1:0] queue_head = queue_head_reg;
 
   wire [SLOT_W-1:0] q_slot = queue_head[SLOT_W-1:0];
-  wire q_space = queue_head[SLOT_W];
-  wire q_last = queue_head[SLOT_W+2];
-  wire q_improved = queue_head[SLOT_W+3];
-  wire [FLAGS_W-1:0] q_flags = queue_head[SLOT_W+4+:FLAGS_W];
-  wire [LINE_W-1:0] q_line = queue_head[QUEUE_W-1-:LINE_W];
+  wire q_space = queue_head[SIDE_SPACE];
+  wire q_last = queue_head[SIDE_LAST];
+  wire q_improved = queue_head[SIDE_IMPROVED];
+  wire [FLAGS_W-1:0] q_flags = queue_head[SIDE_FLAGS+:FLAGS_W];
+  wire [LINE_W-1:0] q_line = queue_head[QUEUE_LINE+:LINE_W];
 
   wire tri_take = queue_valid;
 
@@ -583,8 +593,8 @@ module jrt_leaf_ctrl #(
 
   assign m_inst_valid    = inst_valid;
   assign m_inst_slot     = inst_head[SLOT_W-1:0];
-  assign m_inst_mask     = inst_head[SLOT_W+4+FLAGS_W+:8];
-  assign m_inst_line     = inst_head[QUEUE_W-1-:LINE_W];
+  assign m_inst_mask     = inst_head[SIDE_MASK+:MASK_W];
+  assign m_inst_line     = inst_head[QUEUE_LINE+:LINE_W];
 
   // T0: triangle record and tmin reads
   assign m_tri_rd_valid  = tri_take;
@@ -631,18 +641,25 @@ module jrt_leaf_ctrl #(
     t1_line_reg     <= q_line;
   end
 
-  // T1: into the tri pipe
-  wire [31:0] t1_inst_id = s_tri_rd_data[237:206];
+  // T1: into the tri pipe, with the fields that commit needs in the tag
+  localparam TAG_LAST = SLOT_W;
+  localparam TAG_IMPROVED = SLOT_W + 1;
+  localparam TAG_TMIN = SLOT_W + 2;
+  localparam TAG_INST = TAG_TMIN + FP_W;
+  localparam TAG_FLAGS = TAG_INST + `JRT_ID32_W;
+  localparam TAG_RESUME = TAG_FLAGS + FLAGS_W;
+
+  wire [`JRT_ID32_W-1:0] t1_inst_id = s_tri_rd_data[`JRT_WTRI_INST_ID];
 
   assign m_pipe_valid = t1_valid_reg;
   assign m_pipe_tag = {
     t1_resume_reg, t1_flags_reg, t1_inst_id, tmin_rdata, t1_improved_reg, t1_last_reg, t1_slot_reg
   };
   assign m_pipe_tri = t1_line_reg;
-  assign m_pipe_org = s_tri_rd_data[95:0];
-  assign m_pipe_shear = s_tri_rd_data[191:96];
-  assign m_pipe_axes = s_tri_rd_data[197:192];
-  assign m_pipe_inst_flags = s_tri_rd_data[205:198];
+  assign m_pipe_org = s_tri_rd_data[`JRT_WTRI_ORG];
+  assign m_pipe_shear = s_tri_rd_data[`JRT_WTRI_SHEAR];
+  assign m_pipe_axes = s_tri_rd_data[`JRT_WTRI_AXES];
+  assign m_pipe_inst_flags = s_tri_rd_data[`JRT_WTRI_INST_FLAGS];
   assign m_pipe_ray_flags = t1_flags_reg;
 
   // Slot delay beside the pipe for the HIT read
@@ -671,12 +688,12 @@ module jrt_leaf_ctrl #(
 
   assign m_tri_valid      = s_res_valid;
   assign m_tri_slot       = e_slot;
-  assign m_tri_last       = s_res_tag[SLOT_W];
-  assign m_tri_improved   = s_res_tag[SLOT_W+1];
-  assign m_tri_tmin       = s_res_tag[SLOT_W+2+:32];
-  assign m_tri_inst       = s_res_tag[SLOT_W+34+:32];
-  assign m_tri_flags      = s_res_tag[SLOT_W+66+:FLAGS_W];
-  assign m_tri_resume     = s_res_tag[SLOT_W+66+FLAGS_W];
+  assign m_tri_last       = s_res_tag[TAG_LAST];
+  assign m_tri_improved   = s_res_tag[TAG_IMPROVED];
+  assign m_tri_tmin       = s_res_tag[TAG_TMIN+:FP_W];
+  assign m_tri_inst       = s_res_tag[TAG_INST+:`JRT_ID32_W];
+  assign m_tri_flags      = s_res_tag[TAG_FLAGS+:FLAGS_W];
+  assign m_tri_resume     = s_res_tag[TAG_RESUME];
   assign m_tri_candidate  = s_res_candidate && !m_tri_resume;
   assign m_tri_t          = s_res_t;
   assign m_tri_det        = s_res_det;
@@ -685,12 +702,12 @@ module jrt_leaf_ctrl #(
   assign m_tri_prim       = s_res_prim;
   assign m_tri_front      = s_res_front;
   assign m_tri_opaque     = s_res_opaque;
-  assign m_tri_best_t     = s_hit_rd_data[31:0];
-  assign m_tri_best_det   = s_hit_rd_data[63:32];
-  assign m_tri_best_prim  = s_hit_rd_data[159:128];
-  assign m_tri_best_inst  = s_hit_rd_data[191:160];
-  assign m_tri_best_empty = s_hit_rd_data[193];
-  assign m_tri_tmax       = s_hit_rd_data[31:0];
+  assign m_tri_best_t     = s_hit_rd_data[`JRT_HIT_T];
+  assign m_tri_best_det   = s_hit_rd_data[`JRT_HIT_DET];
+  assign m_tri_best_prim  = s_hit_rd_data[`JRT_HIT_PRIM];
+  assign m_tri_best_inst  = s_hit_rd_data[`JRT_HIT_INST];
+  assign m_tri_best_empty = s_hit_rd_data[`JRT_HIT_EMPTY];
+  assign m_tri_tmax       = s_hit_rd_data[`JRT_HIT_T];
   assign m_tri_cull       = s_cull;
 
   // Commit steps: the next triangle goes straight back to the leaf list
