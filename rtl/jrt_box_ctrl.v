@@ -431,9 +431,9 @@ module jrt_box_ctrl #(
   assign m_pipe_valid  = r_hit && !r_stopped && !r_held;
   assign m_pipe_tag    = {r_reserved, r_ctx, r_slot};
   assign m_pipe_node   = s_look_data;
-  assign m_pipe_org    = s_rec_data[95:0];
-  assign m_pipe_inv    = s_rec_data[191:96];
-  assign m_pipe_tmin   = s_rec_data[223:192];
+  assign m_pipe_org    = s_rec_data[`JRT_WBOX_ORG];
+  assign m_pipe_inv    = s_rec_data[`JRT_WBOX_INV];
+  assign m_pipe_tmin   = s_rec_data[`JRT_WBOX_TMIN];
   assign m_pipe_tcull  = cull_reg;
   assign m_pipe_object = r_space;
 
