@@ -100,9 +100,17 @@ module jrt_setup_ctrl #(
 );
 
   localparam SLOT_W = `JRT_SLOT_W;
+  localparam REC_W = `JRT_REQ_W;
+  localparam FP_W = `JRT_FP_W;
   localparam WORLD_DEPTH = 4;
-  localparam WORLD_W = SLOT_W + 192 + 64;
+  localparam WORLD_W = SLOT_W + REC_W;
   localparam CREDIT_W = 3;
+
+  // Setup tag: instance flags, instance ID or tmax, tmin, slot, object space
+  localparam TAG_SECOND = `JRT_IFLAG_W;
+  localparam TAG_TMIN = TAG_SECOND + FP_W;
+  localparam TAG_SLOT = TAG_TMIN + FP_W;
+  localparam TAG_OBJECT = TAG_SLOT + SLOT_W;
 
   // World queue room, taken at the pick and returned as the ray enters setup.
   // An escalated object-space head holds the pick back.
@@ -173,7 +181,7 @@ module jrt_setup_ctrl #(
       .rst_n  (rst_n),
       .s_valid(s_req_valid),
       .s_ready(),
-      .s_data ({s_req_data[255:0], read_slot_reg}),
+      .s_data ({s_req_data, read_slot_reg}),
       .m_valid(world_valid),
       .m_ready(world_ready),
       .m_data (world_head),
@@ -185,10 +193,11 @@ module jrt_setup_ctrl #(
   assign m_world_valid = credit_back;
 
   wire [SLOT_W-1:0] world_slot = world_head[SLOT_W-1:0];
-  wire [95:0] world_org = world_head[SLOT_W+:96];
-  wire [95:0] world_dir = world_head[SLOT_W+96+:96];
-  wire [31:0] world_tmin = world_head[SLOT_W+192+:32];
-  wire [31:0] world_tmax = world_head[SLOT_W+224+:32];
+  wire [REC_W-1:0] world_beat = world_head[SLOT_W+:REC_W];
+  wire [`JRT_VEC_W-1:0] world_org = world_beat[`JRT_REQ0_ORG];
+  wire [`JRT_VEC_W-1:0] world_dir = world_beat[`JRT_REQ0_DIR];
+  wire [FP_W-1:0] world_tmin = world_beat[`JRT_REQ0_TMIN];
+  wire [FP_W-1:0] world_tmax = world_beat[`JRT_REQ0_TMAX];
 
   // Ages of the object-space queue entries, which enter with the instance
   // step's mark and leave in order
@@ -255,15 +264,40 @@ module jrt_setup_ctrl #(
                                   {1'b0, world_slot, world_tmin, world_tmax, 8'h00};
 
   // Writeback
-  wire [SLOT_W-1:0] w_slot = s_setup_tag[SETUP_TAG_W-2-:SLOT_W];
-  wire w_object = s_setup_tag[SETUP_TAG_W-1];
-  wire [31:0] w_tmin = s_setup_tag[40+:32];
-  wire [31:0] w_second = s_setup_tag[8+:32];
-  wire [7:0] w_inst_flags = w_object ? s_setup_tag[7:0] : 8'h00;
+  wire [SLOT_W-1:0] w_slot = s_setup_tag[TAG_SLOT+:SLOT_W];
+  wire w_object = s_setup_tag[TAG_OBJECT];
+  wire [31:0] w_tmin = s_setup_tag[TAG_TMIN+:FP_W];
+  wire [31:0] w_second = s_setup_tag[TAG_SECOND+:FP_W];
+  wire [7:0] w_inst_flags = w_object ? s_setup_tag[`JRT_IFLAG_W-1:0] : 8'h00;
   wire [31:0] w_inst_id = w_object ? w_second : 32'hffffffff;
   wire [31:0] w_tmax = w_second;
 
   wire w_room = w_object || m_hit_init_ready;
+
+  // Records, spare bits zero
+  reg [REC_W-1:0] box_record;
+  reg [REC_W-1:0] tri_record;
+  reg [REC_W-1:0] hit_record;
+
+  always @(*) begin
+    box_record = {REC_W{1'b0}};
+    box_record[`JRT_WBOX_ORG] = s_setup_org;
+    box_record[`JRT_WBOX_INV] = s_setup_inv;
+    box_record[`JRT_WBOX_TMIN] = w_tmin;
+
+    tri_record = {REC_W{1'b0}};
+    tri_record[`JRT_WTRI_ORG] = s_setup_org;
+    tri_record[`JRT_WTRI_SHEAR] = s_setup_shear;
+    tri_record[`JRT_WTRI_AXES] = s_setup_axes;
+    tri_record[`JRT_WTRI_INST_FLAGS] = w_inst_flags;
+    tri_record[`JRT_WTRI_INST_ID] = w_inst_id;
+
+    hit_record = {REC_W{1'b0}};
+    hit_record[`JRT_HIT_T] = w_tmax;
+    hit_record[`JRT_HIT_DET] = `JRT_FP_ONE;
+    hit_record[`JRT_HIT_INST] = 32'hffffffff;
+    hit_record[`JRT_HIT_EMPTY] = 1'b1;
+  end
   wire w_take = s_setup_valid && w_room && m_enq_ready;
 
   assign s_setup_ready = w_room && m_enq_ready;
@@ -271,18 +305,16 @@ module jrt_setup_ctrl #(
   assign m_box_wr_valid = w_take;
   assign m_box_wr_object = w_object;
   assign m_box_wr_slot = w_slot;
-  assign m_box_wr_data = {32'h0, w_tmin, s_setup_inv, s_setup_org};
+  assign m_box_wr_data = box_record;
   assign m_tri_wr_valid = w_take;
   assign m_tri_wr_object = w_object;
   assign m_tri_wr_slot = w_slot;
-  assign m_tri_wr_data = {18'h0, w_inst_id, w_inst_flags, s_setup_axes, s_setup_shear, s_setup_org};
+  assign m_tri_wr_data = tri_record;
 
   // Empty best hit: T = tmax over det = 1.0, so commit's reference is tmax
   assign m_hit_init_valid = s_setup_valid && !w_object && m_enq_ready;
   assign m_hit_init_slot = w_slot;
-  assign m_hit_init_data = {
-    62'h0, 1'b1, 1'b0, 32'hffffffff, 32'h0, 32'h0, 32'h0, `JRT_FP_ONE, w_tmax
-  };
+  assign m_hit_init_data = hit_record;
   assign m_cull_init_valid = w_take && !w_object;
   assign m_cull_init_slot = w_slot;
   assign m_cull_init_data = w_tmax;
