@@ -50,7 +50,13 @@ module jrt_hit_cmp #(
 );
 
   localparam LATENCY = 4;
-  localparam ITEM_W = 6 * 32 + 3 + PASS_W;
+
+  // Passthrough item: the HIT record up to the instance ID, then the flags and pass bits
+  localparam ITEM_OPAQUE = `JRT_HIT_FRONT;
+  localparam ITEM_FRONT = ITEM_OPAQUE + 1;
+  localparam ITEM_CANDIDATE = ITEM_FRONT + 1;
+  localparam ITEM_PASS = ITEM_CANDIDATE + 1;
+  localparam ITEM_W = ITEM_PASS + PASS_W;
 
   // Reference distance
   wire [31:0] ref_num = s_best_empty ? s_tmax : s_best_t;
@@ -143,21 +149,21 @@ module jrt_hit_cmp #(
   // Record order of HIT and CAND: T, det, U, V, primitive, instance, front
   assign m_early_valid = valid_reg[LATENCY-2];
   assign m_early_wins = wins_late;
-  assign m_early_opaque = item_early[192];
-  assign m_early_record = {item_early[193], item_early[191:0]};
-  assign m_early_pass = item_early[ITEM_W-1:195];
+  assign m_early_opaque = item_early[ITEM_OPAQUE];
+  assign m_early_record = {item_early[ITEM_FRONT], item_early[ITEM_OPAQUE-1:0]};
+  assign m_early_pass = item_early[ITEM_PASS+:PASS_W];
 
   assign m_valid = valid_reg[LATENCY-1];
   assign m_wins = wins_reg;
-  assign m_t = item_late[31:0];
-  assign m_det = item_late[63:32];
-  assign m_u = item_late[95:64];
-  assign m_v = item_late[127:96];
-  assign m_prim = item_late[159:128];
-  assign m_inst = item_late[191:160];
-  assign m_opaque = item_late[192];
-  assign m_front = item_late[193];
-  assign m_candidate = item_late[194];
-  assign m_pass = item_late[ITEM_W-1:195];
+  assign m_t = item_late[`JRT_HIT_T];
+  assign m_det = item_late[`JRT_HIT_DET];
+  assign m_u = item_late[`JRT_HIT_U];
+  assign m_v = item_late[`JRT_HIT_V];
+  assign m_prim = item_late[`JRT_HIT_PRIM];
+  assign m_inst = item_late[`JRT_HIT_INST];
+  assign m_opaque = item_late[ITEM_OPAQUE];
+  assign m_front = item_late[ITEM_FRONT];
+  assign m_candidate = item_late[ITEM_CANDIDATE];
+  assign m_pass = item_late[ITEM_PASS+:PASS_W];
 
 endmodule
