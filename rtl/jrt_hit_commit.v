@@ -140,8 +140,19 @@ module jrt_hit_commit #(
   localparam [1:0] JOB_ANYHIT = 2'd2;
   localparam [1:0] JOB_MISS = 2'd3;
 
-  localparam PASS_W = `JRT_SLOT_W + 6 + 3 * 32;
-  localparam EMPTY_BIT = 193;
+  // Fields passed beside the compare
+  localparam FP_W = `JRT_FP_W;
+  localparam PASS_BEST_T = 0;
+  localparam PASS_BEST_DET = PASS_BEST_T + FP_W;
+  localparam PASS_CULL = 2 * FP_W;
+  localparam PASS_IMPROVED = 3 * FP_W;
+  localparam PASS_LAST = PASS_IMPROVED + 1;
+  localparam PASS_TERMINATE = PASS_LAST + 1;
+  localparam PASS_DECISION = PASS_TERMINATE + 1;
+  localparam PASS_RESUME = PASS_DECISION + 2;
+  localparam PASS_SLOT = PASS_RESUME + 1;
+  localparam PASS_W = PASS_SLOT + `JRT_SLOT_W;
+  localparam EMPTY_BIT = `JRT_HIT_EMPTY;
 
   // Exact compare
   wire cmp_valid;
@@ -220,8 +231,8 @@ module jrt_hit_commit #(
   // A parking candidate is written to CAND from the compare's verdict, a cycle before its
   // decision, so that the cycle a resume's own slot leaves free comes before the resume's
   // decision. A resume in stage 3 reads CAND in that cycle instead.
-  wire [`JRT_SLOT_W-1:0] early_slot = early_pass[PASS_W-1-:`JRT_SLOT_W];
-  wire early_resume = early_pass[PASS_W-1-`JRT_SLOT_W];
+  wire [`JRT_SLOT_W-1:0] early_slot = early_pass[PASS_SLOT+:`JRT_SLOT_W];
+  wire early_resume = early_pass[PASS_RESUME];
   wire rsm_cand_read = early_valid & early_resume;
 
   assign m_cand_valid  = early_valid & early_wins & ~early_opaque & ~early_resume;
@@ -230,15 +241,15 @@ module jrt_hit_commit #(
 
   // Decision source. A resume decides with its CAND record as an opaque candidate that wins
   // or loses by the shader's decision.
-  wire [`JRT_SLOT_W-1:0] pass_slot = cmp_pass[PASS_W-1-:`JRT_SLOT_W];
-  wire pass_resume = cmp_pass[101];
-  wire [1:0] pass_decision = cmp_pass[100:99];
-  wire pass_terminate = cmp_pass[98];
-  wire pass_last = cmp_pass[97];
-  wire pass_improved = cmp_pass[96];
-  wire [31:0] pass_cull = cmp_pass[95:64];
-  wire [31:0] pass_best_det = cmp_pass[63:32];
-  wire [31:0] pass_best_t = cmp_pass[31:0];
+  wire [`JRT_SLOT_W-1:0] pass_slot = cmp_pass[PASS_SLOT+:`JRT_SLOT_W];
+  wire pass_resume = cmp_pass[PASS_RESUME];
+  wire [1:0] pass_decision = cmp_pass[PASS_DECISION+:2];
+  wire pass_terminate = cmp_pass[PASS_TERMINATE];
+  wire pass_last = cmp_pass[PASS_LAST];
+  wire pass_improved = cmp_pass[PASS_IMPROVED];
+  wire [31:0] pass_cull = cmp_pass[PASS_CULL+:FP_W];
+  wire [31:0] pass_best_det = cmp_pass[PASS_BEST_DET+:FP_W];
+  wire [31:0] pass_best_t = cmp_pass[PASS_BEST_T+:FP_W];
   wire rsm_accept = (pass_decision == `JRT_DEC_ACCEPT) | (pass_decision == `JRT_DEC_ACCEPT_TERM);
 
   wire decide = cmp_valid;
@@ -248,13 +259,13 @@ module jrt_hit_commit #(
   wire d_terminate = pass_terminate | (pass_resume & (pass_decision == `JRT_DEC_ACCEPT_TERM));
   wire d_last = pass_last;
   wire d_improved = pass_improved;
-  wire [31:0] d_t = pass_resume ? s_cand_rdata[31:0] : cmp_t;
-  wire [31:0] d_det = pass_resume ? s_cand_rdata[63:32] : cmp_det;
-  wire [31:0] d_u = pass_resume ? s_cand_rdata[95:64] : cmp_u;
-  wire [31:0] d_v = pass_resume ? s_cand_rdata[127:96] : cmp_v;
-  wire [31:0] d_prim = pass_resume ? s_cand_rdata[159:128] : cmp_prim;
-  wire [31:0] d_inst = pass_resume ? s_cand_rdata[191:160] : cmp_inst;
-  wire d_front = pass_resume ? s_cand_rdata[192] : cmp_front;
+  wire [31:0] d_t = pass_resume ? s_cand_rdata[`JRT_HIT_T] : cmp_t;
+  wire [31:0] d_det = pass_resume ? s_cand_rdata[`JRT_HIT_DET] : cmp_det;
+  wire [31:0] d_u = pass_resume ? s_cand_rdata[`JRT_HIT_U] : cmp_u;
+  wire [31:0] d_v = pass_resume ? s_cand_rdata[`JRT_HIT_V] : cmp_v;
+  wire [31:0] d_prim = pass_resume ? s_cand_rdata[`JRT_HIT_PRIM] : cmp_prim;
+  wire [31:0] d_inst = pass_resume ? s_cand_rdata[`JRT_HIT_INST] : cmp_inst;
+  wire d_front = pass_resume ? s_cand_rdata[`JRT_HIT_FRONT] : cmp_front;
   wire [31:0] d_best_t = pass_best_t;
   wire [31:0] d_best_det = pass_best_det;
   wire [31:0] d_cull = pass_cull;
@@ -667,11 +678,11 @@ module jrt_hit_commit #(
       kind_reg[fetch_job_reg] <= (fetch_kind_reg == LIST_ANYHIT) ? JOB_ANYHIT :
           fetch_miss ? JOB_MISS : JOB_HIT;
       wait_reg[fetch_job_reg] <= fetch_miss ? 2'd0 : 2'd3;
-      num_reg[fetch_job_reg] <= {fetch_rec[127:64], fetch_rec[31:0]};
-      det_reg[fetch_job_reg] <= fetch_rec[63:32];
-      prim_reg[fetch_job_reg] <= fetch_rec[159:128];
-      inst_reg[fetch_job_reg] <= fetch_rec[191:160];
-      front_reg[fetch_job_reg] <= fetch_rec[192];
+      num_reg[fetch_job_reg] <= {fetch_rec[`JRT_HIT_V], fetch_rec[`JRT_HIT_U], fetch_rec[`JRT_HIT_T]};
+      det_reg[fetch_job_reg] <= fetch_rec[`JRT_HIT_DET];
+      prim_reg[fetch_job_reg] <= fetch_rec[`JRT_HIT_PRIM];
+      inst_reg[fetch_job_reg] <= fetch_rec[`JRT_HIT_INST];
+      front_reg[fetch_job_reg] <= fetch_rec[`JRT_HIT_FRONT];
     end
     if (s_div_valid) begin
       wait_reg[back_job] <= wait_reg[back_job] - 2'd1;
