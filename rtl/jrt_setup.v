@@ -44,7 +44,16 @@ module jrt_setup #(
   localparam MUL_LATENCY = 2;
   localparam OUT_DEPTH = 4;
   localparam OUT_COUNT_W = 3;
-  localparam RECORD_W = TAG_W + 96 + 96 + 96 + 6 + 96;
+  localparam VEC_W = `JRT_VEC_W;
+  localparam AXES_W = 6;
+
+  // Output record: shear constants, axes, reciprocals, direction, origin, tag
+  localparam OUT_AXES = VEC_W;
+  localparam OUT_INV = OUT_AXES + AXES_W;
+  localparam OUT_DIR = OUT_INV + VEC_W;
+  localparam OUT_ORG = OUT_DIR + VEC_W;
+  localparam OUT_TAG = OUT_ORG + VEC_W;
+  localparam RECORD_W = OUT_TAG + TAG_W;
   localparam ENTRY_CNT_W = ENTRY_W + 1;
 
   // Entry storage
@@ -331,12 +340,12 @@ module jrt_setup #(
       .m_count(out_count)
   );
 
-  assign m_shear = out_head[95:0];
-  assign m_axes  = out_head[101:96];
-  assign m_inv   = out_head[197:102];
-  assign m_dir   = out_head[293:198];
-  assign m_org   = out_head[389:294];
-  assign m_tag   = out_head[RECORD_W-1:390];
+  assign m_shear = out_head[VEC_W-1:0];
+  assign m_axes  = out_head[OUT_AXES+:AXES_W];
+  assign m_inv   = out_head[OUT_INV+:VEC_W];
+  assign m_dir   = out_head[OUT_DIR+:VEC_W];
+  assign m_org   = out_head[OUT_ORG+:VEC_W];
+  assign m_tag   = out_head[OUT_TAG+:TAG_W];
 
   // Status bits that only the checker reads
   /* verilator lint_off UNUSEDSIGNAL */
