@@ -32,7 +32,15 @@ module jrt_inst_xform #(
 );
 
   localparam LATENCY = 8;
-  localparam SIDE_W = TAG_W + 1 + 1 + 48 + 32 + 8;
+  localparam ADDR_W = `JRT_ADDR_W;
+
+  // Side fields beside the transform: flags, ID, BLAS base, checks, tag
+  localparam SIDE_ID = `JRT_IFLAG_W;
+  localparam SIDE_BLAS = SIDE_ID + `JRT_ID32_W;
+  localparam SIDE_BAD = SIDE_BLAS + ADDR_W;
+  localparam SIDE_MISS = SIDE_BAD + 1;
+  localparam SIDE_TAG = SIDE_MISS + 1;
+  localparam SIDE_W = SIDE_TAG + TAG_W;
   localparam NEG_ZERO = 32'h80000000;
   // |d| below 2^-100 has a biased exponent below 27
   localparam [7:0] MIN_DIR_EXP = 8'd27;
@@ -65,6 +73,7 @@ module jrt_inst_xform #(
   wire               dir_bad;
   wire               dir_short;
   wire [ SIDE_W-1:0] side_out;
+  wire [        63:0] blas = s_inst[`JRT_INST_BLAS];
 
   // One ray every two cycles
   assign s_ready      = rst_n & !phase_reg;
@@ -80,9 +89,9 @@ module jrt_inst_xform #(
   end
 
   assign mask_miss = (s_ray_mask & s_inst[`JRT_INST_MASK]) == 8'd0;
-  assign base_bad = (s_inst[389:384] != 6'd0) | (s_inst[447:432] != 16'd0);
+  assign base_bad = (blas[5:0] != 6'd0) | (blas[63:ADDR_W] != 16'd0);
   assign side_in = {
-    s_tag, mask_miss, base_bad, s_inst[431:384], s_inst[`JRT_INST_ID], s_inst[`JRT_INST_FLAGS]
+    s_tag, mask_miss, base_bad, blas[ADDR_W-1:0], s_inst[`JRT_INST_ID], s_inst[`JRT_INST_FLAGS]
   };
 
   always @(posedge clk) begin
@@ -211,12 +220,12 @@ module jrt_inst_xform #(
   assign m_valid = out_valid_reg;
   assign m_org = org_out_reg;
   assign m_dir = level3;
-  assign m_tag = side_out[SIDE_W-1-:TAG_W];
-  assign m_skip = side_out[89] | org_bad | dir_bad | dir_short;
-  assign m_malformed = side_out[88];
-  assign m_blas_base = side_out[87:40];
-  assign m_inst_id = side_out[39:8];
-  assign m_inst_flags = side_out[7:0];
+  assign m_tag = side_out[SIDE_TAG+:TAG_W];
+  assign m_skip = side_out[SIDE_MISS] | org_bad | dir_bad | dir_short;
+  assign m_malformed = side_out[SIDE_BAD];
+  assign m_blas_base = side_out[SIDE_BLAS+:ADDR_W];
+  assign m_inst_id = side_out[SIDE_ID+:`JRT_ID32_W];
+  assign m_inst_flags = side_out[`JRT_IFLAG_W-1:0];
 
   // Reserved record bytes
   /* verilator lint_off UNUSEDSIGNAL */
