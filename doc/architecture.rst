@@ -40,9 +40,9 @@ Units
      - Two-beat assembly and queues per port, validity checks, admission
        against the quotas, slot allocation
    * - Registers and contexts
-     - ``jrt_regs``, ``jrt_ctx_table``
+     - ``jrt_regs``, ``jrt_ctx_table``, ``jrt_counters``
      - APB slave, context configuration and state machine, error capture,
-       drain and reset, counters, interrupt
+       drain and reset, counters and their event decode, interrupt
    * - Ray setup
      - ``jrt_setup``
      - Dominant axis and shear permutation, reciprocals, shear constants,

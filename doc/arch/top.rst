@@ -187,7 +187,11 @@ per slot and counts each ray once.
 Records
 ^^^^^^^
 
-The record formats are private to the control modules.
+The record formats are shared by the control modules only. Their field
+ranges are named in ``jrt_defs.vh`` (``JRT_WBOX_*``, ``JRT_WTRI_*`` and
+``JRT_HIT_*``), and every unit that writes or reads a record uses those names.
+Queues and tags that stay inside one unit name their fields with local
+offsets instead.
 
 .. list-table::
    :header-rows: 1
