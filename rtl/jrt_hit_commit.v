@@ -678,7 +678,9 @@ module jrt_hit_commit #(
       kind_reg[fetch_job_reg] <= (fetch_kind_reg == LIST_ANYHIT) ? JOB_ANYHIT :
           fetch_miss ? JOB_MISS : JOB_HIT;
       wait_reg[fetch_job_reg] <= fetch_miss ? 2'd0 : 2'd3;
-      num_reg[fetch_job_reg] <= {fetch_rec[`JRT_HIT_V], fetch_rec[`JRT_HIT_U], fetch_rec[`JRT_HIT_T]};
+      num_reg[fetch_job_reg] <= {
+        fetch_rec[`JRT_HIT_V], fetch_rec[`JRT_HIT_U], fetch_rec[`JRT_HIT_T]
+      };
       det_reg[fetch_job_reg] <= fetch_rec[`JRT_HIT_DET];
       prim_reg[fetch_job_reg] <= fetch_rec[`JRT_HIT_PRIM];
       inst_reg[fetch_job_reg] <= fetch_rec[`JRT_HIT_INST];

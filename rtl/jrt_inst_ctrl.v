@@ -164,6 +164,7 @@ module jrt_inst_ctrl #(
 
   // Transform result
   wire [SLOT_W-1:0] x_slot = s_xf_tag[SLOT_W-1:0];
+  wire [FP_W-1:0] x_tmin = s_xf_tag[TAG_TMIN+:FP_W];
   wire x_enter = s_xf_valid && !s_xf_malformed && !s_xf_skip;
 
   reg [`JRT_CTL_W-1:0] enter_data;
@@ -207,7 +208,7 @@ module jrt_inst_ctrl #(
       .rst_n  (rst_n),
       .s_valid(x_enter),
       .s_ready(),
-      .s_data ({s_xf_inst_flags, s_xf_inst_id, s_xf_tag[TAG_TMIN+:FP_W], s_xf_dir, s_xf_org, x_slot}),
+      .s_data ({s_xf_inst_flags, s_xf_inst_id, x_tmin, s_xf_dir, s_xf_org, x_slot}),
       .m_valid(m_obj_valid),
       .m_ready(m_obj_ready),
       .m_data (obj_head),

@@ -52,7 +52,7 @@ module jrt_inst_xform #(
 
   // Latency line: valid, phase and side data
   reg  [LATENCY-1:0] valid_line_reg;
-  reg  [ SIDE_W-1:0] side_line_reg   [0:LATENCY-1];
+  reg  [ SIDE_W-1:0] side_line_reg                 [0:LATENCY-1];
   reg  [       95:0] org_out_reg;
 
   wire               accept;
@@ -73,7 +73,7 @@ module jrt_inst_xform #(
   wire               dir_bad;
   wire               dir_short;
   wire [ SIDE_W-1:0] side_out;
-  wire [        63:0] blas = s_inst[`JRT_INST_BLAS];
+  wire [       63:0] blas = s_inst[`JRT_INST_BLAS];
 
   // One ray every two cycles
   assign s_ready      = rst_n & !phase_reg;
