@@ -158,9 +158,17 @@ module jrt_ready_lists #(
   // Successor of the list dequeued last cycle
   // The cached successor of that list moved to its head, so the new successor
   // is read from the link array here, one read per cycle at a registered address.
+  // A front link written last cycle is still in its write register, so its
+  // slot is read from there.
+  reg                front_write_reg;
+  reg  [ SLOT_W-1:0] front_write_slot_reg;
+  reg  [ SLOT_W-1:0] front_write_next_reg;
+  reg  [  AGE_W-1:0] front_write_stamp_reg;
   wire [ SLOT_W-1:0] refresh_head = head_reg[last_ctx_reg];
-  wire [ SLOT_W-1:0] refresh_slot = link_slot_reg[refresh_head];
-  wire [  AGE_W-1:0] refresh_stamp = link_stamp_reg[refresh_head];
+  wire               refresh_bypass = front_write_reg & (front_write_slot_reg == refresh_head);
+  wire [ SLOT_W-1:0] refresh_slot = refresh_bypass ? front_write_next_reg : link_slot_reg[refresh_head];
+  wire [  AGE_W-1:0] refresh_stamp = refresh_bypass ? front_write_stamp_reg :
+      link_stamp_reg[refresh_head];
 
   // Per-list update
   reg                prio_hit;
@@ -289,11 +297,30 @@ module jrt_ready_lists #(
   wire arb_linked = arb_valid & (same_list | (count_reg[arb_ctx] != {COUNT_W{1'b0}}));
   wire [SLOT_W-1:0] arb_link_addr = same_list ? s_prio_slot : tail_reg[arb_ctx];
 
+  // Front link register
+  // The link of a ray returned to the front follows the scheduler's pick of the
+  // same cycle, which leaves no time to decode its slot across the link array.
+  // It is written a cycle later, ahead of the other writes of that cycle, so a
+  // newer link to the same entry still wins.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      front_write_reg <= 1'b0;
+    end else begin
+      front_write_reg <= front_behind[s_front_ctx];
+    end
+  end
+
+  always @(posedge clk) begin
+    front_write_slot_reg  <= s_front_slot;
+    front_write_next_reg  <= front_next_slot;
+    front_write_stamp_reg <= front_next_stamp;
+  end
+
   // The link array holds data only, read where a list says it is valid
   always @(posedge clk) begin
-    if (front_behind[s_front_ctx]) begin
-      link_slot_reg[s_front_slot]  <= front_next_slot;
-      link_stamp_reg[s_front_slot] <= front_next_stamp;
+    if (front_write_reg) begin
+      link_slot_reg[front_write_slot_reg]  <= front_write_next_reg;
+      link_stamp_reg[front_write_slot_reg] <= front_write_stamp_reg;
     end
     if (prio_linked) begin
       link_slot_reg[tail_reg[s_prio_ctx]]  <= s_prio_slot;

@@ -180,7 +180,9 @@ module jrt_ready_lists_prove (
         for (t = s + 1; t < NUM_SLOTS; t = t + 1) begin
           if (listed_reg[t] && list_reg[t] == list_reg[s] && ahead_reg[t] == ahead_reg[s]) rank_wrong = 1'b1;
         end
-        behind = u_lists.link_slot_reg[s];
+        // A front link still in its write register counts as written
+        behind = (u_lists.front_write_reg && u_lists.front_write_slot_reg == s[SLOT_W-1:0]) ?
+            u_lists.front_write_next_reg : u_lists.link_slot_reg[s];
         if (ahead_reg[s] + ONE < length_reg[list_reg[s]] &&
             !(listed_reg[behind] && list_reg[behind] == list_reg[s] && ahead_reg[behind] == ahead_reg[s] + ONE)) begin
           link_wrong = 1'b1;
