@@ -325,7 +325,9 @@ void AxiMem::accept_write_address(const AxiMasterPins &in) {
     w.beats++;
     wbeats_.pop_front();
   }
-  if (w.beats == 2) w.due = cycle_ + 1 + latency(config.write_latency_min, config.write_latency_max);
+  if (w.beats == 2) {
+    w.due = cycle_ + 1 + latency(config.write_latency_min, config.write_latency_max) + config.write_delay_by_ctx[ctx];
+  }
   writes_.push_back(w);
 }
 
@@ -334,7 +336,10 @@ void AxiMem::accept_write_beat(const AxiMasterPins &in) {
     if (w.beats < 2) {
       for (int i = 0; i < 8; i++) w.data[8 * w.beats + i] = in.wdata[i];
       w.beats++;
-      if (w.beats == 2) w.due = cycle_ + 1 + latency(config.write_latency_min, config.write_latency_max);
+      if (w.beats == 2) {
+        w.due = cycle_ + 1 + latency(config.write_latency_min, config.write_latency_max) +
+                config.write_delay_by_ctx[w.ctx & 15];
+      }
       return;
     }
   }

@@ -56,6 +56,8 @@ struct AxiMemConfig {
   unsigned read_latency_max = 40;
   unsigned write_latency_min = 1;
   unsigned write_latency_max = 30;
+  // Extra cycles before the write responses of each context, on top of the latency above
+  unsigned write_delay_by_ctx[16] = {};
   // Percent of cycles in which each ready is offered
   unsigned ar_ready_pct = 70;
   unsigned aw_ready_pct = 70;

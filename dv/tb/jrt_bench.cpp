@@ -161,7 +161,7 @@ void Bench::drive_inputs() {
   t.m_res_ready = ready;
 
   // Resumes
-  resume_valid_ = rst_n_ && !resumes_.empty() && resumes_.front().not_before <= cycle;
+  resume_valid_ = rst_n_ && !resumes_.empty() && resumes_.front().not_before <= cycle && cycle >= resume_hold_until;
   t.s_resume_valid = resume_valid_ || (busy && rng.below(2));
   t.s_resume_data = resume_valid_ ? resumes_.front().word : (busy ? rng.next64() : 0);
 
@@ -364,6 +364,7 @@ void Bench::sample_outputs() {
   if (resume_valid_ && t.s_resume_ready) {
     progress_ = true;
     const Resume &r = resumes_.front();
+    if (on_resume_taken) on_resume_taken(r.word, r.real);
     if (r.real) {
       // A resume for a ray that was aborted or has finished may be dropped
       auto found = rays_.find(r.tag);

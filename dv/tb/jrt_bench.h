@@ -122,12 +122,16 @@ class Bench {
   std::function<void(uint32_t tag, uint32_t status, uint64_t accepted)> on_final;
   // Called in the cycle of every beat-0 handshake on a result port
   std::function<void(uint32_t port, const uint32_t beat0[4])> on_result_beat0;
+  // Called in the cycle of every resume handshake, real or deliberately bad
+  std::function<void(uint64_t word, bool real)> on_resume_taken;
 
   // Knobs
   unsigned gap_max = 3;              // idle cycles between request beats
   unsigned sink_ready_pct[kPorts] = {80, 80, 80, 80};
   uint64_t sink_stall_until[kPorts] = {};
   unsigned resume_delay_max = 20;
+  // No resume is offered before this cycle, so a test can let them pile up
+  uint64_t resume_hold_until = 0;
   ResumeAbuse abuse;
   uint64_t watchdog_limit = 20000;
   unsigned max_retries = 2000;

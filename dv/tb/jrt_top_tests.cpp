@@ -2320,6 +2320,486 @@ int test_instburst(uint64_t seed) {
   return b.finish();
 }
 
+// One figure of a checker's end-of-run line, for example "max=" of "wait-check: deep "
+bool checker_figure(const std::string &text, const std::string &line, const std::string &key, uint64_t &value) {
+  size_t at = text.find(line);
+  if (at == std::string::npos) return false;
+  size_t end = text.find('\n', at);
+  std::string found = text.substr(at, end == std::string::npos ? std::string::npos : end - at);
+  size_t place = found.find(key);
+  if (place == std::string::npos) return false;
+  value = strtoull(found.c_str() + place + key.size(), nullptr, 10);
+  return true;
+}
+
+constexpr uint64_t kWaitBound = 511;
+
+// Ends the simulation and judges the checkers' figures: no wait violation, commit's
+// divide list within the bound, and the named wait line with at least the given issues.
+// The tests that call this run with the stated bounds on, so the checkers assert as
+// well, and a missing line fails because that wait was not judged.
+void judge_waits(Bench &b, const std::string &line, uint64_t min_issued) {
+  std::string text = b.end_simulation();
+  uint64_t violations = 0, finish = 0, anyhit = 0, length = 0;
+  if (!checker_figure(text, "wait-check: violations=", "violations=", violations)) {
+    b.fail("the wait checker printed no violation count, so no wait was judged");
+  } else {
+    b.expect(violations == 0, "the wait checker counted " + std::to_string(violations) + " waits past the bound");
+  }
+  if (!checker_figure(text, "commit-list:", "finish max=", finish) ||
+      !checker_figure(text, "commit-list:", "anyhit max=", anyhit)) {
+    b.fail("no commit-list line, so commit's divide list was not judged");
+  } else {
+    checker_figure(text, "commit-list:", "length max=", length);
+    b.expect(finish <= kWaitBound, "a finish waited " + std::to_string(finish) + " cycles on commit's divide list (" +
+                                       std::to_string(length) + " jobs at most), bound 511");
+    b.expect(anyhit <= kWaitBound, "an any-hit job waited " + std::to_string(anyhit) +
+                                       " cycles on commit's divide list (" + std::to_string(length) +
+                                       " jobs at most), bound 511");
+  }
+  if (line.empty()) return;
+  uint64_t largest = 0, issued = 0;
+  if (!checker_figure(text, line, "max=", largest) || !checker_figure(text, line, "issued=", issued)) {
+    b.fail("the wait checker printed no '" + line + "' line");
+    return;
+  }
+  b.expect(issued >= min_issued, "the wait checker counted " + std::to_string(issued) + " issues on '" + line +
+                                     "', expected at least " + std::to_string(min_issued));
+  b.expect(largest <= kWaitBound, "'" + line + "' waited " + std::to_string(largest) + " cycles, bound 511");
+}
+
+// Counts the transactions of a context once a cap of zero has had 64 cycles to act
+struct CapWatch {
+  uint64_t from = ~0ull;
+  uint64_t issued = 0;
+  uint64_t late = ~0ull;
+  void step(Bench &b, uint32_t ctx) {
+    if (from == ~0ull) return;
+    uint64_t total = b.axi.stats.reads_by_ctx[ctx] + b.axi.stats.writes_by_ctx[ctx];
+    if (b.cycle <= from + 64) issued = total;
+    if (total != issued && late == ~0ull) late = b.cycle;
+  }
+};
+
+// One context at an AXI cap of zero holds its staged spill blocks while another context's
+// deep rays keep spilling beside it, once with the held context at weight 15 and once at
+// weight 1. The deep rays of the other context must be counted by the wait checker and
+// stay within the bound (RV11).
+int test_capzero_deep(uint64_t seed) {
+  Bench b("top-capzero-deep", seed, g_argc, g_argv);
+  printf("top-capzero-deep: seed %" PRIu64 "\n", seed);
+  std::vector<SceneSpec> specs = {{SceneKind::kDeep, 0, 40, true, false, 1},
+                                  {SceneKind::kDeep, 0, 40, true, false, 1}};
+  std::vector<World> worlds = load_worlds(b, specs, seed);
+  b.global_reset(10);
+  std::vector<ContextSetup> setups = context_setups(b, worlds, false);
+  setups[0].cap = 4;
+  setups[1].cap = 8;
+  uint64_t deep_writes = 0;
+  if (b.configure(setups)) {
+    b.axi.config.write_latency_min = 40;
+    b.axi.config.write_latency_max = 160;
+    b.axi.config.read_latency_max = 20;
+    bool slverr = false;
+    for (unsigned round = 0; round < lengthened(2, 6) && !b.dead(); round++) {
+      const uint32_t held = round % 2, deep = 1 - held;
+      const uint32_t held_weight = round % 4 < 2 ? 15 : 1;
+      b.apb_write(JRT_CTX_REG(held, JRT_CREG_WEIGHT), held_weight, slverr);
+      b.apb_write(JRT_CTX_REG(deep, JRT_CREG_WEIGHT), 16 - held_weight, slverr);
+      b.setup[held].weight = held_weight;
+      b.setup[deep].weight = 16 - held_weight;
+
+      // The held context spills, then its cap drops to zero with its blocks staged
+      std::vector<uint32_t> held_tags, deep_tags;
+      uint64_t writes = b.axi.stats.writes_by_ctx[held];
+      for (unsigned i = 0; i < 64; i++) held_tags.push_back(b.send(i % kPorts, ray_from_below(b, held, 0), kAcceptAll, i / 4));
+      b.run_until([&]() { return b.axi.stats.writes_by_ctx[held] >= writes + 2; }, 20000, "the held context to spill");
+      b.run(150);
+      b.apb_write(JRT_CTX_REG(held, JRT_CREG_AXICAP), 0, slverr);
+      b.expect(!slverr, "AXICAP of zero refused");
+      CapWatch watch;
+      watch.from = b.cycle;
+      b.on_cycle = [&]() { watch.step(b, held); };
+
+      // Deep rays of the other context, spread over the hold
+      uint64_t deep_before = b.axi.stats.writes_by_ctx[deep];
+      unsigned count = 160;
+      for (unsigned i = 0; i < count; i++) {
+        deep_tags.push_back(b.send(i % kPorts, ray_from_below(b, deep, 0), kAcceptAll, 8 * i));
+      }
+      uint64_t hold_start = b.cycle;
+      printf("  round %u: cap of context %u at zero from cycle %" PRIu64 "\n", round, held, hold_start);
+      b.run_until([&]() {
+        for (uint32_t tag : deep_tags) {
+          if (!b.final_by_tag.count(tag)) return false;
+        }
+        return true;
+      }, 200000, "the deep context's rays");
+      unsigned held_open = 0;
+      for (uint32_t tag : held_tags) held_open += b.final_by_tag.count(tag) ? 0 : 1;
+      uint32_t outstanding = 0;
+      b.apb_read(JRT_OCC_REG(held, JRT_OCC_AXI_OUTSTANDING), outstanding);
+      b.expect(outstanding == 0, "context " + std::to_string(held) + " has " + std::to_string(outstanding) +
+                                     " transactions at a cap of zero");
+      b.expect(held_open > 0, "no ray of context " + std::to_string(held) + " was held by its cap of zero");
+      b.expect(watch.late == ~0ull, "context " + std::to_string(held) + " issued a transaction at cycle " +
+                                        std::to_string(watch.late) + " with a cap of zero");
+      deep_writes += b.axi.stats.writes_by_ctx[deep] - deep_before;
+      printf("  round %u: context %u at weight %u and cap 0 holds %u rays for %" PRIu64
+             " cycles, context %u at weight %u finished %u deep rays with %" PRIu64 " spill writes\n",
+             round, held, held_weight, held_open, b.cycle - hold_start, deep, 16 - held_weight, count,
+             b.axi.stats.writes_by_ctx[deep] - deep_before);
+      b.expect(b.axi.stats.writes_by_ctx[deep] > deep_before, "the deep context did not spill");
+
+      // The cap comes back and the held rays finish
+      b.on_cycle = nullptr;
+      b.apb_write(JRT_CTX_REG(held, JRT_CREG_AXICAP), setups[held].cap, slverr);
+      uint64_t raised = b.cycle;
+      b.wait_all_done(200000);
+      printf("  round %u: cap of context %u raised at cycle %" PRIu64 ", every ray done at cycle %" PRIu64 "\n", round,
+             held, raised, b.cycle);
+    }
+    printf("  %u rays, %" PRIu64 " spill writes of the deep contexts while the other was held, %" PRIu64 " cycles\n",
+           b.checked_rays, deep_writes, b.cycle);
+    b.check_quiet(true);
+  }
+  judge_waits(b, "wait-check: deep ", deep_writes);
+  return b.finish();
+}
+
+// Context A (weight 15) writes slowly and fills the staging pool beside context B
+// (weight 1), and then context C is enabled at weight 15. C's share grows only from
+// free blocks, so its first deep rays wait on A's writes, a wait on memory of the mode
+// change. Every other wait must stay within the bound (RV13).
+int test_enable_share(uint64_t seed) {
+  Bench b("top-enable-share", seed, g_argc, g_argv);
+  printf("top-enable-share: seed %" PRIu64 "\n", seed);
+  const uint32_t a = 0, bctx = 1, c = 2;
+  std::vector<SceneSpec> specs = {{SceneKind::kDeep, 0, 40, true, false, 1},
+                                  {SceneKind::kDeep, 0, 40, true, false, 1},
+                                  {SceneKind::kDeep, 0, 40, true, false, 1}};
+  std::vector<World> worlds = load_worlds(b, specs, seed);
+  b.global_reset(10);
+  std::vector<ContextSetup> setups = context_setups(b, worlds, false);
+  setups[a].weight = 15;
+  setups[bctx].weight = 1;
+  setups[c].weight = 15;
+  setups[a].cap = 4;
+  setups[bctx].cap = 6;
+  setups[c].cap = 6;
+  if (b.configure(setups)) {
+    bool slverr = false;
+    b.command(c, JRT_CMD_DRAIN);
+    b.wait_state(c, JRT_STATE_DISABLED, 5000);
+    b.apb_write(JRT_CTX_REG(c, JRT_CREG_EVENT), 0xF, slverr);
+    b.axi.config.write_latency_min = 10;
+    b.axi.config.write_latency_max = 60;
+    b.axi.config.read_latency_max = 20;
+    b.axi.config.write_delay_by_ctx[a] = lengthened(600, 1000);
+
+    // A fills its share and its loans with staged blocks behind its slow writes
+    unsigned a_count = 40, b_count = lengthened(160, 320), c_count = lengthened(96, 192);
+    for (unsigned i = 0; i < a_count; i++) b.send(i % kPorts, ray_from_below(b, a, 0), kAcceptAll, i / 4);
+    for (unsigned i = 0; i < b_count; i++) b.send(i % kPorts, ray_from_below(b, bctx, 0), kAcceptAll, 16 * i);
+    b.run_until([&]() { return b.axi.stats.writes_by_ctx[a] >= 2; }, 20000, "context A to spill");
+    b.run(1500);
+    unsigned a_open = b.accepted(a);
+    uint64_t a_writes = b.axi.stats.writes_by_ctx[a];
+    unsigned a_open_writes = b.axi.open_spill_writes(a);
+    b.expect(a_open_writes > 0, "context A has no spill write open, so its writes are not slow");
+    b.expect(a_open > 0, "context A holds no ray at the enable");
+
+    // C is enabled while the pool is full
+    b.command(c, JRT_CMD_ENABLE);
+    uint64_t enabled = b.cycle;
+    std::vector<uint32_t> c_tags;
+    for (unsigned i = 0; i < c_count; i++) c_tags.push_back(b.send(i % kPorts, ray_from_below(b, c, 0), kAcceptAll, i / 2));
+    uint64_t c_first_write = 0;
+    b.on_cycle = [&]() {
+      if (!c_first_write && b.axi.stats.writes_by_ctx[c] > 0) c_first_write = b.cycle;
+    };
+    b.run_until([&]() {
+      for (uint32_t tag : c_tags) {
+        if (!b.final_by_tag.count(tag)) return false;
+      }
+      return true;
+    }, 400000, "context C's rays");
+    uint64_t c_done = b.cycle;
+    b.on_cycle = nullptr;
+    b.wait_all_done(400000);
+    printf("  at the enable (cycle %" PRIu64 ") A held %u rays with %" PRIu64 " writes done and %u open; C's first "
+           "spill write came %" PRIu64 " cycles later and its %u rays finished after %" PRIu64 " cycles\n",
+           enabled, a_open, a_writes, a_open_writes, c_first_write ? c_first_write - enabled : 0,
+           c_count, c_done - enabled);
+    printf("  %u rays, spill writes A %" PRIu64 " B %" PRIu64 " C %" PRIu64 ", %" PRIu64 " cycles\n", b.checked_rays,
+           b.axi.stats.writes_by_ctx[a], b.axi.stats.writes_by_ctx[bctx], b.axi.stats.writes_by_ctx[c], b.cycle);
+    b.expect(b.axi.stats.writes_by_ctx[c] > 0, "context C never spilled");
+    b.check_quiet(true);
+  }
+  judge_waits(b, "wait-check: deep ", 1);
+  return b.finish();
+}
+
+// Every held slot parks and all of them are resumed at once. Every hit is non-opaque
+// and enough rays are sent to hold all 224 slots, the resumes are held back until every
+// held slot is parked, and then 224 resumes go in on consecutive cycles. The wait
+// checker times each resumed ray from its match against the bound.
+int test_resume_all(uint64_t seed) {
+  Bench b("top-resume-all", seed, g_argc, g_argv);
+  printf("top-resume-all: seed %" PRIu64 "\n", seed);
+  std::vector<SceneSpec> specs(4, {SceneKind::kSoup, 192, 0, false, true, 4});
+  std::vector<World> worlds = load_worlds(b, specs, seed);
+  b.global_reset(10);
+  std::vector<ContextSetup> setups = context_setups(b, worlds, false);
+  const uint32_t weights[4] = {1, 3, 2, 2};
+  for (unsigned c = 0; c < 4; c++) setups[c].weight = weights[c];
+  for (unsigned p = 0; p < kPorts; p++) b.sink_ready_pct[p] = 100;
+  b.max_retries = 100000;
+  uint64_t released = 0;
+  if (b.configure(setups)) {
+    b.axi.config.read_latency_max = 30;
+    const uint32_t policies[2] = {kIgnoreAll, kMixed};
+    for (unsigned round = 0; round < lengthened(2, 4) && !b.dead(); round++) {
+      b.resume_hold_until = ~0ull;
+      // Each context gets 16 rays more than its weighted share of the 224 slots (W = 8)
+      unsigned sent = 0;
+      for (unsigned i = 0; i < 28 * 3 + 16; i++) {
+        for (uint32_t ctx = 0; ctx < 4; ctx++) {
+          if (i >= 28 * weights[ctx] + 16) continue;
+          RayRequest ray;
+          do {
+            ray = make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false);
+            ray.beat1[1] |= JRT_RAY_FORCE_NON_OPAQUE << 8;
+          } while (predict_ray(b, worlds[ctx], ctx, ray, kIgnoreAll).anyhits.empty());
+          b.send(sent % kPorts, ray, policies[round % 2], sent / 8);
+          sent++;
+        }
+      }
+      auto parked = [&]() {
+        unsigned total = 0;
+        for (uint32_t c = 0; c < 4; c++) total += b.parked_rays(c);
+        return total;
+      };
+      bool full = b.run_until([&]() { return parked() >= 224; }, 100000, "every held slot to park");
+      uint32_t free_slots = 0;
+      b.apb_read(JRT_REG_FREE_SLOTS, free_slots);
+      printf("  round %u: %u rays parked at cycle %" PRIu64 ", FREE_SLOTS %u\n", round, parked(), b.cycle, free_slots);
+      b.expect(full && parked() == 224, "round " + std::to_string(round) + ": " + std::to_string(parked()) +
+                                           " rays parked, expected all 224 held slots");
+      b.expect(free_slots == 32, "FREE_SLOTS " + std::to_string(free_slots) + " with every held slot parked");
+
+      // Every resume goes in at once, one per cycle
+      b.resume_hold_until = 0;
+      b.resume_delay_max = 4;
+      released += parked();
+      b.wait_all_done(400000);
+    }
+    printf("  %u rays, %u ANYHIT, %" PRIu64 " resumes released at once, %" PRIu64 " RETRY, %" PRIu64 " cycles\n",
+           b.checked_rays, b.anyhits_total, released, b.retries_total, b.cycle);
+    b.check_quiet(true);
+  }
+  judge_waits(b, "wait-check: resumed ", released);
+  return b.finish();
+}
+
+// One result port is held not ready for 5,000 cycles while the other three ports keep
+// sending and finishing rays as saturated cores, each port with a context of its own at
+// weights 15, 15, 15 and 1. Commit's divide list is judged against the bound, the other
+// ports must finish rays in every 1,000 cycles of the stall, and the stalled port's
+// results must all arrive once it takes results again.
+int test_result_stall(uint64_t seed) {
+  Bench b("top-result-stall", seed, g_argc, g_argv);
+  printf("top-result-stall: seed %" PRIu64 "\n", seed);
+  std::vector<SceneSpec> specs(4, {SceneKind::kSoup, 96, 0, false, true, 2});
+  std::vector<World> worlds = load_worlds(b, specs, seed);
+  b.global_reset(10);
+  std::vector<ContextSetup> setups = context_setups(b, worlds, false);
+  const uint32_t weights[4] = {15, 15, 15, 1};
+  for (unsigned c = 0; c < 4; c++) setups[c].weight = weights[c];
+  for (unsigned p = 0; p < kPorts; p++) b.sink_ready_pct[p] = 100;
+  b.gap_max = 0;
+  b.max_retries = 1000000000u;
+  const uint64_t stall = 5000;
+  if (b.configure(setups)) {
+    b.axi.config.read_latency_max = 40;
+    b.saturated = true;
+    bool feeding = true;
+    const uint32_t flag_sets[4] = {0, JRT_RAY_TERMINATE, JRT_RAY_FORCE_NON_OPAQUE, 0};
+    b.on_cycle = [&]() {
+      for (uint32_t p = 0; p < kPorts && feeding; p++) {
+        while (b.waiting(p, p) < 4 && !b.dead()) {
+          RayRequest ray = make_ray(worlds[p], b.rng, Style::kRandom, p, false);
+          uint32_t flags = flag_sets[b.rng.below(4)];
+          if (flags) ray.beat1[1] |= flags << 8;
+          b.send(p, ray, flags == JRT_RAY_FORCE_NON_OPAQUE ? kMixed : kAcceptAll);
+        }
+      }
+    };
+    for (unsigned round = 0; round < lengthened(2, 4) && !b.dead(); round++) {
+      const uint32_t stalled = round % 2 ? 3 : 1;
+      b.run(3000);
+      unsigned before[kPorts], during[kPorts] = {}, quiet[kPorts] = {};
+      uint64_t start = b.cycle;
+      b.sink_stall_until[stalled] = start + stall;
+      for (uint64_t part = 0; part < stall / 1000; part++) {
+        for (unsigned p = 0; p < kPorts; p++) before[p] = b.results_by_port[p];
+        b.run(1000);
+        for (unsigned p = 0; p < kPorts; p++) {
+          during[p] += b.results_by_port[p] - before[p];
+          if (b.results_by_port[p] == before[p]) quiet[p]++;
+        }
+      }
+      printf("  round %u: port %u (context %u, weight %u) stalled from cycle %" PRIu64
+             ", final results during the stall on ports 0 to 3: %u %u %u %u\n",
+             round, stalled, stalled, weights[stalled], start, during[0], during[1], during[2], during[3]);
+      b.expect(during[stalled] == 0, "the stalled port took " + std::to_string(during[stalled]) + " results");
+      for (unsigned p = 0; p < kPorts; p++) {
+        if (p == stalled) continue;
+        b.expect(quiet[p] == 0, "port " + std::to_string(p) + " finished no ray in " + std::to_string(quiet[p]) +
+                                    " of the five 1,000-cycle parts of port " + std::to_string(stalled) + "'s stall");
+      }
+      b.expect(b.open_on_port(stalled) > 0, "the stalled port had nothing pending");
+      b.run(2000);
+    }
+    feeding = false;
+    b.on_cycle = nullptr;
+    b.wait_all_done(400000);
+    printf("  %u rays, %u ANYHIT, %" PRIu64 " RETRY, %" PRIu64 " AXI reads, %" PRIu64 " cycles\n", b.checked_rays,
+           b.anyhits_total, b.retries_total, b.axi.stats.reads, b.cycle);
+    b.check_quiet(true);
+  }
+  judge_waits(b, "", 0);
+  return b.finish();
+}
+
+// Resumes with a guessed handle, the next park sequence of a slot, sent from the match
+// of a ray's first resume until its second ANYHIT record reaches the port. Until that
+// record has left commit the ray is not parked, so each guess is dropped as a mismatch
+// and the ray goes on as the real resumes say, while the other contexts' rays keep
+// commit's divide list busy (RV15).
+int test_guessed_resume(uint64_t seed) {
+  Bench b("top-guessed-resume", seed, g_argc, g_argv);
+  printf("top-guessed-resume: seed %" PRIu64 "\n", seed);
+  std::vector<SceneSpec> specs(4, {SceneKind::kSoup, 96, 0, false, true, 2});
+  std::vector<World> worlds = load_worlds(b, specs, seed);
+  b.global_reset(10);
+  std::vector<ContextSetup> setups = context_setups(b, worlds, false);
+  const uint32_t weights[4] = {1, 15, 15, 15};
+  for (unsigned c = 0; c < 4; c++) setups[c].weight = weights[c];
+  struct Target {
+    uint32_t slot = 0, sequence = 0;
+    unsigned records = 0;
+    bool guessing = false;
+    uint64_t resumed = 0, second = 0, last_guess = 0;
+    unsigned queued = 0;
+    std::vector<uint64_t> taken;
+  };
+  std::map<uint32_t, Target> targets;
+  unsigned guesses = 0, early = 0, windows = 0;
+  if (b.configure(setups)) {
+    b.axi.config.read_latency_max = 30;
+    b.sink_ready_pct[0] = 100;
+    b.resume_delay_max = 8;
+
+    // Rays of context 0 on port 0 that park at least twice when every candidate is
+    // ignored, four open at a time, beside saturated cores of hitting rays on the other
+    // ports that keep commit's divide list long
+    b.saturated = true;
+    b.gap_max = 0;
+    b.max_retries = 1000000000u;
+    for (unsigned p = 1; p < kPorts; p++) b.sink_ready_pct[p] = 100;
+    unsigned target_count = lengthened(48, 160), targets_open = 0;
+    const uint32_t flag_sets[4] = {0, JRT_RAY_TERMINATE, JRT_RAY_FORCE_NON_OPAQUE, JRT_RAY_TERMINATE};
+    b.on_cycle = [&]() {
+      for (uint32_t p = 1; p < kPorts && targets.size() < target_count; p++) {
+        while (b.waiting(p, p) < 4 && !b.dead()) {
+          RayRequest ray = make_ray(worlds[p], b.rng, Style::kRandom, p, false);
+          uint32_t flags = flag_sets[b.rng.below(4)];
+          if (flags) ray.beat1[1] |= flags << 8;
+          b.send(p, ray, flags == JRT_RAY_FORCE_NON_OPAQUE ? kMixed : kAcceptAll);
+        }
+      }
+      while (targets_open < 4 && targets.size() < target_count && b.cycle > 3000 && !b.dead()) {
+        RayRequest ray = make_ray(worlds[0], b.rng, Style::kRandom, 0, false);
+        ray.beat1[1] |= JRT_RAY_FORCE_NON_OPAQUE << 8;
+        if (predict_ray(b, worlds[0], 0, ray, kIgnoreAll).anyhits.size() < 2) continue;
+        targets[b.send(0, ray, kIgnoreAll)] = Target();
+        targets_open++;
+      }
+      for (auto &entry : targets) {
+        Target &t = entry.second;
+        if (!t.guessing || t.queued >= 256 || b.cycle < t.last_guess + 8) continue;
+        uint64_t handle = t.slot | (uint64_t((t.sequence + 1) & 0xFF) << 8);
+        b.queue_bad_resume(handle | (uint64_t(JRT_DECISION_IGNORE) << 20) | (uint64_t(entry.first) << 32));
+        t.last_guess = b.cycle;
+        t.queued++;
+      }
+    };
+
+    b.on_result_beat0 = [&](uint32_t, const uint32_t beat0[4]) {
+      auto found = targets.find(beat0[0]);
+      if (found == targets.end() || (beat0[1] & 15) != kAnyHit) return;
+      Target &t = found->second;
+      if (++t.records == 1) {
+        t.slot = (beat0[1] >> 16) & 0xFF;
+        t.sequence = beat0[1] >> 24;
+      } else if (t.records == 2) {
+        t.second = b.cycle;
+        t.guessing = false;
+      }
+    };
+    b.on_resume_taken = [&](uint64_t word, bool real) {
+      auto found = targets.find(uint32_t(word >> 32));
+      if (found == targets.end()) return;
+      Target &t = found->second;
+      if (real && t.records == 1 && !t.resumed) {
+        t.resumed = b.cycle;
+        t.guessing = true;
+      } else if (!real) {
+        t.taken.push_back(b.cycle);
+      }
+    };
+    b.on_final = [&](uint32_t tag, uint32_t status, uint64_t) {
+      auto found = targets.find(tag);
+      if (found == targets.end() || status == kRetry) return;
+      found->second.guessing = false;
+      targets_open--;
+    };
+    b.run_until([&]() { return targets.size() == target_count; }, 400000, "the target rays to be sent");
+    b.wait_all_done(1000000);
+    b.on_cycle = nullptr;
+    b.on_result_beat0 = nullptr;
+    b.on_resume_taken = nullptr;
+    b.on_final = nullptr;
+
+    // The ports cannot show when the second park happened. A guess taken in the 64
+    // cycles before the second record reached its idle port, and at least 8 cycles
+    // before it, most likely met the ray's job inside commit.
+    std::vector<uint64_t> spans;
+    for (const auto &entry : targets) {
+      const Target &t = entry.second;
+      guesses += unsigned(t.taken.size());
+      if (t.records < 2) continue;
+      windows++;
+      spans.push_back(t.second - t.resumed);
+      for (uint64_t at : t.taken) early += at + 64 >= t.second && at + 8 < t.second ? 1 : 0;
+    }
+    std::sort(spans.begin(), spans.end());
+    printf("  %zu target rays, %u parked twice, %u guessed resumes taken, %u of them 8 to 64 cycles before "
+           "the second ANYHIT record, median %" PRIu64 " cycles from the first resume to that record\n",
+           targets.size(), windows, guesses, early, spans.empty() ? 0 : spans[spans.size() / 2]);
+    printf("  %u rays, %u ANYHIT, %" PRIu64 " cycles\n", b.checked_rays, b.anyhits_total, b.cycle);
+    b.expect(windows > 0, "no target ray parked a second time");
+    b.expect(early > 0, "no guessed resume was taken in the 64 cycles before a second ANYHIT record");
+    uint32_t event = 0;
+    b.apb_read(JRT_CTX_REG(0, JRT_CREG_EVENT), event);
+    b.expect((event & JRT_EVENT_RSM_MISMATCH) != 0, "RSM_MISMATCH of context 0 not set by the guessed resumes");
+    b.check_quiet(true);
+  }
+  judge_waits(b, "", 0);
+  return b.finish();
+}
+
 // A test listed as known failing runs only under its own target, so it does not hide the others
 struct Test {
   const char *name;
@@ -2348,6 +2828,11 @@ const Test kTests[] = {
     {"instburst", test_instburst, 36},
     {"outstanding", test_outstanding, 37, false},
     {"drainweight", test_drainweight, 38, false},
+    {"capzero-deep", test_capzero_deep, 39, false},
+    {"enable-share", test_enable_share, 40, false},
+    {"resume-all", test_resume_all, 41, false},
+    {"result-stall", test_result_stall, 42, false},
+    {"guessed-resume", test_guessed_resume, 43, false},
 };
 
 }  // namespace

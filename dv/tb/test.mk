@@ -35,7 +35,10 @@ UNIT_TESTS += test-top test-top-stack test-top-stack-brief test-top-capreset tes
 
 TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume stack stack-brief capreset deepshare counters \
     overflow spillwait drainpark slverr bvherror deepreset resumedrop stopsweep instmask capzero instburst outstanding \
-    drainweight
+    drainweight capzero-deep enable-share resume-all result-stall guessed-resume
+
+# Tests of the wait order that run with the stated bounds on in CI as well as in the sweep
+TOP_BOUNDS_TESTS := capzero-deep enable-share resume-all result-stall guessed-resume
 
 .PHONY: test-top $(addprefix test-top-,$(TOP_TESTS))
 
@@ -57,7 +60,7 @@ test-top:
 $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
 	@mkdir -p $(HARNESS_BUILD)
 	$(TOP_BUILD)
-	$(TOP_RUN) +test=$*
+	$(TOP_RUN) +test=$* $(if $(filter $*,$(TOP_BOUNDS_TESTS)),+stated_bounds)
 
 # The short resume test on seed 104, where every hit is non-opaque and parks
 UNIT_TESTS += test-top-resume-wait
@@ -148,6 +151,10 @@ test-top-admission-hang:
 
 # The exact AXI_OUTSTANDING compare and the drain and weight decrease at 210 slots
 UNIT_TESTS += test-top-outstanding test-top-drainweight
+
+# The staging pool at a cap of zero and at an enable, every held slot resumed at once,
+# a stalled result port and guessed resume handles, each with the stated bounds on
+UNIT_TESTS += $(addprefix test-top-,$(TOP_BOUNDS_TESTS))
 
 # Target measurements on saturated cores, kept out of CI, and the share and isolation
 # tests of CI. They run on the same model as the top-level tests.
