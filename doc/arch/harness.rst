@@ -281,12 +281,53 @@ its own target, ``make test-top-<name>``, which runs the full version.
        1 still holds any. Context 1 is enabled again, fills up, and its
        weight is written to 1. IN_FLIGHT of both is read every 16 cycles,
        and the two must never hold more than 224 slots together
+   * - ``capzero-deep``
+     - Two contexts on deep chains. One spills, its AXICAP is written to 0
+       while its blocks are staged, and the other sends 160 deep rays that
+       must all finish while it is held. The held context must issue no
+       transaction once the cap has had 64 cycles to act, and its rays finish
+       once the cap is raised. The two rounds swap the contexts and the
+       weights 15 and 1. The wait checker's deep line must count at least one
+       issue per spill write of the deep context, with no wait past 511
+   * - ``enable-share``
+     - Context A (weight 15) with write responses 600 cycles late, context B
+       (weight 1) and context C (weight 15), all on deep chains. C starts
+       DISABLED and is enabled once A has filled its staging share and loans,
+       then gets 96 deep rays. Every ray must return the model's result and
+       no counted wait may pass 511
+   * - ``resume-all``
+     - Four contexts at weights 1, 3, 2 and 2, each sent 16 rays more than
+       its share of the 224 slots. Every ray is FORCE_NON_OPAQUE and has a
+       candidate, and resumes are held back until all 224 held slots are
+       parked (FREE_SLOTS reads 32). Then the 224 resumes go in on
+       consecutive cycles. The wait checker's resumed line must count them,
+       with no wait past 511
+   * - ``result-stall``
+     - Saturated cores, port ``p`` with context ``p`` at weights 15, 15, 15
+       and 1. Port 1 and later port 3 are held not ready for 5,000 cycles.
+       The other ports must finish rays in each 1,000 cycles of a stall, and
+       the stalled port's results must all arrive after it
+   * - ``guessed-resume``
+     - Context 0 (weight 1) sends rays that park at least twice, beside
+       saturated cores of hitting rays at weight 15. From the match of a
+       ray's first resume until its second ANYHIT record arrives, a resume
+       with the next park sequence is sent every 8 cycles. Each guess counts
+       as a drop in RESUME_DROPS, since exactly one of the guesses and the
+       real resume for that park can match, and every result must match the
+       model
 
 The ``stack``, ``capreset``, ``deepshare``, ``instmask``, ``outstanding``
 and ``drainweight`` tests are left out of ``make test-top`` and run as their
 own CI targets (``test-top-stack`` and so on), so a known failure in one of
 them does not hide the others. ``test-top-stack-brief`` runs the short
-version of ``stack`` (640 rays) the same way.
+version of ``stack`` (640 rays) the same way. The five tests from
+``capzero-deep`` to ``guessed-resume`` run the same way, and their targets
+add ``+stated_bounds`` (``TOP_BOUNDS_TESTS`` in ``test.mk``), so the staging
+pause and commit's divide list are asserted in CI as well.
+
+A test can hold every resume back with ``Bench::resume_hold_until``, watch
+each resume as the port takes it with ``on_resume_taken``, and delay one
+context's write responses with ``write_delay_by_ctx`` of the memory model.
 
 At the end of most tests the bench waits for the memory to go quiet and reads
 FREE_SLOTS (256), FREE_MSHRS (32), IN_FLIGHT (0), RESUME_DROPS (within the

@@ -2403,7 +2403,7 @@ int test_capzero_deep(uint64_t seed) {
     bool slverr = false;
     for (unsigned round = 0; round < lengthened(2, 6) && !b.dead(); round++) {
       const uint32_t held = round % 2, deep = 1 - held;
-      const uint32_t held_weight = round % 4 < 2 ? 15 : 1;
+      const uint32_t held_weight = (round + round / 2) % 2 ? 1 : 15;
       b.apb_write(JRT_CTX_REG(held, JRT_CREG_WEIGHT), held_weight, slverr);
       b.apb_write(JRT_CTX_REG(deep, JRT_CREG_WEIGHT), 16 - held_weight, slverr);
       b.setup[held].weight = held_weight;
