@@ -2499,8 +2499,9 @@ int test_enable_share(uint64_t seed) {
 
     // A fills its share and its loans with staged blocks behind its slow writes
     unsigned a_count = 40, b_count = lengthened(160, 320), c_count = lengthened(96, 192);
-    for (unsigned i = 0; i < a_count; i++) b.send(i % kPorts, ray_from_below(b, a, 0), kAcceptAll, i / 4);
-    for (unsigned i = 0; i < b_count; i++) b.send(i % kPorts, ray_from_below(b, bctx, 0), kAcceptAll, 16 * i);
+    // Each context has ports of its own, so B's refused rays never hold A's back
+    for (unsigned i = 0; i < a_count; i++) b.send(i % 2, ray_from_below(b, a, 0), kAcceptAll, i / 2);
+    for (unsigned i = 0; i < b_count; i++) b.send(2, ray_from_below(b, bctx, 0), kAcceptAll, 16 * i);
     b.run_until([&]() { return b.axi.stats.writes_by_ctx[a] >= 2; }, 20000, "context A to spill");
     b.run(1500);
     unsigned a_open = b.accepted(a);
@@ -2513,7 +2514,7 @@ int test_enable_share(uint64_t seed) {
     b.command(c, JRT_CMD_ENABLE);
     uint64_t enabled = b.cycle;
     std::vector<uint32_t> c_tags;
-    for (unsigned i = 0; i < c_count; i++) c_tags.push_back(b.send(i % kPorts, ray_from_below(b, c, 0), kAcceptAll, i / 2));
+    for (unsigned i = 0; i < c_count; i++) c_tags.push_back(b.send(3, ray_from_below(b, c, 0), kAcceptAll, i / 2));
     uint64_t c_first_write = 0;
     b.on_cycle = [&]() {
       if (!c_first_write && b.axi.stats.writes_by_ctx[c] > 0) c_first_write = b.cycle;
