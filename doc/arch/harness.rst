@@ -308,8 +308,9 @@ its own target, ``make test-top-<name>``, which runs the full version.
        The other ports must finish rays in each 1,000 cycles of a stall, and
        the stalled port's results must all arrive after it
    * - ``guessed-resume``
-     - Context 0 (weight 1) sends rays that park at least twice, beside
-       saturated cores of hitting rays at weight 15. From the match of a
+     - Context 0 (weight 1) sends rays that park at least twice, beside one
+       and then three saturated cores of hitting rays at weight 15. From the
+       match of a
        ray's first resume until its second ANYHIT record arrives, a resume
        with the next park sequence is sent every 8 cycles. Each guess counts
        as a drop in RESUME_DROPS, since exactly one of the guesses and the

@@ -2676,8 +2676,8 @@ int test_result_stall(uint64_t seed) {
 // Resumes with a guessed handle, the next park sequence of a slot, sent from the match
 // of a ray's first resume until its second ANYHIT record reaches the port. Until that
 // record has left commit the ray is not parked, so each guess is dropped as a mismatch
-// and the ray goes on as the real resumes say, while the other contexts' rays keep
-// commit's divide list busy (RV15).
+// and the ray goes on as the real resumes say. The first phase runs beside one busy
+// port, the second beside three, which keeps commit's divide list long (RV15).
 int test_guessed_resume(uint64_t seed) {
   Bench b("top-guessed-resume", seed, g_argc, g_argv);
   printf("top-guessed-resume: seed %" PRIu64 "\n", seed);
@@ -2696,23 +2696,20 @@ int test_guessed_resume(uint64_t seed) {
     std::vector<uint64_t> taken;
   };
   std::map<uint32_t, Target> targets;
-  unsigned guesses = 0, early = 0, windows = 0;
   if (b.configure(setups)) {
     b.axi.config.read_latency_max = 30;
-    b.sink_ready_pct[0] = 100;
     b.resume_delay_max = 8;
-
-    // Rays of context 0 on port 0 that park at least twice when every candidate is
-    // ignored, four open at a time, beside saturated cores of hitting rays on the other
-    // ports that keep commit's divide list long
     b.saturated = true;
     b.gap_max = 0;
     b.max_retries = 1000000000u;
-    for (unsigned p = 1; p < kPorts; p++) b.sink_ready_pct[p] = 100;
-    unsigned target_count = lengthened(48, 160), targets_open = 0;
+    for (unsigned p = 0; p < kPorts; p++) b.sink_ready_pct[p] = 100;
+
+    // Saturated cores of hitting rays on the busy ports, and rays of context 0 on port 0
+    // that park at least twice when every candidate is ignored, four open at a time
+    unsigned target_count = 0, targets_open = 0, busy_ports = 0;
     const uint32_t flag_sets[4] = {0, JRT_RAY_TERMINATE, JRT_RAY_FORCE_NON_OPAQUE, JRT_RAY_TERMINATE};
     b.on_cycle = [&]() {
-      for (uint32_t p = 1; p < kPorts && targets.size() < target_count; p++) {
+      for (uint32_t p = 1; p <= busy_ports && targets.size() < target_count; p++) {
         while (b.waiting(p, p) < 4 && !b.dead()) {
           RayRequest ray = make_ray(worlds[p], b.rng, Style::kRandom, p, false);
           uint32_t flags = flag_sets[b.rng.below(4)];
@@ -2720,7 +2717,7 @@ int test_guessed_resume(uint64_t seed) {
           b.send(p, ray, flags == JRT_RAY_FORCE_NON_OPAQUE ? kMixed : kAcceptAll);
         }
       }
-      while (targets_open < 4 && targets.size() < target_count && b.cycle > 3000 && !b.dead()) {
+      while (targets_open < 4 && targets.size() < target_count && !b.dead()) {
         RayRequest ray = make_ray(worlds[0], b.rng, Style::kRandom, 0, false);
         ray.beat1[1] |= JRT_RAY_FORCE_NON_OPAQUE << 8;
         if (predict_ray(b, worlds[0], 0, ray, kIgnoreAll).anyhits.size() < 2) continue;
@@ -2736,7 +2733,6 @@ int test_guessed_resume(uint64_t seed) {
         t.queued++;
       }
     };
-
     b.on_result_beat0 = [&](uint32_t, const uint32_t beat0[4]) {
       auto found = targets.find(beat0[0]);
       if (found == targets.end() || (beat0[1] & 15) != kAnyHit) return;
@@ -2766,36 +2762,48 @@ int test_guessed_resume(uint64_t seed) {
       found->second.guessing = false;
       targets_open--;
     };
-    b.run_until([&]() { return targets.size() == target_count; }, 400000, "the target rays to be sent");
-    b.wait_all_done(1000000);
+
+    for (unsigned phase = 0; phase < 2 && !b.dead(); phase++) {
+      busy_ports = phase == 0 ? 1 : 3;
+      target_count += lengthened(24, 80);
+      b.run(2000);
+      b.run_until([&]() { return targets.size() == target_count; }, 400000, "the target rays to be sent");
+      b.wait_all_done(1000000);
+
+      // The ports cannot show when the second park happened. A guess taken in the 64
+      // cycles before the second record reached its idle port, and at least 8 cycles
+      // before it, most likely met the ray's job inside commit.
+      unsigned guesses = 0, near = 0, twice = 0;
+      std::vector<uint64_t> spans;
+      for (const auto &entry : targets) {
+        const Target &t = entry.second;
+        guesses += unsigned(t.taken.size());
+        if (t.records < 2) continue;
+        twice++;
+        spans.push_back(t.second - t.resumed);
+        for (uint64_t at : t.taken) near += at + 64 >= t.second && at + 8 < t.second ? 1 : 0;
+      }
+      std::sort(spans.begin(), spans.end());
+      printf("  phase %u, %u busy ports: %zu target rays, %u parked twice, %u guessed resumes taken, %u of them 8 "
+             "to 64 cycles before the second ANYHIT record, median %" PRIu64 " cycles from the first resume to that "
+             "record, %u rays, %" PRIu64 " cycles\n",
+             phase, busy_ports, targets.size(), twice, guesses, near, spans.empty() ? 0 : spans[spans.size() / 2],
+             b.checked_rays, b.cycle);
+      b.expect(twice > 0, "no target ray parked a second time");
+      b.expect(near > 0, "no guessed resume was taken in the 64 cycles before a second ANYHIT record");
+
+      // RESUME_DROPS of context 0 must count every guess, whichever of a park's guesses
+      // and real resume matched
+      uint32_t event = 0;
+      b.apb_read(JRT_CTX_REG(0, JRT_CREG_EVENT), event);
+      b.expect((event & JRT_EVENT_RSM_MISMATCH) != 0, "RSM_MISMATCH of context 0 not set by the guessed resumes");
+      b.check_quiet(true);
+    }
     b.on_cycle = nullptr;
     b.on_result_beat0 = nullptr;
     b.on_resume_taken = nullptr;
     b.on_final = nullptr;
-
-    // The ports cannot show when the second park happened. A guess taken in the 64
-    // cycles before the second record reached its idle port, and at least 8 cycles
-    // before it, most likely met the ray's job inside commit.
-    std::vector<uint64_t> spans;
-    for (const auto &entry : targets) {
-      const Target &t = entry.second;
-      guesses += unsigned(t.taken.size());
-      if (t.records < 2) continue;
-      windows++;
-      spans.push_back(t.second - t.resumed);
-      for (uint64_t at : t.taken) early += at + 64 >= t.second && at + 8 < t.second ? 1 : 0;
-    }
-    std::sort(spans.begin(), spans.end());
-    printf("  %zu target rays, %u parked twice, %u guessed resumes taken, %u of them 8 to 64 cycles before "
-           "the second ANYHIT record, median %" PRIu64 " cycles from the first resume to that record\n",
-           targets.size(), windows, guesses, early, spans.empty() ? 0 : spans[spans.size() / 2]);
     printf("  %u rays, %u ANYHIT, %" PRIu64 " cycles\n", b.checked_rays, b.anyhits_total, b.cycle);
-    b.expect(windows > 0, "no target ray parked a second time");
-    b.expect(early > 0, "no guessed resume was taken in the 64 cycles before a second ANYHIT record");
-    uint32_t event = 0;
-    b.apb_read(JRT_CTX_REG(0, JRT_CREG_EVENT), event);
-    b.expect((event & JRT_EVENT_RSM_MISMATCH) != 0, "RSM_MISMATCH of context 0 not set by the guessed resumes");
-    b.check_quiet(true);
   }
   judge_waits(b, "", 0);
   return b.finish();
