@@ -310,12 +310,11 @@ its own target, ``make test-top-<name>``, which runs the full version.
    * - ``guessed-resume``
      - Context 0 (weight 1) sends rays that park at least twice, beside one
        and then three saturated cores of hitting rays at weight 15. From the
-       match of a
-       ray's first resume until its second ANYHIT record arrives, a resume
-       with the next park sequence is sent every 8 cycles. Each guess counts
-       as a drop in RESUME_DROPS, since exactly one of the guesses and the
-       real resume for that park can match, and every result must match the
-       model
+       match of a ray's first resume until its second ANYHIT record arrives,
+       a resume with the next park sequence is sent every 8 cycles. Each
+       guess counts as a drop in RESUME_DROPS, since exactly one of the
+       guesses and the real resume for that park can match, and every result
+       must match the model. Each phase ends with the idle checks
 
 The ``stack``, ``capreset``, ``deepshare``, ``instmask``, ``outstanding``
 and ``drainweight`` tests are left out of ``make test-top`` and run as their
