@@ -286,9 +286,10 @@ its own target, ``make test-top-<name>``, which runs the full version.
        while its blocks are staged, and the other sends 160 deep rays that
        must all finish while it is held. The held context must issue no
        transaction once the cap has had 64 cycles to act, and its rays finish
-       once the cap is raised. The two rounds swap the contexts and the
-       weights 15 and 1. The wait checker's deep line must count at least one
-       issue per spill write of the deep context, with no wait past 511
+       once the cap is raised. The held context is at weight 1 in the first
+       round and 15 in the second, and the other one at 15 and then 1. The
+       wait checker's deep line must count at least one issue per spill write
+       of the deep context, with no wait past 511
    * - ``enable-share``
      - Context A (weight 15) with write responses 600 cycles late, context B
        (weight 1) and context C (weight 15), all on deep chains. C starts

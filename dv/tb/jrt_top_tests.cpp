@@ -2382,8 +2382,8 @@ struct CapWatch {
 };
 
 // One context at an AXI cap of zero holds its staged spill blocks while another context's
-// deep rays keep spilling beside it, once with the held context at weight 15 and once at
-// weight 1. The deep rays of the other context must be counted by the wait checker and
+// deep rays keep spilling beside it, once with the held context at weight 1 and once at
+// weight 15. The deep rays of the other context must be counted by the wait checker and
 // stay within the bound (RV11).
 int test_capzero_deep(uint64_t seed) {
   Bench b("top-capzero-deep", seed, g_argc, g_argv);
@@ -2403,7 +2403,7 @@ int test_capzero_deep(uint64_t seed) {
     bool slverr = false;
     for (unsigned round = 0; round < lengthened(2, 6) && !b.dead(); round++) {
       const uint32_t held = round % 2, deep = 1 - held;
-      const uint32_t held_weight = (round + round / 2) % 2 ? 1 : 15;
+      const uint32_t held_weight = (round + round / 2) % 2 ? 15 : 1;
       b.apb_write(JRT_CTX_REG(held, JRT_CREG_WEIGHT), held_weight, slverr);
       b.apb_write(JRT_CTX_REG(deep, JRT_CREG_WEIGHT), 16 - held_weight, slverr);
       b.setup[held].weight = held_weight;
