@@ -2405,14 +2405,18 @@ int test_capzero_deep(uint64_t seed) {
       const uint32_t held = round % 2, deep = 1 - held;
       const uint32_t held_weight = (round + round / 2) % 2 ? 15 : 1;
       b.apb_write(JRT_CTX_REG(held, JRT_CREG_WEIGHT), held_weight, slverr);
+      b.expect(!slverr, "WEIGHT write refused");
       b.apb_write(JRT_CTX_REG(deep, JRT_CREG_WEIGHT), 16 - held_weight, slverr);
+      b.expect(!slverr, "WEIGHT write refused");
       b.setup[held].weight = held_weight;
       b.setup[deep].weight = 16 - held_weight;
 
       // The held context spills, then its cap drops to zero with its blocks staged
       std::vector<uint32_t> held_tags, deep_tags;
       uint64_t writes = b.axi.stats.writes_by_ctx[held];
-      for (unsigned i = 0; i < 64; i++) held_tags.push_back(b.send(i % kPorts, ray_from_below(b, held, 0), kAcceptAll, i / 4));
+      for (unsigned i = 0; i < 64; i++) {
+        held_tags.push_back(b.send(i % kPorts, ray_from_below(b, held, 0), kAcceptAll, i / 4));
+      }
       b.run_until([&]() { return b.axi.stats.writes_by_ctx[held] >= writes + 2; }, 20000, "the held context to spill");
       b.run(150);
       b.apb_write(JRT_CTX_REG(held, JRT_CREG_AXICAP), 0, slverr);
