@@ -579,3 +579,647 @@ shares with the context eight above or below it, so most of its rays wait on
 misses and the box scheduler rarely sees every context ready. With weights
 15, 15, 15 and 1 leaf issue never stops for commit, so the leaf lists drain
 at up to one ray per cycle and no leaf pick is escalated.
+
+Release sign-off figures
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The release table of the README gives one figure per target. The runs
+behind those figures, and the figures of the units and of synthesis and
+layout, are given here.
+
+Unit figures from the unit testbenches and the protocol models:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Make target
+   * - Divider pool, sustained divides per cycle with six engines
+     - 1.000 (6/6), each requester 50.00%
+     - ``make test-div``
+   * - Ray setup with the real divider
+     - 0.333 rays per cycle
+     - ``make test-setup``
+   * - Scheduler unit, worst share error over 10,000-cycle windows at an escalation age of 256
+     - 3.95% of the weight share (weights 1 to 15 and 15)
+     - ``make test-sched``
+   * - Scheduler unit, largest wait at an escalation age of 256
+     - 270 cycles against 511
+     - ``make test-sched``
+   * - Message protocol model, 2 threads, liveness included
+     - 868,300 states, 130 to 286 s
+     - ``make model``
+   * - Pipeline protocol model, 2 threads, liveness included
+     - 270,751 states, 60 to 169 s
+     - ``make model``
+
+Synthesis
+"""""""""
+
+``make synth`` runs the stock flow at the ASAP7 slow corner with a 3.0 ns clock
+and 40% of the cycle outside every port, before placement. The RAM arrays are
+the PDK's macros, tiled by the RAM wrappers as the storage table of
+``doc/architecture.rst`` lists. Every unit under ``jrt_top``, and the spill,
+MSHR and node cache parts, stays a module of its own (``syn/keep_units.tcl``),
+so ABC maps one unit at a time with the flow's area script. Constants and
+unused outputs still cross the unit ports. Yosys stops on a failed assertion
+in ``memory_share`` when it flattens either leaf build before its coarse
+passes, so those builds and the whole design run the coarse passes module by
+module and are flattened afterwards (``syn/config.mk``).
+
+The latest whole-design run is of commit 95cd663. It took 2 h 33 min in Yosys
+on a loaded machine (82 min of CPU time, 62% of it in ABC) with a peak of
+4.2 GB, and 2 h 43 min with the timing report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Commit 95cd663
+   * - Area with macros
+     - 274,788 um^2
+   * - Cells
+     - 1,813,033
+   * - Flip-flops
+     - 191,985
+   * - RAM macros
+     - 172
+   * - Worst setup slack to a flip-flop
+     - +98.0 ps
+   * - Total negative setup slack
+     - 0 ps
+   * - Worst hold slack
+     - -30.0 ps
+
+Every flip-flop and macro input meets setup. The only other setup check is
+the enable latch of each divider engine's clock gate, which borrows from
+``rst_n``, so the flow's overall worst slack reads 0.0 ps. The tightest units
+are the result unit (+98.0 ps, commit's ``res_ptr`` to a result link), the
+register block (+138.2 ps), commit (+184.0 ps), finish control (+256.2 ps)
+and resume control (+358.5 ps). The hold figure is a macro write straight
+from an input port, which misses the macro's 50 ps hold time with the 20 ps
+minimum input delay (see the known issues).
+
+The RTL after commit 95cd663 has not been synthesized as a whole: the
+wait-order change (schedulers with charges and the oldest head, box and leaf
+issue order, held record lists, commit's divide list, admission and setup
+order), the back-to-back landing of stack fills, the staging loans with the
+weighted write turn and the AXI_OUTSTANDING count at the address handshake.
+Their unit figures are below where a build exists.
+
+Flip-flops per unit in commit 95cd663, largest first (from the flow's
+``synth_stat.txt``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Flip-flops
+     - Macros
+     - Cells
+     - Area (um^2)
+   * - ``u_ray_buffer``
+     - 45,068
+     - 42
+     - 401,379
+     - 65,520
+   * - ``u_box_pipe``
+     - 12,449
+     - 0
+     - 181,471
+     - 21,128
+   * - node cache (``u_cache`` with its lines, lists, MSHR and two ports)
+     - 15,488
+     - 84
+     - 147,967
+     - 40,852
+   * - ``u_stack/u_spill``
+     - 11,009
+     - 8
+     - 87,247
+     - 12,870
+   * - ``u_commit``
+     - 9,508
+     - 0
+     - 92,767
+     - 11,472
+   * - ``u_result``
+     - 9,209
+     - 16
+     - 74,863
+     - 13,766
+   * - ``u_tri_pipe``
+     - 7,864
+     - 0
+     - 157,341
+     - 17,922
+   * - ``u_intake``
+     - 7,774
+     - 0
+     - 57,585
+     - 7,634
+   * - ``u_leaf_ctrl``
+     - 7,526
+     - 2
+     - 44,196
+     - 6,359
+   * - ``u_regs``
+     - 7,367
+     - 0
+     - 43,794
+     - 6,152
+   * - ``u_axi``
+     - 6,614
+     - 4
+     - 35,603
+     - 5,982
+   * - ``u_deep_lists``
+     - 5,823
+     - 0
+     - 45,523
+     - 5,804
+   * - ``u_box_lists``, ``u_setup_lists``, ``u_leaf_lists``
+     - 5,819, 5,789, 5,789
+     - 0
+     - 116,258
+     - 15,518
+   * - ``u_setup``
+     - 5,720
+     - 0
+     - 40,429
+     - 5,343
+   * - ``u_stack``
+     - 5,395
+     - 16
+     - 57,724
+     - 11,454
+   * - ``u_inst_xform``
+     - 3,966
+     - 0
+     - 76,578
+     - 8,768
+   * - ``u_resume_ctrl``
+     - 3,105
+     - 0
+     - 32,888
+     - 3,993
+   * - ``u_finish_ctrl``
+     - 2,519
+     - 0
+     - 23,367
+     - 2,809
+   * - ``u_div_pool``
+     - 2,228
+     - 0
+     - 27,857
+     - 3,424
+   * - Other units (instance, setup, box and pop control, slot queues, schedulers)
+     - 5,956
+     - 0
+     - 68,196
+     - 8,021
+
+The ray buffer's 45,068 flip-flops are its control groups and culling
+distances, none of which has one writer and one reader per cycle. The flow
+already trims each read lane of the single record to the fields its reader
+uses.
+
+Units built alone (``make synth UNIT=<build>``), on the commit of the unit's
+last change unless another is named:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Area (um^2)
+     - Worst setup slack to a flip-flop (ps)
+   * - ``jrt_fp_add``
+     - 206
+     - +442.5
+   * - ``jrt_fp_mul``
+     - 558
+     - +321.7
+   * - ``jrt_box_mul``
+     - 322
+     - +776.0
+   * - ``jrt_div_pool`` (six engines)
+     - 3,198
+     - +568.6
+   * - ``jrt_setup`` (81-bit tag)
+     - 5,409
+     - +982.8
+   * - ``jrt_inst_xform``
+     - 7,353
+     - +140.6
+   * - ``jrt_box_pipe`` (148,090 cells, 25 min 13 s)
+     - 19,067
+     - +1,099.8
+   * - ``jrt_tri_pipe``
+     - 14,472
+     - +1,146.5
+   * - ``jrt_hit_commit`` (commit be7cd23, 82,704 cells)
+     - 10,937
+     - +748.0
+   * - ``jrt_intake``
+     - 7,713
+     - +686.8
+   * - ``jrt_deep_lists``
+     - 5,558
+     - +688.3
+   * - ``jrt_sched`` (commit be7cd23)
+     - 770
+     - +62.3
+   * - ``jrt_box_ctrl`` (33,700 cells, 5,559 flip-flops)
+     - 4,424
+     - +1,181.8
+   * - ``jrt_leaf_pick`` (41,244 cells, 5,954 flip-flops)
+     - 6,024 with 2 macros
+     - +204.1
+   * - ``jrt_leaf_ctrl`` (55,860 cells, 9,017 flip-flops)
+     - 8,593 with 4 macros
+     - +441.3
+   * - ``jrt_stack`` (before the share check)
+     - 24,540 with 24 macros
+     - -287.6
+   * - ``jrt_spill`` (commit 1f6fb21, 96,433 cells, 11,221 flip-flops)
+     - 13,887 with 8 macros
+     - +63.5
+   * - ``jrt_mshr``
+     - 2,591
+     - +665.2
+   * - ``jrt_node_cache`` (144,161 cells, 15,519 flip-flops, 37 min)
+     - 39,890 with 84 macros
+     - +318.3
+   * - ``jrt_axi_master``
+     - 6,194
+     - +636.5
+   * - ``jrt_regs``
+     - 6,791
+     - +936.7
+   * - ``jrt_finish_ctrl``
+     - 3,377
+     - +1,170.4
+   * - ``jrt_resume_ctrl``
+     - 3,475
+     - +781.9
+   * - ``jrt_inst_ctrl``
+     - 1,229
+     - +1,465.2
+   * - ``jrt_result`` (commit be7cd23)
+     - 13,962 with 16 macros
+     - +1,057.0
+   * - ``jrt_ray_buffer`` (475,908 cells, 19 min 37 s)
+     - 73,655 with 42 macros
+     - +1,151.8
+
+The node cache alone has its 16 tag macros beside the 64 data macros and the
+4 miss-wait line macros. Its worst setup path runs from the input
+``s_rd_room`` to the MSHR's read address. Between flip-flops the worst slack is
++1,259.8 ps, and from a tag macro to the P2 match register +2,572.0 ps.
+
+In ``jrt_box_ctrl`` the worst path to a flip-flop runs from ``s_oldest_age``
+through the turn between the scheduler and the reissue queue, and the same
+compare reaches the output ``s_pick_ready`` with +162.8 ps. In ``jrt_leaf_pick``
+it runs from ``s_inst_room`` through the held-record scheduler. Inside
+``jrt_leaf_ctrl`` that input comes from a register, and the worst path is the
+held-record scheduler's deficit update from ``s_weight``. Both leaf builds miss
+the port budget from an input to an output, with 1.5 ns of logic between two
+registers of leaf control and 0.8 ns ahead of the leaf scheduler's dequeue.
+
+Built alone, these units have a path from an input port to an output port
+that fails the port budget of 40% of the cycle on each side. Each is a pick
+made in the same cycle, and registering it would change the port timing. In
+the whole design of commit 95cd663 every path of the first four meets setup,
+and the two leaf builds came later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Slack (ps)
+     - Path
+   * - ``jrt_sched``
+     - -568.8
+     - ``s_eligible`` to ``m_pick_ctx``
+   * - ``jrt_stack``
+     - -428.4
+     - ``s_push_slot`` to ``s_pop_ready``
+   * - ``jrt_resume_ctrl``
+     - -289.9
+     - the abort pick to ``m_abort_slot``
+   * - ``jrt_deep_lists``
+     - -114.4
+     - ``s_box_age`` to ``m_pick_slot``
+   * - ``jrt_leaf_pick``
+     - -917.5
+     - ``s_inst_room`` to ``m_issue_age``
+   * - ``jrt_leaf_ctrl``
+     - -179.2
+     - ``s_weight`` to ``s_pick_ready``
+   * - ``jrt_axi_master``
+     - -52.0
+     - ``s_ctx_staged`` to ``s_wr_ready`` (whole design meets setup)
+   * - ``jrt_spill``
+     - -16.0
+     - the offered block's register to ``m_wr_addr``, about 1.5 ns of it a buffer chain for the block select's fanout
+
+``jrt_spill`` finds the next block of every context from registers and lets
+the weighted turn select one, moves its total of lent blocks by the cycle's
+loan and repayments, and keeps each block's spill base and block number so
+that the address is added when the block is offered. Its tightest path to a
+flip-flop (+63.5 ps) runs from ``s_ctx_state`` into the total of lent blocks.
+
+The ray buffer alone took 17 min 39 s in Yosys with a peak of 1.5 GB. Its
+eleven control field groups are kept as modules in that build, and the next
+offset (12,974 um^2, four write lanes) and BLAS base (10,658 um^2) groups are
+the largest. ``jrt_box_pipe`` is slow because of its size. It holds 12
+``jrt_fp_mul``, 24 eight-row bound multipliers (``jrt_box_mul``) and 36
+``jrt_fp_add``, and each bound multiplier normalizes its step on its own,
+although the four children share one step per axis and side.
+
+Arrays over 4,096 bits that are read without a clock through several ports
+stay in flops, and the flow's memory limit is raised to 16,384 bits
+(``syn/config.mk``). These are the ray buffer's BLAS base (256 x 42), tag
+(256 x 32), next offset (256 x 32) and culling distance (256 x 32) groups, the
+result links (512 x 9) and the held record links of ``jrt_leaf_pick`` (256
+entries of slot and ready cycle, 4,864 flip-flops). Macros for them would need
+a copy per reader and every reader to present its slot a cycle earlier. The
+held record links are read at the slot that the same cycle's dequeue makes
+head, so a macro would put the scheduler's pick in front of its address pins
+and need a bypass for a link written in that cycle.
+
+Layout
+""""""
+
+The whole design is about two million cells, and the layout flow needs about
+18 GB for 60,000 ASAP7 cells, so it is placed and routed unit by unit.
+``make pnr UNIT=<build>`` takes one build through the stock OpenROAD flow with the
+same ``syn/config.mk`` and ``syn/constraint.sdc`` as ``make synth``: one clock at
+3.0 ns, 40% of the cycle outside every port, and minimum delays of 20 ps on
+the inputs and -20 ps on the outputs. After the flow, ``syn/corners.tcl`` times
+the routed design at the slow (WC) and fast (BC) corners with the parasitics
+of the final extraction, and ``scripts/pnr_report.py`` prints cells, area,
+utilization, setup and hold slack and TNS at both corners, the router's DRC
+count, antenna violations, run time and peak memory. It fails on a missing
+report, a line it cannot read, any DRC or antenna violation and any negative
+slack. The flow runs on three cores (``PNR_CORES``). The layouts below ran on
+two or three cores of a machine shared with other runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+     - Utilization
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - TNS
+     - DRC
+     - Antenna
+     - Time
+     - Peak memory
+   * - ``jrt_div_pool``
+     - 24,896
+     - 3,346
+     - 42.0%
+     - +80.7 / +62.9
+     - +204.9 / +17.1
+     - 0 at both corners
+     - 0
+     - 0
+     - 3 h 40 min
+     - 7.6 GB
+   * - ``jrt_mshr`` (commit 9625127)
+     - 21,034
+     - 2,698
+     - 42.4%
+     - +176.4 / +72.1
+     - +405.4 / +31.0
+     - 0 at both corners
+     - 0
+     - 0
+     - 2 h 14 min
+     - 6.9 GB
+   * - ``jrt_box_ctrl`` (commit be7cd23)
+     - 38,280
+     - 4,860
+     - 44.0%
+     - +9.4 / 0.0
+     - +292.4 / 0.0
+     - 0 at both corners
+     - 0
+     - 0
+     - 2 h 27 min
+     - 11.3 GB
+
+The divider pool's worst flip-flop setup slack is +80.7 ps at WC and
++1,043.5 ps at BC. The MSHR registers its probe answer, which the miss-wait
+walker reads in the same cycle as before, so the compare of a line with every
+MSHR has the cycle from the input budget to a flip-flop. Its worst setup slack
+between flip-flops is +190.0 ps at WC and +1,020.3 ps at BC. The box control
+unit's worst setup path at WC runs from the input ``s_oldest_age`` to the
+output ``s_pick_ready``, within the two port budgets, and its worst flip-flop
+setup slack is +624.5 ps at WC and +1,254.7 ps at BC. Its hold slack of 0.0 ps
+at both corners is on the node word, which passes from ``s_look_data`` to
+``m_pipe_node`` as a wire with no cell on the path.
+
+The AXI master and the result unit register the data ahead of each macro
+write, with a bypass for a read of the entry being written, because their
+first layouts missed setup into those macros straight from input ports. The
+second run of the AXI master (commit c87a84f) missed setup by 194.5 ps on the
+port-to-port path to ``s_wr_ready``, found 5,822 endpoints with hold
+violations (-395.5 ps at worst, inputs straight into the first-beat macros'
+read address and into flip-flops), and stopped in the clock tree step after
+8,692 hold buffers with ``RSZ-0060 Max buffer count reached`` and -196.3 ps
+left. The second run of the result unit (commit c0deac2) left setup at
+-57.8 ps on the port-to-port path to ``s_com_ready``, and its hold repair was
+at -339.7 ps (TNS -717,554 ps) after 1,500 iterations in the clock tree step,
+on inputs that reach flip-flops directly.
+
+We think the hold misses come from the constraint rather than the units. The
+port delays of ``syn/constraint.sdc`` are taken from the ideal clock at the
+port, while a partner on the same clock tree launches and captures about one
+insertion delay later (102 to 235 ps in the MSHR layouts). The hold checks at
+the inputs are then stricter than such a partner needs, and the setup checks
+from the inputs looser by the same amount, with the outputs the other way
+round.
+
+Units without a layout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Reason
+   * - ``jrt_axi_master``, ``jrt_result``
+     - not counted
+     - two runs missed
+   * - ``jrt_leaf_pick``
+     - 41,244
+     - not run, each run takes two to four hours here
+   * - ``jrt_leaf_ctrl``
+     - 55,860
+     - not run, as above
+   * - ``jrt_fp_add``, ``jrt_fp_mul``, ``jrt_box_mul``, ``jrt_setup``, ``jrt_inst_xform``, ``jrt_tri_pipe``, ``jrt_hit_commit``, ``jrt_intake``, ``jrt_deep_lists``, ``jrt_sched``, ``jrt_regs``, ``jrt_finish_ctrl``, ``jrt_resume_ctrl``, ``jrt_inst_ctrl``
+     - not counted (each under 15,000 um^2 in ``make synth``)
+     - not run, as above
+   * - ``jrt_spill``
+     - 96,433
+     - over the about 60,000 cells the flow can place in 24 GB
+   * - ``jrt_node_cache``
+     - 144,161
+     - as above
+   * - ``jrt_box_pipe``
+     - 148,090
+     - as above
+   * - ``jrt_ray_buffer``
+     - 475,908
+     - as above
+   * - ``jrt_stack``, ``jrt_top``
+     - over 96,433 (they hold ``jrt_spill``)
+     - as above
+
+``make gate-div`` simulates the routed netlist of the divider pool in Icarus
+with the PDK's cell models on the vectors of ``make test-div`` (every directed
+case and 2% of the random mix, 8,490 divides). All 8,503 checks passed in
+9,038 cycles (11 min in Icarus). Every quotient matched softfloatpy with the
+RTL's latency of 8 cycles, all six engines were busy through the 1,200-cycle
+saturation window, each requester got half of the divides, and the ports
+closed and reopened as specified around a reset in mid-traffic.
+
+Seed sweep
+""""""""""
+
+``make test-top-sweep`` was run on the RTL of commit be7cd23 on seeds 101 to
+111 in full. Seeds 112 to 130 were not run. A seed has 34 runs, the long
+forms of the 29 top-level tests and of ``share``, ``saturated``,
+``isolation-smoke``, ``parked`` and ``instances``, all with ``+stated_bounds``. Of
+the 374 runs, 323 pass and 51 fail, every failure on a bound checker's
+assertion. No run disagreed with the reference model, stopped on the
+watchdog or timed out. ``backpressure`` passed on every seed, with the rays of
+contexts 0, 1 and 3 done by cycle 28,845 to 78,778 of the 400,000-cycle
+stall. The largest wait in a passing run is 380 cycles, a held instance
+record in ``instances`` on seed 101, against the 418 cycles of ``hold_row_418``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failing check
+     - Bound
+     - Failed runs
+     - First case
+   * - ``commit_list_row_511``
+     - commit's divide list within 511 cycles
+     - ``stack`` and ``stack-brief`` on every seed, ``errors`` on 104, 109 and 110, ``drain`` on 109
+     - ``stack`` seed 101, slot 89 after 513 cycles at cycle 5,101
+   * - ``deep_row_pause_26``
+     - at most 26 staging pause cycles in one deep wait
+     - ``capzero`` on every seed, ``deepreset`` on 102 to 105 and 109 to 111, ``stack`` and ``stack-brief`` on 102, 103, 104, 106, 109, 110 and 111
+     - ``deepreset`` seed 102, slot 59 with 28 pause cycles at cycle 1,569
+   * - ``box_wait_bound`` and the wait checker's final count
+     - a ready ray issues within 511 cycles
+     - ``capzero`` on 101, 102, 108, 110 and 111, ``deepreset`` on 111
+     - ``capzero`` seed 101, deep box slot 8 at 516 cycles at cycle 26,311
+   * - ``instance_step_pause_22``
+     - the instance step pauses at most 22 cycles
+     - ``counters`` on 101, 102, 103, 106, 107, 109 and 111
+     - ``counters`` seed 101, 23 cycles at cycle 35,092
+
+A case is rerun by narrowing the sweep, for example
+``make test-top-sweep SWEEP_SEEDS=101 SWEEP_TESTS=stack``. ``commit_list_row_511`` prints no cycle, so
+its cycle comes from a rerun on a copy of the bench that advances the
+simulation time once per cycle, which runs 10 cycles ahead of the wait
+checker's count.
+
+The long stack run keeps a finish or an any-hit record on commit's divide
+list for 527 to 614 cycles with 160 to 182 jobs, on every seed. In ``errors``
+the list reaches 1,203 cycles with 185 jobs on seed 110. In ``capzero`` and
+``deepreset`` the context's staged writes leave slowly or not at all (a cap of
+zero, or writes of 300 to 400 cycles), the deep-row pauses reach 209 and 256
+cycles, and deep rays wait 519 to 586 cycles.
+
+The deep-row pauses come from the way a context that waits on memory gets its
+blocks. In ``make test-top-deep-pause`` context 0 holds 36 staged blocks
+against a limit of 25, with all 13 loans out. Each accepted write frees one
+block, the head of context 0's deep list reserves it and holds it for about
+20 cycles until its writeback spills into it, and every other deep ray of
+the context counts those cycles as staging pause once it has waited
+``ESC_AGE_BOX``. A deep ray with two older deep rays ahead counts two such
+windows. The wait checker and ``doc/interface.rst`` exempt the wait only while
+every block the context holds is staged, so a reserved loan is counted.
+
+A second fault adds to it. The loan check of ``jrt_spill`` compares the
+registered loan total, which does not yet hold a loan taken in the same
+cycle, so ``m_deep_ok`` can grant a block for one cycle and take it back. A
+deep ray picked in that cycle fails to reserve and retries into the front of
+its deep list while younger rays take the next blocks. Counting the loan of
+the current cycle moves the first failure of ``test-top-deep-pause`` to slot 17
+with 32 cycles, and takes the four ``deepreset`` and ``capzero`` runs of seeds
+102 and 103 to largest waits of 433 to 486 cycles, but it raises the largest
+deep wait of ``make test-top-stack`` from 238 to 390 cycles, so it is not in
+the RTL.
+
+Misses in detail
+""""""""""""""""
+
+The sixteen-context fairness case misses on seeds 134 and 334 through the
+debt of its low-weight contexts. They hold two and four slots, so at their
+share a ray waits about two rounds of 135 issues, and their heads reach the
+box escalation age before their turn. Every pick of context 0 in the measured
+windows is escalated, and each escalation is charged. By cycle 6,000 context
+0 owes 30 issues on seed 134 and 27 on seed 334, and context 1 owes 31 on
+seed 134. A context that owes more than its weight gets no round-robin pick,
+so the scheduler cannot make up a window in which it pays back debt or waits
+for a new ray. On seed 134 context 1 enters window 2 owing 10 issues and
+leaves it owing 2. These figures come from a trace of the box scheduler's
+picks and deficits in a copy of commit be7cd23.
+
+Three scheduler changes were measured, and none is in the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Seed 134
+     - Seed 334
+     - Other effect
+   * - Pointer moves on after every pick
+     - 6.20%
+     - 5.54%
+     - box escalations of the whole run on seed 134 fall from 49,709 to 3,993
+   * - The same, with a box escalation age of 246
+     - 5.40%
+     - 10.83%
+     - 246 is the most that keeps the deep rows at 511
+   * - The pointer change and the debt limited to the weight, age 240
+     - 1.98% to 4.16% on all five seeds
+     -
+     - ``make test-sched`` fails its pair, quad and escalation charged cases
+
+Stopping admission from 24 jobs on commit's divide list until it fell below
+8 was tried. It cut the finishing wait of ``make measure-wait`` with weights
+15, 15, 15 and 1 from 591 to 149 cycles, but it held admission in 126,312 of
+128,952 cycles of ``make measure-throughput``, where the list still reached 198
+jobs, and the box rate fell to 0.732 box-node tests per cycle, so it is not
+in the RTL. On the throughput scene the list reaches 201 jobs and a finishing
+ray waits 1,820 cycles on the sphere and 1,458 on the grid (193 jobs), with
+the divider busy in 79% of the cycles on the sphere.
+
+CI run
+""""""
+
+A clean-clone ``.ci/run`` of commit 3a2e4af with an empty HOME passed in 5,599 s
+on two cores of the eight-core machine (``taskset -c 0,1``), while other
+simulations and a layout ran on the other cores. Lint and elab passed on 32
+builds, ``make xreset`` passed its 426 and 444 checks, and ``make coverage`` ran
+the suite with 46 targets passing, none failing and 2 known failing
+(``test-commit-bounds`` and ``test-top-deep-pause``). It reached 1,053 of 1,053
+lines and 1,421 of 1,422 branches with 7 exclusions and hit all 38 cover
+points. ``make formal`` passed 4 of 4, and ``make mutants`` decided all 146 rows.
+Lint, elab and xreset took about 7 minutes, coverage about 25, formal about 7
+and the mutant table 57. That is under the 120-minute limit of the CI machine
+and about three times the half hour that CI aims at.
+
