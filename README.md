@@ -128,26 +128,26 @@ Every target of the requirements and every sign-off figure is below.
 
 | Target | Required | Figure | Result | Make target | Commit |
 |---|---|---|---|---|---|
-| Throughput, closed mesh, warm cache | 0.8 box-node tests per cycle | @@0.876 | pass | `make measure-throughput` | @@be7cd23 |
-| Fair sharing, weights 1, 2, 3, 6 | 5% over 10,000-cycle windows | @@0.06% | pass | `make measure-fairness` | @@be7cd23 |
-| Fair sharing, weights 1, 15 | 5% | @@0.00% | pass | `make measure-fairness` | @@be7cd23 |
-| Fair sharing, weights 15, 15, 15, 1 | 5% | @@0.32% | pass | `make measure-fairness` | @@be7cd23 |
-| Sixteen contexts, seed 34 | 5% | @@2.81% | pass | `make measure-fairness` | @@be7cd23 |
-| Sixteen contexts, seed 134 | 5% | @@5.55% | miss | `make measure-fairness CASE=4 SEED=131` | @@be7cd23 |
-| Sixteen contexts, seed 234 | 5% | @@2.83% | pass | `make measure-fairness CASE=4 SEED=231` | @@be7cd23 |
-| Sixteen contexts, seed 334 | 5% | @@5.54% | miss | `make measure-fairness CASE=4 SEED=331` | @@be7cd23 |
-| Sixteen contexts, seed 434 | 5% | @@2.56% | pass | `make measure-fairness CASE=4 SEED=431` | @@be7cd23 |
-| Isolation, victim on disjoint ways | 90% of its solo rate | @@96.3% to 99.2% | pass | `make measure-isolation` | @@be7cd23 |
-| Wait, weights 15, 15, 15, 1, scheduler paths | 511 cycles | @@241 | pass | `make measure-wait` | @@be7cd23 |
-| Wait, weights 15, 15, 15, 1, commit's divide list | 511 cycles | @@877 | miss | `make measure-wait` | @@be7cd23 |
-| Wait, fifteen contexts at weights 1 to 15 | 511 cycles | @@57 | pass | `make measure-wait` | @@be7cd23 |
-| Wait, sixteen contexts at weights 1 to 15 and 15 | 511 cycles | @@60 | pass | `make measure-wait` | @@be7cd23 |
-| Wait, every hit parked | 511 cycles | @@281, divide list 9 | pass | `make measure-parked` | @@be7cd23 |
-| Wait, every hit parked, short run | 511 cycles | @@281, divide list 9 | pass | `make test-top-parked` | @@be7cd23 |
-| Wait, every ray enters two instances | 511 cycles | @@299 | pass | `make measure-instances` | @@be7cd23 |
-| Wait, two instances, short run | 511 cycles | @@299 | pass | `make test-top-instances` | @@be7cd23 |
-| Wait, commit's divide list on the throughput scene | 511 cycles | @@1,820 (sphere), 1,458 (grid) | miss | `make measure-throughput` | @@be7cd23 |
-| Wait, commit's divide list, 200 to 250 rays parking at once | 511 cycles | @@1,120 with 242 jobs | miss (known failing) | `make test-commit-bounds` | @@be7cd23 |
+| Throughput, closed mesh, warm cache | at least 0.8 box-node tests per cycle | @@0.876 | pass | `make measure-throughput` | @@be7cd23 |
+| Fair sharing, weights 1, 2, 3, 6 | within 5% over 10,000-cycle windows | @@0.06% | pass | `make measure-fairness` | @@be7cd23 |
+| Fair sharing, weights 1, 15 | within 5% | @@0.00% | pass | `make measure-fairness` | @@be7cd23 |
+| Fair sharing, weights 15, 15, 15, 1 | within 5% | @@0.32% | pass | `make measure-fairness` | @@be7cd23 |
+| Fair sharing, 16 contexts, seed 34 | within 5% | @@2.81% | pass | `make measure-fairness` | @@be7cd23 |
+| Fair sharing, 16 contexts, seed 134 | within 5% | @@5.55% | miss | `make measure-fairness CASE=4 SEED=131` | @@be7cd23 |
+| Fair sharing, 16 contexts, seed 234 | within 5% | @@2.83% | pass | `make measure-fairness CASE=4 SEED=231` | @@be7cd23 |
+| Fair sharing, 16 contexts, seed 334 | within 5% | @@5.54% | miss | `make measure-fairness CASE=4 SEED=331` | @@be7cd23 |
+| Fair sharing, 16 contexts, seed 434 | within 5% | @@2.56% | pass | `make measure-fairness CASE=4 SEED=431` | @@be7cd23 |
+| Isolation, victim on disjoint ways | at least 90% of its solo rate | @@96.3% to 99.2% | pass | `make measure-isolation` | @@be7cd23 |
+| Wait, weights 15, 15, 15, 1, scheduler paths | at most 511 cycles | @@241 | pass | `make measure-wait` | @@be7cd23 |
+| Wait, weights 15, 15, 15, 1, commit's divide list | at most 511 cycles | @@877 | miss | `make measure-wait` | @@be7cd23 |
+| Wait, fifteen contexts at weights 1 to 15 | at most 511 cycles | @@57 | pass | `make measure-wait` | @@be7cd23 |
+| Wait, sixteen contexts at weights 1 to 15 and 15 | at most 511 cycles | @@60 | pass | `make measure-wait` | @@be7cd23 |
+| Wait, every hit parked | at most 511 cycles | @@281, divide list 9 | pass | `make measure-parked` | @@be7cd23 |
+| Wait, every hit parked, short run | at most 511 cycles | @@281, divide list 9 | pass | `make test-top-parked` | @@be7cd23 |
+| Wait, every ray enters two instances | at most 511 cycles | @@299 | pass | `make measure-instances` | @@be7cd23 |
+| Wait, two instances, short run | at most 511 cycles | @@299 | pass | `make test-top-instances` | @@be7cd23 |
+| Wait, commit's divide list on the throughput scene | at most 511 cycles | @@1,820 (sphere), 1,458 (grid) | miss | `make measure-throughput` | @@be7cd23 |
+| Wait, commit's divide list, 200 to 250 rays parking at once | at most 511 cycles | @@1,120 with 242 jobs | miss (known failing) | `make test-commit-bounds` | @@not recorded |
 | Seed sweep, seeds 101 to 111 | every run passes its stated bounds | @@323 of 374 runs, deep rays wait 519 to 586 cycles | miss | `make test-top-sweep` | @@be7cd23 |
 | Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | @@+98.0 ps | pass, before the wait-order change | `make synth` | @@95cd663 |
 | Layout of `jrt_div_pool` | no DRC, antenna or negative slack at WC and BC | @@+80.7 / +62.9 ps WC, +204.9 / +17.1 ps BC | pass | `make pnr UNIT=jrt_div_pool` | @@not recorded |
@@ -175,7 +175,8 @@ reason.
 - Sixteen-context fairness misses 5% on seeds 134 and 334, because the
   low-weight contexts escalate ahead of their credit while the block fills
   and enter the measured windows in debt.
-- With sixteen contexts box escalation fires in normal operation (37,839 of
+- On the fairness scenes with sixteen contexts, box escalation fires in
+  normal operation (37,839 of
   about 80,000 box issues), because a weight-15 context takes its 15 issues
   in a row. At the scheduler's reset age of 256 the weight-1 context
   escalates too (2,441 escalations in `make test-sched`).
