@@ -176,9 +176,8 @@ reason.
   low-weight contexts escalate ahead of their credit while the block fills
   and enter the measured windows in debt.
 - On the fairness scenes with sixteen contexts, box escalation fires in
-  normal operation (37,839 of
-  about 80,000 box issues), because a weight-15 context takes its 15 issues
-  in a row. At the scheduler's reset age of 256 the weight-1 context
+  normal operation (37,839 of about 80,000 box issues), because a weight-15
+  context takes its 15 issues in a row. At the scheduler's reset age of 256 the weight-1 context
   escalates too (2,441 escalations in `make test-sched`).
 - Fifteen saturated contexts that wait mostly on misses get box shares that
   do not follow their weights.
