@@ -8,7 +8,7 @@
 // improved the best takes its culling bound from jrt_hit_bound on its way to the done port.
 // A finish or an any-hit record leaves only its kind and a place on the divide list
 // (jrt_hit_list), and a job entry is taken when the list head starts and reads its
-// numerators from HIT or CAND.
+// numerators from the read copy of HIT or CAND that only job starts use.
 module jrt_hit_commit #(
     parameter JOBS  = 32,
     parameter JOB_W = 5
@@ -63,11 +63,18 @@ module jrt_hit_commit #(
     input  [ `JRT_REQ_W-1:0] s_hit_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // CAND read of a resume or an any-hit job, in a cycle without a CAND write
+    // CAND read of a resume, in the cycle its own slot leaves free
     output                   m_cand_rd_valid,
     output [`JRT_SLOT_W-1:0] m_cand_rd_slot,
     /* verilator lint_off UNUSEDSIGNAL */
     input  [ `JRT_REQ_W-1:0] s_cand_rdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // CAND read of an any-hit job, on the job copy of CAND
+    output                   m_cand_job_rd_valid,
+    output [`JRT_SLOT_W-1:0] m_cand_job_rd_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  [ `JRT_REQ_W-1:0] s_cand_job_rdata,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // CAND write of a parking candidate, a cycle before its decision
@@ -92,6 +99,11 @@ module jrt_hit_commit #(
     output [`JRT_SLOT_W-1:0] m_step_slot,
     output [            1:0] m_step_kind,
     output                   m_step_improved,
+
+    // Divide list joins of decisions, at m_rec_slot, and list heads taking an entry
+    output                   m_list_join_valid,
+    output                   m_list_take_valid,
+    output [`JRT_SLOT_W-1:0] m_list_take_slot,
 
     // Divider pool commit port
     output                      m_div_valid,
@@ -451,8 +463,8 @@ module jrt_hit_commit #(
 
   wire entry_free = ~&busy_reg;
 
-  // Job start: the head takes an entry, then reads HIT for a finish or CAND for an any-hit
-  // record. The CAND read waits for a cycle without a CAND write or a resume's read.
+  // Job start: the head takes an entry, then reads HIT for a finish or the job copy of CAND
+  // for an any-hit record.
   reg start_valid_reg;
   reg start_kind_reg;
   reg [`JRT_SLOT_W-1:0] start_slot_reg;
@@ -465,16 +477,20 @@ module jrt_hit_commit #(
 
   assign m_hit_rd_valid  = start_finish & ~s_hit_rd_empty;
   assign m_hit_rd_slot   = start_slot_reg;
-  wire job_cand_read = start_valid_reg & (start_kind_reg == LIST_ANYHIT) & ~m_cand_valid &
-      ~rsm_cand_read;
+  wire job_cand_read = start_valid_reg & (start_kind_reg == LIST_ANYHIT);
 
-  assign m_cand_rd_valid = rsm_cand_read | job_cand_read;
-  assign m_cand_rd_slot  = rsm_cand_read ? early_slot : start_slot_reg;
+  assign m_cand_rd_valid = rsm_cand_read;
+  assign m_cand_rd_slot = early_slot;
+  assign m_cand_job_rd_valid = job_cand_read;
+  assign m_cand_job_rd_slot = start_slot_reg;
 
   wire start_read = (m_hit_rd_valid & m_hit_rd_ready) | start_empty | job_cand_read;
   wire start_take = list_valid & entry_free & (~start_valid_reg | start_read);
 
   assign list_ready = start_take;
+  assign m_list_join_valid = join_valid_reg;
+  assign m_list_take_valid = start_take;
+  assign m_list_take_slot = list_slot;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -514,7 +530,7 @@ module jrt_hit_commit #(
     fetch_job_reg   <= start_job_reg;
   end
 
-  wire [EMPTY_BIT:0] fetch_rec = (fetch_kind_reg == LIST_ANYHIT) ? s_cand_rdata[EMPTY_BIT:0] :
+  wire [EMPTY_BIT:0] fetch_rec = (fetch_kind_reg == LIST_ANYHIT) ? s_cand_job_rdata[EMPTY_BIT:0] :
       s_hit_rd_data[EMPTY_BIT:0];
   wire fetch_miss = (fetch_kind_reg == LIST_FINISH) & (fetch_empty_reg | fetch_rec[EMPTY_BIT]);
   wire fetch_divides = fetch_valid_reg & ~fetch_miss;

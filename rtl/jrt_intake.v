@@ -55,6 +55,12 @@ module jrt_intake (
     input                   s_obj_issue_valid,
     input [`JRT_SLOT_W-1:0] s_obj_issue_slot,
 
+    // Commit's divide list, up to two joins and one head taking an entry per cycle
+    input [              1:0] s_list_join_valid,
+    input [2*`JRT_SLOT_W-1:0] s_list_join_slot,
+    input                     s_list_take_valid,
+    input [  `JRT_SLOT_W-1:0] s_list_take_slot,
+
     // Immediate results, one lane per result port
     input  [              `JRT_NUM_PORTS-1:0] res_room,
     output [              `JRT_NUM_PORTS-1:0] m_imm_valid,
@@ -87,6 +93,18 @@ module jrt_intake (
     input [`JRT_WEIGHT_W-1:0] weight_in;
     begin
       share_limit = {weight_in, 8'd0} - {3'd0, weight_in, 5'd0};
+    end
+  endfunction
+
+  // Change of a context's rays on the divide list, two joins less a take and a release
+  function automatic [`JRT_SLOT_CNT_W-1:0] list_delta;
+    input join0;
+    input join1;
+    input take;
+    input freed;
+    begin
+      list_delta = {{(`JRT_SLOT_CNT_W - 1) {1'b0}}, join0} + {{(`JRT_SLOT_CNT_W - 1) {1'b0}}, join1} -
+          {{(`JRT_SLOT_CNT_W - 1) {1'b0}}, take} - {{(`JRT_SLOT_CNT_W - 1) {1'b0}}, freed};
     end
   endfunction
 
@@ -551,6 +569,48 @@ module jrt_intake (
     end
   end
 
+  // Divide list events, registered and kept per slot in the same way
+  reg [SLOTS-1:0] listed_reg;
+  reg [1:0] join_valid_reg;
+  reg take_valid_reg;
+  reg [`JRT_SLOT_W-1:0] join_slot_reg[0:1];
+  reg [`JRT_SLOT_W-1:0] take_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      join_valid_reg <= 2'b00;
+      take_valid_reg <= 1'b0;
+    end else begin
+      join_valid_reg <= s_list_join_valid;
+      take_valid_reg <= s_list_take_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    join_slot_reg[0] <= s_list_join_slot[`JRT_SLOT_W-1:0];
+    join_slot_reg[1] <= s_list_join_slot[2*`JRT_SLOT_W-1:`JRT_SLOT_W];
+    take_slot_reg    <= s_list_take_slot;
+  end
+
+  wire join0_take = join_valid_reg[0] & !listed_reg[join_slot_reg[0]];
+  wire join1_take = join_valid_reg[1] & !listed_reg[join_slot_reg[1]];
+  wire list_take = take_valid_reg & listed_reg[take_slot_reg];
+  wire free_listed = free_take & listed_reg[s_free_slot];
+  wire [`JRT_CTX_W-1:0] join0_ctx = slot_ctx_reg[join_slot_reg[0]];
+  wire [`JRT_CTX_W-1:0] join1_ctx = slot_ctx_reg[join_slot_reg[1]];
+  wire [`JRT_CTX_W-1:0] take_ctx = slot_ctx_reg[take_slot_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      listed_reg <= {SLOTS{1'b0}};
+    end else begin
+      if (join0_take) listed_reg[join_slot_reg[0]] <= 1'b1;
+      if (join1_take) listed_reg[join_slot_reg[1]] <= 1'b1;
+      if (list_take) listed_reg[take_slot_reg] <= 1'b0;
+      if (free_listed) listed_reg[s_free_slot] <= 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       prev_admit_reg <= 1'b0;
@@ -603,6 +663,12 @@ module jrt_intake (
       if (free_inst && free_ctx == c[`JRT_CTX_W-1:0]) begin
         setup_next_count[c] = setup_next_count[c] - 1'b1;
       end
+      setup_next_count[c] = setup_next_count[c] + list_delta(
+          join0_take && join0_ctx == c[`JRT_CTX_W-1:0],
+          join1_take && join1_ctx == c[`JRT_CTX_W-1:0],
+          list_take && take_ctx == c[`JRT_CTX_W-1:0],
+          free_listed && free_ctx == c[`JRT_CTX_W-1:0]
+      );
 
       // Every world ray that enters setup refills each running context by its
       // weight, up to four admissions' worth, so an idle context banks no more

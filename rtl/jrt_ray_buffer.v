@@ -69,19 +69,22 @@ module jrt_ray_buffer #(
     input                    s_hit_leaf_valid,
     input  [`JRT_SLOT_W-1:0] s_hit_leaf_slot,
     input                    s_hit_finish_valid,
-    output                   s_hit_finish_ready,
     input  [`JRT_SLOT_W-1:0] s_hit_finish_slot,
     output                   m_hit_finish_empty,
     output                   m_hit_leaf_valid,
     output                   m_hit_finish_valid,
     output [ `JRT_REQ_W-1:0] m_hit_data,
+    output [ `JRT_REQ_W-1:0] m_hit_finish_data,
 
-    // CAND: commit only
+    // CAND: commit writes and reads for a resume, and any-hit jobs read
     input                    s_cand_valid,
     input                    s_cand_write,
     input  [`JRT_SLOT_W-1:0] s_cand_slot,
     input  [ `JRT_REQ_W-1:0] s_cand_wdata,
     output [ `JRT_REQ_W-1:0] m_cand_rdata,
+    input                    s_cand_job_valid,
+    input  [`JRT_SLOT_W-1:0] s_cand_job_slot,
+    output [ `JRT_REQ_W-1:0] m_cand_job_rdata,
 
     // Culling distance: setup initializes, commit refreshes
     input                    s_cull_init_valid,
@@ -316,12 +319,13 @@ module jrt_ray_buffer #(
   assign m_box_rd_data = box_object_reg ? obox_rdata : wbox_rdata;
   assign m_tri_rd_data = tri_object_reg ? otri_rdata : wtri_rdata;
 
-  // HIT: commit and leaf issue never wait
+  // HIT: commit and leaf issue never wait. The finish lane reads its own copy,
+  // which takes every HIT write, so leaf issue never holds a finish off.
   assign s_hit_init_ready = ~s_hit_commit_valid;
-  assign s_hit_finish_ready = ~s_hit_leaf_valid;
 
   wire hit_we = s_hit_commit_valid | s_hit_init_valid;
-  wire hit_re = s_hit_leaf_valid | s_hit_finish_valid;
+  wire [SLOT_W-1:0] hit_waddr = s_hit_commit_valid ? s_hit_commit_slot : s_hit_init_slot;
+  wire [REC_W-1:0] hit_wdata = s_hit_commit_valid ? s_hit_commit_data : s_hit_init_data;
 
   jrt_ram_1r1w #(
       .DEPTH (NUM_SLOTS),
@@ -330,11 +334,25 @@ module jrt_ray_buffer #(
   ) u_hit (
       .clk    (clk),
       .s_we   (hit_we),
-      .s_waddr(s_hit_commit_valid ? s_hit_commit_slot : s_hit_init_slot),
-      .s_wdata(s_hit_commit_valid ? s_hit_commit_data : s_hit_init_data),
-      .s_re   (hit_re),
-      .s_raddr(s_hit_leaf_valid ? s_hit_leaf_slot : s_hit_finish_slot),
+      .s_waddr(hit_waddr),
+      .s_wdata(hit_wdata),
+      .s_re   (s_hit_leaf_valid),
+      .s_raddr(s_hit_leaf_slot),
       .m_rdata(m_hit_data)
+  );
+
+  jrt_ram_1r1w #(
+      .DEPTH (NUM_SLOTS),
+      .WIDTH (REC_W),
+      .ADDR_W(SLOT_W)
+  ) u_hit_finish (
+      .clk    (clk),
+      .s_we   (hit_we),
+      .s_waddr(hit_waddr),
+      .s_wdata(hit_wdata),
+      .s_re   (s_hit_finish_valid),
+      .s_raddr(s_hit_finish_slot),
+      .m_rdata(m_hit_finish_data)
   );
 
   reg hit_leaf_valid_reg;
@@ -346,7 +364,7 @@ module jrt_ray_buffer #(
       hit_finish_valid_reg <= 1'b0;
     end else begin
       hit_leaf_valid_reg   <= s_hit_leaf_valid;
-      hit_finish_valid_reg <= s_hit_finish_valid & ~s_hit_leaf_valid;
+      hit_finish_valid_reg <= s_hit_finish_valid;
     end
   end
 
@@ -363,14 +381,14 @@ module jrt_ray_buffer #(
     if (!rst_n) begin
       hit_empty_reg <= {NUM_SLOTS{1'b1}};
     end else if (hit_we) begin
-      hit_empty_reg[s_hit_commit_valid ? s_hit_commit_slot : s_hit_init_slot] <=
-          s_hit_commit_valid ? s_hit_commit_data[HIT_EMPTY_BIT] : s_hit_init_data[HIT_EMPTY_BIT];
+      hit_empty_reg[hit_waddr] <= hit_wdata[HIT_EMPTY_BIT];
     end
   end
 
   assign m_hit_finish_empty = hit_empty_reg[s_hit_finish_slot];
 
-  // CAND
+  // CAND, and a copy that takes every CAND write for the any-hit jobs, whose
+  // reads would otherwise wait for cycles without a park or a resume
   jrt_ram_sp #(
       .DEPTH (NUM_SLOTS),
       .WIDTH (REC_W),
@@ -382,6 +400,20 @@ module jrt_ray_buffer #(
       .s_addr (s_cand_slot),
       .s_wdata(s_cand_wdata),
       .m_rdata(m_cand_rdata)
+  );
+
+  jrt_ram_1r1w #(
+      .DEPTH (NUM_SLOTS),
+      .WIDTH (REC_W),
+      .ADDR_W(SLOT_W)
+  ) u_cand_job (
+      .clk    (clk),
+      .s_we   (s_cand_valid & s_cand_write),
+      .s_waddr(s_cand_slot),
+      .s_wdata(s_cand_wdata),
+      .s_re   (s_cand_job_valid),
+      .s_raddr(s_cand_job_slot),
+      .m_rdata(m_cand_job_rdata)
   );
 
   // Culling distances

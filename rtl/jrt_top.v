@@ -264,11 +264,21 @@ module jrt_top (
   wire hit_leaf_valid;
   wire [SLOT_W-1:0] hit_leaf_slot;
   wire hit_finish_valid;
-  wire hit_finish_ready;
   wire [SLOT_W-1:0] hit_finish_slot;
   wire hit_finish_empty;
   wire hit_finish_rvalid;
   wire [REC_W-1:0] hit_rdata;
+  wire [REC_W-1:0] hit_finish_rdata;
+  wire cand_job_valid;
+  wire [SLOT_W-1:0] cand_job_slot;
+  wire [REC_W-1:0] cand_job_rdata;
+
+  // Commit's divide list, counted against the setup limits
+  wire list_join_valid;
+  wire list_take_valid;
+  wire [SLOT_W-1:0] list_take_slot;
+  wire fin_set_valid;
+  wire [SLOT_W-1:0] fin_set_slot;
 
   wire park_valid;
   wire cand_valid;
@@ -416,7 +426,6 @@ module jrt_top (
       .s_hit_leaf_valid  (hit_leaf_valid),
       .s_hit_leaf_slot   (hit_leaf_slot),
       .s_hit_finish_valid(hit_finish_valid),
-      .s_hit_finish_ready(hit_finish_ready),
       .s_hit_finish_slot (hit_finish_slot),
       .m_hit_finish_empty(hit_finish_empty),
       // The best-hit read of leaf issue has a fixed latency
@@ -425,11 +434,15 @@ module jrt_top (
       /* verilator lint_on PINCONNECTEMPTY */
       .m_hit_finish_valid(hit_finish_rvalid),
       .m_hit_data        (hit_rdata),
+      .m_hit_finish_data (hit_finish_rdata),
       .s_cand_valid      (cand_valid || cand_rd_valid),
       .s_cand_write      (cand_valid),
       .s_cand_slot       (cand_valid ? cand_slot : cand_rd_slot),
       .s_cand_wdata      (cand_wdata),
       .m_cand_rdata      (cand_rdata),
+      .s_cand_job_valid  (cand_job_valid),
+      .s_cand_job_slot   (cand_job_slot),
+      .m_cand_job_rdata  (cand_job_rdata),
       .s_cull_init_valid (cull_init_valid),
       .s_cull_init_slot  (cull_init_slot),
       .s_cull_init_data  (cull_init_data),
@@ -549,6 +562,10 @@ module jrt_top (
       .s_inst_exit_slot  (path_exit_slot),
       .s_obj_issue_valid (path_object_valid),
       .s_obj_issue_slot  (path_object_slot),
+      .s_list_join_valid ({fin_set_valid, list_join_valid}),
+      .s_list_join_slot  ({fin_set_slot, rec_slot}),
+      .s_list_take_valid (list_take_valid),
+      .s_list_take_slot  (list_take_slot),
       .res_room          (res_room),
       .m_imm_valid       (imm_valid),
       .m_imm_status      (imm_status),
@@ -1959,8 +1976,6 @@ module jrt_top (
       .m_opaque    (tri_out_opaque)
   );
 
-  wire fin_set_valid;
-  wire [SLOT_W-1:0] fin_set_slot;
   wire res_valid;
   wire res_ready;
   wire [SLOT_W-1:0] res_slot;
@@ -2003,14 +2018,17 @@ module jrt_top (
       .s_fin_valid     (fin_set_valid),
       .s_fin_slot      (fin_set_slot),
       .m_hit_rd_valid  (hit_finish_valid),
-      .m_hit_rd_ready  (hit_finish_ready),
+      .m_hit_rd_ready  (1'b1),
       .m_hit_rd_slot   (hit_finish_slot),
       .s_hit_rd_empty  (hit_finish_empty),
       .s_hit_rd_valid  (hit_finish_rvalid),
-      .s_hit_rd_data   (hit_rdata),
+      .s_hit_rd_data   (hit_finish_rdata),
       .m_cand_rd_valid (cand_rd_valid),
       .m_cand_rd_slot  (cand_rd_slot),
       .s_cand_rdata    (cand_rdata),
+      .m_cand_job_rd_valid(cand_job_valid),
+      .m_cand_job_rd_slot (cand_job_slot),
+      .s_cand_job_rdata   (cand_job_rdata),
       .m_cand_valid    (cand_valid),
       .m_cand_slot     (cand_slot),
       .m_cand_record   (cand_record),
@@ -2028,6 +2046,9 @@ module jrt_top (
       .m_step_slot     (step_slot),
       .m_step_kind     (step_kind),
       .m_step_improved (step_improved),
+      .m_list_join_valid(list_join_valid),
+      .m_list_take_valid(list_take_valid),
+      .m_list_take_slot (list_take_slot),
       .m_div_valid     (commit_div_valid),
       .m_div_ready     (commit_div_ready),
       .m_div_a         (commit_div_a),

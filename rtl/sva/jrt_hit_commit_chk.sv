@@ -187,6 +187,25 @@ module jrt_hit_commit_chk #(
   one_job_per_finish :
   assert property (@(posedge clk) disable iff (!rst_n) s_fin_valid |-> !listed_reg[s_fin_slot]);
 
+  // A slot is on the list at most once: it joins only while it is neither listed nor
+  // holding a job entry, and the two joins of one cycle name different slots
+  reg [NUM_SLOTS-1:0] started_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      started_reg <= {NUM_SLOTS{1'b0}};
+    end else begin
+      if (m_res_valid && m_res_ready) started_reg[m_res_slot] <= 1'b0;
+      if (start_take) started_reg[list_slot] <= 1'b1;
+    end
+  end
+
+  slot_on_list_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (join_valid_reg |-> !listed_reg[m_rec_slot] && !started_reg[m_rec_slot]) and
+    (s_fin_valid |-> !listed_reg[s_fin_slot] && !started_reg[s_fin_slot]) and
+    (join_valid_reg && s_fin_valid |-> m_rec_slot != s_fin_slot));
+
   list_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     start_take |-> ring_count_reg != 0 && list_slot == ring_reg[ring_head_reg]);

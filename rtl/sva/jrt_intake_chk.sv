@@ -24,6 +24,8 @@ module jrt_intake_chk (
     input [  8:0] issue_count,
     input         path_exit,
     input [  8:0] path_exit_count,
+    input         list_take,
+    input [  8:0] list_take_count,
     input [ 63:0] weight_now,
     input [ 63:0] weight_effective,
     input [ 15:0] counted
@@ -81,6 +83,9 @@ module jrt_intake_chk (
   instance_exit_counted :
   assert property (@(posedge clk) disable iff (!rst_n) path_exit |-> path_exit_count != 9'd0);
 
+  list_take_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) list_take |-> list_take_count != 9'd0);
+
   // Releases only add free slots, so the decision's count still holds
   total_below_224 :
   assert property (@(posedge clk) disable iff (!rst_n) admit |-> free_reg > 9'd32);
@@ -116,6 +121,8 @@ bind jrt_intake jrt_intake_chk u_intake_chk (
     .issue_count(setup_reg[s_issue_ctx]),
     .path_exit(exit_take || object_take),
     .path_exit_count(setup_reg[exit_take?exit_ctx : object_ctx]),
+    .list_take(list_take),
+    .list_take_count(setup_reg[take_ctx]),
     .weight_now({
       weight2_reg[15],
       weight2_reg[14],

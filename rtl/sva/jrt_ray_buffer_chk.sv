@@ -1,4 +1,4 @@
-// Read-data valids of the shared HIT read port of jrt_ray_buffer
+// Read-data valids of the HIT read lanes of jrt_ray_buffer
 module jrt_ray_buffer_chk (
     input clk,
     input rst_n,
@@ -8,7 +8,7 @@ module jrt_ray_buffer_chk (
     input m_hit_finish_valid
 );
 
-  // Leaf issue owns the read port, finish gets the cycles it leaves
+  // Each lane has its own copy of HIT, so neither read ever waits
   leaf_data_follows_read :
   assert property (@(posedge clk) disable iff (!rst_n) m_hit_leaf_valid == $past(
       s_hit_leaf_valid && rst_n
@@ -16,11 +16,11 @@ module jrt_ray_buffer_chk (
 
   finish_data_follows_read :
   assert property (@(posedge clk) disable iff (!rst_n) m_hit_finish_valid == $past(
-      s_hit_finish_valid && !s_hit_leaf_valid && rst_n
+      s_hit_finish_valid && rst_n
   ));
 
-  one_reader :
-  assert property (@(posedge clk) disable iff (!rst_n) !(m_hit_leaf_valid && m_hit_finish_valid));
+  cover_both_lanes :
+  cover property (@(posedge clk) disable iff (!rst_n) m_hit_leaf_valid && m_hit_finish_valid);
 
 endmodule
 

@@ -119,7 +119,15 @@ module jrt_wait_chk (
 
     // Context sweeps
     input [`JRT_NUM_CTX-1:0] sweep_req,
-    input [`JRT_NUM_CTX-1:0] sweep_done
+    input [`JRT_NUM_CTX-1:0] sweep_done,
+
+    // Commit's divide list and its results
+    input [              1:0] list_join_valid,
+    input [2*`JRT_SLOT_W-1:0] list_join_slot,
+    input                     list_take_valid,
+    input [  `JRT_SLOT_W-1:0] list_take_slot,
+    input                     commit_res_valid,
+    input                     commit_res_ready
 );
 
   localparam NUM_SLOTS = `JRT_NUM_SLOTS;
@@ -1148,6 +1156,94 @@ module jrt_wait_chk (
              gap_max_reg, staging_pause_max_reg);
   end
 
+
+  // Commit's divide list, timed from the join to the cycle the head takes an entry.
+  // A measurement counts its late rays with the others instead of stopping.
+  reg [31:0] list_start_reg[0:NUM_SLOTS-1];
+  reg [NUM_SLOTS-1:0] list_timed_reg;
+  reg [31:0] list_max_reg;
+  reg [63:0] list_taken_reg;
+  reg [31:0] list_late_reg;
+  integer list_lane;
+  wire [31:0] list_wait = cycle_reg - list_start_reg[list_take_slot];
+  wire list_late = list_take_valid && list_timed_reg[list_take_slot] && list_wait > WAIT_BOUND;
+
+  initial begin
+    list_timed_reg = {NUM_SLOTS{1'b0}};
+    list_max_reg   = 32'd0;
+    list_taken_reg = 64'd0;
+    list_late_reg  = 32'd0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      list_timed_reg = {NUM_SLOTS{1'b0}};
+    end else begin
+      if (list_take_valid) begin
+        if (list_timed_reg[list_take_slot] && list_wait > list_max_reg) list_max_reg = list_wait;
+        if (list_late) begin
+          violations_reg = violations_reg + 1;
+          list_late_reg  = list_late_reg + 1;
+          if (list_late_reg <= 32'd10) begin
+            $display("wait-check: late ray in commit, slot %0d, %0d cycles, at cycle %0d",
+                     list_take_slot, list_wait, cycle_reg);
+            $fflush;
+          end
+        end
+        list_timed_reg[list_take_slot] = 1'b0;
+        list_taken_reg = list_taken_reg + 1;
+      end
+      for (list_lane = 0; list_lane < 2; list_lane = list_lane + 1) begin
+        if (list_join_valid[list_lane]) begin
+          list_timed_reg[list_join_slot[list_lane*`JRT_SLOT_W+:`JRT_SLOT_W]] = 1'b1;
+          list_start_reg[list_join_slot[list_lane*`JRT_SLOT_W+:`JRT_SLOT_W]] = cycle_reg;
+        end
+      end
+    end
+  end
+
+  commit_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only) !list_late)
+  else $error("wait-check: commit slot %0d waited %0d cycles on the divide list", list_take_slot,
+              list_wait);
+
+  every_list_take_timed :
+  assert property (@(posedge clk) disable iff (!rst_n) list_take_valid |-> list_timed_reg[list_take_slot]);
+
+  // A result of commit waits for the end queue's turn and, once, for a replaced
+  // ANYHIT record that leaves its port list in that cycle, so the result ports
+  // never hold the divide list
+  localparam [31:0] RESULT_WAIT_BOUND = 32'd2;
+  reg [31:0] result_wait_reg;
+  reg [31:0] result_wait_max_reg;
+
+  initial result_wait_max_reg = 32'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !commit_res_valid || commit_res_ready) begin
+      result_wait_reg <= 32'd0;
+    end else begin
+      result_wait_reg <= result_wait_reg + 32'd1;
+      if (result_wait_reg + 32'd1 > result_wait_max_reg) result_wait_max_reg <= result_wait_reg + 32'd1;
+    end
+  end
+
+  commit_result_wait_2 :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only)
+    result_wait_reg <= RESULT_WAIT_BOUND)
+  else $error("bound-check: commit result waited %0d cycles at cycle %0d", result_wait_reg, cycle_reg);
+
+  final begin
+    for (list_lane = 0; list_lane < NUM_SLOTS; list_lane = list_lane + 1) begin
+      if (list_timed_reg[list_lane] && cycle_reg - list_start_reg[list_lane] > list_max_reg) begin
+        list_max_reg = cycle_reg - list_start_reg[list_lane];
+      end
+    end
+    $display("wait-check: path=commit max=%0d issued=%0d", list_max_reg, list_taken_reg);
+    $display("bound-check: commit result wait max=%0d (bound %0d)", result_wait_max_reg,
+             RESULT_WAIT_BOUND);
+  end
+
 endmodule
 
 bind jrt_top jrt_wait_chk u_wait_chk (
@@ -1247,5 +1343,11 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .anyhit_slot          (com_slot),
     .anyhit_seq           (com_seq),
     .sweep_req            (sweep_req),
-    .sweep_done           (sweep_done)
+    .sweep_done           (sweep_done),
+    .list_join_valid      ({fin_set_valid, list_join_valid}),
+    .list_join_slot       ({fin_set_slot, rec_slot}),
+    .list_take_valid      (list_take_valid),
+    .list_take_slot       (list_take_slot),
+    .commit_res_valid     (res_valid),
+    .commit_res_ready     (res_ready)
 );

@@ -188,7 +188,7 @@ struct Bench {
   std::vector<bool> hit_empty = std::vector<bool>(kSlots, true);
   std::vector<Record> cand_mem = std::vector<Record>(kSlots);
   bool hit_read = false, hit_read_empty = false;
-  Record hit_read_rec, cand_read_rec;
+  Record hit_read_rec, cand_read_rec, cand_job_read_rec;
   std::vector<uint64_t> joined = std::vector<uint64_t>(kSlots, 0);
   long wins = 0, ties = 0, at_tmin = 0, at_tmax = 0, parks = 0, refreshes = 0,
        negative = 0;
@@ -522,6 +522,7 @@ void drive_reads(Bench& bench) {
   d->s_hit_rd_valid = bench.hit_read;
   pack_record(bench.hit_read_rec, bench.hit_read_empty, d->s_hit_rd_data);
   pack_record(bench.cand_read_rec, false, d->s_cand_rdata);
+  pack_record(bench.cand_job_read_rec, false, d->s_cand_job_rdata);
   bench.hit_read = false;
 }
 
@@ -538,6 +539,7 @@ void take_reads(Bench& bench) {
     }
   }
   if (d->m_cand_rd_valid) bench.cand_read_rec = bench.cand_mem[d->m_cand_rd_slot];
+  if (d->m_cand_job_rd_valid) bench.cand_job_read_rec = bench.cand_mem[d->m_cand_job_rd_slot];
 }
 
 // Outputs of the cycle that just ended
@@ -706,10 +708,10 @@ bool run_rays(Bench& bench, uint64_t limit, bool stop_early) {
         break;
       }
     }
-    // The leaf side takes every leaf end at once, and leaf issue's own HIT reads hold off
-    // the finish lane now and then
+    // The leaf side takes every leaf end at once, and the finish lane has its own copy
+    // of HIT, so it never waits
     d->m_done_ready = 1;
-    d->m_hit_rd_ready = bench.rng.below(4) != 0;
+    d->m_hit_rd_ready = 1;
     d->s_hit_rd_empty = bench.hit_empty[d->m_hit_rd_slot];
     d->m_res_ready = bench.slow_drain ? bench.rng.below(8) == 0 : bench.rng.below(3) != 0;
     d->eval();
@@ -794,7 +796,7 @@ int main(int argc, char** argv) {
     d->eval();
     quiet = quiet && !d->m_step_valid && !d->m_hit_valid && !d->m_park_valid && !d->m_cand_valid &&
             !d->m_div_valid && !d->m_done_valid && !d->m_res_valid && !d->m_hit_rd_valid &&
-            !d->m_cand_rd_valid;
+            !d->m_cand_rd_valid && !d->m_cand_job_rd_valid;
     bench.tick();
   }
   if (quiet) {
