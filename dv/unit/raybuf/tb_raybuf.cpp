@@ -251,8 +251,8 @@ class Bench {
     uint32_t commit_data[8] = {}, init_data[8] = {};
   };
   struct HitOut {
-    bool init_ready, finish_ready, leaf_valid, finish_valid;
-    uint32_t data[8];
+    bool init_ready, leaf_valid, finish_valid;
+    uint32_t data[8], finish_data[8];
   };
   HitOut hit_cycle(const HitPort& in) {
     top_->s_hit_commit_valid = in.commit;
@@ -271,18 +271,38 @@ class Bench {
     top_->clk = 0;
     top_->eval();
     out.init_ready = top_->s_hit_init_ready;
-    out.finish_ready = top_->s_hit_finish_ready;
     Write none[kNumWriters];
     int reads[kNumReaders] = {};
     cycle(none, reads, false);
     out.leaf_valid = top_->m_hit_leaf_valid;
     out.finish_valid = top_->m_hit_finish_valid;
     for (int w = 0; w < 8; w++) out.data[w] = top_->m_hit_data[w];
+    for (int w = 0; w < 8; w++) out.finish_data[w] = top_->m_hit_finish_data[w];
     top_->s_hit_commit_valid = 0;
     top_->s_hit_init_valid = 0;
     top_->s_hit_leaf_valid = 0;
     top_->s_hit_finish_valid = 0;
     return out;
+  }
+
+  // One clock on the CAND ports: a write or a resume read on the one-port array and
+  // a job read on its copy. Returns both read words after the edge.
+  void cand_cycle(bool write, bool read, int slot, const uint32_t (&wdata)[8], bool job, int job_slot,
+                  uint32_t (&rdata)[8], uint32_t (&job_rdata)[8]) {
+    top_->s_cand_valid = write || read;
+    top_->s_cand_write = write;
+    top_->s_cand_slot = slot;
+    for (int w = 0; w < 8; w++) top_->s_cand_wdata[w] = wdata[w];
+    top_->s_cand_job_valid = job;
+    top_->s_cand_job_slot = job_slot;
+    Write none[kNumWriters];
+    int reads[kNumReaders] = {};
+    cycle(none, reads, false);
+    for (int w = 0; w < 8; w++) rdata[w] = top_->m_cand_rdata[w];
+    for (int w = 0; w < 8; w++) job_rdata[w] = top_->m_cand_job_rdata[w];
+    top_->s_cand_valid = 0;
+    top_->s_cand_write = 0;
+    top_->s_cand_job_valid = 0;
   }
 
   // Read every field of every slot through the readers, nine slots per cycle
@@ -319,6 +339,7 @@ class Bench {
     top_->s_hit_leaf_valid = 0;
     top_->s_hit_finish_valid = 0;
     top_->s_cand_valid = 0;
+    top_->s_cand_job_valid = 0;
     top_->s_cand_write = 0;
     top_->s_cull_init_valid = 0;
     top_->s_cull_wr_valid = 0;
@@ -555,7 +576,8 @@ void test_reset(Bench& b) {
 
 // HIT record: commit and setup writes, then leaf and finish reads, each read
 // shown one cycle later with its own valid. Commit is never refused and holds
-// off setup's write, and a leaf read holds off the finish read.
+// off setup's write. The finish lane reads its own copy, so a leaf read and a
+// finish read of different slots both return in the same cycle.
 void test_hit_record(Bench& b) {
   std::vector<std::vector<uint32_t>> written(kSlots);
   for (int i = 0; i < 32; i++) {
@@ -596,23 +618,52 @@ void test_hit_record(Bench& b) {
     const Bench::HitOut out = b.hit_cycle(in);
     const std::string who = std::string(by_leaf ? "leaf" : "finish") + " read of HIT slot " +
                             std::to_string(slot);
-    b.check(by_leaf || out.finish_ready, who + " refused with no leaf read");
     b.check(out.leaf_valid == by_leaf && out.finish_valid == !by_leaf, who + " shown with the wrong valid");
-    b.check(std::equal(written[slot].begin(), written[slot].end(), out.data), who + " returned other data");
+    const uint32_t* data = by_leaf ? out.data : out.finish_data;
+    b.check(std::equal(written[slot].begin(), written[slot].end(), data), who + " returned other data");
   }
 
-  // A leaf read holds off the finish read, and an idle cycle shows neither
-  Bench::HitPort reads;
-  reads.leaf = true;
-  reads.leaf_slot = 3;
-  reads.finish = true;
-  reads.finish_slot = 4;
-  Bench::HitOut out = b.hit_cycle(reads);
-  b.check(!out.finish_ready, "HIT finish read ready beside a leaf read");
-  b.check(out.leaf_valid && !out.finish_valid, "HIT leaf and finish reads shown together");
-  b.check(std::equal(written[3].begin(), written[3].end(), out.data), "HIT leaf read beside a finish read");
-  out = b.hit_cycle(Bench::HitPort());
+  // Leaf and finish reads in one cycle, on different slots and then on one slot
+  for (int same = 0; same < 2; same++) {
+    Bench::HitPort reads;
+    reads.leaf = true;
+    reads.leaf_slot = 3;
+    reads.finish = true;
+    reads.finish_slot = same ? 3 : 80;
+    const Bench::HitOut out = b.hit_cycle(reads);
+    b.check(out.leaf_valid && out.finish_valid, "HIT leaf and finish reads not shown together");
+    b.check(std::equal(written[3].begin(), written[3].end(), out.data), "HIT leaf read beside a finish read");
+    b.check(std::equal(written[reads.finish_slot].begin(), written[reads.finish_slot].end(), out.finish_data),
+            "HIT finish read beside a leaf read");
+  }
+  Bench::HitOut out = b.hit_cycle(Bench::HitPort());
   b.check(!out.leaf_valid && !out.finish_valid, "HIT read valid in an idle cycle");
+}
+
+// CAND: every write reaches the job copy, and a job read returns in the same
+// cycle as a write or a resume read of another slot
+void test_cand_record(Bench& b) {
+  std::vector<std::vector<uint32_t>> written(kSlots);
+  uint32_t data[8], rdata[8], job_rdata[8];
+  for (int slot = 0; slot < kSlots; slot += 7) {
+    for (auto& word : data) word = static_cast<uint32_t>(b.rng_());
+    b.cand_cycle(true, false, slot, data, false, 0, rdata, job_rdata);
+    written[slot].assign(data, data + 8);
+  }
+  for (int slot = 0; slot < kSlots; slot += 7) {
+    const int other = (slot + 7) % kSlots - (slot + 7) % kSlots % 7;
+    const bool write = slot % 2 == 0;
+    for (auto& word : data) word = static_cast<uint32_t>(b.rng_());
+    b.cand_cycle(write, !write, other, data, true, slot, rdata, job_rdata);
+    const std::string who = "CAND job read of slot " + std::to_string(slot);
+    b.check(std::equal(written[slot].begin(), written[slot].end(), job_rdata),
+            who + (write ? " beside a write" : " beside a resume read") + " returned other data");
+    if (!write) {
+      b.check(std::equal(written[other].begin(), written[other].end(), rdata),
+              "CAND resume read of slot " + std::to_string(other) + " beside a job read returned other data");
+    }
+    if (write) written[other].assign(data, data + 8);
+  }
 }
 
 bool stop_on_failure(const Bench& b) {
@@ -651,6 +702,8 @@ int main(int argc, char** argv) {
   test_random(b, count / 4);
   if (stop_on_failure(b)) return 1;
   test_hit_record(b);
+  if (stop_on_failure(b)) return 1;
+  test_cand_record(b);
   if (stop_on_failure(b)) return 1;
 
   b.check(b.field_wins > 0, "no two writers met on one field of a slot");
