@@ -168,13 +168,18 @@ an issue cycle.
      - Setup writes, leaf issue reads. OTRI also holds the instance ID and
        flags
    * - HIT
-     - 256 x 256, 1R1W
-     - 8 fakeregfile_128x64
-     - Setup initializes, commit writes, leaf issue and finish read
+     - 2 copies of 256 x 256, 1R1W
+     - 8 fakeregfile_128x64 each
+     - Setup initializes, commit writes, and every write goes to both copies.
+       Leaf issue reads one copy and the finish lane the other
    * - CAND
      - 256 x 256, one port
      - 1 fakeram7_256x256
      - Commit writes at a park and reads at the resume
+   * - CAND job copy
+     - 256 x 256, 1R1W
+     - 8 fakeregfile_128x64
+     - Takes every CAND write. Any-hit jobs read it when they start
    * - Leaf tmin
      - 256 x 32, 1R1W
      - 2 fakeregfile_128x64
@@ -239,8 +244,8 @@ an issue cycle.
      - 16 fakeregfile_128x64
      - Commit writes, the result ports read
 
-That is 174 macros: 2 fakeram7_256x256, 144 fakeregfile_128x64 and
-28 fakeregfile_64x64. By their liberty areas they take 51,552 um^2.
+That is 190 macros: 2 fakeram7_256x256, 160 fakeregfile_128x64 and
+28 fakeregfile_64x64. By their liberty areas they take 55,955 um^2.
 
 The per-slot control state is split into field groups, each with the lanes of
 its own writers and readers (listed under the ray buffer below). Nine readers

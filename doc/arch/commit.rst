@@ -114,27 +114,23 @@ Jobs and divides
 
 The start stage takes the head whenever an entry is free and the stage is
 empty or its read goes out in that cycle. The entry is the lowest free one.
-A finish reads HIT on the ray buffer's finish lane (``m_hit_rd_*``), which
-leaf issue's own HIT reads hold off. An any-hit job reads CAND
-(``m_cand_rd_*``) in any cycle in which commit neither writes CAND nor reads
-it for a resume. The record arrives one
-cycle later and fills the entry. A finish whose HIT record is empty becomes a
-MISS and is done at once. Every other job goes into the divide queue, a FIFO
-of entry numbers in start order.
+A finish reads the finish copy of HIT (``m_hit_rd_*``) and an any-hit job the
+job copy of CAND (``m_cand_job_rd_*``). Each copy is written with every write
+of its array and has no other reader, so the read goes out in the cycle the
+job reaches the start stage (the top level ties ``m_hit_rd_ready`` high).
+The record arrives one cycle later and fills the entry. A finish whose HIT
+record is empty becomes a MISS and is done at once without the read, because
+the ray buffer returns an empty flag per slot on ``s_hit_rd_empty``. Every
+other job goes into the divide queue, a FIFO of entry numbers in start order.
 
-Leaf issue reads HIT for every item of the triangle pipe, resumes included,
-so a busy pipe leaves the finish lane few free cycles, and a finish that waits
-at the start stage holds back every job behind it on the list. The ray buffer
-therefore keeps an empty flag per slot beside HIT, written with every HIT
-write, and returns the flag of the finish lane's slot on
-``s_hit_rd_empty``. A finish whose flag is set does not read HIT at all. It
-starts in the cycle it reaches the start stage and becomes a MISS, so only a
-finish of a ray with a hit waits for a free read cycle. For example, with
-every hit parked and every candidate ignored (``make test-top-parked``),
-every finish is a miss. Without the flag the divider stood idle for long
-stretches behind a waiting finish, the list grew to 193 jobs and a job waited
-up to 874 cycles. With it the list holds at most 5 jobs and a job waits at
-most 9 cycles (the ``commit-list`` line of that test).
+The copies are there because a shared read port let the head of the list
+wait while the divider idled. Leaf issue reads HIT for every item of the
+triangle pipe, resumes included, and when the finish lane shared that port a
+finish of a ray with a hit found a free cycle only now and then (the sphere
+scene of ``make measure-throughput`` kept up to 201 jobs on the list with the
+divider busy in 79% of the cycles). An any-hit job's CAND read in the same
+way waited for a cycle with neither a park nor a resume, and a run of parks
+and resumes could hold it for hundreds of cycles.
 
 The issue stage takes one job at a time from the divide queue and sends its
 three divides in the order t, u, v. The divide tag is ``{2'b0 padding,
@@ -145,9 +141,11 @@ entry is done when its third quotient is back.
 
 A job's wait in the list is the time the jobs ahead of it take to start. A job
 holds its entry only from its start to its result, so the list drains at
-commit's share of the divider, about one job per 6 cycles while setup keeps
-its half of the pool busy. The wait budget of the specification gives the
-bound.
+commit's share of the divider, one job per 6 cycles while setup keeps its
+half of the pool busy and one per 3 cycles while it does not. The rays of a
+context on the list count against its setup limit in ``jrt_intake``, so a
+context whose rays wait here is admitted no faster than the list drains. The
+wait budget of the specification gives the bound.
 
 Culling bound
 ^^^^^^^^^^^^^
@@ -193,9 +191,12 @@ Results
 
 A done entry waits until the result port takes it. The port picks among the
 done entries round robin and holds its choice while valid is high and ready is
-low. The entry is freed when the result is taken. A result port that stops
-taking results (its core's queue is full) keeps entries busy, and once all of
-them are busy the list stops draining for every context.
+low. The entry is freed when the result is taken. The result unit keeps a
+list per core port with room for every slot, so ``m_res_ready`` is low only
+while the end queue of rays ending without commit takes its turn, and for
+one more cycle when a replaced ANYHIT record leaves its port list. A result
+therefore waits at most 2 cycles, and a core that stops taking results holds
+no entry of commit.
 
 Checks
 ^^^^^^
@@ -207,8 +208,10 @@ never waits (``done_never_waits``), that a resume is never a candidate
 parked slot (``parked_cand_kept``) and that every CAND write is followed by
 its park two cycles later and every park by its write (``cand_write_parks``,
 ``park_written``). On the list it keeps a shadow ring and asserts one job
-per slot (``one_job_per_decision``, ``one_job_per_finish``), start in joining
-order (``list_in_order``, ``list_not_lost``) and that the head starts
+per slot (``one_job_per_decision``, ``one_job_per_finish``), that a slot
+joins only while it is neither on the list nor holding an entry and that the
+two joins of a cycle name different slots (``slot_on_list_once``), start in
+joining order (``list_in_order``, ``list_not_lost``) and that the head starts
 whenever an entry and the start stage are free (``list_head_starts``). It
 also asserts that a CAND read never meets a CAND write, that a job's HIT
 read never meets a write of its slot and that a finish which reads HIT finds
@@ -273,7 +276,8 @@ Ports
    * - ``m_hit_rd_valid``, ``m_hit_rd_ready``, ``m_hit_rd_slot``
      - out, in, out
      - 1, 1, 8
-     - HIT read of a finish job on the finish lane
+     - HIT read of a finish job on the finish copy, ready high at the top
+       level
    * - ``s_hit_rd_empty``
      - in
      - 1
@@ -286,12 +290,19 @@ Ports
    * - ``m_cand_rd_valid``, ``m_cand_rd_slot``
      - out
      - 1, 8
-     - CAND read of a resume or an any-hit job, never in a cycle of
-       ``m_cand_valid``
+     - CAND read of a resume, never in a cycle of ``m_cand_valid``
    * - ``s_cand_rdata``
      - in
      - 256
      - The CAND record, one cycle after the read
+   * - ``m_cand_job_rd_valid``, ``m_cand_job_rd_slot``
+     - out
+     - 1, 8
+     - Read of an any-hit job on the job copy of CAND, no ready
+   * - ``s_cand_job_rdata``
+     - in
+     - 256
+     - The record from the job copy, one cycle after the read
    * - ``m_cand_valid``, ``m_cand_slot``, ``m_cand_record``
      - out
      - 1, 8, 193
@@ -309,6 +320,14 @@ Ports
      - out
      - 1, 8, 2, 1
      - Next step of the ray, valid only, one per triangle or resume
+   * - ``m_list_join_valid``
+     - out
+     - 1
+     - A decision joins the divide list with the slot on ``m_rec_slot``
+   * - ``m_list_take_valid``, ``m_list_take_slot``
+     - out
+     - 1, 8
+     - The list head takes an entry, for the setup counts of ``jrt_intake``
    * - ``m_div_valid``, ``m_div_ready``, ``m_div_a``, ``m_div_b``,
        ``m_div_tag``
      - out, in, out
@@ -357,9 +376,9 @@ proven 5 * 2^-10).
 It then runs 1,500 rounds of 8 to 47 rays. Each ray walks one to
 four leaves of one to eight crafted candidates through the module, with a fixed
 20-cycle path from leaf issue to ``s_tri_valid``, a divider model with random
-acceptance and a latency of 9 to 20 cycles, random ready on the result port
-and on the HIT read lane, random resume decisions and one reset in
-mid-traffic. A ray whose ANYHIT result has been taken becomes ready again 1
+acceptance and a latency of 9 to 20 cycles, random ready on the result port,
+a HIT read lane that is always ready, as the finish copy is, random resume
+decisions and one reset in mid-traffic. A ray whose ANYHIT result has been taken becomes ready again 1
 to 30 cycles later and is issued as a resume in its turn. HIT and CAND are
 modelled as arrays that commit writes and its jobs and resumes read back a
 cycle later, and HIT starts empty for every ray. The
@@ -389,17 +408,22 @@ On seed 1 it prints:
    * - Figure
      - Value
    * - Saturated phase, cycles with a triangle or a resume
-     - 51,986 of 75,030
+     - 52,591 of 76,362
    * - Longest wait of a finishing ray from joining to its HIT read
-     - 1,121 cycles
+     - 1,318 cycles
    * - Longest wait of a ready resume for its issue
-     - 194 cycles
+     - 195 cycles
    * - Parking phase, triangles won and parked
-     - 10,216 of 10,216, in 52,789 cycles
+     - 9,929 of 9,929, in 50,772 cycles
    * - Longest list wait (checker), finish and any-hit
-     - 1,120 and 996 cycles
+     - 1,317 and 1,159 cycles
    * - Longest list (checker)
-     - 242 slots
+     - 196 slots
+
+These waits are those of rays that are already traversing and finish
+together, with nothing in front of the module to hold them back, and in the
+slow rounds with a divider that takes one divide in eight. They are the
+burst row of the wait budget, not the bound of a list that admission paces.
 
 The resume's wait in this testbench is that of the testbench's own rotation
 over ready rays. Its bound in the design comes from the leaf wait order and
@@ -407,5 +431,6 @@ is checked at the top level against the wait budget of the interface document.
 
 The testbench also checks ``jrt::compare_ratio`` of the reference model
 against its own exact order. ``make test-commit-sweep`` runs eight more seeds
-and is not part of CI. On seeds 2 to 9 the longest list wait is 1,751 cycles
-and the longest list 246 slots.
+and is not part of CI. On seeds 2 to 9, before the finish lane had its own
+copy of HIT, the longest list wait was 1,751 cycles and the longest list 246
+slots.

@@ -6,7 +6,9 @@ stack entry: the request, the box and triangle records of both spaces, the
 best hit, the parked candidate, the culling distance and the control state.
 It has no behaviour of its own beyond port sharing. Each record array is one
 macro behind ``jrt_ram_sp`` or ``jrt_ram_1r1w``, with one named port per user,
-and read data appears in the cycle after the read. The culling distance and
+and read data appears in the cycle after the read. HIT and CAND each have a
+second copy that takes every write and serves one reader of commit's divide
+list, so that reader never waits. The culling distance and
 the control state are flops, read in the cycle the slot is presented.
 
 Arrays and users
@@ -38,14 +40,23 @@ Arrays and users
    * - HIT
      - 256 x 256, 1R1W
      - Commit (``s_hit_commit_*``), setup initialization (``s_hit_init_*``)
-     - Leaf issue (``s_hit_leaf_*``), finish (``s_hit_finish_*``)
-     - Commit and leaf issue always win. Setup's write and finish's read
-       wait, with ready low, in a cycle where the other user of the port is
-       active
+     - Leaf issue (``s_hit_leaf_*``)
+     - Commit always wins. Setup's write waits, with ready low, in a cycle
+       with a commit write
+   * - HIT finish copy
+     - 256 x 256, 1R1W
+     - The writes of HIT
+     - Finish (``s_hit_finish_*``)
+     - None
    * - CAND
      - 256 x 256, one port
      - Commit (``s_cand_*``)
-     - Commit
+     - Commit, for a resume
+     - None
+   * - CAND job copy
+     - 256 x 256, 1R1W
+     - The writes of CAND
+     - Commit, for an any-hit job (``s_cand_job_*``)
      - None
    * - Culling distance
      - 256 x 32 flops
@@ -55,8 +66,8 @@ Arrays and users
      - Both writes in one cycle are allowed on different slots
 
 The REQ read data ``m_req_data`` is shared, and ``m_req_setup_valid`` or
-``m_req_xform_valid`` says whose read it is. ``m_hit_data`` is shared the same
-way by ``m_hit_leaf_valid`` and ``m_hit_finish_valid``. The box and triangle
+``m_req_xform_valid`` says whose read it is. Leaf issue's HIT read returns on
+``m_hit_data`` and the finish read on ``m_hit_finish_data``. The box and triangle
 reads select the world or object macro with ``s_*_rd_object``, and the result
 is multiplexed by the registered selection. The contents of the records are
 defined by their writers.
@@ -221,19 +232,25 @@ defaults are the top level's.
    * - ``s_hit_leaf_valid``, ``s_hit_leaf_slot``
      - in
      - Leaf issue read, never refused
-   * - ``s_hit_finish_valid``, ``s_hit_finish_ready``, ``s_hit_finish_slot``
-     - in, out, in
-     - Finish read
-   * - ``m_hit_leaf_valid``, ``m_hit_finish_valid``, ``m_hit_data``
+   * - ``s_hit_finish_valid``, ``s_hit_finish_slot``
+     - in
+     - Finish read of the finish copy, never refused
+   * - ``m_hit_leaf_valid``, ``m_hit_data``
      - out
-     - HIT read data, one cycle after the read
+     - Leaf issue's HIT read data, one cycle after the read
+   * - ``m_hit_finish_valid``, ``m_hit_finish_data``
+     - out
+     - The finish read data, one cycle after the read
    * - ``m_hit_finish_empty``
      - out
      - Empty flag of the HIT record at ``s_hit_finish_slot``, combinational
    * - ``s_cand_valid``, ``s_cand_write``, ``s_cand_slot``, ``s_cand_wdata``,
        ``m_cand_rdata``
      - in, in, in, in, out
-     - CAND access
+     - CAND access. A write also goes to the job copy
+   * - ``s_cand_job_valid``, ``s_cand_job_slot``, ``m_cand_job_rdata``
+     - in, in, out
+     - Any-hit job read of the job copy, never refused
    * - ``s_cull_init_valid``, ``s_cull_init_slot``, ``s_cull_init_data``
      - in
      - Culling distance set to tmax at setup
@@ -355,7 +372,8 @@ into the group's flip-flops.
      - 28,211 with 42 macros
      - \-
 
-The whole unit is 73,655 um^2 and 475,908 cells. Its worst path is from a
+These figures were taken before the HIT finish copy and the CAND job copy,
+which add 16 macros. The whole unit was then 73,655 um^2 and 475,908 cells. Its worst path is from a
 read slot port to a read data port of the park sequence, at +108.6 ps under
 the port budgets. The groups' write lanes carry data in this build even where
 the top level drives a constant (admission writes the root node, leaf
@@ -364,17 +382,24 @@ position 0 and world space), so the whole design can trim more.
 Notes
 ^^^^^
 
-The finish read of HIT waits while leaf issue reads in every cycle, and the
-triangle pipe can keep leaf issue reading in nearly every cycle. We keep one
-empty flag per slot in flops (``hit_empty_reg``), written with every HIT
-write from bit 193 of the record, so that commit can finish a ray without a
-hit without the read (see the commit divide list). A finish of a ray with a
-hit still waits for a cycle without a leaf read, and that wait is not bounded
-by the ray buffer itself.
+Leaf issue reads HIT for every item of the triangle pipe, so a finish that
+shared its read port found a free cycle only now and then, and a busy
+triangle pipe held the head of commit's divide list while the divider idled.
+The finish lane therefore reads a copy of its own, written in the same cycle
+as HIT by the same writer. CAND is read for a resume in the cycle that the
+resume's own slot leaves free, and an any-hit job used to wait for a cycle
+with neither a park nor a resume, which a run of parks and resumes could put
+off for hundreds of cycles. Its job copy removes that wait in the same way.
+We also keep one empty flag per slot in flops (``hit_empty_reg``), written
+with every HIT write from bit 193 of the record, so that commit finishes a
+ray without a hit without reading its record.
 
-The unit test (``make test-raybuf``) covers the control groups only. It drives
+The unit test (``make test-raybuf``) covers the control groups, HIT and
+CAND. It writes HIT through both writers and reads it on both lanes, in one
+cycle on one slot and on different slots, and reads the CAND job copy beside
+CAND writes and resume reads. For the control groups it drives
 the six writers and nine readers through the group lanes the way ``jrt_top``
 does and compares every read with a model of the record. The directed cases
 keep every lane busy on different slots, put each pair of writers and then
-all six on one slot, and reset in mid-traffic. The record arrays are
+all six on one slot, and reset in mid-traffic. The other record arrays are
 exercised at the top level.

@@ -950,6 +950,7 @@ PathWaits path_waits(const std::vector<std::string> &lines) {
       {"held records", "path=held ", "held record", true},
       {"commit finish", "commit-list: finish", "turn: finish", false},
       {"commit any-hit", " anyhit max", "", false},
+      {"commit list", "path=commit ", "", false},
   };
   PathWaits out;
   unsigned core = 0;
@@ -1319,6 +1320,7 @@ struct ThroughputRun {
   double miss_rate = 0;
   uint64_t cycles = 0;
   uint32_t rays = 0;
+  PathWaits waits;
 };
 
 ThroughputRun throughput_run(const std::string &name, uint64_t seed, SceneKind kind, const Camera &camera,
@@ -1424,7 +1426,17 @@ ThroughputRun throughput_run(const std::string &name, uint64_t seed, SceneKind k
          out.divider_use, out.box_per_ray, out.leaf_per_ray, out.model_box_per_ray, out.model_leaf_per_ray,
          out.miss_rate);
   b.finish();
+  out.waits = path_waits(checker_lines(b.end_simulation()));
   return out;
+}
+
+// Commit's divide list is judged on both scenes, the grid being the one bound by the divider
+bool list_met(const ThroughputRun &run) { return run.waits.found && run.waits.commit_largest <= kWaitTarget; }
+
+std::string list_text(const ThroughputRun &run) {
+  if (!run.waits.found) return "commit's divide list not reported";
+  return "largest wait per path " + run.waits.text + " cycles, commit's divide list judged against " +
+         std::to_string(kWaitTarget) + ": " + verdict(list_met(run));
 }
 
 int throughput(uint64_t seed) {
@@ -1439,6 +1451,7 @@ int throughput(uint64_t seed) {
            "a BVH allows, so the divider's six quotients per hitting ray set this figure (%.2f divides per ray, "
            "divider utilization %.2f)\n",
            grid.tests_per_cycle, grid.divides_per_ray, grid.divider_use);
+    printf("measure-throughput: grid, %s\n", list_text(grid).c_str());
   } else {
     printf("measure-throughput: grid, no figure\n");
   }
@@ -1447,11 +1460,13 @@ int throughput(uint64_t seed) {
     printf("measure-throughput: 0 passed, 1 failed\n");
     return 1;
   }
-  bool met = sphere.tests_per_cycle >= 0.8;
+  bool rate_met = sphere.tests_per_cycle >= 0.8;
   printf("measure-throughput: sphere of 4,096 triangles, %.3f box-node tests per cycle, %.3f box issues, divider "
          "utilization %.2f, %.2f box and %.2f leaf issues per finished ray, miss rate %.4f (target at least 0.8): %s\n",
          sphere.tests_per_cycle, sphere.issues_per_cycle, sphere.divider_use, sphere.box_per_ray, sphere.leaf_per_ray,
-         sphere.miss_rate, verdict(met));
+         sphere.miss_rate, verdict(rate_met));
+  printf("measure-throughput: sphere, %s\n", list_text(sphere).c_str());
+  bool met = rate_met && list_met(sphere) && grid.valid && list_met(grid);
   printf("measure-throughput: %u passed, %u failed\n", met ? 1u : 0u, met ? 0u : 1u);
   return met ? 0 : 1;
 }
