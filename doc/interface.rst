@@ -424,7 +424,7 @@ A ray of context ``c`` is admitted only when all of these hold:
 - ``setup(c) == 0``, or ``setup(c) * W < JRT_SETUP_SHARE * w(c)`` with
   ``JRT_SETUP_SHARE = 16``, where ``setup(c)`` counts the rays of ``c``
   admitted and not yet picked by the setup scheduler, together with its rays
-  on the instance path,
+  on the instance path and its rays on commit's divide list,
 - ``setup(c) == 0``, or ``credit(c) >= W``.
 
 ``reserved(c)`` is never negative, so the second rule stops every admission
@@ -432,7 +432,11 @@ while 224 slots are held, and 32 slots always stay free. A ray is on the
 instance path from the cycle its instance record returns from the leaf
 lookup (a held record included) until the cycle its object-space ray enters
 setup, or until the instance step skips or rejects the record, or until its
-slot is released. ``min'(c) = min(min(c), L(c))`` is the minimum clamped to
+slot is released. A ray is on commit's divide list from the cycle its finish
+or any-hit record joins the list until the cycle its job takes an entry (see
+`Wait budget`_). Counting these rays lets admission follow the divides the
+block achieves, so the backlog of a scene bound by the divider waits in the
+cores' queues rather than on the list. ``min'(c) = min(min(c), L(c))`` is the minimum clamped to
 the context's weighted limit ``L(c) = ceil(224 * w(c) / W)``, which
 is the number of slots the share rule lets ``c`` reach. A minimum above the
 weighted share therefore reserves only the slots that its context can take,
@@ -489,7 +493,7 @@ cycle before the admission, as if the admission of that cycle had already
 been made, so two admissions in consecutive cycles see each other. A release,
 a setup pick or a world ray entering setup in cycle ``n`` counts for the
 admissions from cycle ``n + 2`` on, and a ray entering or leaving the
-instance path from cycle ``n + 3`` on. The port's own
+instance path or commit's divide list from cycle ``n + 3`` on. The port's own
 decision uses counts that can be one or two cycles older, so it may answer
 RETRY where the exact counts would have admitted the ray. RETRY is a legal
 answer to any valid ray of a RUNNING context at any time.
@@ -1251,12 +1255,33 @@ depend on the weights are given once.
      - Instance step
      - 418
    * - Commit divide list
+     - 1, 15
+     - None
+     - None
+     - 15 on the list and 32 in entries at 6 cycles, 282
+     - A free entry, 12
+     - 294
+   * - Commit divide list
+     - 15, 15, 15, 1
+     - None
+     - None
+     - 18 on the list and 32 in entries at 6 cycles, 300
+     - A free entry, 12
+     - 312
+   * - Commit divide list
+     - 1 to 15, 15
+     - None
+     - None
+     - 23 on the list and 32 in entries at 6 cycles, 330
+     - A free entry, 12
+     - 342
+   * - Commit divide list, rays finishing together
      - Any
      - None
      - None
-     - 223 at 6 cycles, 1,338
-     - HIT lane turns, CAND writes, result ports
-     - 1,344 plus pauses
+     - 223 at 3 cycles, 669
+     - Setup divides of 24 rays, 72, a free entry, 12
+     - 753, a miss by capacity
    * - Resumed ray, up to 140 resumes queued
      - 1, 15
      - 14 rays, 224
@@ -1387,24 +1412,48 @@ The cycles in which every block the context holds is staged and it may not
 reserve another are a wait on memory and do not count.
 
 The commit divide list is one first-in first-out list for all contexts, so
-weights and ``ESC_AGE`` do not enter its row. A slot has at most one divide
-job and admission keeps at most 224 slots held, so at most 223 jobs are
-ahead of a waiting one. Each job takes three divides, and the divider gives
-commit every other divide of its one per cycle while setup is busy, so the
-list drains one job per 6 cycles, and one per 3 cycles once setup has nothing
-to divide. A job's wait counts from the cycle it joins the list to the cycle
-it takes an entry, and it is at most 223 times 6 cycles for the jobs ahead
-and 6 for a free entry, 1,344 cycles. The pauses are the cycles in which leaf
-issue holds the HIT read lane, those in which commit writes CAND or reads it
-for a resume, so that an any-hit job at the head cannot read, and those in
-which every entry holds a result that its result port has not taken.
+weights and ``ESC_AGE`` do not enter its rows. A job's wait counts from the
+cycle it joins the list to the cycle it takes one of the 32 job entries. A
+job holds its entry from then until its result leaves, and each job takes
+three divides, so the jobs ahead of a waiting one start no slower than one
+per 6 cycles while setup takes every other divide and one per 3 cycles once
+setup has nothing to divide. A job without a hit takes no divides, and
+results leave at least one in 3 cycles (see the pauses below), so it turns
+its entry over faster than a job with a hit.
 
-The row does not close within 511 cycles. It would need at most 84 jobs
-ahead at 6 cycles each, or 168 at 3 cycles, and any ray in flight past
-setup may join the list, so only a limit on the rays in flight could give
-that. For example, with every hit parked on saturated cores the list holds up
-to 111 jobs. Stopping admission while the list is long does not bound it
-either, because the rays already admitted still join.
+A context's rays on the list count in ``setup(c)``, so admission stops while
+they fill its setup limit. Once the rays that finish are ones admitted under
+that rule, the jobs on the list are those the setup limits allow (15, 18 and
+23 besides the waiting one for the three weight sets, the same counts as the
+setup rows), and up to 32 more hold entries. The last of them frees an entry
+at most 12 cycles after its third divide is accepted: 8 cycles for the
+quotient, a cycle to mark the entry done, up to 2 cycles for its result to be
+taken and a cycle for the head to start. These are the three ordinary rows.
+
+The pauses of the list are these, and none of them depends on a core taking
+results:
+
+- A finish reads HIT from a copy that only the finish lane reads, and an
+  any-hit job reads CAND from a copy that only job starts read, so neither
+  read waits for leaf issue, a park or a resume.
+- Commit's result is taken by the result unit in every cycle except while
+  the end queue of rays that end without commit takes its turn and, once
+  per result, when it replaces an ANYHIT record that leaves its port list in
+  that cycle. A result therefore waits at most 2 cycles, and the result unit
+  keeps a list per port with room for every slot, so a core that stops
+  taking results holds no entry of commit.
+
+One case cannot meet the bound under any order. Rays that are already
+traversing can finish together whatever admission does, and up to 224 of
+them need 672 divides at the divider's one per cycle. Admission has stopped
+by then, so setup divides only for the rays already in its lists, at most 24
+of them. That burst is the last row of the commit divide list, 753 cycles,
+and it is a miss of the 511-cycle bound by capacity.
+
+The wait checker times every job from its join to its entry and asserts
+511 cycles in every top-level test, and every measurement counts the late
+jobs with its violations. The bound checker asserts that a result of commit
+waits at most 2 cycles (``commit_result_wait_2``).
 
 A resumed ray is ready from the cycle its resume is matched. It waits in the
 resume queue of ``jrt_resume_ctrl`` and then in its context's leaf list, and

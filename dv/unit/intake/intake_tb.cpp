@@ -169,6 +169,8 @@ class Bench {
   int free_only = -1;            // the one slot to release, when set
   double inst_rate = 0.0;        // issued rays entering the instance path per cycle
   double inst_leave_rate = 0.0;  // rays leaving it per cycle, by object setup or exit
+  double list_rate = 0.0;        // issued rays joining commit's divide list per cycle
+  double list_leave_rate = 0.0;  // list heads taking a job entry per cycle
 
   // Per-cycle check of one context's slots against its weighted limit and of
   // the total against 224
@@ -275,8 +277,9 @@ class Bench {
     return list;
   }
 
-  // Instance path events for the next cycle
-  enum PathEvent { kEnter, kExit, kObject };
+  // Instance path and divide list events for the next cycle, with up to two
+  // joins in a cycle on the two join lanes
+  enum PathEvent { kEnter, kExit, kObject, kJoin, kTake };
   void path_event(PathEvent kind, int slot) { path_next_.push_back({kind, slot}); }
 
   // The cycle right after reset ends: every port must take a beat
@@ -341,6 +344,7 @@ class Bench {
     int ctx;
   };
   std::set<int> path_slots_;
+  std::set<int> list_slots_;
   std::map<int, long> path_changed_;  // slot -> cycle of its last event
   std::deque<std::pair<PathEvent, int>> path_next_;
   std::deque<PathDriven> path_driven_;
@@ -372,6 +376,7 @@ void Bench::model_reset() {
   now_.free = kSlots;
   for (int& w : effective_) w = 0;
   path_slots_.clear();
+  list_slots_.clear();
   path_changed_.clear();
   path_next_.clear();
   path_driven_.clear();
@@ -620,21 +625,43 @@ void Bench::step() {
       std::advance(it, rng_() % path_slots_.size());
       if (*it != free_slot) path_next_.push_back({rng_() % 2 ? kExit : kObject, *it});
     }
+    if (unit(rng_) < list_rate) {
+      std::vector<int> off_list;
+      for (auto& kv : obs_slots_) {
+        if (issued_slots_.count(kv.first) && !path_slots_.count(kv.first) && !list_slots_.count(kv.first) &&
+            kv.first != free_slot) {
+          off_list.push_back(kv.first);
+        }
+      }
+      if (!off_list.empty()) path_next_.push_back({kJoin, off_list[rng_() % off_list.size()]});
+    }
+    if (unit(rng_) < list_leave_rate && !list_slots_.empty()) {
+      auto it = list_slots_.begin();
+      std::advance(it, rng_() % list_slots_.size());
+      if (*it != free_slot) path_next_.push_back({kTake, *it});
+    }
   }
   t.s_inst_enter_valid = 0;
   t.s_inst_exit_valid = 0;
   t.s_obj_issue_valid = 0;
-  bool kind_used[3] = {false, false, false};
+  t.s_list_join_valid = 0;
+  t.s_list_join_slot = 0;
+  t.s_list_take_valid = 0;
+  bool kind_used[5] = {false, false, false, false, false};
+  int joins_used = 0;
   std::set<int> slot_used;
   for (auto it = path_next_.begin(); it != path_next_.end();) {
     PathEvent kind = it->first;
     int slot = it->second;
     bool known = obs_slots_.count(slot) != 0 && slot != free_slot;
-    bool on = path_slots_.count(slot) != 0;
-    if (!live || kind_used[kind] || slot_used.count(slot) || !known || (kind == kEnter) == on) {
+    bool listed = kind == kJoin || kind == kTake;
+    bool on = listed ? list_slots_.count(slot) != 0 : path_slots_.count(slot) != 0;
+    bool entering = kind == kEnter || kind == kJoin;
+    bool full = kind == kJoin ? joins_used == 2 : kind_used[kind];
+    if (!live || full || slot_used.count(slot) || !known || entering == on) {
       // One event of each kind and one of each slot per cycle, and only a
       // change of the slot's state
-      if (!live || !known || (kind == kEnter) == on) {
+      if (!live || !known || entering == on) {
         it = path_next_.erase(it);
       } else {
         ++it;
@@ -651,6 +678,15 @@ void Bench::step() {
       t.s_inst_exit_valid = 1;
       t.s_inst_exit_slot = slot;
       path_slots_.erase(slot);
+    } else if (kind == kJoin) {
+      t.s_list_join_valid |= 1u << joins_used;
+      t.s_list_join_slot |= static_cast<uint32_t>(slot) << (8 * joins_used);
+      joins_used++;
+      list_slots_.insert(slot);
+    } else if (kind == kTake) {
+      t.s_list_take_valid = 1;
+      t.s_list_take_slot = slot;
+      list_slots_.erase(slot);
     } else {
       t.s_obj_issue_valid = 1;
       t.s_obj_issue_slot = slot;
@@ -748,10 +784,10 @@ void Bench::step() {
         if (last_issue_ctx_ >= 0 && running) credit += cfg.weight[c];
         now_.credit[c] = running ? std::min(credit, 4 * total) : 0;
       }
-      // Instance path events count two cycles after they are driven
+      // Instance path and divide list events count two cycles after they are driven
       while (!path_driven_.empty() && path_driven_.front().k <= cycle_ - 2) {
         const PathDriven& e = path_driven_.front();
-        if (e.k == cycle_ - 2) now_.setup[e.ctx] += e.kind == kEnter ? 1 : -1;
+        if (e.k == cycle_ - 2) now_.setup[e.ctx] += (e.kind == kEnter || e.kind == kJoin) ? 1 : -1;
         path_driven_.pop_front();
       }
     }
@@ -884,6 +920,7 @@ void Bench::step() {
     issued_slots_.erase(free_slot);
     prev_free_ctx_ = ctx;
     prev_free_on_path_ = path_slots_.erase(free_slot) != 0;
+    if (list_slots_.erase(free_slot) != 0) prev_free_on_path_ = true;
     path_changed_.erase(free_slot);
   }
   last_issue_ctx_ = issue_ctx;
@@ -1412,6 +1449,78 @@ void test_instance_path(Bench& b) {
   quota_reset(b);
 }
 
+// Rays on commit's divide list count against their context's setup list limit
+// in the same way. Context 1 (weight 1 of 4) may have four rays in setup, and
+// its list is not issued.
+void test_divide_list(Bench& b) {
+  quota_reset(b);
+  run_contexts(b, {{1, 1}, {2, 3}});
+  settle(b);
+  burst(b, 1, 4);
+  std::vector<int> slots = b.issued_slots_of(1);
+  b.check(slots.size() == 4, "divide list: four rays of context 1 expected, got " + std::to_string(slots.size()));
+  if (slots.size() != 4) {
+    quota_reset(b);
+    return;
+  }
+
+  // Context 2's traffic refills context 1's pacing credit to its cap
+  b.free_mask = 1u << 2;
+  b.free_rate = 1.0;
+  b.free_after = 0;
+  b.resend_limit = 1000;
+  for (int i = 0; i < 100; i++) b.send(plain_ray(b, b.rng_, i % kPorts, 2));
+  b.run_until_idle();
+  b.resend_limit = 0;
+  b.issue_mask = 1u << 2;
+  b.free_rate = 0.0;
+
+  // Joins on both lanes, two of them in one cycle
+  b.path_event(Bench::kJoin, slots[0]);
+  b.step();
+  b.path_event(Bench::kJoin, slots[1]);
+  b.step();
+  b.path_event(Bench::kJoin, slots[2]);
+  b.path_event(Bench::kJoin, slots[3]);
+  for (int i = 0; i < 8; i++) b.step();
+  b.check(b.setup_count(1) == 4, "divide list: four rays on it count " + std::to_string(b.setup_count(1)));
+  b.clear_counts();
+  b.resend_limit = 3;
+  for (int i = 0; i < 3; i++) b.send(plain_ray(b, b.rng_, i % kPorts, 1));
+  b.run_until_idle();
+  expect_admitted(b, "divide list at the setup limit", 0);
+
+  // Two heads taking entries leave room for two rays
+  b.path_event(Bench::kTake, slots[0]);
+  b.step();
+  b.path_event(Bench::kTake, slots[1]);
+  for (int i = 0; i < 6; i++) b.step();
+  b.clear_counts();
+  b.resend_limit = 6;
+  for (int i = 0; i < 4; i++) b.send(plain_ray(b, b.rng_, i % kPorts, 1));
+  b.run_until_idle();
+  expect_admitted(b, "after two list takes", 2);
+
+  // A take and a release of a slot on the list leave room for two more
+  b.path_event(Bench::kTake, slots[2]);
+  for (int i = 0; i < 6; i++) b.step();
+  b.free_mask = 1u << 1;
+  b.free_only = slots[3];
+  b.free_rate = 1.0;
+  int before = b.held(1);
+  for (int i = 0; i < 100 && b.held(1) == before; i++) b.step();
+  b.free_rate = 0.0;
+  b.free_only = -1;
+  for (int i = 0; i < 6; i++) b.step();
+  b.clear_counts();
+  for (int i = 0; i < 4; i++) b.send(plain_ray(b, b.rng_, i % kPorts, 1));
+  b.run_until_idle();
+  b.resend_limit = 0;
+  expect_admitted(b, "after a take and a release", 2);
+  b.free_mask = 0xFFFF;
+  quota_reset(b);
+}
+
 // Drain and weight decrease with weights 1 and 15: context 1 holds 210 slots,
 // then is drained or lowered to weight 1 while both keep sending. Context 0
 // never passes the limit that the weight sum of the specification gives, and
@@ -1735,6 +1844,8 @@ void test_random(Bench& b, int cycles) {
   b.issue_rate = 0.5;
   b.inst_rate = 0.05;
   b.inst_leave_rate = 0.08;
+  b.list_rate = 0.05;
+  b.list_leave_rate = 0.08;
   b.setup_ready_rate = 0.7;
   b.adm_ready_rate = 0.6;
   b.imm_drain_rate = 0.5;
@@ -1759,9 +1870,12 @@ void test_random(Bench& b, int cycles) {
   }
   b.inst_rate = 0.0;
   b.inst_leave_rate = 1.0;
+  b.list_rate = 0.0;
+  b.list_leave_rate = 1.0;
   b.free_rate = 1.0;
   b.run_until_idle();
   b.inst_leave_rate = 0.0;
+  b.list_leave_rate = 0.0;
   b.check(resets > 0, "random: no reset was applied");
   b.setup_ready_rate = 1.0;
   b.adm_ready_rate = 1.0;
@@ -1794,6 +1908,7 @@ int main(int argc, char** argv) {
   test_min_clamp(b);
   test_setup_limit(b);
   test_instance_path(b);
+  test_divide_list(b);
   test_mode_changes(b);
   test_credits(b);
   test_four_lanes(b);
