@@ -109,8 +109,9 @@ Per context we keep:
      - +1 at admission, -1 at a release on ``s_free_*``
    * - ``setup_reg``
      - 9
-     - +1 at admission and when a ray enters the instance path, -1 at a
-       setup pick on ``s_issue_*`` and when a ray leaves the instance path
+     - +1 at admission and when a ray enters the instance path or joins
+       commit's divide list, -1 at a setup pick on ``s_issue_*`` and when a
+       ray leaves the instance path or the divide list
    * - ``credit_reg``
      - 10
      - -W at an admission unless ``setup_reg`` was zero, +w for every world
@@ -153,7 +154,17 @@ so we register them before they look up the slot's context, and they count
 one cycle later than a release. Each slot has a bit in ``inst_reg`` while it
 is on the path. An enter counts only for a slot without the bit, and an exit,
 an object-space setup or a release only for a slot with it, so a ray that is
-aborted on the path leaves the count when its slot is released. The slot bitmap itself is updated at the end of cycle ``n``, so the
+aborted on the path leaves the count when its slot is released.
+
+Commit's divide list is counted the same way, with a bit per slot in
+``listed_reg``. Up to two slots join in a cycle (``s_list_join_*``, a
+decision on lane 0 and a ray whose stack ran empty on lane 1) and one leaves
+when the list head takes a job entry (``s_list_take_*``). The take comes late
+in commit's cycle, after the head's entry check, so all three are registered
+like the instance path events. With the rays on the list in ``setup(c)``, a
+context whose finishing rays wait for the divider is admitted no faster than
+the list drains, and a scene that is bound by the divider keeps its backlog
+in the cores' queues. The slot bitmap itself is updated at the end of cycle ``n``, so the
 freed slot may be handed out by the stage 2 of cycle ``n + 1``.
 
 The reserved-slot sum over sixteen contexts needs an adder tree, and it gets a
@@ -253,6 +264,14 @@ Ports
      - in
      - 1, 8
      - The slot's object-space ray enters ``jrt_setup``
+   * - ``s_list_join_valid``, ``s_list_join_slot``
+     - in
+     - 2, 16
+     - Slots joining commit's divide list, lane ``i`` at ``8i+7:8i``
+   * - ``s_list_take_valid``, ``s_list_take_slot``
+     - in
+     - 1, 8
+     - The head of commit's divide list takes a job entry
    * - ``m_adm_valid``, ``m_adm_ready``
      - out, in
      - 1
@@ -311,7 +330,8 @@ new paths are the view (one multiply per context, registered) and the pick
 release names a held slot, that the room reserved in the admission queue is
 there, that the held counts and free slots add up to 256 and match the
 bitmap, that a port is never refused in the cycle its ray is admitted, that a
-setup issue or a path exit names a context with rays counted in setup, that
+setup issue, a path exit or a list take names a context with rays counted in
+setup, that
 an admission leaves at least 32 slots free, that no context counts in ``W``
 below its programmed weight, and that ``s_ray_ready`` is low in reset.
 
@@ -322,8 +342,8 @@ Verification
 the specification's validity and admission rules on its own counts. It keeps
 the held counts, free slots, setup list counts, credits, effective weights and
 ``W`` cycle by cycle from the admissions it observes (the drop of
-``free_slots``), and from the releases, setup issues and instance path events
-it drives. Every admission is checked against the rules on the
+``free_slots``), and from the releases, setup issues, instance path events
+and divide list events it drives. Every admission is checked against the rules on the
 counts of the cycle the specification names, with the reservations taken from
 the smallest weighted limit of the last 130 cycles. Every refusal is checked
 for its status against the state of the cycle the port decided on. The
@@ -372,6 +392,10 @@ build of about a minute.
        to 112 while its weight steps down), and no more than 224 slots are
        held
      - Pass
+   * - Divide list with weights 1 and 3: four rays of context 1 joining the
+       list (two of them in one cycle) stop its admissions, two takes let two
+       rays in, and a take and a release of a slot on the list let two more in
+     - Pass
    * - Setup list limit with one list never issued, weights 1 of 4 (4), 3 of
        4 (12), 1 of 16 (1, the empty-list rule), 2 of 7 (5) and 15 of 16 (15)
      - Pass
@@ -414,7 +438,8 @@ build of about a minute.
        cycle in which it is released
      - Pass
    * - 60,000 cycles of random rays, configuration changes, releases, setup
-       issues, instance path events and backpressure, with a global reset
+       issues, instance path and divide list events and backpressure, with
+       a global reset
        every 5,000 cycles
        followed by a ray on every port in the first cycle after it
      - Pass

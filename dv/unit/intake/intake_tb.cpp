@@ -614,7 +614,8 @@ void Bench::step() {
     if (unit(rng_) < inst_rate) {
       std::vector<int> off_path;
       for (auto& kv : obs_slots_) {
-        if (issued_slots_.count(kv.first) && !path_slots_.count(kv.first) && kv.first != free_slot) {
+        if (issued_slots_.count(kv.first) && !path_slots_.count(kv.first) && !list_slots_.count(kv.first) &&
+            kv.first != free_slot) {
           off_path.push_back(kv.first);
         }
       }
@@ -658,10 +659,12 @@ void Bench::step() {
     bool on = listed ? list_slots_.count(slot) != 0 : path_slots_.count(slot) != 0;
     bool entering = kind == kEnter || kind == kJoin;
     bool full = kind == kJoin ? joins_used == 2 : kind_used[kind];
-    if (!live || full || slot_used.count(slot) || !known || entering == on) {
+    // A ray is never on the instance path and the divide list at once
+    bool elsewhere = (kind == kEnter && list_slots_.count(slot)) || (kind == kJoin && path_slots_.count(slot));
+    if (!live || full || slot_used.count(slot) || !known || entering == on || elsewhere) {
       // One event of each kind and one of each slot per cycle, and only a
       // change of the slot's state
-      if (!live || !known || entering == on) {
+      if (!live || !known || entering == on || elsewhere) {
         it = path_next_.erase(it);
       } else {
         ++it;
