@@ -274,9 +274,11 @@ Finish and results
 ^^^^^^^^^^^^^^^^^^
 
 A pop that finds the stack empty puts the ray on commit's divide list. When
-its job starts, commit reads HIT on the finish lane, divides t, u and v for a
-hit and answers with HIT or MISS. Leaf issue's own HIT reads come first on
-that lane. Rays that end without commit
+its job starts, commit reads the finish copy of HIT, divides t, u and v for a
+hit and answers with HIT or MISS. The finish copy takes every HIT write and
+has no other reader, so ``m_hit_rd_ready`` of commit is tied high. The list's
+joins and takes also go to intake, which counts a context's rays on the list
+in its setup limit. Rays that end without commit
 (MEM_ERROR from the cache's fail port, ABORTED, STACK_OVERFLOW and
 BVH_ERROR) wait on the end queue with their status. Commit's results and the
 end queue take turns into ``jrt_result``, which releases the slot once the
