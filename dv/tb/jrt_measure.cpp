@@ -27,7 +27,8 @@ bool g_long = false;
 constexpr unsigned kOnChipEntries = 8;
 constexpr uint64_t kWindow = 10000;
 constexpr uint64_t kWaitTarget = 511;
-constexpr uint64_t kCommitRow = 1344;
+// The largest ordinary row of commit's divide list in the wait budget
+constexpr uint64_t kCommitRow = 342;
 constexpr double kDividesPerCycle = 1.0;
 constexpr unsigned kCoreDepth = 4;
 constexpr unsigned kSlotShare = 224;
@@ -1162,7 +1163,7 @@ bool wait_case(const std::string &name, uint64_t seed, const std::vector<uint32_
   char line[1200];
   snprintf(line, sizeof line,
            "%s: largest wait per path %s cycles (target %" PRIu64 " at most on every path, commit's divide "
-           "list included, against the specification's commit row of %" PRIu64 " plus pauses), %" PRIu64
+           "list included, against the specification's commit rows of at most %" PRIu64 " outside a burst), %" PRIu64
            " violations, worst box-share deviation %.1f%%%s%s%s: %s",
            weight_list(weights).c_str(), f.waits.text.c_str(), kWaitTarget, kCommitRow, f.waits.violations,
            100 * f.worst_share, f.clean ? "" : ", the run did not finish cleanly",
@@ -1243,7 +1244,7 @@ int parked(uint64_t seed) {
   if (!counted.empty()) printf("measure-parked: %s\n", counted.c_str());
   printf("measure-parked: %.3f leaf issues and %.3f box issues per cycle, %u ANYHIT records in the run, largest "
          "wait per path %s cycles (target %" PRIu64 " at most on every path, commit's divide list "
-         "included, against the specification's commit row of %" PRIu64 " plus pauses), %" PRIu64 " violations%s%s: %s\n",
+         "included, against the specification's commit rows of at most %" PRIu64 " outside a burst), %" PRIu64 " violations%s%s: %s\n",
          double(leaf) / cycles, double(box) / cycles, anyhits0, f.waits.text.c_str(), kWaitTarget, kCommitRow,
          f.waits.violations, f.clean ? "" : ", the run did not finish cleanly",
          f.idle == 0 ? "" : ", the cores were not saturated", f.waits.found ? verdict(met) : "no figure");
@@ -1276,7 +1277,7 @@ int instances(uint64_t seed) {
              counted.empty();
   if (!counted.empty()) printf("measure-instances: %s\n", counted.c_str());
   printf("measure-instances: object-space queue largest wait %s, largest wait per path %s cycles (target %" PRIu64
-         " at most on every path, commit's divide list included, against the specification's commit row of %" PRIu64 " plus pauses), %" PRIu64
+         " at most on every path, commit's divide list included, against the specification's commit rows of at most %" PRIu64 " outside a burst), %" PRIu64
          " violations%s%s: %s\n",
          object_seen ? std::to_string(object).c_str() : "not reported", f.waits.text.c_str(), kWaitTarget, kCommitRow,
          f.waits.violations, f.clean ? "" : ", the run did not finish cleanly",
