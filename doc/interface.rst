@@ -1430,18 +1430,16 @@ at most 12 cycles after its third divide is accepted: 8 cycles for the
 quotient, a cycle to mark the entry done, up to 2 cycles for its result to be
 taken and a cycle for the head to start. These are the three ordinary rows.
 
-The pauses of the list are these, and none of them depends on a core taking
-results:
-
-- A finish reads HIT from a copy that only the finish lane reads, and an
-  any-hit job reads CAND from a copy that only job starts read, so neither
-  read waits for leaf issue, a park or a resume.
-- Commit's result is taken by the result unit in every cycle except while
-  the end queue of rays that end without commit takes its turn and, once
-  per result, when it replaces an ANYHIT record that leaves its port list in
-  that cycle. A result therefore waits at most 2 cycles, and the result unit
-  keeps a list per port with room for every slot, so a core that stops
-  taking results holds no entry of commit.
+No read of a job pauses the list. A finish reads HIT from a copy that only
+the finish lane reads, and an any-hit job reads CAND from a copy that only
+job starts read, so neither waits for leaf issue, a park or a resume. The
+list pauses only while every entry is busy, and an entry is freed when its
+result is taken. The result unit takes commit's result in every cycle except
+while the end queue of rays that end without commit takes its turn and, once
+per result, when the result replaces an ANYHIT record that leaves its port
+list in that cycle. A result therefore waits at most 2 cycles. The result
+unit keeps a list per port with room for every slot, so no pause of the list
+depends on a core taking results.
 
 One case cannot meet the bound under any order. Rays that are already
 traversing can finish together whatever admission does, and up to 224 of
