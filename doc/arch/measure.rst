@@ -476,6 +476,60 @@ run gave 377 and 402 cycles on commit d47647f, 530 and 532 from commit
 3fe4d44 on, which returns a leaf RETRY to the front of its list with its
 age, and 874 from commit 50b1d72 on.
 
+Commit's divide list after the two copies
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Since commit f40b86a the finish lane reads its own copy of HIT, an any-hit
+job reads a copy of CAND, and a context's rays on the divide list count
+against its setup limit. The wait checker now times the list itself
+(``wait-check: path=commit``), counts a late job among its violations, and
+asserts 511 cycles in every top-level test. ``measure-throughput`` judges the
+list on the sphere and on the grid. These runs are of the measurement code of
+commit e9648d0, on the RTL of f40b86a.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target and case
+     - Commit be7cd23
+     - Commit e9648d0
+   * - ``measure-throughput``, sphere
+     - 0.876 box-node tests per cycle, divider utilization 0.79, commit
+       finish 1,820, up to 201 jobs on the list, not judged
+     - PASS. 0.990 box-node tests per cycle (0.994 box issues), 6.00 divides
+       per ray, divider utilization 0.89, 6.68 box and 5.83 leaf issues per
+       finished ray, miss rate 0.0032, commit list 113
+   * - ``measure-throughput``, grid
+     - 0.886 box-node tests per cycle, divider utilization 0.82, commit
+       finish 1,458, not judged
+     - PASS on the list. 0.963 box-node tests per cycle (not judged), 5.92
+       divides per ray, divider utilization 0.89, commit list 95
+   * - ``measure-wait``, weights 15, 15, 15 and 1
+     - MISS. Commit finish 877, 147 jobs on the list
+     - PASS. Setup 234, box 241, leaf 64, deep 0, box reissue 3, leaf
+       reissue 3, held records 0, object-space 0, commit list 130 with 35
+       jobs at most, no violation, 4 box escalations in the whole run
+   * - ``measure-wait``, weights 1 to 15
+     - PASS. Commit finish 2
+     - PASS. Setup 57, box 56, leaf 18, commit list 1
+   * - ``measure-wait``, sixteen contexts at 1 to 15 and 15
+     - PASS. Commit finish 2
+     - PASS. Setup 60, box 25, leaf 18, commit list 1
+   * - ``measure-parked``
+     - PASS. Commit finish 9 and any-hit 9, 5 jobs on the list
+     - PASS. 0.864 leaf and 0.659 box issues per cycle, 5,515 ANYHIT
+       records, setup 70, box 105, leaf 236, commit list 3
+   * - ``measure-instances``
+     - PASS. Commit finish 13
+     - PASS. Setup 264, object-space 15, box 12, leaf 299, held records 299,
+       commit list 1
+
+The throughput figure rose because the finish of a hitting ray no longer
+waits for a cycle without a leaf read, so the divider stays busy and the
+list stays short. The wait checker's ``bound-check: commit result wait``
+line showed 0 cycles in every measurement and at most 1 in ``make test-top``,
+against its bound of 2.
+
 Runs of the new cases
 ^^^^^^^^^^^^^^^^^^^^^
 
