@@ -131,7 +131,10 @@ The grid of the earlier measurements (a 64 x 32 heightfield of 4,096
 triangles under a 128 x 128 camera) is measured the same way and printed
 beside the mesh, but is not judged. Every grid ray visits the fewest nodes a
 BVH allows, so the divider's six quotients per hitting ray set that figure
-rather than the box pipe.
+rather than the box pipe. Commit's divide list is judged on both scenes
+against 511 cycles, from the checker lines that each run prints at its end,
+and the grid is the one bound by the divider. The measurement passes only
+when the sphere meets its rate and neither list waits past 511 cycles.
 
 Isolation
 ^^^^^^^^^
@@ -202,6 +205,8 @@ under these names:
    * - finish, any-hit
      - ``commit-list: finish`` and ``anyhit`` (``commit-turn`` before the
        divide list)
+   * - commit list
+     - ``wait-check: path=commit``
 
 A case passes only when no path, commit's divide list included, waits past
 511 cycles. A path that no line reports is printed as not reported. The case
