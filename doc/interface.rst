@@ -914,8 +914,8 @@ commit divide list with the kind of its job. A parking candidate is written
 to CAND a cycle before its decision. A ray whose stack ran empty joins the
 same list. The list is first in, first out, and its head starts when one of
 32 job entries is free, reading the numerators from HIT for a finish or from
-CAND for an any-hit record. The entry is held until the job's result has
-been taken. A finish that reads an
+CAND for an any-hit record, each from a copy that only these reads use. The
+entry is held until the job's result has been taken. A finish that reads an
 empty HIT record ends as MISS without a divide. A culling refresh at a leaf
 end needs no divide and no entry (see `Culling distance`_).
 
