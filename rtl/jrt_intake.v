@@ -233,11 +233,23 @@ module jrt_intake (
   reg [   `JRT_CTX_W-1:0] slot_ctx_reg    [0:SLOTS-1];
   reg [        CNT_W-1:0] held_reg        [ 0:CTXS-1];
   reg [        CNT_W-1:0] setup_reg       [ 0:CTXS-1];
+  reg [        CNT_W-1:0] listed_count_reg[ 0:CTXS-1];
+  reg [        CNT_W-1:0] setup_total     [ 0:CTXS-1];
   reg [     CREDIT_W-1:0] credit_reg      [ 0:CTXS-1];
   reg [        CNT_W-1:0] free_reg;
   reg [              9:0] reserve_sum_reg;
   reg                     reserve_dec_reg;
   reg                     reserve_inc_reg;
+
+  // Rays counted by the setup share rule: those waiting for setup, on the
+  // instance path or on commit's divide list. The credit rule looks only at
+  // the ones waiting for setup, so a context whose rays wait for the divider
+  // still gets its free admission once its setup list runs dry.
+  always @(*) begin
+    for (c = 0; c < CTXS; c = c + 1) begin
+      setup_total[c] = setup_reg[c] + listed_count_reg[c];
+    end
+  end
 
   // Weight sum of the slot limits. A context stays in it while it holds a
   // slot, whatever its state, and counts there with its effective weight.
@@ -324,15 +336,15 @@ module jrt_intake (
 
   always @(*) begin
     for (c = 0; c < CTXS; c = c + 1) begin
-      view_setup_sat = (setup_reg[c] > 9'd16) ? 5'd16 : setup_reg[c][4:0];
+      view_setup_sat = (setup_total[c] > 9'd16) ? 5'd16 : setup_total[c][4:0];
       view_setup_product = view_setup_sat * weight_sum2_reg;
       view_own = (run2_reg[c] && held_reg[c] < min2_reg[c]) ? (min2_reg[c] - held_reg[c]) : {CNT_W{1'b0}};
       view_margin = total_room + $signed({4'd0, view_own}) - $signed({3'd0, reserve_sum_reg}) +
           $signed({12'd0, reserve_dec_reg}) - $signed({12'd0, reserve_inc_reg});
       view_next[c] = (held_reg[c] < max2_reg[c]) & (view_margin > 13'sd0) &
                      (slot_product[c] < {5'd0, share_limit(weight2_reg[c])}) &
-          ((setup_reg[c] == {CNT_W{1'b0}}) | ((view_setup_product < {5'd0, weight2_reg[c], 4'd0}) &
-                                              (credit_reg[c] >= {2'b0, weight_sum2_reg})));
+          ((setup_total[c] == {CNT_W{1'b0}}) | (view_setup_product < {5'd0, weight2_reg[c], 4'd0})) &
+          ((setup_reg[c] == {CNT_W{1'b0}}) | (credit_reg[c] >= {2'b0, weight_sum2_reg}));
     end
   end
 
@@ -441,7 +453,8 @@ module jrt_intake (
   wire [CNT_W-1:0] floor_y = min2_reg[s1_ctx_reg];
   wire [CNT_W-1:0] max_y = max2_reg[s1_ctx_reg];
   wire [`JRT_WEIGHT_W-1:0] weight_y = weight2_reg[s1_ctx_reg];
-  wire [CNT_W-1:0] setup_y = setup_reg[s1_ctx_reg];
+  wire [CNT_W-1:0] setup_y = setup_total[s1_ctx_reg];
+  wire [CNT_W-1:0] waiting_y = setup_reg[s1_ctx_reg];
   wire [CREDIT_W-1:0] credit_y = credit_reg[s1_ctx_reg];
   wire running_y = run2_reg[s1_ctx_reg];
   wire same_ctx = s2_valid_reg & (s2_ctx_reg == s1_ctx_reg);
@@ -469,12 +482,13 @@ module jrt_intake (
   wire setup_next = !setup_limit_less[9] & (setup_product < {4'd0, setup_limit_less[8:0]});
   wire setup_after = same_ctx ? setup_next : setup_alone;
 
-  // Pacing credit of W per admission. A context with an empty setup list is
-  // admitted without credit and keeps its credit, so the rays it has in
+  // Pacing credit of W per admission. A context with no ray waiting for setup
+  // is admitted without credit and keeps its credit, so the rays it has in
   // setup grow by one whenever its list runs dry.
-  wire credit_alone = setup_empty | (credit_y >= {2'b0, weight_sum2_reg});
+  wire waiting_empty = waiting_y == {CNT_W{1'b0}};
+  wire credit_alone = waiting_empty | (credit_y >= {2'b0, weight_sum2_reg});
   wire credit_after = !same_ctx ? credit_alone :
-                      setup_empty ? (credit_y >= {2'b0, weight_sum2_reg}) :
+                      waiting_empty ? (credit_y >= {2'b0, weight_sum2_reg}) :
                                     (credit_y >= {1'b0, weight_sum2_reg, 1'b0});
 
   // Slots below the total of 224 against the reservations of the other
@@ -624,6 +638,7 @@ module jrt_intake (
   // cycle's admission and release.
   reg [   CNT_W-1:0] held_next        [0:CTXS-1];
   reg [   CNT_W-1:0] setup_next_count [0:CTXS-1];
+  reg [   CNT_W-1:0] list_next_count  [0:CTXS-1];
   reg [CREDIT_W-1:0] credit_next      [0:CTXS-1];
   reg [CREDIT_W-1:0] credit_spent;
   reg [CREDIT_W-1:0] credit_sum;
@@ -663,7 +678,7 @@ module jrt_intake (
       if (free_inst && free_ctx == c[`JRT_CTX_W-1:0]) begin
         setup_next_count[c] = setup_next_count[c] - 1'b1;
       end
-      setup_next_count[c] = setup_next_count[c] + list_delta(
+      list_next_count[c] = listed_count_reg[c] + list_delta(
           join0_take && join0_ctx == c[`JRT_CTX_W-1:0],
           join1_take && join1_ctx == c[`JRT_CTX_W-1:0],
           list_take && take_ctx == c[`JRT_CTX_W-1:0],
@@ -712,6 +727,7 @@ module jrt_intake (
       for (c = 0; c < CTXS; c = c + 1) begin
         held_reg[c]   <= {CNT_W{1'b0}};
         setup_reg[c]  <= {CNT_W{1'b0}};
+        listed_count_reg[c] <= {CNT_W{1'b0}};
         credit_reg[c] <= {CREDIT_W{1'b0}};
       end
     end else begin
@@ -728,6 +744,7 @@ module jrt_intake (
       for (c = 0; c < CTXS; c = c + 1) begin
         held_reg[c]   <= held_next[c];
         setup_reg[c]  <= setup_next_count[c];
+        listed_count_reg[c] <= list_next_count[c];
         credit_reg[c] <= credit_next[c];
       end
     end

@@ -122,7 +122,7 @@ bind jrt_intake jrt_intake_chk u_intake_chk (
     .path_exit(exit_take || object_take),
     .path_exit_count(setup_reg[exit_take?exit_ctx : object_ctx]),
     .list_take(list_take),
-    .list_take_count(setup_reg[take_ctx]),
+    .list_take_count(listed_count_reg[take_ctx]),
     .weight_now({
       weight2_reg[15],
       weight2_reg[14],

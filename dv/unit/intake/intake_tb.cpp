@@ -114,7 +114,8 @@ int slot_limit(int weight, int total) {
 // Counts as the admission rules see them at the start of a cycle
 struct Counts {
   int held[kContexts];
-  int setup[kContexts];
+  int setup[kContexts];   // setup list and instance path
+  int listed[kContexts];  // commit's divide list
   int credit[kContexts];
   int free;
 };
@@ -262,7 +263,8 @@ class Bench {
   long cycle() const { return cycle_; }
   int ready_seen(int p) const { return ready_seen_[p]; }
   int held(int c) const { return now_.held[c]; }
-  int setup_count(int c) const { return now_.setup[c]; }
+  // The count of the setup share rule
+  int setup_count(int c) const { return now_.setup[c] + now_.listed[c]; }
   int weight_sum_at(long k) const {
     auto it = weight_sum_.find(k);
     return it == weight_sum_.end() ? 0 : it->second;
@@ -331,6 +333,7 @@ class Bench {
   int prev_held_[kContexts] = {};
   int prev_free_ctx_ = -1;
   bool prev_free_on_path_ = false;
+  bool prev_free_on_list_ = false;
 
   // Effective weights for the next cycle and the weight sum of each cycle
   int effective_[kContexts] = {};
@@ -442,15 +445,16 @@ void Bench::check_admission(long k, int c) {
   bool below_max = n.held[c] < cfg.max[c];
   bool slots = n.free - kTotalFree > reserved;
   bool share = static_cast<long>(n.held[c]) * total < static_cast<long>(kSlotShare) * cfg.weight[c];
-  bool setup = n.setup[c] == 0 ||
-               static_cast<long>(n.setup[c]) * total < static_cast<long>(kSetupShare) * cfg.weight[c];
+  const int counted = n.setup[c] + n.listed[c];
+  bool setup = counted == 0 ||
+               static_cast<long>(counted) * total < static_cast<long>(kSetupShare) * cfg.weight[c];
   bool credit = n.setup[c] == 0 || n.credit[c] >= total;
   char text[300];
   std::snprintf(text, sizeof text,
                 "admission of context %d: running %d held %d max %d free %d reserved %ld W %d w %d "
-                "setup %d credit %d after %d",
+                "setup %d listed %d credit %d after %d",
                 c, running, n.held[c], cfg.max[c], n.free, reserved, total, cfg.weight[c], n.setup[c],
-                n.credit[c], prev_admit_ctx_);
+                n.listed[c], n.credit[c], prev_admit_ctx_);
   check(running && below_max && slots && share && setup && credit, text);
 }
 
@@ -782,6 +786,7 @@ void Bench::step() {
           now_.held[c]--;
           now_.free++;
           if (prev_free_on_path_) now_.setup[c]--;
+          if (prev_free_on_list_) now_.listed[c]--;
         }
         if (c == last_issue_ctx_) now_.setup[c]--;
         if (last_issue_ctx_ >= 0 && running) credit += cfg.weight[c];
@@ -790,7 +795,10 @@ void Bench::step() {
       // Instance path and divide list events count two cycles after they are driven
       while (!path_driven_.empty() && path_driven_.front().k <= cycle_ - 2) {
         const PathDriven& e = path_driven_.front();
-        if (e.k == cycle_ - 2) now_.setup[e.ctx] += (e.kind == kEnter || e.kind == kJoin) ? 1 : -1;
+        if (e.k == cycle_ - 2) {
+          int& count = (e.kind == kJoin || e.kind == kTake) ? now_.listed[e.ctx] : now_.setup[e.ctx];
+          count += (e.kind == kEnter || e.kind == kJoin) ? 1 : -1;
+        }
         path_driven_.pop_front();
       }
     }
@@ -917,13 +925,14 @@ void Bench::step() {
   // Release and issue bookkeeping
   prev_free_ctx_ = -1;
   prev_free_on_path_ = false;
+  prev_free_on_list_ = false;
   if (free_slot >= 0) {
     int ctx = obs_slots_[free_slot];
     obs_slots_.erase(free_slot);
     issued_slots_.erase(free_slot);
     prev_free_ctx_ = ctx;
     prev_free_on_path_ = path_slots_.erase(free_slot) != 0;
-    if (list_slots_.erase(free_slot) != 0) prev_free_on_path_ = true;
+    prev_free_on_list_ = list_slots_.erase(free_slot) != 0;
     path_changed_.erase(free_slot);
   }
   last_issue_ctx_ = issue_ctx;
