@@ -425,7 +425,8 @@ A ray of context ``c`` is admitted only when all of these hold:
   ``JRT_SETUP_SHARE = 16``, where ``setup(c)`` counts the rays of ``c``
   admitted and not yet picked by the setup scheduler, together with its rays
   on the instance path and its rays on commit's divide list,
-- ``setup(c) == 0``, or ``credit(c) >= W``.
+- ``wait(c) == 0``, or ``credit(c) >= W``, where ``wait(c)`` is ``setup(c)``
+  without the rays on commit's divide list.
 
 ``reserved(c)`` is never negative, so the second rule stops every admission
 while 224 slots are held, and 32 slots always stay free. A ray is on the
@@ -471,11 +472,13 @@ world setups actually achieved. Every world ray that enters setup, of any
 context, adds ``w(c)`` to ``credit(c)`` of every RUNNING context, and the
 credit is limited to ``4 * W``, so an idle context banks at most four
 admissions. An admission
-takes ``W`` from its context's credit (down to zero) unless the context's setup
-list was empty, in which case it takes nothing. A context that is not RUNNING
-has no credit. Because a context with an empty setup list is admitted without
+takes ``W`` from its context's credit (down to zero) unless ``wait(c)`` was
+zero, in which case it takes nothing. A context that is not RUNNING has no
+credit. Because a context with ``wait(c)`` at zero is admitted without
 credit, the block never stalls with every credit empty, and a context whose
-list runs dry gets one more ray in setup.
+list runs dry gets one more ray in setup. Rays on commit's divide list are
+left out of this rule, so a context whose finished rays wait for the divider
+is held back by the setup share rule alone and not also by an empty credit.
 
 As an example, take contexts 1 and 2 running with weights 1 and 3, so ``W =
 4``. Context 1 can hold 56 slots (``56 * 4 = 224``) and have 4 rays in its

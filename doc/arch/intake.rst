@@ -109,9 +109,12 @@ Per context we keep:
      - +1 at admission, -1 at a release on ``s_free_*``
    * - ``setup_reg``
      - 9
-     - +1 at admission and when a ray enters the instance path or joins
-       commit's divide list, -1 at a setup pick on ``s_issue_*`` and when a
-       ray leaves the instance path or the divide list
+     - +1 at admission and when a ray enters the instance path, -1 at a
+       setup pick on ``s_issue_*`` and when a ray leaves the instance path
+   * - ``listed_count_reg``
+     - 9
+     - +1 when a ray joins commit's divide list, -1 when it takes a job
+       entry or its slot is released
    * - ``credit_reg``
      - 10
      - -W at an admission unless ``setup_reg`` was zero, +w for every world
@@ -161,10 +164,16 @@ Commit's divide list is counted the same way, with a bit per slot in
 decision on lane 0 and a ray whose stack ran empty on lane 1) and one leaves
 when the list head takes a job entry (``s_list_take_*``). The take comes late
 in commit's cycle, after the head's entry check, so all three are registered
-like the instance path events. With the rays on the list in ``setup(c)``, a
-context whose finishing rays wait for the divider is admitted no faster than
-the list drains, and a scene that is bound by the divider keeps its backlog
-in the cores' queues. The slot bitmap itself is updated at the end of cycle ``n``, so the
+like the instance path events. The setup share rule compares the sum of
+``setup_reg`` and ``listed_count_reg`` with its limit, so a context whose
+finishing rays wait for the divider is admitted no faster than the list
+drains, and a scene that is bound by the divider keeps its backlog in the
+cores' queues. The credit rule looks at ``setup_reg`` alone, so a context
+whose setup list has run dry keeps its free admission while its rays wait on
+the list. We first counted the list in both rules, and the long stack test
+on seed 104 (``make test-top-staging-pause``) then held deep rays for up to
+594 cycles, with 244 staging pause cycles in one wait. With the credit rule
+on ``setup_reg`` alone the same run gives 310 and 40. The slot bitmap itself is updated at the end of cycle ``n``, so the
 freed slot may be handed out by the stage 2 of cycle ``n + 1``.
 
 The reserved-slot sum over sixteen contexts needs an adder tree, and it gets a
