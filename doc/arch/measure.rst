@@ -484,35 +484,35 @@ age, and 874 from commit 50b1d72 on.
 Commit's divide list after the two copies
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Since commit f40b86a the finish lane reads its own copy of HIT, an any-hit
-job reads a copy of CAND, and a context's rays on the divide list count
-against its setup limit. The wait checker now times the list itself
-(``wait-check: path=commit``), counts a late job among its violations, and
-asserts 511 cycles in every top-level test. ``measure-throughput`` judges the
-list on the sphere and on the grid. These runs are of the measurement code of
-commit e9648d0, on the RTL of f40b86a.
+Since commit f40b86a the finish lane reads its own copy of HIT and an any-hit
+job reads a copy of CAND, and since commit ef21d3c a context's rays on the
+divide list count in its setup share rule (but not in its credit rule). The
+wait checker now times the list itself (``wait-check: path=commit``), counts
+a late job among its violations, and asserts 511 cycles in every top-level
+test. ``measure-throughput`` judges the list on the sphere and on the grid.
+These runs are of commit ef21d3c.
 
 .. list-table::
    :header-rows: 1
 
    * - Make target and case
      - Commit be7cd23
-     - Commit e9648d0
+     - Commit ef21d3c
    * - ``measure-throughput``, sphere
      - 0.876 box-node tests per cycle, divider utilization 0.79, commit
        finish 1,820, up to 201 jobs on the list, not judged
-     - PASS. 0.990 box-node tests per cycle (0.994 box issues), 6.00 divides
-       per ray, divider utilization 0.89, 6.68 box and 5.83 leaf issues per
-       finished ray, miss rate 0.0032, commit list 113
+     - PASS. 0.993 box-node tests per cycle (0.994 box issues), 6.00 divides
+       per ray, divider utilization 0.89, 6.67 box and 5.81 leaf issues per
+       finished ray, miss rate 0.0032, commit list 121
    * - ``measure-throughput``, grid
      - 0.886 box-node tests per cycle, divider utilization 0.82, commit
        finish 1,458, not judged
-     - PASS on the list. 0.963 box-node tests per cycle (not judged), 5.92
-       divides per ray, divider utilization 0.89, commit list 95
+     - PASS on the list. 0.962 box-node tests per cycle (not judged), 5.92
+       divides per ray, divider utilization 0.89, commit list 79
    * - ``measure-wait``, weights 15, 15, 15 and 1
      - MISS. Commit finish 877, 147 jobs on the list
-     - PASS. Setup 234, box 241, leaf 64, deep 0, box reissue 3, leaf
-       reissue 3, held records 0, object-space 0, commit list 130 with 35
+     - PASS. Setup 233, box 241, leaf 63, deep 0, box reissue 3, leaf
+       reissue 3, held records 0, object-space 0, commit list 136 with 42
        jobs at most, no violation, 4 box escalations in the whole run
    * - ``measure-wait``, weights 1 to 15
      - PASS. Commit finish 2
@@ -522,18 +522,31 @@ commit e9648d0, on the RTL of f40b86a.
      - PASS. Setup 60, box 25, leaf 18, commit list 1
    * - ``measure-parked``
      - PASS. Commit finish 9 and any-hit 9, 5 jobs on the list
-     - PASS. 0.864 leaf and 0.659 box issues per cycle, 5,515 ANYHIT
+     - PASS. 0.864 leaf and 0.658 box issues per cycle, 5,507 ANYHIT
        records, setup 70, box 105, leaf 236, commit list 3
    * - ``measure-instances``
      - PASS. Commit finish 13
      - PASS. Setup 264, object-space 15, box 12, leaf 299, held records 299,
        commit list 1
+   * - ``measure-fairness``
+     - PASS. 0.06%, 0.00%, 0.32% and 2.81% (sixteen contexts)
+     - PASS. 0.06%, 0.00%, 0.32% and 4.19% (sixteen contexts)
 
 The throughput figure rose because the finish of a hitting ray no longer
 waits for a cycle without a leaf read, so the divider stays busy and the
 list stays short. The wait checker's ``bound-check: commit result wait``
 line showed 0 cycles in every measurement and at most 1 in ``make test-top``,
 against its bound of 2.
+
+The faster list also lets more rays traverse at once, and on the stack
+scenes, whose writes take 20 to 250 cycles, more deep rays spill together.
+``make test-top-stack`` now stops on ``box_wait_bound``: from cycle 3,873 of
+the default seed, deep rays wait 525 to 650 cycles, one deep wait holds 310
+staging pause cycles against the 26 of the deep rows, and deep rays spend
+13,777 cycles with every block of their context staged (977 on commit
+be7cd23, where the same run holds a finish on the list for 533 cycles). It
+is listed in ``dv/known_failing.txt``. This is the staging pause of the deep
+rows that the seed sweep already reported on other seeds.
 
 Runs of the new cases
 ^^^^^^^^^^^^^^^^^^^^^
