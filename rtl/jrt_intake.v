@@ -229,17 +229,17 @@ module jrt_intake (
 
 
   // Slot occupancy, setup list counts and pacing credits
-  reg [        SLOTS-1:0] used_reg;
-  reg [   `JRT_CTX_W-1:0] slot_ctx_reg    [0:SLOTS-1];
-  reg [        CNT_W-1:0] held_reg        [ 0:CTXS-1];
-  reg [        CNT_W-1:0] setup_reg       [ 0:CTXS-1];
-  reg [        CNT_W-1:0] listed_count_reg[ 0:CTXS-1];
-  reg [        CNT_W-1:0] setup_total     [ 0:CTXS-1];
-  reg [     CREDIT_W-1:0] credit_reg      [ 0:CTXS-1];
-  reg [        CNT_W-1:0] free_reg;
-  reg [              9:0] reserve_sum_reg;
-  reg                     reserve_dec_reg;
-  reg                     reserve_inc_reg;
+  reg [     SLOTS-1:0] used_reg;
+  reg [`JRT_CTX_W-1:0] slot_ctx_reg    [0:SLOTS-1];
+  reg [     CNT_W-1:0] held_reg        [ 0:CTXS-1];
+  reg [     CNT_W-1:0] setup_reg       [ 0:CTXS-1];
+  reg [     CNT_W-1:0] listed_count_reg[ 0:CTXS-1];
+  reg [     CNT_W-1:0] setup_total     [ 0:CTXS-1];
+  reg [  CREDIT_W-1:0] credit_reg      [ 0:CTXS-1];
+  reg [     CNT_W-1:0] free_reg;
+  reg [           9:0] reserve_sum_reg;
+  reg                  reserve_dec_reg;
+  reg                  reserve_inc_reg;
 
   // Rays counted by the setup share rule: those waiting for setup, on the
   // instance path or on commit's divide list. The credit rule looks only at
@@ -253,9 +253,9 @@ module jrt_intake (
 
   // Weight sum of the slot limits. A context stays in it while it holds a
   // slot, whatever its state, and counts there with its effective weight.
-  reg [`JRT_WEIGHT_W-1:0] effective_reg   [ 0:CTXS-1];
+  reg [`JRT_WEIGHT_W-1:0] effective_reg[0:CTXS-1];
   reg [         CTXS-1:0] counted1;
-  reg [             16:0] slot_product    [ 0:CTXS-1];
+  reg [             16:0] slot_product [0:CTXS-1];
 
   always @(*) begin
     weight_sum1 = 8'd0;
@@ -342,8 +342,8 @@ module jrt_intake (
       view_margin = total_room + $signed({4'd0, view_own}) - $signed({3'd0, reserve_sum_reg}) +
           $signed({12'd0, reserve_dec_reg}) - $signed({12'd0, reserve_inc_reg});
       view_next[c] = (held_reg[c] < max2_reg[c]) & (view_margin > 13'sd0) &
-                     (slot_product[c] < {5'd0, share_limit(weight2_reg[c])}) &
-          ((setup_total[c] == {CNT_W{1'b0}}) | (view_setup_product < {5'd0, weight2_reg[c], 4'd0})) &
+                     (slot_product[c] < {5'd0, share_limit(weight2_reg[c])}) & (
+          (setup_total[c] == {CNT_W{1'b0}}) | (view_setup_product < {5'd0, weight2_reg[c], 4'd0})) &
           ((setup_reg[c] == {CNT_W{1'b0}}) | (credit_reg[c] >= {2'b0, weight_sum2_reg}));
     end
   end
@@ -679,10 +679,10 @@ module jrt_intake (
         setup_next_count[c] = setup_next_count[c] - 1'b1;
       end
       list_next_count[c] = listed_count_reg[c] + list_delta(
-          join0_take && join0_ctx == c[`JRT_CTX_W-1:0],
-          join1_take && join1_ctx == c[`JRT_CTX_W-1:0],
-          list_take && take_ctx == c[`JRT_CTX_W-1:0],
-          free_listed && free_ctx == c[`JRT_CTX_W-1:0]
+        join0_take && join0_ctx == c[`JRT_CTX_W-1:0],
+        join1_take && join1_ctx == c[`JRT_CTX_W-1:0],
+        list_take && take_ctx == c[`JRT_CTX_W-1:0],
+        free_listed && free_ctx == c[`JRT_CTX_W-1:0]
       );
 
       // Every world ray that enters setup refills each running context by its
@@ -725,8 +725,8 @@ module jrt_intake (
       reserve_dec_reg <= 1'b0;
       reserve_inc_reg <= 1'b0;
       for (c = 0; c < CTXS; c = c + 1) begin
-        held_reg[c]   <= {CNT_W{1'b0}};
-        setup_reg[c]  <= {CNT_W{1'b0}};
+        held_reg[c] <= {CNT_W{1'b0}};
+        setup_reg[c] <= {CNT_W{1'b0}};
         listed_count_reg[c] <= {CNT_W{1'b0}};
         credit_reg[c] <= {CREDIT_W{1'b0}};
       end
@@ -742,8 +742,8 @@ module jrt_intake (
       reserve_dec_reg <= reserve_dec_next;
       reserve_inc_reg <= reserve_inc_next;
       for (c = 0; c < CTXS; c = c + 1) begin
-        held_reg[c]   <= held_next[c];
-        setup_reg[c]  <= setup_next_count[c];
+        held_reg[c] <= held_next[c];
+        setup_reg[c] <= setup_next_count[c];
         listed_count_reg[c] <= list_next_count[c];
         credit_reg[c] <= credit_next[c];
       end
