@@ -1224,14 +1224,17 @@ module jrt_wait_chk (
       result_wait_reg <= 32'd0;
     end else begin
       result_wait_reg <= result_wait_reg + 32'd1;
-      if (result_wait_reg + 32'd1 > result_wait_max_reg) result_wait_max_reg <= result_wait_reg + 32'd1;
+      if (result_wait_reg + 32'd1 > result_wait_max_reg) begin
+        result_wait_max_reg <= result_wait_reg + 32'd1;
+      end
     end
   end
 
   commit_result_wait_2 :
   assert property (@(posedge clk) disable iff (!rst_n || report_only)
     result_wait_reg <= RESULT_WAIT_BOUND)
-  else $error("bound-check: commit result waited %0d cycles at cycle %0d", result_wait_reg, cycle_reg);
+  else
+    $error("bound-check: commit result waited %0d cycles at cycle %0d", result_wait_reg, cycle_reg);
 
   final begin
     for (list_lane = 0; list_lane < NUM_SLOTS; list_lane = list_lane + 1) begin
