@@ -55,6 +55,12 @@ module jrt_intake (
     input                   s_obj_issue_valid,
     input [`JRT_SLOT_W-1:0] s_obj_issue_slot,
 
+    // Commit's divide list, up to two joins and one head taking an entry per cycle
+    input [              1:0] s_list_join_valid,
+    input [2*`JRT_SLOT_W-1:0] s_list_join_slot,
+    input                     s_list_take_valid,
+    input [  `JRT_SLOT_W-1:0] s_list_take_slot,
+
     // Immediate results, one lane per result port
     input  [              `JRT_NUM_PORTS-1:0] res_room,
     output [              `JRT_NUM_PORTS-1:0] m_imm_valid,
@@ -87,6 +93,18 @@ module jrt_intake (
     input [`JRT_WEIGHT_W-1:0] weight_in;
     begin
       share_limit = {weight_in, 8'd0} - {3'd0, weight_in, 5'd0};
+    end
+  endfunction
+
+  // Change of a context's rays on the divide list, two joins less a take and a release
+  function automatic [`JRT_SLOT_CNT_W-1:0] list_delta;
+    input join0;
+    input join1;
+    input take;
+    input freed;
+    begin
+      list_delta = {{(`JRT_SLOT_CNT_W - 1) {1'b0}}, join0} + {{(`JRT_SLOT_CNT_W - 1) {1'b0}}, join1} -
+          {{(`JRT_SLOT_CNT_W - 1) {1'b0}}, take} - {{(`JRT_SLOT_CNT_W - 1) {1'b0}}, freed};
     end
   endfunction
 
@@ -211,21 +229,33 @@ module jrt_intake (
 
 
   // Slot occupancy, setup list counts and pacing credits
-  reg [        SLOTS-1:0] used_reg;
-  reg [   `JRT_CTX_W-1:0] slot_ctx_reg    [0:SLOTS-1];
-  reg [        CNT_W-1:0] held_reg        [ 0:CTXS-1];
-  reg [        CNT_W-1:0] setup_reg       [ 0:CTXS-1];
-  reg [     CREDIT_W-1:0] credit_reg      [ 0:CTXS-1];
-  reg [        CNT_W-1:0] free_reg;
-  reg [              9:0] reserve_sum_reg;
-  reg                     reserve_dec_reg;
-  reg                     reserve_inc_reg;
+  reg [     SLOTS-1:0] used_reg;
+  reg [`JRT_CTX_W-1:0] slot_ctx_reg    [0:SLOTS-1];
+  reg [     CNT_W-1:0] held_reg        [ 0:CTXS-1];
+  reg [     CNT_W-1:0] setup_reg       [ 0:CTXS-1];
+  reg [     CNT_W-1:0] listed_count_reg[ 0:CTXS-1];
+  reg [     CNT_W-1:0] setup_total     [ 0:CTXS-1];
+  reg [  CREDIT_W-1:0] credit_reg      [ 0:CTXS-1];
+  reg [     CNT_W-1:0] free_reg;
+  reg [           9:0] reserve_sum_reg;
+  reg                  reserve_dec_reg;
+  reg                  reserve_inc_reg;
+
+  // Rays counted by the setup share rule: those waiting for setup, on the
+  // instance path or on commit's divide list. The credit rule looks only at
+  // the ones waiting for setup, so a context whose rays wait for the divider
+  // still gets its free admission once its setup list runs dry.
+  always @(*) begin
+    for (c = 0; c < CTXS; c = c + 1) begin
+      setup_total[c] = setup_reg[c] + listed_count_reg[c];
+    end
+  end
 
   // Weight sum of the slot limits. A context stays in it while it holds a
   // slot, whatever its state, and counts there with its effective weight.
-  reg [`JRT_WEIGHT_W-1:0] effective_reg   [ 0:CTXS-1];
+  reg [`JRT_WEIGHT_W-1:0] effective_reg[0:CTXS-1];
   reg [         CTXS-1:0] counted1;
-  reg [             16:0] slot_product    [ 0:CTXS-1];
+  reg [             16:0] slot_product [0:CTXS-1];
 
   always @(*) begin
     weight_sum1 = 8'd0;
@@ -306,15 +336,15 @@ module jrt_intake (
 
   always @(*) begin
     for (c = 0; c < CTXS; c = c + 1) begin
-      view_setup_sat = (setup_reg[c] > 9'd16) ? 5'd16 : setup_reg[c][4:0];
+      view_setup_sat = (setup_total[c] > 9'd16) ? 5'd16 : setup_total[c][4:0];
       view_setup_product = view_setup_sat * weight_sum2_reg;
       view_own = (run2_reg[c] && held_reg[c] < min2_reg[c]) ? (min2_reg[c] - held_reg[c]) : {CNT_W{1'b0}};
       view_margin = total_room + $signed({4'd0, view_own}) - $signed({3'd0, reserve_sum_reg}) +
           $signed({12'd0, reserve_dec_reg}) - $signed({12'd0, reserve_inc_reg});
       view_next[c] = (held_reg[c] < max2_reg[c]) & (view_margin > 13'sd0) &
-                     (slot_product[c] < {5'd0, share_limit(weight2_reg[c])}) &
-          ((setup_reg[c] == {CNT_W{1'b0}}) | ((view_setup_product < {5'd0, weight2_reg[c], 4'd0}) &
-                                              (credit_reg[c] >= {2'b0, weight_sum2_reg})));
+                     (slot_product[c] < {5'd0, share_limit(weight2_reg[c])}) & (
+          (setup_total[c] == {CNT_W{1'b0}}) | (view_setup_product < {5'd0, weight2_reg[c], 4'd0})) &
+          ((setup_reg[c] == {CNT_W{1'b0}}) | (credit_reg[c] >= {2'b0, weight_sum2_reg}));
     end
   end
 
@@ -423,7 +453,8 @@ module jrt_intake (
   wire [CNT_W-1:0] floor_y = min2_reg[s1_ctx_reg];
   wire [CNT_W-1:0] max_y = max2_reg[s1_ctx_reg];
   wire [`JRT_WEIGHT_W-1:0] weight_y = weight2_reg[s1_ctx_reg];
-  wire [CNT_W-1:0] setup_y = setup_reg[s1_ctx_reg];
+  wire [CNT_W-1:0] setup_y = setup_total[s1_ctx_reg];
+  wire [CNT_W-1:0] waiting_y = setup_reg[s1_ctx_reg];
   wire [CREDIT_W-1:0] credit_y = credit_reg[s1_ctx_reg];
   wire running_y = run2_reg[s1_ctx_reg];
   wire same_ctx = s2_valid_reg & (s2_ctx_reg == s1_ctx_reg);
@@ -451,12 +482,13 @@ module jrt_intake (
   wire setup_next = !setup_limit_less[9] & (setup_product < {4'd0, setup_limit_less[8:0]});
   wire setup_after = same_ctx ? setup_next : setup_alone;
 
-  // Pacing credit of W per admission. A context with an empty setup list is
-  // admitted without credit and keeps its credit, so the rays it has in
+  // Pacing credit of W per admission. A context with no ray waiting for setup
+  // is admitted without credit and keeps its credit, so the rays it has in
   // setup grow by one whenever its list runs dry.
-  wire credit_alone = setup_empty | (credit_y >= {2'b0, weight_sum2_reg});
+  wire waiting_empty = waiting_y == {CNT_W{1'b0}};
+  wire credit_alone = waiting_empty | (credit_y >= {2'b0, weight_sum2_reg});
   wire credit_after = !same_ctx ? credit_alone :
-                      setup_empty ? (credit_y >= {2'b0, weight_sum2_reg}) :
+                      waiting_empty ? (credit_y >= {2'b0, weight_sum2_reg}) :
                                     (credit_y >= {1'b0, weight_sum2_reg, 1'b0});
 
   // Slots below the total of 224 against the reservations of the other
@@ -551,6 +583,48 @@ module jrt_intake (
     end
   end
 
+  // Divide list events, registered and kept per slot in the same way
+  reg [SLOTS-1:0] listed_reg;
+  reg [1:0] join_valid_reg;
+  reg take_valid_reg;
+  reg [`JRT_SLOT_W-1:0] join_slot_reg[0:1];
+  reg [`JRT_SLOT_W-1:0] take_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      join_valid_reg <= 2'b00;
+      take_valid_reg <= 1'b0;
+    end else begin
+      join_valid_reg <= s_list_join_valid;
+      take_valid_reg <= s_list_take_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    join_slot_reg[0] <= s_list_join_slot[`JRT_SLOT_W-1:0];
+    join_slot_reg[1] <= s_list_join_slot[2*`JRT_SLOT_W-1:`JRT_SLOT_W];
+    take_slot_reg    <= s_list_take_slot;
+  end
+
+  wire join0_take = join_valid_reg[0] & !listed_reg[join_slot_reg[0]];
+  wire join1_take = join_valid_reg[1] & !listed_reg[join_slot_reg[1]];
+  wire list_take = take_valid_reg & listed_reg[take_slot_reg];
+  wire free_listed = free_take & listed_reg[s_free_slot];
+  wire [`JRT_CTX_W-1:0] join0_ctx = slot_ctx_reg[join_slot_reg[0]];
+  wire [`JRT_CTX_W-1:0] join1_ctx = slot_ctx_reg[join_slot_reg[1]];
+  wire [`JRT_CTX_W-1:0] take_ctx = slot_ctx_reg[take_slot_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      listed_reg <= {SLOTS{1'b0}};
+    end else begin
+      if (join0_take) listed_reg[join_slot_reg[0]] <= 1'b1;
+      if (join1_take) listed_reg[join_slot_reg[1]] <= 1'b1;
+      if (list_take) listed_reg[take_slot_reg] <= 1'b0;
+      if (free_listed) listed_reg[s_free_slot] <= 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       prev_admit_reg <= 1'b0;
@@ -564,6 +638,7 @@ module jrt_intake (
   // cycle's admission and release.
   reg [   CNT_W-1:0] held_next        [0:CTXS-1];
   reg [   CNT_W-1:0] setup_next_count [0:CTXS-1];
+  reg [   CNT_W-1:0] list_next_count  [0:CTXS-1];
   reg [CREDIT_W-1:0] credit_next      [0:CTXS-1];
   reg [CREDIT_W-1:0] credit_spent;
   reg [CREDIT_W-1:0] credit_sum;
@@ -603,6 +678,12 @@ module jrt_intake (
       if (free_inst && free_ctx == c[`JRT_CTX_W-1:0]) begin
         setup_next_count[c] = setup_next_count[c] - 1'b1;
       end
+      list_next_count[c] = listed_count_reg[c] + list_delta(
+        join0_take && join0_ctx == c[`JRT_CTX_W-1:0],
+        join1_take && join1_ctx == c[`JRT_CTX_W-1:0],
+        list_take && take_ctx == c[`JRT_CTX_W-1:0],
+        free_listed && free_ctx == c[`JRT_CTX_W-1:0]
+      );
 
       // Every world ray that enters setup refills each running context by its
       // weight, up to four admissions' worth, so an idle context banks no more
@@ -644,8 +725,9 @@ module jrt_intake (
       reserve_dec_reg <= 1'b0;
       reserve_inc_reg <= 1'b0;
       for (c = 0; c < CTXS; c = c + 1) begin
-        held_reg[c]   <= {CNT_W{1'b0}};
-        setup_reg[c]  <= {CNT_W{1'b0}};
+        held_reg[c] <= {CNT_W{1'b0}};
+        setup_reg[c] <= {CNT_W{1'b0}};
+        listed_count_reg[c] <= {CNT_W{1'b0}};
         credit_reg[c] <= {CREDIT_W{1'b0}};
       end
     end else begin
@@ -660,8 +742,9 @@ module jrt_intake (
       reserve_dec_reg <= reserve_dec_next;
       reserve_inc_reg <= reserve_inc_next;
       for (c = 0; c < CTXS; c = c + 1) begin
-        held_reg[c]   <= held_next[c];
-        setup_reg[c]  <= setup_next_count[c];
+        held_reg[c] <= held_next[c];
+        setup_reg[c] <= setup_next_count[c];
+        listed_count_reg[c] <= list_next_count[c];
         credit_reg[c] <= credit_next[c];
       end
     end

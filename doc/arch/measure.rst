@@ -131,7 +131,10 @@ The grid of the earlier measurements (a 64 x 32 heightfield of 4,096
 triangles under a 128 x 128 camera) is measured the same way and printed
 beside the mesh, but is not judged. Every grid ray visits the fewest nodes a
 BVH allows, so the divider's six quotients per hitting ray set that figure
-rather than the box pipe.
+rather than the box pipe. Commit's divide list is judged on both scenes
+against 511 cycles, from the checker lines that each run prints at its end,
+and the grid is the one bound by the divider. The measurement passes only
+when the sphere meets its rate and neither list waits past 511 cycles.
 
 Isolation
 ^^^^^^^^^
@@ -202,6 +205,8 @@ under these names:
    * - finish, any-hit
      - ``commit-list: finish`` and ``anyhit`` (``commit-turn`` before the
        divide list)
+   * - commit list
+     - ``wait-check: path=commit``
 
 A case passes only when no path, commit's divide list included, waits past
 511 cycles. A path that no line reports is printed as not reported. The case
@@ -475,6 +480,73 @@ takes, and 313 and 320 cycles on commit 92d6b14, where it passed. The short
 run gave 377 and 402 cycles on commit d47647f, 530 and 532 from commit
 3fe4d44 on, which returns a leaf RETRY to the front of its list with its
 age, and 874 from commit 50b1d72 on.
+
+Commit's divide list after the two copies
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Since commit f40b86a the finish lane reads its own copy of HIT and an any-hit
+job reads a copy of CAND, and since commit ef21d3c a context's rays on the
+divide list count in its setup share rule (but not in its credit rule). The
+wait checker now times the list itself (``wait-check: path=commit``), counts
+a late job among its violations, and asserts 511 cycles in every top-level
+test. ``measure-throughput`` judges the list on the sphere and on the grid.
+These runs are of commit ef21d3c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target and case
+     - Commit be7cd23
+     - Commit ef21d3c
+   * - ``measure-throughput``, sphere
+     - 0.876 box-node tests per cycle, divider utilization 0.79, commit
+       finish 1,820, up to 201 jobs on the list, not judged
+     - PASS. 0.993 box-node tests per cycle (0.994 box issues), 6.00 divides
+       per ray, divider utilization 0.89, 6.67 box and 5.81 leaf issues per
+       finished ray, miss rate 0.0032, commit list 121
+   * - ``measure-throughput``, grid
+     - 0.886 box-node tests per cycle, divider utilization 0.82, commit
+       finish 1,458, not judged
+     - PASS on the list. 0.962 box-node tests per cycle (not judged), 5.92
+       divides per ray, divider utilization 0.89, commit list 79
+   * - ``measure-wait``, weights 15, 15, 15 and 1
+     - MISS. Commit finish 877, 147 jobs on the list
+     - PASS. Setup 233, box 241, leaf 63, deep 0, box reissue 3, leaf
+       reissue 3, held records 0, object-space 0, commit list 136 with 42
+       jobs at most, no violation, 4 box escalations in the whole run
+   * - ``measure-wait``, weights 1 to 15
+     - PASS. Commit finish 2
+     - PASS. Setup 57, box 56, leaf 18, commit list 1
+   * - ``measure-wait``, sixteen contexts at 1 to 15 and 15
+     - PASS. Commit finish 2
+     - PASS. Setup 60, box 25, leaf 18, commit list 1
+   * - ``measure-parked``
+     - PASS. Commit finish 9 and any-hit 9, 5 jobs on the list
+     - PASS. 0.864 leaf and 0.658 box issues per cycle, 5,507 ANYHIT
+       records, setup 70, box 105, leaf 236, commit list 3
+   * - ``measure-instances``
+     - PASS. Commit finish 13
+     - PASS. Setup 264, object-space 15, box 12, leaf 299, held records 299,
+       commit list 1
+   * - ``measure-fairness``
+     - PASS. 0.06%, 0.00%, 0.32% and 2.81% (sixteen contexts)
+     - PASS. 0.06%, 0.00%, 0.32% and 4.19% (sixteen contexts)
+
+The throughput figure rose because the finish of a hitting ray no longer
+waits for a cycle without a leaf read, so the divider stays busy and the
+list stays short. The wait checker's ``bound-check: commit result wait``
+line showed 0 cycles in every measurement and at most 1 in ``make test-top``,
+against its bound of 2.
+
+The faster list also lets more rays traverse at once, and on the stack
+scenes, whose writes take 20 to 250 cycles, more deep rays spill together.
+``make test-top-stack`` now stops on ``box_wait_bound``: from cycle 3,873 of
+the default seed, deep rays wait 525 to 650 cycles, one deep wait holds 310
+staging pause cycles against the 26 of the deep rows, and deep rays spend
+13,777 cycles with every block of their context staged (977 on commit
+be7cd23, where the same run holds a finish on the list for 533 cycles). It
+is listed in ``dv/known_failing.txt``. This is the staging pause of the deep
+rows that the seed sweep already reported on other seeds.
 
 Runs of the new cases
 ^^^^^^^^^^^^^^^^^^^^^
