@@ -1,6 +1,7 @@
 // Deficit round-robin scheduler over the sixteen contexts, one pick per cycle.
-// A context spends one unit of deficit per issue and stays picked while it has
-// credit. When no ready context has credit left, every ready context gets its
+// A context spends one unit of deficit per issue, and the pointer moves past
+// every context it picks, so the contexts with credit take one issue each in
+// turn. When no ready context has credit left, every ready context gets its
 // weight back at once. The oldest list head is found a cycle ahead, and once it
 // has waited the escalation age it is issued ahead of the round-robin choice.
 // Escalated picks and the pipeline's own issues from other paths (charges) are
@@ -84,16 +85,17 @@ module jrt_sched #(
   wire               refill_valid;
   wire [  CTX_W-1:0] refill_ctx;
 
+  // Both choices start after the context picked last, so a context with
+  // credit waits for every other context with credit before its next turn.
+  // The increment works on the register, off the path from the requests.
+  wire [CTX_W-1:0] pointer_after = pointer_reg + 1'b1;
+
   jrt_sched_rotate u_credit_pick (
       .s_request(credit_request),
-      .s_pointer(pointer_reg),
+      .s_pointer(pointer_after),
       .m_valid  (credit_valid),
       .m_index  (credit_ctx)
   );
-
-  // A new round starts after the context that ended the last one, so no
-  // context gets two quanta back to back.
-  wire [CTX_W-1:0] pointer_after = pointer_reg + 1'b1;
 
   jrt_sched_rotate u_refill_pick (
       .s_request(refill_request),

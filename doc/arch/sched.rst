@@ -59,15 +59,18 @@ DWRR
 ^^^^
 
 A context is wanted when it has a ready ray and its eligibility bit is set.
-Each context has a signed deficit. The pick follows these rules:
+Each context has a signed deficit, and a round-robin pointer names the
+context of the last round-robin pick (context 0 after reset). The pick
+follows these rules:
 
-- While the context at the round-robin pointer is wanted and has credit
-  (deficit above zero), it is picked and its deficit drops by one.
-- Otherwise the first wanted context with credit after the pointer is picked,
-  and the pointer moves to it.
-- When no wanted context has credit, a new round starts: every wanted context
-  gets its weight added to its deficit, and the first wanted context after the
-  pointer whose new deficit is positive is picked and charged one.
+- The first wanted context with credit (deficit above zero) after the
+  pointer is picked, its deficit drops by one, and the pointer moves to it.
+  The search starts after the pointer, so a context with credit takes its
+  next issue only after every other wanted context with credit has had one.
+- When no wanted context has credit, the round ends and a new one starts:
+  every wanted context gets its weight added to its deficit, and the first
+  wanted context after the pointer whose new deficit is positive is picked
+  and charged one.
 - A context with no ready ray loses its credit. A debt from escalations and
   charges is kept until it has been paid back.
 - Each charge (``s_charge_valid``) takes one unit from its context's deficit
@@ -75,9 +78,17 @@ Each context has a signed deficit. The pick follows these rules:
   reissued chained ray two cycles after its issue, when its context has been
   read from the control state.
 
-For example, with context 2 at weight 3 and context 7 at weight 1, both always
-ready, the picks run 2, 2, 2, 7, 2, 2, 2, 7 and so on. The deficit is six bits
-wide. Credit never exceeds 15, and a debt saturates at -32.
+A round therefore gives every saturated context its weight in issues, and
+the contexts take them one each in turn. For example, with context 2 at
+weight 3 and context 7 at weight 2, both always ready, the picks run 2, 7, 2,
+7, 2 in the first round and 7, 2, 7, 2, 2 in every round after it, because
+each round starts after context 2. With sixteen contexts at weights 1 to 15
+and one more 15, a weight-15 context takes one issue in every pass of the
+round, 2 to 16 cycles apart and nine on average, where it used to take
+fifteen in a row and then wait about 120 cycles. Its heads then no longer
+wait out most of a round. The weight-1 context still takes one issue per
+round of 135. The deficit is six bits wide. Credit never exceeds 15, and a
+debt saturates at -32.
 
 Age escalation
 ^^^^^^^^^^^^^^

@@ -16,7 +16,8 @@ module jrt_sched_chk #(
     input                          m_pick_escalated,
     input                          m_oldest_valid,
     input [             AGE_W-1:0] m_oldest_age,
-    input [        `JRT_CTX_W-1:0] pointer_reg
+    input [        `JRT_CTX_W-1:0] pointer_reg,
+    input [      `JRT_NUM_CTX-1:0] credit
 );
 
   wire [AGE_W-1:0] pick_age = s_head_age[m_pick_ctx*AGE_W+:AGE_W];
@@ -56,6 +57,30 @@ module jrt_sched_chk #(
     !(m_pick_valid && m_pick_ready && !m_pick_escalated) |=> $stable(
       pointer_reg
   ));
+
+  // Turns within a round: a round-robin pick with credit is the first wanted
+  // context with credit after the last round-robin pick
+  wire [`JRT_NUM_CTX-1:0] credit_wanted = s_ready & s_eligible & credit;
+  wire [`JRT_CTX_W-1:0] pick_distance = m_pick_ctx - pointer_reg - 1'b1;
+  reg turn_skipped;
+  integer t;
+
+  always @(*) begin
+    turn_skipped = 1'b0;
+    for (t = 0; t < `JRT_NUM_CTX; t = t + 1) begin
+      if (credit_wanted[t] && t[`JRT_CTX_W-1:0] - pointer_reg - 1'b1 < pick_distance) begin
+        turn_skipped = 1'b1;
+      end
+    end
+  end
+
+  pick_has_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_pick_valid && !m_pick_escalated && (|credit_wanted) |-> credit_wanted[m_pick_ctx]);
+
+  turn_passes_on :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_pick_valid && !m_pick_escalated |-> !turn_skipped);
 
   // Wait bound of the scheduler proof, counted in cycles the pick can be
   // taken. A head that takes over without a pick starts its own count again.
@@ -134,7 +159,8 @@ bind jrt_sched jrt_sched_chk #(
     .m_pick_escalated(m_pick_escalated),
     .m_oldest_valid  (m_oldest_valid),
     .m_oldest_age    (m_oldest_age),
-    .pointer_reg     (pointer_reg)
+    .pointer_reg     (pointer_reg),
+    .credit          (credit)
 );
 
 // Escalation debt of jrt_sched, limited to 32 issues

@@ -99,6 +99,63 @@ struct Ray {
   int64_t seq = 0;      // enqueue order within its context and lane
 };
 
+// Round-robin order as the scheduler description gives it, kept beside the
+// design. Escalated picks come from the design and are charged here.
+struct DwrrModel {
+  static constexpr int kDebtLimit = -32;
+  std::vector<int> deficit = std::vector<int>(kContexts, 0);
+  int last = 0;  // context of the last round-robin pick, 0 after reset
+
+  void reset() {
+    deficit.assign(kContexts, 0);
+    last = 0;
+  }
+
+  // First context of the mask after the last pick, wrapping around
+  int after_last(uint32_t mask) const {
+    for (int k = 1; k <= kContexts; k++) {
+      int c = (last + k) % kContexts;
+      if ((mask >> c) & 1) return c;
+    }
+    return -1;
+  }
+
+  // The round-robin choice and whether it starts a new round
+  int choose(uint32_t wanted, const std::vector<int> &weight, bool &refill) const {
+    uint32_t credit = 0, refill_ok = 0;
+    for (int c = 0; c < kContexts; c++) {
+      if (!((wanted >> c) & 1)) continue;
+      if (deficit[c] > 0) credit |= 1u << c;
+      if (deficit[c] + weight[c] > 0) refill_ok |= 1u << c;
+    }
+    refill = credit == 0;
+    if (!refill) return after_last(credit);
+    return after_last(refill_ok ? refill_ok : wanted);
+  }
+
+  void update(uint32_t ready, uint32_t wanted, const std::vector<int> &weight, bool take,
+              bool escalated, int ctx, bool refill, const std::vector<int> &charged) {
+    for (int c = 0; c < kContexts; c++) {
+      if (!((ready >> c) & 1) && deficit[c] >= 0) deficit[c] = 0;
+    }
+    if (take && escalated) {
+      deficit[ctx] = std::max(kDebtLimit, deficit[ctx] - 1);
+    } else if (take && !refill) {
+      deficit[ctx]--;
+      last = ctx;
+    } else if (take) {
+      for (int c = 0; c < kContexts; c++) {
+        if ((wanted >> c) & 1) deficit[c] += weight[c];
+      }
+      deficit[ctx]--;
+      last = ctx;
+    }
+    for (int c = 0; c < kContexts; c++) {
+      deficit[c] = std::max(kDebtLimit, deficit[c] - charged[c]);
+    }
+  }
+};
+
 struct Pending {
   int64_t due;
   int slot;
@@ -137,6 +194,10 @@ struct LoopResult {
   int errors = 0;
   std::string first_error;
   int64_t escalated_young = 0; // escalated picks of a ray younger than ESC_AGE
+  int64_t order_compared = 0;  // round-robin picks compared with the model
+  int64_t order_wrong = 0;
+  std::string first_order_wrong;
+  int64_t longest_run = 0;     // most round-robin picks of one context in a row
 };
 
 // Closed loop: each picked ray comes back on some lane after a latency
@@ -189,6 +250,11 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
   int64_t seq = 0;
   std::vector<int64_t> ready_count(1, 0);  // pick-ready cycles before each cycle
   std::vector<int> last_age(kContexts, -1);  // head age last cycle, -1 if not wanted or picked
+  DwrrModel model;
+  std::vector<int> model_weight(kContexts, 0);
+  for (int c = 0; c < kContexts; c++) model_weight[c] = config.weight[c] & 15;
+  int run_ctx = -1;
+  int64_t run_length = 0;
 
   for (int64_t t = 0; t < config.cycles; t++) {
     // Reset in mid-traffic: every ray returns to the testbench
@@ -199,6 +265,8 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
         for (auto &q : per_ctx) q.clear();
       pending.clear();
       start_rays();
+      model.reset();
+      run_ctx = -1;
       bench.settle();
       bool clean = bench.top->m_ready == 0 && !bench.top->m_pick_valid &&
                    bench.top->s_enq_ready == 7;
@@ -298,6 +366,35 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
         }
       }
     }
+
+    // Round-robin order against the model
+    uint32_t ready_now = bench.top->m_ready;
+    uint32_t wanted_now = ready_now & eligible;
+    bool refill = false;
+    int expected = wanted_now ? model.choose(wanted_now, model_weight, refill) : -1;
+    bool take_now = bench.top->m_pick_valid && bench.top->m_pick_ready;
+    if (bench.top->m_pick_valid && !bench.top->m_pick_escalated) {
+      result.order_compared++;
+      if (int(bench.top->m_pick_ctx) != expected) {
+        if (result.order_wrong++ == 0) {
+          result.first_order_wrong = "cycle " + std::to_string(t) + ": picked ctx " +
+                                     std::to_string(bench.top->m_pick_ctx) + ", model ctx " +
+                                     std::to_string(expected);
+        }
+      }
+      if (take_now) {
+        run_length = int(bench.top->m_pick_ctx) == run_ctx ? run_length + 1 : 1;
+        run_ctx = bench.top->m_pick_ctx;
+        result.longest_run = std::max(result.longest_run, run_length);
+      }
+    }
+    std::vector<int> charged(kContexts, 0);
+    for (size_t lane = 0; lane < config.charge_ctx.size(); lane++) {
+      if ((charge_valid >> lane) & 1) charged[config.charge_ctx[lane]]++;
+    }
+    model.update(ready_now, wanted_now, model_weight, take_now,
+                 bench.top->m_pick_escalated, take_now ? int(bench.top->m_pick_ctx) : -1,
+                 refill, charged);
 
     // Pick
     int picked = -1;
@@ -411,6 +508,15 @@ std::vector<int> proportional_rays(const std::vector<int> &weight, int total) {
   return rays;
 }
 
+void check_order(const std::string &name, const LoopResult &result) {
+  check(result.order_wrong == 0 && result.order_compared > 0, "round-robin order " + name,
+        result.order_wrong ? result.first_order_wrong + " (" + std::to_string(result.order_wrong) +
+                                 " of " + std::to_string(result.order_compared) + " picks)"
+                           : std::to_string(result.order_compared) +
+                                 " picks as the model, longest run of one context " +
+                                 std::to_string(result.longest_run));
+}
+
 // Shares under saturation over sliding windows
 void test_shares(VerilatedContext *context, const std::string &name,
                  const std::vector<int> &weight, int esc_age,
@@ -433,6 +539,7 @@ void test_shares(VerilatedContext *context, const std::string &name,
   LoopResult result = run_loop(context, config, rng);
   check(result.errors == 0, "order " + name,
         result.errors ? result.first_error : "no loss, duplication or reordering");
+  check_order(name, result);
   check(result.unsaturated == 0, "saturated " + name,
         std::to_string(result.unsaturated) + " cycles with an active context not ready");
 
@@ -748,6 +855,7 @@ void test_wait_bound(VerilatedContext *context, const std::string &name, int esc
   LoopResult result = run_loop(context, config, rng);
   check(result.errors == 0, "order " + name,
         result.errors ? result.first_error : "no loss, duplication or reordering");
+  check_order(name, result);
   int64_t escalations = 0;
   for (int64_t e : result.escalations) escalations += e;
   // Charged cycles are not pick cycles, so with charges the bound is on pick cycles
@@ -797,6 +905,7 @@ void test_random_lists(VerilatedContext *context) {
                       : std::to_string(issues) + " issues, " + std::to_string(escalations) +
                             " escalations, reset at cycle " + std::to_string(config.reset_at) +
                             ", FIFO per source, nothing lost or duplicated");
+  check_order("random", result);
 }
 
 }  // namespace
