@@ -476,6 +476,71 @@ run gave 377 and 402 cycles on commit d47647f, 530 and 532 from commit
 3fe4d44 on, which returns a leaf RETRY to the front of its list with its
 age, and 874 from commit 50b1d72 on.
 
+Interleaved rounds
+^^^^^^^^^^^^^^^^^^
+
+Commit 2446076 moves the scheduler pointer on after every issue (see
+``doc/arch/sched.rst``). The fairness measurement on that commit gives the
+figures below. Escalations are the box escalations of the measured cycles as
+the per-context lines print them, and the whole run's box escalations (the
+wait checker's ``escalations`` line) follow in parentheses. Release 1.0 is
+the result table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case and seed
+     - Release 1.0
+     - Commit 2446076
+     - Escalations
+   * - Weights 1, 2, 3, 6 (seed 31)
+     - 0.06%
+     - PASS, 0.06%, box waits up to 241
+     - 15 of context 0 in the whole run
+   * - Weights 1, 15 (seed 32)
+     - 0.00%
+     - PASS, 0.00%, box waits up to 234
+     - none
+   * - Weights 15, 15, 15, 1 (seed 33)
+     - 0.32%
+     - PASS, 0.28%, box waits up to 241
+     - 136 of context 3 in the whole run
+   * - Sixteen contexts (seed 34)
+     - 2.81%, 37,839 escalations
+     - PASS, 2.82%, box waits up to 252
+     - 1,823, of which 593 of the weight-1 and 1,169 of the weight-2
+       context (4,200)
+   * - Sixteen contexts (seed 134)
+     - MISS, 5.55%
+     - MISS, 6.20%. The weight-2 context gets 0.0139 of the box issues in
+       window 2 against 0.0148
+     - 1,752, of which 587 and 1,142 (3,993)
+   * - Sixteen contexts (seed 234)
+     - 2.83%
+     - PASS, 4.18%
+     - 1,847, of which 596 and 1,181 (4,303)
+   * - Sixteen contexts (seed 334)
+     - MISS, 5.54%
+     - MISS, 5.54%. The weight-2 context gets 0.0140 in window 1 against
+       0.0148, and the weight-1 context is 5.39% off in window 2
+     - 1,691, of which 593 and 1,098 (3,668)
+   * - Sixteen contexts (seed 434)
+     - 2.56%
+     - PASS, 4.16%
+     - 1,790, of which 591 and 1,173 (4,162)
+
+Escalation falls from about half of the box issues to about one in fifty
+with sixteen contexts, and no heavy context escalates any more. The light
+contexts do not improve. The weight-1 and weight-2 contexts still issue
+almost only by escalation, because their second and third rays wait past
+``ESC_AGE_BOX`` at their share (the budget's reason, see ``doc/interface.rst``),
+and every escalation is charged, so their issues in a window follow their
+debt. Two of the five seeds still miss, now both on the weight-2 context.
+We also ran a copy in which a context keeps its credit through a round while
+its list is empty. It passed seeds 134 (4.16%) and 334 (2.85%) but missed
+seeds 234 (6.19%) and 434 (7.47%), again on the weight-2 context, so it was
+not kept.
+
 Runs of the new cases
 ^^^^^^^^^^^^^^^^^^^^^
 

@@ -90,6 +90,12 @@ wait out most of a round. The weight-1 context still takes one issue per
 round of 135. The deficit is six bits wide. Credit never exceeds 15, and a
 debt saturates at -32.
 
+Note that a context whose list is empty at its turn loses the rest of its
+credit for the round. With the turns spread over the round this happens more
+often to a light context, whose one or two rays can all be in a pipeline
+when its next turn comes. In the sixteen-context fairness case the
+weight-2 context is the one that strays furthest from its share.
+
 Age escalation
 ^^^^^^^^^^^^^^
 
@@ -283,7 +289,9 @@ Timing
 ^^^^^^
 
 The pick is combinational from registered state: the list counts and head
-ages, the eligibility mask and the deficits. Its deepest path is the
+ages, the eligibility mask and the deficits. The round-robin pointer is
+incremented on its register output, so both choices start after the last
+pick without an adder behind the requests. Its deepest path is the
 round-robin choice, two trees of four-input priority encoders, in parallel
 with the escalation compare of one 16-to-1 age multiplexer and two 11-bit
 compares. The dequeue and the deficit update follow the pick in the same
@@ -297,7 +305,8 @@ outputs of ``jrt_sched`` alone are timed against the shared port budget of
 40 % of the cycle on each side, which leaves 0.6 ns for a path from an input
 to an output, so its port-to-port pick path is reported as failing there. The
 connected pair has no such port path, and its register-to-register paths are
-the ones that count.
+the ones that count. The figure of the connected pair was taken before the
+pointer moved on after every issue and has not been taken again.
 
 .. list-table::
    :header-rows: 1
@@ -306,11 +315,13 @@ the ones that count.
      - Cells
      - Longest path
      - Slack at 3.0 ns
-   * - ``jrt_sched``
-     - 6,511
-     - Context inputs to ``m_pick_ctx``, 1.10 ns of logic. Deficit through
-       the pick back to the deficit, 1.47 ns
-     - 1.51 ns register to register
+   * - ``jrt_sched`` (commit 2446076)
+     - 7,629
+     - Context inputs to ``m_pick_ctx``, 1.37 ns of logic. Head ages through
+       the oldest-head tree to ``second_age_reg``, 1.69 ns after the
+       1.2 ns input budget. Candidate context through the pick to the
+       deficit, 1.59 ns from the clock
+     - +105.9 ps from an input to a flip-flop, 1.39 ns register to register
    * - Lists and scheduler
      - 46,909
      - Head age through the oldest-head tree to its flops, 1.83 ns. The pick
@@ -544,6 +555,10 @@ own record of every ray and checks every pick. It takes about 25 seconds.
      - Debt held at 32, escalation still fires, waits counted in pick cycles
        at most ``ESC_AGE + 255``
      - Largest waits 254 and 255 pick cycles (591 and 1,217 cycles)
+   * - Round-robin order in every loop above
+     - Each pick that is not escalated is the pick of a model of the rules
+       under DWRR, which takes the escalated picks and charges from the run
+     - As expected
    * - Escalation candidate in every loop above
      - ``m_oldest_age`` is the age of a wanted head, an escalated pick is that
        head, and no head the tree saw a cycle earlier is older
@@ -563,11 +578,20 @@ they stay well below its share.
 Every share set runs at an ``ESC_AGE`` of 256, the reset value of
 ESC_AGE_SETUP (ESC_AGE_BOX resets to 240 and ESC_AGE_LEAF to 280). In the
 ramp set (weights 1 to 15 and one more 15, a sum of 135) a weight-1 context
-needs two rays to stay saturated, and its second ray waits about 270 cycles, so it is
-escalated. The ramp set escalated 2,441 picks and its worst window was 3.95 %
-off (the weight-1 context), and the random set escalated 4,242 picks with a
-worst window 1.30 % off. The all-15 set escalates on most picks and its shares
-still hold, because every escalation is charged.
+needs two rays to stay saturated, and its second ray waits about 270 cycles,
+so it is escalated. The ramp set escalated 317 picks and its worst window was
+3.95 % off (the weight-1 context), and the random set escalated 532 picks
+with a worst window 0.62 % off. The all-15 set escalated 15,337 picks with a
+worst window 0.48 % off, because its eight rays per context do not keep every
+list busy through a round, and its shares still hold, because every
+escalation is charged. Before the pointer moved on after every issue, the
+ramp and random sets escalated 2,441 and 4,242 picks.
+
+Every pick of the share, wait and random loops that is not an escalation is
+compared with a model of the round-robin rules above (the ``round-robin
+order`` lines), and the checker asserts that such a pick, while some wanted
+context has credit, is the first wanted context with credit after the last
+round-robin pick (``pick_has_credit``, ``turn_passes_on``).
 
 The held-off case is the only one in which a second-oldest head reaches the
 saturated age. In a copy of the scheduler whose second candidate age wraps
