@@ -181,8 +181,8 @@ First review
      - Minor
      - The oldest head is found a cycle ahead, excluding the context picked in
        the cycle before
-     - ``make synth UNIT=jrt_sched`` (+62.3 ps of worst setup slack to a
-       flip-flop on commit be7cd23). The scheduler unit test checks the escalation in the pick
+     - ``make synth UNIT=jrt_sched`` (+105.9 ps of worst setup slack to a
+       flip-flop on commit 2446076). The scheduler unit test checks the escalation in the pick
        cycle (``make test-sched``)
 
 Second review
