@@ -6,9 +6,12 @@
 `define JRT_PORT_W           2
 `define JRT_NUM_CTX          16
 `define JRT_CTX_W            4
+// The proofs build some units with fewer slots
+`ifndef JRT_NUM_SLOTS
 `define JRT_NUM_SLOTS        256
 `define JRT_SLOT_W           8
 `define JRT_SLOT_CNT_W       9
+`endif
 `define JRT_SEQ_W            8
 `define JRT_TAG_W            32
 `define JRT_FP_W             32

@@ -597,3 +597,67 @@ The held-off case is the only one in which a second-oldest head reaches the
 saturated age. In a copy of the scheduler whose second candidate age wraps
 to 0 there instead of holding at 2047, the two saturated heads no longer
 leave first and the case fails.
+
+Proofs of the leaf and setup orders
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Beside the scheduler proof, ``make formal`` runs a wait proof of each of the
+two other issue orders. Both harnesses follow every ray in the way the
+scheduler harness does: each path is a queue of two rays, every ray keeps its
+age and its wait, and the property is that no ray waits the bound or longer.
+The escalation age is 2, and the units are built with 8 slots, which the
+harness sets through ``JRT_NUM_SLOTS`` on the command line. Weights are free
+but hold from the first cycle, and every charge goes to a context in use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Units and size
+     - Property
+     - Assumptions
+     - Depth
+   * - ``leaf_pick``
+     - ``jrt_leaf_pick`` behind the leaf ``jrt_sched``, one context list,
+       the reissue queue and the held records of one context
+     - Every ray issues within 8 counted cycles (the escalation age and one
+       per ray), and at most one ray issues per cycle. A cycle counts when
+       the line queue has room, and for a held record only when the
+       instance queue has also had room in this cycle and the one before,
+       because the held-record scheduler sees a context a cycle after it
+       becomes eligible
+     - Every reissue and held record is charged. Room of either queue is free
+     - 13 cycles
+   * - ``setup_order``
+     - ``jrt_setup_ctrl`` behind the setup ``jrt_sched``, two context lists
+       and the object-space queue
+     - A world ray is picked, and an object-space ray enters setup, within
+       12 counted cycles (the escalation age, one per ray and one per entry
+       of the world queue). A cycle counts when setup would take an entry
+     - The REQ read is granted in the cycle it is asked, whose arbitration
+       is a pause of the ray buffer, and writeback always has room. Every
+       object-space setup is charged as setup takes it
+     - 20 cycles
+
+Both are bounded, so they only show that no wait reaches its bound within
+the depth from reset. The induction of the scheduler proof does not close
+on them, because the reissue queue, the held-record lists and the world
+queue hold rays that the ray model would have to be tied to, and ABC's
+``pdr`` was still opening frames after 10 minutes on the leaf harness and 20
+minutes on the setup harness. The depths are what a run of about two
+minutes of process time reaches. A cover check of the setup harness did not
+reach a wait of 10 counted cycles within 16 cycles, so the setup proof
+checks waits up to about 12 cycles at most, and the escalation of a world
+ray behind a full world queue is about at its depth.
+
+The same bounds are asserted per head in the bound checkers, so every
+simulation with the checkers checks them at full size. ``jrt_leaf_pick_chk``
+counts, for the reissue head and for each context's held-record head, the
+counted cycles since it became the head (``reissue_head_wait_bounded``,
+``hold_head_wait_bounded``), and ``jrt_setup_ctrl_chk`` counts the cycles in
+which setup is ready for the object-space head
+(``object_head_wait_bounded``). Each allows the escalation age, one cycle for
+each of the 256 slots and four more, and the object-space head also the four
+entries of the world queue. These bounds are far above the 511 cycles of the
+wait checker, so they catch a head that is passed over for good rather than
+a late one.

@@ -22,7 +22,12 @@ module jrt_leaf_pick_chk #(
     input [      8:0] reissue_stored,
     input             reissue_read_reg,
     input             reissue_held_reg,
-    input             s_reissue_valid
+    input             s_reissue_valid,
+    input             s_inst_room,
+    input [`JRT_ESC_AGE_W-1:0] s_esc_age,
+    input [`JRT_NUM_CTX-1:0] hold_ready,
+    input [`JRT_NUM_CTX*AGE_W-1:0] hold_head_age,
+    input [`JRT_CTX_W-1:0] hold_pick_ctx
 );
 
   wire [AGE_W-1:0] issue_age = s_pick_ready ? s_oldest_age : hold_take ? hold_oldest_age :
@@ -74,6 +79,83 @@ module jrt_leaf_pick_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     skipped_reg[0] != 2'd3 && skipped_reg[1] != 2'd3 && skipped_reg[2] != 2'd3);
 
+  // Wait bound of the leaf order proof, per path head. A head counts the
+  // cycles in which the line queue has room, and a held record only while the
+  // instance queue has had room for two cycles, from the cycle it became the
+  // head. Every ray older than it goes first once it has waited the
+  // escalation age, and there are fewer of those than slots.
+  localparam NUM_CTX_WAIT = `JRT_NUM_CTX;
+  localparam HEAD_WAIT_W = 12;
+  localparam [AGE_W-1:0] HEAD_AGE_MAX = {AGE_W{1'b1}};
+
+  wire [HEAD_WAIT_W-1:0] head_bound = {{(HEAD_WAIT_W - `JRT_ESC_AGE_W) {1'b0}}, s_esc_age} +
+      `JRT_NUM_SLOTS + 4;
+
+  reg inst_room_reg;
+  reg reissue_seen_reg;
+  reg reissue_taken_reg;
+  reg [AGE_W-1:0] reissue_seen_age_reg;
+  reg [HEAD_WAIT_W-1:0] reissue_wait_reg;
+  reg [NUM_CTX_WAIT-1:0] hold_seen_reg;
+  reg [NUM_CTX_WAIT-1:0] hold_taken_reg;
+  reg [AGE_W-1:0] hold_seen_age_reg[0:NUM_CTX_WAIT-1];
+  reg [HEAD_WAIT_W-1:0] hold_wait_reg[0:NUM_CTX_WAIT-1];
+  reg [NUM_CTX_WAIT-1:0] hold_new;
+  reg [NUM_CTX_WAIT-1:0] hold_taken;
+  reg [NUM_CTX_WAIT-1:0] hold_over;
+  integer c;
+
+  wire hold_counted = s_room && s_inst_room && inst_room_reg;
+  wire reissue_new = reissue_valid && (!reissue_seen_reg || reissue_taken_reg ||
+      reissue_age != ((reissue_seen_age_reg == HEAD_AGE_MAX) ? HEAD_AGE_MAX :
+                                                                 reissue_seen_age_reg + 1'b1));
+
+  always @(*) begin
+    for (c = 0; c < NUM_CTX_WAIT; c = c + 1) begin
+      hold_taken[c] = hold_take && hold_pick_ctx == c[`JRT_CTX_W-1:0];
+      hold_new[c] = hold_ready[c] && (!hold_seen_reg[c] || hold_taken_reg[c] ||
+          hold_head_age[c*AGE_W+:AGE_W] != ((hold_seen_age_reg[c] == HEAD_AGE_MAX) ? HEAD_AGE_MAX :
+                                                                     hold_seen_age_reg[c] + 1'b1));
+      hold_over[c] = hold_wait_reg[c] >= head_bound;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inst_room_reg     <= 1'b0;
+      reissue_seen_reg  <= 1'b0;
+      reissue_taken_reg <= 1'b0;
+      hold_seen_reg     <= {NUM_CTX_WAIT{1'b0}};
+      hold_taken_reg    <= {NUM_CTX_WAIT{1'b0}};
+    end else begin
+      inst_room_reg     <= s_inst_room;
+      reissue_seen_reg  <= reissue_valid;
+      reissue_taken_reg <= reissue_take;
+      hold_seen_reg     <= hold_ready;
+      hold_taken_reg    <= hold_taken;
+    end
+    reissue_seen_age_reg <= reissue_age;
+    if (!rst_n || !reissue_valid || reissue_take || reissue_new) begin
+      reissue_wait_reg <= {HEAD_WAIT_W{1'b0}};
+    end else if (s_room && reissue_wait_reg < head_bound) begin
+      reissue_wait_reg <= reissue_wait_reg + 1'b1;
+    end
+    for (c = 0; c < NUM_CTX_WAIT; c = c + 1) begin
+      hold_seen_age_reg[c] <= hold_head_age[c*AGE_W+:AGE_W];
+      if (!rst_n || !hold_ready[c] || hold_taken[c] || hold_new[c]) begin
+        hold_wait_reg[c] <= {HEAD_WAIT_W{1'b0}};
+      end else if (hold_counted && !hold_over[c]) begin
+        hold_wait_reg[c] <= hold_wait_reg[c] + 1'b1;
+      end
+    end
+  end
+
+  reissue_head_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) reissue_wait_reg < head_bound);
+
+  hold_head_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_over == {NUM_CTX_WAIT{1'b0}});
+
   cover_escalated_reissue :
   cover property (@(posedge clk) disable iff (!rst_n) escalate && reissue_take);
 
@@ -106,5 +188,10 @@ bind jrt_leaf_pick jrt_leaf_pick_chk #(
     .reissue_stored   (reissue_stored_reg),
     .reissue_read_reg (reissue_read_reg),
     .reissue_held_reg (reissue_held_reg),
-    .s_reissue_valid  (s_reissue_valid)
+    .s_reissue_valid  (s_reissue_valid),
+    .s_inst_room      (s_inst_room),
+    .s_esc_age        (s_esc_age),
+    .hold_ready       (hold_ready),
+    .hold_head_age    (hold_head_age),
+    .hold_pick_ctx    (hold_pick_ctx)
 );

@@ -23,7 +23,8 @@ module jrt_setup_ctrl_chk (
     input       obj_first_reg,
     input       s_pick_ready,
     input       m_charge_valid,
-    input       m_box_wr_object
+    input       m_box_wr_object,
+    input [`JRT_ESC_AGE_W-1:0] s_esc_age
 );
 
   credit_in_range :
@@ -69,6 +70,28 @@ module jrt_setup_ctrl_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     m_box_wr_valid == (m_enq_valid && m_enq_ready));
 
+  // Wait bound of the setup order proof for the object-space head, counted
+  // in the cycles in which setup would take an entry, from the cycle the ray
+  // became the head. Every ray older than it goes first once it has waited
+  // the escalation age, and the world queue's picks before it.
+  localparam WAIT_W = 12;
+  localparam WORLD_DEPTH = 4;
+
+  wire [WAIT_W-1:0] obj_bound = {{(WAIT_W - `JRT_ESC_AGE_W) {1'b0}}, s_esc_age} +
+      `JRT_NUM_SLOTS + WORLD_DEPTH + 4;
+  reg [WAIT_W-1:0] obj_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !s_obj_valid || s_obj_ready) begin
+      obj_wait_reg <= {WAIT_W{1'b0}};
+    end else if (m_setup_ready && obj_wait_reg < obj_bound) begin
+      obj_wait_reg <= obj_wait_reg + 1'b1;
+    end
+  end
+
+  object_head_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) obj_wait_reg < obj_bound);
+
 endmodule
 
 bind jrt_setup_ctrl jrt_setup_ctrl_chk u_setup_ctrl_chk (
@@ -93,5 +116,6 @@ bind jrt_setup_ctrl jrt_setup_ctrl_chk u_setup_ctrl_chk (
     .obj_first_reg  (obj_first_reg),
     .s_pick_ready   (s_pick_ready),
     .m_charge_valid (m_charge_valid),
-    .m_box_wr_object(m_box_wr_object)
+    .m_box_wr_object(m_box_wr_object),
+    .s_esc_age      (s_esc_age)
 );
