@@ -640,15 +640,21 @@ but hold from the first cycle, and every charge goes to a context in use.
      - 20 cycles
 
 Both are bounded, so they only show that no wait reaches its bound within
-the depth from reset. The induction of the scheduler proof does not close
-on them, because the reissue queue, the held-record lists and the world
-queue hold rays that the ray model would have to be tied to, and ABC's
-``pdr`` was still opening frames after 10 minutes on the leaf harness and 20
-minutes on the setup harness. The depths are what a run of about two
-minutes of process time reaches. A cover check of the setup harness did not
-reach a wait of 10 counted cycles within 16 cycles, so the setup proof
-checks waits up to about 12 cycles at most, and the escalation of a world
-ray behind a full world queue is about at its depth.
+the depth from reset. The leaf proof took 129 s of wall time (39 s of
+process time) and the setup proof 112 s (47 s) in ``make formal``. The
+induction of the scheduler proof does not close on them, because the reissue
+queue, the held-record lists and the world queue hold rays that the ray
+model would have to be tied to, and ABC's ``pdr`` was still opening frames
+after 20 minutes on the setup harness and after 5 minutes on the leaf
+harness (10 minutes on a larger one, with four lists and 16 slots).
+
+Note that the depths are short against the bounds. A cover check on each
+harness, run outside ``make formal``, reached no wait of 6 counted cycles
+within the 13 cycles of the leaf proof, and no wait of 10 within 17 cycles
+on the setup harness. So the two proofs check the order of the first few
+escalations after reset and cannot show a ray that waits to its bound. An
+unbounded proof needs invariants that tie the queues inside the units to the
+ray model.
 
 The same bounds are asserted per head in the bound checkers, so every
 simulation with the checkers checks them at full size. ``jrt_leaf_pick_chk``
