@@ -621,7 +621,11 @@ but hold from the first cycle, and every charge goes to a context in use.
      - ``jrt_leaf_pick`` behind the leaf ``jrt_sched``, one context list,
        the reissue queue and the held records of one context
      - Every ray issues within 8 counted cycles (the escalation age and one
-       per ray), and at most one ray issues per cycle. A cycle counts when
+       per ray), and at most one ray issues per cycle. Once the oldest ray
+       that may issue is two cycles past the escalation age, every counted
+       cycle issues a ray at most one cycle younger than it
+       (``oldest_first``), the cycle being the reissue and held-record
+       stamps, which start a cycle before the ray model's ages. A cycle counts when
        the line queue has room, and for a held record only when the
        instance queue has also had room in this cycle and the one before,
        because the held-record scheduler sees a context a cycle after it
@@ -640,8 +644,9 @@ but hold from the first cycle, and every charge goes to a context in use.
      - 20 cycles
 
 Both are bounded, so they only show that no wait reaches its bound within
-the depth from reset. The leaf proof took 129 s of wall time (39 s of
-process time) and the setup proof 112 s (47 s) in ``make formal``. The
+the depth from reset. The leaf proof took 200 s of wall and process time
+alone, and the setup proof 112 s of wall time (47 s of process time) in
+``make formal``. The
 induction of the scheduler proof does not close on them, because the reissue
 queue, the held-record lists and the world queue hold rays that the ray
 model would have to be tied to, and ABC's ``pdr`` was still opening frames
@@ -651,10 +656,14 @@ harness (10 minutes on a larger one, with four lists and 16 slots).
 Note that the depths are short against the bounds. A cover check on each
 harness, run outside ``make formal``, reached no wait of 6 counted cycles
 within the 13 cycles of the leaf proof, and no wait of 10 within 17 cycles
-on the setup harness. So the two proofs check the order of the first few
-escalations after reset and cannot show a ray that waits to its bound. An
-unbounded proof needs invariants that tie the queues inside the units to the
-ray model.
+on the setup harness. So the two wait bounds cannot be reached within the
+depths, and they say little. The leaf proof's ``oldest_first`` is the
+property that matters there. It fails at cycle 6 on two faulty copies of
+``jrt_leaf_pick``, one without escalation and one in which a held record
+always wins the escalation against the reissue queue. The setup harness has
+no such property, because its decisions are registered and a world ray's
+pick waits for the world queue's room. An unbounded proof needs invariants
+that tie the queues inside the units to the ray model.
 
 The same bounds are asserted per head in the bound checkers, so every
 simulation with the checkers checks them at full size. ``jrt_leaf_pick_chk``

@@ -256,4 +256,34 @@ module jrt_leaf_pick_prove (
     end
   end
 
+  // Once the oldest ray that may issue is two cycles past the escalation age,
+  // a counted cycle issues a ray at most one cycle younger than it. The reissue
+  // queue and the held-record lists stamp a ray in the cycle it enters, a cycle
+  // before the ray model starts its age, so their rays look a cycle older.
+  reg model_oldest_any;
+  reg [RAY_AGE_W-1:0] model_oldest_age;
+  reg issued_any;
+  reg [RAY_AGE_W-1:0] issued_age;
+  integer o;
+
+  always @(*) begin
+    model_oldest_any = 1'b0;
+    model_oldest_age = {RAY_AGE_W{1'b0}};
+    issued_any = 1'b0;
+    issued_age = {RAY_AGE_W{1'b0}};
+    for (o = 0; o < NUM_SRC; o = o + 1) begin
+      if (valid_reg[o*DEPTH] && counted[o] && age_reg[o*DEPTH] >= model_oldest_age) begin
+        model_oldest_any = 1'b1;
+        model_oldest_age = age_reg[o*DEPTH];
+      end
+      if (issue[o]) begin
+        issued_any = 1'b1;
+        issued_age = age_reg[o*DEPTH];
+      end
+    end
+    if (rst_n && s_room && model_oldest_any && model_oldest_age >= ESC_AGE + 2) begin
+      oldest_first : assert (issued_any && {1'b0, issued_age} + 1'b1 >= {1'b0, model_oldest_age});
+    end
+  end
+
 endmodule
