@@ -646,10 +646,9 @@ but hold from the first cycle, and every charge goes to a context in use.
 Both are bounded, so they only show that no wait reaches its bound within
 the depth from reset. The leaf proof took 200 s of wall and process time
 alone, and the setup proof 112 s of wall time (47 s of process time) in
-``make formal``. The
-induction of the scheduler proof does not close on them, because the reissue
-queue, the held-record lists and the world queue hold rays that the ray
-model would have to be tied to, and ABC's ``pdr`` was still opening frames
+``make formal``. The induction of the scheduler proof does not close on
+them, because the reissue queue, the held-record lists and the world queue
+hold rays that the ray model would have to be tied to, and ABC's ``pdr`` was still opening frames
 after 20 minutes on the setup harness and after 5 minutes on the leaf
 harness (10 minutes on a larger one, with four lists and 16 slots).
 
@@ -675,4 +674,7 @@ which setup is ready for the object-space head
 each of the 256 slots and four more, and the object-space head also the four
 entries of the world queue. These bounds are far above the 511 cycles of the
 wait checker, so they catch a head that is passed over for good rather than
-a late one.
+a late one. The counterpart of ``oldest_first`` in simulation is
+``escalation_takes_oldest`` with ``escalation_issues`` in
+``jrt_leaf_pick_chk``, which compare the issued head with the candidates of
+the three paths.
