@@ -644,9 +644,9 @@ but hold from the first cycle, and every charge goes to a context in use.
      - 20 cycles
 
 Both are bounded, so they only show that no wait reaches its bound within
-the depth from reset. The leaf proof took 200 s of wall and process time
-alone, and the setup proof 112 s of wall time (47 s of process time) in
-``make formal``. The induction of the scheduler proof does not close on
+the depth from reset. In ``make formal`` with two proofs at a time the leaf
+proof took 207 s of wall time (199 s of process time) and the setup proof
+35 s (34 s). The induction of the scheduler proof does not close on
 them, because the reissue queue, the held-record lists and the world queue
 hold rays that the ray model would have to be tied to, and ABC's ``pdr`` was still opening frames
 after 20 minutes on the setup harness and after 5 minutes on the leaf
