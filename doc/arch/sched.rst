@@ -59,15 +59,18 @@ DWRR
 ^^^^
 
 A context is wanted when it has a ready ray and its eligibility bit is set.
-Each context has a signed deficit. The pick follows these rules:
+Each context has a signed deficit, and a round-robin pointer names the
+context of the last round-robin pick (context 0 after reset). The pick
+follows these rules:
 
-- While the context at the round-robin pointer is wanted and has credit
-  (deficit above zero), it is picked and its deficit drops by one.
-- Otherwise the first wanted context with credit after the pointer is picked,
-  and the pointer moves to it.
-- When no wanted context has credit, a new round starts: every wanted context
-  gets its weight added to its deficit, and the first wanted context after the
-  pointer whose new deficit is positive is picked and charged one.
+- The first wanted context with credit (deficit above zero) after the
+  pointer is picked, its deficit drops by one, and the pointer moves to it.
+  The search starts after the pointer, so a context with credit takes its
+  next issue only after every other wanted context with credit has had one.
+- When no wanted context has credit, the round ends and a new one starts:
+  every wanted context gets its weight added to its deficit, and the first
+  wanted context after the pointer whose new deficit is positive is picked
+  and charged one.
 - A context with no ready ray loses its credit. A debt from escalations and
   charges is kept until it has been paid back.
 - Each charge (``s_charge_valid``) takes one unit from its context's deficit
@@ -75,9 +78,23 @@ Each context has a signed deficit. The pick follows these rules:
   reissued chained ray two cycles after its issue, when its context has been
   read from the control state.
 
-For example, with context 2 at weight 3 and context 7 at weight 1, both always
-ready, the picks run 2, 2, 2, 7, 2, 2, 2, 7 and so on. The deficit is six bits
-wide. Credit never exceeds 15, and a debt saturates at -32.
+A round therefore gives every saturated context its weight in issues, and
+the contexts take them one each in turn. For example, with context 2 at
+weight 3 and context 7 at weight 2, both always ready, the picks run 2, 7, 2,
+7, 2 in the first round and 7, 2, 7, 2, 2 in every round after it, because
+each round starts after context 2. With sixteen contexts at weights 1 to 15
+and one more 15, a weight-15 context takes one issue in every pass of the
+round, 2 to 16 cycles apart and nine on average, where it used to take
+fifteen in a row and then wait about 120 cycles. Its heads then no longer
+wait out most of a round. The weight-1 context still takes one issue per
+round of 135. The deficit is six bits wide. Credit never exceeds 15, and a
+debt saturates at -32.
+
+Note that a context whose list is empty at its turn loses the rest of its
+credit for the round. With the turns spread over the round this happens more
+often to a light context, whose one or two rays can all be in a pipeline
+when its next turn comes. In the sixteen-context fairness case the
+weight-2 context is the one that strays furthest from its share.
 
 Age escalation
 ^^^^^^^^^^^^^^
@@ -272,7 +289,9 @@ Timing
 ^^^^^^
 
 The pick is combinational from registered state: the list counts and head
-ages, the eligibility mask and the deficits. Its deepest path is the
+ages, the eligibility mask and the deficits. The round-robin pointer is
+incremented on its register output, so both choices start after the last
+pick without an adder behind the requests. Its deepest path is the
 round-robin choice, two trees of four-input priority encoders, in parallel
 with the escalation compare of one 16-to-1 age multiplexer and two 11-bit
 compares. The dequeue and the deficit update follow the pick in the same
@@ -286,7 +305,8 @@ outputs of ``jrt_sched`` alone are timed against the shared port budget of
 40 % of the cycle on each side, which leaves 0.6 ns for a path from an input
 to an output, so its port-to-port pick path is reported as failing there. The
 connected pair has no such port path, and its register-to-register paths are
-the ones that count.
+the ones that count. The figure of the connected pair was taken before the
+pointer moved on after every issue and has not been taken again.
 
 .. list-table::
    :header-rows: 1
@@ -295,11 +315,13 @@ the ones that count.
      - Cells
      - Longest path
      - Slack at 3.0 ns
-   * - ``jrt_sched``
-     - 6,511
-     - Context inputs to ``m_pick_ctx``, 1.10 ns of logic. Deficit through
-       the pick back to the deficit, 1.47 ns
-     - 1.51 ns register to register
+   * - ``jrt_sched`` (commit 2446076)
+     - 7,629
+     - Context inputs to ``m_pick_ctx``, 1.37 ns of logic. Head ages through
+       the oldest-head tree to ``second_age_reg``, 1.69 ns after the
+       1.2 ns input budget. Candidate context through the pick to the
+       deficit, 1.59 ns from the clock
+     - +105.9 ps from an input to a flip-flop, 1.39 ns register to register
    * - Lists and scheduler
      - 46,909
      - Head age through the oldest-head tree to its flops, 1.83 ns. The pick
@@ -533,6 +555,10 @@ own record of every ray and checks every pick. It takes about 25 seconds.
      - Debt held at 32, escalation still fires, waits counted in pick cycles
        at most ``ESC_AGE + 255``
      - Largest waits 254 and 255 pick cycles (591 and 1,217 cycles)
+   * - Round-robin order in every loop above
+     - Each pick that is not escalated is the pick of a model of the rules
+       under DWRR, which takes the escalated picks and charges from the run
+     - As expected
    * - Escalation candidate in every loop above
      - ``m_oldest_age`` is the age of a wanted head, an escalated pick is that
        head, and no head the tree saw a cycle earlier is older
@@ -552,13 +578,103 @@ they stay well below its share.
 Every share set runs at an ``ESC_AGE`` of 256, the reset value of
 ESC_AGE_SETUP (ESC_AGE_BOX resets to 240 and ESC_AGE_LEAF to 280). In the
 ramp set (weights 1 to 15 and one more 15, a sum of 135) a weight-1 context
-needs two rays to stay saturated, and its second ray waits about 270 cycles, so it is
-escalated. The ramp set escalated 2,441 picks and its worst window was 3.95 %
-off (the weight-1 context), and the random set escalated 4,242 picks with a
-worst window 1.30 % off. The all-15 set escalates on most picks and its shares
-still hold, because every escalation is charged.
+needs two rays to stay saturated, and its second ray waits about 270 cycles,
+so it is escalated. The ramp set escalated 317 picks and its worst window was
+3.95 % off (the weight-1 context), and the random set escalated 532 picks
+with a worst window 0.62 % off. The all-15 set escalated 15,337 picks with a
+worst window 0.48 % off, because its eight rays per context do not keep every
+list busy through a round, and its shares still hold, because every
+escalation is charged. Before the pointer moved on after every issue, the
+ramp and random sets escalated 2,441 and 4,242 picks.
+
+Every pick of the share, wait and random loops that is not an escalation is
+compared with a model of the round-robin rules above (the ``round-robin
+order`` lines), and the checker asserts that such a pick, while some wanted
+context has credit, is the first wanted context with credit after the last
+round-robin pick (``pick_has_credit``, ``turn_passes_on``).
 
 The held-off case is the only one in which a second-oldest head reaches the
 saturated age. In a copy of the scheduler whose second candidate age wraps
 to 0 there instead of holding at 2047, the two saturated heads no longer
 leave first and the case fails.
+
+Proofs of the leaf and setup orders
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Beside the scheduler proof, ``make formal`` runs a wait proof of each of the
+two other issue orders. Both harnesses follow every ray in the way the
+scheduler harness does: each path is a queue of two rays, every ray keeps its
+age and its wait, and the property is that no ray waits the bound or longer.
+The escalation age is 2, and the units are built with 8 slots, which the
+harness sets through ``JRT_NUM_SLOTS`` on the command line. Weights are free
+but hold from the first cycle, and every charge goes to a context in use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Units and size
+     - Property
+     - Assumptions
+     - Depth
+   * - ``leaf_pick``
+     - ``jrt_leaf_pick`` behind the leaf ``jrt_sched``, one context list,
+       the reissue queue and the held records of one context
+     - Every ray issues within 8 counted cycles (the escalation age and one
+       per ray), and at most one ray issues per cycle. Once the oldest ray
+       that may issue is two cycles past the escalation age, every counted
+       cycle issues a ray at most one cycle younger than it
+       (``oldest_first``), the cycle being the reissue and held-record
+       stamps, which start a cycle before the ray model's ages. A cycle counts when
+       the line queue has room, and for a held record only when the
+       instance queue has also had room in this cycle and the one before,
+       because the held-record scheduler sees a context a cycle after it
+       becomes eligible
+     - Every reissue and held record is charged. Room of either queue is free
+     - 13 cycles
+   * - ``setup_order``
+     - ``jrt_setup_ctrl`` behind the setup ``jrt_sched``, two context lists
+       and the object-space queue
+     - A world ray is picked, and an object-space ray enters setup, within
+       12 counted cycles (the escalation age, one per ray and one per entry
+       of the world queue). A cycle counts when setup would take an entry
+     - The REQ read is granted in the cycle it is asked, whose arbitration
+       is a pause of the ray buffer, and writeback always has room. Every
+       object-space setup is charged as setup takes it
+     - 20 cycles
+
+Both are bounded, so they only show that no wait reaches its bound within
+the depth from reset. In ``make formal`` with two proofs at a time the leaf
+proof took 207 s of wall time (199 s of process time) and the setup proof
+35 s (34 s). The induction of the scheduler proof does not close on
+them, because the reissue queue, the held-record lists and the world queue
+hold rays that the ray model would have to be tied to, and ABC's ``pdr`` was still opening frames
+after 20 minutes on the setup harness and after 5 minutes on the leaf
+harness (10 minutes on a larger one, with four lists and 16 slots).
+
+Note that the depths are short against the bounds. A cover check on each
+harness, run outside ``make formal``, reached no wait of 6 counted cycles
+within the 13 cycles of the leaf proof, and no wait of 10 within 17 cycles
+on the setup harness. So the two wait bounds cannot be reached within the
+depths, and they say little. The leaf proof's ``oldest_first`` is the
+property that matters there. It fails at cycle 6 on two faulty copies of
+``jrt_leaf_pick``, one without escalation and one in which a held record
+always wins the escalation against the reissue queue. The setup harness has
+no such property, because its decisions are registered and a world ray's
+pick waits for the world queue's room. An unbounded proof needs invariants
+that tie the queues inside the units to the ray model.
+
+The same bounds are asserted per head in the bound checkers, so every
+simulation with the checkers checks them at full size. ``jrt_leaf_pick_chk``
+counts, for the reissue head and for each context's held-record head, the
+counted cycles since it became the head (``reissue_head_wait_bounded``,
+``hold_head_wait_bounded``), and ``jrt_setup_ctrl_chk`` counts the cycles in
+which setup is ready for the object-space head
+(``object_head_wait_bounded``). Each allows the escalation age, one cycle for
+each of the 256 slots and four more, and the object-space head also the four
+entries of the world queue. These bounds are far above the 511 cycles of the
+wait checker, so they catch a head that is passed over for good rather than
+a late one. The counterpart of ``oldest_first`` in simulation is
+``escalation_takes_oldest`` with ``escalation_issues`` in
+``jrt_leaf_pick_chk``, which compare the issued head with the candidates of
+the three paths.
