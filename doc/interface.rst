@@ -1257,14 +1257,14 @@ depend on the weights are given once.
      - 223 at 6 cycles, 1,338
      - HIT lane turns, CAND writes, result ports
      - 1,344 plus pauses
-   * - Resumed ray, up to 140 resumes queued
+   * - Resumed ray, 224 resumes queued
      - 1, 15
      - 14 rays, 224
      - 280
      - 223
      - None
      - 503
-   * - Resumed ray, up to 140 resumes queued
+   * - Resumed ray, 224 resumes queued
      - 1 to 15, 15
      - 2 rays, 270
      - 280
@@ -1407,19 +1407,23 @@ to 111 jobs. Stopping admission while the list is long does not bound it
 either, because the rays already admitted still join.
 
 A resumed ray is ready from the cycle its resume is matched. It waits in the
-resume queue of ``jrt_resume_ctrl`` and then in its context's leaf list, and
-once picked it goes down the triangle pipe as an issue without a lookup, so
-its HIT read, culling read and decision take the cycles of its own issue
-slot. The queue hands one slot per cycle to the lists when the other leaf
-source is idle and one every other cycle when it is not, so a resume waits
-there up to 2 cycles for each resume ahead of it in the queue's rotation.
-The ray joins its list with the age it has from the match, so the leaf rows
-hold for it as long as it reaches the list within the escalation age, which
-is the case with up to 140 resumes queued. With more, the wait in the queue
-past 280 cycles adds to the row, up to 446 cycles with 224 resumes queued. The wait
-checker times a resumed ray from its match and asserts 511 cycles in every
-top-level test. The longest wait of a resumed ray is 224 cycles in ``make
-test-top-parked`` and 71 in ``make test-top-resume``.
+resume queue of ``jrt_resume_ctrl``, which is first in first out, and then in
+its context's leaf list, and once picked it goes down the triangle pipe as an
+issue without a lookup, so its HIT read, culling read and decision take the
+cycles of its own issue slot. The leaf lists link one ray per cycle from the
+resume queue and the leaf queue, and they take the resume queue's head
+whenever it is older than the leaf queue's head. A resume is matched at most
+once per cycle, so a resumed ray is linked at most 3 cycles after its match
+plus one cycle for each older resume and one for each of the two leaf queue
+rays that can be waiting in their skid buffer from before its match. With
+every one of the 224 held slots parked and resumed at once, the last resumed
+ray is linked within 3 + 223 + 2 = 228 cycles, below ``ESC_AGE_LEAF``. It
+joins its list with the age it has from the match, so once it has waited
+``ESC_AGE_LEAF`` it is on its list and the leaf rows hold for it, as the two
+resume rows of the table give. The wait checker times a resumed ray from its
+match and asserts 511 cycles in every top-level test, and ``make
+test-top-resume-all`` parks every held slot and then sends all 224 resumes on
+consecutive cycles.
 
 A minimum slot quota above the weighted share adds its extra rays to the
 older rays of every row. The held record rows hold only while admission

@@ -6,12 +6,15 @@
 // was ready before it reached the lists brings the age it already has, so a
 // head's age counts from the cycle its ray became ready. A picked ray that
 // comes back without issuing goes in front of its list again, which keeps each
-// list in ready order.
+// list in ready order. With OLDEST_FIRST the enqueue arbiter takes the oldest
+// skid head instead of rotating, so sources that are each in ready order join
+// the lists in ready order too.
 `include "jrt_defs.vh"
 
 module jrt_ready_lists #(
-    parameter NUM_SRC   = 3,
-    parameter AGE_W     = 11,
+    parameter NUM_SRC      = 3,
+    parameter OLDEST_FIRST = 0,
+    parameter AGE_W        = 11,
     parameter NUM_SLOTS = `JRT_NUM_SLOTS,
     parameter SLOT_W    = `JRT_SLOT_W,
     parameter NUM_CTX   = `JRT_NUM_CTX,
@@ -97,23 +100,29 @@ module jrt_ready_lists #(
   endgenerate
 
   // Enqueue arbiter, round robin from the source after the last grant
+  // With OLDEST_FIRST an older head goes first, and equal ages rotate.
   reg [SRC_W-1:0] arb_pointer_reg;
   reg arb_valid;
   reg [SRC_W-1:0] arb_source;
+  reg [AGE_W-1:0] arb_age;
   reg [SRC_W-1:0] candidate;
+  reg [AGE_W-1:0] candidate_age;
 
   always @(*) begin
     arb_valid  = 1'b0;
     arb_source = {SRC_W{1'b0}};
-    for (k = NUM_SRC - 1; k >= 0; k = k - 1) begin
+    arb_age    = {AGE_W{1'b0}};
+    for (k = 0; k < NUM_SRC; k = k + 1) begin
       if ({1'b0, arb_pointer_reg} + k[SRC_W:0] >= NUM_SRC[SRC_W:0]) begin
         candidate = arb_pointer_reg + k[SRC_W-1:0] - NUM_SRC[SRC_W-1:0];
       end else begin
         candidate = arb_pointer_reg + k[SRC_W-1:0];
       end
-      if (skid_valid[candidate]) begin
+      candidate_age = now_reg - skid_data[candidate*ENTRY_W+SLOT_W+CTX_W+:AGE_W];
+      if (skid_valid[candidate] && (!arb_valid || (OLDEST_FIRST != 0 && candidate_age > arb_age))) begin
         arb_valid  = 1'b1;
         arb_source = candidate;
+        arb_age    = candidate_age;
       end
     end
     skid_take = {NUM_SRC{1'b0}};

@@ -1,10 +1,12 @@
 // Parked rays and resumes. When commit parks a ray we keep its context, and the
 // ray counts as parked once its ANYHIT record has left commit. A resume is
 // matched against the slot's parked flag, context, park sequence and tag in the
-// cycle it is taken, and a matching one puts the ray on the resume queue, from
-// which it joins its context's leaf list with the age it has from the match. The slot stays marked as resumed
-// until leaf issue takes it, and its decision is kept for commit. Parked rays of
-// a context in ERROR or RESETTING end with ABORTED at once, one per cycle.
+// cycle it is taken, and a matching one puts the ray on the resume queue. The
+// queue is first in first out, so its head is its oldest ray, and the leaf
+// lists take that head ahead of their other source whenever it is the older.
+// The slot stays marked as resumed until leaf issue takes it, and its decision
+// is kept for commit. Parked rays of a context in ERROR or RESETTING end with
+// ABORTED at once, one per cycle.
 `include "jrt_defs.vh"
 
 module jrt_resume_ctrl (
@@ -178,23 +180,76 @@ module jrt_resume_ctrl (
   assign m_drop = drop_reg;
 
   // Resume queue
-  jrt_slot_queue #(
-      .NUM_SET(1)
+  // Resumes are matched at most one per cycle and a slot is queued at most
+  // once, so the queue never refuses one.
+  wire queue_valid;
+  wire queue_take;
+  wire [SLOT_W-1:0] queue_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Room and occupancy are only watched by the checkers
+  wire queue_room;
+  wire [SLOT_W:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jrt_fifo #(
+      .WIDTH  (SLOT_W),
+      .DEPTH  (NUM_SLOTS),
+      .PTR_W  (SLOT_W),
+      .COUNT_W(SLOT_W + 1)
   ) u_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_set_valid(resume),
-      .s_set_slot (r_slot),
-      .m_valid    (m_rsm_valid),
-      .m_ready    (m_rsm_ready),
-      .m_slot     (m_rsm_slot),
-      .m_pending  (m_pending)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(resume),
+      .s_ready(queue_room),
+      .s_data (r_slot),
+      .m_valid(queue_valid),
+      .m_ready(queue_take),
+      .m_data (queue_slot),
+      .m_count(queue_count)
   );
 
-  // The queue hands on a slot at least every other cycle and holds at most 224,
-  // so a resume waits there under 512 cycles and 9-bit stamps are enough
-  assign m_rsm_ctx          = ctx_reg[m_rsm_slot];
-  assign m_rsm_age          = now_reg - stamp_reg[m_rsm_slot];
+  // Head register toward the lists
+  reg head_valid_reg;
+  reg [SLOT_W-1:0] head_slot_reg;
+
+  assign queue_take = queue_valid && (!head_valid_reg || m_rsm_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_reg <= 1'b0;
+      head_slot_reg  <= {SLOT_W{1'b0}};
+    end else if (queue_take) begin
+      head_valid_reg <= 1'b1;
+      head_slot_reg  <= queue_slot;
+    end else if (m_rsm_ready) begin
+      head_valid_reg <= 1'b0;
+    end
+  end
+
+  // Queued slots, for the checkers
+  reg [NUM_SLOTS-1:0] pending_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg <= {NUM_SLOTS{1'b0}};
+    end else begin
+      if (queue_take) begin
+        pending_reg[queue_slot] <= 1'b0;
+      end
+      if (resume) begin
+        pending_reg[r_slot] <= 1'b1;
+      end
+    end
+  end
+
+  assign m_rsm_valid = head_valid_reg;
+  assign m_rsm_slot  = head_slot_reg;
+  assign m_pending   = pending_reg;
+
+  // A resume reaches the lists within one cycle per older resume and a few
+  // more, far below 512 cycles, so 9-bit stamps are enough
+  assign m_rsm_ctx          = ctx_reg[head_slot_reg];
+  assign m_rsm_age          = now_reg - stamp_reg[head_slot_reg];
   assign m_resumed          = resumed_reg;
   assign m_decision_rd_data = decision_reg[s_decision_rd_slot];
   assign m_parked           = parked_reg;

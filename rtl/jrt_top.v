@@ -1355,7 +1355,7 @@ module jrt_top (
   wire [AGE_W-1:0] leaf_pick_age = leaf_head_age[leaf_pick_ctx*AGE_W+:AGE_W];
 
   // Leaf retries go back in front of their lists with their age. Resumed rays
-  // join on a second source.
+  // join on a second source, which goes first whenever its head is the older.
   wire rsm_enq_valid;
   wire rsm_enq_ready;
   wire [SLOT_W-1:0] rsm_enq_slot;
@@ -1363,8 +1363,9 @@ module jrt_top (
   wire [8:0] rsm_enq_age;
 
   jrt_ready_lists #(
-      .NUM_SRC(2),
-      .AGE_W  (AGE_W)
+      .NUM_SRC     (2),
+      .OLDEST_FIRST(1),
+      .AGE_W       (AGE_W)
   ) u_leaf_lists (
       .clk          (clk),
       .rst_n        (rst_n),

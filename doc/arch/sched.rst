@@ -29,7 +29,10 @@ is never refused and links its ray in the cycle it is presented. Every other
 source has a two-entry skid buffer (``jrt_fifo``) in front of a round-robin
 arbiter that links one ray per cycle. When both lanes name the same context,
 the priority ray is linked first. A ray is pickable from the cycle after it is
-linked.
+linked. With ``OLDEST_FIRST`` set, which only the leaf family uses, the
+arbiter links the oldest skid head instead of rotating, and heads of equal
+age take turns. Two sources that are each in ready order then join the lists
+in ready order.
 
 Each entry brings the age it already has (``s_prio_age``, ``s_enq_age``),
 zero for a ray that has just become ready. The lists turn it into a stamp at
@@ -173,12 +176,34 @@ the first is 1.5 ns of logic between two registers of leaf control, and the
 second is 0.8 ns of logic ahead of the leaf scheduler's dequeue, which has
 no figure there yet.
 
-A resumed ray is a leaf ray like any other. The resume control hands matched
-resumes from its slot queue to the leaf lists on a second skid source, so the
-ray joins its context's list, is picked by weight or by escalation and comes
+A resumed ray is a leaf ray like any other. The resume control keeps matched
+resumes in a first-in first-out queue, so its head is its oldest ray, and
+hands them to the leaf lists on a second skid source. The leaf lists link
+that source's head whenever it is older than the head of the other source
+(the leaf queue of box writeback, pops and replays), so the ray joins its
+context's list in ready order, is picked by weight or by escalation and comes
 out of its context's deficit. At issue, leaf control sees the slot marked as
 resumed and sends the ray down the leaf pipeline without a lookup, so its HIT
 read, culling read and commit decision use the cycles of its own slot.
+
+The lists link one ray per cycle and a resume is matched at most once per
+cycle, so a resumed ray reaches its list within one cycle for each older
+resume, two for the leaf queue entries already in their skid buffer, and
+about four of latency from the match. With every one of the 224 held slots
+resumed at once, the last one is linked within about 230 cycles, below
+``ESC_AGE_LEAF`` (280), so from the cycle it could escalate it is on its list
+and the leaf rows of the budget hold for it. The rotating arbiter we had
+before gave the resume source every other cycle while the leaf queue was
+busy, which let a resume wait 446 cycles before reaching its list and held
+the leaf rows only up to 140 queued resumes.
+
+We also considered linking resumed rays into their lists in the cycle of the
+match. That needs a third lane that is never refused, so a list could take
+three rays in a cycle and the link array a third write port, and the match,
+which already reads the control state from the resume port, would feed the
+list update in the same cycle. The age compare costs one 11-bit subtract and
+compare ahead of the arbiter's select, and it keeps the lists in ready order
+for the leaf queue's rays as well, so we chose it.
 
 Setup has a pause of its own. Setup control feeds ``jrt_setup`` from two
 queues, the four-entry world queue of picked rays and the four-entry object
@@ -309,9 +334,10 @@ the ones that count.
 Ports of jrt_ready_lists
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-Parameters are ``NUM_SRC`` (skid-buffered sources, default 3), ``AGE_W``
-(head age width, default 11) and ``NUM_CTX`` and ``CTX_W`` (16 and 4, one list
-for a reissue queue).
+Parameters are ``NUM_SRC`` (skid-buffered sources, default 3),
+``OLDEST_FIRST`` (0 for a rotating enqueue arbiter, 1 to link the oldest skid
+head first), ``AGE_W`` (head age width, default 11) and ``NUM_CTX`` and
+``CTX_W`` (16 and 4, one list for a reissue queue).
 
 .. list-table::
    :header-rows: 1
@@ -483,7 +509,8 @@ The lists' ``s_deq_valid`` is ``m_pick_valid & m_pick_ready`` and their
 ``jrt_ready_lists_chk`` assert that a pick is always a wanted context, that
 the scheduler picks whenever a context is wanted, that an escalated head has
 waited ``ESC_AGE`` cycles, and that a slot is on at most one list of the
-family.
+family. With ``OLDEST_FIRST`` the lists' checker also asserts that no waiting
+skid head is older than the one linked (``oldest_head_first``).
 
 Verification
 ^^^^^^^^^^^^

@@ -42,7 +42,7 @@ list, commit, or a result list.
        toward the leaf lists, the resumed slots and their decisions, and the
        ABORTED end of parked rays of a stopped context
    * - ``jrt_slot_queue``
-     - The slot queue used by all of the above
+     - The slot queue used by most of the above
 
 Slot queues
 ^^^^^^^^^^^
@@ -55,8 +55,9 @@ in a cycle. A slot is in one place at a time, so its own bit is the room
 reserved for it and a source never waits. One slot per cycle leaves through a
 registered valid/ready output, picked from the slots above the last pick
 first, so no slot waits behind a stream of lower-numbered ones. The block
-has six: box queue, leaf queue, pop queue, finish queue, end queue and
-resume queue.
+has five: box queue, leaf queue, pop queue, finish queue and end queue. The
+resume queue has a single source and must keep its rays in ready order, so it
+is a first-in first-out ``jrt_fifo`` instead.
 
 Box path
 ^^^^^^^^
@@ -298,7 +299,9 @@ once, so a second resume for the same handle is dropped, keeps the decision
 and marks the slot as resumed, and puts the ray on the resume queue. A
 resume that does not match, or carries decision 3, pulses ``rsm_drop`` for
 the context named in it. The resume queue hands the ray to its context's leaf
-list on the second skid source, with the age it has from the match. When
+list on the second skid source, with the age it has from the match, and the
+leaf lists link that source's head first whenever it is older than the head
+of the leaf queue's source. When
 leaf issue picks a resumed slot, it clears the mark and sends the ray down
 the leaf pipeline without a lookup and through the tri pipe like a triangle.
 Its best hit and culling distance are read where a triangle's would be, and

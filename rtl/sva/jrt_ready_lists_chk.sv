@@ -2,9 +2,11 @@
 `include "jrt_defs.vh"
 
 module jrt_ready_lists_chk #(
-    parameter AGE_W   = 11,
-    parameter NUM_CTX = `JRT_NUM_CTX,
-    parameter CTX_W   = `JRT_CTX_W
+    parameter NUM_SRC      = 3,
+    parameter OLDEST_FIRST = 0,
+    parameter AGE_W        = 11,
+    parameter NUM_CTX      = `JRT_NUM_CTX,
+    parameter CTX_W        = `JRT_CTX_W
 ) (
     input                     clk,
     input                     rst_n,
@@ -14,6 +16,10 @@ module jrt_ready_lists_chk #(
     input [  `JRT_SLOT_W-1:0] s_front_slot,
     input                     arb_valid,
     input [  `JRT_SLOT_W-1:0] arb_slot,
+    input [        AGE_W-1:0] arb_age,
+    input [      NUM_SRC-1:0] skid_valid,
+    input [NUM_SRC*(AGE_W+`JRT_SLOT_W+CTX_W)-1:0] skid_data,
+    input [        AGE_W-1:0] now_reg,
     input                     s_deq_valid,
     input [        CTX_W-1:0] s_deq_ctx,
     input [  `JRT_SLOT_W-1:0] m_deq_slot,
@@ -71,6 +77,21 @@ module jrt_ready_lists_chk #(
   dequeued_slot_listed :
   assert property (@(posedge clk) disable iff (!rst_n) s_deq_valid |-> listed_reg[m_deq_slot]);
 
+  // Oldest skid head first
+  localparam ENTRY_W = AGE_W + `JRT_SLOT_W + CTX_W;
+
+  genvar src;
+  generate
+    if (OLDEST_FIRST != 0) begin : g_oldest
+      for (src = 0; src < NUM_SRC; src = src + 1) begin : g_src
+        oldest_head_first :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          skid_valid[src] |-> arb_valid &&
+            arb_age >= AGE_W'(now_reg - skid_data[src*ENTRY_W+`JRT_SLOT_W+CTX_W+:AGE_W]));
+      end
+    end
+  endgenerate
+
   // An empty list reports age zero
   genvar ctx;
   generate
@@ -84,9 +105,11 @@ module jrt_ready_lists_chk #(
 endmodule
 
 bind jrt_ready_lists jrt_ready_lists_chk #(
-    .AGE_W  (AGE_W),
-    .NUM_CTX(NUM_CTX),
-    .CTX_W  (CTX_W)
+    .NUM_SRC     (NUM_SRC),
+    .OLDEST_FIRST(OLDEST_FIRST),
+    .AGE_W       (AGE_W),
+    .NUM_CTX     (NUM_CTX),
+    .CTX_W       (CTX_W)
 ) u_ready_lists_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -96,6 +119,10 @@ bind jrt_ready_lists jrt_ready_lists_chk #(
     .s_front_slot (s_front_slot),
     .arb_valid    (arb_valid),
     .arb_slot     (arb_slot),
+    .arb_age      (arb_age),
+    .skid_valid   (skid_valid),
+    .skid_data    (skid_data),
+    .now_reg      (now_reg),
     .s_deq_valid  (s_deq_valid),
     .s_deq_ctx    (s_deq_ctx),
     .m_deq_slot   (m_deq_slot),

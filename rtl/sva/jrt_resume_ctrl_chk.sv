@@ -1,5 +1,6 @@
-// Parked rays and resumes: a ray parks only when it is not parked, and a
-// matched resume leaves the parked state in the cycle it is taken
+// Parked rays and resumes: a ray parks only when it is not parked, a matched
+// resume leaves the parked state in the cycle it is taken, and the resume
+// queue takes every match
 `include "jrt_defs.vh"
 
 module jrt_resume_ctrl_chk (
@@ -12,6 +13,8 @@ module jrt_resume_ctrl_chk (
     input                      abort,
     input [   `JRT_SLOT_W-1:0] doomed_slot,
     input [`JRT_NUM_SLOTS-1:0] parked_reg,
+    input [`JRT_NUM_SLOTS-1:0] pending_reg,
+    input                      queue_room,
     input                      s_resume_ready
 );
 
@@ -28,6 +31,9 @@ module jrt_resume_ctrl_chk (
   abort_not_resumed :
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> !resume);
 
+  queue_takes_match :
+  assert property (@(posedge clk) disable iff (!rst_n) resume |-> queue_room && !pending_reg[r_slot]);
+
   ready_after_reset :
   assert property (@(posedge clk) !rst_n |-> !s_resume_ready);
 
@@ -43,5 +49,7 @@ bind jrt_resume_ctrl jrt_resume_ctrl_chk u_resume_ctrl_chk (
     .abort         (abort),
     .doomed_slot   (doomed_slot),
     .parked_reg    (parked_reg),
+    .pending_reg   (pending_reg),
+    .queue_room    (queue_room),
     .s_resume_ready(s_resume_ready)
 );
