@@ -161,7 +161,7 @@ void Bench::drive_inputs() {
   t.m_res_ready = ready;
 
   // Resumes
-  resume_valid_ = rst_n_ && !resumes_.empty() && resumes_.front().not_before <= cycle;
+  resume_valid_ = rst_n_ && !resume_hold && !resumes_.empty() && resumes_.front().not_before <= cycle;
   t.s_resume_valid = resume_valid_ || (busy && rng.below(2));
   t.s_resume_data = resume_valid_ ? resumes_.front().word : (busy ? rng.next64() : 0);
 

@@ -128,6 +128,8 @@ class Bench {
   unsigned sink_ready_pct[kPorts] = {80, 80, 80, 80};
   uint64_t sink_stall_until[kPorts] = {};
   unsigned resume_delay_max = 20;
+  // Resumes wait while this is set, and then leave one per cycle in the order queued
+  bool resume_hold = false;
   ResumeAbuse abuse;
   uint64_t watchdog_limit = 20000;
   unsigned max_retries = 2000;

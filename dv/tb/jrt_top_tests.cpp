@@ -1209,6 +1209,58 @@ int test_resume(uint64_t seed) {
   return b.finish();
 }
 
+// Every held slot parks while the resumes are held back, at weights 15 and 1 (210
+// and 14 slots), and then all 224 resumes arrive on consecutive cycles. The wait
+// checker asserts 511 cycles for every resumed ray from its match to its leaf issue.
+int test_resume_all(uint64_t seed) {
+  Bench b("top-resume-all", seed, g_argc, g_argv);
+  std::vector<World> worlds = load_worlds(b, {kStandard[0], kStandard[0]}, seed);
+  b.global_reset(10);
+  std::vector<ContextSetup> setups = context_setups(b, worlds, false);
+  setups[0].weight = 15;
+  setups[1].weight = 1;
+  const unsigned slots = 224;
+  if (b.configure(setups)) {
+    b.watchdog_limit = 100000;
+    unsigned rounds = scaled(3, 1), released = 0;
+    for (unsigned round = 0; round < rounds && !b.dead(); round++) {
+      // Extra rays stand in for any that miss and keep both shares full
+      b.resume_hold = true;
+      b.resume_delay_max = 0;
+      for (unsigned i = 0; i < 264; i++) {
+        uint32_t ctx = i < 236 ? 0 : 1;
+        RayRequest ray = make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false);
+        ray.beat1[1] |= JRT_RAY_FORCE_NON_OPAQUE << 8;
+        b.send(i % kPorts, ray, kMixed);
+      }
+      bool full = b.run_until([&]() { return b.parked_rays(0) + b.parked_rays(1) == slots; }, 400000,
+                              "every held slot to park");
+      unsigned parked = b.parked_rays(0) + b.parked_rays(1);
+      b.expect(full && parked == slots,
+               "round " + std::to_string(round) + ": " + std::to_string(parked) + " rays parked, not " +
+                   std::to_string(slots));
+      released += parked;
+      b.resume_hold = false;
+      b.wait_all_done();
+    }
+    b.check_quiet(false);
+    std::string checker = b.end_simulation();
+    std::smatch m;
+    const std::regex resumed("wait-check: resumed max=([0-9]+) issued=([0-9]+)");
+    if (!std::regex_search(checker, m, resumed)) {
+      b.fail("the wait checker printed no resumed line");
+    } else {
+      uint64_t largest = std::stoull(m[1].str()), issued = std::stoull(m[2].str());
+      printf("  %u rays, %u ANYHIT, %u resumes released in %u rounds, largest resumed wait %" PRIu64 " cycles\n",
+             b.checked_rays, b.anyhits_total, released, rounds, largest);
+      b.expect(largest <= 511, "a resumed ray waited " + std::to_string(largest) + " cycles, over 511");
+      b.expect(issued >= released, "the wait checker timed " + std::to_string(issued) + " resumed issues of " +
+                                       std::to_string(released) + " released");
+    }
+  }
+  return b.finish();
+}
+
 // Spills and fills of one ray in flight together, depths around one ring, and slots
 // handed between contexts while write responses are late and out of order (DR04)
 int test_stack(uint64_t seed) {
@@ -2348,6 +2400,7 @@ const Test kTests[] = {
     {"instburst", test_instburst, 36},
     {"outstanding", test_outstanding, 37, false},
     {"drainweight", test_drainweight, 38, false},
+    {"resume-all", test_resume_all, 39, false},
 };
 
 }  // namespace

@@ -35,7 +35,7 @@ UNIT_TESTS += test-top test-top-stack test-top-stack-brief test-top-capreset tes
 
 TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume stack stack-brief capreset deepshare counters \
     overflow spillwait drainpark slverr bvherror deepreset resumedrop stopsweep instmask capzero instburst outstanding \
-    drainweight
+    drainweight resume-all
 
 .PHONY: test-top $(addprefix test-top-,$(TOP_TESTS))
 
@@ -148,6 +148,9 @@ test-top-admission-hang:
 
 # The exact AXI_OUTSTANDING compare and the drain and weight decrease at 210 slots
 UNIT_TESTS += test-top-outstanding test-top-drainweight
+
+# Every held slot parked and all 224 resumes arriving together
+UNIT_TESTS += test-top-resume-all
 
 # Target measurements on saturated cores, kept out of CI, and the share and isolation
 # tests of CI. They run on the same model as the top-level tests.
