@@ -99,30 +99,57 @@ module jrt_ready_lists #(
     end
   endgenerate
 
+  // Skid heads on offer
+  // With OLDEST_FIRST a head is offered only while no other head is older, so
+  // the round robin below decides only between heads of equal age.
+  wire [NUM_SRC-1:0] skid_offer;
+
+  generate
+    if (OLDEST_FIRST != 0) begin : g_oldest
+      wire [NUM_SRC*AGE_W-1:0] skid_age;
+      reg  [      NUM_SRC-1:0] skid_passed;
+      integer                  head;
+      integer                  other;
+
+      for (g = 0; g < NUM_SRC; g = g + 1) begin : g_age
+        assign skid_age[g*AGE_W+:AGE_W] = now_reg - skid_data[g*ENTRY_W+SLOT_W+CTX_W+:AGE_W];
+      end
+
+      always @(*) begin
+        for (head = 0; head < NUM_SRC; head = head + 1) begin
+          skid_passed[head] = 1'b0;
+          for (other = 0; other < NUM_SRC; other = other + 1) begin
+            if (skid_valid[other] && skid_age[other*AGE_W+:AGE_W] > skid_age[head*AGE_W+:AGE_W]) begin
+              skid_passed[head] = 1'b1;
+            end
+          end
+        end
+      end
+
+      assign skid_offer = skid_valid & ~skid_passed;
+    end else begin : g_rotate
+      assign skid_offer = skid_valid;
+    end
+  endgenerate
+
   // Enqueue arbiter, round robin from the source after the last grant
-  // With OLDEST_FIRST an older head goes first, and equal ages rotate.
   reg [SRC_W-1:0] arb_pointer_reg;
   reg arb_valid;
   reg [SRC_W-1:0] arb_source;
-  reg [AGE_W-1:0] arb_age;
   reg [SRC_W-1:0] candidate;
-  reg [AGE_W-1:0] candidate_age;
 
   always @(*) begin
     arb_valid  = 1'b0;
     arb_source = {SRC_W{1'b0}};
-    arb_age    = {AGE_W{1'b0}};
-    for (k = 0; k < NUM_SRC; k = k + 1) begin
+    for (k = NUM_SRC - 1; k >= 0; k = k - 1) begin
       if ({1'b0, arb_pointer_reg} + k[SRC_W:0] >= NUM_SRC[SRC_W:0]) begin
         candidate = arb_pointer_reg + k[SRC_W-1:0] - NUM_SRC[SRC_W-1:0];
       end else begin
         candidate = arb_pointer_reg + k[SRC_W-1:0];
       end
-      candidate_age = now_reg - skid_data[candidate*ENTRY_W+SLOT_W+CTX_W+:AGE_W];
-      if (skid_valid[candidate] && (!arb_valid || (OLDEST_FIRST != 0 && candidate_age > arb_age))) begin
+      if (skid_offer[candidate]) begin
         arb_valid  = 1'b1;
         arb_source = candidate;
-        arb_age    = candidate_age;
       end
     end
     skid_take = {NUM_SRC{1'b0}};

@@ -570,6 +570,16 @@ own record of every ray and checks every pick. It takes about 25 seconds.
        reset and a ray accepted in the first cycle after it
      - As expected
 
+``make test-leaf-lists`` runs the lists of the leaf family alone, with
+``OLDEST_FIRST`` set. Two hundred resumes are matched one per cycle, and each
+is offered two cycles after its match, as the resume queue does, against a
+leaf queue that offers a fresh ray in every cycle. Every resume must be linked
+within 3 cycles of its match, plus one cycle for each older resume still
+waiting and two for the leaf queue's skid buffer, and each list must come out
+in ready order. The longest resume takes 29 cycles from match to link. With
+the rotating arbiter instead, 85 of the 200 resumes are late (53 cycles at
+most) and 48 rays leave their list ahead of an older one.
+
 A charge rate close to a light context's whole share is not in the table on
 purpose. Its list picks then come rarely enough that its heads reach
 ``ESC_AGE``, escalation gives it more than its share, and the debt limit

@@ -16,7 +16,7 @@ module jrt_ready_lists_chk #(
     input [  `JRT_SLOT_W-1:0] s_front_slot,
     input                     arb_valid,
     input [  `JRT_SLOT_W-1:0] arb_slot,
-    input [        AGE_W-1:0] arb_age,
+    input [$clog2(NUM_SRC > 1 ? NUM_SRC : 2)-1:0] arb_source,
     input [      NUM_SRC-1:0] skid_valid,
     input [NUM_SRC*(AGE_W+`JRT_SLOT_W+CTX_W)-1:0] skid_data,
     input [        AGE_W-1:0] now_reg,
@@ -80,6 +80,8 @@ module jrt_ready_lists_chk #(
   // Oldest skid head first
   localparam ENTRY_W = AGE_W + `JRT_SLOT_W + CTX_W;
 
+  wire [AGE_W-1:0] arb_age = now_reg - skid_data[arb_source*ENTRY_W+`JRT_SLOT_W+CTX_W+:AGE_W];
+
   genvar src;
   generate
     if (OLDEST_FIRST != 0) begin : g_oldest
@@ -119,7 +121,7 @@ bind jrt_ready_lists jrt_ready_lists_chk #(
     .s_front_slot (s_front_slot),
     .arb_valid    (arb_valid),
     .arb_slot     (arb_slot),
-    .arb_age      (arb_age),
+    .arb_source   (arb_source),
     .skid_valid   (skid_valid),
     .skid_data    (skid_data),
     .now_reg      (now_reg),

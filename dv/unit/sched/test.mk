@@ -40,6 +40,24 @@ $(LEAF_PICK_SIM): $(SCHED_RTL) $(LEAF_PICK_RAM) rtl/jrt_leaf_pick.v rtl/sva/jrt_
 	  $(SCHED_RTL) $(LEAF_PICK_RAM) rtl/jrt_leaf_pick.v $(SCHED_SVA) rtl/sva/jrt_leaf_pick_chk.sv \
 	  dv/unit/sched/tb_leaf_pick.sv >$(SCHED_DIR)/leaf_pick_verilate.log
 
+# The leaf lists' enqueue order: a burst of resumes against a busy leaf queue
+LEAF_LISTS_SIM := $(SCHED_DIR)/leaf_lists/Vtb_leaf_lists
+
+UNIT_TESTS += test-leaf-lists
+
+.PHONY: test-leaf-lists
+
+test-leaf-lists: $(LEAF_LISTS_SIM)
+	$(LEAF_LISTS_SIM) +verilator+rand+reset+2 +verilator+seed+1
+
+$(LEAF_LISTS_SIM): rtl/jrt_fifo.v rtl/jrt_ready_lists.v rtl/sva/jrt_fifo_chk.sv rtl/sva/jrt_ready_lists_chk.sv \
+    dv/unit/sched/tb_leaf_lists.sv rtl/jrt_defs.vh dv/unit/sched/test.mk
+	@mkdir -p $(SCHED_DIR)
+	verilator --binary --timing -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Irtl --top-module tb_leaf_lists -Mdir $(SCHED_DIR)/leaf_lists $(if $(SIM_OPT),-CFLAGS "$(SIM_OPT)") \
+	  rtl/jrt_fifo.v rtl/jrt_ready_lists.v rtl/sva/jrt_fifo_chk.sv rtl/sva/jrt_ready_lists_chk.sv \
+	  dv/unit/sched/tb_leaf_lists.sv >$(SCHED_DIR)/leaf_lists_verilate.log
+
 # Issue turns and path escalation of jrt_sched_paths, at box issue's one path and at three
 SCHED_PATHS_SIM := $(SCHED_DIR)/sched_paths/Vtb_sched_paths
 
