@@ -166,7 +166,10 @@ three-way select between the scheduler's candidate and its pick ready, a path
 that has not been synthesized at the top level. Built alone (``make synth
 UNIT=jrt_leaf_pick``), the leaf issue order takes 6,024 um^2 with its two
 reissue macros and 41,244 cells, and its worst path to a flip-flop runs from
-``s_inst_room`` through the held-record scheduler with +204.1 ps. Inside
+``s_inst_room`` through the held-record scheduler with +204.1 ps. Its held
+record lists have one source and do not set ``OLDEST_FIRST``, so the resume
+change leaves their logic as it was, but the build after it maps differently
+(6,089 um^2, 42,582 cells) and the same path has +134.7 ps. Inside
 ``jrt_leaf_ctrl``, where the instance room comes from a register, the worst
 path to a flip-flop is the held-record scheduler's deficit update from
 ``s_weight`` with +441.3 ps. From input to output both builds miss the port
@@ -197,6 +200,14 @@ before gave the resume source every other cycle while the leaf queue was
 busy, which let a resume wait 446 cycles before reaching its list and held
 the leaf rows only up to 140 queued resumes.
 
+``make test-top-resume-all`` parks all 224 held slots at weights 15 and 1
+and then sends every resume on consecutive cycles, three times. The longest
+wait of a resumed ray from its match to its leaf issue is 284 cycles, against
+243 in ``make test-top-parked`` and 44 in ``make test-top-resume``. The
+rotating arbiter passes this case too, with 299 cycles, because the leaf
+queue is nearly idle while every slot is parked, so ``make test-leaf-lists``
+below is the test that tells the two apart.
+
 We also considered linking resumed rays into their lists in the cycle of the
 match. That needs a third lane that is never refused, so a list could take
 three rays in a cycle and the link array a third write port, and the match,
@@ -204,6 +215,15 @@ which already reads the control state from the resume port, would feed the
 list update in the same cycle. The age compare costs one 11-bit subtract and
 compare ahead of the arbiter's select, and it keeps the lists in ready order
 for the leaf queue's rays as well, so we chose it.
+
+We synthesized the lists with the leaf family's parameters (``NUM_SRC`` 2 and
+``OLDEST_FIRST`` 1, set as defaults in a scratch copy for ``make synth
+UNIT=jrt_ready_lists``) at the slow corner before placement. They take
+7,386 um^2 and 59,754 cells. The worst path to a flip-flop starts at the
+priority lane's age input and ends in the link array with +412.0 ps, and
+the worst path from the skid buffers or the cycle stamp, which is where the
+age compare starts, has +1,247.4 ps. No port-to-port path misses the port
+budget (+322.7 ps).
 
 Setup has a pause of its own. Setup control feeds ``jrt_setup`` from two
 queues, the four-entry world queue of picked rays and the four-entry object
