@@ -1417,10 +1417,11 @@ once per cycle, so a resumed ray is linked at most 3 cycles after its match
 plus one cycle for each older resume and one for each of the two leaf queue
 rays that can be waiting in their skid buffer from before its match. With
 every one of the 224 held slots parked and resumed at once, the last resumed
-ray is linked within 3 + 223 + 2 = 228 cycles, below ``ESC_AGE_LEAF``. It
-joins its list with the age it has from the match, so once it has waited
-``ESC_AGE_LEAF`` it is on its list and the leaf rows hold for it, as the two
-resume rows of the table give. The wait checker times a resumed ray from its
+ray is linked within 3 + 223 + 2 = 228 cycles, below ``ESC_AGE_LEAF`` (280
+at reset). It joins its list with the age it has from the match, so once it
+has waited ``ESC_AGE_LEAF`` it is on its list and the leaf rows hold for it,
+as the two resume rows of the table give. An ``ESC_AGE_LEAF`` below 229
+would add the rest of the queue wait to those rows. The wait checker times a resumed ray from its
 match and asserts 511 cycles in every top-level test, and ``make
 test-top-resume-all`` parks every held slot and then sends all 224 resumes on
 consecutive cycles.
