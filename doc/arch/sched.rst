@@ -223,7 +223,8 @@ UNIT=jrt_ready_lists``) at the slow corner before placement. They take
 priority lane's age input and ends in the link array with +412.0 ps, and
 the worst path from the skid buffers or the cycle stamp, which is where the
 age compare starts, has +1,247.4 ps. No port-to-port path misses the port
-budget (+322.7 ps).
+budget (+322.7 ps). The same build with the rotating arbiter takes 7,305 um^2
+and 59,245 cells, with +523.7 ps to a flip-flop.
 
 Setup has a pause of its own. Setup control feeds ``jrt_setup`` from two
 queues, the four-entry world queue of picked rays and the four-entry object
