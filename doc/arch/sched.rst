@@ -192,8 +192,8 @@ read, culling read and commit decision use the cycles of its own slot.
 The lists link one ray per cycle and a resume is matched at most once per
 cycle, so a resumed ray reaches its list within one cycle for each older
 resume, two for the leaf queue entries already in their skid buffer, and
-about four of latency from the match. With every one of the 224 held slots
-resumed at once, the last one is linked within about 230 cycles, below
+three of latency from the match. With every one of the 224 held slots
+resumed at once, the last one is linked within 228 cycles, below
 ``ESC_AGE_LEAF`` (280), so from the cycle it could escalate it is on its list
 and the leaf rows of the budget hold for it. The rotating arbiter we had
 before gave the resume source every other cycle while the leaf queue was
@@ -203,10 +203,11 @@ the leaf rows only up to 140 queued resumes.
 ``make test-top-resume-all`` parks all 224 held slots at weights 15 and 1
 and then sends every resume on consecutive cycles, three times. The longest
 wait of a resumed ray from its match to its leaf issue is 284 cycles, against
-243 in ``make test-top-parked`` and 44 in ``make test-top-resume``. The
-rotating arbiter passes this case too, with 299 cycles, because the leaf
-queue is nearly idle while every slot is parked, so ``make test-leaf-lists``
-below is the test that tells the two apart.
+243 in ``make test-top-parked`` and ``make measure-parked`` (281 with the
+rotating arbiter) and 44 in ``make test-top-resume``. The rotating arbiter
+passes the first case too, with 299 cycles, because the leaf queue is nearly
+idle while every slot is parked, so ``make test-leaf-lists`` below is the
+test that tells the two apart.
 
 We also considered linking resumed rays into their lists in the cycle of the
 match. That needs a third lane that is never refused, so a list could take
