@@ -15,10 +15,10 @@ module jrt_ready_lists #(
     parameter NUM_SRC      = 3,
     parameter OLDEST_FIRST = 0,
     parameter AGE_W        = 11,
-    parameter NUM_SLOTS = `JRT_NUM_SLOTS,
-    parameter SLOT_W    = `JRT_SLOT_W,
-    parameter NUM_CTX   = `JRT_NUM_CTX,
-    parameter CTX_W     = `JRT_CTX_W
+    parameter NUM_SLOTS    = `JRT_NUM_SLOTS,
+    parameter SLOT_W       = `JRT_SLOT_W,
+    parameter NUM_CTX      = `JRT_NUM_CTX,
+    parameter CTX_W        = `JRT_CTX_W
 ) (
     input clk,
     input rst_n,
@@ -106,10 +106,10 @@ module jrt_ready_lists #(
 
   generate
     if (OLDEST_FIRST != 0) begin : g_oldest
-      wire [NUM_SRC*AGE_W-1:0] skid_age;
-      reg  [      NUM_SRC-1:0] skid_passed;
-      integer                  head;
-      integer                  other;
+      wire    [NUM_SRC*AGE_W-1:0] skid_age;
+      reg     [      NUM_SRC-1:0] skid_passed;
+      integer                     head;
+      integer                     other;
 
       for (g = 0; g < NUM_SRC; g = g + 1) begin : g_age
         assign skid_age[g*AGE_W+:AGE_W] = now_reg - skid_data[g*ENTRY_W+SLOT_W+CTX_W+:AGE_W];

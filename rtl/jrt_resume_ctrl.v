@@ -242,9 +242,9 @@ module jrt_resume_ctrl (
     end
   end
 
-  assign m_rsm_valid = head_valid_reg;
-  assign m_rsm_slot  = head_slot_reg;
-  assign m_pending   = pending_reg;
+  assign m_rsm_valid        = head_valid_reg;
+  assign m_rsm_slot         = head_slot_reg;
+  assign m_pending          = pending_reg;
 
   // A resume reaches the lists within one cycle per older resume and a few
   // more, far below 512 cycles, so 9-bit stamps are enough

@@ -3,28 +3,30 @@
 
 module jrt_ready_lists_chk #(
     parameter NUM_SRC      = 3,
+    parameter SRC_W        = 2,
+    parameter ENTRY_W      = 23,
     parameter OLDEST_FIRST = 0,
     parameter AGE_W        = 11,
     parameter NUM_CTX      = `JRT_NUM_CTX,
     parameter CTX_W        = `JRT_CTX_W
 ) (
-    input                     clk,
-    input                     rst_n,
-    input                     s_prio_valid,
-    input [  `JRT_SLOT_W-1:0] s_prio_slot,
-    input                     s_front_valid,
-    input [  `JRT_SLOT_W-1:0] s_front_slot,
-    input                     arb_valid,
-    input [  `JRT_SLOT_W-1:0] arb_slot,
-    input [$clog2(NUM_SRC > 1 ? NUM_SRC : 2)-1:0] arb_source,
-    input [      NUM_SRC-1:0] skid_valid,
-    input [NUM_SRC*(AGE_W+`JRT_SLOT_W+CTX_W)-1:0] skid_data,
-    input [        AGE_W-1:0] now_reg,
-    input                     s_deq_valid,
-    input [        CTX_W-1:0] s_deq_ctx,
-    input [  `JRT_SLOT_W-1:0] m_deq_slot,
-    input [      NUM_CTX-1:0] m_ready,
-    input [NUM_CTX*AGE_W-1:0] m_head_age
+    input                       clk,
+    input                       rst_n,
+    input                       s_prio_valid,
+    input [    `JRT_SLOT_W-1:0] s_prio_slot,
+    input                       s_front_valid,
+    input [    `JRT_SLOT_W-1:0] s_front_slot,
+    input                       arb_valid,
+    input [    `JRT_SLOT_W-1:0] arb_slot,
+    input [          SRC_W-1:0] arb_source,
+    input [        NUM_SRC-1:0] skid_valid,
+    input [NUM_SRC*ENTRY_W-1:0] skid_data,
+    input [          AGE_W-1:0] now_reg,
+    input                       s_deq_valid,
+    input [          CTX_W-1:0] s_deq_ctx,
+    input [    `JRT_SLOT_W-1:0] m_deq_slot,
+    input [        NUM_CTX-1:0] m_ready,
+    input [  NUM_CTX*AGE_W-1:0] m_head_age
 );
 
   // Shadow of the slots on any list of this family
@@ -78,8 +80,6 @@ module jrt_ready_lists_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) s_deq_valid |-> listed_reg[m_deq_slot]);
 
   // Oldest skid head first
-  localparam ENTRY_W = AGE_W + `JRT_SLOT_W + CTX_W;
-
   wire [AGE_W-1:0] arb_age = now_reg - skid_data[arb_source*ENTRY_W+`JRT_SLOT_W+CTX_W+:AGE_W];
 
   genvar src;
@@ -108,6 +108,8 @@ endmodule
 
 bind jrt_ready_lists jrt_ready_lists_chk #(
     .NUM_SRC     (NUM_SRC),
+    .SRC_W       (SRC_W),
+    .ENTRY_W     (ENTRY_W),
     .OLDEST_FIRST(OLDEST_FIRST),
     .AGE_W       (AGE_W),
     .NUM_CTX     (NUM_CTX),

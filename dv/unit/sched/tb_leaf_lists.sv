@@ -81,7 +81,7 @@ module tb_leaf_lists;
 
   initial begin
     for (index = 0; index < 256; index = index + 1) begin
-      ready_cycle[index] = -1;
+      ready_cycle[index]  = -1;
       linked_cycle[index] = -1;
     end
     repeat (4) @(posedge clk);
@@ -97,10 +97,10 @@ module tb_leaf_lists;
         end
       end
       enq_valid[0] = fresh_sent < FRESH && cycle >= START - 4;
-      fresh_slot = RESUMES + fresh_sent;
+      fresh_slot   = RESUMES + fresh_sent;
       enq_valid[1] = resume_sent < RESUMES && cycle >= START + resume_sent + QUEUE_LATENCY;
-      resume_slot = resume_sent;
-      resume_age = cycle - (START + resume_sent);
+      resume_slot  = resume_sent;
+      resume_age   = cycle - (START + resume_sent);
       #1;
       if (dut.arb_valid) begin
         linked_cycle[dut.arb_slot] = cycle;
@@ -123,23 +123,27 @@ module tb_leaf_lists;
     // Each resumed ray is linked within the latency, one cycle per older resume
     // still waiting at its match, and the leaf queue rays already in their skid
     for (index = 0; index < RESUMES; index = index + 1) begin
-      if (linked_cycle[index] - (START + index) > worst) worst = linked_cycle[index] - (START + index);
+      if (linked_cycle[index] - (START + index) > worst)
+        worst = linked_cycle[index] - (START + index);
       if (linked_cycle[index] < 0 ||
           linked_cycle[index] - (START + index) > LINK_LATENCY + ahead[index] + SKID_AHEAD) begin
         if (late < 5) begin
-          $display("leaf-lists: resume %0d matched in cycle %0d linked in cycle %0d with %0d older resumes waiting",
-                   index, START + index, linked_cycle[index], ahead[index]);
+          $display(
+              "leaf-lists: resume %0d matched in cycle %0d linked in cycle %0d with %0d older resumes waiting",
+              index, START + index, linked_cycle[index], ahead[index]);
         end
         late = late + 1;
       end
     end
     if (late != 0 || linked != RESUMES + FRESH) begin
-      $display("leaf-lists: FAIL %0d of %0d resumes linked late, %0d of %0d rays linked, longest %0d cycles", late,
-               RESUMES, linked, RESUMES + FRESH, worst);
+      $display(
+          "leaf-lists: FAIL %0d of %0d resumes linked late, %0d of %0d rays linked, longest %0d cycles",
+          late, RESUMES, linked, RESUMES + FRESH, worst);
       failed = failed + 1;
     end else begin
-      $display("leaf-lists: pass %0d resumes matched one per cycle against a fresh ray in every cycle, longest %0d cycles from match to link",
-               RESUMES, worst);
+      $display(
+          "leaf-lists: pass %0d resumes matched one per cycle against a fresh ray in every cycle, longest %0d cycles from match to link",
+          RESUMES, worst);
       passed = passed + 1;
     end
 
