@@ -169,7 +169,8 @@ reissue macros and 41,244 cells, and its worst path to a flip-flop runs from
 ``s_inst_room`` through the held-record scheduler with +204.1 ps. Its held
 record lists have one source and do not set ``OLDEST_FIRST``, so the resume
 change leaves their logic as it was, but the build after it maps differently
-(6,089 um^2, 42,582 cells) and the same path has +134.7 ps. Inside
+(6,089 um^2, 42,582 cells), the same path has +134.7 ps, and the port path
+below grows to -986.0 ps. Inside
 ``jrt_leaf_ctrl``, where the instance room comes from a register, the worst
 path to a flip-flop is the held-record scheduler's deficit update from
 ``s_weight`` with +441.3 ps. From input to output both builds miss the port
