@@ -6,16 +6,19 @@
 // was ready before it reached the lists brings the age it already has, so a
 // head's age counts from the cycle its ray became ready. A picked ray that
 // comes back without issuing goes in front of its list again, which keeps each
-// list in ready order.
+// list in ready order. With OLDEST_FIRST the enqueue arbiter takes the oldest
+// skid head instead of rotating, so sources that are each in ready order join
+// the lists in ready order too.
 `include "jrt_defs.vh"
 
 module jrt_ready_lists #(
-    parameter NUM_SRC   = 3,
-    parameter AGE_W     = 11,
-    parameter NUM_SLOTS = `JRT_NUM_SLOTS,
-    parameter SLOT_W    = `JRT_SLOT_W,
-    parameter NUM_CTX   = `JRT_NUM_CTX,
-    parameter CTX_W     = `JRT_CTX_W
+    parameter NUM_SRC      = 3,
+    parameter OLDEST_FIRST = 0,
+    parameter AGE_W        = 11,
+    parameter NUM_SLOTS    = `JRT_NUM_SLOTS,
+    parameter SLOT_W       = `JRT_SLOT_W,
+    parameter NUM_CTX      = `JRT_NUM_CTX,
+    parameter CTX_W        = `JRT_CTX_W
 ) (
     input clk,
     input rst_n,
@@ -96,6 +99,39 @@ module jrt_ready_lists #(
     end
   endgenerate
 
+  // Skid heads on offer
+  // With OLDEST_FIRST a head is offered only while no other head is older, so
+  // the round robin below decides only between heads of equal age.
+  wire [NUM_SRC-1:0] skid_offer;
+
+  generate
+    if (OLDEST_FIRST != 0) begin : g_oldest
+      wire    [NUM_SRC*AGE_W-1:0] skid_age;
+      reg     [      NUM_SRC-1:0] skid_passed;
+      integer                     head;
+      integer                     other;
+
+      for (g = 0; g < NUM_SRC; g = g + 1) begin : g_age
+        assign skid_age[g*AGE_W+:AGE_W] = now_reg - skid_data[g*ENTRY_W+SLOT_W+CTX_W+:AGE_W];
+      end
+
+      always @(*) begin
+        for (head = 0; head < NUM_SRC; head = head + 1) begin
+          skid_passed[head] = 1'b0;
+          for (other = 0; other < NUM_SRC; other = other + 1) begin
+            if (skid_valid[other] && skid_age[other*AGE_W+:AGE_W] > skid_age[head*AGE_W+:AGE_W]) begin
+              skid_passed[head] = 1'b1;
+            end
+          end
+        end
+      end
+
+      assign skid_offer = skid_valid & ~skid_passed;
+    end else begin : g_rotate
+      assign skid_offer = skid_valid;
+    end
+  endgenerate
+
   // Enqueue arbiter, round robin from the source after the last grant
   reg [SRC_W-1:0] arb_pointer_reg;
   reg arb_valid;
@@ -111,7 +147,7 @@ module jrt_ready_lists #(
       end else begin
         candidate = arb_pointer_reg + k[SRC_W-1:0];
       end
-      if (skid_valid[candidate]) begin
+      if (skid_offer[candidate]) begin
         arb_valid  = 1'b1;
         arb_source = candidate;
       end

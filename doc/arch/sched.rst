@@ -29,7 +29,10 @@ is never refused and links its ray in the cycle it is presented. Every other
 source has a two-entry skid buffer (``jrt_fifo``) in front of a round-robin
 arbiter that links one ray per cycle. When both lanes name the same context,
 the priority ray is linked first. A ray is pickable from the cycle after it is
-linked.
+linked. With ``OLDEST_FIRST`` set, which only the leaf family uses, the
+arbiter links the oldest skid head instead of rotating, and heads of equal
+age take turns. Two sources that are each in ready order then join the lists
+in ready order.
 
 Each entry brings the age it already has (``s_prio_age``, ``s_enq_age``),
 zero for a ray that has just become ready. The lists turn it into a stamp at
@@ -180,7 +183,11 @@ three-way select between the scheduler's candidate and its pick ready, a path
 that has not been synthesized at the top level. Built alone (``make synth
 UNIT=jrt_leaf_pick``), the leaf issue order takes 6,024 um^2 with its two
 reissue macros and 41,244 cells, and its worst path to a flip-flop runs from
-``s_inst_room`` through the held-record scheduler with +204.1 ps. Inside
+``s_inst_room`` through the held-record scheduler with +204.1 ps. Its held
+record lists have one source and do not set ``OLDEST_FIRST``, so the resume
+change leaves their logic as it was, but the build after it maps differently
+(6,089 um^2, 42,582 cells), the same path has +134.7 ps, and the port path
+below grows to -986.0 ps. Inside
 ``jrt_leaf_ctrl``, where the instance room comes from a register, the worst
 path to a flip-flop is the held-record scheduler's deficit update from
 ``s_weight`` with +441.3 ps. From input to output both builds miss the port
@@ -190,12 +197,53 @@ the first is 1.5 ns of logic between two registers of leaf control, and the
 second is 0.8 ns of logic ahead of the leaf scheduler's dequeue, which has
 no figure there yet.
 
-A resumed ray is a leaf ray like any other. The resume control hands matched
-resumes from its slot queue to the leaf lists on a second skid source, so the
-ray joins its context's list, is picked by weight or by escalation and comes
+A resumed ray is a leaf ray like any other. The resume control keeps matched
+resumes in a first-in first-out queue, so its head is its oldest ray, and
+hands them to the leaf lists on a second skid source. The leaf lists link
+that source's head whenever it is older than the head of the other source
+(the leaf queue of box writeback, pops and replays), so the ray joins its
+context's list in ready order, is picked by weight or by escalation and comes
 out of its context's deficit. At issue, leaf control sees the slot marked as
 resumed and sends the ray down the leaf pipeline without a lookup, so its HIT
 read, culling read and commit decision use the cycles of its own slot.
+
+The lists link one ray per cycle and a resume is matched at most once per
+cycle, so a resumed ray reaches its list within one cycle for each older
+resume, two for the leaf queue entries already in their skid buffer, and
+three of latency from the match. With every one of the 224 held slots
+resumed at once, the last one is linked within 228 cycles, below
+``ESC_AGE_LEAF`` (280), so from the cycle it could escalate it is on its list
+and the leaf rows of the budget hold for it. The rotating arbiter we had
+before gave the resume source every other cycle while the leaf queue was
+busy, which let a resume wait 446 cycles before reaching its list and held
+the leaf rows only up to 140 queued resumes.
+
+``make test-top-resume-all`` parks all 224 held slots at weights 15 and 1
+and then sends every resume on consecutive cycles, three times. The longest
+wait of a resumed ray from its match to its leaf issue is 284 cycles, against
+243 in ``make test-top-parked`` and ``make measure-parked`` (281 with the
+rotating arbiter) and 44 in ``make test-top-resume``. The rotating arbiter
+passes the first case too, with 299 cycles, because the leaf queue is nearly
+idle while every slot is parked, so ``make test-leaf-lists`` below is the
+test that tells the two apart.
+
+We also considered linking resumed rays into their lists in the cycle of the
+match. That needs a third lane that is never refused, so a list could take
+three rays in a cycle and the link array a third write port, and the match,
+which already reads the control state from the resume port, would feed the
+list update in the same cycle. The age compare costs one 11-bit subtract and
+compare ahead of the arbiter's select, and it keeps the lists in ready order
+for the leaf queue's rays as well, so we chose it.
+
+We synthesized the lists with the leaf family's parameters (``NUM_SRC`` 2 and
+``OLDEST_FIRST`` 1, set as defaults in a scratch copy for ``make synth
+UNIT=jrt_ready_lists``) at the slow corner before placement. They take
+7,386 um^2 and 59,754 cells. The worst path to a flip-flop starts at the
+priority lane's age input and ends in the link array with +412.0 ps, and
+the worst path from the skid buffers or the cycle stamp, which is where the
+age compare starts, has +1,247.4 ps. No port-to-port path misses the port
+budget (+322.7 ps). The same build with the rotating arbiter takes 7,305 um^2
+and 59,245 cells, with +523.7 ps to a flip-flop.
 
 Setup has a pause of its own. Setup control feeds ``jrt_setup`` from two
 queues, the four-entry world queue of picked rays and the four-entry object
@@ -331,9 +379,10 @@ pointer moved on after every issue and has not been taken again.
 Ports of jrt_ready_lists
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-Parameters are ``NUM_SRC`` (skid-buffered sources, default 3), ``AGE_W``
-(head age width, default 11) and ``NUM_CTX`` and ``CTX_W`` (16 and 4, one list
-for a reissue queue).
+Parameters are ``NUM_SRC`` (skid-buffered sources, default 3),
+``OLDEST_FIRST`` (0 for a rotating enqueue arbiter, 1 to link the oldest skid
+head first), ``AGE_W`` (head age width, default 11) and ``NUM_CTX`` and
+``CTX_W`` (16 and 4, one list for a reissue queue).
 
 .. list-table::
    :header-rows: 1
@@ -505,7 +554,8 @@ The lists' ``s_deq_valid`` is ``m_pick_valid & m_pick_ready`` and their
 ``jrt_ready_lists_chk`` assert that a pick is always a wanted context, that
 the scheduler picks whenever a context is wanted, that an escalated head has
 waited ``ESC_AGE`` cycles, and that a slot is on at most one list of the
-family.
+family. With ``OLDEST_FIRST`` the lists' checker also asserts that no waiting
+skid head is older than the one linked (``oldest_head_first``).
 
 Verification
 ^^^^^^^^^^^^
@@ -568,6 +618,16 @@ own record of every ray and checks every pick. It takes about 25 seconds.
      - FIFO order per source, no ray lost or duplicated, empty lists after
        reset and a ray accepted in the first cycle after it
      - As expected
+
+``make test-leaf-lists`` runs the lists of the leaf family alone, with
+``OLDEST_FIRST`` set. Two hundred resumes are matched one per cycle, and each
+is offered two cycles after its match, as the resume queue does, against a
+leaf queue that offers a fresh ray in every cycle. Every resume must be linked
+within 3 cycles of its match, plus one cycle for each older resume still
+waiting and two for the leaf queue's skid buffer, and each list must come out
+in ready order. The longest resume takes 29 cycles from match to link. With
+the rotating arbiter instead, 85 of the 200 resumes are late (53 cycles at
+most) and 48 rays leave their list ahead of an older one.
 
 A charge rate close to a light context's whole share is not in the table on
 purpose. Its list picks then come rarely enough that its heads reach

@@ -132,6 +132,8 @@ class Bench {
   unsigned resume_delay_max = 20;
   // No resume is offered before this cycle, so a test can let them pile up
   uint64_t resume_hold_until = 0;
+  // Resumes wait while this is set, and then leave one per cycle in the order queued
+  bool resume_hold = false;
   ResumeAbuse abuse;
   uint64_t watchdog_limit = 20000;
   unsigned max_retries = 2000;

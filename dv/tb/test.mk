@@ -35,7 +35,7 @@ UNIT_TESTS += test-top test-top-stack test-top-stack-brief test-top-capreset tes
 
 TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume stack stack-brief capreset deepshare counters \
     overflow spillwait drainpark slverr bvherror deepreset resumedrop stopsweep instmask capzero instburst outstanding \
-    drainweight capzero-deep enable-share resume-all result-stall guessed-resume
+    drainweight capzero-deep enable-share resume-all result-stall guessed-resume resume-burst
 
 # Tests of the wait order that run with the stated bounds on in CI as well as in the sweep
 TOP_BOUNDS_TESTS := capzero-deep enable-share resume-all result-stall guessed-resume
@@ -155,6 +155,9 @@ UNIT_TESTS += test-top-outstanding test-top-drainweight
 # The staging pool at a cap of zero and at an enable, every held slot resumed at once,
 # a stalled result port and guessed resume handles, each with the stated bounds on
 UNIT_TESTS += $(addprefix test-top-,$(TOP_BOUNDS_TESTS))
+
+# Every held slot parked and all 224 resumes released together at weights 15 and 1
+UNIT_TESTS += test-top-resume-burst
 
 # Target measurements on saturated cores, kept out of CI, and the share and isolation
 # tests of CI. They run on the same model as the top-level tests.
