@@ -218,7 +218,7 @@ before gave the resume source every other cycle while the leaf queue was
 busy, which let a resume wait 446 cycles before reaching its list and held
 the leaf rows only up to 140 queued resumes.
 
-``make test-top-resume-all`` parks all 224 held slots at weights 15 and 1
+``make test-top-resume-burst`` parks all 224 held slots at weights 15 and 1
 and then sends every resume on consecutive cycles, three times. The longest
 wait of a resumed ray from its match to its leaf issue is 284 cycles, against
 243 in ``make test-top-parked`` and ``make measure-parked`` (281 with the
