@@ -6,4 +6,5 @@ rtl/jrt_ram_1r1w.v
 rtl/jrt_intake_pick.v
 rtl/jrt_sched_first.v
 rtl/jrt_sched_rotate.v
+rtl/jrt_stage_limits.v
 rtl/jrt_spill.v

@@ -103,8 +103,6 @@ module jrt_spill (
   localparam TRK_W = 3;
   localparam NUM_BLK = `JRT_STAGE_BLOCKS;
   localparam BLK_W = `JRT_STAGE_W;
-  localparam SUM_W = 8;
-  localparam PRODUCT_W = BLK_W + SUM_W;
   localparam BASE_W = ADDR_W - 11;
   localparam ROW_W = ADDR_W - 6;
 
@@ -112,34 +110,18 @@ module jrt_spill (
   localparam [1:0] TRK_READ = 2'd2;
   localparam [1:0] TRK_DATA = 2'd3;
 
-  localparam [PRODUCT_W-1:0] SHARE = `JRT_STAGE_SHARE;
-  localparam [BLK_W:0] TOTAL_LIMIT = NUM_BLK + 3;
-  localparam [BLK_W-1:0] LEND_BLOCKS = NUM_BLK - `JRT_STAGE_SHARE;
+  localparam [BLK_W:0] POOL_LIMIT = NUM_BLK + 1;
 
   integer i;
   integer j;
 
-  // Contexts that may still traverse, and their weights
+  // Contexts that may still traverse
   reg [NUM_CTX-1:0] running;
-  reg [SUM_W-1:0] weight_sum;
-  reg [SUM_W-1:0] weight_sum_reg;
 
   always @(*) begin
-    weight_sum = {SUM_W{1'b0}};
     for (i = 0; i < NUM_CTX; i = i + 1) begin
       running[i] = s_ctx_state[i*CST_W+:CST_W] == `JRT_CST_RUNNING ||
                    s_ctx_state[i*CST_W+:CST_W] == `JRT_CST_DRAINING;
-      if (running[i]) begin
-        weight_sum = weight_sum + {{(SUM_W - WEIGHT_W) {1'b0}}, s_ctx_weight[i*WEIGHT_W+:WEIGHT_W]};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      weight_sum_reg <= {SUM_W{1'b0}};
-    end else begin
-      weight_sum_reg <= weight_sum;
     end
   end
 
@@ -362,140 +344,105 @@ module jrt_spill (
     end
   end
 
-  // Reservations
+  // Reservations. Box control releases a ray a cycle after its writeback,
+  // never before its spill reaches the pool.
   wire [CTX_W-1:0] reserve_ctx = ctx_reg[s_reserve_slot];
   wire [CTX_W-1:0] release_ctx = ctx_reg[s_release_slot];
   wire release_hit = s_release_valid && reserved_reg[s_release_slot];
 
-  // A reservation whose ray spilled has become a staged block, so its release
-  // frees nothing and pays back no loan. Otherwise a context at its AXI cap
-  // borrows again after every spill and ends up holding the whole pool.
+  // A reserved ray that spills turns its reservation into the staged block,
+  // so its release frees nothing
   reg [NUM_SLOTS-1:0] spilled_reg;
-  wire release_frees = release_hit && !spilled_reg[s_release_slot];
+  wire spill_claims = s_spill_valid && reserved_reg[s_spill_slot] && !spilled_reg[s_spill_slot];
+  wire release_frees = release_hit && !spilled_reg[s_release_slot] &&
+      !(s_spill_valid && s_spill_slot == s_release_slot);
 
-  // Blocks held per context, reserved or staged. A spilling ray is counted
-  // twice from its push to its release, which only makes the rule stricter.
+  // Blocks held per context, reserved or staged, each counted once
   reg [BLK_W-1:0] reserved_next[0:NUM_CTX-1];
   reg [BLK_W-1:0] staged_next[0:NUM_CTX-1];
+  reg [NUM_CTX*BLK_W-1:0] held_flat;
   reg [BLK_W-1:0] total_reg;
   reg [BLK_W-1:0] total_next;
-  reg [NUM_CTX-1:0] deep_ok_reg;
-  reg [NUM_CTX-1:0] deep_ok_next;
-  reg [NUM_CTX-1:0] deep_ok2_reg;
-  reg [NUM_CTX-1:0] deep_ok2_next;
-  reg [BLK_W-1:0] held;
-  reg [PRODUCT_W-1:0] held_share;
-  reg [PRODUCT_W-1:0] weight_share;
-  reg signed [PRODUCT_W+1:0] margin;
-  wire signed [PRODUCT_W+1:0] weight_one = {{(BLK_W + 2) {1'b0}}, weight_sum_reg};
-  wire signed [PRODUCT_W+1:0] weight_two = {{(BLK_W + 1) {1'b0}}, weight_sum_reg, 1'b0};
-  wire signed [PRODUCT_W+1:0] weight_three = weight_one + weight_two;
-  reg [6:0] share_fits;
-  reg [6:0] total_fits;
-  reg [2:0] held_index;
-  reg [2:0] total_index;
-
-  // Lent blocks. The limits sum to at most SHARE plus one block for each
-  // context that may run, and the rest of the pool is lent to contexts at
-  // their limit whose staged blocks wait for their writes.
-  reg [BLK_W-1:0] lent_reg[0:NUM_CTX-1];
-  reg [BLK_W-1:0] lent_next[0:NUM_CTX-1];
-  reg [BLK_W-1:0] lent_total_reg;
-  reg [BLK_W-1:0] lent_total_next;
-  reg [BLK_W-1:0] spare_reg;
-  reg [BLK_W-1:0] spare_next;
-  reg [NUM_CTX-1:0] share_now;
-  reg [NUM_CTX-1:0] lend_one;
-  reg [NUM_CTX-1:0] lend_two;
-  reg loan;
-  reg loan_taken;
-  reg [BLK_W-1:0] lent_up;
-  reg [1:0] returned;
-  reg [1:0] repaid;
-  reg [1:0] repaid_total;
 
   always @(*) begin
-    total_next = total_reg;
     for (i = 0; i < NUM_CTX; i = i + 1) begin
       reserved_next[i] = reserved_count_reg[i] +
           {{(BLK_W - 1) {1'b0}}, s_reserve_valid && reserve_ctx == i[CTX_W-1:0]} -
-          {{(BLK_W - 1) {1'b0}}, release_hit && release_ctx == i[CTX_W-1:0]};
+          {{(BLK_W - 1) {1'b0}}, release_frees && release_ctx == i[CTX_W-1:0]} -
+          {{(BLK_W - 1) {1'b0}}, spill_claims && spill_ctx == i[CTX_W-1:0]};
       staged_next[i] = staged_count_reg[i] +
           {{(BLK_W - 1) {1'b0}}, s_spill_valid && spill_ctx == i[CTX_W-1:0]} -
           {{(BLK_W - 1) {1'b0}}, offer_take && offer_ctx == i[CTX_W-1:0]} -
           {{(BLK_W - 1) {1'b0}}, drop_any && drop_ctx == i[CTX_W-1:0]};
+      held_flat[i*BLK_W+:BLK_W] = reserved_count_reg[i] + staged_count_reg[i];
     end
-    total_next = total_next + {{(BLK_W - 1) {1'b0}}, s_reserve_valid} -
-        {{(BLK_W - 1) {1'b0}}, release_hit} + {{(BLK_W - 1) {1'b0}}, s_spill_valid} -
-        {{(BLK_W - 1) {1'b0}}, offer_take} - {{(BLK_W - 1) {1'b0}}, drop_any};
+    total_next = total_reg + {{(BLK_W - 1) {1'b0}}, s_reserve_valid} -
+        {{(BLK_W - 1) {1'b0}}, release_frees} + {{(BLK_W - 1) {1'b0}}, s_spill_valid} -
+        {{(BLK_W - 1) {1'b0}}, spill_claims} - {{(BLK_W - 1) {1'b0}}, offer_take} -
+        {{(BLK_W - 1) {1'b0}}, drop_any};
+  end
 
-    // This cycle's changes move a count by -3 to +2. The compares are made on
-    // the registered counts for every step from -3 to +3, and the changes only
-    // select one, which keeps the share multiplier off the path from the
-    // request ports. The counts are bounded by the pool, so nothing wraps.
-    total_index = 3'd3 + {2'd0, s_reserve_valid} - {2'd0, release_hit} + {2'd0, s_spill_valid} -
-        {2'd0, offer_take} - {2'd0, drop_any};
+  // Own limit of every context (its share and its part of the loans)
+  wire [NUM_CTX*BLK_W-1:0] limit_flat;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Parts are read by the checkers
+  wire [NUM_CTX*BLK_W-1:0] part_flat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire settled;
+
+  jrt_stage_limits u_limits (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_weight (s_ctx_weight),
+      .s_running(running),
+      .s_held   (held_flat),
+      .m_limit  (limit_flat),
+      .m_part   (part_flat),
+      .m_settled(settled)
+  );
+
+  // This cycle's changes move a count by -3 to +1. The compares are made on
+  // the registered counts for every step from -3 to +3, and the changes only
+  // select one. A context below its own limit may reserve. While the
+  // published limits are new or some context holds more than its part, a
+  // reservation also needs two free blocks, one for a pick already on its
+  // way to box issue.
+  reg [NUM_CTX-1:0] deep_ok_reg;
+  reg [NUM_CTX-1:0] deep_ok_next;
+  reg [NUM_CTX-1:0] deep_ok2_reg;
+  reg [NUM_CTX-1:0] deep_ok2_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the wait checker, a wait on memory after a change of weights
+  reg [NUM_CTX-1:0] pool_wait_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [NUM_CTX-1:0] pool_wait_next;
+  reg [6:0] own_fits;
+  reg [6:0] pool_fits;
+  reg [2:0] held_index;
+  reg [2:0] total_index;
+  reg pool_ok;
+
+  always @(*) begin
+    total_index = 3'd3 + {2'd0, s_reserve_valid} - {2'd0, release_frees} + {2'd0, s_spill_valid} -
+        {2'd0, spill_claims} - {2'd0, offer_take} - {2'd0, drop_any};
     for (j = 0; j < 7; j = j + 1) begin
-      total_fits[j] = {1'b0, total_reg} + j[BLK_W:0] < TOTAL_LIMIT;
+      pool_fits[j] = {1'b0, total_reg} + j[BLK_W:0] <= POOL_LIMIT;
     end
-
-    // Context c may take another block while held * W <= SHARE * w, so it
-    // holds at most floor(SHARE * w / W) + 1 blocks and the pool covers them all
+    pool_ok = settled || pool_fits[total_index];
     for (i = 0; i < NUM_CTX; i = i + 1) begin
-      held = reserved_count_reg[i] + staged_count_reg[i];
-      held_share = {{SUM_W{1'b0}}, held} * {{BLK_W{1'b0}}, weight_sum_reg};
-      weight_share = SHARE * {{(PRODUCT_W - WEIGHT_W) {1'b0}}, s_ctx_weight[i*WEIGHT_W+:WEIGHT_W]};
-      margin = $signed({2'b00, weight_share}) - $signed({2'b00, held_share});
-      share_fits[0] = -weight_three <= margin;
-      share_fits[1] = -weight_two <= margin;
-      share_fits[2] = -weight_one <= margin;
-      share_fits[3] = margin >= 0;
-      share_fits[4] = weight_one <= margin;
-      share_fits[5] = weight_two <= margin;
-      share_fits[6] = weight_three <= margin;
-      share_now[i] = share_fits[3];
+      for (j = 0; j < 7; j = j + 1) begin
+        own_fits[j] = {1'b0, reserved_count_reg[i]} + {1'b0, staged_count_reg[i]} + j[BLK_W:0] <
+            {1'b0, limit_flat[i*BLK_W+:BLK_W]} + 7'd3;
+      end
       held_index = 3'd3 + {2'd0, s_reserve_valid && reserve_ctx == i[CTX_W-1:0]} -
-          {2'd0, release_hit && release_ctx == i[CTX_W-1:0]} +
+          {2'd0, release_frees && release_ctx == i[CTX_W-1:0]} +
           {2'd0, s_spill_valid && spill_ctx == i[CTX_W-1:0]} -
+          {2'd0, spill_claims && spill_ctx == i[CTX_W-1:0]} -
           {2'd0, offer_take && offer_ctx == i[CTX_W-1:0]} -
           {2'd0, drop_any && drop_ctx == i[CTX_W-1:0]};
-
-      // A lent block is checked on registered counts. Three blocks are kept
-      // back for this cycle's reservation, one already picked and the one
-      // being allowed, so the pool is never overcommitted.
-      lend_one[i] = staged_count_reg[i] != {BLK_W{1'b0}} &&
-          {1'b0, lent_total_reg} + {{(BLK_W - 1) {1'b0}}, 2'd3} <= {1'b0, spare_reg};
-      lend_two[i] = staged_count_reg[i] != {BLK_W{1'b0}} &&
-          {1'b0, lent_total_reg} + {{(BLK_W - 2) {1'b0}}, 3'd4} <= {1'b0, spare_reg};
-      deep_ok_next[i] = running[i] && total_fits[total_index] &&
-          (share_fits[held_index] || lend_one[i]);
-      deep_ok2_next[i] = running[i] && total_fits[total_index+3'd1] &&
-          (share_fits[held_index+3'd1] || (share_fits[held_index] && lend_one[i]) || lend_two[i]);
-    end
-
-    // A reservation beyond the share is a loan, and the context's blocks
-    // that leave pay its loans back first. At most three blocks leave in a
-    // cycle, so the total follows the loan and the repayments instead of
-    // adding up every context's loans.
-    loan_taken = 1'b0;
-    repaid_total = 2'd0;
-    for (i = 0; i < NUM_CTX; i = i + 1) begin
-      loan = s_reserve_valid && reserve_ctx == i[CTX_W-1:0] && !share_now[i];
-      lent_up = lent_reg[i] + {{(BLK_W - 1) {1'b0}}, loan};
-      returned = {1'b0, release_frees && release_ctx == i[CTX_W-1:0]} +
-          {1'b0, offer_take && offer_ctx == i[CTX_W-1:0]} +
-          {1'b0, drop_any && drop_ctx == i[CTX_W-1:0]};
-      repaid = lent_up > {{(BLK_W - 2) {1'b0}}, returned} ? returned : lent_up[1:0];
-      lent_next[i] = lent_up - {{(BLK_W - 2) {1'b0}}, repaid};
-      loan_taken = loan_taken || loan;
-      repaid_total = repaid_total + repaid;
-    end
-    lent_total_next = lent_total_reg + {{(BLK_W - 1) {1'b0}}, loan_taken} -
-        {{(BLK_W - 2) {1'b0}}, repaid_total};
-
-    spare_next = LEND_BLOCKS;
-    for (i = 0; i < NUM_CTX; i = i + 1) begin
-      spare_next = spare_next - {{(BLK_W - 1) {1'b0}}, running[i]};
+      deep_ok_next[i] = running[i] && own_fits[held_index] && pool_ok;
+      deep_ok2_next[i] = running[i] && own_fits[held_index+3'd1] && pool_ok;
+      pool_wait_next[i] = running[i] && own_fits[held_index] && !pool_ok;
     end
   end
 
@@ -505,25 +452,19 @@ module jrt_spill (
         reserved_count_reg[i] <= {BLK_W{1'b0}};
         staged_count_reg[i]   <= {BLK_W{1'b0}};
       end
-      total_reg      <= {BLK_W{1'b0}};
-      deep_ok_reg    <= {NUM_CTX{1'b0}};
-      deep_ok2_reg   <= {NUM_CTX{1'b0}};
-      lent_total_reg <= {BLK_W{1'b0}};
-      spare_reg      <= {BLK_W{1'b0}};
-      for (i = 0; i < NUM_CTX; i = i + 1) begin
-        lent_reg[i] <= {BLK_W{1'b0}};
-      end
+      total_reg     <= {BLK_W{1'b0}};
+      deep_ok_reg   <= {NUM_CTX{1'b0}};
+      deep_ok2_reg  <= {NUM_CTX{1'b0}};
+      pool_wait_reg <= {NUM_CTX{1'b0}};
     end else begin
       for (i = 0; i < NUM_CTX; i = i + 1) begin
         reserved_count_reg[i] <= reserved_next[i];
         staged_count_reg[i]   <= staged_next[i];
-        lent_reg[i]           <= lent_next[i];
       end
-      total_reg      <= total_next;
-      deep_ok_reg    <= deep_ok_next;
-      deep_ok2_reg   <= deep_ok2_next;
-      lent_total_reg <= lent_total_next;
-      spare_reg      <= spare_next;
+      total_reg     <= total_next;
+      deep_ok_reg   <= deep_ok_next;
+      deep_ok2_reg  <= deep_ok2_next;
+      pool_wait_reg <= pool_wait_next;
     end
   end
 

@@ -7,5 +7,6 @@ rtl/jrt_fp_cmp.v
 rtl/jrt_intake_pick.v
 rtl/jrt_sched_first.v
 rtl/jrt_sched_rotate.v
+rtl/jrt_stage_limits.v
 rtl/jrt_spill.v
 rtl/jrt_stack.v

@@ -37,6 +37,7 @@ rtl/jrt_sched.v
 rtl/jrt_sched_paths.v
 rtl/jrt_ready_lists.v
 rtl/jrt_deep_lists.v
+rtl/jrt_stage_limits.v
 rtl/jrt_spill.v
 rtl/jrt_stack.v
 rtl/jrt_setup_axes.v

@@ -77,6 +77,7 @@ module jrt_wait_chk (
     input [  `JRT_NUM_CTX-1:0] deep_offered,
     input [  `JRT_NUM_CTX-1:0] deep_ok,
     input [  `JRT_NUM_CTX-1:0] deep_staged,
+    input [  `JRT_NUM_CTX-1:0] deep_pool_wait,
 
     // Pauses of box and leaf issue
     input [`JRT_ESC_AGE_W-1:0] esc_age_setup,
@@ -176,7 +177,11 @@ module jrt_wait_chk (
   // A deep ray is not ready while its context may not reserve and every block
   // the context holds is a staged spill on its way to memory. A block that is
   // only reserved is a pause, so its cycles count.
-  wire [`JRT_NUM_CTX-1:0] deep_full_staged = ~deep_ok & deep_staged & ~ctx_reserving;
+  // After a change of weights or states, a context below its own limit may
+  // also find the pool held by other contexts' blocks above their parts, and
+  // it waits for those to leave.
+  wire [`JRT_NUM_CTX-1:0] deep_full_staged = (~deep_ok & deep_staged & ~ctx_reserving) |
+      (~deep_ok & deep_pool_wait);
 
   always @(*) begin
     ctx_reserving = {`JRT_NUM_CTX{1'b0}};
@@ -1215,6 +1220,7 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .deep_offered         (u_deep_lists.eligible),
     .deep_ok              (stack_deep_ok),
     .deep_staged          (stack_staged),
+    .deep_pool_wait       (u_stack.u_spill.pool_wait_reg),
     .esc_age_setup        (esc_age_setup),
     .esc_age_box          (esc_age_box),
     .esc_age_leaf         (esc_age_leaf),

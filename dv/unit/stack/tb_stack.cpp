@@ -33,6 +33,8 @@ constexpr int kStAborted = 9;
 // Staging pool, landing gap and the top level's pick-to-push latency
 constexpr int kStageBlocks = 40;
 constexpr int kStageShare = 24;
+// Cycles for new staging limits to be published after a change of weights
+constexpr int kLimitSettle = 50;
 constexpr int kLandBound = 32;
 constexpr int kGapDelay = 22;
 // Liveness limits of the bench. A deep push waits at most the 511-cycle wait
@@ -818,14 +820,32 @@ struct Bench {
     return int(get_field(top->m_ctx_fills.data(), 6 * ctx, 6));
   }
 
-  // Blocks a context may hold: it takes one more while held * W <= 24 * w
+  // Blocks a context may hold: its share floor(24 w / W) + 1, and its part of
+  // the idle blocks by largest remainders, ties to the lower context
   int stage_limit(int ctx) const {
+    auto runs = [&](int c) { return ctx_state[c] == kRunning || ctx_state[c] == kDraining; };
     int sum = 0;
     for (int c = 0; c < kCtx; c++) {
-      if (ctx_state[c] == kRunning || ctx_state[c] == kDraining) sum += weight[c];
+      if (runs(c)) sum += weight[c];
     }
-    if (sum == 0) return 0;
-    return kStageShare * weight[ctx] / sum + 1;
+    if (sum == 0 || !runs(ctx)) return 0;
+    int idle = kStageBlocks;
+    for (int c = 0; c < kCtx; c++) {
+      if (runs(c)) idle -= kStageShare * weight[c] / sum + 1;
+    }
+    int extra = idle;
+    std::vector<std::pair<int, int>> order;  // (-remainder, context)
+    for (int c = 0; c < kCtx; c++) {
+      if (!runs(c)) continue;
+      extra -= idle * weight[c] / sum;
+      order.push_back({-(idle * weight[c] % sum), c});
+    }
+    std::sort(order.begin(), order.end());
+    int bonus = 0;
+    for (int k = 0; k < extra; k++) {
+      if (order[k].second == ctx) bonus = 1;
+    }
+    return kStageShare * weight[ctx] / sum + 1 + idle * weight[ctx] / sum + bonus;
   }
 
   bool spill_busy(int slot) {
@@ -1189,12 +1209,13 @@ void test_boundary(VerilatedContext *context) {
 void test_reservation(VerilatedContext *context) {
   Bench bench(context, g_seed + 7);
   bench.reset(3);
+  bench.run(kLimitSettle);
   const int slot = 40, other = 41, third = 42;
-  bench.init(slot, 4);
+  bench.init(slot, 12);
   bench.step();
-  bench.init(other, 4);
+  bench.init(other, 12);
   bench.step();
-  bench.init(third, 4);
+  bench.init(third, 12);
   bench.step();
   auto entry = [](int i) { return make_entry(i, 1, round_down_19(as_bits(float(i)))); };
   for (int s : {slot, other, third}) {
@@ -1203,45 +1224,46 @@ void test_reservation(VerilatedContext *context) {
     bench.push(s, {entry(4), entry(5)});
     bench.step();
   }
-  bool shallow = !bench.deep(slot) && bench.deep_ok(4);
+  bool shallow = !bench.deep(slot) && bench.deep_ok(12);
   for (int s : {slot, other, third}) {
     bench.push(s, {entry(6)});
     bench.step();
   }
   bool deep = bench.deep(slot);
-  // Sixteen running contexts of weight 1: two blocks each
-  int limit = bench.stage_limit(4);
+  // Sixteen running contexts of weight 1: two blocks each, and the eight idle
+  // blocks go to contexts 0 to 7, whose remainders tie with the others'
+  int limit = bench.stage_limit(12);
   bench.reserve(slot);
   bench.step();
-  bool one = bench.deep_ok(4) && bench.ctx_blocks(4) == 1;
+  bool one = bench.deep_ok(12) && bench.ctx_blocks(12) == 1;
   bench.reserve(other);
   bench.step();
-  bool held = !bench.deep_ok(4) && bench.deep_ok(5) && bench.ctx_blocks(4) == 2;
+  bool held = !bench.deep_ok(12) && bench.deep_ok(13) && bench.ctx_blocks(12) == 2;
   bench.release(third);  // holds no reservation
   bench.run(2);
-  bool still = !bench.deep_ok(4) && bench.ctx_blocks(4) == 2;
+  bool still = !bench.deep_ok(12) && bench.ctx_blocks(12) == 2;
   bench.release(slot);  // writeback without a push
   bench.run(2);
-  bool freed = bench.deep_ok(4) && bench.ctx_blocks(4) == 1;
+  bool freed = bench.deep_ok(12) && bench.ctx_blocks(12) == 1;
   bench.release(other);
   bench.run(2);
   // A spilling push keeps its block until the AXI master takes the write,
   // which a context at a cap of zero holds back
-  bench.cap[4] = 0;
+  bench.cap[12] = 0;
   bench.reserve(slot);
   bench.step();
   bench.push(slot, {entry(7), entry(8), entry(9)});
   bench.release(slot);
   bench.step();
   for (int i = 0; i < 30; i++) bench.step();
-  bool staged = bench.ctx_blocks(4) == 1 && bench.deep_ok(4);
+  bool staged = bench.ctx_blocks(12) == 1 && bench.deep_ok(12);
   bench.reserve(other);
   bench.step();
-  bool full_again = !bench.deep_ok(4);
+  bool full_again = !bench.deep_ok(12);
   bench.release(other);
-  bench.cap[4] = 8;
+  bench.cap[12] = 8;
   int waited = 0;
-  while (bench.ctx_blocks(4) != 0 && waited < 100) {
+  while (bench.ctx_blocks(12) != 0 && waited < 100) {
     bench.step();
     waited++;
   }
@@ -1271,7 +1293,7 @@ void test_pool_shares(VerilatedContext *context) {
                              {{15, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1}},
                              {{8, 8, 1}},
                              {{2, 2, 2, 2, 2, 2, 2, 2, 1, 1, 1, 1, 1, 1, 1, 1}}};
-  int checked = 0, most = 0;
+  int checked = 0, most = 0, fewest = kStageBlocks;
   std::string detail;
   for (size_t k = 0; k < cases.size(); k++) {
     const Case &c = cases[k];
@@ -1280,7 +1302,7 @@ void test_pool_shares(VerilatedContext *context) {
       bench.ctx_state[x] = on ? kRunning : 0;
       bench.weight[x] = on ? c.weights[x] : 1;
     }
-    bench.run(3);
+    bench.run(kLimitSettle);
     // Each slot reserves once, so reserving slots never repeat
     int next_slot = 0, total = 0;
     std::vector<std::vector<int>> held(kCtx);
@@ -1308,6 +1330,7 @@ void test_pool_shares(VerilatedContext *context) {
       }
     }
     most = std::max(most, total);
+    fewest = std::min(fewest, total);
     if (total > kStageBlocks) bench.error("pool overcommitted");
     for (auto &list : held) {
       for (int s : list) {
@@ -1326,10 +1349,13 @@ void test_pool_shares(VerilatedContext *context) {
   }
   size_t contexts = 0;
   for (auto &c : cases) contexts += c.weights.size();
-  check(bench.errors == 0 && checked == int(contexts) && most == kStageBlocks, "pool shares",
+  check(bench.errors == 0 && checked == int(contexts) && most == kStageBlocks &&
+            fewest == kStageBlocks,
+        "pool shares",
         summary(bench, std::to_string(cases.size()) + " weight sets, " + std::to_string(checked) +
-                           " contexts taking blocks in turn each took exactly floor(24 w / W) + 1, "
-                           "at most " + std::to_string(most) + " of 40 held"));
+                           " contexts taking blocks in turn each took exactly its share and its "
+                           "part of the idle blocks, " + std::to_string(fewest) + " to " +
+                           std::to_string(most) + " of 40 held"));
 }
 
 // Build a stack of the given size on a fresh slot
@@ -1522,10 +1548,10 @@ void test_write_order(VerilatedContext *context) {
                        std::to_string(most_ahead) + " writes of context 1 ahead of each"));
 }
 
-// Four contexts of weight 1 have limits of 7 and leave 12 blocks to lend. With
-// the write channel stalled, context 0 stages its blocks and then takes
-// loans while at most 13 - 4 blocks are lent, and every other context still
-// reaches its own limit.
+// Four contexts of weight 1 have shares of 7 and leave 12 blocks to lend, 3
+// to each. With the write channel stalled, context 0 stages its blocks and
+// then reserves up to its limit of 10 and no further, and every other context
+// still reaches its own limit.
 void test_lent_blocks(VerilatedContext *context) {
   Bench bench(context, g_seed + 32);
   bench.reset(3);
@@ -1535,7 +1561,7 @@ void test_lent_blocks(VerilatedContext *context) {
     bench.weight[x] = 1;
     bench.cap[x] = 8;
   }
-  bench.run(3);
+  bench.run(kLimitSettle);
   int value = 0;
   int limit = bench.stage_limit(0);
   std::vector<int> spillers;
@@ -1571,10 +1597,9 @@ void test_lent_blocks(VerilatedContext *context) {
     return got;
   };
   // The AXI master takes one write into its own buffer, so a block can be
-  // free below the limit, and its reservation is not a loan
+  // free below the limit
   int taken = take(0);
-  int loans = taken - (limit - staged);
-  int spare = kStageBlocks - kStageShare - contexts;
+  int share = kStageShare / contexts + 1;
   bool others = true;
   int total = staged + taken;
   for (int x = 1; x < contexts; x++) {
@@ -1594,14 +1619,13 @@ void test_lent_blocks(VerilatedContext *context) {
     bench.weight[x] = 1;
     bench.cap[x] = 8;
   }
-  check(bench.errors == 0 && staged >= limit - 1 && loans == spare - 2 && others &&
-            total <= kStageBlocks,
+  check(bench.errors == 0 && limit == share + 3 && staged >= limit - 1 &&
+            staged + taken == limit && others && total <= kStageBlocks,
         "lent blocks",
         summary(bench, "context 0 staged " + std::to_string(staged) + " blocks with a limit of " +
-                           std::to_string(limit) + ", reserved " + std::to_string(taken) +
-                           " more of which " + std::to_string(loans) + " were loans of the " +
-                           std::to_string(spare) +
-                           " spare blocks, the other contexts reached their limits, " +
+                           std::to_string(limit) + " (share " + std::to_string(share) +
+                           "), reserved " + std::to_string(taken) +
+                           " more, the other contexts reached their limits, " +
                            std::to_string(total) + " of 40 held"));
 }
 
