@@ -60,7 +60,7 @@ module jrt_deep_lists #(
     input [           `JRT_NUM_CTX-1:0] s_deep_ok2,
     input [`JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
 
-    // A reissued deep ray reserves at box issue in this cycle
+    // A reissued ray is at box issue and may reserve in this cycle
     input                     s_hold_deep,
     output [`JRT_NUM_CTX-1:0] m_deep_waiting,
 
@@ -158,7 +158,9 @@ module jrt_deep_lists #(
   );
 
   // A deep pick reserves at box issue one cycle later, so in the next cycle
-  // its context needs room for two more blocks
+  // its context needs room for two more blocks. A reissued ray at box issue
+  // may reserve in this cycle, and its context is not known here, so while
+  // it is there every context needs room for two.
   reg pending_valid_reg;
   reg [CTX_W-1:0] pending_ctx_reg;
 
@@ -174,8 +176,9 @@ module jrt_deep_lists #(
     for (i = 0; i < NUM_CTX; i = i + 1) begin
       stopped = s_ctx_state[i*CST_W+:CST_W] != `JRT_CST_RUNNING &&
                 s_ctx_state[i*CST_W+:CST_W] != `JRT_CST_DRAINING;
-      room[i] = (pending_valid_reg && pending_ctx_reg == i[CTX_W-1:0]) ? s_deep_ok2[i] : s_deep_ok[i];
-      eligible[i] = deep_ready[i] && (room[i] || stopped) && !s_hold_deep;
+      room[i] = (s_hold_deep || (pending_valid_reg && pending_ctx_reg == i[CTX_W-1:0])) ?
+          s_deep_ok2[i] : s_deep_ok[i];
+      eligible[i] = deep_ready[i] && (room[i] || stopped);
       choose_deep[i] = eligible[i] &&
           (!s_box_ready[i] || deep_age[i*AGE_W+:AGE_W] > s_box_age[i*AGE_W+:AGE_W]);
       head_age[i*AGE_W+:AGE_W] = choose_deep[i] ? deep_age[i*AGE_W+:AGE_W] :

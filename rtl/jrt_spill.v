@@ -416,8 +416,12 @@ module jrt_spill (
   reg [NUM_CTX-1:0] pool_wait_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [NUM_CTX-1:0] pool_wait_next;
+  reg [NUM_CTX-1:0] refill_reg;
+  reg [NUM_CTX-1:0] refill_next;
   reg [6:0] own_fits;
+  reg [6:0] own_empty;
   reg [6:0] pool_fits;
+  reg all_staged;
   reg [2:0] held_index;
   reg [2:0] total_index;
   reg pool_ok;
@@ -433,6 +437,8 @@ module jrt_spill (
       for (j = 0; j < 7; j = j + 1) begin
         own_fits[j] = {1'b0, reserved_count_reg[i]} + {1'b0, staged_count_reg[i]} + j[BLK_W:0] <
             {1'b0, limit_flat[i*BLK_W+:BLK_W]} + 7'd3;
+        own_empty[j] = {1'b0, reserved_count_reg[i]} + {1'b0, staged_count_reg[i]} + j[BLK_W:0] ==
+            7'd3;
       end
       held_index = 3'd3 + {2'd0, s_reserve_valid && reserve_ctx == i[CTX_W-1:0]} -
           {2'd0, release_frees && release_ctx == i[CTX_W-1:0]} +
@@ -440,9 +446,17 @@ module jrt_spill (
           {2'd0, spill_claims && spill_ctx == i[CTX_W-1:0]} -
           {2'd0, offer_take && offer_ctx == i[CTX_W-1:0]} -
           {2'd0, drop_any && drop_ctx == i[CTX_W-1:0]};
-      deep_ok_next[i] = running[i] && own_fits[held_index] && pool_ok;
-      deep_ok2_next[i] = running[i] && own_fits[held_index+3'd1] && pool_ok;
-      pool_wait_next[i] = running[i] && own_fits[held_index] && !pool_ok;
+
+      // A context whose whole holding is staged at its limit refills only
+      // once all of it has been written. Its deep rays then leave together
+      // and share one reservation window instead of taking one each.
+      all_staged = !own_fits[3] && reserved_count_reg[i] == {BLK_W{1'b0}} &&
+          staged_count_reg[i] != {BLK_W{1'b0}} && !(s_reserve_valid && reserve_ctx == i[CTX_W-1:0]);
+      refill_next[i] = running[i] && !own_empty[held_index] && (refill_reg[i] || all_staged);
+
+      deep_ok_next[i] = running[i] && own_fits[held_index] && pool_ok && !refill_next[i];
+      deep_ok2_next[i] = running[i] && own_fits[held_index+3'd1] && pool_ok && !refill_next[i];
+      pool_wait_next[i] = running[i] && own_fits[held_index] && !pool_ok && !refill_next[i];
     end
   end
 
@@ -453,6 +467,7 @@ module jrt_spill (
         staged_count_reg[i]   <= {BLK_W{1'b0}};
       end
       total_reg     <= {BLK_W{1'b0}};
+      refill_reg    <= {NUM_CTX{1'b0}};
       deep_ok_reg   <= {NUM_CTX{1'b0}};
       deep_ok2_reg  <= {NUM_CTX{1'b0}};
       pool_wait_reg <= {NUM_CTX{1'b0}};
@@ -462,6 +477,7 @@ module jrt_spill (
         staged_count_reg[i]   <= staged_next[i];
       end
       total_reg     <= total_next;
+      refill_reg    <= refill_next;
       deep_ok_reg   <= deep_ok_next;
       deep_ok2_reg  <= deep_ok2_next;
       pool_wait_reg <= pool_wait_next;

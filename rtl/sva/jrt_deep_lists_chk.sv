@@ -15,7 +15,8 @@ module jrt_deep_lists_chk (
     input [           `JRT_NUM_CTX-1:0] m_ready,
     input [           `JRT_NUM_CTX-1:0] room,
     input [`JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
-    input                               s_hold_deep
+    input                               s_hold_deep,
+    input [           `JRT_NUM_CTX-1:0] s_deep_ok2
 );
 
   wire [`JRT_CST_W-1:0] pick_state = s_ctx_state[s_pick_ctx*`JRT_CST_W+:`JRT_CST_W];
@@ -38,8 +39,10 @@ module jrt_deep_lists_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     take_deep |-> room[s_pick_ctx] || !pick_running);
 
-  deep_pick_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n) take_deep |-> !s_hold_deep);
+  // Beside a reissued ray at box issue, a deep head needs room for two
+  deep_pick_beside_reissue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_deep && s_hold_deep |-> s_deep_ok2[s_pick_ctx] || !pick_running);
 
   pick_of_ready_context :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> m_ready[s_pick_ctx]);
@@ -87,5 +90,6 @@ bind jrt_deep_lists jrt_deep_lists_chk u_deep_lists_chk (
     .m_ready     (m_ready),
     .room        (room),
     .s_ctx_state (s_ctx_state),
-    .s_hold_deep (s_hold_deep)
+    .s_hold_deep (s_hold_deep),
+    .s_deep_ok2  (s_deep_ok2)
 );

@@ -242,9 +242,8 @@ struct Bench {
     if (deep) {
       deep_picks[c]++;
       max_deep_wait[c] = std::max(max_deep_wait[c], wait);
-      if (hold_deep) error("deep pick while deep picks are held");
       bool stopped = state[c] != kRunning;
-      int extra = pending_ctx == c ? 1 : 0;
+      int extra = (pending_ctx == c || hold_deep) ? 1 : 0;
       if (!stopped && !room(c, extra)) {
         error("deep pick of context " + std::to_string(c) + " holding " +
               std::to_string(held[c] + extra) + " blocks without room");
@@ -353,25 +352,28 @@ void test_blocked_deep(VerilatedContext *context) {
                            std::to_string(bench.max_shallow_wait[0]) + " cycles"));
 }
 
-// A stopped context's deep heads are offered whatever the room, and a held
-// cycle offers none
+// A stopped context's deep heads are offered whatever the room, and beside a
+// reissued ray at box issue a deep head needs room for two blocks. Context 2
+// holds 24 blocks of its 25, so while held it is never offered.
 void test_stopped_and_held(VerilatedContext *context) {
   Bench bench(context, g_seed + 2);
   bench.reset();
   bench.state[2] = kRunning;
   bench.weight[2] = 4;
+  bench.held[2] = 24;
   bench.deep_rate = 1.0;
   bench.hold_deep = true;
   bench.admit(2, 10, 8);
   for (int i = 0; i < 50; i++) bench.step();
   bool none_held = bench.deep_picks[2] == 0;
   bench.hold_deep = false;
+  bench.held[2] = 0;
   bench.state[2] = kResetting;
   for (int i = 0; i < 50; i++) bench.step();
   check(bench.errors == 0 && none_held && bench.deep_picks[2] == 8 && bench.deep_fifo[2].empty(),
         "stopped context and held cycles",
-        summary(bench, "no deep pick while deep picks are held, and all 8 deep rays of a "
-                       "RESETTING context with no room picked for abort"));
+        summary(bench, "no deep pick beside a reissued ray without room for two blocks, and "
+                       "all 8 deep rays of a RESETTING context with no room picked for abort"));
 }
 
 // A ray that comes back through the box queue keeps the age it had when it
