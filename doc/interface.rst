@@ -649,26 +649,35 @@ of its previous ray has received its response or been dropped.
 A spilled block waits in a staging pool of 40 blocks shared by all contexts
 until its write is accepted. A ray whose on-chip ring holds six or more
 entries is deep, because its next box step may spill, and it is issued to the
-box pipe only with a block reserved for it. With ``W`` the sum of the weights
-of the RUNNING and DRAINING contexts, a context may reserve another block
-while ``held * W <= 24 * w``, where ``held`` counts its reserved and staged
-blocks and ``w`` is its weight. It therefore holds at most
-``floor(24 * w / W) + 1`` blocks, and these limits sum to at most 40, so no
-context can take the blocks that another context's share needs. For example,
-weights 15 and 1 give limits of 23 and 2.
+box pipe only with a block reserved for it. Each context has a share of
+``floor(24 * w / W) + 1`` blocks, where ``w`` is its weight and ``W`` the sum
+of the effective weights below. The shares leave the rest of the pool idle,
+and the idle blocks are lent by an exact weighted partition: each context
+gets ``floor(idle * w / W)`` of them, and the blocks left over go one each to
+the contexts with the largest remainders ``idle * w mod W``, the lower
+context number first on a tie. A context's limit is its share plus its part
+of the loans, and the limits add up to exactly 40. A context may reserve
+another block while it holds fewer than its limit, where ``held`` counts its
+reserved and staged blocks, each once. No context can therefore take the
+blocks that another context's limit needs. For example, weights 15 and 1 give
+shares of 23 and 2, and the 15 idle blocks split 14.06 to 0.94, so the limits
+are 37 and 3.
 
-With ``n`` RUNNING and DRAINING contexts the limits sum to at most ``24 + n``,
-and the ``16 - n`` blocks that they leave in the pool are lent. A context at
-its limit that holds a staged block may reserve one more as a loan while at
-most ``13 - n`` blocks are lent. The check uses counts that lag by up to two
-reservations, so at most ``16 - n`` are ever lent and the other contexts'
-limits stay covered. Any block of the context that leaves the pool (a release,
-an accepted write or a drop) pays back one of its loans first. The release of
-a ray that spilled pays nothing back, because its block is still in the pool
-as a staged spill until its write is accepted. For example,
-four contexts of weight 1 have limits of 7, and a context whose 7 blocks are
-staged behind its cap can still take 10 loans, so its deep rays keep issuing
-while its writes wait.
+``W`` sums the effective weights of the contexts that are RUNNING or DRAINING
+or hold a block. As for slots, a raised weight, and any weight of a context
+that holds no block, counts at once, and a lowered weight stays in ``W``
+until the context's blocks fit under the limit for its new weight. The
+context's own limit follows the new weight at once. After a context is
+enabled or its weight is raised, its limit grows only from free blocks, and
+the other contexts keep the blocks they hold above their new limits until
+those are released or written. Until then the newly entitled context can
+find the pool held by those blocks, and its deep rays wait on another
+context's writes, which is a wait on memory of the mode change. The limits
+follow weights and states up to 42 cycles late.
+
+A context whose every held block is a staged spill and which holds its whole
+limit reserves again only once all of its blocks have been written, so its
+deep rays leave together.
 
 A deep ray that cannot reserve a block waits in its context's deep list, which
 is first-in first-out and is served by the box scheduler together with the
@@ -1059,7 +1068,10 @@ or a leaf test of one triangle or instance record. A ray that waits on memory
 is not ready. This covers a miss waiting for its fill (on an MSHR or on its
 context's miss-wait list), a spill or stack fill held back by its own
 context's AXI cap, and a deep ray while every staging block that its context
-holds is a staged spill and the context may not reserve another. Every other
+holds is a staged spill and the context may not reserve another. After a
+change of weights or states, a deep ray whose context is below its staging
+limit but finds the pool held by other contexts' blocks above their limits
+also waits on memory (see `Stack entries and spill memory`_). Every other
 wait counts. This includes time in the queues in front of the lists, a staging
 block that is only reserved (from a deep ray's pick to its writeback), and a
 lookup answered with RETRY, because a ray that returns from its lookup with
@@ -1296,7 +1308,10 @@ The pauses of the box pipeline are these:
   not reserve a staging block and some block of the context is only reserved.
   A reserved block is released within 24 cycles of its pick unless the ray
   spilled, and a reissued chained deep ray reserves only when its context has
-  no deep ray waiting, so the deep head gets a block within 26 cycles. In the
+  no deep ray waiting, so the deep head gets a block within 26 cycles. While a
+  reissued ray is at box issue, a deep head needs room for two blocks instead
+  of one, and the reissue path takes at most every other issue slot outside
+  escalation, so this delays a head by at most one cycle in two. In the
   deep rows the staging pause of a ray is a cycle after it has waited
   ``ESC_AGE_BOX`` in which no ray at least as old as it issues to the box
   pipe while its context is kept out in this way, and one deep wait holds at
@@ -1307,16 +1322,18 @@ pick waits at most one cycle per ray of another path, and those rays are
 issues of the pipeline. Once escalation runs, turns are not taken.
 
 The deep rows assume that a context's deep rays can issue as fast as its
-share. A context holds up to ``floor(24 * w / W) + 1`` blocks, more than the
-``24 * w / W`` that its share needs when each block turns over in 24 cycles,
-so while none of its blocks is staged its reservations keep up with its share.
-Staged blocks that wait for their writes would take that margin away, and with
-only one block left to reserve the deep rays would issue one per 24 cycles,
-all of them counted. Loans restore it, so a context with staged blocks keeps
-its full limit of reservations while the lent blocks last. The staging pause
-stays for the cycles in which every loan is out. The rays that hold the
-context's reservations were picked ahead of the waiting one, so each block
-comes back within 24 cycles and goes to the oldest deep head.
+share. A context's staging limit is at least ``floor(24 * w / W) + 1``
+blocks, more than the ``24 * w / W`` that its share needs when each block
+turns over in 24 cycles, so while none of its blocks is staged its
+reservations keep up with its share, and its part of the idle blocks adds to
+that margin while some of its blocks wait for their writes. The rays that
+hold the context's reservations were picked ahead of the waiting one, so each
+block comes back within 24 cycles and goes to the oldest deep head. Once the
+whole limit is staged, the deep rays wait on memory, and the context refills
+only when all its blocks have been written. Its waiting deep rays then issue
+together and share one reservation window of at most 24 cycles, instead of
+one window for each block that a write frees, which every ray behind would
+count.
 
 The setup family has two paths into ``jrt_setup``: the setup lists of world
 rays, and a four-entry queue of object-space rays returned by the instance
@@ -1384,7 +1401,9 @@ staged block waits for the blocks of its context staged before it and one turn
 of each other context (see `Stack entries and spill memory`_). Its age runs
 while it waits, so once it may reserve it is the oldest head of its context.
 The cycles in which every block the context holds is staged and it may not
-reserve another are a wait on memory and do not count.
+reserve another are a wait on memory and do not count, and so are the cycles
+in which it waits for other contexts' blocks after a change of weights or
+states.
 
 The commit divide list is one first-in first-out list for all contexts, so
 weights and ``ESC_AGE`` do not enter its row. A slot has at most one divide
@@ -1512,7 +1531,10 @@ effect at the next decision that uses them. Lowering a quota below the current
 use takes nothing away, it only stops new allocations, so outstanding
 transactions can exceed a lowered cap until they complete. A cap of zero is
 allowed, and a context with a cap of zero keeps its missing rays waiting until
-the cap is raised.
+the cap is raised. It also keeps its staged spill blocks until its cap is
+raised or it is reset, and they count against its staging limit and hold
+their part of the pool. A driver should therefore drain or reset a context
+before it writes the context's cap to zero.
 
 Errors
 ~~~~~~

@@ -102,48 +102,77 @@ writeback, and it goes down the box pipe only with a block reserved for it.
 The reservation is taken at box issue (``s_reserve_valid``) and ends with
 ``s_release_valid`` after the ray's writeback, or at any outcome that keeps
 it out of the box pipe. A release acts only when its slot holds a
-reservation. A block that is spilled stays counted until the master takes
-its write, so a spilling ray is counted twice between its push and its
-release, which only makes the rule below stricter.
+reservation. A ray that spills turns its reservation into the staged block,
+so we mark its slot in ``spilled_reg`` at the spill and its release then
+frees nothing. Box control releases a ray a cycle after its writeback, which
+is the cycle its block reaches the pool at the earliest, so a block is never
+counted free between the two. Each context counts the blocks it holds,
+reserved and not yet spilled or staged, each block once.
 
-Each context counts the blocks it holds, reserved or staged. With ``W`` the
-sum of the weights of the RUNNING and DRAINING contexts and ``w`` the
-context's own weight, a context may reserve one more block while
+Each context has a share of ``floor(24 * w / W) + 1`` blocks, with ``w`` its
+weight and ``W`` the weight sum below. The shares of ``n`` contexts sum to at
+most ``24 + n``, so they leave at least ``16 - n`` blocks idle, and we lend
+the idle blocks by an exact weighted partition. Each context gets
+``floor(idle * w / W)`` of them, and the blocks left over go one each to the
+contexts with the largest remainders ``idle * w mod W``, the lower context
+first on a tie, and there is no floor of one loan per context. A context's
+limit is its share plus its part of the loans, and the limits of the
+contexts in ``W`` add up to exactly 40. A context may reserve while it holds
+fewer blocks than its limit, so every context finds its own limit free
+whatever the others hold, and a context whose writes wait behind its own cap
+or a slow memory holds its own part of the loans and nothing more.
 
-``held * W <= 24 * w``
+Take weights 15 and 1. The shares are 23 and 2 and leave 15 blocks idle,
+which split 14.06 to 0.94, so context 0 lends 14 and context 1 gets the one
+left over, for limits of 37 and 3. Sixteen contexts of weight 1 have shares
+of 2 and split 8 idle blocks at 0.5 each, so contexts 0 to 7 get limits of 3
+and the others 2.
 
-so it holds at most ``floor(24 * w / W) + 1`` blocks. These limits sum to at
-most ``24 + 16 = 40`` over the contexts that may run, so a context always
-finds its own share of the pool free, whatever the others hold. For example,
-weights 15 and 1 give limits of 23 and 2, and sixteen contexts of weight 1
-get two blocks each. ``m_deep_ok[c]`` is high while context ``c`` may reserve
-one more block and ``m_deep_ok2[c]`` while it may reserve two more. Both are
-registered and include every reservation, release, spill and write of the
-previous cycle, and ``W`` is registered too, so a change of weights or states
-takes effect one cycle later. A context that holds more than its new limit
-after such a change takes no block until it is back under it.
+``W`` sums effective weights, as admission does for slots. A context counts
+while it is RUNNING or DRAINING or holds a block. A raised weight, or the
+weight of a context that holds no block, counts at once. A lowered weight
+stays in ``W`` until the context's blocks fit under the limit worked out for
+its new weight, while the context's own limit is worked out from the new
+weight at once. The other contexts' limits therefore grow only as its blocks
+leave. After an enable or a raised weight, the context's new limit grows only
+from free blocks, since the others keep what they hold above their new limits
+until it is released or written.
 
-The limits leave ``16 - n`` blocks of the pool idle, with ``n`` the number of
-contexts that may run, so we lend them. The case they are for is a context
-whose blocks sit staged behind its own AXI cap. Without loans its deep rays
-would get one reservation at a time, 24 cycles each, and a deep list of a few
-dozen rays would then wait past the 512-cycle bound. A context at its limit
-with a staged block may reserve a loan while ``lent_total_reg`` is at most
-``13 - n``. Each context counts its loans in ``lent_reg``, a reservation made
-beyond the share check adds one, and any block of the context that leaves the
-pool (release, write or drop) pays one back first. A release pays back only
-when the ray did not spill. A ray that spilled has turned its reservation into
-a staged block, which stays in the pool until its write is taken, so we mark
-its slot in ``spilled_reg`` at the spill and let only the write or drop pay the
-loan back. Without this rule a context at its AXI cap had its loan paid back
-at every spilling writeback, borrowed again and could end up holding all 40
-blocks, so the deep heads of the other contexts waited for its slow writes.
-``lent_total_reg`` moves by
-the loan and the repayments of the cycle rather than adding up every context's
-count. The check reads registered counts only, so it stays off the request
-path, and the margin of three covers this cycle's reservation, one already
-picked in another context and the one being allowed. The total therefore never
-passes ``16 - n`` and the pool never holds more than 40 blocks.
+``jrt_stage_limits`` works the limits out in a round of 21 cycles. It takes
+a snapshot of the effective and own weights, adds up ``W``, and divides with
+two bit-serial dividers per context, one quotient bit per cycle, first for
+the shares and then for the loans. A rank of every context by remainder
+takes one more cycle, and the whole set is published at the end of the
+round. There is no divide operator on a signal and every step is a compare
+and a subtract of at most 14 bits. The published limits can be up to two
+rounds (42 cycles) older than the weights and states they follow. That is
+safe because each published set is a complete partition of the pool that the
+contexts reserve against, and a context that stops takes nothing from the
+next cycle, since the running test is applied directly. Staleness only delays
+a new limit, and during a change two rules keep the pool whole. For four
+cycles after a set that changed anything is published (picks made on the old
+limits reach the counts within three) and while any context holds more than
+its part, a reservation also needs two free blocks in the pool, one for a
+pick already on its way to box issue. A context below its limit that is kept
+out by this rule waits for another context's blocks above its part to leave,
+which the wait checker counts as a wait on memory (``pool_wait_reg``).
+
+``m_deep_ok[c]`` is high while context ``c`` may reserve one more block and
+``m_deep_ok2[c]`` while it may reserve two more. Both are registered and
+include every reservation, release, spill and write of the previous cycle.
+The compares are made on the registered counts for each possible change of
+the cycle, and the changes only select one.
+
+A context whose every held block is staged at its limit reserves again only
+once all of its blocks have been written (``refill_reg``). Its deep rays
+then leave together and share one reservation window. Without this rule each
+write that leaves frees one block, the deep head reserves it and holds it
+for about 22 cycles until its writeback spills into it, and every other deep
+ray of the context counts those cycles. A deep ray behind a few dozen others
+of a context whose writes are slow then passed both the 26-cycle staging
+pause and the 511-cycle bound (``make test-top-deep-pause`` had 28 pause
+cycles on slot 59). The wait for the refill is a wait on memory, since every
+block the context holds is staged and it may take no further block.
 
 Spill writes
 ^^^^^^^^^^^^
@@ -203,13 +232,21 @@ for a block therefore stays in its own deep list and never holds back the
 shallow rays of its context, and deep rays of one context leave in order.
 
 Chained rays that the cache hands back are reissued ahead of the scheduler
-and may be deep. Such a ray reserves at box issue if its context may, and in
-that cycle the deep lists offer no head, so at most one block is reserved
-per cycle. A reissued deep ray that finds no block looks up, which settles
-its MSHR, and then returns through the box queue to its deep list.
+and may be deep. Such a ray reserves at box issue if its context may. Box
+control raises ``m_hold_deep`` while a reissued ray is at box issue, and the
+deep lists do not know its context, so in that cycle a deep head of any
+context needs ``m_deep_ok2``, as after a deep pick of its own context. The
+pick reserves a cycle later, so at most one block is reserved per cycle. We
+used to offer no deep head at all in such a cycle, but a stream of reissued
+rays then kept a deep head with a free block out for 18 cycles and more
+(``make test-top-deepreset``, cycle 641). A reissued deep ray that finds no
+block looks up, which settles its MSHR, and then returns through the box
+queue to its deep list.
 
-A deep head waits for a block only while its context holds its whole share
-and, if it has a staged block, no loan is left.
+A deep head waits for a block while its context holds its whole limit, while
+the context refills after its whole limit was staged, and after a change of
+weights or states while the pool is held by other contexts' blocks above
+their parts.
 A reserved block is released at most 24 cycles after its pick (22 cycles to
 writeback, one to route the ray and one in the release register) unless the
 ray spilled, and a staged block is free once the master takes its write. Box
@@ -222,10 +259,12 @@ stack keeps one reservation per slot, so a ray whose earlier release still
 waits in the order does not reserve. It is held and retries like a deep ray
 without a block. A
 head's age runs from the cycle the ray joined its list, so its wait for a
-block is part of the age that escalation uses. The wait counts against the 512-cycle
-bound, except while every block of its context is staged behind its own cap,
-which is a wait on memory. ``m_ctx_capped`` flags that case for the wait
-checker. A deep head of a context that is not RUNNING or DRAINING is offered
+block is part of the age that escalation uses. The wait counts against the
+511-cycle bound, except while every block the context holds is staged and it
+may reserve no further block, and except for the wait behind other contexts'
+blocks after a change. Both are waits on memory. ``m_ctx_capped`` flags a
+context with no block reserved, a staged block and no write room, and is free
+for the drain logic. A deep head of a context that is not RUNNING or DRAINING is offered
 whatever its room, and box issue aborts it.
 
 Outstanding spill writes
@@ -632,16 +671,20 @@ which the slave never sees.
    * - Instance boundary kept by object-space pops and cleared by the
        crossing pop, also when the crossing pop fills two blocks
      - Pass
-   * - Deep flag at six entries, two blocks per context among sixteen of
-       weight 1, release by the reserving slot only, a staged block counted
-       until its write is taken at a cap of zero
+   * - Deep flag at six entries, a limit of two blocks for context 12
+       among sixteen of weight 1, release by the reserving slot only, a
+       staged block counted until its write is taken at a cap of zero
      - Pass
    * - Every context reserving up to its limit in turn, for eight weight
        sets (15 and 1, 1 and 15, 15 alone, sixteen of weight 1, weights 15 to
        1 and 1, 15 and fifteen of weight 1, 8, 8 and 1, eight of weight 2 and
        eight of weight 1)
-     - Pass, all 72 contexts took exactly ``floor(24 * w / W) + 1`` blocks,
-       and the last set fills all 40
+     - Pass, all 72 contexts took exactly their share and their part of
+       the idle blocks, and every set fills all 40
+   * - Four contexts of weight 1, context 0 with its writes stalled after
+       staging its blocks, then every context reserving in turn
+     - Pass, context 0 holds its limit of 10 (share 7 and 3 of the 12 idle
+       blocks) and no more, and the other three reach 10 each
    * - Cap 1 with a fill read out and a staged spill, the cap written to 0,
        then RESETTING, while another context fills
      - Pass, the staged block dropped one cycle after the reset without a
@@ -686,14 +729,15 @@ which the slave never sees.
        spill writes and fills failing and four contexts stopping (ERROR,
        RESETTING, DRAINING) in mid-traffic, every end checked against the
        statuses allowed
-     - Pass, 227 MEM_ERROR and 3 ABORTED ends, longest fill wait 1,212
+     - Pass, 219 MEM_ERROR and 4 ABORTED ends, longest fill wait 827
        cycles
    * - Push and pop in the first cycle after reset
      - Pass
 
 A second testbench in the same target runs ``jrt_deep_lists`` with the box
-lists and the box scheduler against a C++ model of the pool rule, of
-reservation one cycle after a deep pick and of release 24 cycles later. It
+lists and the box scheduler against a C++ model of a pool rule (the share
+alone), of reservation one cycle after a deep pick and of release 24 cycles
+later. It
 checks that every pick takes one of the first three rays of its list in the
 model (rays that join a cycle apart through the priority lane and the
 skid-buffered sources may be linked in either order), that a deep pick
@@ -712,8 +756,10 @@ always has room in the model, and that no box list receives a deep ray.
        2,000 cycles
      - Pass, 138 deep picks in 12,000 cycles, 60 deep rays left waiting, its
        shallow rays waited at most 25 cycles
-   * - Deep picks held for 50 cycles, then the context RESETTING with no room
-     - Pass, no deep pick while held, then all 8 deep rays picked for abort
+   * - A reissued ray at box issue for 50 cycles while the context has room
+       for one block only, then the context RESETTING with no room
+     - Pass, no deep pick beside the reissued ray, then all 8 deep rays
+       picked for abort
 
 Known limitations
 ^^^^^^^^^^^^^^^^^
@@ -740,9 +786,17 @@ than it needs before it joins its deep list, because its lookup settles its
 MSHR.
 
 After a change of weights or states a context may hold more than its new
-limit until its own blocks are released, and until then another context may
-find less than its share free. The pool is never overcommitted, because every
-reservation also needs a free block in the whole pool.
+limit until its own blocks are released or written, and until then another
+context may find less than its limit free. A context at a cap of zero keeps
+its staged blocks until its cap is raised or it is reset, so after an enable
+beside it the new context's deep rays can wait on memory for as long as the
+cap stays at zero. The pool is never overcommitted, because in that case
+every reservation also needs two free blocks in the whole pool.
+
+A refilling context's deep rays wait for all of its staged writes, not just
+the first, before the next of them issues. That wait is on memory and does
+not count, but it adds up to a limit's worth of write time to the real
+latency of those rays.
 
 The staged flag that keeps a unit of the cap is registered, so a read taken
 in the cycle a block is staged may still take the last unit. The spill then

@@ -118,7 +118,7 @@ test-top-counters-pause:
 	$(TOP_RUN) +test=counters +seed=37
 
 # The deep-reset test with the stated bounds on a seed where context 0's writes
-# take 300 to 400 cycles and its deep rays pause past 26 cycles (known failing),
+# take 300 to 400 cycles and its deep rays once paused past 26 cycles,
 # and the long stack test on a seed where a deep head is kept out by reserved
 # staging close to 26 cycles
 UNIT_TESTS += test-top-deep-pause test-top-staging-pause
