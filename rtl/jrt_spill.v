@@ -421,7 +421,7 @@ module jrt_spill (
   reg [6:0] own_fits;
   reg [6:0] own_empty;
   reg [6:0] pool_fits;
-  reg all_staged;
+  reg mostly_staged;
   reg [2:0] held_index;
   reg [2:0] total_index;
   reg pool_ok;
@@ -447,12 +447,13 @@ module jrt_spill (
           {2'd0, offer_take && offer_ctx == i[CTX_W-1:0]} -
           {2'd0, drop_any && drop_ctx == i[CTX_W-1:0]};
 
-      // A context whose whole holding is staged at its limit refills only
-      // once all of it has been written. Its deep rays then leave together
+      // A context at its limit with half of it or more staged refills only
+      // once all of its blocks have left. Its deep rays then leave together
       // and share one reservation window instead of taking one each.
-      all_staged = !own_fits[3] && reserved_count_reg[i] == {BLK_W{1'b0}} &&
-          staged_count_reg[i] != {BLK_W{1'b0}} && !(s_reserve_valid && reserve_ctx == i[CTX_W-1:0]);
-      refill_next[i] = running[i] && !own_empty[held_index] && (refill_reg[i] || all_staged);
+      mostly_staged = !own_fits[3] && staged_count_reg[i] != {BLK_W{1'b0}} &&
+          {staged_count_reg[i], 1'b0} >= {1'b0, limit_flat[i*BLK_W+:BLK_W]} &&
+          !(s_reserve_valid && reserve_ctx == i[CTX_W-1:0]);
+      refill_next[i] = running[i] && !own_empty[held_index] && (refill_reg[i] || mostly_staged);
 
       deep_ok_next[i] = running[i] && own_fits[held_index] && pool_ok && !refill_next[i];
       deep_ok2_next[i] = running[i] && own_fits[held_index+3'd1] && pool_ok && !refill_next[i];

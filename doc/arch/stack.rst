@@ -262,9 +262,9 @@ head's age runs from the cycle the ray joined its list, so its wait for a
 block is part of the age that escalation uses. The wait counts against the
 511-cycle bound, except while every block the context holds is staged and it
 may reserve no further block, and except for the wait behind other contexts'
-blocks after a change. Both are waits on memory. ``m_ctx_capped`` flags a
-context with no block reserved, a staged block and no write room, and is free
-for the drain logic. A deep head of a context that is not RUNNING or DRAINING is offered
+blocks after a change. Both are waits on memory. The wait checker takes the
+first from ``m_deep_ok``, ``m_ctx_staged`` and the reservations it tracks
+itself, and the second from ``pool_wait_reg``. A deep head of a context that is not RUNNING or DRAINING is offered
 whatever its room, and box issue aborts it.
 
 Outstanding spill writes
@@ -579,9 +579,7 @@ connect as follows.
      - ``s_frd_*`` and ``m_sfill_*`` of ``jrt_axi_master``
    * - ``m_wr_*``, ``s_wresp_*``
      - ``s_wr_*`` and ``m_wresp_*`` of ``jrt_axi_master``
-   * - ``m_ctx_capped``
-     - ``jrt_wait_chk``, which stops timing the context's deep rays
-   * - ``m_ctx_spills``, ``m_ctx_fills``, ``m_ctx_blocks``
+   * - ``m_ctx_capped``, ``m_ctx_spills``, ``m_ctx_fills``, ``m_ctx_blocks``
      - Free for the drain logic and checkers, otherwise left open
 
 ``jrt_deep_lists`` sits between the sources of the box lists (box

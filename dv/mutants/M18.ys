@@ -5,7 +5,7 @@
 
 # The bank RAMs and jrt_spill are the same files on both sides. They are cut
 # out as ports, so their inputs are compared and their outputs are shared.
-read_slang -I rtl rtl/fakeregfile_32x46.v rtl/fakeregfile_64x64.v rtl/fakeregfile_128x64.v rtl/jrt_ram_1r1w.v rtl/jrt_fp_cmp.v rtl/jrt_intake_pick.v rtl/jrt_sched_first.v rtl/jrt_sched_rotate.v rtl/jrt_spill.v rtl/jrt_stack.v dv/mutants/jrt_stack_found.v --top jrt_stack_found --no-implicit-memories --blackboxed-module jrt_ram_1r1w --blackboxed-module jrt_spill
+read_slang -I rtl rtl/fakeregfile_32x46.v rtl/fakeregfile_64x64.v rtl/fakeregfile_128x64.v rtl/jrt_ram_1r1w.v rtl/jrt_fp_cmp.v rtl/jrt_intake_pick.v rtl/jrt_sched_first.v rtl/jrt_sched_rotate.v rtl/jrt_stage_limits.v rtl/jrt_spill.v rtl/jrt_stack.v dv/mutants/jrt_stack_found.v --top jrt_stack_found --no-implicit-memories --blackboxed-module jrt_ram_1r1w --blackboxed-module jrt_spill
 prep -flatten -top jrt_stack_found
 hierarchy -top jrt_stack_found
 expose -evert
@@ -13,7 +13,7 @@ opt_clean
 rename jrt_stack_found gold
 design -stash gold_design
 
-read_slang -I rtl rtl/fakeregfile_32x46.v rtl/fakeregfile_64x64.v rtl/fakeregfile_128x64.v rtl/jrt_ram_1r1w.v rtl/jrt_fp_cmp.v rtl/jrt_intake_pick.v rtl/jrt_sched_first.v rtl/jrt_sched_rotate.v rtl/jrt_spill.v @MUTANT@/rtl/jrt_stack.v dv/mutants/jrt_stack_found.v --top jrt_stack_found --no-implicit-memories --blackboxed-module jrt_ram_1r1w --blackboxed-module jrt_spill
+read_slang -I rtl rtl/fakeregfile_32x46.v rtl/fakeregfile_64x64.v rtl/fakeregfile_128x64.v rtl/jrt_ram_1r1w.v rtl/jrt_fp_cmp.v rtl/jrt_intake_pick.v rtl/jrt_sched_first.v rtl/jrt_sched_rotate.v rtl/jrt_stage_limits.v rtl/jrt_spill.v @MUTANT@/rtl/jrt_stack.v dv/mutants/jrt_stack_found.v --top jrt_stack_found --no-implicit-memories --blackboxed-module jrt_ram_1r1w --blackboxed-module jrt_spill
 prep -flatten -top jrt_stack_found
 hierarchy -top jrt_stack_found
 expose -evert
