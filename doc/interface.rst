@@ -675,9 +675,11 @@ find the pool held by those blocks, and its deep rays wait on another
 context's writes, which is a wait on memory of the mode change. The limits
 follow weights and states up to 42 cycles late.
 
-A context whose every held block is a staged spill and which holds its whole
-limit reserves again only once all of its blocks have been written, so its
-deep rays leave together.
+A context that holds its whole limit with at least half of it staged
+reserves again only once all of its blocks have left the pool, so its deep
+rays leave together. Once its open reservations have ended, every block it
+holds is staged and it may not reserve another, so the rest of that wait is
+on memory.
 
 A deep ray that cannot reserve a block waits in its context's deep list, which
 is first-in first-out and is served by the box scheduler together with the
@@ -1328,12 +1330,12 @@ turns over in 24 cycles, so while none of its blocks is staged its
 reservations keep up with its share, and its part of the idle blocks adds to
 that margin while some of its blocks wait for their writes. The rays that
 hold the context's reservations were picked ahead of the waiting one, so each
-block comes back within 24 cycles and goes to the oldest deep head. Once the
-whole limit is staged, the deep rays wait on memory, and the context refills
-only when all its blocks have been written. Its waiting deep rays then issue
-together and share one reservation window of at most 24 cycles, instead of
-one window for each block that a write frees, which every ray behind would
-count.
+block comes back within 24 cycles and goes to the oldest deep head. Once
+half of the limit is staged at the limit, the context refills only when all
+its blocks have left, and after its last reservation ends its deep rays wait
+on memory. Its waiting deep rays then issue together and share one
+reservation window of at most 24 cycles, instead of one window for each
+block that a write frees, which every ray behind would count.
 
 The setup family has two paths into ``jrt_setup``: the setup lists of world
 rays, and a four-entry queue of object-space rays returned by the instance

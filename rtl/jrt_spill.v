@@ -1,8 +1,8 @@
 // Spill and fill traffic of the traversal stack. Spilled blocks wait in a
 // shared pool of staging blocks until the AXI master takes them, by weighted
-// rotation over contexts. A context may reserve a block within its weighted
-// share of the pool, or as a loan of the blocks the shares leave idle while its
-// own staged blocks wait for their writes. Each slot counts its writes awaiting
+// rotation over contexts. A context may reserve a block below its limit, its
+// weighted share of the pool and its part of the blocks the shares leave
+// idle, which jrt_stage_limits works out. Each slot counts its writes awaiting
 // a response and a fill is issued only when that count is zero, so a fill never
 // overtakes its own spill. A fill tracker is taken in the cycle the AXI master
 // accepts the read, and the trackers keep the returned blocks until the stack
@@ -385,7 +385,7 @@ module jrt_spill (
   // Own limit of every context (its share and its part of the loans)
   wire [NUM_CTX*BLK_W-1:0] limit_flat;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Parts are read by the checkers
+  // Parts are read by the checker
   wire [NUM_CTX*BLK_W-1:0] part_flat;
   /* verilator lint_on UNUSEDSIGNAL */
   wire settled;
@@ -401,7 +401,7 @@ module jrt_spill (
       .m_settled(settled)
   );
 
-  // This cycle's changes move a count by -3 to +1. The compares are made on
+  // This cycle's changes move a count by -3 to +2. The compares are made on
   // the registered counts for every step from -3 to +3, and the changes only
   // select one. A context below its own limit may reserve. While the
   // published limits are new or some context holds more than its part, a

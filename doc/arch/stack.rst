@@ -163,16 +163,23 @@ include every reservation, release, spill and write of the previous cycle.
 The compares are made on the registered counts for each possible change of
 the cycle, and the changes only select one.
 
-A context whose every held block is staged at its limit reserves again only
-once all of its blocks have been written (``refill_reg``). Its deep rays
-then leave together and share one reservation window. Without this rule each
-write that leaves frees one block, the deep head reserves it and holds it
-for about 22 cycles until its writeback spills into it, and every other deep
-ray of the context counts those cycles. A deep ray behind a few dozen others
-of a context whose writes are slow then passed both the 26-cycle staging
-pause and the 511-cycle bound (``make test-top-deep-pause`` had 28 pause
-cycles on slot 59). The wait for the refill is a wait on memory, since every
-block the context holds is staged and it may take no further block.
+A context that holds its whole limit with at least half of it staged stops
+reserving until all of its blocks have left the pool (``refill_reg``). Its
+open reservations end within 24 cycles, and from then on every block it
+holds is staged and it may take no further block, so its deep rays wait on
+memory until the last write is taken. They then leave together and share
+one reservation window. Without this rule each write that leaves frees one
+block, the deep head reserves it and holds it for about 22 cycles until its
+writeback spills into it, and every other deep ray of the context counts
+those cycles. With writes slower than the spills the windows overlap, so the
+context is nearly always at its limit with a reservation open, and a deep
+ray behind a few dozen others passed both the 26-cycle staging pause and the
+511-cycle bound (``make test-top-deep-pause`` had 28 pause cycles on slot 59,
+and a context at weight 15 coming back from a cap of zero had deep waits of
+674 cycles and 304 pause cycles). Triggering only when every block was
+staged missed that case, because a reservation was nearly always open. With
+fast writes a context rarely has half its limit staged, so the rule does not
+slow its deep rays down.
 
 Spill writes
 ^^^^^^^^^^^^
@@ -244,7 +251,7 @@ block looks up, which settles its MSHR, and then returns through the box
 queue to its deep list.
 
 A deep head waits for a block while its context holds its whole limit, while
-the context refills after its whole limit was staged, and after a change of
+the context refills after half of its limit was staged, and after a change of
 weights or states while the pool is held by other contexts' blocks above
 their parts.
 A reserved block is released at most 24 cycles after its pick (22 cycles to

@@ -48,7 +48,11 @@ module jrt_spill_chk (
     input [`JRT_STAGE_W-1:0] drop_blk,
     input [`JRT_NUM_CTX-1:0] ctx_free,
     input [  `JRT_CTX_W-1:0] blk_ctx     [0:`JRT_STAGE_BLOCKS-1],
-    input [`JRT_STAGE_BLOCKS-1:0] blk_full
+    input [`JRT_STAGE_BLOCKS-1:0] blk_full,
+    // Pool occupancy and the published parts
+    input [`JRT_STAGE_W-1:0] total,
+    input [`JRT_NUM_CTX*`JRT_STAGE_W-1:0] part,
+    input [`JRT_NUM_CTX*`JRT_STAGE_W-1:0] limit
 );
 
   // A spill comes only from a ray holding a reservation, so a block is free
@@ -61,6 +65,26 @@ module jrt_spill_chk (
   reserve_only_when_allowed :
   assert property (@(posedge clk) disable iff (!rst_n) s_reserve_valid |-> m_deep_ok[reserve_ctx]);
 
+  // The pool is never overcommitted, the parts never promise more than the
+  // pool, and no context's own limit passes its part
+  reg [`JRT_STAGE_W+3:0] part_sum;
+  reg limit_over;
+  integer p;
+  always @(*) begin
+    part_sum = {(`JRT_STAGE_W + 4) {1'b0}};
+    limit_over = 1'b0;
+    for (p = 0; p < `JRT_NUM_CTX; p = p + 1) begin
+      part_sum = part_sum + {4'd0, part[p*`JRT_STAGE_W+:`JRT_STAGE_W]};
+      limit_over = limit_over ||
+          limit[p*`JRT_STAGE_W+:`JRT_STAGE_W] > part[p*`JRT_STAGE_W+:`JRT_STAGE_W];
+    end
+  end
+  pool_not_overcommitted :
+  assert property (@(posedge clk) disable iff (!rst_n) total <= `JRT_STAGE_BLOCKS);
+  parts_within_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) part_sum <= `JRT_STAGE_BLOCKS);
+  limit_within_part :
+  assert property (@(posedge clk) disable iff (!rst_n) !limit_over);
   // Every response belongs to a write counted at staging
   no_response_without_spill :
   assert property (@(posedge clk) disable iff (!rst_n) s_wresp_valid |-> !wresp_zero);
@@ -225,5 +249,8 @@ bind jrt_spill jrt_spill_chk u_spill_chk (
     .drop_blk        (drop_blk),
     .ctx_free        (s_ctx_wroom & running),
     .blk_ctx         (blk_ctx_reg),
-    .blk_full        (blk_full_reg)
+    .blk_full        (blk_full_reg),
+    .total           (total_reg),
+    .part            (part_flat),
+    .limit           (limit_flat)
 );
