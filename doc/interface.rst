@@ -657,8 +657,8 @@ gets ``floor(idle * w / W)`` of them, and the blocks left over go one each to
 the contexts with the largest remainders ``idle * w mod W``, the lower
 context number first on a tie. A context's limit is its share plus its part
 of the loans, and the limits add up to exactly 40. A context may reserve
-another block while it holds fewer than its limit, where ``held`` counts its
-reserved and staged blocks, each once. No context can therefore take the
+another block while it holds fewer blocks than its limit, counting its
+reserved and staged blocks once each. No context can therefore take the
 blocks that another context's limit needs. For example, weights 15 and 1 give
 shares of 23 and 2, and the 15 idle blocks split 14.06 to 0.94, so the limits
 are 37 and 3.
@@ -688,7 +688,8 @@ other rays. A reserved block is released at most 24 cycles after the ray is
 picked, unless the ray spilled, and a staged block is free once its write is
 accepted. The wait for a block counts against the wait bound, except while
 every block the context holds is a staged spill and the context may not
-reserve another (see `Scheduling`_).
+reserve another, and while it waits for other contexts' blocks after a
+change of weights or states (see `Scheduling`_).
 
 Staged writes leave by weighted rotation over the contexts. The context whose
 turn it is sends up to its weight in writes while it has a staged block and
