@@ -178,8 +178,8 @@ ray behind a few dozen others passed both the 26-cycle staging pause and the
 and a context at weight 15 coming back from a cap of zero had deep waits of
 674 cycles and 304 pause cycles). Triggering only when every block was
 staged missed that case, because a reservation was nearly always open. With
-fast writes a context rarely has half its limit staged, so the rule does not
-slow its deep rays down.
+fast writes a context rarely has half its limit staged, and the deep waits of
+``make test-top-stack`` stay at 229 cycles.
 
 Spill writes
 ^^^^^^^^^^^^
@@ -808,10 +808,10 @@ in the cycle a block is staged may still take the last unit. The spill then
 waits for one more completion of its context.
 
 ``make synth UNIT=jrt_spill`` builds the unit with the staging pool on eight
-64 x 64 macros. With loans and the weighted write turn it takes 13,887 um^2
-and 96,433 cells, and every path to a flip-flop meets setup at the slow
-corner before placement. The tightest of them (+63.5 ps) runs from
-``s_ctx_state`` through a stopped context's drop into ``lent_total_reg``. The
-offered block's address reaches ``m_wr_addr`` 16.0 ps late under the unit
-build's output budget. ``jrt_stack`` was last built alone before the staging
-share check.
+64 x 64 macros. With the staging limits (``jrt_stage_limits``) and the refill
+rule it takes 16,117 um^2, 113,059 cells and 12,993 flip-flops, and every
+path meets setup at the slow corner before placement. The tightest path to a
+flip-flop (+341.0 ps) runs from ``s_ctx_state`` into the write pick's
+``rotate_reg``, and the tightest of all (+206.7 ps) from ``s_ctx_state`` to
+``m_frd_valid``. The loan total of the previous design, which had +63.5 ps,
+is gone. ``jrt_stack`` was last built alone before the staging share check.
