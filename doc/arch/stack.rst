@@ -801,7 +801,13 @@ every reservation also needs two free blocks in the whole pool.
 A refilling context's deep rays wait for all of its staged writes, not just
 the first, before the next of them issues. That wait is on memory and does
 not count, but it adds up to a limit's worth of write time to the real
-latency of those rays.
+latency of those rays. The rays of a refill also leave, spill and later fill
+close together, so their returned blocks queue for the landing. In a test
+where a weight-15 context at a cap of four runs 64 deep rays on 40-triangle
+chains (seed 39), a block waited up to 121 cycles from its last read beat to
+the ring, against 6 cycles before the refill rule, and two box waits passed
+16 landing gaps. The landing bound of 26 cycles holds only for blocks that
+do not queue, as described above.
 
 The staged flag that keeps a unit of the cap is registered, so a read taken
 in the cycle a block is staged may still take the last unit. The spill then
