@@ -136,7 +136,7 @@ module jrt_stage_limits (
 
   // Shares, then loans
   reg [BLK_W-1:0] entry_share_reg[0:NUM_CTX-1];
-  reg [BLK_W-1:0] own_share_reg[0:NUM_CTX-1];
+  reg [BLK_W-1:0] own_share_reg  [0:NUM_CTX-1];
   reg [BLK_W+3:0] share_sum;
   reg [BLK_W+3:0] floor_sum;
 
@@ -157,7 +157,7 @@ module jrt_stage_limits (
           own_snap_reg[i]   <= own_weight[i];
         end
       end
-      STEP_SUM: weight_sum_reg <= weight_sum;
+      STEP_SUM:  weight_sum_reg <= weight_sum;
       STEP_SHARE_LOAD, STEP_LOAN_LOAD: begin
         bit_reg <= 3'd5;
         for (i = 0; i < NUM_CTX; i = i + 1) begin
@@ -166,7 +166,7 @@ module jrt_stage_limits (
           own_rem_reg[i]    <= (step_reg == STEP_SHARE_LOAD ? {5'd0, SHARE} : {4'd0, idle_reg}) *
               {{(NUM_W - WEIGHT_W) {1'b0}}, own_snap_reg[i]};
           entry_quot_reg[i] <= {QUOT_W{1'b0}};
-          own_quot_reg[i]   <= {QUOT_W{1'b0}};
+          own_quot_reg[i] <= {QUOT_W{1'b0}};
         end
       end
       STEP_SHARE_DONE: begin
@@ -223,7 +223,7 @@ module jrt_stage_limits (
     end
   end
 
-  reg [BLK_W-1:0] part_next[0:NUM_CTX-1];
+  reg [BLK_W-1:0] part_next [0:NUM_CTX-1];
   reg [BLK_W-1:0] limit_next[0:NUM_CTX-1];
 
   always @(*) begin
@@ -237,7 +237,7 @@ module jrt_stage_limits (
       part = entry_snap_reg[i] == {WEIGHT_W{1'b0}} ? {BLK_W{1'b0}} : entry_share_reg[i] + loan;
       limit = own_snap_reg[i] == entry_snap_reg[i] ? part :
           own_snap_reg[i] == {WEIGHT_W{1'b0}} ? {BLK_W{1'b0}} : own_share_reg[i] + own_quot_reg[i];
-      part_next[i]  = part;
+      part_next[i] = part;
       limit_next[i] = limit;
     end
   end
