@@ -43,6 +43,7 @@ module jrt_spill (
     output                   m_land_valid,
     output [`JRT_SLOT_W-1:0] m_land_slot,
     output [`JRT_LINE_W-1:0] m_land_data,
+    output [              3:0] m_land_queue,
     input                    s_land_done,
 
     // Ray ended by a fill
@@ -677,6 +678,7 @@ module jrt_spill (
   );
 
   assign m_land_valid = land_valid_reg;
+  assign m_land_queue = order_count_reg;
   assign m_land_slot  = trk_slot_reg[land_trk_reg];
 
   always @(posedge clk) begin

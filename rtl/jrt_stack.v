@@ -152,6 +152,7 @@ module jrt_stack (
   wire land_valid;
   wire [SLOT_W-1:0] land_slot;
   wire [LINE_W-1:0] land_data;
+  wire [3:0] land_queue;
   reg [RING-1:0] land_left_reg;
 
   // Bank writes
@@ -195,7 +196,33 @@ module jrt_stack (
     end
   end
 
-  assign m_gap_valid = land_valid && !land_done && land_age_reg == GAP_AGE - 1'b1;
+  // Blocks that return together would each wait a gap's 22 cycles in turn, so
+  // once a landing with others waiting behind it has asked for its gap, we ask
+  // for one gap per waiting block at once, and the gaps then reach writeback
+  // back to back. A gap is asked for only while fewer are on their way than
+  // blocks need one.
+  localparam GAP_LINE = 24;
+
+  reg [GAP_LINE-1:0] gap_line_reg;
+  reg [4:0] gap_flight_reg;
+
+  wire land_busy = land_valid && !land_done;
+  wire [4:0] land_need = {4'd0, land_busy} + {1'b0, land_queue};
+  wire gap_late = land_busy && land_age_reg == GAP_AGE - 1'b1 && gap_flight_reg == 5'd0;
+  wire gap_early = land_busy && land_age_reg >= GAP_AGE - 1'b1 && land_queue != 4'd0 &&
+      land_need > gap_flight_reg;
+
+  assign m_gap_valid = gap_late || gap_early;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gap_line_reg   <= {GAP_LINE{1'b0}};
+      gap_flight_reg <= 5'd0;
+    end else begin
+      gap_line_reg   <= {gap_line_reg[GAP_LINE-2:0], m_gap_valid};
+      gap_flight_reg <= gap_flight_reg + {4'd0, m_gap_valid} - {4'd0, gap_line_reg[GAP_LINE-1]};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -412,6 +439,7 @@ module jrt_stack (
       .m_land_valid   (land_valid),
       .m_land_slot    (land_slot),
       .m_land_data    (land_data),
+      .m_land_queue   (land_queue),
       .s_land_done    (land_done),
       .m_end_valid    (end_valid),
       .m_end_slot     (m_end_slot),

@@ -28,7 +28,8 @@ module jrt_stack_chk (
     input                   m_repop_valid,
     input [`JRT_SLOT_W-1:0] m_repop_slot,
     input [`JRT_SLOT_W-1:0] m_pop_slot,
-    input                   m_gap_valid
+    input                   m_gap_valid,
+    input [            3:0] land_queue
 );
 
   push_count_legal :
@@ -124,19 +125,25 @@ module jrt_stack_chk (
   assert property (@(posedge clk) disable iff (!rst_n) land_done |-> land_wait_reg < LAND_STATED)
   else $error("stack-bound: landing of slot %0d took %0d cycles", land_slot, land_wait_reg + 8'd1);
 
-  // One empty box pick per stack fill
-  reg land_gap_reg;
+  // At most one empty box pick per stack fill. A gap is on its way for 24
+  // cycles, and the gaps on their way never outnumber the blocks landing or
+  // waiting to land.
+  reg [23:0] gap_line_reg;
+  reg [4:0] gap_flight_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || !land_valid || land_done) begin
-      land_gap_reg <= 1'b0;
-    end else if (m_gap_valid) begin
-      land_gap_reg <= 1'b1;
+    if (!rst_n) begin
+      gap_line_reg   <= 24'd0;
+      gap_flight_reg <= 5'd0;
+    end else begin
+      gap_line_reg   <= {gap_line_reg[22:0], m_gap_valid};
+      gap_flight_reg <= gap_flight_reg + {4'd0, m_gap_valid} - {4'd0, gap_line_reg[23]};
     end
   end
 
   one_gap_per_landing :
-  assert property (@(posedge clk) disable iff (!rst_n) m_gap_valid |-> land_valid && !land_gap_reg);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_gap_valid |-> land_valid && !land_done && gap_flight_reg < 5'd1 + {1'b0, land_queue});
 
   // Longest landing over the run, kept through resets for the report
   reg [7:0] land_max_reg;
@@ -187,5 +194,6 @@ bind jrt_stack jrt_stack_chk u_stack_chk (
     .m_repop_valid           (m_repop_valid),
     .m_repop_slot            (m_repop_slot),
     .m_pop_slot              (m_pop_slot),
-    .m_gap_valid             (m_gap_valid)
+    .m_gap_valid             (m_gap_valid),
+    .land_queue              (land_queue)
 );
