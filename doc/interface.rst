@@ -1305,8 +1305,9 @@ The pauses of the box pipeline are these:
 
 - Box issue leaves its pick empty for one cycle when a stack fill has not
   landed in its first four cycles, which lets the fill have every bank of the
-  ring. This happens at most once per stack fill, and at most 16 times in one
-  ray's box wait.
+  ring, and then also for each returned block waiting behind that fill, so
+  that their landings do not wait in turn. This happens at most once per
+  stack fill, and at most 16 times in one ray's box wait.
 - A deep ray at the head of its deep list is kept out while its context may
   not reserve a staging block and some block of the context is only reserved.
   A reserved block is released within 24 cycles of its pick unless the ray

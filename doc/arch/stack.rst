@@ -343,6 +343,15 @@ as a cycle without a push, in which every bank is free. A landing is
 therefore written within 4 + 22 = 26 cycles of its start, and
 ``jrt_stack_chk`` asserts that it takes fewer than 32.
 
+Blocks that return together would each wait a gap's 22 cycles in turn. So
+when a landing raises its gap while other blocks wait behind it
+(``m_land_queue`` of ``jrt_spill``), box issue is asked at once for one more
+gap per waiting block, on consecutive cycles, and the gaps reach writeback
+back to back. Each landing then finishes in the cycle of its gap. A gap is
+asked for only while the gaps on their way (24 cycles) are fewer than the
+blocks landing or waiting, so there is still at most one gap per stack fill,
+which ``jrt_stack_chk`` asserts.
+
 Counted from the last read beat on the AXI bus, a block that lands at once
 spends these cycles:
 
@@ -366,7 +375,8 @@ spends these cycles:
      - Writeback cycle of the empty pick, the landing is done
 
 A landing that needs its gap is therefore in the ring 29 cycles after the last
-beat, and a block that returns while others wait lands after them.
+beat, and a block that returns while others wait lands after them, within
+about 29 cycles of its own last beat when they too needed gaps.
 
 Rays ended by the stack leave on ``m_end_*``, at most one per cycle. A
 returning fill goes first, and a decision that would end a ray in the same
@@ -778,13 +788,11 @@ The specification puts a returned block in the ring within 26 cycles. Counted
 from the landing's first cycle the design holds this. Counted from the last
 read beat, as ``fill_landing_26`` in ``jrt_wait_chk`` counts, a landing that
 needs its gap takes 29 cycles, and a block that returns while others wait
-also waits for their landings, each of which can take 26 cycles. Blocks land
-back to back, which keeps the second case short. With a weighted order of
-the spill writes (since taken out again) ``make test-top-deepshare`` once
-reached 28 cycles from the last beat with a longest landing of 11 cycles, so
-the block had waited for the landings before it. With the back-to-back landing that test prints at most
-16 cycles, but neither case is ruled out. Meeting 26 cycles from the last beat in every case would need the
-gap to be asked for earlier or several blocks to land at once.
+also waits for their landings. Blocks land back to back, and the gaps of
+waiting blocks are asked for together, which keeps the second case close to
+29 cycles. Meeting 26 cycles from the last beat in every case would need the
+gap to be asked for before the landing starts or several blocks to land at
+once.
 
 A reissued chained ray that is deep and finds no block looks up once more
 than it needs before it joins its deep list, because its lookup settles its
@@ -805,9 +813,9 @@ latency of those rays. The rays of a refill also leave, spill and later fill
 close together, so their returned blocks queue for the landing. In a test
 where a weight-15 context at a cap of four runs 64 deep rays on 40-triangle
 chains (seed 39), a block waited up to 121 cycles from its last read beat to
-the ring, against 6 cycles before the refill rule, and two box waits passed
-16 landing gaps. The landing bound of 26 cycles holds only for blocks that
-do not queue, as described above.
+the ring before the gaps of waiting blocks were asked for together, against
+6 cycles before the refill rule. It now waits up to 29 cycles, and two box
+waits of that test still pass 16 landing gaps.
 
 The staged flag that keeps a unit of the cap is registered, so a read taken
 in the cycle a block is staged may still take the last unit. The spill then
