@@ -53,11 +53,18 @@ DEFAULT_LIMIT = 1200
 CLEAN_FACTOR = 5
 
 
-# C++ optimization of the models. The top-level model simulates five times faster
-# at -O1, which more than pays for its slower compile over the top-level tests, and
-# the unit models stay at -O0, which compiles faster.
-def model_opt(test):
-    return "-O1" if test.startswith(("top-", "test-top")) else "-O0"
+# Every model compiles at -O0. A fault in a unit model changes one or two of its
+# small split files, and ccache compiles only those. The top-level model is
+# flattened, so a fault there renumbers temporaries and changes most of its
+# files, and every top-level row compiles it nearly in full. Its split is
+# coarser, which compiles it in 100 s of CPU time at -O0 against 136 s with
+# the evaluation code at -O1, and its rows name short tests.
+TOP_SPLIT = "20000"
+
+
+# Every top-level test builds the same model, and a unit target builds its own
+def model_of(test):
+    return "top" if test.startswith(("top-", "test-top")) else test
 
 
 # Fixed operator list: (name, pattern, replacement)
@@ -393,11 +400,12 @@ def compile_cache(build):
             "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime"}
 
 
-def split_models(build):
+def split_models(build, test=""):
     """Environment that puts scripts/verilator-mutant in front of verilator on PATH."""
     real = shutil.which("verilator")
     if real is None or os.environ.get("JRT_SPLIT") == "0":
         return {}
+    split = {"JRT_SPLIT": os.environ.get("JRT_SPLIT", TOP_SPLIT)} if model_of(test) == "top" else {}
     shim_dir = os.path.abspath(os.path.join(build, "bin"))
     os.makedirs(shim_dir, exist_ok=True)
     shim = os.path.join(shim_dir, "verilator")
@@ -405,7 +413,7 @@ def split_models(build):
         os.symlink(os.path.abspath("scripts/verilator-mutant"), shim)
     except FileExistsError:
         pass
-    return {"PATH": shim_dir + os.pathsep + os.environ["PATH"], "JRT_VERILATOR": real}
+    return {"PATH": shim_dir + os.pathsep + os.environ["PATH"], "JRT_VERILATOR": real, **split}
 
 
 def test_one(row, build, limit=None, fault=True):
@@ -414,14 +422,14 @@ def test_one(row, build, limit=None, fault=True):
         return "line gone", ""
     source = os.path.join(work, "src")
     env = dict(os.environ, BUILD=os.path.join(work, "build"), **compile_cache(build),
-               **split_models(build))
+               **split_models(build, row["test"]))
     env.pop("MAKEFLAGS", None)
     if limit is None:
         limit = TIME_LIMIT.get(row["test"], DEFAULT_LIMIT)
 
     # The test runs in its own process group, so a time-out stops the simulator too
     proc = subprocess.Popen(["make", "--no-print-directory", "-C", source, row["test"],
-                             "BUILD=" + os.path.join(work, "build"), "SIM_OPT=" + model_opt(row["test"])],
+                             "BUILD=" + os.path.join(work, "build"), "SIM_OPT=-O0"],
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             env=env, start_new_session=True)
     try:
@@ -475,6 +483,34 @@ def clean_run(test, build):
     return test, status, detail, time.time() - started
 
 
+def earlier_verdict(test, logs, newest):
+    """The test's result in make coverage, or None if it has none newer than the sources.
+
+    A short top-level test (top-short-random) also runs inside the short suite of
+    test-top, with the same seed, and its own summary line there stands for it.
+    """
+    if not logs:
+        return None
+    short = re.match(r"top-short-([\w-]+)$", test)
+    name = "test-top" if short else test
+    path = os.path.join(logs, name + (".log" if short else ".rc"))
+    if not os.path.exists(path) or os.path.getmtime(path) < newest:
+        return None
+    with open(path) as handle:
+        text = handle.read()
+    if short:
+        line = re.compile(rf"^top-{short.group(1)}: [1-9]\d* passed, 0 failed$", re.M)
+        return "passes" if line.search(text) else None
+    code = text.strip()
+    return "passes" if code == "0" else f"fails (exit {code or 'missing'} in make coverage)"
+
+
+def newest_source():
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], capture_output=True,
+                           text=True, check=True).stdout.split("\n")
+    return max([os.path.getmtime(name) for name in files if name and os.path.isfile(name)] + [0])
+
+
 def judge(row, build, limit=None):
     started = time.time()
     if proofs_of(row):
@@ -505,7 +541,7 @@ def read_known(path):
     return known
 
 
-def run(table, build, jobs, only=(), known_path="dv/mutants_known.txt"):
+def run(table, build, jobs, only=(), known_path="dv/mutants_known.txt", passed_logs=""):
     started = time.time()
     rows = read_table(table)
     if not rows:
@@ -556,37 +592,54 @@ def run(table, build, jobs, only=(), known_path="dv/mutants_known.txt"):
     for row in waived:
         show(*judge(row, build))
 
-    # Every named test runs once on the clean design first. That builds the parts
-    # of each model that a one-line fault leaves alone into the cache, and a test
-    # that fails clean decides none of its rows. A test's rows start as soon as
-    # its own clean run ends. The whole short top-level suite (test-top) takes
-    # longest and builds the top model for every other top-level test, so it
-    # goes first, and the other top-level tests follow.
-    tests = sorted({row["test"] for row in tested},
-                   key=lambda test: (test != "test-top", not test.startswith("top-"),
-                                     -sum(1 for row in tested if row["test"] == test), test))
+    # A test counts only once it has passed on the unchanged design. make coverage
+    # runs the make test targets just before, so their results are taken from its
+    # logs, and any other named test (the short top-level forms) runs clean here.
+    # Rows run on plain models, and the tests that build one model form a group.
+    # A group's first row runs alone and fills the cache with every file that its
+    # fault leaves alone, and the other rows of the group start when it ends. The
+    # top-level group takes longest, so it goes first.
+    newest = newest_source() if passed_logs else 0
+    groups = {}
+    for row in tested:
+        groups.setdefault(model_of(row["test"]), []).append(row)
+    order = sorted(groups, key=lambda model: (model != "top", -len(groups[model]), model))
     futures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
 
-        def clean_then_rows(test):
-            test, status, detail, seconds = clean_run(test, build)
-            limit = max(TIME_LIMIT.get(test, DEFAULT_LIMIT), CLEAN_FACTOR * seconds)
-            with lock:
-                print(f"clean {test:<22} {status} ({seconds:.0f} s)", flush=True)
-                if detail:
-                    print(detail, flush=True)
-            for row in tested:
-                if row["test"] != test:
-                    continue
-                if status != "passes":
-                    show(row, "test fails clean", "", 0.0)
-                    continue
+        def lead(model):
+            limits = {}
+            for target in sorted({row["test"] for row in groups[model]}):
+                status = earlier_verdict(target, passed_logs, newest)
+                if status is None:
+                    target, status, detail, seconds = clean_run(target, build)
+                    limits[target] = max(TIME_LIMIT.get(target, DEFAULT_LIMIT),
+                                         CLEAN_FACTOR * seconds)
+                    source = f"({seconds:.0f} s)"
+                else:
+                    detail, source = "", "(in make coverage)"
                 with lock:
-                    futures.append(pool.submit(judge, row, build, limit))
+                    print(f"clean {target:<22} {status} {source}", flush=True)
+                    if detail:
+                        print(detail, flush=True)
+                limits.setdefault(target, TIME_LIMIT.get(target, DEFAULT_LIMIT))
+                if status != "passes":
+                    limits[target] = None
+            ready = []
+            for row in groups[model]:
+                if limits[row["test"]] is None:
+                    show(row, "test fails clean", "", 0.0)
+                else:
+                    ready.append(row)
+            if ready:
+                show(*judge(ready[0], build, limits[ready[0]["test"]]))
+            for row in ready[1:]:
+                with lock:
+                    futures.append(pool.submit(judge, row, build, limits[row["test"]]))
 
         chain = pool.submit(prove_all)
-        cleans = [pool.submit(clean_then_rows, test) for test in tests]
-        for future in cleans:
+        leads = [pool.submit(lead, model) for model in order]
+        for future in leads:
             future.result()
 
         # Rows are shown as they finish, so a long row holds back no others
@@ -632,11 +685,13 @@ def main():
     parser.add_argument("--ids", default="", help="run only these rows")
     parser.add_argument("--known", default="dv/mutants_known.txt",
                         help="survivors accepted as known issues")
+    parser.add_argument("--passed", default="",
+                        help="make test logs of the unchanged design (rc files) to take clean results from")
     args = parser.parse_args()
     if args.action == "draw":
         draw(args.table, args.files.split())
         return 0
-    return run(args.table, args.build, max(1, args.jobs), args.ids.split(), args.known)
+    return run(args.table, args.build, max(1, args.jobs), args.ids.split(), args.known, args.passed)
 
 
 if __name__ == "__main__":
