@@ -94,11 +94,12 @@ formal:
 
 # Deliberate test bugs, applied to copies of the RTL. Every row of the table runs,
 # MUTANT_JOBS rows at once, and survivors listed in dv/mutants_known.txt do not fail it.
+# A named test that passed in an up-to-date make coverage does not run clean again.
 MUTANT_JOBS ?= $(JOBS)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --known dv/mutants_known.txt \
-	  --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	  --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --passed $(BUILD)/coverage/logs
 
 # Planted faults that must each stop a top-level run on one named slot owner check,
 # outside CI
@@ -116,10 +117,13 @@ mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table dv/mutants.tsv --files "$(FILES)"
 
 # The suite runs once in CI, on the coverage models: make coverage runs make test's
-# targets and seeds with their assertions and fails on any failing test
+# targets and seeds with their assertions and fails on any failing test. The
+# single-threaded xreset and the proofs share the cores with lint and elab, and
+# mutants follows coverage, whose passing tests it does not run again.
 ci:
-	$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint elab
-	$(MAKE) --no-print-directory xreset coverage-gate formal mutants
+	$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint elab xreset formal
+	$(MAKE) --no-print-directory coverage-gate
+	$(MAKE) --no-print-directory mutants
 
 # A coverage miss fails the run unless the target is listed as known failing
 coverage-gate:
