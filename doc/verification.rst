@@ -204,9 +204,11 @@ Register arrays that Yosys keeps as memories are not in the flip-flop lists
 of ``xreset``, so an array read straight to an output port (the result
 unit's output records) is checked only at the port.
 
-``make ci`` runs ``lint`` and ``elab`` in parallel first (``JOBS`` at a
-time, with each target's output kept together), and then ``xreset``,
-``coverage-gate``, ``formal`` and ``mutants`` one after another.
+``make ci`` runs ``lint``, ``elab``, ``xreset`` and ``formal`` in parallel
+first (``JOBS`` at a time, with each target's output kept together), so the
+single-threaded Icarus run and the proofs share the cores with the many
+small lint and elab jobs. ``coverage-gate`` follows, and then ``mutants``,
+which takes its clean runs from the coverage run.
 
 Deliberate test bugs are listed in ``dv/mutants.tsv``, and ``make mutants``
 runs every row of it in CI (see below). The protocol models of the cache
@@ -536,7 +538,8 @@ reaches (``jrt_box_ctrl``, ``jrt_sched_paths``, ``jrt_setup_ctrl``,
 ``jrt_top``) are tested by one short top-level test
 (``top-short-random``, ``top-short-resume`` or ``top-short-instburst``),
 and a row may name a closer test that was added for it (for example
-``test-finish`` or ``top-short-counters``).
+``test-finish`` or ``top-short-counters``) or the shortest short top-level
+test that kills it (see `Running the table in CI`_).
 
 Outcomes
 ~~~~~~~~
@@ -586,10 +589,20 @@ Most of a row's time used to go into compiling its model, so the run is
 arranged to compile as little as it can without changing how any row is
 judged.
 
-* Every test that a row names runs once on the unchanged design first, and
-  its rows start as soon as that run ends. A row counts only if its test
-  passes there, and a test that fails on the clean design leaves all its
-  rows not decided.
+* A row counts only if its test passes on the unchanged design, and a test
+  that fails there leaves all its rows not decided. ``make coverage`` has
+  just run every ``make test`` target, so ``make mutants`` reads the exit
+  code each one left in ``$(BUILD)/coverage/logs``. A short top-level test
+  (``top-short-random``) runs inside ``test-top`` with the same seed and
+  form, and its own summary line there (``top-random: N passed, 0
+  failed``) stands for it. A test without such a result, or with one older
+  than any file of the repository, runs once on the unchanged design
+  before its rows, as it did before, so ``make mutants`` on its own still
+  checks every test.
+* The rows are grouped by the model they build (every top-level test
+  builds the same one). The first row of a group runs alone and fills the
+  cache, and the others of its group start when it ends. The top-level
+  group goes first, and the unit groups follow with the most rows first.
 * The models are compiled through ``ccache`` (``OBJCACHE=ccache`` in
   Verilator's makefile). The cache is placed in ``$(BUILD)/mutants/ccache``
   with the build folder as its base folder, so the copies of different rows
@@ -597,27 +610,21 @@ judged.
 * ``scripts/mutants.py`` puts ``scripts/verilator-mutant`` in front of
   ``verilator`` on the path of every row. It adds ``--output-split 3000``,
   ``--output-split-cfuncs 3000`` and ``--output-groups 0`` to each build, so
-  the model is split into small files that are not grouped. A one-line
+  a unit model is split into small files that are not grouped. A one-line
   fault then changes one or two of them, and ``ccache`` compiles only those,
   while the rest of the model, the testbench C++ and the Verilator runtime
-  come from the clean runs' entries. ``JRT_SPLIT`` sets the split size, and
+  come from the first row's entries. ``JRT_SPLIT`` sets the split size, and
   ``JRT_SPLIT=0`` turns the wrapper off.
-* The top-level tests take longest, so they go first. ``test-top`` leads,
-  because it runs the whole short suite and its build fills the cache for
-  the other top-level tests, and the unit tests follow with the most rows
-  first.
-* The unit models are built at ``-O0`` and the top-level model at
-  ``-O1``, and the wrapper compiles the run-once code of every model at
-  ``-O0`` (``OPT_SLOW``), as ``make coverage`` does. The top model runs
-  ``top-short-random`` in 9 s at ``-O1`` and in 46 s at ``-O0``, while the Verilator class file that a one-line fault
-  touches recompiles in 49 to 81 s at ``-O1`` and 21 to 33 s at ``-O0``.
-  Run with ``scripts/mutants.py run --ids`` on commit c7ffc7e, the 18
-  top-level rows took 2,453 s at ``-O1`` against 2,184 s at ``-O0``,
-  and their five clean runs 799 s against 1,269 s (``test-top`` alone 383 s
-  against 739 s), so ``-O1`` saves about 200 s of job time over them. The
-  unit models were not measured at ``-O1``. These times were taken before
-  the models were split, and the recompile of a row has not been measured
-  since.
+* The top-level model gains little from the cache. Verilator flattens it,
+  so a fault renumbers the temporaries and moves the split points (149 of
+  the 315 files differed for M90), and every top-level row compiles the
+  model nearly in full. It is split at 20,000 instead,
+  which compiles with less header overhead.
+* Every model is built at ``-O0``. The top-level model took 100 s of CPU
+  time to compile at ``-O0`` against 136 s with its evaluation code at
+  ``-O1``, and runs ``top-short-random`` in 20 s against 5 s. Because the
+  compile outweighs the run, a top-level row names the shortest top-level
+  test that kills it where one is known (see the table below).
 * The proofs run one at a time beside the tests, because the M18 proof
   needs 2.5 GB.
 * Once a row has its verdict, its copy of the repository and its model are
@@ -625,8 +632,45 @@ judged.
   whole table would otherwise leave about 18 GB behind. ``MUTANT_KEEP=1``
   keeps them for debugging.
 * The wall-clock limit of a row is 20 minutes (an hour for ``test-top``)
-  or five times the clean run of its test, whichever is longer. It only
+  or five times the clean run of its test where that ran in ``make
+  mutants``, whichever is longer. It only
   stops a row that hangs, and such a row is not decided, never killed.
+
+The short top-level tests were tried on the mutant models in the order of
+their clean run times (``registers`` first, then ``spillwait``,
+``resumedrop``, ``bvherror`` and so on), and the first that killed a row
+became its test. Each kill below was seen in that survey.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Earlier test
+     - Test now
+     - Kill
+   * - M31
+     - ``test-top``
+     - ``top-short-registers``
+     - ``leaf_data_follows_read`` in ``jrt_ray_buffer_chk`` fails
+   * - M55
+     - ``top-short-random``
+     - ``top-short-spillwait``
+     - ``slot_not_lost`` in ``jrt_top_chk`` fails
+   * - M91
+     - ``top-short-random``
+     - ``top-short-resumedrop``
+     - ``one_destination`` in ``jrt_pop_ctrl_chk`` fails
+   * - M105
+     - ``top-short-counters``
+     - ``top-short-registers``
+     - The unmapped address 0x900 reads 0x2ce instead of 0
+   * - M132
+     - ``top-short-random``
+     - ``top-short-registers``
+     - ``records_with_enqueue`` in ``jrt_setup_ctrl_chk`` fails
+
+M90 fails ``top-short-resumedrop`` as well, but that run goes on to its end
+and took longer than ``top-short-random``, so M90 keeps its test.
 
 Results
 ~~~~~~~
