@@ -656,21 +656,50 @@ became its test. Each kill below was seen in that survey.
      - ``top-short-random``
      - ``top-short-spillwait``
      - ``slot_not_lost`` in ``jrt_top_chk`` fails
+   * - M76
+     - ``top-short-instburst``
+     - ``top-short-bvherror``
+     - ``set_size_match`` in ``jrt_top_chk`` fails
+   * - M78
+     - ``top-short-random``
+     - ``top-short-registers``
+     - ``credit_in_range`` in ``jrt_leaf_ctrl_chk`` fails
+   * - M79
+     - ``top-short-random``
+     - ``top-short-spillwait``
+     - ``leaf_look_count`` in ``jrt_top_chk`` fails
    * - M91
      - ``top-short-random``
      - ``top-short-resumedrop``
      - ``one_destination`` in ``jrt_pop_ctrl_chk`` fails
+   * - M101
+     - ``top-short-resume``
+     - ``top-short-registers``
+     - ``queued_slots_held`` in ``jrt_top_chk`` fails
+   * - M104
+     - ``top-short-resume``
+     - ``top-short-registers``
+     - ``place_owner_onehot`` in ``jrt_top_chk`` fails
    * - M105
      - ``top-short-counters``
      - ``top-short-registers``
      - The unmapped address 0x900 reads 0x2ce instead of 0
+   * - M113
+     - ``top-short-random``
+     - ``top-short-spillwait``
+     - No ray finishes while its own spill write is open
    * - M132
      - ``top-short-random``
      - ``top-short-registers``
      - ``records_with_enqueue`` in ``jrt_setup_ctrl_chk`` fails
 
 M90 fails ``top-short-resumedrop`` as well, but that run goes on to its end
-and took longer than ``top-short-random``, so M90 keeps its test.
+and took 145 s at ``-O0`` against 20 s for ``top-short-random`` (on loaded
+cores), so M90 keeps its test. M102 stops ``top-short-resumedrop`` on the watchdog after
+29 s and ``top-short-resume`` after 18 s, so it keeps its test too. M106
+passes every shorter test than ``top-short-counters``, its own. The other
+top-level rows are proved equivalent, waived or listed as known (M103) and
+were not tried.
 
 Results
 ~~~~~~~
