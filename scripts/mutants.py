@@ -506,7 +506,8 @@ def earlier_verdict(test, logs, newest):
 
 
 def newest_source():
-    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], capture_output=True,
+    # Tracked files only: the --binary coverage models write coverage.dat in the root
+    files = subprocess.run(["git", "ls-files"], capture_output=True,
                            text=True, check=True).stdout.split("\n")
     return max([os.path.getmtime(name) for name in files if name and os.path.isfile(name)] + [0])
 
