@@ -1456,7 +1456,7 @@ job that recorded the wrong slot failed ``set_enter_exit``.
 Two further faults, kept in ``dv/checker_faults.tsv``, show the check that
 follows the box reissue queue and the check on the release each stopping a
 run. ``make checker-faults`` runs them outside CI with ``scripts/mutants.py``,
-which applies each row to a copy of the RTL, builds the copy at ``-O1`` and
+which applies each row to a copy of the RTL, builds the copy at ``-O0`` and
 runs the row's test. A row counts as killed only when the assertion it names
 is the first to fail, and the target fails otherwise.
 
