@@ -704,7 +704,7 @@ were not tried.
 Results
 ~~~~~~~
 
-The clean-clone run of ``.ci/run`` on commit 3a2e4af ran all 146 rows in
+The clean-clone run of ``.ci/run`` on commit 28f1fa9 ran all 146 rows in
 ``make mutants``, with two rows at once on two cores.
 
 .. list-table::
@@ -726,17 +726,23 @@ The clean-clone run of ``.ci/run`` on commit 3a2e4af ran all 146 rows in
    * - not decided
      - 0
 
-The run took 6,762 CPU seconds and 3,400 s of wall time, the clean runs of
-the 25 tests that the tested rows name included (``test-top`` 510 s, the
-four short top-level tests 36 to 50 s each once ``test-top`` had filled the
-cache). The whole ``.ci/run`` took 5,599 s on two cores, under its
-120-minute limit and about three times the half hour it aims at. The
-longest rows are the proofs of M109 (349 s) and M112 (253 s) and four
-top-level rows, M90, M91, M105 and M132 (319 to 352 s). The other killed
-top-level rows took 36 to 51 s each. The earlier run of commit eb729f7, on
-five cores and before the models were split, took 8,636 CPU seconds. Before
-the split, the first killed top-level rows of a two-core run of commit
-be7cd23 (stopped early) took 118 to 208 s each.
+The table took 3,479 CPU seconds and 1,804 s of wall time. Every one of the
+27 tests that the rows name took its clean result from ``make coverage``,
+so none ran clean again. The 115 killed unit rows took 2,009 s of job time
+together, the 14 killed top-level rows 846 s (26 to 137 s each) and the 14
+proofs 697 s. The longest rows were the proof of M109 (222 s), M122 on
+``test-intake`` (169 s), the proof of M112 (140 s) and the top-level rows
+M90, M31 and M91 (117 to 137 s), which compiled the top model nearly in
+full. The whole ``.ci/run`` took 2,995 s on two cores (``taskset -c 0,1``,
+with a load average of 12 to 20 from other work on the eight-core
+machine). Lint, elab, xreset and formal took 5.5 minutes side by side,
+coverage 14 minutes and the mutant table 30.
+
+The run before these changes, of commit 3a2e4af, took 6,762 CPU seconds
+and 3,400 s for the table and 5,599 s for the whole ``.ci/run``. It ran
+every named test clean first (``test-top`` alone 510 s), built the
+top-level model at ``-O1`` for every top-level row (M90, M91, M105 and M132
+took 319 to 352 s each) and ran xreset and formal one after another.
 
 The rows below were decided in this release. Each ran on its own with
 ``scripts/mutants.py run --ids`` on the commit that decided it, and again in
