@@ -499,7 +499,8 @@ Every RTL file with a candidate line has two rows, except ``jrt_node_cache.v``,
 Draws only add rows, and a row leaves only if its copy does not build or its
 line is gone (M23, M39, M108). A moved line is found by its text, the nearest
 of several equal lines taken. M150 to M152 carry the faults of M12, M21 and
-M30, whose lines were reworded. The ``ci`` column is no longer read.
+M30, whose lines were reworded, and M153 and M154 those of M105 and M106,
+whose lines left ``jrt_top.v`` with the counter decode for ``jrt_counters.v``. The ``ci`` column is no longer read.
 
 The test of a row is its unit's own test. Files that only the top level
 reaches (``jrt_box_ctrl``, ``jrt_sched_paths``, ``jrt_setup_ctrl``,
