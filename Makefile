@@ -138,6 +138,8 @@ FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR    = $(abspath $(BUILD))/syn/$(UNIT)
 ORFS_ARGS  = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk JRT_ROOT=$(CURDIR) \
              DESIGN_NAME=$(UNIT) WORK_HOME=$(SYN_DIR)
+# The clock budget of syn/config.mk, for the timing runs outside the flow
+CLOCK_BUDGET := $(shell sed -n 's/^export \(JRT_[A-Z_]*\) *= *\([0-9.]*\)$$/\1=\2/p' syn/config.mk)
 
 .PHONY: synth
 synth:
@@ -145,7 +147,7 @@ synth:
 	$(MAKE) $(ORFS_ARGS) synth
 	LIBS="$$($(MAKE) -s $(ORFS_ARGS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	NETLIST=$(SYN_DIR)/results/asap7/$(UNIT)/base/1_2_yosys.v TOP=$(UNIT) SDC=$(CURDIR)/syn/constraint.sdc \
-	  sta -exit -no_init syn/sta.tcl | tee $(SYN_DIR)/timing_wc.txt
+	  $(CLOCK_BUDGET) sta -exit -no_init syn/sta.tcl | tee $(SYN_DIR)/timing_wc.txt
 	grep "Chip area" $(SYN_DIR)/reports/asap7/$(UNIT)/base/synth_stat.txt | tail -1
 	awk '/=== design hierarchy ===/ { cells = flops = macros = 0; units = 1; next } \
 	  units && $$NF ~ /^jrt_/ { print "module:", $$NF, "cells", $$1, "area", $$2; next } \

@@ -11,6 +11,7 @@ PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
 CORNER_LINE = re.compile(
     r"corner (\w+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+) flop_setup_ws (\S+)")
+INSERTION_LINE = re.compile(r"insertion (\w+) min (\S+) max (\S+) target (\S+)")
 ELAPSED_LINE = re.compile(r"Elapsed time: (\S+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.")
 
 
@@ -74,8 +75,13 @@ def unit_figures(work):
     # Timing at each corner with extracted parasitics
     path = reports / "6_corners.rpt"
     corners = {}
+    insertion = {}
     for line in read(path).splitlines():
         if not line.strip():
+            continue
+        match = INSERTION_LINE.fullmatch(line.strip())
+        if match:
+            insertion[match.group(1)] = [number(text, path, line) for text in match.groups()[1:]]
             continue
         match = CORNER_LINE.fullmatch(line.strip())
         if not match:
@@ -87,7 +93,10 @@ def unit_figures(work):
     for corner in CORNERS:
         if corner not in corners:
             raise ReportError(f"{path}: no line for corner {corner}")
+        if corner not in insertion:
+            raise ReportError(f"{path}: no insertion delay for corner {corner}")
     figures["corners"] = corners
+    figures["insertion"] = insertion
 
     # Router violations after the last detailed routing pass, then antennas
     path = logs / "5_2_route.log"
@@ -125,6 +134,12 @@ def problems(figures):
             found.append(f"setup slack {setup_ws} ps at {corner}")
         if hold_ws < 0 or hold_tns < 0:
             found.append(f"hold slack {hold_ws} ps at {corner}")
+    # A shorter tree is padded where the units are joined, so only a tree
+    # longer than the target at either corner fails
+    for corner in CORNERS:
+        _, latest, target = figures["insertion"][corner]
+        if latest > target:
+            found.append(f"clock insertion {latest} ps over the {target:g} ps target at {corner}")
     if figures["drc"]:
         found.append(f"{figures['drc']} router DRC violations")
     if figures["antenna_nets"] or figures["antenna_pins"]:
@@ -140,6 +155,7 @@ def main():
     header = ("unit", "cells", "macros", "area um^2", "util %",
               "WC setup ws/tns", "WC flop ws", "WC hold ws/tns",
               "BC setup ws/tns", "BC flop ws", "BC hold ws/tns",
+              "WC insertion min/max (target)", "BC insertion min/max (target)",
               "DRC", "antenna nets/pins", "minutes", "peak GB")
     print(" | ".join(header))
     status = 0
@@ -157,6 +173,9 @@ def main():
             row.append(f"{setup_ws:.1f}/{setup_tns:.1f}")
             row.append("none" if flop is None else f"{flop:.1f}")
             row.append(f"{hold_ws:.1f}/{hold_tns:.1f}")
+        for corner in CORNERS:
+            earliest, latest, target = figures["insertion"][corner]
+            row.append(f"{earliest:.1f}/{latest:.1f} ({target:g})")
         row += [str(figures["drc"]), f"{figures['antenna_nets']}/{figures['antenna_pins']}",
                 f"{figures['minutes']:.1f}", f"{figures['peak_gb']:.2f}"]
         print(" | ".join(row))

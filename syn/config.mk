@@ -5,6 +5,15 @@ export VERILOG_FILES       = $(addprefix $(JRT_ROOT)/,$(shell grep -v '^+' $(JRT
 export VERILOG_INCLUDE_DIRS = $(JRT_ROOT)/rtl
 export SDC_FILE            = $(JRT_ROOT)/syn/constraint.sdc
 
+# Clock budget of every unit (ps). Each unit's tree must reach its clock pins
+# within these insertion delays at the slow (WC) and fast (BC) corners, and
+# ports are timed against partners on trees of exactly this insertion. The
+# skew figures cover the spread between units at their joins.
+export JRT_CLOCK_INSERTION_WC = 250
+export JRT_CLOCK_INSERTION_BC = 125
+export JRT_UNIT_SKEW_SETUP    = 50
+export JRT_UNIT_SKEW_HOLD     = 25
+
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc -nofsm
 export ADDER_MAP_FILE      =

@@ -2,7 +2,9 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
-set_propagated_clock [all_clocks]
+
+# The partner clocks are virtual and keep their latency
+set_propagated_clock [get_clocks clk]
 
 # A clock gate latch that borrows time reads zero slack and hides the
 # flip-flop figure, so the worst setup slack to edge-triggered flip-flops
@@ -22,6 +24,33 @@ foreach corner $::env(CORNERS) {
   } else {
     append line " flop_setup_ws [format %.1f [get_property $path slack]]"
   }
+  puts $report $line
+  puts $line
+}
+
+# Clock tree insertion delay, earliest and latest rising edge at the clock
+# pins of the unit's flip-flops and macros, against the target of
+# syn/config.mk
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_clock_latency -clocks [get_clocks clk] -scenes $corner -include_internal_latency -digits 1
+  set text [sta::redirect_string_end]
+  set section ""
+  set found 0
+  foreach row [split $text "\n"] {
+    if { [regexp {^(rise|fall) -> (rise|fall)} $row section] } {
+      continue
+    }
+    if { $section == "rise -> rise"
+         && [regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\s*$} $row -> earliest latest] } {
+      set found 1
+    }
+  }
+  if { !$found } {
+    puts $text
+    error "no rising clock latency at corner $corner"
+  }
+  set line "insertion $corner min $earliest max $latest target $::env(JRT_CLOCK_INSERTION_$corner)"
   puts $report $line
   puts $line
 }
