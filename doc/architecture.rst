@@ -398,3 +398,4 @@ The sections below give each unit's ports and timing as built.
 .. include:: arch/cache.rst
 .. include:: arch/axi.rst
 .. include:: arch/top.rst
+.. include:: arch/layout.rst
