@@ -157,13 +157,29 @@ module jrt_axi_master (
   reg [NUM_CTX-1:0] room;
   reg [NUM_CTX-1:0] wroom;
 
+  // Caps and staged flags are registered at the port and count from the next
+  // cycle. Taken straight from the ports, they reached the ready outputs
+  // through the cap compare and the arbiter, and that path missed setup.
+  reg [NUM_CTX*CAP_W-1:0] cap_reg;
+  reg [      NUM_CTX-1:0] staged_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cap_reg    <= {(NUM_CTX * CAP_W) {1'b0}};
+      staged_reg <= {NUM_CTX{1'b0}};
+    end else begin
+      cap_reg    <= s_ctx_cap;
+      staged_reg <= s_ctx_staged;
+    end
+  end
+
   // Reads leave one unit of the cap to a staged spill, so the spill always
   // leaves once one transaction of its context has completed
   always @(*) begin
     for (i = 0; i < NUM_CTX; i = i + 1) begin
-      room[i] = {1'b0, count_reg[i]} + {{CAP_W{1'b0}}, s_ctx_staged[i]} <
-          {1'b0, s_ctx_cap[i*CAP_W+:CAP_W]};
-      wroom[i] = count_reg[i] < s_ctx_cap[i*CAP_W+:CAP_W];
+      room[i] = {1'b0, count_reg[i]} + {{CAP_W{1'b0}}, staged_reg[i]} <
+          {1'b0, cap_reg[i*CAP_W+:CAP_W]};
+      wroom[i] = count_reg[i] < cap_reg[i*CAP_W+:CAP_W];
     end
   end
 

@@ -110,12 +110,14 @@ module jrt_result (
   // A second ANYHIT record of a slot can only follow a resume that guessed a
   // handle not yet delivered. While the first record is still listed, the new
   // one replaces it in place, so no core can pile up records or stall commit.
-  // It is held back only in the cycle in which that entry is popped.
+  // In the cycle in which that entry is popped, the first record leaves and
+  // the new one is appended instead. Commit is never held back, so no input
+  // reaches s_com_ready.
   reg [SLOTS-1:0] anyhit_listed_reg;
-  wire replace = com_anyhit & anyhit_listed_reg[s_com_slot];
+  wire replace = com_anyhit & anyhit_listed_reg[s_com_slot] & !(pop_valid & (pop_entry == com_entry));
   wire append = take & !replace;
 
-  assign s_com_ready = alive_reg & rst_n & !(replace & pop_valid & (pop_entry == com_entry));
+  assign s_com_ready = alive_reg & rst_n;
 
   // A record is registered before the macro is written, because the port's
   // input budget leaves too little of the cycle for the macro's data setup. A

@@ -36,7 +36,12 @@ Taking requests
 Cache reads, stack fills and spill writes are taken one per cycle in
 round-robin order. A request is taken only while its context is below its cap
 (``s_ctx_cap``), and only its own ready depends on its context, so a context
-at its cap holds back only itself. A read also leaves one unit of the cap to
+at its cap holds back only itself. The caps and the staged flags are
+registered at the port and count from the cycle after they are presented,
+because the path from them through the arbiter to ``s_wr_ready`` missed
+setup in layout. A lowered cap can therefore still let one request through
+in the cycle after the change, as if the register write had landed a cycle
+later. A read also leaves one unit of the cap to
 a staged spill: while ``s_ctx_staged[c]`` is high, a read of context ``c`` is
 taken only while its count plus one is below the cap. A staged spill
 therefore leaves as soon as one transaction of its context completes. For

@@ -26,9 +26,13 @@ A second ANYHIT record of one slot while the first is still listed can only
 come from a resume that guessed a handle the shader had not yet received.
 The new record then replaces the listed one in place, so the earlier
 candidate, already decided by that resume, is not reported. This keeps a core
-that stops taking results from piling up records or stalling commit. The only
-time ``s_com_ready`` is low outside reset is the one cycle in which such a
-replacement would hit the entry being popped.
+that stops taking results from piling up records or stalling commit. When
+the new record arrives in the cycle in which the listed one is popped, the
+listed one is delivered and the new one is appended as a fresh entry. Commit
+is therefore never held back outside reset, and ``s_com_ready`` depends on
+no input but ``rst_n``. An earlier version held commit back for that one
+cycle, and the path from ``s_com_slot`` to ``s_com_ready`` missed setup in
+layout.
 
 Formatting and order
 ^^^^^^^^^^^^^^^^^^^^
@@ -99,9 +103,7 @@ Ports
    * - ``s_com_valid``, ``s_com_ready``
      - in, out
      - 1
-     - Commit record handshake. Ready is high outside reset except for the
-       replacement case above, and depends on ``s_com_slot`` and
-       ``s_com_status``
+     - Commit record handshake. Ready is high outside reset
    * - ``s_com_slot``, ``s_com_port``, ``s_com_status``
      - in
      - 8, 2, 4
@@ -186,6 +188,11 @@ ten seconds.
        a ray whose ANYHIT record is still waiting: the final result never
        overtakes it, and a replaced record is either delivered before the
        replacement or not at all, which happens at least once
+     - Pass
+   * - A second ANYHIT record offered in each of eight cycles after the
+       blocked port is released, so that one offer meets the pop of the
+       waiting record: commit is not held back, and both records are
+       delivered
      - Pass
    * - Every slot released once, only after its final record, never while
        its spill-busy bit was high in the cycle before

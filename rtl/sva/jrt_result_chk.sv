@@ -30,8 +30,10 @@ module jrt_result_chk (
     end
   end
 
+  // An ANYHIT entry may be appended again in the cycle in which it is popped
   append_once :
-  assert property (@(posedge clk) disable iff (!rst_n) append |-> !listed_reg[com_entry]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      append |-> !listed_reg[com_entry] || (pop_valid && pop_entry == com_entry));
 
   pop_listed :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> listed_reg[pop_entry]);

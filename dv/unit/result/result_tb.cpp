@@ -632,6 +632,33 @@ void test_replace(Bench& b) {
   b.check_done_counts();
 }
 
+// A guessed resume's ANYHIT record offered in each cycle around the pop of the
+// waiting one, so one offer meets the pop itself. Commit is never held back, and
+// the waiting record is either delivered or replaced.
+void test_replace_at_pop(Bench& b) {
+  double saved_commit = b.commit_rate;
+  double saved_imm = b.imm_rate;
+  b.commit_rate = 0.0;
+  b.imm_rate = 0.0;
+  for (int delay = 0; delay < 8; delay++) {
+    b.finish_parked();
+    b.commit_rate = 0.0;
+    b.ready_rate[2] = 0.0;
+    for (int i = 0; i < 3; i++) b.offer(b.start_ray(2), JRT_ST_MISS);
+    int parked = b.start_ray(2);
+    b.offer(parked, JRT_ST_ANYHIT);
+    for (int i = 0; i < 10; i++) b.step();
+    b.ready_rate[2] = 1.0;
+    for (int i = 0; i < delay; i++) b.step();
+    b.offer(parked, JRT_ST_ANYHIT);
+    b.drain();
+  }
+  b.commit_rate = saved_commit;
+  b.imm_rate = saved_imm;
+  b.finish_parked();
+  b.check_done_counts();
+}
+
 // Room toward intake at the limits of both queues, on a blocked port. The port
 // holds three results in its output register and queue, so records sent beyond
 // those wait on the list, and immediate results beyond the first one wait in
@@ -781,6 +808,8 @@ int main(int argc, char** argv) {
   test_backpressure(b);
   if (stop_on_failure(b)) return 1;
   test_replace(b);
+  if (stop_on_failure(b)) return 1;
+  test_replace_at_pop(b);
   if (stop_on_failure(b)) return 1;
   test_room(b);
   if (stop_on_failure(b)) return 1;
