@@ -152,10 +152,10 @@ module jrt_axi_master (
   assign m_axi_bready = ready_reg && rst_n;
 
   // Cap reservations, and transactions outstanding on the bus
-  reg [  CAP_W-1:0] count_reg[0:NUM_CTX-1];
-  reg [  CAP_W-1:0] issued_reg[0:NUM_CTX-1];
-  reg [NUM_CTX-1:0] room;
-  reg [NUM_CTX-1:0] wroom;
+  reg [        CAP_W-1:0] count_reg  [0:NUM_CTX-1];
+  reg [        CAP_W-1:0] issued_reg [0:NUM_CTX-1];
+  reg [      NUM_CTX-1:0] room;
+  reg [      NUM_CTX-1:0] wroom;
 
   // Caps and staged flags are registered at the port and count from the next
   // cycle. Taken straight from the ports, they reached the ready outputs
@@ -200,32 +200,66 @@ module jrt_axi_master (
   assign m_ctx_room  = room;
   assign m_ctx_wroom = wroom;
 
-  // Acceptance, one transaction per cycle
-  wire       write_free;
-  reg        ar_valid_reg;
-  wire       ar_free = !ar_valid_reg || m_axi_arready;
+  // Acceptance, one transaction per cycle. The round-robin pick is made a
+  // cycle ahead, over the offers still waiting at the end of a cycle, with
+  // the room and free channels of the next cycle, and it is registered. A
+  // ready then only checks that the picked offer still names the same
+  // context. With the pick in the same cycle, the path from the offers
+  // through the room lookup and the arbiter to the ready outputs missed
+  // setup. An offer is taken in its second cycle at the earliest.
+  wire             write_free_next;
+  reg              ar_valid_reg;
+  reg  [      2:0] pick_reg;
+  reg  [CTX_W-1:0] pick_ctx_reg;
+  reg  [      2:0] rotate_reg;
+
+  assign s_crd_ready = pick_reg[0] && s_crd_ctx == pick_ctx_reg;
+  assign s_frd_ready = pick_reg[1] && s_frd_ctx == pick_ctx_reg;
+  assign s_wr_ready  = pick_reg[2] && s_wr_ctx == pick_ctx_reg;
+
+  wire [2:0] grant = {
+    s_wr_valid && s_wr_ready, s_frd_valid && s_frd_ready, s_crd_valid && s_crd_ready
+  };
+  wire [CTX_W-1:0] grant_ctx = pick_ctx_reg;
+
+  // Room of the next cycle, from the counts after this cycle and the caps and
+  // staged flags that the registers take now
+  reg [CAP_W-1:0] count_next[0:NUM_CTX-1];
+  reg [NUM_CTX-1:0] room_next;
+  reg [NUM_CTX-1:0] wroom_next;
+
+  always @(*) begin
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      room_next[i] = {1'b0, count_next[i]} + {{CAP_W{1'b0}}, s_ctx_staged[i]} <
+          {1'b0, s_ctx_cap[i*CAP_W+:CAP_W]};
+      wroom_next[i] = count_next[i] < s_ctx_cap[i*CAP_W+:CAP_W];
+    end
+  end
+
+  // Next pick
+  wire ar_free_next = !(grant[0] || grant[1]) && !(ar_valid_reg && !m_axi_arready);
+  wire [2:0] waiting = {s_wr_valid, s_frd_valid, s_crd_valid} & ~grant;
   wire [2:0] request;
-  reg  [2:0] rotate_reg;
 
-  assign request[0] = s_crd_valid && ar_free && room[s_crd_ctx];
-  assign request[1] = s_frd_valid && ar_free && room[s_frd_ctx];
-  assign request[2] = s_wr_valid && write_free && wroom[s_wr_ctx];
+  assign request[0] = waiting[0] && ar_free_next && room_next[s_crd_ctx];
+  assign request[1] = waiting[1] && ar_free_next && room_next[s_frd_ctx];
+  assign request[2] = waiting[2] && write_free_next && wroom_next[s_wr_ctx];
 
-  wire [2:0] after = request & ~(rotate_reg | (rotate_reg - 1'b1));
+  wire [2:0] rotate = (|grant) ? grant : rotate_reg;
+  wire [2:0] after = request & ~(rotate | (rotate - 1'b1));
   wire [2:0] candidates = (|after) ? after : request;
-  wire [2:0] grant = candidates & (~candidates + 1'b1);
-
-  assign s_crd_ready = grant[0];
-  assign s_frd_ready = grant[1];
-  assign s_wr_ready  = grant[2];
-
-  wire [CTX_W-1:0] grant_ctx = grant[0] ? s_crd_ctx : grant[1] ? s_frd_ctx : s_wr_ctx;
+  wire [2:0] pick = candidates & (~candidates + 1'b1);
+  wire [CTX_W-1:0] pick_ctx = pick[0] ? s_crd_ctx : pick[1] ? s_frd_ctx : s_wr_ctx;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rotate_reg <= 3'b001;
-    end else if (|grant) begin
-      rotate_reg <= grant;
+      rotate_reg   <= 3'b001;
+      pick_reg     <= 3'b000;
+      pick_ctx_reg <= {CTX_W{1'b0}};
+    end else begin
+      rotate_reg   <= rotate;
+      pick_reg     <= pick;
+      pick_ctx_reg <= pick_ctx;
     end
   end
 
@@ -404,7 +438,7 @@ module jrt_axi_master (
   jrt_axi_write u_write (
       .clk          (clk),
       .rst_n        (rst_n),
-      .m_free       (write_free),
+      .m_free_next  (write_free_next),
       .s_valid      (grant[2]),
       .s_slot       (s_wr_slot),
       .s_ctx        (s_wr_ctx),
@@ -473,11 +507,17 @@ module jrt_axi_master (
       end
     end else begin
       for (i = 0; i < NUM_CTX; i = i + 1) begin
-        count_reg[i] <= count_reg[i] +
-                        {{(CAP_W - 1) {1'b0}}, (|grant) && grant_ctx == i[CTX_W-1:0]} -
-                        {{(CAP_W - 1) {1'b0}}, done_valid_reg && done_ctx == i[CTX_W-1:0]} -
-                        {{(CAP_W - 1) {1'b0}}, m_wresp_valid && wresp_ctx == i[CTX_W-1:0]};
+        count_reg[i] <= count_next[i];
       end
+    end
+  end
+
+  always @(*) begin
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      count_next[i] = count_reg[i] +
+                      {{(CAP_W - 1) {1'b0}}, (|grant) && grant_ctx == i[CTX_W-1:0]} -
+                      {{(CAP_W - 1) {1'b0}}, done_valid_reg && done_ctx == i[CTX_W-1:0]} -
+                      {{(CAP_W - 1) {1'b0}}, m_wresp_valid && wresp_ctx == i[CTX_W-1:0]};
     end
   end
 
