@@ -220,17 +220,18 @@ During reset ``ARVALID``, ``AWVALID`` and ``WVALID`` fall after the first
 clock edge, and ``RREADY`` and ``BREADY`` stay low until the first edge at
 which ``rst_n`` is high. The read address, ID and AxUSER registers and the
 write staging registers clear to zero in reset, so the AXI payload outputs
-are known from the first edge in reset. Every request port can be taken in
-the first cycle after reset.
+are known from the first edge in reset. A request offered in the first
+cycle after reset can be taken in the second.
 
 Checker
 ^^^^^^^
 
 ``jrt_axi_master_chk`` asserts that the address and data channels hold their
 payload until taken, that addresses are 64-byte aligned, that ``RREADY`` and
-``BREADY`` are high outside reset, that a transaction is taken only below its
+``BREADY`` are high outside reset, that a transaction is taken only while its
 context's reservation is below its cap, that a read leaves one unit of the
-cap to a staged spill, that no bus count exceeds its reservation, that no read
+cap to a staged spill (both with the cap and staged flag of the cycle
+before), that no bus count exceeds its reservation, that no read
 ID is used twice while outstanding, and that read data arrives only for an
 outstanding ID. The AXI master is tested together
 with the node cache by ``make test-cache`` (see the node cache section), with
