@@ -157,9 +157,9 @@ module jrt_axi_master (
   reg [      NUM_CTX-1:0] room;
   reg [      NUM_CTX-1:0] wroom;
 
-  // Caps and staged flags are registered at the port and count from the next
-  // cycle. Taken straight from the ports, they reached the ready outputs
-  // through the cap compare and the arbiter, and that path missed setup.
+  // Caps and staged flags count from the cycle after they are presented,
+  // because the pick below is made a cycle ahead with the port values. The
+  // room outputs use these copies, so they agree with the registered pick.
   reg [NUM_CTX*CAP_W-1:0] cap_reg;
   reg [      NUM_CTX-1:0] staged_reg;
 
