@@ -152,34 +152,18 @@ module jrt_axi_master (
   assign m_axi_bready = ready_reg && rst_n;
 
   // Cap reservations, and transactions outstanding on the bus
-  reg [        CAP_W-1:0] count_reg  [0:NUM_CTX-1];
-  reg [        CAP_W-1:0] issued_reg [0:NUM_CTX-1];
-  reg [      NUM_CTX-1:0] room;
-  reg [      NUM_CTX-1:0] wroom;
-
-  // Caps and staged flags count from the cycle after they are presented,
-  // because the pick below is made a cycle ahead with the port values. The
-  // room outputs use these copies, so they agree with the registered pick.
-  reg [NUM_CTX*CAP_W-1:0] cap_reg;
-  reg [      NUM_CTX-1:0] staged_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cap_reg    <= {(NUM_CTX * CAP_W) {1'b0}};
-      staged_reg <= {NUM_CTX{1'b0}};
-    end else begin
-      cap_reg    <= s_ctx_cap;
-      staged_reg <= s_ctx_staged;
-    end
-  end
+  reg [  CAP_W-1:0] count_reg[0:NUM_CTX-1];
+  reg [  CAP_W-1:0] issued_reg[0:NUM_CTX-1];
+  reg [NUM_CTX-1:0] room;
+  reg [NUM_CTX-1:0] wroom;
 
   // Reads leave one unit of the cap to a staged spill, so the spill always
   // leaves once one transaction of its context has completed
   always @(*) begin
     for (i = 0; i < NUM_CTX; i = i + 1) begin
-      room[i] = {1'b0, count_reg[i]} + {{CAP_W{1'b0}}, staged_reg[i]} <
-          {1'b0, cap_reg[i*CAP_W+:CAP_W]};
-      wroom[i] = count_reg[i] < cap_reg[i*CAP_W+:CAP_W];
+      room[i] = {1'b0, count_reg[i]} + {{CAP_W{1'b0}}, s_ctx_staged[i]} <
+          {1'b0, s_ctx_cap[i*CAP_W+:CAP_W]};
+      wroom[i] = count_reg[i] < s_ctx_cap[i*CAP_W+:CAP_W];
     end
   end
 
@@ -200,66 +184,32 @@ module jrt_axi_master (
   assign m_ctx_room  = room;
   assign m_ctx_wroom = wroom;
 
-  // Acceptance, one transaction per cycle. The round-robin pick is made a
-  // cycle ahead, over the offers still waiting at the end of a cycle, with
-  // the room and free channels of the next cycle, and it is registered. A
-  // ready then only checks that the picked offer still names the same
-  // context. With the pick in the same cycle, the path from the offers
-  // through the room lookup and the arbiter to the ready outputs missed
-  // setup. An offer is taken in its second cycle at the earliest.
-  wire             write_free_next;
-  reg              ar_valid_reg;
-  reg  [      2:0] pick_reg;
-  reg  [CTX_W-1:0] pick_ctx_reg;
-  reg  [      2:0] rotate_reg;
-
-  assign s_crd_ready = pick_reg[0] && s_crd_ctx == pick_ctx_reg;
-  assign s_frd_ready = pick_reg[1] && s_frd_ctx == pick_ctx_reg;
-  assign s_wr_ready  = pick_reg[2] && s_wr_ctx == pick_ctx_reg;
-
-  wire [2:0] grant = {
-    s_wr_valid && s_wr_ready, s_frd_valid && s_frd_ready, s_crd_valid && s_crd_ready
-  };
-  wire [CTX_W-1:0] grant_ctx = pick_ctx_reg;
-
-  // Room of the next cycle, from the counts after this cycle and the caps and
-  // staged flags that the registers take now
-  reg [CAP_W-1:0] count_next[0:NUM_CTX-1];
-  reg [NUM_CTX-1:0] room_next;
-  reg [NUM_CTX-1:0] wroom_next;
-
-  always @(*) begin
-    for (i = 0; i < NUM_CTX; i = i + 1) begin
-      room_next[i] = {1'b0, count_next[i]} + {{CAP_W{1'b0}}, s_ctx_staged[i]} <
-          {1'b0, s_ctx_cap[i*CAP_W+:CAP_W]};
-      wroom_next[i] = count_next[i] < s_ctx_cap[i*CAP_W+:CAP_W];
-    end
-  end
-
-  // Next pick
-  wire ar_free_next = !(grant[0] || grant[1]) && !(ar_valid_reg && !m_axi_arready);
-  wire [2:0] waiting = {s_wr_valid, s_frd_valid, s_crd_valid} & ~grant;
+  // Acceptance, one transaction per cycle
+  wire       write_free;
+  reg        ar_valid_reg;
+  wire       ar_free = !ar_valid_reg || m_axi_arready;
   wire [2:0] request;
+  reg  [2:0] rotate_reg;
 
-  assign request[0] = waiting[0] && ar_free_next && room_next[s_crd_ctx];
-  assign request[1] = waiting[1] && ar_free_next && room_next[s_frd_ctx];
-  assign request[2] = waiting[2] && write_free_next && wroom_next[s_wr_ctx];
+  assign request[0] = s_crd_valid && ar_free && room[s_crd_ctx];
+  assign request[1] = s_frd_valid && ar_free && room[s_frd_ctx];
+  assign request[2] = s_wr_valid && write_free && wroom[s_wr_ctx];
 
-  wire [2:0] rotate = (|grant) ? grant : rotate_reg;
-  wire [2:0] after = request & ~(rotate | (rotate - 1'b1));
+  wire [2:0] after = request & ~(rotate_reg | (rotate_reg - 1'b1));
   wire [2:0] candidates = (|after) ? after : request;
-  wire [2:0] pick = candidates & (~candidates + 1'b1);
-  wire [CTX_W-1:0] pick_ctx = pick[0] ? s_crd_ctx : pick[1] ? s_frd_ctx : s_wr_ctx;
+  wire [2:0] grant = candidates & (~candidates + 1'b1);
+
+  assign s_crd_ready = grant[0];
+  assign s_frd_ready = grant[1];
+  assign s_wr_ready  = grant[2];
+
+  wire [CTX_W-1:0] grant_ctx = grant[0] ? s_crd_ctx : grant[1] ? s_frd_ctx : s_wr_ctx;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rotate_reg   <= 3'b001;
-      pick_reg     <= 3'b000;
-      pick_ctx_reg <= {CTX_W{1'b0}};
-    end else begin
-      rotate_reg   <= rotate;
-      pick_reg     <= pick;
-      pick_ctx_reg <= pick_ctx;
+      rotate_reg <= 3'b001;
+    end else if (|grant) begin
+      rotate_reg <= grant;
     end
   end
 
@@ -438,7 +388,7 @@ module jrt_axi_master (
   jrt_axi_write u_write (
       .clk          (clk),
       .rst_n        (rst_n),
-      .m_free_next  (write_free_next),
+      .m_free       (write_free),
       .s_valid      (grant[2]),
       .s_slot       (s_wr_slot),
       .s_ctx        (s_wr_ctx),
@@ -507,17 +457,11 @@ module jrt_axi_master (
       end
     end else begin
       for (i = 0; i < NUM_CTX; i = i + 1) begin
-        count_reg[i] <= count_next[i];
+        count_reg[i] <= count_reg[i] +
+                        {{(CAP_W - 1) {1'b0}}, (|grant) && grant_ctx == i[CTX_W-1:0]} -
+                        {{(CAP_W - 1) {1'b0}}, done_valid_reg && done_ctx == i[CTX_W-1:0]} -
+                        {{(CAP_W - 1) {1'b0}}, m_wresp_valid && wresp_ctx == i[CTX_W-1:0]};
       end
-    end
-  end
-
-  always @(*) begin
-    for (i = 0; i < NUM_CTX; i = i + 1) begin
-      count_next[i] = count_reg[i] +
-                      {{(CAP_W - 1) {1'b0}}, (|grant) && grant_ctx == i[CTX_W-1:0]} -
-                      {{(CAP_W - 1) {1'b0}}, done_valid_reg && done_ctx == i[CTX_W-1:0]} -
-                      {{(CAP_W - 1) {1'b0}}, m_wresp_valid && wresp_ctx == i[CTX_W-1:0]};
     end
   end
 

@@ -9,8 +9,8 @@ module jrt_axi_write (
     input clk,
     input rst_n,
 
-    // Accepted write, offered only when m_free_next was high in the cycle before
-    output                   m_free_next,
+    // Accepted write
+    output                   m_free,
     input                    s_valid,
     input  [`JRT_SLOT_W-1:0] s_slot,
     input  [ `JRT_CTX_W-1:0] s_ctx,
@@ -92,9 +92,9 @@ module jrt_axi_write (
     end
   end
 
-  wire stage_free = !stage_valid_reg && !(&busy_reg);
+  assign m_free = !stage_valid_reg && !(&busy_reg);
 
-  wire accept = s_valid && stage_free;
+  wire accept = s_valid && m_free;
   wire [TRK_W-1:0] accept_id = s_slot[TRK_W-1:0];
 
   wire aw_fire = m_axi_awvalid && m_axi_awready;
@@ -170,14 +170,6 @@ module jrt_axi_write (
   end
 
   wire [TRK_W-1:0] done_trk = head_reg[b_id_reg];
-
-  // Staging and trackers after this cycle
-  wire stage_valid_next = accept || (stage_valid_reg && !stage_done);
-  wire [NUM-1:0] busy_next = (busy_reg | (accept ? free_first : {NUM{1'b0}})) &
-      ~({{(NUM - 1) {1'b0}}, b_valid_reg} << done_trk);
-
-  assign m_free_next = !stage_valid_next && !(&busy_next);
-
   wire b_error = b_resp_reg[1];
 
   always @(posedge clk) begin

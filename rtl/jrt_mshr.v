@@ -290,11 +290,9 @@ module jrt_mshr #(
     end
   end
 
-  // Read requests: one offer at a time, round robin among MSHRs whose
-  // context has room. An offer that is not taken stays on the port while its
-  // context has room and is not dropped, because the master answers an offer
-  // in the cycle after it has seen it. Otherwise it returns to the pending
-  // set, so a context at its cap never blocks the others.
+  // Read requests: one offer per cycle, round robin among MSHRs whose
+  // context has room. An offer that is not taken returns to the pending set,
+  // so a context at its cap never blocks the others.
   reg [NUM-1:0] eligible;
   reg [NUM-1:0] doomed;
   reg [NUM-1:0] pick;
@@ -414,9 +412,6 @@ module jrt_mshr #(
   assign m_fill_set_hot = fill_set_hot_reg;
   assign m_fill_way_hot = fill_way_hot_reg;
 
-  wire offer_keep = m_rd_valid && !m_rd_ready && s_rd_room[m_rd_ctx] && !s_drop_ctx[m_rd_ctx];
-  wire [NUM-1:0] pick_new = offer_keep ? {NUM{1'b0}} : pick;
-
   reg [ID_W-1:0] pick_id;
 
   always @(*) begin
@@ -434,20 +429,18 @@ module jrt_mshr #(
       rotate_reg  <= {{(NUM - 1) {1'b0}}, 1'b1};
       m_rd_valid  <= 1'b0;
     end else begin
-      request_reg <= (request_reg & ~pick_new & ~(stage ? drop_first : {NUM{1'b0}})) |
-                     ((m_rd_valid && !m_rd_ready && !offer_keep) ? (ONE << m_rd_id) : {NUM{1'b0}}) |
+      request_reg <= (request_reg & ~pick & ~(stage ? drop_first : {NUM{1'b0}})) |
+                     ((m_rd_valid && !m_rd_ready) ? (ONE << m_rd_id) : {NUM{1'b0}}) |
                      (drop_return ? (ONE << drop_staged_id_reg) : {NUM{1'b0}}) |
                      (s_alloc_valid ? (ONE << s_alloc_id) : {NUM{1'b0}});
-      m_rd_valid <= offer_keep || (|pick_new);
-      if (|pick_new) begin
-        rotate_reg <= pick_new;
+      m_rd_valid <= |pick;
+      if (|pick) begin
+        rotate_reg <= pick;
       end
     end
-    if (!offer_keep) begin
-      m_rd_id   <= pick_id;
-      m_rd_ctx  <= ctx_reg[pick_id];
-      m_rd_addr <= {line_reg[pick_id], 6'd0};
-    end
+    m_rd_id   <= pick_id;
+    m_rd_ctx  <= ctx_reg[pick_id];
+    m_rd_addr <= {line_reg[pick_id], 6'd0};
   end
 
 

@@ -36,30 +36,13 @@ Taking requests
 Cache reads, stack fills and spill writes are taken one per cycle in
 round-robin order. A request is taken only while its context is below its cap
 (``s_ctx_cap``), and only its own ready depends on its context, so a context
-at its cap holds back only itself.
-
-The pick is made a cycle ahead and registered. At the end of every cycle the
-arbiter looks at the offers that are still waiting, judges each with the
-counts, caps and free channels of the next cycle, and registers the one it
-picks with its context. In the next cycle only the picked port's ready can be
-high, and only while its offer still names that context. An offer is
-therefore taken in its second cycle at the earliest, and the three sources
-hold an offer that is not taken for as long as its context has room (the
-MSHRs, the stack's fetch register and its spill offer all do). With the pick
-in the same cycle, the path from the offers through the room lookup and the
-arbiter to ``s_wr_ready`` missed setup in layout by 194.5 ps. For the same
-reason the caps and the staged flags are registered at the port and count
-from the cycle after they are presented, so a lowered cap can still let one
-request through in the cycle after the change, as if the register write had
-landed a cycle later.
-
-A read also leaves one unit of the cap to
+at its cap holds back only itself. A read also leaves one unit of the cap to
 a staged spill: while ``s_ctx_staged[c]`` is high, a read of context ``c`` is
 taken only while its count plus one is below the cap. A staged spill
 therefore leaves as soon as one transaction of its context completes. For
 example, with a cap of 1, one read outstanding and a staged spill, the next
 transaction of the context is the spill write, even if a fill is waiting. A read also needs the read address
-register to be free in the next cycle, and a write needs the staging buffer and one
+register to be free or leaving, and a write needs the staging buffer and one
 of 32 write trackers.
 
 Each context has two counts. Its reservation rises when a request is taken
@@ -220,18 +203,17 @@ During reset ``ARVALID``, ``AWVALID`` and ``WVALID`` fall after the first
 clock edge, and ``RREADY`` and ``BREADY`` stay low until the first edge at
 which ``rst_n`` is high. The read address, ID and AxUSER registers and the
 write staging registers clear to zero in reset, so the AXI payload outputs
-are known from the first edge in reset. A request offered in the first
-cycle after reset can be taken in the second.
+are known from the first edge in reset. Every request port can be taken in
+the first cycle after reset.
 
 Checker
 ^^^^^^^
 
 ``jrt_axi_master_chk`` asserts that the address and data channels hold their
 payload until taken, that addresses are 64-byte aligned, that ``RREADY`` and
-``BREADY`` are high outside reset, that a transaction is taken only while its
+``BREADY`` are high outside reset, that a transaction is taken only below its
 context's reservation is below its cap, that a read leaves one unit of the
-cap to a staged spill (both with the cap and staged flag of the cycle
-before), that no bus count exceeds its reservation, that no read
+cap to a staged spill, that no bus count exceeds its reservation, that no read
 ID is used twice while outstanding, and that read data arrives only for an
 outstanding ID. The AXI master is tested together
 with the node cache by ``make test-cache`` (see the node cache section), with

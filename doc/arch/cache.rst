@@ -244,8 +244,7 @@ because software can lower the cap to zero before the reset. So ``jrt_mshr``
 drops every unsent read of a RESETTING context (``m_drop_valid``), one per
 cycle and only in a cycle without a fill, and the drop closes the MSHR
 exactly as a discarded fill does. A read already offered to the AXI master
-goes back to the pending set once its context is dropped and is dropped from
-there. A
+goes back to the pending set if it is not taken and is dropped from there. A
 taken read is never dropped, and its fill is discarded as above.
 
 The drop is chosen one cycle before it closes the MSHR. We take the lowest
@@ -362,10 +361,9 @@ Ports
        ``m_rd_addr``
      - out, in, out, out, out
      - 1, 1, 5, 4, 48
-     - Read request of an MSHR to the AXI master. An offer that is not taken
-       stays while its context has room and is not dropped, because the
-       master answers an offer in the cycle after it has seen it. Otherwise
-       it goes back to the pending set and is offered again later
+     - Read request of an MSHR to the AXI master. ``m_rd_valid`` is an offer
+       for one cycle: a request that is not taken goes back to the pending
+       set and is offered again later
    * - ``s_rd_room``
      - in
      - 16

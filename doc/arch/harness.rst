@@ -207,7 +207,7 @@ its own target, ``make test-top-<name>``, which runs the full version.
        Write responses come 20 to 250 cycles late and out of order, so spills
        and fills of one ray overlap, and first-hit rays finish with spilled
        stacks while other contexts take over their slots. The test prints how
-       many spill writes, reordered responses, fills within ten cycles of
+       many spill writes, reordered responses, fills within eight cycles of
        their slot's last write response and slot handoffs between contexts
        it saw, and fails if any of them is zero. It also fails if a ray spills
        in a slot while another context's spill write of that slot is open

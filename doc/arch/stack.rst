@@ -208,9 +208,9 @@ read of a context only while its outstanding count plus one for a staged
 block (``m_ctx_staged``) is below the cap, and a write while the count alone
 is below it. A staged spill therefore leaves as soon as one transaction of
 its context completes, and it waits longer only while its context's cap is
-below its count. The flag is registered here and again in the master, so a read taken in
-the two cycles after a block is staged can still take the last unit, and
-the spill then waits for one more completion.
+below its count. The flag is registered, so a read taken in the cycle a
+block is staged can still take the last unit, and the spill then waits for
+one more completion.
 
 A context that enters RESETTING or ERROR drops its staged blocks, one per
 cycle, without a write. Each dropped block lowers its slot's count of
@@ -817,9 +817,8 @@ the ring before the gaps of waiting blocks were asked for together, against
 6 cycles before the refill rule. It now waits up to 29 cycles, and two box
 waits of that test still pass 16 landing gaps.
 
-The staged flag that keeps a unit of the cap is registered here and in the
-AXI master, so a read taken in the two cycles after a block is staged may
-still take the last unit. The spill then
+The staged flag that keeps a unit of the cap is registered, so a read taken
+in the cycle a block is staged may still take the last unit. The spill then
 waits for one more completion of its context.
 
 ``make synth UNIT=jrt_spill`` builds the unit with the staging pool on eight

@@ -12,11 +12,7 @@ namespace {
 constexpr uint64_t kSpillBytes = 256 * 2048;
 constexpr uint64_t kAddressLimit = uint64_t(1) << 48;
 constexpr unsigned kCapGrace = 64;
-// The AXI master takes a fill in the cycle after it first sees it, and its read
-// address register takes one read in two cycles, so a fill that waited for its
-// slot's write response reaches the bus up to two cycles later than it did
-// with a same-cycle pick
-constexpr uint64_t kFillFollows = 10;
+constexpr uint64_t kFillFollows = 8;
 
 std::string hex(uint64_t value) {
   char text[32];

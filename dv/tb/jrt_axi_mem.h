@@ -105,7 +105,7 @@ struct AxiMemStats {
   // and those of them made while that context's write still awaited its response
   uint64_t slot_handoffs = 0;
   uint64_t handoffs_over_open_write = 0;
-  // Fills of a slot within ten cycles of its last write response, a sign that the fill waited for it
+  // Fills of a slot within eight cycles of its last write response, a sign that the fill waited for it
   uint64_t fills_after_write = 0;
   uint64_t ar_stalls = 0, aw_stalls = 0, w_stalls = 0;
   uint64_t errors = 0;

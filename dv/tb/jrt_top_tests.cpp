@@ -1304,7 +1304,7 @@ int test_stack(uint64_t seed) {
     printf("  %u rays: %u below 8 entries, %u at 8, %u at 9 to 16, %u above 16, %u first hits past 8\n",
            b.checked_rays, by_depth[0], by_depth[1], by_depth[2], by_depth[3], deep_terminations);
     printf("  %" PRIu64 " spill writes (%" PRIu64 " %" PRIu64 " %" PRIu64 " %" PRIu64
-           " by context), %" PRIu64 " answered out of order, %" PRIu64 " fills within 10 cycles of their slot's "
+           " by context), %" PRIu64 " answered out of order, %" PRIu64 " fills within 8 cycles of their slot's "
            "last write response, %" PRIu64 " slot handoffs, %" PRIu64 " over an open write\n",
            st.writes, st.writes_by_ctx[0], st.writes_by_ctx[1], st.writes_by_ctx[2], st.writes_by_ctx[3],
            st.write_out_of_order, st.fills_after_write, st.slot_handoffs, st.handoffs_over_open_write);

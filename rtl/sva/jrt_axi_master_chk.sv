@@ -80,27 +80,18 @@ module jrt_axi_master_chk (
   assert property (@(posedge clk) !rst_n |->
       !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready);
 
-  // The master sees a cap or a staged flag from the cycle after it is presented
-  reg [`JRT_NUM_CTX*`JRT_CAP_W-1:0] cap_seen;
-  reg [           `JRT_NUM_CTX-1:0] staged_seen;
-
-  always @(posedge clk) begin
-    cap_seen    <= s_ctx_cap;
-    staged_seen <= s_ctx_staged;
-  end
-
   // A context takes a transaction only below its cap
   grant_under_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
       (|grant) |-> reserved[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W] <
-      cap_seen[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W]);
+      s_ctx_cap[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W]);
 
   // A read leaves one unit of the cap to a staged spill of its context
   read_leaves_spill_unit :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_grant |-> {1'b0, reserved[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W]} +
-      {`JRT_CAP_W'd0, staged_seen[grant_ctx]} <
-      {1'b0, cap_seen[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W]});
+      {`JRT_CAP_W'd0, s_ctx_staged[grant_ctx]} <
+      {1'b0, s_ctx_cap[grant_ctx*`JRT_CAP_W+:`JRT_CAP_W]});
 
   // Every transaction on the bus holds a reservation
   reg [`JRT_NUM_CTX-1:0] over_reservation;
