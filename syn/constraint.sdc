@@ -21,10 +21,12 @@ create_clock -name partner_capture -period $clk_period
 # latency for a capture, and the other way round in a hold check. The slow
 # corner's figure must reach setup and the fast corner's figure must reach
 # hold, so the capturing partner gets its -min above its -max on purpose.
-set_clock_latency -max $insertion_wc [get_clocks partner_launch]
-set_clock_latency -min $insertion_bc [get_clocks partner_launch]
-set_clock_latency -min $insertion_wc [get_clocks partner_capture]
-set_clock_latency -max $insertion_bc [get_clocks partner_capture]
+# The latency is source latency, because clock tree synthesis marks every
+# clock propagated, and that drops a virtual clock's network latency.
+set_clock_latency -source -max $insertion_wc [get_clocks partner_launch]
+set_clock_latency -source -min $insertion_bc [get_clocks partner_launch]
+set_clock_latency -source -min $insertion_wc [get_clocks partner_capture]
+set_clock_latency -source -max $insertion_bc [get_clocks partner_capture]
 
 # Skew between units, only on paths that leave or enter the unit
 foreach {from to} {partner_launch clk clk partner_capture partner_launch partner_capture} {

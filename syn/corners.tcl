@@ -3,7 +3,9 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
-# The partner clocks are virtual and keep their latency
+# The project's constraints again, because the flow's own copy can have lost
+# the partner clocks' latency. Only the real clock is propagated.
+read_sdc $::env(SDC_FILE)
 set_propagated_clock [get_clocks clk]
 
 # A clock gate latch that borrows time reads zero slack and hides the

@@ -40,7 +40,11 @@ Constraints
 ``syn/constraint.sdc`` has the real clock ``clk`` and two virtual clocks of
 the same period: ``partner_launch`` for the input delays and
 ``partner_capture`` for the output delays. Both carry the target as their
-latency. The skew figures are set as clock uncertainty only between a
+source latency. A network latency would be lost, because clock tree
+synthesis marks every clock propagated, and on a virtual clock that drops
+the network latency without a warning. The first layouts under this scheme
+lost it that way, so ``syn/corners.tcl`` reads ``syn/constraint.sdc`` again
+before it times the routed unit. The skew figures are set as clock uncertainty only between a
 virtual clock and ``clk`` (and between the two virtual clocks), so paths
 inside a unit are not charged for them.
 
