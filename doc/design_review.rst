@@ -182,7 +182,8 @@ First review
      - The oldest head is found a cycle ahead, excluding the context picked in
        the cycle before
      - ``make synth UNIT=jrt_sched`` (+105.9 ps of worst setup slack to a
-       flip-flop on commit 2446076). The scheduler unit test checks the escalation in the pick
+       flip-flop on commit 2446076). The scheduler unit test checks the
+       escalation in the pick
        cycle (``make test-sched``)
 
 Second review
@@ -475,3 +476,98 @@ Review after the second integration
        3 with weights 15, 15, 15 and 1, which the wait checker reports per
        pipeline, because the ports do not show it. That case still misses on
        commit's divide list (see RV06)
+
+Review after the third integration
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RV11
+     - Sixteen contexts at 1 to 15 and 15: the shares sum to 32 of the 40
+       staging blocks and a floor of one loan per context promises 16 of the
+       8 idle ones. Eight contexts with slow writes hold all 8, and a
+       weight-15 context whose blocks are staged is refused for want of an
+       idle block
+     - Serious
+     - Loans are an exact weighted partition of the idle blocks, remainders
+       to the largest fractions and no floor (``jrt_stage_limits``). The
+       loan check that granted a block for a cycle and took it back is gone,
+       because each context now reserves against its own limit. Only fully
+       staged holdings at the limit wait on memory, and the 26-cycle staging
+       pause of the deep rows stays
+     - ``make test-top-capzero-deep`` (one context at a cap of zero holding
+       staged blocks beside a deep-spilling context, wait checker on): no
+       staging pause or wait past its bound, with box and deep waits up
+       to 246 cycles, but it still fails ``fill_landing_26`` (a fill
+       lands up to 29 cycles after its last beat) and ``box_gaps_16`` (18
+       gaps in one box wait) and is listed in ``dv/known_failing.txt``.
+       ``make
+       test-top-sweep`` with ``capzero`` and ``deepreset`` on seeds 101 to 111
+       passes on every seed (largest waits 45 to 58 and 98 to 163 cycles).
+       ``make test-top-deep-pause`` passes
+   * - RV12
+     - A weight-1 context's only finishing ray waits behind 210 jobs of a
+       weight-15 context on commit's divide list (1,260 cycles), and every
+       hit parked gives 111 jobs (666 cycles)
+     - Serious
+     - The list stays in the bound. A context's rays on it count against its
+       setup limit, so a divider-bound scene's backlog waits in the cores'
+       queues. HIT has a second read copy for the finish lane and CAND one
+       for any-hit jobs. Only the burst of rays already traversing that
+       finish together is listed as a miss by capacity
+     - The wait checker asserts the list against 511 cycles in every test and
+       counts it in every measurement, the throughput scene included.
+       On commit 5444702 the list waits at most 204 cycles in ``make
+       measure-wait`` (877 before), 110 on the sphere and 79 on the grid
+       in ``make measure-throughput`` (1,820 and 1,458 before, not judged
+       then), 3 in ``make measure-parked`` and 1 in ``make
+       measure-instances``. ``make test-top-result-stall`` holds one
+       result port for
+       5,000 cycles and passes. ``make test-commit-bounds`` keeps its row and
+       its known-failing line
+   * - RV13
+     - Weights 15 (A) and 1 (B), A's writes are slow and it holds 37 staged
+       blocks. Context C at 15 is enabled, its share is 12 and it holds none,
+       and the pool is full
+     - Serious
+     - The staging shares follow admission's effective weights. A new share
+       grows only from free blocks, a lowered weight stays in the sum until
+       the excess has left, and that transient is a wait on memory that the
+       specification states. A cap lowered to zero keeps its staged blocks
+       until the cap is raised or the context is reset
+     - ``make test-top-enable-share`` (this sequence with the wait checker
+       on): no staging pause or wait past its bound, every staging and
+       wait bound holds, but the run fails ``box_gaps_16`` and
+       ``fill_landing_26`` (29 cycles) and is listed in
+       ``dv/known_failing.txt``
+   * - RV14
+     - A unit whose clock tree is 120 ps at the fast corner feeds one whose
+       tree is 350 ps and fails hold by about 200 ps, which no unit run sees
+     - Serious
+     - One insertion delay target for every unit (250 ps at WC, 125 ps at
+       BC, ``syn/config.mk``), port delays from partner clocks that carry it
+       as their latency, and an uncertainty between units (50 ps setup,
+       25 ps hold). ``doc/arch/layout.rst`` gives the figures
+     - ``make pnr-report`` prints each layout's insertion delay at both
+       corners against the target and fails a longer tree. The routed
+       ``jrt_div_pool`` reaches its clock pins in 210 to 246 ps at WC
+       against 250 ps and in 118 to 142 ps at BC against 125 ps, so it
+       misses the fast-corner target (see the README)
+   * - RV15
+     - A shader that guesses the next park sequence matches a resume while
+       the slot's any-hit job is still on commit's divide list, and a second
+       park relinks the slot and cuts the list
+     - Moderate
+     - A resume is matched only after the slot's ANYHIT record has left
+       commit, as before. The bound checker asserts that a slot is on the
+       list at most once (``slot_on_list_once``)
+     - ``make test-top-guessed-resume``: every guessed resume is dropped
+       (RESUME_DROPS matches the count of guesses), every result matches the
+       model and the list keeps every other context's jobs

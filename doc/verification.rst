@@ -425,9 +425,11 @@ instantiates one unit at a small size, set through the unit's parameters,
 drives its inputs freely under the assumptions below and states its
 properties as immediate assertions, which is the form Yosys accepts. The
 same properties run as concurrent assertions in Verilator. A proof that
-fails, times out or ends undecided fails the target. The three proofs are
-unbounded k-induction with bitwuzla, so their properties hold in every
-reachable state of the harness.
+fails, times out or ends undecided fails the target. The slot, MSHR and
+scheduler proofs are unbounded k-induction with bitwuzla, so their
+properties hold in every reachable state of the harness. The leaf and setup
+order proofs are bounded model checks from reset to the depth given, and
+they say nothing past it.
 
 .. list-table::
    :header-rows: 1
@@ -448,6 +450,14 @@ reachable state of the harness.
      - ``jrt_sched`` with ``jrt_sched_paths`` and two paths (a reissue queue and held records), 4 of 16 contexts, every list and path a queue of two rays, escalation age 4, 10-bit ages
      - Every ray issues within 16 cycles in which the pipeline is not stalled, and at most one ray issues per cycle
      - A ray joins a queue with room, one per queue and cycle. Weights and charges are free, and a stall lasts at most 31 cycles
+   * - ``leaf_pick`` (bounded, depth 13)
+     - ``jrt_leaf_pick`` with the leaf ``jrt_sched``, 8 slots
+     - Once the oldest ray has waited two cycles past the escalation age, each issue is at most one cycle younger than it (``oldest_first``), and every ray issues within 8 cycles (``wait_bounded``)
+     - As for ``sched``, with free fill reissues and held records
+   * - ``setup_order`` (bounded, depth 20)
+     - ``jrt_setup_ctrl`` with the setup ``jrt_sched``, 8 slots
+     - Every ray issues within 12 cycles (``wait_bounded``)
+     - Free world and object-space arrivals, one per source and cycle
 
 ``sched_cover.sby`` runs the scheduler harness as a cover check to 12 cycles
 and fails if a point is not reached: an escalated list pick and an escalated
@@ -464,10 +474,20 @@ limited to 31 cycles so that no 10-bit age saturates. Faulty copies of each unit
 fail its harness, so the invariants do not hide those faults.
 
 The scheduler proof covers the box pipe's order, where ``jrt_sched_paths``
-sets the box reissue queue beside the scheduler's pick. The leaf order of
-``jrt_leaf_pick`` and the setup order have no proof. They are judged by
-``escalation_takes_oldest`` and ``turn_within_two`` in every top-level test, by
-``test-leaf-pick`` and by ``test-setup-ctrl``. No proof includes ``jrt_spill``.
+sets the box reissue queue beside the scheduler's pick. The two bounded
+proofs are short against their wait bounds. Their cover checks reach no
+wait of 6 within the 13 cycles of the leaf proof and no wait of 10 within
+the 17 cycles of the setup proof, so ``wait_bounded`` is never tested near
+its bound, and ABC's PDR did not settle either harness in 20 minutes. The
+leaf proof's ``oldest_first`` is what it shows: it fails at cycle 6 on a
+copy without escalation and on one where held records always win. The leaf
+and setup orders are also judged by ``escalation_takes_oldest``,
+``turn_within_two`` and the head bounds of ``jrt_leaf_pick_chk`` and
+``jrt_setup_ctrl_chk`` in every top-level test, by ``test-leaf-pick`` and by
+``test-setup-ctrl``. No proof includes ``jrt_spill``.
+
+The slot proof reads the link array through the register that holds a front
+link for one cycle, as ``jrt_ready_lists`` itself does.
 
 Deliberate test bugs
 --------------------

@@ -717,6 +717,68 @@ misses and the box scheduler rarely sees every context ready. With weights
 15, 15, 15 and 1 leaf issue never stops for commit, so the leaf lists drain
 at up to one ray per cycle and no leaf pick is escalated.
 
+Release 1.1
+^^^^^^^^^^^
+
+These figures were measured on the RTL of commit 5444702, with the
+interleaved schedulers, the two read copies of HIT and CAND, the divide list
+counted against the setup limits, the exact loan partition with the refill
+rule, and resumes linked oldest first. The sections above give the earlier
+runs. Waits are in cycles, and every run counts its violations with the
+wait checker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target and case
+     - Figures
+   * - ``measure-throughput``, sphere
+     - PASS. 0.992 box-node tests per cycle (0.995 box issues), divider busy
+       0.89, 6.67 box and 5.82 leaf issues per finished ray, miss rate
+       0.0032. Largest waits setup 21, box 198, deep 180, leaf 187, box
+       reissue 8, leaf reissue 13, divide list 110
+   * - ``measure-throughput``, grid (not judged)
+     - 0.962 box-node tests per cycle, 5.92 divides per ray, divider busy
+       0.89. Divide list 79, every path within 511
+   * - ``measure-wait``, weights 15, 15, 15, 1
+     - PASS. Setup 262, box 241, leaf 49, reissue paths 3 and 3, held
+       records, deep and object-space 0, divide list 204 with up to 54 jobs.
+       Escalations over the whole run: setup 215, box 3, leaf 0
+   * - ``measure-wait``, fifteen contexts at 1 to 15
+     - PASS. Setup 89, box 80, leaf 17, divide list 1, no escalation
+   * - ``measure-wait``, sixteen contexts at 1 to 15 and 15
+     - PASS. Setup 81, box 33, leaf 17, divide list 1, no escalation
+   * - ``measure-parked``
+     - PASS. 0.866 leaf and 0.654 box issues per cycle, 5,451 ANYHIT
+       records. Setup 68, box 147, leaf 268, divide list 3
+   * - ``measure-instances``
+     - PASS. Setup 264, object-space 13, box 18, leaf 314, held records 314,
+       divide list 1
+   * - ``measure-isolation``
+     - PASS. 97.1% to 101.3% of the solo rate inside the victim's share,
+       98.0% against aggressors that miss on 54% of lookups
+   * - ``measure-fairness``, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1
+     - PASS. 0.06%, 0.00% and 0.28%. Box escalations 15 (context 0), 0 and
+       136 (context 3) over the whole run
+   * - ``measure-fairness CASE=4``, sixteen contexts, seeds 34, 134, 234,
+       334, 434 (``SEED=31`` to ``431``)
+     - MISS on four seeds. 6.85%, 5.55%, 5.48%, 9.44% and 4.17%. On seed 34
+       the weight-1 context is 6.85% off in window 1. On seed 334 the
+       weight-2 context gets 0.0134 of the box issues in window 2 against
+       0.0148 and the weight-1 context had no ray in the block for 554
+       measured cycles. Box escalations 3,978, 4,063, 4,355, 3,719 and 4,059
+       over the whole run, 794 of them for the weight-1 and 1,533 for the
+       weight-2 context on seed 34
+
+Two copies of this RTL were measured on the sixteen-context case to find
+the cause. With the divide list left out of the setup limits, seed 34 gives
+2.82% and seed 334 5.54%, so counting the list costs the light contexts
+rays in the block on some seeds. With a context's credit kept through a
+round while its list is empty, seed 34 gives 4.15% but seeds 134, 234, 334
+and 434 give 5.51%, 6.86%, 5.43% and 10.90%. Neither is in the RTL. The
+first would take commit's backlog back into the block, and the second does
+not meet the target either.
+
 Release sign-off figures
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
