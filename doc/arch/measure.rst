@@ -779,6 +779,136 @@ and 434 give 5.51%, 6.86%, 5.43% and 10.90%. Neither is in the RTL. The
 first would take commit's backlog back into the block, and the second does
 not meet the target either.
 
+Whole-design synthesis of commit 5444702
+""""""""""""""""""""""""""""""""""""""""
+
+``make synth`` of the RTL of this release took 52 minutes in Yosys with a
+peak of 5.1 GB on a loaded machine. Every flip-flop and macro input meets
+setup at the slow corner before placement, with +239.1 ps at worst (the
+front link register of the box lists, fed from the deep list counts through
+the box scheduler's pick), and total negative setup slack is 0. The run of
+commit 941d7a0 missed by 67.9 ps on the same path into the link array
+itself, which is why the front link is now written a cycle late. Hold reads
+-180.0 ps before placement, at macro inputs fed straight from ports, where
+the fast partner's 125 ps is taken against the ideal 250 ps of ``clk``.
+The whole design has 300,345 um^2 with macros, 1,995,449 cells, 209,123
+flip-flops and 188 macros. Its units, largest first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+   * - ``u_ray_buffer``
+     - 398,870
+     - 69,200
+   * - ``u_box_pipe``
+     - 180,291
+     - 21,000
+   * - ``u_cache``
+     - 9,219
+     - 18,600
+   * - ``u_tri_pipe``
+     - 157,049
+     - 17,800
+   * - ``u_stack.u_spill``
+     - 107,963
+     - 15,400
+   * - ``u_result``
+     - 76,878
+     - 14,100
+   * - ``u_commit``
+     - 79,833
+     - 11,000
+   * - ``u_stack``
+     - 52,713
+     - 10,900
+   * - ``u_deep_lists``
+     - 93,591
+     - 10,800
+   * - ``u_intake``
+     - 77,384
+     - 9,880
+   * - ``u_inst_xform``
+     - 77,287
+     - 8,840
+   * - ``u_leaf_ctrl``
+     - 58,323
+     - 8,580
+   * - ``u_cache.u_lists``
+     - 56,244
+     - 8,090
+   * - ``u_leaf_lists``
+     - 69,152
+     - 7,950
+   * - ``u_box_lists``
+     - 65,210
+     - 7,544
+   * - ``u_cache.u_lines``
+     - 57,060
+     - 7,190
+   * - ``u_resume_ctrl``
+     - 53,120
+     - 6,550
+   * - ``u_axi``
+     - 38,121
+     - 6,329
+   * - ``u_regs``
+     - 43,724
+     - 6,160
+   * - ``u_setup``
+     - 40,821
+     - 5,390
+   * - ``u_setup_lists``
+     - 38,399
+     - 5,080
+   * - ``u_box_ctrl``
+     - 32,958
+     - 4,500
+   * - ``u_div_pool``
+     - 28,172
+     - 3,450
+   * - ``u_cache.u_mshr``
+     - 22,525
+     - 2,870
+   * - ``u_cache.u_leaf_port``
+     - 1,604
+     - 2,080
+   * - ``u_cache.u_box_port``
+     - 1,607
+     - 2,080
+   * - ``u_finish_ctrl``
+     - 16,603
+     - 1,920
+   * - ``u_inst_ctrl``
+     - 8,631
+     - 1,240
+   * - ``u_setup_ctrl``
+     - 7,457
+     - 963
+   * - ``u_box_sched``
+     - 8,681
+     - 869
+   * - ``u_leaf_sched``
+     - 8,673
+     - 866
+   * - ``u_setup_sched``
+     - 8,559
+     - 852
+   * - ``u_pop_ctrl``
+     - 6,610
+     - 754
+   * - ``u_leaf_queue``
+     - 5,486
+     - 674
+   * - ``u_box_queue``
+     - 5,511
+     - 671
+   * - ``u_counters``
+     - 584
+     - 63
+
 Release sign-off figures
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
