@@ -719,7 +719,11 @@ M90, M31 and M91 (117 to 137 s), which compiled the top model nearly in
 full. The whole ``.ci/run`` took 2,995 s on two cores (``taskset -c 0,1``,
 with a load average of 12 to 20 from other work on the eight-core
 machine). Lint, elab, xreset and formal took 5.5 minutes side by side,
-coverage 14 minutes and the mutant table 30.
+coverage 14 minutes and the mutant table 30. A later clean-clone run of
+commit 4088c08, with the wait-order changes, took 2,858 s on two cores, the
+table 1,775 s of it. There M68's consumer proof failed on commit's new
+``m_list_take_slot`` output, which the proof now leaves out (see the
+equivalent mutants below), and the row proves on its own in 39 s.
 
 The run before these changes, of commit 3a2e4af, took 6,762 CPU seconds
 and 3,400 s for the table and 5,599 s for the whole ``.ci/run``. It ran
@@ -759,7 +763,7 @@ low. Every proof fails against a copy with a real fault.
    * - M68
      - ``M68.ys``, ``M68.consumer.ys``
      - ``jrt_hit_list``, its head only while valid, and ``jrt_hit_commit``
-     - none
+     - ``m_list_take_slot`` is left out of the consumer match, because it passes the head on to ``jrt_intake``, which reads it only with ``m_list_take_valid``
    * - M69
      - ``M69.sby``
      - ``jrt_hit_list`` in a miter from reset, one slot picked by the solver

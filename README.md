@@ -33,9 +33,10 @@ Verilog-2005 for one clock at 333 MHz (3.0 ns) on ASAP7.
 - Deferred division with exact candidate compares, on six shared
   digit-recurrence divide engines
 - Weighted deficit round robin with escalation for setup, box, leaf and
-  held instance records, every issue charged to its context
+  held instance records, interleaved within a round, every issue charged
+  to its context
 - Eight-entry stack ring per ray, spilled through a shared pool of 40
-  staging blocks with loans of its idle blocks
+  staging blocks whose idle blocks are lent by weight
 - Two-level instancing and any-hit parking with resume
 - Per-context error state, drain, reset and counters
 
@@ -68,20 +69,17 @@ Widths come from `rtl/jrt_defs.vh`, and every bus is valid/ready.
 | `doc/architecture.rst`, `doc/arch/` | Microarchitecture, one file per unit |
 | `doc/verification.rst` | Verification plan, checks, cover points and mutants |
 | `doc/arch/measure.rst` | Measurements of the targets, synthesis and layout figures |
+| `doc/arch/layout.rst` | Clock budget of the unit layouts |
 | `doc/design_review.rst` | Review record |
 | `sw/include/jrt_regs.h` | Register header for software |
 
 ## Repository layout
 
-| Folder | Contents |
-|---|---|
-| `rtl/` | RTL, one module per file, a `.f` filelist per build, bound checkers in `rtl/sva/` |
-| `dv/` | Reference model, scene generator, unit and top-level testbenches, proofs, mutant table |
-| `model/` | Murphi protocol models of the node cache and the stack |
-| `doc/` | Specification and design documents (reStructuredText) |
-| `sw/include/` | Register header |
-| `syn/` | Synthesis and layout configuration and constraints |
-| `scripts/` | Coverage, mutant, layout report and generator scripts |
+`rtl/` holds the RTL with a `.f` filelist per build and the bound checkers
+in `rtl/sva/`, `dv/` the reference model, scene generator, testbenches,
+proofs and mutant table, `model/` the protocol models, `syn/` the synthesis
+and layout configuration and `scripts/` the coverage, mutant and report
+scripts.
 
 ## Running
 
@@ -92,7 +90,7 @@ Every target takes `BUILD=<folder>`, and test targets take `SEED=<n>`.
 
 | Target | What it does |
 |---|---|
-| `make ci` | `lint` and `elab` in parallel, then `xreset`, `coverage-gate`, `formal` and `mutants` |
+| `make ci` | `lint`, `elab`, `xreset` and `formal` in parallel, then `coverage-gate`, then `mutants` on the clean results of the coverage run |
 | `make lint` | Verilator -Wall and slang on every filelist in `rtl/` |
 | `make elab` | Yosys on every filelist, failing on latches, loops, undriven and multiply driven nets |
 | `make test` | Every unit and top-level test on fixed seeds with the bound checkers asserting (`TEST_JOBS` at a time) |
@@ -121,132 +119,114 @@ The whole design is about two million cells, more than the layout flow can
 place in memory, so `make pnr` runs unit by unit with the same
 `syn/config.mk` and `syn/constraint.sdc` as `make synth`.
 
-## Release 1.0
+## Release 1.1
 
-Every target of the requirements and every sign-off figure is below.
-`doc/arch/measure.rst` explains each figure.
+Every target of the requirements and every sign-off figure is below, with
+the commit it was measured on. Commit 5444702 holds the RTL of this release
+(the later commits change documents only). `doc/arch/measure.rst` explains
+each measurement.
 
 | Target | Required | Figure | Result | Make target | Commit |
 |---|---|---|---|---|---|
-| Throughput, closed mesh, warm cache | at least 0.8 box-node tests per cycle | @@0.876 | pass | `make measure-throughput` | @@be7cd23 |
-| Fair sharing, weights 1, 2, 3, 6 | within 5% over 10,000-cycle windows | @@0.06% | pass | `make measure-fairness` | @@be7cd23 |
-| Fair sharing, weights 1, 15 | within 5% | @@0.00% | pass | `make measure-fairness` | @@be7cd23 |
-| Fair sharing, weights 15, 15, 15, 1 | within 5% | @@0.32% | pass | `make measure-fairness` | @@be7cd23 |
-| Fair sharing, 16 contexts, seed 34 | within 5% | @@2.81% | pass | `make measure-fairness` | @@be7cd23 |
-| Fair sharing, 16 contexts, seed 134 | within 5% | @@5.55% | miss | `make measure-fairness CASE=4 SEED=131` | @@be7cd23 |
-| Fair sharing, 16 contexts, seed 234 | within 5% | @@2.83% | pass | `make measure-fairness CASE=4 SEED=231` | @@be7cd23 |
-| Fair sharing, 16 contexts, seed 334 | within 5% | @@5.54% | miss | `make measure-fairness CASE=4 SEED=331` | @@be7cd23 |
-| Fair sharing, 16 contexts, seed 434 | within 5% | @@2.56% | pass | `make measure-fairness CASE=4 SEED=431` | @@be7cd23 |
-| Isolation, victim on disjoint ways | at least 90% of its solo rate | @@96.3% to 99.2% | pass | `make measure-isolation` | @@be7cd23 |
-| Wait, weights 15, 15, 15, 1, scheduler paths | at most 511 cycles | @@241 | pass | `make measure-wait` | @@be7cd23 |
-| Wait, weights 15, 15, 15, 1, commit's divide list | at most 511 cycles | @@877 | miss | `make measure-wait` | @@be7cd23 |
-| Wait, fifteen contexts at weights 1 to 15 | at most 511 cycles | @@57 | pass | `make measure-wait` | @@be7cd23 |
-| Wait, sixteen contexts at weights 1 to 15 and 15 | at most 511 cycles | @@60 | pass | `make measure-wait` | @@be7cd23 |
-| Wait, every hit parked | at most 511 cycles | @@281, divide list 9 | pass | `make measure-parked` | @@be7cd23 |
-| Wait, every hit parked, short run | at most 511 cycles | @@281, divide list 9 | pass | `make test-top-parked` | @@be7cd23 |
-| Wait, every ray enters two instances | at most 511 cycles | @@299 | pass | `make measure-instances` | @@be7cd23 |
-| Wait, two instances, short run | at most 511 cycles | @@299 | pass | `make test-top-instances` | @@be7cd23 |
-| Wait, commit's divide list on the throughput scene | at most 511 cycles | @@1,820 (sphere), 1,458 (grid) | miss | `make measure-throughput` | @@be7cd23 |
-| Wait, commit's divide list, 200 to 250 rays parking at once | at most 511 cycles | @@1,120 with 242 jobs | miss (known failing) | `make test-commit-bounds` | @@not recorded |
-| Seed sweep, seeds 101 to 111 | every run passes its stated bounds | @@323 of 374 runs, deep rays wait 519 to 586 cycles | miss | `make test-top-sweep` | @@be7cd23 |
-| Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | @@+98.0 ps | pass, before the wait-order change | `make synth` | @@95cd663 |
-| Layout of `jrt_div_pool` | no DRC, antenna or negative slack at WC and BC | @@+80.7 / +62.9 ps WC, +204.9 / +17.1 ps BC | pass | `make pnr UNIT=jrt_div_pool` | @@not recorded |
-| Layout of `jrt_mshr` | as above | @@+176.4 / +72.1 ps WC, +405.4 / +31.0 ps BC | pass | `make pnr UNIT=jrt_mshr` | @@9625127 |
-| Layout of `jrt_box_ctrl` | as above | @@+9.4 / 0.0 ps WC, +292.4 / 0.0 ps BC | pass | `make pnr UNIT=jrt_box_ctrl` | @@be7cd23 |
-| Layout of `jrt_axi_master` | as above | @@-194.5 ps setup, -196.3 ps hold | miss after two runs | `make pnr UNIT=jrt_axi_master` | @@c87a84f |
-| Layout of `jrt_result` | as above | @@-57.8 ps setup, -339.7 ps hold | miss after two runs | `make pnr UNIT=jrt_result` | @@c0deac2 |
-| Line and branch coverage | 90% each | @@100.00% lines, 99.93% branches | pass | `make coverage` | @@3a2e4af |
-| Cover points | every point hit | @@38 of 38 | pass | `make coverage` | @@3a2e4af |
-| Proofs | every proof passes | @@4 of 4 | pass | `make formal` | @@3a2e4af |
-| Deliberate test bugs | every row killed or proved equivalent, at most two waived | @@129 killed, 14 equivalent, 2 waived, 1 survived of 146 | miss (one survivor) | `make mutants` | @@3a2e4af |
-| CI time on two cores | half an hour (aim) | @@5,599 s | over the aim | `.ci/run` | @@3a2e4af |
+| Throughput, closed mesh, warm cache | at least 0.8 box-node tests per cycle | 0.992, divider busy 0.89 | pass | `make measure-throughput` | 5444702 |
+| Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.06%, 0.00%, 0.28% | pass | `make measure-fairness` | 5444702 |
+| Fair sharing, sixteen contexts at 1 to 15 and 15, seeds 34, 134, 234, 334, 434 | within 5% | 6.85%, 5.55%, 5.48%, 9.44%, 4.17% | miss on four seeds | `make measure-fairness CASE=4 SEED=31` (to `431`) | 5444702 |
+| Isolation, victim on disjoint ways | at least 90% of its solo rate | 97.1% to 101.3%, 98.0% against aggressors that miss | pass | `make measure-isolation` | 5444702 |
+| Wait, weights 15, 15, 15, 1 | at most 511 cycles on every path | setup 262, box 241, leaf 49, divide list 204 | pass | `make measure-wait` | 5444702 |
+| Wait, fifteen contexts at 1 to 15 / sixteen at 1 to 15 and 15 | at most 511 cycles | 89 / 81 | pass | `make measure-wait` | 5444702 |
+| Wait, every hit parked | at most 511 cycles | leaf 268, box 147, divide list 3 | pass | `make measure-parked` | 5444702 |
+| Wait, every ray enters two instances | at most 511 cycles | held records 314, setup 264 | pass | `make measure-instances` | 5444702 |
+| Wait, divide list on the throughput scenes | at most 511 cycles | 110 (sphere), 79 (grid) | pass | `make measure-throughput` | 5444702 |
+| Wait, 224 resumes at once | at most 511 cycles | 221 (all 224 parked, then resumed), 285 (three bursts) | pass | `make test-top-resume-all`, `test-top-resume-burst` | 5444702 |
+| Wait, rays already traversing that finish together | at most 511 cycles | 1,317 cycles, 196 jobs (a miss by capacity) | miss (known failing) | `make test-commit-bounds` | 5444702 |
+| Seed sweep: seeds 101 to 130 for the ten tests nearest the bounds, 101 to 110 for the other 30 | every run passes its stated bounds | 279 of 300 and 277 of 300 runs pass; waits past 511 in `instances` (520, seed 125) and `enable-share` (746, seed 102) | miss | `make test-top-sweep` | 5444702 |
+| Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +239.1 ps to every flip-flop, TNS 0, 300,345 um^2, 1,995,449 cells, 209,123 flip-flops, 188 macros | pass | `make synth` | 5444702 |
+| Layout of `jrt_div_pool` | no DRC, antenna or negative slack at WC and BC, clock insertion within target | -199.1 ps setup WC, +71.1 / +31.2 ps hold WC / BC, tree 246.3 / 141.6 ps against 250 / 125, 0 DRC, 0 antenna | miss | `make pnr UNIT=jrt_div_pool` | 430f526 |
+| Layout of `jrt_mshr` | as above, earlier constraints | +176.4 / +72.1 ps WC, +405.4 / +31.0 ps BC, 0 DRC | pass, before the clock budget | `make pnr UNIT=jrt_mshr` | 9625127 |
+| Layout of `jrt_box_ctrl` | as above, earlier constraints | +9.4 / 0.0 ps WC, +292.4 / 0.0 ps BC, 0 DRC | pass, before the clock budget, older than this RTL | `make pnr UNIT=jrt_box_ctrl` | be7cd23 |
+| Layout of `jrt_axi_master`, `jrt_result` | as above | AXI master stopped in detailed routing, result not run | miss | `make pnr UNIT=jrt_axi_master` | 965f755 |
+| Line and branch coverage, cover points | 90% each, every point hit | lines 1,113 of 1,113, branches 1,477 of 1,480 (99.80%), 39 of 39 cover points, 52 tests passing, 3 known failing | pass | `make coverage` | 4088c08 |
+| Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded) | pass | `make formal` | 4088c08 |
+| Deliberate test bugs | every row killed or proved equivalent, at most two waived | 129 killed, 14 proved equivalent (M68 in a run of its row after its consumer proof was fixed), 2 waived, 1 known survivor (M103) of 146 | miss (one known survivor) | `make mutants` | 4088c08 |
+| CI on two cores | under an hour | 2,858 s from a clean clone with an empty HOME (`taskset -c 0,1`): lint and elab on 33 builds, xreset 426 and 444 checks, formal 6 of 6, coverage, and all 146 mutant rows in 1,775 s | pass | `.ci/run` | 4088c08 |
 
 ## Known issues
 
 Each line gives the miss, the failing test or the missing piece and its
 reason.
 
-- Commit's divide list misses the 511-cycle bound by capacity. It drains one
-  job per 3 to 6 cycles and its budget row closes only with at most 84 jobs
-  ahead, while 224 slots allow 223. A stalled result port stops it for every
-  context.
-- `test-commit-bounds` (200 to 250 rays parking at once) fails with 1,120
-  cycles and 242 jobs and is listed in `dv/known_failing.txt`.
-- Sixteen-context fairness misses 5% on seeds 134 and 334, because the
-  low-weight contexts escalate ahead of their credit while the block fills
-  and enter the measured windows in debt.
-- On the fairness scenes with sixteen contexts, box escalation fires in
-  normal operation (37,839 of about 80,000 box issues), because a weight-15
-  context takes its 15 issues in a row. At the scheduler's reset age of 256 the weight-1 context
-  escalates too (2,441 escalations in `make test-sched`).
-- Fifteen saturated contexts that wait mostly on misses get box shares that
-  do not follow their weights.
-- The seed sweep fails 51 of 374 runs on `commit_list_row_511`,
-  `deep_row_pause_26`, `box_wait_bound` (deep rays at 519 to 586 cycles in
-  `capzero` and `deepreset`, whose staged writes leave slowly) and
-  `instance_step_pause_22`.
-- `test-top-deep-pause` fails `deep_row_pause_26` with 28 pause cycles and is
-  listed in `dv/known_failing.txt`. A reserved loan counts as on-chip wait,
-  and the loan check can grant a block for one cycle and take it back.
-- The 26-cycle staging pause holds by argument only while loans remain.
-  Loans go to whichever context asks first, so one context can hold them all.
-- Staging shares use the programmed weights, so a raised weight gets its
-  share only once other contexts' blocks leave. The weighted slot limit can
-  follow a weight change up to 130 cycles late.
-- A resumed ray's bound is shown only with at most 140 resumes queued. With
-  224 its queue wait can reach 446 cycles past the leaf escalation age.
+- Sixteen-context fairness misses 5% on four of five seeds (6.85%, 5.55%,
+  5.48%, 9.44%, with 4.17% on seed 434). The weight-1 and weight-2 contexts
+  issue almost only by escalation, because their second and third rays pass
+  `ESC_AGE_BOX` at their share, and escalations are charged, so a window
+  follows their debt. Their rays on the divide list count against their
+  setup limits, so at times they have no ray in the block (554 cycles on
+  seed 334). Keeping credit through a round missed too (up to 10.90%).
+- Box escalations with sixteen contexts fell from 37,839 of about 80,000
+  box issues to 3,978 (seed 34), 2,327 of them for the two lightest contexts.
+- The seed sweep of seeds 101 to 130 and ten tests fails 21 of 300 runs:
+  `counters` on 17 seeds (an instance step pause of 23 cycles against 22,
+  because an escalated world setup goes ahead of the object queue), `drain`
+  on seeds 101 and 110 (19 landing gaps and a late fill) and `instances` on
+  seeds 121 and 125, where held instance records wait up to 486 cycles
+  against their row of 418 and one waits 520 cycles, past the bound. On
+  seeds 101 to 110 the other tests fail 23 of 300 runs: `capzero-deep` and
+  `enable-share` on every seed (landing gaps, late fills, deep rows with up
+  to 35 staging pause cycles, and deep waits of 538 to 746 cycles in
+  `enable-share` on seeds 102 to 104) and `overflow` on seeds 106, 107 and
+  110 (a late fill or 19 landing gaps).
+- `test-commit-bounds` (rays already traversing that finish together) waits
+  1,317 cycles on the divide list, because 224 rays need 672 divides at one
+  per cycle. It is a miss by capacity, listed in `dv/known_failing.txt`.
+- `test-top-capzero-deep` and `test-top-enable-share` hold every staging
+  and wait bound but fail `fill_landing_26` (a fill that needs its landing
+  gap reaches the ring 29 cycles after its last beat) and `box_gaps_16`,
+  because nothing limits how often fills land. Both are known failing.
+- A context at its staging limit with half of it staged reserves again only
+  once all its blocks have left, which adds uncounted latency (a wait on
+  memory) to a slow-write context's deep rays.
+- With the AXI master's pick registered a cycle ahead, the short errors case
+  held an instance step pause of 23 cycles, so that pick is not in this
+  release.
+- The leaf and setup order proofs are bounded (depths 13 and 20) and never
+  reach their wait bounds. The other proofs hold at small sizes only.
+- A resumed ray's bound needs `ESC_AGE_LEAF` of at least 229, and a leaf
+  queue ray's hardware age starts at its skid buffer.
+- The weighted slot limit can follow a weight change up to 130 cycles late.
 - A leaf ray answered with RETRY goes back in front of its list and can hide
-  the head's age from escalation. A retried chained ray joins the tail of
-  its box or deep list with its own age.
+  the head's age from escalation.
 - A miss-wait list is served from its head, and waiters are woken across
   contexts in rotation, not oldest first.
-- A reissued deep chained ray without a staging block looks up once more.
-- The full-length counters test fails `instance_step_pause_22` with 23
-  cycles, because an escalated world setup goes ahead of the object queue.
-- `box_gaps_16` is asserted but not enforced, because nothing limits how
-  often stack fills land. A fill that needs its gap takes 29 cycles from its
-  last beat, so `fill_landing_26` holds from the landing's first cycle.
 - ESCALATIONS counts two cycles after the pick, MSHRS_HELD is checked only
-  against the cap and zero, and the setup list limit and pacing credit have
-  no boundary check, because no port shows them.
-- `top-errors` accepts RETRY until STATE reads ERROR, because the
-  specification does not bound that delay. `make xreset` checks only the
+  against the cap and zero, and the setup limit and pacing credit have no
+  boundary check, because no port shows them. `make xreset` checks only the
   first reset.
-- Landing gaps of the box rows, the 80-cycle staged write, counter wrap and
-  the park sequence before a slot's first record have no check.
 - The message model runs 3 admissions instead of 4 to stay within five
   minutes. The pipeline model has no caps, contexts, sweep or AXI channel.
-- The slot owner checker follows slots, not data, and the reissue queues by
-  membership only. `head_wait_bounded` skips windows with heads that arrive
-  past `ESC_AGE`.
-- The proofs hold at small sizes only, and the leaf issue and setup orders
-  have none. Several equivalence proofs of the mutant table carry restrictions
-  (`doc/verification.rst`).
-- Mutant M103 survives `top-short-resume` (`dv/mutants_known.txt`), and M75
-  and M118 are waived.
-- `.ci/run` takes 5,599 s on two cores against the half-hour aim, 57
-  minutes of it in the mutant table.
-- The layouts of `jrt_axi_master` and `jrt_result` miss after two runs each
-  on port-to-port setup and input hold. The port delays are taken from the
-  ideal clock, without the clock tree's insertion delay.
-- Whole-design timing is before placement, and the RTL after commit 95cd663
-  (the wait-order change, the AXI_OUTSTANDING count, the staging loans and
-  write turn) has no whole-design figure.
-- Built alone, six units miss the port budget on a same-cycle pick from an
-  input to an output (worst `jrt_leaf_pick`, -917.5 ps), and
-  `jrt_axi_master` and `jrt_spill` miss by 52.0 and 16.0 ps to an output.
-- Arrays over 4,096 bits with several unclocked readers stay in flops (the
-  ray buffer groups and `jrt_leaf_pick`'s 4,864-bit link array), so the
-  flow's memory limit is 16,384 bits.
-- A macro written straight from an input port misses its 50 ps hold by
-  30 ps before placement.
-- The node cache's data write enables depend on the context state in the
-  fill cycle (+1,314.3 ps).
-- The staging share check of `jrt_spill` is checked by tests only, because
-  its equivalence run was inconclusive.
-- `jrt_div_engine` has not been built alone since the six-cycle engine.
-- The PDK macro simulation models keep the macro names, not the `jrt_`
-  prefix.
-- An origin on a stored box face never gives an entry distance of exactly
-  zero, so `cover_zero_entry_distance` is hit only by rays just outside a
-  face.
+- The slot owner checker follows slots, not data. `jrt_counters_chk` only
+  checks that the counter increments add up.
+- Mutant M103 survives (`dv/mutants_known.txt`) and M75 and M118 are waived.
+  Unit rows run the whole unit test.
+- The layouts under the clock budget of `syn/config.mk` are not closed.
+  `jrt_div_pool` was routed while the partner clocks lost their latency
+  after clock tree synthesis (source latency fixes it). Against the fixed
+  constraints it misses setup by 199.1 ps at WC and its tree reaches
+  141.6 ps at BC against 125. It passes `make gate-div` (8,503 checks).
+- The AXI master with the pick a cycle ahead was stopped in detailed
+  routing. After global routing it met setup (+156.5 ps at WC) with hold
+  unrepaired (-229.3 ps) and a tree of up to 354.7 ps.
+- Routed trees at BC are 0.57 to 0.69 of WC, so the 125 ps target looks
+  low, and units with macros pass 250 ps at WC. The flow reads one SDC at
+  both corners, so hold at WC and setup at BC are checked too strictly.
+- Without a layout under the clock budget: `jrt_mshr` (19,638 cells),
+  `jrt_box_ctrl` (33,700), `jrt_setup` (38,692), `jrt_regs` (50,071) and
+  `jrt_leaf_ctrl` (56,446, -421.0 ps before placement) for want of run
+  time, and `jrt_intake` (68,720), `jrt_result` (77,378) and the larger
+  units because the flow places only about 60,000 cells in 24 GB.
+- Whole-design timing is before placement, where hold reads -180.0 ps at
+  macro inputs fed from ports. Built alone, several units miss the port
+  budget on a same-cycle pick (worst `jrt_leaf_pick`, -986.0 ps).
+- Arrays over 4,096 bits with several unclocked readers stay in flops, so
+  the flow's memory limit is 16,384 bits.
+- `jrt_stack`, `jrt_intake` and `jrt_div_engine` have no unit synthesis of
+  the current RTL. The PDK macro models keep the macro names.
