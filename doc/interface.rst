@@ -498,8 +498,9 @@ a setup pick or a world ray entering setup in cycle ``n`` counts for the
 admissions from cycle ``n + 2`` on, and a ray entering or leaving the
 instance path or commit's divide list from cycle ``n + 3`` on. The port's own
 decision uses counts that can be one or two cycles older, so it may answer
-RETRY where the exact counts would have admitted the ray. RETRY is a legal
-answer to any valid ray of a RUNNING context at any time.
+RETRY where the exact counts would have admitted the ray. A port answers
+RETRY only when ``c`` is at one of these limits on counts up to two cycles
+old, with ``L(c)`` and ``W`` as late as stated above.
 
 A refused ray never waits at the head of its port's queue. Its RETRY,
 REJECTED or INVALID result is placed in the port's result queue. A port whose
@@ -1057,11 +1058,15 @@ Checking against float64
 
 A float64 brute-force intersector over all triangles agrees with the block
 for a ray when both miss, or both hit with ``|t - t64| <= 2^-14 * (1 +
-|t64|)``. Let ``E`` be the largest coordinate magnitude of the scene and of
-the ray's origin. A disagreement is allowed only when the float64 hit point
-lies within ``2^-14 * E`` of an edge of either triangle involved, or within
-``2^-14 * E`` of the ray's origin (a ray that starts on a surface). Every
-other disagreement fails.
+|t64|)``, or both hit the same triangle with ``|t - t64| <= 2^-18 * E / |d .
+n|``, where ``n`` is the triangle's unit normal. Let ``E`` be the largest
+coordinate magnitude of the scene and of the ray's origin. The last term is
+the perturbation bound of `Culling distance`_ (about ``2^-20 * M`` with ``M``
+at most ``2 * E``) with a factor of two to spare, because the error of ``t``
+grows as ``1 / |d . n|`` on a grazing ray. A disagreement is allowed only
+when the float64 hit point lies within ``2^-14 * E`` of an edge of either
+triangle involved, or within ``2^-14 * E`` of the ray's origin (a ray that
+starts on a surface). Every other disagreement fails.
 
 Scheduling
 ----------
@@ -1299,7 +1304,9 @@ depend on the weights are given once.
      - None
      - 223 at 3 cycles, 669
      - Setup divides of 24 rays, 72, a free entry, 12
-     - 753, a miss by capacity
+     - 753 at one divide per cycle, a miss by capacity. The commit
+       testbench reaches 1,317 (196 jobs), because its divider takes a
+       divide in two cycles of three, and one in eight in its slow rounds
    * - Resumed ray, 224 resumes queued
      - 1, 15
      - 14 rays, 224
@@ -1472,7 +1479,10 @@ traversing can finish together whatever admission does, and up to 224 of
 them need 672 divides at the divider's one per cycle. Admission has stopped
 by then, so setup divides only for the rays already in its lists, at most 24
 of them. That burst is the last row of the commit divide list, 753 cycles,
-and it is a miss of the 511-cycle bound by capacity.
+and it is a miss of the 511-cycle bound by capacity. The design reaches 1,317
+cycles with 196 jobs on the list in the commit testbench (``make
+test-commit``, seed 1), where bursts of finishing rays meet a divider that
+takes a divide in two cycles of three, and one in eight in the slow rounds.
 
 The wait checker times every job from its join to its entry and asserts
 511 cycles in every top-level test, and every measurement counts the late
@@ -1573,7 +1583,8 @@ Each context is in one of five states.
        with ABORTED. When the context
        holds no slot, no MSHR and no outstanding transaction, its cache lines
        are invalidated by a 64-cycle sweep, then it becomes DISABLED and the
-       RESET_DONE event is set
+       RESET_DONE event is set. EVENT bits stay set through a RESET until
+       they are written to clear
    * - ERROR
      - 4
      - Entered from RUNNING or DRAINING on an AXI error. New rays get
@@ -1583,7 +1594,10 @@ Each context is in one of five states.
 Commands are written to the context's CMD register. ENABLE moves DISABLED to
 RUNNING. DRAIN moves RUNNING to DRAINING. RESET moves RUNNING, DRAINING or
 ERROR to RESETTING. Any other command, or a command not allowed in the current
-state, is refused with PSLVERR and changes nothing.
+state, is refused with PSLVERR and changes nothing. A drained context keeps
+its cache lines. Only RESET and a global reset invalidate a context's lines,
+so a context is reset before the memory it has read changes or before it is
+given to another tenant.
 
 Weight, slot quotas, way mask and cap may be written in any state and take
 effect at the next decision that uses them. Lowering a quota below the current
@@ -1612,6 +1626,13 @@ Errors
      - The context enters ERROR
    * - Malformed node or instance
      - The ray finishes with BVH_ERROR. The context keeps running
+
+An error response on either beat of a read fails the whole read. A context
+enters ERROR at most 20 cycles after the handshake of the failing response
+(the last beat of a read): up to two cycles pass the response on, each
+context keeps one pending report and the reports leave one per cycle in
+rotation over the contexts, and the state is updated in the cycle after.
+A RESET accepted before then wins, and the error is ignored.
 
 A stack fill is issued only while the ray's context is RUNNING or DRAINING.
 Fill data that returns after the context has entered ERROR or RESETTING is
@@ -1724,9 +1745,9 @@ Where requests meet
      - The command acts first, then the error, then the completion
    * - A resume that matches before its ANYHIT record has been taken by the
        core
-     - The ray continues, and if it parks again before the record is taken,
-       the new ANYHIT record replaces the waiting one, so the core sees only
-       the newer candidate
+     - The ray continues. If it parks again before the record is taken, the
+       new ANYHIT record either replaces the waiting one or follows it, which
+       is free. A record on the port is never changed.
 
 Protocol models
 ---------------

@@ -172,7 +172,7 @@ Context ``c``'s registers sit at ``0x100 + 0x40 * c``.
      - LEAF_ISSUES
      - RO
      - 0
-     - Leaf issue slots (triangles and instances), counted the same way
+     - Leaf issue slots (triangles and instances), counted the same way. A resumed ray's issue sends no lookup and is not counted
    * - ``0x800 + 0x10 * c + 0xC``
      - ESCALATIONS
      - RO

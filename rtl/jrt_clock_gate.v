@@ -1,4 +1,5 @@
-// Clock gate wrapper: latch-based model, replaced by the PDK's ICG cell in implementation
+// Clock gate wrapper. The flow's ASAP7 platform forbids its ICG cells, so the
+// netlist keeps this level-low latch and AND gate, timed by the clock gating check.
 module jrt_clock_gate (
     input  clk,
     input  en,

@@ -65,7 +65,8 @@ COUNTERS = [
      "queue"),
     ("BOX_ISSUES", "Box issue slots given to the context, counted in the cycle the lookup is sent to "
      "the node cache, whether the node hits or misses"),
-    ("LEAF_ISSUES", "Leaf issue slots (triangles and instances), counted the same way"),
+    ("LEAF_ISSUES", "Leaf issue slots (triangles and instances), counted the same way. "
+                    "A resumed ray's issue sends no lookup and is not counted"),
     ("ESCALATIONS", "Issues by age escalation in all three schedulers, counted in the cycle of the "
      "pick"),
     ("CACHE_MISSES", "Line reads of the node cache (nodes, triangles and instances), counted in the "

@@ -328,5 +328,8 @@ netlist at the slow corner with a 3.0 ns clock, before placement.
 
 The pool's overall worst slack reads 0.0 ps because the clock-gate model is
 a latch, and the path from ``rst_n`` to the enable latch borrows time from it.
-The clock-gating check itself has +1171 ps. In implementation the wrapper is
-the PDK's integrated clock gate. No placement or routing has been run.
+The clock-gating check itself has +1171 ps. The flow's ASAP7 platform lists
+the PDK's integrated clock gates (``ICG*``) among its cells not to use, and
+``syn/config.mk`` does not change that, so the netlist keeps the wrapper's
+level-low latch and AND gate, and the clock gating check times them. The
+pool's layout figures are in the measurement document.

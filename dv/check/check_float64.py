@@ -12,6 +12,7 @@ import numpy as np
 HIT, MISS = 0, 1
 NO_INSTANCE = 0xFFFFFFFF
 TOLERANCE = 2.0 ** -14
+GRAZING_TOLERANCE = 2.0 ** -18
 
 
 def f32(word):
@@ -166,6 +167,14 @@ def edge_distance(group, index, ray):
     return min(segment_distance(point, corners[a], corners[(a + 1) % 3]) for a in range(3))
 
 
+def normal_projection(group, index, ray):
+    """|d . n| in world space, with n the triangle's unit normal."""
+    corners = [group.to_world(v) for v in (group.v0[index], group.v1[index], group.v2[index])]
+    normal = np.cross(corners[1] - corners[0], corners[2] - corners[0])
+    length = float(np.linalg.norm(normal))
+    return 0.0 if length == 0 else abs(float(normal @ ray["dir"])) / length
+
+
 def find_triangle(groups, primitive, instance_id):
     for group in groups:
         if group.instance_id != instance_id:
@@ -178,7 +187,6 @@ def find_triangle(groups, primitive, instance_id):
 
 def check_case(scene_path, rays_path, limit):
     groups, extent = load_scene(scene_path)
-    near = TOLERANCE * extent
     name = os.path.basename(rays_path)
     passed = failed = allowed = 0
     with open(rays_path) as handle:
@@ -209,9 +217,17 @@ def check_case(scene_path, rays_path, limit):
                 passed += 1
                 continue
 
+            # Same triangle on a grazing ray, where the error of t grows as 1 / |d . n|
+            scale = max(extent, float(np.max(np.abs(ray["org"]))))
+            if status == HIT and best is not None and (best[1], best[2]) == (model_prim, model_inst):
+                projection = normal_projection(best[3], best[4], ray)
+                if projection > 0 and abs(model_t - best[0]) <= GRAZING_TOLERANCE * scale / projection:
+                    passed += 1
+                    continue
+
             # Disagreement: allowed only near an edge of a triangle involved, or near
             # the origin of a ray that starts on a surface
-            near = TOLERANCE * max(extent, float(np.max(np.abs(ray["org"]))))
+            near = TOLERANCE * scale
             distances = []
             if best is not None:
                 distances.append(edge_distance(best[3], best[4], ray))
