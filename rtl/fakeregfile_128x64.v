@@ -11,8 +11,9 @@ module fakeregfile_128x64 (
     input  [63:0] wmask_in
 );
 
-  reg [63:0] mem_reg[0:127];
-  reg [63:0] rdata_reg;
+  reg [63:0] mem_reg   [0:127];
+  reg [63:0] word_reg;
+  reg        fresh_reg;
 
   // Masked write
   always @(posedge wclk) begin
@@ -21,13 +22,22 @@ module fakeregfile_128x64 (
     end
   end
 
-  // The output holds between reads, and a read of the word being written returns the old word
+  // A read of the word being written returns the old word
   always @(posedge rclk) begin
+    fresh_reg <= ren_in;
     if (ren_in) begin
-      rdata_reg <= mem_reg[raddr_in];
+      word_reg <= mem_reg[raddr_in];
     end
   end
 
-  assign rdata_out = rdata_reg;
+  // The PDK model drives the output unknown in every clock without a read.
+  // Two-state simulation has no unknown value, so under Verilator we drive
+  // the inverse of the last word read, which a reader that expects a hold
+  // will not take for data.
+`ifdef VERILATOR
+  assign rdata_out = fresh_reg ? word_reg : ~word_reg;
+`else
+  assign rdata_out = fresh_reg ? word_reg : {64{1'bx}};
+`endif
 
 endmodule
