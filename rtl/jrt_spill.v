@@ -43,7 +43,7 @@ module jrt_spill (
     output                   m_land_valid,
     output [`JRT_SLOT_W-1:0] m_land_slot,
     output [`JRT_LINE_W-1:0] m_land_data,
-    output [              3:0] m_land_queue,
+    output [            3:0] m_land_queue,
     input                    s_land_done,
 
     // Ray ended by a fill
@@ -286,6 +286,8 @@ module jrt_spill (
   wire [SLOT_W-1:0] drop_slot = blk_slot_reg[drop_blk];
   wire [ CTX_W-1:0] drop_ctx = blk_ctx_reg[drop_blk];
 
+  wire [LINE_W-1:0] stage_rdata;
+
   jrt_ram_1r1w #(
       .DEPTH (NUM_BLK),
       .WIDTH (LINE_W),
@@ -297,14 +299,35 @@ module jrt_spill (
       .s_wdata(s_spill_data),
       .s_re   (pick),
       .s_raddr(pick_blk),
-      .m_rdata(m_wr_data)
+      .m_rdata(stage_rdata)
   );
 
+  // The macros drive their read data only in the cycle after the read, and an
+  // offer can wait many cycles for the master, so we keep the block in a
+  // register from its second cycle on
+  reg offer_first_reg;
+  reg [LINE_W-1:0] offer_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_first_reg <= 1'b0;
+    end else begin
+      offer_first_reg <= pick;
+    end
+    if (offer_first_reg) begin
+      offer_data_reg <= stage_rdata;
+    end
+  end
+
+  assign m_wr_data = offer_first_reg ? stage_rdata : offer_data_reg;
+
   assign m_wr_valid = offer_valid_reg;
-  assign m_wr_ctx   = offer_ctx;
-  assign m_wr_slot  = blk_slot_reg[offer_blk_reg];
+  assign m_wr_ctx = offer_ctx;
+  assign m_wr_slot = blk_slot_reg[offer_blk_reg];
   assign m_wr_addr = {
-    block_row(blk_base_reg[offer_blk_reg], blk_slot_reg[offer_blk_reg], blk_block_reg[offer_blk_reg]),
+    block_row(
+        blk_base_reg[offer_blk_reg], blk_slot_reg[offer_blk_reg], blk_block_reg[offer_blk_reg]
+    ),
     6'd0
   };
 
@@ -338,9 +361,9 @@ module jrt_spill (
       end
     end
     if (s_spill_valid) begin
-      blk_slot_reg[spill_blk] <= s_spill_slot;
-      blk_ctx_reg[spill_blk] <= spill_ctx;
-      blk_base_reg[spill_blk] <= s_ctx_spill[spill_ctx*ADDR_W+11+:BASE_W];
+      blk_slot_reg[spill_blk]  <= s_spill_slot;
+      blk_ctx_reg[spill_blk]   <= spill_ctx;
+      blk_base_reg[spill_blk]  <= s_ctx_spill[spill_ctx*ADDR_W+11+:BASE_W];
       blk_block_reg[spill_blk] <= s_spill_block;
     end
   end
@@ -663,6 +686,8 @@ module jrt_spill (
     if (ret_keep) order_reg[order_tail_reg] <= ret_trk;
   end
 
+  wire [LINE_W-1:0] fill_rdata;
+
   jrt_ram_1r1w #(
       .DEPTH (NUM_TRK),
       .WIDTH (LINE_W),
@@ -674,8 +699,26 @@ module jrt_spill (
       .s_wdata(s_sfill_data),
       .s_re   (land_start),
       .s_raddr(land_pick),
-      .m_rdata(m_land_data)
+      .m_rdata(fill_rdata)
   );
+
+  // A landing can last many cycles, so the block is kept in a register
+  // from its second cycle on, as for the write offer
+  reg land_first_reg;
+  reg [LINE_W-1:0] land_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      land_first_reg <= 1'b0;
+    end else begin
+      land_first_reg <= land_start;
+    end
+    if (land_first_reg) begin
+      land_data_reg <= fill_rdata;
+    end
+  end
+
+  assign m_land_data  = land_first_reg ? fill_rdata : land_data_reg;
 
   assign m_land_valid = land_valid_reg;
   assign m_land_queue = order_count_reg;

@@ -203,6 +203,13 @@ slot may leave the pool in any order, because they have different addresses
 and a block is spilled again only after a fill, which waits for every
 response of the slot.
 
+A staged block is read from the pool once, in the cycle of its pick, and the
+macros drive the word only in the cycle after a read. The offer takes the
+word straight from the RAM in its first cycle and keeps it in
+``offer_data_reg`` from then on, so an offer held back by AW or W
+backpressure still carries its block, and the register adds no cycle to the
+write.
+
 A staged spill keeps one unit of its context's AXI cap. The master takes a
 read of a context only while its outstanding count plus one for a staged
 block (``m_ctx_staged``) is below the cap, and a write while the count alone
@@ -328,6 +335,14 @@ handled by its tracker:
      - The data is dropped and the ray ends with ABORTED
    * - Otherwise
      - The block waits in an 8 x 512 ``jrt_ram_1r1w`` until it lands
+
+The fill RAM is read once per block, in the cycle the landing starts
+(``land_start``). In the landing's first cycle the bank writes take the read
+data straight from the RAM, and from then on they take it from
+``land_data_reg``, because a landing can last many cycles and a RAM's read
+data is good only in the cycle after its read. At 8 x 512 the fill RAM is
+built from flops, which would hold the word, but the landing does not depend
+on how the wrapper builds the array.
 
 Landing
 ^^^^^^^
