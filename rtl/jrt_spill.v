@@ -1,12 +1,12 @@
 // Spill and fill traffic of the traversal stack. Spilled blocks wait in a
 // shared pool of staging blocks until the AXI master takes them, by weighted
-// rotation over contexts. A context may reserve a block below its limit, its
-// weighted share of the pool and its part of the blocks the shares leave
-// idle, which jrt_stage_limits works out. Each slot counts its writes awaiting
-// a response and a fill is issued only when that count is zero, so a fill never
-// overtakes its own spill. A fill tracker is taken in the cycle the AXI master
-// accepts the read, and the trackers keep the returned blocks until the stack
-// has written them into the ring.
+// rotation over contexts and in staging order within a context. A context may
+// reserve a block below its limit, its weighted share of the pool and its part
+// of the blocks the shares leave idle, which jrt_stage_limits works out. Each
+// slot counts its writes awaiting a response and a fill is issued only when
+// that count is zero, so a fill never overtakes its own spill. A fill tracker
+// is taken in the cycle the AXI master accepts the read, and the trackers keep
+// the returned blocks until the stack has written them into the ring.
 `include "jrt_defs.vh"
 
 module jrt_spill (
@@ -173,25 +173,15 @@ module jrt_spill (
     end
   end
 
-  reg [NUM_BLK-1:0] blk_running;
-
-  always @(*) begin
-    for (i = 0; i < NUM_BLK; i = i + 1) begin
-      blk_running[i] = running[blk_ctx_reg[i]];
-    end
-  end
-
   // Write offer toward the AXI master
   reg offer_valid_reg;
   reg [BLK_W-1:0] offer_blk_reg;
-  reg [NUM_BLK-1:0] rotate_reg;
 
   wire [CTX_W-1:0] offer_ctx = blk_ctx_reg[offer_blk_reg];
   wire offer_take = offer_valid_reg && m_wr_ready;
   wire offer_drop = offer_valid_reg && !m_wr_ready &&
       (!s_ctx_wroom[offer_ctx] || !running[offer_ctx]);
   wire offer_free = !offer_valid_reg || offer_take || offer_drop;
-  wire [NUM_BLK-1:0] offer_bit = {{(NUM_BLK - 1) {1'b0}}, offer_valid_reg} << offer_blk_reg;
 
   // Contexts with a block to offer. The offered block is still counted as
   // staged, so it is taken off its context's count here.
@@ -222,38 +212,30 @@ module jrt_spill (
   wire stay = ctx_offers[turn_ctx_reg] && turn_left_reg != {WEIGHT_W{1'b0}};
   wire [CTX_W-1:0] pick_ctx = stay ? turn_ctx_reg : next_ctx;
 
-  // Next block of every context, blocks after the last pick first. These
+  // Staging order of every context, a list through the pool from its head to
+  // its tail. The offered block is always its context's head and stays on
+  // the list until its write is taken, so a withdrawn offer is picked again
+  // before any later block of its context.
+  reg [BLK_W-1:0] ctx_head_reg[0:NUM_CTX-1];
+  reg [BLK_W-1:0] ctx_tail_reg[0:NUM_CTX-1];
+  reg [BLK_W-1:0] blk_link_reg[0:NUM_BLK-1];
+
+  wire [BLK_W-1:0] offer_link = blk_link_reg[offer_blk_reg];
+
+  // Next block of every context. A context is picked again in the cycle its
+  // offer is taken, so its next block is then the one behind the offer. These
   // come from registers alone, so the context state and room inputs only
-  // choose among them. The chosen context runs and has room whenever it is
-  // picked, which makes a running or room test per block unnecessary.
-  wire [NUM_BLK-1:0] waiting = blk_full_reg & ~offer_bit;
-  wire [NUM_BLK-1:0] behind = ~(rotate_reg | (rotate_reg - 1'b1));
-  reg [NUM_BLK-1:0] ctx_blocks;
-  reg [NUM_BLK-1:0] ctx_after;
-  reg [NUM_BLK-1:0] ctx_choose;
-  reg [NUM_BLK-1:0] ctx_first;
+  // choose among them.
   reg [BLK_W-1:0] ctx_next_blk[0:NUM_CTX-1];
 
   always @(*) begin
-    for (j = 0; j < NUM_CTX; j = j + 1) begin
-      for (i = 0; i < NUM_BLK; i = i + 1) begin
-        ctx_blocks[i] = waiting[i] && blk_ctx_reg[i] == j[CTX_W-1:0];
-      end
-      ctx_after = ctx_blocks & behind;
-      ctx_choose = (|ctx_after) ? ctx_after : ctx_blocks;
-      ctx_first = ctx_choose & (~ctx_choose + 1'b1);
-      ctx_next_blk[j] = {BLK_W{1'b0}};
-      for (i = 0; i < NUM_BLK; i = i + 1) begin
-        if (ctx_first[i]) begin
-          ctx_next_blk[j] = ctx_next_blk[j] | i[BLK_W-1:0];
-        end
-      end
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      ctx_next_blk[i] = offer_valid_reg && offer_ctx == i[CTX_W-1:0] ? offer_link : ctx_head_reg[i];
     end
   end
 
   wire pick = offer_free && (stay || next_valid);
   wire [BLK_W-1:0] pick_blk = ctx_next_blk[pick_ctx];
-  wire [NUM_BLK-1:0] pick_bit = {{(NUM_BLK - 1) {1'b0}}, 1'b1} << pick_blk;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -267,24 +249,28 @@ module jrt_spill (
     end
   end
 
-  // A context that stops drops its staged blocks one per cycle, so a reset
-  // never waits on a write that its cap may hold back
+  // A context that stops drops its staged blocks one per cycle from the head
+  // of its list, so a reset never waits on a write that its cap may hold back.
+  // The head of a context with an offer up waits one cycle, until the offer
+  // is taken or withdrawn.
   reg drop_any;
-  reg [BLK_W-1:0] drop_blk;
+  reg [CTX_W-1:0] drop_ctx;
 
   always @(*) begin
     drop_any = 1'b0;
-    drop_blk = {BLK_W{1'b0}};
-    for (i = NUM_BLK - 1; i >= 0; i = i - 1) begin
-      if (blk_full_reg[i] && !blk_running[i] && !offer_bit[i]) begin
+    drop_ctx = {CTX_W{1'b0}};
+    for (i = NUM_CTX - 1; i >= 0; i = i - 1) begin
+      if (!running[i] && staged_count_reg[i] != {BLK_W{1'b0}} &&
+          !(offer_valid_reg && offer_ctx == i[CTX_W-1:0])) begin
         drop_any = 1'b1;
-        drop_blk = i[BLK_W-1:0];
+        drop_ctx = i[CTX_W-1:0];
       end
     end
   end
 
+  wire [ BLK_W-1:0] drop_blk = ctx_head_reg[drop_ctx];
   wire [SLOT_W-1:0] drop_slot = blk_slot_reg[drop_blk];
-  wire [ CTX_W-1:0] drop_ctx = blk_ctx_reg[drop_blk];
+  wire [ BLK_W-1:0] drop_link = blk_link_reg[drop_blk];
 
   wire [LINE_W-1:0] stage_rdata;
 
@@ -334,10 +320,8 @@ module jrt_spill (
   always @(posedge clk) begin
     if (!rst_n) begin
       offer_valid_reg <= 1'b0;
-      rotate_reg      <= {{(NUM_BLK - 1) {1'b0}}, 1'b1};
     end else if (pick) begin
       offer_valid_reg <= 1'b1;
-      rotate_reg      <= pick_bit;
     end else if (offer_take || offer_drop) begin
       offer_valid_reg <= 1'b0;
     end
@@ -365,6 +349,49 @@ module jrt_spill (
       blk_ctx_reg[spill_blk]   <= spill_ctx;
       blk_base_reg[spill_blk]  <= s_ctx_spill[spill_ctx*ADDR_W+11+:BASE_W];
       blk_block_reg[spill_blk] <= s_spill_block;
+    end
+  end
+
+  // List updates. A context loses at most its head in a cycle, by a taken
+  // write or a drop, and gains at most one block at its tail.
+  reg [NUM_CTX-1:0] ctx_pop;
+  reg [NUM_CTX-1:0] ctx_push;
+  reg [NUM_CTX-1:0] ctx_left_empty;
+
+  always @(*) begin
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      ctx_pop[i] = offer_take && offer_ctx == i[CTX_W-1:0] || drop_any && drop_ctx == i[CTX_W-1:0];
+      ctx_push[i] = s_spill_valid && spill_ctx == i[CTX_W-1:0];
+      ctx_left_empty[i] = staged_count_reg[i] == {{(BLK_W - 1) {1'b0}}, ctx_pop[i]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        ctx_head_reg[i] <= {BLK_W{1'b0}};
+        ctx_tail_reg[i] <= {BLK_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        if (ctx_push[i] && ctx_left_empty[i]) begin
+          ctx_head_reg[i] <= spill_blk;
+        end else if (offer_take && offer_ctx == i[CTX_W-1:0]) begin
+          ctx_head_reg[i] <= offer_link;
+        end else if (drop_any && drop_ctx == i[CTX_W-1:0]) begin
+          ctx_head_reg[i] <= drop_link;
+        end
+        if (ctx_push[i]) begin
+          ctx_tail_reg[i] <= spill_blk;
+        end
+      end
+    end
+  end
+
+  // The tail of an empty list is stale and may name another context's block
+  always @(posedge clk) begin
+    if (s_spill_valid && staged_count_reg[spill_ctx] != {BLK_W{1'b0}}) begin
+      blk_link_reg[ctx_tail_reg[spill_ctx]] <= spill_blk;
     end
   end
 

@@ -191,17 +191,26 @@ master's ``m_ctx_wroom``) and has a staged block not yet offered. The context
 whose turn it is (``turn_ctx_reg``) sends up to its weight in writes
 (``turn_left_reg``), and the turn moves to the next offering context as soon
 as it has sent them or has nothing to offer, so no cycle is lost to a context
-without blocks. Within a context the blocks are picked in rotation over the
-pool. The next block of every context is found from registers in each cycle,
-and the turn only selects one of them, which keeps the context state and room
-inputs away from the staging macros' read address. An offer whose context
-loses its room or stops before it is taken is withdrawn, so a context at its
-cap never holds up another context's spills. The block is free again in the cycle the AXI master takes the write.
+without blocks. An offer whose context loses its room or stops before it is
+taken is withdrawn, so a context at its cap never holds up another context's
+spills. The block is free again in the cycle the AXI master takes the write.
 The master then sends the address and data from its own buffer with AXI ID
-``slot mod 32``, so all writes of a slot complete in order. Blocks of one
-slot may leave the pool in any order, because they have different addresses
-and a block is spilled again only after a fill, which waits for every
-response of the slot.
+``slot mod 32``, so all writes of a slot complete in order.
+
+Within a context the blocks leave in the order they were staged, whichever
+pool entries they sit in. Each context keeps its staged blocks in a list
+through the pool, with its head and tail in ``ctx_head_reg`` and
+``ctx_tail_reg`` and one link per block in ``blk_link_reg``. A new block
+joins at the tail, a pick takes the head, and the offered block stays at the
+head until its write is taken. A withdrawn offer is therefore picked again
+before any later block of its context. For example, a context stages blocks
+A, B and C, A is offered and then withdrawn because the context reached its
+cap, and C is staged in a pool entry below A's. When the context has room
+again, its turns send A, B and C in that order. The next block of every
+context is its head, or the block behind the offer when the context is picked
+again in the cycle its offer is taken. Both come from registers, and the turn
+only selects one of them, which keeps the context state and room inputs away
+from the staging macros' read address.
 
 A staged block is read from the pool once, in the cycle of its pick, and the
 macros drive the word only in the cycle after a read. The offer takes the
@@ -220,7 +229,8 @@ block is staged can still take the last unit, and the spill then waits for
 one more completion.
 
 A context that enters RESETTING or ERROR drops its staged blocks, one per
-cycle, without a write. Each dropped block lowers its slot's count of
+cycle from the head of its list, without a write. A head that is offered
+waits one cycle until the offer is taken or withdrawn. Each dropped block lowers its slot's count of
 outstanding writes as a response would and marks the slot failed, so the
 ray can never fill that block again. It ends with ABORTED at its next
 scheduling point or at its fill, because its context is no longer running. A
@@ -656,6 +666,8 @@ spill and no count passes 32, that a fill is decided and issued only when its
 slot has no spill write outstanding, that a fill is offered only with a free
 tracker and read room, that responses belong to reading trackers, that a
 write offer is held until taken unless its context loses its room or stops,
+that a context's writes leave in the order it staged its blocks
+(``writes_in_staging_order``),
 that only a stopped context loses staged blocks, and that a landing block is
 held until written. ``jrt_box_ctrl_chk`` asserts that a gap request empties
 the issue cycle and the writeback cycle 22 cycles later, that a box list pick

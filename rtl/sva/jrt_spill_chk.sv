@@ -39,18 +39,18 @@ module jrt_spill_chk (
     input [             1:0] land_pick_state,
 
     // Staged-write waits per context
-    input                    stage_valid,
-    input [`JRT_STAGE_W-1:0] stage_blk,
-    input [  `JRT_CTX_W-1:0] stage_ctx,
-    input                    take_valid,
-    input [  `JRT_CTX_W-1:0] take_ctx,
-    input                    drop_valid,
-    input [`JRT_STAGE_W-1:0] drop_blk,
-    input [`JRT_NUM_CTX-1:0] ctx_free,
-    input [  `JRT_CTX_W-1:0] blk_ctx     [0:`JRT_STAGE_BLOCKS-1],
-    input [`JRT_STAGE_BLOCKS-1:0] blk_full,
+    input                                 stage_valid,
+    input [             `JRT_STAGE_W-1:0] stage_blk,
+    input [               `JRT_CTX_W-1:0] stage_ctx,
+    input                                 take_valid,
+    input [               `JRT_CTX_W-1:0] take_ctx,
+    input                                 drop_valid,
+    input [             `JRT_STAGE_W-1:0] drop_blk,
+    input [             `JRT_NUM_CTX-1:0] ctx_free,
+    input [               `JRT_CTX_W-1:0] blk_ctx    [0:`JRT_STAGE_BLOCKS-1],
+    input [        `JRT_STAGE_BLOCKS-1:0] blk_full,
     // Pool occupancy and the published parts
-    input [`JRT_STAGE_W-1:0] total,
+    input [             `JRT_STAGE_W-1:0] total,
     input [`JRT_NUM_CTX*`JRT_STAGE_W-1:0] part,
     input [`JRT_NUM_CTX*`JRT_STAGE_W-1:0] limit
 );
@@ -71,7 +71,7 @@ module jrt_spill_chk (
   reg limit_over;
   integer p;
   always @(*) begin
-    part_sum = {(`JRT_STAGE_W + 4) {1'b0}};
+    part_sum   = {(`JRT_STAGE_W + 4) {1'b0}};
     limit_over = 1'b0;
     for (p = 0; p < `JRT_NUM_CTX; p = p + 1) begin
       part_sum = part_sum + {4'd0, part[p*`JRT_STAGE_W+:`JRT_STAGE_W]};
@@ -192,12 +192,42 @@ module jrt_spill_chk (
     end
   end
 
+  // A context's writes leave in the order it staged the blocks, whatever
+  // offers were withdrawn or drops and other contexts' turns came between
+  reg [63:0] stage_seq_reg;
+  reg [63:0] blk_seq_reg[0:NUM_BLK-1];
+  reg older_staged;
+  integer q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_seq_reg <= 64'd0;
+    end else if (stage_valid) begin
+      blk_seq_reg[stage_blk] <= stage_seq_reg;
+      stage_seq_reg <= stage_seq_reg + 64'd1;
+    end
+  end
+
+  always @(*) begin
+    older_staged = 1'b0;
+    for (q = 0; q < NUM_BLK; q = q + 1) begin
+      if (blk_full[q] && q != {26'd0, offer_blk} && blk_ctx[q] == take_ctx &&
+          blk_seq_reg[q] < blk_seq_reg[offer_blk]) begin
+        older_staged = 1'b1;
+      end
+    end
+  end
+
+  writes_in_staging_order :
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> !older_staged);
+
   final begin
     for (c = 0; c < NUM_CTX; c = c + 1) begin
       if (writes_reg[c] != 64'd0) begin
-        $display("spill-check: ctx=%0d staged writes=%0d wait mean=%0.1f max=%0d, with write room max=%0d",
-                 c, writes_reg[c], real'(wait_sum_reg[c]) / real'(writes_reg[c]), wait_max_reg[c],
-                 turn_max_reg[c]);
+        $display(
+            "spill-check: ctx=%0d staged writes=%0d wait mean=%0.1f max=%0d, with write room max=%0d",
+            c, writes_reg[c], real'(wait_sum_reg[c]) / real'(writes_reg[c]), wait_max_reg[c],
+            turn_max_reg[c]);
       end
     end
   end

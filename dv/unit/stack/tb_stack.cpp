@@ -400,12 +400,14 @@ struct Bench {
   }
   int b_send = -1;
   int r_send = -1;
-  std::vector<int> write_ctx;  // AWUSER of every write address, in order
+  std::vector<int> write_ctx;        // AWUSER of every write address, in order
+  std::vector<uint64_t> write_addr;  // and the address
 
   // Handshakes of this cycle, after the design is evaluated
   void slave_sample() {
     if (top->m_axi_awvalid && top->m_axi_awready) {
       write_ctx.push_back(int(top->m_axi_awuser));
+      write_addr.push_back(top->m_axi_awaddr);
       Write write;
       write.id = top->m_axi_awid;
       write.addr = top->m_axi_awaddr;
@@ -1548,6 +1550,51 @@ void test_write_order(VerilatedContext *context) {
                        std::to_string(most_ahead) + " writes of context 1 ahead of each"));
 }
 
+// A context's blocks leave in the order it staged them. With the write
+// address channel stalled, the master buffers a first write and the next
+// block is offered. The context's cap then falls to its count, so that offer
+// is withdrawn, and a third block is staged in a pool entry above it. Once the
+// cap is back, the withdrawn block must be written before the third.
+void test_withdrawn_order(VerilatedContext *context) {
+  Bench bench(context, g_seed + 33);
+  bench.reset(3);
+  const int ctx = 3;
+  const std::vector<int> slots = {60, 61, 62};
+  bench.cap[ctx] = 2;
+  int value = 0;
+  for (int s : slots) build(bench, s, ctx, 8, value);
+  bench.settle(20000, true);
+  bench.write_addr.clear();
+  bench.aw_ready_rate = 0.0;
+  auto spill = [&](int s) {
+    value++;
+    bench.push_reserved(s, {make_entry(uint32_t(value), 0, as_bits(float(value)))});
+    bench.step();
+    bench.run(20);
+  };
+  spill(slots[0]);
+  spill(slots[1]);
+  bench.cap[ctx] = 1;
+  bench.run(20);
+  spill(slots[2]);
+  bench.run(100);
+  bench.cap[ctx] = 2;
+  bench.aw_ready_rate = 1.0;
+  bench.settle(20000, true);
+  std::vector<int> order;
+  for (uint64_t addr : bench.write_addr) {
+    int slot, block;
+    if (bench.decode(addr, ctx, slot, block)) order.push_back(slot);
+  }
+  std::string written;
+  for (int s : order) written += (written.empty() ? "" : ", ") + std::to_string(s);
+  for (int s : slots) bench.pop_all(s);
+  bench.cap[ctx] = 8;
+  check(bench.errors == 0 && order == slots, "withdrawn offer keeps its place",
+        summary(bench, "blocks staged by slots 60, 61 and 62, the offer of 61 withdrawn at a "
+                       "cap of 1 before 62 was staged, written in the order " + written));
+}
+
 // Four contexts of weight 1 have shares of 7 and leave 12 blocks to lend, 3
 // to each. With the write channel stalled, context 0 stages its blocks and
 // then reserves up to its limit of 10 and no further, and every other context
@@ -2306,10 +2353,11 @@ int main(int argc, char **argv) {
   if (cycles_arg && *cycles_arg) cycles = std::strtoll(cycles_arg + 8, nullptr, 10);
   std::printf("stack: seed %u\n", g_seed);
 
-  // The staged write order case runs alone, as its own target
+  // The staged write order cases run alone, as their own target
   const char *order_arg = context.commandArgsPlusMatch("write_order");
   if (order_arg && *order_arg) {
     test_write_order(&context);
+    test_withdrawn_order(&context);
     std::printf("stack: %d passed, %d failed\n", g_passed, g_failed);
     return g_failed == 0 ? 0 : 1;
   }
