@@ -83,6 +83,7 @@ class Traversal {
   uint32_t instance_flags_ = 0;
   size_t boundary_ = 0;
   std::vector<StackEntry> stack_;
+  unsigned spilled_ = 0;
   BestHit best_;
   bool best_changed_ = false;
   uint32_t cull_ = 0;
@@ -139,6 +140,18 @@ bool Traversal::push(const StackEntry &entry) {
   if (stack_.size() >= kStackCapacity) {
     finish(kStackOverflow);
     return false;
+  }
+
+  // The on-chip ring holds eight entries, so a ninth sends its eight oldest out as one block
+  if (stack_.size() == 8 * spilled_ + 8) {
+    SpillBlock block;
+    block.block = spilled_;
+    for (unsigned i = 0; i < 8; i++) {
+      const StackEntry &e = stack_[8 * spilled_ + i];
+      block.entries[i] = e.offset | (uint64_t(e.code & 0xF) << 32) | (uint64_t(e.distance >> 4) << 36);
+    }
+    out_.spills.push_back(block);
+    spilled_++;
   }
   stack_.push_back(entry);
   if (stack_.size() > out_.max_depth) out_.max_depth = unsigned(stack_.size());
@@ -313,6 +326,10 @@ Traversal::Next Traversal::pop() {
     if (stack_.empty()) {
       finish(best_.valid ? kHit : kMiss);
       return Next::kDone;
+    }
+    if (spilled_ > 0 && stack_.size() == 8 * spilled_) {
+      spilled_--;
+      out_.fills++;
     }
     StackEntry entry = stack_.back();
     stack_.pop_back();

@@ -95,6 +95,13 @@ struct ResultRecord {
 // 2 accept and terminate
 using DecisionFn = std::function<uint32_t(const ResultRecord &record, unsigned index)>;
 
+// One block written to the spill area: its index and its eight stack entries
+// as they sit in memory, entry i at byte 8i
+struct SpillBlock {
+  unsigned block = 0;
+  uint64_t entries[8] = {};
+};
+
 struct Prediction {
   ResultRecord final;
   std::vector<ResultRecord> anyhits;
@@ -103,6 +110,8 @@ struct Prediction {
   unsigned triangle_tests = 0;
   unsigned instance_entries = 0;
   unsigned max_depth = 0;
+  std::vector<SpillBlock> spills;   // in the order the ray stages them
+  unsigned fills = 0;
 
   // Final statuses allowed for this ray once its context is in ERROR
   std::set<uint32_t> allowed_after_error() const;

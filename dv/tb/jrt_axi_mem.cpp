@@ -289,6 +289,7 @@ void AxiMem::accept_write_address(const AxiMasterPins &in) {
   w.id = in.awid;
   w.ctx = ctx;
   w.address = address;
+  w.issued = cycle_;
   w.spill = in_spill(ctx, address);
   if (w.spill) {
     uint64_t offset = address - spill_base_[ctx];
@@ -327,8 +328,22 @@ void AxiMem::accept_write_address(const AxiMasterPins &in) {
   }
   if (w.beats == 2) {
     w.due = cycle_ + 1 + latency(config.write_latency_min, config.write_latency_max) + config.write_delay_by_ctx[ctx];
+    write_complete(w);
   }
   writes_.push_back(w);
+}
+
+void AxiMem::write_complete(const Write &w) {
+  if (!w.spill || !on_spill_write) return;
+  AxiSpillWrite spill;
+  spill.address_cycle = w.issued;
+  spill.cycle = cycle_;
+  spill.ctx = w.ctx;
+  spill.slot = w.slot;
+  spill.block = uint32_t((w.address - spill_base_[w.ctx]) % 2048 / 64);
+  spill.address = w.address;
+  memcpy(spill.data, w.data, sizeof spill.data);
+  on_spill_write(spill);
 }
 
 void AxiMem::accept_write_beat(const AxiMasterPins &in) {
@@ -339,6 +354,7 @@ void AxiMem::accept_write_beat(const AxiMasterPins &in) {
       if (w.beats == 2) {
         w.due = cycle_ + 1 + latency(config.write_latency_min, config.write_latency_max) +
                 config.write_delay_by_ctx[w.ctx & 15];
+        write_complete(w);
       }
       return;
     }

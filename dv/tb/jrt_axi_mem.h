@@ -3,6 +3,7 @@
 #define JRT_AXI_MEM_H
 
 #include <cstdint>
+#include <functional>
 #include <list>
 #include <map>
 #include <set>
@@ -92,6 +93,15 @@ struct AxiErrorEvent {
   bool write;
 };
 
+// A spill write once its address and both data beats have been taken
+struct AxiSpillWrite {
+  uint64_t address_cycle;   // AW handshake
+  uint64_t cycle;           // last of the three handshakes
+  uint32_t ctx, slot, block;
+  uint64_t address;
+  uint32_t data[16];
+};
+
 struct AxiMemStats {
   uint64_t reads = 0, writes = 0;
   uint64_t reads_by_ctx[16] = {};
@@ -153,6 +163,9 @@ class AxiMem {
   uint64_t cycle() const { return cycle_; }
   bool progressed() const { return progressed_; }
 
+  // Called for every spill write, in AW order
+  std::function<void(const AxiSpillWrite &)> on_spill_write;
+
   std::vector<std::string> violations;
   std::vector<AxiErrorEvent> error_log;
   AxiMemStats stats;
@@ -172,6 +185,7 @@ class AxiMem {
     uint64_t serial;
     uint32_t id, ctx;
     uint64_t address;
+    uint64_t issued = 0;
     uint64_t due = 0;
     uint32_t resp;
     uint32_t data[16];
@@ -189,6 +203,7 @@ class AxiMem {
   void accept_read(const AxiMasterPins &in);
   void accept_write_address(const AxiMasterPins &in);
   void accept_write_beat(const AxiMasterPins &in);
+  void write_complete(const Write &w);
   Read *read_head(uint32_t id);
   Write *write_head(uint32_t id);
   unsigned latency(unsigned low, unsigned high);

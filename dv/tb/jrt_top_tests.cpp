@@ -17,6 +17,8 @@
 
 using namespace jrt;
 
+int jrt_spill_test(const std::string &name, uint64_t seed, int argc, char **argv);
+
 namespace {
 
 int g_argc = 0;
@@ -2885,6 +2887,9 @@ const Test kTests[] = {
     {"deepshare", test_deepshare, 24, false},
     {"counters", test_counters, 25},
     {"overflow", test_overflow, 26},     {"spillwait", test_spillwait, 27},
+    {"spill-backpressure", [](uint64_t s) { return jrt_spill_test("spill-backpressure", s, g_argc, g_argv); }, 51, false},
+    {"spill-backpressure-two", [](uint64_t s) { return jrt_spill_test("spill-backpressure-two", s, g_argc, g_argv); }, 52, false},
+    {"spill-order", [](uint64_t s) { return jrt_spill_test("spill-order", s, g_argc, g_argv); }, 53, false},
     {"drainpark", test_drainpark, 28},   {"slverr", test_slverr, 29},
     {"bvherror", test_bvherror, 30},     {"deepreset", test_deepreset, 31},
     {"resumedrop", test_resumedrop, 32}, {"stopsweep", test_stopsweep, 33},

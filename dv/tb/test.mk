@@ -25,6 +25,7 @@ TOP_RTL := $(filter %.v,$(shell cat rtl/jrt_top.f))
 TOP_SVA := $(wildcard $(patsubst rtl/%.v,rtl/sva/%_chk.sv,$(TOP_RTL)))
 TOP_SVA += rtl/sva/jrt_wait_chk.sv
 TOP_TB := dv/tb/jrt_bench.cpp dv/tb/jrt_top_tests.cpp dv/tb/jrt_measure.cpp dv/tb/jrt_top_main.cpp dv/tb/jrt_axi_mem.cpp
+TOP_TB += dv/tb/jrt_top_spill_tests.cpp
 TOP_LIB := $(HARNESS_MODEL) dv/scene/jrt_scene.cpp
 TOP_SIM := $(HARNESS_BUILD)/obj/Vjrt_top
 # SEED=<n> runs a single target on another seed, for example a sweep seed
@@ -39,6 +40,8 @@ TOP_TESTS := random watertight axis origins admission backpressure errors reset 
 
 # Tests of the wait order that run with the stated bounds on in CI as well as in the sweep
 TOP_BOUNDS_TESTS := capzero-deep enable-share resume-all result-stall guessed-resume
+
+TOP_TESTS += spill-backpressure spill-backpressure-two spill-order
 
 .PHONY: test-top $(addprefix test-top-,$(TOP_TESTS))
 
@@ -158,6 +161,10 @@ UNIT_TESTS += $(addprefix test-top-,$(TOP_BOUNDS_TESTS))
 
 # Every held slot parked and all 224 resumes released together at weights 15 and 1
 UNIT_TESTS += test-top-resume-burst
+
+# Spilled blocks checked against the model's stacks under AW and W backpressure, with
+# one context and with two, and the order of each ray's blocks with slow write responses
+UNIT_TESTS += test-top-spill-backpressure test-top-spill-backpressure-two test-top-spill-order
 
 # Target measurements on saturated cores, kept out of CI, and the share and isolation
 # tests of CI. They run on the same model as the top-level tests.
