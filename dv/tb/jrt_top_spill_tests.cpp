@@ -192,12 +192,12 @@ class SpillCheck {
     if (index < 0) {
       int next = ray->next_of_block(write.block);
       if (next < 0) {
-        b_.fail(where + ": the model spills block " + std::to_string(write.block) + " of this ray only " +
+        report(where + ": the model spills block " + std::to_string(write.block) + " of this ray only " +
                 std::to_string(ray->count_of_block(write.block)) + " times, got another write: " +
                 entries_text(entries));
         return;
       }
-      b_.fail(where + ": expected " + entries_text(ray->spills[next].entries) + ", got " + entries_text(entries));
+      report(where + ": expected " + entries_text(ray->spills[next].entries) + ", got " + entries_text(entries));
       index = next;
     }
     // One report for each block that is passed
@@ -205,7 +205,7 @@ class SpillCheck {
     if (check_order_ && index != first_open && first_open != ray->passed) {
       ray->passed = first_open;
       overtaken_++;
-      b_.fail(where + " written ahead of block " + std::to_string(ray->spills[first_open].block) +
+      report(where + " written ahead of block " + std::to_string(ray->spills[first_open].block) +
               ", which the ray staged before it (spill " + std::to_string(first_open) + " of " +
               std::to_string(ray->spills.size()) + ", this one is spill " + std::to_string(index) + ")");
     }
@@ -223,11 +223,12 @@ class SpillCheck {
       if (open < 0) continue;
       unsigned missing = 0;
       for (bool seen : ray.seen) missing += seen ? 0 : 1;
-      b_.fail("tag " + std::to_string(ray.tag) + " context " + std::to_string(ray.ctx) + ": " +
+      report("tag " + std::to_string(ray.tag) + " context " + std::to_string(ray.ctx) + ": " +
               std::to_string(missing) + " of the model's " + std::to_string(ray.spills.size()) +
               " spill blocks never written, the first is block " + std::to_string(ray.spills[open].block) + ": " +
               entries_text(ray.spills[open].entries));
     }
+    if (reported_ > kReports) b_.fail(std::to_string(reported_ - kReports) + " further spill checks failed");
     printf("  %u rays, %u of them spilling, %" PRIu64 " spill writes, %" PRIu64 " matched the model\n",
            unsigned(rays_.size()), spilling, writes_, matched_);
     if (check_order_) printf("  %u blocks overtaken by a later block of their ray\n", overtaken_);
@@ -291,19 +292,41 @@ class SpillCheck {
       }
     }
     if (closest && best == 8) {
-      b_.fail(where + " carries a block of tag " + std::to_string(closest->tag) + ", which spilled in slot " +
+      report(where + " carries a block of tag " + std::to_string(closest->tag) + ", which spilled in slot " +
               std::to_string(closest->slot) + ": " + entries_text(entries));
     } else if (closest) {
-      b_.fail(where + " is no stack block of any ray; closest is tag " + std::to_string(closest->tag) +
+      report(where + " is no stack block of any ray; closest is tag " + std::to_string(closest->tag) +
               " with " + std::to_string(best) + " of 8 entries equal: expected " +
               entries_text(closest->spills[best_index].entries) + ", got " + entries_text(entries));
     } else {
-      b_.fail(where + " is no stack block of any ray: " + entries_text(entries));
+      const Ray *open = nullptr;
+      unsigned count = 0;
+      for (const auto &item : rays_) {
+        const Ray &r = item.second;
+        if (r.ctx != write.ctx || r.slot >= 0 || r.next_of_block(write.block) < 0) continue;
+        if (!open) open = &r;
+        count++;
+      }
+      std::string expected;
+      if (open) {
+        expected = "; " + std::to_string(count) + " rays have this block open, such as tag " +
+                   std::to_string(open->tag) + ": " + entries_text(open->spills[open->next_of_block(write.block)].entries);
+      }
+      report(where + " is no stack block of any ray: got " + entries_text(entries) + expected);
     }
   }
 
+  // The first reports in full, so that the bench's own failures still show
+  void report(const std::string &text) {
+    if (reported_++ < kReports) {
+      b_.fail(text);
+    }
+  }
+
+  static constexpr unsigned kReports = 10;
   Bench &b_;
   bool check_order_;
+  unsigned reported_ = 0;
   std::map<uint32_t, Ray> rays_;
   std::map<uint32_t, uint32_t> slot_ray_;
   uint64_t writes_ = 0, matched_ = 0;
@@ -319,6 +342,9 @@ struct SpillLoad {
   unsigned write_latency_max = 30;
   unsigned b_idle_pct = 10;
   bool check_order = false;
+  // Every n-th ray FORCE_NON_OPAQUE with every candidate ignored, so that it
+  // tests every leaf that comes back from a fill
+  unsigned non_opaque_every = 0;
 };
 
 int spill_run(const std::string &name, uint64_t seed, int argc, char **argv, const SpillLoad &load) {
@@ -352,6 +378,7 @@ int spill_run(const std::string &name, uint64_t seed, int argc, char **argv, con
   Model model(b.memory);
   std::vector<std::vector<RayRequest>> rays(load.contexts);
   std::vector<std::vector<Prediction>> predictions(load.contexts);
+  std::vector<std::vector<uint32_t>> policies(load.contexts);
   std::set<std::vector<uint64_t>> blocks_seen;
   unsigned tries = 0;
   for (unsigned c = 0; c < load.contexts; c++) {
@@ -363,8 +390,13 @@ int spill_run(const std::string &name, uint64_t seed, int argc, char **argv, con
                          fp_bits(float(b.rng.range(-300, 0)))};
       uint32_t dir[3] = {fp_bits(float(b.rng.range(-0.002, 0.002))), fp_bits(float(b.rng.range(-0.002, 0.002))),
                          kOne};
-      RayRequest ray = RayRequest::make(org, dir, 0, kPosInf, 0, c, 0, 0xFF);
-      Prediction p = model.predict(config, ray);
+      unsigned every = load.non_opaque_every;
+      bool non_opaque = every && rays[c].size() % every == every - 1;
+      uint32_t policy = non_opaque ? kIgnoreAll : kAcceptAll;
+      RayRequest ray = RayRequest::make(org, dir, 0, kPosInf, 0, c, non_opaque ? JRT_RAY_FORCE_NON_OPAQUE : 0, 0xFF);
+      Prediction p = model.predict(config, ray, [policy](const ResultRecord &, unsigned index) {
+        return policy_decision(policy, 0, index);
+      });
       bool unique = !p.spills.empty();
       std::vector<std::vector<uint64_t>> keys;
       for (const SpillBlock &s : p.spills) {
@@ -378,6 +410,7 @@ int spill_run(const std::string &name, uint64_t seed, int argc, char **argv, con
       blocks_seen.insert(keys.begin(), keys.end());
       rays[c].push_back(ray);
       predictions[c].push_back(p);
+      policies[c].push_back(policy);
     }
     b.expect(rays[c].size() == load.rays_per_context,
              "only " + std::to_string(rays[c].size()) + " rays of context " + std::to_string(c) + " spill blocks of their own");
@@ -396,7 +429,7 @@ int spill_run(const std::string &name, uint64_t seed, int argc, char **argv, con
   auto send_next = [&](unsigned c) {
     if (sent[c] >= rays[c].size()) return;
     unsigned i = sent[c]++;
-    uint32_t tag = b.send(port++ % kPorts, rays[c][i]);
+    uint32_t tag = b.send(port++ % kPorts, rays[c][i], policies[c][i]);
     context_of[tag] = c;
     check.expect_ray(tag, c, predictions[c][i]);
   };
@@ -412,8 +445,8 @@ int spill_run(const std::string &name, uint64_t seed, int argc, char **argv, con
   check.finish();
   const AxiMemStats &stats = b.axi.stats;
   printf("  %" PRIu64 " cycles, %" PRIu64 " writes, %" PRIu64 " AW and %" PRIu64 " W cycles held back, %" PRIu64
-         " responses out of order\n",
-         b.cycle, stats.writes, stats.aw_stalls, stats.w_stalls, stats.write_out_of_order);
+         " responses out of order, %u ANYHIT records\n",
+         b.cycle, stats.writes, stats.aw_stalls, stats.w_stalls, stats.write_out_of_order, b.anyhits_total);
   b.expect(b.axi.error_log.empty(), std::to_string(b.axi.error_log.size()) + " AXI error responses");
   b.expect(stats.aw_stalls > 0 && stats.w_stalls > 0, "no AW or W backpressure");
   return b.finish();
@@ -423,12 +456,14 @@ int spill_run(const std::string &name, uint64_t seed, int argc, char **argv, con
 
 int jrt_spill_test(const std::string &name, uint64_t seed, int argc, char **argv) {
   SpillLoad load;
+  load.non_opaque_every = 4;
   if (name == "spill-backpressure") return spill_run(name, seed, argc, argv, load);
   if (name == "spill-backpressure-two") {
     load.contexts = 2;
     return spill_run(name, seed, argc, argv, load);
   }
   if (name == "spill-order") {
+    load.non_opaque_every = 0;
     load.write_latency_min = 40;
     load.write_latency_max = 200;
     load.b_idle_pct = 40;
