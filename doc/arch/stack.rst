@@ -203,14 +203,14 @@ through the pool, with its head and tail in ``ctx_head_reg`` and
 ``ctx_tail_reg`` and one link per block in ``blk_link_reg``. A new block
 joins at the tail, a pick takes the head, and the offered block stays at the
 head until its write is taken. A withdrawn offer is therefore picked again
-before any later block of its context. For example, a context stages blocks
-A, B and C, A is offered and then withdrawn because the context reached its
-cap, and C is staged in a pool entry below A's. When the context has room
-again, its turns send A, B and C in that order. The next block of every
-context is its head, or the block behind the offer when the context is picked
-again in the cycle its offer is taken. Both come from registers, and the turn
-only selects one of them, which keeps the context state and room inputs away
-from the staging macros' read address.
+before any later block of its context. For example, a context has staged
+blocks A and B when A is offered and then withdrawn because the context
+reached its cap. It then stages C in a pool entry above A's. When the
+context has room again, its turns send A, B and C in that order. The next
+block of every context is its head, or the block behind the offer when the
+context is picked again in the cycle its offer is taken. Both come from
+registers, and the turn only selects one of them, which keeps the context
+state and room inputs away from the staging macros' read address.
 
 A staged block is read from the pool once, in the cycle of its pick, and the
 macros drive the word only in the cycle after a read. The offer takes the
@@ -230,14 +230,15 @@ one more completion.
 
 A context that enters RESETTING or ERROR drops its staged blocks, one per
 cycle from the head of its list, without a write. A head that is offered
-waits one cycle until the offer is taken or withdrawn. Each dropped block lowers its slot's count of
-outstanding writes as a response would and marks the slot failed, so the
-ray can never fill that block again. It ends with ABORTED at its next
-scheduling point or at its fill, because its context is no longer running. A
-reset therefore never waits on a write that a lowered cap holds back. The
-node cache does the same for node reads. An MSHR of a RESETTING context whose
-read has not been sent is closed without a read, and its chained rays are
-aborted, so a cap of zero cannot hold a reset on the node side either.
+waits one cycle until the offer is taken or withdrawn. Each dropped block
+lowers its slot's count of outstanding writes as a response would and marks
+the slot failed, so the ray can never fill that block again. It ends with
+ABORTED at its next scheduling point or at its fill, because its context is
+no longer running. A reset therefore never waits on a write that a lowered
+cap holds back. The node cache does the same for node reads. An MSHR of a
+RESETTING context whose read has not been sent is closed without a read, and
+its chained rays are aborted, so a cap of zero cannot hold a reset on the
+node side either.
 
 Deep lists
 ^^^^^^^^^^
@@ -775,6 +776,15 @@ which the slave never sees.
        cycles
    * - Push and pop in the first cycle after reset
      - Pass
+
+``make test-stack-write-order`` runs the same bench on two cases of the
+write order. In the first, twenty blocks of a weight-15 context are staged
+ahead of two of a weight-1 context behind a stalled write channel, and each
+weight-1 block must leave after at most 15 writes of the other context. In
+the second, the master holds one write of a context with AW stalled, the
+context's next block is offered and withdrawn when its cap falls to 1, and a
+third block is staged. The three must be written in staging order. On seed 1
+both pass, the second writing slots 60, 61 and 62 in that order.
 
 A second testbench in the same target runs ``jrt_deep_lists`` with the box
 lists and the box scheduler against a C++ model of a pool rule (the share
