@@ -859,13 +859,12 @@ in the cycle a block is staged may still take the last unit. The spill then
 waits for one more completion of its context.
 
 ``make synth UNIT=jrt_spill`` builds the unit with the staging pool on eight
-64 x 64 macros. With the staging limits (``jrt_stage_limits``), the refill
-rule and the landing queue output it takes 15,948 um^2, 111,136 cells and
-12,993 flip-flops, and every path meets setup at the slow corner before
-placement. The tightest path to a flip-flop (+421.4 ps) runs from
-``s_ctx_state`` into a slot's count of outstanding writes, and the tightest
-of all (+233.7 ps) from ``s_ctx_state`` to ``m_frd_valid``. The build before
-the landing output gave +341.0 ps into the write pick's ``rotate_reg``, so
-the figure moves by some 80 ps between builds. The loan total of the previous
-design, which had +63.5 ps, is gone. ``jrt_stack`` was last built alone
-before the staging share check.
+64 x 64 macros. With the staging lists and the registers that hold the
+offered and the landing block it takes 16,387 um^2, 112,854 cells and 14,315
+flip-flops, and every path meets setup at the slow corner before placement.
+The tightest path to a flip-flop (+340.4 ps) runs from ``s_spill_slot`` into
+``m_deep_ok2``, and the tightest of all (+114.0 ps) from ``offer_blk_reg``
+through its fanout buffers to ``m_wr_addr``. With the same constraints, the
+design that picked blocks by pool index takes 15,948 um^2 and 12,993
+flip-flops and gives +371.4 ps and +183.7 ps. ``jrt_stack`` was last built
+alone before the staging share check.
