@@ -138,11 +138,22 @@ macro models in ``rtl/`` carry the PDK's cell names, so synthesis replaces
 them with the liberty views and every simulation runs through the same
 tiling.
 
-Both wrappers return read data one cycle after the address, and the data
-holds until the next read. A 1R1W read of the word written in the same cycle
-returns the old word. The one-port macros read on every enabled cycle, so a
-write returns the old word at its address and replaces the data of the
-previous read, and the macros have no write mask. For that reason fields
+Both wrappers return read data in the cycle after the read, and the data is
+valid in that cycle only. The PDK's macros drive their outputs unknown in
+every other clock, and so do our models in four-state simulation. Under
+Verilator the models drive the inverse of the last word read instead, so a
+reader that expects the word to hold sees every bit wrong. Every reader
+therefore takes its data in the cycle after its read, into the next pipeline
+stage or into a register of its own where the data has to wait. For example,
+the box record goes straight into the box pipe's input register, and a
+reissue queue entry that leaf issue cannot take at once moves into the
+queue's head register. The flop arrays do hold their word until the next
+read, but no reader may rely on that, because the array size alone decides
+between flops and macros.
+
+A 1R1W read of the word written in the same cycle returns the old word. The
+one-port macros read on every enabled cycle, so a write returns the old word
+at its address, and the macros have no write mask. For that reason fields
 written at different times live in different arrays. An array that an issue
 path reads every cycle is built from 1R1W macros, so its writers never take
 an issue cycle.

@@ -1,8 +1,8 @@
 // One-read one-write RAM. Arrays of up to 4,096 bits are flops, and larger
 // ones are tiled from the ASAP7 fakeregfile macros, side by side and in depth,
 // in the shape with the least macro area. MACRO_SHAPE places an array of any
-// size on one shape instead. Read data appears one cycle after the read and
-// holds until the next one, and a read of the word written in the same cycle
+// size on one shape instead. Read data is valid in the cycle after the read
+// only, as on the macros, and a read of the word written in the same cycle
 // returns the old word.
 module jrt_ram_1r1w #(
     parameter DEPTH       = 256,
@@ -49,6 +49,9 @@ module jrt_ram_1r1w #(
 
   generate
     if (SHAPE == 0) begin : g_flops
+      // The flops hold the word until the next read and the macros do not.
+      // The array size alone chooses between them, so a reader must take its
+      // data in the cycle after the read whatever the size.
       reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
 

@@ -1,7 +1,7 @@
 // One-port RAM. Arrays of up to 4,096 bits are flops, and larger ones are
 // tiled from the ASAP7 fakeram macros of 256 words, side by side and in depth.
-// Read data appears one cycle after an enabled cycle and holds while the RAM is
-// not enabled. A write cycle also reads, so it returns the old word.
+// Read data is valid in the cycle after an enabled cycle only. A write cycle
+// also reads, so it returns the old word.
 module jrt_ram_sp #(
     parameter DEPTH  = 256,
     parameter WIDTH  = 256,
@@ -29,6 +29,9 @@ module jrt_ram_sp #(
 
   generate
     if (SHAPE == 0) begin : g_flops
+      // The flops hold the word until the next enabled cycle and the macros
+      // do not. The array size alone chooses between them, so a reader must
+      // take its data in the cycle after the enabled cycle whatever the size.
       reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
 

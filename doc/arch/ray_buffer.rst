@@ -6,7 +6,7 @@ stack entry: the request, the box and triangle records of both spaces, the
 best hit, the parked candidate, the culling distance and the control state.
 It has no behaviour of its own beyond port sharing. Each record array is one
 macro behind ``jrt_ram_sp`` or ``jrt_ram_1r1w``, with one named port per user,
-and read data appears in the cycle after the read. HIT and CAND each have a
+and read data is valid in the cycle after the read only. HIT and CAND each have a
 second copy that takes every write and serves one reader of commit's divide
 list, so that reader never waits. The culling distance and
 the control state are flops, read in the cycle the slot is presented.
