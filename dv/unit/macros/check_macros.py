@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
-"""Check the RAM macros of every array in the storage table of doc/architecture.rst."""
+"""Check the RAM macros of every array in the storage table of doc/architecture.rst, and the
+read timing of the macro simulation models."""
 
 import argparse
 import collections
 import json
 import os
+import re
 import subprocess
 import sys
 
@@ -57,6 +59,45 @@ def elaborate(build):
     return found
 
 
+# Model testbench, run in both simulators. Verilator sees the inverse of the last
+# word read in a clock without a read, and Icarus sees every bit unknown.
+MODEL_TB = ["dv/unit/macros/tb_macros.v", "dv/unit/macros/tb_macros_regfile.v",
+            "dv/unit/macros/tb_macros_ram.v"] + [f"rtl/{name}.v" for name in MACROS]
+MODEL_SEED = 1
+
+
+def run_models(build):
+    """Failures of the model testbench in each simulator, with the lines to show."""
+    verilator_dir = os.path.join(build, "verilator")
+    icarus_image = os.path.join(build, "tb_macros.vvp")
+    runs = [
+        ("verilator",
+         ["verilator", "--binary", "--timing", "-j", "2", "-Irtl", "--top-module", "tb_macros",
+          "-Mdir", verilator_dir, "-o", "Vtb_macros"] + MODEL_TB,
+         [os.path.join(verilator_dir, "Vtb_macros"), f"+seed={MODEL_SEED}"]),
+        ("icarus",
+         ["iverilog", "-g2012", "-Irtl", "-s", "tb_macros", "-o", icarus_image] + MODEL_TB,
+         ["vvp", "-n", icarus_image, f"+seed={MODEL_SEED}"]),
+    ]
+    results = []
+    for simulator, build_command, run_command in runs:
+        try:
+            subprocess.run(build_command, check=True, capture_output=True, text=True)
+            out = subprocess.run(run_command, capture_output=True, text=True, timeout=300)
+        except (OSError, subprocess.SubprocessError) as error:
+            results.append((simulator, 1, [f"FAIL macro models in {simulator}: {error}"]))
+            continue
+        lines = [line for line in out.stdout.splitlines()
+                 if line.startswith("FAIL") or line.startswith("model ")]
+        summary = re.search(r"^macro models: (\d+) passed, (\d+) failed$", out.stdout, re.M)
+        if out.returncode != 0 or not summary:
+            lines.append(f"FAIL macro models in {simulator}: no summary (exit code {out.returncode})")
+            results.append((simulator, 1, lines))
+            continue
+        results.append((simulator, int(summary.group(2)), lines))
+    return results
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/macros")
@@ -86,6 +127,16 @@ def main():
     for path in sorted(set(found) - listed):
         failed += 1
         print(f"FAIL not in the storage table: {path} {dict(found[path]) or 'flops'}")
+
+    # Read timing of the models, apart from any reader
+    os.makedirs(args.build, exist_ok=True)
+    for simulator, model_failures, lines in run_models(args.build):
+        for line in lines:
+            print(f"{simulator}: {line}")
+        if model_failures:
+            failed += 1
+        else:
+            passed += 1
     print(f"macros: {passed} passed, {failed} failed")
     return 1 if failed else 0
 

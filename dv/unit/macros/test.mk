@@ -1,4 +1,4 @@
-# Macros of the arrays in the storage table
+# Macros of the arrays in the storage table, and the read timing of the macro models
 
 BUILD ?= build
 
