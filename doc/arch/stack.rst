@@ -191,17 +191,33 @@ master's ``m_ctx_wroom``) and has a staged block not yet offered. The context
 whose turn it is (``turn_ctx_reg``) sends up to its weight in writes
 (``turn_left_reg``), and the turn moves to the next offering context as soon
 as it has sent them or has nothing to offer, so no cycle is lost to a context
-without blocks. Within a context the blocks are picked in rotation over the
-pool. The next block of every context is found from registers in each cycle,
-and the turn only selects one of them, which keeps the context state and room
-inputs away from the staging macros' read address. An offer whose context
-loses its room or stops before it is taken is withdrawn, so a context at its
-cap never holds up another context's spills. The block is free again in the cycle the AXI master takes the write.
+without blocks. An offer whose context loses its room or stops before it is
+taken is withdrawn, so a context at its cap never holds up another context's
+spills. The block is free again in the cycle the AXI master takes the write.
 The master then sends the address and data from its own buffer with AXI ID
-``slot mod 32``, so all writes of a slot complete in order. Blocks of one
-slot may leave the pool in any order, because they have different addresses
-and a block is spilled again only after a fill, which waits for every
-response of the slot.
+``slot mod 32``, so all writes of a slot complete in order.
+
+Within a context the blocks leave in the order they were staged, whichever
+pool entries they sit in. Each context keeps its staged blocks in a list
+through the pool, with its head and tail in ``ctx_head_reg`` and
+``ctx_tail_reg`` and one link per block in ``blk_link_reg``. A new block
+joins at the tail, a pick takes the head, and the offered block stays at the
+head until its write is taken. A withdrawn offer is therefore picked again
+before any later block of its context. For example, a context has staged
+blocks A and B when A is offered and then withdrawn because the context
+reached its cap. It then stages C in a pool entry above A's. When the
+context has room again, its turns send A, B and C in that order. The next
+block of every context is its head, or the block behind the offer when the
+context is picked again in the cycle its offer is taken. Both come from
+registers, and the turn only selects one of them, which keeps the context
+state and room inputs away from the staging macros' read address.
+
+A staged block is read from the pool once, in the cycle of its pick, and the
+macros drive the word only in the cycle after a read. The offer takes the
+word straight from the RAM in its first cycle and keeps it in
+``offer_data_reg`` from then on, so an offer held back by AW or W
+backpressure still carries its block, and the register adds no cycle to the
+write.
 
 A staged spill keeps one unit of its context's AXI cap. The master takes a
 read of a context only while its outstanding count plus one for a staged
@@ -213,14 +229,16 @@ block is staged can still take the last unit, and the spill then waits for
 one more completion.
 
 A context that enters RESETTING or ERROR drops its staged blocks, one per
-cycle, without a write. Each dropped block lowers its slot's count of
-outstanding writes as a response would and marks the slot failed, so the
-ray can never fill that block again. It ends with ABORTED at its next
-scheduling point or at its fill, because its context is no longer running. A
-reset therefore never waits on a write that a lowered cap holds back. The
-node cache does the same for node reads. An MSHR of a RESETTING context whose
-read has not been sent is closed without a read, and its chained rays are
-aborted, so a cap of zero cannot hold a reset on the node side either.
+cycle from the head of its list, without a write. A head that is offered
+waits one cycle until the offer is taken or withdrawn. Each dropped block
+lowers its slot's count of outstanding writes as a response would and marks
+the slot failed, so the ray can never fill that block again. It ends with
+ABORTED at its next scheduling point or at its fill, because its context is
+no longer running. A reset therefore never waits on a write that a lowered
+cap holds back. The node cache does the same for node reads. An MSHR of a
+RESETTING context whose read has not been sent is closed without a read, and
+its chained rays are aborted, so a cap of zero cannot hold a reset on the
+node side either.
 
 Deep lists
 ^^^^^^^^^^
@@ -328,6 +346,14 @@ handled by its tracker:
      - The data is dropped and the ray ends with ABORTED
    * - Otherwise
      - The block waits in an 8 x 512 ``jrt_ram_1r1w`` until it lands
+
+The fill RAM is read once per block, in the cycle the landing starts
+(``land_start``). In the landing's first cycle the bank writes take the read
+data straight from the RAM, and from then on they take it from
+``land_data_reg``, because a landing can last many cycles and a RAM's read
+data is good only in the cycle after its read. At 8 x 512 the fill RAM is
+built from flops, which would hold the word, but the landing does not depend
+on how the wrapper builds the array.
 
 Landing
 ^^^^^^^
@@ -641,6 +667,8 @@ spill and no count passes 32, that a fill is decided and issued only when its
 slot has no spill write outstanding, that a fill is offered only with a free
 tracker and read room, that responses belong to reading trackers, that a
 write offer is held until taken unless its context loses its room or stops,
+that a context's writes leave in the order it staged its blocks
+(``writes_in_staging_order``),
 that only a stopped context loses staged blocks, and that a landing block is
 held until written. ``jrt_box_ctrl_chk`` asserts that a gap request empties
 the issue cycle and the writeback cycle 22 cycles later, that a box list pick
@@ -749,6 +777,15 @@ which the slave never sees.
    * - Push and pop in the first cycle after reset
      - Pass
 
+``make test-stack-write-order`` runs the same bench on two cases of the
+write order. In the first, twenty blocks of a weight-15 context are staged
+ahead of two of a weight-1 context behind a stalled write channel, and each
+weight-1 block must leave after at most 15 writes of the other context. In
+the second, the master holds one write of a context with AW stalled, the
+context's next block is offered and withdrawn when its cap falls to 1, and a
+third block is staged. The three must be written in staging order. On seed 1
+both pass, the second writing slots 60, 61 and 62 in that order.
+
 A second testbench in the same target runs ``jrt_deep_lists`` with the box
 lists and the box scheduler against a C++ model of a pool rule (the share
 alone), of reservation one cycle after a deep pick and of release 24 cycles
@@ -822,13 +859,12 @@ in the cycle a block is staged may still take the last unit. The spill then
 waits for one more completion of its context.
 
 ``make synth UNIT=jrt_spill`` builds the unit with the staging pool on eight
-64 x 64 macros. With the staging limits (``jrt_stage_limits``), the refill
-rule and the landing queue output it takes 15,948 um^2, 111,136 cells and
-12,993 flip-flops, and every path meets setup at the slow corner before
-placement. The tightest path to a flip-flop (+421.4 ps) runs from
-``s_ctx_state`` into a slot's count of outstanding writes, and the tightest
-of all (+233.7 ps) from ``s_ctx_state`` to ``m_frd_valid``. The build before
-the landing output gave +341.0 ps into the write pick's ``rotate_reg``, so
-the figure moves by some 80 ps between builds. The loan total of the previous
-design, which had +63.5 ps, is gone. ``jrt_stack`` was last built alone
-before the staging share check.
+64 x 64 macros. With the staging lists and the registers that hold the
+offered and the landing block it takes 16,387 um^2, 112,854 cells and 14,315
+flip-flops, and every path meets setup at the slow corner before placement.
+The tightest path to a flip-flop (+340.4 ps) runs from ``s_spill_slot`` into
+``m_deep_ok2``, and the tightest of all (+114.0 ps) from ``offer_blk_reg``
+through its fanout buffers to ``m_wr_addr``. With the same constraints, the
+design that picked blocks by pool index takes 15,948 um^2 and 12,993
+flip-flops and gives +371.4 ps and +183.7 ps. ``jrt_stack`` was last built
+alone before the staging share check.
