@@ -148,6 +148,7 @@ class SpillCheck {
     Ray &ray = rays_[tag];
     ray.tag = tag;
     ray.ctx = ctx;
+    ray.status = prediction.final.status;
     ray.spills = prediction.spills;
     ray.seen.assign(prediction.spills.size(), false);
   }
@@ -189,44 +190,51 @@ class SpillCheck {
     // Data of the block, then its place among the ray's own blocks
     where = "tag " + std::to_string(ray->tag) + " " + where;
     int index = ray->find(write.block, entries);
+    if (index >= 0) matched_++;
     if (index < 0) {
       int next = ray->next_of_block(write.block);
       if (next < 0) {
         report(where + ": the model spills block " + std::to_string(write.block) + " of this ray only " +
-                std::to_string(ray->count_of_block(write.block)) + " times, got another write: " +
-                entries_text(entries));
+               std::to_string(ray->count_of_block(write.block)) + " times, got another write: " +
+               entries_text(entries));
         return;
       }
       report(where + ": expected " + entries_text(ray->spills[next].entries) + ", got " + entries_text(entries));
       index = next;
     }
-    // One report for each block that is passed
+    // One report for each block that is passed, and a note when it leaves
     int first_open = ray->first_open();
     if (check_order_ && index != first_open && first_open != ray->passed) {
       ray->passed = first_open;
       overtaken_++;
       report(where + " written ahead of block " + std::to_string(ray->spills[first_open].block) +
-              ", which the ray staged before it (spill " + std::to_string(first_open) + " of " +
-              std::to_string(ray->spills.size()) + ", this one is spill " + std::to_string(index) + ")");
+             ", which the ray staged before it (spill " + std::to_string(first_open) + " of " +
+             std::to_string(ray->spills.size()) + ", this one is spill " + std::to_string(index) + ")");
+    }
+    if (check_order_ && index == ray->passed && reported_ <= kReports) {
+      unsigned ahead = 0;
+      for (size_t i = size_t(index) + 1; i < ray->seen.size(); i++) ahead += ray->seen[i] ? 1 : 0;
+      printf("  %s left after %u later blocks of its ray\n", where.c_str(), ahead);
     }
     ray->seen[index] = true;
-    matched_++;
   }
 
-  // Every block the model spills must have been written once the rays are done
+  // Every block the model spills must have been written by the rays that
+  // finished as the model says; the others have failed already
   void finish() {
     unsigned spilling = 0;
     for (const auto &item : rays_) {
       const Ray &ray = item.second;
       if (!ray.spills.empty()) spilling++;
       int open = ray.first_open();
-      if (open < 0) continue;
+      auto final = b_.final_by_tag.find(ray.tag);
+      if (open < 0 || final == b_.final_by_tag.end() || final->second != ray.status) continue;
       unsigned missing = 0;
       for (bool seen : ray.seen) missing += seen ? 0 : 1;
       report("tag " + std::to_string(ray.tag) + " context " + std::to_string(ray.ctx) + ": " +
-              std::to_string(missing) + " of the model's " + std::to_string(ray.spills.size()) +
-              " spill blocks never written, the first is block " + std::to_string(ray.spills[open].block) + ": " +
-              entries_text(ray.spills[open].entries));
+             std::to_string(missing) + " of the model's " + std::to_string(ray.spills.size()) +
+             " spill blocks never written, the first is block " + std::to_string(ray.spills[open].block) + ": " +
+             entries_text(ray.spills[open].entries));
     }
     if (reported_ > kReports) b_.fail(std::to_string(reported_ - kReports) + " further spill checks failed");
     printf("  %u rays, %u of them spilling, %" PRIu64 " spill writes, %" PRIu64 " matched the model\n",
@@ -237,7 +245,7 @@ class SpillCheck {
 
  private:
   struct Ray {
-    uint32_t tag = 0, ctx = 0;
+    uint32_t tag = 0, ctx = 0, status = 0;
     int slot = -1;
     int passed = -1;
     std::vector<SpillBlock> spills;
@@ -293,11 +301,11 @@ class SpillCheck {
     }
     if (closest && best == 8) {
       report(where + " carries a block of tag " + std::to_string(closest->tag) + ", which spilled in slot " +
-              std::to_string(closest->slot) + ": " + entries_text(entries));
+             std::to_string(closest->slot) + ": " + entries_text(entries));
     } else if (closest) {
       report(where + " is no stack block of any ray; closest is tag " + std::to_string(closest->tag) +
-              " with " + std::to_string(best) + " of 8 entries equal: expected " +
-              entries_text(closest->spills[best_index].entries) + ", got " + entries_text(entries));
+             " with " + std::to_string(best) + " of 8 entries equal: expected " +
+             entries_text(closest->spills[best_index].entries) + ", got " + entries_text(entries));
     } else {
       const Ray *open = nullptr;
       unsigned count = 0;
