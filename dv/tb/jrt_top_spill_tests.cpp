@@ -317,8 +317,9 @@ class SpillCheck {
       }
       std::string expected;
       if (open) {
+        const SpillBlock &block = open->spills[open->next_of_block(write.block)];
         expected = "; " + std::to_string(count) + " rays have this block open, such as tag " +
-                   std::to_string(open->tag) + ": " + entries_text(open->spills[open->next_of_block(write.block)].entries);
+                   std::to_string(open->tag) + ": " + entries_text(block.entries);
       }
       report(where + " is no stack block of any ray: got " + entries_text(entries) + expected);
     }
@@ -421,7 +422,8 @@ int spill_run(const std::string &name, uint64_t seed, int argc, char **argv, con
       policies[c].push_back(policy);
     }
     b.expect(rays[c].size() == load.rays_per_context,
-             "only " + std::to_string(rays[c].size()) + " rays of context " + std::to_string(c) + " spill blocks of their own");
+             "only " + std::to_string(rays[c].size()) + " rays of context " + std::to_string(c) +
+                 " spill blocks of their own");
     b.expect(predictions[c].empty() || (predictions[c][0].spills.size() >= 8 && predictions[c][0].final.status == kHit),
              "context " + std::to_string(c) + " rays should hit after spilling at least 8 blocks");
   }
