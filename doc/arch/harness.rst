@@ -28,6 +28,8 @@ and then raises the clock. The pieces below live in ``dv/tb``.
      - Self-test of the memory model (``make test-axi-model``)
    * - ``jrt_top_tests.cpp``
      - The top-level tests and their ``main``
+   * - ``jrt_top_spill_tests.cpp``
+     - The spill data and spill order tests
    * - ``test.mk``
      - Make targets
 
@@ -316,6 +318,17 @@ its own target, ``make test-top-<name>``, which runs the full version.
        guess counts as a drop in RESUME_DROPS, since exactly one of the
        guesses and the real resume for that park can match, and every result
        must match the model. Each phase ends with the idle checks
+   * - ``spill-backpressure``
+     - Rays up a 30-node chain along z whose nodes push three leaves each,
+       so every ray spills 11 blocks, 16 in flight at AXICAP 2 with AW and W
+       held back part of the time. Every spill write must equal the model's
+       block for its ray, and every fourth ray ignores all its candidates so
+       that every entry that comes back from a fill is used
+   * - ``spill-backpressure-two``
+     - The same on two contexts at weights 1 and 3
+   * - ``spill-order``
+     - The same load with write responses 40 to 200 cycles late. Each ray's
+       blocks must be written in the order the ray staged them
 
 The ``stack``, ``capreset``, ``deepshare``, ``instmask``, ``outstanding``
 and ``drainweight`` tests are left out of ``make test-top`` and run as their

@@ -51,6 +51,9 @@ A harness fills a ``jrt::Memory`` with 64-byte records, builds one
      - The final record; ``encode`` gives the two result beats
    * - ``Prediction::reads``
      - Addresses of every node, triangle and instance record the ray needs
+   * - ``Prediction::spills``
+     - The blocks the ray writes to spill memory in staging order, each with
+       its index and eight entries in the memory format
    * - ``Prediction::allows_after_error``
      - True for the predicted record, or for MEM_ERROR or ABORTED with every
        hit field zero, which is what a ray of a context in ERROR may return
@@ -199,3 +202,5 @@ below.
      - The request's origin and direction, before the subnormal flush
    * - Addresses
      - ``base + 64 * offset`` wraps at 48 bits
+   * - Fill timing
+     - A block is read back when a pop finds the ring empty
