@@ -25,6 +25,7 @@ TOP_RTL := $(filter %.v,$(shell cat rtl/jrt_top.f))
 TOP_SVA := $(wildcard $(patsubst rtl/%.v,rtl/sva/%_chk.sv,$(TOP_RTL)))
 TOP_SVA += rtl/sva/jrt_wait_chk.sv
 TOP_TB := dv/tb/jrt_bench.cpp dv/tb/jrt_top_tests.cpp dv/tb/jrt_measure.cpp dv/tb/jrt_top_main.cpp dv/tb/jrt_axi_mem.cpp
+TOP_TB += dv/tb/jrt_top_deep_tests.cpp
 TOP_LIB := $(HARNESS_MODEL) dv/scene/jrt_scene.cpp
 TOP_SIM := $(HARNESS_BUILD)/obj/Vjrt_top
 # SEED=<n> runs a single target on another seed, for example a sweep seed
@@ -248,3 +249,16 @@ test-top-sweep:
 	fail=$$(grep -c "^sweep: seed [0-9]* [^ ]* FAIL, " $(SWEEP_DIR)/summary.txt); \
 	echo "test-top-sweep: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
+# Deep chains at a staging limit of one block, with one and with twelve contexts, and
+# stack fills that need their landing gap, each with the stated bounds on
+DEEP_TESTS := staging-one staging-twelve landing-gap
+
+UNIT_TESTS += $(addprefix test-top-,$(DEEP_TESTS))
+
+.PHONY: $(addprefix test-top-,$(DEEP_TESTS))
+
+$(addprefix test-top-,$(DEEP_TESTS)): test-top-%:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=$* +stated_bounds

@@ -1,0 +1,362 @@
+// Top-level tests of deep rays at small staging limits and of stack fills landing
+#include <algorithm>
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+#include <vector>
+
+#include "jrt_bench.h"
+#include "jrt_regs.h"
+#include "jrt_softfloat.h"
+
+using namespace jrt;
+
+namespace {
+
+constexpr unsigned kStagingBlocks = 40;
+constexpr unsigned kStagingShare = 24;
+
+uint64_t chain_base(unsigned ctx) { return 0x1000000000ull + 0x100000000ull * ctx; }
+uint64_t chain_spill(unsigned ctx) { return 0x8000000000ull + 0x1000000ull * ctx; }
+
+void put32(Record &record, unsigned at, uint32_t value) {
+  for (unsigned i = 0; i < 4; i++) record[at + i] = uint8_t(value >> (8 * i));
+}
+
+struct Bounds {
+  double lo[3] = {INFINITY, INFINITY, INFINITY};
+  double hi[3] = {-INFINITY, -INFINITY, -INFINITY};
+  void grow(const Bounds &other) {
+    for (int a = 0; a < 3; a++) {
+      lo[a] = std::min(lo[a], other.lo[a]);
+      hi[a] = std::max(hi[a], other.hi[a]);
+    }
+  }
+};
+
+// Smallest scale whose 255 steps from a representable origin cover every used child
+bool quantize(const Bounds *boxes, const bool *used, int axis, float &origin, int &exponent, uint8_t qlo[4],
+              uint8_t qhi[4]) {
+  double lo = INFINITY, hi = -INFINITY;
+  for (int c = 0; c < 4; c++) {
+    if (!used[c]) continue;
+    lo = std::min(lo, boxes[c].lo[axis]);
+    hi = std::max(hi, boxes[c].hi[axis]);
+  }
+  for (int e = 1; e <= 254; e++) {
+    double step = std::ldexp(1.0, e - 127);
+    double base = std::floor(lo / step) * step;
+    if (base + 255 * step < hi || double(float(base)) != base) continue;
+    for (int c = 0; c < 4; c++) {
+      qlo[c] = used[c] ? uint8_t(std::floor((boxes[c].lo[axis] - base) / step)) : 0;
+      qhi[c] = used[c] ? uint8_t(std::ceil((boxes[c].hi[axis] - base) / step)) : 0;
+    }
+    origin = float(base);
+    exponent = e;
+    return true;
+  }
+  return false;
+}
+
+// A chain along z: every node holds the next node as child 0 and three leaves of one to
+// three opaque triangles. Leaves lie farther along z the nearer they are to the root, so
+// a ray along +z enters the next node first and pushes all three leaves at every node.
+struct Chain {
+  Memory memory;
+  uint64_t root = 0;
+  unsigned nodes = 0;
+  unsigned triangles = 0;
+};
+
+bool build_chain(unsigned nodes, uint64_t base, Random &rng, Chain &chain, std::string &error) {
+  const unsigned leaves = 3 * nodes;
+  const double spacing = 1500.0 / leaves;
+  std::vector<Record> triangles;
+  std::vector<uint32_t> leaf_first(leaves), leaf_count(leaves);
+  std::vector<Bounds> leaf_box(leaves);
+
+  // Triangles, nearest the root first
+  for (unsigned leaf = 0; leaf < leaves; leaf++) {
+    double z = 2500.0 - spacing * leaf;
+    leaf_first[leaf] = uint32_t(nodes + triangles.size());
+    leaf_count[leaf] = 1 + rng.below(3);
+    for (unsigned t = 0; t < leaf_count[leaf]; t++) {
+      float depth = float(z + 0.25 * spacing * t);
+      float vertices[3][3] = {{-60.0f, -40.0f, depth}, {60.0f, -40.0f, depth}, {0.0f, 60.0f, depth + 0.5f}};
+      Record record;
+      record.fill(0);
+      for (int v = 0; v < 3; v++) {
+        for (int a = 0; a < 3; a++) {
+          put32(record, 12 * v + 4 * a, fp_bits(vertices[v][a]));
+          leaf_box[leaf].lo[a] = std::min(leaf_box[leaf].lo[a], double(vertices[v][a]));
+          leaf_box[leaf].hi[a] = std::max(leaf_box[leaf].hi[a], double(vertices[v][a]));
+        }
+      }
+      put32(record, 36, uint32_t(triangles.size()));
+      record[40] = 1;
+      triangles.push_back(record);
+    }
+  }
+
+  // Nodes from the bottom up, so each knows the box below it
+  Bounds below;
+  for (unsigned n = nodes; n-- > 0;) {
+    Bounds boxes[4];
+    bool used[4] = {n + 1 < nodes, true, true, true};
+    uint8_t meta[4] = {1, 0, 0, 0};
+    uint32_t offset[4] = {n + 1, 0, 0, 0};
+    boxes[0] = below;
+    for (unsigned k = 0; k < 3; k++) {
+      unsigned leaf = 3 * n + k;
+      boxes[1 + k] = leaf_box[leaf];
+      meta[1 + k] = uint8_t(2 | ((leaf_count[leaf] - 1) << 2));
+      offset[1 + k] = leaf_first[leaf];
+    }
+    Record record;
+    record.fill(0);
+    for (int a = 0; a < 3; a++) {
+      float origin = 0;
+      int exponent = 0;
+      uint8_t qlo[4], qhi[4];
+      if (!quantize(boxes, used, a, origin, exponent, qlo, qhi)) {
+        error = "no quantization for node " + std::to_string(n) + " axis " + std::to_string(a);
+        return false;
+      }
+      put32(record, 4 * a, fp_bits(origin));
+      record[12 + a] = uint8_t(exponent);
+      for (int c = 0; c < 4; c++) {
+        record[16 + 6 * c + a] = qlo[c];
+        record[19 + 6 * c + a] = qhi[c];
+      }
+    }
+    for (int c = 0; c < 4; c++) {
+      record[40 + c] = used[c] ? meta[c] : 0;
+      put32(record, 48 + 4 * c, used[c] ? offset[c] : 0);
+    }
+    chain.memory.write(base + 64ull * n, record);
+    for (int c = 0; c < 4; c++) {
+      if (used[c]) below.grow(boxes[c]);
+    }
+  }
+  for (size_t t = 0; t < triangles.size(); t++) chain.memory.write(base + 64ull * (nodes + t), triangles[t]);
+  chain.root = base;
+  chain.nodes = nodes;
+  chain.triangles = unsigned(triangles.size());
+  return true;
+}
+
+// Staging limits by the share rule: share floor(24 w / W) + 1, and the idle blocks lent
+// by floor(idle w / W) with the rest going to the largest remainders, lower context first
+std::vector<unsigned> staging_limits(const std::vector<unsigned> &weights) {
+  unsigned total = 0, shares = 0;
+  for (unsigned w : weights) total += w;
+  std::vector<unsigned> limits(weights.size(), 0);
+  for (size_t c = 0; c < weights.size(); c++) {
+    if (!weights[c]) continue;
+    limits[c] = kStagingShare * weights[c] / total + 1;
+    shares += limits[c];
+  }
+  unsigned idle = kStagingBlocks - shares, lent = 0;
+  for (size_t c = 0; c < weights.size(); c++) {
+    limits[c] += idle * weights[c] / total;
+    lent += idle * weights[c] / total;
+  }
+  std::vector<size_t> order;
+  for (size_t c = 0; c < weights.size(); c++) {
+    if (weights[c]) order.push_back(c);
+  }
+  std::stable_sort(order.begin(), order.end(), [&](size_t a, size_t b) {
+    return idle * weights[a] % total > idle * weights[b] % total;
+  });
+  for (size_t i = 0; i < order.size() && lent < idle; i++, lent++) limits[order[i]]++;
+  return limits;
+}
+
+struct DeepContext {
+  unsigned ctx;
+  unsigned weight;
+  unsigned cap;
+  unsigned nodes;
+};
+
+struct DeepLoad {
+  std::vector<DeepContext> contexts;
+  unsigned rays = 0;
+  // Rays of the first context in every three, the rest spread over the others
+  bool first_one_in_three = true;
+  // Cycles between two rays on one port
+  unsigned pace = 1;
+  bool saturated = false;
+  unsigned read_max = 40;
+};
+
+// Near the axis along +z from below the chain, so every ray walks the whole chain
+RayRequest chain_ray(Bench &b, uint32_t ctx) {
+  uint32_t org[3] = {fp_bits(float(b.rng.range(-4, 4))), fp_bits(float(b.rng.range(-4, 4))), fp_bits(0.0f)};
+  uint32_t dir[3] = {fp_bits(float(b.rng.range(-0.002, 0.002))), fp_bits(float(b.rng.range(-0.002, 0.002))),
+                     kOne};
+  return RayRequest::make(org, dir, 0, kPosInf, 0, ctx, 0, 0xFF);
+}
+
+// A figure of the checkers' end-of-run lines: the value after key on the line that starts with line
+bool checker_value(const std::string &text, const std::string &line, const std::string &key, uint64_t &value) {
+  size_t at = text.find(line);
+  if (at == std::string::npos) return false;
+  size_t end = text.find('\n', at);
+  size_t place = text.find(key, at);
+  if (place == std::string::npos || place > end) return false;
+  value = strtoull(text.c_str() + place + key.size(), nullptr, 10);
+  return true;
+}
+
+// Loads the chains, enables the contexts and sends every ray; the harness checks each
+// result against the model. The checkers' figures are printed and judged at the end.
+int run_deep_load(const std::string &name, uint64_t seed, int argc, char **argv, const DeepLoad &load) {
+  Bench b(name, seed, argc, argv);
+  printf("%s: seed %" PRIu64 "\n", name.c_str(), seed);
+
+  // Chains and contexts
+  std::vector<ContextSetup> setups(kContexts);
+  std::vector<unsigned> weights(kContexts, 0);
+  for (const DeepContext &d : load.contexts) {
+    Chain chain;
+    std::string error;
+    if (!build_chain(d.nodes, chain_base(d.ctx), b.rng, chain, error)) {
+      b.fail("chain of context " + std::to_string(d.ctx) + ": " + error);
+      return b.finish();
+    }
+    for (const auto &item : chain.memory.records()) b.memory.write(item.first, item.second);
+    b.axi.load(chain.memory, 1u << d.ctx);
+    ContextSetup &s = setups[d.ctx];
+    s.active = true;
+    s.root = chain.root;
+    s.spill = chain_spill(d.ctx);
+    s.weight = d.weight;
+    s.cap = d.cap;
+    weights[d.ctx] = d.weight;
+  }
+  std::vector<unsigned> limits = staging_limits(weights);
+  unsigned one_block = 0;
+  for (const DeepContext &d : load.contexts) {
+    printf("  context %u: weight %u, AXICAP %u, %u-node chain, staging limit %u\n", d.ctx, d.weight, d.cap, d.nodes,
+           limits[d.ctx]);
+    if (limits[d.ctx] == 1) one_block++;
+  }
+
+  b.global_reset(10);
+  if (b.configure(setups)) {
+    b.axi.config.write_latency_min = 15;
+    b.axi.config.write_latency_max = 70;
+    b.axi.config.aw_ready_pct = 75;
+    b.axi.config.read_latency_max = load.read_max;
+    b.saturated = load.saturated;
+
+    // Every ray must spill, checked on the model before it is sent
+    std::vector<uint64_t> shallow(kContexts, 0), sent(kContexts, 0);
+    const unsigned others = unsigned(load.contexts.size()) - (load.first_one_in_three ? 1 : 0);
+    for (unsigned i = 0; i < load.rays; i++) {
+      const DeepContext &d = load.first_one_in_three && i % 3 == 0
+                                 ? load.contexts[0]
+                                 : load.contexts[(load.first_one_in_three ? 1 : 0) + b.rng.below(others)];
+      RayRequest ray = chain_ray(b, d.ctx);
+      ContextConfig config;
+      config.root = setups[d.ctx].root;
+      config.spill_base = setups[d.ctx].spill;
+      Model model(b.memory);
+      if (model.predict(config, ray).max_depth < 3 * d.nodes - 1) shallow[d.ctx]++;
+      sent[d.ctx]++;
+      b.send(i % kPorts, ray, kAcceptAll, uint64_t(i) * load.pace / kPorts);
+    }
+    for (const DeepContext &d : load.contexts) {
+      b.expect(shallow[d.ctx] == 0, std::to_string(shallow[d.ctx]) + " rays of context " + std::to_string(d.ctx) +
+                                        " do not walk the whole chain");
+    }
+    if (getenv("DEEP_TRACE")) {
+      b.on_cycle = [&]() {
+        if (b.cycle % 500) return;
+        printf("trace %6" PRIu64 ":", b.cycle);
+        for (const DeepContext &d : load.contexts) {
+          printf(" c%u nr=%" PRIu64 " fr=%" PRIu64 " w=%" PRIu64 " acc=%u |", d.ctx, b.axi.stats.node_reads_by_ctx[d.ctx],
+                 b.axi.stats.fill_reads_by_ctx[d.ctx], b.axi.stats.writes_by_ctx[d.ctx], b.accepted(d.ctx));
+        }
+        printf("\n");
+      };
+    }
+    b.wait_all_done(400000);
+    b.check_quiet(true);
+
+    printf("  %u rays in %" PRIu64 " cycles\n", b.checked_rays, b.cycle);
+    for (const DeepContext &d : load.contexts) {
+      printf("  context %u: %" PRIu64 " rays, %" PRIu64 " spill writes, %" PRIu64 " fills\n", d.ctx, sent[d.ctx],
+             b.axi.stats.writes_by_ctx[d.ctx], b.axi.stats.fill_reads_by_ctx[d.ctx]);
+      b.expect(b.axi.stats.writes_by_ctx[d.ctx] > 0 && b.axi.stats.fill_reads_by_ctx[d.ctx] > 0,
+               "context " + std::to_string(d.ctx) + " did not spill and fill");
+    }
+  }
+  b.expect(one_block > 0, "no context has a staging limit of one block");
+
+  // The pauses and the fill landing are asserted as they happen, and their largest
+  // values are judged again here in case the checker only reported them
+  std::string text = b.end_simulation();
+  struct Figure {
+    const char *line;
+    const char *key;
+    uint64_t bound;
+    const char *what;
+  };
+  const Figure figures[] = {
+      {"bound-check: box gaps per wait", "staging pause max=", 26, "deep head kept out by reserved staging"},
+      {"bound-check: deep row staging pause", "max=", 26, "staging pause cycles in one deep wait"},
+      {"bound-check: staging release", "fill landing max=", 26, "stack fill landing after its last beat"},
+      {"bound-check: box gaps per wait", "max=", 16, "landing gaps in one box wait"},
+      {"wait-check: deep", "max=", 511, "deep wait"},
+      {"wait-check: violations=", "violations=", 0, "waits past the bound"},
+  };
+  for (const Figure &f : figures) {
+    uint64_t value = 0;
+    if (!checker_value(text, f.line, f.key, value)) {
+      b.fail(std::string("the checkers printed no figure for ") + f.what);
+      continue;
+    }
+    printf("  %s: %" PRIu64 " (bound %" PRIu64 ")\n", f.what, value, f.bound);
+    b.expect(value <= f.bound, std::string(f.what) + " reached " + std::to_string(value) + ", bound " +
+                                   std::to_string(f.bound));
+  }
+  return b.finish();
+}
+
+}  // namespace
+
+int jrt_deep_test(const char *which, uint64_t seed, int argc, char **argv) {
+  DeepLoad load;
+  std::string name = std::string("top-") + which;
+  std::string test = which;
+  if (test == "staging-one") {
+    // W = 61, so context 1 has a share of one block and no loan
+    load.contexts = {{1, 1, 3, 50}, {2, 15, 4, 40}, {3, 15, 4, 40}, {4, 15, 4, 40}, {5, 15, 4, 40}};
+    load.rays = 480;
+  } else if (test == "staging-twelve") {
+    Random weights(seed * 7 + 3);
+    for (unsigned c = 0; c < 12; c++) {
+      load.contexts.push_back({c, 1 + weights.below(15), c < 4 ? 3u : 2u, 40});
+    }
+    load.first_one_in_three = false;
+    load.rays = 480;
+  } else if (test == "landing-gap") {
+    load.contexts = {{1, 1, 3, 50}, {2, 15, 4, 40}};
+    load.rays = 240;
+  } else {
+    printf("unknown deep test %s\n", which);
+    return 2;
+  }
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+pace=", 0) == 0) load.pace = unsigned(atoi(arg.c_str() + 6));
+    if (arg == "+saturate") load.saturated = true;
+    if (arg.rfind("+read_max=", 0) == 0) load.read_max = unsigned(atoi(arg.c_str() + 10));
+    if (arg.rfind("+rays=", 0) == 0) load.rays = unsigned(atoi(arg.c_str() + 6));
+  }
+  return run_deep_load(name, seed, argc, argv, load);
+}
