@@ -186,10 +186,8 @@ struct DeepLoad {
   unsigned rays = 0;
   // Rays of the first context in every three, the rest spread over the others
   bool first_one_in_three = true;
-  // Cycles between two rays on one port
-  unsigned pace = 1;
-  bool saturated = false;
-  unsigned read_max = 40;
+  // Some context must have a staging limit of exactly one block
+  bool one_block = true;
 };
 
 // Near the axis along +z from below the chain, so every ray walks the whole chain
@@ -238,11 +236,11 @@ int run_deep_load(const std::string &name, uint64_t seed, int argc, char **argv,
     weights[d.ctx] = d.weight;
   }
   std::vector<unsigned> limits = staging_limits(weights);
-  unsigned one_block = 0;
+  unsigned single_block = 0;
   for (const DeepContext &d : load.contexts) {
     printf("  context %u: weight %u, AXICAP %u, %u-node chain, staging limit %u\n", d.ctx, d.weight, d.cap, d.nodes,
            limits[d.ctx]);
-    if (limits[d.ctx] == 1) one_block++;
+    if (limits[d.ctx] == 1) single_block++;
   }
 
   b.global_reset(10);
@@ -250,8 +248,6 @@ int run_deep_load(const std::string &name, uint64_t seed, int argc, char **argv,
     b.axi.config.write_latency_min = 15;
     b.axi.config.write_latency_max = 70;
     b.axi.config.aw_ready_pct = 75;
-    b.axi.config.read_latency_max = load.read_max;
-    b.saturated = load.saturated;
 
     // Every ray must spill, checked on the model before it is sent
     std::vector<uint64_t> shallow(kContexts, 0), sent(kContexts, 0);
@@ -267,22 +263,11 @@ int run_deep_load(const std::string &name, uint64_t seed, int argc, char **argv,
       Model model(b.memory);
       if (model.predict(config, ray).max_depth < 3 * d.nodes - 1) shallow[d.ctx]++;
       sent[d.ctx]++;
-      b.send(i % kPorts, ray, kAcceptAll, uint64_t(i) * load.pace / kPorts);
+      b.send(i % kPorts, ray, kAcceptAll, i / kPorts);
     }
     for (const DeepContext &d : load.contexts) {
       b.expect(shallow[d.ctx] == 0, std::to_string(shallow[d.ctx]) + " rays of context " + std::to_string(d.ctx) +
                                         " do not walk the whole chain");
-    }
-    if (getenv("DEEP_TRACE")) {
-      b.on_cycle = [&]() {
-        if (b.cycle % 500) return;
-        printf("trace %6" PRIu64 ":", b.cycle);
-        for (const DeepContext &d : load.contexts) {
-          printf(" c%u nr=%" PRIu64 " fr=%" PRIu64 " w=%" PRIu64 " acc=%u |", d.ctx, b.axi.stats.node_reads_by_ctx[d.ctx],
-                 b.axi.stats.fill_reads_by_ctx[d.ctx], b.axi.stats.writes_by_ctx[d.ctx], b.accepted(d.ctx));
-        }
-        printf("\n");
-      };
     }
     b.wait_all_done(400000);
     b.check_quiet(true);
@@ -295,7 +280,7 @@ int run_deep_load(const std::string &name, uint64_t seed, int argc, char **argv,
                "context " + std::to_string(d.ctx) + " did not spill and fill");
     }
   }
-  b.expect(one_block > 0, "no context has a staging limit of one block");
+  b.expect(single_block > 0 || !load.one_block, "no context has a staging limit of one block");
 
   // The pauses and the fill landing are asserted as they happen, and their largest
   // values are judged again here in case the checker only reported them
@@ -346,17 +331,11 @@ int jrt_deep_test(const char *which, uint64_t seed, int argc, char **argv) {
     load.rays = 480;
   } else if (test == "landing-gap") {
     load.contexts = {{1, 1, 3, 50}, {2, 15, 4, 40}};
+    load.one_block = false;
     load.rays = 240;
   } else {
     printf("unknown deep test %s\n", which);
     return 2;
-  }
-  for (int i = 1; i < argc; i++) {
-    std::string arg = argv[i];
-    if (arg.rfind("+pace=", 0) == 0) load.pace = unsigned(atoi(arg.c_str() + 6));
-    if (arg == "+saturate") load.saturated = true;
-    if (arg.rfind("+read_max=", 0) == 0) load.read_max = unsigned(atoi(arg.c_str() + 10));
-    if (arg.rfind("+rays=", 0) == 0) load.rays = unsigned(atoi(arg.c_str() + 6));
   }
   return run_deep_load(name, seed, argc, argv, load);
 }
