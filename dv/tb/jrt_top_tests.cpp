@@ -2901,9 +2901,9 @@ const Test kTests[] = {
     {"result-stall", test_result_stall, 42, false},
     {"guessed-resume", test_guessed_resume, 43, false},
     {"resume-burst", test_resume_burst, 44, false},
-    {"staging-one", [](uint64_t seed) { return jrt_deep_test("staging-one", seed, g_argc, g_argv); }, 45, false},
-    {"staging-twelve", [](uint64_t seed) { return jrt_deep_test("staging-twelve", seed, g_argc, g_argv); }, 46, false},
-    {"landing-gap", [](uint64_t seed) { return jrt_deep_test("landing-gap", seed, g_argc, g_argv); }, 47, false},
+    {"staging-one", [](uint64_t seed) { return jrt_deep_test("staging-one", seed, g_argc, g_argv); }, 3, false},
+    {"staging-twelve", [](uint64_t seed) { return jrt_deep_test("staging-twelve", seed, g_argc, g_argv); }, 2, false},
+    {"landing-gap", [](uint64_t seed) { return jrt_deep_test("landing-gap", seed, g_argc, g_argv); }, 5, false},
 };
 
 }  // namespace
