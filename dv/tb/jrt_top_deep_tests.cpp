@@ -66,8 +66,6 @@ bool quantize(const Bounds *boxes, const bool *used, int axis, float &origin, in
 struct Chain {
   Memory memory;
   uint64_t root = 0;
-  unsigned nodes = 0;
-  unsigned triangles = 0;
 };
 
 bool build_chain(unsigned nodes, uint64_t base, Random &rng, Chain &chain, std::string &error) {
@@ -142,8 +140,6 @@ bool build_chain(unsigned nodes, uint64_t base, Random &rng, Chain &chain, std::
   }
   for (size_t t = 0; t < triangles.size(); t++) chain.memory.write(base + 64ull * (nodes + t), triangles[t]);
   chain.root = base;
-  chain.nodes = nodes;
-  chain.triangles = unsigned(triangles.size());
   return true;
 }
 
