@@ -178,41 +178,29 @@ module jrt_stack (
 
   wire land_done = land_valid && ((land_left_reg & ~land_we) == {RING{1'b0}});
 
-  // Pushes come from box writeback, which never waits, so a landing that has
-  // not finished after a few cycles asks box issue for one empty pick. The
-  // writeback slot of that pick is then free of pushes and every bank is free.
-  localparam GAP_W = 3;
-  localparam [GAP_W-1:0] GAP_AGE = `JRT_LAND_GAP_AGE;
-
-  reg [GAP_W-1:0] land_age_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      land_age_reg <= {GAP_W{1'b0}};
-    end else if (!land_valid || land_done) begin
-      land_age_reg <= {GAP_W{1'b0}};
-    end else if (land_age_reg != GAP_AGE) begin
-      land_age_reg <= land_age_reg + 1'b1;
-    end
-  end
-
+  // Pushes come from box writeback, which never waits, so a landing that a push
+  // keeps from finishing in its first cycle asks box issue for one empty pick
+  // at once. That pick reaches writeback 22 cycles later as a cycle without a
+  // push, in which every bank is free. Asking any later would put the block in
+  // the ring more than 26 cycles after its last read beat.
+  //
   // Blocks that return together would each wait a gap's 22 cycles in turn, so
-  // once a landing with others waiting behind it has asked for its gap, we ask
-  // for one gap per waiting block at once, and the gaps then reach writeback
-  // back to back. A gap is asked for only while fewer are on their way than
-  // blocks need one.
-  localparam GAP_LINE = 24;
+  // every block waiting behind a landing needs a gap on its way as well, and
+  // the gaps reach writeback back to back. Only a block that returns alone to
+  // an idle landing is left to its own first cycle. We ask for one gap per
+  // cycle while fewer are on their way than blocks need one. A gap asked in
+  // cycle t reaches writeback in t + 22, so only those of the last 21 cycles
+  // are still to come.
+  localparam GAP_LINE = 21;
 
   reg [GAP_LINE-1:0] gap_line_reg;
   reg [4:0] gap_flight_reg;
 
   wire land_busy = land_valid && !land_done;
-  wire [4:0] land_need = {4'd0, land_busy} + {1'b0, land_queue};
-  wire gap_late = land_busy && land_age_reg == GAP_AGE - 1'b1 && gap_flight_reg == 5'd0;
-  wire gap_early = land_busy && land_age_reg >= GAP_AGE - 1'b1 && land_queue != 4'd0 &&
-      land_need > gap_flight_reg;
+  wire [4:0] land_need = land_busy ? 5'd1 + {1'b0, land_queue} :
+      land_queue > 4'd1 ? {1'b0, land_queue} : 5'd0;
 
-  assign m_gap_valid = gap_late || gap_early;
+  assign m_gap_valid = land_need > gap_flight_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

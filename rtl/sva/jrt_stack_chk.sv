@@ -29,7 +29,10 @@ module jrt_stack_chk (
     input [`JRT_SLOT_W-1:0] m_repop_slot,
     input [`JRT_SLOT_W-1:0] m_pop_slot,
     input                   m_gap_valid,
-    input [            3:0] land_queue
+    input [            3:0] land_queue,
+    input                   fill_keep,
+    input [            2:0] fill_tracker,
+    input [            2:0] land_tracker
 );
 
   push_count_legal :
@@ -117,7 +120,7 @@ module jrt_stack_chk (
     m_pop_valid && m_repop_valid |-> m_pop_slot != m_repop_slot);
 
   // Landing within 26 cycles, counting its first cycle as one. The gap is
-  // asked for in the fourth cycle, and its empty pick reaches box writeback
+  // asked for in the first cycle, and its empty pick reaches box writeback
   // 22 cycles later.
   localparam [7:0] LAND_STATED = 8'd26;
 
@@ -125,25 +128,61 @@ module jrt_stack_chk (
   assert property (@(posedge clk) disable iff (!rst_n) land_done |-> land_wait_reg < LAND_STATED)
   else $error("stack-bound: landing of slot %0d took %0d cycles", land_slot, land_wait_reg + 8'd1);
 
-  // At most one empty box pick per stack fill. A gap is on its way for 24
-  // cycles, and the gaps on their way never outnumber the blocks landing or
-  // waiting to land.
-  reg [23:0] gap_line_reg;
-  reg [4:0] gap_flight_reg;
+  // At most one empty box pick per stack fill. A gap asked in cycle t reaches
+  // writeback in t + 22, so in any cycle the gaps still to come are those of
+  // the last 21 cycles, and they never outnumber the blocks landing or waiting
+  // to land.
+  reg [20:0] gap_line_reg;
+  reg [ 4:0] gap_flight_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      gap_line_reg   <= 24'd0;
+      gap_line_reg   <= 21'd0;
       gap_flight_reg <= 5'd0;
     end else begin
-      gap_line_reg   <= {gap_line_reg[22:0], m_gap_valid};
-      gap_flight_reg <= gap_flight_reg + {4'd0, m_gap_valid} - {4'd0, gap_line_reg[23]};
+      gap_line_reg   <= {gap_line_reg[19:0], m_gap_valid};
+      gap_flight_reg <= gap_flight_reg + {4'd0, m_gap_valid} - {4'd0, gap_line_reg[20]};
     end
   end
 
+  wire [4:0] land_blocks = {4'd0, land_valid && !land_done} + {1'b0, land_queue};
+
   one_gap_per_landing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_gap_valid |-> land_valid && !land_done && gap_flight_reg < 5'd1 + {1'b0, land_queue});
+    m_gap_valid |-> gap_flight_reg < land_blocks);
+
+  // A returned block reaches the stack two cycles after its last read beat,
+  // and it must be in the ring 24 cycles later, whatever waits ahead of it
+  localparam [7:0] RETURN_TO_RING = 8'd24;
+
+  reg [7:0] fill_open_reg;
+  reg [7:0] fill_age_reg[0:7];
+  integer t;
+
+  always @(posedge clk) begin
+    for (t = 0; t < 8; t = t + 1) begin
+      if (fill_age_reg[t] != 8'hff) fill_age_reg[t] <= fill_age_reg[t] + 8'd1;
+    end
+    if (!rst_n) begin
+      fill_open_reg <= 8'd0;
+    end else begin
+      if (land_done) fill_open_reg[land_tracker] <= 1'b0;
+      if (fill_keep) begin
+        fill_open_reg[fill_tracker] <= 1'b1;
+        fill_age_reg[fill_tracker]  <= 8'd1;
+      end
+    end
+  end
+
+  landing_from_return_24 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    land_done && fill_open_reg[land_tracker] |-> fill_age_reg[land_tracker] <= RETURN_TO_RING)
+  else
+    $error(
+        "stack-bound: block of slot %0d in the ring %0d cycles after it returned",
+        land_slot,
+        fill_age_reg[land_tracker]
+    );
 
   // Longest landing over the run, kept through resets for the report
   reg [7:0] land_max_reg;
@@ -195,5 +234,8 @@ bind jrt_stack jrt_stack_chk u_stack_chk (
     .m_repop_slot            (m_repop_slot),
     .m_pop_slot              (m_pop_slot),
     .m_gap_valid             (m_gap_valid),
-    .land_queue              (land_queue)
+    .land_queue              (land_queue),
+    .fill_keep               (u_spill.ret_keep),
+    .fill_tracker            (u_spill.ret_trk),
+    .land_tracker            (u_spill.land_trk_reg)
 );

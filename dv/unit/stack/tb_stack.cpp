@@ -35,8 +35,9 @@ constexpr int kStageBlocks = 40;
 constexpr int kStageShare = 24;
 // Cycles for new staging limits to be published after a change of weights
 constexpr int kLimitSettle = 50;
-constexpr int kLandBound = 32;
 constexpr int kGapDelay = 22;
+// A returned block is in the ring this many cycles after its last read beat
+constexpr int kFillLanding = 26;
 // Liveness limits of the bench. A deep push waits at most the 511-cycle wait
 // bound, and longer only while every block of its context is staged and waits
 // for the slave. Only the directed cases wait here, with the default slave,
@@ -49,6 +50,7 @@ int g_failed = 0;
 uint32_t g_seed = 1;
 int g_longest_staging = 0;
 int g_longest_settle = 0;
+int g_longest_landing = 0;
 
 void check(bool ok, const std::string &name, const std::string &detail) {
   if (ok) {
@@ -702,6 +704,13 @@ struct Bench {
     bool stopped = ctx_state[m.ctx] != kRunning && ctx_state[m.ctx] != kDraining;
     if (stopped && stop_cycle[m.ctx] <= last_beat[slot] + 2) {
       error("slot " + std::to_string(slot) + " filled for a stopped context");
+    }
+    // The repop comes one cycle after the block is written
+    int landing = int(cycle - 1 - last_beat[slot]);
+    g_longest_landing = std::max(g_longest_landing, landing);
+    if (landing > kFillLanding) {
+      error("slot " + std::to_string(slot) + " block in the ring " + std::to_string(landing) +
+            " cycles after its last read beat");
     }
     m.wait = 0;
     m.ring = kRing;
@@ -1706,13 +1715,58 @@ void test_landing_under_pushes(VerilatedContext *context) {
   bool landed = bench.fills_checked == 1 && bench.repop_cycle[target] > bench.last_beat[target];
   bench.pop_all(target);
   for (int s = 0; s < streams; s += 29) bench.pop_all(s);
-  check(bench.errors == 0 && landed && bench.gaps > gaps_before,
+  check(bench.errors == 0 && landed && bench.gaps > gaps_before && wait - 1 <= kFillLanding,
         "fill landing under pushes",
         summary(bench, std::to_string(pushes) + " pushes, one bank busy in every cycle: the "
-                       "block landed " + std::to_string(wait) + " cycles after its last read "
-                       "beat with " + std::to_string(bench.gaps - gaps_before) +
-                       " gap requested, within the bound of " + std::to_string(kLandBound) +
-                       " cycles of landing"));
+                       "block was in the ring " + std::to_string(wait - 1) + " cycles after its "
+                       "last read beat with " + std::to_string(bench.gaps - gaps_before) +
+                       " gap requested, against " + std::to_string(kFillLanding)));
+}
+
+// Three blocks that return together under a push to one bank in every cycle,
+// so every landing needs its gap and the later blocks wait behind the first
+void test_landings_together(VerilatedContext *context) {
+  Bench bench(context, g_seed + 27);
+  bench.reset(3);
+  const int targets[3] = {200, 201, 202};
+  const int streams = 150;
+  int value = 0;
+  for (int target : targets) build(bench, target, 1, 9, value);
+  for (int s = 0; s < streams; s++) {
+    bench.init(s, 1 + s % 4);
+    bench.step();
+  }
+  bench.settle(20000, true);
+  int64_t gaps_before = bench.gaps;
+  bench.r_delay_min = 40;
+  bench.r_delay_max = 40;
+  int pushes = 0;
+  for (int round = 0; round < 2; round++) {
+    for (int s = 0; s < streams; s++) {
+      value++;
+      bench.push(s, {make_entry(uint32_t(value), 0, round_down_19(as_bits(float(value))))});
+      pushes++;
+      if (round == 0 && s >= 5 && s < 8) bench.pop(targets[s - 5], kMinusInf);
+      bench.step();
+    }
+  }
+  bench.settle();
+  bench.r_delay_min = 2;
+  bench.r_delay_max = 30;
+  int64_t longest = 0;
+  bool landed = bench.fills_checked == 3;
+  for (int target : targets) {
+    landed = landed && bench.repop_cycle[target] > bench.last_beat[target];
+    longest = std::max(longest, bench.repop_cycle[target] - 1 - bench.last_beat[target]);
+  }
+  for (int target : targets) bench.pop_all(target);
+  for (int s = 0; s < streams; s += 29) bench.pop_all(s);
+  check(bench.errors == 0 && landed && longest <= kFillLanding,
+        "fills landing together under pushes",
+        summary(bench, std::to_string(pushes) + " pushes, three blocks back: the last in the "
+                       "ring " + std::to_string(longest) + " cycles after its last read beat "
+                       "with " + std::to_string(bench.gaps - gaps_before) +
+                       " gaps requested, against " + std::to_string(kFillLanding)));
 }
 
 // A spill at exactly eight entries while a fill of the same context is pending
@@ -2327,6 +2381,7 @@ int main(int argc, char **argv) {
   test_staged_spill_unit(&context);
   test_trackers_at_cap_zero(&context);
   test_landing_under_pushes(&context);
+  test_landings_together(&context);
   test_spill_during_fill(&context);
   test_oscillate(&context);
   test_slot_reuse(&context);
@@ -2340,6 +2395,8 @@ int main(int argc, char **argv) {
 
   std::printf("stack: longest staging wait %d cycles (limit %d), longest settle %d cycles "
               "(limit %d)\n", g_longest_staging, kStagingWait, g_longest_settle, kSettleWait);
+  std::printf("stack: longest landing %d cycles after the last read beat (bound %d)\n",
+              g_longest_landing, kFillLanding);
   std::printf("stack: %d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;
 }
