@@ -71,6 +71,7 @@ module jrt_box_ctrl #(
     output                      m_reserve_valid,
     output [   `JRT_SLOT_W-1:0] m_reserve_slot,
     output                      m_hold_deep,
+    input                       s_reissue_yield,
     output                      m_release_valid,
     output [   `JRT_SLOT_W-1:0] m_release_slot,
 
@@ -207,6 +208,10 @@ module jrt_box_ctrl #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // A deep head kept out by a reissued ray at box issue gets the next turns
+  wire reissue_old = reissue_age >= {{(AGE_W - `JRT_ESC_AGE_W) {1'b0}}, s_esc_age};
+  wire reissue_yield = s_reissue_yield && !reissue_old;
+
   // Issue turn
   // The empty pick of a gap reaches box writeback 22 cycles later as a cycle
   // without a push, which lets a landing stack fill have every bank.
@@ -225,7 +230,7 @@ module jrt_box_ctrl #(
       .s_oldest_valid  (s_oldest_valid),
       .s_oldest_age    (s_oldest_age),
       .m_pick_ready    (s_pick_ready),
-      .s_path_valid    (reissue_q_valid),
+      .s_path_valid    (reissue_q_valid && !reissue_yield),
       .s_path_age      (reissue_age),
       .m_path_take     (reissue_go),
       .m_path_escalated(reissue_first)

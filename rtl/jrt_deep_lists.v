@@ -60,9 +60,11 @@ module jrt_deep_lists #(
     input [           `JRT_NUM_CTX-1:0] s_deep_ok2,
     input [`JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
 
-    // A reissued ray is at box issue and may reserve in this cycle
+    // A reissued ray is at box issue and may reserve in this cycle, and the
+    // reissue path gives way to a deep head that it keeps out
     input                     s_hold_deep,
     output [`JRT_NUM_CTX-1:0] m_deep_waiting,
+    output                    m_reissue_yield,
 
     // Box scheduler
     output [      `JRT_NUM_CTX-1:0] m_ready,
@@ -165,6 +167,7 @@ module jrt_deep_lists #(
   reg [CTX_W-1:0] pending_ctx_reg;
 
   reg [NUM_CTX-1:0] room;
+  reg [NUM_CTX-1:0] held;
   reg [NUM_CTX-1:0] eligible;
   reg [NUM_CTX-1:0] choose_deep;
   reg [NUM_CTX*AGE_W-1:0] head_age;
@@ -178,6 +181,7 @@ module jrt_deep_lists #(
                 s_ctx_state[i*CST_W+:CST_W] != `JRT_CST_DRAINING;
       room[i] = (s_hold_deep || (pending_valid_reg && pending_ctx_reg == i[CTX_W-1:0])) ?
           s_deep_ok2[i] : s_deep_ok[i];
+      held[i] = s_hold_deep && deep_ready[i] && s_deep_ok[i] && !s_deep_ok2[i] && !stopped;
       eligible[i] = deep_ready[i] && (room[i] || stopped);
       choose_deep[i] = eligible[i] &&
           (!s_box_ready[i] || deep_age[i*AGE_W+:AGE_W] > s_box_age[i*AGE_W+:AGE_W]);
@@ -189,6 +193,25 @@ module jrt_deep_lists #(
   assign m_ready        = s_box_ready | eligible;
   assign m_head_age     = head_age;
   assign m_deep_waiting = deep_ready;
+
+  // Reissues give way
+  // A context whose limit leaves room for one block never has room for two,
+  // and issue turns alternate only between paths that offer, so reissues back
+  // to back would keep its head out for as long as they last. The reissue
+  // path therefore sits out the cycle in which such a head is kept out and
+  // the next one if the scheduler offers then, so that the head is offered
+  // on a turn of the scheduler. Box issue lets an escalated reissue go anyway.
+  reg held_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg <= 1'b0;
+    end else begin
+      held_reg <= |held;
+    end
+  end
+
+  assign m_reissue_yield = |held || (held_reg && s_pick_valid);
 
   wire take = s_pick_valid && s_pick_ready;
   wire take_deep = take && choose_deep[s_pick_ctx];

@@ -1199,6 +1199,7 @@ module jrt_top (
   wire [NUM_CTX*AGE_W-1:0] box_sched_age;
   wire box_pick_deep;
   wire box_hold_deep;
+  wire box_reissue_yield;
   wire [2*AGE_W-1:0] shallow_enq_age;
   wire [NUM_CTX-1:0] box_deep_waiting;
   wire [AGE_W-1:0] box_pick_age;
@@ -1258,6 +1259,7 @@ module jrt_top (
       .s_ctx_state(ctx_state),
       .s_hold_deep(box_hold_deep),
       .m_deep_waiting(box_deep_waiting),
+      .m_reissue_yield(box_reissue_yield),
       .m_ready(box_sched_ready),
       .m_head_age(box_sched_age),
       .s_pick_valid(box_pick_valid),
@@ -1656,6 +1658,7 @@ module jrt_top (
       .m_reserve_valid   (reserve_valid),
       .m_reserve_slot    (reserve_slot),
       .m_hold_deep       (box_hold_deep),
+      .s_reissue_yield   (box_reissue_yield),
       .m_release_valid   (release_valid),
       .m_release_slot    (release_slot),
       .s_gap_valid       (stack_gap),

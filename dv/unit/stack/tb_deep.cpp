@@ -24,6 +24,7 @@ constexpr int kStageShare = 24;
 constexpr int kPickToWriteback = 23;  // the ray is routed again at writeback
 constexpr int kPickToRelease = 24;
 constexpr int kWaitBound = 512;
+constexpr int kStagingPause = 26;
 
 int g_passed = 0;
 int g_failed = 0;
@@ -69,6 +70,11 @@ struct Bench {
   int spill_hold = 0;                             // extra cycles a spilled block stays
   double spill_rate = 0.0;
   bool hold_deep = false;
+  std::vector<int> always_deep = std::vector<int>(kCtx, 0);
+  bool reissue_stream = false;                    // a reissued ray offered in every cycle
+  int64_t reissues = 0;
+  std::vector<int64_t> pause = std::vector<int64_t>(kCtx, 0);
+  std::vector<int64_t> max_pause = std::vector<int64_t>(kCtx, 0);
 
   std::vector<int64_t> pick_cycle = std::vector<int64_t>(kSlots, -1);
   std::vector<int> pick_age = std::vector<int>(kSlots, -1);
@@ -108,7 +114,7 @@ struct Bench {
     top->rst_n = 0;
     top->s_prio_valid = 0;
     top->s_enq_valid = 0;
-    top->s_pick_ready = 1;
+    top->s_reissue_valid = 0;
     top->s_stamp_valid = 0;
     for (int i = 0; i < 4; i++) {
       top->clk = 0;
@@ -151,6 +157,7 @@ struct Bench {
 
   void step() {
     drive();
+    top->s_reissue_valid = reissue_stream;
     // One writeback a cycle on the priority lane, the rest through source 1
     top->s_prio_valid = 0;
     int prio = -1;
@@ -159,7 +166,8 @@ struct Bench {
       if (returns[i].first > cycle) break;
       int slot = returns[i].second;
       returns.erase(returns.begin() + long(i));
-      rays[slot].deep = std::uniform_real_distribution<double>(0, 1)(rng) < deep_rate;
+      rays[slot].deep = always_deep[rays[slot].ctx] ||
+                        std::uniform_real_distribution<double>(0, 1)(rng) < deep_rate;
       if (prio < 0) {
         prio = slot;
       } else {
@@ -195,7 +203,22 @@ struct Bench {
       enq_wait.pop_front();
     }
     int reserve_ctx = -1;
-    if (top->m_pick_valid && top->s_pick_ready) picked(reserve_ctx);
+    bool took = top->m_pick_valid && top->m_pick_ready;
+    if (took) picked(reserve_ctx);
+    bool reissued = top->m_reissue_take;
+    if (reissued) reissues++;
+    if (reissued && took) error("a pick and a reissue in one slot");
+
+    // Staging pause: a deep head that is not offered. Every block here is only
+    // reserved, so the pause ends within 26 cycles.
+    for (int c = 0; c < kCtx; c++) {
+      if (((top->m_deep_waiting & ~top->m_deep_offered) >> c) & 1) {
+        pause[c]++;
+        max_pause[c] = std::max(max_pause[c], pause[c]);
+      } else {
+        pause[c] = 0;
+      }
+    }
 
     top->clk = 1;
     top->eval();
@@ -206,6 +229,8 @@ struct Bench {
       most_held = std::max(most_held, total());
     }
     pending_ctx = reserve_ctx;
+    // A reissued ray is at box issue in the cycle after it is taken
+    if (reissue_stream) hold_deep = reissued;
     for (size_t i = 0; i < frees.size(); i++) {
       if (frees[i].first != cycle) continue;
       held[frees[i].second]--;
@@ -265,7 +290,8 @@ struct Bench {
   void admit(int ctx, int first, int count) {
     for (int s = first; s < first + count; s++) {
       rays[s].ctx = ctx;
-      rays[s].deep = std::uniform_real_distribution<double>(0, 1)(rng) < deep_rate;
+      rays[s].deep =
+          always_deep[ctx] || std::uniform_real_distribution<double>(0, 1)(rng) < deep_rate;
       admit_slot = s;
       for (int guard = 0;; guard++) {
         step();
@@ -376,6 +402,58 @@ void test_stopped_and_held(VerilatedContext *context) {
                        "all 8 deep rays of a RESETTING context with no room picked for abort"));
 }
 
+// Context 1 at weight 1 beside four contexts at weight 15 may hold one block,
+// so beside a reissued ray at box issue it never has room for two. With a
+// reissued ray offered in every cycle its deep head must still be offered on
+// a turn of the scheduler, once with only its own deep rays ready and once
+// with the other contexts' shallow rays keeping the scheduler busy.
+void test_reissue_stream(VerilatedContext *context) {
+  int64_t worst = 0;
+  int64_t picks = 0;
+  int64_t fewest = -1;
+  int64_t reissues = 0;
+  int64_t cycles = 0;
+  for (int busy = 0; busy < 2; busy++) {
+    Bench bench(context, g_seed + 4 + uint32_t(busy));
+    bench.reset();
+    for (int c = 1; c <= 5; c++) {
+      bench.state[c] = kRunning;
+      bench.weight[c] = c == 1 ? 1 : 15;
+    }
+    bench.deep_rate = 0.0;
+    bench.always_deep[1] = 1;
+    bench.admit(1, 0, 4);
+    if (busy) {
+      for (int c = 2; c <= 5; c++) bench.admit(c, 16 * c, 12);
+    }
+    for (int i = 0; i < 100; i++) bench.step();
+    std::fill(bench.max_pause.begin(), bench.max_pause.end(), 0);
+    int64_t picks_before = bench.deep_picks[1];
+    bench.reissue_stream = true;
+    for (int i = 0; i < 5000; i++) bench.step();
+    bench.reissue_stream = false;
+    bench.hold_deep = false;
+    for (int i = 0; i < 2; i++) bench.step();
+    worst = std::max(worst, bench.max_pause[1]);
+    picks += bench.deep_picks[1] - picks_before;
+    int64_t here = bench.deep_picks[1] - picks_before;
+    fewest = fewest < 0 ? here : std::min(fewest, here);
+    reissues += bench.reissues;
+    cycles += 5000;
+    if (bench.errors) {
+      check(false, "deep head beside a reissue stream", bench.first_error);
+      return;
+    }
+  }
+  check(worst <= kStagingPause && fewest > 0,
+        "deep head beside a reissue stream",
+        "context 1 may hold one block and a reissued ray is offered in every cycle: " +
+            std::to_string(picks) + " deep picks and " + std::to_string(reissues) +
+            " reissues in " + std::to_string(cycles) + " cycles, its deep head kept out for "
+            "at most " + std::to_string(worst) + " cycles in a row against " +
+            std::to_string(kStagingPause));
+}
+
 // A ray that comes back through the box queue keeps the age it had when it
 // joined the queue, and its wait there counts too. One deep and one shallow
 // ray are stamped with age 37, wait 100 cycles and then join on source 1.
@@ -431,6 +509,7 @@ int main(int argc, char **argv) {
   test_blocked_deep(&context);
   test_stopped_and_held(&context);
   test_queue_age(&context);
+  test_reissue_stream(&context);
   std::printf("deep lists: %d passed, %d failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;
 }

@@ -1,4 +1,5 @@
-// Deep lists unit testbench top: the deep lists, the box lists and the box scheduler
+// Deep lists unit testbench top: the deep lists, the box lists, the box scheduler
+// and the issue turn between its picks and a reissue path
 `include "jrt_defs.vh"
 
 module tb_deep (
@@ -21,7 +22,11 @@ module tb_deep (
     input [  `JRT_NUM_CTX-1:0] s_deep_ok,
     input [  `JRT_NUM_CTX-1:0] s_deep_ok2,
     input                      s_hold_deep,
-    input                      s_pick_ready,
+    input                      s_reissue_valid,
+    output                     m_reissue_take,
+    output                     m_pick_ready,
+    output [   `JRT_NUM_CTX-1:0] m_deep_waiting,
+    output [   `JRT_NUM_CTX-1:0] m_deep_offered,
 
     input  [              2:0] s_stamp_valid,
     input  [3*`JRT_SLOT_W-1:0] s_stamp_slot,
@@ -31,7 +36,8 @@ module tb_deep (
     output [ `JRT_CTX_W-1:0] m_pick_ctx,
     output [`JRT_SLOT_W-1:0] m_pick_slot,
     output                   m_pick_deep,
-    output [ `JRT_AGE_W-1:0] m_pick_age
+    output [ `JRT_AGE_W-1:0] m_pick_age,
+    output                   m_reissue_yield
 );
 
   localparam AGE_W = `JRT_AGE_W;
@@ -91,11 +97,12 @@ module tb_deep (
       .s_deep_ok2     (s_deep_ok2),
       .s_ctx_state    (s_ctx_state),
       .s_hold_deep    (s_hold_deep),
-      .m_deep_waiting (),
+      .m_deep_waiting (m_deep_waiting),
+      .m_reissue_yield(m_reissue_yield),
       .m_ready        (sched_ready),
       .m_head_age     (sched_age),
       .s_pick_valid   (m_pick_valid),
-      .s_pick_ready   (s_pick_ready),
+      .s_pick_ready   (m_pick_ready),
       .s_pick_ctx     (m_pick_ctx),
       .m_pick_slot    (m_pick_slot),
       .m_pick_deep    (m_pick_deep),
@@ -128,6 +135,12 @@ module tb_deep (
       .m_head_age   (box_age)
   );
 
+  assign m_deep_offered = u_deep_lists.eligible;
+
+  wire pick_escalated;
+  wire oldest_valid;
+  wire [AGE_W-1:0] oldest_age;
+
   /* verilator lint_off PINCONNECTEMPTY */
   jrt_sched #(
       .AGE_W(AGE_W)
@@ -142,11 +155,33 @@ module tb_deep (
       .s_charge_valid  (1'b0),
       .s_charge_ctx    ({`JRT_CTX_W{1'b0}}),
       .m_pick_valid    (m_pick_valid),
-      .m_pick_ready    (s_pick_ready),
+      .m_pick_ready    (m_pick_ready),
       .m_pick_ctx      (m_pick_ctx),
-      .m_pick_escalated(),
-      .m_oldest_valid  (),
-      .m_oldest_age    ()
+      .m_pick_escalated(pick_escalated),
+      .m_oldest_valid  (oldest_valid),
+      .m_oldest_age    (oldest_age)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Issue turn as in box control, with young reissues that never escalate
+  /* verilator lint_off PINCONNECTEMPTY */
+  jrt_sched_paths #(
+      .NUM_PATH(1),
+      .AGE_W   (AGE_W)
+  ) u_paths (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_stall         (1'b0),
+      .s_esc_age       (s_esc_age),
+      .s_pick_valid    (m_pick_valid),
+      .s_pick_escalated(pick_escalated),
+      .s_oldest_valid  (oldest_valid),
+      .s_oldest_age    (oldest_age),
+      .m_pick_ready    (m_pick_ready),
+      .s_path_valid    (s_reissue_valid && !m_reissue_yield),
+      .s_path_age      ({AGE_W{1'b0}}),
+      .m_path_take     (m_reissue_take),
+      .m_path_escalated()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
