@@ -50,8 +50,12 @@ module jrt_stack (
     output                       m_repop_valid,
     output reg [`JRT_SLOT_W-1:0] m_repop_slot,
 
-    // A landing block has waited for its banks, box issue skips one pick
+    // A landing block needs its banks, box issue skips one pick
     output m_gap_valid,
+
+    // Rays entering the box pipe, which write back 13 cycles later
+    input                   s_enter_valid,
+    input [`JRT_SLOT_W-1:0] s_enter_slot,
 
     // Ray ended by a fill (ABORTED or MEM_ERROR)
     output                     m_end_valid,
@@ -178,9 +182,44 @@ module jrt_stack (
 
   wire land_done = land_valid && ((land_left_reg & ~land_we) == {RING{1'b0}});
 
-  // Pushes come from box writeback, which never waits, so a landing that a push
-  // keeps from finishing in its first cycle asks box issue for one empty pick
-  // at once. That pick reaches writeback 22 cycles later as a cycle without a
+  // Banks that each ray in the box pipe may push at its writeback, three from
+  // its ring depth. The depth cannot change while the ray is in the pipe.
+  // Slice k holds the ray that writes back 12 - k cycles from now.
+  localparam PIPE_LATENCY = 13;
+  localparam LOOK = PIPE_LATENCY - 1;
+
+  reg [LOOK*RING-1:0] pipe_window_reg;
+
+  wire [BANK_W-1:0] enter_bank = depth_reg[s_enter_slot][BANK_W-1:0];
+  wire [2*RING-1:0] enter_span = {{(2 * RING - 3) {1'b0}}, 3'b111} << enter_bank;
+  wire [RING-1:0] enter_window = {RING{s_enter_valid}} &
+      (enter_span[RING-1:0] | enter_span[2*RING-1:RING]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_window_reg <= {(LOOK * RING) {1'b0}};
+    end else begin
+      pipe_window_reg <= {pipe_window_reg[(LOOK-1)*RING-1:0], enter_window};
+    end
+  end
+
+  // A landing is sure to finish without a gap when no bank it still needs
+  // after this cycle can be pushed in every one of the next 12 writebacks
+  reg [RING-1:0] land_reach;
+  integer k;
+
+  always @(*) begin
+    land_reach = land_left_reg & push_we;
+    for (k = 0; k < LOOK; k = k + 1) begin
+      land_reach = land_reach & pipe_window_reg[k*RING+:RING];
+    end
+  end
+
+  wire land_safe = land_reach == {RING{1'b0}};
+
+  // Pushes come from box writeback, which never waits, so a landing that may
+  // not finish on its own asks box issue for one empty pick in its first
+  // cycle. That pick reaches writeback 22 cycles later as a cycle without a
   // push, in which every bank is free. Asking any later would put the block in
   // the ring more than 26 cycles after its last read beat.
   //
@@ -197,7 +236,11 @@ module jrt_stack (
   reg [4:0] gap_flight_reg;
 
   wire land_busy = land_valid && !land_done;
-  wire [4:0] land_need = land_busy ? 5'd1 + {1'b0, land_queue} :
+  // A landing that is sure to finish needs no gap of its own, unless a gap
+  // already asked for arrives before it finishes and would be spent on it
+  wire gap_soon = |gap_line_reg[GAP_LINE-1:GAP_LINE-LOOK];
+  wire land_own = !land_safe || gap_soon;
+  wire [4:0] land_need = land_busy ? {4'd0, land_own} + {1'b0, land_queue} :
       land_queue > 4'd1 ? {1'b0, land_queue} : 5'd0;
 
   assign m_gap_valid = land_need > gap_flight_reg;

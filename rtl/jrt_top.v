@@ -759,6 +759,8 @@ module jrt_top (
   end
 
   // Stack
+  wire box_pipe_valid;
+  wire [BOX_TAG_W-1:0] box_pipe_tag;
   wire push_valid;
   wire [SLOT_W-1:0] push_slot;
   wire [1:0] push_count;
@@ -849,6 +851,8 @@ module jrt_top (
       .m_repop_valid  (repop_valid),
       .m_repop_slot   (repop_slot),
       .m_gap_valid    (stack_gap),
+      .s_enter_valid  (box_pipe_valid),
+      .s_enter_slot   (box_pipe_tag[SLOT_W-1:0]),
       .m_end_valid    (stack_end_valid),
       .m_end_slot     (stack_end_slot),
       .m_end_status   (stack_end_status),
@@ -1594,8 +1598,6 @@ module jrt_top (
   );
 
   // Box issue, box pipe and writeback
-  wire box_pipe_valid;
-  wire [BOX_TAG_W-1:0] box_pipe_tag;
   wire [`JRT_LINE_W-1:0] box_pipe_node;
   wire [95:0] box_pipe_org;
   wire [95:0] box_pipe_inv;

@@ -32,7 +32,9 @@ module jrt_stack_chk (
     input [            3:0] land_queue,
     input                   fill_keep,
     input [            2:0] fill_tracker,
-    input [            2:0] land_tracker
+    input [            2:0] land_tracker,
+    input [            7:0] push_we,
+    input [            7:0] next_window
 );
 
   push_count_legal :
@@ -151,6 +153,17 @@ module jrt_stack_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     m_gap_valid |-> gap_flight_reg < land_blocks);
 
+  // Every push lies in the banks foreseen for its ray when it entered the box
+  // pipe, which is what lets a landing skip its gap
+  reg [7:0] push_window_reg;
+
+  always @(posedge clk) begin
+    push_window_reg <= next_window;
+  end
+
+  push_foreseen :
+  assert property (@(posedge clk) disable iff (!rst_n) (push_we & ~push_window_reg) == 8'd0);
+
   // A returned block reaches the stack two cycles after its last read beat,
   // and it must be in the ring 24 cycles later, whatever waits ahead of it
   localparam [7:0] RETURN_TO_RING = 8'd24;
@@ -237,5 +250,7 @@ bind jrt_stack jrt_stack_chk u_stack_chk (
     .land_queue              (land_queue),
     .fill_keep               (u_spill.ret_keep),
     .fill_tracker            (u_spill.ret_trk),
-    .land_tracker            (u_spill.land_trk_reg)
+    .land_tracker            (u_spill.land_trk_reg),
+    .push_we                 (push_we),
+    .next_window             (pipe_window_reg[(LOOK-1)*RING+:RING])
 );

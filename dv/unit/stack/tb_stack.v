@@ -144,6 +144,8 @@ module tb_stack (
       .m_repop_valid  (m_repop_valid),
       .m_repop_slot   (m_repop_slot),
       .m_gap_valid    (m_gap_valid),
+      .s_enter_valid  (1'b0),
+      .s_enter_slot   ({`JRT_SLOT_W{1'b0}}),
       .m_end_valid    (m_end_valid),
       .m_end_slot     (m_end_slot),
       .m_end_status   (m_end_status),
@@ -265,5 +267,9 @@ module tb_stack (
       .m_axi_rready     (m_axi_rready)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // The bench pushes without sending its rays through a box pipe first, so
+  // every writeback is taken to use every bank
+  initial force u_stack.pipe_window_reg = {(12 * 8) {1'b1}};
 
 endmodule
