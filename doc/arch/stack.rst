@@ -243,12 +243,24 @@ and may be deep. Such a ray reserves at box issue if its context may. Box
 control raises ``m_hold_deep`` while a reissued ray is at box issue, and the
 deep lists do not know its context, so in that cycle a deep head of any
 context needs ``m_deep_ok2``, as after a deep pick of its own context. The
-pick reserves a cycle later, so at most one block is reserved per cycle. We
-used to offer no deep head at all in such a cycle, but a stream of reissued
-rays then kept a deep head with a free block out for 18 cycles and more
-(``make test-top-deepreset``, cycle 641). A reissued deep ray that finds no
-block looks up, which settles its MSHR, and then returns through the box
-queue to its deep list.
+pick reserves a cycle later, so at most one block is reserved per cycle. A
+reissued deep ray that finds no block looks up, which settles its MSHR, and
+then returns through the box queue to its deep list.
+
+A context whose limit is one block (weight 1 beside four contexts of weight
+15 gives ``floor(24 / 61) + 1 = 1``) never has room for two, so its deep head
+is not offered while a reissued ray is at box issue. Issue turns alternate
+only between paths that offer, and without help a stream of reissued rays
+would take every slot and keep that head out for as long as it lasts. The
+deep lists therefore raise ``m_reissue_yield`` in a cycle in which a deep
+head with room for one block is kept out by the reissued ray alone, and in
+the next cycle if the scheduler then offers. Box control takes no reissued
+ray in those cycles unless the reissue head has waited the escalation age.
+The cycle after a kept-out head has no reissued ray at box issue, so the
+head needs room for one block then and is offered on a turn of the
+scheduler. For example, with reissued rays always waiting, the slots run
+reissue, scheduler, scheduler, reissue while such a head waits, and reissue,
+scheduler otherwise.
 
 A deep head waits for a block while its context holds its whole limit, while
 the context refills after half of its limit was staged, and after a change of
@@ -334,23 +346,46 @@ Landing
 
 Blocks land one at a time, in the order in which they returned, and the
 next block is read from the fill RAM in the cycle the last one is written, so
-blocks that return together land back to back. A landing block is written into the slot's eight banks in the cycles in which a push
-does not use them, because pushes come from box writeback, which never waits.
-A push uses at most three banks, so a landing usually takes one cycle. A landing that has not finished in its
-first four cycles raises ``m_gap_valid`` for one cycle, and box issue leaves
-that cycle's pick empty. The empty pick reaches box writeback 22 cycles later
-as a cycle without a push, in which every bank is free. A landing is
-therefore written within 4 + 22 = 26 cycles of its start, and
-``jrt_stack_chk`` asserts that it takes fewer than 32.
+blocks that return together land back to back. A landing block is written
+into the slot's eight banks in the cycles in which a push does not use them,
+because pushes come from box writeback, which never waits. A push uses at
+most three banks, so a landing that no push meets takes one cycle and one
+that a push meets usually takes two.
+
+A landing that may not finish on its own raises ``m_gap_valid`` in its first
+cycle, and box issue leaves that cycle's pick empty. The empty pick reaches
+box writeback 22 cycles later as a cycle without a push, in which every bank
+is free, so the landing is written within 23 cycles of its start. A gap can
+only help once it reaches writeback, so it has to be asked for in the first
+landing cycle to meet the 26 cycles from the last read beat.
+
+To ask only when it is needed, we look at the rays already in the box pipe.
+Each ray that enters the pipe (``s_enter_valid``, ``s_enter_slot``, the box
+pipe's input) can push only into the three banks from its ring depth
+upwards, and that depth does not change while it is in the pipe. The stack
+keeps these bank windows for the 12 pipe stages ahead of writeback. A landing
+is sure to finish without a gap when no bank it still needs after this cycle
+lies in all 12 windows, because in some writeback of the next 12 cycles none
+of those banks can be pushed. For example, a landing whose first cycle
+leaves banks 2 and 3 finishes in the next cycle if the ray then at writeback
+has a ring depth of 4, since it can only push banks 4 to 6. Such a landing
+needs no gap of its own. It is still counted when a gap asked for earlier
+reaches writeback within those 12 cycles, because it would take that gap
+from a block behind it. ``jrt_stack_chk`` asserts that every push lies in
+the window foreseen for it.
 
 Blocks that return together would each wait a gap's 22 cycles in turn. So
-when a landing raises its gap while other blocks wait behind it
-(``m_land_queue`` of ``jrt_spill``), box issue is asked at once for one more
-gap per waiting block, on consecutive cycles, and the gaps reach writeback
-back to back. Each landing then finishes in the cycle of its gap. A gap is
-asked for only while the gaps on their way (24 cycles) are fewer than the
-blocks landing or waiting, so there is still at most one gap per stack fill,
-which ``jrt_stack_chk`` asserts.
+every block that waits behind a landing, or behind another waiting block,
+has a gap asked for as soon as it joins the landing order (``m_land_queue``
+of ``jrt_spill``), one gap per cycle, and the gaps reach writeback back to
+back. Only a block that returns alone while nothing lands is left to its
+own first cycle. A gap is asked for only while the gaps still to come are
+fewer than the blocks landing or waiting. A gap asked in cycle ``t`` reaches
+writeback in ``t + 22``, so those still to come are the gaps of the last 21
+cycles. There is therefore at most one gap per stack fill, which
+``jrt_stack_chk`` asserts. Any gap serves whichever block is landing when it
+arrives, and the blocks and the gaps keep their order, so the block at
+position ``k`` of the order is in the ring by the ``k``-th gap to come.
 
 Counted from the last read beat on the AXI bus, a block that lands at once
 spends these cycles:
@@ -366,17 +401,17 @@ spends these cycles:
      - ``s_sfill_valid``, the block is written into the fill RAM and joins
        the landing order
    * - 3
-     - The oldest block is read from the fill RAM
+     - The oldest block is read from the fill RAM, and a gap is asked for if
+       other blocks land or wait ahead
    * - 4
-     - The landing writes the ring, done when no push uses the banks
-   * - 7
-     - Fourth landing cycle, ``m_gap_valid`` if not done
-   * - 29
+     - The landing writes the ring, done when no push uses the banks, and
+       ``m_gap_valid`` if it is neither done nor sure to finish
+   * - 26
      - Writeback cycle of the empty pick, the landing is done
 
-A landing that needs its gap is therefore in the ring 29 cycles after the last
-beat, and a block that returns while others wait lands after them, within
-about 29 cycles of its own last beat when they too needed gaps.
+A block that waits behind others has its gap asked for in cycle 3, or in
+cycle 4 when a landing ahead of it asked in cycle 3, so it is in the ring by
+cycle 26 as well.
 
 Rays ended by the stack leave on ``m_end_*``, at most one per cycle. A
 returning fill goes first, and a decision that would end a ray in the same
@@ -498,7 +533,11 @@ Ports
    * - ``m_gap_valid``
      - out
      - 1
-     - A landing has waited four cycles, box issue leaves one pick empty
+     - A landing or a waiting block needs a gap, box issue leaves one pick empty
+   * - ``s_enter_valid``, ``s_enter_slot``
+     - in
+     - 1, 8
+     - A ray enters the box pipe, and writes back 13 cycles later
    * - ``m_end_valid``, ``m_end_slot``, ``m_end_status``
      - out
      - 1, 8, 4
@@ -590,6 +629,9 @@ connect as follows.
      - ``jrt_deep_lists``, and ``m_deep`` and ``m_deep_ok`` also box control
    * - ``s_reserve_*``, ``s_release_*``, ``m_gap_valid``
      - Box control, as described below
+   * - ``s_enter_valid``, ``s_enter_slot``
+     - ``box_pipe_valid`` and the slot field of ``box_pipe_tag``, the box
+       pipe's input
    * - ``m_spill_busy``
      - ``spill_busy`` of ``jrt_result``
    * - ``m_frd_*``, ``s_sfill_*``
@@ -610,9 +652,12 @@ Box control keeps these rules:
 #. A ray picked from a deep list reserves at box issue, one cycle after the
    pick, with ``s_reserve_valid``. A reissued chained ray that is deep
    reserves if ``m_deep_ok`` of its context is high, and in that cycle box
-   control raises ``m_hold_deep`` so that the deep lists offer no head. A
-   deep ray without a reservation looks up and then retries into its deep
-   list, which only happens on the reissue path or after a change of weights.
+   control raises ``m_hold_deep`` so that a deep head needs room for two
+   blocks. A deep ray without a reservation looks up and then retries into
+   its deep list, which only happens on the reissue path or after a change
+   of weights.
+#. While ``m_reissue_yield`` of the deep lists is high, no reissued ray is
+   taken unless the reissue head has waited the escalation age.
 #. Every ray that reserved drives exactly one ``s_release_valid`` with its
    slot: after its box writeback (whether it pushed, did not push, or was
    malformed), or at a lookup outcome that keeps it out of the box pipe
@@ -634,7 +679,10 @@ Checkers
 ``jrt_stack_chk`` asserts the request rules above, that a pop waits only in
 the cycle of a spilling push and is held meanwhile, the ring depth, block
 count and boundary ranges, that no request names a slot whose block is
-landing, and that a landing finishes within 32 cycles. ``jrt_spill_chk``
+landing, that a landing finishes within 32 cycles and within 26 counting
+its first cycle, that a returned block is in the ring at most 24 cycles
+after it reaches the stack (26 after its last read beat), and that the gaps
+still to come never outnumber the blocks landing or waiting. ``jrt_spill_chk``
 asserts that a spill comes only from a ray holding a reservation and finds a
 free block, that a reservation is taken only when allowed, that every write response belongs to a counted
 spill and no count passes 32, that a fill is decided and issued only when its
@@ -662,7 +710,10 @@ that it is the slot's top block, that no spill write of the slot is still
 unanswered, and that the context is running). Every result is compared with
 the unbounded model. The build takes about ten seconds and the run about nine.
 The random cases also count the staged blocks that stopping contexts drop,
-which the slave never sees.
+which the slave never sees. The bench pushes without a box pipe in front of the stack, so
+it holds every bank window full, and every landing that a push meets in its
+first cycle asks for its gap. The top-level tests run the windows. Every
+landing is checked against 26 cycles from its last read beat.
 
 .. list-table::
    :header-rows: 1
@@ -713,7 +764,10 @@ which the slave never sees.
        it returns, the ninth context fills
    * - A fill landing under 300 pushes to one bank in every cycle, with box
        issue modelled as leaving the requested gap 22 cycles later
-     - Pass, landed 30 cycles after its last read beat with one gap
+     - Pass, in the ring 26 cycles after its last read beat with one gap
+   * - Three fills returning together under the same pushes
+     - Pass, the last in the ring 26 cycles after its last read beat, three
+       gaps
    * - A spill at exactly eight entries while a fill of the same context and
        write ID is pending for 200 cycles
      - Pass
@@ -750,9 +804,10 @@ which the slave never sees.
      - Pass
 
 A second testbench in the same target runs ``jrt_deep_lists`` with the box
-lists and the box scheduler against a C++ model of a pool rule (the share
-alone), of reservation one cycle after a deep pick and of release 24 cycles
-later. It
+lists, the box scheduler and the issue turn (``jrt_sched_paths`` with a
+reissue path held back by ``m_reissue_yield`` as in box control) against a
+C++ model of a pool rule (the share alone), of reservation one cycle after a
+deep pick and of release 24 cycles later. It
 checks that every pick takes one of the first three rays of its list in the
 model (rays that join a cycle apart through the priority lane and the
 skid-buffered sources may be linked in either order), that a deep pick
@@ -765,8 +820,8 @@ always has room in the model, and that no box list receives a deep ray.
      - Result (seed 1)
    * - Weights 15 and 1 with 60 and 12 rays, two thirds of them deep, 20,000
        cycles of saturation
-     - Pass, shares 93.8% and 6.2%, longest deep wait 41 and 169 cycles,
-       longest shallow wait 41 and 169, at most 23 blocks held
+     - Pass, shares 93.8% and 6.2%, longest deep wait 43 and 169 cycles,
+       longest shallow wait 41 and 169, at most 24 blocks held
    * - Every deep ray of the weight-15 context spills and holds its block
        2,000 cycles
      - Pass, 138 deep picks in 12,000 cycles, 60 deep rays left waiting, its
@@ -775,6 +830,12 @@ always has room in the model, and that no box list receives a deep ray.
        for one block only, then the context RESETTING with no room
      - Pass, no deep pick beside the reissued ray, then all 8 deep rays
        picked for abort
+   * - Context 1 at weight 1 beside four contexts at weight 15 (a limit of
+       one block) with a reissued ray offered in every cycle, 5,000 cycles
+       with only its deep rays ready and 5,000 with the others' shallow rays
+       ready as well
+     - Pass, 264 deep picks and 6,544 reissues, its deep head kept out for
+       at most 25 cycles in a row
 
 Known limitations
 ^^^^^^^^^^^^^^^^^
@@ -784,15 +845,16 @@ wait for the AXI write channel, which depends on the slave's ``AWREADY`` and
 ``WREADY`` and is not bounded by the block. With blocks that are only
 reserved, the wait is at most 24 cycles.
 
-The specification puts a returned block in the ring within 26 cycles. Counted
-from the landing's first cycle the design holds this. Counted from the last
-read beat, as ``fill_landing_26`` in ``jrt_wait_chk`` counts, a landing that
-needs its gap takes 29 cycles, and a block that returns while others wait
-also waits for their landings. Blocks land back to back, and the gaps of
-waiting blocks are asked for together, which keeps the second case close to
-29 cycles. Meeting 26 cycles from the last beat in every case would need the
-gap to be asked for before the landing starts or several blocks to land at
-once.
+A gap costs a box issue slot. A returned block takes one when a push meets
+its landing's first cycle and the bank windows cannot show that it will
+finish, and every block that returns while others land or wait takes one.
+Nothing limits how often fills return, so under heavy fill traffic a box
+wait can pass 16 gaps (``box_gaps_16``). In ``make test-top-landing-gap``,
+where every ray spills and fills about 18 blocks, a box wait holds up to 83
+gaps, against 79 when a landing asked only in its fourth cycle, and
+``make test-top-deepshare-landing`` reaches 16. Meeting both the 26 cycles
+to the ring and 16 gaps per box wait under such traffic would need blocks
+that land without gaps or a limit on how often fills return.
 
 A reissued chained ray that is deep and finds no block looks up once more
 than it needs before it joins its deep list, because its lookup settles its
@@ -814,8 +876,8 @@ close together, so their returned blocks queue for the landing. In a test
 where a weight-15 context at a cap of four runs 64 deep rays on 40-triangle
 chains (seed 39), a block waited up to 121 cycles from its last read beat to
 the ring before the gaps of waiting blocks were asked for together, against
-6 cycles before the refill rule. It now waits up to 29 cycles, and two box
-waits of that test still pass 16 landing gaps.
+6 cycles before the refill rule. It now waits up to 26 cycles, and ten box
+waits of that test pass 16 landing gaps (up to 25).
 
 The staged flag that keeps a unit of the cap is registered, so a read taken
 in the cycle a block is staged may still take the last unit. The spill then
