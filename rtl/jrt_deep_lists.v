@@ -194,27 +194,17 @@ module jrt_deep_lists #(
   assign m_head_age     = head_age;
   assign m_deep_waiting = deep_ready;
 
+  wire take = s_pick_valid && s_pick_ready;
+  wire take_deep = take && choose_deep[s_pick_ctx];
+
   // Reissues give way
   // A context whose limit leaves room for one block never has room for two,
   // and issue turns alternate only between paths that offer, so reissues back
-  // to back would keep its head out for as long as they last. The reissue
-  // path therefore sits out the cycle in which such a head is kept out and
-  // the next one if the scheduler offers then, so that the head is offered
-  // on a turn of the scheduler. Box issue lets an escalated reissue go anyway.
-  reg held_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      held_reg <= 1'b0;
-    end else begin
-      held_reg <= |held;
-    end
-  end
-
-  assign m_reissue_yield = |held || (held_reg && s_pick_valid);
-
-  wire take = s_pick_valid && s_pick_ready;
-  wire take_deep = take && choose_deep[s_pick_ctx];
+  // to back would keep its head out while the scheduler has nothing else.
+  // The reissue path therefore sits out such a cycle, and in the next one the
+  // head is offered on the scheduler's turn. Box issue lets an escalated
+  // reissue go anyway.
+  assign m_reissue_yield = |held && !s_pick_valid;
 
   assign deep_deq        = take_deep;
   assign m_box_deq_valid = take && !choose_deep[s_pick_ctx];

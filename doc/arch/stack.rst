@@ -250,17 +250,16 @@ then returns through the box queue to its deep list.
 A context whose limit is one block (weight 1 beside four contexts of weight
 15 gives ``floor(24 / 61) + 1 = 1``) never has room for two, so its deep head
 is not offered while a reissued ray is at box issue. Issue turns alternate
-only between paths that offer, and without help a stream of reissued rays
-would take every slot and keep that head out for as long as it lasts. The
-deep lists therefore raise ``m_reissue_yield`` in a cycle in which a deep
-head with room for one block is kept out by the reissued ray alone, and in
-the next cycle if the scheduler then offers. Box control takes no reissued
-ray in those cycles unless the reissue head has waited the escalation age.
-The cycle after a kept-out head has no reissued ray at box issue, so the
-head needs room for one block then and is offered on a turn of the
-scheduler. For example, with reissued rays always waiting, the slots run
-reissue, scheduler, scheduler, reissue while such a head waits, and reissue,
-scheduler otherwise.
+only between paths that offer, so while the scheduler has nothing else a
+stream of reissued rays would take every slot and keep that head out for as
+long as it lasts. The deep lists therefore raise ``m_reissue_yield`` when a
+deep head with room for one block is kept out by the reissued ray alone and
+the scheduler makes no pick, and box control then takes no reissued ray
+unless the reissue head has waited the escalation age. The slot stays empty,
+the next cycle has no reissued ray at box issue, and the head is offered on
+the scheduler's turn. With reissued rays always waiting, the slots then run
+reissue, empty, deep pick, reissue. While the scheduler has other picks,
+the paths take turns as usual and the head is offered in every other cycle.
 
 A deep head waits for a block while its context holds its whole limit, while
 the context refills after half of its limit was staged, and after a change of
@@ -834,7 +833,7 @@ always has room in the model, and that no box list receives a deep ray.
        one block) with a reissued ray offered in every cycle, 5,000 cycles
        with only its deep rays ready and 5,000 with the others' shallow rays
        ready as well
-     - Pass, 264 deep picks and 6,544 reissues, its deep head kept out for
+     - Pass, 193 deep picks and 7,116 reissues, its deep head kept out for
        at most 25 cycles in a row
 
 Known limitations
