@@ -60,9 +60,11 @@ module jrt_deep_lists #(
     input [           `JRT_NUM_CTX-1:0] s_deep_ok2,
     input [`JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
 
-    // A reissued ray is at box issue and may reserve in this cycle
+    // A reissued ray is at box issue and may reserve in this cycle, and the
+    // reissue path gives way to a deep head that it keeps out
     input                     s_hold_deep,
     output [`JRT_NUM_CTX-1:0] m_deep_waiting,
+    output                    m_reissue_yield,
 
     // Box scheduler
     output [      `JRT_NUM_CTX-1:0] m_ready,
@@ -165,6 +167,7 @@ module jrt_deep_lists #(
   reg [CTX_W-1:0] pending_ctx_reg;
 
   reg [NUM_CTX-1:0] room;
+  reg [NUM_CTX-1:0] held;
   reg [NUM_CTX-1:0] eligible;
   reg [NUM_CTX-1:0] choose_deep;
   reg [NUM_CTX*AGE_W-1:0] head_age;
@@ -178,6 +181,7 @@ module jrt_deep_lists #(
                 s_ctx_state[i*CST_W+:CST_W] != `JRT_CST_DRAINING;
       room[i] = (s_hold_deep || (pending_valid_reg && pending_ctx_reg == i[CTX_W-1:0])) ?
           s_deep_ok2[i] : s_deep_ok[i];
+      held[i] = s_hold_deep && deep_ready[i] && s_deep_ok[i] && !s_deep_ok2[i] && !stopped;
       eligible[i] = deep_ready[i] && (room[i] || stopped);
       choose_deep[i] = eligible[i] &&
           (!s_box_ready[i] || deep_age[i*AGE_W+:AGE_W] > s_box_age[i*AGE_W+:AGE_W]);
@@ -192,6 +196,15 @@ module jrt_deep_lists #(
 
   wire take = s_pick_valid && s_pick_ready;
   wire take_deep = take && choose_deep[s_pick_ctx];
+
+  // Reissues give way
+  // A context whose limit leaves room for one block never has room for two,
+  // and issue turns alternate only between paths that offer, so reissues back
+  // to back would keep its head out while the scheduler has nothing else.
+  // The reissue path therefore sits out such a cycle, and in the next one the
+  // head is offered on the scheduler's turn. Box issue lets an escalated
+  // reissue go anyway.
+  assign m_reissue_yield = |held && !s_pick_valid;
 
   assign deep_deq        = take_deep;
   assign m_box_deq_valid = take && !choose_deep[s_pick_ctx];

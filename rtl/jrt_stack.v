@@ -50,8 +50,12 @@ module jrt_stack (
     output                       m_repop_valid,
     output reg [`JRT_SLOT_W-1:0] m_repop_slot,
 
-    // A landing block has waited for its banks, box issue skips one pick
+    // A landing block needs its banks, box issue skips one pick
     output m_gap_valid,
+
+    // Rays entering the box pipe, which write back 13 cycles later
+    input                   s_enter_valid,
+    input [`JRT_SLOT_W-1:0] s_enter_slot,
 
     // Ray ended by a fill (ABORTED or MEM_ERROR)
     output                     m_end_valid,
@@ -178,41 +182,68 @@ module jrt_stack (
 
   wire land_done = land_valid && ((land_left_reg & ~land_we) == {RING{1'b0}});
 
-  // Pushes come from box writeback, which never waits, so a landing that has
-  // not finished after a few cycles asks box issue for one empty pick. The
-  // writeback slot of that pick is then free of pushes and every bank is free.
-  localparam GAP_W = 3;
-  localparam [GAP_W-1:0] GAP_AGE = `JRT_LAND_GAP_AGE;
+  // Banks that each ray in the box pipe may push at its writeback, three from
+  // its ring depth. The depth cannot change while the ray is in the pipe.
+  // Slice k holds the ray that writes back 12 - k cycles from now.
+  localparam PIPE_LATENCY = 13;
+  localparam LOOK = PIPE_LATENCY - 1;
 
-  reg [GAP_W-1:0] land_age_reg;
+  reg [LOOK*RING-1:0] pipe_window_reg;
+
+  wire [BANK_W-1:0] enter_bank = depth_reg[s_enter_slot][BANK_W-1:0];
+  wire [2*RING-1:0] enter_span = {{(2 * RING - 3) {1'b0}}, 3'b111} << enter_bank;
+  wire [RING-1:0] enter_window = {RING{s_enter_valid}} &
+      (enter_span[RING-1:0] | enter_span[2*RING-1:RING]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      land_age_reg <= {GAP_W{1'b0}};
-    end else if (!land_valid || land_done) begin
-      land_age_reg <= {GAP_W{1'b0}};
-    end else if (land_age_reg != GAP_AGE) begin
-      land_age_reg <= land_age_reg + 1'b1;
+      pipe_window_reg <= {(LOOK * RING) {1'b0}};
+    end else begin
+      pipe_window_reg <= {pipe_window_reg[(LOOK-1)*RING-1:0], enter_window};
     end
   end
 
+  // A landing is sure to finish without a gap when no bank it still needs
+  // after this cycle can be pushed in every one of the next 12 writebacks
+  reg [RING-1:0] land_reach;
+  integer k;
+
+  always @(*) begin
+    land_reach = land_left_reg & push_we;
+    for (k = 0; k < LOOK; k = k + 1) begin
+      land_reach = land_reach & pipe_window_reg[k*RING+:RING];
+    end
+  end
+
+  wire land_safe = land_reach == {RING{1'b0}};
+
+  // Pushes come from box writeback, which never waits, so a landing that may
+  // not finish on its own asks box issue for one empty pick in its first
+  // cycle. That pick reaches writeback 22 cycles later as a cycle without a
+  // push, in which every bank is free. Asking any later would put the block in
+  // the ring more than 26 cycles after its last read beat.
+  //
   // Blocks that return together would each wait a gap's 22 cycles in turn, so
-  // once a landing with others waiting behind it has asked for its gap, we ask
-  // for one gap per waiting block at once, and the gaps then reach writeback
-  // back to back. A gap is asked for only while fewer are on their way than
-  // blocks need one.
-  localparam GAP_LINE = 24;
+  // every block waiting behind a landing needs a gap on its way as well, and
+  // the gaps reach writeback back to back. Only a block that returns alone to
+  // an idle landing is left to its own first cycle. We ask for one gap per
+  // cycle while fewer are on their way than blocks need one. A gap asked in
+  // cycle t reaches writeback in t + 22, so only those of the last 21 cycles
+  // are still to come.
+  localparam GAP_LINE = 21;
 
   reg [GAP_LINE-1:0] gap_line_reg;
   reg [4:0] gap_flight_reg;
 
   wire land_busy = land_valid && !land_done;
-  wire [4:0] land_need = {4'd0, land_busy} + {1'b0, land_queue};
-  wire gap_late = land_busy && land_age_reg == GAP_AGE - 1'b1 && gap_flight_reg == 5'd0;
-  wire gap_early = land_busy && land_age_reg >= GAP_AGE - 1'b1 && land_queue != 4'd0 &&
-      land_need > gap_flight_reg;
+  // A landing that is sure to finish needs no gap of its own, unless a gap
+  // already asked for arrives before it finishes and would be spent on it
+  wire gap_soon = |gap_line_reg[GAP_LINE-1:GAP_LINE-LOOK];
+  wire land_own = !land_safe || gap_soon;
+  wire [4:0] land_need = land_busy ? {4'd0, land_own} + {1'b0, land_queue} :
+      land_queue > 4'd1 ? {1'b0, land_queue} : 5'd0;
 
-  assign m_gap_valid = gap_late || gap_early;
+  assign m_gap_valid = land_need > gap_flight_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -759,6 +759,8 @@ module jrt_top (
   end
 
   // Stack
+  wire box_pipe_valid;
+  wire [BOX_TAG_W-1:0] box_pipe_tag;
   wire push_valid;
   wire [SLOT_W-1:0] push_slot;
   wire [1:0] push_count;
@@ -849,6 +851,8 @@ module jrt_top (
       .m_repop_valid  (repop_valid),
       .m_repop_slot   (repop_slot),
       .m_gap_valid    (stack_gap),
+      .s_enter_valid  (box_pipe_valid),
+      .s_enter_slot   (box_pipe_tag[SLOT_W-1:0]),
       .m_end_valid    (stack_end_valid),
       .m_end_slot     (stack_end_slot),
       .m_end_status   (stack_end_status),
@@ -1199,6 +1203,7 @@ module jrt_top (
   wire [NUM_CTX*AGE_W-1:0] box_sched_age;
   wire box_pick_deep;
   wire box_hold_deep;
+  wire box_reissue_yield;
   wire [2*AGE_W-1:0] shallow_enq_age;
   wire [NUM_CTX-1:0] box_deep_waiting;
   wire [AGE_W-1:0] box_pick_age;
@@ -1258,6 +1263,7 @@ module jrt_top (
       .s_ctx_state(ctx_state),
       .s_hold_deep(box_hold_deep),
       .m_deep_waiting(box_deep_waiting),
+      .m_reissue_yield(box_reissue_yield),
       .m_ready(box_sched_ready),
       .m_head_age(box_sched_age),
       .s_pick_valid(box_pick_valid),
@@ -1592,8 +1598,6 @@ module jrt_top (
   );
 
   // Box issue, box pipe and writeback
-  wire box_pipe_valid;
-  wire [BOX_TAG_W-1:0] box_pipe_tag;
   wire [`JRT_LINE_W-1:0] box_pipe_node;
   wire [95:0] box_pipe_org;
   wire [95:0] box_pipe_inv;
@@ -1656,6 +1660,7 @@ module jrt_top (
       .m_reserve_valid   (reserve_valid),
       .m_reserve_slot    (reserve_slot),
       .m_hold_deep       (box_hold_deep),
+      .s_reissue_yield   (box_reissue_yield),
       .m_release_valid   (release_valid),
       .m_release_slot    (release_slot),
       .s_gap_valid       (stack_gap),

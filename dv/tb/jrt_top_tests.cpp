@@ -18,6 +18,7 @@
 using namespace jrt;
 
 int jrt_spill_test(const std::string &name, uint64_t seed, int argc, char **argv);
+int jrt_deep_test(const char *which, uint64_t seed, int argc, char **argv);
 
 namespace {
 
@@ -2904,6 +2905,9 @@ const Test kTests[] = {
     {"result-stall", test_result_stall, 42, false},
     {"guessed-resume", test_guessed_resume, 43, false},
     {"resume-burst", test_resume_burst, 44, false},
+    {"staging-one", [](uint64_t seed) { return jrt_deep_test("staging-one", seed, g_argc, g_argv); }, 3, false},
+    {"staging-twelve", [](uint64_t seed) { return jrt_deep_test("staging-twelve", seed, g_argc, g_argv); }, 2, false},
+    {"landing-gap", [](uint64_t seed) { return jrt_deep_test("landing-gap", seed, g_argc, g_argv); }, 5, false},
 };
 
 }  // namespace
