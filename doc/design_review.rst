@@ -344,8 +344,8 @@ Review after the first integration
      - A context in RESETTING or ERROR drops its staged blocks (the rays end
        ABORTED) and its deep heads are offered for abort whatever their room.
        A fill tracker is taken only when the AXI master accepts the read. A
-       landing fill asks box issue for an empty pick after four cycles, so it
-       lands within 26 cycles
+       landing fill that a push meets in its first cycle asks box issue for an
+       empty pick, so it lands within 26 cycles
      - ``make test-stack`` (reset at a cap of zero, fill trackers at a cap of
        zero, fill landing under pushes, stopped context and held cycles) and
        ``make test-top-capreset`` (the sequence through the ports, with

@@ -35,7 +35,6 @@
 `define JRT_STAGE_BLOCKS     40
 `define JRT_STAGE_W          6
 `define JRT_STAGE_SHARE      24
-`define JRT_LAND_GAP_AGE     4
 `define JRT_LAND_BOUND       32
 `define JRT_ESC_AGE_W        10
 

@@ -342,7 +342,7 @@ most 16 landing gaps within one box wait (``box_gaps_16``), and a deep head
 kept out by reserved blocks for at most 26 cycles in a row
 (``staging_pause_26``). It prints both largest values in a ``bound-check``
 line. The gap bound is not enforced by box issue. A gap follows a landing
-that has waited four cycles for its banks, and nothing stops landings from
+that a push meets in its first cycle, and nothing stops landings from
 asking for gaps more often than 16 in 511 cycles, so the assertion is what
 would show such traffic. Box issue does not refuse a 17th gap, because the
 landing would then have no bound of its own and the returned block would

@@ -114,8 +114,9 @@ otherwise looks up its node, so that it settles its MSHR, and is then sent
 back to its deep list. The reservation is released (``s_release``) at
 writeback of a ray that enters the box pipe, and at the lookup result of one
 that does not. The lookup releases wait in pick order for a cycle without a
-writeback release, which the ray's own empty writeback cycle provides. A landing stack fill that has
-waited four cycles for its banks asks box issue for one empty pick
+writeback release, which the ray's own empty writeback cycle provides. A
+landing stack fill that a push meets in its first cycle asks box issue for
+one empty pick
 (``m_gap_valid``), whose writeback cycle then has no push.
 
 Leaf path

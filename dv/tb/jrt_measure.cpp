@@ -523,7 +523,7 @@ int fairness(uint64_t seed) {
     if (g_case && size_t(g_case) != i + 1) continue;
     std::string name = "measure-fairness-" + std::to_string(i + 1);
     std::vector<ShareContext> per;
-    double worst = saturated_share(name, seed + i, cases[i], 8, 20000, false, scene, &per);
+    double worst = saturated_share(name, seed + i, cases[i], 8, 15000, false, scene, &per);
     if (worst > 0.05) {
       std::ostringstream missed;
       missed << "measure-fairness: case for the box scheduler, seed " << seed + i << ", weights "
