@@ -142,8 +142,8 @@ FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR    = $(abspath $(BUILD))/syn/$(UNIT)
 ORFS_ARGS  = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk JRT_ROOT=$(CURDIR) \
              DESIGN_NAME=$(UNIT) WORK_HOME=$(SYN_DIR)
-# The clock budget of syn/config.mk, for the timing runs outside the flow
-CLOCK_BUDGET := $(shell sed -n 's/^export \(JRT_[A-Z_]*\) *= *\([0-9.]*\)$$/\1=\2/p' syn/config.mk)
+# The clock and port budgets of syn/config.mk, for the timing runs outside the flow
+CLOCK_BUDGET := $(shell sed -n 's/^export \(JRT_[A-Z_]*\) *= *\([-0-9.A-Za-z_]*\)$$/\1=\2/p' syn/config.mk)
 
 .PHONY: synth
 synth:

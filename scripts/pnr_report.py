@@ -11,7 +11,9 @@ PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
 CORNER_LINE = re.compile(
     r"corner (\w+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+) flop_setup_ws (\S+)")
-INSERTION_LINE = re.compile(r"insertion (\w+) min (\S+) max (\S+) target (\S+)")
+INSERTION_LINE = re.compile(r"insertion (\w+) min (\S+) max (\S+) target (\S+) skew (\S+)")
+PADDED_LINE = re.compile(
+    r"padded (\w+) padding (\S+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+) flop_setup_ws (\S+)")
 ELAPSED_LINE = re.compile(r"Elapsed time: (\S+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.")
 
 
@@ -76,12 +78,20 @@ def unit_figures(work):
     path = reports / "6_corners.rpt"
     corners = {}
     insertion = {}
+    padded = {}
     for line in read(path).splitlines():
         if not line.strip():
             continue
         match = INSERTION_LINE.fullmatch(line.strip())
         if match:
             insertion[match.group(1)] = [number(text, path, line) for text in match.groups()[1:]]
+            continue
+        match = PADDED_LINE.fullmatch(line.strip())
+        if match:
+            values = [number(text, path, line) for text in match.groups()[1:6]]
+            flop = match.group(7)
+            values.append(None if flop == "none" else number(flop, path, line))
+            padded[match.group(1)] = values
             continue
         match = CORNER_LINE.fullmatch(line.strip())
         if not match:
@@ -95,8 +105,11 @@ def unit_figures(work):
             raise ReportError(f"{path}: no line for corner {corner}")
         if corner not in insertion:
             raise ReportError(f"{path}: no insertion delay for corner {corner}")
+        if corner not in padded:
+            raise ReportError(f"{path}: no padded timing for corner {corner}")
     figures["corners"] = corners
     figures["insertion"] = insertion
+    figures["padded"] = padded
 
     # Router violations after the last detailed routing pass, then antennas
     path = logs / "5_2_route.log"
@@ -128,18 +141,25 @@ def unit_figures(work):
 
 
 def problems(figures):
+    # The flow's own view (an unpadded tree against partners on the target)
+    # is printed but not judged. It is optimistic for input hold and output
+    # setup, and the padded view replaces it.
     found = []
-    for corner, (setup_ws, setup_tns, hold_ws, hold_tns, _) in figures["corners"].items():
+    for corner, (padding, setup_ws, setup_tns, hold_ws, hold_tns, _) in figures["padded"].items():
         if setup_ws < 0 or setup_tns < 0:
-            found.append(f"setup slack {setup_ws} ps at {corner}")
+            found.append(f"setup slack {setup_ws} ps at {corner} with the tree padded by {padding} ps")
         if hold_ws < 0 or hold_tns < 0:
-            found.append(f"hold slack {hold_ws} ps at {corner}")
+            found.append(f"hold slack {hold_ws} ps at {corner} with the tree padded by {padding} ps")
     # A shorter tree is padded where the units are joined, so only a tree
     # longer than the target at either corner fails
+    # Partners are timed on the target, so the spread below it must fit the
+    # skew figure
     for corner in CORNERS:
-        _, latest, target = figures["insertion"][corner]
+        earliest, latest, target, skew = figures["insertion"][corner]
         if latest > target:
             found.append(f"clock insertion {latest} ps over the {target:g} ps target at {corner}")
+        if latest - earliest > skew:
+            found.append(f"clock spread {latest - earliest:.1f} ps over the {skew:g} ps skew at {corner}")
     if figures["drc"]:
         found.append(f"{figures['drc']} router DRC violations")
     if figures["antenna_nets"] or figures["antenna_pins"]:
@@ -153,10 +173,11 @@ def main():
     args = parser.parse_args()
 
     header = ("unit", "cells", "macros", "area um^2", "util %",
-              "WC setup ws/tns", "WC flop ws", "WC hold ws/tns",
-              "BC setup ws/tns", "BC flop ws", "BC hold ws/tns",
+              "WC padding", "WC setup ws/tns", "WC flop ws", "WC hold ws/tns",
+              "BC padding", "BC setup ws/tns", "BC flop ws", "BC hold ws/tns",
               "WC insertion min/max (target)", "BC insertion min/max (target)",
-              "DRC", "antenna nets/pins", "minutes", "peak GB")
+              "WC unpadded setup/hold", "BC unpadded setup/hold")
+    header += ("DRC", "antenna nets/pins", "minutes", "peak GB")
     print(" | ".join(header))
     status = 0
     for work in args.work:
@@ -169,13 +190,17 @@ def main():
         row = [figures["unit"], str(figures["cells"]), str(figures["macros"]),
                f"{figures['area']:.0f}", f"{figures['utilization']:.1f}"]
         for corner in CORNERS:
-            setup_ws, setup_tns, hold_ws, hold_tns, flop = figures["corners"][corner]
+            padding, setup_ws, setup_tns, hold_ws, hold_tns, flop = figures["padded"][corner]
+            row.append(f"{padding:.1f}")
             row.append(f"{setup_ws:.1f}/{setup_tns:.1f}")
             row.append("none" if flop is None else f"{flop:.1f}")
             row.append(f"{hold_ws:.1f}/{hold_tns:.1f}")
         for corner in CORNERS:
-            earliest, latest, target = figures["insertion"][corner]
+            earliest, latest, target, _ = figures["insertion"][corner]
             row.append(f"{earliest:.1f}/{latest:.1f} ({target:g})")
+        for corner in CORNERS:
+            setup_ws, _, hold_ws, _, _ = figures["corners"][corner]
+            row.append(f"{setup_ws:.1f}/{hold_ws:.1f}")
         row += [str(figures["drc"]), f"{figures['antenna_nets']}/{figures['antenna_pins']}",
                 f"{figures['minutes']:.1f}", f"{figures['peak_gb']:.2f}"]
         print(" | ".join(row))

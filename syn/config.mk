@@ -7,12 +7,23 @@ export SDC_FILE            = $(JRT_ROOT)/syn/constraint.sdc
 
 # Clock budget of every unit (ps). Each unit's tree must reach its clock pins
 # within these insertion delays at the slow (WC) and fast (BC) corners, and
-# ports are timed against partners on trees of exactly this insertion. The
-# skew figures cover the spread between units at their joins.
+# is padded up to them where the units are joined. The skew figures are the
+# clock uncertainty between units and must cover the spread of every tree.
 export JRT_CLOCK_INSERTION_WC = 250
 export JRT_CLOCK_INSERTION_BC = 125
-export JRT_UNIT_SKEW_SETUP    = 50
-export JRT_UNIT_SKEW_HOLD     = 25
+export JRT_UNIT_SKEW_WC       = 50
+export JRT_UNIT_SKEW_BC       = 25
+
+# Port budgets (ps, fF). Each input arrives and each output is taken 40% of
+# the cycle outside the unit. Inputs are driven by a BUFx2 whose own input
+# slews at 40 ps, and each output drives about four buffer inputs (0.5 fF
+# each) and their wire.
+export JRT_PORT_DELAY_MAX     = 1200
+export JRT_PORT_INPUT_HOLD    = 20
+export JRT_PORT_OUTPUT_HOLD   = -20
+export JRT_PORT_DRIVER        = BUFx2_ASAP7_75t_R
+export JRT_PORT_DRIVER_SLEW   = 40
+export JRT_PORT_LOAD          = 3
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc -nofsm

@@ -5,8 +5,8 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Clock budget shared by every unit (syn/config.mk)
 set insertion_wc $::env(JRT_CLOCK_INSERTION_WC)
 set insertion_bc $::env(JRT_CLOCK_INSERTION_BC)
-set skew_setup $::env(JRT_UNIT_SKEW_SETUP)
-set skew_hold $::env(JRT_UNIT_SKEW_HOLD)
+set skew_wc $::env(JRT_UNIT_SKEW_WC)
+set skew_bc $::env(JRT_UNIT_SKEW_BC)
 
 # Before clock tree synthesis the tree is taken to be on target. Once the
 # clock is propagated this ideal latency no longer applies.
@@ -28,15 +28,25 @@ set_clock_latency -source -min $insertion_bc [get_clocks partner_launch]
 set_clock_latency -source -min $insertion_wc [get_clocks partner_capture]
 set_clock_latency -source -max $insertion_bc [get_clocks partner_capture]
 
-# Skew between units, only on paths that leave or enter the unit
+# Skew between units, only on paths that leave or enter the unit. With one
+# SDC for both corners, setup takes the WC figure and hold the BC figure.
 foreach {from to} {partner_launch clk clk partner_capture partner_launch partner_capture} {
-  set_clock_uncertainty -setup $skew_setup -from [get_clocks $from] -to [get_clocks $to]
-  set_clock_uncertainty -hold $skew_hold -from [get_clocks $from] -to [get_clocks $to]
+  set_clock_uncertainty -setup $skew_wc -from [get_clocks $from] -to [get_clocks $to]
+  set_clock_uncertainty -hold $skew_bc -from [get_clocks $from] -to [get_clocks $to]
 }
 
-# Ports see a registered partner: 40% of the cycle outside, and at least 20 ps held
+# Port budgets. Every port leaves 40% of the cycle to the partner, which
+# holds when the partner registers the port. A path that runs through logic
+# in two units can use 60% of the cycle in each, and no unit check sees the
+# sum.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max [expr $clk_period * 0.4] -clock partner_launch $data_inputs
-set_input_delay -min 20 -clock partner_launch $data_inputs
-set_output_delay -max [expr $clk_period * 0.4] -clock partner_capture [all_outputs]
-set_output_delay -min -20 -clock partner_capture [all_outputs]
+set_input_delay -max $::env(JRT_PORT_DELAY_MAX) -clock partner_launch $data_inputs
+set_input_delay -min $::env(JRT_PORT_INPUT_HOLD) -clock partner_launch $data_inputs
+set_output_delay -max $::env(JRT_PORT_DELAY_MAX) -clock partner_capture [all_outputs]
+set_output_delay -min $::env(JRT_PORT_OUTPUT_HOLD) -clock partner_capture [all_outputs]
+
+# Port electrical view
+set_driving_cell -lib_cell $::env(JRT_PORT_DRIVER) -pin Y \
+  -input_transition_rise $::env(JRT_PORT_DRIVER_SLEW) \
+  -input_transition_fall $::env(JRT_PORT_DRIVER_SLEW) $data_inputs
+set_load $::env(JRT_PORT_LOAD) [all_outputs]
