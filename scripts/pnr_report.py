@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -34,10 +35,14 @@ def metric(metrics, key, path):
 
 
 def number(text, path, line):
+    # An infinite slack means that nothing was timed
     try:
-        return float(text)
+        value = float(text)
     except ValueError:
         raise ReportError(f"{path}: cannot parse '{line}'") from None
+    if not math.isfinite(value):
+        raise ReportError(f"{path}: no figure in '{line}'")
+    return value
 
 
 def seconds(text, path, line):

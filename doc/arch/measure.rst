@@ -1283,17 +1283,47 @@ Layout
 
 The whole design is about two million cells, and the layout flow needs about
 18 GB for 60,000 ASAP7 cells, so it is placed and routed unit by unit.
-``make pnr UNIT=<build>`` takes one build through the stock OpenROAD flow with the
-same ``syn/config.mk`` and ``syn/constraint.sdc`` as ``make synth``: one clock at
-3.0 ns, 40% of the cycle outside every port, and minimum delays of 20 ps on
-the inputs and -20 ps on the outputs. After the flow, ``syn/corners.tcl`` times
-the routed design at the slow (WC) and fast (BC) corners with the parasitics
-of the final extraction, and ``scripts/pnr_report.py`` prints cells, area,
-utilization, setup and hold slack and TNS at both corners, the router's DRC
-count, antenna violations, run time and peak memory. It fails on a missing
-report, a line it cannot read, any DRC or antenna violation and any negative
-slack. The flow runs on three cores (``PNR_CORES``). The layouts below ran on
-two or three cores of a machine shared with other runs.
+``make pnr UNIT=<build>`` takes one build through the stock OpenROAD flow with
+the same ``syn/config.mk`` and ``syn/constraint.sdc`` as ``make synth``, and
+then times the routed unit at the slow (WC) and fast (BC) corners with its
+clock tree padded to the target, as ``doc/arch/layout.rst`` describes. ``make
+pnr-report`` does the timing again on a finished layout, so a layout can be
+signed off under constraints newer than the ones it was routed with. The flow
+runs on three cores (``PNR_CORES``) of a machine shared with other runs.
+
+.. list-table:: Layouts signed off with the padded tree
+   :header-rows: 1
+
+   * - Unit
+     - RTL / constraints
+     - Cells
+     - Area (um^2)
+     - WC padding, setup / hold (ps)
+     - BC padding, setup / hold (ps)
+     - Tree WC / BC (ps)
+     - DRC, antenna
+     - Time, peak memory
+   * - ``jrt_mshr``
+     - 364f196 / @MSHR@
+     - 20,193
+     - 2,638 (41.5%)
+     - 62.5, +51.9 / +36.1
+     - 15.8, +380.0 / +3.2
+     - 159.5-187.5 / 92.0-109.2
+     - 0, 0
+     - 31 min, 6.9 GB
+
+The MSHR was routed with the constraints of commit 364f196, where the ports
+had no driver or load and the skew was 50 ps for setup and 25 ps for hold at
+both corners, and timed again with the new ones. Its worst BC hold path runs
+from the ``m_fill_set`` register straight to its output, and its worst WC
+setup path from ``s_drop_ctx`` into the ``m_rd_addr`` register. Unpadded, the
+same layout reads -10.6 ps setup at WC (an input path, whose capture the
+padding makes later) and -12.6 ps hold at BC (an output path, whose launch
+the padding makes later), which is why those figures are not judged.
+
+The layouts below were timed with the unit's own tree and no padding, under
+earlier constraints.
 
 .. list-table::
    :header-rows: 1
@@ -1366,14 +1396,6 @@ left. The second run of the result unit (commit c0deac2) left setup at
 -57.8 ps on the port-to-port path to ``s_com_ready``, and its hold repair was
 at -339.7 ps (TNS -717,554 ps) after 1,500 iterations in the clock tree step,
 on inputs that reach flip-flops directly.
-
-We think the hold misses come from the constraint rather than the units. The
-port delays of ``syn/constraint.sdc`` are taken from the ideal clock at the
-port, while a partner on the same clock tree launches and captures about one
-insertion delay later (102 to 235 ps in the MSHR layouts). The hold checks at
-the inputs are then stricter than such a partner needs, and the setup checks
-from the inputs looser by the same amount, with the outputs the other way
-round.
 
 Units without a layout:
 
