@@ -1253,6 +1253,64 @@ and the two leaf builds came later.
      - -16.0
      - the offered block's register to ``m_wr_addr``, about 1.5 ns of it a buffer chain for the block select's fanout
 
+The units whose RTL changed after commit 364f196 were built again with the
+port driver and load of ``syn/config.mk``, each from its own branch merged
+with the constraints of commit aadf664. The AXI master, whose RTL did not
+change, is given as the middle of the staged-block join
+(``doc/arch/layout.rst``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - RTL commit
+     - Cells
+     - Worst setup (ps)
+     - Path
+     - Worst to a flip-flop (ps)
+   * - ``jrt_sched``
+     - 95f5b91
+     - 12,445
+     - -903.0
+     - ``s_eligible`` to ``m_pick_ctx``
+     - -65.6 (``s_head_age`` to ``second_age_reg``)
+   * - ``jrt_box_ctrl``
+     - 1d23209
+     - 33,517
+     - -110.3
+     - ``s_esc_age`` to ``s_pick_ready``
+     - +975.5
+   * - ``jrt_deep_lists``
+     - 1d23209
+     - 84,627
+     - -536.2
+     - ``s_enq_slot`` to ``m_enq_age``
+     - +324.6
+   * - ``jrt_stack`` (holds ``jrt_spill``)
+     - 1d23209
+     - 172,796 with 24 macros
+     - -509.0
+     - ``s_push_slot`` to ``m_gap_valid``
+     - +241.1
+   * - ``jrt_spill``
+     - 889687d
+     - 112,854 with 8 macros
+     - +94.6
+     - a block register to ``m_wr_addr``
+     - +334.2
+   * - ``jrt_axi_master``
+     - 364f196
+     - 40,885
+     - -190.6
+     - ``s_ctx_staged`` to ``s_crd_ready``
+     - +583.6
+
+Every worst path but that of ``jrt_spill`` runs from an input port to an
+output port, and ``jrt_sched`` also misses into a flip-flop. In ``jrt_spill``
+the output ``m_ctx_staged`` leaves its register compare about 330 ps after the
+clock, and in the routed MSHR ``s_rd_room`` reaches the ``m_rd_addr``
+register in 1,608 ps at WC.
+
 ``jrt_spill`` finds the next block of every context from registers and lets
 the weighted turn select one, moves its total of lent blocks by the cycle's
 loan and repayments, and keeps each block's spill base and block number so
@@ -1304,7 +1362,7 @@ runs on three cores (``PNR_CORES``) of a machine shared with other runs.
      - DRC, antenna
      - Time, peak memory
    * - ``jrt_mshr``
-     - 364f196 / @MSHR@
+     - 364f196 / a7d16f4
      - 20,193
      - 2,638 (41.5%)
      - 62.5, +51.9 / +36.1
@@ -1312,6 +1370,15 @@ runs on three cores (``PNR_CORES``) of a machine shared with other runs.
      - 159.5-187.5 / 92.0-109.2
      - 0, 0
      - 31 min, 6.9 GB
+   * - ``jrt_sched``
+     - 95f5b91 / a7d16f4
+     - 14,049
+     - 1,443 (43.6%)
+     - 144.4, -514.4 / +66.8
+     - 64.6, +80.7 / +47.3
+     - 87.7-105.6 / 47.2-60.4
+     - 0, 0
+     - 17 min, 4.2 GB
 
 The MSHR was routed with the constraints of commit 364f196, where the ports
 had no driver or load and the skew was 50 ps for setup and 25 ps for hold at
@@ -1321,6 +1388,12 @@ setup path from ``s_drop_ctx`` into the ``m_rd_addr`` register. Unpadded, the
 same layout reads -10.6 ps setup at WC (an input path, whose capture the
 padding makes later) and -12.6 ps hold at BC (an output path, whose launch
 the padding makes later), which is why those figures are not judged.
+
+The scheduler misses setup at WC by 514.4 ps (TNS -8,120.7 ps) on the
+same-cycle pick from ``s_eligible`` to the ``m_pick_ctx`` and
+``m_pick_escalated`` outputs, a path between two ports that padding does not
+move. Its worst path to a flip-flop has +6.5 ps. Its tree is short, so it is
+padded by 144.4 ps at WC and 64.6 ps at BC.
 
 The layouts below were timed with the unit's own tree and no padding, under
 earlier constraints.
@@ -1397,7 +1470,7 @@ left. The second run of the result unit (commit c0deac2) left setup at
 at -339.7 ps (TNS -717,554 ps) after 1,500 iterations in the clock tree step,
 on inputs that reach flip-flops directly.
 
-Units without a layout:
+Units without a layout under the padded sign-off:
 
 .. list-table::
    :header-rows: 1
@@ -1405,33 +1478,18 @@ Units without a layout:
    * - Build
      - Cells
      - Reason
-   * - ``jrt_axi_master``, ``jrt_result``
-     - not counted
-     - two runs missed
-   * - ``jrt_leaf_pick``
-     - 41,244
-     - not run, each run takes two to four hours here
-   * - ``jrt_leaf_ctrl``
-     - 55,860
-     - not run, as above
-   * - ``jrt_fp_add``, ``jrt_fp_mul``, ``jrt_box_mul``, ``jrt_setup``, ``jrt_inst_xform``, ``jrt_tri_pipe``, ``jrt_hit_commit``, ``jrt_intake``, ``jrt_deep_lists``, ``jrt_sched``, ``jrt_regs``, ``jrt_finish_ctrl``, ``jrt_resume_ctrl``, ``jrt_inst_ctrl``
-     - not counted (each under 15,000 um^2 in ``make synth``)
-     - not run, as above
-   * - ``jrt_spill``
-     - 96,433
-     - over the about 60,000 cells the flow can place in 24 GB
-   * - ``jrt_node_cache``
-     - 144,161
+   * - ``jrt_div_pool``
+     - 24,896
+     - stopped in detailed routing to give the machine to the units whose RTL changed
+   * - ``jrt_deep_lists``, ``jrt_spill``, ``jrt_stack``, ``jrt_axi_master``
+     - 84,627, 112,854, 172,796 and 40,885 (table above)
+     - over the about 35,000 cells that fit beside the other jobs in 24 GB
+   * - ``jrt_setup``, ``jrt_regs``, ``jrt_resume_ctrl``, ``jrt_leaf_pick``, ``jrt_leaf_ctrl``, ``jrt_intake``, ``jrt_inst_xform``, ``jrt_result``, ``jrt_hit_commit``, ``jrt_node_cache``, ``jrt_tri_pipe``, ``jrt_box_pipe``, ``jrt_ray_buffer``, ``jrt_top``
+     - 38,692 to about two million
      - as above
-   * - ``jrt_box_pipe``
-     - 148,090
-     - as above
-   * - ``jrt_ray_buffer``
-     - 475,908
-     - as above
-   * - ``jrt_stack``, ``jrt_top``
-     - over 96,433 (they hold ``jrt_spill``)
-     - as above
+   * - ``jrt_fp_add``, ``jrt_fp_mul``, ``jrt_box_mul``, ``jrt_finish_ctrl``, ``jrt_inst_ctrl``
+     - under 17,000
+     - not run, for want of run time
 
 ``make gate-div`` simulates the routed netlist of the divider pool in Icarus
 with the PDK's cell models on the vectors of ``make test-div`` (every directed
