@@ -1478,6 +1478,9 @@ Units without a layout under the padded sign-off:
    * - Build
      - Cells
      - Reason
+   * - ``jrt_box_ctrl`` (RTL 1d23209)
+     - 33,517
+     - detailed routing had not finished when these figures were taken
    * - ``jrt_div_pool``
      - 24,896
      - stopped in detailed routing to give the machine to the units whose RTL changed
