@@ -87,7 +87,7 @@ used for every case, so the figures of the four cases compare directly.
 The ports cannot show whether a ray in the block is ready for a box test, but a
 context with no ray in the block certainly has none, so the measurement
 prints, as its count of cycles without a ready box ray, the measured cycles in
-which each context had no ray accepted and unanswered. After 20,000 cycles of
+which each context had no ray accepted and unanswered. After 15,000 cycles of
 warm-up the testbench reads every context's BOX_ISSUES at the edges of eight
 consecutive 10,000-cycle windows. A read takes two cycles and every edge reads
 the contexts in the same order, so each context's count spans exactly 10,000
@@ -778,73 +778,6 @@ round while its list is empty, seed 34 gives 4.15% but seeds 134, 234, 334
 and 434 give 5.51%, 6.86%, 5.43% and 10.90%. Neither is in the RTL. The
 first would take commit's backlog back into the block, and the second does
 not meet the target either.
-
-Debt limited by share
-"""""""""""""""""""""
-
-The box scheduler now limits a debt to what its context earns in 256 issues
-and keeps a deficit while the lists are empty (see ``doc/arch/sched.rst``).
-We measured the sixteen-context case on eight seeds, ``make
-measure-fairness CASE=4 SEED=31`` to ``SEED=731``, before the change (commit
-364f196) and after it (commit e8be72f). Escalations are the box escalations
-of the whole run of the weight-1 and weight-2 contexts.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Seed
-     - Commit 364f196
-     - Commit e8be72f
-     - Escalations after
-   * - 34
-     - MISS, 6.85 % (weight 1)
-     - PASS, 2.60 %
-     - 773 and 1,511
-   * - 134
-     - MISS, 5.55 % (weight 1)
-     - PASS, 1.46 %
-     - 750 and 1,479
-   * - 234
-     - MISS, 5.48 % (weight 1)
-     - PASS, 2.65 %
-     - 765 and 1,512
-   * - 334
-     - MISS, 9.44 % (weight 2)
-     - PASS, 2.59 %
-     - 735 and 1,482
-   * - 434
-     - PASS, 4.17 %
-     - PASS, 2.59 %
-     - 746 and 1,516
-   * - 534
-     - MISS, 8.14 % (weight 1)
-     - PASS, 2.59 %
-     - 752 and 1,454
-   * - 634
-     - MISS, 5.42 % (weight 2)
-     - PASS, 1.46 %
-     - 761 and 1,491
-   * - 734
-     - PASS, 4.07 %
-     - MISS, 6.82 % (weight 1)
-     - 756 and 1,474
-
-Seed 734 misses because the weight-1 context had no ray in the block for 773
-measured cycles, most of them in window 1. The block held 224 slots then,
-and the weighted limits of the sixteen contexts add up to 230, so every
-freed slot goes to whichever context below its limit reaches a port head
-first, and a context that has released its slots can lose that race for a
-long time. A first version that limited the debt to
-the weight gave 1.91 % to 2.61 % on seven seeds and missed seed 534 with
-17.64 % in the same way (1,533 cycles without a ray of the weight-1
-context), but a weight-1 context charged at 3 % of cycles in ``make
-test-sched`` then got 13.92 % more than its share, so it was not kept.
-
-On the fixed seeds the other three cases give 0.05 %, 0.00 % and 0.28 %.
-In ``measure-wait`` every path stays within 511 cycles with no violation. The largest setup waits of the second and third cases rose from
-89 and 81 cycles to 220 and 259, because a context that keeps its credit
-with an empty setup list holds a round open while lighter contexts wait, and
-the box waits of the first case rose from 241 to 252.
 
 Whole-design synthesis of commit 5444702
 """"""""""""""""""""""""""""""""""""""""
