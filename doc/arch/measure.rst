@@ -1253,7 +1253,9 @@ and the two leaf builds came later.
      - -16.0
      - the offered block's register to ``m_wr_addr``, about 1.5 ns of it a buffer chain for the block select's fanout
 
-The units whose RTL changed after commit 364f196 were built again with the
+The builds at 1d23209 are older than this release's ``jrt_box_ctrl``,
+``jrt_deep_lists`` and ``jrt_stack``, which changed again after them. The
+units whose RTL changed after commit 364f196 were built again with the
 port driver and load of ``syn/config.mk``, each from its own branch merged
 with the constraints of commit aadf664. The AXI master, whose RTL did not
 change, is given as the middle of the staged-block join
@@ -1268,7 +1270,7 @@ change, is given as the middle of the staged-block join
      - Worst setup (ps)
      - Path
      - Worst to a flip-flop (ps)
-   * - ``jrt_sched``
+   * - ``jrt_sched`` (a debt limit by share that is not in this release)
      - 95f5b91
      - 12,445
      - -903.0
@@ -1370,7 +1372,7 @@ runs on three cores (``PNR_CORES``) of a machine shared with other runs.
      - 159.5-187.5 / 92.0-109.2
      - 0, 0
      - 31 min, 6.9 GB
-   * - ``jrt_sched``
+   * - ``jrt_sched`` (a debt limit by share that is not in this release)
      - 95f5b91 / a7d16f4
      - 14,049
      - 1,443 (43.6%)
@@ -1389,7 +1391,9 @@ same layout reads -10.6 ps setup at WC (an input path, whose capture the
 padding makes later) and -12.6 ps hold at BC (an output path, whose launch
 the padding makes later), which is why those figures are not judged.
 
-The scheduler misses setup at WC by 514.4 ps (TNS -8,120.7 ps) on the
+The scheduler row is of a scheduler change that was left out of this
+release, so the release's own scheduler has no layout under these
+constraints. That layout misses setup at WC by 514.4 ps (TNS -8,120.7 ps) on the
 same-cycle pick from ``s_eligible`` to the ``m_pick_ctx`` and
 ``m_pick_escalated`` outputs, a path between two ports that padding does not
 move. Its worst path to a flip-flop has +6.5 ps. Its tree is short, so it is
