@@ -30,6 +30,8 @@ and then raises the clock. The pieces below live in ``dv/tb``.
      - The top-level tests and their ``main``
    * - ``jrt_top_spill_tests.cpp``
      - The spill data and spill order tests
+   * - ``jrt_top_deep_tests.cpp``
+     - The staging limit and landing gap tests on deep chains
    * - ``test.mk``
      - Make targets
 
@@ -329,6 +331,20 @@ its own target, ``make test-top-<name>``, which runs the full version.
    * - ``spill-order``
      - The same load with write responses 40 to 200 cycles late. Each ray's
        blocks must be written in the order the ray staged them
+   * - ``staging-one``
+     - Context 1 at weight 1 and AXICAP 3 on a 50-node chain beside four
+       contexts at weight 15 and AXICAP 4 on 40-node chains, so context 1's
+       staging limit is one block. Every ray goes deep, writes answer in 15
+       to 70 cycles with AWREADY high three cycles in four, and one ray in
+       three is context 1's. The stated bounds are on
+   * - ``staging-twelve``
+     - The same chains on twelve contexts at weights drawn from the seed,
+       five of them at a one-block staging limit
+   * - ``landing-gap``
+     - Context 1 (weight 1, AXICAP 3, 50-node chain) and context 2 (weight
+       15, AXICAP 4, 40-node chain) with the same write latency, so stack
+       fills return under pushes and need their landing gaps. The stated
+       bounds are on
 
 The ``stack``, ``capreset``, ``deepshare``, ``instmask``, ``outstanding``
 and ``drainweight`` tests are left out of ``make test-top`` and run as their
