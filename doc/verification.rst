@@ -232,9 +232,15 @@ handshake allows the event N cycles after the handshake's cycle, and one
    * - ``setup_wait_bound``, ``box_wait_bound``, ``leaf_wait_bound``
      - ``jrt_wait_chk``
      - A ready ray of a context with nonzero weight issues within 511 cycles
-   * - ``landing_within_26``, ``one_gap_per_landing``
+   * - ``landing_within_26``, ``one_gap_per_landing``, ``landing_from_return_24``
      - ``jrt_stack_chk``
-     - A landing block is in the ring by the 26th cycle of its landing, with at most one empty pick per fill
+     - A landing block is in the ring by the 26th cycle of its landing and 24 cycles after it reaches the stack, with at most one empty pick per fill on its way
+   * - ``push_foreseen``
+     - ``jrt_stack_chk``
+     - Every push lies in the banks foreseen for its ray when it entered the box pipe
+   * - ``writes_in_staging_order``
+     - ``jrt_spill_chk``
+     - A taken spill write is the oldest staged block of its context
    * - ``fill_landing_26``, ``box_gaps_16``
      - ``jrt_wait_chk``
      - A stack fill is in the ring at most 26 cycles after its last read beat unless dropped, and a box wait holds at most 16 landing gaps
