@@ -779,6 +779,31 @@ and 434 give 5.51%, 6.86%, 5.43% and 10.90%. Neither is in the RTL. The
 first would take commit's backlog back into the block, and the second does
 not meet the target either.
 
+Sixteen contexts after 15,000 cycles of warm-up
+""""""""""""""""""""""""""""""""""""""""""""""""
+
+The fairness windows now start after 15,000 cycles of warm-up instead of
+20,000, so the windows that follow the light contexts' cold start are judged.
+On the RTL of commit b945c53 (measured on a30a3b8) the sixteen-context case
+gives these worst windows, ``make measure-fairness CASE=4 SEED=31`` to
+``SEED=2331`` in steps of 100:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seeds
+     - Worst window
+   * - 34, 134, 234, 334, 434, 534, 634, 734
+     - 11.57%, 8.24%, 8.22%, 8.12%, 14.96%, 15.66%, 8.23%, 8.20%
+   * - 834, 934, 1034, 1134, 1234, 1334, 1434, 1534
+     - 12.18%, 8.21%, 6.19%, 11.56%, 19.69%, 8.17%, 8.24%, 12.85%
+   * - 1634, 1734, 1834, 1934, 2034, 2134, 2234, 2334
+     - 14.98%, 8.90%, 8.23%, 8.24%, 6.85%, 10.93%, 3.49%, 5.53%
+
+The RTL of commit 364f196 gives the same figures on the first eight seeds,
+so the stack and spill changes of this release do not move them. The other
+three cases give 0.06%, 0.00% and 0.28%, as before.
+
 Whole-design synthesis of commit 5444702
 """"""""""""""""""""""""""""""""""""""""
 

@@ -119,69 +119,83 @@ The whole design is about two million cells, more than the layout flow can
 place in memory, so `make pnr` runs unit by unit with the same
 `syn/config.mk` and `syn/constraint.sdc` as `make synth`.
 
-## Release 1.1
+## Release 1.2
 
 Every target of the requirements and every sign-off figure is below, with
-the commit it was measured on. Commit 5444702 holds the RTL of this release
-(the later commits change documents only). `doc/arch/measure.rst` explains
+the commit it was measured on. Commit b945c53 holds the RTL of this release
+(the later commits change documents and the list of known failing tests
+only). A figure taken on older RTL says so. `doc/arch/measure.rst` explains
 each measurement.
 
 | Target | Required | Figure | Result | Make target | Commit |
 |---|---|---|---|---|---|
-| Throughput, closed mesh, warm cache | at least 0.8 box-node tests per cycle | 0.992, divider busy 0.89 | pass | `make measure-throughput` | 5444702 |
-| Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.06%, 0.00%, 0.28% | pass | `make measure-fairness` | 5444702 |
-| Fair sharing, sixteen contexts at 1 to 15 and 15, seeds 34, 134, 234, 334, 434 | within 5% | 6.85%, 5.55%, 5.48%, 9.44%, 4.17% | miss on four seeds | `make measure-fairness CASE=4 SEED=31` (to `431`) | 5444702 |
-| Isolation, victim on disjoint ways | at least 90% of its solo rate | 97.1% to 101.3%, 98.0% against aggressors that miss | pass | `make measure-isolation` | 5444702 |
-| Wait, weights 15, 15, 15, 1 | at most 511 cycles on every path | setup 262, box 241, leaf 49, divide list 204 | pass | `make measure-wait` | 5444702 |
-| Wait, fifteen contexts at 1 to 15 / sixteen at 1 to 15 and 15 | at most 511 cycles | 89 / 81 | pass | `make measure-wait` | 5444702 |
-| Wait, every hit parked | at most 511 cycles | leaf 268, box 147, divide list 3 | pass | `make measure-parked` | 5444702 |
-| Wait, every ray enters two instances | at most 511 cycles | held records 314, setup 264 | pass | `make measure-instances` | 5444702 |
-| Wait, divide list on the throughput scenes | at most 511 cycles | 110 (sphere), 79 (grid) | pass | `make measure-throughput` | 5444702 |
-| Wait, 224 resumes at once | at most 511 cycles | 221 (all 224 parked, then resumed), 285 (three bursts) | pass | `make test-top-resume-all`, `test-top-resume-burst` | 5444702 |
-| Wait, rays already traversing that finish together | at most 511 cycles | 1,317 cycles, 196 jobs (a miss by capacity) | miss (known failing) | `make test-commit-bounds` | 5444702 |
-| Seed sweep: seeds 101 to 130 for the ten tests nearest the bounds, 101 to 110 for the other 30 | every run passes its stated bounds | 279 of 300 and 277 of 300 runs pass; waits past 511 in `instances` (520, seed 125) and `enable-share` (746, seed 102) | miss | `make test-top-sweep` | 5444702 |
-| Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +239.1 ps to every flip-flop, TNS 0, 300,345 um^2, 1,995,449 cells, 209,123 flip-flops, 188 macros | pass | `make synth` | 5444702 |
-| Layout of `jrt_div_pool` | no DRC, antenna or negative slack at WC and BC, clock insertion within target | -199.1 ps setup WC, +71.1 / +31.2 ps hold WC / BC, tree 246.3 / 141.6 ps against 250 / 125, 0 DRC, 0 antenna | miss | `make pnr UNIT=jrt_div_pool` | 430f526 |
-| Layout of `jrt_mshr` | as above, earlier constraints | +176.4 / +72.1 ps WC, +405.4 / +31.0 ps BC, 0 DRC | pass, before the clock budget | `make pnr UNIT=jrt_mshr` | 9625127 |
-| Layout of `jrt_box_ctrl` | as above, earlier constraints | +9.4 / 0.0 ps WC, +292.4 / 0.0 ps BC, 0 DRC | pass, before the clock budget, older than this RTL | `make pnr UNIT=jrt_box_ctrl` | be7cd23 |
-| Layout of `jrt_axi_master`, `jrt_result` | as above | AXI master stopped in detailed routing, result not run | miss | `make pnr UNIT=jrt_axi_master` | 965f755 |
-| Line and branch coverage, cover points | 90% each, every point hit | lines 1,113 of 1,113, branches 1,477 of 1,480 (99.80%), 39 of 39 cover points, 52 tests passing, 3 known failing | pass | `make coverage` | 4088c08 |
-| Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded) | pass | `make formal` | 4088c08 |
-| Deliberate test bugs | every row killed or proved equivalent, at most two waived | 129 killed, 14 proved equivalent (M68 in a run of its row after its consumer proof was fixed), 2 waived, 1 known survivor (M103) of 146 | miss (one known survivor) | `make mutants` | 4088c08 |
-| CI on two cores | under an hour | 2,858 s from a clean clone with an empty HOME (`taskset -c 0,1`): lint and elab on 33 builds, xreset 426 and 444 checks, formal 6 of 6, coverage, and all 146 mutant rows in 1,775 s | pass | `.ci/run` | 4088c08 |
+| Throughput, closed mesh, warm cache | at least 0.8 box-node tests per cycle | 0.992, divider busy 0.89 | pass | `make measure-throughput` | a30a3b8 |
+| Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.06%, 0.00%, 0.28% | pass | `make measure-fairness` | a30a3b8 |
+| Fair sharing, sixteen contexts at 1 to 15 and 15, 24 seeds (34 to 2334 in steps of 100), windows after 15,000 cycles | within 5% | 3.49% on seed 2234, 5.53% to 19.69% on the other 23 (worst seed 1234) | miss | `make measure-fairness CASE=4 SEED=31` (to `2331`) | a30a3b8 |
+| Isolation, victim on disjoint ways | at least 90% of its solo rate | ISOLATION | ISORESULT | `make measure-isolation` | ISOCOMMIT |
+| Wait, weights 15, 15, 15, 1 | at most 511 cycles on every path | setup 262, box 241, leaf 49, divide list 204 | pass | `make measure-wait` | a30a3b8 |
+| Wait, fifteen contexts at 1 to 15 / sixteen at 1 to 15 and 15 | at most 511 cycles | 89 / 81 | pass | `make measure-wait` | a30a3b8 |
+| Wait, every hit parked | at most 511 cycles | PARKED | PARKEDRESULT | `make measure-parked` | PARKEDCOMMIT |
+| Wait, every ray enters two instances | at most 511 cycles | INSTANCES | INSTRESULT | `make measure-instances` | INSTCOMMIT |
+| Wait, divide list on the throughput scenes | at most 511 cycles | 110 (sphere), 79 (grid) | pass | `make measure-throughput` | a30a3b8 |
+| Wait, 224 resumes at once | at most 511 cycles, asserted | passes with the stated bounds on | pass | `make test-top-resume-all`, `test-top-resume-burst` | a30a3b8 |
+| Wait, rays already traversing that finish together | at most 511 cycles | 1,317 cycles, 196 jobs (a miss by capacity) | miss (known failing) | `make test-commit-bounds` | a30a3b8 |
+| Spilled blocks under AW and W backpressure, with macro models that drive a wrong word between reads | every spill write equals the ray's stack block | every block matches on one and two contexts | pass | `make test-top-spill-backpressure`, `test-top-spill-backpressure-two` | a30a3b8 |
+| Spill order | a context's blocks leave in staging order | in order, with write responses 40 to 200 cycles late | pass | `make test-top-spill-order` | a30a3b8 |
+| Deep head at a staging limit of one block | at most 26 staging pause cycles in one deep wait | 36 (`staging-one`, seed 3) and 42 (`staging-twelve`, seed 2) | miss (known failing) | `make test-top-staging-one`, `test-top-staging-twelve` | a30a3b8 |
+| Stack fill landing, fills under pushes | in the ring within 26 cycles of the last beat, at most 16 landing gaps in one box wait | 26 cycles at most, but 34 landing gaps in one box wait (seed 5) | miss on the gaps (known failing) | `make test-top-landing-gap` | a30a3b8 |
+| Seed sweep | every run passes its stated bounds | not run on this RTL; on the RTL of 5444702 279 of 300 and 277 of 300 runs passed | not run | `make test-top-sweep` | 5444702 |
+| Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +239.1 ps to every flip-flop, TNS 0, 1,995,449 cells, on RTL older than this release | not run on this RTL | `make synth` | 5444702 |
+| Layout of `jrt_mshr` (RTL unchanged) | no DRC, antenna or negative slack at WC and BC with the tree padded to the target, tree within target, spread within skew | padded +51.9 / +36.1 ps WC, +380.0 / +3.2 ps BC (padding 62.5 / 15.8 ps), tree 159.5-187.5 / 92.0-109.2 ps against 250 / 125, 0 DRC, 0 antenna, 20,193 cells | pass | `make pnr-report UNIT=jrt_mshr` after `make pnr` | RTL 364f196, constraints a7d16f4 |
+| Layouts of `jrt_box_ctrl`, `jrt_sched` and `jrt_div_pool` | as above | not run on this RTL under these constraints (box control's routing did not finish, the divider pool's run was stopped, and the scheduler was laid out only with a change that is not in this release) | not run | `make pnr UNIT=<unit>` | |
+| Line and branch coverage, cover points | 90% each, every point hit | COVERAGE | COVRESULT | `make coverage` | CICOMMIT |
+| Proofs | every proof passes, a bounded one to its depth | FORMAL | FORMALRESULT | `make formal` | CICOMMIT |
+| Deliberate test bugs | every row killed or proved equivalent, at most two waived | MUTANTS | MUTRESULT | `make mutants` | CICOMMIT |
+| CI on two cores | under an hour | CITIME | CIRESULT | `.ci/run` | CICOMMIT |
 
 ## Known issues
 
 Each line gives the miss, the failing test or the missing piece and its
 reason.
 
-- Sixteen-context fairness misses 5% on four of five seeds (6.85%, 5.55%,
-  5.48%, 9.44%, with 4.17% on seed 434). The weight-1 and weight-2 contexts
-  issue almost only by escalation, because their second and third rays pass
-  `ESC_AGE_BOX` at their share, and escalations are charged, so a window
-  follows their debt. Their rays on the divide list count against their
-  setup limits, so at times they have no ray in the block (554 cycles on
-  seed 334). Keeping credit through a round missed too (up to 10.90%).
-- Box escalations with sixteen contexts fell from 37,839 of about 80,000
-  box issues to 3,978 (seed 34), 2,327 of them for the two lightest contexts.
-- The seed sweep of seeds 101 to 130 and ten tests fails 21 of 300 runs:
-  `counters` on 17 seeds (an instance step pause of 23 cycles against 22,
-  because an escalated world setup goes ahead of the object queue), `drain`
-  on seeds 101 and 110 (19 landing gaps and a late fill) and `instances` on
-  seeds 121 and 125, where held instance records wait up to 486 cycles
-  against their row of 418 and one waits 520 cycles, past the bound. On
-  seeds 101 to 110 the other tests fail 23 of 300 runs: `capzero-deep` and
-  `enable-share` on every seed (landing gaps, late fills, deep rows with up
-  to 35 staging pause cycles, and deep waits of 538 to 746 cycles in
-  `enable-share` on seeds 102 to 104) and `overflow` on seeds 106, 107 and
-  110 (a late fill or 19 landing gaps).
+- Sixteen-context fairness misses 5% on 23 of 24 seeds, up to 19.69% on
+  seed 1234 with the windows taken after 15,000 cycles of warm-up. The
+  weight-1 and weight-2 contexts issue almost only by escalation, and the
+  debt that their cold start leaves takes tens of thousands of cycles to pay
+  back, so a window follows their debt. A debt limited to what a context
+  earns in 256 issues, with the deficit kept while its lists are empty, met
+  5% on seven of eight seeds (6.75% on seed 734), but with it the short
+  top-level suite stops on `instance_step_pause_22` (below), so it is not in
+  this release. The weighted slot limits of the sixteen contexts add up to
+  230 against the 224 slots that admission allows, so a light context that
+  has released its slots can lose the race for freed ones for hundreds of
+  cycles.
+- The instance step pause can reach 23 cycles against its row of 22, because
+  an escalated world setup goes ahead of the object queue while a record is
+  held. `test-top-counters-pause` (seed 37) reaches it since stack fills ask
+  for their landing gaps in their first cycle, and it is listed in
+  `dv/known_failing.txt`. The last sweep showed it on 17 seeds of
+  `counters`.
+- Nothing limits how often stack fills return, and a fill that a push meets
+  in its first landing cycle asks box issue for a gap so that it is in the
+  ring within 26 cycles, so a box wait can pass 16 landing gaps
+  (`test-top-landing-gap` 34, `test-top-capzero-deep` 19,
+  `test-top-enable-share` 24, all known failing).
+- A context whose staging limit is one block can hold more than 26 staging
+  pause cycles in one deep wait while every context's first rays return from
+  cold node misses (`test-top-staging-one` 36, `test-top-staging-twelve` 42,
+  both known failing). The reissue path now sits out a cycle for a deep head
+  that a reissued ray at box issue keeps out, so the head is no longer held
+  by a stream of reissued rays, and `staging_pause_26` itself held in every
+  run.
 - `test-commit-bounds` (rays already traversing that finish together) waits
-  1,317 cycles on the divide list, because 224 rays need 672 divides at one
-  per cycle. It is a miss by capacity, listed in `dv/known_failing.txt`.
-- `test-top-capzero-deep` and `test-top-enable-share` hold every staging
-  and wait bound but fail `fill_landing_26` (a fill that needs its landing
-  gap reaches the ring 29 cycles after its last beat) and `box_gaps_16`,
-  because nothing limits how often fills land. Both are known failing.
+  1,317 cycles on the divide list in the commit testbench, whose divider
+  takes a divide in two cycles of three and one in eight in its slow rounds.
+  It is a miss by capacity, listed in `dv/known_failing.txt`.
+- The seed sweep, whole-design synthesis and the isolation, parked and
+  instance measurements older than this RTL are marked in the release
+  table. The sweep's last figures (RTL of 5444702) include waits past 511
+  in `instances` (520, seed 125) and `enable-share` (746, seed 102).
 - A context at its staging limit with half of it staged reserves again only
   once all its blocks have left, which adds uncounted latency (a wait on
   memory) to a slow-write context's deep rays.
@@ -189,7 +203,10 @@ reason.
   held an instance step pause of 23 cycles, so that pick is not in this
   release.
 - The leaf and setup order proofs are bounded (depths 13 and 20) and never
-  reach their wait bounds. The other proofs hold at small sizes only.
+  reach their wait bounds. The other proofs hold at small sizes only. The
+  leaf pick proof runs at 8 slots, where the RAM wrapper is flops, and the
+  M80 miter models the queue RAM with a held read word, so neither would
+  show a reader that relies on the hold.
 - A resumed ray's bound needs `ESC_AGE_LEAF` of at least 229, and a leaf
   queue ray's hardware age starts at its skid buffer.
 - The weighted slot limit can follow a weight change up to 130 cycles late.
@@ -200,33 +217,39 @@ reason.
 - ESCALATIONS counts two cycles after the pick, MSHRS_HELD is checked only
   against the cap and zero, and the setup limit and pacing credit have no
   boundary check, because no port shows them. `make xreset` checks only the
-  first reset.
+  first reset, and its scene makes no spill write.
 - The message model runs 3 admissions instead of 4 to stay within five
   minutes. The pipeline model has no caps, contexts, sweep or AXI channel.
 - The slot owner checker follows slots, not data. `jrt_counters_chk` only
-  checks that the counter increments add up.
+  checks that the counter increments add up. The top-level tests check spill
+  order per ray, because a block's staging time is not visible at the
+  ports, and `writes_in_staging_order` checks it per context in the block.
 - Mutant M103 survives (`dv/mutants_known.txt`) and M75 and M118 are waived.
   Unit rows run the whole unit test.
-- The layouts under the clock budget of `syn/config.mk` are not closed.
-  `jrt_div_pool` was routed while the partner clocks lost their latency
-  after clock tree synthesis (source latency fixes it). Against the fixed
-  constraints it misses setup by 199.1 ps at WC and its tree reaches
-  141.6 ps at BC against 125. It passes `make gate-div` (8,503 checks).
-- The AXI master with the pick a cycle ahead was stopped in detailed
-  routing. After global routing it met setup (+156.5 ps at WC) with hold
-  unrepaired (-229.3 ps) and a tree of up to 354.7 ps.
-- Routed trees at BC are 0.57 to 0.69 of WC, so the 125 ps target looks
-  low, and units with macros pass 250 ps at WC. The flow reads one SDC at
-  both corners, so hold at WC and setup at BC are checked too strictly.
-- Without a layout under the clock budget: `jrt_mshr` (19,638 cells),
-  `jrt_box_ctrl` (33,700), `jrt_setup` (38,692), `jrt_regs` (50,071) and
-  `jrt_leaf_ctrl` (56,446, -421.0 ps before placement) for want of run
-  time, and `jrt_intake` (68,720), `jrt_result` (77,378) and the larger
-  units because the flow places only about 60,000 cells in 24 GB.
+- Joined paths are not timed after layout. Every unit port leaves 40% of the
+  cycle to its partner, so a path through logic in two or more units is
+  checked only in parts. The staged-block path (`jrt_spill` `m_ctx_staged`,
+  `jrt_axi_master` `s_ctx_staged` to `m_ctx_room`, `jrt_mshr` `s_rd_room`
+  into its `m_rd_*` registers) took about 4,000 ps against 3,000, and a
+  register at `m_ctx_room` or `m_ctx_staged` would split it.
+- Several units miss the port budget on a same-cycle path from an input to
+  an output before placement: `jrt_sched` (-873.4 ps on the RTL of this
+  release), and on RTL older than this release `jrt_deep_lists` -536.2,
+  `jrt_stack` -509.0, `jrt_axi_master` -190.6 and `jrt_box_ctrl` -110.3 ps.
+- Sign-off is the padded timing of `syn/corners.tcl` at each corner, but the
+  flow repairs against one SDC at both corners, so hold at WC is
+  over-repaired, and the unpadded figures are printed and not judged (MSHR
+  -10.6 ps setup at WC and -12.6 ps hold at BC).
+- Without a layout under the padded sign-off: `jrt_box_ctrl`, `jrt_sched`
+  and `jrt_div_pool` (see the release table), and the units over 35,000
+  cells (`jrt_deep_lists` 84,627, `jrt_spill` 112,854, `jrt_stack` 172,796,
+  `jrt_axi_master` 40,885 and larger). The divider pool's last layout missed
+  setup by 199.1 ps at WC and its tree reached 141.6 ps at BC against 125.
+  Routed trees at BC are 0.57 to 0.69 of WC, so the 125 ps target looks low.
 - Whole-design timing is before placement, where hold reads -180.0 ps at
-  macro inputs fed from ports. Built alone, several units miss the port
-  budget on a same-cycle pick (worst `jrt_leaf_pick`, -986.0 ps).
+  macro inputs fed from ports.
 - Arrays over 4,096 bits with several unclocked readers stay in flops, so
   the flow's memory limit is 16,384 bits.
-- `jrt_stack`, `jrt_intake` and `jrt_div_engine` have no unit synthesis of
-  the current RTL. The PDK macro models keep the macro names.
+- `jrt_intake` and `jrt_div_engine` have no unit synthesis of the current
+  RTL, and that of `jrt_stack` and `jrt_deep_lists` is older than it. The
+  PDK macro models keep the macro names.
