@@ -132,11 +132,11 @@ each measurement.
 | Throughput, closed mesh, warm cache | at least 0.8 box-node tests per cycle | 0.992, divider busy 0.89 | pass | `make measure-throughput` | a30a3b8 |
 | Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.06%, 0.00%, 0.28% | pass | `make measure-fairness` | a30a3b8 |
 | Fair sharing, sixteen contexts at 1 to 15 and 15, 24 seeds (34 to 2334 in steps of 100), windows after 15,000 cycles | within 5% | 3.49% on seed 2234, 5.53% to 19.69% on the other 23 (worst seed 1234) | miss | `make measure-fairness CASE=4 SEED=31` (to `2331`) | a30a3b8 |
-| Isolation, victim on disjoint ways | at least 90% of its solo rate | ISOLATION | ISORESULT | `make measure-isolation` | ISOCOMMIT |
+| Isolation, victim on disjoint ways | at least 90% of its solo rate | 98.2% to 101.3% in the five judged cases, 98.0% against aggressors that miss | pass | `make measure-isolation` | a30a3b8 |
 | Wait, weights 15, 15, 15, 1 | at most 511 cycles on every path | setup 262, box 241, leaf 49, divide list 204 | pass | `make measure-wait` | a30a3b8 |
 | Wait, fifteen contexts at 1 to 15 / sixteen at 1 to 15 and 15 | at most 511 cycles | 89 / 81 | pass | `make measure-wait` | a30a3b8 |
-| Wait, every hit parked | at most 511 cycles | PARKED | PARKEDRESULT | `make measure-parked` | PARKEDCOMMIT |
-| Wait, every ray enters two instances | at most 511 cycles | INSTANCES | INSTRESULT | `make measure-instances` | INSTCOMMIT |
+| Wait, every hit parked | at most 511 cycles | leaf 268, box 147, divide list 3 | pass | `make measure-parked` | a30a3b8 |
+| Wait, every ray enters two instances | at most 511 cycles | held records 314, setup 264 | pass | `make measure-instances` | a30a3b8 |
 | Wait, divide list on the throughput scenes | at most 511 cycles | 110 (sphere), 79 (grid) | pass | `make measure-throughput` | a30a3b8 |
 | Wait, 224 resumes at once | at most 511 cycles, asserted | passes with the stated bounds on | pass | `make test-top-resume-all`, `test-top-resume-burst` | a30a3b8 |
 | Wait, rays already traversing that finish together | at most 511 cycles | 1,317 cycles, 196 jobs (a miss by capacity) | miss (known failing) | `make test-commit-bounds` | a30a3b8 |
@@ -192,9 +192,8 @@ reason.
   1,317 cycles on the divide list in the commit testbench, whose divider
   takes a divide in two cycles of three and one in eight in its slow rounds.
   It is a miss by capacity, listed in `dv/known_failing.txt`.
-- The seed sweep, whole-design synthesis and the isolation, parked and
-  instance measurements older than this RTL are marked in the release
-  table. The sweep's last figures (RTL of 5444702) include waits past 511
+- The seed sweep and the whole-design synthesis are older than this RTL,
+  as the release table marks. The sweep's last figures (RTL of 5444702) include waits past 511
   in `instances` (520, seed 125) and `enable-share` (746, seed 102).
 - A context at its staging limit with half of it staged reserves again only
   once all its blocks have left, which adds uncounted latency (a wait on
