@@ -148,8 +148,8 @@ each measurement.
 | Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +239.1 ps to every flip-flop, TNS 0, 1,995,449 cells, on RTL older than this release | not run on this RTL | `make synth` | 5444702 |
 | Layout of `jrt_mshr` (RTL unchanged) | no DRC, antenna or negative slack at WC and BC with the tree padded to the target, tree within target, spread within skew | padded +51.9 / +36.1 ps WC, +380.0 / +3.2 ps BC (padding 62.5 / 15.8 ps), tree 159.5-187.5 / 92.0-109.2 ps against 250 / 125, 0 DRC, 0 antenna, 20,193 cells | pass | `make pnr-report UNIT=jrt_mshr` after `make pnr` | RTL 364f196, constraints a7d16f4 |
 | Layouts of `jrt_box_ctrl`, `jrt_sched` and `jrt_div_pool` | as above | not run on this RTL under these constraints (box control's routing did not finish, the divider pool's run was stopped, and the scheduler was laid out only with a change that is not in this release) | not run | `make pnr UNIT=<unit>` | |
-| Line and branch coverage, cover points | 90% each, every point hit | COVERAGE | COVRESULT | `make coverage` | CICOMMIT |
-| Proofs | every proof passes, a bounded one to its depth | FORMAL | FORMALRESULT | `make formal` | CICOMMIT |
+| Line and branch coverage, cover points | 90% each, every point hit | lines 1,119 of 1,119, branches 1,499 of 1,502 (99.80%), 38 of 39 cover points (`cover_fill_landing_20_cycles` missed) | miss on one cover point (known failing) | `make coverage` | c51643d |
+| Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded) | pass | `make formal` | c51643d |
 | Deliberate test bugs | every row killed or proved equivalent, at most two waived | MUTANTS | MUTRESULT | `make mutants` | CICOMMIT |
 | CI on two cores | under an hour | CITIME | CIRESULT | `.ci/run` | CICOMMIT |
 
@@ -188,6 +188,11 @@ reason.
   that a reissued ray at box issue keeps out, so the head is no longer held
   by a stream of reissued rays, and `staging_pause_26` itself held in every
   run.
+- The cover point `cover_fill_landing_20_cycles` is not hit: with the gap
+  asked in a landing's first cycle no passing test has a stack fill that
+  takes 20 cycles to land (19 at most, `test-top-staging-pause`), and
+  `test-top-landing-gap`, which reaches 26, stops before its coverage is
+  written. `coverage` is listed in `dv/known_failing.txt`.
 - `test-commit-bounds` (rays already traversing that finish together) waits
   1,317 cycles on the divide list in the commit testbench, whose divider
   takes a divide in two cycles of three and one in eight in its slow rounds.
