@@ -151,7 +151,7 @@ each measurement.
 | Line and branch coverage, cover points | 90% each, every point hit | lines 1,119 of 1,119, branches 1,499 of 1,502 (99.80%), 38 of 39 cover points (`cover_fill_landing_20_cycles` missed) | miss on one cover point (known failing) | `make coverage` | c51643d |
 | Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded) | pass | `make formal` | c51643d |
 | Deliberate test bugs | every row killed or proved equivalent, at most two waived | 129 killed, 14 proved equivalent, 2 waived, 1 known survivor (M103) of 146 | miss (one known survivor) | `make mutants` | c51643d |
-| CI on two cores | under an hour | on six cores (`taskset -c 2-7`) from a clean clone with an empty HOME, 818 s with every step and all 146 mutant rows; the two-core run (`taskset -c 0,1`) had not finished when this was written | not measured on two cores | `.ci/run` | c51643d |
+| CI on two cores | under an hour | 2,020 s on two cores (`taskset -c 0,1`) from a clean clone with an empty HOME: lint and elab on 33 builds, xreset 426 and 444 checks, formal 6 of 6, coverage, and all 146 mutant rows in 1,202 s (818 s on six cores) | pass | `.ci/run` | c51643d |
 
 ## Known issues
 
