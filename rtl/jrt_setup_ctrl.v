@@ -2,10 +2,11 @@
 // its request from REQ and waits in the world queue, whose room is reserved at
 // the pick. Object-space rays go into jrt_setup ahead of world rays, unless the
 // oldest head of the setup lists has waited the escalation age and is older
-// than the object-space head. Writeback stores the box and triangle records of
-// the ray's space, initializes the best hit and culling distance in world
-// space, puts the ray on its box list and charges an object-space setup to its
-// context.
+// than the object-space head, and while an object-space ray waits only
+// escalated world picks are taken. Writeback stores the box and triangle
+// records of the ray's space, initializes the best hit and culling distance in
+// world space, puts the ray on its box list and charges an object-space setup
+// to its context.
 `include "jrt_defs.vh"
 
 module jrt_setup_ctrl #(
@@ -113,13 +114,19 @@ module jrt_setup_ctrl #(
   localparam TAG_OBJECT = TAG_SLOT + SLOT_W;
 
   // World queue room, taken at the pick and returned as the ray enters setup.
-  // An escalated object-space head holds the pick back.
+  // An escalated object-space head holds the pick back. While an object-space
+  // ray waits, only escalated picks are taken, so that no world ray younger
+  // than it reaches the world queue and is carried past it by the next
+  // escalation. The escalation flag is registered and cleared by each pick,
+  // because a pick changes the oldest head.
   reg obj_first_reg;
+  reg world_escalated_reg;
   reg [CREDIT_W-1:0] credit_reg;
   wire credit_take = s_pick_valid && s_pick_ready;
   wire credit_back;
 
-  assign s_pick_ready = credit_reg != {CREDIT_W{1'b0}} && !obj_first_reg;
+  assign s_pick_ready = credit_reg != {CREDIT_W{1'b0}} && !obj_first_reg &&
+      (!s_obj_valid || world_escalated_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -237,19 +244,21 @@ module jrt_setup_ctrl #(
   // acts a cycle late, which only delays an escalation by one cycle.
   wire [AGE_W-1:0] esc_age = {{(AGE_W - `JRT_ESC_AGE_W) {1'b0}}, s_esc_age};
   wire [AGE_W-1:0] obj_head_age = obj_age_reg[0];
-  wire world_first = s_oldest_valid && s_oldest_age >= esc_age &&
-      (!s_obj_valid || s_oldest_age > obj_head_age);
+  wire world_escalated = s_oldest_valid && s_oldest_age >= esc_age;
+  wire world_first = world_escalated && (!s_obj_valid || s_oldest_age > obj_head_age);
   wire obj_first = s_obj_valid && obj_head_age >= esc_age &&
       (!s_oldest_valid || obj_head_age >= s_oldest_age);
   reg world_first_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      world_first_reg <= 1'b0;
-      obj_first_reg   <= 1'b0;
+      world_first_reg     <= 1'b0;
+      obj_first_reg       <= 1'b0;
+      world_escalated_reg <= 1'b0;
     end else begin
-      world_first_reg <= world_first;
-      obj_first_reg   <= obj_first;
+      world_first_reg     <= world_first;
+      obj_first_reg       <= obj_first;
+      world_escalated_reg <= world_escalated && !credit_take;
     end
   end
 

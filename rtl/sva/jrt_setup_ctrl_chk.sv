@@ -2,28 +2,29 @@
 `include "jrt_defs.vh"
 
 module jrt_setup_ctrl_chk (
-    input       clk,
-    input       rst_n,
-    input [2:0] credit_reg,
-    input       m_req_valid,
-    input       m_req_ready,
-    input       s_req_valid,
-    input       m_setup_valid,
-    input       m_setup_ready,
-    input       m_box_wr_valid,
-    input       m_enq_valid,
-    input       m_enq_ready,
-    input       s_obj_valid,
-    input       s_obj_ready,
-    input       s_obj_enter,
-    input [2:0] obj_count_reg,
-    input       world_valid,
-    input       world_ready,
-    input       world_first_reg,
-    input       obj_first_reg,
-    input       s_pick_ready,
-    input       m_charge_valid,
-    input       m_box_wr_object,
+    input                      clk,
+    input                      rst_n,
+    input [               2:0] credit_reg,
+    input                      m_req_valid,
+    input                      m_req_ready,
+    input                      s_req_valid,
+    input                      m_setup_valid,
+    input                      m_setup_ready,
+    input                      m_box_wr_valid,
+    input                      m_enq_valid,
+    input                      m_enq_ready,
+    input                      s_obj_valid,
+    input                      s_obj_ready,
+    input                      s_obj_enter,
+    input [               2:0] obj_count_reg,
+    input                      world_valid,
+    input                      world_ready,
+    input                      world_first_reg,
+    input                      obj_first_reg,
+    input                      world_escalated_reg,
+    input                      s_pick_ready,
+    input                      m_charge_valid,
+    input                      m_box_wr_object,
     input [`JRT_ESC_AGE_W-1:0] s_esc_age
 );
 
@@ -53,9 +54,11 @@ module jrt_setup_ctrl_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     world_valid && world_ready && s_obj_valid |-> world_first_reg);
 
+  // With room, a pick waits only for an escalated object-space head, or for
+  // an escalation while an object-space ray waits
   pick_held_only_for_object :
   assert property (@(posedge clk) disable iff (!rst_n)
-    credit_reg != 3'd0 && !s_pick_ready |-> obj_first_reg);
+    credit_reg != 3'd0 && !s_pick_ready |-> obj_first_reg || (s_obj_valid && !world_escalated_reg));
 
   escalations_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(world_first_reg && obj_first_reg));
@@ -95,27 +98,28 @@ module jrt_setup_ctrl_chk (
 endmodule
 
 bind jrt_setup_ctrl jrt_setup_ctrl_chk u_setup_ctrl_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .credit_reg     (credit_reg),
-    .m_req_valid    (m_req_valid),
-    .m_req_ready    (m_req_ready),
-    .s_req_valid    (s_req_valid),
-    .m_setup_valid  (m_setup_valid),
-    .m_setup_ready  (m_setup_ready),
-    .m_box_wr_valid (m_box_wr_valid),
-    .m_enq_valid    (m_enq_valid),
-    .m_enq_ready    (m_enq_ready),
-    .s_obj_valid    (s_obj_valid),
-    .s_obj_ready    (s_obj_ready),
-    .s_obj_enter    (s_obj_enter),
-    .obj_count_reg  (obj_count_reg),
-    .world_valid    (world_valid),
-    .world_ready    (world_ready),
-    .world_first_reg(world_first_reg),
-    .obj_first_reg  (obj_first_reg),
-    .s_pick_ready   (s_pick_ready),
-    .m_charge_valid (m_charge_valid),
-    .m_box_wr_object(m_box_wr_object),
-    .s_esc_age      (s_esc_age)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .credit_reg         (credit_reg),
+    .m_req_valid        (m_req_valid),
+    .m_req_ready        (m_req_ready),
+    .s_req_valid        (s_req_valid),
+    .m_setup_valid      (m_setup_valid),
+    .m_setup_ready      (m_setup_ready),
+    .m_box_wr_valid     (m_box_wr_valid),
+    .m_enq_valid        (m_enq_valid),
+    .m_enq_ready        (m_enq_ready),
+    .s_obj_valid        (s_obj_valid),
+    .s_obj_ready        (s_obj_ready),
+    .s_obj_enter        (s_obj_enter),
+    .obj_count_reg      (obj_count_reg),
+    .world_valid        (world_valid),
+    .world_ready        (world_ready),
+    .world_first_reg    (world_first_reg),
+    .obj_first_reg      (obj_first_reg),
+    .world_escalated_reg(world_escalated_reg),
+    .s_pick_ready       (s_pick_ready),
+    .m_charge_valid     (m_charge_valid),
+    .m_box_wr_object    (m_box_wr_object),
+    .s_esc_age          (s_esc_age)
 );

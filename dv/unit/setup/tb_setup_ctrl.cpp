@@ -56,19 +56,22 @@ struct Bench {
   int errors = 0;
   std::string first_error;
 
-  // Setup lists as the scheduler shows them, oldest first
+  // Setup lists as the scheduler shows them, oldest first. A pick that is not
+  // an escalation takes any of them, as deficit round robin over contexts can.
   std::deque<Waiting> lists;
+  size_t pick_index = 0;
   int next_world = 0;
   int credits = kWorldQueue;
-  std::deque<int> picked;             // waiting for their REQ read
-  int req_slot = -1;                  // REQ data due this cycle
-  std::deque<Waiting> world_queue;    // slot and the cycle its data came
+  std::deque<Waiting> picked;         // waiting for their REQ read
+  Waiting req_ray{-1, 0};             // REQ data due this cycle
+  std::deque<Waiting> world_queue;    // slot and the cycle it became ready
   std::deque<Waiting> object_queue;   // slot and the cycle it entered
   int next_object = 128;
 
   // Decisions of the last cycle, which the unit applies in this one
   bool world_first = false;
   bool object_first = false;
+  bool world_escalated = false;
 
   int64_t held_cycles = 0;
   int64_t world_passes = 0;
@@ -120,15 +123,18 @@ struct Bench {
     // Inputs of this cycle
     bool have_world = !lists.empty();
     int oldest_age = have_world ? int(std::min<int64_t>(cycle - lists.front().since, kAgeMax)) : 0;
+    bool escalated_now = have_world && oldest_age >= phase.esc_age;
+    pick_index = 0;
+    if (have_world && !escalated_now) pick_index = size_t(rng() % lists.size());
     top->s_pick_valid = have_world;
-    top->s_pick_slot = have_world ? uint32_t(lists.front().slot) : 0;
+    top->s_pick_slot = have_world ? uint32_t(lists[pick_index].slot) : 0;
     top->s_oldest_valid = have_world;
     top->s_oldest_age = uint32_t(oldest_age);
     top->m_req_ready = unit(rng) < 0.7;
-    top->s_req_valid = req_slot >= 0;
+    top->s_req_valid = req_ray.slot >= 0;
     for (int i = 0; i < 8; i++) top->s_req_data[i] = 0;
-    if (req_slot >= 0) {
-      for (int i = 0; i < 6; i++) top->s_req_data[i] = origin_word(req_slot, i);
+    if (req_ray.slot >= 0) {
+      for (int i = 0; i < 6; i++) top->s_req_data[i] = origin_word(req_ray.slot, i);
     }
     bool have_object = !object_queue.empty();
     top->s_obj_valid = have_object;
@@ -144,9 +150,10 @@ struct Bench {
     top->clk = 0;
     top->eval();
 
-    // World picks wait only for room in the world queue and an escalated object head
+    // World picks wait for room in the world queue and for an escalated object
+    // head, and while an object-space ray waits they are only escalations
     bool world_valid = !world_queue.empty();
-    bool pick_ready_expected = credits > 0 && !object_first;
+    bool pick_ready_expected = credits > 0 && !object_first && (!have_object || world_escalated);
     if (bool(top->s_pick_ready) != pick_ready_expected) {
       error("pick ready " + std::to_string(top->s_pick_ready) + " with world queue room " +
             std::to_string(credits) + ", object head " +
@@ -154,7 +161,7 @@ struct Bench {
             ", oldest world head of age " + std::to_string(oldest_age));
     }
     if (have_world && credits > 0 && !top->s_pick_ready) held_cycles++;
-    if (top->m_req_valid && (picked.empty() || top->m_req_slot != uint32_t(picked.front()))) {
+    if (top->m_req_valid && (picked.empty() || top->m_req_slot != uint32_t(picked.front().slot))) {
       error("REQ read of slot " + std::to_string(top->m_req_slot) + " out of pick order");
     }
 
@@ -179,6 +186,14 @@ struct Bench {
     }
     bool took_object = top->s_obj_valid && top->s_obj_ready;
     bool took_world = top->m_setup_valid && top->m_setup_ready && !take_object;
+
+    // A world ray that became ready after the object head entered its queue
+    // never goes into setup ahead of it
+    if (took_world && have_object && world_valid && world_queue.front().since > object_queue.front().since) {
+      error("world ray of slot " + std::to_string(world_queue.front().slot) + ", ready at cycle " +
+            std::to_string(world_queue.front().since) + ", went into setup ahead of the object-space ray of slot " +
+            std::to_string(object_slot) + ", queued at cycle " + std::to_string(object_queue.front().since));
+    }
     if (took_object != (top->m_setup_ready && take_object)) {
       error("object ready " + std::to_string(top->s_obj_ready) + " against the setup pick");
     }
@@ -190,9 +205,10 @@ struct Bench {
                   (!have_object || oldest_age > object_age_now);
     object_first = have_object && object_age_now >= phase.esc_age &&
                    (!have_world || object_age_now >= oldest_age);
+    bool pick_taken = top->s_pick_valid && top->s_pick_ready;
+    world_escalated = escalated_now && !pick_taken;
 
     // Clock, then the handshakes of this cycle
-    bool pick_taken = top->s_pick_valid && top->s_pick_ready;
     bool req_taken = top->m_req_valid && top->m_req_ready;
     top->clk = 1;
     top->eval();
@@ -209,15 +225,15 @@ struct Bench {
       object_queue.pop_front();
       object_takes++;
     }
-    if (req_slot >= 0) world_queue.push_back({req_slot, cycle});
-    req_slot = -1;
+    if (req_ray.slot >= 0) world_queue.push_back(req_ray);
+    req_ray = {-1, 0};
     if (req_taken) {
-      req_slot = picked.front();
+      req_ray = picked.front();
       picked.pop_front();
     }
     if (pick_taken) {
-      picked.push_back(lists.front().slot);
-      lists.pop_front();
+      picked.push_back(lists[pick_index]);
+      lists.erase(lists.begin() + std::ptrdiff_t(pick_index));
       credits--;
     }
     if (enter) {
@@ -257,12 +273,14 @@ int main(int argc, char **argv) {
   std::printf("setup_ctrl: seed %u\n", g_seed);
 
   // Escalation ages of 4 to 100 cycles, with setup slow enough that both paths
-  // back up
+  // back up, and a load whose world heads often cross the escalation age while
+  // an object-space ray waits
   const Phase phases[] = {
       {"light object load, escalation age 40", 40, 0.2, 0.05, 0.4, 20000},
       {"object queue kept full, escalation age 12", 12, 0.3, 0.5, 0.3, 20000},
       {"both paths saturated, escalation age 4", 4, 0.6, 0.6, 0.5, 20000},
       {"slow setup, escalation age 100", 100, 0.4, 0.3, 0.15, 20000},
+      {"world heads about the escalation age of 20", 20, 0.2, 0.1, 0.35, 20000},
   };
   uint32_t seed = g_seed;
   for (const Phase &phase : phases) run_phase(&context, phase, seed++);
