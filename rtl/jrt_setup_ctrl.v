@@ -2,9 +2,9 @@
 // its request from REQ and waits in the world queue, whose room is reserved at
 // the pick. Object-space rays go into jrt_setup ahead of world rays, unless the
 // oldest head of the setup lists has waited the escalation age and is older
-// than the object-space head, and while an object-space ray waits only
-// escalated world picks are taken. Writeback stores the box and triangle
-// records of the ray's space, initializes the best hit and culling distance in
+// than the object-space head. While a list head is older than a queued
+// object-space ray, only escalated world picks are taken. Writeback stores
+// the box and triangle records of the ray's space, initializes the best hit and culling distance in
 // world space, puts the ray on its box list and charges an object-space setup
 // to its context.
 `include "jrt_defs.vh"
@@ -114,19 +114,22 @@ module jrt_setup_ctrl #(
   localparam TAG_OBJECT = TAG_SLOT + SLOT_W;
 
   // World queue room, taken at the pick and returned as the ray enters setup.
-  // An escalated object-space head holds the pick back. While an object-space
-  // ray waits, only escalated picks are taken, so that no world ray younger
-  // than it reaches the world queue and is carried past it by the next
-  // escalation. The escalation flag is registered and cleared by each pick,
-  // because a pick changes the oldest head.
+  // An escalated object-space head holds the pick back. While the oldest list
+  // head is older than a queued object-space ray, an escalation can later send
+  // the world queue ahead of that ray, so only escalated picks are taken then.
+  // A round-robin pick could otherwise put a younger ray in the world queue,
+  // which the escalation would carry past it. The flags are registered, and
+  // the escalation flag is cleared by each pick, because a pick changes the
+  // oldest head.
   reg obj_first_reg;
+  reg world_older_reg;
   reg world_escalated_reg;
   reg [CREDIT_W-1:0] credit_reg;
   wire credit_take = s_pick_valid && s_pick_ready;
   wire credit_back;
 
   assign s_pick_ready = credit_reg != {CREDIT_W{1'b0}} && !obj_first_reg &&
-      (!s_obj_valid || world_escalated_reg);
+      (!world_older_reg || world_escalated_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -213,6 +216,7 @@ module jrt_setup_ctrl #(
 
   reg     [AGE_W-1:0] obj_age_reg                                    [0:OBJ_DEPTH-1];
   reg     [      2:0] obj_count_reg;
+  reg     [AGE_W-1:0] obj_tail_age_reg;
   wire                obj_take = s_obj_valid && s_obj_ready;
   wire    [      2:0] obj_slot_in = obj_count_reg - {2'd0, obj_take};
   integer             entry;
@@ -222,6 +226,15 @@ module jrt_setup_ctrl #(
       obj_count_reg <= 3'd0;
     end else begin
       obj_count_reg <= obj_count_reg - {2'd0, obj_take} + {2'd0, s_obj_enter};
+    end
+  end
+
+  // Age of the youngest entry
+  always @(posedge clk) begin
+    if (!rst_n || s_obj_enter) begin
+      obj_tail_age_reg <= {AGE_W{1'b0}};
+    end else if (obj_tail_age_reg != AGE_MAX) begin
+      obj_tail_age_reg <= obj_tail_age_reg + 1'b1;
     end
   end
 
@@ -245,6 +258,7 @@ module jrt_setup_ctrl #(
   wire [AGE_W-1:0] esc_age = {{(AGE_W - `JRT_ESC_AGE_W) {1'b0}}, s_esc_age};
   wire [AGE_W-1:0] obj_head_age = obj_age_reg[0];
   wire world_escalated = s_oldest_valid && s_oldest_age >= esc_age;
+  wire world_older = s_oldest_valid && s_obj_valid && s_oldest_age > obj_tail_age_reg;
   wire world_first = world_escalated && (!s_obj_valid || s_oldest_age > obj_head_age);
   wire obj_first = s_obj_valid && obj_head_age >= esc_age &&
       (!s_oldest_valid || obj_head_age >= s_oldest_age);
@@ -254,10 +268,12 @@ module jrt_setup_ctrl #(
     if (!rst_n) begin
       world_first_reg     <= 1'b0;
       obj_first_reg       <= 1'b0;
+      world_older_reg     <= 1'b0;
       world_escalated_reg <= 1'b0;
     end else begin
       world_first_reg     <= world_first;
       obj_first_reg       <= obj_first;
+      world_older_reg     <= world_older;
       world_escalated_reg <= world_escalated && !credit_take;
     end
   end

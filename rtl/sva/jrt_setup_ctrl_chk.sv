@@ -21,6 +21,7 @@ module jrt_setup_ctrl_chk (
     input                      world_ready,
     input                      world_first_reg,
     input                      obj_first_reg,
+    input                      world_older_reg,
     input                      world_escalated_reg,
     input                      s_pick_ready,
     input                      m_charge_valid,
@@ -55,10 +56,10 @@ module jrt_setup_ctrl_chk (
     world_valid && world_ready && s_obj_valid |-> world_first_reg);
 
   // With room, a pick waits only for an escalated object-space head, or for
-  // an escalation while an object-space ray waits
+  // an escalation while a list head is older than the object-space head
   pick_held_only_for_object :
   assert property (@(posedge clk) disable iff (!rst_n)
-    credit_reg != 3'd0 && !s_pick_ready |-> obj_first_reg || (s_obj_valid && !world_escalated_reg));
+    credit_reg != 3'd0 && !s_pick_ready |-> obj_first_reg || (world_older_reg && !world_escalated_reg));
 
   escalations_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(world_first_reg && obj_first_reg));
@@ -117,6 +118,7 @@ bind jrt_setup_ctrl jrt_setup_ctrl_chk u_setup_ctrl_chk (
     .world_ready        (world_ready),
     .world_first_reg    (world_first_reg),
     .obj_first_reg      (obj_first_reg),
+    .world_older_reg    (world_older_reg),
     .world_escalated_reg(world_escalated_reg),
     .s_pick_ready       (s_pick_ready),
     .m_charge_valid     (m_charge_valid),

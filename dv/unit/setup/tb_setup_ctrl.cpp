@@ -71,6 +71,7 @@ struct Bench {
   // Decisions of the last cycle, which the unit applies in this one
   bool world_first = false;
   bool object_first = false;
+  bool world_older = false;
   bool world_escalated = false;
 
   int64_t held_cycles = 0;
@@ -151,9 +152,10 @@ struct Bench {
     top->eval();
 
     // World picks wait for room in the world queue and for an escalated object
-    // head, and while an object-space ray waits they are only escalations
+    // head, and while a list head is older than a queued object-space ray they
+    // are only escalations
     bool world_valid = !world_queue.empty();
-    bool pick_ready_expected = credits > 0 && !object_first && (!have_object || world_escalated);
+    bool pick_ready_expected = credits > 0 && !object_first && (!world_older || world_escalated);
     if (bool(top->s_pick_ready) != pick_ready_expected) {
       error("pick ready " + std::to_string(top->s_pick_ready) + " with world queue room " +
             std::to_string(credits) + ", object head " +
@@ -206,6 +208,7 @@ struct Bench {
     object_first = have_object && object_age_now >= phase.esc_age &&
                    (!have_world || object_age_now >= oldest_age);
     bool pick_taken = top->s_pick_valid && top->s_pick_ready;
+    world_older = have_world && have_object && oldest_age > int(cycle - object_queue.back().since);
     world_escalated = escalated_now && !pick_taken;
 
     // Clock, then the handshakes of this cycle
