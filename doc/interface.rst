@@ -1377,19 +1377,19 @@ block that a write frees, which every ray behind would count.
 
 The setup family has two paths into ``jrt_setup``: the setup lists of world
 rays, and a four-entry queue of object-space rays returned by the instance
-step. An object-space ray does not join a setup list, and its wait counts
-from the cycle it enters that queue until setup takes it. Object-space rays
-go into setup ahead of world rays, because they already hold slots. When the
-oldest setup list head has waited ``ESC_AGE`` and is older than the
-object-space head, world rays go first until it is picked, and when the
-object-space head has waited ``ESC_AGE`` and is the older one, the setup
-scheduler stops picking. While an object-space ray waits, the setup scheduler
-makes only escalated picks, so a world ray goes into setup ahead of an
-object-space ray only if it became ready before it. Each setup entry takes
-at most 9 cycles, because the divider gives setup at least every other
-divide, one per 3 cycles, and a ray needs three. The setup scheduler picks
-only while the four-entry world queue in front of setup has room, so a pick
-waits for one setup entry after the queue is full.
+step. An object-space ray does not join a setup list, and its wait counts from
+the cycle it enters that queue until setup takes it. Object-space rays go into
+setup ahead of world rays, because they already hold slots. When the oldest
+setup list head has waited ``ESC_AGE`` and is older than the object-space
+head, world rays go first until it is picked, and when the object-space head
+has waited ``ESC_AGE`` and is the older one, the setup scheduler stops
+picking. While the oldest setup list head is older than a queued object-space
+ray, the setup scheduler makes only escalated picks, so a world ray goes into
+setup ahead of an object-space ray only if it became ready before it. Each
+setup entry takes at most 9 cycles, because the divider gives setup at least
+every other divide, one per 3 cycles, and a ray needs three. The setup
+scheduler picks only while the four-entry world queue in front of setup has
+room, so a pick waits for one setup entry after the queue is full.
 
 In the setup rows the weight-1 context may have one ray in setup and a
 weight-15 context 15 (``W`` = 16) or 2 (``W`` = 135), which gives the rays put
@@ -1434,17 +1434,19 @@ each, and the instance step passes one record per object-space setup.
 The instance step pause is a run of cycles in which a record is held and the
 instance queue is full. It ends 2 cycles after an object-space ray enters
 setup, because the instance step then has room for its next record and takes
-it from the instance queue. Escalation can put world rays ahead of the
-object-space head, namely those that became ready before it. These are up to
-23 rays on the setup lists with sixteen contexts (15 with weights 1 and 15)
-and up to 4 rays already picked into the world queue. With the head itself
-that is 28 setup entries of 9 cycles. When the pause starts with the
-object-space queue empty, its next ray is at most 4 cycles of instance step
-and 9 cycles of transform away. The pause therefore lasts at most
-4 + 9 + 252 + 2 = 267 cycles with sixteen contexts, and 195 cycles with
-weights 1 and 15. For example, with an escalation age of 12 and world rays
-that wait about 40 cycles on their lists, an object-space ray that arrives
-while seven older world rays are escalated waits for all seven.
+it from the instance queue. Escalation can put ahead of the object-space head
+every world ray that became ready before it. The setup limits allow 24 rays on
+the setup lists with sixteen contexts and 16 with weights 1 and 15. The head's
+own ray does not reduce them, because it may join the instance path after its
+context's list has filled. Up to 4 more rays may already be picked into the
+world queue. With the head itself that is 29 setup entries of 9 cycles. When
+the pause starts with the object-space queue empty, the next object-space ray
+is at most 4 cycles of instance step and 9 cycles of transform away. The pause
+therefore lasts at most 4 + 9 + 261 + 2 = 276 cycles with sixteen contexts,
+and 204 cycles with weights 1 and 15. For example, with an escalation age of
+12 and world rays that wait about 40 cycles on their lists, an object-space
+ray that arrives while seven older world rays are escalated waits for all
+seven.
 
 A deep ray waits in its context's deep list until the context may reserve a
 staging block, and its head is served with the box list head of its context,

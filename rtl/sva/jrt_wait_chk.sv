@@ -807,11 +807,11 @@ module jrt_wait_chk (
   // setup for each of the 23 records that can be on the instance path ahead
   // of it. The instance step pause is the longest run of cycles in which a
   // record is held and the instance queue has no room. It lasts 4 cycles of
-  // instance step and 9 of transform, 28 setup entries of 9 cycles for the
-  // object-space head (23 older world rays on the lists, 4 in the world
+  // instance step and 9 of transform, 29 setup entries of 9 cycles for the
+  // object-space head (24 older world rays on the lists, 4 in the world
   // queue, itself) and 2 cycles for the queue room to come back.
   localparam [31:0] HOLD_AHEAD_CYCLES = 32'd138;
-  localparam [31:0] INST_PAUSE_BOUND = 32'd267;
+  localparam [31:0] INST_PAUSE_BOUND = 32'd276;
 
   reg [`JRT_ESC_AGE_W-1:0] esc_age_leaf_max_reg;
   reg [31:0] hold_row_max_reg;
@@ -860,7 +860,7 @@ module jrt_wait_chk (
         cycle_reg
     );
 
-  instance_step_pause_267 :
+  instance_step_pause_276 :
   assert property (@(posedge clk) disable iff (!rst_n || report_only)
     inst_pause_reg <= INST_PAUSE_BOUND)
   else
