@@ -254,7 +254,8 @@ struct Bench {
 void run_phase(VerilatedContext *context, const Phase &phase, uint32_t seed) {
   Bench bench(context, seed);
   bench.reset();
-  for (int i = 0; i < phase.cycles; i++) bench.step(phase);
+  // The model stops following the unit after its first error, so the phase ends there
+  for (int i = 0; i < phase.cycles && bench.errors == 0; i++) bench.step(phase);
   bool active = bench.world_takes > 0 && bench.object_takes > 0;
   check(bench.errors == 0 && active, phase.name,
         bench.errors ? bench.first_error
