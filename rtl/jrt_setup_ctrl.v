@@ -3,10 +3,10 @@
 // the pick. Object-space rays go into jrt_setup ahead of world rays, unless the
 // oldest head of the setup lists has waited the escalation age and is older
 // than the object-space head. While a list head is older than a queued
-// object-space ray, only escalated world picks are taken. Writeback stores
-// the box and triangle records of the ray's space, initializes the best hit and culling distance in
-// world space, puts the ray on its box list and charges an object-space setup
-// to its context.
+// object-space ray, only escalated world picks are taken. Writeback stores the
+// box and triangle records of the ray's space, initializes the best hit and
+// culling distance in world space, puts the ray on its box list and charges an
+// object-space setup to its context.
 `include "jrt_defs.vh"
 
 module jrt_setup_ctrl #(
