@@ -1226,15 +1226,15 @@ depend on the weights are given once.
      - 14 rays, 224
      - 240
      - 223
-     - Landing gaps 16, staging 26
-     - 505
+     - Landing gaps 16, staging 122
+     - 601, a miss (see the pauses below)
    * - Deep lists
      - 15, 15, 15, 1
      - 5 rays, 230
      - 240
      - 223
-     - Landing gaps 16, staging 26
-     - 505
+     - Landing gaps 16, staging 98
+     - 577, a miss (see the pauses below)
    * - Deep lists
      - 1 to 15, 15
      - 2 rays, 270
@@ -1354,8 +1354,17 @@ The pauses of the box pipeline are these:
   escalation, so this delays a head by at most one cycle in two. In the
   deep rows the staging pause of a ray is a cycle after it has waited
   ``ESC_AGE_BOX`` in which no ray at least as old as it issues to the box
-  pipe while its context is kept out in this way, and one deep wait holds at
-  most 26 such cycles.
+  pipe while its context is kept out in this way. The head's own wait for a
+  block holds at most 26 such cycles, but a deep ray also counts the
+  reservation window of every deep ray of its own context that is picked
+  ahead of it, and those windows cannot overlap beyond the context's staging
+  limit. With ``n`` such rays ahead and a limit of ``B`` blocks, one deep wait
+  can hold ``ceil(n / B)`` windows of 24 cycles and 2 more. With sixteen
+  contexts the weight-1 context holds two slots and one block, which gives
+  26 cycles. With weights 1 and 15 it holds 14 slots and 3 blocks (5 windows,
+  122 cycles), and with 15, 15, 15 and 1 it holds 5 slots and one block (4
+  windows, 98 cycles), so those two deep rows sum past 511. This is a miss of
+  the deep rows. The wait checker asserts 26 (``deep_row_pause_26``).
 
 Turns between a path and the scheduler are not pauses of the budget. A normal
 pick waits at most one cycle per ray of another path, and those rays are
