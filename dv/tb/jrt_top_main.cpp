@@ -1,19 +1,28 @@
 // Entry point of the top-level model: one build runs the tests and the measurements
+#include <cstdint>
+#include <cstdlib>
 #include <cstring>
 #include <string>
 
 int jrt_top_tests_main(int argc, char **argv);
 int jrt_measure_main(int argc, char **argv);
+int jrt_setup_test(const char *which, uint64_t seed, int argc, char **argv);
+extern const char *const kSetupTests[];
 
 int main(int argc, char **argv) {
   static const char *const kMeasurements[] = {"fairness", "share",      "saturated", "isolation", "isolation-smoke",
                                               "wait",     "throughput", "parked",    "instances"};
   std::string which;
+  uint64_t seed = 0;
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+test=", 6) == 0) which = argv[i] + 6;
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
   }
   for (const char *name : kMeasurements) {
     if (which == name) return jrt_measure_main(argc, argv);
+  }
+  for (const char *const *name = kSetupTests; *name; name++) {
+    if (which == *name) return jrt_setup_test(*name, seed, argc, argv) == 0 ? 0 : 1;
   }
   return jrt_top_tests_main(argc, argv);
 }

@@ -27,6 +27,7 @@ TOP_SVA += rtl/sva/jrt_wait_chk.sv
 TOP_TB := dv/tb/jrt_bench.cpp dv/tb/jrt_top_tests.cpp dv/tb/jrt_measure.cpp dv/tb/jrt_top_main.cpp dv/tb/jrt_axi_mem.cpp
 TOP_TB += dv/tb/jrt_top_spill_tests.cpp
 TOP_TB += dv/tb/jrt_top_deep_tests.cpp
+TOP_TB += dv/tb/jrt_top_setup_tests.cpp
 TOP_LIB := $(HARNESS_MODEL) dv/scene/jrt_scene.cpp
 TOP_SIM := $(HARNESS_BUILD)/obj/Vjrt_top
 # SEED=<n> runs a single target on another seed, for example a sweep seed
@@ -266,6 +267,21 @@ UNIT_TESTS += $(addprefix test-top-,$(DEEP_TESTS))
 .PHONY: $(addprefix test-top-,$(DEEP_TESTS))
 
 $(addprefix test-top-,$(DEEP_TESTS)): test-top-%:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=$* +stated_bounds
+
+# The setup family and the instance path at the worst loads of the wait budget:
+# two instances per ray at weights 1 and 15 and at sixteen contexts, object-space
+# rays that make world setup escalate, held records at a full instance queue,
+# short escalation ages and weight changes, each with the stated bounds on
+SETUP_TESTS := inst-pair inst-ramp inst-escalate inst-held inst-short inst-weights
+
+UNIT_TESTS += $(addprefix test-top-,$(SETUP_TESTS))
+
+.PHONY: $(addprefix test-top-,$(SETUP_TESTS))
+
+$(addprefix test-top-,$(SETUP_TESTS)): test-top-%:
 	@mkdir -p $(HARNESS_BUILD)
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=$* +stated_bounds
