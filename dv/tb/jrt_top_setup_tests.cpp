@@ -172,7 +172,7 @@ struct WeightStep {
 struct Plan {
   std::vector<Lane> lanes;
   unsigned stack = 6;
-  uint64_t cycles = 20000;
+  uint64_t cycles = 60000;
   uint32_t age_setup = kResetAgeSetup;
   uint32_t age_box = 0;   // zero keeps the reset value
   uint32_t age_leaf = kResetAgeLeaf;
@@ -377,9 +377,13 @@ int jrt_setup_test(const char *which, uint64_t seed, int argc, char **argv) {
     plan.lanes = ramp(Load::kTwo);
     default_seed = 62;
   } else if (test == "inst-escalate") {
-    // Stacked instances of the weight-15 context keep setup busy with object-space
-    // rays, so the world rays of the weight-1 context wait for escalation
+    // Sixteen stacked instances per ray of the weight-15 context keep setup busy with
+    // object-space rays, so the world rays of the weight-1 context wait for
+    // escalation. Object-space setups come at most one in 6 cycles, which leaves
+    // world rays room at the reset age, so we shorten the setup age to 32.
     plan.lanes = {{0, 1, Load::kWorld}, {1, 15, Load::kStack}};
+    plan.stack = 16;
+    plan.age_setup = 32;
     plan.want_world_escalation = true;
     default_seed = 63;
   } else if (test == "inst-held") {
@@ -405,10 +409,10 @@ int jrt_setup_test(const char *which, uint64_t seed, int argc, char **argv) {
     // the run, and twice every context but one drops to weight 1
     plan.lanes = ramp(Load::kStack);
     for (unsigned c = 1; c < 16; c += 2) plan.lanes[c].load = Load::kTwo;
-    plan.cycles = 24000;
+    plan.cycles = 72000;
     for (unsigned k = 1; k <= 7; k++) {
       WeightStep step;
-      step.at = 3000ull * k;
+      step.at = 9000ull * k;
       for (unsigned c = 0; c < 16; c++) {
         uint32_t rotated = (c + 5 * k) % 16;
         step.weights.push_back(rotated < 15 ? rotated + 1 : 15u);
