@@ -264,6 +264,7 @@ int run_plan(const std::string &name, uint64_t seed, int argc, char **argv, cons
          " RETRY, %u ANYHIT\n",
          b.checked_rays, b.cycle, feeder.object_rays, b.retries_total, b.anyhits_total);
   b.expect(feeder.unfit == 0, std::to_string(feeder.unfit) + " rays sent without the wanted instance entries");
+  b.expect(b.retries_total > 0, "admission never answered RETRY, so no context reached its limits");
 
   // ESCALATIONS of every context, before the checkers' end-of-run lines
   std::map<unsigned, uint32_t> registered;
@@ -273,12 +274,13 @@ int run_plan(const std::string &name, uint64_t seed, int argc, char **argv, cons
   }
   std::string text = b.end_simulation();
 
-  // The rows of this weight set, at the escalation ages of the run
+  // The rows of this weight set. The budget states them at the reset ages, so a
+  // shorter age keeps the reset row and only a longer one moves it.
   Rows rows = rows_for(plan.lanes);
   if (!plan.steps.empty()) rows = Rows();
-  const uint64_t setup_row = plan.age_setup + 9ull * (rows.setup_ahead + 1) + 36;
+  const uint64_t setup_row = std::max(plan.age_setup, kResetAgeSetup) + 9ull * (rows.setup_ahead + 1) + 36;
   const uint64_t object_row = 9ull * rows.object_entries;
-  const uint64_t held_row = plan.age_leaf + 6ull * rows.held_ahead;
+  const uint64_t held_row = std::max(plan.age_leaf, kResetAgeLeaf) + 6ull * rows.held_ahead;
   struct Figure {
     const char *line;
     const char *key;
@@ -360,8 +362,8 @@ bool has_arg(int argc, char **argv, const char *arg) {
 }  // namespace
 
 extern const char *const kSetupTests[];
-const char *const kSetupTests[] = {"inst-pair",  "inst-ramp",   "inst-escalate", "inst-held",
-                                   "inst-short", "inst-weights", nullptr};
+const char *const kSetupTests[] = {"inst-pair",        "inst-ramp",       "inst-escalate", "inst-held",    "inst-short",
+                                   "inst-short-setup", "inst-short-pair", "inst-age-one",  "inst-weights", nullptr};
 
 int jrt_setup_test(const char *which, uint64_t seed, int argc, char **argv) {
   const bool sweep = has_arg(argc, argv, "+long");
@@ -404,6 +406,33 @@ int jrt_setup_test(const char *which, uint64_t seed, int argc, char **argv) {
     plan.want_world_escalation = true;
     plan.want_held = true;
     default_seed = 65;
+  } else if (test == "inst-short-setup") {
+    // The same contexts with only the setup age short
+    plan.lanes = ramp(Load::kStack);
+    for (unsigned c = 0; c < 16; c += 3) plan.lanes[c].load = Load::kWorld;
+    plan.age_setup = 12;
+    plan.want_world_escalation = true;
+    plan.want_held = true;
+    default_seed = 69;
+  } else if (test == "inst-short-pair") {
+    // Weights 1 and 15 with only the setup age short, so world rays of the weight-1
+    // context escalate past a full object queue while the leaf age stays at reset
+    plan.lanes = {{0, 1, Load::kWorld}, {1, 15, Load::kStack}};
+    plan.age_setup = 12;
+    plan.want_world_escalation = true;
+    plan.want_held = true;
+    default_seed = 67;
+  } else if (test == "inst-age-one") {
+    // Every age at its least legal value, so every head is escalated at once and the
+    // setup and leaf paths run oldest first
+    plan.lanes = ramp(Load::kStack);
+    for (unsigned c = 0; c < 16; c += 4) plan.lanes[c].load = Load::kWorld;
+    plan.age_setup = 1;
+    plan.age_box = 1;
+    plan.age_leaf = 1;
+    plan.want_world_escalation = true;
+    plan.want_held = true;
+    default_seed = 68;
   } else if (test == "inst-weights") {
     // The weights of sixteen contexts on stacked and paired instances rotate during
     // the run, and twice every context but one drops to weight 1

@@ -217,7 +217,7 @@ test-top-share test-top-isolation test-top-saturated: test-top-%:
 # SWEEP_SEEDS and SWEEP_TESTS narrow the run. The tests of SWEEP_FIRST, which have
 # come closest to the wait bounds, run on every seed before the others start.
 SWEEP_SEEDS ?= $(shell seq 101 130)
-SWEEP_TESTS ?= $(TOP_TESTS) share saturated isolation-smoke parked instances
+SWEEP_TESTS ?= $(TOP_TESTS) share saturated isolation-smoke parked instances $(SETUP_TESTS)
 SWEEP_FIRST ?= stack stack-brief drain resume instances parked deepshare instmask drainweight backpressure outstanding
 SWEEP_TIMEOUT ?= 3600
 SWEEP_DIR := $(BUILD)/sweep
@@ -275,7 +275,7 @@ $(addprefix test-top-,$(DEEP_TESTS)): test-top-%:
 # two instances per ray at weights 1 and 15 and at sixteen contexts, object-space
 # rays that make world setup escalate, held records at a full instance queue,
 # short escalation ages and weight changes, each with the stated bounds on
-SETUP_TESTS := inst-pair inst-ramp inst-escalate inst-held inst-short inst-weights
+SETUP_TESTS := inst-pair inst-ramp inst-escalate inst-held inst-short inst-short-setup inst-short-pair inst-age-one inst-weights
 
 UNIT_TESTS += $(addprefix test-top-,$(SETUP_TESTS))
 
