@@ -35,6 +35,8 @@ struct Lane {
   unsigned ctx = 0;
   uint32_t weight = 1;
   Load load = Load::kTwo;
+  // Every candidate parks and is ignored, so each hit is an any-hit job of three divides
+  bool parked = false;
 };
 
 struct Stream {
@@ -78,7 +80,7 @@ Stream make_stream(Bench &b, const Lane &lane, unsigned stack, uint64_t seed) {
     options.triangles = 64;
   } else {
     options.kind = SceneKind::kTwoInstances;
-    options.triangles = lane.load == Load::kTwo ? 48 : 12;
+    options.triangles = lane.load == Load::kTwo || lane.parked ? 48 : 12;
   }
   s.scene = make_scene(options);
   if (lane.load == Load::kStack) {
@@ -103,19 +105,32 @@ Stream make_stream(Bench &b, const Lane &lane, unsigned stack, uint64_t seed) {
   return s;
 }
 
-// From outside the scene through a point of its middle, where the instance boxes overlap
+// From outside the scene through a point of its middle, where the instance boxes
+// overlap. A parked lane aims at a triangle of the first instance, which is not
+// moved, so the ray meets its copies in the instances behind it as well.
 RayRequest stream_ray(const Stream &s, Random &rng) {
   double extent = s.scene.extent();
   double radius = 1.5 * extent + 1;
   double from[3], to[3];
   for (double &c : from) c = rng.range(-radius, radius);
   for (double &c : to) c = rng.range(-0.5 * extent, 0.5 * extent);
+  if (s.lane.parked) {
+    const std::vector<Triangle> &blas = s.scene.blases[0];
+    const Triangle &t = blas[rng.below(uint32_t(blas.size()))];
+    double a = rng.unit(), c = rng.unit();
+    if (a + c > 1) {
+      a = 1 - a;
+      c = 1 - c;
+    }
+    for (int i = 0; i < 3; i++) to[i] = (1 - a - c) * t.v[0][i] + a * t.v[1][i] + c * t.v[2][i];
+  }
   uint32_t org[3], dir[3];
   for (int i = 0; i < 3; i++) {
     org[i] = fp_bits(float(from[i]));
     dir[i] = fp_bits(float(to[i] - from[i]));
   }
-  return RayRequest::make(org, dir, 0, kPosInf, 0, s.lane.ctx, 0, 0xFF);
+  uint32_t flags = s.lane.parked ? JRT_RAY_FORCE_NON_OPAQUE : 0;
+  return RayRequest::make(org, dir, 0, kPosInf, 0, s.lane.ctx, flags, 0xFF);
 }
 
 // Keeps kCoreDepth rays of every lane waiting on every port, each drawn again until
@@ -154,7 +169,7 @@ class Feeder {
     }
     if (!fit) unfit++;
     object_rays += p.instance_entries;
-    bench_.send(port, ray, kAcceptAll);
+    bench_.send(port, ray, s.lane.parked ? kIgnoreAll : kAcceptAll);
     sent++;
   }
 
@@ -181,6 +196,7 @@ struct Plan {
   bool want_world_escalation = false;   // a world setup of a world-only lane escalated
   bool want_held = false;               // records were held
   uint64_t want_pause = 0;              // the instance step paused at least this long
+  bool want_anyhits = false;            // candidates parked
 };
 
 bool checker_value(const std::string &text, const std::string &line, const std::string &key, uint64_t &value) {
@@ -320,6 +336,7 @@ int run_plan(const std::string &name, uint64_t seed, int argc, char **argv, cons
   for (const Lane &lane : plan.lanes) instanced = instanced || lane.load != Load::kWorld;
   if (instanced) b.expect(object > 0, "no object-space setup was issued");
   if (plan.want_held) b.expect(held > 0, "no instance record was held");
+  if (plan.want_anyhits) b.expect(b.anyhits_total > 0, "no candidate parked");
   b.expect(pause >= plan.want_pause, "the instance step paused at most " + std::to_string(pause) +
                                          " cycles, the load wants " + std::to_string(plan.want_pause));
 
@@ -362,7 +379,7 @@ bool has_arg(int argc, char **argv, const char *arg) {
 }  // namespace
 
 extern const char *const kSetupTests[];
-const char *const kSetupTests[] = {"inst-pair",        "inst-ramp",       "inst-escalate", "inst-held",    "inst-short",
+const char *const kSetupTests[] = {"inst-pair",        "inst-ramp",       "inst-escalate", "inst-anyhit",  "inst-held",    "inst-short",
                                    "inst-short-setup", "inst-short-pair", "inst-age-one",  "inst-weights", nullptr};
 
 int jrt_setup_test(const char *which, uint64_t seed, int argc, char **argv) {
@@ -388,6 +405,15 @@ int jrt_setup_test(const char *which, uint64_t seed, int argc, char **argv) {
     plan.age_setup = 32;
     plan.want_world_escalation = true;
     default_seed = 63;
+  } else if (test == "inst-anyhit") {
+    // Every candidate of the weight-15 context parks and is ignored, so commit's
+    // any-hit jobs share the divider with the object-space setups of eight stacked
+    // instances, at the reset ages
+    plan.lanes = {{0, 1, Load::kWorld, false}, {1, 15, Load::kStack, true}};
+    plan.stack = 8;
+    plan.want_held = true;
+    plan.want_anyhits = true;
+    default_seed = 70;
   } else if (test == "inst-held") {
     // Sixteen contexts on stacked instances, so records are held while the instance
     // queue is full and every setup limit is reached

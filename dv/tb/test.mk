@@ -275,7 +275,7 @@ $(addprefix test-top-,$(DEEP_TESTS)): test-top-%:
 # two instances per ray at weights 1 and 15 and at sixteen contexts, object-space
 # rays that make world setup escalate, held records at a full instance queue,
 # short escalation ages and weight changes, each with the stated bounds on
-SETUP_TESTS := inst-pair inst-ramp inst-escalate inst-held inst-short inst-short-setup inst-short-pair inst-age-one inst-weights
+SETUP_TESTS := inst-pair inst-ramp inst-escalate inst-anyhit inst-held inst-short inst-short-setup inst-short-pair inst-age-one inst-weights
 
 UNIT_TESTS += $(addprefix test-top-,$(SETUP_TESTS))
 
