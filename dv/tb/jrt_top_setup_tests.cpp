@@ -149,7 +149,6 @@ class Feeder {
   }
 
   bool running = true;
-  uint64_t sent = 0;
   uint64_t unfit = 0;
   uint64_t object_rays = 0;
 
@@ -170,7 +169,6 @@ class Feeder {
     if (!fit) unfit++;
     object_rays += p.instance_entries;
     bench_.send(port, ray, s.lane.parked ? kIgnoreAll : kAcceptAll);
-    sent++;
   }
 
   Bench &bench_;
@@ -379,8 +377,9 @@ bool has_arg(int argc, char **argv, const char *arg) {
 }  // namespace
 
 extern const char *const kSetupTests[];
-const char *const kSetupTests[] = {"inst-pair",        "inst-ramp",       "inst-escalate", "inst-anyhit",  "inst-held",    "inst-short",
-                                   "inst-short-setup", "inst-short-pair", "inst-age-one",  "inst-weights", nullptr};
+const char *const kSetupTests[] = {"inst-pair",       "inst-ramp",        "inst-escalate", "inst-anyhit",
+                                   "inst-held",       "inst-short",       "inst-short-setup",
+                                   "inst-short-pair", "inst-age-one",     "inst-weights",  nullptr};
 
 int jrt_setup_test(const char *which, uint64_t seed, int argc, char **argv) {
   const bool sweep = has_arg(argc, argv, "+long");
@@ -398,8 +397,8 @@ int jrt_setup_test(const char *which, uint64_t seed, int argc, char **argv) {
   } else if (test == "inst-escalate") {
     // Sixteen stacked instances per ray of the weight-15 context keep setup busy with
     // object-space rays, so the world rays of the weight-1 context wait for
-    // escalation. Object-space setups come at most one in 6 cycles, which leaves
-    // world rays room at the reset age, so we shorten the setup age to 32.
+    // escalation. In these runs object-space setups came at most one in 6 cycles,
+    // which left world rays room at the reset age, so we shorten the setup age to 32.
     plan.lanes = {{0, 1, Load::kWorld}, {1, 15, Load::kStack}};
     plan.stack = 16;
     plan.age_setup = 32;
@@ -416,7 +415,7 @@ int jrt_setup_test(const char *which, uint64_t seed, int argc, char **argv) {
     default_seed = 70;
   } else if (test == "inst-held") {
     // Sixteen contexts on stacked instances, so records are held while the instance
-    // queue is full and every setup limit is reached
+    // queue is full and admission stops at the setup limits
     plan.lanes = ramp(Load::kStack);
     plan.want_held = true;
     plan.want_pause = 8;
