@@ -27,6 +27,7 @@ TOP_SVA += rtl/sva/jrt_wait_chk.sv
 TOP_TB := dv/tb/jrt_bench.cpp dv/tb/jrt_top_tests.cpp dv/tb/jrt_measure.cpp dv/tb/jrt_top_main.cpp dv/tb/jrt_axi_mem.cpp
 TOP_TB += dv/tb/jrt_top_spill_tests.cpp
 TOP_TB += dv/tb/jrt_top_deep_tests.cpp
+TOP_TB += dv/tb/jrt_top_setup_tests.cpp
 TOP_LIB := $(HARNESS_MODEL) dv/scene/jrt_scene.cpp
 TOP_SIM := $(HARNESS_BUILD)/obj/Vjrt_top
 # SEED=<n> runs a single target on another seed, for example a sweep seed
@@ -216,7 +217,7 @@ test-top-share test-top-isolation test-top-saturated: test-top-%:
 # SWEEP_SEEDS and SWEEP_TESTS narrow the run. The tests of SWEEP_FIRST, which have
 # come closest to the wait bounds, run on every seed before the others start.
 SWEEP_SEEDS ?= $(shell seq 101 130)
-SWEEP_TESTS ?= $(TOP_TESTS) share saturated isolation-smoke parked instances
+SWEEP_TESTS ?= $(TOP_TESTS) share saturated isolation-smoke parked instances $(SETUP_TESTS)
 SWEEP_FIRST ?= stack stack-brief drain resume instances parked deepshare instmask drainweight backpressure outstanding
 SWEEP_TIMEOUT ?= 3600
 SWEEP_DIR := $(BUILD)/sweep
@@ -266,6 +267,21 @@ UNIT_TESTS += $(addprefix test-top-,$(DEEP_TESTS))
 .PHONY: $(addprefix test-top-,$(DEEP_TESTS))
 
 $(addprefix test-top-,$(DEEP_TESTS)): test-top-%:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=$* +stated_bounds
+
+# The setup family and the instance path at the worst loads of the wait budget:
+# two instances per ray at weights 1 and 15 and at sixteen contexts, object-space
+# rays that make world setup escalate, held records at a full instance queue,
+# short escalation ages and weight changes, each with the stated bounds on
+SETUP_TESTS := inst-pair inst-ramp inst-escalate inst-anyhit inst-held inst-short inst-short-setup inst-short-pair inst-age-one inst-weights
+
+UNIT_TESTS += $(addprefix test-top-,$(SETUP_TESTS))
+
+.PHONY: $(addprefix test-top-,$(SETUP_TESTS))
+
+$(addprefix test-top-,$(SETUP_TESTS)): test-top-%:
 	@mkdir -p $(HARNESS_BUILD)
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=$* +stated_bounds
