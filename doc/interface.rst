@@ -1268,15 +1268,15 @@ depend on the weights are given once.
      - 16 records, 96
      - 280
      - 15 at 6 cycles, 90
-     - Instance step
-     - 370
+     - Instance step, 204
+     - 574, a miss (see the instance step below)
    * - Held record
      - 1 to 15, 15
      - 24 records, 144
      - 280
      - 23 at 6 cycles, 138
-     - Instance step
-     - 418
+     - Instance step, 276
+     - 694, a miss (see the instance step below)
    * - Commit divide list
      - 1, 15
      - None
@@ -1452,7 +1452,11 @@ world queue. With the head itself that is 29 setup entries of 9 cycles. When
 the pause starts with the object-space queue empty, the next object-space ray
 is at most 4 cycles of instance step and 9 cycles of transform away. The pause
 therefore lasts at most 4 + 9 + 261 + 2 = 276 cycles with sixteen contexts,
-and 204 cycles with weights 1 and 15. For example, with an escalation age of
+and 204 cycles with weights 1 and 15. The held-record rows count the records
+ahead at one object-space setup each, and a pause of this length takes them
+past 511 (574 and 694 with one pause), which is a miss of those rows. The
+wait checker asserts the rows without the pause (``hold_row_370``,
+``hold_row_418``) and the pause on its own. For example, with an escalation age of
 12 and world rays that wait about 40 cycles on their lists, an object-space
 ray that arrives while seven older world rays are escalated waits for all
 seven.

@@ -21,7 +21,6 @@ constexpr unsigned kOnChipEntries = 8;
 constexpr unsigned kCoreDepth = 4;
 constexpr uint32_t kResetAgeSetup = 256;
 constexpr uint32_t kResetAgeLeaf = 280;
-constexpr uint64_t kInstancePause = 22;
 constexpr uint64_t kWaitBound = 511;
 
 uint64_t scene_base(unsigned ctx) { return 0x1000000000ull + 0x100000000ull * ctx; }
@@ -295,6 +294,10 @@ int run_plan(const std::string &name, uint64_t seed, int argc, char **argv, cons
   const uint64_t setup_row = std::max(plan.age_setup, kResetAgeSetup) + 9ull * (rows.setup_ahead + 1) + 36;
   const uint64_t object_row = 9ull * rows.object_entries;
   const uint64_t held_row = std::max(plan.age_leaf, kResetAgeLeaf) + 6ull * rows.held_ahead;
+  // Instance step pause: 4 cycles of instance step, 9 of transform and 2 for the
+  // queue room, around the object-space head's setup behind every older list ray
+  // (one more than those ahead of a list ray), 4 in the world queue and itself
+  const uint64_t pause_row = 15 + 9ull * (rows.setup_ahead + 6);
   struct Figure {
     const char *line;
     const char *key;
@@ -305,7 +308,7 @@ int run_plan(const std::string &name, uint64_t seed, int argc, char **argv, cons
       {"bound-check: setup row", "max=", setup_row, "setup list wait"},
       {"bound-check: setup row", "object queue max=", object_row, "object-space queue wait"},
       {"bound-check: held record", "max=", held_row, "held record wait"},
-      {"bound-check: held record", "instance step pause max=", kInstancePause, "instance step pause"},
+      {"bound-check: held record", "instance step pause max=", pause_row, "instance step pause"},
       {"wait-check: list=setup", "max=", kWaitBound, "setup family wait"},
       {"wait-check: list=leaf", "max=", kWaitBound, "leaf family wait"},
       {"wait-check: violations=", "violations=", 0, "waits past 511 cycles"},
