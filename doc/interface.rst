@@ -1132,9 +1132,11 @@ of a pipeline has waited that age, it issues, whatever its path, and the
 ESCALATIONS counter of its context advances. No path gives way to another
 path's escalated issue without its own head's age being compared. An
 escalated issue is charged like any other, and escalation is never refused for
-debt. A context whose lists are empty loses its positive deficit but keeps its
-debt, which is limited to 32 issues. Issues charged beyond the limit are not
-recorded.
+debt. A context keeps its deficit while its lists are empty, and at the end of
+a round every context is refilled by its weight up to a credit of its weight.
+A debt stops growing once ``debt * W`` reaches ``256 * w(c)``, where ``W`` is
+the sum of the weights of the contexts wanted in the round before, and it
+never exceeds 32 issues. Issues charged beyond the limit are not recorded.
 
 For example, with weights 1 and 15 a weight-1 context gets one box issue slot
 in 16. If that context also has chained rays reissued at one slot in 40, its

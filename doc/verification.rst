@@ -795,8 +795,8 @@ low. Every proof fails against a copy with a real fault.
      - ``jrt_box_ctrl`` at the top level's sizes
      - The mutated vector reaches only ``staging_release_held`` in ``jrt_top_chk``, which then checks nothing
    * - M125
-     - ``M125.sby``
-     - ``jrt_sched`` from reset, by PDR
+     - ``M125.ys``
+     - ``jrt_sched`` with 11-bit ages and one charge lane, flip-flops cut into inputs and outputs, three combinational checks (out of reset, in reset, the cycle after reset) that together hold from the first reset when both copies start from the same state
      - ``s_ready`` is held low in the first cycle after reset, which is read from the RTL of its four instances, not proved
    * - M129
      - ``M129.ys``

@@ -1,11 +1,12 @@
 // Deficit round-robin scheduler over the sixteen contexts, one pick per cycle.
 // A context spends one unit of deficit per issue, and the pointer moves past
 // every context it picks, so the contexts with credit take one issue each in
-// turn. When no ready context has credit left, every ready context gets its
-// weight back at once. The oldest list head is found a cycle ahead, and once it
-// has waited the escalation age it is issued ahead of the round-robin choice.
-// Escalated picks and the pipeline's own issues from other paths (charges) are
-// paid from the context's deficit down to a fixed debt limit.
+// turn. When no ready context has credit left, every context gets its weight
+// back at once, up to a credit of its weight. The oldest list head is found a
+// cycle ahead, and once it has waited the escalation age it is issued ahead of
+// the round-robin choice. Escalated picks and the pipeline's own issues from
+// other paths (charges) are paid from the context's deficit, down to a debt of
+// what the context earns in 256 issues.
 `include "jrt_defs.vh"
 
 module jrt_sched #(
@@ -42,6 +43,8 @@ module jrt_sched #(
   localparam WEIGHT_W = `JRT_WEIGHT_W;
   localparam DEFICIT_W = 6;
   localparam [DEFICIT_W-1:0] DEFICIT_FLOOR = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
+  localparam SUM_OF_WEIGHTS_W = WEIGHT_W + 4;
+  localparam DEBT_SPAN = 256;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
   localparam CHARGE_W = $clog2(NUM_CHARGE + 1);
   localparam SUM_W = DEFICIT_W + CHARGE_W + 1;
@@ -62,16 +65,46 @@ module jrt_sched #(
   reg     [    AGE_W-1:0] second_age_reg;
 
   // Credit per context
+  // Credit never exceeds the weight, so the sum with the weight is only read
+  // while the deficit is not positive, where it cannot overflow.
   wire    [  NUM_CTX-1:0] want = s_ready & s_eligible;
+  reg     [DEFICIT_W-1:0] weight                      [0:NUM_CTX-1];
+  reg     [DEFICIT_W-1:0] refilled                    [0:NUM_CTX-1];
   reg     [  NUM_CTX-1:0] credit;
   reg     [  NUM_CTX-1:0] refill_ok;
-  reg     [DEFICIT_W-1:0] refilled                    [0:NUM_CTX-1];
 
   always @(*) begin
     for (i = 0; i < NUM_CTX; i = i + 1) begin
-      refilled[i] = deficit_reg[i] + {{(DEFICIT_W - WEIGHT_W) {1'b0}}, s_weight[i*WEIGHT_W+:WEIGHT_W]};
+      weight[i] = {{(DEFICIT_W - WEIGHT_W) {1'b0}}, s_weight[i*WEIGHT_W+:WEIGHT_W]};
       credit[i] = ~deficit_reg[i][DEFICIT_W-1] & (|deficit_reg[i]);
-      refill_ok[i] = ~refilled[i][DEFICIT_W-1] & (|refilled[i]);
+      refilled[i] = credit[i] ? weight[i] : deficit_reg[i] + weight[i];
+      refill_ok[i] = ~credit[i] & ~refilled[i][DEFICIT_W-1] & (|refilled[i]);
+    end
+  end
+
+  // Debt limit
+  // A debt stops growing once it is worth 256 issues at the context's share,
+  // that is once debt * W reaches 256 * w, with W the weight sum of the
+  // contexts wanted in the last round. A light context whose escalations
+  // alone keep it at its share can never pay back a deep debt, and a window
+  // would then follow the debt instead of the weights.
+  reg [                   NUM_CTX-1:0] seen_reg;
+  reg [          SUM_OF_WEIGHTS_W-1:0] weight_sum_reg;
+  reg [          SUM_OF_WEIGHTS_W-1:0] seen_sum;
+  reg [                   NUM_CTX-1:0] debt_full;
+  reg [                 DEFICIT_W-1:0] debt;
+  reg [DEFICIT_W+SUM_OF_WEIGHTS_W-1:0] debt_worth;
+
+  always @(*) begin
+    seen_sum = {SUM_OF_WEIGHTS_W{1'b0}};
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      if (seen_reg[i]) begin
+        seen_sum = seen_sum + {{(SUM_OF_WEIGHTS_W - WEIGHT_W) {1'b0}}, s_weight[i*WEIGHT_W+:WEIGHT_W]};
+      end
+      debt = {DEFICIT_W{1'b0}} - deficit_reg[i];
+      debt_worth = debt * weight_sum_reg;
+      debt_full[i] = (deficit_reg[i] == DEFICIT_FLOOR) | (~credit[i] &
+          (debt_worth >= DEBT_SPAN * s_weight[i*WEIGHT_W+:WEIGHT_W]));
     end
   end
 
@@ -88,7 +121,7 @@ module jrt_sched #(
   // Both choices start after the context picked last, so a context with
   // credit waits for every other context with credit before its next turn.
   // The increment works on the register, off the path from the requests.
-  wire [CTX_W-1:0] pointer_after = pointer_reg + 1'b1;
+  wire [  CTX_W-1:0] pointer_after = pointer_reg + 1'b1;
 
   jrt_sched_rotate u_credit_pick (
       .s_request(credit_request),
@@ -178,34 +211,35 @@ module jrt_sched #(
   assign m_pick_escalated = escalate;
 
   // Deficit update
-  // A context without ready rays drops its credit but keeps a debt from
-  // escalations and charges, so it pays for the issues it was given.
+  // A context keeps its deficit while it has no ready ray, and every context
+  // is refilled at the end of a round. A light context often has its few rays
+  // in a pipeline at its turn or at the round end, and losing its credit then
+  // would keep it below its share.
   reg [SUM_W-1:0] charged_deficit;
 
   always @(*) begin
     for (i = 0; i < NUM_CTX; i = i + 1) begin
       deficit_next[i] = deficit_reg[i];
-      if (!s_ready[i] && !deficit_reg[i][DEFICIT_W-1]) begin
-        deficit_next[i] = {DEFICIT_W{1'b0}};
-      end
       if (take) begin
         if (escalate) begin
-          if (escalate_ctx == i[CTX_W-1:0] && deficit_reg[i] != DEFICIT_FLOOR) begin
+          if (escalate_ctx == i[CTX_W-1:0] && !debt_full[i]) begin
             deficit_next[i] = deficit_reg[i] - 1'b1;
           end
         end else if (any_credit) begin
           if (rr_ctx == i[CTX_W-1:0]) begin
             deficit_next[i] = deficit_reg[i] - 1'b1;
           end
-        end else if (want[i]) begin
-          deficit_next[i] = (rr_ctx == i[CTX_W-1:0]) ? refilled[i] - 1'b1 : refilled[i];
+        end else if (rr_ctx == i[CTX_W-1:0] && weight[i] != {DEFICIT_W{1'b0}}) begin
+          deficit_next[i] = refilled[i] - 1'b1;
+        end else begin
+          deficit_next[i] = refilled[i];
         end
       end
 
       // Charges saturate at the debt limit
       charged_deficit = {{(SUM_W - DEFICIT_W) {deficit_next[i][DEFICIT_W-1]}}, deficit_next[i]} -
           {{(SUM_W - CHARGE_W) {1'b0}}, charge_count[i]};
-      if (charge_count[i] != {CHARGE_W{1'b0}}) begin
+      if (charge_count[i] != {CHARGE_W{1'b0}} && !debt_full[i]) begin
         if (charged_deficit[SUM_W-1] &&
             charged_deficit[SUM_W-2:DEFICIT_W-1] != {(SUM_W - DEFICIT_W) {1'b1}}) begin
           deficit_next[i] = DEFICIT_FLOOR;
@@ -222,6 +256,8 @@ module jrt_sched #(
         deficit_reg[i] <= {DEFICIT_W{1'b0}};
       end
       pointer_reg      <= {CTX_W{1'b0}};
+      seen_reg         <= {NUM_CTX{1'b0}};
+      weight_sum_reg   <= {SUM_OF_WEIGHTS_W{1'b0}};
       last_valid_reg   <= 1'b0;
       last_ctx_reg     <= {CTX_W{1'b0}};
       first_valid_reg  <= 1'b0;
@@ -236,6 +272,12 @@ module jrt_sched #(
       end
       if (take && !escalate) begin
         pointer_reg <= rr_ctx;
+      end
+      if (take && !escalate && !any_credit) begin
+        seen_reg       <= want;
+        weight_sum_reg <= seen_sum;
+      end else begin
+        seen_reg <= seen_reg | want;
       end
       last_valid_reg   <= take;
       last_ctx_reg     <= m_pick_ctx;

@@ -71,15 +71,14 @@ follows these rules:
   The search starts after the pointer, so a context with credit takes its
   next issue only after every other wanted context with credit has had one.
 - When no wanted context has credit, the round ends and a new one starts:
-  every wanted context gets its weight added to its deficit, and the first
-  wanted context after the pointer whose new deficit is positive is picked
-  and charged one.
-- A context with no ready ray loses its credit. A debt from escalations and
-  charges is kept until it has been paid back.
-- Each charge (``s_charge_valid``) takes one unit from its context's deficit
-  in the cycle it arrives, down to the debt limit. Box issue charges a
-  reissued chained ray two cycles after its issue, when its context has been
-  read from the control state.
+  every context gets its weight added to its deficit, up to a credit of its
+  weight, and the first wanted context after the pointer whose new deficit
+  is positive is picked and charged one.
+- A context keeps its deficit, credit or debt, while it has no ready ray.
+- Each escalation and each charge (``s_charge_valid``) takes one unit from
+  its context's deficit in the cycle it arrives, down to the debt limit
+  below. Box issue charges a reissued chained ray two cycles after its issue,
+  when its context has been read from the control state.
 
 A round therefore gives every saturated context its weight in issues, and
 the contexts take them one each in turn. For example, with context 2 at
@@ -90,14 +89,30 @@ and one more 15, a weight-15 context takes one issue in every pass of the
 round, 2 to 16 cycles apart and nine on average, where it used to take
 fifteen in a row and then wait about 120 cycles. Its heads then no longer
 wait out most of a round. The weight-1 context still takes one issue per
-round of 135. The deficit is six bits wide. Credit never exceeds 15, and a
-debt saturates at -32.
+round of 135.
 
-Note that a context whose list is empty at its turn loses the rest of its
-credit for the round. With the turns spread over the round this happens more
-often to a light context, whose one or two rays can all be in a pipeline
-when its next turn comes. In the sixteen-context fairness case the
-weight-2 context is the one that strays furthest from its share.
+A debt stops growing once it is worth 256 issues at the context's share,
+that is once ``debt * W`` reaches ``256 * w``, where ``W`` is the weight sum
+of the contexts that were wanted in the round before. An escalation or a
+charge beyond that is not recorded, and a debt never passes 32 in any case.
+With sixteen contexts at weights 1 to 15 and 15 the limit is 2 issues for
+the weight-1 context, 4 for the weight-2 context and 29 for a weight-15
+context. With weights 1 and 1 it is 32. The deficit is six bits wide, and
+credit never exceeds the weight.
+
+The limit scales with the share because of the light contexts. In the
+sixteen-context case the weight-1 and weight-2 contexts hold 2 and 4 slots,
+and at their share each of their rays waits about 270 cycles, past
+``ESC_AGE_BOX``, so they issue almost only by escalation, at close to their
+share. They cannot pay back a debt by waiting, because escalation still
+issues their rays. With a fixed limit of 32, the reissues and escalations of
+the cold start left both at a debt of about 30, which then took up to
+40,000 cycles to shrink, and in that time a window in which a ray of theirs
+was late was never made up. A debt worth 256 issues is at most 2.6% of a
+10,000-cycle window, and a short fall is made up by round-robin picks within
+a round or two. The same reasoning is behind keeping the deficit of a
+context without a ready ray and refilling it at the round end, because a
+light context often has its few rays in the pipeline at its turn.
 
 Age escalation
 ^^^^^^^^^^^^^^
@@ -598,13 +613,21 @@ own record of every ray and checks every pick. It takes about 25 seconds.
        charged to the second 15 and the 1. A charged cycle takes the issue
        slot from the scheduler
      - Picks and charges together within 5 % of ``weight / sum``
-     - Worst 2.56 % and 1.66 %
+     - Worst 2.72 % and 1.66 %
    * - A context charged past its share (30 % and 30 % of cycles to two
        contexts at ``ESC_AGE`` 100, and 100 % to the weight-1 context of the
        two-context set at ``ESC_AGE`` 8)
-     - Debt held at 32, escalation still fires, waits counted in pick cycles
-       at most ``ESC_AGE + 255``
+     - Debt held at its limit, escalation still fires, waits counted in pick
+       cycles at most ``ESC_AGE + 255``
      - Largest waits 254 and 255 pick cycles (591 and 1,217 cycles)
+   * - Shares at the slot limits of admission: weights 1 to 15 and 15, each
+       context with ``ceil(224 * w / 135)`` rays, a return after 20 to 28
+       cycles and, every 20 to 26 issues, one of 150 to 450 cycles, the two
+       lightest contexts charged at 0.5 % of cycles for the first 8,000,
+       ``ESC_AGE`` 240, 10,000-cycle windows every 500 cycles after 20,000
+     - Within 5 % of ``weight / sum``
+     - Worst 1.45 % (weight 1), 742 of 812 issues escalated for weight 1.
+       With the fixed debt limit of 32, 6.85 %
    * - Round-robin order in every loop above
      - Each pick that is not escalated is the pick of a model of the rules
        under DWRR, which takes the escalated picks and charges from the run
@@ -639,13 +662,13 @@ Every share set runs at an ``ESC_AGE`` of 256, the reset value of
 ESC_AGE_SETUP (ESC_AGE_BOX resets to 240 and ESC_AGE_LEAF to 280). In the
 ramp set (weights 1 to 15 and one more 15, a sum of 135) a weight-1 context
 needs two rays to stay saturated, and its second ray waits about 270 cycles,
-so it is escalated. The ramp set escalated 317 picks and its worst window was
-3.95 % off (the weight-1 context), and the random set escalated 532 picks
-with a worst window 0.62 % off. The all-15 set escalated 15,337 picks with a
-worst window 0.48 % off, because its eight rays per context do not keep every
-list busy through a round, and its shares still hold, because every
-escalation is charged. Before the pointer moved on after every issue, the
-ramp and random sets escalated 2,441 and 4,242 picks.
+so it is escalated. The ramp set escalated 316 picks and its worst window was
+3.95 % off (the weight-1 context), and the random set escalated 533 picks
+with a worst window 0.62 % off. The all-15 set escalated 3 picks with a
+worst window 0.00 % off. Its eight rays per context do not keep every list
+busy through a round, and while contexts lost their credit with an empty
+list it escalated 15,337 picks. Before the pointer moved on after every
+issue, the ramp and random sets escalated 2,441 and 4,242 picks.
 
 Every pick of the share, wait and random loops that is not an escalation is
 compared with a model of the round-robin rules above (the ``round-robin

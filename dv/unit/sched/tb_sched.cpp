@@ -97,18 +97,24 @@ struct Ray {
   int lane = 0;
   int64_t present = 0;  // cycle of the enqueue handshake
   int64_t seq = 0;      // enqueue order within its context and lane
+  int issues_left = 0;  // issues before its next trip, with trips on
 };
 
 // Round-robin order as the scheduler description gives it, kept beside the
 // design. Escalated picks come from the design and are charged here.
 struct DwrrModel {
   static constexpr int kDebtLimit = -32;
+  static constexpr int kDebtSpan = 256;
   std::vector<int> deficit = std::vector<int>(kContexts, 0);
-  int last = 0;  // context of the last round-robin pick, 0 after reset
+  int last = 0;         // context of the last round-robin pick, 0 after reset
+  uint32_t seen = 0;    // contexts wanted since the last round end
+  int weight_sum = 0;   // weights of the contexts wanted in the round before
 
   void reset() {
     deficit.assign(kContexts, 0);
     last = 0;
+    seen = 0;
+    weight_sum = 0;
   }
 
   // First context of the mask after the last pick, wrapping around
@@ -133,25 +139,40 @@ struct DwrrModel {
     return after_last(refill_ok ? refill_ok : wanted);
   }
 
-  void update(uint32_t ready, uint32_t wanted, const std::vector<int> &weight, bool take,
-              bool escalated, int ctx, bool refill, const std::vector<int> &charged) {
-    for (int c = 0; c < kContexts; c++) {
-      if (!((ready >> c) & 1) && deficit[c] >= 0) deficit[c] = 0;
-    }
+  // A debt stops growing at what the context earns in 256 issues, with the
+  // weights of the contexts wanted in the round before
+  bool debt_full(int c, const std::vector<int> &weight) const {
+    if (deficit[c] <= kDebtLimit) return true;
+    return deficit[c] <= 0 && -deficit[c] * weight_sum >= kDebtSpan * weight[c];
+  }
+
+  // A round end refills every context, ready or not, up to a credit of its weight
+  void update(uint32_t wanted, const std::vector<int> &weight, bool take, bool escalated,
+              int ctx, bool refill, const std::vector<int> &charged) {
+    std::vector<bool> full(kContexts);
+    for (int c = 0; c < kContexts; c++) full[c] = debt_full(c, weight);
+    bool round_end = take && !escalated && refill;
     if (take && escalated) {
-      deficit[ctx] = std::max(kDebtLimit, deficit[ctx] - 1);
+      if (!full[ctx]) deficit[ctx]--;
     } else if (take && !refill) {
       deficit[ctx]--;
       last = ctx;
     } else if (take) {
-      for (int c = 0; c < kContexts; c++) {
-        if ((wanted >> c) & 1) deficit[c] += weight[c];
-      }
-      deficit[ctx]--;
+      for (int c = 0; c < kContexts; c++) deficit[c] = std::min(deficit[c] + weight[c], weight[c]);
+      if (weight[ctx] > 0) deficit[ctx]--;
       last = ctx;
     }
     for (int c = 0; c < kContexts; c++) {
-      deficit[c] = std::max(kDebtLimit, deficit[c] - charged[c]);
+      if (charged[c] && !full[c]) deficit[c] = std::max(kDebtLimit, deficit[c] - charged[c]);
+    }
+    if (round_end) {
+      weight_sum = 0;
+      for (int c = 0; c < kContexts; c++) {
+        if ((seen >> c) & 1) weight_sum += weight[c];
+      }
+      seen = wanted;
+    } else {
+      seen |= wanted;
     }
   }
 };
@@ -167,6 +188,9 @@ struct LoopConfig {
   std::vector<int> rays;       // rays owned by each context
   int latency_min = 1;
   int latency_max = 8;
+  int trip_issues = 0;         // mean issues between long trips of a ray, 0 for none
+  int trip_min = 0;            // cycles of a trip, as a finished ray and its successor take
+  int trip_max = 0;
   bool prio_returns = false;   // returns through the priority port, first entries on any lane
   int64_t start_stall = 0;     // cycles without picks while the first entries fill the lists
   int esc_age = 256;
@@ -178,6 +202,7 @@ struct LoopConfig {
   int64_t reset_at = -1;       // cycle of a reset in mid-traffic
   std::vector<int> charge_ctx; // per charge lane, the context another path issues for
   std::vector<double> charge_rate;
+  int64_t charge_until = -1;   // last cycle with charges, -1 for the whole run
 };
 
 struct LoopResult {
@@ -240,6 +265,7 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
         int slot = next_slot++;
         ray[slot] = Ray();
         ray[slot].ctx = c;
+        if (config.trip_issues > 0) ray[slot].issues_left = 1 + int(rng() % uint32_t(config.trip_issues));
         lane_queue[choose_lane(false)].push_back(slot);
       }
     }
@@ -314,6 +340,7 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
     // Another path takes the issue slot in a charged cycle
     uint32_t charge_valid = 0, charge_ctx = 0;
     for (size_t lane = 0; lane < config.charge_ctx.size(); lane++) {
+      if (config.charge_until >= 0 && t > config.charge_until) break;
       if (t >= config.start_stall && unit(rng) < config.charge_rate[lane]) {
         charge_valid |= 1u << lane;
         charge_ctx |= uint32_t(config.charge_ctx[lane]) << (4 * lane);
@@ -392,9 +419,8 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
     for (size_t lane = 0; lane < config.charge_ctx.size(); lane++) {
       if ((charge_valid >> lane) & 1) charged[config.charge_ctx[lane]]++;
     }
-    model.update(ready_now, wanted_now, model_weight, take_now,
-                 bench.top->m_pick_escalated, take_now ? int(bench.top->m_pick_ctx) : -1,
-                 refill, charged);
+    model.update(wanted_now, model_weight, take_now, bench.top->m_pick_escalated,
+                 take_now ? int(bench.top->m_pick_ctx) : -1, refill, charged);
 
     // Pick
     int picked = -1;
@@ -438,6 +464,10 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
         r.listed = false;
         int latency = config.latency_min +
                       int(rng() % uint32_t(config.latency_max - config.latency_min + 1));
+        if (config.trip_issues > 0 && --r.issues_left <= 0) {
+          latency = config.trip_min + int(rng() % uint32_t(config.trip_max - config.trip_min + 1));
+          r.issues_left = config.trip_issues - 3 + int(rng() % 7);
+        }
         pending.push_back({t + latency, slot});
       }
     }
@@ -517,6 +547,43 @@ void check_order(const std::string &name, const LoopResult &result) {
                                  std::to_string(result.longest_run));
 }
 
+// Largest deviation from weight / W over 10,000-cycle windows every 500 cycles,
+// picks and charges together
+double worst_window(const LoopResult &result, const std::vector<int> &weight, int64_t warmup,
+                    int &windows, std::string &worst_text) {
+  int weight_sum = 0;
+  for (int w : weight) weight_sum += w;
+  double worst = 0.0;
+  int64_t n = int64_t(result.pick_ctx.size());
+  std::vector<std::vector<int64_t>> cumulative(kContexts, std::vector<int64_t>(n + 1, 0));
+  size_t next_charge = 0;
+  for (int64_t t = 0; t < n; t++) {
+    for (int c = 0; c < kContexts; c++) {
+      cumulative[c][t + 1] = cumulative[c][t] + (result.pick_ctx[t] == c ? 1 : 0);
+    }
+    for (; next_charge < result.charges.size() && result.charges[next_charge].first == t;
+         next_charge++) {
+      cumulative[result.charges[next_charge].second][t + 1]++;
+    }
+  }
+  windows = 0;
+  for (int64_t start = warmup; start + kWindow <= n; start += 500) {
+    windows++;
+    for (int c = 0; c < kContexts; c++) {
+      if (weight[c] == 0) continue;
+      double expected = double(kWindow) * weight[c] / weight_sum;
+      double got = double(cumulative[c][start + kWindow] - cumulative[c][start]);
+      double deviation = std::abs(got - expected) / expected;
+      if (deviation > worst) {
+        worst = deviation;
+        worst_text = "ctx " + std::to_string(c) + " window at " + std::to_string(start) +
+                     ": expected " + std::to_string(expected) + ", got " + std::to_string(got);
+      }
+    }
+  }
+  return worst;
+}
+
 // Shares under saturation over sliding windows
 void test_shares(VerilatedContext *context, const std::string &name,
                  const std::vector<int> &weight, int esc_age,
@@ -543,39 +610,9 @@ void test_shares(VerilatedContext *context, const std::string &name,
   check(result.unsaturated == 0, "saturated " + name,
         std::to_string(result.unsaturated) + " cycles with an active context not ready");
 
-  int weight_sum = 0;
-  for (int w : weight) weight_sum += w;
-  std::vector<int64_t> prefix(kContexts, 0);
-  std::vector<std::vector<int64_t>> count(kContexts);
-  double worst = 0.0;
-  std::string worst_text;
-  int64_t n = int64_t(result.pick_ctx.size());
-  std::vector<std::vector<int64_t>> cumulative(kContexts, std::vector<int64_t>(n + 1, 0));
-  size_t next_charge = 0;
-  for (int64_t t = 0; t < n; t++) {
-    for (int c = 0; c < kContexts; c++) {
-      cumulative[c][t + 1] = cumulative[c][t] + (result.pick_ctx[t] == c ? 1 : 0);
-    }
-    for (; next_charge < result.charges.size() && result.charges[next_charge].first == t;
-         next_charge++) {
-      cumulative[result.charges[next_charge].second][t + 1]++;
-    }
-  }
   int windows = 0;
-  for (int64_t start = config.warmup; start + kWindow <= n; start += 500) {
-    windows++;
-    for (int c = 0; c < kContexts; c++) {
-      if (weight[c] == 0) continue;
-      double expected = double(kWindow) * weight[c] / weight_sum;
-      double got = double(cumulative[c][start + kWindow] - cumulative[c][start]);
-      double deviation = std::abs(got - expected) / expected;
-      if (deviation > worst) {
-        worst = deviation;
-        worst_text = "ctx " + std::to_string(c) + " window at " + std::to_string(start) +
-                     ": expected " + std::to_string(expected) + ", got " + std::to_string(got);
-      }
-    }
-  }
+  std::string worst_text;
+  double worst = worst_window(result, weight, config.warmup, windows, worst_text);
   int64_t escalations = 0;
   for (int64_t e : result.escalations) escalations += e;
   char text[256];
@@ -587,6 +624,55 @@ void test_shares(VerilatedContext *context, const std::string &name,
   check(result.oldest_mismatch == 0 && result.oldest_missed == 0, "oldest " + name,
         std::to_string(result.oldest_mismatch) + " cycles the candidate disagreed with the pick, " +
             std::to_string(result.oldest_missed) + " cycles an older head was left out");
+}
+
+// Shares at the slot limits of admission, as in the block with sixteen
+// contexts: each context holds ceil(224 w / W) rays, a picked ray comes back
+// after a box step, and about every 23 steps it leaves for a few hundred
+// cycles while it finishes and a new ray is admitted and set up. The
+// lightest contexts then need escalation to keep their share. In the first
+// 8,000 cycles both are also charged, as the reissues of a cold cache are.
+void test_slot_limited_shares(VerilatedContext *context) {
+  std::mt19937 rng(g_seed + 17);
+  LoopConfig config;
+  config.name = "slot limited";
+  config.weight.assign(kContexts, 0);
+  config.rays.assign(kContexts, 0);
+  int weight_sum = 0;
+  for (int c = 0; c < kContexts; c++) {
+    config.weight[c] = std::min(15, c + 1);
+    weight_sum += config.weight[c];
+  }
+  for (int c = 0; c < kContexts; c++) {
+    config.rays[c] = (224 * config.weight[c] + weight_sum - 1) / weight_sum;
+  }
+  config.latency_min = 20;
+  config.latency_max = 28;
+  config.trip_issues = 23;
+  config.trip_min = 150;
+  config.trip_max = 450;
+  config.esc_age = 240;
+  config.charge_ctx = {0, 1};
+  config.charge_rate = {0.005, 0.005};
+  config.charge_until = 8000;
+  config.warmup = 20000;
+  config.cycles = 110000;
+  LoopResult result = run_loop(context, config, rng);
+  check(result.errors == 0, "order slot limited",
+        result.errors ? result.first_error : "no loss, duplication or reordering");
+  check_order("slot limited", result);
+
+  int windows = 0;
+  std::string worst_text;
+  double worst = worst_window(result, config.weight, config.warmup, windows, worst_text);
+  char text[256];
+  std::snprintf(text, sizeof text,
+                "ESC_AGE 240, %d windows, worst deviation %.2f%% (%s), escalations %lld and %lld "
+                "of %lld and %lld issues for weights 1 and 2",
+                windows, 100.0 * worst, worst_text.c_str(), (long long)result.escalations[0],
+                (long long)result.escalations[1], (long long)result.issues[0],
+                (long long)result.issues[1]);
+  check(worst <= 0.05, "shares slot limited", text);
 }
 
 // A head that has waited ESC_AGE cycles issues in that cycle and is charged
@@ -988,6 +1074,7 @@ int main(int argc, char **argv) {
   std::vector<int> random_weight(kContexts, 0);
   for (int c = 0; c < kContexts; c++) random_weight[c] = 1 + int(weight_rng() % 15);
   test_shares(&context, "random", random_weight, 256);
+  test_slot_limited_shares(&context);
 
   // Issues of other paths count against the context's share
   test_shares(&context, "pair charged", pair, 256, {0, 15}, {0.2, 0.03});
