@@ -2,11 +2,12 @@
 // A context spends one unit of deficit per issue, and the pointer moves past
 // every context it picks, so the contexts with credit take one issue each in
 // turn. When no ready context has credit left, every context gets its weight
-// back at once, up to a credit of its weight. The oldest list head is found a
-// cycle ahead, and once it has waited the escalation age it is issued ahead of
-// the round-robin choice. Escalated picks and the pipeline's own issues from
-// other paths (charges) are paid from the context's deficit, down to a debt of
-// what the context earns in 256 issues.
+// back at once, and a context that sat out the round banks it, up to a credit
+// of 15. The oldest list head is found a cycle ahead, and once it has waited
+// the escalation age it is issued ahead of the round-robin choice. Escalated
+// picks and the pipeline's own issues from other paths (charges) are paid from
+// the context's deficit, down to a debt of what the context earns in 256
+// issues.
 `include "jrt_defs.vh"
 
 module jrt_sched #(
@@ -43,6 +44,7 @@ module jrt_sched #(
   localparam WEIGHT_W = `JRT_WEIGHT_W;
   localparam DEFICIT_W = 6;
   localparam [DEFICIT_W-1:0] DEFICIT_FLOOR = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
+  localparam [DEFICIT_W-1:0] CREDIT_MAX = 6'd15;
   localparam SUM_OF_WEIGHTS_W = WEIGHT_W + 4;
   localparam DEBT_SPAN = 256;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
@@ -65,10 +67,11 @@ module jrt_sched #(
   reg     [    AGE_W-1:0] second_age_reg;
 
   // Credit per context
-  // Credit never exceeds the weight, so the sum with the weight is only read
-  // while the deficit is not positive, where it cannot overflow.
+  // Credit and weight are both at most 15, so their sum fits the signed
+  // deficit and only needs clamping back to 15.
   wire    [  NUM_CTX-1:0] want = s_ready & s_eligible;
   reg     [DEFICIT_W-1:0] weight                      [0:NUM_CTX-1];
+  reg     [DEFICIT_W-1:0] refill_sum                  [0:NUM_CTX-1];
   reg     [DEFICIT_W-1:0] refilled                    [0:NUM_CTX-1];
   reg     [  NUM_CTX-1:0] credit;
   reg     [  NUM_CTX-1:0] refill_ok;
@@ -77,7 +80,9 @@ module jrt_sched #(
     for (i = 0; i < NUM_CTX; i = i + 1) begin
       weight[i] = {{(DEFICIT_W - WEIGHT_W) {1'b0}}, s_weight[i*WEIGHT_W+:WEIGHT_W]};
       credit[i] = ~deficit_reg[i][DEFICIT_W-1] & (|deficit_reg[i]);
-      refilled[i] = credit[i] ? weight[i] : deficit_reg[i] + weight[i];
+      refill_sum[i] = deficit_reg[i] + weight[i];
+      refilled[i] = (~refill_sum[i][DEFICIT_W-1] & (refill_sum[i] > CREDIT_MAX)) ? CREDIT_MAX :
+          refill_sum[i];
       refill_ok[i] = ~credit[i] & ~refilled[i][DEFICIT_W-1] & (|refilled[i]);
     end
   end
@@ -212,9 +217,10 @@ module jrt_sched #(
 
   // Deficit update
   // A context keeps its deficit while it has no ready ray, and every context
-  // is refilled at the end of a round. A light context often has its few rays
-  // in a pipeline at its turn or at the round end, and losing its credit then
-  // would keep it below its share.
+  // is refilled at the end of a round, so one that sits out rounds banks their
+  // weight up to a credit of 15. A light context often has its few rays in a
+  // pipeline, or none in the block while admission hands freed slots to
+  // others, and the bank lets it make up those issues once its rays are back.
   reg [SUM_W-1:0] charged_deficit;
 
   always @(*) begin

@@ -105,6 +105,7 @@ struct Ray {
 struct DwrrModel {
   static constexpr int kDebtLimit = -32;
   static constexpr int kDebtSpan = 256;
+  static constexpr int kCreditLimit = 15;
   std::vector<int> deficit = std::vector<int>(kContexts, 0);
   int last = 0;         // context of the last round-robin pick, 0 after reset
   uint32_t seen = 0;    // contexts wanted since the last round end
@@ -146,7 +147,7 @@ struct DwrrModel {
     return deficit[c] <= 0 && -deficit[c] * weight_sum >= kDebtSpan * weight[c];
   }
 
-  // A round end refills every context, ready or not, up to a credit of its weight
+  // A round end refills every context, ready or not, up to a credit of 15
   void update(uint32_t wanted, const std::vector<int> &weight, bool take, bool escalated,
               int ctx, bool refill, const std::vector<int> &charged) {
     std::vector<bool> full(kContexts);
@@ -158,7 +159,7 @@ struct DwrrModel {
       deficit[ctx]--;
       last = ctx;
     } else if (take) {
-      for (int c = 0; c < kContexts; c++) deficit[c] = std::min(deficit[c] + weight[c], weight[c]);
+      for (int c = 0; c < kContexts; c++) deficit[c] = std::min(deficit[c] + weight[c], kCreditLimit);
       if (weight[ctx] > 0) deficit[ctx]--;
       last = ctx;
     }
@@ -203,6 +204,9 @@ struct LoopConfig {
   std::vector<int> charge_ctx; // per charge lane, the context another path issues for
   std::vector<double> charge_rate;
   int64_t charge_until = -1;   // last cycle with charges, -1 for the whole run
+  int absent_ctx = -1;         // context whose returns are held over a span
+  int64_t absent_from = 0;
+  int64_t absent_until = 0;
 };
 
 struct LoopResult {
@@ -302,8 +306,9 @@ LoopResult run_loop(VerilatedContext *context, const LoopConfig &config, std::mt
     }
 
     // Returns that are due
+    bool holding = t >= config.absent_from && t < config.absent_until;
     for (size_t i = 0; i < pending.size();) {
-      if (pending[i].due <= t) {
+      if (pending[i].due <= t && !(holding && ray[pending[i].slot].ctx == config.absent_ctx)) {
         lane_queue[choose_lane(true)].push_back(pending[i].slot);
         pending[i] = pending.back();
         pending.pop_back();
@@ -673,6 +678,68 @@ void test_slot_limited_shares(VerilatedContext *context) {
                 (long long)result.escalations[1], (long long)result.issues[0],
                 (long long)result.issues[1]);
   check(worst <= 0.05, "shares slot limited", text);
+}
+
+// The slot-limited set again, with every ray of the weight-1 context held
+// outside the lists for 700 cycles, about five of its round-robin turns, as
+// when admission gives its freed slots to other contexts. The issues it banks
+// meanwhile must be made up within the windows that hold the whole span and
+// the 1,000 cycles after it.
+void test_absence(VerilatedContext *context) {
+  std::mt19937 rng(g_seed + 23);
+  LoopConfig config;
+  config.name = "absence";
+  config.weight.assign(kContexts, 0);
+  config.rays.assign(kContexts, 0);
+  int weight_sum = 0;
+  for (int c = 0; c < kContexts; c++) {
+    config.weight[c] = std::min(15, c + 1);
+    weight_sum += config.weight[c];
+  }
+  for (int c = 0; c < kContexts; c++) {
+    config.rays[c] = (224 * config.weight[c] + weight_sum - 1) / weight_sum;
+  }
+  config.latency_min = 20;
+  config.latency_max = 28;
+  config.trip_issues = 23;
+  config.trip_min = 150;
+  config.trip_max = 450;
+  config.esc_age = 240;
+  config.absent_ctx = 0;
+  config.absent_from = 30000;
+  config.absent_until = 30700;
+  config.warmup = 20000;
+  config.cycles = 45000;
+  LoopResult result = run_loop(context, config, rng);
+  check(result.errors == 0, "order absence",
+        result.errors ? result.first_error : "no loss, duplication or reordering");
+  check_order("absence", result);
+
+  std::vector<int64_t> cumulative(result.pick_ctx.size() + 1, 0);
+  for (size_t t = 0; t < result.pick_ctx.size(); t++) {
+    cumulative[t + 1] = cumulative[t] + (result.pick_ctx[t] == 0 ? 1 : 0);
+  }
+  double expected = double(kWindow) / weight_sum;
+  double worst = 0.0;
+  int64_t worst_start = 0;
+  int windows = 0;
+  for (int64_t start = config.absent_until + 1000 - kWindow; start <= config.absent_from;
+       start += 100) {
+    windows++;
+    double got = double(cumulative[start + kWindow] - cumulative[start]);
+    double deviation = std::abs(got - expected) / expected;
+    if (deviation > worst) {
+      worst = deviation;
+      worst_start = start;
+    }
+  }
+  char text[256];
+  std::snprintf(text, sizeof text,
+                "%d windows holding cycles 30,000 to 31,700, worst deviation %.2f%% of weight 1 "
+                "(window at %lld), %lld escalations of %lld issues",
+                windows, 100.0 * worst, (long long)worst_start, (long long)result.escalations[0],
+                (long long)result.issues[0]);
+  check(worst <= 0.05, "absence made up", text);
 }
 
 // A head that has waited ESC_AGE cycles issues in that cycle and is charged
@@ -1075,6 +1142,7 @@ int main(int argc, char **argv) {
   for (int c = 0; c < kContexts; c++) random_weight[c] = 1 + int(weight_rng() % 15);
   test_shares(&context, "random", random_weight, 256);
   test_slot_limited_shares(&context);
+  test_absence(&context);
 
   // Issues of other paths count against the context's share
   test_shares(&context, "pair charged", pair, 256, {0, 15}, {0.2, 0.03});
