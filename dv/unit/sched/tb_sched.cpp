@@ -681,10 +681,10 @@ void test_slot_limited_shares(VerilatedContext *context) {
 }
 
 // The slot-limited set again, with every ray of the weight-1 context held
-// outside the lists for 700 cycles, about five of its round-robin turns, as
-// when admission gives its freed slots to other contexts. The issues it banks
-// meanwhile must be made up within the windows that hold the whole span and
-// the 1,000 cycles after it.
+// outside the lists for 1,500 cycles, about eleven of its round-robin turns,
+// as when admission gives its freed slots to other contexts. The issues it
+// banks meanwhile must be made up within the windows that hold the whole span
+// and the 1,000 cycles after it.
 void test_absence(VerilatedContext *context) {
   std::mt19937 rng(g_seed + 23);
   LoopConfig config;
@@ -707,7 +707,7 @@ void test_absence(VerilatedContext *context) {
   config.esc_age = 240;
   config.absent_ctx = 0;
   config.absent_from = 30000;
-  config.absent_until = 30700;
+  config.absent_until = 31500;
   config.warmup = 20000;
   config.cycles = 45000;
   LoopResult result = run_loop(context, config, rng);
@@ -735,7 +735,7 @@ void test_absence(VerilatedContext *context) {
   }
   char text[256];
   std::snprintf(text, sizeof text,
-                "%d windows holding cycles 30,000 to 31,700, worst deviation %.2f%% of weight 1 "
+                "%d windows holding cycles 30,000 to 32,500, worst deviation %.2f%% of weight 1 "
                 "(window at %lld), %lld escalations of %lld issues",
                 windows, 100.0 * worst, (long long)worst_start, (long long)result.escalations[0],
                 (long long)result.issues[0]);
