@@ -804,6 +804,60 @@ The RTL of commit 364f196 gives the same figures on the first eight seeds,
 so the stack and spill changes of this release do not move them. The other
 three cases give 0.06%, 0.00% and 0.28%, as before.
 
+Debt limit by share and credit bank
+"""""""""""""""""""""""""""""""""""
+
+The box scheduler now limits a debt to what its context earns in 256 issues,
+and a context banks the weight of the rounds it sits out, up to a credit of
+15 (see ``doc/arch/sched.rst``). We measured the sixteen-context case on the
+same 24 seeds, ``make measure-fairness CASE=4 SEED=31`` to ``SEED=2331`` in
+steps of 100, with the debt limit alone (commit e2e3dc5) and with the bank
+as well (commit 0e6248b). The windows start after 15,000 cycles of warm-up,
+as above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seeds
+     - Release 1.2
+     - Debt limit
+     - Debt limit and bank
+   * - 34, 134, 234, 334, 434, 534, 634, 734
+     - 11.57%, 8.24%, 8.22%, 8.12%, 14.96%, 15.66%, 8.23%, 8.20%
+     - 1.26%, 2.59%, 2.60%, 3.95%, 2.59%, 4.00%, 2.59%, 6.75%
+     - 2.59%, 1.46%, 1.45%, 1.92%, 1.91%, 2.60%, 2.59%, 5.28%
+   * - 834, 934, 1034, 1134, 1234, 1334, 1434, 1534
+     - 12.18%, 8.21%, 6.19%, 11.56%, 19.69%, 8.17%, 8.24%, 12.85%
+     - 1.47%, 2.59%, 13.50%, 2.63%, 1.46%, 2.63%, 1.45%, 2.01%
+     - 1.48%, 1.46%, 1.46%, 3.98%, 1.47%, 2.61%, 2.61%, 1.45%
+   * - 1634, 1734, 1834, 1934, 2034, 2134, 2234, 2334
+     - 14.98%, 8.90%, 8.23%, 8.24%, 6.85%, 10.93%, 3.49%, 5.53%
+     - 2.60%, 5.46%, 2.65%, 2.57%, 1.91%, 1.45%, 3.93%, 1.47%
+     - 1.92%, 1.91%, 1.45%, 1.49%, 1.89%, 1.46%, 1.46%, 1.47%
+
+The debt limit alone misses on three seeds and the bank on one. Every miss
+is a light context (weight 1 on seeds 734 and 1034, weight 2 on seed 1734)
+that the ports show without a ray in the block for hundreds of cycles at a
+time. Their weighted slot limits are 2 and 4, and because the limits of the
+sixteen contexts add up to 230 against 224 slots, a freed slot goes to
+whichever context below its limit reaches a port head first.
+
+On seed 734 every ray of the weight-1 context was refused for want of a
+free slot for about 1,500 cycles in window 1, and again for about 620 cycles
+that ended 66 cycles before window 2 began. The bank made up the first gap
+within window 1. Most of the second gap was made up after the edge, so
+window 1 has 71 of its 74 issues (4.1% short) and window 2 has 78 (5.28%
+over). The scheduler does not know where a window edge lies, so it cannot
+keep such a gap inside one window. What is left of the miss is in
+admission, which decides when a light context gets its slots back.
+
+The other three cases give 0.05%, 0.00% and 0.28% on seed 31 with and
+without the bank. In ``make measure-wait`` every path stays within 511
+cycles with no violation on both commits. With the bank the largest setup
+waits of the three cases fall to 233, 62 and 65 cycles, from 262, 220 and
+259 with the debt limit alone, and the largest box waits are 252, 241 and
+29 cycles (252, 93 and 19).
+
 Whole-design synthesis of commit 5444702
 """"""""""""""""""""""""""""""""""""""""
 

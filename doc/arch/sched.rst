@@ -71,9 +71,9 @@ follows these rules:
   The search starts after the pointer, so a context with credit takes its
   next issue only after every other wanted context with credit has had one.
 - When no wanted context has credit, the round ends and a new one starts:
-  every context gets its weight added to its deficit, up to a credit of its
-  weight, and the first wanted context after the pointer whose new deficit
-  is positive is picked and charged one.
+  every context gets its weight added to its deficit, up to a credit of 15,
+  and the first wanted context after the pointer whose new deficit is
+  positive is picked and charged one.
 - A context keeps its deficit, credit or debt, while it has no ready ray.
 - Each escalation and each charge (``s_charge_valid``) takes one unit from
   its context's deficit in the cycle it arrives, down to the debt limit
@@ -98,7 +98,7 @@ charge beyond that is not recorded, and a debt never passes 32 in any case.
 With sixteen contexts at weights 1 to 15 and 15 the limit is 2 issues for
 the weight-1 context, 4 for the weight-2 context and 29 for a weight-15
 context. With weights 1 and 1 it is 32. The deficit is six bits wide, and
-credit never exceeds the weight.
+credit never exceeds 15.
 
 The limit scales with the share because of the light contexts. In the
 sixteen-context case the weight-1 and weight-2 contexts hold 2 and 4 slots,
@@ -110,9 +110,26 @@ the cold start left both at a debt of about 30, which then took up to
 40,000 cycles to shrink, and in that time a window in which a ray of theirs
 was late was never made up. A debt worth 256 issues is at most 2.6% of a
 10,000-cycle window, and a short fall is made up by round-robin picks within
-a round or two. The same reasoning is behind keeping the deficit of a
-context without a ready ray and refilling it at the round end, because a
-light context often has its few rays in the pipeline at its turn.
+a round or two.
+
+A context without a ready ray keeps its deficit and is still refilled at
+every round end, so it banks the weight of the rounds it sits out, up to a
+credit of 15. A wanted context has no credit at a round end, so only a
+context that sat out the round can go above its weight. The light contexts
+need the bank because admission, not the scheduler, decides when they have
+rays. With sixteen contexts at weights 1 to 15 and 15 the weighted slot
+limits add up to 230 against 224 slots, so a freed slot goes to whichever
+context below its limit reaches a port head first, and the weight-1 context
+can go without a ray in the block for 600 to 1,500 cycles. Each round of
+about 135 issues it sits out banks one issue, and once a ray is back the
+bank is spent at one issue per return of a ray, within about a hundred
+cycles. With credit capped at the weight, as before, those issues were
+lost, and a window with such a gap was up to 13.50% short
+(``measure-fairness CASE=4 SEED=1031``). The bank cannot help when the gap
+ends at a window edge, because the issues are then made up in the next
+window (see ``doc/arch/measure.rst``). Heavy contexts seldom have an empty
+list, and for a weight-15 context the cap is its weight, so the bank changes
+little for them.
 
 Age escalation
 ^^^^^^^^^^^^^^
@@ -626,8 +643,13 @@ own record of every ray and checks every pick. It takes about 25 seconds.
        lightest contexts charged at 0.5 % of cycles for the first 8,000,
        ``ESC_AGE`` 240, 10,000-cycle windows every 500 cycles after 20,000
      - Within 5 % of ``weight / sum``
-     - Worst 1.45 % (weight 1), 742 of 812 issues escalated for weight 1.
+     - Worst 1.45 % (weight 2), 744 of 813 issues escalated for weight 1.
        With the fixed debt limit of 32, 6.85 %
+   * - The slot-limited set with every ray of the weight-1 context held out
+       of the lists for 1,500 cycles from cycle 30,000
+     - Weight-1 issues within 5 % of ``weight / sum`` in every window that
+       holds the gap and the 1,000 cycles after it
+     - Worst 1.45 %. With credit capped at the weight, 12.25 %
    * - Round-robin order in every loop above
      - Each pick that is not escalated is the pick of a model of the rules
        under DWRR, which takes the escalated picks and charges from the run
