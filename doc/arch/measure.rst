@@ -858,6 +858,11 @@ waits of the three cases fall to 233, 62 and 65 cycles, from 262, 220 and
 259 with the debt limit alone, and the largest box waits are 252, 241 and
 29 cycles (252, 93 and 19).
 
+The same runs on commit b6ccdee, where setup control also holds round-robin
+setup picks while a list head is older than a queued object-space ray, give
+exactly the figures of commit 0e6248b, in all four fairness cases on every
+seed and in every path of ``make measure-wait``.
+
 Whole-design synthesis of commit 5444702
 """"""""""""""""""""""""""""""""""""""""
 
