@@ -386,7 +386,10 @@ outputs of ``jrt_sched`` alone are timed against the shared port budget of
 to an output, so its port-to-port pick path is reported as failing there. The
 connected pair has no such port path, and its register-to-register paths are
 the ones that count. The figure of the connected pair was taken before the
-pointer moved on after every issue and has not been taken again.
+pointer moved on after every issue and has not been taken again. The
+oldest-head tree has the same logic in both builds of ``jrt_sched`` alone,
+where it now misses its flip-flop by 1.2 ps after the input budget. In the
+block its head ages come from the lists' registers instead.
 
 .. list-table::
    :header-rows: 1
@@ -402,6 +405,12 @@ pointer moved on after every issue and has not been taken again.
        1.2 ns input budget. Candidate context through the pick to the
        deficit, 1.59 ns from the clock
      - +105.9 ps from an input to a flip-flop, 1.39 ns register to register
+   * - ``jrt_sched`` (commit 0e6248b, debt limit and bank)
+     - 12,509
+     - Head ages through the oldest-head tree to ``second_age_reg`` after the
+       1.2 ns input budget. ``s_eligible`` to ``m_pick_ctx`` misses the port
+       budget by 701.9 ps
+     - -1.2 ps from an input to a flip-flop
    * - Lists and scheduler
      - 46,909
      - Head age through the oldest-head tree to its flops, 1.83 ns. The pick
