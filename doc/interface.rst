@@ -1133,7 +1133,8 @@ ESCALATIONS counter of its context advances. No path gives way to another
 path's escalated issue without its own head's age being compared. An
 escalated issue is charged like any other, and escalation is never refused for
 debt. A context keeps its deficit while its lists are empty, and at the end of
-a round every context is refilled by its weight up to a credit of its weight.
+a round every context is refilled by its weight up to a credit of 15, so a
+context that sat out rounds with no ready ray makes up their weight later.
 A debt stops growing once ``debt * W`` reaches ``256 * w(c)``, where ``W`` is
 the sum of the weights of the contexts wanted in the round before, and it
 never exceeds 32 issues. Issues charged beyond the limit are not recorded.
