@@ -39,12 +39,13 @@ module jrt_spill (
     output [`JRT_SLOT_W-1:0] m_look_slot,
     input  [            4:0] s_look_blocks,
 
-    // Returned block toward the ring, held until written
-    output                   m_land_valid,
-    output [`JRT_SLOT_W-1:0] m_land_slot,
-    output [`JRT_LINE_W-1:0] m_land_data,
-    output [            3:0] m_land_queue,
-    input                    s_land_done,
+    // Returned blocks toward the ring, each held by its tracker until written
+    output                                     m_land_new,
+    output [                              2:0] m_land_trk,
+    output [`JRT_NUM_FILL_TRK*`JRT_SLOT_W-1:0] m_land_slots,
+    output [`JRT_NUM_FILL_TRK*`JRT_LINE_W-1:0] m_land_data,
+    input                                      s_land_done,
+    input  [                              2:0] s_land_trk,
 
     // Ray ended by a fill
     output reg                     m_end_valid,
@@ -685,84 +686,38 @@ module jrt_spill (
     end
   end
 
-  // Landing, one returned block at a time in the order the blocks returned.
-  // A tracker enters the order once per returned block, so the order never
-  // holds more than NUM_TRK entries. The next block starts in the cycle the
-  // last one is written, so blocks that return together land back to back.
-  reg land_valid_reg;
-  reg [TRK_W-1:0] land_trk_reg;
-  reg [TRK_W-1:0] order_reg[0:NUM_TRK-1];
-  reg [TRK_W-1:0] order_head_reg;
-  reg [TRK_W-1:0] order_tail_reg;
-  reg [TRK_W:0] order_count_reg;
+  // Returned blocks wait in their trackers while the stack writes them into
+  // the ring, several at once, so the block of every tracker is kept in flops.
+  // Entry k of the block goes to bank (k + slot) mod 8 of the ring, so it is
+  // kept there already rotated.
+  localparam ENTRY_W = `JRT_STK_ENTRY_W;
 
-  wire land_any = order_count_reg != {(TRK_W + 1) {1'b0}};
-  wire [TRK_W-1:0] land_pick = order_reg[order_head_reg];
-  wire land_start = land_any && (!land_valid_reg || s_land_done);
+  reg [LINE_W-1:0] fill_data_reg[0:NUM_TRK-1];
+  reg [LINE_W-1:0] ret_banks;
+  reg [2:0] ret_entry;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      order_head_reg  <= {TRK_W{1'b0}};
-      order_tail_reg  <= {TRK_W{1'b0}};
-      order_count_reg <= {(TRK_W + 1) {1'b0}};
-    end else begin
-      if (ret_keep) order_tail_reg <= order_tail_reg + 1'b1;
-      if (land_start) order_head_reg <= order_head_reg + 1'b1;
-      order_count_reg <= order_count_reg + {{TRK_W{1'b0}}, ret_keep} - {{TRK_W{1'b0}}, land_start};
-    end
-    if (ret_keep) order_reg[order_tail_reg] <= ret_trk;
-  end
-
-  wire [LINE_W-1:0] fill_rdata;
-
-  jrt_ram_1r1w #(
-      .DEPTH (NUM_TRK),
-      .WIDTH (LINE_W),
-      .ADDR_W(TRK_W)
-  ) u_fill_data (
-      .clk    (clk),
-      .s_we   (ret_keep),
-      .s_waddr(ret_trk),
-      .s_wdata(s_sfill_data),
-      .s_re   (land_start),
-      .s_raddr(land_pick),
-      .m_rdata(fill_rdata)
-  );
-
-  // A landing can last many cycles, so the block is kept in a register
-  // from its second cycle on, as for the write offer
-  reg land_first_reg;
-  reg [LINE_W-1:0] land_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      land_first_reg <= 1'b0;
-    end else begin
-      land_first_reg <= land_start;
-    end
-    if (land_first_reg) begin
-      land_data_reg <= fill_rdata;
+  always @(*) begin
+    for (i = 0; i < 8; i = i + 1) begin
+      ret_entry = i[2:0] - trk_slot_reg[ret_trk][2:0];
+      ret_banks[i*ENTRY_W+:ENTRY_W] = s_sfill_data[ret_entry*ENTRY_W+:ENTRY_W];
     end
   end
 
-  assign m_land_data  = land_first_reg ? fill_rdata : land_data_reg;
-
-  assign m_land_valid = land_valid_reg;
-  assign m_land_queue = order_count_reg;
-  assign m_land_slot  = trk_slot_reg[land_trk_reg];
-
   always @(posedge clk) begin
-    if (!rst_n) begin
-      land_valid_reg <= 1'b0;
-    end else if (land_start) begin
-      land_valid_reg <= 1'b1;
-    end else if (s_land_done) begin
-      land_valid_reg <= 1'b0;
-    end
-    if (land_start) begin
-      land_trk_reg <= land_pick;
-    end
+    if (ret_keep) fill_data_reg[ret_trk] <= ret_banks;
   end
+
+  assign m_land_new = ret_keep;
+  assign m_land_trk = ret_trk;
+
+  genvar n;
+
+  generate
+    for (n = 0; n < NUM_TRK; n = n + 1) begin : g_land
+      assign m_land_slots[n*SLOT_W+:SLOT_W] = trk_slot_reg[n];
+      assign m_land_data[n*LINE_W+:LINE_W]  = fill_data_reg[n];
+    end
+  endgenerate
 
   // Trackers
   always @(posedge clk) begin
@@ -777,8 +732,8 @@ module jrt_spill (
       if (s_sfill_valid) begin
         trk_state_reg[ret_trk] <= ret_end ? TRK_FREE : TRK_DATA;
       end
-      if (land_valid_reg && s_land_done) begin
-        trk_state_reg[land_trk_reg] <= TRK_FREE;
+      if (s_land_done) begin
+        trk_state_reg[s_land_trk] <= TRK_FREE;
       end
     end
     if (frd_take) begin

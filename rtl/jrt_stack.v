@@ -1,5 +1,5 @@
 // Per-ray traversal stack. The top eight entries of each ray live in eight RAM
-// banks, entry i of the stack in bank i mod 8, and deeper entries are spilled
+// banks, entry i of slot s in bank (i + s) mod 8, and deeper entries are spilled
 // to memory in blocks of eight through jrt_spill. A push that overflows the
 // ring reads the old entries in its own cycle, so the block is assembled one
 // cycle later, and a pop that empties the ring with blocks left hands the ray
@@ -152,26 +152,29 @@ module jrt_stack (
   assign s_pop_ready = rst_n && !spill_go;
   wire pop_take = s_pop_valid && !spill_go;
 
-  // Landing fill from jrt_spill, written bank by bank around the pushes
-  wire land_valid;
-  wire [SLOT_W-1:0] land_slot;
-  wire [LINE_W-1:0] land_data;
-  wire [3:0] land_queue;
-  reg [RING-1:0] land_left_reg;
+  // Returned blocks from jrt_spill, one per fill tracker
+  localparam NUM_TRK = `JRT_NUM_FILL_TRK;
+  localparam TRK_W = 3;
+
+  wire land_new;
+  wire [TRK_W-1:0] land_new_trk;
+  wire [NUM_TRK*SLOT_W-1:0] land_slots;
+  wire [NUM_TRK*LINE_W-1:0] land_data;
 
   // Bank writes
-  // A push writes bank i with entry (i - depth) mod 8. In a spilling push the
-  // entries that go to the block land above the new depth and are never read.
+  // Entry i of slot s sits in bank (i + s) mod 8, so rays at the same depth
+  // push different banks and a returned block rarely meets a bank that every
+  // writeback takes. A push writes bank i with entry (i - s - depth) mod 8. In
+  // a spilling push the entries that go to the block land above the new depth
+  // and are never read.
   reg [RING-1:0] push_we;
-  reg [RING-1:0] land_we;
   reg [ENTRY_W-1:0] push_wdata[0:RING-1];
   reg [BANK_W-1:0] bank_offset;
 
   always @(*) begin
     for (i = 0; i < RING; i = i + 1) begin
-      bank_offset = i[BANK_W-1:0] - push_depth[BANK_W-1:0];
+      bank_offset = i[BANK_W-1:0] - s_push_slot[BANK_W-1:0] - push_depth[BANK_W-1:0];
       push_we[i]  = push_ok && ({1'b0, bank_offset} < {2'b0, s_push_count});
-      land_we[i]  = land_valid && land_left_reg[i] && !push_we[i];
       case (bank_offset)
         3'd0:    push_wdata[i] = s_push_entries[0+:ENTRY_W];
         3'd1:    push_wdata[i] = s_push_entries[ENTRY_W+:ENTRY_W];
@@ -180,7 +183,82 @@ module jrt_stack (
     end
   end
 
-  wire land_done = land_valid && ((land_left_reg & ~land_we) == {RING{1'b0}});
+  // Landing
+  // Every returned block lands at once, all of them side by side. Each bank
+  // that no push uses in a cycle takes the oldest block that still needs it,
+  // so a block never waits for a younger one and one that waits for a bank
+  // leaves the other banks to the blocks behind it.
+  reg [NUM_TRK-1:0] land_pend_reg;
+  reg [RING-1:0] land_left_reg[0:NUM_TRK-1];
+  reg [NUM_TRK-1:0] land_older_reg[0:NUM_TRK-1];
+  reg land_first_reg;
+  reg [TRK_W-1:0] land_first_trk_reg;
+  reg [NUM_TRK-1:0] land_wrote_reg;
+
+  reg [NUM_TRK-1:0] bank_need[0:RING-1];
+  reg [NUM_TRK-1:0] bank_win[0:RING-1];
+  reg [RING-1:0] land_we;
+  reg [SLOT_W-1:0] land_waddr[0:RING-1];
+  reg [ENTRY_W-1:0] land_wdata[0:RING-1];
+  reg [RING-1:0] land_left_next[0:NUM_TRK-1];
+  reg [NUM_TRK-1:0] land_written;
+  integer t;
+  integer u;
+
+  always @(*) begin
+    for (i = 0; i < RING; i = i + 1) begin
+      land_we[i]    = 1'b0;
+      land_waddr[i] = {SLOT_W{1'b0}};
+      land_wdata[i] = {ENTRY_W{1'b0}};
+      for (t = 0; t < NUM_TRK; t = t + 1) begin
+        bank_need[i][t] = land_pend_reg[t] && land_left_reg[t][i];
+      end
+      for (t = 0; t < NUM_TRK; t = t + 1) begin
+        bank_win[i][t] = bank_need[i][t] && (bank_need[i] & land_older_reg[t]) == {NUM_TRK{1'b0}};
+        if (bank_win[i][t]) begin
+          land_we[i]    = !push_we[i];
+          land_waddr[i] = land_slots[t*SLOT_W+:SLOT_W];
+          land_wdata[i] = land_data[t*LINE_W+i*ENTRY_W+:ENTRY_W];
+        end
+      end
+    end
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      for (i = 0; i < RING; i = i + 1) begin
+        land_left_next[t][i] = land_left_reg[t][i] && !(bank_win[i][t] && !push_we[i]);
+      end
+      land_written[t] = land_pend_reg[t] && land_left_next[t] == {RING{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      land_pend_reg      <= {NUM_TRK{1'b0}};
+      land_first_reg     <= 1'b0;
+      land_first_trk_reg <= {TRK_W{1'b0}};
+      for (t = 0; t < NUM_TRK; t = t + 1) begin
+        land_left_reg[t]  <= {RING{1'b0}};
+        land_older_reg[t] <= {NUM_TRK{1'b0}};
+      end
+    end else begin
+      land_pend_reg      <= (land_pend_reg & ~land_written) | ({{(NUM_TRK - 1) {1'b0}}, land_new} << land_new_trk);
+      land_first_reg <= land_new;
+      land_first_trk_reg <= land_new_trk;
+
+      // A tracker that takes a new block is younger than every block it meets
+      for (t = 0; t < NUM_TRK; t = t + 1) begin
+        land_left_reg[t] <= land_left_next[t];
+        if (land_new && land_new_trk == t[TRK_W-1:0]) begin
+          for (u = 0; u < NUM_TRK; u = u + 1) begin
+            land_older_reg[u][t] <= 1'b0;
+          end
+        end
+      end
+      if (land_new) begin
+        land_left_reg[land_new_trk]  <= {RING{1'b1}};
+        land_older_reg[land_new_trk] <= land_pend_reg & ~land_written;
+      end
+    end
+  end
 
   // Banks that each ray in the box pipe may push at its writeback, three from
   // its ring depth. The depth cannot change while the ray is in the pipe.
@@ -190,7 +268,7 @@ module jrt_stack (
 
   reg [LOOK*RING-1:0] pipe_window_reg;
 
-  wire [BANK_W-1:0] enter_bank = depth_reg[s_enter_slot][BANK_W-1:0];
+  wire [BANK_W-1:0] enter_bank = depth_reg[s_enter_slot][BANK_W-1:0] + s_enter_slot[BANK_W-1:0];
   wire [2*RING-1:0] enter_span = {{(2 * RING - 3) {1'b0}}, 3'b111} << enter_bank;
   wire [RING-1:0] enter_window = {RING{s_enter_valid}} &
       (enter_span[RING-1:0] | enter_span[2*RING-1:RING]);
@@ -203,65 +281,62 @@ module jrt_stack (
     end
   end
 
-  // A landing is sure to finish without a gap when no bank it still needs
-  // after this cycle can be pushed in every one of the next 12 writebacks
-  reg [RING-1:0] land_reach;
+  // A block in its first cycle is sure to finish within the next 12
+  // writebacks when each bank it still needs is outside more of their windows
+  // than there are older blocks still needing that bank, because the older
+  // blocks take those free cycles first. A gap cycle is such a free cycle for
+  // every bank.
+  reg [3:0] bank_free[0:RING-1];
+  reg [3:0] bank_ahead[0:RING-1];
+  reg [RING-1:0] land_short;
   integer k;
 
   always @(*) begin
-    land_reach = land_left_reg & push_we;
-    for (k = 0; k < LOOK; k = k + 1) begin
-      land_reach = land_reach & pipe_window_reg[k*RING+:RING];
+    for (i = 0; i < RING; i = i + 1) begin
+      bank_free[i]  = 4'd0;
+      bank_ahead[i] = 4'd0;
+      for (k = 0; k < LOOK; k = k + 1) begin
+        bank_free[i] = bank_free[i] + {3'd0, !pipe_window_reg[k*RING+i]};
+      end
+      for (u = 0; u < NUM_TRK; u = u + 1) begin
+        bank_ahead[i] = bank_ahead[i] + {3'd0, land_older_reg[land_first_trk_reg][u] &&
+            land_pend_reg[u] && land_left_next[u][i]};
+      end
+      land_short[i] = land_left_next[land_first_trk_reg][i] && bank_free[i] <= bank_ahead[i];
     end
   end
 
-  wire land_safe = land_reach == {RING{1'b0}};
-
-  // Pushes come from box writeback, which never waits, so a landing that may
+  // Pushes come from box writeback, which never waits, so a block that may
   // not finish on its own asks box issue for one empty pick in its first
   // cycle. That pick reaches writeback 22 cycles later as a cycle without a
-  // push, in which every bank is free. Asking any later would put the block in
-  // the ring more than 26 cycles after its last read beat.
-  //
-  // Blocks that return together would each wait a gap's 22 cycles in turn, so
-  // every block waiting behind a landing needs a gap on its way as well, and
-  // the gaps reach writeback back to back. Only a block that returns alone to
-  // an idle landing is left to its own first cycle. We ask for one gap per
-  // cycle while fewer are on their way than blocks need one. A gap asked in
-  // cycle t reaches writeback in t + 22, so only those of the last 21 cycles
-  // are still to come.
-  localparam GAP_LINE = 21;
+  // push, in which every bank is free. By then every older block is written,
+  // since each is sure to finish or asked earlier, so the block is written
+  // 23 cycles after it returned.
+  assign m_gap_valid = land_first_reg && land_pend_reg[land_first_trk_reg] && land_short != {RING{1'b0}};
 
-  reg [GAP_LINE-1:0] gap_line_reg;
-  reg [4:0] gap_flight_reg;
+  // Written blocks hand their rays back one per cycle, lowest tracker first
+  reg land_done;
+  reg [TRK_W-1:0] land_trk;
 
-  wire land_busy = land_valid && !land_done;
-  // A landing that is sure to finish needs no gap of its own, unless a gap
-  // already asked for arrives before it finishes and would be spent on it
-  wire gap_soon = |gap_line_reg[GAP_LINE-1:GAP_LINE-LOOK];
-  wire land_own = !land_safe || gap_soon;
-  wire [4:0] land_need = land_busy ? {4'd0, land_own} + {1'b0, land_queue} :
-      land_queue > 4'd1 ? {1'b0, land_queue} : 5'd0;
-
-  assign m_gap_valid = land_need > gap_flight_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      gap_line_reg   <= {GAP_LINE{1'b0}};
-      gap_flight_reg <= 5'd0;
-    end else begin
-      gap_line_reg   <= {gap_line_reg[GAP_LINE-2:0], m_gap_valid};
-      gap_flight_reg <= gap_flight_reg + {4'd0, m_gap_valid} - {4'd0, gap_line_reg[GAP_LINE-1]};
+  always @(*) begin
+    land_done = 1'b0;
+    land_trk  = {TRK_W{1'b0}};
+    for (t = NUM_TRK - 1; t >= 0; t = t - 1) begin
+      if (land_wrote_reg[t]) begin
+        land_done = 1'b1;
+        land_trk  = t[TRK_W-1:0];
+      end
     end
   end
 
+  wire [SLOT_W-1:0] land_slot = land_slots[land_trk*SLOT_W+:SLOT_W];
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      land_left_reg <= {RING{1'b1}};
-    end else if (land_done) begin
-      land_left_reg <= {RING{1'b1}};
+      land_wrote_reg <= {NUM_TRK{1'b0}};
     end else begin
-      land_left_reg <= land_left_reg & ~land_we;
+      land_wrote_reg <= (land_wrote_reg & ~({{(NUM_TRK - 1) {1'b0}}, land_done} << land_trk)) |
+          land_written;
     end
   end
 
@@ -279,14 +354,32 @@ module jrt_stack (
       ) u_bank (
           .clk    (clk),
           .s_we   (push_we[g] || land_we[g]),
-          .s_waddr(push_we[g] ? s_push_slot : land_slot),
-          .s_wdata(push_we[g] ? push_wdata[g] : land_data[g*ENTRY_W+:ENTRY_W]),
+          .s_waddr(push_we[g] ? s_push_slot : land_waddr[g]),
+          .s_wdata(push_we[g] ? push_wdata[g] : land_wdata[g]),
           .s_re   (pop_take || spill_go),
           .s_raddr(read_addr),
           .m_rdata(bank_rdata[g])
       );
     end
   endgenerate
+
+  // Read data in ring order, entry i of the read slot at index i
+  reg [BANK_W-1:0] read_rot_reg;
+  reg [ENTRY_W-1:0] ring_rdata[0:RING-1];
+  reg [BANK_W-1:0] ring_bank;
+
+  always @(posedge clk) begin
+    if (pop_take || spill_go) begin
+      read_rot_reg <= read_addr[BANK_W-1:0];
+    end
+  end
+
+  always @(*) begin
+    for (i = 0; i < RING; i = i + 1) begin
+      ring_bank     = i[BANK_W-1:0] + read_rot_reg;
+      ring_rdata[i] = bank_rdata[ring_bank];
+    end
+  end
 
   // Spill assembly, one cycle after the push
   // Banks below the old depth come from the read, which returns the words as
@@ -318,7 +411,7 @@ module jrt_stack (
     for (i = 0; i < RING; i = i + 1) begin
       spill_offset = i[BANK_W-1:0] - spill_depth_reg[BANK_W-1:0];
       if (i[DEPTH_W-1:0] < spill_depth_reg) begin
-        spill_data[i*ENTRY_W+:ENTRY_W] = bank_rdata[i];
+        spill_data[i*ENTRY_W+:ENTRY_W] = ring_rdata[i];
       end else if (spill_offset == 3'd0) begin
         spill_data[i*ENTRY_W+:ENTRY_W] = spill_entries_reg[0+:ENTRY_W];
       end else begin
@@ -363,7 +456,7 @@ module jrt_stack (
 
   generate
     for (g = 0; g < RING; g = g + 1) begin : g_cull
-      wire [FP_W-1:0] distance = {bank_rdata[g][`JRT_STK_DIST], {(FP_W - `JRT_STK_DIST_W) {1'b0}}};
+      wire [FP_W-1:0] distance = {ring_rdata[g][`JRT_STK_DIST], {(FP_W - `JRT_STK_DIST_W) {1'b0}}};
       /* verilator lint_off PINCONNECTEMPTY */
       // Only the ordered less-than is used
       jrt_fp_cmp u_cmp (
@@ -425,7 +518,7 @@ module jrt_stack (
     if (read_valid_reg) begin
       result_slot_reg     <= read_slot_reg;
       result_found_reg    <= top_found;
-      result_entry_reg    <= bank_rdata[top_index];
+      result_entry_reg    <= ring_rdata[top_index];
       result_to_world_reg <= pop_to_world;
     end
   end
@@ -467,11 +560,12 @@ module jrt_stack (
       .s_fill_slot    (read_slot_reg),
       .m_look_slot    (fill_look_slot),
       .s_look_blocks  (fill_look_blocks),
-      .m_land_valid   (land_valid),
-      .m_land_slot    (land_slot),
+      .m_land_new     (land_new),
+      .m_land_trk     (land_new_trk),
+      .m_land_slots   (land_slots),
       .m_land_data    (land_data),
-      .m_land_queue   (land_queue),
       .s_land_done    (land_done),
+      .s_land_trk     (land_trk),
       .m_end_valid    (end_valid),
       .m_end_slot     (m_end_slot),
       .m_end_status   (m_end_status),

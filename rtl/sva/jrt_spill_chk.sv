@@ -29,14 +29,10 @@ module jrt_spill_chk (
     input [`JRT_STAGE_W-1:0] offer_blk,
     input                    drop_any,
     input                    drop_running,
-    input                    m_land_valid,
     input                    s_land_done,
+    input [             1:0] land_done_state,
     input                    s_fill_valid,
     input                    fill_waiting,
-    input                    ret_keep,
-    input [             3:0] order_count,
-    input                    land_start,
-    input [             1:0] land_pick_state,
 
     // Staged-write waits per context
     input                                 stage_valid,
@@ -125,20 +121,13 @@ module jrt_spill_chk (
   drop_only_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) drop_any |-> !drop_running);
 
+  // A tracker is freed by its landing only while it holds a returned block
   landing_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_land_valid && !s_land_done |=> m_land_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) s_land_done |-> land_done_state == 2'd3);
 
   // A ray asks for one fill at a time
   one_fill_per_ray :
   assert property (@(posedge clk) disable iff (!rst_n) s_fill_valid |-> !fill_waiting);
-
-  // Returned blocks land in the order they returned, one entry per block
-  land_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_keep |-> order_count < 4'd8);
-
-  land_order_has_data :
-  assert property (@(posedge clk) disable iff (!rst_n) land_start |-> land_pick_state == 2'd3);
 
   // Staged-write waits, from staging to the write's acceptance. The turn
   // wait leaves out the cycles in which the context had no write room.
@@ -262,14 +251,10 @@ bind jrt_spill jrt_spill_chk u_spill_chk (
     .offer_blk       (offer_blk_reg),
     .drop_any        (drop_any),
     .drop_running    (running[drop_ctx]),
-    .m_land_valid    (m_land_valid),
     .s_land_done     (s_land_done),
+    .land_done_state (trk_state_reg[s_land_trk]),
     .s_fill_valid    (s_fill_valid),
     .fill_waiting    (wait_reg[s_fill_slot]),
-    .ret_keep        (ret_keep),
-    .order_count     (order_count_reg),
-    .land_start      (land_start),
-    .land_pick_state (trk_state_reg[land_pick]),
     .stage_valid     (s_spill_valid),
     .stage_blk       (spill_blk),
     .stage_ctx       (spill_ctx),

@@ -21,7 +21,6 @@ module jrt_stack_chk (
     input [            8:0] read_boundary_reg,
     input                   read_boundary_active_reg,
     input                   spill_go,
-    input                   land_valid,
     input                   land_done,
     input [`JRT_SLOT_W-1:0] land_slot,
     input                   m_pop_valid,
@@ -29,10 +28,14 @@ module jrt_stack_chk (
     input [`JRT_SLOT_W-1:0] m_repop_slot,
     input [`JRT_SLOT_W-1:0] m_pop_slot,
     input                   m_gap_valid,
-    input [            3:0] land_queue,
     input                   fill_keep,
     input [            2:0] fill_tracker,
-    input [            2:0] land_tracker,
+    input [            7:0] land_held,
+    input [            7:0] land_written,
+    input [           63:0] land_slots,
+    input                   land_first,
+    input [            2:0] land_first_trk,
+    input [            2:0] land_trk,
     input [            7:0] push_we,
     input [            7:0] next_window
 );
@@ -67,14 +70,25 @@ module jrt_stack_chk (
                        !(s_mark_valid && s_mark_slot == read_slot_reg) &&
                        !(s_init_valid && s_init_slot == read_slot_reg));
 
-  // A ray whose block is landing belongs to the stack
+  // A ray whose block is landing or written belongs to the stack until its repop
+  reg request_on_landing;
+  integer h;
+
+  always @(*) begin
+    request_on_landing = 1'b0;
+    for (h = 0; h < 8; h = h + 1) begin
+      if (land_held[h] && ((s_push_valid && s_push_slot == land_slots[h*8+:8]) ||
+                           (s_pop_valid && s_pop_slot == land_slots[h*8+:8]) ||
+                           (s_mark_valid && s_mark_slot == land_slots[h*8+:8]) ||
+                           (s_init_valid && s_init_slot == land_slots[h*8+:8]) ||
+                           (read_valid_reg && read_slot_reg == land_slots[h*8+:8]))) begin
+        request_on_landing = 1'b1;
+      end
+    end
+  end
+
   no_request_while_landing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    land_valid |-> !(s_push_valid && s_push_slot == land_slot) &&
-                   !(s_pop_valid && s_pop_slot == land_slot) &&
-                   !(s_mark_valid && s_mark_slot == land_slot) &&
-                   !(s_init_valid && s_init_slot == land_slot) &&
-                   !(read_valid_reg && read_slot_reg == land_slot));
+  assert property (@(posedge clk) disable iff (!rst_n) !request_on_landing);
 
   // A pop waits only in the cycle of a spilling push
   pop_ready_rule :
@@ -101,57 +115,15 @@ module jrt_stack_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     read_valid_reg && read_boundary_active_reg |-> read_boundary_reg <= 9'd264);
 
-  // Landing wait, with box issue leaving the requested gap
-  reg [7:0] land_wait_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || !land_valid || land_done) begin
-      land_wait_reg <= 8'd0;
-    end else if (land_wait_reg != 8'hff) begin
-      land_wait_reg <= land_wait_reg + 8'd1;
-    end
-  end
-
-  landing_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    land_valid |-> land_wait_reg < `JRT_LAND_BOUND);
-
   // A ray leaves the stack by one way in a cycle
   one_exit :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_pop_valid && m_repop_valid |-> m_pop_slot != m_repop_slot);
 
-  // Landing within 26 cycles, counting its first cycle as one. The gap is
-  // asked for in the first cycle, and its empty pick reaches box writeback
-  // 22 cycles later.
-  localparam [7:0] LAND_STATED = 8'd26;
-
-  landing_within_26 :
-  assert property (@(posedge clk) disable iff (!rst_n) land_done |-> land_wait_reg < LAND_STATED)
-  else $error("stack-bound: landing of slot %0d took %0d cycles", land_slot, land_wait_reg + 8'd1);
-
-  // At most one empty box pick per stack fill. A gap asked in cycle t reaches
-  // writeback in t + 22, so in any cycle the gaps still to come are those of
-  // the last 21 cycles, and they never outnumber the blocks landing or waiting
-  // to land.
-  reg [20:0] gap_line_reg;
-  reg [ 4:0] gap_flight_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      gap_line_reg   <= 21'd0;
-      gap_flight_reg <= 5'd0;
-    end else begin
-      gap_line_reg   <= {gap_line_reg[19:0], m_gap_valid};
-      gap_flight_reg <= gap_flight_reg + {4'd0, m_gap_valid} - {4'd0, gap_line_reg[20]};
-    end
-  end
-
-  wire [4:0] land_blocks = {4'd0, land_valid && !land_done} + {1'b0, land_queue};
-
+  // A gap is asked for only in the first landing cycle of a returned block,
+  // so at most once per stack fill
   one_gap_per_landing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_gap_valid |-> gap_flight_reg < land_blocks);
+  assert property (@(posedge clk) disable iff (!rst_n) m_gap_valid |-> land_first);
 
   // Every push lies in the banks foreseen for its ray when it entered the box
   // pipe, which is what lets a landing skip its gap
@@ -165,21 +137,44 @@ module jrt_stack_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (push_we & ~push_window_reg) == 8'd0);
 
   // A returned block reaches the stack two cycles after its last read beat,
-  // and it must be in the ring 24 cycles later, whatever waits ahead of it
+  // and it must be in the ring 24 cycles later, whatever returns beside it
   localparam [7:0] RETURN_TO_RING = 8'd24;
 
   reg [7:0] fill_open_reg;
   reg [7:0] fill_age_reg[0:7];
+  reg [7:0] land_late;
+  reg [7:0] land_stuck;
+  reg [2:0] land_late_trk;
+  reg [7:0] land_max_reg;
+  reg land_long;
   integer t;
+
+  initial land_max_reg = 8'd0;
+
+  always @(*) begin
+    land_late     = 8'd0;
+    land_stuck    = 8'd0;
+    land_late_trk = 3'd0;
+    land_long     = 1'b0;
+    for (t = 7; t >= 0; t = t - 1) begin
+      land_late[t]  = land_written[t] && fill_open_reg[t] && fill_age_reg[t] > RETURN_TO_RING;
+      land_stuck[t] = fill_open_reg[t] && fill_age_reg[t] >= `JRT_LAND_BOUND;
+      if (land_late[t]) land_late_trk = t[2:0];
+      if (land_written[t] && fill_open_reg[t] && fill_age_reg[t] >= 8'd19) land_long = 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     for (t = 0; t < 8; t = t + 1) begin
       if (fill_age_reg[t] != 8'hff) fill_age_reg[t] <= fill_age_reg[t] + 8'd1;
+      if (rst_n && land_written[t] && fill_open_reg[t] && fill_age_reg[t] > land_max_reg) begin
+        land_max_reg <= fill_age_reg[t];
+      end
     end
     if (!rst_n) begin
       fill_open_reg <= 8'd0;
     end else begin
-      if (land_done) fill_open_reg[land_tracker] <= 1'b0;
+      fill_open_reg <= fill_open_reg & ~land_written;
       if (fill_keep) begin
         fill_open_reg[fill_tracker] <= 1'b1;
         fill_age_reg[fill_tracker]  <= 8'd1;
@@ -187,33 +182,31 @@ module jrt_stack_chk (
     end
   end
 
+  // Only a returned block is written, and every written block hands its ray back
+  landing_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) (land_written & ~fill_open_reg) == 8'd0);
+
+  landing_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) land_stuck == 8'd0);
+
   landing_from_return_24 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    land_done && fill_open_reg[land_tracker] |-> fill_age_reg[land_tracker] <= RETURN_TO_RING)
+  assert property (@(posedge clk) disable iff (!rst_n) land_late == 8'd0)
   else
     $error(
         "stack-bound: block of slot %0d in the ring %0d cycles after it returned",
-        land_slot,
-        fill_age_reg[land_tracker]
+        land_slots[land_late_trk*8+:8],
+        fill_age_reg[land_late_trk]
     );
 
-  // Longest landing over the run, kept through resets for the report
-  reg [7:0] land_max_reg;
-
-  initial land_max_reg = 8'd0;
-
-  always @(posedge clk) begin
-    if (rst_n && land_done && land_wait_reg + 8'd1 > land_max_reg) begin
-      land_max_reg <= land_wait_reg + 8'd1;
-    end
-  end
+  repop_after_written :
+  assert property (@(posedge clk) disable iff (!rst_n) land_done |-> !fill_open_reg[land_trk]);
 
   cover_landing_20_cycles :
-  cover property (@(posedge clk) disable iff (!rst_n) land_done && land_wait_reg >= 8'd19);
+  cover property (@(posedge clk) disable iff (!rst_n) land_long);
 
   final begin
     if (land_max_reg != 8'd0) begin
-      $display("stack-bound: longest landing %0d cycles (stated 26)", land_max_reg);
+      $display("stack-bound: longest landing %0d cycles after return (stated 24)", land_max_reg);
     end
   end
 
@@ -239,7 +232,6 @@ bind jrt_stack jrt_stack_chk u_stack_chk (
     .read_boundary_reg       (read_boundary_reg),
     .read_boundary_active_reg(read_boundary_active_reg),
     .spill_go                (spill_go),
-    .land_valid              (land_valid),
     .land_done               (land_done),
     .land_slot               (land_slot),
     .m_pop_valid             (m_pop_valid),
@@ -247,10 +239,14 @@ bind jrt_stack jrt_stack_chk u_stack_chk (
     .m_repop_slot            (m_repop_slot),
     .m_pop_slot              (m_pop_slot),
     .m_gap_valid             (m_gap_valid),
-    .land_queue              (land_queue),
-    .fill_keep               (u_spill.ret_keep),
-    .fill_tracker            (u_spill.ret_trk),
-    .land_tracker            (u_spill.land_trk_reg),
+    .fill_keep               (land_new),
+    .fill_tracker            (land_new_trk),
+    .land_held               (land_pend_reg | land_wrote_reg),
+    .land_written            (land_written),
+    .land_slots              (land_slots),
+    .land_first              (land_first_reg),
+    .land_first_trk          (land_first_trk_reg),
+    .land_trk                (land_trk),
     .push_we                 (push_we),
     .next_window             (pipe_window_reg[(LOOK-1)*RING+:RING])
 );

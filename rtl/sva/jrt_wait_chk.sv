@@ -108,8 +108,7 @@ module jrt_wait_chk (
     input [`JRT_AXI_ID_W-1:0] fill_return_id,
     input                     fill_drop_valid,
     input [              2:0] fill_drop_tracker,
-    input                     land_done,
-    input [              2:0] land_tracker,
+    input [              7:0] land_written,
 
     // Park sequence
     input                   park_valid,
@@ -1016,16 +1015,22 @@ module jrt_wait_chk (
 
   wire fill_return = fill_return_valid && fill_return_id[5] && fill_return_id[4:3] == 2'd0;
   wire [2:0] fill_return_tracker = fill_return_id[2:0];
-  wire [31:0] fill_land_time = cycle_reg - fill_start_reg[land_tracker];
+  reg [NUM_TRK-1:0] fill_land_long;
+  reg [31:0] fill_land_longest;
 
   reg [2:0] fill_late_tracker;
   integer t;
 
   always @(*) begin
     fill_late_tracker = 3'd0;
+    fill_land_longest = 32'd0;
     for (t = NUM_TRK - 1; t >= 0; t = t - 1) begin
       fill_late[t] = fill_open_reg[t] && cycle_reg - fill_start_reg[t] > FILL_LAND_BOUND;
       if (fill_late[t]) fill_late_tracker = t[2:0];
+      fill_land_long[t] = land_written[t] && fill_open_reg[t] && cycle_reg - fill_start_reg[t] >= 32'd20;
+      if (land_written[t] && fill_open_reg[t] && cycle_reg - fill_start_reg[t] > fill_land_longest) begin
+        fill_land_longest = cycle_reg - fill_start_reg[t];
+      end
     end
   end
 
@@ -1033,10 +1038,8 @@ module jrt_wait_chk (
     if (!rst_n) begin
       fill_open_reg <= {NUM_TRK{1'b0}};
     end else begin
-      if (land_done && fill_open_reg[land_tracker] && fill_land_time > fill_land_max_reg) begin
-        fill_land_max_reg <= fill_land_time;
-      end
-      if (land_done) fill_open_reg[land_tracker] <= 1'b0;
+      if (fill_land_longest > fill_land_max_reg) fill_land_max_reg <= fill_land_longest;
+      fill_open_reg <= fill_open_reg & ~land_written;
       if (fill_drop_valid) fill_open_reg[fill_drop_tracker] <= 1'b0;
       if (fill_return) begin
         fill_open_reg[fill_return_tracker]  <= 1'b1;
@@ -1056,10 +1059,10 @@ module jrt_wait_chk (
 
   cover_fill_landing_20_cycles :
   cover property (@(posedge clk) disable iff (!rst_n)
-    land_done && fill_open_reg[land_tracker] && fill_land_time >= 32'd20);
+    fill_land_long != {NUM_TRK{1'b0}});
 
   fill_landing_returned :
-  assert property (@(posedge clk) disable iff (!rst_n) land_done |-> fill_open_reg[land_tracker]);
+  assert property (@(posedge clk) disable iff (!rst_n) (land_written & ~fill_open_reg) == {NUM_TRK{1'b0}});
 
   // Park sequence, one step at every admission into the slot and every park.
   // Its value after reset is not specified, so each slot's first ANYHIT
@@ -1344,8 +1347,7 @@ bind jrt_top jrt_wait_chk u_wait_chk (
     .fill_return_id       (m_axi_rid),
     .fill_drop_valid      (u_stack.u_spill.ret_end),
     .fill_drop_tracker    (u_stack.u_spill.ret_trk),
-    .land_done            (u_stack.land_done),
-    .land_tracker         (u_stack.u_spill.land_trk_reg),
+    .land_written         (u_stack.land_written),
     .park_valid           (park_valid),
     .park_slot            (rec_slot),
     .anyhit_valid         (com_valid && com_ready && com_status == `JRT_ST_ANYHIT),

@@ -212,6 +212,7 @@ struct Bench {
   std::vector<int64_t> wresp_cycle = std::vector<int64_t>(kSlots, -1);
   std::vector<int64_t> ar_cycle = std::vector<int64_t>(kSlots, -1);
   std::vector<int64_t> repop_cycle = std::vector<int64_t>(kSlots, -1);
+  std::vector<int64_t> written_cycle = std::vector<int64_t>(kSlots, -1);
   int64_t gaps = 0;
 
   // AXI slave
@@ -623,6 +624,9 @@ struct Bench {
       gap_cycles.insert(cycle + kGapDelay);
       gaps++;
     }
+    for (int t = 0; t < 8; t++) {
+      if ((top->m_land_written >> t) & 1) written_cycle[(top->m_land_slots >> (8 * t)) & 0xff] = cycle;
+    }
     if (top->m_repop_valid) landed(top->m_repop_slot);
     if (top->m_end_valid) ended(top->m_end_slot, top->m_end_status);
     if (top->m_err_valid) {
@@ -707,8 +711,10 @@ struct Bench {
     if (stopped && stop_cycle[m.ctx] <= last_beat[slot] + 2) {
       error("slot " + std::to_string(slot) + " filled for a stopped context");
     }
-    // The repop comes one cycle after the block is written
-    int landing = int(cycle - 1 - last_beat[slot]);
+    if (written_cycle[slot] <= last_beat[slot]) {
+      error("slot " + std::to_string(slot) + " popped again before its block was written");
+    }
+    int landing = int(written_cycle[slot] - last_beat[slot]);
     g_longest_landing = std::max(g_longest_landing, landing);
     if (landing > kFillLanding) {
       error("slot " + std::to_string(slot) + " block in the ring " + std::to_string(landing) +
@@ -1758,14 +1764,14 @@ void test_landing_under_pushes(VerilatedContext *context) {
     }
   }
   bench.settle();
-  int64_t wait = bench.repop_cycle[target] - bench.last_beat[target];
-  bool landed = bench.fills_checked == 1 && bench.repop_cycle[target] > bench.last_beat[target];
+  int64_t wait = bench.written_cycle[target] - bench.last_beat[target];
+  bool landed = bench.fills_checked == 1 && bench.repop_cycle[target] > bench.written_cycle[target];
   bench.pop_all(target);
   for (int s = 0; s < streams; s += 29) bench.pop_all(s);
-  check(bench.errors == 0 && landed && bench.gaps > gaps_before && wait - 1 <= kFillLanding,
+  check(bench.errors == 0 && landed && bench.gaps > gaps_before && wait <= kFillLanding,
         "fill landing under pushes",
         summary(bench, std::to_string(pushes) + " pushes, one bank busy in every cycle: the "
-                       "block was in the ring " + std::to_string(wait - 1) + " cycles after its "
+                       "block was in the ring " + std::to_string(wait) + " cycles after its "
                        "last read beat with " + std::to_string(bench.gaps - gaps_before) +
                        " gap requested, against " + std::to_string(kFillLanding)));
 }
@@ -1803,8 +1809,8 @@ void test_landings_together(VerilatedContext *context) {
   int64_t longest = 0;
   bool landed = bench.fills_checked == 3;
   for (int target : targets) {
-    landed = landed && bench.repop_cycle[target] > bench.last_beat[target];
-    longest = std::max(longest, bench.repop_cycle[target] - 1 - bench.last_beat[target]);
+    landed = landed && bench.repop_cycle[target] > bench.written_cycle[target];
+    longest = std::max(longest, bench.written_cycle[target] - bench.last_beat[target]);
   }
   for (int target : targets) bench.pop_all(target);
   for (int s = 0; s < streams; s += 29) bench.pop_all(s);

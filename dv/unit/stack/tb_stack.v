@@ -36,6 +36,8 @@ module tb_stack (
 
     output                     m_repop_valid,
     output [  `JRT_SLOT_W-1:0] m_repop_slot,
+    output [               7:0] m_land_written,
+    output [              63:0] m_land_slots,
     output                     m_gap_valid,
     output                     m_end_valid,
     output [  `JRT_SLOT_W-1:0] m_end_slot,
@@ -267,6 +269,10 @@ module tb_stack (
       .m_axi_rready     (m_axi_rready)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Blocks written into the ring this cycle, and the slot of each tracker
+  assign m_land_written = u_stack.land_written;
+  assign m_land_slots   = u_stack.land_slots;
 
   // The bench pushes without sending its rays through a box pipe first, so
   // every writeback is taken to use every bank
