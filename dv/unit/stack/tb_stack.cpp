@@ -1733,6 +1733,10 @@ void test_trackers_at_cap_zero(VerilatedContext *context) {
                            "once the caps are raised"));
 }
 
+// Entry i of slot s sits in bank (i + s) mod 8, so streams that start at these
+// depths all push bank 3 with their next entry
+int stream_depth(int s) { return (3 - s) & 7; }
+
 // A landing block under a push to its busiest bank in every cycle
 void test_landing_under_pushes(VerilatedContext *context) {
   Bench bench(context, g_seed + 21);
@@ -1741,27 +1745,18 @@ void test_landing_under_pushes(VerilatedContext *context) {
   const int streams = 150;
   int value = 0;
   build(bench, target, 1, 9, value);
-  for (int s = 0; s < streams; s++) {
-    bench.init(s, 1 + s % 4);
-    bench.step();
-  }
+  for (int s = 0; s < streams; s++) build(bench, s, 1 + s % 4, stream_depth(s), value);
   bench.settle(20000, true);
   int64_t gaps_before = bench.gaps;
-  // Every slot of the stream at the same depth, one entry per cycle, so one
-  // bank takes a push in every cycle except the requested gaps
+  // One entry per cycle from each stream in turn, so bank 3 takes a push in
+  // every cycle except the requested gaps
   int pushes = 0;
-  bool popped = false;
-  for (int round = 0; round < 2; round++) {
-    for (int s = 0; s < streams; s++) {
-      value++;
-      bench.push(s, {make_entry(uint32_t(value), 0, round_down_19(as_bits(float(value))))});
-      pushes++;
-      if (!popped && round == 0 && s == 5) {
-        bench.pop(target, kMinusInf);
-        popped = true;
-      }
-      bench.step();
-    }
+  for (int s = 0; s < streams; s++) {
+    value++;
+    bench.push(s, {make_entry(uint32_t(value), 0, round_down_19(as_bits(float(value))))});
+    pushes++;
+    if (s == 5) bench.pop(target, kMinusInf);
+    bench.step();
   }
   bench.settle();
   int64_t wait = bench.written_cycle[target] - bench.last_beat[target];
@@ -1777,7 +1772,7 @@ void test_landing_under_pushes(VerilatedContext *context) {
 }
 
 // Three blocks that return together under a push to one bank in every cycle,
-// so every landing needs its gap and the later blocks wait behind the first
+// so each block needs a gap of its own
 void test_landings_together(VerilatedContext *context) {
   Bench bench(context, g_seed + 27);
   bench.reset(3);
@@ -1785,23 +1780,18 @@ void test_landings_together(VerilatedContext *context) {
   const int streams = 150;
   int value = 0;
   for (int target : targets) build(bench, target, 1, 9, value);
-  for (int s = 0; s < streams; s++) {
-    bench.init(s, 1 + s % 4);
-    bench.step();
-  }
+  for (int s = 0; s < streams; s++) build(bench, s, 1 + s % 4, stream_depth(s), value);
   bench.settle(20000, true);
   int64_t gaps_before = bench.gaps;
   bench.r_delay_min = 40;
   bench.r_delay_max = 40;
   int pushes = 0;
-  for (int round = 0; round < 2; round++) {
-    for (int s = 0; s < streams; s++) {
-      value++;
-      bench.push(s, {make_entry(uint32_t(value), 0, round_down_19(as_bits(float(value))))});
-      pushes++;
-      if (round == 0 && s >= 5 && s < 8) bench.pop(targets[s - 5], kMinusInf);
-      bench.step();
-    }
+  for (int s = 0; s < streams; s++) {
+    value++;
+    bench.push(s, {make_entry(uint32_t(value), 0, round_down_19(as_bits(float(value))))});
+    pushes++;
+    if (s >= 5 && s < 8) bench.pop(targets[s - 5], kMinusInf);
+    bench.step();
   }
   bench.settle();
   bench.r_delay_min = 2;
