@@ -688,17 +688,19 @@ module jrt_spill (
 
   // Returned blocks wait in their trackers while the stack writes them into
   // the ring, several at once, so the block of every tracker is kept in flops.
-  // Entry k of the block goes to bank (k + slot) mod 8 of the ring, so it is
-  // kept there already rotated.
+  // Entry k goes to bank (k + slot) mod 8 of the ring, so the block is stored
+  // in that bank order.
   localparam ENTRY_W = `JRT_STK_ENTRY_W;
+  localparam RING = `JRT_STACK_RING;
+  localparam BANK_W = 3;
 
   reg [LINE_W-1:0] fill_data_reg[0:NUM_TRK-1];
   reg [LINE_W-1:0] ret_banks;
-  reg [2:0] ret_entry;
+  reg [BANK_W-1:0] ret_entry;
 
   always @(*) begin
-    for (i = 0; i < 8; i = i + 1) begin
-      ret_entry = i[2:0] - trk_slot_reg[ret_trk][2:0];
+    for (i = 0; i < RING; i = i + 1) begin
+      ret_entry = i[BANK_W-1:0] - trk_slot_reg[ret_trk][BANK_W-1:0];
       ret_banks[i*ENTRY_W+:ENTRY_W] = s_sfill_data[ret_entry*ENTRY_W+:ENTRY_W];
     end
   end

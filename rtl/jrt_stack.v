@@ -282,10 +282,11 @@ module jrt_stack (
   end
 
   // A block in its first cycle is sure to finish within the next 12
-  // writebacks when each bank it still needs is outside more of their windows
-  // than there are older blocks still needing that bank, because the older
-  // blocks take those free cycles first. A gap cycle is such a free cycle for
-  // every bank.
+  // writebacks when each bank is outside more of their windows than there are
+  // older blocks needing that bank, because the older blocks take those free
+  // cycles first. A gap cycle is such a free cycle for every bank. We count
+  // from the registers alone, as if this cycle wrote nothing, which keeps the
+  // push inputs away from m_gap_valid.
   reg [3:0] bank_free[0:RING-1];
   reg [3:0] bank_ahead[0:RING-1];
   reg [RING-1:0] land_short;
@@ -300,9 +301,9 @@ module jrt_stack (
       end
       for (u = 0; u < NUM_TRK; u = u + 1) begin
         bank_ahead[i] = bank_ahead[i] + {3'd0, land_older_reg[land_first_trk_reg][u] &&
-            land_pend_reg[u] && land_left_next[u][i]};
+            bank_need[i][u]};
       end
-      land_short[i] = land_left_next[land_first_trk_reg][i] && bank_free[i] <= bank_ahead[i];
+      land_short[i] = bank_free[i] <= bank_ahead[i];
     end
   end
 
@@ -312,7 +313,7 @@ module jrt_stack (
   // push, in which every bank is free. By then every older block is written,
   // since each is sure to finish or asked earlier, so the block is written
   // 23 cycles after it returned.
-  assign m_gap_valid = land_first_reg && land_pend_reg[land_first_trk_reg] && land_short != {RING{1'b0}};
+  assign m_gap_valid = land_first_reg && land_short != {RING{1'b0}};
 
   // Written blocks hand their rays back one per cycle, lowest tracker first
   reg land_done;

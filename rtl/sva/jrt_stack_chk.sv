@@ -182,7 +182,7 @@ module jrt_stack_chk (
     end
   end
 
-  // Only a returned block is written, and every written block hands its ray back
+  // Only a returned block is written, and its ray leaves only after that
   landing_returned :
   assert property (@(posedge clk) disable iff (!rst_n) (land_written & ~fill_open_reg) == 8'd0);
 

@@ -1015,6 +1015,7 @@ module jrt_wait_chk (
 
   wire fill_return = fill_return_valid && fill_return_id[5] && fill_return_id[4:3] == 2'd0;
   wire [2:0] fill_return_tracker = fill_return_id[2:0];
+  reg [31:0] fill_land_time[0:NUM_TRK-1];
   reg [NUM_TRK-1:0] fill_land_long;
   reg [31:0] fill_land_longest;
 
@@ -1027,9 +1028,10 @@ module jrt_wait_chk (
     for (t = NUM_TRK - 1; t >= 0; t = t - 1) begin
       fill_late[t] = fill_open_reg[t] && cycle_reg - fill_start_reg[t] > FILL_LAND_BOUND;
       if (fill_late[t]) fill_late_tracker = t[2:0];
-      fill_land_long[t] = land_written[t] && fill_open_reg[t] && cycle_reg - fill_start_reg[t] >= 32'd20;
-      if (land_written[t] && fill_open_reg[t] && cycle_reg - fill_start_reg[t] > fill_land_longest) begin
-        fill_land_longest = cycle_reg - fill_start_reg[t];
+      fill_land_time[t] = cycle_reg - fill_start_reg[t];
+      fill_land_long[t] = land_written[t] && fill_open_reg[t] && fill_land_time[t] >= 32'd20;
+      if (land_written[t] && fill_open_reg[t] && fill_land_time[t] > fill_land_longest) begin
+        fill_land_longest = fill_land_time[t];
       end
     end
   end
@@ -1062,7 +1064,8 @@ module jrt_wait_chk (
     fill_land_long != {NUM_TRK{1'b0}});
 
   fill_landing_returned :
-  assert property (@(posedge clk) disable iff (!rst_n) (land_written & ~fill_open_reg) == {NUM_TRK{1'b0}});
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (land_written & ~fill_open_reg) == {NUM_TRK{1'b0}});
 
   // Park sequence, one step at every admission into the slot and every park.
   // Its value after reset is not specified, so each slot's first ANYHIT

@@ -36,8 +36,8 @@ module tb_stack (
 
     output                     m_repop_valid,
     output [  `JRT_SLOT_W-1:0] m_repop_slot,
-    output [               7:0] m_land_written,
-    output [              63:0] m_land_slots,
+    output [              7:0] m_land_written,
+    output [             63:0] m_land_slots,
     output                     m_gap_valid,
     output                     m_end_valid,
     output [  `JRT_SLOT_W-1:0] m_end_slot,
