@@ -167,13 +167,15 @@ module jrt_stack (
   // writeback takes. A push writes bank i with entry (i - s - depth) mod 8. In
   // a spilling push the entries that go to the block land above the new depth
   // and are never read.
+  wire [BANK_W-1:0] push_bank = s_push_slot[BANK_W-1:0] + push_depth[BANK_W-1:0];
+
   reg [RING-1:0] push_we;
   reg [ENTRY_W-1:0] push_wdata[0:RING-1];
   reg [BANK_W-1:0] bank_offset;
 
   always @(*) begin
     for (i = 0; i < RING; i = i + 1) begin
-      bank_offset = i[BANK_W-1:0] - s_push_slot[BANK_W-1:0] - push_depth[BANK_W-1:0];
+      bank_offset = i[BANK_W-1:0] - push_bank;
       push_we[i]  = push_ok && ({1'b0, bank_offset} < {2'b0, s_push_count});
       case (bank_offset)
         3'd0:    push_wdata[i] = s_push_entries[0+:ENTRY_W];
