@@ -213,9 +213,9 @@ an issue cycle.
      - 8 fakeregfile_64x64
      - The shared pool of blocks on their way to memory
    * - Fill landing
-     - 8 x 512, 1R1W
+     - 8 x 512 registers, all read at once
      - flops
-     - One block per fill tracker
+     - One block per fill tracker, the returned blocks land side by side
    * - Per-slot control
      - 256 x 144 in 11 field groups
      - flops

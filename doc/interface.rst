@@ -1341,12 +1341,16 @@ which an instanced scene can do. In every case the sum holds.
 
 The pauses of the box pipeline are these:
 
-- Box issue leaves its pick empty for one cycle when a stack fill cannot
-  finish in its first landing cycle, unless the rays already in the box pipe
-  cannot keep it from its banks, which lets the fill have every bank of the
-  ring, and then also for each returned block waiting behind that fill, so
-  that their landings do not wait in turn. This happens at most once per
-  stack fill, and at most 16 times in one ray's box wait.
+- Box issue leaves its pick empty for one cycle when a returned stack block,
+  in its first landing cycle, may not find each bank of the ring free in one
+  of the next 12 box writebacks after the older returned blocks that still
+  need that bank. The empty pick reaches box writeback as a cycle without a
+  push, in which the block has every bank of the ring. Returned blocks land
+  side by side, so no block waits for the gap of another. This happens at
+  most once per stack fill. The rows count 16 gaps in one ray's box wait,
+  which nothing enforces: fills can return at any rate, and while the rays
+  in the box pipe push one bank in each of the next 12 writebacks, every
+  fill that needs that bank takes a gap. No test has reached that load.
 - A deep ray at the head of its deep list is kept out while its context may
   not reserve a staging block and some block of the context is only reserved.
   A reserved block is released within 24 cycles of its pick unless the ray

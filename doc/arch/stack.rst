@@ -13,10 +13,14 @@ The module list is ``rtl/jrt_stack.f``. The deep lists that keep deep rays
 away from box issue until they have a staging block are in
 ``jrt_deep_lists``, beside the box lists in the top level.
 
-Entry ``i`` of a stack, counted from the bottom, sits in bank ``i mod 8``.
-Blocks always hold eight entries starting at a multiple of eight, so the ring
-is the window above the spilled blocks and entry ``k`` of the block that is
-spilled or filled is simply bank ``k``. Each slot keeps in flops its ring
+Entry ``i`` of a stack, counted from the bottom, sits in bank
+``(i + s) mod 8``, where ``s`` is the slot. Blocks always hold eight entries
+starting at a multiple of eight, so the ring is the window above the spilled
+blocks and entry ``k`` of the block that is spilled or filled sits in bank
+``(k + s) mod 8``. The offset by slot spreads the pushes of rays at one depth
+over the banks, which is what lets returned blocks land beside them (see
+`Landing`_). The pop and the spill read turn the bank words back into ring
+order, and a returned block is kept already turned into bank order. Each slot keeps in flops its ring
 depth (0 to 8), its number of spilled blocks (0 to 32), its instance boundary
 as an absolute depth, its context, its outstanding spill writes, a flag for a
 failed spill write and a flag for a ray waiting for a fill.
@@ -28,8 +32,8 @@ Box writeback pushes the children that did not become the next item,
 farthest first, in one push of one to three entries. Entry 0 of
 ``s_push_entries`` is the farthest and ends up deepest. A push that fits the
 ring writes up to three banks and raises the depth. For example, a push of
-three entries onto a ring of two writes banks 2, 3 and 4 and sets the depth
-to 5.
+three entries onto a ring of two in slot 0 writes banks 2, 3 and 4 and sets
+the depth to 5, and the same push in slot 13 writes banks 7, 0 and 1.
 
 A push that would take the ring past eight entries first spills the oldest
 eight entries of ring and push together as one block, so the ring always
@@ -356,64 +360,61 @@ handled by its tracker:
    * - Context no longer RUNNING or DRAINING
      - The data is dropped and the ray ends with ABORTED
    * - Otherwise
-     - The block waits in an 8 x 512 ``jrt_ram_1r1w`` until it lands
+     - The block waits in its tracker's 512 flops (``fill_data_reg``) until
+       it is written into the ring
 
-The fill RAM is read once per block, in the cycle the landing starts
-(``land_start``). In the landing's first cycle the bank writes take the read
-data straight from the RAM, and from then on they take it from
-``land_data_reg``, because a landing can last many cycles and a RAM's read
-data is good only in the cycle after its read. At 8 x 512 the fill RAM is
-built from flops, which would hold the word, but the landing does not depend
-on how the wrapper builds the array.
+Every returned block can be written in any cycle, so the eight blocks are
+flops and not a RAM. Each is stored in the bank order of its slot.
 
 Landing
 ^^^^^^^
 
-Blocks land one at a time, in the order in which they returned, and the
-next block is read from the fill RAM in the cycle the last one is written, so
-blocks that return together land back to back. A landing block is written
-into the slot's eight banks in the cycles in which a push does not use them,
-because pushes come from box writeback, which never waits. A push uses at
-most three banks, so a landing that no push meets takes one cycle and one
-that a push meets usually takes two.
+A returned block is written into its slot's eight banks in the cycles in
+which a push does not use them, because pushes come from box writeback, which
+never waits. All returned blocks land at once. In every cycle each bank that
+no push uses takes the oldest block that still needs it, so a block never
+waits for a younger one, and a block that waits for one bank leaves the
+other banks to the blocks behind it. A push uses at most three banks, so a
+block that no push meets is written in its first cycle, and one that a push
+meets usually in its second.
 
-A landing that may not finish on its own raises ``m_gap_valid`` in its first
+A block that may not finish on its own raises ``m_gap_valid`` in its first
 cycle, and box issue leaves that cycle's pick empty. The empty pick reaches
 box writeback 22 cycles later as a cycle without a push, in which every bank
-is free, so the landing is written within 23 cycles of its start. A gap can
-only help once it reaches writeback, so it has to be asked for in the first
-landing cycle to meet the 26 cycles from the last read beat.
+is free. A gap can only help once it reaches writeback, so it has to be asked
+for in the first landing cycle to meet the 26 cycles from the last read beat.
 
 To ask only when it is needed, we look at the rays already in the box pipe.
 Each ray that enters the pipe (``s_enter_valid``, ``s_enter_slot``, the box
-pipe's input) can push only into the three banks from its ring depth
-upwards, and that depth does not change while it is in the pipe. The stack
-keeps these bank windows for the 12 pipe stages ahead of writeback. A landing
-is sure to finish without a gap when no bank it still needs after this cycle
-lies in all 12 windows, because in some writeback of the next 12 cycles none
-of those banks can be pushed. For example, a landing whose first cycle
-leaves banks 2 and 3 finishes in the next cycle if the ray then at writeback
-has a ring depth of 4, since it can only push banks 4 to 6. Such a landing
-needs no gap of its own. It is still counted when a gap asked for earlier
-reaches writeback within those 12 cycles, because it would take that gap
-from a block behind it. ``jrt_stack_chk`` asserts that every push lies in
-the window foreseen for it.
+pipe's input) can push only into the three banks from ``depth + slot``
+upwards, and its depth does not change while it is in the pipe. The stack
+keeps these bank windows for the 12 pipe stages ahead of writeback. A bank
+is free in a writeback whose window leaves it out, and a gap already in the
+pipe has an empty window. The older blocks that still need a bank take its
+free cycles first, one each. So a block in its first cycle is sure to finish
+within 12 cycles when every bank is free in more of the 12 windows than there
+are older blocks needing that bank. Otherwise it asks for its gap. The count
+takes the blocks as they were before this cycle's writes, which only asks
+more often and keeps the push inputs out of ``m_gap_valid``. For example, a
+block behind one older block that still needs bank 3 is sure to finish if
+bank 3 is free in two of the windows and every other bank in one.
+``jrt_stack_chk`` asserts that every push lies in the window foreseen for
+it.
 
-Blocks that return together would each wait a gap's 22 cycles in turn. So
-every block that waits behind a landing, or behind another waiting block,
-has a gap asked for as soon as it joins the landing order (``m_land_queue``
-of ``jrt_spill``), one gap per cycle, and the gaps reach writeback back to
-back. Only a block that returns alone while nothing lands is left to its
-own first cycle. A gap is asked for only while the gaps still to come are
-fewer than the blocks landing or waiting. A gap asked in cycle ``t`` reaches
-writeback in ``t + 22``, so those still to come are the gaps of the last 21
-cycles. There is therefore at most one gap per stack fill, which
-``jrt_stack_chk`` asserts. Any gap serves whichever block is landing when it
-arrives, and the blocks and the gaps keep their order, so the block at
-position ``k`` of the order is in the ring by the ``k``-th gap to come.
+When the gap of a block reaches writeback, every older block is already
+written, because each was either sure to finish within 12 cycles of its own
+first cycle or had its own gap arrive earlier. The block therefore takes all
+the banks it still needs in that cycle, 22 cycles after its first. A block
+asks for a gap only in its first cycle, so there is at most one gap per stack
+fill, which ``jrt_stack_chk`` asserts. Blocks that return together do not
+wait for one another's gaps, and rays at one ring depth push different banks
+unless their slots differ by a multiple of eight, so most blocks need no gap.
 
-Counted from the last read beat on the AXI bus, a block that lands at once
-spends these cycles:
+A written block hands its ray back on ``m_repop_valid``. Several blocks can
+be written in one cycle, so the rays leave one per cycle, the lowest tracker
+first, and a tracker is freed when its ray leaves.
+
+Counted from the last read beat on the AXI bus, a block spends these cycles:
 
 .. list-table::
    :header-rows: 1
@@ -423,20 +424,14 @@ spends these cycles:
    * - 1
      - The AXI master registers the completed read
    * - 2
-     - ``s_sfill_valid``, the block is written into the fill RAM and joins
-       the landing order
+     - ``s_sfill_valid``, the block is written into its tracker's flops
    * - 3
-     - The oldest block is read from the fill RAM, and a gap is asked for if
-       other blocks land or wait ahead
-   * - 4
-     - The landing writes the ring, done when no push uses the banks, and
-       ``m_gap_valid`` if it is neither done nor sure to finish
-   * - 26
-     - Writeback cycle of the empty pick, the landing is done
-
-A block that waits behind others has its gap asked for in cycle 3, or in
-cycle 4 when a landing ahead of it asked in cycle 3, so it is in the ring by
-cycle 26 as well.
+     - First landing cycle, the block takes the banks it wins, and
+       ``m_gap_valid`` if it is not sure to finish
+   * - 25
+     - Writeback cycle of the empty pick, the block is written
+   * - 27 at the earliest
+     - ``m_repop_valid``
 
 Rays ended by the stack leave on ``m_end_*``, at most one per cycle. A
 returning fill goes first, and a decision that would end a ray in the same
@@ -459,7 +454,8 @@ Latency and request rules
 ``m_push_overflow`` is combinational in the push cycle. A pop result appears
 two cycles after the pop is taken. ``s_pop_ready`` is low only in the cycle
 of a spilling push, whose read uses the banks. A filled ray leaves on
-``m_repop_valid`` one cycle after its block has landed. A slot may be pushed,
+``m_repop_valid`` at the earliest two cycles after its block is written, and
+one cycle later for each ray ahead of it that was written in the same cycle. A slot may be pushed,
 marked, initialized or popped again from the cycle in which its pop result
 appears. In one cycle each request must name a different slot, no request
 may name a slot whose pop is in its culling cycle, and no request may name a
@@ -704,10 +700,11 @@ Checkers
 ``jrt_stack_chk`` asserts the request rules above, that a pop waits only in
 the cycle of a spilling push and is held meanwhile, the ring depth, block
 count and boundary ranges, that no request names a slot whose block is
-landing, that a landing finishes within 32 cycles and within 26 counting
-its first cycle, that a returned block is in the ring at most 24 cycles
-after it reaches the stack (26 after its last read beat), and that the gaps
-still to come never outnumber the blocks landing or waiting. ``jrt_spill_chk``
+landing or whose ray has not yet left, that a returned block is in the ring
+within 32 cycles and at most 24 cycles after it reaches the stack (26 after
+its last read beat), that only a returned block is written and its ray leaves
+only after it is written, and that a gap is asked for only in the first
+landing cycle of a block. ``jrt_spill_chk``
 asserts that a spill comes only from a ray holding a reservation and finds a
 free block, that a reservation is taken only when allowed, that every write response belongs to a counted
 spill and no count passes 32, that a fill is decided and issued only when its
@@ -716,8 +713,8 @@ tracker and read room, that responses belong to reading trackers, that a
 write offer is held until taken unless its context loses its room or stops,
 that a context's writes leave in the order it staged its blocks
 (``writes_in_staging_order``),
-that only a stopped context loses staged blocks, and that a landing block is
-held until written. ``jrt_box_ctrl_chk`` asserts that a gap request empties
+that only a stopped context loses staged blocks, and that a tracker is freed
+by its landing only while it holds a returned block. ``jrt_box_ctrl_chk`` asserts that a gap request empties
 the issue cycle and the writeback cycle 22 cycles later, that a box list pick
 is never deep and that only deep rays reserve. ``jrt_axi_master_chk``
 asserts that a read is taken only while the outstanding count plus one for a
@@ -738,9 +735,10 @@ unanswered, and that the context is running). Every result is compared with
 the unbounded model. The build takes about ten seconds and the run about nine.
 The random cases also count the staged blocks that stopping contexts drop,
 which the slave never sees. The bench pushes without a box pipe in front of the stack, so
-it holds every bank window full, and every landing that a push meets in its
+it holds every bank window full, and every block that a push meets in its
 first cycle asks for its gap. The top-level tests run the windows. Every
-landing is checked against 26 cycles from its last read beat.
+block is checked against 26 cycles from its last read beat to the cycle it
+is written.
 
 .. list-table::
    :header-rows: 1
@@ -789,11 +787,12 @@ landing is checked against 26 cycles from its last read beat.
        stalled, their caps lowered to 0, and a ninth context filling
      - Pass, one tracker held (the read the master had taken) and none once
        it returns, the ninth context fills
-   * - A fill landing under 300 pushes to one bank in every cycle, with box
-       issue modelled as leaving the requested gap 22 cycles later
-     - Pass, in the ring 26 cycles after its last read beat with one gap
+   * - A fill landing under 150 pushes to bank 3 in every cycle (each
+       stream starts at depth ``(3 - s) mod 8``), with box issue modelled as
+       leaving the requested gap 22 cycles later
+     - Pass, in the ring 25 cycles after its last read beat with one gap
    * - Three fills returning together under the same pushes
-     - Pass, the last in the ring 26 cycles after its last read beat, three
+     - Pass, the last in the ring 25 cycles after its last read beat, three
        gaps
    * - A spill at exactly eight entries while a fill of the same context and
        write ID is pending for 200 cycles
@@ -881,16 +880,15 @@ wait for the AXI write channel, which depends on the slave's ``AWREADY`` and
 ``WREADY`` and is not bounded by the block. With blocks that are only
 reserved, the wait is at most 24 cycles.
 
-A gap costs a box issue slot. A returned block takes one when a push meets
-its landing's first cycle and the bank windows cannot show that it will
-finish, and every block that returns while others land or wait takes one.
-Nothing limits how often fills return, so under heavy fill traffic a box
-wait can pass 16 gaps (``box_gaps_16``). In ``make test-top-landing-gap``,
-where every ray spills and fills about 18 blocks, a box wait holds up to 83
-gaps, against 79 when a landing asked only in its fourth cycle, and
-``make test-top-deepshare-landing`` reaches 16. Meeting both the 26 cycles
-to the ring and 16 gaps per box wait under such traffic would need blocks
-that land without gaps or a limit on how often fills return.
+A gap costs a box issue slot, and a returned block takes one when the pushes
+of the rays in the box pipe may keep one of its banks for 12 cycles. That
+takes rays whose ``depth + slot`` falls in a range of three banks modulo 8,
+such as rays at one depth in slots eight apart. Nothing limits how often
+fills return, so a load that keeps the box pipe that way while many fills
+return can still pass 16 gaps in one box wait (``box_gaps_16``). None of the
+top-level tests does: ``make test-top-landing-gap``, where every ray spills
+and fills about 18 blocks, has no gap at all, against up to 34 in one box
+wait when blocks landed one at a time.
 
 A reissued chained ray that is deep and finds no block looks up once more
 than it needs before it joins its deep list, because its lookup settles its
@@ -910,10 +908,8 @@ not count, but it adds up to a limit's worth of write time to the real
 latency of those rays. The rays of a refill also leave, spill and later fill
 close together, so their returned blocks queue for the landing. In a test
 where a weight-15 context at a cap of four runs 64 deep rays on 40-triangle
-chains (seed 39), a block waited up to 121 cycles from its last read beat to
-the ring before the gaps of waiting blocks were asked for together, against
-6 cycles before the refill rule. It now waits up to 26 cycles, and ten box
-waits of that test pass 16 landing gaps (up to 25).
+chains (seed 39), a block now waits at most 9 cycles from its last read beat
+to the ring, with no landing gap.
 
 The staged flag that keeps a unit of the cap is registered, so a read taken
 in the cycle a block is staged may still take the last unit. The spill then

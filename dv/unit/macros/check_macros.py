@@ -27,7 +27,6 @@ STORAGE = [
     ("Stack ring", [f"u_stack.g_bank[{bank}].u_bank" for bank in range(8)],
      "fakeregfile_128x64", 2),
     ("Spill staging", ["u_stack.u_spill.u_stage"], "fakeregfile_64x64", 8),
-    ("Fill landing", ["u_stack.u_spill.u_fill_data"], None, 0),
     ("Cache data", ["u_cache.u_box_data", "u_cache.u_leaf_data"], "fakeregfile_128x64", 32),
     ("Cache tags", [f"u_cache.u_{port}_port.g_tag[{way}].u_tag" for port in ("box", "leaf")
                     for way in range(8)], "fakeregfile_64x64", 1),
