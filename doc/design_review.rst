@@ -505,9 +505,8 @@ Review after the third integration
      - ``make test-top-capzero-deep`` (one context at a cap of zero holding
        staged blocks beside a deep-spilling context, wait checker on): no
        staging pause or wait past its bound, with box and deep waits up
-       to 246 cycles, but it still fails ``fill_landing_26`` (a fill
-       lands up to 29 cycles after its last beat) and ``box_gaps_16`` (18
-       gaps in one box wait) and is listed in ``dv/known_failing.txt``.
+       to 246 cycles, fills landing within 9 cycles of their last beat and
+       no landing gap.
        ``make
        test-top-sweep`` with ``capzero`` and ``deepreset`` on seeds 101 to 111
        passes on every seed (largest waits 45 to 58 and 98 to 163 cycles).
@@ -544,9 +543,8 @@ Review after the third integration
        until the cap is raised or the context is reset
      - ``make test-top-enable-share`` (this sequence with the wait checker
        on): no staging pause or wait past its bound, every staging and
-       wait bound holds, but the run fails ``box_gaps_16`` and
-       ``fill_landing_26`` (29 cycles) and is listed in
-       ``dv/known_failing.txt``
+       wait bound holds, fills land within 12 cycles of their last beat
+       and no landing gap is taken
    * - RV14
      - A unit whose clock tree is 120 ps at the fast corner feeds one whose
        tree is 350 ps and fails hold by about 200 ps, which no unit run sees

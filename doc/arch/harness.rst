@@ -343,8 +343,18 @@ its own target, ``make test-top-<name>``, which runs the full version.
    * - ``landing-gap``
      - Context 1 (weight 1, AXICAP 3, 50-node chain) and context 2 (weight
        15, AXICAP 4, 40-node chain) with the same write latency, so stack
-       fills return under pushes and need their landing gaps. The stated
-       bounds are on
+       fills return under pushes. The stated bounds are on
+
+The setup tests (``inst-pair`` to ``inst-weights``, in
+``jrt_top_setup_tests.cpp``) saturate the setup family and the instance path
+as the measurements do, with weights 1 and 15 or sixteen contexts, two or
+more instance entries per ray, parked any-hit candidates, escalation ages
+at reset, 32, 12 or 1, and weights that rotate. Each checks every result
+against the model and at the end judges the checkers' figures against the
+budget's rows for its weight set at the reset ages: setup and object-space
+waits, held records, the instance step pause and 511 on every path. A run
+also fails if its load never reached what it is about (no held record, no
+world escalation where one is wanted, no RETRY).
 
 The ``stack``, ``capreset``, ``deepshare``, ``instmask``, ``outstanding``
 and ``drainweight`` tests are left out of ``make test-top`` and run as their
