@@ -1,16 +1,29 @@
 // Entry point of the top-level model: one build runs the tests and the measurements
+#include <cstdint>
+#include <cstdlib>
 #include <cstring>
 #include <string>
 
 int jrt_top_tests_main(int argc, char **argv);
 int jrt_measure_main(int argc, char **argv);
+int jrt_stage_test(const std::string &which, uint64_t seed, int argc, char **argv);
 
 int main(int argc, char **argv) {
   static const char *const kMeasurements[] = {"fairness", "share",      "saturated", "isolation", "isolation-smoke",
                                               "wait",     "throughput", "parked",    "instances"};
+  static const struct {
+    const char *name;
+    uint64_t seed;
+  } kStageTests[] = {{"stage-weights", 61}, {"stage-cold", 62},   {"stage-landing", 63},
+                     {"stage-reissue", 64}, {"stage-change", 65}, {"stage-capone", 66}};
   std::string which;
+  uint64_t seed = 0;
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+test=", 6) == 0) which = argv[i] + 6;
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+  }
+  for (const auto &test : kStageTests) {
+    if (which == test.name) return jrt_stage_test(which, seed ? seed : test.seed, argc, argv);
   }
   for (const char *name : kMeasurements) {
     if (which == name) return jrt_measure_main(argc, argv);

@@ -27,6 +27,7 @@ TOP_SVA += rtl/sva/jrt_wait_chk.sv
 TOP_TB := dv/tb/jrt_bench.cpp dv/tb/jrt_top_tests.cpp dv/tb/jrt_measure.cpp dv/tb/jrt_top_main.cpp dv/tb/jrt_axi_mem.cpp
 TOP_TB += dv/tb/jrt_top_spill_tests.cpp
 TOP_TB += dv/tb/jrt_top_deep_tests.cpp
+TOP_TB += dv/tb/jrt_top_stage_tests.cpp
 TOP_LIB := $(HARNESS_MODEL) dv/scene/jrt_scene.cpp
 TOP_SIM := $(HARNESS_BUILD)/obj/Vjrt_top
 # SEED=<n> runs a single target on another seed, for example a sweep seed
@@ -266,6 +267,20 @@ UNIT_TESTS += $(addprefix test-top-,$(DEEP_TESTS))
 .PHONY: $(addprefix test-top-,$(DEEP_TESTS))
 
 $(addprefix test-top-,$(DEEP_TESTS)): test-top-%:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=$* +stated_bounds
+
+# Deep rays under the worst staging loads, with spill data checked against the model and
+# the stated bounds on: weight sets with a one-block context, sixteen cold contexts, fills
+# under pushes, chained reissues, mid-run changes and caps of one
+STAGE_TESTS := stage-weights stage-cold stage-landing stage-reissue stage-change stage-capone
+
+UNIT_TESTS += $(addprefix test-top-,$(STAGE_TESTS))
+
+.PHONY: $(addprefix test-top-,$(STAGE_TESTS))
+
+$(addprefix test-top-,$(STAGE_TESTS)): test-top-%:
 	@mkdir -p $(HARNESS_BUILD)
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=$* +stated_bounds
