@@ -21,8 +21,6 @@ constexpr unsigned kPoolBlocks = 40;
 constexpr unsigned kShareBlocks = 24;
 constexpr unsigned kCapSum = 32;
 
-bool g_long = false;
-
 uint64_t scene_base(unsigned ctx) { return 0x2000000000ull + 0x100000000ull * ctx; }
 uint64_t spill_area(unsigned ctx) { return 0xA000000000ull + 0x1000000ull * ctx; }
 
@@ -289,20 +287,22 @@ bool figure(const std::string &text, const std::string &line, const std::string 
 
 class StageRun {
  public:
-  StageRun(const std::string &name, uint64_t seed, int argc, char **argv, const StageLoad &load)
-      : b_(name, seed, argc, argv), load_(load), check_(b_), model_(b_.memory) {}
+  StageRun(const std::string &name, uint64_t seed, int argc, char **argv, const std::vector<StageLoad> &rounds)
+      : b_(name, seed, argc, argv), rounds_(rounds), check_(b_), model_(b_.memory) {}
 
   int run() {
     printf("%s: seed %" PRIu64 "\n", b_.name.c_str(), b_.seed);
-    if (!bring_up()) return b_.finish();
-    make_rays();
-    if (!b_.dead()) drive();
-    if (!b_.dead()) {
-      b_.check_quiet(true);
-      b_.axi.on_spill_write = nullptr;
-      check_.finish();
-      summary();
+    for (size_t r = 0; r < rounds_.size() && !b_.dead(); r++) {
+      load_ = rounds_[r];
+      if (!bring_up(unsigned(r))) break;
+      make_rays();
+      if (!b_.dead()) drive();
+      if (!b_.dead()) b_.check_quiet(true);
+      if (!b_.dead()) summary();
+      if (r + 1 < rounds_.size()) retire();
     }
+    b_.axi.on_spill_write = nullptr;
+    if (!b_.dead()) check_.finish();
     judge();
     return b_.finish();
   }
@@ -316,9 +316,13 @@ class StageRun {
     unsigned open = 0;
     bool running = true;
     uint64_t first_spill = 0;
+    uint64_t writes = 0, fills = 0;
   };
 
-  bool bring_up() {
+  // Each round loads new chains at addresses of its own, so its contexts start from a
+  // cold cache, and the first round starts from reset
+  bool bring_up(unsigned round) {
+    lanes_.clear();
     std::vector<ContextSetup> setups(kContexts);
     std::vector<unsigned> weights(kContexts, 0);
     unsigned caps = 0;
@@ -329,19 +333,23 @@ class StageRun {
       build.max_leaf = 1;
       ContextSetup &s = setups[c.ctx];
       s.active = true;
-      s.root = b_.load_scene(scene, build, scene_base(c.ctx), 1u << c.ctx);
+      s.root = b_.load_scene(scene, build, scene_base(c.ctx) + 0x10000000ull * round, 1u << c.ctx);
       s.spill = spill_area(c.ctx);
       s.weight = c.weight;
       s.cap = c.cap;
       s.waymask = c.waymask;
       weights[c.ctx] = c.weight;
       caps += c.cap;
-      lanes_[c.ctx].config = c;
+      Lane &lane = lanes_[c.ctx];
+      lane.config = c;
+      lane.writes = b_.axi.stats.writes_by_ctx[c.ctx];
+      lane.fills = b_.axi.stats.fill_reads_by_ctx[c.ctx];
     }
     caps += kContexts - unsigned(load_.contexts.size());
     b_.expect(caps <= kCapSum, "the caps add up to " + std::to_string(caps) + ", over 32");
+    printf("  round %u\n", round);
     report_limits(weights);
-    b_.global_reset(10);
+    if (round == 0) b_.global_reset(10);
     if (!b_.configure(setups)) return false;
     b_.axi.config.read_latency_min = load_.read_latency_min;
     b_.axi.config.read_latency_max = load_.read_latency_max;
@@ -352,10 +360,18 @@ class StageRun {
     b_.axi.config.b_idle_pct = load_.b_idle_pct;
     b_.axi.on_spill_write = [this](const AxiSpillWrite &write) {
       check_.observe(write);
-      Lane &lane = lanes_[write.ctx & 15];
-      if (!lane.first_spill) lane.first_spill = b_.cycle;
+      auto found = lanes_.find(write.ctx & 15);
+      if (found != lanes_.end() && !found->second.first_spill) found->second.first_spill = b_.cycle;
     };
     return !b_.dead();
+  }
+
+  // Drains every context of the round, so the next round may point it at a new chain
+  void retire() {
+    for (auto &item : lanes_) b_.command(item.first, JRT_CMD_DRAIN);
+    for (auto &item : lanes_) {
+      if (!b_.wait_state(item.first, JRT_STATE_DISABLED, 20000)) return;
+    }
   }
 
   // Prints the limits of a weight set and notes whether one of them is one block
@@ -532,11 +548,12 @@ class StageRun {
     for (auto &item : lanes_) {
       const Lane &lane = item.second;
       const unsigned c = item.first;
+      uint64_t writes = b_.axi.stats.writes_by_ctx[c] - lane.writes;
+      uint64_t fills = b_.axi.stats.fill_reads_by_ctx[c] - lane.fills;
       printf("  context %u: %u rays, %" PRIu64 " spill writes, %" PRIu64 " fills, first spill write at cycle %" PRIu64
              "\n",
-             c, lane.sent, b_.axi.stats.writes_by_ctx[c], b_.axi.stats.fill_reads_by_ctx[c], lane.first_spill);
-      b_.expect(b_.axi.stats.writes_by_ctx[c] > 0 && b_.axi.stats.fill_reads_by_ctx[c] > 0,
-                "context " + std::to_string(c) + " did not spill and fill");
+             c, lane.sent, writes, fills, lane.first_spill);
+      b_.expect(writes > 0 && fills > 0, "context " + std::to_string(c) + " did not spill and fill");
     }
     printf("  AW held back %" PRIu64 " cycles, W %" PRIu64 "\n", b_.axi.stats.aw_stalls, b_.axi.stats.w_stalls);
     b_.expect(b_.axi.error_log.empty(), std::to_string(b_.axi.error_log.size()) + " AXI error responses");
@@ -582,6 +599,7 @@ class StageRun {
   }
 
   Bench b_;
+  std::vector<StageLoad> rounds_;
   StageLoad load_;
   BlockCheck check_;
   Model model_;
@@ -628,27 +646,20 @@ StageLoad weighted_load(Random &rng, unsigned count, unsigned max_weight, unsign
   return load;
 }
 
-}  // namespace
-
-int jrt_stage_test(const std::string &which, uint64_t seed, int argc, char **argv) {
-  for (int i = 1; i < argc; i++) {
-    if (std::string(argv[i]) == "+long") g_long = true;
-  }
-  // Loads are drawn from their own stream, so the bench's stream stays the seed's
-  Random draw(seed * 1000003 + 17);
+// One round of a test: its contexts, weights, caps and memory
+StageLoad stage_round(const std::string &which, Random &draw) {
   StageLoad load;
-  const unsigned scale = g_long ? 2 : 1;
   if (which == "stage-weights") {
     // Four to seven contexts, W from 25 to 61 and a weight-1 context at one block,
     // every ray sent at once into a cold cache, slow writes and AWREADY mostly low
     load = weighted_load(draw, 4 + draw.below(4), 15, 0);
-    load.contexts[0].rays = 120 * scale;
+    load.contexts[0].rays = 90;
     const unsigned others = unsigned(load.contexts.size()) - 1;
-    for (size_t i = 1; i < load.contexts.size(); i++) load.contexts[i].rays = 300 * scale / others;
+    for (size_t i = 1; i < load.contexts.size(); i++) load.contexts[i].rays = 240 / others;
   } else if (which == "stage-cold") {
     // Every context's first rays miss together: sixteen contexts at W from 25 to 61,
     // each with a chain of its own and its rays queued in the same cycles
-    load = weighted_load(draw, kContexts, 7, 24 * scale);
+    load = weighted_load(draw, kContexts, 7, 20);
     load.read_latency_min = 30;
     load.read_latency_max = 90;
   } else if (which == "stage-landing") {
@@ -663,10 +674,10 @@ int jrt_stage_test(const std::string &which, uint64_t seed, int argc, char **arg
       weights[12] = fourth;
       if (pool_limits(weights)[1] == 1) break;
     }
-    load.contexts = {{1, 1, 3, 150, 0xFF, 80 * scale, 24, 0},
-                     {6, 15, 4, 120, 0xFF, 160 * scale, 32, 1500},
-                     {9, 15, 4, 120, 0xFF, 160 * scale, 32, 1500},
-                     {12, fourth, 4, 120, 0xFF, 120 * scale, 24, 1500}};
+    load.contexts = {{1, 1, 3, 150, 0xFF, 80, 24, 0},
+                     {6, 15, 4, 120, 0xFF, 160, 32, 1500},
+                     {9, 15, 4, 120, 0xFF, 160, 32, 1500},
+                     {12, fourth, 4, 120, 0xFF, 120, 24, 1500}};
     load.read_latency_min = 2;
     load.read_latency_max = 8;
     load.write_latency_min = 10;
@@ -675,7 +686,7 @@ int jrt_stage_test(const std::string &which, uint64_t seed, int argc, char **arg
   } else if (which == "stage-reissue") {
     // One cache way per context and chains longer than a way, so nodes are missed
     // again and again and the rays chained on each miss come back as a stream
-    load = weighted_load(draw, 5, 15, 48 * scale);
+    load = weighted_load(draw, 5, 15, 36);
     for (size_t i = 0; i < load.contexts.size(); i++) {
       load.contexts[i].waymask = 1u << i;
       load.contexts[i].triangles = 150 + draw.below(60);
@@ -684,27 +695,52 @@ int jrt_stage_test(const std::string &which, uint64_t seed, int argc, char **arg
     load.read_latency_max = 120;
   } else if (which == "stage-change") {
     // Weights, caps and states change every 1,500 cycles under a streaming deep load
-    load = weighted_load(draw, 6, 15, 70 * scale);
+    load = weighted_load(draw, 6, 15, 70);
     for (StageContext &c : load.contexts) c.in_flight = 24;
     load.change_every = 1500;
     load.drains = true;
     load.cap_changes = true;
   } else if (which == "stage-capone") {
     // A cap of one everywhere, writes 150 to 400 cycles late and AWREADY seldom high
-    load = weighted_load(draw, 5, 15, 48 * scale);
+    load = weighted_load(draw, 5, 15, 40);
     for (StageContext &c : load.contexts) c.cap = 1;
     load.write_latency_min = 150;
     load.write_latency_max = 400;
     load.aw_ready_pct = 10;
     load.w_ready_pct = 40;
-  } else {
+  }
+  return load;
+}
+
+}  // namespace
+
+int jrt_stage_test(const std::string &which, uint64_t seed, int argc, char **argv) {
+  static const struct {
+    const char *name;
+    unsigned rounds;
+  } kRounds[] = {{"stage-weights", 3}, {"stage-cold", 2},   {"stage-landing", 1},
+                 {"stage-reissue", 2}, {"stage-change", 1}, {"stage-capone", 2}};
+  bool long_form = false;
+  for (int i = 1; i < argc; i++) long_form = long_form || std::string(argv[i]) == "+long";
+
+  // Loads are drawn from their own stream, so the bench's stream stays the seed's
+  Random draw(seed * 1000003 + 17);
+  std::vector<StageLoad> rounds;
+  for (const auto &test : kRounds) {
+    if (which != test.name) continue;
+    for (unsigned r = 0; r < test.rounds * (long_form ? 2 : 1); r++) {
+      StageLoad load = stage_round(which, draw);
+      if (load.contexts.empty() || load.contexts[0].weight == 0) {
+        printf("top-%s: seed %" PRIu64 " gives no weight set with a one-block context\n", which.c_str(), seed);
+        return 1;
+      }
+      rounds.push_back(load);
+    }
+  }
+  if (rounds.empty()) {
     printf("unknown stage test %s\n", which.c_str());
     return 2;
   }
-  if (load.contexts.empty() || load.contexts[0].weight == 0) {
-    printf("%s: seed %" PRIu64 " gives no weight set with a one-block context\n", which.c_str(), seed);
-    return 1;
-  }
-  StageRun run("top-" + which, seed, argc, argv, load);
+  StageRun run("top-" + which, seed, argc, argv, rounds);
   return run.run();
 }
