@@ -14,8 +14,8 @@ int main(int argc, char **argv) {
   static const struct {
     const char *name;
     uint64_t seed;
-  } kStageTests[] = {{"stage-weights", 61}, {"stage-cold", 62},   {"stage-landing", 63},
-                     {"stage-reissue", 64}, {"stage-change", 65}, {"stage-capone", 66}};
+  } kStageTests[] = {{"stage-weights", 61}, {"stage-cold", 62},   {"stage-landing", 63}, {"stage-reissue", 64},
+                     {"stage-change", 65},  {"stage-lower", 67}, {"stage-capone", 66}};
   std::string which;
   uint64_t seed = 0;
   for (int i = 1; i < argc; i++) {

@@ -269,6 +269,8 @@ struct StageLoad {
   uint64_t change_every = 0;
   bool drains = false;
   bool cap_changes = false;
+  // Weights set in turn at the changes instead of drawn, by context
+  std::vector<std::map<unsigned, unsigned>> weight_steps;
   // The load must hold a context whose staging limit is exactly one block
   bool one_block = true;
 };
@@ -501,9 +503,16 @@ class StageRun {
     }
     if (running.size() < 2) return false;
     std::rotate(running.begin(), running.begin() + b_.rng.below(unsigned(running.size())), running.end());
-    std::vector<unsigned> weights = one_block_weights(b_.rng, running, 15);
-    if (weights[running[0]] == 0) {
-      for (unsigned c : running) weights[c] = 1 + b_.rng.below(15);
+    std::vector<unsigned> weights;
+    if (load_.weight_steps.empty()) {
+      weights = one_block_weights(b_.rng, running, 15);
+      if (weights[running[0]] == 0) {
+        for (unsigned c : running) weights[c] = 1 + b_.rng.below(15);
+      }
+    } else {
+      weights.assign(kContexts, 0);
+      for (unsigned c : running) weights[c] = b_.setup[c].weight;
+      for (const auto &step : load_.weight_steps[number % load_.weight_steps.size()]) weights[step.first] = step.second;
     }
     for (unsigned c : running) {
       b_.apb_write(JRT_CTX_REG(c, JRT_CREG_WEIGHT), weights[c], slverr);
@@ -700,6 +709,19 @@ StageLoad stage_round(const std::string &which, Random &draw) {
     load.change_every = 1500;
     load.drains = true;
     load.cap_changes = true;
+  } else if (which == "stage-lower") {
+    // A weight-15 context with 32 deep rays open is lowered to weight 1, so its staging
+    // limit drops to one block while it still holds the slots of its old share, and
+    // some changes later it is raised again
+    load.contexts = {{3, 15, 4, 120, 0xFF, 300, 32, 0},
+                     {5, 15, 4, 120, 0xFF, 200, 24, 0},
+                     {8, 15, 4, 120, 0xFF, 200, 24, 0},
+                     {11, 1, 3, 120, 0xFF, 60, 8, 0}};
+    load.change_every = 2500;
+    load.weight_steps = {{{3, 1}}, {{3, 15}}, {{3, 1}, {5, 1}}, {{3, 15}, {5, 15}}};
+    load.write_latency_min = 20;
+    load.write_latency_max = 90;
+    load.aw_ready_pct = 50;
   } else if (which == "stage-capone") {
     // A cap of one everywhere, writes 150 to 400 cycles late and AWREADY seldom high
     load = weighted_load(draw, 5, 15, 40);
@@ -719,7 +741,8 @@ int jrt_stage_test(const std::string &which, uint64_t seed, int argc, char **arg
     const char *name;
     unsigned rounds;
   } kRounds[] = {{"stage-weights", 3}, {"stage-cold", 2},   {"stage-landing", 1},
-                 {"stage-reissue", 2}, {"stage-change", 1}, {"stage-capone", 2}};
+                 {"stage-reissue", 2}, {"stage-change", 1}, {"stage-lower", 1},
+                 {"stage-capone", 2}};
   bool long_form = false;
   for (int i = 1; i < argc; i++) long_form = long_form || std::string(argv[i]) == "+long";
 

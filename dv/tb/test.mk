@@ -273,8 +273,8 @@ $(addprefix test-top-,$(DEEP_TESTS)): test-top-%:
 
 # Deep rays under the worst staging loads, with spill data checked against the model and
 # the stated bounds on: weight sets with a one-block context, sixteen cold contexts, fills
-# under pushes, chained reissues, mid-run changes and caps of one
-STAGE_TESTS := stage-weights stage-cold stage-landing stage-reissue stage-change stage-capone
+# under pushes, chained reissues, mid-run changes, a lowered weight and caps of one
+STAGE_TESTS := stage-weights stage-cold stage-landing stage-reissue stage-change stage-lower stage-capone
 
 UNIT_TESTS += $(addprefix test-top-,$(STAGE_TESTS))
 
