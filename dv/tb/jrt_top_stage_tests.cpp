@@ -1,7 +1,6 @@
 // Top-level tests of deep rays under the worst staging and stack fill loads
 #include <algorithm>
 #include <cinttypes>
-#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <map>
@@ -56,8 +55,8 @@ std::vector<unsigned> pool_limits(const std::vector<unsigned> &weights) {
   return limits;
 }
 
-// A random weight set over the given contexts with W from 25 to 61 and at least one
-// context whose limit is exactly one block; the first context is held at weight 1
+// A random weight set over the given contexts with W from 25 to 61, in which the first
+// context has weight 1 and a staging limit of exactly one block
 std::vector<unsigned> one_block_weights(Random &rng, const std::vector<unsigned> &contexts, unsigned max_weight) {
   std::vector<unsigned> weights(kContexts, 0);
   for (unsigned tries = 0; tries < 100000; tries++) {
@@ -294,6 +293,15 @@ class StageRun {
 
   int run() {
     printf("%s: seed %" PRIu64 "\n", b_.name.c_str(), b_.seed);
+
+    // The specification's example of the pool rule
+    std::vector<unsigned> example(kContexts, 0);
+    example[0] = 15;
+    example[1] = 1;
+    std::vector<unsigned> limits = pool_limits(example);
+    b_.expect(limits[0] == 37 && limits[1] == 3, "the pool rule gives limits " + std::to_string(limits[0]) + " and " +
+                                                     std::to_string(limits[1]) + " for weights 15 and 1, not 37 and 3");
+
     for (size_t r = 0; r < rounds_.size() && !b_.dead(); r++) {
       load_ = rounds_[r];
       if (!bring_up(unsigned(r))) break;
@@ -387,7 +395,7 @@ class StageRun {
       text += " " + std::to_string(c) + ":" + std::to_string(weights[c]) + "/" + std::to_string(limits[c]);
       if (limits[c] == 1) one_block_sets_++;
     }
-    printf("  cycle %" PRIu64 ": W %u, context:weight/limit%s\n", b_.cycle, total, text.c_str());
+    printf("  cycle %" PRIu64 ": programmed W %u, context:weight/limit%s\n", b_.cycle, total, text.c_str());
   }
 
   // Every ray walks the whole chain and spills blocks that no other ray writes
