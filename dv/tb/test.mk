@@ -217,7 +217,7 @@ test-top-share test-top-isolation test-top-saturated: test-top-%:
 # SWEEP_SEEDS and SWEEP_TESTS narrow the run. The tests of SWEEP_FIRST, which have
 # come closest to the wait bounds, run on every seed before the others start.
 SWEEP_SEEDS ?= $(shell seq 101 130)
-SWEEP_TESTS ?= $(TOP_TESTS) share saturated isolation-smoke parked instances
+SWEEP_TESTS ?= $(TOP_TESTS) share saturated isolation-smoke parked instances $(STAGE_TESTS)
 SWEEP_FIRST ?= stack stack-brief drain resume instances parked deepshare instmask drainweight backpressure outstanding
 SWEEP_TIMEOUT ?= 3600
 SWEEP_DIR := $(BUILD)/sweep
