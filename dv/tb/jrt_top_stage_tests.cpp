@@ -270,8 +270,6 @@ struct StageLoad {
   bool cap_changes = false;
   // Weights set in turn at the changes instead of drawn, by context
   std::vector<std::map<unsigned, unsigned>> weight_steps;
-  // The load must hold a context whose staging limit is exactly one block
-  bool one_block = true;
 };
 
 // A figure of the checkers' end-of-run lines: the number after key on the line that
@@ -579,7 +577,7 @@ class StageRun {
   // The bounds are asserted as they happen, and their largest values are judged again
   // here, so a checker that printed a figure but did not stop is still caught
   void judge() {
-    b_.expect(one_block_sets_ > 0 || !load_.one_block, "no weight set gave a context a staging limit of one block");
+    b_.expect(one_block_sets_ > 0, "no weight set gave a context a staging limit of one block");
     std::string text = b_.end_simulation();
     struct Bound {
       const char *line;
