@@ -28,6 +28,7 @@ TOP_TB := dv/tb/jrt_bench.cpp dv/tb/jrt_top_tests.cpp dv/tb/jrt_measure.cpp dv/t
 TOP_TB += dv/tb/jrt_top_spill_tests.cpp
 TOP_TB += dv/tb/jrt_top_deep_tests.cpp
 TOP_TB += dv/tb/jrt_top_setup_tests.cpp
+TOP_TB += dv/tb/jrt_top_stage_tests.cpp
 TOP_LIB := $(HARNESS_MODEL) dv/scene/jrt_scene.cpp
 TOP_SIM := $(HARNESS_BUILD)/obj/Vjrt_top
 # SEED=<n> runs a single target on another seed, for example a sweep seed
@@ -217,7 +218,7 @@ test-top-share test-top-isolation test-top-saturated: test-top-%:
 # SWEEP_SEEDS and SWEEP_TESTS narrow the run. The tests of SWEEP_FIRST, which have
 # come closest to the wait bounds, run on every seed before the others start.
 SWEEP_SEEDS ?= $(shell seq 101 130)
-SWEEP_TESTS ?= $(TOP_TESTS) share saturated isolation-smoke parked instances $(SETUP_TESTS)
+SWEEP_TESTS ?= $(TOP_TESTS) share saturated isolation-smoke parked instances $(SETUP_TESTS) $(STAGE_TESTS)
 SWEEP_FIRST ?= stack stack-brief drain resume instances parked deepshare instmask drainweight backpressure outstanding
 SWEEP_TIMEOUT ?= 3600
 SWEEP_DIR := $(BUILD)/sweep
@@ -282,6 +283,20 @@ UNIT_TESTS += $(addprefix test-top-,$(SETUP_TESTS))
 .PHONY: $(addprefix test-top-,$(SETUP_TESTS))
 
 $(addprefix test-top-,$(SETUP_TESTS)): test-top-%:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=$* +stated_bounds
+
+# Deep rays under the worst staging loads, with spill data checked against the model and
+# the stated bounds on: weight sets with a one-block context, sixteen cold contexts, fills
+# under pushes, chained reissues, mid-run changes, a lowered weight and caps of one
+STAGE_TESTS := stage-weights stage-cold stage-landing stage-reissue stage-change stage-lower stage-capone
+
+UNIT_TESTS += $(addprefix test-top-,$(STAGE_TESTS))
+
+.PHONY: $(addprefix test-top-,$(STAGE_TESTS))
+
+$(addprefix test-top-,$(STAGE_TESTS)): test-top-%:
 	@mkdir -p $(HARNESS_BUILD)
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=$* +stated_bounds
