@@ -356,6 +356,16 @@ waits, held records, the instance step pause and 511 on every path. A run
 also fails if its load never reached what it is about (no held record, no
 world escalation where one is wanted, no RETRY).
 
+The staging tests (``stage-weights`` to ``stage-capone``, in
+``jrt_top_stage_tests.cpp``) send only rays that the model finds deep, each
+on a chain of its context's own, and check every spill write against the
+model's blocks for that ray (content, slot and the ray's staging order).
+They run in rounds from a cold cache and cover weight sets with a context at
+a one-block staging limit, sixteen cold contexts, fills under the pushes of
+other contexts, chained rays reissued as a stream, weights, caps and modes
+changed every 1,500 cycles, a busy weight-15 context lowered to 1, and
+AXICAP 1 with slow writes.
+
 The ``stack``, ``capreset``, ``deepshare``, ``instmask``, ``outstanding``
 and ``drainweight`` tests are left out of ``make test-top`` and run as their
 own CI targets (``test-top-stack`` and so on), so a known failure in one of
