@@ -119,93 +119,108 @@ The whole design is about two million cells, more than the layout flow can
 place in memory, so `make pnr` runs unit by unit with the same
 `syn/config.mk` and `syn/constraint.sdc` as `make synth`.
 
-## Release 1.2
+## Release 1.3
 
 Every target of the requirements and every sign-off figure is below, with
-the commit it was measured on. Commit b945c53 holds the RTL of this release
-(the later commits change documents and the list of known failing tests
-only). A figure taken on older RTL says so. `doc/arch/measure.rst` explains
-each measurement.
+the commit it was measured on. Commit 6e1691c holds the RTL of this release
+(the later commits change tests, documents and the list of known failing
+tests only). A figure taken on older RTL says so. `doc/arch/measure.rst`
+explains each measurement.
 
 | Target | Required | Figure | Result | Make target | Commit |
 |---|---|---|---|---|---|
-| Throughput, closed mesh, warm cache | at least 0.8 box-node tests per cycle | 0.992, divider busy 0.89 | pass | `make measure-throughput` | a30a3b8 |
-| Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.06%, 0.00%, 0.28% | pass | `make measure-fairness` | a30a3b8 |
-| Fair sharing, sixteen contexts at 1 to 15 and 15, 24 seeds (34 to 2334 in steps of 100), windows after 15,000 cycles | within 5% | 3.49% on seed 2234, 5.53% to 19.69% on the other 23 (worst seed 1234) | miss | `make measure-fairness CASE=4 SEED=31` (to `2331`) | a30a3b8 |
-| Isolation, victim on disjoint ways | at least 90% of its solo rate | 98.2% to 101.3% in the five judged cases, 98.0% against aggressors that miss | pass | `make measure-isolation` | a30a3b8 |
-| Wait, weights 15, 15, 15, 1 | at most 511 cycles on every path | setup 262, box 241, leaf 49, divide list 204 | pass | `make measure-wait` | a30a3b8 |
-| Wait, fifteen contexts at 1 to 15 / sixteen at 1 to 15 and 15 | at most 511 cycles | 89 / 81 | pass | `make measure-wait` | a30a3b8 |
-| Wait, every hit parked | at most 511 cycles | leaf 268, box 147, divide list 3 | pass | `make measure-parked` | a30a3b8 |
-| Wait, every ray enters two instances | at most 511 cycles | held records 314, setup 264 | pass | `make measure-instances` | a30a3b8 |
-| Wait, divide list on the throughput scenes | at most 511 cycles | 110 (sphere), 79 (grid) | pass | `make measure-throughput` | a30a3b8 |
-| Wait, 224 resumes at once | at most 511 cycles, asserted | passes with the stated bounds on | pass | `make test-top-resume-all`, `test-top-resume-burst` | a30a3b8 |
-| Wait, rays already traversing that finish together | at most 511 cycles | 1,317 cycles, 196 jobs (a miss by capacity) | miss (known failing) | `make test-commit-bounds` | a30a3b8 |
-| Spilled blocks under AW and W backpressure, with macro models that drive a wrong word between reads | every spill write equals the ray's stack block | every block matches on one and two contexts | pass | `make test-top-spill-backpressure`, `test-top-spill-backpressure-two` | a30a3b8 |
-| Spill order | a context's blocks leave in staging order | in order, with write responses 40 to 200 cycles late | pass | `make test-top-spill-order` | a30a3b8 |
-| Deep head at a staging limit of one block | at most 26 staging pause cycles in one deep wait | 36 (`staging-one`, seed 3) and 42 (`staging-twelve`, seed 2) | miss (known failing) | `make test-top-staging-one`, `test-top-staging-twelve` | a30a3b8 |
-| Stack fill landing, fills under pushes | in the ring within 26 cycles of the last beat, at most 16 landing gaps in one box wait | 26 cycles at most, but 34 landing gaps in one box wait (seed 5) | miss on the gaps (known failing) | `make test-top-landing-gap` | a30a3b8 |
+| Throughput, closed mesh, warm cache | at least 0.8 box-node tests per cycle | 0.992, divider busy 0.89 | pass | `make measure-throughput` | b4d8fee |
+| Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.05%, 0.00%, 0.28% | pass | `make measure-fairness` | b4d8fee |
+| Fair sharing, sixteen contexts at 1 to 15 and 15, 24 seeds (34 to 2334 in steps of 100), windows after 15,000 cycles | within 5% | 1.45% to 3.98% on 23 seeds, 5.28% on seed 734 | miss on one seed | `make measure-fairness CASE=4 SEED=31` (to `2331`) | b4d8fee |
+| Isolation, victim on disjoint ways | at least 90% of its solo rate | 98.0% to 100.5% in the five judged cases, 96.7% against aggressors that miss | pass | `make measure-isolation` | b4d8fee |
+| Wait, weights 15, 15, 15, 1 | at most 511 cycles on every path | setup 233, box 252, leaf 18, divide list 202 | pass | `make measure-wait` | b4d8fee |
+| Wait, fifteen contexts at 1 to 15 / sixteen at 1 to 15 and 15 | at most 511 cycles | 241 / 65 | pass | `make measure-wait` | b4d8fee |
+| Wait, every hit parked | at most 511 cycles | leaf 275, box 146, divide list 3 | pass | `make measure-parked` | b4d8fee |
+| Wait, every ray enters two instances | at most 511 cycles | held records 362, setup 264 | pass | `make measure-instances` | b4d8fee |
+| Wait, divide list on the throughput scenes | at most 511 cycles | 110 (sphere), 79 (grid) | pass | `make measure-throughput` | b4d8fee |
+| Wait, 224 resumes at once | at most 511 cycles, asserted | passes with the stated bounds on | pass | `make test-top-resume-all`, `test-top-resume-burst` | b4d8fee |
+| Wait, rays already traversing that finish together | at most 511 cycles | 1,317 cycles, 196 jobs (a miss by capacity) | miss (known failing) | `make test-commit-bounds` | b4d8fee |
+| Wait, a busy context's weight lowered | at most 511 cycles | box waits of 840 and 597 cycles | miss (known failing) | `make test-top-stage-lower`, `test-top-stage-change` | f80805f |
+| Deep rows, staging pause in one deep wait | at most 26 cycles | 27 to 41 in four staging tests, the head's own wait within 26 in every run | miss (known failing) | `make test-top-staging-twelve`, `test-top-stage-weights`, `-stage-cold`, `-stage-reissue` | f80805f |
+| Held instance records, every ray in two instances, weights 1 and 15 | at most 418 cycles (`hold_row_418`) | 472 | miss (known failing) | `make test-top-inst-pair` | 5800950 |
+| Instance step pause | at most 276 cycles | 17 in `counters-pause` (seed 37), 35 at most in the setup tests | pass | `make test-top-counters-pause`, `test-top-inst-short` | 5800950 |
+| Spilled blocks under AW and W backpressure, with macro models that drive a wrong word between reads | every spill write equals the ray's stack block | every block matches, in these and in the seven staging tests | pass | `make test-top-spill-backpressure`, `test-top-spill-backpressure-two` | b4d8fee |
+| Spill order | a context's blocks leave in staging order | in order, with write responses 40 to 200 cycles late | pass | `make test-top-spill-order` | b4d8fee |
+| Stack fill landing | in the ring within 26 cycles of the last beat, at most 16 landing gaps in one box wait | 12 cycles at most and no landing gap in any top-level test | pass | `make test-top-landing-gap`, `test-top-capzero-deep`, `test-top-enable-share`, `test-top-stage-landing` | b4d8fee |
 | Seed sweep | every run passes its stated bounds | not run on this RTL; on the RTL of 5444702 279 of 300 and 277 of 300 runs passed | not run | `make test-top-sweep` | 5444702 |
-| Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +239.1 ps to every flip-flop, TNS 0, 1,995,449 cells, on RTL older than this release | not run on this RTL | `make synth` | 5444702 |
-| Layout of `jrt_mshr` (RTL unchanged) | no DRC, antenna or negative slack at WC and BC with the tree padded to the target, tree within target, spread within skew | padded +51.9 / +36.1 ps WC, +380.0 / +3.2 ps BC (padding 62.5 / 15.8 ps), tree 159.5-187.5 / 92.0-109.2 ps against 250 / 125, 0 DRC, 0 antenna, 20,193 cells | pass | `make pnr-report UNIT=jrt_mshr` after `make pnr` | RTL 364f196, constraints a7d16f4 |
-| Layouts of `jrt_box_ctrl`, `jrt_sched` and `jrt_div_pool` | as above | not run on this RTL under these constraints (box control's routing did not finish, the divider pool's run was stopped, and the scheduler was laid out only with a change that is not in this release) | not run | `make pnr UNIT=<unit>` | |
-| Line and branch coverage, cover points | 90% each, every point hit | lines 1,119 of 1,119, branches 1,499 of 1,502 (99.80%), 38 of 39 cover points (`cover_fill_landing_20_cycles` missed) | miss on one cover point (known failing) | `make coverage` | c51643d |
-| Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded) | pass | `make formal` | c51643d |
-| Deliberate test bugs | every row killed or proved equivalent, at most two waived | 129 killed, 14 proved equivalent, 2 waived, 1 known survivor (M103) of 146 | miss (one known survivor) | `make mutants` | c51643d |
-| CI on two cores | under an hour | 2,020 s on two cores (`taskset -c 0,1`) from a clean clone with an empty HOME: lint and elab on 33 builds, xreset 426 and 444 checks, formal 6 of 6, coverage, and all 146 mutant rows in 1,202 s (818 s on six cores) | pass | `.ci/run` | c51643d |
+| Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +64.8 ps to every flip-flop, -95.4 ps (TNS -95.4) on the port path from `rst_n` to `irq`, 2,020,782 cells, 209,692 flip-flops, 188 macros, 303,024 um^2 | miss on one port path | `make synth` | 5800950 |
+| Layout of `jrt_mshr` (RTL unchanged) | no DRC, antenna or negative slack at WC and BC with the tree padded to the target, tree within target, spread within skew | padded +51.9 / +36.1 ps WC, +380.0 / +3.2 ps BC, tree 159.5-187.5 / 92.0-109.2 ps against 250 / 125, 0 DRC, 0 antenna, 20,193 cells | pass | `make pnr-report UNIT=jrt_mshr` after `make pnr` | RTL 364f196, constraints a7d16f4 |
+| Layout of `jrt_box_ctrl` (RTL unchanged in this release) | as above | padded -58.2 / -20.0 ps WC, +249.4 / -8.1 ps BC, tree 208.5-237.1 / 124.0-143.6 ps against 250 / 125, 0 DRC, 0 antenna, 36,774 cells | miss after two runs | `make pnr UNIT=jrt_box_ctrl` | 27d2083 |
+| Layout of `jrt_div_pool` (RTL unchanged) | as above | padded 0.0 / +74.0 ps WC, +132.7 / +36.0 ps BC, tree 210.1-249.4 / 117.8-145.2 ps against 250 / 125, BC spread 27.4 ps against 25, 0 DRC, 0 antenna, 24,103 cells | miss after two runs | `make pnr UNIT=jrt_div_pool` | 27d2083 |
+| Line and branch coverage, cover points | 90% each, every point hit | @COV@ | miss on one cover point (known failing) | `make coverage` | @CICOMMIT@ |
+| Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded) | pass | `make formal` | @CICOMMIT@ |
+| Deliberate test bugs | every row killed or proved equivalent, at most two waived | @MUT@ | miss (one known survivor) | `make mutants` | @CICOMMIT@ |
+| CI on two cores | under an hour | @CI@ | @CIRES@ | `.ci/run` | @CICOMMIT@ |
 
 ## Known issues
 
 Each line gives the miss, the failing test or the missing piece and its
 reason.
 
-- Sixteen-context fairness misses 5% on 23 of 24 seeds, up to 19.69% on
-  seed 1234 with the windows taken after 15,000 cycles of warm-up. The
-  weight-1 and weight-2 contexts issue almost only by escalation, and the
-  debt that their cold start leaves takes tens of thousands of cycles to pay
-  back, so a window follows their debt. A debt limited to what a context
-  earns in 256 issues, with the deficit kept while its lists are empty, met
-  5% on seven of eight seeds (6.75% on seed 734), but with it the short
-  top-level suite stops on `instance_step_pause_22` (below), so it is not in
-  this release. The weighted slot limits of the sixteen contexts add up to
-  230 against the 224 slots that admission allows, so a light context that
-  has released its slots can lose the race for freed ones for hundreds of
-  cycles.
-- The instance step pause can reach 23 cycles against its row of 22, because
-  an escalated world setup goes ahead of the object queue while a record is
-  held. `test-top-counters-pause` (seed 37) reaches it since stack fills ask
-  for their landing gaps in their first cycle, and it is listed in
-  `dv/known_failing.txt`. The last sweep showed it on 17 seeds of
-  `counters`.
-- Nothing limits how often stack fills return, and a fill that a push meets
-  in its first landing cycle asks box issue for a gap so that it is in the
-  ring within 26 cycles, so a box wait can pass 16 landing gaps
-  (`test-top-landing-gap` 34, `test-top-capzero-deep` 19,
-  `test-top-enable-share` 24, all known failing).
-- A context whose staging limit is one block can hold more than 26 staging
-  pause cycles in one deep wait while every context's first rays return from
-  cold node misses (`test-top-staging-one` 36, `test-top-staging-twelve` 42,
-  both known failing). The reissue path now sits out a cycle for a deep head
-  that a reissued ray at box issue keeps out, so the head is no longer held
-  by a stream of reissued rays, and `staging_pause_26` itself held in every
-  run.
-- The cover point `cover_fill_landing_20_cycles` is not hit: with the gap
-  asked in a landing's first cycle no passing test has a stack fill that
-  takes 20 cycles to land (19 at most, `test-top-staging-pause`), and
-  `test-top-landing-gap`, which reaches 26, stops before its coverage is
-  written. `coverage` is listed in `dv/known_failing.txt`.
+- Sixteen-context fairness misses 5% on one of 24 seeds (5.28% on seed
+  734). The weighted slot limits of the sixteen contexts add up to 230
+  against the 224 slots that admission allows, so the weight-1 context can
+  hold no slot for hundreds of cycles. The scheduler makes up the issues of
+  rounds a context sits out (its credit grows to 15), but when such a gap
+  ends just before a window, the make-up lands in that window.
+- A lowered weight takes a context's staging limit down at once, while its
+  slots and deep rays come down only as they are released. Its escalated
+  deep rays then issue one per block turnover, and box waits pass 511
+  (`test-top-stage-lower` 840 cycles, `test-top-stage-change` 597, both
+  known failing).
+- A deep ray counts the reservation window of every deep ray of its own
+  context picked ahead of it, and a staging limit of `B` blocks overlaps at
+  most `B` of them, so one deep wait can hold more than 26 staging pause
+  cycles (`doc/interface.rst` gives 122 and 98 cycles for the weight-1
+  context with weights 1 and 15 and with 15, 15, 15 and 1). Those two deep
+  rows sum to 601 and 577 against 511, a miss of the specification's own
+  rows. `test-top-staging-twelve` (27), `test-top-stage-weights` (35),
+  `test-top-stage-cold` (41) and `test-top-stage-reissue` (27) fail
+  `deep_row_pause_26` and are known failing. The head's own wait for a block
+  (`staging_pause_26`) held in every run.
+- An escalated world setup that is older than the object-space head goes
+  ahead of it, which the world rows need, so the instance step pause is
+  stated as 276 cycles (204 with weights 1 and 15). The held-record rows
+  count each record ahead at one object-space setup and leave the pause
+  out. Counting one pause they reach 574 and 694, a miss of the
+  specification's own rows. With every ray entering two instances at weights
+  1 and 15, a held record waits 472 cycles against `hold_row_418`
+  (`test-top-inst-pair`, known failing), within 511. The object-space queue
+  rows (171 and 243) leave out the four world rays that can already be in
+  the world queue, which would make them 216 and 288.
+- Nothing limits how often stack fills return. A returned block takes a
+  landing gap when the rays in the box pipe may push one of its banks in
+  each of the next 12 writebacks, so a load that keeps that up can pass 16
+  gaps in one box wait. No test reaches it, and no top-level test takes a
+  gap (the longest fill landing is 12 cycles).
+- The cover point `cover_fill_landing_20_cycles` is not hit, because no
+  top-level test has a fill that waits for its gap. `coverage` is listed in
+  `dv/known_failing.txt`.
 - `test-commit-bounds` (rays already traversing that finish together) waits
   1,317 cycles on the divide list in the commit testbench, whose divider
   takes a divide in two cycles of three and one in eight in its slow rounds.
   It is a miss by capacity, listed in `dv/known_failing.txt`.
-- The seed sweep and the whole-design synthesis are older than this RTL,
-  as the release table marks. The sweep's last figures (RTL of 5444702) include waits past 511
-  in `instances` (520, seed 125) and `enable-share` (746, seed 102).
+- The seed sweep is older than this RTL, as the release table marks. Its
+  last figures (RTL of 5444702) include waits past 511 in `instances` (520,
+  seed 125) and `enable-share` (746, seed 102).
+- Whole-design synthesis misses by 95.4 ps on the path from `rst_n` to
+  `irq`, which the interface keeps combinational so that `irq` is low from
+  the first cycle of reset. `rst_n` drives every flip-flop through the
+  buffer tree that synthesis builds, and `irq` hangs at its end.
+- The wait checker clears a deep ray's pause count at every box pick, so a
+  pick held at box issue or answered with RETRY starts its count again and
+  the count of one deep wait can come out low.
 - A context at its staging limit with half of it staged reserves again only
   once all its blocks have left, which adds uncounted latency (a wait on
   memory) to a slow-write context's deep rays.
-- With the AXI master's pick registered a cycle ahead, the short errors case
-  held an instance step pause of 23 cycles, so that pick is not in this
-  release.
+- The AXI master's pick registered a cycle ahead was left out when the
+  instance step pause was stated as 22 cycles, and has not been tried
+  against the row of 276.
 - The leaf and setup order proofs are bounded (depths 13 and 20) and never
   reach their wait bounds. The other proofs hold at small sizes only. The
   leaf pick proof runs at 8 slots, where the RAM wrapper is flops, and the
@@ -237,21 +252,25 @@ reason.
   into its `m_rd_*` registers) took about 4,000 ps against 3,000, and a
   register at `m_ctx_room` or `m_ctx_staged` would split it.
 - Several units miss the port budget on a same-cycle path from an input to
-  an output before placement: `jrt_sched` (-873.4 ps on the RTL of this
-  release), and on RTL older than this release `jrt_deep_lists` -536.2,
-  `jrt_stack` -509.0, `jrt_axi_master` -190.6 and `jrt_box_ctrl` -110.3 ps.
+  an output before placement: `jrt_sched` -701.9 ps and `jrt_stack` -563.2
+  ps on the RTL of this release, and on older RTL `jrt_deep_lists` -536.2,
+  `jrt_axi_master` -190.6 and `jrt_box_ctrl` -110.3 ps.
 - Sign-off is the padded timing of `syn/corners.tcl` at each corner, but the
   flow repairs against one SDC at both corners, so hold at WC is
   over-repaired, and the unpadded figures are printed and not judged (MSHR
   -10.6 ps setup at WC and -12.6 ps hold at BC).
-- Without a layout under the padded sign-off: `jrt_box_ctrl`, `jrt_sched`
-  and `jrt_div_pool` (see the release table), and the units over 35,000
-  cells (`jrt_deep_lists` 84,627, `jrt_spill` 112,854, `jrt_stack` 172,796,
-  `jrt_axi_master` 40,885 and larger). The divider pool's last layout missed
-  setup by 199.1 ps at WC and its tree reached 141.6 ps at BC against 125.
-  Routed trees at BC are 0.57 to 0.69 of WC, so the 125 ps target looks low.
-- Whole-design timing is before placement, where hold reads -180.0 ps at
-  macro inputs fed from ports.
+- The layouts of `jrt_box_ctrl` and `jrt_div_pool` miss the padded
+  sign-off after two runs each (figures in the release table). Both trees
+  reach about 145 ps at BC against the 125 ps target, and box control also
+  misses setup at WC by 58.2 ps on the same-cycle `m_reserve_valid` output
+  and output hold by 20.0 ps at WC and 8.1 ps at BC, where the flow repaired
+  hold against the unpadded view. Routed trees at BC are 0.57 to 0.69 of WC,
+  so the 125 ps target looks low.
+- Without a layout under the padded sign-off: `jrt_sched` of this release
+  and the units over 35,000 cells (`jrt_deep_lists` 84,627, `jrt_spill`
+  112,854, `jrt_stack` 182,445, `jrt_axi_master` 40,885 and larger).
+- Whole-design timing is before placement, where hold reads -143.8 ps at
+  inputs fed from ports.
 - Arrays over 4,096 bits with several unclocked readers stay in flops, so
   the flow's memory limit is 16,384 bits.
 - `jrt_intake` and `jrt_div_engine` have no unit synthesis of the current
