@@ -147,15 +147,16 @@ explains each measurement.
 | Spilled blocks under AW and W backpressure, with macro models that drive a wrong word between reads | every spill write equals the ray's stack block | every block matches, in these and in the seven staging tests | pass | `make test-top-spill-backpressure`, `test-top-spill-backpressure-two` | b4d8fee |
 | Spill order | a context's blocks leave in staging order | in order, with write responses 40 to 200 cycles late | pass | `make test-top-spill-order` | b4d8fee |
 | Stack fill landing | in the ring within 26 cycles of the last beat, at most 16 landing gaps in one box wait | 12 cycles at most and no landing gap in any top-level test | pass | `make test-top-landing-gap`, `test-top-capzero-deep`, `test-top-enable-share`, `test-top-stage-landing` | b4d8fee |
-| Seed sweep | every run passes its stated bounds | not run on this RTL; on the RTL of 5444702 279 of 300 and 277 of 300 runs passed | not run | `make test-top-sweep` | 5444702 |
+| Seed sweep, part | every run passes its stated bounds | 106 of 106 runs pass: the eleven tests nearest the bounds on seeds 101 to 108, and `counters`, `capzero` and `deepreset` on 103 to 108, largest wait 357 (`instances`, seed 105). The other tests and seeds were not run on this RTL | pass on the part run | `make test-top-sweep SWEEP_SEEDS=... SWEEP_TESTS=...` | 54f5809 |
 | Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +64.8 ps to every flip-flop, -95.4 ps (TNS -95.4) on the port path from `rst_n` to `irq`, 2,020,782 cells, 209,692 flip-flops, 188 macros, 303,024 um^2 | miss on one port path | `make synth` | 5800950 |
 | Layout of `jrt_mshr` (RTL unchanged) | no DRC, antenna or negative slack at WC and BC with the tree padded to the target, tree within target, spread within skew | padded +51.9 / +36.1 ps WC, +380.0 / +3.2 ps BC, tree 159.5-187.5 / 92.0-109.2 ps against 250 / 125, 0 DRC, 0 antenna, 20,193 cells | pass | `make pnr-report UNIT=jrt_mshr` after `make pnr` | RTL 364f196, constraints a7d16f4 |
 | Layout of `jrt_box_ctrl` (RTL unchanged in this release) | as above | padded -58.2 / -20.0 ps WC, +249.4 / -8.1 ps BC, tree 208.5-237.1 / 124.0-143.6 ps against 250 / 125, 0 DRC, 0 antenna, 36,774 cells | miss after two runs | `make pnr UNIT=jrt_box_ctrl` | 27d2083 |
 | Layout of `jrt_div_pool` (RTL unchanged) | as above | padded 0.0 / +74.0 ps WC, +132.7 / +36.0 ps BC, tree 210.1-249.4 / 117.8-145.2 ps against 250 / 125, BC spread 27.4 ps against 25, 0 DRC, 0 antenna, 24,103 cells | miss after two runs | `make pnr UNIT=jrt_div_pool` | 27d2083 |
-| Line and branch coverage, cover points | 90% each, every point hit | @COV@ | miss on one cover point (known failing) | `make coverage` | @CICOMMIT@ |
-| Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded) | pass | `make formal` | @CICOMMIT@ |
-| Deliberate test bugs | every row killed or proved equivalent, at most two waived | @MUT@ | miss (one known survivor) | `make mutants` | @CICOMMIT@ |
-| CI on two cores | under an hour | @CI@ | @CIRES@ | `.ci/run` | @CICOMMIT@ |
+| Layout of `jrt_sched` | as above | padded -457.3 ps (TNS -7,926.8) / +68.0 ps WC, +100.1 / +47.9 ps BC, worst to a flip-flop -70.4 ps at WC, tree 90.1-106.1 / 48.9-59.7 ps, 0 DRC, 0 antenna, 14,513 cells | miss after two runs | `make pnr UNIT=jrt_sched` | RTL 6e1691c |
+| Line and branch coverage, cover points | 90% each, every point hit | lines 1,135 of 1,135, branches 1,489 of 1,492 (99.80%), 38 of 39 cover points (`cover_fill_landing_20_cycles` missed) | miss on one cover point (known failing) | `make coverage` | 54f5809 |
+| Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded) | pass | `make formal` | 54f5809 |
+| Deliberate test bugs | every row killed or proved equivalent, at most two waived | 129 killed, 14 proved equivalent, 2 waived, 1 known survivor (M103) of 146 | miss (one known survivor) | `make mutants` | 54f5809 |
+| CI on two cores | under an hour | 2,368 s on two cores (`taskset -c 0,1`) from a clean clone with an empty HOME: lint and elab on 33 builds, xreset 426 and 444 checks, formal 6 of 6, coverage with 70 tests passing and 8 known failing, and all 146 mutant rows in 1,289 s | pass | `.ci/run` | 54f5809 |
 
 ## Known issues
 
@@ -205,9 +206,10 @@ reason.
   1,317 cycles on the divide list in the commit testbench, whose divider
   takes a divide in two cycles of three and one in eight in its slow rounds.
   It is a miss by capacity, listed in `dv/known_failing.txt`.
-- The seed sweep is older than this RTL, as the release table marks. Its
-  last figures (RTL of 5444702) include waits past 511 in `instances` (520,
-  seed 125) and `enable-share` (746, seed 102).
+- The seed sweep of this RTL covers 14 of its tests on six to eight seeds
+  (106 runs, all passing). The rest of the sweep was not run, and its last
+  full figures are of the RTL of 5444702, which include waits past 511 in
+  `instances` (520, seed 125) and `enable-share` (746, seed 102).
 - Whole-design synthesis misses by 95.4 ps on the path from `rst_n` to
   `irq`, which the interface keeps combinational so that `irq` is low from
   the first cycle of reset. `rst_n` drives every flip-flop through the
@@ -266,8 +268,11 @@ reason.
   and output hold by 20.0 ps at WC and 8.1 ps at BC, where the flow repaired
   hold against the unpadded view. Routed trees at BC are 0.57 to 0.69 of WC,
   so the 125 ps target looks low.
-- Without a layout under the padded sign-off: `jrt_sched` of this release
-  and the units over 35,000 cells (`jrt_deep_lists` 84,627, `jrt_spill`
+- The scheduler's layout misses setup at WC by 457.3 ps on the same-cycle
+  pick from `s_eligible` to `m_pick_ctx`, a path between two ports that
+  padding does not move, and by 70.4 ps into a flip-flop on the oldest-head
+  tree.
+- Without a layout under the padded sign-off: the units over 35,000 cells (`jrt_deep_lists` 84,627, `jrt_spill`
   112,854, `jrt_stack` 182,445, `jrt_axi_master` 40,885 and larger).
 - Whole-design timing is before placement, where hold reads -143.8 ps at
   inputs fed from ports.
