@@ -357,15 +357,15 @@ Scene make_scene(const SceneOptions &options) {
       break;
     }
     case SceneKind::kLayers: {
-      // Small triangles spread over a square, one per depth, so that a chain build
-      // nests every inner box over the whole square and a ray going down it visits
-      // one node per three triangles while it rarely enters a leaf
+      // Triangles spread over a square, one per depth, so that a chain build nests
+      // every inner box over the whole square and a ray going down it visits one
+      // node per three triangles. At the default size it rarely enters a leaf.
       scene.name = "layers";
       for (unsigned level = 0; level < options.triangles; level++) {
         Vec center{rng.range(-8.0, 8.0), rng.range(-8.0, 8.0), 8.0 - 16.0 * (level + 0.5) / options.triangles};
-        Vec a = center + random_point(rng, 0.0625);
-        Vec b = center + random_point(rng, 0.0625);
-        Vec c = center + random_point(rng, 0.0625);
+        Vec a = center + random_point(rng, options.layer_size);
+        Vec b = center + random_point(rng, options.layer_size);
+        Vec c = center + random_point(rng, options.layer_size);
         scene.world.push_back(make_triangle(a, b, c, 0, true));
       }
       break;

@@ -44,6 +44,7 @@ struct SceneOptions {
   unsigned triangles = 512;     // soup and layer sizes
   unsigned depth = 40;          // triangles of a deep scene, one per level
   bool mixed_opacity = false;   // random geometry opaque flags
+  double layer_size = 0.0625;   // largest corner offset from a layer triangle's center, per axis
 };
 
 Scene make_scene(const SceneOptions &options);

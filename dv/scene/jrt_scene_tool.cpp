@@ -41,6 +41,9 @@ int main(int argc, char **argv) {
     } else if (arg == "--depth") {
       scene.depth = unsigned(strtoul(value, nullptr, 0));
       i++;
+    } else if (arg == "--layer-size") {
+      scene.layer_size = strtod(value, nullptr);
+      i++;
     } else if (arg == "--leaf") {
       build.max_leaf = unsigned(strtoul(value, nullptr, 0));
       i++;
@@ -57,7 +60,7 @@ int main(int argc, char **argv) {
     } else {
       fprintf(stderr,
               "usage: %s --kind soup|grid|closed|axis|deep|instanced|sphere|layers [--seed N] [--triangles N]\n"
-              "  [--depth N] [--leaf 1-8] [--chain] [--mixed] [--base ADDR] --out STEM\n",
+              "  [--layer-size X] [--depth N] [--leaf 1-8] [--chain] [--mixed] [--base ADDR] --out STEM\n",
               argv[0]);
       return 2;
     }
