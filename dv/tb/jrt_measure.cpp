@@ -41,8 +41,9 @@ const char *verdict(bool met) { return met ? "PASS" : "MISS"; }
 std::vector<unsigned> all_ports() { return {0, 1, 2, 3}; }
 
 // Rays aimed at a point on a random triangle, at a random point of the scene's volume,
-// or from above the scene to below it
-enum class Aim { kTriangle, kVolume, kDown };
+// from above the scene to below it, or from a small patch far above a layered scene
+// to its whole square far below
+enum class Aim { kTriangle, kVolume, kDown, kPatch };
 
 struct Stream {
   unsigned ctx = 0;
@@ -57,7 +58,8 @@ struct Stream {
 };
 
 Stream load_stream(Bench &b, unsigned ctx, unsigned triangles, unsigned leaf, Aim aim, uint64_t seed,
-                   SceneKind kind = SceneKind::kSoup, uint64_t offset = 0, bool chain = false) {
+                   SceneKind kind = SceneKind::kSoup, uint64_t offset = 0, bool chain = false,
+                   double layer_size = 0.0625) {
   Stream s;
   s.ctx = ctx;
   s.aim = aim;
@@ -65,6 +67,7 @@ Stream load_stream(Bench &b, unsigned ctx, unsigned triangles, unsigned leaf, Ai
   scene_options.kind = kind;
   scene_options.seed = seed;
   scene_options.triangles = triangles;
+  scene_options.layer_size = layer_size;
   s.scene = make_scene(scene_options);
   BuildOptions build;
   build.max_leaf = leaf;
@@ -100,6 +103,13 @@ RayRequest random_ray(const Stream &s, Random &rng) {
     }
     from[2] = 1.5 * extent;
     to[2] = -1.5 * extent;
+  } else if (s.aim == Aim::kPatch) {
+    for (int i = 0; i < 2; i++) {
+      from[i] = rng.range(-2.0, 2.0);
+      to[i] = rng.range(-8.0, 8.0);
+    }
+    from[2] = 150;
+    to[2] = -100;
   } else if (s.aim == Aim::kTriangle) {
     const Triangle &t = s.targets[rng.below(uint32_t(s.targets.size()))];
     double a = rng.unit(), c = rng.unit();
@@ -342,6 +352,14 @@ struct ShareScene {
   unsigned leaf = 2;
   bool chain = false;
   Aim aim = Aim::kVolume;
+  double layer_size = 0.0625;
+};
+
+// Counters read at every window edge of a share measurement, per edge and context.
+// With from_reset the first edge falls exactly the warm-up after reset.
+struct ShareEdges {
+  bool from_reset = false;
+  std::vector<std::vector<uint32_t>> box, escalations;
 };
 
 // Per context figures of a share measurement, kept for the miss report
@@ -361,7 +379,7 @@ struct ShareContext {
 // relative to weight / W, or a negative value when no figure was measured.
 double saturated_share(const std::string &name, uint64_t seed, const std::vector<uint32_t> &weights, unsigned windows,
                        uint64_t warm_up, bool quiet_checks, const ShareScene &scene = ShareScene(),
-                       std::vector<ShareContext> *report = nullptr) {
+                       std::vector<ShareContext> *report = nullptr, ShareEdges *edges = nullptr) {
   Bench b(name, seed, g_argc, g_argv);
   prepare(b, true);
   std::vector<unsigned> contexts;
@@ -375,10 +393,13 @@ double saturated_share(const std::string &name, uint64_t seed, const std::vector
   size_t records = 0;
   for (unsigned c : contexts) {
     uint64_t offset = contexts.size() > 8 ? 0x800ull * (c / 8) : 0;
-    streams.push_back(load_stream(b, c, scene.triangles, scene.leaf, scene.aim, seed + c, scene.kind, offset, scene.chain));
+    streams.push_back(load_stream(b, c, scene.triangles, scene.leaf, scene.aim, seed + c, scene.kind, offset, scene.chain,
+                                  scene.layer_size));
     records = std::max(records, streams.back().records);
   }
   b.global_reset(10);
+  uint64_t reset_end = b.cycle;
+  bool from_reset = edges && edges->from_reset;
 
   // Ways split evenly, no minimum slots
   unsigned ways = std::max<unsigned>(1, 8 / unsigned(contexts.size()));
@@ -404,19 +425,27 @@ double saturated_share(const std::string &name, uint64_t seed, const std::vector
   };
   b.on_final = [&feeder](uint32_t tag, uint32_t status, uint64_t) { feeder.finished(tag, status); };
 
-  // BOX_ISSUES at every window edge, the other counters at the first and last
-  b.run(unsigned(warm_up));
+  // BOX_ISSUES at every window edge, the other counters at the first and last.
+  // Four reads of two cycles for each of sixteen contexts end well within 256 cycles.
+  bool ok = true;
+  if (from_reset) {
+    ok = run_to(b, reset_end + warm_up - 256);
+  } else {
+    b.run(unsigned(warm_up));
+  }
   Counters first, last;
-  bool ok = first.read(b, contexts);
+  ok = ok && first.read(b, contexts);
   uint64_t idle0 = idle_port_cycles(b);
   uint64_t reads0 = b.axi.stats.reads;
   uint64_t retries0 = b.retries_total;
-  uint64_t first_edge = b.cycle + 16;
+  uint64_t first_edge = from_reset ? reset_end + warm_up : b.cycle + 16;
   feeder.counting = true;
-  std::vector<std::vector<uint32_t>> issues(windows + 1);
+  std::vector<std::vector<uint32_t>> issues(windows + 1), escalations(windows + 1);
   std::vector<std::vector<uint64_t>> read_at(windows + 1);
   for (unsigned k = 0; k <= windows && ok; k++) {
     ok = run_to(b, first_edge + k * kWindow) && read_counters(b, contexts, JRT_CNT_BOX_ISSUES, issues[k], read_at[k]);
+    std::vector<uint64_t> ignored;
+    if (ok && edges) ok = read_counters(b, contexts, JRT_CNT_ESCALATIONS, escalations[k], ignored);
   }
   ok = ok && last.read(b, contexts);
   feeder.counting = false;
@@ -434,6 +463,14 @@ double saturated_share(const std::string &name, uint64_t seed, const std::vector
         return -1;
       }
     }
+  }
+  if (from_reset && read_at[0][0] != first_edge) {
+    no_figure(b, "the first counter read missed the end of the warm-up");
+    return -1;
+  }
+  if (edges) {
+    edges->box = issues;
+    edges->escalations = escalations;
   }
 
   // Shares per window against weight / W
@@ -566,6 +603,119 @@ int saturated_share_test(uint64_t seed) {
            100 * worst, verdict(met));
   }
   printf("top-saturated: %u passed, %u failed\n", met ? 1u : 0u, met ? 0u : 1u);
+  return met ? 0 : 1;
+}
+
+// One context in one window of the sixteen-context load
+struct WindowShare {
+  unsigned window = 0;
+  unsigned ctx = 0;
+  uint32_t weight = 0;
+  double expected = 0;   // issues at weight / W of the window's sum
+  uint32_t got = 0;
+  uint32_t escalations = 0;
+  double deviation = 0;   // got / expected - 1
+};
+
+// Sixteen contexts at weights 1 to 15 and 15, each on a chain of 72 layered triangles
+// of size 0.6, with rays from a 4 x 4 patch at z = 150 to the 16 x 16 square at
+// z = -100. The windows start 15,000 cycles after reset. Prints every context of every
+// window and returns them in shares, or false without a figure.
+bool sixteen_windows(const std::string &name, uint64_t seed, unsigned windows, bool quiet_checks,
+                     std::vector<WindowShare> &shares) {
+  const std::vector<uint32_t> weights = ramp(16);
+  ShareScene scene;
+  scene.kind = SceneKind::kLayers;
+  scene.triangles = 72;
+  scene.leaf = 1;
+  scene.chain = true;
+  scene.aim = Aim::kPatch;
+  scene.layer_size = 0.6;
+  ShareEdges edges;
+  edges.from_reset = true;
+  double worst = saturated_share(name, seed, weights, windows, 15000, quiet_checks, scene, nullptr, &edges);
+  if (worst < 0) return false;
+
+  uint32_t total_weight = 0;
+  for (uint32_t w : weights) total_weight += w;
+  shares.clear();
+  for (unsigned k = 1; k <= windows; k++) {
+    uint64_t sum = 0;
+    for (size_t i = 0; i < weights.size(); i++) sum += uint32_t(edges.box[k][i] - edges.box[k - 1][i]);
+    printf("  window %u, %" PRIu64 " box issues\n", k, sum);
+    for (size_t i = 0; i < weights.size(); i++) {
+      WindowShare w;
+      w.window = k;
+      w.ctx = unsigned(i);
+      w.weight = weights[i];
+      w.expected = double(sum) * weights[i] / total_weight;
+      w.got = uint32_t(edges.box[k][i] - edges.box[k - 1][i]);
+      w.escalations = uint32_t(edges.escalations[k][i] - edges.escalations[k - 1][i]);
+      w.deviation = double(w.got) / w.expected - 1;
+      printf("    context %u, weight %u: %u box issues, expected share %.4f (%.1f issues), %+.2f%%, %u escalations\n",
+             w.ctx, w.weight, w.got, double(weights[i]) / total_weight, w.expected, 100 * w.deviation, w.escalations);
+      shares.push_back(w);
+    }
+  }
+  return true;
+}
+
+std::string share_case(uint64_t seed, const WindowShare &w) {
+  char text[200];
+  snprintf(text, sizeof text, "seed %" PRIu64 ", window %u, context %u, weight %u: expected %.1f, got %u, %u escalations "
+           "(%+.2f%%)", seed, w.window, w.ctx, w.weight, w.expected, w.got, w.escalations, 100 * w.deviation);
+  return text;
+}
+
+// The sixteen-context load in CI on one seed over eight windows, and sixteen in the
+// sweep's long form
+int fair_sixteen_test(uint64_t seed) {
+  const char *name = "top-fair-sixteen";
+  const unsigned windows = g_long ? 16 : 8;
+  std::vector<WindowShare> shares;
+  if (!sixteen_windows(name + std::string("-share"), seed, windows, true, shares)) {
+    printf("%s: seed %" PRIu64 ", no figure: FAIL\n", name, seed);
+    printf("%s: 0 passed, 1 failed\n", name);
+    return 1;
+  }
+  const WindowShare *worst = &shares[0];
+  for (const WindowShare &w : shares) {
+    if (std::fabs(w.deviation) > 0.05) printf("%s: case %s\n", name, share_case(seed, w).c_str());
+    if (std::fabs(w.deviation) > std::fabs(worst->deviation)) worst = &w;
+  }
+  bool met = std::fabs(worst->deviation) <= 0.05;
+  printf("%s: seed %" PRIu64 ", worst box-share deviation %.2f%% of the weight share in window %u, context %u "
+         "(weight %u), over %u windows of %" PRIu64 " cycles (target within 5%%): %s\n",
+         name, seed, 100 * std::fabs(worst->deviation), worst->window, worst->ctx, worst->weight, windows, kWindow,
+         met ? "PASS" : "FAIL");
+  printf("%s: %u passed, %u failed\n", name, met ? 1u : 0u, met ? 0u : 1u);
+  return met ? 0 : 1;
+}
+
+// One seed of measure-fairness-sixteen, eight windows. The make target runs the
+// seeds and sums their lines.
+int fairness_sixteen(uint64_t seed) {
+  const char *name = "measure-fairness-sixteen";
+  const unsigned windows = 8;
+  std::vector<WindowShare> shares;
+  if (!sixteen_windows(name + std::string("-") + std::to_string(seed), seed, windows, false, shares)) {
+    printf("%s: seed %" PRIu64 ", no figure\n", name, seed);
+    return 1;
+  }
+  const WindowShare *worst = &shares[0];
+  std::vector<double> window_worst(windows + 1, 0);
+  for (const WindowShare &w : shares) {
+    if (std::fabs(w.deviation) > 0.05) printf("%s: case %s\n", name, share_case(seed, w).c_str());
+    if (std::fabs(w.deviation) > std::fabs(worst->deviation)) worst = &w;
+    window_worst[w.window] = std::max(window_worst[w.window], std::fabs(w.deviation));
+  }
+  unsigned within = 0;
+  for (unsigned k = 1; k <= windows; k++) within += window_worst[k] <= 0.05;
+  bool met = within == windows;
+  printf("%s: seed %" PRIu64 ", worst window %.2f%% (window %u, context %u, weight %u, expected %.1f, got %u, %u "
+         "escalations), %u of %u windows within 5%%: %s\n",
+         name, seed, 100 * std::fabs(worst->deviation), worst->window, worst->ctx, worst->weight, worst->expected,
+         worst->got, worst->escalations, within, windows, verdict(met));
   return met ? 0 : 1;
 }
 
@@ -1490,6 +1640,8 @@ int jrt_measure_main(int argc, char **argv) {
   if (which == "fairness") return fairness(seed ? seed : 31);
   if (which == "share") return paced_share(seed ? seed : 32);
   if (which == "saturated") return saturated_share_test(seed ? seed : 36);
+  if (which == "fair-sixteen") return fair_sixteen_test(seed ? seed : 1214);
+  if (which == "fairness-sixteen") return fairness_sixteen(seed ? seed : 1201);
   if (which == "isolation") return isolation(seed ? seed : 33);
   if (which == "isolation-smoke") return isolation_smoke(seed ? seed : 34);
   if (which == "wait") return wait_bound(seed ? seed : 35);

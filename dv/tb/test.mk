@@ -174,10 +174,11 @@ UNIT_TESTS += test-top-spill-backpressure test-top-spill-backpressure-two test-t
 # CASE=<n> runs one case of measure-fairness or measure-wait
 MEASURE_RUN := $(TOP_RUN) $(if $(CASE),+case=$(CASE))
 
-UNIT_TESTS += test-top-share test-top-isolation test-top-saturated
+UNIT_TESTS += test-top-share test-top-isolation test-top-saturated test-top-fair-sixteen
 
 .PHONY: measure-fairness measure-isolation measure-wait measure-throughput test-top-share test-top-isolation \
-    test-top-saturated measure-parked measure-instances measure-isolation-missing
+    test-top-saturated measure-parked measure-instances measure-isolation-missing test-top-fair-sixteen \
+    measure-fairness-sixteen
 
 # The wait checker counts violations instead of stopping, so every measurement
 # prints its own figure and the wait checker's lines
@@ -211,6 +212,47 @@ test-top-share test-top-isolation test-top-saturated: test-top-%:
 	$(TOP_BUILD)
 	$(MEASURE_RUN) +test=$(if $(filter isolation,$*),isolation-smoke,$*)
 
+# Sixteen contexts at weights 1 to 15 and 15 on layered scenes of larger triangles,
+# with rays from a small patch far above, on seed 1214
+test-top-fair-sixteen:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=fair-sixteen
+
+# The same load on every seed of SEEDS, eight windows each, TEST_JOBS runs at a time.
+# Each seed prints one line, and a seed without one has no figure and fails the run.
+FAIR_SIXTEEN_DIR := $(BUILD)/fairness-sixteen
+measure-fairness-sixteen: SEEDS ?= $(shell seq 1201 1224)
+
+measure-fairness-sixteen:
+	@mkdir -p $(HARNESS_BUILD) $(FAIR_SIXTEEN_DIR)
+	$(TOP_BUILD)
+	@for s in $(SEEDS); do rm -f $(FAIR_SIXTEEN_DIR)/$$s.log $(FAIR_SIXTEEN_DIR)/$$s.rc; done
+	@printf '%s\n' $(SEEDS) | xargs -P $(TEST_JOBS) -I{} sh -c '$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+1 \
+	  +test=fairness-sixteen +seed={} +wait_report_only > $(FAIR_SIXTEEN_DIR)/{}.log 2>&1; echo $$? > $(FAIR_SIXTEEN_DIR)/{}.rc'
+	@for s in $(SEEDS); do \
+	  line=$$(grep "^measure-fairness-sixteen: seed $$s, " $(FAIR_SIXTEEN_DIR)/$$s.log 2>/dev/null | tail -1); \
+	  rc=$$(cat $(FAIR_SIXTEEN_DIR)/$$s.rc 2>/dev/null); \
+	  case "$$line" in \
+	    *": PASS") [ "$$rc" = 0 ] || line="measure-fairness-sixteen: seed $$s, no figure, exit code $$rc after a PASS line";; \
+	    *": MISS") ;; \
+	    *) line="measure-fairness-sixteen: seed $$s, no figure, exit code $${rc:-missing}";; \
+	  esac; \
+	  echo "$$line"; \
+	done | tee $(FAIR_SIXTEEN_DIR)/summary.txt
+	@awk '{ seeds++ } /: (PASS|MISS)$$/ { figures++; \
+	    match($$0, /worst window [0-9.]+%/); d = substr($$0, RSTART + 13, RLENGTH - 14) + 0; \
+	    match($$0, /seed [0-9]+/); seed = substr($$0, RSTART, RLENGTH); \
+	    match($$0, /window [0-9]+, context [0-9]+, weight [0-9]+/); at = substr($$0, RSTART, RLENGTH); \
+	    if (d >= worst) { worst = d; where = seed ", " at }; \
+	    match($$0, /[0-9]+ of [0-9]+ windows within/); split(substr($$0, RSTART, RLENGTH), v, " "); \
+	    within += v[1]; windows += v[3]; if ($$0 ~ /PASS$$/) met++ } \
+	  END { pass = seeds > 0 && met == seeds; \
+	    printf "measure-fairness-sixteen: worst window %.2f%% (%s) over %d seeds, %d of %d seeds and %d of %d windows " \
+	      "within 5%% (target within 5%%), %d seeds without a figure, make measure-fairness-sixteen: %s\n", \
+	      worst, where, seeds, met, seeds, within, windows, seeds - figures, pass ? "PASS" : "MISS"; \
+	    exit pass ? 0 : 1 }' $(FAIR_SIXTEEN_DIR)/summary.txt
+
 # Every top-level test in its long form (+long) on seeds 101 to 130 with the stated
 # bounds on, outside CI. One line per seed and test gives the verdict, the largest wait
 # that the wait checker printed and the first failure. A run goes on past a failed
@@ -218,7 +260,7 @@ test-top-share test-top-isolation test-top-saturated: test-top-%:
 # SWEEP_SEEDS and SWEEP_TESTS narrow the run. The tests of SWEEP_FIRST, which have
 # come closest to the wait bounds, run on every seed before the others start.
 SWEEP_SEEDS ?= $(shell seq 101 130)
-SWEEP_TESTS ?= $(TOP_TESTS) share saturated isolation-smoke parked instances $(SETUP_TESTS) $(STAGE_TESTS)
+SWEEP_TESTS ?= $(TOP_TESTS) share saturated fair-sixteen isolation-smoke parked instances $(SETUP_TESTS) $(STAGE_TESTS)
 SWEEP_FIRST ?= stack stack-brief drain resume instances parked deepshare instmask drainweight backpressure outstanding
 SWEEP_TIMEOUT ?= 3600
 SWEEP_DIR := $(BUILD)/sweep
