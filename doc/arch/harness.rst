@@ -366,6 +366,17 @@ other contexts, chained rays reissued as a stream, weights, caps and modes
 changed every 1,500 cycles, a busy weight-15 context lowered to 1, and
 AXICAP 1 with slow writes.
 
+``test-top-fair-sixteen`` (in ``jrt_measure.cpp``) runs sixteen contexts at
+weights 1 to 15 and 15 on saturated cores for eight 10,000-cycle windows, the
+first starting 15,000 cycles after reset, on seed 1214. Each context walks a
+chain of 72 layered triangles of size 0.6, with rays from a small patch at
+z = 150 down to the whole square at z = -100 (the load of ``make
+measure-fairness-sixteen`` in ``doc/arch/measure.rst``). Every result is
+checked against the model and the idle checks end the run. The test prints
+every window and context with its box issues, expected share, deviation and
+ESCALATIONS, prints each window and context beyond 5% as a case with the
+seed, and fails when any of them passes 5%.
+
 The ``stack``, ``capreset``, ``deepshare``, ``instmask``, ``outstanding``
 and ``drainweight`` tests are left out of ``make test-top`` and run as their
 own CI targets (``test-top-stack`` and so on), so a known failure in one of

@@ -21,7 +21,7 @@ CI, and each exits non-zero and prints the miss when its target is missed.
      - At least 0.8 box-node tests per cycle, coherent primary rays, a
        4,096-triangle closed mesh, warm cache
    * - Fair sharing
-     - ``make measure-fairness``
+     - ``make measure-fairness``, ``make measure-fairness-sixteen``
      - Every context's share of box issues within 5% of ``weight / W`` over
        10,000-cycle windows
    * - Isolation
@@ -105,6 +105,49 @@ The soups used before (96 triangles, and 20 with sixteen contexts) took about
 five and two box steps per ray. With sixteen contexts setup was then the busy
 resource, the box pipe issued only 0.74 per cycle and the shares followed the
 admissions rather than the box scheduler.
+
+Sixteen contexts on larger triangles
+""""""""""""""""""""""""""""""""""""
+
+``make measure-fairness-sixteen`` runs the sixteen-context case (weights 1 to
+15 and 15) on a second load. The chain is the same, 24 nodes over the 16 x 16 square with one inner
+child and three one-triangle leaves each, but the corners of its triangles lie
+up to 0.6 from their centers on each axis instead of 0.0625
+(``SceneOptions::layer_size``). Rays start at random x and y in [-2, 2] at
+z = 150 and point at random x and y in [-8, 8] at z = -100, the direction
+being the target less the origin (``Aim::kPatch``). Every context has AXICAP
+2 and way mask ``1 << (c mod 8)``, contexts 8 to 15 place their scenes 2 KiB
+higher, and the escalation ages stay at their reset values, as in the fourth
+case.
+
+The first window edge falls exactly 15,000 cycles after reset. At every edge
+the bench reads BOX_ISSUES of the sixteen contexts and then their
+ESCALATIONS, always in the same order, and it checks that each context's
+BOX_ISSUES reads are exactly 10,000 cycles apart. Each seed measures eight
+windows and prints, for every window and context, the box issues, the
+expected share and count (``weight / W`` of the window's sum), the deviation
+and the escalations. Every window and context beyond 5% is printed again as a
+case, for example ``case seed 1202, window 5, context 0, weight 1: expected
+74.1, got 78, 74 escalations (+5.29%)``. The last line of a seed gives its
+worst window and the number of its windows within 5%.
+
+The seeds run ``TEST_JOBS`` at a time, 1201 to 1224 unless ``SEEDS`` is
+given (``make measure-fairness-sixteen SEEDS="1202 1203"``). The logs are
+kept in ``build/fairness-sixteen``. The final line gives the worst window over
+all seeds, the numbers of seeds and windows within 5% and the make target. A
+seed that gives no figure, because a result was wrong, the watchdog fired, a
+port had no ray to offer or a read missed its edge, fails the run, and so
+does any window beyond 5%.
+
+On the RTL of commit 6e1691c the default seeds give a worst window of 6.64%
+(seed 1214, windows 2 and 6), and 15 of 24 seeds and 182 of 192 windows are
+within 5%. Every missed window is the weight-1 context's, with 78 or 79 box
+issues against 74.1, and 72 to 75 of them are escalations. The other eight
+seeds that miss are 1202, 1203, 1208, 1211, 1215, 1217, 1218 and 1223, at
+5.29% or 5.30%. The box pipe issues 1.000 per cycle on every seed. Only the
+weight-1 and weight-2 contexts are ever without a ray in the block, for at
+most 897 of the 80,000 measured cycles (seed 1223), and on seed 1214 every
+context has a ray in the block throughout.
 
 
 Throughput
@@ -264,9 +307,10 @@ one.
 Tests in CI
 ^^^^^^^^^^^
 
-Three short runs of this setup are part of ``make test``. Each ends with the
-idle checks of the other tests (FREE_SLOTS, FREE_MSHRS, IN_FLIGHT,
-RAYS_DONE) and takes a few seconds once built.
+Four runs of this setup are part of ``make test``. Each ends with the idle
+checks of the other tests (FREE_SLOTS, FREE_MSHRS, IN_FLIGHT, RAYS_DONE).
+The first three take a few seconds once built and ``test-top-fair-sixteen``
+about 40 s.
 
 .. list-table::
    :header-rows: 1
@@ -286,6 +330,11 @@ RAYS_DONE) and takes a few seconds once built.
      - A victim of 16 triangles on ways 0 to 3, warmed alone, reads nothing
        from memory for 4,000 cycles, then nothing while three aggressors on
        ways 4 to 7 miss, and keeps finishing rays
+   * - ``test-top-fair-sixteen``
+     - The load of ``measure-fairness-sixteen`` on seed 1214 for eight
+       windows, held to 5% in every window and context. It prints the same
+       lines and cases, and the sweep's long form measures sixteen windows.
+       It fails on the current RTL and is listed in ``dv/known_failing.txt``
 
 Results
 ^^^^^^^
