@@ -248,9 +248,10 @@ measure-fairness-sixteen:
 	    match($$0, /[0-9]+ of [0-9]+ windows within/); split(substr($$0, RSTART, RLENGTH), v, " "); \
 	    within += v[1]; windows += v[3]; if ($$0 ~ /PASS$$/) met++ } \
 	  END { pass = seeds > 0 && met == seeds; \
-	    printf "measure-fairness-sixteen: worst window %.2f%% (%s) over %d seeds, %d of %d seeds and %d of %d windows " \
+	    text = figures ? sprintf("%.2f%% (%s)", worst, where) : "not measured"; \
+	    printf "measure-fairness-sixteen: worst window %s over %d seeds, %d of %d seeds and %d of %d windows " \
 	      "within 5%% (target within 5%%), %d seeds without a figure, make measure-fairness-sixteen: %s\n", \
-	      worst, where, seeds, met, seeds, within, windows, seeds - figures, pass ? "PASS" : "MISS"; \
+	      text, seeds, met, seeds, within, windows, seeds - figures, pass ? "PASS" : "MISS"; \
 	    exit pass ? 0 : 1 }' $(FAIR_SIXTEEN_DIR)/summary.txt
 
 # Every top-level test in its long form (+long) on seeds 101 to 130 with the stated
