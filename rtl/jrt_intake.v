@@ -80,6 +80,7 @@ module jrt_intake (
   localparam CNT_W = `JRT_SLOT_CNT_W;
   localparam CREDIT_W = 10;
   localparam [`JRT_SLOT_CNT_W-1:0] TOTAL_FREE = SLOTS - `JRT_SLOT_SHARE;
+  localparam [7:0] SHARE_BASE = `JRT_SLOT_SHARE + 1;
   localparam ADM_DEPTH = 4;
   localparam SETUP_DEPTH = 4;
   localparam ADM_W = `JRT_SLOT_W + `JRT_REQ_W + `JRT_TAG_W + `JRT_CTX_W + `JRT_PORT_W +
@@ -88,11 +89,12 @@ module jrt_intake (
   integer c;
   integer p;
 
-  // 224 * weight as 256 * weight - 32 * weight
+  // Shared slots times a weight, at most 225 * 15
   function automatic [11:0] share_limit;
+    input [7:0] slots_in;
     input [`JRT_WEIGHT_W-1:0] weight_in;
     begin
-      share_limit = {weight_in, 8'd0} - {3'd0, weight_in, 5'd0};
+      share_limit = {4'd0, slots_in} * {8'd0, weight_in};
     end
   endfunction
 
@@ -151,17 +153,19 @@ module jrt_intake (
   endgenerate
 
   // Configuration snapshots, one and two cycles old
-  reg [   `JRT_CST_W-1:0] state1_reg      [0:CTXS-1];
-  reg [`JRT_WEIGHT_W-1:0] weight1_reg     [0:CTXS-1];
-  reg [        CNT_W-1:0] min1_reg        [0:CTXS-1];
-  reg [        CNT_W-1:0] max1_reg        [0:CTXS-1];
+  reg [   `JRT_CST_W-1:0] state1_reg       [0:CTXS-1];
+  reg [`JRT_WEIGHT_W-1:0] weight1_reg      [0:CTXS-1];
+  reg [        CNT_W-1:0] min1_reg         [0:CTXS-1];
+  reg [        CNT_W-1:0] max1_reg         [0:CTXS-1];
   reg [         CTXS-1:0] run1;
   reg [              7:0] weight_sum1;
+  reg [              7:0] share_slots1;
   reg [         CTXS-1:0] run2_reg;
-  reg [`JRT_WEIGHT_W-1:0] weight2_reg     [0:CTXS-1];
-  reg [        CNT_W-1:0] min2_reg        [0:CTXS-1];
-  reg [        CNT_W-1:0] max2_reg        [0:CTXS-1];
+  reg [`JRT_WEIGHT_W-1:0] weight2_reg      [0:CTXS-1];
+  reg [        CNT_W-1:0] min2_reg         [0:CTXS-1];
+  reg [        CNT_W-1:0] max2_reg         [0:CTXS-1];
   reg [              7:0] weight_sum2_reg;
+  reg [              7:0] share_slots2_reg;
 
   always @(*) begin
     for (c = 0; c < CTXS; c = c + 1) begin
@@ -174,14 +178,16 @@ module jrt_intake (
       for (c = 0; c < CTXS; c = c + 1) begin
         state1_reg[c] <= `JRT_CST_DISABLED;
       end
-      run2_reg        <= {CTXS{1'b0}};
-      weight_sum2_reg <= 8'd0;
+      run2_reg         <= {CTXS{1'b0}};
+      weight_sum2_reg  <= 8'd0;
+      share_slots2_reg <= SHARE_BASE;
     end else begin
       for (c = 0; c < CTXS; c = c + 1) begin
         state1_reg[c] <= cfg_state[c*`JRT_CST_W+:`JRT_CST_W];
       end
-      run2_reg        <= run1;
-      weight_sum2_reg <= weight_sum1;
+      run2_reg         <= run1;
+      weight_sum2_reg  <= weight_sum1;
+      share_slots2_reg <= share_slots1;
     end
   end
 
@@ -200,11 +206,12 @@ module jrt_intake (
   endgenerate
 
   jrt_intake_limit u_limit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .weight    (weight1_flat),
-      .weight_sum(weight_sum1),
-      .limit     (limit_flat)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .weight     (weight1_flat),
+      .weight_sum (weight_sum1),
+      .share_slots(share_slots1),
+      .limit      (limit_flat)
   );
 
   always @(*) begin
@@ -253,16 +260,33 @@ module jrt_intake (
 
   // Weight sum of the slot limits. A context stays in it while it holds a
   // slot, whatever its state, and counts there with its effective weight.
-  reg [`JRT_WEIGHT_W-1:0] effective_reg[0:CTXS-1];
+  // The share rule divides 225 - N slots, N the contexts in the sum with a
+  // nonzero weight, so that the rounded-up limits never add up to more than
+  // the 224 that admission allows in all.
+  reg [`JRT_WEIGHT_W-1:0] effective_reg   [0:CTXS-1];
   reg [         CTXS-1:0] counted1;
-  reg [             16:0] slot_product [0:CTXS-1];
+  reg [              4:0] weighted_count1;
+  reg [             16:0] slot_product    [0:CTXS-1];
+  reg [             11:0] step_bound      [0:CTXS-1];
+  reg [             11:0] share_bound2_reg[0:CTXS-1];
 
   always @(*) begin
     weight_sum1 = 8'd0;
+    weighted_count1 = 5'd0;
     for (c = 0; c < CTXS; c = c + 1) begin
       counted1[c] = run1[c] | (held_reg[c] != {CNT_W{1'b0}});
       weight_sum1 = weight_sum1 + (counted1[c] ? {4'd0, effective_reg[c]} : 8'd0);
+      weighted_count1 = weighted_count1 + {4'd0, counted1[c] && effective_reg[c] != {`JRT_WEIGHT_W{1'b0}}};
       slot_product[c] = held_reg[c] * weight_sum2_reg;
+      step_bound[c] = share_limit(share_slots2_reg, effective_reg[c] - 1'b1);
+    end
+    share_slots1 = SHARE_BASE - {3'd0, weighted_count1};
+  end
+
+  // Share bounds of the share rule, registered with the weight sum they go with
+  always @(posedge clk) begin
+    for (c = 0; c < CTXS; c = c + 1) begin
+      share_bound2_reg[c] <= share_limit(share_slots1, weight1_reg[c]);
     end
   end
 
@@ -278,7 +302,7 @@ module jrt_intake (
       for (c = 0; c < CTXS; c = c + 1) begin
         if (held_reg[c] == {CNT_W{1'b0}} || weight1_reg[c] >= effective_reg[c]) begin
           effective_reg[c] <= weight1_reg[c];
-        end else if (slot_product[c] <= {5'd0, share_limit(effective_reg[c] - 1'b1)}) begin
+        end else if (slot_product[c] <= {5'd0, step_bound[c]}) begin
           effective_reg[c] <= effective_reg[c] - 1'b1;
         end
       end
@@ -342,7 +366,7 @@ module jrt_intake (
       view_margin = total_room + $signed({4'd0, view_own}) - $signed({3'd0, reserve_sum_reg}) +
           $signed({12'd0, reserve_dec_reg}) - $signed({12'd0, reserve_inc_reg});
       view_next[c] = (held_reg[c] < max2_reg[c]) & (view_margin > 13'sd0) &
-                     (slot_product[c] < {5'd0, share_limit(weight2_reg[c])}) & (
+                     (slot_product[c] < {5'd0, share_bound2_reg[c]}) & (
           (setup_total[c] == {CNT_W{1'b0}}) | (view_setup_product < {5'd0, weight2_reg[c], 4'd0})) &
           ((setup_reg[c] == {CNT_W{1'b0}}) | (credit_reg[c] >= {2'b0, weight_sum2_reg}));
     end
@@ -464,9 +488,9 @@ module jrt_intake (
   wire below_max_after = same_ctx ? (held_y_next < {1'b0, max_y}) : below_max_alone;
   wire below_floor_alone = held_y < floor_y;
 
-  // Slot share, held * W < 224 * weight
+  // Slot share, held * W < (225 - N) * weight
   wire [16:0] share_product = held_y * weight_sum2_reg;
-  wire [11:0] slot_limit = share_limit(weight_y);
+  wire [11:0] slot_limit = share_bound2_reg[s1_ctx_reg];
   wire [12:0] slot_limit_less = {1'b0, slot_limit} - {5'd0, weight_sum2_reg};
   wire share_alone = share_product < {5'd0, slot_limit};
   wire share_next = !slot_limit_less[12] & (share_product < {5'd0, slot_limit_less[11:0]});

@@ -1,7 +1,8 @@
-// Weighted slot limit ceil(224 * w(c) / W) of every context, refreshed in turn
-// by one restoring divider at two quotient bits per cycle. A context's value
-// is rewritten every 112 cycles, so a weight or state change reaches the
-// reservations within about 120 cycles.
+// Weighted slot limit ceil(S * w(c) / W) of every context, with S = 225 - N
+// the slots that the share rule divides among the N weighted contexts. One
+// restoring divider refreshes the limits in turn at two quotient bits per
+// cycle. A context's value is rewritten every 112 cycles, so a weight or state
+// change reaches the reservations within about 120 cycles.
 `include "jrt_defs.vh"
 
 module jrt_intake_limit (
@@ -10,6 +11,7 @@ module jrt_intake_limit (
 
     input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] weight,
     input [                           7:0] weight_sum,
+    input [                           7:0] share_slots,
 
     output [`JRT_NUM_CTX*`JRT_SLOT_CNT_W-1:0] limit
 );
@@ -28,9 +30,9 @@ module jrt_intake_limit (
   reg [9:0] quotient_reg;
   reg [CNT_W-1:0] limit_reg[0:CTXS-1];
 
-  // 224 * w as 256 * w - 32 * w
+  // S * w, at most 225 * 15
   wire [`JRT_WEIGHT_W-1:0] weight_now = weight[ctx_reg*`JRT_WEIGHT_W+:`JRT_WEIGHT_W];
-  wire [11:0] numerator_load = {weight_now, 8'd0} - {3'd0, weight_now, 5'd0};
+  wire [11:0] numerator_load = {4'd0, share_slots} * {8'd0, weight_now};
 
   // Two restoring steps
   wire [8:0] partial_a = {remainder_reg, numerator_reg[11]};

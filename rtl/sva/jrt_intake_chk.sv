@@ -28,19 +28,43 @@ module jrt_intake_chk (
     input [  8:0] list_take_count,
     input [ 63:0] weight_now,
     input [ 63:0] weight_effective,
-    input [ 15:0] counted
+    input [ 15:0] counted,
+    input [ 63:0] limit_weight,
+    input [  7:0] limit_weight_sum,
+    input [  7:0] limit_share_slots,
+    input [143:0] limit
 );
+
+  // Cycles for every weighted limit to follow a new weight sum
+  localparam LIMIT_LAG = 130;
 
   integer c;
   reg [12:0] held_total;
+  reg [12:0] limit_total;
   reg effective_ok;
 
   always @(*) begin
     held_total   = 13'd0;
+    limit_total  = 13'd0;
     effective_ok = 1'b1;
     for (c = 0; c < 16; c = c + 1) begin
       held_total = held_total + {4'd0, held_count[9*c+:9]};
+      if (counted[c]) limit_total = limit_total + {4'd0, limit[9*c+:9]};
       if (counted[c] && weight_effective[4*c+:4] < weight_now[4*c+:4]) effective_ok = 1'b0;
+    end
+  end
+
+  // Cycles since the inputs of the limits last changed
+  reg  [95:0] limit_inputs_reg;
+  reg  [ 7:0] limit_age_reg;
+  wire [95:0] limit_inputs = {counted, limit_weight_sum, limit_share_slots, limit_weight};
+
+  always @(posedge clk) begin
+    limit_inputs_reg <= limit_inputs;
+    if (!rst_n || limit_inputs != limit_inputs_reg) begin
+      limit_age_reg <= 8'd0;
+    end else if (limit_age_reg != 8'hff) begin
+      limit_age_reg <= limit_age_reg + 8'd1;
     end
   end
 
@@ -93,6 +117,13 @@ module jrt_intake_chk (
   // No context counts in the weight sum below its programmed weight
   effective_not_below :
   assert property (@(posedge clk) disable iff (!rst_n) effective_ok);
+
+  // Once the limits have followed the weight sum, those of the contexts in it
+  // fit the 224 slots, so the total rule never refuses a context below its
+  // own limit while every other context is within its limit
+  limits_fit_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    limit_age_reg >= LIMIT_LAG && limit_inputs == limit_inputs_reg |-> limit_total <= 13'd224);
 
 endmodule
 
@@ -159,5 +190,9 @@ bind jrt_intake jrt_intake_chk u_intake_chk (
       effective_reg[1],
       effective_reg[0]
     }),
-    .counted(counted1)
+    .counted(counted1),
+    .limit_weight(weight1_flat),
+    .limit_weight_sum(weight_sum1),
+    .limit_share_slots(share_slots1),
+    .limit(limit_flat)
 );

@@ -105,10 +105,15 @@ struct Config {
   int max[kContexts];
 };
 
-// Weighted slot limit: the slots a context reaches under held * W < 224 * w
-int slot_limit(int weight, int total) {
+// The slots that the share rule divides among the contexts of the weight sum,
+// 225 less those with a nonzero weight
+int shared_slots(int weighted) { return kSlotShare + 1 - weighted; }
+
+// Weighted slot limit: the slots a context reaches under held * W < S * w,
+// with `weighted` contexts of nonzero weight in W
+int slot_limit(int weight, int total, int weighted) {
   if (total == 0) return 0;
-  return (kSlotShare * weight + total - 1) / total;
+  return (shared_slots(weighted) * weight + total - 1) / total;
 }
 
 // Counts as the admission rules see them at the start of a cycle
@@ -269,6 +274,10 @@ class Bench {
     auto it = weight_sum_.find(k);
     return it == weight_sum_.end() ? 0 : it->second;
   }
+  int weighted_at(long k) const {
+    auto it = weighted_.find(k);
+    return it == weighted_.end() ? 0 : it->second;
+  }
 
   // Slots held by a context whose rays have left the setup list
   std::vector<int> issued_slots_of(int c) const {
@@ -338,6 +347,7 @@ class Bench {
   // Effective weights for the next cycle and the weight sum of each cycle
   int effective_[kContexts] = {};
   std::map<long, int> weight_sum_;
+  std::map<long, int> weighted_;  // contexts of nonzero weight in the sum
 
   // Instance path: slots on it, events to drive, events driven by cycle
   struct PathDriven {
@@ -410,7 +420,7 @@ int Bench::least_limit(int c, long k) const {
   if (k - kLimitLag <= reset_end_) return 0;
   int least = kSlots;
   for (long t = k - kLimitLag; t <= k; t++) {
-    least = std::min(least, slot_limit(config_at(t - 1).weight[c], weight_sum_at(t)));
+    least = std::min(least, slot_limit(config_at(t - 1).weight[c], weight_sum_at(t), weighted_at(t)));
   }
   return least;
 }
@@ -444,7 +454,8 @@ void Bench::check_admission(long k, int c) {
   bool running = cfg.state[c] == JRT_STATE_RUNNING;
   bool below_max = n.held[c] < cfg.max[c];
   bool slots = n.free - kTotalFree > reserved;
-  bool share = static_cast<long>(n.held[c]) * total < static_cast<long>(kSlotShare) * cfg.weight[c];
+  bool share = static_cast<long>(n.held[c]) * total <
+               static_cast<long>(shared_slots(weighted_at(k - 3))) * cfg.weight[c];
   const int counted = n.setup[c] + n.listed[c];
   bool setup = counted == 0 ||
                static_cast<long>(counted) * total < static_cast<long>(kSetupShare) * cfg.weight[c];
@@ -466,6 +477,7 @@ void Bench::process_decisions() {
   long keep = cycle_ - kLimitLag - kConfigLag - 16;
   while (history_.size() > 1 && std::next(history_.begin())->first < keep) history_.erase(history_.begin());
   while (!weight_sum_.empty() && weight_sum_.begin()->first < keep) weight_sum_.erase(weight_sum_.begin());
+  while (!weighted_.empty() && weighted_.begin()->first < keep) weighted_.erase(weighted_.begin());
   while (!snapshots_.empty() && snapshots_.begin()->first < cycle_ - 8) snapshots_.erase(snapshots_.begin());
 }
 
@@ -887,19 +899,25 @@ void Bench::step() {
   {
     const Config& prev = config_at(cycle_ - 1);
     int sum = 0;
+    int weighted = 0;
     if (live) {
       for (int c = 0; c < kContexts; c++) {
-        if (prev.state[c] == JRT_STATE_RUNNING || now_.held[c] > 0) sum += effective_[c];
+        if (prev.state[c] == JRT_STATE_RUNNING || now_.held[c] > 0) {
+          sum += effective_[c];
+          if (effective_[c] > 0) weighted++;
+        }
       }
     }
     weight_sum_[cycle_] = sum;
+    weighted_[cycle_] = weighted;
     int older = weight_sum_at(cycle_ - 1);
+    long older_shared = shared_slots(weighted_at(cycle_ - 1));
     for (int c = 0; c < kContexts; c++) {
       if (!rst_n_) {
         effective_[c] = 0;
       } else if (now_.held[c] == 0 || prev.weight[c] >= effective_[c]) {
         effective_[c] = prev.weight[c];
-      } else if (static_cast<long>(now_.held[c]) * older <= static_cast<long>(kSlotShare) * (effective_[c] - 1)) {
+      } else if (static_cast<long>(now_.held[c]) * older <= older_shared * (effective_[c] - 1)) {
         effective_[c]--;
       }
     }
@@ -910,7 +928,7 @@ void Bench::step() {
   if (watch && live && !in_reset_window) {
     int limit = 0;
     for (long k = cycle_ - 6; k <= cycle_; k++) {
-      limit = std::max(limit, slot_limit(config_at(k - 1).weight[watch_ctx], weight_sum_at(k)));
+      limit = std::max(limit, slot_limit(config_at(k - 1).weight[watch_ctx], weight_sum_at(k), weighted_at(k)));
     }
     int total = kSlots - now_.free;
     watch_max_held = std::max(watch_max_held, now_.held[watch_ctx]);
@@ -1164,21 +1182,21 @@ void test_quotas(Bench& b) {
   run_contexts(b, {{1, 1}, {2, 3}});
   settle(b);
   burst(b, 1, 70);
-  expect_admitted(b, "weight share 1 of 4", slot_limit(1, 4));
+  expect_admitted(b, "weight share 1 of 4", slot_limit(1, 4, 2));
   settle(b);
   burst(b, 2, 200);
-  expect_admitted(b, "weight share 3 of 4", slot_limit(3, 4));
+  expect_admitted(b, "weight share 3 of 4", slot_limit(3, 4, 2));
   quota_reset(b);
   run_contexts(b, {{3, 7}, {4, 5}, {5, 2}});
   settle(b);
   burst(b, 3, 130);
-  expect_admitted(b, "weight share 7 of 14", slot_limit(7, 14));
+  expect_admitted(b, "weight share 7 of 14", slot_limit(7, 14, 3));
   settle(b);
   burst(b, 5, 40);
-  expect_admitted(b, "weight share 2 of 14", slot_limit(2, 14));
+  expect_admitted(b, "weight share 2 of 14", slot_limit(2, 14, 3));
   quota_reset(b);
 
-  // Sixteen contexts of weight 15: held * 240 < 3360 gives 14 each
+  // Sixteen contexts of weight 15: held * 240 < 209 * 15 gives 14 each
   for (int c = 0; c < kContexts; c++) run_contexts(b, {{c, 15}});
   settle(b);
   burst(b, 9, 20);
@@ -1231,24 +1249,24 @@ void test_min_clamp(Bench& b) {
   b.cfg_.min[1] = 80;
   settle(b);
   burst(b, 1, 100);
-  expect_admitted(b, "minimum 80 above a share of 56", slot_limit(1, 4));
+  expect_admitted(b, "minimum 80 above a share of 56", slot_limit(1, 4, 2));
   quota_reset(b);
 
   // An idle context with minimum 200 and weight 1 reserves only its limit of 8
-  // (W = 31), so one context of weight 15 reaches its share of 109 and the
-  // other takes what is left below 224
+  // (W = 31), so one context of weight 15 reaches its share of 108 and the
+  // other takes what is left below 224, which is its share as well
   run_contexts(b, {{1, 1}, {2, 15}, {3, 15}});
   b.cfg_.min[1] = 200;
   settle(b);
   burst(b, 2, 120);
-  expect_admitted(b, "clamped reservation, first context of weight 15", slot_limit(15, 31));
+  expect_admitted(b, "clamped reservation, first context of weight 15", slot_limit(15, 31, 3));
   settle(b);
   burst(b, 3, 120);
   expect_admitted(b, "clamped reservation, second context of weight 15",
-                  kSlotShare - slot_limit(15, 31) - slot_limit(1, 31));
+                  std::min(slot_limit(15, 31, 3), kSlotShare - slot_limit(15, 31, 3) - slot_limit(1, 31, 3)));
   settle(b);
   burst(b, 1, 20);
-  expect_admitted(b, "context with minimum 200 stops at its limit", slot_limit(1, 31));
+  expect_admitted(b, "context with minimum 200 stops at its limit", slot_limit(1, 31, 3));
   quota_reset(b);
 
   // A weight change moves the clamp: weight 1 of 2 gives a limit of 112, and
@@ -1257,13 +1275,66 @@ void test_min_clamp(Bench& b) {
   b.cfg_.min[1] = 60;
   settle(b);
   burst(b, 2, 120);
-  expect_admitted(b, "share 1 of 2 with a reservation of 60 inside it", slot_limit(1, 2));
+  expect_admitted(b, "share 1 of 2 with a reservation of 60 inside it", slot_limit(1, 2, 2));
   b.free_all();
   b.free_rate = 0.0;
   b.cfg_.weight[2] = 15;
   settle(b);
   burst(b, 2, 250);
-  expect_admitted(b, "weight 15 of 16 with the minimum of 60 clamped to 14", slot_limit(15, 16));
+  expect_admitted(b, "weight 15 of 16 with the minimum of 60 clamped to 14", slot_limit(15, 16, 2));
+  quota_reset(b);
+}
+
+// Sixteen contexts at weights 1 to 15 and 15 (W = 135), each filled to its
+// weighted limit, which add up to 218. One slot of the weight-1 context is
+// released, a ray of context 15 is sent first and one of context 0 after it,
+// and the slot must go to context 0, as context 15 is at its own limit.
+void test_sixteen_limits(Bench& b) {
+  quota_reset(b);
+  int weights[kContexts];
+  int total = 0;
+  for (int c = 0; c < kContexts; c++) {
+    weights[c] = std::min(15, c + 1);
+    total += weights[c];
+    run_contexts(b, {{c, weights[c]}});
+  }
+  settle(b);
+  int limits = 0;
+  for (int c = 0; c < kContexts; c++) {
+    int limit = slot_limit(weights[c], total, kContexts);
+    limits += limit;
+    b.clear_counts();
+    burst(b, c, limit + 4);
+    expect_admitted(b, "sixteen contexts, context " + std::to_string(c) + " at its limit", limit);
+  }
+  for (int i = 0; i < 8; i++) b.step();
+  int held = 0;
+  for (int c = 0; c < kContexts; c++) held += b.held(c);
+  b.check(held == limits && limits <= kSlotShare,
+          "sixteen contexts hold " + std::to_string(held) + " slots against limits adding up to " +
+              std::to_string(limits));
+
+  std::vector<int> slots = b.issued_slots_of(0);
+  b.free_only = slots.empty() ? -1 : slots[0];
+  b.free_mask = 1u << 0;
+  b.free_rate = 1.0;
+  b.free_after = 0;
+  int before = b.held(0);
+  for (int i = 0; i < 100 && b.held(0) == before; i++) b.step();
+  b.free_rate = 0.0;
+  b.free_mask = 0xFFFF;
+  b.free_only = -1;
+  for (int i = 0; i < 6; i++) b.step();
+  b.check(b.held(0) == before - 1, "sixteen contexts: " + std::to_string(before - b.held(0)) +
+                                       " slots of context 0 released instead of one");
+  b.clear_counts();
+  b.send(plain_ray(b, b.rng_, 1, 15));
+  for (int i = 0; i < 12; i++) b.step();
+  b.send(plain_ray(b, b.rng_, 0, 0));
+  b.run_until_idle();
+  b.check(b.admitted_by_ctx[0] == 1 && b.admitted_by_ctx[15] == 0,
+          "sixteen contexts: after a release of context 0, " + std::to_string(b.admitted_by_ctx[0]) +
+              " admitted for context 0 and " + std::to_string(b.admitted_by_ctx[15]) + " for context 15");
   quota_reset(b);
 }
 
@@ -1543,10 +1614,10 @@ void mode_change_case(Bench& b, bool drain) {
   run_contexts(b, {{0, 1}, {1, 15}});
   settle(b);
   burst(b, 1, 230);
-  expect_admitted(b, name + ": context 1 at its share", slot_limit(15, 16));
+  expect_admitted(b, name + ": context 1 at its share", slot_limit(15, 16, 2));
   b.clear_counts();
   burst(b, 0, 20);
-  expect_admitted(b, name + ": context 0 at its share", slot_limit(1, 16));
+  expect_admitted(b, name + ": context 0 at its share", slot_limit(1, 16, 2));
 
   b.watch = true;
   b.watch_ctx = 0;
@@ -1569,12 +1640,12 @@ void mode_change_case(Bench& b, bool drain) {
     if (b.held(1) > 0) held_while_other = std::max(held_while_other, b.held(0));
   }
   if (drain) {
-    b.check(held_while_other <= slot_limit(1, 16),
+    b.check(held_while_other <= slot_limit(1, 16, 2),
             name + ": context 0 held " + std::to_string(held_while_other) + " slots while context 1 had any");
-    b.check(b.held(1) == 0 && b.watch_max_held > slot_limit(1, 16),
+    b.check(b.held(1) == 0 && b.watch_max_held > slot_limit(1, 16, 2),
             name + ": context 0 did not grow once context 1 had drained");
   } else {
-    b.check(b.held(0) > slot_limit(1, 16) + 20,
+    b.check(b.held(0) > slot_limit(1, 16, 2) + 20,
             name + ": context 0 holds " + std::to_string(b.held(0)) + " slots at the end");
   }
   std::printf("intake: %s, context 0 held at most %d while context 1 held slots, %d in all\n", name.c_str(),
@@ -1918,6 +1989,7 @@ int main(int argc, char** argv) {
   test_states(b);
   test_quotas(b);
   test_min_clamp(b);
+  test_sixteen_limits(b);
   test_setup_limit(b);
   test_instance_path(b);
   test_divide_list(b);
