@@ -301,12 +301,12 @@ its own target, ``make test-top-<name>``, which runs the full version.
        then gets 96 deep rays. Every ray must return the model's result and
        no counted wait may pass 511
    * - ``resume-all``
-     - Four contexts at weights 1, 3, 2 and 2, each sent 16 rays more than
-       its share of the 224 slots. Every ray is FORCE_NON_OPAQUE and has a
-       candidate, and resumes are held back until all 224 held slots are
-       parked (FREE_SLOTS reads 32). Then the 224 resumes go in on
-       consecutive cycles. The wait checker's resumed line must count them,
-       with no wait past 511
+     - Four contexts at weights 1, 3, 2 and 4, whose slot limits add up to
+       224, each sent 16 rays more than its limit. Every ray is
+       FORCE_NON_OPAQUE and has a candidate, and resumes are held back until
+       all 224 held slots are parked (FREE_SLOTS reads 32). Then the 224
+       resumes go in on consecutive cycles. The wait checker's resumed line
+       must count them, with no wait past 511
    * - ``result-stall``
      - Saturated cores, port ``p`` with context ``p`` at weights 15, 15, 15
        and 1. Port 1 and later port 3 are held not ready for 5,000 cycles.

@@ -740,9 +740,11 @@ int paced_share(uint64_t seed) {
   if (!b.configure(setups) || !raise_caps(b, streams)) return no_figure(b, "the contexts could not be configured");
 
   Feeder feeder(b);
+  // The share rule divides 225 - N slots among the N weighted contexts
+  const unsigned shared = kSlotShare + 1 - unsigned(contexts.size());
   unsigned limit[4];
   for (size_t i = 0; i < streams.size(); i++) {
-    limit[i] = (kSlotShare * weights[i] + total_weight - 1) / total_weight;
+    limit[i] = (shared * weights[i] + total_weight - 1) / total_weight;
     std::vector<unsigned> ports;
     for (unsigned p = 0; p < kPorts; p++) ports.push_back((unsigned(i) + p) % kPorts);
     feeder.add_paced(streams[i], ports, limit[i] + 8);

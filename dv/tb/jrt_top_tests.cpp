@@ -1708,7 +1708,7 @@ int test_drainweight(uint64_t seed) {
   b.max_retries = 1000000000u;
   b.axi.config.read_latency_min = 60;
   b.axi.config.read_latency_max = 120;
-  const uint32_t share0 = (224 * 1 + 15) / 16, fill_to = 200;
+  const uint32_t share0 = (223 * 1 + 15) / 16, fill_to = 200;
   if (b.configure(setups)) {
     b.saturated = true;
     bool feed[2] = {true, true};
@@ -2611,8 +2611,13 @@ int test_resume_all(uint64_t seed) {
   std::vector<World> worlds = load_worlds(b, specs, seed);
   b.global_reset(10);
   std::vector<ContextSetup> setups = context_setups(b, worlds, false);
-  const uint32_t weights[4] = {1, 3, 2, 2};
-  for (unsigned c = 0; c < 4; c++) setups[c].weight = weights[c];
+  // Slot limits of 23, 67, 45 and 89 (221 slots shared at W = 10), which add up to 224
+  const uint32_t weights[4] = {1, 3, 2, 4};
+  uint32_t limits[4];
+  for (unsigned c = 0; c < 4; c++) {
+    setups[c].weight = weights[c];
+    limits[c] = (221 * weights[c] + 9) / 10;
+  }
   for (unsigned p = 0; p < kPorts; p++) b.sink_ready_pct[p] = 100;
   b.max_retries = 100000;
   uint64_t released = 0;
@@ -2621,11 +2626,11 @@ int test_resume_all(uint64_t seed) {
     const uint32_t policies[2] = {kIgnoreAll, kMixed};
     for (unsigned round = 0; round < lengthened(2, 4) && !b.dead(); round++) {
       b.resume_hold_until = ~0ull;
-      // Each context gets 16 rays more than its weighted share of the 224 slots (W = 8)
+      // Each context gets 16 rays more than its weighted limit
       unsigned sent = 0;
-      for (unsigned i = 0; i < 28 * 3 + 16; i++) {
+      for (unsigned i = 0; i < limits[3] + 16; i++) {
         for (uint32_t ctx = 0; ctx < 4; ctx++) {
-          if (i >= 28 * weights[ctx] + 16) continue;
+          if (i >= limits[ctx] + 16) continue;
           RayRequest ray;
           do {
             ray = make_ray(worlds[ctx], b.rng, Style::kRandom, ctx, false);
