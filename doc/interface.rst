@@ -419,8 +419,9 @@ A ray of context ``c`` is admitted only when all of these hold:
   ``held`` the slots held by all contexts together and ``reserved(c)`` the
   sum over every other RUNNING context ``c'`` of ``max(0, min'(c') -
   held(c'))``,
-- ``held(c) * W < JRT_SLOT_SHARE * w(c)``, with ``w(c)`` the weight of ``c``
-  and ``W`` the weight sum defined below,
+- ``held(c) * W < S * w(c)``, with ``w(c)`` the weight of ``c``, ``W`` the
+  weight sum defined below and ``S = JRT_SLOT_SHARE + 1 - N``, where ``N``
+  counts the contexts in ``W`` whose effective weight is nonzero,
 - ``setup(c) == 0``, or ``setup(c) * W < JRT_SETUP_SHARE * w(c)`` with
   ``JRT_SETUP_SHARE = 16``, where ``setup(c)`` counts the rays of ``c``
   admitted and not yet picked by the setup scheduler, together with its rays
@@ -437,35 +438,44 @@ slot is released. A ray is on commit's divide list from the cycle its finish
 or any-hit record joins the list until the cycle its job takes an entry (see
 `Wait budget`_). Counting these rays lets admission follow the divides the
 block achieves, so the backlog of a scene bound by the divider waits in the
-cores' queues rather than on the list. ``min'(c) = min(min(c), L(c))`` is the minimum clamped to
-the context's weighted limit ``L(c) = ceil(224 * w(c) / W)``, which
-is the number of slots the share rule lets ``c`` reach. A minimum above the
-weighted share therefore reserves only the slots that its context can take,
-and never lets a context hold more than its share, so the fairness and wait
-bounds hold for every setting of the registers. ``L(c)`` is computed in turn
-for every context and may follow the weights and states of up to 130 cycles
-earlier, and for 130 cycles after a global reset it may be zero.
+cores' queues rather than on the list. ``min'(c) = min(min(c), L(c))`` is the
+minimum clamped to the context's weighted limit ``L(c) = ceil(S * w(c) /
+W)``, which is the number of slots the share rule lets ``c`` reach. A
+minimum above the weighted share therefore reserves only the slots that its
+context can take, and never lets a context hold more than its share, so the
+fairness and wait bounds hold for every setting of the registers. ``L(c)`` is
+computed in turn for every context and may follow the weights and states of
+up to 130 cycles earlier, and for 130 cycles after a global reset it may be
+zero.
 
 ``W`` sums the effective weights ``w'(c)`` of the contexts that are RUNNING
 or hold a slot, so a context that is DRAINING, RESETTING or in ERROR stays in
 ``W`` until its last slot is released. The effective weight follows the
 programmed weight, except that a lowered weight comes down one step at a
 time: in every cycle in which ``held(c) > 0`` and ``w(c) < w'(c)``, ``w'(c)``
-drops by one if ``held(c) * W <= 224 * (w'(c) - 1)`` and stays otherwise. A
+drops by one if ``held(c) * W <= S * (w'(c) - 1)`` and stays otherwise. A
 raised weight, and any weight of a context that holds no slot, counts at
 once. The context's own share rule uses its programmed weight, so a lowered
 weight stops its admissions at once, while the other contexts' limits rise
-only as its slots are released. An admission uses the ``W`` of the cycle
-before the one whose counts it uses, computed from that cycle's counts and
-effective weights and from the states and weights of the cycle before it.
+only as its slots are released. An admission uses the ``W`` and ``S`` of the
+cycle before the one whose counts it uses, computed from that cycle's counts
+and effective weights and from the states and weights of the cycle before it.
+
+The share rule divides ``S`` slots rather than 224 so that the limits fit
+the second rule. Because ``ceil(y) < y + 1``, the limits of the contexts in
+``W`` add up to less than ``S + N = 225``, that is to at most 224. While
+every context is within its limit, the second rule therefore never refuses a
+context that is below its own. A context running alone still reaches 224
+slots. With sixteen contexts at weights 1 to 15 and 15 (``W = 135``), ``S``
+is 209, the weight-1 context has a limit of 2 and the limits add up to 218.
 
 For example, take context 0 with weight 1 and context 1 with weight 15 (``W``
-= 16). Context 1 holds 210 slots and context 0 holds 14. If context 1 is
-drained, ``W`` stays 16 and context 0 stays at 14 slots until context 1 has
-released all 210. If context 1's weight is lowered to 1 instead, ``w'(1)``
-steps down as its slots are released (to 14 at 196 slots held, to 13 at 194,
-and so on), and context 0's limit ``ceil(224 / W)`` grows with each step. In
-both cases no more than 224 slots are held at any time.
+= 16 and ``S`` = 223). Context 1 holds 210 slots and context 0 holds 14. If
+context 1 is drained, ``W`` stays 16 and context 0 stays at 14 slots until
+context 1 has released all 210. If context 1's weight is lowered to 1
+instead, ``w'(1)`` steps down as its slots are released (to 14 at 195 slots
+held, to 13 at 193, and so on), and context 0's limit ``ceil(223 / W)`` grows
+with each step. In both cases no more than 224 slots are held at any time.
 
 The pacing credit keeps each context's admissions at its weighted share of the
 world setups actually achieved. Every world ray that enters setup, of any
@@ -481,12 +491,13 @@ left out of this rule, so a context whose finished rays wait for the divider
 is held back by the setup share rule alone and not also by an empty credit.
 
 As an example, take contexts 1 and 2 running with weights 1 and 3, so ``W =
-4``. Context 1 can hold 56 slots (``56 * 4 = 224``) and have 4 rays in its
-setup list (``4 * 4 = 16``), and context 2 can hold 168 slots and 12 rays in
-setup. Each world setup adds 1 to context 1's credit and 3 to context 2's, and
-each admission beyond an empty list costs 4, so with both lists busy the two
-contexts are admitted in the ratio 1 to 3. If context 1's minimum is 80, it is
-clamped to 56, and context 2 is still admitted up to 168 slots.
+4`` and ``S = 223``. Context 1 can hold 56 slots (its 56th admission sees
+``55 * 4 < 223``) and have 4 rays in its setup list (``4 * 4 = 16``), and
+context 2 can hold 168 slots and 12 rays in setup. Each world setup adds 1 to
+context 1's credit and 3 to context 2's, and each admission beyond an empty
+list costs 4, so with both lists busy the two contexts are admitted in the
+ratio 1 to 3. If context 1's minimum is 80, it is clamped to 56, and context
+2 is still admitted up to 168 slots.
 
 A slot is held from admission until the ray's final result has been accepted
 into the port's result queue and the slot has no spill write outstanding.

@@ -274,6 +274,9 @@ handshake allows the event N cycles after the handshake's cycle, and one
    * - ``total_below_224``
      - ``jrt_intake_chk``
      - An admission leaves at least 32 slots free
+   * - ``limits_fit_total``
+     - ``jrt_intake_chk``
+     - Once the weights, ``W`` and ``S`` have been steady for 130 cycles, the weighted limits of the contexts in ``W`` add up to at most 224
    * - ``box_reissue_pause_1``, ``leaf_turn_pause_2``
      - ``jrt_wait_chk``
      - A round-robin box pick waits at most one cycle for a reissue and a leaf pick two for the other paths' turns, and an escalated box pick never waits

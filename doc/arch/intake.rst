@@ -77,9 +77,13 @@ Limits
 ^^^^^^
 
 The rules are those of the specification's admission section. The slot share
-is a 9 x 8 multiply ``held(c) * W`` against ``224 * w(c)`` (formed as
-``256 w - 32 w``), and the "after" variant compares the same product with
-``224 * w(c) - W``. The setup list share saturates ``setup(c)`` at 16 before a
+is a 9 x 8 multiply ``held(c) * W`` against ``S * w(c)``, and the "after"
+variant compares the same product with ``S * w(c) - W``. ``S = 225 - N``
+(``share_slots1``) comes from a count of the contexts in ``W`` with a
+nonzero effective weight, taken in the same cycle as ``W``. We register the
+sixteen products ``S * w(c)`` (``share_bound2_reg``) together with ``W``,
+so the multiply by ``S`` stays off the path of the stage 1 compare and of
+the view. The setup list share saturates ``setup(c)`` at 16 before a
 5 x 8 multiply against ``16 * w(c)``. The credit needs only compares with
 ``W`` and ``2 W``. The view bits and stage 1 share one reserved-slot sum over
 all contexts, and each subtracts its own context's deficit to get the
@@ -90,7 +94,7 @@ so the same compare stops every admission at 224 slots held.
 ``W`` counts every context that is RUNNING or holds a slot, with its
 effective weight ``effective_reg``. A raised weight is taken at once. A
 lowered one steps down by one in a cycle only while ``held(c) * W`` (the
-product the view already forms) is at most ``224 * (w' - 1)``, so when
+product the view already forms) is at most ``S * (w' - 1)``, so when
 context 1 of the specification's example drops from weight 15 to 1 while
 holding 210 slots, the other contexts' limits rise as its slots are
 released rather than at once. A context's own share rule still uses its
@@ -125,15 +129,15 @@ Per context we keep:
      - Weight counted in ``W``, see above
    * - ``limit_reg`` (``jrt_intake_limit``)
      - 9
-     - ``ceil(224 * w / W)``, rewritten every 112 cycles
+     - ``ceil(S * w / W)``, rewritten every 112 cycles
 
 The weighted limits come from one restoring divider in ``jrt_intake_limit``
 that works through the contexts in turn at two quotient bits per cycle (seven
-cycles per context). Only the configuration can change them, so a slow
-refresh is fine, and the specification allows 130 cycles. The minimum of each
-context is clamped to its limit on the way into the first configuration
-copy, so the reservations and the sum below use the clamped value and need no
-change.
+cycles per context), with ``S * w`` as its numerator. Only the
+configuration, ``W`` and ``S`` can change them, so a slow refresh is fine,
+and the specification allows 130 cycles. The minimum of each context is
+clamped to its limit on the way into the first configuration copy, so the
+reservations and the sum below use the clamped value and need no change.
 
 The credit rule has one detail worth knowing. An admission onto an empty
 setup list takes no credit. If admissions took credit even then, the rays a
@@ -340,17 +344,18 @@ release names a held slot, that the room reserved in the admission queue is
 there, that the held counts and free slots add up to 256 and match the
 bitmap, that a port is never refused in the cycle its ray is admitted, that a
 setup issue, a path exit or a list take names a context with rays counted in
-setup, that
-an admission leaves at least 32 slots free, that no context counts in ``W``
-below its programmed weight, and that ``s_ray_ready`` is low in reset.
+setup, that an admission leaves at least 32 slots free, that no context
+counts in ``W`` below its programmed weight, that the weighted limits of the
+contexts in ``W`` add up to at most 224 once the weights, ``W`` and ``S``
+have been steady for 130 cycles, and that ``s_ray_ready`` is low in reset.
 
 Verification
 ^^^^^^^^^^^^
 
 ``make test-intake`` drives the unit from a C++ testbench whose model applies
 the specification's validity and admission rules on its own counts. It keeps
-the held counts, free slots, setup list counts, credits, effective weights and
-``W`` cycle by cycle from the admissions it observes (the drop of
+the held counts, free slots, setup list counts, credits, effective weights,
+``W`` and ``N`` cycle by cycle from the admissions it observes (the drop of
 ``free_slots``), and from the releases, setup issues, instance path events
 and divide list events it drives. Every admission is checked against the rules on the
 counts of the cycle the specification names, with the reservations taken from
@@ -378,7 +383,7 @@ build of about a minute.
    * - Maximum 5 (5 of 9 admitted), raised to 7 and lowered below use
      - Pass
    * - Slot shares: a lone context (224), 1 of 4 (56), 3 of 4 (168), 7 of 14
-       (112), 2 of 14 (32) and 15 of 240 (14)
+       (111), 2 of 14 (32) and 15 of 240 (14)
      - Pass
    * - 224 slots held by one context: a second context and a third below
        its minimum get RETRY. A reservation of 5 that binds with 200 slots
@@ -386,9 +391,14 @@ build of about a minute.
        reserving context gets its 5
      - Pass
    * - Minimum clamp: minimum 80 against a share of 56 (56 admitted), an
-       idle context with minimum 200 and weight 1 of 31 (one context of
-       weight 15 reaches 109, the other 107, it reaches 8), and a weight
-       change that moves the clamp from 112 to 14
+       idle context with minimum 200 and weight 1 of 31 (both contexts of
+       weight 15 reach 108, it reaches 8), and a weight change that moves
+       the clamp from 112 to 14
+     - Pass
+   * - Sixteen contexts at weights 1 to 15 and 15, each filled to its limit
+       (218 slots in all). After one slot of the weight-1 context is
+       released, a ray of context 15 gets RETRY and the next ray of context
+       0 is admitted
      - Pass
    * - Instance path with weights 1 and 3: four rays of context 1 on the path
        stop its admissions, two object-space setups let two world rays in,
@@ -396,7 +406,7 @@ build of about a minute.
      - Pass
    * - Weights 1 and 15 with context 1 holding 210 slots, then drained, and
        then lowered to weight 1, with both contexts sending and slots
-       released at random: context 0 stays within ``ceil(224 / W)`` of the
+       released at random: context 0 stays within ``ceil(223 / W)`` of the
        specification's ``W`` in every cycle (14 while context 1 drains, up
        to 112 while its weight steps down), and no more than 224 slots are
        held

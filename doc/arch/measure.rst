@@ -322,7 +322,7 @@ about 40 s.
        cycles, held to the same 5%
    * - ``test-top-share``
      - The same weights under the older paced load, where each context keeps
-       eight rays above its weighted slot limit ``ceil(224 * w / W)`` open and
+       eight rays above its weighted slot limit ``ceil(221 * w / 12)`` open and
        sends them on its ports in turn, held to 5% over one window. At both
        window edges every context must hold no more than its limit, and one
        below its limit must still have a ray outside the block to offer

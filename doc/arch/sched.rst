@@ -117,14 +117,13 @@ every round end, so it banks the weight of the rounds it sits out, up to a
 credit of 15. A wanted context has no credit at a round end, so only a
 context that sat out the round can go above its weight. The light contexts
 need the bank because admission, not the scheduler, decides when they have
-rays. With sixteen contexts at weights 1 to 15 and 15 the weighted slot
-limits add up to 230 against 224 slots, so a freed slot goes to whichever
-context below its limit reaches a port head first, and the weight-1 context
-can go without a ray in the block for 600 to 1,500 cycles. Each round of
-about 135 issues it sits out banks one issue, and once a ray is back the
-bank is spent at one issue per return of a ray, within about a hundred
-cycles. With credit capped at the weight, as before, those issues were
-lost, and a window with such a gap was up to 13.50% short
+rays. With sixteen contexts at weights 1 to 15 and 15 the weight-1 context
+holds at most two slots, so it has no ray to issue whenever both of its rays
+are in setup, at the divider or finished. Each round of about 135 issues it
+sits out banks one issue, and once a ray is back the bank is spent at one
+issue per return of a ray, within about a hundred cycles. With credit capped
+at the weight, as before, those issues were lost, and a window with such a
+gap was up to 13.50% short
 (``measure-fairness CASE=4 SEED=1031``). The bank cannot help when the gap
 ends at a window edge, because the issues are then made up in the next
 window (see ``doc/arch/measure.rst``). Heavy contexts seldom have an empty

@@ -131,7 +131,7 @@ explains each measurement.
 |---|---|---|---|---|---|
 | Throughput, closed mesh, warm cache | at least 0.8 box-node tests per cycle | 0.992, divider busy 0.89 | pass | `make measure-throughput` | b4d8fee |
 | Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.05%, 0.00%, 0.28% | pass | `make measure-fairness` | b4d8fee |
-| Fair sharing, sixteen contexts at 1 to 15 and 15, 24 seeds (34 to 2334 in steps of 100), windows after 15,000 cycles | within 5% | 1.45% to 3.98% on 23 seeds, 5.28% on seed 734 | miss on one seed | `make measure-fairness CASE=4 SEED=31` (to `2331`) | b4d8fee |
+| Fair sharing, sixteen contexts at 1 to 15 and 15, 24 seeds (34 to 2334 in steps of 100), windows after 15,000 cycles | within 5% | 2.60% to 3.96% on all 24 seeds | pass | `make measure-fairness CASE=4 SEED=31` (to `2331`) | 8b601ed |
 | Fair sharing, sixteen contexts at 1 to 15 and 15 on layered triangles of size 0.6, rays from a patch at z = 150, 24 seeds (1201 to 1224), eight windows from 15,000 cycles after reset | within 5% | 2.59% to 3.99% on 15 seeds, 5.29% to 6.64% on 9 (182 of 192 windows within 5%), the weight-1 context over its share in every missed window | miss on nine seeds | `make measure-fairness-sixteen`, `test-top-fair-sixteen` (seed 1214, known failing) | RTL 6e1691c |
 | Isolation, victim on disjoint ways | at least 90% of its solo rate | 98.0% to 100.5% in the five judged cases, 96.7% against aggressors that miss | pass | `make measure-isolation` | b4d8fee |
 | Wait, weights 15, 15, 15, 1 | at most 511 cycles on every path | setup 233, box 252, leaf 18, divide list 202 | pass | `make measure-wait` | b4d8fee |
@@ -139,7 +139,7 @@ explains each measurement.
 | Wait, every hit parked | at most 511 cycles | leaf 275, box 146, divide list 3 | pass | `make measure-parked` | b4d8fee |
 | Wait, every ray enters two instances | at most 511 cycles | held records 362, setup 264 | pass | `make measure-instances` | b4d8fee |
 | Wait, divide list on the throughput scenes | at most 511 cycles | 110 (sphere), 79 (grid) | pass | `make measure-throughput` | b4d8fee |
-| Wait, 224 resumes at once | at most 511 cycles, asserted | passes with the stated bounds on | pass | `make test-top-resume-all`, `test-top-resume-burst` | b4d8fee |
+| Wait, 224 resumes at once | at most 511 cycles, asserted | passes with the stated bounds on | pass | `make test-top-resume-all`, `test-top-resume-burst` | f2954d6 |
 | Wait, rays already traversing that finish together | at most 511 cycles | 1,317 cycles, 196 jobs (a miss by capacity) | miss (known failing) | `make test-commit-bounds` | b4d8fee |
 | Wait, a busy context's weight lowered | at most 511 cycles | box waits of 840 and 597 cycles | miss (known failing) | `make test-top-stage-lower`, `test-top-stage-change` | f80805f |
 | Deep rows, staging pause in one deep wait | at most 26 cycles | 27 to 41 in four staging tests, the head's own wait within 26 in every run | miss (known failing) | `make test-top-staging-twelve`, `test-top-stage-weights`, `-stage-cold`, `-stage-reissue` | f80805f |
@@ -164,12 +164,6 @@ explains each measurement.
 Each line gives the miss, the failing test or the missing piece and its
 reason.
 
-- Sixteen-context fairness misses 5% on one of 24 seeds (5.28% on seed
-  734). The weighted slot limits of the sixteen contexts add up to 230
-  against the 224 slots that admission allows, so the weight-1 context can
-  hold no slot for hundreds of cycles. The scheduler makes up the issues of
-  rounds a context sits out (its credit grows to 15), but when such a gap
-  ends just before a window, the make-up lands in that window.
 - Sixteen-context fairness on layered triangles of size 0.6, with rays from
   a small patch far above the scene, misses 5% on 9 of 24 seeds
   (`make measure-fairness-sixteen`). In every missed window the weight-1
