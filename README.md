@@ -131,8 +131,8 @@ explains each measurement.
 |---|---|---|---|---|---|
 | Throughput, closed mesh, warm cache | at least 0.8 box-node tests per cycle | 0.992, divider busy 0.89 | pass | `make measure-throughput` | b4d8fee |
 | Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.05%, 0.00%, 0.28% | pass | `make measure-fairness` | b4d8fee |
-| Fair sharing, sixteen contexts at 1 to 15 and 15, 24 seeds (34 to 2334 in steps of 100), windows after 15,000 cycles | within 5% | 2.60% to 3.96% on all 24 seeds | pass | `make measure-fairness CASE=4 SEED=31` (to `2331`) | 8b601ed |
-| Fair sharing, sixteen contexts at 1 to 15 and 15 on layered triangles of size 0.6, rays from a patch at z = 150, 24 seeds (1201 to 1224), eight windows from 15,000 cycles after reset | within 5% | 3.95% to 4.62% on 3 seeds, 5.27% to 8.00% on 21 (148 of 192 windows within 5%), the weight-1 or weight-2 context over its share in every missed window | miss on 21 seeds | `make measure-fairness-sixteen`, `test-top-fair-sixteen` (seed 1214, known failing) | 8b601ed |
+| Fair sharing, sixteen contexts at 1 to 15 and 15, 24 seeds (34 to 2334 in steps of 100), windows after 15,000 cycles | within 5% | 2.60% to 3.96% on all 24 seeds | pass | `make measure-fairness CASE=4 SEED=31` (to `2331`) | RTL 1a3b699 |
+| Fair sharing, sixteen contexts at 1 to 15 and 15 on layered triangles of size 0.6, rays from a patch at z = 150, 24 seeds (1201 to 1224), eight windows from 15,000 cycles after reset | within 5% | 3.95% to 4.62% on 3 seeds, 5.27% to 8.00% on 21 (148 of 192 windows within 5%), the weight-1 or weight-2 context over its share in every missed window | miss on 21 seeds | `make measure-fairness-sixteen`, `test-top-fair-sixteen` (seed 1214, known failing) | RTL 1a3b699 |
 | Isolation, victim on disjoint ways | at least 90% of its solo rate | 98.0% to 100.5% in the five judged cases, 96.7% against aggressors that miss | pass | `make measure-isolation` | b4d8fee |
 | Wait, weights 15, 15, 15, 1 | at most 511 cycles on every path | setup 233, box 252, leaf 18, divide list 202 | pass | `make measure-wait` | b4d8fee |
 | Wait, fifteen contexts at 1 to 15 / sixteen at 1 to 15 and 15 | at most 511 cycles | 241 / 65 | pass | `make measure-wait` | b4d8fee |
