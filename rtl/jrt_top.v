@@ -143,6 +143,7 @@ module jrt_top (
   jrt_regs u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
+      .irq_hold       (!rst_n),
       .s_apb_psel     (s_apb_psel),
       .s_apb_penable  (s_apb_penable),
       .s_apb_pwrite   (s_apb_pwrite),

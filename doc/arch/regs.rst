@@ -110,9 +110,13 @@ An EVENT write clears the bits written as one, and an event raised in the
 same cycle stays set. RSM_MISMATCH is set by ``rsm_drop[c]``, which also
 increments RESUME_DROPS. IRQ_STATUS bit ``c`` is the OR of context ``c``'s
 event bits, and ``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE, built from
-flops. ``irq`` is also gated with ``rst_n``, because the enables are cleared
-only at the first edge in reset and the interrupt must be low from the first
-cycle of reset.
+flops. ``irq`` is also held low by ``irq_hold``, which ``jrt_top`` drives
+with ``!rst_n``, because the enables are cleared only at the first edge in
+reset and the interrupt must be low from the first cycle of reset. The gate
+has a reset copy of its own, because ``rst_n`` reaches the gate only at the
+end of the unit's buffer tree to every flop, which is too late for a path
+from port to port. The copy is inverted, because synthesis ties two input
+ports on the same net into one.
 
 An error report is captured in ERR_INFO and ERR_ADDR when its context is
 RUNNING, DRAINING or ERROR and ERR_INFO still reads kind 0, so the first
@@ -167,6 +171,10 @@ Ports
      - in
      - 1
      - Clock and synchronous reset
+   * - ``irq_hold``
+     - in
+     - 1
+     - ``!rst_n``, holds ``irq`` low
    * - ``s_apb_*``, ``irq``
      - in/out
      - as specified
@@ -258,7 +266,8 @@ the IN_FLIGHT input through the read multiplexer to ``s_apb_prdata``, with
 about 0.2 ns to spare between the 40% input and output delays, and the
 longest register path (decode to a context register) takes about 1.1 ns.
 
-``jrt_regs_chk`` asserts that PREADY is low in reset, that PSLVERR comes only
+``jrt_regs_chk`` asserts that PREADY is low in reset, that ``irq_hold`` is
+``!rst_n``, that PSLVERR comes only
 with a write access, that the access-phase address equals the captured one,
 that MIN_SUM and CAP_SUM equal the sums of the context fields and stay within
 256 and 32, and that every context's quotas, weight and way mask are legal.

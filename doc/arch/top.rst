@@ -356,6 +356,13 @@ take turns with the leaf scheduler, and escalation goes to the oldest head of
 the three. The specification's wait budget lists how long each of these
 pauses can be.
 
+Reset
+^^^^^
+
+``rst_n`` goes to every unit. ``jrt_regs`` also takes ``!rst_n`` on
+``irq_hold``, so that its interrupt gate gets the reset ahead of the buffer
+tree to the unit's flops and meets the budget from ``rst_n`` to ``irq``.
+
 Counter events
 ^^^^^^^^^^^^^^
 

@@ -2,6 +2,7 @@
 module jrt_regs_chk (
     input         clk,
     input         rst_n,
+    input         irq_hold,
     input         alive_reg,
     input         s_apb_psel,
     input         s_apb_penable,
@@ -41,6 +42,9 @@ module jrt_regs_chk (
   not_ready_in_reset :
   assert property (@(posedge clk) (!rst_n || !alive_reg) |-> !s_apb_pready);
 
+  irq_hold_is_reset :
+  assert property (@(posedge clk) irq_hold == !rst_n);
+
   error_only_on_write :
   assert property (@(posedge clk) s_apb_pslverr |-> s_apb_psel && s_apb_penable && s_apb_pwrite);
 
@@ -64,6 +68,7 @@ endmodule
 bind jrt_regs jrt_regs_chk u_regs_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .irq_hold     (irq_hold),
     .alive_reg    (alive_reg),
     .s_apb_psel   (s_apb_psel),
     .s_apb_penable(s_apb_penable),
