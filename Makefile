@@ -137,6 +137,7 @@ clean:
 	rm -rf $(BUILD)
 
 # Synthesis and slow-corner timing of one build (UNIT defaults to the top level)
+# It fails on negative setup slack or TNS, and on a timing report without them.
 UNIT      ?= jrt_top
 FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR    = $(abspath $(BUILD))/syn/$(UNIT)
@@ -160,7 +161,13 @@ synth:
 	  END { print "cells:", cells; print "flip-flops:", flops + 0; print "macros:", macros + 0 }' \
 	  $(SYN_DIR)/reports/asap7/$(UNIT)/base/synth_stat.txt
 	grep -E "^module" $(SYN_DIR)/timing_wc.txt || test $(UNIT) != jrt_top
-	grep -E "^worst|^tns" $(SYN_DIR)/timing_wc.txt
+	grep -E "^port path" $(SYN_DIR)/timing_wc.txt || test $(UNIT) != jrt_top
+	@awk '/^worst|^tns/ { print } \
+	  /^worst slack max / { worst = $$4 } /^tns max / { tns = $$3 } \
+	  END { if (worst !~ /^-?[0-9]+(\.[0-9]+)?$$/ || tns !~ /^-?[0-9]+(\.[0-9]+)?$$/) { \
+	          print "synth: worst slack or TNS missing from the timing report"; exit 1 } \
+	        if (worst < 0 || tns < 0) { print "synth: negative setup slack"; exit 1 } }' \
+	  $(SYN_DIR)/timing_wc.txt
 
 # Place and route of one build through the stock flow, then timing at both
 # corners and the sign-off figures (UNIT as for synth)

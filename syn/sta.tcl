@@ -16,6 +16,18 @@ set flops [all_registers -edge_triggered -data_pins]
 set worst_path [find_timing_paths -path_delay max -to $flops]
 puts "worst flop slack max [format %.1f [get_property $worst_path slack]]"
 
+# Worst path from an input port to irq, whose reset gate has no flop
+if { [llength [get_ports -quiet irq]] } {
+  set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+  set irq_path [find_timing_paths -path_delay max -from $data_inputs -to [get_ports irq]]
+  if { $irq_path == "" } {
+    puts "port path to irq none"
+  } else {
+    puts [format "port path to irq %.1f from %s" [get_property $irq_path slack] \
+      [get_full_name [get_property $irq_path startpoint]]]
+  }
+}
+
 # Worst path ending in each kept module of a hierarchical netlist
 set module_pins [dict create]
 foreach pin $flops {
