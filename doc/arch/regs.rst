@@ -263,8 +263,9 @@ and counters as flat vectors for the read multiplexer.
 In a synthesis of ``jrt_regs`` alone at the ASAP7 slow corner (``make synth
 UNIT=jrt_regs``, before placement), all paths meet 3.0 ns. The tightest is
 the IN_FLIGHT input through the read multiplexer to ``s_apb_prdata``, with
-about 0.2 ns to spare between the 40% input and output delays, and the
+about 0.1 ns to spare between the 40% input and output delays, and the
 longest register path (decode to a context register) takes about 1.1 ns.
+The path from ``irq_hold`` to ``irq`` has about 0.5 ns to spare.
 
 ``jrt_regs_chk`` asserts that PREADY is low in reset, that ``irq_hold`` is
 ``!rst_n``, that PSLVERR comes only
