@@ -7,7 +7,7 @@
 module jrt_regs (
     input clk,
     input rst_n,
-    input irq_hold,
+    input port_hold,
 
     // APB slave
     input                        s_apb_psel,
@@ -319,14 +319,16 @@ module jrt_regs (
     end
   end
 
+  // PREADY, PSLVERR and the interrupt take their reset from port_hold (!rst_n
+  // at the top), which reaches nothing else here, because rst_n itself arrives
+  // at the end of the buffer tree to every flop. The copy is inverted because
+  // synthesis merges two ports that are tied to the same net.
+  wire port_write = s_apb_psel & s_apb_penable & s_apb_pwrite & alive_reg & !port_hold;
+
   assign s_apb_prdata  = read_data;
-  assign s_apb_pready  = alive_reg & rst_n;
-  assign s_apb_pslverr = write & !write_ok;
-  // The interrupt gate takes its reset from irq_hold (!rst_n at the top), which
-  // reaches nothing else here, because rst_n itself arrives at the end of the
-  // buffer tree to every flop. The copy is inverted because synthesis merges
-  // two ports that are tied to the same net.
-  assign irq           = |(irq_status & irq_enable_reg) & !irq_hold;
+  assign s_apb_pready  = alive_reg & !port_hold;
+  assign s_apb_pslverr = port_write & !write_ok;
+  assign irq           = |(irq_status & irq_enable_reg) & !port_hold;
   assign esc_age_setup = esc_age_setup_reg;
   assign esc_age_box   = esc_age_box_reg;
   assign esc_age_leaf  = esc_age_leaf_reg;

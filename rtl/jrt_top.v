@@ -102,6 +102,9 @@ module jrt_top (
   localparam [STATUS_W-1:0] ST_BVH_ERROR = `JRT_ST_BVH_ERROR;
   localparam [STATUS_W-1:0] ST_ABORTED = `JRT_ST_ABORTED;
 
+  // Reset of the gates on the block's outputs, apart from the units' reset trees
+  wire port_hold = !rst_n;
+
   // Register file and contexts
   wire [NUM_CTX*`JRT_CST_W-1:0] ctx_state;
   wire [NUM_CTX*`JRT_WEIGHT_W-1:0] ctx_weight;
@@ -143,7 +146,7 @@ module jrt_top (
   jrt_regs u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
-      .irq_hold       (!rst_n),
+      .port_hold      (port_hold),
       .s_apb_psel     (s_apb_psel),
       .s_apb_penable  (s_apb_penable),
       .s_apb_pwrite   (s_apb_pwrite),

@@ -24,11 +24,12 @@ from flops. Only ``PSEL``, ``PENABLE`` and ``PWRITE`` are used combinationally.
 A write takes effect at the end of its access cycle, and a read returns the
 register values of that cycle, before any update at its end.
 
-``PREADY`` is ``alive_reg & rst_n``. It is low while ``rst_n`` is low and in
-the cycle in which reset is released, and high from the first cycle after
-that. An access phase that falls into the released cycle simply waits one
-cycle. A setup phase in that cycle is fine as well, because the address flops
-load normally at its end.
+``PREADY`` is ``alive_reg & !port_hold``, where ``port_hold`` is ``!rst_n``
+from the top level. It is low while ``rst_n`` is low and in the cycle in
+which reset is released, and high from the first cycle after that. An access
+phase that falls into the released cycle simply waits one cycle. A setup
+phase in that cycle is fine as well, because the address flops load normally
+at its end.
 
 Address decode
 ^^^^^^^^^^^^^^
@@ -110,13 +111,15 @@ An EVENT write clears the bits written as one, and an event raised in the
 same cycle stays set. RSM_MISMATCH is set by ``rsm_drop[c]``, which also
 increments RESUME_DROPS. IRQ_STATUS bit ``c`` is the OR of context ``c``'s
 event bits, and ``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE, built from
-flops. ``irq`` is also held low by ``irq_hold``, which ``jrt_top`` drives
-with ``!rst_n``, because the enables are cleared only at the first edge in
-reset and the interrupt must be low from the first cycle of reset. The gate
-has a reset copy of its own, because ``rst_n`` reaches the gate only at the
-end of the unit's buffer tree to every flop, which is too late for a path
-from port to port. The copy is inverted, because synthesis ties two input
-ports on the same net into one.
+flops. ``irq`` is also held low by ``port_hold``, because the enables are
+cleared only at the first edge in reset and the interrupt must be low from
+the first cycle of reset.
+
+``port_hold`` reaches only the gates of PREADY, PSLVERR and ``irq``, so
+PSLVERR has a write-access term of its own that takes ``port_hold`` in place
+of ``rst_n``. ``rst_n`` itself arrives at the end of the unit's buffer tree to
+every flop, which is too late for a path from port to port. The copy is
+inverted, because synthesis ties two input ports on the same net into one.
 
 An error report is captured in ERR_INFO and ERR_ADDR when its context is
 RUNNING, DRAINING or ERROR and ERR_INFO still reads kind 0, so the first
@@ -171,10 +174,10 @@ Ports
      - in
      - 1
      - Clock and synchronous reset
-   * - ``irq_hold``
+   * - ``port_hold``
      - in
      - 1
-     - ``!rst_n``, holds ``irq`` low
+     - ``!rst_n``, holds ``s_apb_pready``, ``s_apb_pslverr`` and ``irq`` low
    * - ``s_apb_*``, ``irq``
      - in/out
      - as specified
@@ -265,13 +268,14 @@ UNIT=jrt_regs``, before placement), all paths meet 3.0 ns. The tightest is
 the IN_FLIGHT input through the read multiplexer to ``s_apb_prdata``, with
 about 0.1 ns to spare between the 40% input and output delays, and the
 longest register path (decode to a context register) takes about 1.1 ns.
-The path from ``irq_hold`` to ``irq`` has about 0.5 ns to spare.
+The paths from ``port_hold`` to PREADY, PSLVERR and ``irq`` have about 0.5 ns
+to spare.
 
-``jrt_regs_chk`` asserts that PREADY is low in reset, that ``irq_hold`` is
-``!rst_n``, that PSLVERR comes only
-with a write access, that the access-phase address equals the captured one,
-that MIN_SUM and CAP_SUM equal the sums of the context fields and stay within
-256 and 32, and that every context's quotas, weight and way mask are legal.
+``jrt_regs_chk`` asserts that PREADY is low in reset, that ``port_hold`` is
+``!rst_n``, that PSLVERR comes only with a write access, that the
+access-phase address equals the captured one, that MIN_SUM and CAP_SUM equal
+the sums of the context fields and stay within 256 and 32, and that every
+context's quotas, weight and way mask are legal.
 
 Verification
 ^^^^^^^^^^^^

@@ -360,8 +360,9 @@ Reset
 ^^^^^
 
 ``rst_n`` goes to every unit. ``jrt_regs`` also takes ``!rst_n`` on
-``irq_hold``, so that its interrupt gate gets the reset ahead of the buffer
-tree to the unit's flops and meets the budget from ``rst_n`` to ``irq``.
+``port_hold``, so that its PREADY, PSLVERR and interrupt gates get the reset
+ahead of the buffer tree to the unit's flops and meet the budget of a path
+from ``rst_n`` to an output port.
 
 Counter events
 ^^^^^^^^^^^^^^

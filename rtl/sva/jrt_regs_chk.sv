@@ -2,7 +2,7 @@
 module jrt_regs_chk (
     input         clk,
     input         rst_n,
-    input         irq_hold,
+    input         port_hold,
     input         alive_reg,
     input         s_apb_psel,
     input         s_apb_penable,
@@ -42,8 +42,8 @@ module jrt_regs_chk (
   not_ready_in_reset :
   assert property (@(posedge clk) (!rst_n || !alive_reg) |-> !s_apb_pready);
 
-  irq_hold_is_reset :
-  assert property (@(posedge clk) irq_hold == !rst_n);
+  port_hold_is_reset :
+  assert property (@(posedge clk) port_hold == !rst_n);
 
   error_only_on_write :
   assert property (@(posedge clk) s_apb_pslverr |-> s_apb_psel && s_apb_penable && s_apb_pwrite);
@@ -68,7 +68,7 @@ endmodule
 bind jrt_regs jrt_regs_chk u_regs_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .irq_hold     (irq_hold),
+    .port_hold    (port_hold),
     .alive_reg    (alive_reg),
     .s_apb_psel   (s_apb_psel),
     .s_apb_penable(s_apb_penable),

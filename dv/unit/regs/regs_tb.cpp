@@ -441,7 +441,7 @@ class Bench {
 Bench::Outcome Bench::cycle(const Bus& bus, int rst_n) {
   Vjrt_regs& t = *top_;
   t.rst_n = rst_n;
-  t.irq_hold = !rst_n;
+  t.port_hold = !rst_n;
   t.s_apb_psel = bus.sel;
   t.s_apb_penable = bus.enable;
   t.s_apb_pwrite = bus.write;
