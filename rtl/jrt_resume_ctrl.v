@@ -12,6 +12,8 @@
 module jrt_resume_ctrl (
     input clk,
     input rst_n,
+    // !rst_n for the port gates alone, ahead of the reset tree to the flops
+    input port_hold,
 
     // Resume port
     input                      s_resume_valid,
@@ -88,7 +90,7 @@ module jrt_resume_ctrl (
   reg [NUM_CTX-1:0] drop_reg;
 
   // The resume port is ready from the first cycle after reset
-  assign s_resume_ready = alive_reg && rst_n;
+  assign s_resume_ready = alive_reg && !port_hold;
 
   // Match in the cycle the resume is taken
   wire take = s_resume_valid && s_resume_ready;

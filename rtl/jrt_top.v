@@ -2239,6 +2239,7 @@ module jrt_top (
   jrt_resume_ctrl u_resume_ctrl (
       .clk               (clk),
       .rst_n             (rst_n),
+      .port_hold         (port_hold),
       .s_resume_valid    (s_resume_valid),
       .s_resume_ready    (s_resume_ready),
       .s_resume_data     (s_resume_data),

@@ -6,6 +6,7 @@
 module jrt_resume_ctrl_chk (
     input                      clk,
     input                      rst_n,
+    input                      port_hold,
     input                      s_parked_valid,
     input [   `JRT_SLOT_W-1:0] s_parked_slot,
     input                      resume,
@@ -37,11 +38,15 @@ module jrt_resume_ctrl_chk (
   ready_after_reset :
   assert property (@(posedge clk) !rst_n |-> !s_resume_ready);
 
+  port_hold_is_reset :
+  assert property (@(posedge clk) port_hold == !rst_n);
+
 endmodule
 
 bind jrt_resume_ctrl jrt_resume_ctrl_chk u_resume_ctrl_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .port_hold     (port_hold),
     .s_parked_valid(s_parked_valid),
     .s_parked_slot (s_parked_slot),
     .resume        (resume),
