@@ -9,6 +9,8 @@
 module jrt_result (
     input clk,
     input rst_n,
+    // !rst_n for the port gates alone, ahead of the reset tree to the flops
+    input port_hold,
 
     // Result ports
     output [           `JRT_NUM_PORTS-1:0] m_res_valid,
@@ -348,7 +350,7 @@ module jrt_result (
       assign res_room[gp] = (imm_count[4*gp+:4] <= IMM_DEPTH - IMM_SLACK) &&
                             (count_reg[gp] < LIST_LIMIT);
 
-      assign m_res_valid[gp] = out_valid_reg[gp] & rst_n;
+      assign m_res_valid[gp] = out_valid_reg[gp] & !port_hold;
       assign m_res_last[gp] = out_beat_reg[gp];
       assign m_res_data[gp*`JRT_RES_W+:`JRT_RES_W] = out_beat_reg[gp] ?
           out_record_reg[gp][REC_W-1:`JRT_RES_W] : out_record_reg[gp][`JRT_RES_W-1:0];

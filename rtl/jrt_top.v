@@ -2333,6 +2333,7 @@ module jrt_top (
   jrt_result u_result (
       .clk         (clk),
       .rst_n       (rst_n),
+      .port_hold   (port_hold),
       .m_res_valid (m_res_valid),
       .m_res_ready (m_res_ready),
       .m_res_last  (m_res_last),

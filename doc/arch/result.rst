@@ -94,6 +94,10 @@ Ports
      - in
      - 1
      - Clock and synchronous reset. Reset drops every waiting record
+   * - ``port_hold``
+     - in
+     - 1
+     - ``!rst_n``, holds ``m_res_valid`` low
    * - ``m_res_valid``, ``m_res_ready``, ``m_res_last``, ``m_res_data``
      - out, in, out, out
      - 4, 4, 4, 512
@@ -157,10 +161,11 @@ record's slot is released in ``n + 4`` at the earliest.
 ``make synth UNIT=jrt_result`` builds the record array from sixteen of the
 PDK's 128 x 64 register-file macros (see the README for its figures).
 
-``jrt_result_chk`` asserts that an entry is never appended while it is on a
-list, that a pop takes a listed entry, that neither queue overflows, that a
-beat is held while it is not taken, that beat 1 follows beat 0, and that
-``rays_done`` pulses for at most one context per cycle.
+``jrt_result_chk`` asserts that ``port_hold`` is ``!rst_n``, that an entry is
+never appended while it is on a list, that a pop takes a listed entry, that
+neither queue overflows, that a beat is held while it is not taken, that beat
+1 follows beat 0, and that ``rays_done`` pulses for at most one context per
+cycle.
 
 Verification
 ^^^^^^^^^^^^

@@ -2,6 +2,7 @@
 module jrt_result_chk (
     input         clk,
     input         rst_n,
+    input         port_hold,
     input [  3:0] m_res_valid,
     input [  3:0] m_res_ready,
     input [  3:0] m_res_last,
@@ -29,6 +30,9 @@ module jrt_result_chk (
       if (append) listed_reg[com_entry] <= 1'b1;
     end
   end
+
+  port_hold_is_reset :
+  assert property (@(posedge clk) port_hold == !rst_n);
 
   // An ANYHIT entry may be appended again in the cycle in which it is popped
   append_once :
@@ -70,6 +74,7 @@ endmodule
 bind jrt_result jrt_result_chk u_result_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .port_hold     (port_hold),
     .m_res_valid   (m_res_valid),
     .m_res_ready   (m_res_ready),
     .m_res_last    (m_res_last),

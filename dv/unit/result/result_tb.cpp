@@ -306,6 +306,7 @@ void Bench::step() {
   Vjrt_result& t = *top_;
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   t.rst_n = rst_n_;
+  t.port_hold = !rst_n_;
 
   // Commit record, held until taken
   if (!offer_valid_ && rst_n_ && rst_prev_ && unit(rng_) < commit_rate) {
