@@ -9,6 +9,8 @@
 module jrt_axi_master (
     input clk,
     input rst_n,
+    // !rst_n for the port gates alone, ahead of the reset tree to the flops
+    input port_hold,
 
     // Caps on outstanding transactions, and contexts with a staged spill
     input [`JRT_NUM_CTX*`JRT_CAP_W-1:0] s_ctx_cap,
@@ -137,7 +139,8 @@ module jrt_axi_master (
   integer i;
 
   // Responses are taken in every cycle outside reset. The ports also follow
-  // rst_n itself, because the registers only clear at the first edge in reset.
+  // port_hold (!rst_n), because the registers only clear at the first edge in
+  // reset.
   reg ready_reg;
 
   always @(posedge clk) begin
@@ -148,8 +151,8 @@ module jrt_axi_master (
     end
   end
 
-  assign m_axi_rready = ready_reg && rst_n;
-  assign m_axi_bready = ready_reg && rst_n;
+  assign m_axi_rready = ready_reg && !port_hold;
+  assign m_axi_bready = ready_reg && !port_hold;
 
   // Cap reservations, and transactions outstanding on the bus
   reg [  CAP_W-1:0] count_reg[0:NUM_CTX-1];
@@ -416,9 +419,9 @@ module jrt_axi_master (
       .bready       (m_axi_bready)
   );
 
-  assign m_axi_arvalid = ar_valid_reg && rst_n;
-  assign m_axi_awvalid = aw_valid && rst_n;
-  assign m_axi_wvalid  = w_valid && rst_n;
+  assign m_axi_arvalid = ar_valid_reg && !port_hold;
+  assign m_axi_awvalid = aw_valid && !port_hold;
+  assign m_axi_wvalid  = w_valid && !port_hold;
 
   assign m_axi_awlen   = 8'd1;
   assign m_axi_awsize  = 3'd5;

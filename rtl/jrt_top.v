@@ -1520,6 +1520,7 @@ module jrt_top (
   jrt_axi_master u_axi (
       .clk              (clk),
       .rst_n            (rst_n),
+      .port_hold        (port_hold),
       .s_ctx_cap        (ctx_cap),
       .s_ctx_staged     (stack_staged),
       .s_crd_valid      (rd_valid),

@@ -134,6 +134,11 @@ Ports
      - in
      - 1
      - Clock and synchronous reset
+   * - ``port_hold``
+     - in
+     - 1
+     - ``!rst_n``, holds ``m_axi_arvalid``, ``m_axi_awvalid``,
+       ``m_axi_wvalid``, ``m_axi_rready`` and ``m_axi_bready`` low
    * - ``s_ctx_cap``
      - in
      - 96
@@ -199,23 +204,23 @@ Ports
 Reset
 ^^^^^
 
-During reset ``ARVALID``, ``AWVALID`` and ``WVALID`` fall after the first
-clock edge, and ``RREADY`` and ``BREADY`` stay low until the first edge at
-which ``rst_n`` is high. The read address, ID and AxUSER registers and the
-write staging registers clear to zero in reset, so the AXI payload outputs
-are known from the first edge in reset. Every request port can be taken in
-the first cycle after reset.
+``ARVALID``, ``AWVALID``, ``WVALID``, ``RREADY`` and ``BREADY`` are low in
+every cycle in which ``rst_n`` is low, and ``RREADY`` and ``BREADY`` stay low
+until the first edge at which ``rst_n`` is high. The read address, ID and
+AxUSER registers and the write staging registers clear to zero in reset, so
+the AXI payload outputs are known from the first edge in reset. Every request
+port can be taken in the first cycle after reset.
 
 Checker
 ^^^^^^^
 
-``jrt_axi_master_chk`` asserts that the address and data channels hold their
-payload until taken, that addresses are 64-byte aligned, that ``RREADY`` and
-``BREADY`` are high outside reset, that a transaction is taken only below its
-context's reservation is below its cap, that a read leaves one unit of the
-cap to a staged spill, that no bus count exceeds its reservation, that no read
-ID is used twice while outstanding, and that read data arrives only for an
-outstanding ID. The AXI master is tested together
-with the node cache by ``make test-cache`` (see the node cache section), with
-random spills and fills on the stack side whose responses, slots and data are
-checked against the testbench's memory.
+``jrt_axi_master_chk`` asserts that ``port_hold`` is ``!rst_n``, that the
+address and data channels hold their payload until taken, that addresses are
+64-byte aligned, that ``RREADY`` and ``BREADY`` are high outside reset, that a
+transaction is taken only below its context's reservation is below its cap,
+that a read leaves one unit of the cap to a staged spill, that no bus count
+exceeds its reservation, that no read ID is used twice while outstanding, and
+that read data arrives only for an outstanding ID. The AXI master is tested
+together with the node cache by ``make test-cache`` (see the node cache
+section), with random spills and fills on the stack side whose responses,
+slots and data are checked against the testbench's memory.

@@ -4,6 +4,7 @@
 module jrt_axi_master_chk (
     input clk,
     input rst_n,
+    input port_hold,
 
     input [`JRT_NUM_CTX*`JRT_CAP_W-1:0] s_ctx_cap,
     input [           `JRT_NUM_CTX-1:0] s_ctx_staged,
@@ -80,6 +81,9 @@ module jrt_axi_master_chk (
   assert property (@(posedge clk) !rst_n |->
       !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready);
 
+  port_hold_is_reset :
+  assert property (@(posedge clk) port_hold == !rst_n);
+
   // A context takes a transaction only below its cap
   grant_under_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -134,6 +138,7 @@ endmodule
 bind jrt_axi_master jrt_axi_master_chk u_axi_master_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .port_hold        (port_hold),
     .s_ctx_cap        (s_ctx_cap),
     .s_ctx_staged     (s_ctx_staged),
     .grant            (grant),

@@ -203,6 +203,7 @@ module tb_cache (
   jrt_axi_master u_axi (
       .clk              (clk),
       .rst_n            (rst_n),
+      .port_hold        (!rst_n),
       .s_ctx_cap        (s_ctx_cap),
       .s_ctx_staged     ({`JRT_NUM_CTX{1'b0}}),
       .s_crd_valid      (rd_valid),

@@ -188,6 +188,7 @@ module tb_stack (
   jrt_axi_master u_axi (
       .clk              (clk),
       .rst_n            (rst_n),
+      .port_hold        (!rst_n),
       .s_ctx_cap        (s_ctx_cap),
       .s_ctx_staged     (m_ctx_staged),
       .s_crd_valid      (1'b0),
