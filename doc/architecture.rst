@@ -383,7 +383,9 @@ port's input delay of 1.2 ns and leaves about 1.75 ns for the logic it feeds.
 Every unit clears its control state at the first edge in reset. A valid or
 ready output that must be low from the first cycle of reset is gated with
 ``rst_n`` where it leaves its unit, and the logic behind the gate in the
-receiving unit must fit in what is left of the cycle.
+receiving unit must fit in what is left of the cycle. An output of the block
+is gated with ``port_hold`` instead, a copy of ``!rst_n`` from the top level
+that reaches only these gates (see the top level).
 
 The stack's fill and spill write requests to the AXI master are not gated.
 In the first whole-design synthesis that gate put ``rst_n`` through the

@@ -9,6 +9,8 @@
 module jrt_intake (
     input clk,
     input rst_n,
+    // !rst_n for the port gates alone, ahead of the reset tree to the flops
+    input port_hold,
 
     // Ray requests
     input  [           `JRT_NUM_PORTS-1:0] s_ray_valid,
@@ -134,7 +136,7 @@ module jrt_intake (
       jrt_intake_port u_port (
           .clk          (clk),
           .rst_n        (rst_n),
-          .enable       (alive_reg & rst_n),
+          .enable       (alive_reg & !port_hold),
           .s_ray_valid  (s_ray_valid[gp]),
           .s_ray_ready  (s_ray_ready[gp]),
           .s_ray_data   (s_ray_data[gp*`JRT_REQ_W+:`JRT_REQ_W]),

@@ -497,6 +497,7 @@ module jrt_top (
   jrt_intake u_intake (
       .clk               (clk),
       .rst_n             (rst_n),
+      .port_hold         (port_hold),
       .s_ray_valid       (s_ray_valid),
       .s_ray_ready       (s_ray_ready),
       .s_ray_data        (s_ray_data),

@@ -232,6 +232,10 @@ Ports
      - 1
      - Clock and synchronous reset. Reset frees every slot, clears every
        count and credit and empties the port queues
+   * - ``port_hold``
+     - in
+     - 1
+     - ``!rst_n``, holds ``s_ray_ready`` low
    * - ``s_ray_valid``, ``s_ray_ready``, ``s_ray_data``
      - in, out, in
      - 4, 4, 1024
@@ -335,14 +339,14 @@ view and the pacing credits were added, and have not been measured since. The
 new paths are the view (one multiply per context, registered) and the pick
 (a 16 to 1 mux of the view bit and a 7-bit compare over four ports).
 
-``jrt_intake_chk`` asserts that an admission always finds a free slot, that a
-release names a held slot, that the room reserved in the admission queue is
-there, that the held counts and free slots add up to 256 and match the
-bitmap, that a port is never refused in the cycle its ray is admitted, that a
-setup issue, a path exit or a list take names a context with rays counted in
-setup, that
-an admission leaves at least 32 slots free, that no context counts in ``W``
-below its programmed weight, and that ``s_ray_ready`` is low in reset.
+``jrt_intake_chk`` asserts that ``port_hold`` is ``!rst_n``, that an admission
+always finds a free slot, that a release names a held slot, that the room
+reserved in the admission queue is there, that the held counts and free slots
+add up to 256 and match the bitmap, that a port is never refused in the cycle
+its ray is admitted, that a setup issue, a path exit or a list take names a
+context with rays counted in setup, that an admission leaves at least 32 slots
+free, that no context counts in ``W`` below its programmed weight, and that
+``s_ray_ready`` is low in reset.
 
 Verification
 ^^^^^^^^^^^^

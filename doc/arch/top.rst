@@ -359,10 +359,12 @@ pauses can be.
 Reset
 ^^^^^
 
-``rst_n`` goes to every unit. ``jrt_regs`` also takes ``!rst_n`` on
-``port_hold``, so that its PREADY, PSLVERR and interrupt gates get the reset
-ahead of the buffer tree to the unit's flops and meet the budget of a path
-from ``rst_n`` to an output port.
+``rst_n`` goes to every unit. The units that drive an output of the block
+which must be low in reset (``jrt_intake``, ``jrt_resume_ctrl``,
+``jrt_result``, ``jrt_axi_master`` and ``jrt_regs``) also take
+``port_hold``, which is ``!rst_n`` and reaches only the gates on those
+outputs. These gates get the reset ahead of each unit's buffer tree to its
+flops, so they meet the budget of a path from ``rst_n`` to an output port.
 
 Counter events
 ^^^^^^^^^^^^^^

@@ -2,6 +2,7 @@
 module jrt_intake_chk (
     input         clk,
     input         rst_n,
+    input         port_hold,
     input         alive_reg,
     input [  3:0] s_ray_ready,
     input         slot_any,
@@ -43,6 +44,9 @@ module jrt_intake_chk (
       if (counted[c] && weight_effective[4*c+:4] < weight_now[4*c+:4]) effective_ok = 1'b0;
     end
   end
+
+  port_hold_is_reset :
+  assert property (@(posedge clk) port_hold == !rst_n);
 
   no_ready_in_reset :
   assert property (@(posedge clk) (!rst_n || !alive_reg) |-> s_ray_ready == 4'b0);
@@ -99,6 +103,7 @@ endmodule
 bind jrt_intake jrt_intake_chk u_intake_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .port_hold(port_hold),
     .alive_reg(alive_reg),
     .s_ray_ready(s_ray_ready),
     .admit(admit),

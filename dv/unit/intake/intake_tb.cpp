@@ -535,6 +535,7 @@ void Bench::step() {
     set_bits(t.cfg_max, 9 * c, 9, cfg_.max[c]);
   }
   t.rst_n = rst_n_;
+  t.port_hold = !rst_n_;
 
   // Request beats
   std::uniform_real_distribution<double> unit(0.0, 1.0);
