@@ -161,7 +161,7 @@ synth:
 	  END { print "cells:", cells; print "flip-flops:", flops + 0; print "macros:", macros + 0 }' \
 	  $(SYN_DIR)/reports/asap7/$(UNIT)/base/synth_stat.txt
 	grep -E "^module" $(SYN_DIR)/timing_wc.txt || test $(UNIT) != jrt_top
-	grep -E "^port path" $(SYN_DIR)/timing_wc.txt || test $(UNIT) != jrt_top
+	grep -E "^port path from reset -?[0-9]" $(SYN_DIR)/timing_wc.txt || test $(UNIT) != jrt_top
 	@awk '/^worst|^tns/ { print } \
 	  /^worst slack max / { worst = $$4 } /^tns max / { tns = $$3 } \
 	  END { if (worst !~ /^-?[0-9]+(\.[0-9]+)?$$/ || tns !~ /^-?[0-9]+(\.[0-9]+)?$$/) { \

@@ -16,15 +16,17 @@ set flops [all_registers -edge_triggered -data_pins]
 set worst_path [find_timing_paths -path_delay max -to $flops]
 puts "worst flop slack max [format %.1f [get_property $worst_path slack]]"
 
-# Worst path from an input port to irq, whose reset gate has no flop
-if { [llength [get_ports -quiet irq]] } {
-  set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-  set irq_path [find_timing_paths -path_delay max -from $data_inputs -to [get_ports irq]]
-  if { $irq_path == "" } {
-    puts "port path to irq none"
+# Worst path from the reset to an output port, through the port gates that
+# hold outputs low in reset without a flop. A unit alone takes port_hold too.
+set reset_ports [get_ports -quiet {rst_n port_hold}]
+if { [llength $reset_ports] } {
+  set reset_path [find_timing_paths -path_delay max -from $reset_ports -to [all_outputs]]
+  if { $reset_path == "" } {
+    puts "port path from reset none"
   } else {
-    puts [format "port path to irq %.1f from %s" [get_property $irq_path slack] \
-      [get_full_name [get_property $irq_path startpoint]]]
+    puts [format "port path from reset %.1f from %s to %s" [get_property $reset_path slack] \
+      [get_full_name [get_property $reset_path startpoint]] \
+      [get_full_name [get_property $reset_path endpoint]]]
   }
 }
 
