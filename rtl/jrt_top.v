@@ -102,6 +102,9 @@ module jrt_top (
   localparam [STATUS_W-1:0] ST_BVH_ERROR = `JRT_ST_BVH_ERROR;
   localparam [STATUS_W-1:0] ST_ABORTED = `JRT_ST_ABORTED;
 
+  // Reset of the gates on the block's outputs, apart from the units' reset trees
+  wire port_hold = !rst_n;
+
   // Register file and contexts
   wire [NUM_CTX*`JRT_CST_W-1:0] ctx_state;
   wire [NUM_CTX*`JRT_WEIGHT_W-1:0] ctx_weight;
@@ -143,6 +146,7 @@ module jrt_top (
   jrt_regs u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
+      .port_hold      (port_hold),
       .s_apb_psel     (s_apb_psel),
       .s_apb_penable  (s_apb_penable),
       .s_apb_pwrite   (s_apb_pwrite),
@@ -493,6 +497,7 @@ module jrt_top (
   jrt_intake u_intake (
       .clk               (clk),
       .rst_n             (rst_n),
+      .port_hold         (port_hold),
       .s_ray_valid       (s_ray_valid),
       .s_ray_ready       (s_ray_ready),
       .s_ray_data        (s_ray_data),
@@ -1516,6 +1521,7 @@ module jrt_top (
   jrt_axi_master u_axi (
       .clk              (clk),
       .rst_n            (rst_n),
+      .port_hold        (port_hold),
       .s_ctx_cap        (ctx_cap),
       .s_ctx_staged     (stack_staged),
       .s_crd_valid      (rd_valid),
@@ -2235,6 +2241,7 @@ module jrt_top (
   jrt_resume_ctrl u_resume_ctrl (
       .clk               (clk),
       .rst_n             (rst_n),
+      .port_hold         (port_hold),
       .s_resume_valid    (s_resume_valid),
       .s_resume_ready    (s_resume_ready),
       .s_resume_data     (s_resume_data),
@@ -2328,6 +2335,7 @@ module jrt_top (
   jrt_result u_result (
       .clk         (clk),
       .rst_n       (rst_n),
+      .port_hold   (port_hold),
       .m_res_valid (m_res_valid),
       .m_res_ready (m_res_ready),
       .m_res_last  (m_res_last),

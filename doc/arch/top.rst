@@ -356,6 +356,16 @@ take turns with the leaf scheduler, and escalation goes to the oldest head of
 the three. The specification's wait budget lists how long each of these
 pauses can be.
 
+Reset
+^^^^^
+
+``rst_n`` goes to every unit. The units that drive an output of the block
+which must be low in reset (``jrt_intake``, ``jrt_resume_ctrl``,
+``jrt_result``, ``jrt_axi_master`` and ``jrt_regs``) also take
+``port_hold``, which is ``!rst_n`` and reaches only the gates on those
+outputs. These gates get the reset ahead of each unit's buffer tree to its
+flops, so they meet the budget of a path from ``rst_n`` to an output port.
+
 Counter events
 ^^^^^^^^^^^^^^
 

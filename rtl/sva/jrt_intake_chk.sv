@@ -2,6 +2,7 @@
 module jrt_intake_chk (
     input         clk,
     input         rst_n,
+    input         port_hold,
     input         alive_reg,
     input [  3:0] s_ray_ready,
     input         slot_any,
@@ -68,6 +69,9 @@ module jrt_intake_chk (
     end
   end
 
+  port_hold_is_reset :
+  assert property (@(posedge clk) port_hold == !rst_n);
+
   no_ready_in_reset :
   assert property (@(posedge clk) (!rst_n || !alive_reg) |-> s_ray_ready == 4'b0);
 
@@ -130,6 +134,7 @@ endmodule
 bind jrt_intake jrt_intake_chk u_intake_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .port_hold(port_hold),
     .alive_reg(alive_reg),
     .s_ray_ready(s_ray_ready),
     .admit(admit),
