@@ -51,7 +51,7 @@
    * - 0x020
      - ESC_AGE_BOX
      - RW
-     - 240
+     - 271
      - Escalation age of the box scheduler in cycles, bits 9:0. A write of zero is refused
    * - 0x024
      - ESC_AGE_LEAF

@@ -20,7 +20,7 @@
 `define JRT_REG_ESC_AGE_LEAF    12'h024
 `define JRT_ID_VALUE            32'h4a525430
 `define JRT_ESC_AGE_SETUP_RESET 10'd256
-`define JRT_ESC_AGE_BOX_RESET   10'd240
+`define JRT_ESC_AGE_BOX_RESET   10'd271
 `define JRT_ESC_AGE_LEAF_RESET  10'd280
 
 // Context registers

@@ -26,7 +26,7 @@ GLOBAL = [
     (0x014, "CAP_SUM", "RO", "32", "Sum of the AXI caps"),
     (0x018, "FREE_SLOTS", "RO", "256", "Free ray slots"),
     (0x01C, "FREE_MSHRS", "RO", "32", "Free MSHRs"),
-    (0x020, "ESC_AGE_BOX", "RW", "240", "Escalation age of the box scheduler in cycles, bits 9:0. A write of "
+    (0x020, "ESC_AGE_BOX", "RW", "271", "Escalation age of the box scheduler in cycles, bits 9:0. A write of "
      "zero is refused"),
     (0x024, "ESC_AGE_LEAF", "RW", "280", "Escalation age of the leaf scheduler in cycles, bits 9:0. A write of "
      "zero is refused"),

@@ -109,7 +109,7 @@ struct Model {
 
   void reset() {
     esc_age[0] = 256;
-    esc_age[1] = 240;
+    esc_age[1] = 271;
     esc_age[2] = 280;
     irq_enable = 0;
     for (int c = 0; c < kContexts; c++) {
