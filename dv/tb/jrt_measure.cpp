@@ -172,9 +172,10 @@ class Feeder {
     }
   }
 
-  void finished(uint32_t tag, uint32_t status) {
+  // Returns the ray's context, or -1 for a ray the feeder did not send
+  int finished(uint32_t tag, uint32_t status) {
     auto found = sent_.find(tag);
-    if (found == sent_.end()) return;
+    if (found == sent_.end()) return -1;
     const Sent &ray = found->second;
     lanes_[ray.lane].open--;
     if (counting && status != kRetry && status != kRejected && status != kInvalid) {
@@ -184,7 +185,9 @@ class Feeder {
       d.triangle_tests += ray.triangle_tests;
       d.divides += ray.divides;
     }
+    int ctx = int(ray.ctx);
     sent_.erase(found);
+    return ctx;
   }
 
   bool counting = false;
@@ -374,6 +377,46 @@ struct ShareContext {
   uint64_t empty = 0;       // measured cycles with no ray of the context in the block
 };
 
+// Cycles from a ray's acceptance to its final result, both included
+using Span = std::pair<uint64_t, uint64_t>;
+
+// A run of cycles without a span
+struct Gap {
+  uint64_t length = 0;
+  uint64_t first = 0;
+};
+
+// The longest run of cycles in [from, to) that no span covers, among the runs that
+// start before last_start
+Gap longest_gap(std::vector<Span> spans, uint64_t from, uint64_t to, uint64_t last_start = UINT64_MAX) {
+  std::sort(spans.begin(), spans.end());
+  Gap gap;
+  uint64_t open = from;
+  auto close = [&](uint64_t until) {
+    until = std::min(until, to);
+    if (until > open && open < last_start && until - open > gap.length) gap = {until - open, open};
+  };
+  for (const Span &span : spans) {
+    if (span.first > open) close(span.first);
+    open = std::max(open, span.second + 1);
+    if (open >= to) break;
+  }
+  close(to);
+  return gap;
+}
+
+std::string gaps_text(const std::vector<unsigned> &contexts, const std::vector<Gap> &gaps, uint64_t reset_end) {
+  std::ostringstream text;
+  for (size_t i = 0; i < contexts.size(); i++) {
+    text << (i ? ", " : " ") << contexts[i] << ":" << gaps[i].length;
+    if (gaps[i].length) {
+      uint64_t first = gaps[i].first - reset_end;
+      text << " (cycles " << first << " to " << first + gaps[i].length - 1 << ")";
+    }
+  }
+  return text.str();
+}
+
 // Box shares of the contexts over 10,000-cycle windows on saturated cores. Every port
 // carries rays of every context. Returns the largest deviation from weight / W,
 // relative to weight / W, or a negative value when no figure was measured.
@@ -423,7 +466,14 @@ double saturated_share(const std::string &name, uint64_t seed, const std::vector
     if (!feeder.counting) return;
     for (size_t i = 0; i < contexts.size(); i++) empty_cycles[i] += b.accepted(contexts[i]) == 0;
   };
-  b.on_final = [&feeder](uint32_t tag, uint32_t status, uint64_t) { feeder.finished(tag, status); };
+
+  // A ray answered with RETRY never held a slot and has no final result, so these
+  // spans show when a context held a slot
+  std::vector<std::vector<Span>> held(kContexts);
+  b.on_final = [&](uint32_t tag, uint32_t status, uint64_t accepted) {
+    int ctx = feeder.finished(tag, status);
+    if (ctx >= 0 && status != kRejected && status != kInvalid) held[ctx].push_back({accepted, b.cycle});
+  };
 
   // BOX_ISSUES at every window edge, the other counters at the first and last.
   // Four reads of two cycles for each of sixteen contexts end well within 256 cycles.
@@ -439,6 +489,7 @@ double saturated_share(const std::string &name, uint64_t seed, const std::vector
   uint64_t reads0 = b.axi.stats.reads;
   uint64_t retries0 = b.retries_total;
   uint64_t first_edge = from_reset ? reset_end + warm_up : b.cycle + 16;
+  uint64_t measured_from = b.cycle;
   feeder.counting = true;
   std::vector<std::vector<uint32_t>> issues(windows + 1), escalations(windows + 1);
   std::vector<std::vector<uint64_t>> read_at(windows + 1);
@@ -448,6 +499,7 @@ double saturated_share(const std::string &name, uint64_t seed, const std::vector
     if (ok && edges) ok = read_counters(b, contexts, JRT_CNT_ESCALATIONS, escalations[k], ignored);
   }
   ok = ok && last.read(b, contexts);
+  uint64_t measured_to = b.cycle;
   feeder.counting = false;
   uint64_t idle = idle_port_cycles(b) - idle0;
   uint64_t reads = b.axi.stats.reads - reads0;
@@ -518,6 +570,18 @@ double saturated_share(const std::string &name, uint64_t seed, const std::vector
   printf("  measured cycles without a ready box ray by context, as far as the ports show it (cycles with no ray of "
          "the context in the block; a ray inside that is not ready for a box test is not visible):%s\n",
          empty.str().c_str());
+  std::vector<Gap> measured_gaps, warm_gaps;
+  for (unsigned c : contexts) {
+    measured_gaps.push_back(longest_gap(held[c], measured_from, measured_to));
+    uint64_t first_admission = measured_from;
+    for (const Span &span : held[c]) first_admission = std::min(first_admission, span.first);
+    warm_gaps.push_back(longest_gap(held[c], first_admission, measured_to, measured_from));
+  }
+  printf("  longest run of measured cycles without a ray of the context in the block, by context, as the ports show "
+         "it (from acceptance to final result, RETRY not counted), in cycles after reset:%s\n",
+         gaps_text(contexts, measured_gaps, reset_end).c_str());
+  printf("  longest such run that starts before the measured cycles, from the context's first admission:%s\n",
+         gaps_text(contexts, warm_gaps, reset_end).c_str());
   printf("  %.3f box issues per cycle, %" PRIu64 " memory reads, %" PRIu64 " RETRY results, %" PRIu64
          " port cycles without a ray offered, %u rays drawn again for their stack depth, at most %zu records "
          "per scene\n",
@@ -618,10 +682,10 @@ struct WindowShare {
 };
 
 // Sixteen contexts at weights 1 to 15 and 15, each on a chain of 72 layered triangles
-// of size 0.6, with rays from a 4 x 4 patch at z = 150 to the 16 x 16 square at
+// of the given size, with rays from a 4 x 4 patch at z = 150 to the 16 x 16 square at
 // z = -100. The windows start 15,000 cycles after reset. Prints every context of every
 // window and returns them in shares, or false without a figure.
-bool sixteen_windows(const std::string &name, uint64_t seed, unsigned windows, bool quiet_checks,
+bool sixteen_windows(const std::string &name, uint64_t seed, double layer_size, unsigned windows, bool quiet_checks,
                      std::vector<WindowShare> &shares) {
   const std::vector<uint32_t> weights = ramp(16);
   ShareScene scene;
@@ -630,7 +694,7 @@ bool sixteen_windows(const std::string &name, uint64_t seed, unsigned windows, b
   scene.leaf = 1;
   scene.chain = true;
   scene.aim = Aim::kPatch;
-  scene.layer_size = 0.6;
+  scene.layer_size = layer_size;
   ShareEdges edges;
   edges.from_reset = true;
   double worst = saturated_share(name, seed, weights, windows, 15000, quiet_checks, scene, nullptr, &edges);
@@ -667,28 +731,31 @@ std::string share_case(uint64_t seed, const WindowShare &w) {
   return text;
 }
 
+// Triangle size of the sixteen-context load on larger triangles
+constexpr double kLargeLayers = 0.6;
+
 // The sixteen-context load in CI on one seed over eight windows, and sixteen in the
-// sweep's long form
-int fair_sixteen_test(uint64_t seed) {
-  const char *name = "top-fair-sixteen";
+// sweep's long form. fair-sixteen runs it on triangles of size 0.6 and
+// fair-sixteen-small on the 0.0625 of the other layered scenes.
+int fair_sixteen_test(const std::string &name, double layer_size, uint64_t seed) {
   const unsigned windows = g_long ? 16 : 8;
   std::vector<WindowShare> shares;
-  if (!sixteen_windows(name + std::string("-share"), seed, windows, true, shares)) {
-    printf("%s: seed %" PRIu64 ", no figure: FAIL\n", name, seed);
-    printf("%s: 0 passed, 1 failed\n", name);
+  if (!sixteen_windows(name + "-share", seed, layer_size, windows, true, shares)) {
+    printf("%s: seed %" PRIu64 ", no figure: FAIL\n", name.c_str(), seed);
+    printf("%s: 0 passed, 1 failed\n", name.c_str());
     return 1;
   }
   const WindowShare *worst = &shares[0];
   for (const WindowShare &w : shares) {
-    if (std::fabs(w.deviation) > 0.05) printf("%s: case %s\n", name, share_case(seed, w).c_str());
+    if (std::fabs(w.deviation) > 0.05) printf("%s: case %s\n", name.c_str(), share_case(seed, w).c_str());
     if (std::fabs(w.deviation) > std::fabs(worst->deviation)) worst = &w;
   }
   bool met = std::fabs(worst->deviation) <= 0.05;
   printf("%s: seed %" PRIu64 ", worst box-share deviation %.2f%% of the weight share in window %u, context %u "
          "(weight %u), over %u windows of %" PRIu64 " cycles (target within 5%%): %s\n",
-         name, seed, 100 * std::fabs(worst->deviation), worst->window, worst->ctx, worst->weight, windows, kWindow,
-         met ? "PASS" : "FAIL");
-  printf("%s: %u passed, %u failed\n", name, met ? 1u : 0u, met ? 0u : 1u);
+         name.c_str(), seed, 100 * std::fabs(worst->deviation), worst->window, worst->ctx, worst->weight, windows,
+         kWindow, met ? "PASS" : "FAIL");
+  printf("%s: %u passed, %u failed\n", name.c_str(), met ? 1u : 0u, met ? 0u : 1u);
   return met ? 0 : 1;
 }
 
@@ -698,7 +765,7 @@ int fairness_sixteen(uint64_t seed) {
   const char *name = "measure-fairness-sixteen";
   const unsigned windows = 8;
   std::vector<WindowShare> shares;
-  if (!sixteen_windows(name + std::string("-") + std::to_string(seed), seed, windows, false, shares)) {
+  if (!sixteen_windows(name + std::string("-") + std::to_string(seed), seed, kLargeLayers, windows, false, shares)) {
     printf("%s: seed %" PRIu64 ", no figure\n", name, seed);
     return 1;
   }
@@ -1640,7 +1707,8 @@ int jrt_measure_main(int argc, char **argv) {
   if (which == "fairness") return fairness(seed ? seed : 31);
   if (which == "share") return paced_share(seed ? seed : 32);
   if (which == "saturated") return saturated_share_test(seed ? seed : 36);
-  if (which == "fair-sixteen") return fair_sixteen_test(seed ? seed : 1214);
+  if (which == "fair-sixteen") return fair_sixteen_test("top-fair-sixteen", kLargeLayers, seed ? seed : 1214);
+  if (which == "fair-sixteen-small") return fair_sixteen_test("top-fair-sixteen-small", 0.0625, seed ? seed : 1203);
   if (which == "fairness-sixteen") return fairness_sixteen(seed ? seed : 1201);
   if (which == "isolation") return isolation(seed ? seed : 33);
   if (which == "isolation-smoke") return isolation_smoke(seed ? seed : 34);

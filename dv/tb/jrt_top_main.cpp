@@ -11,9 +11,10 @@ extern const char *const kSetupTests[];
 int jrt_stage_test(const std::string &which, uint64_t seed, int argc, char **argv);
 
 int main(int argc, char **argv) {
-  static const char *const kMeasurements[] = {"fairness", "share",      "saturated", "isolation",    "isolation-smoke",
-                                              "wait",     "throughput", "parked",    "instances",    "fair-sixteen",
-                                              "fairness-sixteen"};
+  static const char *const kMeasurements[] = {
+      "fairness",        "share",        "saturated",          "isolation",
+      "isolation-smoke", "wait",         "throughput",         "parked",
+      "instances",       "fair-sixteen", "fair-sixteen-small", "fairness-sixteen"};
   static const struct {
     const char *name;
     uint64_t seed;

@@ -174,11 +174,11 @@ UNIT_TESTS += test-top-spill-backpressure test-top-spill-backpressure-two test-t
 # CASE=<n> runs one case of measure-fairness or measure-wait
 MEASURE_RUN := $(TOP_RUN) $(if $(CASE),+case=$(CASE))
 
-UNIT_TESTS += test-top-share test-top-isolation test-top-saturated test-top-fair-sixteen
+UNIT_TESTS += test-top-share test-top-isolation test-top-saturated test-top-fair-sixteen test-top-fair-sixteen-small
 
 .PHONY: measure-fairness measure-isolation measure-wait measure-throughput test-top-share test-top-isolation \
     test-top-saturated measure-parked measure-instances measure-isolation-missing test-top-fair-sixteen \
-    measure-fairness-sixteen
+    test-top-fair-sixteen-small measure-fairness-sixteen
 
 # The wait checker counts violations instead of stopping, so every measurement
 # prints its own figure and the wait checker's lines
@@ -213,11 +213,12 @@ test-top-share test-top-isolation test-top-saturated: test-top-%:
 	$(MEASURE_RUN) +test=$(if $(filter isolation,$*),isolation-smoke,$*)
 
 # Sixteen contexts at weights 1 to 15 and 15 on layered scenes of larger triangles,
-# with rays from a small patch far above, on seed 1214
-test-top-fair-sixteen:
+# with rays from a small patch far above, on seed 1214, and the same load on the
+# small triangles of the other layered scenes
+test-top-fair-sixteen test-top-fair-sixteen-small: test-top-%:
 	@mkdir -p $(HARNESS_BUILD)
 	$(TOP_BUILD)
-	$(TOP_RUN) +test=fair-sixteen
+	$(TOP_RUN) +test=$*
 
 # The same load on every seed of SEEDS, eight windows each, TEST_JOBS runs at a time.
 # Each seed prints one line, and a seed without one has no figure and fails the run.
@@ -261,7 +262,7 @@ measure-fairness-sixteen:
 # SWEEP_SEEDS and SWEEP_TESTS narrow the run. The tests of SWEEP_FIRST, which have
 # come closest to the wait bounds, run on every seed before the others start.
 SWEEP_SEEDS ?= $(shell seq 101 130)
-SWEEP_TESTS ?= $(TOP_TESTS) share saturated fair-sixteen isolation-smoke parked instances $(SETUP_TESTS) $(STAGE_TESTS)
+SWEEP_TESTS ?= $(TOP_TESTS) share saturated fair-sixteen fair-sixteen-small isolation-smoke parked instances $(SETUP_TESTS) $(STAGE_TESTS)
 SWEEP_FIRST ?= stack stack-brief drain resume instances parked deepshare instmask drainweight backpressure outstanding
 SWEEP_TIMEOUT ?= 3600
 SWEEP_DIR := $(BUILD)/sweep
