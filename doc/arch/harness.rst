@@ -377,6 +377,12 @@ every window and context with its box issues, expected share, deviation and
 ESCALATIONS, prints each window and context beyond 5% as a case with the
 seed, and fails when any of them passes 5%.
 
+``test-top-fair-sixteen-small`` runs the same load and checks on seed 1203
+with the triangles of size 0.0625 that the other layered scenes use. Both
+tests also print, for every context, the longest run of measured cycles in
+which it had no admitted ray in the block, and the longest such run that began
+before the measured cycles (see ``doc/arch/measure.rst``).
+
 The ``stack``, ``capreset``, ``deepshare``, ``instmask``, ``outstanding``
 and ``drainweight`` tests are left out of ``make test-top`` and run as their
 own CI targets (``test-top-stack`` and so on), so a known failure in one of

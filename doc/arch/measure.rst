@@ -96,6 +96,17 @@ the figure is the largest deviation from ``weight / W`` over every window and
 context, relative to ``weight / W``. Consecutive windows are measured, not
 every sliding window.
 
+That count includes rays that are answered with RETRY, which never held a
+slot, and a saturated core offers a refused context's rays so often that one
+of them is nearly always on its way in or out. The measurement therefore also
+prints, for each context, the longest run of measured cycles in which it had
+no admitted ray in the block, and the longest such run that starts before the
+measured cycles, counted from the context's first admission. Here a ray
+counts from its acceptance to its final result and a RETRY not at all, and
+each run is given with its first and last cycle after reset. A context that
+admission refuses for thousands of cycles shows up in these runs, while its
+count of cycles without a ray in the block can stay at zero.
+
 A case that misses 5% is printed again as a case for the box scheduler: its
 seed and weights, and for every context the expected share, the share over all
 windows, the share and deviation in its worst window, and its cycles without a
@@ -148,6 +159,18 @@ seeds that miss are 1202, 1203, 1208, 1211, 1215, 1217, 1218 and 1223, at
 weight-1 and weight-2 contexts are ever without a ray in the block, for at
 most 897 of the 80,000 measured cycles (seed 1223), and on seed 1214 every
 context has a ray in the block throughout.
+
+``test-top-fair-sixteen-small`` runs this load on the triangles of size
+0.0625 of the other layered scenes. On commit 4d28433 its seed 1203 misses in
+window 1 and in no other window. The weight-1 context gets 89 box issues
+against 74.1 (+20.17%) and the weight-2 context 157 against 148.1 (+6.00%).
+The weight-1 context held no slot from cycle 12,908 to 15,100 after reset and
+the weight-2 context from 13,141 to 15,414, and every ray of theirs that the
+ports took in those cycles was answered with RETRY. The weighted slot limits
+of the sixteen contexts add up to 230 against 224 slots, so a context that
+has released its last slot can find the others holding all 224. The first
+window begins at cycle 15,000, and the issues that the two contexts make up
+after their gaps land in it.
 
 
 Throughput
@@ -307,10 +330,10 @@ one.
 Tests in CI
 ^^^^^^^^^^^
 
-Four runs of this setup are part of ``make test``. Each ends with the idle
+Five runs of this setup are part of ``make test``. Each ends with the idle
 checks of the other tests (FREE_SLOTS, FREE_MSHRS, IN_FLIGHT, RAYS_DONE).
-The first three take a few seconds once built and ``test-top-fair-sixteen``
-about 40 s.
+The first three take a few seconds once built and the two sixteen-context
+tests about 40 s each.
 
 .. list-table::
    :header-rows: 1
@@ -334,6 +357,9 @@ about 40 s.
      - The load of ``measure-fairness-sixteen`` on seed 1214 for eight
        windows, held to 5% in every window and context. It prints the same
        lines and cases, and the sweep's long form measures sixteen windows.
+       It fails on the current RTL and is listed in ``dv/known_failing.txt``
+   * - ``test-top-fair-sixteen-small``
+     - The same load and checks on triangles of size 0.0625, on seed 1203.
        It fails on the current RTL and is listed in ``dv/known_failing.txt``
 
 Results

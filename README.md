@@ -176,6 +176,13 @@ reason.
   context gets 78 or 79 box issues against 74.1, and 72 to 75 of them are
   escalations. `test-top-fair-sixteen` (seed 1214, 6.64% in windows 2 and
   6) is listed in `dv/known_failing.txt`.
+- The same load on triangles of size 0.0625 misses 5% in window 1 on seed
+  1203 (`test-top-fair-sixteen-small`, known failing). The weight-1 context
+  gets 89 box issues against 74.1 (+20.17%) and the weight-2 context 157
+  against 148.1 (+6.00%). The two held no slot for 2,193 and 2,274 cycles
+  that ended just after the window began at cycle 15,000, because the
+  weighted slot limits add up to more than 224, and the scheduler made up
+  the missed issues inside the window.
 - A lowered weight takes a context's staging limit down at once, while its
   slots and deep rays come down only as they are released. Its escalated
   deep rays then issue one per block turnover, and box waits pass 511
