@@ -140,7 +140,8 @@ expected share and count (``weight / W`` of the window's sum), the deviation
 and the escalations. Every window and context beyond 5% is printed again as a
 case, for example ``case seed 1202, window 5, context 0, weight 1: expected
 74.1, got 78, 74 escalations (+5.29%)``. The last line of a seed gives its
-worst window and the number of its windows within 5%.
+worst window, the longest run of any context without an admitted ray in the
+block (see `Fair sharing`_) and the number of its windows within 5%.
 
 The seeds run ``TEST_JOBS`` at a time, 1201 to 1224 unless ``SEEDS`` is
 given (``make measure-fairness-sixteen SEEDS="1202 1203"``). The logs are

@@ -358,11 +358,18 @@ struct ShareScene {
   double layer_size = 0.0625;
 };
 
+// A run of cycles in which a context had no admitted ray in the block
+struct Gap {
+  uint64_t length = 0;
+  uint64_t first = 0;
+};
+
 // Counters read at every window edge of a share measurement, per edge and context.
 // With from_reset the first edge falls exactly the warm-up after reset.
 struct ShareEdges {
   bool from_reset = false;
   std::vector<std::vector<uint32_t>> box, escalations;
+  std::vector<Gap> gaps;   // each context's longest, measured or starting before, from reset
 };
 
 // Per context figures of a share measurement, kept for the miss report
@@ -380,14 +387,10 @@ struct ShareContext {
 // Cycles from a ray's acceptance to its final result, both included
 using Span = std::pair<uint64_t, uint64_t>;
 
-// A run of cycles without a span
-struct Gap {
-  uint64_t length = 0;
-  uint64_t first = 0;
-};
-
 // The longest run of cycles in [from, to) that no span covers, among the runs that
 // start before last_start
+bool by_length(const Gap &a, const Gap &b) { return a.length < b.length; }
+
 Gap longest_gap(std::vector<Span> spans, uint64_t from, uint64_t to, uint64_t last_start = UINT64_MAX) {
   std::sort(spans.begin(), spans.end());
   Gap gap;
@@ -576,6 +579,11 @@ double saturated_share(const std::string &name, uint64_t seed, const std::vector
     uint64_t first_admission = measured_from;
     for (const Span &span : held[c]) first_admission = std::min(first_admission, span.first);
     warm_gaps.push_back(longest_gap(held[c], first_admission, measured_to, measured_from));
+    if (edges) {
+      Gap gap = std::max(measured_gaps.back(), warm_gaps.back(), by_length);
+      if (gap.length) gap.first -= reset_end;
+      edges->gaps.push_back(gap);
+    }
   }
   printf("  longest run of measured cycles without a ray of the context in the block, by context, as the ports show "
          "it (from acceptance to final result, RETRY not counted), in cycles after reset:%s\n",
@@ -686,7 +694,7 @@ struct WindowShare {
 // z = -100. The windows start 15,000 cycles after reset. Prints every context of every
 // window and returns them in shares, or false without a figure.
 bool sixteen_windows(const std::string &name, uint64_t seed, double layer_size, unsigned windows, bool quiet_checks,
-                     std::vector<WindowShare> &shares) {
+                     std::vector<WindowShare> &shares, std::vector<Gap> *gaps = nullptr) {
   const std::vector<uint32_t> weights = ramp(16);
   ShareScene scene;
   scene.kind = SceneKind::kLayers;
@@ -699,6 +707,7 @@ bool sixteen_windows(const std::string &name, uint64_t seed, double layer_size, 
   edges.from_reset = true;
   double worst = saturated_share(name, seed, weights, windows, 15000, quiet_checks, scene, nullptr, &edges);
   if (worst < 0) return false;
+  if (gaps) *gaps = edges.gaps;
 
   uint32_t total_weight = 0;
   for (uint32_t w : weights) total_weight += w;
@@ -765,7 +774,9 @@ int fairness_sixteen(uint64_t seed) {
   const char *name = "measure-fairness-sixteen";
   const unsigned windows = 8;
   std::vector<WindowShare> shares;
-  if (!sixteen_windows(name + std::string("-") + std::to_string(seed), seed, kLargeLayers, windows, false, shares)) {
+  std::vector<Gap> gaps;
+  if (!sixteen_windows(name + std::string("-") + std::to_string(seed), seed, kLargeLayers, windows, false, shares,
+                       &gaps)) {
     printf("%s: seed %" PRIu64 ", no figure\n", name, seed);
     return 1;
   }
@@ -779,10 +790,15 @@ int fairness_sixteen(uint64_t seed) {
   unsigned within = 0;
   for (unsigned k = 1; k <= windows; k++) within += window_worst[k] <= 0.05;
   bool met = within == windows;
+  size_t gap_ctx = std::max_element(gaps.begin(), gaps.end(), by_length) - gaps.begin();
+  const Gap &gap = gaps[gap_ctx];
+  std::string gap_text =
+      gap.length ? ", cycles " + std::to_string(gap.first) + " to " + std::to_string(gap.first + gap.length - 1) : "";
   printf("%s: seed %" PRIu64 ", worst window %.2f%% (window %u, context %u, weight %u, expected %.1f, got %u, %u "
-         "escalations), %u of %u windows within 5%%: %s\n",
+         "escalations), longest run without an admitted ray %" PRIu64 " cycles (context %zu%s), %u of %u windows "
+         "within 5%%: %s\n",
          name, seed, 100 * std::fabs(worst->deviation), worst->window, worst->ctx, worst->weight, worst->expected,
-         worst->got, worst->escalations, within, windows, verdict(met));
+         worst->got, worst->escalations, gap.length, gap_ctx, gap_text.c_str(), within, windows, verdict(met));
   return met ? 0 : 1;
 }
 
