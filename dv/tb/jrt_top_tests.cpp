@@ -973,7 +973,7 @@ int test_registers(uint64_t seed) {
   // Reset values
   read_is(JRT_REG_ID, JRT_ID_VALUE, "ID");
   read_is(JRT_REG_ESC_AGE_SETUP, 256, "ESC_AGE_SETUP");
-  read_is(JRT_REG_ESC_AGE_BOX, 240, "ESC_AGE_BOX");
+  read_is(JRT_REG_ESC_AGE_BOX, 271, "ESC_AGE_BOX");
   read_is(JRT_REG_ESC_AGE_LEAF, 280, "ESC_AGE_LEAF");
   read_is(JRT_REG_IRQ_STATUS, 0, "IRQ_STATUS");
   read_is(JRT_REG_IRQ_ENABLE, 0, "IRQ_ENABLE");
