@@ -329,7 +329,7 @@ costs one. Each source of enqueues has a skid buffer in front of an enqueue
 arbiter, and box writeback has a port of its own. Every list head carries the
 cycle at which it became ready. When the oldest head has waited its
 pipeline's escalation age (ESC_AGE_SETUP, ESC_AGE_BOX and ESC_AGE_LEAF, 256,
-240 and 280 at reset), it is issued ahead of the DWRR choice. The oldest head
+271 and 280 at reset), it is issued ahead of the DWRR choice. The oldest head
 is found a cycle ahead, excluding the context picked in the cycle before, so
 the pick stays one cycle deep. A ready ray then issues within the escalation
 age, plus one issue for each older ray of its pipeline, plus the pipeline's
@@ -340,9 +340,10 @@ Admission keeps each context's slots in proportion to its weight, so under
 saturation the list lengths follow the weights and the waits of most
 contexts are about equal and below the escalation age. Escalation is then the
 exception, and the shares follow the weights. With sixteen contexts the
-weight-1 context's second box ray and its setup ray wait past their
-escalation ages at their share, so escalation fires there in normal
-operation (see the wait budget).
+weight-1 context's second box ray waits about 270 cycles at its share,
+which is just under ``ESC_AGE_BOX``, while its setup ray waits past
+``ESC_AGE_SETUP``. Setup escalation therefore fires there in normal operation
+and box escalation does not (see the wait budget).
 
 Budgets at the throughput target
 --------------------------------

@@ -252,8 +252,9 @@ own words with what was done about it.
      - Serious
      - Admission also limits each context to its weight's share of the slots,
        and each scheduler's escalation age resets to a value that keeps its
-       rows of the wait budget at 511 cycles (ESC_AGE_SETUP 256, ESC_AGE_BOX
-       240, ESC_AGE_LEAF 280)
+       list rows of the wait budget at 511 cycles (ESC_AGE_SETUP 256,
+       ESC_AGE_BOX 271, ESC_AGE_LEAF 280). The deep rows add staging pauses
+       to the box row and pass 511
      - ``make test-intake`` (weight-share admission), ``make test-sched`` and
        ``make measure-fairness`` (largest deviation 0.06% of the share with
        weights 1, 2, 3 and 6 on commit be7cd23)

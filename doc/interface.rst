@@ -1206,52 +1206,52 @@ depend on the weights are given once.
    * - Box lists
      - 1, 15
      - 14 rays, 224
-     - 240
+     - 271
      - 223
      - Landing gaps, 16
-     - 479
+     - 510
    * - Box lists
      - 15, 15, 15, 1
      - 5 rays, 230
-     - 240
+     - 271
      - 223
      - Landing gaps, 16
-     - 479
+     - 510
    * - Box lists
      - 1 to 15, 15
      - 2 rays, 270
-     - 240
+     - 271
      - 223
      - Landing gaps, 16
-     - 479
+     - 510
    * - Deep lists
      - 1, 15
      - 14 rays, 224
-     - 240
+     - 271
      - 223
      - Landing gaps 16, staging 122
-     - 601, a miss (see the pauses below)
+     - 632, a miss (see the pauses below)
    * - Deep lists
      - 15, 15, 15, 1
      - 5 rays, 230
-     - 240
+     - 271
      - 223
      - Landing gaps 16, staging 98
-     - 577, a miss (see the pauses below)
+     - 608, a miss (see the pauses below)
    * - Deep lists
      - 1 to 15, 15
      - 2 rays, 270
-     - 240
+     - 271
      - 223
      - Landing gaps 16, staging 26
-     - 505
+     - 536, a miss (see the pauses below)
    * - Box reissue queue
      - Any
      - 2 cycles per ray ahead
-     - 240
+     - 271
      - 223
      - Landing gaps, 16
-     - 479
+     - 510
    * - Leaf lists, reissue queue
      - 1, 15
      - 14 rays, 224
@@ -1327,17 +1327,23 @@ depend on the weights are given once.
 
 The escalation ages in the table are the reset values. Escalation fires in
 normal operation where a weighted share cannot meet the bound by itself.
-With sixteen contexts the weight-1 context may hold two slots, and at one box
-issue in 135 its second ray waits 270 cycles, past the box escalation age of
-240. A box escalation age of 271 would keep that away, but the deep rows would
-then sum to 536. The box reissue queue drains at one ray in two cycles
-outside escalation, so when a fill hands back more than 120 chained rays at
-once the last of them escalate. ``ESC_AGE_LEAF`` is 280 at reset, which keeps
-the leaf case of the second ray away. The weight-1 setup list drains at its
-share in 1,215 cycles with sixteen contexts, so setup escalates in normal
+With these ages no box row escalates in normal operation. With sixteen
+contexts the weight-1 context may hold two slots, and at one box issue in 135
+its second ray waits about 270 cycles, which is under ``ESC_AGE_BOX`` (271 at
+reset). Its waits scatter by a few cycles around that figure, so some of its
+rays still reach the age and escalate. The box reissue queue drains at one
+ray in two cycles outside escalation, so only a fill that hands back more
+than 136 chained rays at once makes the last of them escalate.
+``ESC_AGE_LEAF`` is 280 at reset, which keeps the leaf case of the second ray
+away. The weight-1 setup list drains at
+its share in 1,215 cycles with sixteen contexts, so setup escalates in normal
 operation whenever all sixteen contexts keep their setup lists busy, and also
 whenever object-space rays keep setup busy for ``ESC_AGE_SETUP`` cycles,
-which an instanced scene can do. In every case the sum holds.
+which an instanced scene can do. In each of these cases the sum holds.
+
+The deep rows sum past 511 because a deep ray's staging pause comes on top
+of the box row, so every deep row is a miss of the specification's own rows
+(see the pauses below).
 
 The pauses of the box pipeline are these:
 
@@ -1360,18 +1366,18 @@ The pauses of the box pipeline are these:
   of one, and the reissue path takes at most every other issue slot outside
   escalation, so this delays a head by at most one cycle in two. In the
   deep rows the staging pause of a ray is a cycle after it has waited
-  ``ESC_AGE_BOX`` in which no ray at least as old as it issues to the box
-  pipe while its context is kept out in this way. The head's own wait for a
-  block holds at most 26 such cycles, but a deep ray also counts the
-  reservation window of every deep ray of its own context that is picked
-  ahead of it, and those windows cannot overlap beyond the context's staging
-  limit. With ``n`` such rays ahead and a limit of ``B`` blocks, one deep wait
-  can hold ``ceil(n / B)`` windows of 24 cycles and 2 more. With sixteen
-  contexts the weight-1 context holds two slots and one block, which gives
-  26 cycles. With weights 1 and 15 it holds 14 slots and 3 blocks (5 windows,
-  122 cycles), and with 15, 15, 15 and 1 it holds 5 slots and one block (4
-  windows, 98 cycles), so those two deep rows sum past 511. This is a miss of
-  the deep rows. The wait checker asserts 26 (``deep_row_pause_26``).
+  ``ESC_AGE_BOX`` (271 at reset) in which no ray at least as old as it
+  issues to the box pipe while its context is kept out in this way. The
+  head's own wait for a block holds at most 26 such cycles, but a deep ray
+  also counts the reservation window of every deep ray of its own context
+  that is picked ahead of it, and those windows cannot overlap beyond the
+  context's staging limit. With ``n`` such rays ahead and a limit of ``B``
+  blocks, one deep wait can hold ``ceil(n / B)`` windows of 24 cycles and 2
+  more. With sixteen contexts the weight-1 context holds two slots and one
+  block, which gives 26 cycles. With weights 1 and 15 it holds 14 slots and
+  3 blocks (5 windows, 122 cycles), and with 15, 15, 15 and 1 it holds 5
+  slots and one block (4 windows, 98 cycles). The wait checker asserts 26
+  (``deep_row_pause_26``).
 
 Turns between a path and the scheduler are not pauses of the budget. A normal
 pick waits at most one cycle per ray of another path, and those rays are

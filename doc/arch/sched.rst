@@ -102,10 +102,10 @@ credit never exceeds 15.
 
 The limit scales with the share because of the light contexts. In the
 sixteen-context case the weight-1 and weight-2 contexts hold 2 and 4 slots,
-and at their share each of their rays waits about 270 cycles, past
-``ESC_AGE_BOX``, so they issue almost only by escalation, at close to their
-share. They cannot pay back a debt by waiting, because escalation still
-issues their rays. With a fixed limit of 32, the reissues and escalations of
+and at their share each of their rays waits about 270 cycles, just under
+``ESC_AGE_BOX`` (271 at reset), so a ray that falls a few cycles behind its
+share escalates. They cannot pay back a debt by waiting, because escalation
+then issues their rays. With a fixed limit of 32, the reissues and escalations of
 the cold start left both at a debt of about 30, which then took up to
 40,000 cycles to shrink, and in that time a window in which a ray of theirs
 was late was never made up. A debt worth 256 issues is at most 2.6% of a
@@ -690,7 +690,7 @@ drops the excess. Reissues in the block follow the context's own issues, so
 they stay well below its share.
 
 Every share set runs at an ``ESC_AGE`` of 256, the reset value of
-ESC_AGE_SETUP (ESC_AGE_BOX resets to 240 and ESC_AGE_LEAF to 280). In the
+ESC_AGE_SETUP (ESC_AGE_BOX resets to 271 and ESC_AGE_LEAF to 280). In the
 ramp set (weights 1 to 15 and one more 15, a sum of 135) a weight-1 context
 needs two rays to stay saturated, and its second ray waits about 270 cycles,
 so it is escalated. The ramp set escalated 316 picks and its worst window was
