@@ -139,15 +139,13 @@ seed that gives no figure, because a result was wrong, the watchdog fired, a
 port had no ray to offer or a read missed its edge, fails the run, and so
 does any window beyond 5%.
 
-On the RTL of commit 6e1691c the default seeds give a worst window of 6.64%
-(seed 1214, windows 2 and 6), and 15 of 24 seeds and 182 of 192 windows are
-within 5%. Every missed window is the weight-1 context's, with 78 or 79 box
-issues against 74.1, and 72 to 75 of them are escalations. The other eight
-seeds that miss are 1202, 1203, 1208, 1211, 1215, 1217, 1218 and 1223, at
-5.29% or 5.30%. The box pipe issues 1.000 per cycle on every seed. Only the
-weight-1 and weight-2 contexts are ever without a ray in the block, for at
-most 897 of the 80,000 measured cycles (seed 1223), and on seed 1214 every
-context has a ray in the block throughout.
+On the RTL of commit 5d24260 the default seeds give a worst window of 2.83%
+(seed 1203, window 4, the weight-1 context with 72 box issues against 74.1),
+and all 24 seeds and 192 windows are within 5%. The worst windows of the
+seeds lie between 0.23% and 2.83%. The weight-1 context has the worst window
+on 22 of the seeds, with 0 to 32 escalations in that window (ESCALATIONS
+counts all three schedulers), and seed 1214 gives 1.47%. The box pipe issues
+1.000 per cycle on every seed.
 
 
 Throughput
@@ -333,8 +331,7 @@ about 40 s.
    * - ``test-top-fair-sixteen``
      - The load of ``measure-fairness-sixteen`` on seed 1214 for eight
        windows, held to 5% in every window and context. It prints the same
-       lines and cases, and the sweep's long form measures sixteen windows.
-       It fails on the current RTL and is listed in ``dv/known_failing.txt``
+       lines and cases, and the sweep's long form measures sixteen windows
 
 Results
 ^^^^^^^

@@ -170,25 +170,20 @@ reason.
   hold no slot for hundreds of cycles. The scheduler makes up the issues of
   rounds a context sits out (its credit grows to 15), but when such a gap
   ends just before a window, the make-up lands in that window.
-- Sixteen-context fairness on layered triangles of size 0.6, with rays from
-  a small patch far above the scene, misses 5% on 9 of 24 seeds
-  (`make measure-fairness-sixteen`). In every missed window the weight-1
-  context gets 78 or 79 box issues against 74.1, and 72 to 75 of them are
-  escalations. `test-top-fair-sixteen` (seed 1214, 6.64% in windows 2 and
-  6) is listed in `dv/known_failing.txt`.
 - A lowered weight takes a context's staging limit down at once, while its
   slots and deep rays come down only as they are released. Its escalated
   deep rays then issue one per block turnover, and box waits pass 511
-  (`test-top-stage-lower` 840 cycles, `test-top-stage-change` 597, both
+  (`test-top-stage-lower` 804 cycles, `test-top-stage-change` 646, both
   known failing).
 - A deep ray counts the reservation window of every deep ray of its own
   context picked ahead of it, and a staging limit of `B` blocks overlaps at
   most `B` of them, so one deep wait can hold more than 26 staging pause
   cycles (`doc/interface.rst` gives 122 and 98 cycles for the weight-1
-  context with weights 1 and 15 and with 15, 15, 15 and 1). Those two deep
-  rows sum to 601 and 577 against 511, a miss of the specification's own
-  rows. `test-top-staging-twelve` (27), `test-top-stage-weights` (35),
-  `test-top-stage-cold` (41) and `test-top-stage-reissue` (27) fail
+  context with weights 1 and 15 and with 15, 15, 15 and 1). The staging
+  pause comes on top of the 510 cycles of the box row, so the three deep
+  rows sum to 536, 632 and 608 against 511, a miss of the specification's
+  own rows. `test-top-staging-twelve` (34), `test-top-stage-weights` (34),
+  `test-top-stage-cold` (30) and `test-top-stage-reissue` (27) fail
   `deep_row_pause_26` and are known failing. The head's own wait for a block
   (`staging_pause_26`) held in every run.
 - An escalated world setup that is older than the object-space head goes
