@@ -164,27 +164,20 @@ explains each measurement.
 Each line gives the miss, the failing test or the missing piece and its
 reason.
 
-- Sixteen-context fairness on layered triangles of size 0.6, with rays from
-  a small patch far above the scene, misses 5% on 21 of 24 seeds
-  (`make measure-fairness-sixteen`). In 41 of the 44 missed windows the
-  weight-1 context gets 78 to 80 box issues against 74.1, 73 to 76 of them
-  escalations, and in four the weight-2 context gets 156 against 148.1 or
-  148.2, 149 or 150 of them escalations. The reason has not been traced
-  beyond the escalations. `test-top-fair-sixteen` (seed 1214, 5.31% in five
-  of its eight windows) is listed in `dv/known_failing.txt`.
 - A lowered weight takes a context's staging limit down at once, while its
   slots and deep rays come down only as they are released. Its escalated
   deep rays then issue one per block turnover, and box waits pass 511
-  (`test-top-stage-lower` 840 cycles, `test-top-stage-change` 597, both
+  (`test-top-stage-lower` 804 cycles, `test-top-stage-change` 646, both
   known failing).
 - A deep ray counts the reservation window of every deep ray of its own
   context picked ahead of it, and a staging limit of `B` blocks overlaps at
   most `B` of them, so one deep wait can hold more than 26 staging pause
   cycles (`doc/interface.rst` gives 122 and 98 cycles for the weight-1
-  context with weights 1 and 15 and with 15, 15, 15 and 1). Those two deep
-  rows sum to 601 and 577 against 511, a miss of the specification's own
-  rows. `test-top-staging-twelve` (27), `test-top-stage-weights` (35),
-  `test-top-stage-cold` (41) and `test-top-stage-reissue` (27) fail
+  context with weights 1 and 15 and with 15, 15, 15 and 1). The staging
+  pause comes on top of the 510 cycles of the box row, so the three deep
+  rows sum to 536, 632 and 608 against 511, a miss of the specification's
+  own rows. `test-top-staging-twelve` (34), `test-top-stage-weights` (34),
+  `test-top-stage-cold` (30) and `test-top-stage-reissue` (27) fail
   `deep_row_pause_26` and are known failing. The head's own wait for a block
   (`staging_pause_26`) held in every run.
 - An escalated world setup that is older than the object-space head goes
