@@ -151,25 +151,63 @@ seed that gives no figure, because a result was wrong, the watchdog fired, a
 port had no ray to offer or a read missed its edge, fails the run, and so
 does any window beyond 5%.
 
-On the RTL of commit 5d24260 the default seeds give a worst window of 2.83%
-(seed 1203, window 4, the weight-1 context with 72 box issues against 74.1),
-and all 24 seeds and 192 windows are within 5%. The worst windows of the
-seeds lie between 0.23% and 2.83%. The weight-1 context has the worst window
-on 22 of the seeds, with 0 to 32 escalations in that window (ESCALATIONS
-counts all three schedulers), and seed 1214 gives 1.47%. The box pipe issues
+On the RTL of commit 106fab8 the default seeds give a worst window of 2.68%
+(seed 1203, window 6, the weight-1 context), and all 24 seeds and 192
+windows are within 5%. Seed 1214 gives 1.45%. No context is ever without an
+admitted ray in the block over the measured cycles, and the box pipe issues
 1.000 per cycle on every seed.
 
 ``test-top-fair-sixteen-small`` runs this load on the triangles of size
-0.0625 of the other layered scenes. On commit 4d28433 its seed 1203 misses in
-window 1 and in no other window. The weight-1 context gets 89 box issues
-against 74.1 (+20.17%) and the weight-2 context 157 against 148.1 (+6.00%).
-The weight-1 context held no slot from cycle 12,908 to 15,100 after reset and
-the weight-2 context from 13,141 to 15,414, and every ray of theirs that the
-ports took in those cycles was answered with RETRY. The weighted slot limits
-of the sixteen contexts add up to 230 against 224 slots, so a context that
-has released its last slot can find the others holding all 224. The first
-window begins at cycle 15,000, and the issues that the two contexts make up
-after their gaps land in it.
+0.0625 of the other layered scenes, on seed 1203, whose first window follows
+a cold start in which the light contexts release their last slots. On
+commit 106fab8 its worst window is 1.24% (window 8, the weight-1 context),
+with no run without an admitted ray. On the RTL of commit 6e1691c, where the
+weighted slot limits of the sixteen contexts added up to 230 against the 224
+slots, the weight-1 and weight-2 contexts held no slot for 2,193 and 2,274
+cycles before that window, and their make-up gave 89 box issues against 74.1
+(+20.17%) and 157 against 148.1 (+6.00%) in it.
+
+Fitted slot limits and a box escalation age of 271
+""""""""""""""""""""""""""""""""""""""""""""""""""
+
+The share rule of admission divides ``225 - N`` slots, so the weighted
+limits of the contexts fit the 224 slots, and ``ESC_AGE_BOX`` resets to 271,
+above the 270-cycle wait of the weight-1 context's second ray at its share
+with sixteen contexts. We measured the RTL of commit 106fab8 with the long
+measurements (on commit ca4a3ec, whose RTL is the same):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Figure
+   * - ``make measure-fairness``, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1
+     - 0.05%, 0.00%, 0.28%
+   * - ``make measure-fairness CASE=4 SEED=31`` to ``SEED=2331`` in steps
+       of 100 (sixteen contexts, 24 seeds)
+     - 1.24% on 21 seeds, 1.34% on seed 34, 1.47% on seeds 1134 and 1634,
+       every window of every seed within 5%. The weight-1 context escalates
+       0 to 25 times over a run of about 600 box issues (ESCALATIONS
+       counts all three schedulers)
+   * - ``make measure-fairness-sixteen`` (24 seeds)
+     - 2.68% at worst (seed 1203), all 192 windows within 5%
+   * - ``make measure-wait``, largest wait per path
+     - 15, 15, 15, 1: setup 261, box 272, leaf 18, commit list 188. Fifteen
+       contexts at 1 to 15: setup 62, box 272, leaf 16. Sixteen contexts:
+       setup 65, box 25, leaf 16. No violation
+   * - ``make measure-parked``
+     - leaf 283, box 146, commit list 4
+   * - ``make measure-instances``
+     - held records 362, setup 264, object-space queue 15
+   * - ``make measure-throughput``
+     - sphere 0.992 box-node tests per cycle (divider 0.89), commit list 110;
+       grid 0.962, commit list 79
+   * - ``make measure-isolation``
+     - 98.0% to 100.5% in the five judged cases, 96.7% against aggressors
+       that miss
+
+The box waits of 272 cycles in ``make measure-wait`` are rays that reached
+``ESC_AGE_BOX`` (271) before they issued.
 
 
 Throughput
