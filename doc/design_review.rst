@@ -570,3 +570,64 @@ Review after the third integration
      - ``make test-top-guessed-resume``: every guessed resume is dropped
        (RESUME_DROPS matches the count of guesses), every result matches the
        model and the list keeps every other context's jobs
+
+Review of the fitted slot limits and the box escalation age
+-----------------------------------------------------------
+
+The share rule over ``225 - N`` slots and the box escalation age of 271
+were reviewed in the same way, from the requirements and the specification
+alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RV16
+     - With ``ESC_AGE_BOX`` at 271 the sixteen-context deep row sums to
+       271 + 223 + 16 + 26 = 536, where 240 gave 505, and the box rows keep
+       one cycle of margin (510), which 18 landing gaps in one wait or two
+       RETRY repeats of an older ray would pass
+     - Serious
+     - None in this release. An age of 246 or less keeps the deep row within
+       511, but the weight-1 context's two rays then escalate more often
+       than its share allows, which the debt limit cannot charge. Every deep
+       row is listed as a miss of the specification's own rows, and the
+       landing gaps and RETRY repeats are listed as known issues
+     - ``make measure-fairness-sixteen`` passes at 271 (2.68% at worst on
+       24 seeds). A copy with the age at 246 gave 6.65% on seed 1214 and
+       3.92% to 3.99% on three of five other seeds, with 72 to 75 of the
+       weight-1 context's 76 to 79 box issues per window escalated
+   * - RV17
+     - The statement that no box row escalates in normal operation is false:
+       a landing gap, a round lengthened by banked credit or a fill handing
+       back more than 136 chained rays stretches the 270-cycle wait past 271
+     - Moderate
+     - The specification lists the cases in which the box rows escalate in
+       normal operation, and no test expects zero box escalations
+     - ``make measure-fairness`` prints escalations per context, 0 to 25
+       for the weight-1 context over a run of the sixteen-context case
+   * - RV18
+     - A context alone at weight 1 with a minimum of 224 keeps ``L(c)`` at
+       224 for up to 130 cycles after a second context is enabled, so its
+       reservation refuses every ray of the new context. A raised weight is
+       used against the ``W`` of the cycle before, so a context can reach one
+       slot over its new limit and a context below its own limit is refused
+       until a slot is released
+     - Minor
+     - The specification qualifies the fit of the limits by the 130-cycle
+       lag of ``L(c)`` and the one-cycle lag of ``W``. Neither case touches
+       the 224-slot total that the wait budget rests on
+     - The intake bench's reference follows the stated lags
+       (``make test-intake``)
+   * - RV19
+     - The sixteen-context leaf and resume rows count 229 older rays where
+       the definition of the table gives 223
+     - Minor
+     - Not traced in this review. The rows hold with either figure (509 and
+       503)
+     - Not yet run

@@ -465,8 +465,12 @@ The share rule divides ``S`` slots rather than 224 so that the limits fit
 the second rule. Because ``ceil(y) < y + 1``, the limits of the contexts in
 ``W`` add up to less than ``S + N = 225``, that is to at most 224. While
 every context is within its limit, the second rule therefore never refuses a
-context that is below its own. A context running alone still reaches 224
-slots. With sixteen contexts at weights 1 to 15 and 15 (``W = 135``), ``S``
+context that is below its own. This holds once the weights and states have
+been steady for 130 cycles. Until then ``L(c)`` and the minimums it clamps
+may be those of the earlier weights, and ``W`` lags a raised weight by a
+cycle, so a context that has just been enabled or raised, or one below its
+limit beside it, can be answered RETRY in that time. A context running alone
+still reaches 224 slots. With sixteen contexts at weights 1 to 15 and 15 (``W = 135``), ``S``
 is 209, the weight-1 context has a limit of 2 and the limits add up to 218.
 
 For example, take context 0 with weight 1 and context 1 with weight 15 (``W``
@@ -1338,23 +1342,30 @@ depend on the weights are given once.
 
 The escalation ages in the table are the reset values. Escalation fires in
 normal operation where a weighted share cannot meet the bound by itself.
-With these ages no box row escalates in normal operation. With sixteen
-contexts the weight-1 context may hold two slots, and at one box issue in 135
-its second ray waits about 270 cycles, which is under ``ESC_AGE_BOX`` (271 at
-reset). Its waits scatter by a few cycles around that figure, so some of its
-rays still reach the age and escalate. The box reissue queue drains at one
-ray in two cycles outside escalation, so only a fill that hands back more
-than 136 chained rays at once makes the last of them escalate.
-``ESC_AGE_LEAF`` is 280 at reset, which keeps the leaf case of the second ray
-away. The weight-1 setup list drains at
-its share in 1,215 cycles with sixteen contexts, so setup escalates in normal
-operation whenever all sixteen contexts keep their setup lists busy, and also
-whenever object-space rays keep setup busy for ``ESC_AGE_SETUP`` cycles,
-which an instanced scene can do. In each of these cases the sum holds.
+With sixteen contexts the weight-1 context may hold two slots, and at one
+box issue in 135 its second ray waits about 270 cycles, just under
+``ESC_AGE_BOX`` (271 at reset). The box rows therefore escalate in normal
+operation only where such a wait is stretched: by a landing gap, by a round
+that credit banked by other contexts makes longer, or in the reissue queue,
+which drains at one ray in two cycles outside escalation, so that a fill
+handing back more than 136 chained rays at once makes the last of them
+escalate. An escalated pick is charged, but the weight-1 context's two rays
+would escalate every ``(ESC_AGE_BOX + L) / 2`` cycles, with ``L`` the cycles
+from a box issue to the ray's return to its list, which is more often than
+its share of one issue in 135 whenever ``ESC_AGE_BOX + L`` is below 270, and
+the debt limit then drops what it cannot charge. The age is set above that
+wait for this reason. ``ESC_AGE_LEAF`` is 280 at reset, which keeps the leaf
+case of the second ray away. The weight-1 setup list drains at its share in
+1,215 cycles with sixteen contexts, so setup escalates in normal operation
+whenever all sixteen contexts keep their setup lists busy, and also whenever
+object-space rays keep setup busy for ``ESC_AGE_SETUP`` cycles, which an
+instanced scene can do. In each of these cases the sum holds.
 
 The deep rows sum past 511 because a deep ray's staging pause comes on top
 of the box row, so every deep row is a miss of the specification's own rows
-(see the pauses below).
+(see the pauses below). An ``ESC_AGE_BOX`` of 246 or less would keep the
+sixteen-context deep row within 511, but the weight-1 context's rays would
+then escalate above its share as described above.
 
 The pauses of the box pipeline are these:
 
