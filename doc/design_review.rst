@@ -622,8 +622,8 @@ alone.
      - The specification qualifies the fit of the limits by the 130-cycle
        lag of ``L(c)`` and the one-cycle lag of ``W``. Neither case touches
        the 224-slot total that the wait budget rests on
-     - The intake bench's reference follows the stated lags
-       (``make test-intake``)
+     - Not yet run. No test enables a context beside one whose minimum
+       covers all 224 slots
    * - RV19
      - The sixteen-context leaf and resume rows count 229 older rays where
        the definition of the table gives 223

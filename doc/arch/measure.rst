@@ -209,6 +209,14 @@ measurements (on commit ca4a3ec, whose RTL is the same):
 The box waits of 272 cycles in ``make measure-wait`` are rays that reached
 ``ESC_AGE_BOX`` (271) before they issued.
 
+A copy of this RTL with ``ESC_AGE_BOX`` resetting to 246, the largest age
+that keeps the sixteen-context deep row within 511 cycles, was run on six
+seeds of the ``measure-fairness-sixteen`` load. Seed 1214 missed with 6.65%
+(79 box issues of the weight-1 context against 74.1 in window 1, 75 of them
+escalated), and seeds 1203, 1206 and 1208 came to 3.92% to 3.99%, because
+at that age the weight-1 context's two rays escalate more often than its
+share allows.
+
 
 Throughput
 ^^^^^^^^^^
