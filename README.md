@@ -119,36 +119,36 @@ The whole design is about two million cells, more than the layout flow can
 place in memory, so `make pnr` runs unit by unit with the same
 `syn/config.mk` and `syn/constraint.sdc` as `make synth`.
 
-## Release 1.3
+## Release 1.4
 
 Every target of the requirements and every sign-off figure is below, with
-the commit it was measured on. Commit 6e1691c holds the RTL of this release
+the commit it was measured on. Commit 106fab8 holds the RTL of this release
 (the later commits change tests, documents and the list of known failing
-tests only). A figure taken on older RTL says so. `doc/arch/measure.rst`
-explains each measurement.
+tests only, and ca4a3ec and a3152b3 have the same RTL). A figure taken on
+older RTL says so. `doc/arch/measure.rst` explains each measurement.
 
 | Target | Required | Figure | Result | Make target | Commit |
 |---|---|---|---|---|---|
-| Throughput, closed mesh, warm cache | at least 0.8 box-node tests per cycle | 0.992, divider busy 0.89 | pass | `make measure-throughput` | b4d8fee |
-| Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.05%, 0.00%, 0.28% | pass | `make measure-fairness` | b4d8fee |
-| Fair sharing, sixteen contexts at 1 to 15 and 15, 24 seeds (34 to 2334 in steps of 100), windows after 15,000 cycles | within 5% | 2.60% to 3.96% on all 24 seeds | pass | `make measure-fairness CASE=4 SEED=31` (to `2331`) | RTL 1a3b699 |
-| Fair sharing, sixteen contexts at 1 to 15 and 15 on layered triangles of size 0.6, rays from a patch at z = 150, 24 seeds (1201 to 1224), eight windows from 15,000 cycles after reset | within 5% | 3.95% to 4.62% on 3 seeds, 5.27% to 8.00% on 21 (148 of 192 windows within 5%), the weight-1 or weight-2 context over its share in every missed window | miss on 21 seeds | `make measure-fairness-sixteen`, `test-top-fair-sixteen` (seed 1214, known failing) | RTL 1a3b699 |
-| Isolation, victim on disjoint ways | at least 90% of its solo rate | 98.0% to 100.5% in the five judged cases, 96.7% against aggressors that miss | pass | `make measure-isolation` | b4d8fee |
-| Wait, weights 15, 15, 15, 1 | at most 511 cycles on every path | setup 233, box 252, leaf 18, divide list 202 | pass | `make measure-wait` | b4d8fee |
-| Wait, fifteen contexts at 1 to 15 / sixteen at 1 to 15 and 15 | at most 511 cycles | 241 / 65 | pass | `make measure-wait` | b4d8fee |
-| Wait, every hit parked | at most 511 cycles | leaf 275, box 146, divide list 3 | pass | `make measure-parked` | b4d8fee |
-| Wait, every ray enters two instances | at most 511 cycles | held records 362, setup 264 | pass | `make measure-instances` | b4d8fee |
-| Wait, divide list on the throughput scenes | at most 511 cycles | 110 (sphere), 79 (grid) | pass | `make measure-throughput` | b4d8fee |
-| Wait, 224 resumes at once | at most 511 cycles, asserted | passes with the stated bounds on | pass | `make test-top-resume-all`, `test-top-resume-burst` | f2954d6 |
-| Wait, rays already traversing that finish together | at most 511 cycles | 1,317 cycles, 196 jobs (a miss by capacity) | miss (known failing) | `make test-commit-bounds` | b4d8fee |
-| Wait, a busy context's weight lowered | at most 511 cycles | box waits of 840 and 597 cycles | miss (known failing) | `make test-top-stage-lower`, `test-top-stage-change` | f80805f |
-| Deep rows, staging pause in one deep wait | at most 26 cycles | 27 to 41 in four staging tests, the head's own wait within 26 in every run | miss (known failing) | `make test-top-staging-twelve`, `test-top-stage-weights`, `-stage-cold`, `-stage-reissue` | f80805f |
-| Held instance records, every ray in two instances, weights 1 and 15 | at most 418 cycles (`hold_row_418`) | 472 | miss (known failing) | `make test-top-inst-pair` | 5800950 |
-| Instance step pause | at most 276 cycles | 17 in `counters-pause` (seed 37), 35 at most in the setup tests | pass | `make test-top-counters-pause`, `test-top-inst-short` | 5800950 |
-| Spilled blocks under AW and W backpressure, with macro models that drive a wrong word between reads | every spill write equals the ray's stack block | every block matches, in these and in the seven staging tests | pass | `make test-top-spill-backpressure`, `test-top-spill-backpressure-two` | b4d8fee |
-| Spill order | a context's blocks leave in staging order | in order, with write responses 40 to 200 cycles late | pass | `make test-top-spill-order` | b4d8fee |
-| Stack fill landing | in the ring within 26 cycles of the last beat, at most 16 landing gaps in one box wait | 12 cycles at most and no landing gap in any top-level test | pass | `make test-top-landing-gap`, `test-top-capzero-deep`, `test-top-enable-share`, `test-top-stage-landing` | b4d8fee |
-| Seed sweep, part | every run passes its stated bounds | 106 of 106 runs pass: the eleven tests nearest the bounds on seeds 101 to 108, and `counters`, `capzero` and `deepreset` on 103 to 108, largest wait 357 (`instances`, seed 105). The other tests and seeds were not run on this RTL | pass on the part run | `make test-top-sweep SWEEP_SEEDS=... SWEEP_TESTS=...` | 54f5809 |
+| Throughput, closed mesh, warm cache | at least 0.8 box-node tests per cycle | 0.992, divider busy 0.89 | pass | `make measure-throughput` | ca4a3ec |
+| Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.05%, 0.00%, 0.28% | pass | `make measure-fairness` | ca4a3ec |
+| Fair sharing, sixteen contexts at 1 to 15 and 15, 24 seeds (34 to 2334 in steps of 100), eight windows after 15,000 cycles | within 5% | 1.24% to 1.47% on all 24 seeds | pass | `make measure-fairness CASE=4 SEED=31` (to `2331`) | ca4a3ec |
+| Fair sharing, sixteen contexts at 1 to 15 and 15 on layered triangles of size 0.6, rays from a patch at z = 150, 24 seeds (1201 to 1224), eight windows from 15,000 cycles after reset | within 5% | 2.68% at worst (seed 1203), all 192 windows within 5%, no context without an admitted ray | pass | `make measure-fairness-sixteen`, `test-top-fair-sixteen` (seed 1214, 1.45%), `test-top-fair-sixteen-small` (seed 1203, 1.24%) | ca4a3ec |
+| Isolation, victim on disjoint ways | at least 90% of its solo rate | 98.0% to 100.5% in the five judged cases, 96.7% against aggressors that miss | pass | `make measure-isolation` | ca4a3ec |
+| Wait, weights 15, 15, 15, 1 | at most 511 cycles on every path | setup 261, box 272, leaf 18, divide list 188 | pass | `make measure-wait` | ca4a3ec |
+| Wait, fifteen contexts at 1 to 15 / sixteen at 1 to 15 and 15 | at most 511 cycles | 272 / 65 | pass | `make measure-wait` | ca4a3ec |
+| Wait, every hit parked | at most 511 cycles | leaf 283, box 146, divide list 4 | pass | `make measure-parked` | ca4a3ec |
+| Wait, every ray enters two instances | at most 511 cycles | held records 362, setup 264 | pass | `make measure-instances` | ca4a3ec |
+| Wait, divide list on the throughput scenes | at most 511 cycles | 110 (sphere), 79 (grid) | pass | `make measure-throughput` | ca4a3ec |
+| Wait, 224 resumes at once | at most 511 cycles, asserted | passes with the stated bounds on | pass | `make test-top-resume-all`, `test-top-resume-burst` | a3152b3 |
+| Wait, rays already traversing that finish together | at most 511 cycles | 1,317 cycles, 196 jobs (a miss by capacity) | miss (known failing) | `make test-commit-bounds` | b4d8fee, commit RTL unchanged since |
+| Wait, a busy context's weight lowered | at most 511 cycles | box waits of 810 and 622 cycles | miss (known failing) | `make test-top-stage-lower`, `test-top-stage-change` | a3152b3 |
+| Deep rows, staging pause in one deep wait | at most 26 cycles | 27 to 42 in six staging tests, the head's own wait within 26 in every run | miss (known failing) | `make test-top-staging-twelve`, `test-top-stage-weights`, `-stage-cold`, `-stage-reissue`, `-stage-change`, `-stage-lower` | a3152b3 |
+| Held instance records, every ray in two instances, weights 1 and 15 | at most 418 cycles (`hold_row_418`) | 472 at the first failure, and 610 when the run goes on (ten records past 511) | miss (known failing) | `make test-top-inst-pair` | a3152b3 |
+| Instance step pause | at most 276 cycles | 25 in `counters-pause` (seed 37), 35 at most in the setup tests | pass | `make test-top-counters-pause`, `test-top-inst-short` | a3152b3 |
+| Spilled blocks under AW and W backpressure, with macro models that drive a wrong word between reads | every spill write equals the ray's stack block | every block matches in both tests | pass | `make test-top-spill-backpressure`, `test-top-spill-backpressure-two` | a3152b3 |
+| Spill order | a context's blocks leave in staging order | in order, with write responses 40 to 200 cycles late | pass | `make test-top-spill-order` | a3152b3 |
+| Stack fill landing | in the ring within 26 cycles of the last beat, at most 16 landing gaps in one box wait | 13 cycles at most and no landing gap in any top-level test | pass | `make test-top-landing-gap`, `test-top-capzero-deep`, `test-top-enable-share`, `test-top-stage-landing` | a3152b3 |
+| Seed sweep, part | every run passes its stated bounds | 92 of 94 runs pass: the eleven tests nearest the bounds on seeds 101 to 106 (66 runs, largest wait 357, `instances` seed 105), and `counters`, `capzero`, `deepreset`, `capreset`, `landing-gap`, `enable-share` and `fair-sixteen` on 101 to 104. `enable-share` fails on seed 101 (37 staging pause cycles against 26) and on seed 103 (a deep ray waits 528 cycles). The other tests and seeds were not run on this RTL | miss on two runs | `make test-top-sweep SWEEP_SEEDS=... SWEEP_TESTS=...` | a3152b3 |
 | Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +64.8 ps to every flip-flop, -95.4 ps (TNS -95.4) on the port path from `rst_n` to `irq`, 2,020,782 cells, 209,692 flip-flops, 188 macros, 303,024 um^2 | miss on one port path | `make synth` | 5800950 |
 | Layout of `jrt_mshr` (RTL unchanged) | no DRC, antenna or negative slack at WC and BC with the tree padded to the target, tree within target, spread within skew | padded +51.9 / +36.1 ps WC, +380.0 / +3.2 ps BC, tree 159.5-187.5 / 92.0-109.2 ps against 250 / 125, 0 DRC, 0 antenna, 20,193 cells | pass | `make pnr-report UNIT=jrt_mshr` after `make pnr` | RTL 364f196, constraints a7d16f4 |
 | Layout of `jrt_box_ctrl` (RTL unchanged in this release) | as above | padded -58.2 / -20.0 ps WC, +249.4 / -8.1 ps BC, tree 208.5-237.1 / 124.0-143.6 ps against 250 / 125, 0 DRC, 0 antenna, 36,774 cells | miss after two runs | `make pnr UNIT=jrt_box_ctrl` | 27d2083 |
@@ -167,19 +167,27 @@ reason.
 - A lowered weight takes a context's staging limit down at once, while its
   slots and deep rays come down only as they are released. Its escalated
   deep rays then issue one per block turnover, and box waits pass 511
-  (`test-top-stage-lower` 804 cycles, `test-top-stage-change` 646, both
+  (`test-top-stage-lower` 810 cycles, `test-top-stage-change` 622, both
   known failing).
 - A deep ray counts the reservation window of every deep ray of its own
   context picked ahead of it, and a staging limit of `B` blocks overlaps at
   most `B` of them, so one deep wait can hold more than 26 staging pause
   cycles (`doc/interface.rst` gives 122 and 98 cycles for the weight-1
   context with weights 1 and 15 and with 15, 15, 15 and 1). The staging
-  pause comes on top of the 510 cycles of the box row, so the three deep
+  pause comes on top of the 510 cycles of the box rows, so the three deep
   rows sum to 536, 632 and 608 against 511, a miss of the specification's
-  own rows. `test-top-staging-twelve` (34), `test-top-stage-weights` (34),
-  `test-top-stage-cold` (30) and `test-top-stage-reissue` (27) fail
+  own rows. `test-top-staging-twelve` (31), `test-top-stage-weights` (34),
+  `test-top-stage-cold` (31), `test-top-stage-reissue` (27),
+  `test-top-stage-change` (42) and `test-top-stage-lower` (30) fail
   `deep_row_pause_26` and are known failing. The head's own wait for a block
   (`staging_pause_26`) held in every run.
+- The box escalation age of 271 that sixteen-context fairness needs leaves
+  no room for a deep ray's staging pause in the sixteen-context deep row
+  (536), and in the long form of `enable-share` on seed 103 a deep ray waits
+  528 cycles against 511 (`make test-top-sweep`, outside CI). An age of 246
+  would keep that row within 511, but then the weight-1 context of sixteen
+  escalates above its share (6.65% on seed 1214 of the sixteen-context
+  load). The sum of the deep rows has not been closed.
 - An escalated world setup that is older than the object-space head goes
   ahead of it, which the world rows need, so the instance step pause is
   stated as 276 cycles (204 with weights 1 and 15). The held-record rows
@@ -187,9 +195,11 @@ reason.
   out. Counting one pause they reach 574 and 694, a miss of the
   specification's own rows. With every ray entering two instances at weights
   1 and 15, a held record waits 472 cycles against `hold_row_418`
-  (`test-top-inst-pair`, known failing), within 511. The object-space queue
-  rows (171 and 243) leave out the four world rays that can already be in
-  the world queue, which would make them 216 and 288.
+  (`test-top-inst-pair`, known failing), and when that run goes on past the
+  first failure ten held records wait past 511, the longest 610 cycles (the
+  same on the RTL of 6e1691c). The object-space queue rows (171 and 243)
+  leave out the four world rays that can already be in the world queue,
+  which would make them 216 and 288.
 - Nothing limits how often stack fills return. A returned block takes a
   landing gap when the rays in the box pipe may push one of its banks in
   each of the next 12 writebacks, so a load that keeps that up can pass 16
@@ -202,10 +212,11 @@ reason.
   1,317 cycles on the divide list in the commit testbench, whose divider
   takes a divide in two cycles of three and one in eight in its slow rounds.
   It is a miss by capacity, listed in `dv/known_failing.txt`.
-- The seed sweep of this RTL covers 14 of its tests on six to eight seeds
-  (106 runs, all passing). The rest of the sweep was not run, and its last
-  full figures are of the RTL of 5444702, which include waits past 511 in
-  `instances` (520, seed 125) and `enable-share` (746, seed 102).
+- The seed sweep of this RTL covers 18 of its tests on four to six seeds
+  (94 runs, 92 passing, the two `enable-share` misses above). The rest of
+  the sweep was not run, and its last full figures are of the RTL of
+  5444702, which include waits past 511 in `instances` (520, seed 125) and
+  `enable-share` (746, seed 102).
 - Whole-design synthesis misses by 95.4 ps on the path from `rst_n` to
   `irq`, which the interface keeps combinational so that `irq` is low from
   the first cycle of reset. `rst_n` drives every flip-flop through the
