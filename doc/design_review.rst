@@ -601,7 +601,9 @@ alone.
      - ``make measure-fairness-sixteen`` passes at 271 (2.68% at worst on
        24 seeds). A copy with the age at 246 gave 6.65% on seed 1214 and
        3.92% to 3.99% on three of five other seeds, with 72 to 75 of the
-       weight-1 context's 76 to 79 box issues per window escalated
+       weight-1 context's 76 to 79 box issues per window escalated. At 271
+       the long form of ``enable-share`` on seed 103 gives a deep wait of
+       528 cycles (``make test-top-sweep``), listed in the README
    * - RV17
      - The statement that no box row escalates in normal operation is false:
        a landing gap, a round lengthened by banked credit or a fill handing
