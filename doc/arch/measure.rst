@@ -209,6 +209,19 @@ measurements (on commit ca4a3ec, whose RTL is the same):
 The box waits of 272 cycles in ``make measure-wait`` are rays that reached
 ``ESC_AGE_BOX`` (271) before they issued.
 
+``make test-top-sweep`` ran the eleven tests nearest the bounds (``stack``,
+``stack-brief``, ``drain``, ``resume``, ``instances``, ``parked``,
+``deepshare``, ``instmask``, ``drainweight``, ``backpressure`` and
+``outstanding``) on seeds 101 to 106, and ``counters``, ``capzero``,
+``deepreset``, ``capreset``, ``landing-gap``, ``enable-share`` and
+``fair-sixteen`` on seeds 101 to 104, on commit a3152b3. Of the 94 runs 92
+pass, the largest wait among them being 357 cycles (``instances``, seed
+105). ``enable-share`` fails on seed 101, where a deep wait holds 37 staging
+pause cycles against 26 (as on the RTL of 6e1691c), and on seed 103, where
+a deep ray waits 528 cycles against 511 (440 on the RTL of 6e1691c). The
+deep row of that test's weights sums past 511 at a box escalation age of
+271, and this run reaches it.
+
 A copy of this RTL with ``ESC_AGE_BOX`` resetting to 246, the largest age
 that keeps the sixteen-context deep row within 511 cycles, was run on six
 seeds of the ``measure-fairness-sixteen`` load. Seed 1214 missed with 6.65%
