@@ -217,7 +217,7 @@ The box waits of 272 cycles in ``make measure-wait`` are rays that reached
 ``fair-sixteen`` on seeds 101 to 104, on commit a3152b3. Of the 94 runs 92
 pass, the largest wait among them being 357 cycles (``instances``, seed
 105). ``enable-share`` fails on seed 101, where a deep wait holds 37 staging
-pause cycles against 26 (as on the RTL of 6e1691c), and on seed 103, where
+pause cycles against 26 (28 on the RTL of 6e1691c), and on seed 103, where
 a deep ray waits 528 cycles against 511 (440 on the RTL of 6e1691c). The
 deep row of that test's weights sums past 511 at a box escalation age of
 271, and this run reaches it.
