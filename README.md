@@ -261,9 +261,11 @@ reason.
   into its `m_rd_*` registers) took about 4,000 ps against 3,000, and a
   register at `m_ctx_room` or `m_ctx_staged` would split it.
 - Several units miss the port budget on a same-cycle path from an input to
-  an output before placement: `jrt_sched` -701.9 ps and `jrt_stack` -563.2
-  ps on the RTL of this release, and on older RTL `jrt_deep_lists` -536.2,
-  `jrt_axi_master` -190.6 and `jrt_box_ctrl` -110.3 ps.
+  an output before placement: `jrt_resume_ctrl` -378.7 ps (`s_ctx_state` to
+  `m_abort_slot`) on the RTL of this release, `jrt_sched` -701.9 ps and
+  `jrt_stack` -563.2 ps on the RTL of 6e1691c, unchanged since, and on older
+  RTL `jrt_deep_lists` -536.2, `jrt_axi_master` -190.6 and `jrt_box_ctrl`
+  -110.3 ps.
 - Sign-off is the padded timing of `syn/corners.tcl` at each corner, but the
   flow repairs against one SDC at both corners, so hold at WC is
   over-repaired, and the unpadded figures are printed and not judged (MSHR
