@@ -994,6 +994,21 @@ setup picks while a list head is older than a queued object-space ray, give
 exactly the figures of commit 0e6248b, in all four fairness cases on every
 seed and in every path of ``make measure-wait``.
 
+Whole-design synthesis of commit 106fab8
+""""""""""""""""""""""""""""""""""""""""
+
+``make synth`` of the RTL of release 1.4 met setup at the slow corner before
+placement: every flip-flop with +110.7 ps at worst and a total negative
+slack of 0 (the worst slack of 0.0 is time borrowed at the divider's clock
+gate latches). The worst path from the reset to an output port runs from
+``rst_n`` through the ``INVx1`` that drives ``port_hold`` (164.5 ps) and
+the port enable of intake to ``s_ray_ready[0]``, with +29.6 ps. The release
+before it (commit 5800950) missed by 95.4 ps on ``rst_n`` to ``irq``,
+where the gate took ``rst_n`` at the end of the register block's buffer
+tree. Hold reads -143.8 ps before placement, at inputs fed from ports. The
+design has 2,021,967 cells, 209,885 flip-flops and 188 macros in
+303,586 um^2. The run took 90 minutes on a loaded machine.
+
 Whole-design synthesis of commit 5444702
 """"""""""""""""""""""""""""""""""""""""
 

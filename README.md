@@ -149,7 +149,7 @@ older RTL says so. `doc/arch/measure.rst` explains each measurement.
 | Spill order | a context's blocks leave in staging order | in order, with write responses 40 to 200 cycles late | pass | `make test-top-spill-order` | a3152b3 |
 | Stack fill landing | in the ring within 26 cycles of the last beat, at most 16 landing gaps in one box wait | 13 cycles at most and no landing gap in any top-level test | pass | `make test-top-landing-gap`, `test-top-capzero-deep`, `test-top-enable-share`, `test-top-stage-landing` | a3152b3 |
 | Seed sweep, part | every run passes its stated bounds | 92 of 94 runs pass: the eleven tests nearest the bounds on seeds 101 to 106 (66 runs, largest wait 357, `instances` seed 105), and `counters`, `capzero`, `deepreset`, `capreset`, `landing-gap`, `enable-share` and `fair-sixteen` on 101 to 104. `enable-share` fails on seed 101 (37 staging pause cycles against 26) and on seed 103 (a deep ray waits 528 cycles). The other tests and seeds were not run on this RTL | miss on two runs | `make test-top-sweep SWEEP_SEEDS=... SWEEP_TESTS=...` | a3152b3 |
-| Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +64.8 ps to every flip-flop, -95.4 ps (TNS -95.4) on the port path from `rst_n` to `irq`, 2,020,782 cells, 209,692 flip-flops, 188 macros, 303,024 um^2 | miss on one port path | `make synth` | 5800950 |
+| Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +110.7 ps to every flip-flop, TNS 0, +29.6 ps on the worst path from the reset to an output port (`rst_n` to `s_ray_ready[0]`), 2,021,967 cells, 209,885 flip-flops, 188 macros, 303,586 um^2 | pass | `make synth` | 106fab8 |
 | Layout of `jrt_mshr` (RTL unchanged) | no DRC, antenna or negative slack at WC and BC with the tree padded to the target, tree within target, spread within skew | padded +51.9 / +36.1 ps WC, +380.0 / +3.2 ps BC, tree 159.5-187.5 / 92.0-109.2 ps against 250 / 125, 0 DRC, 0 antenna, 20,193 cells | pass | `make pnr-report UNIT=jrt_mshr` after `make pnr` | RTL 364f196, constraints a7d16f4 |
 | Layout of `jrt_box_ctrl` (RTL unchanged in this release) | as above | padded -58.2 / -20.0 ps WC, +249.4 / -8.1 ps BC, tree 208.5-237.1 / 124.0-143.6 ps against 250 / 125, 0 DRC, 0 antenna, 36,774 cells | miss after two runs | `make pnr UNIT=jrt_box_ctrl` | 27d2083 |
 | Layout of `jrt_div_pool` (RTL unchanged) | as above | padded 0.0 / +74.0 ps WC, +132.7 / +36.0 ps BC, tree 210.1-249.4 / 117.8-145.2 ps against 250 / 125, BC spread 27.4 ps against 25, 0 DRC, 0 antenna, 24,103 cells | miss after two runs | `make pnr UNIT=jrt_div_pool` | 27d2083 |
@@ -217,10 +217,10 @@ reason.
   the sweep was not run, and its last full figures are of the RTL of
   5444702, which include waits past 511 in `instances` (520, seed 125) and
   `enable-share` (746, seed 102).
-- Whole-design synthesis misses by 95.4 ps on the path from `rst_n` to
-  `irq`, which the interface keeps combinational so that `irq` is low from
-  the first cycle of reset. `rst_n` drives every flip-flop through the
-  buffer tree that synthesis builds, and `irq` hangs at its end.
+- The reset reaches the port gates through one `INVx1` at the top, which
+  drives `port_hold` into five units and takes 164.5 ps before placement, so
+  the path from `rst_n` to `s_ray_ready[0]` has 29.6 ps to spare in
+  whole-design synthesis.
 - The wait checker clears a deep ray's pause count at every box pick, so a
   pick held at box issue or answered with RETRY starts its count again and
   the count of one deep wait can come out low.
