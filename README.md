@@ -154,10 +154,10 @@ older RTL says so. `doc/arch/measure.rst` explains each measurement.
 | Layout of `jrt_box_ctrl` (RTL unchanged in this release) | as above | padded -58.2 / -20.0 ps WC, +249.4 / -8.1 ps BC, tree 208.5-237.1 / 124.0-143.6 ps against 250 / 125, 0 DRC, 0 antenna, 36,774 cells | miss after two runs | `make pnr UNIT=jrt_box_ctrl` | 27d2083 |
 | Layout of `jrt_div_pool` (RTL unchanged) | as above | padded 0.0 / +74.0 ps WC, +132.7 / +36.0 ps BC, tree 210.1-249.4 / 117.8-145.2 ps against 250 / 125, BC spread 27.4 ps against 25, 0 DRC, 0 antenna, 24,103 cells | miss after two runs | `make pnr UNIT=jrt_div_pool` | 27d2083 |
 | Layout of `jrt_sched` | as above | padded -457.3 ps (TNS -7,926.8) / +68.0 ps WC, +100.1 / +47.9 ps BC, worst to a flip-flop -70.4 ps at WC, tree 90.1-106.1 / 48.9-59.7 ps, 0 DRC, 0 antenna, 14,513 cells | miss after two runs | `make pnr UNIT=jrt_sched` | RTL 6e1691c |
-| Line and branch coverage, cover points | 90% each, every point hit | lines 1,135 of 1,135, branches 1,489 of 1,492 (99.80%), 38 of 39 cover points (`cover_fill_landing_20_cycles` missed) | miss on one cover point (known failing) | `make coverage` | 54f5809 |
-| Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded) | pass | `make formal` | 54f5809 |
-| Deliberate test bugs | every row killed or proved equivalent, at most two waived | 129 killed, 14 proved equivalent, 2 waived, 1 known survivor (M103) of 146 | miss (one known survivor) | `make mutants` | 54f5809 |
-| CI on two cores | under an hour | 2,368 s on two cores (`taskset -c 0,1`) from a clean clone with an empty HOME: lint and elab on 33 builds, xreset 426 and 444 checks, formal 6 of 6, coverage with 70 tests passing and 8 known failing, and all 146 mutant rows in 1,289 s | pass | `.ci/run` | 54f5809 |
+| Line and branch coverage, cover points | 90% each, every point hit | lines 1,137 of 1,137, branches 1,489 of 1,492 (99.80%), 38 of 39 cover points (`cover_fill_landing_20_cycles` missed) | miss on one cover point (known failing) | `make coverage` | a3152b3 |
+| Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded) | pass | `make formal` | a3152b3 |
+| Deliberate test bugs | every row killed or proved equivalent, at most two waived | 129 killed, 14 proved equivalent, 2 waived, 1 known survivor (M103) of 146 | miss (one known survivor) | `make mutants` | a3152b3 |
+| CI on two cores | under an hour | 5,442 s on two cores (`taskset -c 0,1`) from a clean clone with an empty HOME, while synthesis, measurements and the sweep shared the machine, so not a figure of the target (the last run on an otherwise idle machine took 2,368 s at 54f5809): lint and elab on 33 builds, xreset 426 and 444 checks, formal 6 of 6, coverage with 72 tests passing and 8 known failing, and all 146 mutant rows in 2,866 s | not measured on an idle machine | `.ci/run` | a3152b3 |
 
 ## Known issues
 
