@@ -68,6 +68,7 @@ module jrt_deep_lists #(
 
     // Box scheduler
     output [      `JRT_NUM_CTX-1:0] m_ready,
+    output [      `JRT_NUM_CTX-1:0] m_shown,
     output [`JRT_NUM_CTX*AGE_W-1:0] m_head_age,
     input                           s_pick_valid,
     input                           s_pick_ready,
@@ -169,12 +170,20 @@ module jrt_deep_lists #(
   reg [NUM_CTX-1:0] room;
   reg [NUM_CTX-1:0] held;
   reg [NUM_CTX-1:0] eligible;
+  reg [NUM_CTX-1:0] deep_first;
   reg [NUM_CTX-1:0] choose_deep;
+  reg [NUM_CTX-1:0] held_first;
   reg [NUM_CTX*AGE_W-1:0] head_age;
   reg stopped;
 
   // A stopped context's deep heads are offered whatever the room, so that
-  // box issue can abort them
+  // box issue can abort them.
+  //
+  // A context whose older head is a deep head kept out only by a reissued ray
+  // at box issue sits out that cycle, so its younger box head does not pass
+  // it. Its deep head is still shown to the scheduler's oldest-head tree,
+  // which picks its escalation candidate a cycle ahead, so a head that is
+  // kept out in every other cycle can still escalate in the cycles between.
   always @(*) begin
     for (i = 0; i < NUM_CTX; i = i + 1) begin
       stopped = s_ctx_state[i*CST_W+:CST_W] != `JRT_CST_RUNNING &&
@@ -183,14 +192,16 @@ module jrt_deep_lists #(
           s_deep_ok2[i] : s_deep_ok[i];
       held[i] = s_hold_deep && deep_ready[i] && s_deep_ok[i] && !s_deep_ok2[i] && !stopped;
       eligible[i] = deep_ready[i] && (room[i] || stopped);
-      choose_deep[i] = eligible[i] &&
-          (!s_box_ready[i] || deep_age[i*AGE_W+:AGE_W] > s_box_age[i*AGE_W+:AGE_W]);
-      head_age[i*AGE_W+:AGE_W] = choose_deep[i] ? deep_age[i*AGE_W+:AGE_W] :
+      deep_first[i] = !s_box_ready[i] || deep_age[i*AGE_W+:AGE_W] > s_box_age[i*AGE_W+:AGE_W];
+      choose_deep[i] = eligible[i] && deep_first[i];
+      held_first[i] = held[i] && deep_first[i];
+      head_age[i*AGE_W+:AGE_W] = (choose_deep[i] || held_first[i]) ? deep_age[i*AGE_W+:AGE_W] :
           s_box_age[i*AGE_W+:AGE_W];
     end
   end
 
-  assign m_ready        = s_box_ready | eligible;
+  assign m_ready        = (s_box_ready & ~held_first) | eligible;
+  assign m_shown        = held_first;
   assign m_head_age     = head_age;
   assign m_deep_waiting = deep_ready;
 
@@ -198,13 +209,16 @@ module jrt_deep_lists #(
   wire take_deep = take && choose_deep[s_pick_ctx];
 
   // Reissues give way
-  // A context whose limit leaves room for one block never has room for two,
-  // and issue turns alternate only between paths that offer, so reissues back
-  // to back would keep its head out while the scheduler has nothing else.
-  // The reissue path therefore sits out such a cycle, and in the next one the
-  // head is offered on the scheduler's turn. Box issue lets an escalated
-  // reissue go anyway.
-  assign m_reissue_yield = |held && !s_pick_valid;
+  // A context with room for one block is kept out while a reissued ray is at
+  // box issue, and issue turns alternate between the scheduler and the
+  // reissue path, so the cycles in which its head is offered would all be
+  // the reissue path's turns. The reissue path therefore sits out a cycle in
+  // which the scheduler picks such a head, and also one in which the
+  // scheduler has nothing while a head is kept out, so that the head is
+  // offered in the next. Box issue lets an escalated reissue go anyway.
+  wire pick_one_block = choose_deep[s_pick_ctx] && !s_deep_ok2[s_pick_ctx];
+
+  assign m_reissue_yield = s_pick_valid ? pick_one_block : |held;
 
   assign deep_deq        = take_deep;
   assign m_box_deq_valid = take && !choose_deep[s_pick_ctx];

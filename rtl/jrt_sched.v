@@ -20,6 +20,7 @@ module jrt_sched #(
     // Context state
     input [              `JRT_NUM_CTX-1:0] s_ready,
     input [              `JRT_NUM_CTX-1:0] s_eligible,
+    input [              `JRT_NUM_CTX-1:0] s_shown,
     input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_weight,
     input [        `JRT_NUM_CTX*AGE_W-1:0] s_head_age,
     input [            `JRT_ESC_AGE_W-1:0] s_esc_age,
@@ -153,10 +154,14 @@ module jrt_sched #(
   wire [CTX_W-1:0] tree_second_ctx;
   wire [AGE_W-1:0] tree_second_age;
 
+  // Heads that are kept out for this cycle only are compared too, so that
+  // the candidate is ready for them when they request in the next.
+  wire [NUM_CTX-1:0] shown = want | (s_shown & s_eligible);
+
   jrt_sched_oldest #(
       .AGE_W(AGE_W)
   ) u_oldest (
-      .s_valid       (want),
+      .s_valid       (shown),
       .s_age         (s_head_age),
       .m_first_valid (tree_first_valid),
       .m_first_ctx   (tree_first_ctx),

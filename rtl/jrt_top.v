@@ -941,6 +941,7 @@ module jrt_top (
       .rst_n           (rst_n),
       .s_ready         (setup_list_ready),
       .s_eligible      ({NUM_CTX{1'b1}}),
+      .s_shown         ({NUM_CTX{1'b0}}),
       .s_weight        (ctx_weight),
       .s_head_age      (setup_head_age),
       .s_esc_age       (esc_age_setup),
@@ -1205,6 +1206,7 @@ module jrt_top (
   wire box_deq_valid;
   wire [SLOT_W-1:0] box_list_slot;
   wire [NUM_CTX-1:0] box_sched_ready;
+  wire [NUM_CTX-1:0] box_sched_shown;
   wire [NUM_CTX*AGE_W-1:0] box_sched_age;
   wire box_pick_deep;
   wire box_hold_deep;
@@ -1270,6 +1272,7 @@ module jrt_top (
       .m_deep_waiting(box_deep_waiting),
       .m_reissue_yield(box_reissue_yield),
       .m_ready(box_sched_ready),
+      .m_shown(box_sched_shown),
       .m_head_age(box_sched_age),
       .s_pick_valid(box_pick_valid),
       .s_pick_ready(box_pick_ready),
@@ -1312,6 +1315,7 @@ module jrt_top (
       .rst_n           (rst_n),
       .s_ready         (box_sched_ready),
       .s_eligible      ({NUM_CTX{1'b1}}),
+      .s_shown         (box_sched_shown),
       .s_weight        (ctx_weight),
       .s_head_age      (box_sched_age),
       .s_esc_age       (esc_age_box),
@@ -1386,6 +1390,7 @@ module jrt_top (
       .rst_n           (rst_n),
       .s_ready         (leaf_list_ready),
       .s_eligible      ({NUM_CTX{1'b1}}),
+      .s_shown         ({NUM_CTX{1'b0}}),
       .s_weight        (ctx_weight),
       .s_head_age      (leaf_head_age),
       .s_esc_age       (esc_age_leaf),

@@ -55,6 +55,7 @@ module tb_deep (
   wire [`JRT_NUM_CTX-1:0] box_ready;
   wire [`JRT_NUM_CTX*AGE_W-1:0] box_age;
   wire [`JRT_NUM_CTX-1:0] sched_ready;
+  wire [`JRT_NUM_CTX-1:0] sched_shown;
   wire [`JRT_NUM_CTX*AGE_W-1:0] sched_age;
 
   jrt_deep_lists #(
@@ -100,6 +101,7 @@ module tb_deep (
       .m_deep_waiting (m_deep_waiting),
       .m_reissue_yield(m_reissue_yield),
       .m_ready        (sched_ready),
+      .m_shown        (sched_shown),
       .m_head_age     (sched_age),
       .s_pick_valid   (m_pick_valid),
       .s_pick_ready   (m_pick_ready),
@@ -149,6 +151,7 @@ module tb_deep (
       .rst_n           (rst_n),
       .s_ready         (sched_ready),
       .s_eligible      ({`JRT_NUM_CTX{1'b1}}),
+      .s_shown         (sched_shown),
       .s_weight        (s_ctx_weight),
       .s_head_age      (sched_age),
       .s_esc_age       (s_esc_age),
