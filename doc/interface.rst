@@ -1386,7 +1386,11 @@ The pauses of the box pipeline are these:
   no deep ray waiting, so the deep head gets a block within 26 cycles. While a
   reissued ray is at box issue, a deep head needs room for two blocks instead
   of one, and the reissue path takes at most every other issue slot outside
-  escalation, so this delays a head by at most one cycle in two. In the
+  escalation, so this delays a head by at most one cycle in two. The
+  reissue path gives up its turn in a cycle in which the scheduler picks a
+  deep head whose context has room for one block only, so such a pick is
+  always taken. A head kept out this way stays in the scheduler's
+  escalation order, and its context's younger box head does not pass it. In the
   deep rows the staging pause of a ray is a cycle after it has waited
   ``ESC_AGE_BOX`` (271 at reset) in which no ray at least as old as it
   issues to the box pipe while its context is kept out in this way. The

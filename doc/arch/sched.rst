@@ -155,6 +155,11 @@ of the context picked in the cycle before, which is the only head that the
 tree could not see. The older of the two is escalated if it has waited
 ``ESC_AGE`` cycles.
 
+The tree also compares the heads flagged on ``s_shown``, which are kept out
+for the current cycle only. The box family flags a deep head that a reissued
+ray at box issue keeps out, and such a head is offered in the next cycle, in
+which it can then be the candidate. The other schedulers tie ``s_shown`` low.
+
 With this, every cycle in which the oldest wanted head has waited ``ESC_AGE``
 cycles issues that head, so a ray waits at most ``ESC_AGE`` cycles plus one
 cycle for each older ray, which is 255 at most. There are three exceptions.
@@ -509,6 +514,10 @@ sets the number of charge inputs.
      - in
      - 16
      - Context may issue this cycle. All ones at the top level
+   * - ``s_shown``
+     - in
+     - 16
+     - Context's head is compared in the oldest-head tree although it does not request this cycle (``m_shown`` of the deep lists for box issue, low elsewhere)
    * - ``s_weight``
      - in
      - 64
