@@ -31,7 +31,7 @@ and then raises the clock. The pieces below live in ``dv/tb``.
    * - ``jrt_top_spill_tests.cpp``
      - The spill data and spill order tests
    * - ``jrt_top_deep_tests.cpp``
-     - The staging limit and landing gap tests on deep chains
+     - The staging limit, landing gap and deep room tests on deep chains
    * - ``test.mk``
      - Make targets
 
@@ -344,6 +344,19 @@ its own target, ``make test-top-<name>``, which runs the full version.
      - Context 1 (weight 1, AXICAP 3, 50-node chain) and context 2 (weight
        15, AXICAP 4, 40-node chain) with the same write latency, so stack
        fills return under pushes. The stated bounds are on
+   * - ``deep-room-one``
+     - Sixteen contexts at weights 1 to 15 and 15, each at AXICAP 2 with
+       cache way ``c mod 8`` and a chain of 30 to 49 nodes whose leaves hold
+       one or two triangles, at 0x2000_0000 plus 0x1_0000 per context and
+       0x800 more for contexts 8 to 15. Every port keeps four rays of every
+       context waiting as a saturated core for 40,000 cycles (400,000 with
+       ``+long``), and then every ray must finish with the model's result.
+       Reads are answered 300 to 500 cycles after their address, so each
+       node fill hands back a long run of chained rays, and writes in 15 to
+       70 cycles with AWREADY high three cycles in four. The escalation ages
+       stay at reset and the stated bounds are on. When an assertion stops
+       the run, the bench prints the slots of each context by their last
+       spill write, since the checkers name only the slot
 
 The setup tests (``inst-pair`` to ``inst-weights``, in
 ``jrt_top_setup_tests.cpp``) saturate the setup family and the instance path
@@ -388,9 +401,10 @@ and ``drainweight`` tests are left out of ``make test-top`` and run as their
 own CI targets (``test-top-stack`` and so on), so a known failure in one of
 them does not hide the others. ``test-top-stack-brief`` runs the short
 version of ``stack`` (640 rays) the same way. The five tests from
-``capzero-deep`` to ``guessed-resume`` run the same way, and their targets
-add ``+stated_bounds`` (``TOP_BOUNDS_TESTS`` in ``test.mk``), so the staging
-pause and commit's divide list are asserted in CI as well.
+``capzero-deep`` to ``guessed-resume`` and ``deep-room-one`` run the same
+way, and their targets add ``+stated_bounds`` (``TOP_BOUNDS_TESTS`` in
+``test.mk``), so the staging pause and commit's divide list are asserted in
+CI as well.
 
 A test can hold every resume back with ``Bench::resume_hold_until``, watch
 each resume as the port takes it with ``on_resume_taken``, and delay one

@@ -10,6 +10,7 @@
 #include "jrt_bench.h"
 #include "jrt_regs.h"
 #include "jrt_softfloat.h"
+#include "verilated.h"
 
 using namespace jrt;
 
@@ -61,14 +62,16 @@ bool quantize(const Bounds *boxes, const bool *used, int axis, float &origin, in
 }
 
 // A chain along z: every node holds the next node as child 0 and three leaves of one to
-// three opaque triangles. Leaves lie farther along z the nearer they are to the root, so
-// a ray along +z enters the next node first and pushes all three leaves at every node.
+// most_triangles opaque triangles. Leaves lie farther along z the nearer they are to the
+// root, so a ray along +z enters the next node first and pushes all three leaves at every
+// node.
 struct Chain {
   Memory memory;
   uint64_t root = 0;
 };
 
-bool build_chain(unsigned nodes, uint64_t base, Random &rng, Chain &chain, std::string &error) {
+bool build_chain(unsigned nodes, uint64_t base, Random &rng, Chain &chain, std::string &error,
+                 unsigned most_triangles = 3) {
   const unsigned leaves = 3 * nodes;
   const double spacing = 1500.0 / leaves;
   std::vector<Record> triangles;
@@ -79,7 +82,7 @@ bool build_chain(unsigned nodes, uint64_t base, Random &rng, Chain &chain, std::
   for (unsigned leaf = 0; leaf < leaves; leaf++) {
     double z = 2500.0 - spacing * leaf;
     leaf_first[leaf] = uint32_t(nodes + triangles.size());
-    leaf_count[leaf] = 1 + rng.below(3);
+    leaf_count[leaf] = 1 + rng.below(most_triangles);
     for (unsigned t = 0; t < leaf_count[leaf]; t++) {
       float depth = float(z + 0.25 * spacing * t);
       float vertices[3][3] = {{-60.0f, -40.0f, depth}, {60.0f, -40.0f, depth}, {0.0f, 60.0f, depth + 0.5f}};
@@ -308,6 +311,175 @@ int run_deep_load(const std::string &name, uint64_t seed, int argc, char **argv,
   return b.finish();
 }
 
+// Sixteen contexts at weights 1 to 15 and 15 on saturated ports, every ray walking a chain
+// of its context's own, with reads answered 300 to 500 cycles late
+constexpr unsigned kRoomWaiting = 4;
+
+uint64_t room_base(unsigned ctx) { return 0x20000000ull + 0x10000ull * ctx + (ctx >= 8 ? 0x800 : 0); }
+
+// Context of every slot by its last spill write. A run stopped by an assertion prints it,
+// because the checkers name the slot of a late ray but not its context.
+struct SlotOwners {
+  uint64_t cycle = 0;
+  std::vector<int> ctx = std::vector<int>(256, -1);
+};
+
+SlotOwners g_owners;
+
+void print_owners(void *) {
+  if (g_owners.cycle == 0) {
+    printf("  no spill write yet, and no slot with a known context\n");
+    fflush(stdout);
+    return;
+  }
+  printf("  slots by the context of their last spill write, at cycle %" PRIu64 ":\n", g_owners.cycle);
+  for (unsigned c = 0; c < kContexts; c++) {
+    std::string text;
+    for (unsigned slot = 0; slot < g_owners.ctx.size(); slot++) {
+      if (g_owners.ctx[slot] == int(c)) text += " " + std::to_string(slot);
+    }
+    if (!text.empty()) printf("    context %u:%s\n", c, text.c_str());
+  }
+  fflush(stdout);
+}
+
+// Just below the lowest leaf and along +z near the axis
+RayRequest room_ray(Bench &b, uint32_t ctx) {
+  uint32_t org[3] = {fp_bits(float(b.rng.range(-4, 4))), fp_bits(float(b.rng.range(-4, 4))),
+                     fp_bits(float(b.rng.range(990, 1000)))};
+  uint32_t dir[3] = {fp_bits(float(b.rng.range(-0.002, 0.002))), fp_bits(float(b.rng.range(-0.002, 0.002))),
+                     kOne};
+  return RayRequest::make(org, dir, 0, kPosInf, 0, ctx, 0, 0xFF);
+}
+
+int run_deep_room(const std::string &name, uint64_t seed, int argc, char **argv) {
+  Bench b(name, seed, argc, argv);
+  bool long_form = false;
+  for (int i = 1; i < argc; i++) long_form = long_form || std::string(argv[i]) == "+long";
+  const uint64_t feed_cycles = long_form ? 400000 : 40000;
+  printf("%s: seed %" PRIu64 ", %" PRIu64 " cycles of saturated ports\n", name.c_str(), seed, feed_cycles);
+
+  // Chains and contexts
+  std::vector<ContextSetup> setups(kContexts);
+  std::vector<unsigned> nodes(kContexts);
+  for (unsigned c = 0; c < kContexts; c++) {
+    nodes[c] = 30 + b.rng.below(20);
+    Chain chain;
+    std::string error;
+    if (!build_chain(nodes[c], room_base(c), b.rng, chain, error, 2)) {
+      b.fail("chain of context " + std::to_string(c) + ": " + error);
+      return b.finish();
+    }
+    for (const auto &item : chain.memory.records()) b.memory.write(item.first, item.second);
+    b.axi.load(chain.memory, 1u << c);
+    ContextSetup &s = setups[c];
+    s.active = true;
+    s.root = chain.root;
+    s.spill = chain_spill(c);
+    s.weight = c < 15 ? c + 1 : 15;
+    s.cap = 2;
+    s.waymask = 1u << (c % 8);
+    printf("  context %u: weight %u, way mask %02x, %u-node chain at %010" PRIx64 "\n", c, s.weight, s.waymask,
+           nodes[c], room_base(c));
+  }
+
+  g_owners = SlotOwners();
+  b.axi.on_spill_write = [&b](const AxiSpillWrite &write) {
+    g_owners.ctx[write.slot & 255] = int(write.ctx);
+    g_owners.cycle = b.cycle;
+  };
+  Verilated::addExitCb(print_owners, nullptr);
+
+  for (unsigned p = 0; p < kPorts; p++) b.sink_ready_pct[p] = 100;
+  b.max_retries = 1000000000u;
+  b.watchdog_limit = 200000;
+  b.axi.config.read_latency_min = 300;
+  b.axi.config.read_latency_max = 500;
+  b.axi.config.r_idle_pct = 0;
+  b.axi.config.write_latency_min = 15;
+  b.axi.config.write_latency_max = 70;
+  b.axi.config.aw_ready_pct = 75;
+  b.global_reset(10);
+  if (b.configure(setups)) {
+    // Every port keeps four rays of every context waiting, and a refused ray goes to the
+    // back of its context's queue on that port
+    b.saturated = true;
+    std::vector<uint64_t> shallow(kContexts, 0), sent(kContexts, 0);
+    b.on_cycle = [&]() {
+      for (uint32_t p = 0; p < kPorts; p++) {
+        for (uint32_t c = 0; c < kContexts && !b.dead(); c++) {
+          while (b.waiting(p, c) < kRoomWaiting && !b.dead()) {
+            RayRequest ray = room_ray(b, c);
+            ContextConfig config;
+            config.root = setups[c].root;
+            config.spill_base = setups[c].spill;
+            Model model(b.memory);
+            if (model.predict(config, ray).max_depth < 3 * nodes[c] - 1) shallow[c]++;
+            sent[c]++;
+            b.send(p, ray);
+          }
+        }
+      }
+    };
+    const uint64_t until = b.cycle + feed_cycles;
+    b.run_until([&b, until]() { return b.cycle >= until; }, feed_cycles + 1000, "the end of the saturated run");
+    b.on_cycle = nullptr;
+    printf("  cycle %" PRIu64 ": %u rays finished, %u open\n", b.cycle, b.checked_rays, b.open_rays());
+    b.wait_all_done(4000000);
+    b.check_quiet(true);
+
+    printf("  %u rays checked against the model in %" PRIu64 " cycles, %" PRIu64 " RETRY\n", b.checked_rays,
+           b.cycle, b.retries_total);
+    for (unsigned c = 0; c < kContexts; c++) {
+      printf("  context %u: %" PRIu64 " rays, %" PRIu64 " spill writes, %" PRIu64 " fills\n", c, sent[c],
+             b.axi.stats.writes_by_ctx[c], b.axi.stats.fill_reads_by_ctx[c]);
+      b.expect(shallow[c] == 0,
+               std::to_string(shallow[c]) + " rays of context " + std::to_string(c) + " do not walk the whole chain");
+      b.expect(b.axi.stats.writes_by_ctx[c] > 0 && b.axi.stats.fill_reads_by_ctx[c] > 0,
+               "context " + std::to_string(c) + " did not spill and fill");
+    }
+    b.expect(b.retries_total > 0, "admission never answered RETRY, so the ports were not saturated");
+  }
+  b.axi.on_spill_write = nullptr;
+
+  // The bounds are asserted as they happen, and their largest values are judged again
+  // here in case the checker only reported them
+  std::string text = b.end_simulation();
+  Verilated::removeExitCb(print_owners, nullptr);
+  struct Figure {
+    const char *line;
+    const char *key;
+    uint64_t bound;
+    const char *what;
+  };
+  const Figure figures[] = {
+      {"bound-check: box gaps per wait", "staging pause max=", 26, "deep head kept out by reserved staging"},
+      {"bound-check: deep row staging pause", "max=", 26, "staging pause cycles in one deep wait"},
+      {"bound-check: staging release", "fill landing max=", 26, "stack fill landing after its last beat"},
+      {"bound-check: box gaps per wait", "max=", 16, "landing gaps in one box wait"},
+      {"wait-check: list=box", "max=", 511, "box wait"},
+      {"wait-check: deep", "max=", 511, "deep wait"},
+      {"wait-check: violations=", "violations=", 0, "waits past the bound"},
+  };
+  for (const Figure &f : figures) {
+    uint64_t value = 0;
+    if (!checker_value(text, f.line, f.key, value)) {
+      b.fail(std::string("the checkers printed no figure for ") + f.what);
+      continue;
+    }
+    printf("  %s: %" PRIu64 " (bound %" PRIu64 ")\n", f.what, value, f.bound);
+    b.expect(value <= f.bound, std::string(f.what) + " reached " + std::to_string(value) + ", bound " +
+                                   std::to_string(f.bound));
+  }
+  uint64_t deep_issued = 0;
+  if (!checker_value(text, "wait-check: deep", "issued=", deep_issued)) {
+    b.fail("the wait checker printed no count of deep issues");
+  } else {
+    b.expect(deep_issued > 0, "the wait checker timed no deep ray");
+  }
+  return b.finish();
+}
+
 }  // namespace
 
 int jrt_deep_test(const char *which, uint64_t seed, int argc, char **argv) {
@@ -334,4 +506,12 @@ int jrt_deep_test(const char *which, uint64_t seed, int argc, char **argv) {
     return 2;
   }
   return run_deep_load(name, seed, argc, argv, load);
+}
+
+int jrt_deep_room_test(const std::string &which, uint64_t seed, int argc, char **argv) {
+  if (which != "deep-room-one") {
+    printf("unknown deep room test %s\n", which.c_str());
+    return 2;
+  }
+  return run_deep_room("top-" + which, seed, argc, argv);
 }

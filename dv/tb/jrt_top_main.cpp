@@ -9,6 +9,7 @@ int jrt_measure_main(int argc, char **argv);
 int jrt_setup_test(const char *which, uint64_t seed, int argc, char **argv);
 extern const char *const kSetupTests[];
 int jrt_stage_test(const std::string &which, uint64_t seed, int argc, char **argv);
+int jrt_deep_room_test(const std::string &which, uint64_t seed, int argc, char **argv);
 
 int main(int argc, char **argv) {
   static const char *const kMeasurements[] = {
@@ -20,6 +21,10 @@ int main(int argc, char **argv) {
     uint64_t seed;
   } kStageTests[] = {{"stage-weights", 61}, {"stage-cold", 62},   {"stage-landing", 63}, {"stage-reissue", 64},
                      {"stage-change", 65},  {"stage-lower", 67}, {"stage-capone", 66}};
+  static const struct {
+    const char *name;
+    uint64_t seed;
+  } kDeepRoomTests[] = {{"deep-room-one", 3}};
   std::string which;
   uint64_t seed = 0;
   for (int i = 1; i < argc; i++) {
@@ -28,6 +33,9 @@ int main(int argc, char **argv) {
   }
   for (const auto &test : kStageTests) {
     if (which == test.name) return jrt_stage_test(which, seed ? seed : test.seed, argc, argv);
+  }
+  for (const auto &test : kDeepRoomTests) {
+    if (which == test.name) return jrt_deep_room_test(which, seed ? seed : test.seed, argc, argv);
   }
   for (const char *name : kMeasurements) {
     if (which == name) return jrt_measure_main(argc, argv);

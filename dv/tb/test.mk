@@ -39,10 +39,10 @@ UNIT_TESTS += test-top test-top-stack test-top-stack-brief test-top-capreset tes
 
 TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume stack stack-brief capreset deepshare counters \
     overflow spillwait drainpark slverr bvherror deepreset resumedrop stopsweep instmask capzero instburst outstanding \
-    drainweight capzero-deep enable-share resume-all result-stall guessed-resume resume-burst
+    drainweight capzero-deep enable-share resume-all result-stall guessed-resume resume-burst deep-room-one
 
 # Tests of the wait order that run with the stated bounds on in CI as well as in the sweep
-TOP_BOUNDS_TESTS := capzero-deep enable-share resume-all result-stall guessed-resume
+TOP_BOUNDS_TESTS := capzero-deep enable-share resume-all result-stall guessed-resume deep-room-one
 
 TOP_TESTS += spill-backpressure spill-backpressure-two spill-order
 
@@ -159,7 +159,8 @@ test-top-admission-hang:
 UNIT_TESTS += test-top-outstanding test-top-drainweight
 
 # The staging pool at a cap of zero and at an enable, every held slot resumed at once,
-# a stalled result port and guessed resume handles, each with the stated bounds on
+# a stalled result port, guessed resume handles and sixteen contexts of deep rays on
+# saturated ports with slow reads, each with the stated bounds on
 UNIT_TESTS += $(addprefix test-top-,$(TOP_BOUNDS_TESTS))
 
 # Every held slot parked and all 224 resumes released together at weights 15 and 1
