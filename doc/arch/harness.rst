@@ -357,6 +357,12 @@ its own target, ``make test-top-<name>``, which runs the full version.
        stay at reset and the stated bounds are on. When an assertion stops
        the run, the bench prints the slots of each context by their last
        spill write, since the checkers name only the slot
+   * - ``deep-room-wait``
+     - The load of ``deep-room-one`` without the stated bounds. It judges
+       the 511-cycle bound on every ray, the deep head's own wait for a
+       block (26 cycles) and the landing gaps, and leaves out the staging
+       pause of the deep rows, which also counts the reservation windows of
+       the context's own older deep rays
 
 The setup tests (``inst-pair`` to ``inst-weights``, in
 ``jrt_top_setup_tests.cpp``) saturate the setup family and the instance path
@@ -404,7 +410,7 @@ version of ``stack`` (640 rays) the same way. The five tests from
 ``capzero-deep`` to ``guessed-resume`` and ``deep-room-one`` run the same
 way, and their targets add ``+stated_bounds`` (``TOP_BOUNDS_TESTS`` in
 ``test.mk``), so the staging pause and commit's divide list are asserted in
-CI as well.
+CI as well. ``deep-room-wait`` is its own CI target without them.
 
 A test can hold every resume back with ``Bench::resume_hold_until``, watch
 each resume as the port takes it with ``on_resume_taken``, and delay one

@@ -352,7 +352,7 @@ RayRequest room_ray(Bench &b, uint32_t ctx) {
   return RayRequest::make(org, dir, 0, kPosInf, 0, ctx, 0, 0xFF);
 }
 
-int run_deep_room(const std::string &name, uint64_t seed, int argc, char **argv) {
+int run_deep_room(const std::string &name, uint64_t seed, int argc, char **argv, bool window_bound) {
   Bench b(name, seed, argc, argv);
   bool long_form = false;
   for (int i = 1; i < argc; i++) long_form = long_form || std::string(argv[i]) == "+long";
@@ -462,6 +462,9 @@ int run_deep_room(const std::string &name, uint64_t seed, int argc, char **argv)
       {"wait-check: violations=", "violations=", 0, "waits past the bound"},
   };
   for (const Figure &f : figures) {
+    // The wait form leaves out the staging pause of the deep rows, which also
+    // counts the reservation windows of the context's own older deep rays
+    if (!window_bound && std::string(f.line) == "bound-check: deep row staging pause") continue;
     uint64_t value = 0;
     if (!checker_value(text, f.line, f.key, value)) {
       b.fail(std::string("the checkers printed no figure for ") + f.what);
@@ -509,9 +512,9 @@ int jrt_deep_test(const char *which, uint64_t seed, int argc, char **argv) {
 }
 
 int jrt_deep_room_test(const std::string &which, uint64_t seed, int argc, char **argv) {
-  if (which != "deep-room-one") {
+  if (which != "deep-room-one" && which != "deep-room-wait") {
     printf("unknown deep room test %s\n", which.c_str());
     return 2;
   }
-  return run_deep_room("top-" + which, seed, argc, argv);
+  return run_deep_room("top-" + which, seed, argc, argv, which == "deep-room-one");
 }

@@ -24,7 +24,7 @@ int main(int argc, char **argv) {
   static const struct {
     const char *name;
     uint64_t seed;
-  } kDeepRoomTests[] = {{"deep-room-one", 3}};
+  } kDeepRoomTests[] = {{"deep-room-one", 3}, {"deep-room-wait", 3}};
   std::string which;
   uint64_t seed = 0;
   for (int i = 1; i < argc; i++) {

@@ -39,7 +39,8 @@ UNIT_TESTS += test-top test-top-stack test-top-stack-brief test-top-capreset tes
 
 TOP_TESTS := random watertight axis origins admission backpressure errors reset registers drain resume stack stack-brief capreset deepshare counters \
     overflow spillwait drainpark slverr bvherror deepreset resumedrop stopsweep instmask capzero instburst outstanding \
-    drainweight capzero-deep enable-share resume-all result-stall guessed-resume resume-burst deep-room-one
+    drainweight capzero-deep enable-share resume-all result-stall guessed-resume resume-burst deep-room-one \
+    deep-room-wait
 
 # Tests of the wait order that run with the stated bounds on in CI as well as in the sweep
 TOP_BOUNDS_TESTS := capzero-deep enable-share resume-all result-stall guessed-resume deep-room-one
@@ -162,6 +163,9 @@ UNIT_TESTS += test-top-outstanding test-top-drainweight
 # a stalled result port, guessed resume handles and sixteen contexts of deep rays on
 # saturated ports with slow reads, each with the stated bounds on
 UNIT_TESTS += $(addprefix test-top-,$(TOP_BOUNDS_TESTS))
+
+# The deep room load judged on the wait bound alone, without the stated bounds
+UNIT_TESTS += test-top-deep-room-wait
 
 # Every held slot parked and all 224 resumes released together at weights 15 and 1
 UNIT_TESTS += test-top-resume-burst
