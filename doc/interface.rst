@@ -1244,22 +1244,22 @@ depend on the weights are given once.
      - 14 rays, 224
      - 271
      - 223
-     - Landing gaps 16, staging 122
-     - 632, a miss (see the pauses below)
+     - Landing gaps 16, staging 146
+     - 656, a miss (see the pauses below)
    * - Deep lists
      - 15, 15, 15, 1
      - 5 rays, 230
      - 271
      - 223
-     - Landing gaps 16, staging 98
-     - 608, a miss (see the pauses below)
+     - Landing gaps 16, staging 146
+     - 656, a miss (see the pauses below)
    * - Deep lists
      - 1 to 15, 15
      - 2 rays, 270
      - 271
      - 223
-     - Landing gaps 16, staging 26
-     - 536, a miss (see the pauses below)
+     - Landing gaps 16, staging 170
+     - 680, a miss (see the pauses below)
    * - Box reissue queue
      - Any
      - 2 cycles per ray ahead
@@ -1363,9 +1363,10 @@ instanced scene can do. In each of these cases the sum holds.
 
 The deep rows sum past 511 because a deep ray's staging pause comes on top
 of the box row, so every deep row is a miss of the specification's own rows
-(see the pauses below). An ``ESC_AGE_BOX`` of 246 or less would keep the
-sixteen-context deep row within 511, but the weight-1 context's rays would
-then escalate above its share as described above.
+(see the pauses below). No escalation age closes them: the staging pause of
+the sixteen-context row alone is 170 cycles, and an ``ESC_AGE_BOX`` of 246 or
+less would also make the weight-1 context's rays escalate above its share as
+described above.
 
 The pauses of the box pipeline are these:
 
@@ -1399,11 +1400,16 @@ The pauses of the box pipeline are these:
   that is picked ahead of it, and those windows cannot overlap beyond the
   context's staging limit. With ``n`` such rays ahead and a limit of ``B``
   blocks, one deep wait can hold ``ceil(n / B)`` windows of 24 cycles and 2
-  more. With sixteen contexts the weight-1 context holds two slots and one
-  block, which gives 26 cycles. With weights 1 and 15 it holds 14 slots and
-  3 blocks (5 windows, 122 cycles), and with 15, 15, 15 and 1 it holds 5
-  slots and one block (4 windows, 98 cycles). The wait checker asserts 26
-  (``deep_row_pause_26``).
+  more. The rows take the context with the most windows. With sixteen
+  contexts the weight-1 context holds two slots and one block, which gives
+  26 cycles, but the weight-5 context holds 8 slots and also one block (7
+  windows, 170 cycles). With weights 1 and 15 the weight-15 context holds
+  210 slots and 37 blocks (6 windows, 146 cycles, against 5 windows for the
+  weight-1 context's 14 slots and 3 blocks), and with 15, 15, 15 and 1 each
+  weight-15 context holds 73 slots and 13 blocks (6 windows, 146 cycles).
+  The wait checker asserts 26 (``deep_row_pause_26``), the weight-1
+  context's figure with sixteen contexts, so a test in which a deep ray
+  counts more windows stops on it.
 
 Turns between a path and the scheduler are not pauses of the budget. A normal
 pick waits at most one cycle per ray of another path, and those rays are
