@@ -602,8 +602,8 @@ alone.
        24 seeds). A copy with the age at 246 gave 6.65% on seed 1214 and
        3.92% to 3.99% on three of five other seeds, with 72 to 75 of the
        weight-1 context's 76 to 79 box issues per window escalated. At 271
-       the long form of ``enable-share`` on seed 103 gives a deep wait of
-       528 cycles (``make test-top-sweep``), listed in the README
+       the long form of ``enable-share`` gives deep waits of 285 and 383
+       cycles on seeds 101 and 103 (``make test-top-sweep``)
    * - RV17
      - The statement that no box row escalates in normal operation is false:
        a landing gap, a round lengthened by banked credit or a fill handing
@@ -633,3 +633,47 @@ alone.
      - Not traced in this review. The rows hold with either figure (509 and
        503)
      - Not yet run
+
+Faults found in top-level runs
+------------------------------
+
+These two faults were found by top-level tests written from the
+specification, not by a review. The rows follow the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RV20
+     - Sixteen contexts at 1 to 15 and 15 with deep chains and reads 300 to
+       500 cycles late. The box reissue queue is never empty, a reissued ray
+       is at box issue every other cycle, and a context with room for one
+       staging block is offered only in the cycles between, which are all
+       the reissue queue's turns. Its picks are never taken, and the
+       scheduler drops it from the escalation candidate in each cycle it is
+       offered, so a deep head waits 528 to 712 cycles
+     - Serious
+     - The reissue path gives up its turn when the scheduler picks a deep
+       head whose context has room for one block only. A head kept out by
+       the reissued ray alone is shown to the oldest-head tree
+       (``s_shown``), and its context's younger box head sits out that
+       cycle
+     - ``make test-top-deep-room-wait`` (seed 3) waited 523 cycles before
+       the fix and 362 after it, and seeds 1 to 10 give 341 to 380. The long
+       form of ``enable-share`` passes on seeds 101 and 103
+   * - RV21
+     - The deep rows counted the staging windows of the weight-1 context
+       only. A context with more slots per staging block counts more: with
+       sixteen contexts the weight-5 context holds 8 slots and one block,
+       so a deep ray can count 7 reservation windows (170 cycles)
+     - Serious
+     - None in the design. The rows take the context with the most windows
+       and sum to 656, 656 and 680, and no escalation age brings them within
+       511. They are listed as misses
+     - ``make test-top-deep-room-one`` (stated bounds on) holds 60 to 88
+       staging pause cycles in one deep wait on seeds 1 to 10, known failing
