@@ -656,7 +656,7 @@ specification, not by a review. The rows follow the same form.
        staging block is offered only in the cycles between, which are all
        the reissue queue's turns. Its picks are never taken, and the
        scheduler drops it from the escalation candidate in each cycle it is
-       offered, so a deep head waits 528 to 712 cycles
+       offered, so deep heads wait up to 712 cycles
      - Serious
      - The reissue path gives up its turn when the scheduler picks a deep
        head whose context has room for one block only. A head kept out by
