@@ -73,7 +73,10 @@ module jrt_intake (
     // Occupancy, toward the registers
     output [`JRT_NUM_CTX*`JRT_SLOT_CNT_W-1:0] held_count,
     output [             `JRT_SLOT_CNT_W-1:0] free_slots,
-    output [                `JRT_NUM_CTX-1:0] slots_idle
+    output [                `JRT_NUM_CTX-1:0] slots_idle,
+
+    // Effective weights, toward the staging limits
+    output [  `JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] effective_weight
 );
 
   localparam PORTS = `JRT_NUM_PORTS;
@@ -880,6 +883,7 @@ module jrt_intake (
   generate
     for (gc = 0; gc < CTXS; gc = gc + 1) begin : g_ctx
       assign held_count[gc*CNT_W+:CNT_W] = held_reg[gc];
+      assign effective_weight[gc*`JRT_WEIGHT_W+:`JRT_WEIGHT_W] = effective_reg[gc];
       assign slots_idle[gc] = (held_reg[gc] == {CNT_W{1'b0}}) & !run1[gc] & !run2_reg[gc] &
                               !(s1_valid_reg && s1_ctx_reg == gc) & !(s2_valid_reg && s2_ctx_reg == gc);
     end

@@ -17,6 +17,7 @@ module jrt_spill (
     input [   `JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
     input [  `JRT_NUM_CTX*`JRT_ADDR_W-1:0] s_ctx_spill,
     input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_ctx_weight,
+    input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_ctx_effective,
     input [              `JRT_NUM_CTX-1:0] s_ctx_room,
     input [              `JRT_NUM_CTX-1:0] s_ctx_wroom,
 
@@ -443,14 +444,14 @@ module jrt_spill (
   wire settled;
 
   jrt_stage_limits u_limits (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .s_weight (s_ctx_weight),
-      .s_running(running),
-      .s_held   (held_flat),
-      .m_limit  (limit_flat),
-      .m_part   (part_flat),
-      .m_settled(settled)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_effective(s_ctx_effective),
+      .s_running  (running),
+      .s_held     (held_flat),
+      .m_limit    (limit_flat),
+      .m_part     (part_flat),
+      .m_settled  (settled)
   );
 
   // This cycle's changes move a count by -3 to +2. The compares are made on

@@ -14,6 +14,7 @@ module jrt_stack (
     input [   `JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
     input [  `JRT_NUM_CTX*`JRT_ADDR_W-1:0] s_ctx_spill,
     input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_ctx_weight,
+    input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_ctx_effective,
     input [              `JRT_NUM_CTX-1:0] s_ctx_room,
     input [              `JRT_NUM_CTX-1:0] s_ctx_wroom,
 
@@ -550,6 +551,7 @@ module jrt_stack (
       .s_ctx_state    (s_ctx_state),
       .s_ctx_spill    (s_ctx_spill),
       .s_ctx_weight   (s_ctx_weight),
+      .s_ctx_effective(s_ctx_effective),
       .s_ctx_room     (s_ctx_room),
       .s_ctx_wroom    (s_ctx_wroom),
       .s_init_valid   (s_init_valid),

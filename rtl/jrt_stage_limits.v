@@ -1,16 +1,18 @@
 // Staging block limits of every context. Each context's share is
 // floor(24 * e / W) + 1 blocks, and the blocks that the shares leave idle are
 // lent by an exact weighted partition, floor(idle * e / W) each and the rest
-// one block each to the largest remainders. The figures are worked out in a
-// round of 21 cycles by bit-serial dividers from a snapshot of the weights,
-// and the whole set is published at once at the end of the round.
+// one block each to the largest remainders. The weights are admission's
+// effective weights, so a lowered weight comes down here only as fast as the
+// context's slots are released. The figures are worked out in a round of 21
+// cycles by bit-serial dividers from a snapshot of the weights, and the whole
+// set is published at once at the end of the round.
 `include "jrt_defs.vh"
 
 module jrt_stage_limits (
     input clk,
     input rst_n,
 
-    input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_weight,
+    input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_effective,
     input [              `JRT_NUM_CTX-1:0] s_running,
     input [ `JRT_NUM_CTX*`JRT_STAGE_W-1:0] s_held,
 
@@ -49,7 +51,7 @@ module jrt_stage_limits (
 
   always @(*) begin
     for (i = 0; i < NUM_CTX; i = i + 1) begin
-      weight[i] = s_weight[i*WEIGHT_W+:WEIGHT_W];
+      weight[i] = s_effective[i*WEIGHT_W+:WEIGHT_W];
       held[i]   = s_held[i*BLK_W+:BLK_W];
     end
   end

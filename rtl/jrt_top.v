@@ -122,6 +122,7 @@ module jrt_top (
   wire [NUM_CTX*`JRT_SLOT_CNT_W-1:0] held_count;
   wire [`JRT_SLOT_CNT_W-1:0] free_slots;
   wire [NUM_CTX-1:0] slots_idle;
+  wire [NUM_CTX*`JRT_WEIGHT_W-1:0] effective_weight;
   wire [`JRT_CAP_W-1:0] free_mshrs;
   wire [NUM_CTX-1:0] cache_quiet;
   wire [NUM_CTX-1:0] axi_idle;
@@ -540,8 +541,20 @@ module jrt_top (
       .m_imm_ctx         (imm_ctx),
       .held_count        (held_count),
       .free_slots        (free_slots),
-      .slots_idle        (slots_idle)
+      .slots_idle        (slots_idle),
+      .effective_weight  (effective_weight)
   );
+
+  // Effective weights of admission, one register on the way to the staging limits
+  reg [NUM_CTX*`JRT_WEIGHT_W-1:0] stage_weight_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_weight_reg <= {(NUM_CTX * `JRT_WEIGHT_W) {1'b0}};
+    end else begin
+      stage_weight_reg <= effective_weight;
+    end
+  end
 
   wire adm_take = adm_valid && req_wr_ready;
 
@@ -832,6 +845,7 @@ module jrt_top (
       .s_ctx_state    (ctx_state),
       .s_ctx_spill    (ctx_spill),
       .s_ctx_weight   (ctx_weight),
+      .s_ctx_effective(stage_weight_reg),
       .s_ctx_room     (axi_room),
       .s_ctx_wroom    (axi_wroom),
       .s_init_valid   (adm_take),
