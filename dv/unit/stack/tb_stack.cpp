@@ -207,6 +207,10 @@ struct Bench {
   std::array<uint64_t, kCtx> spill_base{};
   std::array<int, kCtx> cap{};
   std::array<int, kCtx> weight{};
+
+  // Admission's effective weight. The bench admits no rays, so no context
+  // holds a slot and it is the programmed weight.
+  int effective(int c) const { return weight[c]; }
   std::deque<int> releases;  // released one cycle after the writeback, as box control does
   std::set<int64_t> gap_cycles;
   std::vector<int64_t> wresp_cycle = std::vector<int64_t>(kSlots, -1);
@@ -289,6 +293,8 @@ struct Bench {
       set_field(top->s_ctx_cap.data(), 6 * c, 6, uint64_t(cap[c]));
       top->s_ctx_weight = (top->s_ctx_weight & ~(uint64_t(15) << (4 * c))) |
                           (uint64_t(weight[c] & 15) << (4 * c));
+      top->s_ctx_effective = (top->s_ctx_effective & ~(uint64_t(15) << (4 * c))) |
+                             (uint64_t(effective(c) & 15) << (4 * c));
     }
   }
 
@@ -837,32 +843,33 @@ struct Bench {
     return int(get_field(top->m_ctx_fills.data(), 6 * ctx, 6));
   }
 
-  // Blocks a context may hold: its share floor(24 w / W) + 1, and its part of
-  // the idle blocks by largest remainders, ties to the lower context
+  // Blocks a context may hold: its share floor(24 e / W) + 1, with e its
+  // effective weight, and its part of the idle blocks by largest remainders,
+  // ties to the lower context
   int stage_limit(int ctx) const {
     auto runs = [&](int c) { return ctx_state[c] == kRunning || ctx_state[c] == kDraining; };
     int sum = 0;
     for (int c = 0; c < kCtx; c++) {
-      if (runs(c)) sum += weight[c];
+      if (runs(c)) sum += effective(c);
     }
     if (sum == 0 || !runs(ctx)) return 0;
     int idle = kStageBlocks;
     for (int c = 0; c < kCtx; c++) {
-      if (runs(c)) idle -= kStageShare * weight[c] / sum + 1;
+      if (runs(c)) idle -= kStageShare * effective(c) / sum + 1;
     }
     int extra = idle;
     std::vector<std::pair<int, int>> order;  // (-remainder, context)
     for (int c = 0; c < kCtx; c++) {
       if (!runs(c)) continue;
-      extra -= idle * weight[c] / sum;
-      order.push_back({-(idle * weight[c] % sum), c});
+      extra -= idle * effective(c) / sum;
+      order.push_back({-(idle * effective(c) % sum), c});
     }
     std::sort(order.begin(), order.end());
     int bonus = 0;
     for (int k = 0; k < extra; k++) {
       if (order[k].second == ctx) bonus = 1;
     }
-    return kStageShare * weight[ctx] / sum + 1 + idle * weight[ctx] / sum + bonus;
+    return kStageShare * effective(ctx) / sum + 1 + idle * effective(ctx) / sum + bonus;
   }
 
   bool spill_busy(int slot) {

@@ -9,6 +9,7 @@ module tb_stack (
     input [`JRT_NUM_CTX*`JRT_ADDR_W-1:0] s_ctx_spill,
     input [`JRT_NUM_CTX*`JRT_CAP_W-1:0] s_ctx_cap,
     input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_ctx_weight,
+    input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_ctx_effective,
 
     input                   s_init_valid,
     input [`JRT_SLOT_W-1:0] s_init_slot,
@@ -122,6 +123,7 @@ module tb_stack (
       .s_ctx_state    (s_ctx_state),
       .s_ctx_spill    (s_ctx_spill),
       .s_ctx_weight   (s_ctx_weight),
+      .s_ctx_effective(s_ctx_effective),
       .s_ctx_room     (ctx_room),
       .s_ctx_wroom    (ctx_wroom),
       .s_init_valid   (s_init_valid),
