@@ -673,30 +673,40 @@ A spilled block waits in a staging pool of 40 blocks shared by all contexts
 until its write is accepted. A ray whose on-chip ring holds six or more
 entries is deep, because its next box step may spill, and it is issued to the
 box pipe only with a block reserved for it. Each context has a share of
-``floor(24 * w / W) + 1`` blocks, where ``w`` is its weight and ``W`` the sum
-of the effective weights below. The shares leave the rest of the pool idle,
-and the idle blocks are lent by an exact weighted partition: each context
-gets ``floor(idle * w / W)`` of them, and the blocks left over go one each to
-the contexts with the largest remainders ``idle * w mod W``, the lower
-context number first on a tie. A context's limit is its share plus its part
-of the loans, and the limits add up to exactly 40. A context may reserve
-another block while it holds fewer blocks than its limit, counting its
-reserved and staged blocks once each. No context can therefore take the
+``floor(24 * w / W) + 1`` blocks, where ``w`` is its effective weight
+``w'(c)`` of `Admission`_ and ``W`` the weight sum below. The shares leave
+the rest of the pool idle, and the idle blocks are lent by an exact weighted
+partition: each context gets ``floor(idle * w / W)`` of them, and the blocks
+left over go one each to the contexts with the largest remainders ``idle * w
+mod W``, the lower context number first on a tie. A context's limit is its
+share plus its part of the loans, and the limits add up to exactly 40. A
+context may reserve another block while it holds fewer blocks than its
+limit, counting its reserved and staged blocks once each. No context can therefore take the
 blocks that another context's limit needs. For example, weights 15 and 1 give
 shares of 23 and 2, and the 15 idle blocks split 14.06 to 0.94, so the limits
 are 37 and 3.
 
-``W`` sums the effective weights of the contexts that are RUNNING or DRAINING
-or hold a block. As for slots, a raised weight, and any weight of a context
-that holds no block, counts at once, and a lowered weight stays in ``W``
-until the context's blocks fit under the limit for its new weight. The
-context's own limit follows the new weight at once. After a context is
-enabled or its weight is raised, its limit grows only from free blocks, and
-the other contexts keep the blocks they hold above their new limits until
-those are released or written. Until then the newly entitled context can
-find the pool held by those blocks, and its deep rays wait on another
-context's writes, which is a wait on memory of the mode change. The limits
-follow weights and states up to 42 cycles late.
+Because the limits use ``w'(c)``, a lowered weight comes down in the pool
+only as the context's slots are released. The context keeps the limit of its
+effective weight while the rays it holds, and their deep rays, run out. If the
+weight 15 of the example is lowered to 1, that context keeps its limit of 37
+blocks until its held slots have come down to what ``w'(c) = 14`` allows,
+and its limit then comes down with each later step of ``w'(c)``.
+
+``W`` sums the staging weights of the contexts that are RUNNING or DRAINING
+or hold a block. A context's staging weight follows ``w'(c)``. A raised
+``w'(c)``, and any ``w'(c)`` of a context that holds no block, counts at
+once. A lowered ``w'(c)`` stays in ``W`` until the context's blocks fit under
+the limit worked out for it, while the context's own limit follows
+``w'(c)`` at once. The other contexts' limits therefore grow only as its
+blocks leave. After a context is enabled or its weight is raised, its limit
+grows only from free blocks, and the other contexts keep the blocks they hold
+above their new limits until those are released or written. Until then the
+newly entitled context can find the pool held by those blocks, and its deep
+rays wait on another context's writes, which is a wait on memory of the mode
+change. The limits follow the states up to 42 cycles late and ``w'(c)`` up
+to 43 cycles late, which is up to 45 cycles after a raised weight is
+written.
 
 A context that holds its whole limit with at least half of it staged
 reserves again only once all of its blocks have left the pool, so its deep

@@ -327,6 +327,11 @@ Ports
      - out
      - 16
      - Context ``c`` holds no slot and none can be admitted for it
+   * - ``effective_weight``
+     - out
+     - 64
+     - Effective weight ``w'(c)`` of context ``c`` at ``4c+3:4c``, toward the
+       staging limits
 
 Latency
 ^^^^^^^

@@ -114,12 +114,13 @@ counted free between the two. Each context counts the blocks it holds,
 reserved and not yet spilled or staged, each block once.
 
 Each context has a share of ``floor(24 * w / W) + 1`` blocks, with ``w`` its
-weight and ``W`` the weight sum below. The shares of ``n`` contexts sum to at
-most ``24 + n``, so they leave at least ``16 - n`` blocks idle, and we lend
-the idle blocks by an exact weighted partition. Each context gets
-``floor(idle * w / W)`` of them, and the blocks left over go one each to the
-contexts with the largest remainders ``idle * w mod W``, the lower context
-first on a tie, and there is no floor of one loan per context. A context's
+effective weight and ``W`` the weight sum below. The shares of ``n``
+contexts sum to at most ``24 + n``, so they leave at least ``16 - n`` blocks
+idle, and we lend the idle blocks by an exact weighted partition. Each
+context gets ``floor(idle * w / W)`` of them, and the blocks left over go
+one each to the contexts with the largest remainders ``idle * w mod W``, the
+lower context first on a tie, and there is no floor of one loan per
+context. A context's
 limit is its share plus its part of the loans, and the limits of the
 contexts in ``W`` add up to exactly 40. A context may reserve while it holds
 fewer blocks than its limit, so every context finds its own limit free
@@ -132,15 +133,25 @@ left over, for limits of 37 and 3. Sixteen contexts of weight 1 have shares
 of 2 and split 8 idle blocks at 0.5 each, so contexts 0 to 7 get limits of 3
 and the others 2.
 
-``W`` sums effective weights, as admission does for slots. A context counts
-while it is RUNNING or DRAINING or holds a block. A raised weight, or the
-weight of a context that holds no block, counts at once. A lowered weight
-stays in ``W`` until the context's blocks fit under the limit worked out for
-its new weight, while the context's own limit is worked out from the new
-weight at once. The other contexts' limits therefore grow only as its blocks
-leave. After an enable or a raised weight, the context's new limit grows only
-from free blocks, since the others keep what they hold above their new limits
-until it is released or written.
+The weights here are admission's effective weights ``w'(c)``, which
+``jrt_intake`` drives on ``effective_weight`` and ``jrt_top`` registers once
+on the way to ``s_ctx_effective``. A lowered weight comes down in
+``w'(c)`` one step at a time as the context's slots are released, so the
+context keeps the staging limit of its effective weight while the deep rays
+it already holds run out. If the limit followed the programmed weight, a
+context lowered from 15 to 1 beside one of weight 1 would drop from 37
+blocks to 3 at once while its deep rays are still open, and those rays would
+then issue about one per block turnover.
+
+``W`` sums a staging weight per context, which follows ``w'(c)``. A context
+counts while it is RUNNING or DRAINING or holds a block. A raised ``w'(c)``,
+or the ``w'(c)`` of a context that holds no block, counts at once. A lowered
+``w'(c)`` stays in ``W`` until the context's blocks fit under the limit
+worked out for it, while the context's own limit is worked out from
+``w'(c)`` at once. The other contexts' limits therefore grow only as its
+blocks leave. After an enable or a raised weight, the context's new limit
+grows only from free blocks, since the others keep what they hold above
+their new limits until it is released or written.
 
 ``jrt_stage_limits`` works the limits out in a round of 21 cycles. It takes
 a snapshot of the effective and own weights, adds up ``W``, and divides with
@@ -149,8 +160,9 @@ the shares and then for the loans. A rank of every context by remainder
 takes one more cycle, and the whole set is published at the end of the
 round. There is no divide operator on a signal and every step is a compare
 and a subtract of at most 14 bits. The published limits can be up to two
-rounds (42 cycles) older than the weights and states they follow. That is
-safe because each published set is a complete partition of the pool that the
+rounds (42 cycles) older than the states they follow, and 43 cycles older
+than ``w'(c)`` because of the register in ``jrt_top``. That is safe because
+each published set is a complete partition of the pool that the
 contexts reserve against, and a context that stops takes nothing from the
 next cycle, since the running test is applied directly. Staleness only delays
 a new limit, and during a change two rules keep the pool whole. For four
@@ -518,7 +530,11 @@ Ports
    * - ``s_ctx_weight``
      - in
      - 64
-     - Context weights, context ``c`` at ``4c+3:4c``
+     - Context weights for the write rotation, context ``c`` at ``4c+3:4c``
+   * - ``s_ctx_effective``
+     - in
+     - 64
+     - Effective weights of admission, context ``c`` at ``4c+3:4c``
    * - ``s_ctx_room``, ``s_ctx_wroom``
      - in
      - 16, 16
@@ -646,6 +662,8 @@ connect as follows.
      - Connects to
    * - ``s_ctx_state``, ``s_ctx_spill``, ``s_ctx_weight``
      - ``ctx_state``, ``ctx_spill`` and ``ctx_weight`` of ``jrt_regs``
+   * - ``s_ctx_effective``
+     - ``effective_weight`` of ``jrt_intake``, registered once
    * - ``s_ctx_room``, ``s_ctx_wroom``
      - ``m_ctx_room`` and ``m_ctx_wroom`` of ``jrt_axi_master``
    * - ``m_ctx_staged``
