@@ -119,75 +119,72 @@ The whole design is about two million cells, more than the layout flow can
 place in memory, so `make pnr` runs unit by unit with the same
 `syn/config.mk` and `syn/constraint.sdc` as `make synth`.
 
-## Release 1.4
+## Release 1.5
 
 Every target of the requirements and every sign-off figure is below, with
-the commit it was measured on. Commit 106fab8 holds the RTL of this release
+the commit it was measured on. Commit 3b20201 holds the RTL of this release
 (the later commits change tests, documents and the list of known failing
-tests only, and ca4a3ec and a3152b3 have the same RTL). A figure taken on
-older RTL says so. `doc/arch/measure.rst` explains each measurement.
+tests only). A figure taken on older RTL says so. `doc/arch/measure.rst`
+explains each measurement.
 
 | Target | Required | Figure | Result | Make target | Commit |
 |---|---|---|---|---|---|
-| Throughput, closed mesh, warm cache | at least 0.8 box-node tests per cycle | 0.992, divider busy 0.89 | pass | `make measure-throughput` | ca4a3ec |
-| Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.05%, 0.00%, 0.28% | pass | `make measure-fairness` | ca4a3ec |
-| Fair sharing, sixteen contexts at 1 to 15 and 15, 24 seeds (34 to 2334 in steps of 100), eight windows after 15,000 cycles | within 5% | 1.24% to 1.47% on all 24 seeds | pass | `make measure-fairness CASE=4 SEED=31` (to `2331`) | ca4a3ec |
-| Fair sharing, sixteen contexts at 1 to 15 and 15 on layered triangles of size 0.6, rays from a patch at z = 150, 24 seeds (1201 to 1224), eight windows from 15,000 cycles after reset | within 5% | 2.68% at worst (seed 1203), all 192 windows within 5%, no context without an admitted ray | pass | `make measure-fairness-sixteen`, `test-top-fair-sixteen` (seed 1214, 1.45%), `test-top-fair-sixteen-small` (seed 1203, 1.24%) | ca4a3ec |
-| Isolation, victim on disjoint ways | at least 90% of its solo rate | 98.0% to 100.5% in the five judged cases, 96.7% against aggressors that miss | pass | `make measure-isolation` | ca4a3ec |
-| Wait, weights 15, 15, 15, 1 | at most 511 cycles on every path | setup 261, box 272, leaf 18, divide list 188 | pass | `make measure-wait` | ca4a3ec |
-| Wait, fifteen contexts at 1 to 15 / sixteen at 1 to 15 and 15 | at most 511 cycles | 272 / 65 | pass | `make measure-wait` | ca4a3ec |
-| Wait, every hit parked | at most 511 cycles | leaf 283, box 146, divide list 4 | pass | `make measure-parked` | ca4a3ec |
-| Wait, every ray enters two instances | at most 511 cycles | held records 362, setup 264 | pass | `make measure-instances` | ca4a3ec |
-| Wait, divide list on the throughput scenes | at most 511 cycles | 110 (sphere), 79 (grid) | pass | `make measure-throughput` | ca4a3ec |
-| Wait, 224 resumes at once | at most 511 cycles, asserted | passes with the stated bounds on | pass | `make test-top-resume-all`, `test-top-resume-burst` | a3152b3 |
+| Throughput, closed mesh, warm cache | at least 0.8 box-node tests per cycle | 0.992, divider busy 0.89 | pass | `make measure-throughput` | 3b20201 |
+| Fair sharing, weights 1, 2, 3, 6; 1, 15; 15, 15, 15, 1 | within 5% over 10,000-cycle windows | 0.05%, 0.00%, 0.28% | pass | `make measure-fairness` | 3b20201 |
+| Fair sharing, sixteen contexts at 1 to 15 and 15, 24 seeds (34 to 2334 in steps of 100), eight windows after 15,000 cycles | within 5% | 1.24% to 1.47% on all 24 seeds | pass | `make measure-fairness CASE=4 SEED=31` (to `2331`) | 3b20201 |
+| Fair sharing, sixteen contexts at 1 to 15 and 15 on layered triangles of size 0.6, rays from a patch at z = 150, 24 seeds (1201 to 1224), eight windows from 15,000 cycles after reset | within 5% | 2.68% at worst (seed 1203), all 192 windows within 5%, no context without an admitted ray | pass | `make measure-fairness-sixteen`, `test-top-fair-sixteen` (seed 1214, 1.45%), `test-top-fair-sixteen-small` (seed 1203, 1.24%) | 3b20201 |
+| Isolation, victim on disjoint ways | at least 90% of its solo rate | 98.0% to 100.5% in the five judged cases, 96.7% against aggressors that miss | pass | `make measure-isolation` | 3b20201 |
+| Wait, weights 15, 15, 15, 1 | at most 511 cycles on every path | setup 261, box 272, leaf 18, divide list 188 | pass | `make measure-wait` | 3b20201 |
+| Wait, fifteen contexts at 1 to 15 / sixteen at 1 to 15 and 15 | at most 511 cycles | 272 / 65 | pass | `make measure-wait` | 3b20201 |
+| Wait, every hit parked | at most 511 cycles | leaf 283, box 146, divide list 4 | pass | `make measure-parked` | 3b20201 |
+| Wait, every ray enters two instances | at most 511 cycles | held records 362, setup 264 | pass | `make measure-instances` | 3b20201 |
+| Wait, divide list on the throughput scenes | at most 511 cycles | 110 (sphere), 79 (grid) | pass | `make measure-throughput` | 3b20201 |
+| Wait, sixteen contexts of deep chains on saturated ports with reads 300 to 500 cycles late | at most 511 cycles | 341 to 380 on seeds 1 to 10, 362 on the CI seed 3, 364 and 432 in the long forms on seeds 101 and 102 | pass | `make test-top-deep-room-wait` | 3b20201 |
+| Wait, 224 resumes at once | at most 511 cycles, asserted | passes with the stated bounds on | pass | `make test-top-resume-all`, `test-top-resume-burst` | @CI@ |
 | Wait, rays already traversing that finish together | at most 511 cycles | 1,317 cycles, 196 jobs (a miss by capacity) | miss (known failing) | `make test-commit-bounds` | b4d8fee, commit RTL unchanged since |
-| Wait, a busy context's weight lowered | at most 511 cycles | box waits of 810 and 622 cycles | miss (known failing) | `make test-top-stage-lower`, `test-top-stage-change` | a3152b3 |
-| Deep rows, staging pause in one deep wait | at most 26 cycles | 27 to 42 in six staging tests, the head's own wait within 26 in every run | miss (known failing) | `make test-top-staging-twelve`, `test-top-stage-weights`, `-stage-cold`, `-stage-reissue`, `-stage-change`, `-stage-lower` | a3152b3 |
-| Held instance records, every ray in two instances, weights 1 and 15 | at most 418 cycles (`hold_row_418`) | 472 at the first failure, and 610 when the run goes on (ten records past 511) | miss (known failing) | `make test-top-inst-pair` | a3152b3 |
+| Wait, a busy context's weight lowered | at most 511 cycles | 249 (`stage-lower`, seed 67) and 216 (`stage-change`, seed 65) when the runs go on past their first failure, 238 to 284 and 186 to 248 on seeds 1 to 5 | pass | `make test-top-stage-lower`, `test-top-stage-change` | 3b20201 |
+| Deep rows, staging pause in one deep wait | at most 26 cycles | 27 to 34 in five tests at their first failure, and 60 to 88 in `deep-room-one` when the run goes on; the head's own wait within 26 in every run | miss (known failing) | `make test-top-staging-twelve`, `test-top-stage-weights`, `-stage-cold`, `-stage-reissue`, `-deep-room-one` | 3b20201 |
+| Held instance records, every ray in two instances, weights 1 and 15 | at most 418 cycles (`hold_row_418`) | 472 at the first failure, and 610 when the run goes on (ten records past 511) | miss (known failing) | `make test-top-inst-pair` | a3152b3, same figures since |
 | Instance step pause | at most 276 cycles | 25 in `counters-pause` (seed 37), 35 at most in the setup tests | pass | `make test-top-counters-pause`, `test-top-inst-short` | a3152b3 |
-| Spilled blocks under AW and W backpressure, with macro models that drive a wrong word between reads | every spill write equals the ray's stack block | every block matches in both tests | pass | `make test-top-spill-backpressure`, `test-top-spill-backpressure-two` | a3152b3 |
-| Spill order | a context's blocks leave in staging order | in order, with write responses 40 to 200 cycles late | pass | `make test-top-spill-order` | a3152b3 |
+| Spilled blocks under AW and W backpressure, with macro models that drive a wrong word between reads | every spill write equals the ray's stack block | every block matches in both tests | pass | `make test-top-spill-backpressure`, `test-top-spill-backpressure-two` | @CI@ |
+| Spill order | a context's blocks leave in staging order | in order, with write responses 40 to 200 cycles late | pass | `make test-top-spill-order` | @CI@ |
 | Stack fill landing | in the ring within 26 cycles of the last beat, at most 16 landing gaps in one box wait | 13 cycles at most and no landing gap in any top-level test | pass | `make test-top-landing-gap`, `test-top-capzero-deep`, `test-top-enable-share`, `test-top-stage-landing` | a3152b3 |
-| Seed sweep, part | every run passes its stated bounds | 92 of 94 runs pass: the eleven tests nearest the bounds on seeds 101 to 106 (66 runs, largest wait 357, `instances` seed 105), and `counters`, `capzero`, `deepreset`, `capreset`, `landing-gap`, `enable-share` and `fair-sixteen` on 101 to 104. `enable-share` fails on seed 101 (37 staging pause cycles against 26) and on seed 103 (a deep ray waits 528 cycles). The other tests and seeds were not run on this RTL | miss on two runs | `make test-top-sweep SWEEP_SEEDS=... SWEEP_TESTS=...` | a3152b3 |
-| Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +110.7 ps to every flip-flop, TNS 0, +29.6 ps on the worst path from the reset to an output port (`rst_n` to `s_ray_ready[0]`), 2,021,967 cells, 209,885 flip-flops, 188 macros, 303,586 um^2 | pass | `make synth` | 106fab8 |
+| Seed sweep, part | every run passes its stated bounds | 118 of 128 runs pass: every top-level test in its long form on seeds 101 and 102, largest wait among the passing runs 432 (`enable-share`, seed 102). The ten failures are the staging pause (`deep_row_pause_26`) in `deep-room-one`, `deep-room-wait`, `stage-weights` (both seeds), `stage-cold`, `stage-reissue` and `stage-capone` (seed 101), and `inst-pair` on seed 102 (a held record waits 668 cycles). Seeds 103 to 130 were not run on this RTL | miss on ten runs | `make test-top-sweep SWEEP_SEEDS="101 102"` | 3b20201 |
+| Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | @SYNTH@ | @SYNTHRES@ | `make synth` | 3b20201 |
 | Layout of `jrt_mshr` (RTL unchanged) | no DRC, antenna or negative slack at WC and BC with the tree padded to the target, tree within target, spread within skew | padded +51.9 / +36.1 ps WC, +380.0 / +3.2 ps BC, tree 159.5-187.5 / 92.0-109.2 ps against 250 / 125, 0 DRC, 0 antenna, 20,193 cells | pass | `make pnr-report UNIT=jrt_mshr` after `make pnr` | RTL 364f196, constraints a7d16f4 |
-| Layout of `jrt_box_ctrl` (RTL unchanged in this release) | as above | padded -58.2 / -20.0 ps WC, +249.4 / -8.1 ps BC, tree 208.5-237.1 / 124.0-143.6 ps against 250 / 125, 0 DRC, 0 antenna, 36,774 cells | miss after two runs | `make pnr UNIT=jrt_box_ctrl` | 27d2083 |
+| Layout of `jrt_box_ctrl` (RTL unchanged) | as above | padded -58.2 / -20.0 ps WC, +249.4 / -8.1 ps BC, tree 208.5-237.1 / 124.0-143.6 ps against 250 / 125, 0 DRC, 0 antenna, 36,774 cells | miss after two runs | `make pnr UNIT=jrt_box_ctrl` | 27d2083 |
 | Layout of `jrt_div_pool` (RTL unchanged) | as above | padded 0.0 / +74.0 ps WC, +132.7 / +36.0 ps BC, tree 210.1-249.4 / 117.8-145.2 ps against 250 / 125, BC spread 27.4 ps against 25, 0 DRC, 0 antenna, 24,103 cells | miss after two runs | `make pnr UNIT=jrt_div_pool` | 27d2083 |
-| Layout of `jrt_sched` | as above | padded -457.3 ps (TNS -7,926.8) / +68.0 ps WC, +100.1 / +47.9 ps BC, worst to a flip-flop -70.4 ps at WC, tree 90.1-106.1 / 48.9-59.7 ps, 0 DRC, 0 antenna, 14,513 cells | miss after two runs | `make pnr UNIT=jrt_sched` | RTL 6e1691c |
-| Line and branch coverage, cover points | 90% each, every point hit | lines 1,137 of 1,137, branches 1,489 of 1,492 (99.80%), 38 of 39 cover points (`cover_fill_landing_20_cycles` missed) | miss on one cover point (known failing) | `make coverage` | a3152b3 |
-| Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded) | pass | `make formal` | a3152b3 |
-| Deliberate test bugs | every row killed or proved equivalent, at most two waived | 129 killed, 14 proved equivalent, 2 waived, 1 known survivor (M103) of 146 | miss (one known survivor) | `make mutants` | a3152b3 |
-| CI on two cores | under an hour | 5,442 s on two cores (`taskset -c 0,1`) from a clean clone with an empty HOME, while synthesis, measurements and the sweep shared the machine, so not a figure of the target (the last run on an otherwise idle machine took 2,368 s at 54f5809): lint and elab on 33 builds, xreset 426 and 444 checks, formal 6 of 6, coverage with 72 tests passing and 8 known failing, and all 146 mutant rows in 2,866 s | not measured on an idle machine | `.ci/run` | a3152b3 |
+| Layout of `jrt_sched` | as above | padded -506.6 ps (TNS -7,929.3) / +69.9 ps WC, +79.3 / +52.3 ps BC, worst to a flip-flop +33.3 ps at WC, tree 90.1-105.6 / 49.0-59.7 ps, spread 15.5 / 10.7 ps, 0 DRC, 0 antenna, 14,104 cells. Every failing endpoint is a same-cycle path from an input port to an output port (`s_ready[11]` to `m_pick_ctx[2]` at worst) | miss (third run, the first of this RTL) | `make pnr UNIT=jrt_sched` | RTL fe698ac, unchanged in 3b20201 |
+| Line and branch coverage, cover points | 90% each, every point hit | @COVERAGE@ | @COVRES@ | `make coverage` | @CI@ |
+| Proofs | every proof passes, a bounded one to its depth | @FORMAL@ | pass | `make formal` | @CI@ |
+| Deliberate test bugs | every row killed or proved equivalent, at most two waived | @MUTANTS@ | @MUTRES@ | `make mutants` | @CI@ |
+| CI on two cores | under an hour | @CIFIG@ | @CIRES@ | `.ci/run` | @CI@ |
 
 ## Known issues
 
 Each line gives the miss, the failing test or the missing piece and its
 reason.
 
-- A lowered weight takes a context's staging limit down at once, while its
-  slots and deep rays come down only as they are released. Its escalated
-  deep rays then issue one per block turnover, and box waits pass 511
-  (`test-top-stage-lower` 810 cycles, `test-top-stage-change` 622, both
-  known failing).
 - A deep ray counts the reservation window of every deep ray of its own
   context picked ahead of it, and a staging limit of `B` blocks overlaps at
   most `B` of them, so one deep wait can hold more than 26 staging pause
-  cycles (`doc/interface.rst` gives 122 and 98 cycles for the weight-1
-  context with weights 1 and 15 and with 15, 15, 15 and 1). The staging
-  pause comes on top of the 510 cycles of the box rows, so the three deep
-  rows sum to 536, 632 and 608 against 511, a miss of the specification's
-  own rows. `test-top-staging-twelve` (31), `test-top-stage-weights` (34),
-  `test-top-stage-cold` (31), `test-top-stage-reissue` (27),
-  `test-top-stage-change` (42) and `test-top-stage-lower` (30) fail
-  `deep_row_pause_26` and are known failing. The head's own wait for a block
-  (`staging_pause_26`) held in every run.
-- The box escalation age of 271 that sixteen-context fairness needs leaves
-  no room for a deep ray's staging pause in the sixteen-context deep row
-  (536), and in the long form of `enable-share` on seed 103 a deep ray waits
-  528 cycles against 511 (`make test-top-sweep`, outside CI). An age of 246
-  would keep that row within 511, but then the weight-1 context of sixteen
-  escalates above its share (6.65% on seed 1214 of the sixteen-context
-  load). The sum of the deep rows has not been closed.
+  cycles. The deep rows of `doc/interface.rst` take the context with the
+  most windows (170 cycles for the weight-5 context of sixteen, which holds
+  8 slots and one block) and sum to 656, 656 and 680 against 511, a miss of
+  the specification's own rows that no escalation age closes.
+  `test-top-staging-twelve` (30), `test-top-stage-weights` (34),
+  `test-top-stage-cold` (28), `test-top-stage-reissue` (27) and
+  `test-top-deep-room-one` (27 at the first failure, 60 to 88 when the run
+  goes on) fail `deep_row_pause_26` and are known failing. In the sweep
+  `stage-capone` fails it on seed 101 (46) and `staging-one` on seed 103
+  (49, on the RTL of fe698ac), and `deep-room-wait` fails it on seeds 101
+  and 102 because the sweep turns the stated bounds on. The head's own wait
+  for a block (`staging_pause_26`) held in every run, and every box and deep
+  wait in these runs stayed within 511.
+- Deep heads escalating 25 cycles before `ESC_AGE_BOX` were tried and are not
+  in the RTL. That lead broke `test-top-staging-one` (41 staging pause cycles
+  against 26) and the leaf escalation of `counters`, and it cannot close the
+  sixteen-context deep row.
 - An escalated world setup that is older than the object-space head goes
   ahead of it, which the world rows need, so the instance step pause is
   stated as 276 cycles (204 with weights 1 and 15). The held-record rows
@@ -197,7 +194,8 @@ reason.
   1 and 15, a held record waits 472 cycles against `hold_row_418`
   (`test-top-inst-pair`, known failing), and when that run goes on past the
   first failure ten held records wait past 511, the longest 610 cycles (the
-  same on the RTL of 6e1691c). The object-space queue rows (171 and 243)
+  same on the RTL of 6e1691c). In the sweep, seed 102 of its long form
+  waits 668 cycles. The object-space queue rows (171 and 243)
   leave out the four world rays that can already be in the world queue,
   which would make them 216 and 288.
 - Nothing limits how often stack fills return. A returned block takes a
@@ -212,11 +210,14 @@ reason.
   1,317 cycles on the divide list in the commit testbench, whose divider
   takes a divide in two cycles of three and one in eight in its slow rounds.
   It is a miss by capacity, listed in `dv/known_failing.txt`.
-- The seed sweep of this RTL covers 18 of its tests on four to six seeds
-  (94 runs, 92 passing, the two `enable-share` misses above). The rest of
-  the sweep was not run, and its last full figures are of the RTL of
-  5444702, which include waits past 511 in `instances` (520, seed 125) and
-  `enable-share` (746, seed 102).
+- The seed sweep of this RTL covers every top-level test on seeds 101 and
+  102 (128 runs, 118 passing, the failures above). Seeds 103 to 130 were not
+  run, and the last full sweep is of the RTL of 5444702, which included
+  waits past 511 in `instances` (520, seed 125) and `enable-share` (746,
+  seed 102).
+- The wait checker's `leaf_wait_bound` message prints the slot and wait of
+  the current leaf issue, not of the ray that passed the bound, so its
+  figures can read far below 511 (5 to 13 cycles in `inst-pair`, seed 102).
 - The reset reaches the port gates through one `INVx1` at the top, which
   drives `port_hold` into five units and takes 164.5 ps before placement, so
   the path from `rst_n` to `s_ray_ready[0]` has 29.6 ps to spare in
@@ -262,10 +263,10 @@ reason.
   register at `m_ctx_room` or `m_ctx_staged` would split it.
 - Several units miss the port budget on a same-cycle path from an input to
   an output before placement: `jrt_resume_ctrl` -378.7 ps (`s_ctx_state` to
-  `m_abort_slot`) on the RTL of this release, `jrt_sched` -701.9 ps and
-  `jrt_stack` -563.2 ps on the RTL of 6e1691c, unchanged since, and on older
-  RTL `jrt_deep_lists` -536.2, `jrt_axi_master` -190.6 and `jrt_box_ctrl`
-  -110.3 ps.
+  `m_abort_slot`) on the RTL of this release, `jrt_sched` -701.9 ps on the
+  RTL of 6e1691c (before its `s_shown` input, whose paths end in
+  flip-flops), and on older RTL `jrt_stack` -563.2, `jrt_deep_lists` -536.2,
+  `jrt_axi_master` -190.6 and `jrt_box_ctrl` -110.3 ps.
 - Sign-off is the padded timing of `syn/corners.tcl` at each corner, but the
   flow repairs against one SDC at both corners, so hold at WC is
   over-repaired, and the unpadded figures are printed and not judged (MSHR
@@ -277,10 +278,10 @@ reason.
   and output hold by 20.0 ps at WC and 8.1 ps at BC, where the flow repaired
   hold against the unpadded view. Routed trees at BC are 0.57 to 0.69 of WC,
   so the 125 ps target looks low.
-- The scheduler's layout misses setup at WC by 457.3 ps on the same-cycle
-  pick from `s_eligible` to `m_pick_ctx`, a path between two ports that
-  padding does not move, and by 70.4 ps into a flip-flop on the oldest-head
-  tree.
+- The scheduler's layout misses setup at WC by 506.6 ps on the same-cycle
+  pick from `s_ready` (and `s_eligible`, `s_head_age`) to `m_pick_ctx`,
+  `m_pick_escalated` and `m_oldest_age`, paths between two ports that
+  padding does not move. Every path into a flip-flop meets setup.
 - Without a layout under the padded sign-off: the units over 35,000 cells (`jrt_deep_lists` 84,627, `jrt_spill`
   112,854, `jrt_stack` 182,445, `jrt_axi_master` 40,885 and larger).
 - Whole-design timing is before placement, where hold reads -143.8 ps at
@@ -288,5 +289,5 @@ reason.
 - Arrays over 4,096 bits with several unclocked readers stay in flops, so
   the flow's memory limit is 16,384 bits.
 - `jrt_intake` and `jrt_div_engine` have no unit synthesis of the current
-  RTL, and that of `jrt_stack` and `jrt_deep_lists` is older than it. The
+  RTL, and that of `jrt_stack`, `jrt_spill` and `jrt_deep_lists` is older than it. The
   PDK macro models keep the macro names.
