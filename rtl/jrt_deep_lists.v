@@ -174,16 +174,18 @@ module jrt_deep_lists #(
   reg [NUM_CTX-1:0] choose_deep;
   reg [NUM_CTX-1:0] held_first;
   reg [NUM_CTX*AGE_W-1:0] head_age;
+  reg [NUM_CTX*AGE_W-1:0] pick_age;
   reg stopped;
 
   // A stopped context's deep heads are offered whatever the room, so that
   // box issue can abort them.
   //
-  // A context whose older head is a deep head kept out only by a reissued ray
-  // at box issue sits out that cycle, so its younger box head does not pass
-  // it. Its deep head is still shown to the scheduler's oldest-head tree,
-  // which picks its escalation candidate a cycle ahead, so a head that is
-  // kept out in every other cycle can still escalate in the cycles between.
+  // A deep head that is older than its context's box head and is kept out
+  // only by a reissued ray at box issue is shown to the scheduler's
+  // oldest-head tree with its own age, since the tree picks the escalation
+  // candidate a cycle ahead, and in the next cycle the head is offered. In
+  // the held cycle the scheduler does not escalate the context, so its
+  // younger box head is never issued in the deep head's place.
   always @(*) begin
     for (i = 0; i < NUM_CTX; i = i + 1) begin
       stopped = s_ctx_state[i*CST_W+:CST_W] != `JRT_CST_RUNNING &&
@@ -197,10 +199,12 @@ module jrt_deep_lists #(
       held_first[i] = held[i] && deep_first[i];
       head_age[i*AGE_W+:AGE_W] = (choose_deep[i] || held_first[i]) ? deep_age[i*AGE_W+:AGE_W] :
           s_box_age[i*AGE_W+:AGE_W];
+      pick_age[i*AGE_W+:AGE_W] = choose_deep[i] ? deep_age[i*AGE_W+:AGE_W] :
+          s_box_age[i*AGE_W+:AGE_W];
     end
   end
 
-  assign m_ready        = (s_box_ready & ~held_first) | eligible;
+  assign m_ready        = s_box_ready | eligible;
   assign m_shown        = held_first;
   assign m_head_age     = head_age;
   assign m_deep_waiting = deep_ready;
@@ -212,19 +216,29 @@ module jrt_deep_lists #(
   // A context with room for one block is kept out while a reissued ray is at
   // box issue, and issue turns alternate between the scheduler and the
   // reissue path, so the cycles in which its head is offered would all be
-  // the reissue path's turns. The reissue path therefore sits out a cycle in
-  // which the scheduler picks such a head, and also one in which the
-  // scheduler has nothing while a head is kept out, so that the head is
-  // offered in the next. Box issue lets an escalated reissue go anyway.
-  wire pick_one_block = choose_deep[s_pick_ctx] && !s_deep_ok2[s_pick_ctx];
+  // the reissue path's turns. The reissue path therefore sits out the cycle
+  // after one in which a head was kept out, which is the first cycle the
+  // head is offered again, and also a cycle in which the scheduler has
+  // nothing while a head is kept out. The first case is registered so that
+  // the scheduler's pick does not reach the issue turn through it. Box issue
+  // lets an escalated reissue go anyway.
+  reg held_any_reg;
 
-  assign m_reissue_yield = s_pick_valid ? pick_one_block : |held;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_any_reg <= 1'b0;
+    end else begin
+      held_any_reg <= |held;
+    end
+  end
+
+  assign m_reissue_yield = held_any_reg || (|held && !s_pick_valid);
 
   assign deep_deq        = take_deep;
   assign m_box_deq_valid = take && !choose_deep[s_pick_ctx];
   assign m_pick_slot     = choose_deep[s_pick_ctx] ? deep_slot : s_box_slot;
   assign m_pick_deep     = choose_deep[s_pick_ctx];
-  assign m_pick_age      = head_age[s_pick_ctx*AGE_W+:AGE_W];
+  assign m_pick_age      = pick_age[s_pick_ctx*AGE_W+:AGE_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin

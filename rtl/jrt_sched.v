@@ -154,8 +154,10 @@ module jrt_sched #(
   wire [CTX_W-1:0] tree_second_ctx;
   wire [AGE_W-1:0] tree_second_age;
 
-  // Heads that are kept out for this cycle only are compared too, so that
-  // the candidate is ready for them when they request in the next.
+  // Heads that are kept out for this cycle only (s_shown) are compared too,
+  // so that the candidate is ready for them when they request in the next.
+  // Their context may still request with another head, which is younger, so
+  // it is not escalated in this cycle.
   wire [NUM_CTX-1:0] shown = want | (s_shown & s_eligible);
 
   jrt_sched_oldest #(
@@ -180,14 +182,15 @@ module jrt_sched #(
   // dropped too.
   wire [AGE_W-1:0] first_now = s_head_age[first_ctx_reg*AGE_W+:AGE_W];
   wire [AGE_W-1:0] second_now = s_head_age[second_ctx_reg*AGE_W+:AGE_W];
-  wire             first_ok = first_valid_reg & want[first_ctx_reg] &
+  wire [NUM_CTX-1:0] asked = want & ~s_shown;
+  wire             first_ok = first_valid_reg & asked[first_ctx_reg] &
       ~(last_valid_reg & (first_ctx_reg == last_ctx_reg)) & (first_now == first_age_reg);
-  wire             second_ok = second_valid_reg & want[second_ctx_reg] &
+  wire             second_ok = second_valid_reg & asked[second_ctx_reg] &
       ~(last_valid_reg & (second_ctx_reg == last_ctx_reg)) & (second_now == second_age_reg);
   wire base_ok = first_ok | second_ok;
   wire [CTX_W-1:0] base_ctx = first_ok ? first_ctx_reg : second_ctx_reg;
   wire [AGE_W-1:0] base_age = first_ok ? first_age_reg : second_age_reg;
-  wire fresh_ok = last_valid_reg & want[last_ctx_reg];
+  wire fresh_ok = last_valid_reg & asked[last_ctx_reg];
   wire [AGE_W-1:0] fresh_age = s_head_age[last_ctx_reg*AGE_W+:AGE_W];
   wire [AGE_W-1:0] esc_age = {{(AGE_W - `JRT_ESC_AGE_W) {1'b0}}, s_esc_age};
   wire base_old = base_ok & (base_age >= esc_age);
