@@ -213,26 +213,13 @@ module jrt_deep_lists #(
   wire take_deep = take && choose_deep[s_pick_ctx];
 
   // Reissues give way
-  // A context with room for one block is kept out while a reissued ray is at
-  // box issue, and issue turns alternate between the scheduler and the
-  // reissue path, so the cycles in which its head is offered would all be
-  // the reissue path's turns. The reissue path therefore sits out the cycle
-  // after one in which a head was kept out, which is the first cycle the
-  // head is offered again, and also a cycle in which the scheduler has
-  // nothing while a head is kept out. The first case is registered so that
-  // the scheduler's pick does not reach the issue turn through it. Box issue
-  // lets an escalated reissue go anyway.
-  reg held_any_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      held_any_reg <= 1'b0;
-    end else begin
-      held_any_reg <= |held;
-    end
-  end
-
-  assign m_reissue_yield = held_any_reg || (|held && !s_pick_valid);
+  // A context whose limit leaves room for one block is kept out while a
+  // reissued ray is at box issue, and issue turns alternate only between
+  // paths that offer, so while the scheduler has nothing else a stream of
+  // reissued rays would take every slot. The reissue path therefore sits out
+  // such a cycle, and in the next one the head is offered on the scheduler's
+  // turn. Box issue lets an escalated reissue go anyway.
+  assign m_reissue_yield = |held && !s_pick_valid;
 
   assign deep_deq        = take_deep;
   assign m_box_deq_valid = take && !choose_deep[s_pick_ctx];
