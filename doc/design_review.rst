@@ -658,11 +658,13 @@ specification, not by a review. The rows follow the same form.
        scheduler drops it from the escalation candidate in each cycle it is
        offered, so deep heads wait up to 712 cycles
      - Serious
-     - The reissue path gives up its turn when the scheduler picks a deep
-       head whose context has room for one block only. A head kept out by
-       the reissued ray alone is shown to the oldest-head tree
-       (``s_shown``), and its context's younger box head sits out that
-       cycle
+     - A head kept out by the reissued ray alone is shown to the
+       oldest-head tree (``s_shown``), so it escalates in the next cycle,
+       and its context is not escalated in the held cycle. Below the
+       escalation age its normal picks can still be lost on the reissue
+       path's turns (listed): a yield to such a pick missed whole-design
+       timing by 707.8 ps, and a registered yield broke
+       ``test-top-staging-one``
      - ``make test-top-deep-room-wait`` (seed 3) waited 523 cycles before
        the fix and 362 after it, and seeds 1 to 10 give 341 to 380. The long
        form of ``enable-share`` passes on seeds 101 and 103

@@ -1397,11 +1397,13 @@ The pauses of the box pipeline are these:
   no deep ray waiting, so the deep head gets a block within 26 cycles. While a
   reissued ray is at box issue, a deep head needs room for two blocks instead
   of one, and the reissue path takes at most every other issue slot outside
-  escalation, so this delays a head by at most one cycle in two. The
-  reissue path gives up its turn in a cycle in which the scheduler picks a
-  deep head whose context has room for one block only, so such a pick is
-  always taken. A head kept out this way stays in the scheduler's
-  escalation order, and its context's younger box head does not pass it. In the
+  escalation, so once a head has waited ``ESC_AGE_BOX`` this delays it by
+  at most one cycle in two. A head kept out this way stays in the
+  scheduler's escalation order, so it escalates in the next cycle in which
+  it is offered, and its context is not escalated through a younger box
+  head while it is held. Below the escalation age the cycles in which such a
+  head is offered can all be the reissue path's turns, so its normal picks
+  can be lost until it escalates. In the
   deep rows the staging pause of a ray is a cycle after it has waited
   ``ESC_AGE_BOX`` (271 at reset) in which no ray at least as old as it
   issues to the box pipe while its context is kept out in this way. The

@@ -158,7 +158,9 @@ tree could not see. The older of the two is escalated if it has waited
 The tree also compares the heads flagged on ``s_shown``, which are kept out
 for the current cycle only. The box family flags a deep head that a reissued
 ray at box issue keeps out, and such a head is offered in the next cycle, in
-which it can then be the candidate. The other schedulers tie ``s_shown`` low.
+which it can then be the candidate. A flagged context may still request with
+a younger head, so no candidate of that context escalates in the flagged
+cycle. The other schedulers tie ``s_shown`` low.
 
 With this, every cycle in which the oldest wanted head has waited ``ESC_AGE``
 cycles issues that head, so a ray waits at most ``ESC_AGE`` cycles plus one

@@ -283,30 +283,31 @@ then returns through the box queue to its deep list.
 
 A context whose limit is one block (weight 1 beside four contexts of weight
 15 gives ``floor(24 / 61) + 1 = 1``) never has room for two, so its deep head
-is not offered while a reissued ray is at box issue. A reissued ray issues
-on the reissue path's turn and the next cycle is the scheduler's, so with
-reissued rays always waiting, the head is offered only in the cycles that
-are the reissue path's turns, and a pick of it would never be taken. The
-deep lists therefore raise ``m_reissue_yield`` in two cases, and box control
-then takes no reissued ray unless the reissue head has waited the escalation
-age:
+is not offered while a reissued ray is at box issue. Issue turns alternate
+only between paths that offer, so while the scheduler has nothing else a
+stream of reissued rays would take every slot and keep that head out for as
+long as it lasts. The deep lists therefore raise ``m_reissue_yield`` when a
+deep head with room for one block is kept out by the reissued ray alone and
+the scheduler makes no pick, and box control then takes no reissued ray
+unless the reissue head has waited the escalation age. The slot stays empty,
+the next cycle has no reissued ray at box issue, and the head is offered on
+the scheduler's turn.
 
-- The scheduler picks a deep head whose context has room for one block and
-  not for two. The pick is taken, and the reissued ray issues in the next
-  cycle.
-- A deep head with room for one block is kept out by the reissued ray alone
-  and the scheduler makes no pick. The slot stays empty, the next cycle has
-  no reissued ray at box issue, and the head is offered on the scheduler's
-  turn.
-
-In a cycle in which a context's deep head is kept out by the reissued ray
-alone and is older than the context's box head, the context is not offered
-at all, so the younger box head does not pass it. The deep head is still
-shown to the scheduler (``m_shown``), whose oldest-head tree picks the
-escalation candidate a cycle ahead, so the head can escalate in the next
-cycle, when it is offered again. Without this, a head that is offered only
-in every other cycle is dropped from the candidate in each cycle that it is
-offered and never escalates.
+While the scheduler has other picks, a reissued ray issues on the reissue
+path's turn and the next cycle is the scheduler's, so with reissued rays
+always waiting the head is offered only in the cycles that are the reissue
+path's turns, and a normal pick of it is not taken. Such a head waits for
+escalation. A deep head that is older than its context's box head and is
+kept out by the reissued ray alone is shown to the scheduler (``m_shown``)
+with its own age, because the oldest-head tree picks the escalation
+candidate a cycle ahead, and it escalates in the next cycle, when it is
+offered again. In the held cycle the scheduler does not escalate that
+context, so its younger box head is never issued in the deep head's place.
+A yield to the scheduler's pick of such a head would take the pick through
+a context select into the issue turn, which cost 707.8 ps in whole-design
+synthesis, and a registered yield in the cycle after a held head lengthened
+the staging pause of ``test-top-staging-one`` past 26 cycles, so neither is
+in the design.
 
 A deep head waits for a block while its context holds its whole limit, while
 the context refills after half of its limit was staged, and after a change of
