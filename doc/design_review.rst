@@ -666,8 +666,7 @@ specification, not by a review. The rows follow the same form.
        timing by 707.8 ps, and a registered yield broke
        ``test-top-staging-one``
      - ``make test-top-deep-room-wait`` (seed 3) waited 523 cycles before
-       the fix and 362 after it, and seeds 1 to 10 give 341 to 380. The long
-       form of ``enable-share`` passes on seeds 101 and 103
+       the fix and 417 after it, and seeds 1 to 10 give 412 to 420
    * - RV21
      - The deep rows counted the staging windows of the weight-1 context
        only. A context with more slots per staging block counts more: with
@@ -677,5 +676,5 @@ specification, not by a review. The rows follow the same form.
      - None in the design. The rows take the context with the most windows
        and sum to 656, 656 and 680, and no escalation age brings them within
        511. They are listed as misses
-     - ``make test-top-deep-room-one`` (stated bounds on) holds 60 to 88
+     - ``make test-top-deep-room-one`` (stated bounds on) holds 117 to 124
        staging pause cycles in one deep wait on seeds 1 to 10, known failing

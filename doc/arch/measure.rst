@@ -241,25 +241,33 @@ release 1.4 its deep heads waited up to 538 to 712 cycles on every seed from
 1 to 12, and seed 3 stops at 523. A context whose staging limit leaves room
 for one block was offered only in the cycles that were the reissue queue's
 turns, and it dropped out of the escalation candidate in every cycle it was
-offered. With the reissue path giving way to a pick of such a head and the
-head shown to the oldest-head tree (RTL of 3b20201), the largest box and
-deep waits are 341 to 380 cycles on seeds 1 to 10 and 362 on seed 3. The
-long form of ``enable-share`` waits 285 and 383 cycles on seeds 101 and 103,
-where release 1.4 failed with 37 staging pause cycles and a wait of 528.
+offered, so it never escalated. With the held head shown to the oldest-head
+tree (RTL of 0083eb8) it escalates once it has waited ``ESC_AGE_BOX``, and
+the largest box and deep waits are 412 to 420 cycles on seeds 1 to 10 (417
+on seed 3).
 
-The same load with the stated bounds on (``test-top-deep-room-one``) still
-holds 60 to 88 staging pause cycles in one deep wait on seeds 1 to 10,
-against ``deep_row_pause_26``. The failing rays belong to the contexts at
-weights 2 to 5, which have a staging limit of one block and hold up to 8
-slots, so each counts the reservation windows of its context's older deep
-rays.
+Two ways of taking such a head on its first pick were tried and are not in
+the RTL. A yield of the reissue path to the scheduler's pick of the head
+(RTL of fe698ac to 3b20201) gave waits of 341 to 380 cycles on the same
+seeds at fe698ac, but took
+the pick through a context select into the issue turn and missed
+whole-design timing by 707.8 ps. A yield registered in the cycle after a
+held head (RTL of 63efbd3) met the waits (356 to 410 on seeds 1 to 6) but
+made ``test-top-staging-one`` hold 30 staging pause cycles against 26.
+
+The same load with the stated bounds on (``test-top-deep-room-one``) holds
+117 to 124 staging pause cycles in one deep wait on seeds 1 to 10, against
+``deep_row_pause_26``. The failing rays belong to the contexts at weights 2
+to 5, which have a staging limit of one block and hold up to 8 slots, so
+each counts the reservation windows of its context's older deep rays.
 
 A copy that showed deep heads to the box scheduler 25 cycles older than they
-are, so that they escalate at 246, was run on the same tests. It brought the
-weight-1 context's deep row to 511 cycles but failed ``test-top-staging-one``
-(41 staging pause cycles against 26, where this RTL holds 21), removed the
-leaf escalations that the short ``counters`` test asks for, and left
-``deep-room-one`` at 77 to 102 pause cycles. It is not in the RTL.
+are, so that they escalate at 246, was run on the RTL of 3b20201. It brought
+the weight-1 context's deep row to 511 cycles but failed
+``test-top-staging-one`` (41 staging pause cycles against 26, where that RTL
+holds 21), removed the leaf escalations that the short ``counters`` test
+asks for, and left ``deep-room-one`` at 77 to 102 pause cycles. It is not in
+the RTL.
 
 Staging limits of a lowered weight
 """"""""""""""""""""""""""""""""""
@@ -288,41 +296,31 @@ waits, with each run going on past its first failure:
      - 561 to 608
      - 186 to 248
 
-Both tests now pass with the stated bounds on. Release 1.4 gave 810 and 622
-on seeds 67 and 65.
+Both tests now pass with the stated bounds on, and on the RTL of 0083eb8
+they give 252 and 265. Release 1.4 gave 810 and 622 on seeds 67 and 65.
 
 Long measurements of release 1.5
 """"""""""""""""""""""""""""""""
 
-Every long measurement of the RTL of 3b20201 gives the figure of release 1.4:
+Every long measurement of the RTL of 0083eb8 gives the figure of release 1.4:
 0.992 box-node tests per cycle, fairness 0.05%, 0.00% and 0.28%, case 4 at
-1.24% to 1.47% on its 24 seeds, ``measure-fairness-sixteen`` 2.68% at worst
-with all 192 windows within 5%, waits of 261, 272, 18 and 188 with weights
-15, 15, 15 and 1, 272 and 65 with fifteen and sixteen contexts, 283 with
-every hit parked, 362 for held records and 110 and 79 on the divide list,
-and isolation of 98.0% to 100.5% in the five judged cases and 96.7% against
-aggressors that miss. The fairness loads hold no deep rays, so the deep
-head's turn and the staging limits do not enter them.
+@CASE4@ on its 24 seeds, ``measure-fairness-sixteen`` @FS@, waits of 261, 272,
+18 and 188 with weights 15, 15, 15 and 1, 272 and 65 with fifteen and
+sixteen contexts, 283 with every hit parked, @INST@ for held records and 110
+and 79 on the divide list, and isolation of @ISO@. The fairness loads hold
+no deep rays, so the held deep heads and the staging limits do not enter
+them.
 
-``make test-top-sweep SWEEP_SEEDS="101 102"`` ran every top-level test in its
-long form with the stated bounds on. Of the 128 runs 118 pass, the largest
-wait among them being 432 cycles (``enable-share``, seed 102). Nine of the
-ten failures are ``deep_row_pause_26``: ``deep-room-one`` and
-``deep-room-wait`` on both seeds, ``stage-weights`` on both, and
-``stage-cold``, ``stage-reissue`` and ``stage-capone`` on seed 101. The
-tenth is ``inst-pair`` on seed 102, where a held record waits 668 cycles.
-No run timed out. The same sweep of the RTL of bcce395, where the staging
-limits still followed the programmed weight, passed 114 of the 128 runs and
-also failed ``stage-change`` and ``stage-lower`` on both seeds.
+@SWEEP@
 
-The scheduler was laid out again at fe698ac, where it took the ``s_shown``
-input (the RTL is unchanged in 3b20201). ``make pnr UNIT=jrt_sched`` took 26
-minutes. Every path into a flip-flop meets setup at WC (+33.3 ps padded,
-against -70.4 ps in the layout of 6e1691c). The same-cycle paths from the
-inputs to ``m_pick_ctx``, ``m_pick_escalated``, ``m_oldest_age`` and
-``m_pick_valid`` miss by up to 506.6 ps (TNS -7,929.3 ps), 18 endpoints in
-all. BC, hold, DRC and antenna are clean, and the tree is 90.1 to 105.6 ps at
-WC and 49.0 to 59.7 ps at BC.
+The scheduler was laid out at fe698ac, where it took the ``s_shown`` input.
+``make pnr UNIT=jrt_sched`` took 26 minutes. Every path into a flip-flop met
+setup at WC (+33.3 ps padded, against -70.4 ps in the layout of 6e1691c).
+The same-cycle paths from the inputs to ``m_pick_ctx``,
+``m_pick_escalated``, ``m_oldest_age`` and ``m_pick_valid`` missed by up to
+506.6 ps (TNS -7,929.3 ps), 18 endpoints in all. BC, hold, DRC and antenna
+were clean, and the tree was 90.1 to 105.6 ps at WC and 49.0 to 59.7 ps at
+BC. @LAYOUT2@
 
 @SYNTHSECTION@
 

@@ -122,7 +122,7 @@ place in memory, so `make pnr` runs unit by unit with the same
 ## Release 1.5
 
 Every target of the requirements and every sign-off figure is below, with
-the commit it was measured on. Commit 3b20201 holds the RTL of this release
+the commit it was measured on. Commit 0083eb8 holds the RTL of this release
 (the later commits change tests, documents and the list of known failing
 tests only). A figure taken on older RTL says so. `doc/arch/measure.rst`
 explains each measurement.
@@ -139,11 +139,11 @@ explains each measurement.
 | Wait, every hit parked | at most 511 cycles | leaf 283, box 146, divide list 4 | pass | `make measure-parked` | 3b20201 |
 | Wait, every ray enters two instances | at most 511 cycles | held records 362, setup 264 | pass | `make measure-instances` | 3b20201 |
 | Wait, divide list on the throughput scenes | at most 511 cycles | 110 (sphere), 79 (grid) | pass | `make measure-throughput` | 3b20201 |
-| Wait, sixteen contexts of deep chains on saturated ports with reads 300 to 500 cycles late | at most 511 cycles | 341 to 380 on seeds 1 to 10, 362 on the CI seed 3, 364 and 432 in the long forms on seeds 101 and 102 | pass | `make test-top-deep-room-wait` | 3b20201 |
+| Wait, sixteen contexts of deep chains on saturated ports with reads 300 to 500 cycles late | at most 511 cycles | 412 to 420 on seeds 1 to 10, 417 on the CI seed 3 | pass | `make test-top-deep-room-wait` | 0083eb8 |
 | Wait, 224 resumes at once | at most 511 cycles, asserted | passes with the stated bounds on | pass | `make test-top-resume-all`, `test-top-resume-burst` | @CI@ |
 | Wait, rays already traversing that finish together | at most 511 cycles | 1,317 cycles, 196 jobs (a miss by capacity) | miss (known failing) | `make test-commit-bounds` | b4d8fee, commit RTL unchanged since |
-| Wait, a busy context's weight lowered | at most 511 cycles | 249 (`stage-lower`, seed 67) and 216 (`stage-change`, seed 65) when the runs go on past their first failure, 238 to 284 and 186 to 248 on seeds 1 to 5 | pass | `make test-top-stage-lower`, `test-top-stage-change` | 3b20201 |
-| Deep rows, staging pause in one deep wait | at most 26 cycles | 27 to 34 in five tests at their first failure, and 60 to 88 in `deep-room-one` when the run goes on; the head's own wait within 26 in every run | miss (known failing) | `make test-top-staging-twelve`, `test-top-stage-weights`, `-stage-cold`, `-stage-reissue`, `-deep-room-one` | 3b20201 |
+| Wait, a busy context's weight lowered | at most 511 cycles | 252 (`stage-lower`, seed 67) and 265 (`stage-change`, seed 65) with the stated bounds on. On the RTL of 3b20201, which has the same staging limits, seeds 1 to 5 gave 238 to 284 and 186 to 248 | pass | `make test-top-stage-lower`, `test-top-stage-change` | 0083eb8 |
+| Deep rows, staging pause in one deep wait | at most 26 cycles | 27 to 34 in five tests at their first failure (the four stage and staging tests on 3b20201, `deep-room-one` 28 on 0083eb8), and 117 to 124 in the `deep-room` load when the run goes on; the head's own wait within 26 in every run | miss (known failing) | `make test-top-staging-twelve`, `test-top-stage-weights`, `-stage-cold`, `-stage-reissue`, `-deep-room-one` | 3b20201, 0083eb8 |
 | Held instance records, every ray in two instances, weights 1 and 15 | at most 418 cycles (`hold_row_418`) | 472 at the first failure, and 610 when the run goes on (ten records past 511) | miss (known failing) | `make test-top-inst-pair` | a3152b3, same figures since |
 | Instance step pause | at most 276 cycles | 25 in `counters-pause` (seed 37), 35 at most in the setup tests | pass | `make test-top-counters-pause`, `test-top-inst-short` | a3152b3 |
 | Spilled blocks under AW and W backpressure, with macro models that drive a wrong word between reads | every spill write equals the ray's stack block | every block matches in both tests | pass | `make test-top-spill-backpressure`, `test-top-spill-backpressure-two` | @CI@ |
@@ -174,13 +174,22 @@ reason.
   the specification's own rows that no escalation age closes.
   `test-top-staging-twelve` (30), `test-top-stage-weights` (34),
   `test-top-stage-cold` (28), `test-top-stage-reissue` (27) and
-  `test-top-deep-room-one` (27 at the first failure, 60 to 88 when the run
-  goes on) fail `deep_row_pause_26` and are known failing. In the sweep
-  `stage-capone` fails it on seed 101 (46) and `staging-one` on seed 103
-  (49, on the RTL of fe698ac), and `deep-room-wait` fails it on seeds 101
-  and 102 because the sweep turns the stated bounds on. The head's own wait
+  `test-top-deep-room-one` (28 at the first failure, 117 to 124 when the
+  run goes on) fail `deep_row_pause_26` and are known failing. In the sweep
+  `stage-capone` fails it on seed 101 (46, on the RTL of 3b20201) and
+  `staging-one` on seed 103 (49), and `deep-room-wait` fails it because the
+  sweep turns the stated bounds on. The head's own wait
   for a block (`staging_pause_26`) held in every run, and every box and deep
   wait in these runs stayed within 511.
+- Below the box escalation age, a deep head whose context has room for one
+  staging block is offered only in the cycles without a reissued ray at box
+  issue, and while reissued rays keep coming those cycles are all the
+  reissue path's turns, so its normal picks are not taken and it waits for
+  escalation (412 to 420 cycles in `test-top-deep-room-wait`). The
+  specification's "at most one cycle in two" holds only once the head has
+  escalated. A yield to the scheduler's pick of such a head missed
+  whole-design timing by 707.8 ps, and a registered yield after a held head
+  broke `test-top-staging-one`, so neither is in the RTL.
 - Deep heads escalating 25 cycles before `ESC_AGE_BOX` were tried and are not
   in the RTL. That lead broke `test-top-staging-one` (41 staging pause cycles
   against 26) and the leaf escalation of `counters`, and it cannot close the
