@@ -311,7 +311,18 @@ and 79 on the divide list, and isolation of @ISO@. The fairness loads hold
 no deep rays, so the held deep heads and the staging limits do not enter
 them.
 
-@SWEEP@
+``make test-top-sweep SWEEP_SEEDS="101 102"`` ran every top-level test in its
+long form with the stated bounds on. Of the 128 runs 116 pass, the largest
+wait among them being 350 cycles (``enable-share``, seed 102). Ten failures
+are ``deep_row_pause_26``: ``deep-room-one``, ``deep-room-wait``,
+``stage-weights`` and ``stage-cold`` on both seeds, and ``stage-reissue``
+and ``enable-share`` (37 cycles) on seed 101. ``inst-pair`` fails on seed
+102, where a held record waits 668 cycles, and ``stage-change`` on seed 101,
+where the bench finds its command to a context that it believes DRAINING
+refused. No run timed out. The same sweep of the RTL of 3b20201 passed 118
+runs, ``enable-share`` and ``stage-change`` among them, and that of bcce395,
+whose staging limits still followed the programmed weight, passed 114 and
+failed ``stage-change`` and ``stage-lower`` on both seeds.
 
 The scheduler was laid out at fe698ac, where it took the ``s_shown`` input.
 ``make pnr UNIT=jrt_sched`` took 26 minutes. Every path into a flip-flop met
@@ -320,7 +331,11 @@ The same-cycle paths from the inputs to ``m_pick_ctx``,
 ``m_pick_escalated``, ``m_oldest_age`` and ``m_pick_valid`` missed by up to
 506.6 ps (TNS -7,929.3 ps), 18 endpoints in all. BC, hold, DRC and antenna
 were clean, and the tree was 90.1 to 105.6 ps at WC and 49.0 to 59.7 ps at
-BC. @LAYOUT2@
+BC. The RTL of 0083eb8, where a shown context is not escalated, was laid out
+again in 35 minutes. Its same-cycle paths miss by up to 524.2 ps (TNS
+-8,867.4 ps), a path into a flip-flop misses by 23.9 ps at WC, BC, hold,
+DRC and antenna are clean, and the tree is 88.8 to 112.9 ps at WC and 47.9
+to 66.7 ps at BC.
 
 @SYNTHSECTION@
 

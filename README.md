@@ -149,12 +149,12 @@ explains each measurement.
 | Spilled blocks under AW and W backpressure, with macro models that drive a wrong word between reads | every spill write equals the ray's stack block | every block matches in both tests | pass | `make test-top-spill-backpressure`, `test-top-spill-backpressure-two` | @CI@ |
 | Spill order | a context's blocks leave in staging order | in order, with write responses 40 to 200 cycles late | pass | `make test-top-spill-order` | @CI@ |
 | Stack fill landing | in the ring within 26 cycles of the last beat, at most 16 landing gaps in one box wait | 13 cycles at most and no landing gap in any top-level test | pass | `make test-top-landing-gap`, `test-top-capzero-deep`, `test-top-enable-share`, `test-top-stage-landing` | a3152b3 |
-| Seed sweep, part | every run passes its stated bounds | 118 of 128 runs pass: every top-level test in its long form on seeds 101 and 102, largest wait among the passing runs 432 (`enable-share`, seed 102). The ten failures are the staging pause (`deep_row_pause_26`) in `deep-room-one`, `deep-room-wait`, `stage-weights` (both seeds), `stage-cold`, `stage-reissue` and `stage-capone` (seed 101), and `inst-pair` on seed 102 (a held record waits 668 cycles). Seeds 103 to 130 were not run on this RTL | miss on ten runs | `make test-top-sweep SWEEP_SEEDS="101 102"` | 3b20201 |
+| Seed sweep, part | every run passes its stated bounds | 116 of 128 runs pass: every top-level test in its long form on seeds 101 and 102, largest wait among the passing runs 350 (`enable-share`, seed 102). Ten failures are the staging pause (`deep_row_pause_26`): `deep-room-one`, `deep-room-wait`, `stage-weights` and `stage-cold` on both seeds, and `stage-reissue` and `enable-share` (37 cycles) on seed 101. `inst-pair` fails on seed 102 (a held record waits 668 cycles), and `stage-change` on seed 101, where the bench finds a command refused in a context it believes DRAINING. Seeds 103 to 130 were not run on this RTL | miss on twelve runs | `make test-top-sweep SWEEP_SEEDS="101 102"` | 0083eb8 |
 | Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | @SYNTH@ | @SYNTHRES@ | `make synth` | 3b20201 |
 | Layout of `jrt_mshr` (RTL unchanged) | no DRC, antenna or negative slack at WC and BC with the tree padded to the target, tree within target, spread within skew | padded +51.9 / +36.1 ps WC, +380.0 / +3.2 ps BC, tree 159.5-187.5 / 92.0-109.2 ps against 250 / 125, 0 DRC, 0 antenna, 20,193 cells | pass | `make pnr-report UNIT=jrt_mshr` after `make pnr` | RTL 364f196, constraints a7d16f4 |
 | Layout of `jrt_box_ctrl` (RTL unchanged) | as above | padded -58.2 / -20.0 ps WC, +249.4 / -8.1 ps BC, tree 208.5-237.1 / 124.0-143.6 ps against 250 / 125, 0 DRC, 0 antenna, 36,774 cells | miss after two runs | `make pnr UNIT=jrt_box_ctrl` | 27d2083 |
 | Layout of `jrt_div_pool` (RTL unchanged) | as above | padded 0.0 / +74.0 ps WC, +132.7 / +36.0 ps BC, tree 210.1-249.4 / 117.8-145.2 ps against 250 / 125, BC spread 27.4 ps against 25, 0 DRC, 0 antenna, 24,103 cells | miss after two runs | `make pnr UNIT=jrt_div_pool` | 27d2083 |
-| Layout of `jrt_sched` | as above | padded -506.6 ps (TNS -7,929.3) / +69.9 ps WC, +79.3 / +52.3 ps BC, worst to a flip-flop +33.3 ps at WC, tree 90.1-105.6 / 49.0-59.7 ps, spread 15.5 / 10.7 ps, 0 DRC, 0 antenna, 14,104 cells. Every failing endpoint is a same-cycle path from an input port to an output port (`s_ready[11]` to `m_pick_ctx[2]` at worst) | miss (third run, the first of this RTL) | `make pnr UNIT=jrt_sched` | RTL fe698ac, unchanged in 3b20201 |
+| Layout of `jrt_sched` | as above | padded -524.2 ps (TNS -8,867.4) / +58.5 ps WC, +71.3 / +38.7 ps BC, worst to a flip-flop -23.9 ps at WC, tree 88.8-112.9 / 47.9-66.7 ps against 250 / 125, spread 24.1 / 18.8 ps, 0 DRC, 0 antenna, 14,208 cells. The worst paths are the same-cycle picks from the input ports to the pick outputs | miss (fourth run, the second since `s_shown`; the run of fe698ac met setup into flip-flops with +33.3 ps and missed port to port by 506.6 ps) | `make pnr UNIT=jrt_sched` | RTL 0083eb8 |
 | Line and branch coverage, cover points | 90% each, every point hit | @COVERAGE@ | @COVRES@ | `make coverage` | @CI@ |
 | Proofs | every proof passes, a bounded one to its depth | @FORMAL@ | pass | `make formal` | @CI@ |
 | Deliberate test bugs | every row killed or proved equivalent, at most two waived | @MUTANTS@ | @MUTRES@ | `make mutants` | @CI@ |
@@ -176,9 +176,9 @@ reason.
   `test-top-stage-cold` (28), `test-top-stage-reissue` (27) and
   `test-top-deep-room-one` (28 at the first failure, 117 to 124 when the
   run goes on) fail `deep_row_pause_26` and are known failing. In the sweep
-  `stage-capone` fails it on seed 101 (46, on the RTL of 3b20201) and
-  `staging-one` on seed 103 (49), and `deep-room-wait` fails it because the
-  sweep turns the stated bounds on. The head's own wait
+  `enable-share` fails it on seed 101 (37), `stage-capone` on seed 101 (46,
+  on the RTL of 3b20201) and `staging-one` on seed 103 (49), and
+  `deep-room-wait` fails it because the sweep turns the stated bounds on. The head's own wait
   for a block (`staging_pause_26`) held in every run, and every box and deep
   wait in these runs stayed within 511.
 - Below the box escalation age, a deep head whose context has room for one
@@ -220,7 +220,10 @@ reason.
   takes a divide in two cycles of three and one in eight in its slow rounds.
   It is a miss by capacity, listed in `dv/known_failing.txt`.
 - The seed sweep of this RTL covers every top-level test on seeds 101 and
-  102 (128 runs, 118 passing, the failures above). Seeds 103 to 130 were not
+  102 (128 runs, 116 passing, the failures above). The long form of
+  `stage-change` on seed 101 stops where the bench's command to a context
+  that it believes DRAINING is refused, which was not traced, and
+  `enable-share` on seed 101 holds 37 staging pause cycles. Seeds 103 to 130 were not
   run, and the last full sweep is of the RTL of 5444702, which included
   waits past 511 in `instances` (520, seed 125) and `enable-share` (746,
   seed 102).
@@ -287,10 +290,12 @@ reason.
   and output hold by 20.0 ps at WC and 8.1 ps at BC, where the flow repaired
   hold against the unpadded view. Routed trees at BC are 0.57 to 0.69 of WC,
   so the 125 ps target looks low.
-- The scheduler's layout misses setup at WC by 506.6 ps on the same-cycle
+- The scheduler's layout misses setup at WC by 524.2 ps on the same-cycle
   pick from `s_ready` (and `s_eligible`, `s_head_age`) to `m_pick_ctx`,
   `m_pick_escalated` and `m_oldest_age`, paths between two ports that
-  padding does not move. Every path into a flip-flop meets setup.
+  padding does not move, and by 23.9 ps into a flip-flop. The layout of
+  fe698ac, before `s_shown` held back the escalation of a shown context,
+  met setup into every flip-flop.
 - Without a layout under the padded sign-off: the units over 35,000 cells (`jrt_deep_lists` 84,627, `jrt_spill`
   112,854, `jrt_stack` 182,445, `jrt_axi_master` 40,885 and larger).
 - Whole-design timing is before placement, where hold reads -143.8 ps at
