@@ -304,10 +304,12 @@ Long measurements of release 1.5
 
 Every long measurement of the RTL of 0083eb8 gives the figure of release 1.4:
 0.992 box-node tests per cycle, fairness 0.05%, 0.00% and 0.28%, case 4 at
-@CASE4@ on its 24 seeds, ``measure-fairness-sixteen`` @FS@, waits of 261, 272,
+1.24% to 1.47% on its 24 seeds, ``measure-fairness-sixteen``
+2.68% at worst with all 192 windows within 5%, waits of 261, 272,
 18 and 188 with weights 15, 15, 15 and 1, 272 and 65 with fifteen and
-sixteen contexts, 283 with every hit parked, @INST@ for held records and 110
-and 79 on the divide list, and isolation of @ISO@. The fairness loads hold
+sixteen contexts, 283 with every hit parked, 362 for held records and 110
+and 79 on the divide list, and isolation of 98.0% to 100.5% in the five
+judged cases and 96.7% against aggressors that miss. The fairness loads hold
 no deep rays, so the held deep heads and the staging limits do not enter
 them.
 
