@@ -339,7 +339,21 @@ again in 35 minutes. Its same-cycle paths miss by up to 524.2 ps (TNS
 DRC and antenna are clean, and the tree is 88.8 to 112.9 ps at WC and 47.9
 to 66.7 ps at BC.
 
-@SYNTHSECTION@
+Whole-design synthesis of commit 0083eb8
+
+
+``make synth`` of the RTL of release 1.5 took 53 minutes. Every flip-flop
+meets setup with +42.4 ps at worst, on the path from the deep lists' counts
+through the box scheduler, box control and the issue turn to the box lists.
+The path from the reset to an output port misses by 7.3 ps (``rst_n``
+through the ``INVx1`` that drives ``port_hold`` to ``s_ray_ready[1]``, TNS
+-14.6 ps), so ``make synth`` exits 1. Release 1.4 had +29.6 ps on that path.
+Hold reads -143.8 ps before placement, at inputs fed from ports. The design
+has 2,019,696 cells, 209,949 flip-flops and 188 macros in 303,556 um^2.
+
+The RTL of 3b20201, with the yield of the reissue path to a pick of a
+one-block deep head, missed by 707.8 ps on the path above, which took the
+pick through a context select in the deep lists into the issue turn.
 
 Throughput
 ^^^^^^^^^^

@@ -140,25 +140,25 @@ explains each measurement.
 | Wait, every ray enters two instances | at most 511 cycles | held records 362, setup 264 | pass | `make measure-instances` | 0083eb8 |
 | Wait, divide list on the throughput scenes | at most 511 cycles | 110 (sphere), 79 (grid) | pass | `make measure-throughput` | 0083eb8 |
 | Wait, sixteen contexts of deep chains on saturated ports with reads 300 to 500 cycles late | at most 511 cycles | 412 to 420 on seeds 1 to 10, 417 on the CI seed 3 | pass | `make test-top-deep-room-wait` | 0083eb8 |
-| Wait, 224 resumes at once | at most 511 cycles, asserted | passes with the stated bounds on | pass | `make test-top-resume-all`, `test-top-resume-burst` | @CI@ |
+| Wait, 224 resumes at once | at most 511 cycles, asserted | passes with the stated bounds on | pass | `make test-top-resume-all`, `test-top-resume-burst` | 0083eb8 |
 | Wait, rays already traversing that finish together | at most 511 cycles | 1,317 cycles, 196 jobs (a miss by capacity) | miss (known failing) | `make test-commit-bounds` | b4d8fee, commit RTL unchanged since |
 | Wait, a busy context's weight lowered | at most 511 cycles | 252 (`stage-lower`, seed 67) and 265 (`stage-change`, seed 65) with the stated bounds on. On the RTL of 3b20201, which has the same staging limits, seeds 1 to 5 gave 238 to 284 and 186 to 248 | pass | `make test-top-stage-lower`, `test-top-stage-change` | 0083eb8 |
 | Deep rows, staging pause in one deep wait | at most 26 cycles | 27 to 34 in five tests at their first failure (the four stage and staging tests on 3b20201, `deep-room-one` 28 on 0083eb8), and 117 to 124 in the `deep-room` load when the run goes on; the head's own wait within 26 in every run | miss (known failing) | `make test-top-staging-twelve`, `test-top-stage-weights`, `-stage-cold`, `-stage-reissue`, `-deep-room-one` | 3b20201, 0083eb8 |
 | Held instance records, every ray in two instances, weights 1 and 15 | at most 418 cycles (`hold_row_418`) | 472 at the first failure, and 610 when the run goes on (ten records past 511) | miss (known failing) | `make test-top-inst-pair` | a3152b3, same figures since |
 | Instance step pause | at most 276 cycles | 25 in `counters-pause` (seed 37), 35 at most in the setup tests | pass | `make test-top-counters-pause`, `test-top-inst-short` | a3152b3 |
-| Spilled blocks under AW and W backpressure, with macro models that drive a wrong word between reads | every spill write equals the ray's stack block | every block matches in both tests | pass | `make test-top-spill-backpressure`, `test-top-spill-backpressure-two` | @CI@ |
-| Spill order | a context's blocks leave in staging order | in order, with write responses 40 to 200 cycles late | pass | `make test-top-spill-order` | @CI@ |
+| Spilled blocks under AW and W backpressure, with macro models that drive a wrong word between reads | every spill write equals the ray's stack block | every block matches in both tests | pass | `make test-top-spill-backpressure`, `test-top-spill-backpressure-two` | 0083eb8 |
+| Spill order | a context's blocks leave in staging order | in order, with write responses 40 to 200 cycles late | pass | `make test-top-spill-order` | 0083eb8 |
 | Stack fill landing | in the ring within 26 cycles of the last beat, at most 16 landing gaps in one box wait | 13 cycles at most and no landing gap in any top-level test | pass | `make test-top-landing-gap`, `test-top-capzero-deep`, `test-top-enable-share`, `test-top-stage-landing` | a3152b3 |
 | Seed sweep, part | every run passes its stated bounds | 116 of 128 runs pass: every top-level test in its long form on seeds 101 and 102, largest wait among the passing runs 350 (`enable-share`, seed 102). Ten failures are the staging pause (`deep_row_pause_26`): `deep-room-one`, `deep-room-wait`, `stage-weights` and `stage-cold` on both seeds, and `stage-reissue` and `enable-share` (37 cycles) on seed 101. `inst-pair` fails on seed 102 (a held record waits 668 cycles), and `stage-change` on seed 101, where the bench finds a command refused in a context it believes DRAINING. Seeds 103 to 130 were not run on this RTL | miss on twelve runs | `make test-top-sweep SWEEP_SEEDS="101 102"` | 0083eb8 |
-| Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | @SYNTH@ | @SYNTHRES@ | `make synth` | 3b20201 |
+| Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +42.4 ps to every flip-flop, but -7.3 ps (TNS -14.6) on the path from the reset to an output port (`rst_n` through the `INVx1` that drives `port_hold` to `s_ray_ready[1]`), 2,019,696 cells, 209,949 flip-flops, 188 macros, 303,556 um^2 | miss on the reset port path (`make synth` exits 1) | `make synth` | 0083eb8 |
 | Layout of `jrt_mshr` (RTL unchanged) | no DRC, antenna or negative slack at WC and BC with the tree padded to the target, tree within target, spread within skew | padded +51.9 / +36.1 ps WC, +380.0 / +3.2 ps BC, tree 159.5-187.5 / 92.0-109.2 ps against 250 / 125, 0 DRC, 0 antenna, 20,193 cells | pass | `make pnr-report UNIT=jrt_mshr` after `make pnr` | RTL 364f196, constraints a7d16f4 |
 | Layout of `jrt_box_ctrl` (RTL unchanged) | as above | padded -58.2 / -20.0 ps WC, +249.4 / -8.1 ps BC, tree 208.5-237.1 / 124.0-143.6 ps against 250 / 125, 0 DRC, 0 antenna, 36,774 cells | miss after two runs | `make pnr UNIT=jrt_box_ctrl` | 27d2083 |
 | Layout of `jrt_div_pool` (RTL unchanged) | as above | padded 0.0 / +74.0 ps WC, +132.7 / +36.0 ps BC, tree 210.1-249.4 / 117.8-145.2 ps against 250 / 125, BC spread 27.4 ps against 25, 0 DRC, 0 antenna, 24,103 cells | miss after two runs | `make pnr UNIT=jrt_div_pool` | 27d2083 |
 | Layout of `jrt_sched` | as above | padded -524.2 ps (TNS -8,867.4) / +58.5 ps WC, +71.3 / +38.7 ps BC, worst to a flip-flop -23.9 ps at WC, tree 88.8-112.9 / 47.9-66.7 ps against 250 / 125, spread 24.1 / 18.8 ps, 0 DRC, 0 antenna, 14,208 cells. The worst paths are the same-cycle picks from the input ports to the pick outputs | miss (fourth run, the second since `s_shown`; the run of fe698ac met setup into flip-flops with +33.3 ps and missed port to port by 506.6 ps) | `make pnr UNIT=jrt_sched` | RTL 0083eb8 |
-| Line and branch coverage, cover points | 90% each, every point hit | @COVERAGE@ | @COVRES@ | `make coverage` | @CI@ |
-| Proofs | every proof passes, a bounded one to its depth | @FORMAL@ | pass | `make formal` | @CI@ |
-| Deliberate test bugs | every row killed or proved equivalent, at most two waived | @MUTANTS@ | @MUTRES@ | `make mutants` | @CI@ |
-| CI on two cores | under an hour | @CIFIG@ | @CIRES@ | `.ci/run` | @CI@ |
+| Line and branch coverage, cover points | 90% each, every point hit | lines 1,138 of 1,138, branches 1,495 of 1,496 (99.93%), 38 of 39 cover points (`cover_fill_landing_20_cycles` missed), 76 tests passing and 6 known failing | miss on one cover point (known failing) | `make coverage` | 0083eb8 |
+| Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded) | pass | `make formal` | 0083eb8 |
+| Deliberate test bugs | every row killed or proved equivalent, at most two waived | 128 killed, 14 proved equivalent, 2 waived, 1 known survivor (M103) of 145 (M116 left the table with its line) | miss (one known survivor) | `make mutants` | 0083eb8 |
+| CI on two cores | under an hour | 3,498 s on two cores (`taskset -c 0,1`) from a clean clone with an empty HOME, while synthesis, a layout, the sweep and measurements shared the other cores: lint and elab on 33 builds, xreset 426 and 444 checks, formal 6 of 6, coverage with 76 tests passing and 6 known failing, and all 145 mutant rows in 1,847 s | pass | `.ci/run` | 0083eb8 |
 
 ## Known issues
 
@@ -231,9 +231,11 @@ reason.
   the current leaf issue, not of the ray that passed the bound, so its
   figures can read far below 511 (5 to 13 cycles in `inst-pair`, seed 102).
 - The reset reaches the port gates through one `INVx1` at the top, which
-  drives `port_hold` into five units and takes 164.5 ps before placement, so
-  the path from `rst_n` to `s_ray_ready[0]` has 29.6 ps to spare in
-  whole-design synthesis.
+  drives `port_hold` into five units. In whole-design synthesis of 0083eb8
+  the path from `rst_n` to `s_ray_ready[1]` misses setup by 7.3 ps (TNS
+  -14.6 ps), where release 1.4 had 29.6 ps to spare, so `make synth` fails.
+  Every path into a flip-flop meets setup with 42.4 ps. A stronger driver or
+  a buffer tree for `port_hold` has not been tried.
 - The wait checker clears a deep ray's pause count at every box pick, so a
   pick held at box issue or answered with RETRY starts its count again and
   the count of one deep wait can come out low.
