@@ -208,10 +208,14 @@ module jrt_axi_master (
 
   wire [CTX_W-1:0] grant_ctx = grant[0] ? s_crd_ctx : grant[1] ? s_frd_ctx : s_wr_ctx;
 
+  // A write taken while the read address register is busy leaves the turn
+  // where it was. The reads could not compete in that cycle, and moving the
+  // turn to the write would hand it back to the cache reads every time, so
+  // a fill could wait forever.
   always @(posedge clk) begin
     if (!rst_n) begin
       rotate_reg <= 3'b001;
-    end else if (|grant) begin
+    end else if ((|grant) && ar_free) begin
       rotate_reg <= grant;
     end
   end

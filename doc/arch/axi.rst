@@ -45,6 +45,18 @@ transaction of the context is the spill write, even if a fill is waiting. A read
 register to be free or leaving, and a write needs the staging buffer and one
 of 32 write trackers.
 
+The turn starts after the request taken last, in the order cache read, stack
+fill, spill write. A write taken while the read address register is busy
+leaves the turn where it was, because the reads could not compete in that
+cycle. Otherwise a slow ``ARREADY`` would let every such write hand the turn
+back to the cache reads, and a fill could wait forever. A request that is
+offered and whose context has room is therefore passed over at most twice
+before it is taken. Only the cycles in which it could be taken count, so a
+read does not count the cycles in which the address register waits for
+``ARREADY``. For example, with the address register busy and ``ARREADY``
+high one cycle in three, a fill is taken at the latest in the third
+``ARREADY`` cycle after it is offered, which is eight cycles later.
+
 Each context has two counts. Its reservation rises when a request is taken
 and falls when the read's line or the write's response is passed on, and the
 cap and the room outputs are judged on it. Its bus count rises at the address
@@ -218,9 +230,12 @@ Checker
 address and data channels hold their payload until taken, that addresses are
 64-byte aligned, that ``RREADY`` and ``BREADY`` are high outside reset, that a
 transaction is taken only below its context's reservation is below its cap,
-that a read leaves one unit of the cap to a staged spill, that no bus count
-exceeds its reservation, that no read ID is used twice while outstanding, and
-that read data arrives only for an outstanding ID. The AXI master is tested
+that a read leaves one unit of the cap to a staged spill, that no request is
+passed over more than twice, that no bus count exceeds its reservation, that
+no read ID is used twice while outstanding, and that read data arrives only
+for an outstanding ID. The AXI master is tested
 together with the node cache by ``make test-cache`` (see the node cache
 section), with random spills and fills on the stack side whose responses,
-slots and data are checked against the testbench's memory.
+slots and data are checked against the testbench's memory. The checker
+prints the longest wait of each request as an ``axi-turns`` line at the end of
+a run.

@@ -8,6 +8,15 @@ module jrt_axi_master_chk (
 
     input [`JRT_NUM_CTX*`JRT_CAP_W-1:0] s_ctx_cap,
     input [           `JRT_NUM_CTX-1:0] s_ctx_staged,
+    input                               s_crd_valid,
+    input [             `JRT_CTX_W-1:0] s_crd_ctx,
+    input                               s_frd_valid,
+    input [             `JRT_CTX_W-1:0] s_frd_ctx,
+    input                               s_wr_valid,
+    input [             `JRT_CTX_W-1:0] s_wr_ctx,
+    input [           `JRT_NUM_CTX-1:0] m_ctx_room,
+    input [           `JRT_NUM_CTX-1:0] m_ctx_wroom,
+    input [                        2:0] request,
     input [                        2:0] grant,
     input [             `JRT_CTX_W-1:0] grant_ctx,
     input [`JRT_NUM_CTX*`JRT_CAP_W-1:0] m_ctx_outstanding,
@@ -110,6 +119,78 @@ module jrt_axi_master_chk (
   bus_within_reservation :
   assert property (@(posedge clk) disable iff (!rst_n) over_reservation == {`JRT_NUM_CTX{1'b0}});
 
+  // Round-robin turns. An offered request whose context has room is passed
+  // over at most twice in the cycles in which it can be taken. Cycles with a
+  // busy read address register or write staging do not count.
+  wire [2:0] offered = {
+    s_wr_valid && m_ctx_wroom[s_wr_ctx],
+    s_frd_valid && m_ctx_room[s_frd_ctx],
+    s_crd_valid && m_ctx_room[s_crd_ctx]
+  };
+  reg [7:0] passed_reg[0:2];
+  reg [2:0] third_pass;
+  integer k, m, n;
+
+  always @(posedge clk) begin
+    for (m = 0; m < 3; m = m + 1) begin
+      if (!rst_n || grant[m] || !offered[m]) begin
+        passed_reg[m] <= 8'd0;
+      end else if (request[m] && passed_reg[m] != 8'd255) begin
+        passed_reg[m] <= passed_reg[m] + 8'd1;
+      end
+    end
+  end
+
+  always @(*) begin
+    for (k = 0; k < 3; k = k + 1) begin
+      third_pass[k] = request[k] && !grant[k] && passed_reg[k] >= 8'd2;
+    end
+  end
+
+  turn_within_two_passes :
+  assert property (@(posedge clk) disable iff (!rst_n) third_pass == 3'b000);
+
+  // Longest wait of an offered request for its grant, in cycles and in passes
+  reg [31:0] wait_reg[0:2];
+  reg [31:0] wait_max_reg[0:2];
+  reg [ 7:0] passed_max_reg[0:2];
+  reg [63:0] grants_reg[0:2];
+
+  initial begin
+    for (n = 0; n < 3; n = n + 1) begin
+      wait_max_reg[n]   = 32'd0;
+      passed_max_reg[n] = 8'd0;
+      grants_reg[n]     = 64'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (n = 0; n < 3; n = n + 1) begin
+      if (!rst_n || grant[n] || !offered[n]) begin
+        wait_reg[n] <= 32'd0;
+      end else begin
+        wait_reg[n] <= wait_reg[n] + 32'd1;
+      end
+      if (rst_n && offered[n] && wait_reg[n] > wait_max_reg[n]) begin
+        wait_max_reg[n] <= wait_reg[n];
+      end
+      if (rst_n && passed_reg[n] > passed_max_reg[n]) begin
+        passed_max_reg[n] <= passed_reg[n];
+      end
+      if (rst_n && grant[n]) begin
+        grants_reg[n] <= grants_reg[n] + 64'd1;
+      end
+    end
+  end
+
+  final begin
+    if (grants_reg[1] != 64'd0) begin
+      $display("axi-turns: longest wait node read=%0d fill=%0d write=%0d cycles, most passes %0d %0d %0d (stated 2), fills=%0d",
+               wait_max_reg[0], wait_max_reg[1], wait_max_reg[2], passed_max_reg[0], passed_max_reg[1],
+               passed_max_reg[2], grants_reg[1]);
+    end
+  end
+
   // One read per ID, and read data only for an ID that is outstanding
   reg [63:0] busy_reg;
 
@@ -141,6 +222,15 @@ bind jrt_axi_master jrt_axi_master_chk u_axi_master_chk (
     .port_hold        (port_hold),
     .s_ctx_cap        (s_ctx_cap),
     .s_ctx_staged     (s_ctx_staged),
+    .s_crd_valid      (s_crd_valid),
+    .s_crd_ctx        (s_crd_ctx),
+    .s_frd_valid      (s_frd_valid),
+    .s_frd_ctx        (s_frd_ctx),
+    .s_wr_valid       (s_wr_valid),
+    .s_wr_ctx         (s_wr_ctx),
+    .m_ctx_room       (m_ctx_room),
+    .m_ctx_wroom      (m_ctx_wroom),
+    .request          (request),
     .grant            (grant),
     .grant_ctx        (grant_ctx),
     .m_ctx_outstanding(m_ctx_outstanding),
