@@ -110,7 +110,7 @@ Unit tests
    * - ``test-stack-write-order``
      - A weight-1 block leaves after at most 15 writes of a weight-15 context
    * - ``test-cache``
-     - The node cache and AXI master, the review cases and every protocol model counterexample
+     - The node cache and AXI master, the review cases, every protocol model counterexample, and fills beside node misses and spill writes offered in every cycle
    * - ``test-cache-victim-bypass``
      - No lookup decided one to 45 cycles after a miss took the way of its line hits it
    * - ``test-model``

@@ -236,6 +236,7 @@ no read ID is used twice while outstanding, and that read data arrives only
 for an outstanding ID. The AXI master is tested
 together with the node cache by ``make test-cache`` (see the node cache
 section), with random spills and fills on the stack side whose responses,
-slots and data are checked against the testbench's memory. The checker
-prints the longest wait of each request as an ``axi-turns`` line at the end of
-a run.
+slots and data are checked against the testbench's memory. Its ``fill-turn``
+case offers node misses, fills and spill writes in every cycle with
+``ARREADY`` high one cycle in three. The checker prints the longest wait of
+each request as an ``axi-turns`` line at the end of a run.

@@ -108,6 +108,7 @@ struct SlaveConfig {
   int latency_min = 1;
   int latency_max = 24;
   int ar_ready = 80;
+  int ar_period = 0;  // ARREADY high one cycle in this many instead of at random
   int aw_ready = 80;
   int w_ready = 80;
   int r_valid = 90;
@@ -214,6 +215,7 @@ class Bench {
   int64_t stop_cycle[kContexts] = {};
   std::function<void(Bench &)> before_cycle;
   std::function<void(Bench &)> after_lookups;
+  std::function<void(Bench &)> before_edge;
 
   // Statistics
   int hits = 0, chained = 0, waited = 0, retried = 0, mem_errors = 0, finished = 0, discarded = 0;
@@ -558,7 +560,7 @@ class Bench {
 
   // AXI slave
   void drive_slave() {
-    top->m_axi_arready = chance(slave.ar_ready);
+    top->m_axi_arready = slave.ar_period ? cycle % slave.ar_period == 0 : chance(slave.ar_ready);
     top->m_axi_awready = chance(slave.aw_ready);
     top->m_axi_wready = chance(slave.w_ready);
 
@@ -935,6 +937,7 @@ class Bench {
     sample_status();
     check((top->m_sweep_done & ~sweep_req) == 0, "sweep done for a context that did not ask");
     sweep_done |= top->m_sweep_done;
+    if (before_edge) before_edge(*this);
 
     top->clk = 1;
     top->eval();
@@ -2167,6 +2170,125 @@ void test_write_routing(VerilatedContext *context) {
   report("model-write-routing", b, "24 spills on shared IDs from four contexts");
 }
 
+// Stack fills beside node misses and spill writes that are offered in every
+// cycle, with ARREADY high one cycle in three. The three requests are taken in
+// round-robin order, so a fill is passed over at most twice in the cycles in
+// which the read address register is free.
+void test_fill_turn(VerilatedContext *context) {
+  Bench b(context, 125);
+  const int read_ctx[2] = {0, 1};
+  const int fill_ctx = 2;
+  const int write_ctx = 3;
+  for (int c : read_ctx) {
+    b.state[c] = kRunning;
+    b.cap[c] = 8;
+  }
+  b.mask[0] = 0x0f;
+  b.mask[1] = 0xf0;
+  // The fill context's cap is above its eight trackers, so a fill always has room
+  b.state[fill_ctx] = kRunning;
+  b.cap[fill_ctx] = 9;
+  b.state[write_ctx] = kRunning;
+  b.cap[write_ctx] = 7;
+  b.slave.ar_period = 3;
+  b.slave.aw_ready = 100;
+  b.slave.w_ready = 100;
+  b.slave.r_valid = 100;
+  b.slave.b_valid = 100;
+  b.slave.latency_min = b.slave.latency_max = 10;
+  b.issue_rate = 100;
+  b.replay_ready_rate = 100;
+
+  // Every lookup is of a line not seen before, so it misses
+  int lines = 0;
+  b.next_addr = [&lines](Bench &, int) {
+    lines++;
+    return set_addr(lines % 64, 1 + lines / 64);
+  };
+
+  // Spill blocks that the fills read back
+  std::vector<uint64_t> blocks;
+  for (int i = 0; i < 64; i++) {
+    uint64_t addr = kSpillBase + uint64_t(fill_ctx) * 0x100000 + uint64_t(i) * 64;
+    Line l;
+    for (auto &w : l) w = uint32_t(b.rng());
+    b.spill_mem[key(fill_ctx, addr)] = l;
+    blocks.push_back(addr);
+  }
+
+  bool offer = true;
+  int writes = 0;
+  int fills = 0;
+  b.before_cycle = [&](Bench &bench) {
+    if (!offer) return;
+    for (int s = 0; s < 16; s++)
+      if (bench.rays[s].state == RayState::Free)
+        bench.start_ray(s, read_ctx[s % 2], bench.next_addr(bench, s % 2), s % 4 >= 2, 1000, bench.cycle);
+    if (!bench.wr_active) {
+      bench.wr_active = true;
+      bench.wr_slot = writes % kSlots;
+      bench.wr_ctx = write_ctx;
+      bench.wr_addr = kSpillBase + uint64_t(write_ctx) * 0x100000 + uint64_t(writes) * 64 % 0x100000;
+      for (auto &w : bench.wr_data) w = uint32_t(bench.rng());
+      writes++;
+    }
+    if (!bench.frd_active) {
+      for (int f = 0; f < kFillIds; f++) {
+        if (bench.fill_busy[f]) continue;
+        bench.frd_active = true;
+        bench.frd_id = f;
+        bench.frd_ctx = fill_ctx;
+        bench.frd_addr = blocks[fills % blocks.size()];
+        fills++;
+        break;
+      }
+    }
+  };
+
+  // A turn is lost in a cycle in which the fill is offered, the read address
+  // register is free or leaving and the fill is not taken
+  int wait = 0, lost = 0, longest_wait = 0, most_lost = 0, taken = 0;
+  int free_cycles = 0, crd_offered = 0, crd_taken = 0, wr_taken = 0;
+  b.before_edge = [&](Bench &bench) {
+    Vtb_cache *top = bench.top;
+    bool ar_free = !top->m_axi_arvalid || top->m_axi_arready;
+    if (ar_free && offer) {
+      free_cycles++;
+      if (top->m_crd_valid) crd_offered++;
+    }
+    if (top->m_crd_valid && top->m_crd_ready) crd_taken++;
+    if (top->s_wr_valid && top->s_wr_ready) wr_taken++;
+    if (!top->s_frd_valid) return;
+    if (top->s_frd_ready) {
+      longest_wait = std::max(longest_wait, wait);
+      most_lost = std::max(most_lost, lost);
+      wait = lost = 0;
+      taken++;
+      return;
+    }
+    wait++;
+    if (ar_free) lost++;
+  };
+
+  int64_t end = b.cycle + 20000;
+  while (b.cycle < end) b.step();
+  offer = false;
+  longest_wait = std::max(longest_wait, wait);
+  most_lost = std::max(most_lost, lost);
+  for (auto &r : b.rays) r.remaining = std::min(r.remaining, 1);
+  b.drain(20000);
+  b.check_idle();
+
+  char text[240];
+  std::snprintf(text, sizeof text,
+                "%d fills taken, longest fill wait %d cycles with %d turns lost, %d node reads, %d spill writes, "
+                "node read offered in %d of %d free AR cycles",
+                taken, longest_wait, most_lost, crd_taken, wr_taken, crd_offered, free_cycles);
+  b.check(taken > 1000, std::string("too few fills taken: ") + text);
+  b.check(most_lost <= 2, std::string("fill passed over more than twice: ") + text);
+  report("fill-turn", b, text);
+}
+
 // A fill for a context in reset installs nothing, and a later lookup of that
 // context starts no read
 void test_reset_discard(VerilatedContext *context) {
@@ -2577,6 +2699,8 @@ int main(int argc, char **argv) {
       test_victim_fill(context);
     } else if (name == "drop-beside-fill") {
       test_drop_beside_fill(context);
+    } else if (name == "fill-turn") {
+      test_fill_turn(context);
     } else {
       std::printf("unknown case %s\n", name.c_str());
       return 2;
@@ -2604,6 +2728,7 @@ int main(int argc, char **argv) {
   test_victim_fill(context);
   test_wake_per_release(context);
   test_write_routing(context);
+  test_fill_turn(context);
   test_reset_discard(context);
   test_reset_drop(context);
   test_drop_beside_fill(context);

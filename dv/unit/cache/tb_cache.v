@@ -82,6 +82,10 @@ module tb_cache (
     output                   m_err_write,
     output [`JRT_ADDR_W-1:0] m_err_addr,
 
+    // Cache read request of the AXI master
+    output                   m_crd_valid,
+    output                   m_crd_ready,
+
     // AXI
     output [  `JRT_AXI_ID_W-1:0] m_axi_awid,
     output [    `JRT_ADDR_W-1:0] m_axi_awaddr,
@@ -144,6 +148,9 @@ module tb_cache (
   assign m_fill_seen    = fill_valid;
   assign m_drop_held    = u_cache.u_mshr.drop_hold;
   assign m_drop_seen    = u_cache.drop_valid;
+
+  assign m_crd_valid    = rd_valid;
+  assign m_crd_ready    = rd_ready;
 
   jrt_node_cache u_cache (
       .clk             (clk),
