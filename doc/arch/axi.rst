@@ -238,5 +238,7 @@ together with the node cache by ``make test-cache`` (see the node cache
 section), with random spills and fills on the stack side whose responses,
 slots and data are checked against the testbench's memory. Its ``fill-turn``
 case offers node misses, fills and spill writes in every cycle with
-``ARREADY`` high one cycle in three. The checker prints the longest wait of
-each request as an ``axi-turns`` line at the end of a run.
+``ARREADY`` high one cycle in three, and ``make test-top-fill-turn`` runs the
+same kind of load at the top level with spilling chain rays beside contexts
+that miss on nearly every lookup. The checker prints the longest wait of each
+request as an ``axi-turns`` line at the end of a run.

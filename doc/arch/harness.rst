@@ -331,6 +331,12 @@ its own target, ``make test-top-<name>``, which runs the full version.
    * - ``spill-order``
      - The same load with write responses 40 to 200 cycles late. Each ray's
        blocks must be written in the order the ray staged them
+   * - ``fill-turn``
+     - 120 chain rays on each of two contexts, beside two contexts that walk
+       8,192 triangles through one cache way each, every context at AXICAP
+       5. ARREADY is high one cycle in three, AWREADY and WREADY always, and
+       write responses come 10 cycles late. The AXI master checker's
+       ``axi-turns`` line must show no request passed over more than twice
    * - ``staging-one``
      - Context 1 at weight 1 and AXICAP 3 on a 50-node chain beside four
        contexts at weight 15 and AXICAP 4 on 40-node chains, so context 1's

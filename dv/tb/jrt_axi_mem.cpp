@@ -163,6 +163,7 @@ void AxiMem::drive(AxiSlavePins &out, bool in_reset) {
     return;
   }
   pins.arready = rng_.below(100) < config.ar_ready_pct;
+  if (config.ar_ready_period) pins.arready = cycle_ % config.ar_ready_period == 0;
   pins.awready = rng_.below(100) < config.aw_ready_pct;
   pins.wready = rng_.below(100) < config.w_ready_pct;
 

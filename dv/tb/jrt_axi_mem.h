@@ -63,6 +63,8 @@ struct AxiMemConfig {
   unsigned ar_ready_pct = 70;
   unsigned aw_ready_pct = 70;
   unsigned w_ready_pct = 70;
+  // ARREADY high one cycle in this many instead of at random, when set
+  unsigned ar_ready_period = 0;
   // Percent of cycles with no R or B beat although one is due
   unsigned r_idle_pct = 10;
   unsigned b_idle_pct = 10;

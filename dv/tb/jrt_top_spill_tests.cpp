@@ -462,6 +462,130 @@ int spill_run(const std::string &name, uint64_t seed, int argc, char **argv, con
   return b.finish();
 }
 
+// The AXI master's turns with spills and fills running on two chain contexts
+// while two more contexts walk 8,192 triangles through one cache way each, so
+// nearly every lookup of theirs misses. ARREADY is high one cycle in three,
+// AWREADY and WREADY always, and write responses come 10 cycles late. The
+// requests are taken in round-robin order, so no request that could be taken
+// is passed over more than twice.
+int fill_turn_run(const std::string &name, uint64_t seed, int argc, char **argv) {
+  Bench b("top-" + name, seed, argc, argv);
+  const unsigned chain_contexts = 2, miss_contexts = 2;
+  const unsigned chain_rays = 120;
+  for (unsigned c = 0; c < chain_contexts; c++) {
+    Memory chain = spill_chain(chain_base(c), b.rng);
+    for (const auto &item : chain.records()) b.memory.write(item.first, item.second);
+    b.axi.load(chain, 1u << c);
+  }
+  std::vector<Scene> scenes;
+  std::vector<uint64_t> roots;
+  for (unsigned i = 0; i < miss_contexts; i++) {
+    SceneOptions options;
+    options.kind = SceneKind::kSoup;
+    options.seed = seed + i;
+    options.triangles = 8192;
+    scenes.push_back(make_scene(options));
+    roots.push_back(b.load_scene(scenes.back(), BuildOptions(), chain_base(chain_contexts + i),
+                                 1u << (chain_contexts + i)));
+  }
+  b.global_reset(10);
+  std::vector<ContextSetup> setups(chain_contexts + miss_contexts);
+  for (unsigned c = 0; c < setups.size(); c++) {
+    setups[c].active = true;
+    setups[c].spill = spill_base(c);
+    setups[c].cap = 5;
+    setups[c].root = c < chain_contexts ? chain_base(c) : roots[c - chain_contexts];
+    if (c >= chain_contexts) setups[c].waymask = 1u << c;
+  }
+  if (!b.configure(setups)) return b.finish();
+
+  b.axi.config.ar_ready_period = 3;
+  b.axi.config.aw_ready_pct = 100;
+  b.axi.config.w_ready_pct = 100;
+  b.axi.config.read_latency_min = 8;
+  b.axi.config.read_latency_max = 30;
+  b.axi.config.write_latency_min = 10;
+  b.axi.config.write_latency_max = 10;
+  b.axi.config.b_idle_pct = 0;
+
+  // Chain rays go up +z near the axis and spill at least 8 blocks each
+  auto chain_ray = [&b](unsigned c) {
+    uint32_t org[3] = {fp_bits(float(b.rng.range(-2, 2))), fp_bits(float(b.rng.range(-2, 2))),
+                       fp_bits(float(b.rng.range(-300, 0)))};
+    uint32_t dir[3] = {fp_bits(float(b.rng.range(-0.002, 0.002))), fp_bits(float(b.rng.range(-0.002, 0.002))),
+                       kOne};
+    return RayRequest::make(org, dir, 0, kPosInf, 0, c, 0, 0xFF);
+  };
+
+  // Miss rays start outside the soup and aim at a point of a random triangle
+  auto miss_ray = [&b, &scenes](unsigned i) {
+    const Scene &scene = scenes[i];
+    double radius = 1.5 * scene.extent() + 1;
+    const Triangle &t = scene.world[b.rng.below(uint32_t(scene.world.size()))];
+    double u = b.rng.unit(), v = b.rng.unit();
+    if (u + v > 1) {
+      u = 1 - u;
+      v = 1 - v;
+    }
+    uint32_t org[3], dir[3];
+    for (int a = 0; a < 3; a++) {
+      double from = b.rng.range(-radius, radius);
+      double to = (1 - u - v) * t.v[0][a] + u * t.v[1][a] + v * t.v[2][a];
+      org[a] = fp_bits(float(from));
+      dir[a] = fp_bits(float(to - from));
+    }
+    return RayRequest::make(org, dir, 0, kPosInf, 0, chain_contexts + i, 0, 0xFF);
+  };
+
+  // Each context keeps its rays in flight, and the miss contexts stop once
+  // every chain ray has been sent
+  std::vector<unsigned> sent(setups.size(), 0);
+  std::map<uint32_t, unsigned> context_of;
+  unsigned port = 0;
+  auto send_next = [&](unsigned c) {
+    if (c < chain_contexts && sent[c] >= chain_rays) return;
+    if (c >= chain_contexts && sent[0] >= chain_rays && sent[1] >= chain_rays) return;
+    RayRequest ray = c < chain_contexts ? chain_ray(c) : miss_ray(c - chain_contexts);
+    sent[c]++;
+    context_of[b.send(port++ % kPorts, ray)] = c;
+  };
+  for (unsigned c = 0; c < setups.size(); c++) {
+    for (unsigned i = 0; i < (c < chain_contexts ? 16u : 48u); i++) send_next(c);
+  }
+  b.on_final = [&](uint32_t tag, uint32_t, uint64_t) { send_next(context_of[tag]); };
+  b.wait_all_done(4000000);
+  b.on_final = nullptr;
+  b.check_quiet(true);
+
+  const AxiMemStats &stats = b.axi.stats;
+  uint64_t node_reads = 0, fill_reads = 0;
+  for (unsigned c = 0; c < setups.size(); c++) {
+    node_reads += stats.node_reads_by_ctx[c];
+    fill_reads += stats.fill_reads_by_ctx[c];
+  }
+  printf("  %" PRIu64 " cycles, %" PRIu64 " node reads, %" PRIu64 " fill reads, %" PRIu64 " spill writes, %" PRIu64
+         " AR cycles held back\n",
+         b.cycle, node_reads, fill_reads, stats.writes, stats.ar_stalls);
+  b.expect(fill_reads > 0 && stats.writes > 0 && node_reads > fill_reads, "the load had too few misses or spills");
+
+  // The AXI master's checker reports the longest waits at the end
+  std::string text = b.end_simulation();
+  size_t at = text.find("axi-turns:");
+  b.expect(at != std::string::npos, "no axi-turns line from the AXI master's checker");
+  if (at != std::string::npos) {
+    size_t key = text.find("most passes ", at);
+    unsigned passes[3] = {3, 3, 3};
+    bool parsed = key != std::string::npos &&
+                  sscanf(text.c_str() + key, "most passes %u %u %u", &passes[0], &passes[1], &passes[2]) == 3;
+    b.expect(parsed, "the axi-turns line could not be read");
+    for (unsigned k = 0; k < 3 && parsed; k++) {
+      b.expect(passes[k] <= 2, std::string(k == 0 ? "a node read" : k == 1 ? "a fill" : "a spill write") +
+                                   " was passed over " + std::to_string(passes[k]) + " times");
+    }
+  }
+  return b.finish();
+}
+
 }  // namespace
 
 int jrt_spill_test(const std::string &name, uint64_t seed, int argc, char **argv) {
@@ -480,6 +604,7 @@ int jrt_spill_test(const std::string &name, uint64_t seed, int argc, char **argv
     load.check_order = true;
     return spill_run(name, seed, argc, argv, load);
   }
+  if (name == "fill-turn") return fill_turn_run(name, seed, argc, argv);
   printf("unknown spill test %s\n", name.c_str());
   return 2;
 }

@@ -2896,6 +2896,7 @@ const Test kTests[] = {
     {"spill-backpressure", [](uint64_t s) { return jrt_spill_test("spill-backpressure", s, g_argc, g_argv); }, 51, false},
     {"spill-backpressure-two", [](uint64_t s) { return jrt_spill_test("spill-backpressure-two", s, g_argc, g_argv); }, 52, false},
     {"spill-order", [](uint64_t s) { return jrt_spill_test("spill-order", s, g_argc, g_argv); }, 53, false},
+    {"fill-turn", [](uint64_t s) { return jrt_spill_test("fill-turn", s, g_argc, g_argv); }, 54, false},
     {"drainpark", test_drainpark, 28},   {"slverr", test_slverr, 29},
     {"bvherror", test_bvherror, 30},     {"deepreset", test_deepreset, 31},
     {"resumedrop", test_resumedrop, 32}, {"stopsweep", test_stopsweep, 33},

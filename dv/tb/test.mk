@@ -45,7 +45,7 @@ TOP_TESTS := random watertight axis origins admission backpressure errors reset 
 # Tests of the wait order that run with the stated bounds on in CI as well as in the sweep
 TOP_BOUNDS_TESTS := capzero-deep enable-share resume-all result-stall guessed-resume deep-room-one
 
-TOP_TESTS += spill-backpressure spill-backpressure-two spill-order
+TOP_TESTS += spill-backpressure spill-backpressure-two spill-order fill-turn
 
 .PHONY: test-top $(addprefix test-top-,$(TOP_TESTS))
 
@@ -173,6 +173,9 @@ UNIT_TESTS += test-top-resume-burst
 # Spilled blocks checked against the model's stacks under AW and W backpressure, with
 # one context and with two, and the order of each ray's blocks with slow write responses
 UNIT_TESTS += test-top-spill-backpressure test-top-spill-backpressure-two test-top-spill-order
+
+# The AXI master's turns with spills, fills and cache misses on one slow read address channel
+UNIT_TESTS += test-top-fill-turn
 
 # Target measurements on saturated cores, kept out of CI, and the share and isolation
 # tests of CI. They run on the same model as the top-level tests.
