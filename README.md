@@ -182,6 +182,7 @@ explains each measurement.
 | Instance step pause | at most 276 cycles | 25 in `counters-pause` (seed 37), 35 at most in the setup tests | pass | `make test-top-counters-pause`, `test-top-inst-short` | a3152b3 |
 | Spilled blocks under AW and W backpressure, with macro models that drive a wrong word between reads | every spill write equals the ray's stack block | every block matches in both tests | pass | `make test-top-spill-backpressure`, `test-top-spill-backpressure-two` | 0083eb8 |
 | Spill order | a context's blocks leave in staging order | in order, with write responses 40 to 200 cycles late | pass | `make test-top-spill-order` | 0083eb8 |
+| AXI master turns, fills beside node misses and spill writes with ARREADY high one cycle in three | no request passed over more than twice | at most 2 passes, longest fill wait 5 cycles, in both tests | pass | `make test-cache` (case `fill-turn`), `make test-top-fill-turn` | 82a946e |
 | Stack fill landing | in the ring within 26 cycles of the last beat, at most 16 landing gaps in one box wait | 13 cycles at most and no landing gap in any top-level test | pass | `make test-top-landing-gap`, `test-top-capzero-deep`, `test-top-enable-share`, `test-top-stage-landing` | a3152b3 |
 | Seed sweep, part | every run passes its stated bounds | 116 of 128 runs pass: every top-level test in its long form on seeds 101 and 102, largest wait among the passing runs 350 (`enable-share`, seed 102). Ten failures are the staging pause (`deep_row_pause_26`): `deep-room-one`, `deep-room-wait`, `stage-weights` and `stage-cold` on both seeds, and `stage-reissue` and `enable-share` (37 cycles) on seed 101. `inst-pair` fails on seed 102 (a held record waits 668 cycles), and `stage-change` on seed 101, where the bench finds a command refused in a context it believes DRAINING. Seeds 103 to 130 were not run on this RTL | miss on twelve runs | `make test-top-sweep SWEEP_SEEDS="101 102"` | 0083eb8 |
 | Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +118.8 ps to every flip-flop (`rst_n` into the divider pool), +44.3 ps on the path from the reset to an output port (`rst_n` to `s_ray_ready[0]`), TNS 0, 2,022,767 cells, 209,949 flip-flops, 188 macros, 303,811 um^2, 113 minutes on a loaded machine | pass | `make synth` | 6a040e4 |
