@@ -363,6 +363,26 @@ its own target, ``make test-top-<name>``, which runs the full version.
        block (26 cycles) and the landing gaps, and leaves out the staging
        pause of the deep rows, which also counts the reservation windows of
        the context's own older deep rays
+   * - ``inst-alone``
+     - Context 3 alone at weight 1 on a five-node top chain. Every node holds
+       its inner child, one instance and two or three leaves of one triangle
+       farther along z. The five instances have the identity matrix shifted
+       by 0 to 3 along z and share one 12-node BLAS built the same way, and
+       their boxes reach down to the start of the rays, so a hit in one
+       instance never culls another. Rays go up z from just below the chain,
+       and the model must find five instance entries for every one. Every
+       port keeps four rays waiting for 20,000 cycles (200,000 with
+       ``+long``), and reads are answered 1 to 60 cycles after their
+       address. The ages and quotas stay at reset and the stated bounds are
+       off. The test judges the longest held-record wait against the row of
+       its weight set (280 cycles and 6 for each record that the setup limits
+       allow ahead, 370 for a lone weight-1 context) and every path of the
+       wait checker against 511, and fails when no record was held or no
+       object-space ray was set up. No checker prints how many records are
+       held at once, so that count is not judged
+   * - ``inst-alone-deep``
+     - The load of ``inst-alone`` on a seven-node top chain over a 19-node
+       BLAS, with reads 1 to 100 cycles late
 
 The setup tests (``inst-pair`` to ``inst-weights``, in
 ``jrt_top_setup_tests.cpp``) saturate the setup family and the instance path

@@ -8,6 +8,8 @@ int jrt_top_tests_main(int argc, char **argv);
 int jrt_measure_main(int argc, char **argv);
 int jrt_setup_test(const char *which, uint64_t seed, int argc, char **argv);
 extern const char *const kSetupTests[];
+int jrt_held_test(const char *which, uint64_t seed, int argc, char **argv);
+extern const char *const kHeldTests[];
 int jrt_stage_test(const std::string &which, uint64_t seed, int argc, char **argv);
 int jrt_deep_room_test(const std::string &which, uint64_t seed, int argc, char **argv);
 
@@ -42,6 +44,9 @@ int main(int argc, char **argv) {
   }
   for (const char *const *name = kSetupTests; *name; name++) {
     if (which == *name) return jrt_setup_test(*name, seed, argc, argv) == 0 ? 0 : 1;
+  }
+  for (const char *const *name = kHeldTests; *name; name++) {
+    if (which == *name) return jrt_held_test(*name, seed, argc, argv) == 0 ? 0 : 1;
   }
   return jrt_top_tests_main(argc, argv);
 }

@@ -29,6 +29,7 @@ TOP_TB += dv/tb/jrt_top_spill_tests.cpp
 TOP_TB += dv/tb/jrt_top_deep_tests.cpp
 TOP_TB += dv/tb/jrt_top_setup_tests.cpp
 TOP_TB += dv/tb/jrt_top_stage_tests.cpp
+TOP_TB += dv/tb/jrt_top_held_tests.cpp
 TOP_LIB := $(HARNESS_MODEL) dv/scene/jrt_scene.cpp
 TOP_SIM := $(HARNESS_BUILD)/obj/Vjrt_top
 # SEED=<n> runs a single target on another seed, for example a sweep seed
@@ -267,7 +268,8 @@ measure-fairness-sixteen:
 # SWEEP_SEEDS and SWEEP_TESTS narrow the run. The tests of SWEEP_FIRST, which have
 # come closest to the wait bounds, run on every seed before the others start.
 SWEEP_SEEDS ?= $(shell seq 101 130)
-SWEEP_TESTS ?= $(TOP_TESTS) share saturated fair-sixteen fair-sixteen-small isolation-smoke parked instances $(SETUP_TESTS) $(STAGE_TESTS)
+SWEEP_TESTS ?= $(TOP_TESTS) share saturated fair-sixteen fair-sixteen-small isolation-smoke parked instances $(SETUP_TESTS) $(STAGE_TESTS) \
+    $(HELD_TESTS)
 SWEEP_FIRST ?= stack stack-brief drain resume instances parked deepshare instmask drainweight backpressure outstanding
 SWEEP_TIMEOUT ?= 3600
 SWEEP_DIR := $(BUILD)/sweep
@@ -349,3 +351,18 @@ $(addprefix test-top-,$(STAGE_TESTS)): test-top-%:
 	@mkdir -p $(HARNESS_BUILD)
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=$* +stated_bounds
+
+# One weight-1 context alone on a chain of five instances of one BLAS, and the same
+# on a deeper chain with slower reads, on saturated ports at the reset ages and
+# quotas. The stated bounds stay off, since these loads are about the held-record
+# rows and 511 on every path, which the wait checker asserts without them.
+HELD_TESTS := inst-alone inst-alone-deep
+
+UNIT_TESTS += $(addprefix test-top-,$(HELD_TESTS))
+
+.PHONY: $(addprefix test-top-,$(HELD_TESTS))
+
+$(addprefix test-top-,$(HELD_TESTS)): test-top-%:
+	@mkdir -p $(HARNESS_BUILD)
+	$(TOP_BUILD)
+	$(TOP_RUN) +test=$*
