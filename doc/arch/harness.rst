@@ -371,7 +371,7 @@ its own target, ``make test-top-<name>``, which runs the full version.
        their boxes reach down to the start of the rays, so a hit in one
        instance never culls another. Rays go up z from just below the chain,
        and the model must find five instance entries for every one. Every
-       port keeps four rays waiting for 20,000 cycles (200,000 with
+       port keeps four rays waiting for 40,000 cycles (400,000 with
        ``+long``), and reads are answered 1 to 60 cycles after their
        address. The ages and quotas stay at reset and the stated bounds are
        off. The test judges the longest held-record wait against the row of
@@ -383,6 +383,17 @@ its own target, ``make test-top-<name>``, which runs the full version.
    * - ``inst-alone-deep``
      - The load of ``inst-alone`` on a seven-node top chain over a 19-node
        BLAS, with reads 1 to 100 cycles late
+   * - ``inst-mix``
+     - A weight-1 context on an instanced chain of 5 to 7 nodes over a BLAS
+       of 12 to 19 nodes, beside one to five contexts at weights drawn from
+       the seed. Each of those is on an instanced chain as well, or in one
+       case of four on a chain of 8 to 15 nodes with triangle leaves alone.
+       A weight set whose setup limits allow more than 23 records ahead of a
+       held record is drawn again, since 23 is the checker's row. The ports,
+       reads and judgment are those of ``inst-alone``. Seed 6 gives context
+       2 at weight 1, context 15 at weight 15 (both instanced) and context 4
+       at weight 1 without instances, so ``W`` is 17 and the held-record row
+       376
 
 The setup tests (``inst-pair`` to ``inst-weights``, in
 ``jrt_top_setup_tests.cpp``) saturate the setup family and the instance path
@@ -394,6 +405,18 @@ budget's rows for its weight set at the reset ages: setup and object-space
 waits, held records, the instance step pause and 511 on every path. A run
 also fails if its load never reached what it is about (no held record, no
 world escalation where one is wanted, no RETRY).
+
+The held-record tests (``inst-alone``, ``inst-alone-deep`` and
+``inst-mix``, in ``jrt_top_held_tests.cpp``) write their chains record by
+record, as the deep tests do, and take their rows from the setup limits of
+the specification. Admission lets a context reach ``ceil(16 * w / W)`` rays
+counted in ``setup(c)``, so a lone weight-1 context has 16 and at most 15
+records can be ahead of one of its held records. Its held-record row
+is then 280 + 6 * 15 = 370 cycles at the reset ``ESC_AGE_LEAF``, leaving out
+the instance step pause that the budget lists as a miss, and every path must
+stay within 511 cycles. The wait checker asserts 418 (``hold_row_418``), the
+row of sixteen contexts, so a wait between a test's own row and 418 is caught
+only by the test's figures.
 
 The staging tests (``stage-weights`` to ``stage-capone``, in
 ``jrt_top_stage_tests.cpp``) send only rays that the model finds deep, each

@@ -277,7 +277,7 @@ unsigned setup_rays(uint32_t weight, uint32_t total) { return (kSetupShare * wei
 struct Load {
   std::vector<Lane> lanes;
   unsigned read_latency_max = 60;
-  uint64_t cycles = 20000;
+  uint64_t cycles = 40000;
 };
 
 bool checker_value(const std::string &text, const std::string &line, const std::string &key, uint64_t &value) {
@@ -325,11 +325,13 @@ int run_load(const std::string &name, uint64_t seed, int argc, char **argv, cons
   for (unsigned p = 0; p < kPorts; p++) b.sink_ready_pct[p] = 100;
   b.gap_max = 0;
   b.max_retries = 1000000000u;
+  // With 224 rays sharing the box pipe, each of them over a hundred box steps long,
+  // the first rays finish some 20,000 cycles after the start
+  b.watchdog_limit = 200000;
   b.axi.config.read_latency_min = 1;
   b.axi.config.read_latency_max = load.read_latency_max;
   b.axi.config.r_idle_pct = 0;
   b.global_reset(10);
-  std::vector<unsigned> most(load.lanes.size(), 0);
   if (b.configure(setups)) {
     // Every port keeps four rays of every context waiting, and a refused ray goes to
     // the back of its context's queue on that port
@@ -338,7 +340,6 @@ int run_load(const std::string &name, uint64_t seed, int argc, char **argv, cons
     b.on_cycle = [&]() {
       for (size_t i = 0; i < load.lanes.size(); i++) {
         const Lane &lane = load.lanes[i];
-        most[i] = std::max(most[i], b.accepted(lane.ctx));
         for (uint32_t p = 0; p < kPorts && !b.dead(); p++) {
           while (b.waiting(p, lane.ctx) < kWaiting && !b.dead()) {
             RayRequest ray = chain_ray(b.rng, lane.ctx);
@@ -362,9 +363,8 @@ int run_load(const std::string &name, uint64_t seed, int argc, char **argv, cons
 
     printf("  %u rays checked against the model in %" PRIu64 " cycles, %" PRIu64 " RETRY\n", b.checked_rays, b.cycle,
            b.retries_total);
-    for (size_t i = 0; i < load.lanes.size(); i++) {
-      printf("  context %u: at most %u rays taken and not yet answered\n", load.lanes[i].ctx, most[i]);
-    }
+    printf("  %" PRIu64 " rays sent, %" PRIu64 " of them missing an instance leaf of their chain in the model\n", sent,
+           missed);
     b.expect(missed == 0, std::to_string(missed) + " of " + std::to_string(sent) +
                               " rays do not pass every instance leaf of their chain");
     b.expect(b.retries_total > 0, "admission never answered RETRY, so the ports were not saturated");
@@ -446,16 +446,16 @@ int jrt_held_test(const char *which, uint64_t seed, int argc, char **argv) {
     load.read_latency_max = 100;
     default_seed = 72;
   } else if (test == "inst-mix") {
-    // Three to eight contexts at weights drawn from the seed, half of them on chains
-    // without instances, beside a weight-1 context on an instanced chain. A weight
-    // set whose setup limits put more than the checker's 23 records ahead of a held
+    // A weight-1 context on an instanced chain and one to five more at weights drawn
+    // from the seed, one in four of them on a chain without instances. A weight set
+    // whose setup limits put more than the checker's 23 records ahead of a held
     // record is drawn again.
-    default_seed = 73;
+    default_seed = 6;
     Random draw((seed ? seed : default_seed) * 1000003 + 29);
     for (unsigned tries = 0; tries < 1000; tries++) {
       std::vector<unsigned> all(kContexts);
       for (unsigned c = 0; c < kContexts; c++) all[c] = c;
-      const unsigned count = 3 + draw.below(6);
+      const unsigned count = 2 + draw.below(5);
       for (unsigned i = 0; i < count; i++) std::swap(all[i], all[i + draw.below(kContexts - i)]);
       load.lanes.clear();
       uint32_t total = 0;
@@ -464,7 +464,7 @@ int jrt_held_test(const char *which, uint64_t seed, int argc, char **argv) {
         lane.ctx = all[i];
         lane.weight = i == 0 ? 1 : 1 + draw.below(15);
         lane.top_nodes = 5 + draw.below(3);
-        lane.blas_nodes = i == 0 || draw.below(2) ? 12 + draw.below(8) : 0;
+        lane.blas_nodes = i == 0 || draw.below(4) ? 12 + draw.below(8) : 0;
         if (!lane.blas_nodes) lane.top_nodes = 8 + draw.below(8);
         total += lane.weight;
         load.lanes.push_back(lane);

@@ -352,11 +352,12 @@ $(addprefix test-top-,$(STAGE_TESTS)): test-top-%:
 	$(TOP_BUILD)
 	$(TOP_RUN) +test=$* +stated_bounds
 
-# One weight-1 context alone on a chain of five instances of one BLAS, and the same
-# on a deeper chain with slower reads, on saturated ports at the reset ages and
-# quotas. The stated bounds stay off, since these loads are about the held-record
-# rows and 511 on every path, which the wait checker asserts without them.
-HELD_TESTS := inst-alone inst-alone-deep
+# One weight-1 context alone on a chain of five instances of one BLAS, the same on a
+# deeper chain with slower reads, and a drawn mix of contexts beside a weight-1
+# instanced one, all on saturated ports at the reset ages and quotas. The stated
+# bounds stay off, since these loads are about the held-record rows and 511 on
+# every path, which the wait checker asserts without them.
+HELD_TESTS := inst-alone inst-alone-deep inst-mix
 
 UNIT_TESTS += $(addprefix test-top-,$(HELD_TESTS))
 

@@ -243,9 +243,11 @@ reason.
   rows, which allow 15 records ahead of a held one. The setup limit stops new
   admissions only, so the rays that are already admitted (up to 224) reach
   their instance leaves together. On the RTL of 6a040e4 a held record waits
-  421 cycles against `hold_row_418` in `test-top-inst-alone` (seed 71) and
-  422 in `test-top-inst-alone-deep` (seed 72), and when the runs go on the
-  longest waits are 956 and 550 cycles. Both tests are known failing.
+  421 cycles against `hold_row_418` in `test-top-inst-alone` (seed 71), 422
+  in `test-top-inst-alone-deep` (seed 72) and 421 in `test-top-inst-mix`
+  (seed 6, a weight-1 and a weight-15 context on instanced chains), and when
+  the runs go on the longest waits are 956, 550 and 850 cycles. The three
+  tests are known failing.
 - Nothing limits how often stack fills return. A returned block takes a
   landing gap when the rays in the box pipe may push one of its banks in
   each of the next 12 writebacks, so a load that keeps that up can pass 16
