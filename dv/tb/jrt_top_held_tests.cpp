@@ -437,21 +437,20 @@ const char *const kHeldTests[] = {"inst-alone", "inst-alone-deep", "inst-mix", n
 int jrt_held_test(const char *which, uint64_t seed, int argc, char **argv) {
   const std::string test = which;
   Load load;
-  uint64_t default_seed = 0;
   if (test == "inst-alone") {
     load.lanes = {{3, 1, 5, 12}};
-    default_seed = 71;
+    seed = seed ? seed : 71;
   } else if (test == "inst-alone-deep") {
     load.lanes = {{3, 1, 7, 19}};
     load.read_latency_max = 100;
-    default_seed = 72;
+    seed = seed ? seed : 72;
   } else if (test == "inst-mix") {
     // A weight-1 context on an instanced chain and one to five more at weights drawn
     // from the seed, one in four of them on a chain without instances. A weight set
     // whose setup limits put more than the checker's 23 records ahead of a held
     // record is drawn again.
-    default_seed = 6;
-    Random draw((seed ? seed : default_seed) * 1000003 + 29);
+    seed = seed ? seed : 6;
+    Random draw(seed * 1000003 + 29);
     for (unsigned tries = 0; tries < 1000; tries++) {
       std::vector<unsigned> all(kContexts);
       for (unsigned c = 0; c < kContexts; c++) all[c] = c;
@@ -483,5 +482,5 @@ int jrt_held_test(const char *which, uint64_t seed, int argc, char **argv) {
     return 2;
   }
   if (has_arg(argc, argv, "+long")) load.cycles *= 10;
-  return run_load("top-" + test, seed ? seed : default_seed, argc, argv, load);
+  return run_load("top-" + test, seed, argc, argv, load);
 }
