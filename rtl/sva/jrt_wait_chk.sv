@@ -689,6 +689,86 @@ module jrt_wait_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     box_reissue_escalated && box_pick_valid && box_issue_escalated |-> !box_pick_ready);
 
+  // Deep heads beside reissues
+  // A deep head loses a cycle to reissues when its normal pick waits for a
+  // reissue, or when it is kept out although its context may reserve. The
+  // cycle after a deep pick of its own context needs room for two blocks, so
+  // it is left out. A reissue's turn hands the next cycle to the scheduler,
+  // so a head never loses two cycles in a row.
+  reg [`JRT_NUM_CTX-1:0] deep_pick_ctx_reg;
+  reg [`JRT_NUM_CTX-1:0] deep_pick_waits;
+  reg [`JRT_NUM_CTX-1:0] deep_lost_twice;
+  reg [7:0] deep_lost_run_reg[0:`JRT_NUM_CTX-1];
+  reg [7:0] deep_lost_run_max_reg;
+  reg [31:0] deep_refused_reg[0:NUM_SLOTS-1];
+  reg [31:0] deep_refused_max_reg;
+
+  wire deep_head_waits = box_waits_reissue && box_issue_deep;
+  wire [`JRT_NUM_CTX-1:0] deep_kept_with_room = deep_waiting & deep_ok & ~deep_offered &
+      ~deep_pick_ctx_reg;
+  wire [`JRT_NUM_CTX-1:0] deep_lost = deep_pick_waits | deep_kept_with_room;
+
+  always @(*) begin
+    deep_pick_waits = {`JRT_NUM_CTX{1'b0}};
+    deep_pick_waits[ctx_reg[box_issue_slot]] = deep_head_waits;
+    for (i = 0; i < `JRT_NUM_CTX; i = i + 1) begin
+      deep_lost_twice[i] = deep_lost[i] && deep_lost_run_reg[i] != 8'd0;
+    end
+  end
+
+  initial begin
+    deep_lost_run_max_reg = 8'd0;
+    deep_refused_max_reg  = 32'd0;
+    for (i = 0; i < NUM_SLOTS; i = i + 1) deep_refused_reg[i] = 32'd0;
+  end
+
+  always @(posedge clk) begin
+    deep_pick_ctx_reg <= {`JRT_NUM_CTX{1'b0}};
+    if (rst_n && box_issue_valid && box_issue_deep) begin
+      deep_pick_ctx_reg[ctx_reg[box_issue_slot]] <= 1'b1;
+    end
+
+    // Runs of lost cycles per context
+    for (i = 0; i < `JRT_NUM_CTX; i = i + 1) begin
+      if (!rst_n || !deep_lost[i]) begin
+        deep_lost_run_reg[i] <= 8'd0;
+      end else if (deep_lost_run_reg[i] != 8'hff) begin
+        deep_lost_run_reg[i] <= deep_lost_run_reg[i] + 8'd1;
+        if (deep_lost_run_reg[i] + 8'd1 > deep_lost_run_max_reg) begin
+          deep_lost_run_max_reg <= deep_lost_run_reg[i] + 8'd1;
+        end
+      end
+    end
+
+    // Refused picks of each deep wait
+    if (rst_n && deep_head_waits) begin
+      deep_refused_reg[box_issue_slot] <= deep_refused_reg[box_issue_slot] + 32'd1;
+    end
+    if (rst_n && box_issue_valid && box_issue_deep) begin
+      if (deep_refused_reg[box_issue_slot] > deep_refused_max_reg) begin
+        deep_refused_max_reg <= deep_refused_reg[box_issue_slot];
+      end
+      deep_refused_reg[box_issue_slot] <= 32'd0;
+    end
+  end
+
+  deep_reissue_pause_1 :
+  assert property (@(posedge clk) disable iff (!rst_n || report_only)
+    deep_lost_twice == {`JRT_NUM_CTX{1'b0}})
+  else
+    $error(
+        "bound-check: deep head of contexts %h lost two cycles in a row to reissues at cycle %0d",
+        deep_lost_twice,
+        cycle_reg
+    );
+
+  final
+    $display(
+        "bound-check: deep head cycles lost to reissues in a row max=%0d (bound 1), refused picks per wait max=%0d",
+        deep_lost_run_max_reg,
+        deep_refused_max_reg
+    );
+
   // Landing gaps within one box wait
   localparam [31:0] BOX_GAP_BOUND = 32'd16;
 
