@@ -70,8 +70,6 @@ module jrt_box_ctrl #(
     input  [  `JRT_NUM_CTX-1:0] s_deep_waiting,
     output                      m_reserve_valid,
     output [   `JRT_SLOT_W-1:0] m_reserve_slot,
-    output                      m_hold_deep,
-    input                       s_reissue_yield,
     output                      m_release_valid,
     output [   `JRT_SLOT_W-1:0] m_release_slot,
 
@@ -208,10 +206,6 @@ module jrt_box_ctrl #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // A deep head kept out by a reissued ray at box issue gets the next turns
-  wire reissue_old = reissue_age >= {{(AGE_W - `JRT_ESC_AGE_W) {1'b0}}, s_esc_age};
-  wire reissue_yield = s_reissue_yield && !reissue_old;
-
   // Issue turn
   // The empty pick of a gap reaches box writeback 22 cycles later as a cycle
   // without a push, which lets a landing stack fill have every bank.
@@ -230,7 +224,7 @@ module jrt_box_ctrl #(
       .s_oldest_valid  (s_oldest_valid),
       .s_oldest_age    (s_oldest_age),
       .m_pick_ready    (s_pick_ready),
-      .s_path_valid    (reissue_q_valid && !reissue_yield),
+      .s_path_valid    (reissue_q_valid),
       .s_path_age      (reissue_age),
       .m_path_take     (reissue_go),
       .m_path_escalated(reissue_first)
@@ -307,7 +301,6 @@ module jrt_box_ctrl #(
 
   assign m_reserve_valid = a_valid_reg && a_reserve;
   assign m_reserve_slot  = a_slot_reg;
-  assign m_hold_deep     = a_valid_reg && a_reissue_reg;
 
   reg b_valid_reg;
   reg b_held_reg;

@@ -60,15 +60,11 @@ module jrt_deep_lists #(
     input [           `JRT_NUM_CTX-1:0] s_deep_ok2,
     input [`JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
 
-    // A reissued ray is at box issue and may reserve in this cycle, and the
-    // reissue path gives way to a deep head that it keeps out
-    input                     s_hold_deep,
+    // Contexts with a deep ray waiting, for reissued deep rays at box issue
     output [`JRT_NUM_CTX-1:0] m_deep_waiting,
-    output                    m_reissue_yield,
 
     // Box scheduler
     output [      `JRT_NUM_CTX-1:0] m_ready,
-    output [      `JRT_NUM_CTX-1:0] m_shown,
     output [`JRT_NUM_CTX*AGE_W-1:0] m_head_age,
     input                           s_pick_valid,
     input                           s_pick_ready,
@@ -162,70 +158,46 @@ module jrt_deep_lists #(
 
   // A deep pick reserves at box issue one cycle later, so in the next cycle
   // its context needs room for two more blocks. A reissued ray at box issue
-  // may reserve in this cycle, and its context is not known here, so while
-  // it is there every context needs room for two.
+  // reserves only for a context with no deep ray waiting, so it never takes
+  // the block of a head offered here.
   reg pending_valid_reg;
   reg [CTX_W-1:0] pending_ctx_reg;
 
   reg [NUM_CTX-1:0] room;
-  reg [NUM_CTX-1:0] held;
   reg [NUM_CTX-1:0] eligible;
   reg [NUM_CTX-1:0] deep_first;
   reg [NUM_CTX-1:0] choose_deep;
-  reg [NUM_CTX-1:0] held_first;
   reg [NUM_CTX*AGE_W-1:0] head_age;
-  reg [NUM_CTX*AGE_W-1:0] pick_age;
   reg stopped;
 
   // A stopped context's deep heads are offered whatever the room, so that
-  // box issue can abort them.
-  //
-  // A deep head that is older than its context's box head and is kept out
-  // only by a reissued ray at box issue is shown to the scheduler's
-  // oldest-head tree with its own age, since the tree picks the escalation
-  // candidate a cycle ahead, and in the next cycle the head is offered. In
-  // the held cycle the scheduler does not escalate the context, so its
-  // younger box head is never issued in the deep head's place.
+  // box issue can abort them
   always @(*) begin
     for (i = 0; i < NUM_CTX; i = i + 1) begin
       stopped = s_ctx_state[i*CST_W+:CST_W] != `JRT_CST_RUNNING &&
                 s_ctx_state[i*CST_W+:CST_W] != `JRT_CST_DRAINING;
-      room[i] = (s_hold_deep || (pending_valid_reg && pending_ctx_reg == i[CTX_W-1:0])) ?
-          s_deep_ok2[i] : s_deep_ok[i];
-      held[i] = s_hold_deep && deep_ready[i] && s_deep_ok[i] && !s_deep_ok2[i] && !stopped;
+      room[i] = (pending_valid_reg && pending_ctx_reg == i[CTX_W-1:0]) ? s_deep_ok2[i] :
+          s_deep_ok[i];
       eligible[i] = deep_ready[i] && (room[i] || stopped);
       deep_first[i] = !s_box_ready[i] || deep_age[i*AGE_W+:AGE_W] > s_box_age[i*AGE_W+:AGE_W];
       choose_deep[i] = eligible[i] && deep_first[i];
-      held_first[i] = held[i] && deep_first[i];
-      head_age[i*AGE_W+:AGE_W] = (choose_deep[i] || held_first[i]) ? deep_age[i*AGE_W+:AGE_W] :
-          s_box_age[i*AGE_W+:AGE_W];
-      pick_age[i*AGE_W+:AGE_W] = choose_deep[i] ? deep_age[i*AGE_W+:AGE_W] :
+      head_age[i*AGE_W+:AGE_W] = choose_deep[i] ? deep_age[i*AGE_W+:AGE_W] :
           s_box_age[i*AGE_W+:AGE_W];
     end
   end
 
   assign m_ready        = s_box_ready | eligible;
-  assign m_shown        = held_first;
   assign m_head_age     = head_age;
   assign m_deep_waiting = deep_ready;
 
   wire take = s_pick_valid && s_pick_ready;
   wire take_deep = take && choose_deep[s_pick_ctx];
 
-  // Reissues give way
-  // A context whose limit leaves room for one block is kept out while a
-  // reissued ray is at box issue, and issue turns alternate only between
-  // paths that offer, so while the scheduler has nothing else a stream of
-  // reissued rays would take every slot. The reissue path therefore sits out
-  // such a cycle, and in the next one the head is offered on the scheduler's
-  // turn. Box issue lets an escalated reissue go anyway.
-  assign m_reissue_yield = |held && !s_pick_valid;
-
   assign deep_deq        = take_deep;
   assign m_box_deq_valid = take && !choose_deep[s_pick_ctx];
   assign m_pick_slot     = choose_deep[s_pick_ctx] ? deep_slot : s_box_slot;
   assign m_pick_deep     = choose_deep[s_pick_ctx];
-  assign m_pick_age      = pick_age[s_pick_ctx*AGE_W+:AGE_W];
+  assign m_pick_age      = head_age[s_pick_ctx*AGE_W+:AGE_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -186,7 +186,6 @@ module jrt_leaf_pick #(
       .rst_n           (rst_n),
       .s_ready         (hold_ready),
       .s_eligible      ({NUM_CTX{s_inst_room}}),
-      .s_shown         ({NUM_CTX{1'b0}}),
       .s_weight        (s_weight),
       .s_head_age      (hold_head_age),
       .s_esc_age       (s_esc_age),

@@ -20,7 +20,6 @@ module jrt_sched #(
     // Context state
     input [              `JRT_NUM_CTX-1:0] s_ready,
     input [              `JRT_NUM_CTX-1:0] s_eligible,
-    input [              `JRT_NUM_CTX-1:0] s_shown,
     input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_weight,
     input [        `JRT_NUM_CTX*AGE_W-1:0] s_head_age,
     input [            `JRT_ESC_AGE_W-1:0] s_esc_age,
@@ -166,7 +165,6 @@ module jrt_sched #(
   ) u_pick (
       .s_ready         (s_ready),
       .s_eligible      (s_eligible),
-      .s_shown         (s_shown),
       .s_weight        (s_weight),
       .s_head_age      (s_head_age),
       .s_esc_age       (s_esc_age),
@@ -200,17 +198,11 @@ module jrt_sched #(
   wire [AGE_W-1:0] tree_first_next_age;
   wire [AGE_W-1:0] tree_second_next_age;
 
-  // Heads that are kept out for this cycle only (s_shown) are compared too,
-  // so that the candidate is ready for them when they request in the next.
-  // Their context may still request with another head, which is younger, so
-  // it is not escalated in this cycle.
-  wire [NUM_CTX-1:0] shown = want | (s_shown & s_eligible);
-
   /* verilator lint_off PINCONNECTEMPTY */
   jrt_sched_oldest #(
       .AGE_W(AGE_W)
   ) u_oldest (
-      .s_valid       (shown),
+      .s_valid       (want),
       .s_age         (s_head_age),
       .m_first_valid (tree_first_valid),
       .m_first_ctx   (tree_first_ctx),

@@ -14,7 +14,6 @@ module jrt_sched_pick #(
     // Context state
     input [              `JRT_NUM_CTX-1:0] s_ready,
     input [              `JRT_NUM_CTX-1:0] s_eligible,
-    input [              `JRT_NUM_CTX-1:0] s_shown,
     input [`JRT_NUM_CTX*`JRT_WEIGHT_W-1:0] s_weight,
     input [        `JRT_NUM_CTX*AGE_W-1:0] s_head_age,
     input [            `JRT_ESC_AGE_W-1:0] s_esc_age,
@@ -51,7 +50,6 @@ module jrt_sched_pick #(
   integer i;
 
   wire [NUM_CTX-1:0] want = s_ready & s_eligible;
-  wire [NUM_CTX-1:0] asked = want & ~s_shown;
 
   // Refill
   // A context without credit ends the round with credit when its weight
@@ -122,9 +120,9 @@ module jrt_sched_pick #(
   // The fresh head wins over the first valid candidate only when it is older.
   // When it wins and escalation fires it is old itself, and when it loses and
   // escalation fires the candidate is old, so the pick splits on these two.
-  wire first_ok = (|(s_first_sel & asked)) & (first_head == s_first_age);
-  wire second_ok = (|(s_second_sel & asked)) & (second_head == s_second_age);
-  wire fresh_ok = |(s_last_sel & asked);
+  wire first_ok = (|(s_first_sel & want)) & (first_head == s_first_age);
+  wire second_ok = (|(s_second_sel & want)) & (second_head == s_second_age);
+  wire fresh_ok = |(s_last_sel & want);
   wire fresh_is_old = fresh_ok & (fresh_age >= esc_age);
   wire base_old = first_ok ? (s_first_age >= esc_age) : second_ok & (s_second_age >= esc_age);
   wire fresh_wins = fresh_ok & (first_ok ? (fresh_age > s_first_age) :

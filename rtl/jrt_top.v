@@ -944,7 +944,6 @@ module jrt_top (
       .rst_n           (rst_n),
       .s_ready         (setup_list_ready),
       .s_eligible      ({NUM_CTX{1'b1}}),
-      .s_shown         ({NUM_CTX{1'b0}}),
       .s_weight        (ctx_weight),
       .s_head_age      (setup_head_age),
       .s_esc_age       (esc_age_setup),
@@ -1209,11 +1208,8 @@ module jrt_top (
   wire box_deq_valid;
   wire [SLOT_W-1:0] box_list_slot;
   wire [NUM_CTX-1:0] box_sched_ready;
-  wire [NUM_CTX-1:0] box_sched_shown;
   wire [NUM_CTX*AGE_W-1:0] box_sched_age;
   wire box_pick_deep;
-  wire box_hold_deep;
-  wire box_reissue_yield;
   wire [2*AGE_W-1:0] shallow_enq_age;
   wire [NUM_CTX-1:0] box_deep_waiting;
   wire [AGE_W-1:0] box_pick_age;
@@ -1271,11 +1267,8 @@ module jrt_top (
       .s_deep_ok(stack_deep_ok),
       .s_deep_ok2(stack_deep_ok2),
       .s_ctx_state(ctx_state),
-      .s_hold_deep(box_hold_deep),
       .m_deep_waiting(box_deep_waiting),
-      .m_reissue_yield(box_reissue_yield),
       .m_ready(box_sched_ready),
-      .m_shown(box_sched_shown),
       .m_head_age(box_sched_age),
       .s_pick_valid(box_pick_valid),
       .s_pick_ready(box_pick_ready),
@@ -1318,7 +1311,6 @@ module jrt_top (
       .rst_n           (rst_n),
       .s_ready         (box_sched_ready),
       .s_eligible      ({NUM_CTX{1'b1}}),
-      .s_shown         (box_sched_shown),
       .s_weight        (ctx_weight),
       .s_head_age      (box_sched_age),
       .s_esc_age       (esc_age_box),
@@ -1393,7 +1385,6 @@ module jrt_top (
       .rst_n           (rst_n),
       .s_ready         (leaf_list_ready),
       .s_eligible      ({NUM_CTX{1'b1}}),
-      .s_shown         ({NUM_CTX{1'b0}}),
       .s_weight        (ctx_weight),
       .s_head_age      (leaf_head_age),
       .s_esc_age       (esc_age_leaf),
@@ -1673,8 +1664,6 @@ module jrt_top (
       .s_deep_waiting    (box_deep_waiting),
       .m_reserve_valid   (reserve_valid),
       .m_reserve_slot    (reserve_slot),
-      .m_hold_deep       (box_hold_deep),
-      .s_reissue_yield   (box_reissue_yield),
       .m_release_valid   (release_valid),
       .m_release_slot    (release_slot),
       .s_gap_valid       (stack_gap),

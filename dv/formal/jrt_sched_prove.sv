@@ -18,8 +18,6 @@ module jrt_sched_prove (
 
   // Small configuration: four contexts and two paths, each a queue of two
   // rays, escalation after four cycles, stalls of at most 31 cycles in a row.
-  // No head is shown to the oldest-head tree without a request (s_shown is
-  // tied off), so the box scheduler's held deep heads are not in this proof.
   localparam USED = 4;
   localparam NUM_SRC = USED + NUM_PATH;
   localparam DEPTH = 2;
@@ -79,7 +77,6 @@ module jrt_sched_prove (
       .rst_n           (rst_n),
       .s_ready         (list_ready),
       .s_eligible      ({NUM_CTX{1'b1}}),
-      .s_shown         ({NUM_CTX{1'b0}}),
       .s_weight        (s_weight),
       .s_head_age      (head_age),
       .s_esc_age       (ESC_AGE[`JRT_ESC_AGE_W-1:0]),

@@ -72,7 +72,6 @@ module jrt_setup_order_prove (
       .rst_n           (rst_n),
       .s_ready         (list_ready),
       .s_eligible      ({NUM_CTX{1'b1}}),
-      .s_shown         ({NUM_CTX{1'b0}}),
       .s_weight        (s_weight),
       .s_head_age      (head_age),
       .s_esc_age       (ESC_AGE[`JRT_ESC_AGE_W-1:0]),

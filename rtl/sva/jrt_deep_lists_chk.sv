@@ -14,9 +14,7 @@ module jrt_deep_lists_chk (
     input [             `JRT_CTX_W-1:0] s_pick_ctx,
     input [           `JRT_NUM_CTX-1:0] m_ready,
     input [           `JRT_NUM_CTX-1:0] room,
-    input [`JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state,
-    input                               s_hold_deep,
-    input [           `JRT_NUM_CTX-1:0] s_deep_ok2
+    input [`JRT_NUM_CTX*`JRT_CST_W-1:0] s_ctx_state
 );
 
   wire [`JRT_CST_W-1:0] pick_state = s_ctx_state[s_pick_ctx*`JRT_CST_W+:`JRT_CST_W];
@@ -38,11 +36,6 @@ module jrt_deep_lists_chk (
   deep_pick_with_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     take_deep |-> room[s_pick_ctx] || !pick_running);
-
-  // Beside a reissued ray at box issue, a deep head needs room for two
-  deep_pick_beside_reissue :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    take_deep && s_hold_deep |-> s_deep_ok2[s_pick_ctx] || !pick_running);
 
   pick_of_ready_context :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> m_ready[s_pick_ctx]);
@@ -89,7 +82,5 @@ bind jrt_deep_lists jrt_deep_lists_chk u_deep_lists_chk (
     .s_pick_ctx  (s_pick_ctx),
     .m_ready     (m_ready),
     .room        (room),
-    .s_ctx_state (s_ctx_state),
-    .s_hold_deep (s_hold_deep),
-    .s_deep_ok2  (s_deep_ok2)
+    .s_ctx_state (s_ctx_state)
 );

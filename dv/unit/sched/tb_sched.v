@@ -94,7 +94,6 @@ module tb_sched (
       .rst_n           (rst_n),
       .s_ready         (m_ready),
       .s_eligible      (s_eligible),
-      .s_shown         ({`JRT_NUM_CTX{1'b0}}),
       .s_weight        (s_weight),
       .s_head_age      (head_age),
       .s_esc_age       (s_esc_age),

@@ -69,12 +69,13 @@ struct Bench {
   double deep_rate = 0.5;
   int spill_hold = 0;                             // extra cycles a spilled block stays
   double spill_rate = 0.0;
-  bool hold_deep = false;
   std::vector<int> always_deep = std::vector<int>(kCtx, 0);
   bool reissue_stream = false;                    // a reissued ray offered in every cycle
   int64_t reissues = 0;
   std::vector<int64_t> pause = std::vector<int64_t>(kCtx, 0);
   std::vector<int64_t> max_pause = std::vector<int64_t>(kCtx, 0);
+  std::vector<int64_t> lost = std::vector<int64_t>(kCtx, 0);
+  std::vector<int64_t> max_lost = std::vector<int64_t>(kCtx, 0);
 
   std::vector<int64_t> pick_cycle = std::vector<int64_t>(kSlots, -1);
   std::vector<int> pick_age = std::vector<int>(kSlots, -1);
@@ -145,7 +146,6 @@ struct Bench {
     }
     top->s_deep_ok = ok;
     top->s_deep_ok2 = ok2;
-    top->s_hold_deep = hold_deep;
   }
 
   void join(int slot) {
@@ -220,6 +220,17 @@ struct Bench {
       }
     }
 
+    // Cycles a deep head loses beside the reissue path: its pick is refused, or
+    // it is kept out although its context has room in the model
+    for (int c = 0; c < kCtx; c++) {
+      bool waiting = (top->m_deep_waiting >> c) & 1;
+      bool offered = (top->m_deep_offered >> c) & 1;
+      bool refused = top->m_pick_valid && !top->m_pick_ready && top->m_pick_deep && int(top->m_pick_ctx) == c;
+      bool kept = waiting && !offered && room(c, pending_ctx == c ? 1 : 0);
+      lost[c] = refused || kept ? lost[c] + 1 : 0;
+      max_lost[c] = std::max(max_lost[c], lost[c]);
+    }
+
     top->clk = 1;
     top->eval();
 
@@ -229,8 +240,6 @@ struct Bench {
       most_held = std::max(most_held, total());
     }
     pending_ctx = reserve_ctx;
-    // A reissued ray is at box issue in the cycle after it is taken
-    if (reissue_stream) hold_deep = reissued;
     for (size_t i = 0; i < frees.size(); i++) {
       if (frees[i].first != cycle) continue;
       held[frees[i].second]--;
@@ -268,7 +277,7 @@ struct Bench {
       deep_picks[c]++;
       max_deep_wait[c] = std::max(max_deep_wait[c], wait);
       bool stopped = state[c] != kRunning;
-      int extra = (pending_ctx == c || hold_deep) ? 1 : 0;
+      int extra = pending_ctx == c ? 1 : 0;
       if (!stopped && !room(c, extra)) {
         error("deep pick of context " + std::to_string(c) + " holding " +
               std::to_string(held[c] + extra) + " blocks without room");
@@ -378,37 +387,36 @@ void test_blocked_deep(VerilatedContext *context) {
                            std::to_string(bench.max_shallow_wait[0]) + " cycles"));
 }
 
-// A stopped context's deep heads are offered whatever the room, and beside a
-// reissued ray at box issue a deep head needs room for two blocks. Context 2
-// holds 24 blocks of its 25, so while held it is never offered.
-void test_stopped_and_held(VerilatedContext *context) {
+// A deep head is not offered while its context has no room, and a stopped
+// context's deep heads are offered whatever the room. Context 2 holds 25
+// blocks, one above its share.
+void test_stopped(VerilatedContext *context) {
   Bench bench(context, g_seed + 2);
   bench.reset();
   bench.state[2] = kRunning;
   bench.weight[2] = 4;
-  bench.held[2] = 24;
+  bench.held[2] = 25;
   bench.deep_rate = 1.0;
-  bench.hold_deep = true;
   bench.admit(2, 10, 8);
   for (int i = 0; i < 50; i++) bench.step();
-  bool none_held = bench.deep_picks[2] == 0;
-  bench.hold_deep = false;
+  bool none_picked = bench.deep_picks[2] == 0;
   bench.held[2] = 0;
   bench.state[2] = kResetting;
   for (int i = 0; i < 50; i++) bench.step();
-  check(bench.errors == 0 && none_held && bench.deep_picks[2] == 8 && bench.deep_fifo[2].empty(),
-        "stopped context and held cycles",
-        summary(bench, "no deep pick beside a reissued ray without room for two blocks, and "
-                       "all 8 deep rays of a RESETTING context with no room picked for abort"));
+  check(bench.errors == 0 && none_picked && bench.deep_picks[2] == 8 && bench.deep_fifo[2].empty(),
+        "stopped context",
+        summary(bench, "no deep pick without room, and all 8 deep rays of a RESETTING context "
+                       "with no room picked for abort"));
 }
 
-// Context 1 at weight 1 beside four contexts at weight 15 may hold one block,
-// so beside a reissued ray at box issue it never has room for two. With a
-// reissued ray offered in every cycle its deep head must still be offered on
-// a turn of the scheduler, once with only its own deep rays ready and once
-// with the other contexts' shallow rays keeping the scheduler busy.
+// Context 1 at weight 1 beside four contexts at weight 15 may hold one block.
+// With a reissued ray offered in every cycle its deep head must be offered
+// whenever it has room and lose at most one cycle in a row to the reissue
+// path, once with only its own deep rays ready and once with the other
+// contexts' shallow rays keeping the scheduler busy.
 void test_reissue_stream(VerilatedContext *context) {
   int64_t worst = 0;
+  int64_t worst_lost = 0;
   int64_t picks = 0;
   int64_t fewest = -1;
   int64_t reissues = 0;
@@ -428,13 +436,14 @@ void test_reissue_stream(VerilatedContext *context) {
     }
     for (int i = 0; i < 100; i++) bench.step();
     std::fill(bench.max_pause.begin(), bench.max_pause.end(), 0);
+    std::fill(bench.max_lost.begin(), bench.max_lost.end(), 0);
     int64_t picks_before = bench.deep_picks[1];
     bench.reissue_stream = true;
     for (int i = 0; i < 5000; i++) bench.step();
     bench.reissue_stream = false;
-    bench.hold_deep = false;
     for (int i = 0; i < 2; i++) bench.step();
     worst = std::max(worst, bench.max_pause[1]);
+    worst_lost = std::max(worst_lost, bench.max_lost[1]);
     picks += bench.deep_picks[1] - picks_before;
     int64_t here = bench.deep_picks[1] - picks_before;
     fewest = fewest < 0 ? here : std::min(fewest, here);
@@ -445,13 +454,14 @@ void test_reissue_stream(VerilatedContext *context) {
       return;
     }
   }
-  check(worst <= kStagingPause && fewest > 0,
+  check(worst <= kStagingPause && worst_lost <= 1 && fewest > 0,
         "deep head beside a reissue stream",
         "context 1 may hold one block and a reissued ray is offered in every cycle: " +
             std::to_string(picks) + " deep picks and " + std::to_string(reissues) +
             " reissues in " + std::to_string(cycles) + " cycles, its deep head kept out for "
             "at most " + std::to_string(worst) + " cycles in a row against " +
-            std::to_string(kStagingPause));
+            std::to_string(kStagingPause) + ", and its longest run of cycles lost to reissues " +
+            std::to_string(worst_lost) + " against 1");
 }
 
 // A ray that comes back through the box queue keeps the age it had when it
@@ -507,7 +517,7 @@ int main(int argc, char **argv) {
   std::printf("deep lists: seed %u\n", g_seed);
   test_saturated(&context);
   test_blocked_deep(&context);
-  test_stopped_and_held(&context);
+  test_stopped(&context);
   test_queue_age(&context);
   test_reissue_stream(&context);
   std::printf("deep lists: %d passed, %d failed\n", g_passed, g_failed);

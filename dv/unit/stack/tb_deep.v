@@ -21,7 +21,6 @@ module tb_deep (
     input [`JRT_NUM_SLOTS-1:0] s_deep,
     input [  `JRT_NUM_CTX-1:0] s_deep_ok,
     input [  `JRT_NUM_CTX-1:0] s_deep_ok2,
-    input                      s_hold_deep,
     input                      s_reissue_valid,
     output                     m_reissue_take,
     output                     m_pick_ready,
@@ -36,8 +35,7 @@ module tb_deep (
     output [ `JRT_CTX_W-1:0] m_pick_ctx,
     output [`JRT_SLOT_W-1:0] m_pick_slot,
     output                   m_pick_deep,
-    output [ `JRT_AGE_W-1:0] m_pick_age,
-    output                   m_reissue_yield
+    output [ `JRT_AGE_W-1:0] m_pick_age
 );
 
   localparam AGE_W = `JRT_AGE_W;
@@ -55,7 +53,6 @@ module tb_deep (
   wire [`JRT_NUM_CTX-1:0] box_ready;
   wire [`JRT_NUM_CTX*AGE_W-1:0] box_age;
   wire [`JRT_NUM_CTX-1:0] sched_ready;
-  wire [`JRT_NUM_CTX-1:0] sched_shown;
   wire [`JRT_NUM_CTX*AGE_W-1:0] sched_age;
 
   jrt_deep_lists #(
@@ -97,11 +94,8 @@ module tb_deep (
       .s_deep_ok      (s_deep_ok),
       .s_deep_ok2     (s_deep_ok2),
       .s_ctx_state    (s_ctx_state),
-      .s_hold_deep    (s_hold_deep),
       .m_deep_waiting (m_deep_waiting),
-      .m_reissue_yield(m_reissue_yield),
       .m_ready        (sched_ready),
-      .m_shown        (sched_shown),
       .m_head_age     (sched_age),
       .s_pick_valid   (m_pick_valid),
       .s_pick_ready   (m_pick_ready),
@@ -151,7 +145,6 @@ module tb_deep (
       .rst_n           (rst_n),
       .s_ready         (sched_ready),
       .s_eligible      ({`JRT_NUM_CTX{1'b1}}),
-      .s_shown         (sched_shown),
       .s_weight        (s_ctx_weight),
       .s_head_age      (sched_age),
       .s_esc_age       (s_esc_age),
@@ -181,7 +174,7 @@ module tb_deep (
       .s_oldest_valid  (oldest_valid),
       .s_oldest_age    (oldest_age),
       .m_pick_ready    (m_pick_ready),
-      .s_path_valid    (s_reissue_valid && !m_reissue_yield),
+      .s_path_valid    (s_reissue_valid),
       .s_path_age      ({AGE_W{1'b0}}),
       .m_path_take     (m_reissue_take),
       .m_path_escalated()
