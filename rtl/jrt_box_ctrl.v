@@ -278,8 +278,8 @@ module jrt_box_ctrl #(
   // chained ray of a context with no deep ray waiting. A reissued deep ray
   // that does not reserve looks up to settle its MSHR and then retries into
   // its deep list, behind the rays that waited there first. While a reissued
-  // deep ray reserves, the deep lists offer no head, so one block is taken per
-  // cycle.
+  // deep ray reserves, the deep lists offer no head of its context, so no
+  // deep pick in the same cycle counts on that block.
   //
   // A ray whose previous block still waits in the release order does not
   // reserve, because the stack keeps one reservation per slot. It is held
