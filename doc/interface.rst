@@ -1394,16 +1394,7 @@ The pauses of the box pipeline are these:
   not reserve a staging block and some block of the context is only reserved.
   A reserved block is released within 24 cycles of its pick unless the ray
   spilled, and a reissued chained deep ray reserves only when its context has
-  no deep ray waiting, so the deep head gets a block within 26 cycles. While a
-  reissued ray is at box issue, a deep head needs room for two blocks instead
-  of one, and the reissue path takes at most every other issue slot outside
-  escalation, so once a head has waited ``ESC_AGE_BOX`` this delays it by
-  at most one cycle in two. A head kept out this way stays in the
-  scheduler's escalation order, so it escalates in the next cycle in which
-  it is offered, and its context is not escalated through a younger box
-  head while it is held. Below the escalation age the cycles in which such a
-  head is offered can all be the reissue path's turns, so its normal picks
-  can be lost until it escalates. In the
+  no deep ray waiting, so the deep head gets a block within 26 cycles. In the
   deep rows the staging pause of a ray is a cycle after it has waited
   ``ESC_AGE_BOX`` (271 at reset) in which no ray at least as old as it
   issues to the box pipe while its context is kept out in this way. The
@@ -1426,6 +1417,19 @@ The pauses of the box pipeline are these:
 Turns between a path and the scheduler are not pauses of the budget. A normal
 pick waits at most one cycle per ray of another path, and those rays are
 issues of the pipeline. Once escalation runs, turns are not taken.
+
+A deep head needs room for one staging block whatever ray is at box issue,
+because a reissued ray reserves only for a context with no deep ray waiting,
+and room for two only in the cycle after a deep pick of its own context. When
+a normal pick of the head waits for a reissue, the reissue path has taken its
+turn and the next cycle is the scheduler's, in which the head is offered
+again. Reissues therefore delay a deep head that its context can take a block
+for by at most one cycle in two, at every age. The wait checker counts a cycle
+as lost to reissues when the head's normal pick waits for a reissue (outside
+landing gaps and escalated reissues), or when the head needs room for one
+block and is kept out although its context may reserve one. It asserts that no
+head loses two such cycles in a row (``deep_reissue_pause_1``), so the bound
+is 1.
 
 The deep rows assume that a context's deep rays can issue as fast as its
 share. A context's staging limit is at least ``floor(24 * w / W) + 1``

@@ -279,9 +279,9 @@ handshake allows the event N cycles after the handshake's cycle, and one
    * - ``limits_fit_total``
      - ``jrt_intake_chk``
      - Once the weights, ``W`` and ``S`` have been steady for 130 cycles, the weighted limits of the contexts in ``W`` add up to at most 224
-   * - ``box_reissue_pause_1``, ``leaf_turn_pause_2``
+   * - ``box_reissue_pause_1``, ``deep_reissue_pause_1``, ``leaf_turn_pause_2``
      - ``jrt_wait_chk``
-     - A round-robin box pick waits at most one cycle for a reissue and a leaf pick two for the other paths' turns, and an escalated box pick never waits
+     - A round-robin box pick waits at most one cycle for a reissue and a leaf pick two for the other paths' turns, an escalated box pick never waits, and a deep head never loses two cycles in a row to reissues
    * - ``escalation_takes_oldest``, ``turn_within_two``
      - ``jrt_leaf_pick_chk``
      - An escalated leaf issue is the oldest head of the three paths, and otherwise every offering path is served within two other turns

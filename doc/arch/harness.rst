@@ -360,7 +360,8 @@ its own target, ``make test-top-<name>``, which runs the full version.
    * - ``deep-room-wait``
      - The load of ``deep-room-one`` without the stated bounds. It judges
        the 511-cycle bound on every ray, the deep head's own wait for a
-       block (26 cycles) and the landing gaps, and leaves out the staging
+       block (26 cycles), the landing gaps and the cycles in a row that a
+       deep head loses to reissues (1), and leaves out the staging
        pause of the deep rows, which also counts the reservation windows of
        the context's own older deep rays
 

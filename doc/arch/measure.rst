@@ -234,32 +234,29 @@ share allows.
 Deep heads beside a busy reissue queue
 """"""""""""""""""""""""""""""""""""""
 
-``test-top-deep-room-wait`` drives sixteen contexts at weights 1 to 15 and
-15 with chains of 30 to 49 nodes, reads answered 300 to 500 cycles late and
-the escalation ages at reset (see ``doc/arch/harness.rst``). On the RTL of
-release 1.4 its deep heads waited up to 538 to 712 cycles on every seed from
-1 to 12, and seed 3 stops at 523. A context whose staging limit leaves room
-for one block was offered only in the cycles that were the reissue queue's
-turns, and it dropped out of the escalation candidate in every cycle it was
-offered, so it never escalated. With the held head shown to the oldest-head
-tree (RTL of 0083eb8) it escalates once it has waited ``ESC_AGE_BOX``, and
-the largest box and deep waits are 412 to 420 cycles on seeds 1 to 10 (417
-on seed 3).
+``test-top-deep-room-wait`` drives sixteen contexts at weights 1 to 15 and 15
+with chains of 30 to 49 nodes, reads answered 300 to 500 cycles late and the
+escalation ages at reset (see ``doc/arch/harness.rst``). Each node fill hands
+long runs of chained rays to the box reissue queue, and the contexts at
+weights 1 to 5 have a staging limit of one block. On the RTL of 82985ae a deep
+head of such a context is offered in every cycle in which its context may
+reserve, so a pick that a reissue's turn refuses is followed by the
+scheduler's turn. With ``make test-top-deep-room-wait SEED=n`` on seeds 1 to
+4, no deep head lost two cycles in a row to reissues, one deep wait held at
+most 3 or 4 refused picks, and the largest box and deep waits were 361, 358,
+342 and 363 cycles. On the RTL of 1798ec4 a reissued ray at box issue still
+kept such a head out, which on the same seeds gave runs of 14 to 22 lost
+cycles, up to 26 to 37 refused picks in one deep wait and waits of 414 to 419
+cycles.
 
-Two ways of taking such a head on its first pick were tried and are not in
-the RTL. A yield of the reissue path to the scheduler's pick of the head
-(RTL of fe698ac to 3b20201) gave waits of 341 to 380 cycles on the same
-seeds at fe698ac, but took
-the pick through a context select into the issue turn and missed
-whole-design timing by 707.8 ps. A yield registered in the cycle after a
-held head (RTL of 63efbd3) met the waits (356 to 410 on seeds 1 to 6) but
-made ``test-top-staging-one`` hold 30 staging pause cycles against 26.
-
-The same load with the stated bounds on (``test-top-deep-room-one``) holds
-117 to 124 staging pause cycles in one deep wait on seeds 1 to 10, against
-``deep_row_pause_26``. The failing rays belong to the contexts at weights 2
-to 5, which have a staging limit of one block and hold up to 8 slots, so
-each counts the reservation windows of its context's older deep rays.
+The same load with the stated bounds on (``test-top-deep-room-one``) stops on
+``deep_row_pause_26`` on seed 3 at 27 staging pause cycles (deep slot 64,
+cycle 1,311, RTL of 82985ae). ``test-top-deep-room-wait`` prints the figure
+without asserting it, and there one deep wait holds up to 74, 71, 59 and 74
+such cycles on seeds 1 to 4, against 117 to 121 on the RTL of 1798ec4. The
+failing rays belong to the contexts at weights 2 to 5, which have a staging
+limit of one block and hold up to 8 slots, so each counts the reservation
+windows of its context's older deep rays.
 
 A copy that showed deep heads to the box scheduler 25 cycles older than they
 are, so that they escalate at 246, was run on the RTL of 3b20201. It brought

@@ -155,13 +155,6 @@ of the context picked in the cycle before, which is the only head that the
 tree could not see. The older of the two is escalated if it has waited
 ``ESC_AGE`` cycles.
 
-The tree also compares the heads flagged on ``s_shown``, which are kept out
-for the current cycle only. The box family flags a deep head that a reissued
-ray at box issue keeps out, and such a head is offered in the next cycle, in
-which it can then be the candidate. A flagged context may still request with
-a younger head, so no candidate of that context escalates in the flagged
-cycle. The other schedulers tie ``s_shown`` low.
-
 With this, every cycle in which the oldest wanted head has waited ``ESC_AGE``
 cycles issues that head, so a ray waits at most ``ESC_AGE`` cycles plus one
 cycle for each older ray, which is 255 at most. There are three exceptions.
@@ -175,7 +168,7 @@ Pick timing
 ^^^^^^^^^^^
 
 The lists dequeue the pick in the cycle it is made, so every path from
-``s_ready``, ``s_eligible``, ``s_shown``, ``s_weight``, ``s_head_age`` and
+``s_ready``, ``s_eligible``, ``s_weight``, ``s_head_age`` and
 ``s_esc_age`` to the pick outputs runs from one unit's port to another's.
 Such a path gets 550 ps at the slow corner under the port budgets of the unit
 layouts. The scheduler's registers are known about 1.1 ns before those
@@ -570,10 +563,6 @@ sets the number of charge inputs.
      - in
      - 16
      - Context may issue this cycle. All ones at the top level
-   * - ``s_shown``
-     - in
-     - 16
-     - Context's head is compared in the oldest-head tree although it does not request this cycle (``m_shown`` of the deep lists for box issue, low elsewhere)
    * - ``s_weight``
      - in
      - 64

@@ -276,41 +276,21 @@ for a block therefore stays in its own deep list and never holds back the
 shallow rays of its context, and deep rays of one context leave in order.
 
 Chained rays that the cache hands back are reissued ahead of the scheduler
-and may be deep. Such a ray reserves at box issue if its context may. Box
-control raises ``m_hold_deep`` while a reissued ray is at box issue, and the
-deep lists do not know its context, so in that cycle a deep head of any
-context needs ``m_deep_ok2``, as after a deep pick of its own context. The
-pick reserves a cycle later, so at most one block is reserved per cycle. A
-reissued deep ray that finds no block looks up, which settles its MSHR, and
-then returns through the box queue to its deep list.
+and may be deep. Such a ray reserves at box issue only if its context may
+and has no deep ray waiting (``m_deep_waiting`` of the deep lists, in the
+same cycle). A reissued ray therefore never takes the block of a deep head
+that the deep lists offer beside it. Only the ray at box issue reserves, so
+at most one block is reserved per cycle. A reissued deep ray that does not
+reserve looks up, which settles its MSHR, and then returns through the box
+queue to its deep list.
 
-A context whose limit is one block (weight 1 beside four contexts of weight
-15 gives ``floor(24 / 61) + 1 = 1``) never has room for two, so its deep head
-is not offered while a reissued ray is at box issue. Issue turns alternate
-only between paths that offer, so while the scheduler has nothing else a
-stream of reissued rays would take every slot and keep that head out for as
-long as it lasts. The deep lists therefore raise ``m_reissue_yield`` when a
-deep head with room for one block is kept out by the reissued ray alone and
-the scheduler makes no pick, and box control then takes no reissued ray
-unless the reissue head has waited the escalation age. The slot stays empty,
-the next cycle has no reissued ray at box issue, and the head is offered on
-the scheduler's turn.
-
-While the scheduler has other picks, a reissued ray issues on the reissue
-path's turn and the next cycle is the scheduler's, so with reissued rays
-always waiting the head is offered only in the cycles that are the reissue
-path's turns, and a normal pick of it is not taken. Such a head waits for
-escalation. A deep head that is older than its context's box head and is
-kept out by the reissued ray alone is shown to the scheduler (``m_shown``)
-with its own age, because the oldest-head tree picks the escalation
-candidate a cycle ahead, and it escalates in the next cycle, when it is
-offered again. In the held cycle the scheduler does not escalate that
-context, so its younger box head is never issued in the deep head's place.
-A yield to the scheduler's pick of such a head would take the pick through
-a context select into the issue turn, which cost 707.8 ps in whole-design
-synthesis, and a registered yield in the cycle after a held head lengthened
-the staging pause of ``test-top-staging-one`` past 26 cycles, so neither is
-in the design.
+Take a context whose limit is one block (weight 1 beside four contexts of
+weight 15 gives ``floor(24 / 61) + 1 = 1``) while reissued rays keep coming.
+Its deep head is offered in every cycle in which the context may reserve.
+When the scheduler picks it on the reissue path's turn, the reissued ray
+issues and the next cycle is the scheduler's turn, in which the head is
+offered again. The head therefore loses at most one cycle in two to
+reissues.
 
 A deep head waits for a block while its context holds its whole limit, while
 the context refills after half of its limit was staged, and after a change of
@@ -707,13 +687,10 @@ Box control keeps these rules:
 
 #. A ray picked from a deep list reserves at box issue, one cycle after the
    pick, with ``s_reserve_valid``. A reissued chained ray that is deep
-   reserves if ``m_deep_ok`` of its context is high, and in that cycle box
-   control raises ``m_hold_deep`` so that a deep head needs room for two
-   blocks. A deep ray without a reservation looks up and then retries into
-   its deep list, which only happens on the reissue path or after a change
-   of weights.
-#. While ``m_reissue_yield`` of the deep lists is high, no reissued ray is
-   taken unless the reissue head has waited the escalation age.
+   reserves if ``m_deep_ok`` of its context is high and no deep ray of its
+   context waits. A deep ray without a reservation looks up and then
+   retries into its deep list, which only happens on the reissue path or
+   after a change of weights.
 #. Every ray that reserved drives exactly one ``s_release_valid`` with its
    slot: after its box writeback (whether it pushed, did not push, or was
    malformed), or at a lookup outcome that keeps it out of the box pipe
@@ -875,9 +852,9 @@ both pass, the second writing slots 60, 61 and 62 in that order.
 
 A second testbench in the same target runs ``jrt_deep_lists`` with the box
 lists, the box scheduler and the issue turn (``jrt_sched_paths`` with a
-reissue path held back by ``m_reissue_yield`` as in box control) against a
-C++ model of a pool rule (the share alone), of reservation one cycle after a
-deep pick and of release 24 cycles later. It
+reissue path as in box control) against a C++ model of a pool rule (the
+share alone), of reservation one cycle after a deep pick and of release 24
+cycles later. It
 checks that every pick takes one of the first three rays of its list in the
 model (rays that join a cycle apart through the priority lane and the
 skid-buffered sources may be linked in either order), that a deep pick
@@ -896,16 +873,17 @@ always has room in the model, and that no box list receives a deep ray.
        2,000 cycles
      - Pass, 138 deep picks in 12,000 cycles, 60 deep rays left waiting, its
        shallow rays waited at most 25 cycles
-   * - A reissued ray at box issue for 50 cycles while the context has room
-       for one block only, then the context RESETTING with no room
-     - Pass, no deep pick beside the reissued ray, then all 8 deep rays
-       picked for abort
+   * - A context one block above its share for 50 cycles, then the context
+       RESETTING with no room
+     - Pass, no deep pick without room, then all 8 deep rays picked for
+       abort
    * - Context 1 at weight 1 beside four contexts at weight 15 (a limit of
        one block) with a reissued ray offered in every cycle, 5,000 cycles
        with only its deep rays ready and 5,000 with the others' shallow rays
        ready as well
-     - Pass, 193 deep picks and 7,116 reissues, its deep head kept out for
-       at most 25 cycles in a row
+     - Pass, 271 deep picks and 7,265 reissues, its deep head kept out for
+       at most 24 cycles in a row and never two cycles in a row lost to
+       reissues
 
 Known limitations
 ^^^^^^^^^^^^^^^^^

@@ -213,15 +213,6 @@ reason.
   `deep-room-wait` fails it because the sweep turns the stated bounds on. The head's own wait
   for a block (`staging_pause_26`) held in every run, and every box and deep
   wait in these runs stayed within 511.
-- Below the box escalation age, a deep head whose context has room for one
-  staging block is offered only in the cycles without a reissued ray at box
-  issue, and while reissued rays keep coming those cycles are all the
-  reissue path's turns, so its normal picks are not taken and it waits for
-  escalation (412 to 420 cycles in `test-top-deep-room-wait`). The
-  specification's "at most one cycle in two" holds only once the head has
-  escalated. A yield to the scheduler's pick of such a head missed
-  whole-design timing by 707.8 ps, and a registered yield after a held head
-  broke `test-top-staging-one`, so neither is in the RTL.
 - Deep heads escalating 25 cycles before `ESC_AGE_BOX` were tried and are not
   in the RTL. That lead broke `test-top-staging-one` (41 staging pause cycles
   against 26) and the leaf escalation of `counters`, and it cannot close the
