@@ -1812,6 +1812,20 @@ the whole design) and from ``make synth UNIT=<row>`` for the reduced rows.
      - 26.2, +1,438.9 / -2.5
      - 121.3-163.0 / 67.2-98.8
      - miss (BC hold, BC spread 31.6 ps), 31
+   * - ``jrt_resume_ctrl_s64`` (64 slots)
+     - 1798ec4 (RTL 6a040e4), this release
+     - 13,029
+     - 92.4, -206.8 / +42.3
+     - 42.0, +214.0 / +19.7
+     - 127.9-157.6 / 66.9-83.0
+     - miss (setup at WC, port to port, TNS -1,324.4 ps), 79
+   * - ``jrt_node_cache_lines`` (16 sets)
+     - 1798ec4 (RTL 6a040e4), this release
+     - 13,634
+     - 84.6, -0.6 / +53.2
+     - 37.4, +301.6 / +36.1
+     - 131.4-165.4 / 68.8-87.6
+     - miss (setup at WC, port to port, TNS -0.6 ps), 109
 
 Every row above routed with 0 DRC and 0 antenna violations. The adder and
 multiplier miss padded hold only on the rounding-mode input ``s_rm``, which
@@ -1826,10 +1840,17 @@ counters routed with 0 DRC and 0 antenna violations, but they have no clock,
 and ``syn/corners.tcl`` stops without one (``STA-0511``), so the row fails its
 report. The box axis lane's detailed routing was killed twice for memory. The MSHR row
 keeps its layout of RTL 364f196 (below), whose RTL has not changed since,
-under the settings of that time. The other rows have not been laid out with
-the RTL and settings of this release, and their make targets are ``make pnr
-UNIT=<row>``, except the adder, setup control and the scheduler. The misses are in the
-README's known issues.
+under the settings of that time. Every row was run with ``make pnr
+UNIT=<row>``. Of the rows in the table, the adder, setup control, the
+scheduler, resume control and the cache lines ran with the RTL and settings
+of this release, and the others did not. The misses are in the README's known issues.
+
+Resume control at 64 slots misses setup at WC on the same-cycle abort pick,
+from ``s_ctx_state`` to ``m_abort_slot``, which ``make synth`` of the full
+unit also shows. The cache lines miss by 0.6 ps from ``s_fill_set_hot`` to
+``m_fill_install``. Both paths run from an input port to an output port, so
+padding does not move them. Their worst paths to a flip-flop have +539.2 ps
+and +617.8 ps. The two rows ran side by side on two cores, one core each.
 
 The rows run one to three at a time beside whole-design synthesis and CI on
 eight cores, and routing a 12,000-cell row took two hours there. The ray
