@@ -1838,7 +1838,11 @@ Instance control, run with the RTL and settings of this release, stopped
 there the same way. The
 counters routed with 0 DRC and 0 antenna violations, but they have no clock,
 and ``syn/corners.tcl`` stops without one (``STA-0511``), so the row fails its
-report. The box axis lane's detailed routing was killed twice for memory. The MSHR row
+report. The box axis lane's detailed routing was killed twice for memory.
+The divider pool (23,677 cells in synthesis), run with the RTL and settings
+of this release, was ended by a signal from outside the flow (signal 15)
+after 76 minutes of detailed routing, in its second pass with 4,750
+violations left and a peak of 7.1 GB. The MSHR row
 keeps its layout of RTL 364f196 (below), whose RTL has not changed since,
 under the settings of that time. Every row was run with ``make pnr
 UNIT=<row>``. Of the rows in the table, the adder, setup control, the
