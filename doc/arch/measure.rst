@@ -1770,6 +1770,13 @@ the whole design) and from ``make synth UNIT=<row>`` for the reduced rows.
      - 52.0, +495.4 / +2.9
      - 124.8-140.9 / 64.0-73.0
      - pass, 34
+   * - ``jrt_finish_ctrl``
+     - 1798ec4 (RTL 6a040e4), this release
+     - 23,812
+     - 85.1, +149.6 / +34.1
+     - 36.4, +362.2 / +16.4
+     - 139.9-164.9 / 72.4-88.6
+     - pass, 199
    * - ``jrt_sched``
      - a92ff30 (RTL 6a040e4), this release
      - 14,005
@@ -1830,7 +1837,7 @@ the whole design) and from ``make synth UNIT=<row>`` for the reduced rows.
 Every row above routed with 0 DRC and 0 antenna violations. The adder and
 multiplier miss padded hold only on the rounding-mode input ``s_rm``, which
 goes straight from its port into a register, and which every instance in the
-pipes ties to a constant. Four more rows ran without a figure. The sort of
+pipes ties to a constant. Five more rows ran without a figure. The sort of
 the box pipe stopped in clock tree synthesis at the flow's buffer limit
 (``RSZ-0060``), after 512 hold buffers on its 260 registered outputs, which
 the flow repairs against a partner at 125 ps and a tree of about 80 ps.
@@ -1846,15 +1853,18 @@ violations left and a peak of 7.1 GB. The MSHR row
 keeps its layout of RTL 364f196 (below), whose RTL has not changed since,
 under the settings of that time. Every row was run with ``make pnr
 UNIT=<row>``. Of the rows in the table, the adder, setup control, the
-scheduler, resume control and the cache lines ran with the RTL and settings
-of this release, and the others did not. The misses are in the README's known issues.
+scheduler, finish and resume control and the cache lines ran with the RTL
+and settings of this release, and the others did not. The misses are in the
+README's known issues.
 
 Resume control at 64 slots misses setup at WC on the same-cycle abort pick,
 from ``s_ctx_state`` to ``m_abort_slot``, which ``make synth`` of the full
 unit also shows. The cache lines miss by 0.6 ps from ``s_fill_set_hot`` to
 ``m_fill_install``. Both paths run from an input port to an output port, so
 padding does not move them. Their worst paths to a flip-flop have +539.2 ps
-and +617.8 ps. The two rows ran side by side on two cores, one core each.
+and +617.8 ps. Finish control passes with +149.6 ps of setup slack at WC.
+These three rows and the divider pool ran two at a time on two cores, one
+core each.
 
 The rows run one to three at a time beside whole-design synthesis and CI on
 eight cores, and routing a 12,000-cell row took two hours there. The ray
@@ -2014,7 +2024,7 @@ Units without a layout under the padded sign-off:
    * - ``jrt_setup``, ``jrt_regs``, ``jrt_resume_ctrl``, ``jrt_leaf_pick``, ``jrt_leaf_ctrl``, ``jrt_intake``, ``jrt_inst_xform``, ``jrt_result``, ``jrt_hit_commit``, ``jrt_node_cache``, ``jrt_tri_pipe``, ``jrt_box_pipe``, ``jrt_ray_buffer``, ``jrt_top``
      - 38,692 to about two million
      - as above
-   * - ``jrt_fp_add``, ``jrt_fp_mul``, ``jrt_box_mul``, ``jrt_finish_ctrl``, ``jrt_inst_ctrl``
+   * - ``jrt_fp_add``, ``jrt_fp_mul``, ``jrt_box_mul``, ``jrt_inst_ctrl``
      - under 17,000
      - not run, for want of run time
 
