@@ -148,18 +148,21 @@ with the clock tree padded to the insertion target, the tree within that
 target and its spread within the skew (`doc/arch/layout.rst`). `make pnr
 UNIT=<row>` lays out one row, and `make synth UNIT=<row>` synthesizes it.
 
-## Release 1.6
+## Release 1.7
 
 Every target of the requirements and every sign-off figure is below, with
-the commit it was measured on. Commit 6a040e4 holds the RTL of this release.
-Its changes since the RTL of release 1.5 (0083eb8) keep the behaviour of
-every cycle: the register of the effective weights moved from the top level
-into the stack, and the same-cycle logic of the scheduler and of box control
-was restructured and proved equal cycle for cycle to the RTL before it. The
-measurements of 0083eb8 (throughput, fairness, isolation, waits, sweep) were
-not run again on it, while lint, the tests, coverage, proofs, mutants and
-synthesis were. A figure taken on older RTL says so. `doc/arch/measure.rst`
-explains each measurement.
+the commit it was measured on. Commit 1f3ace3 holds the RTL of this release.
+Two of its changes since the RTL of release 1.6 (6a040e4) change cycles. Box
+issue no longer keeps a deep head out while a reissued ray is at box issue,
+so a head whose context has room for one staging block is offered in every
+cycle. The AXI master keeps its turn when a write is taken while the read
+address register is busy, so a stack fill is never passed over more than
+twice. The measurements of 0083eb8 (throughput, fairness, isolation, the
+`measure-wait`, `measure-parked` and `measure-instances` waits, the sweep)
+were not run again on this RTL, so each of those rows is older than the RTL
+it describes. The deep-chain, staging and AXI rows, synthesis and the
+scheduler's layout were run on it. `doc/arch/measure.rst` explains each
+measurement.
 
 | Target | Required | Figure | Result | Make target | Commit |
 |---|---|---|---|---|---|
@@ -173,11 +176,11 @@ explains each measurement.
 | Wait, every hit parked | at most 511 cycles | leaf 283, box 146, divide list 4 | pass | `make measure-parked` | 0083eb8 |
 | Wait, every ray enters two instances | at most 511 cycles | held records 362, setup 264 | pass | `make measure-instances` | 0083eb8 |
 | Wait, divide list on the throughput scenes | at most 511 cycles | 110 (sphere), 79 (grid) | pass | `make measure-throughput` | 0083eb8 |
-| Wait, sixteen contexts of deep chains on saturated ports with reads 300 to 500 cycles late | at most 511 cycles | 412 to 420 on seeds 1 to 10, 417 on the CI seed 3 | pass | `make test-top-deep-room-wait` | 0083eb8 |
+| Wait, sixteen contexts of deep chains on saturated ports with reads 300 to 500 cycles late | at most 511 cycles, and no deep head losing two cycles in a row to reissues | 342 on the CI seed 3 (1f3ace3), 361, 358, 342 and 363 on seeds 1 to 4 (82985ae), at most 1 cycle lost in a row and 3 refused picks in one deep wait | pass | `make test-top-deep-room-wait` | 1f3ace3, 82985ae |
 | Wait, 224 resumes at once | at most 511 cycles, asserted | passes with the stated bounds on | pass | `make test-top-resume-all`, `test-top-resume-burst` | 0083eb8 |
 | Wait, rays already traversing that finish together | at most 511 cycles | 1,317 cycles, 196 jobs (a miss by capacity) | miss (known failing) | `make test-commit-bounds` | b4d8fee, commit RTL unchanged since |
 | Wait, a busy context's weight lowered | at most 511 cycles | 252 (`stage-lower`, seed 67) and 265 (`stage-change`, seed 65) with the stated bounds on. On the RTL of 3b20201, which has the same staging limits, seeds 1 to 5 gave 238 to 284 and 186 to 248 | pass | `make test-top-stage-lower`, `test-top-stage-change` | 0083eb8 |
-| Deep rows, staging pause in one deep wait | at most 26 cycles | 27 to 34 in five tests at their first failure (the four stage and staging tests on 3b20201, `deep-room-one` 28 on 0083eb8), and 117 to 124 in the `deep-room` load when the run goes on; the head's own wait within 26 in every run | miss (known failing) | `make test-top-staging-twelve`, `test-top-stage-weights`, `-stage-cold`, `-stage-reissue`, `-deep-room-one` | 3b20201, 0083eb8 |
+| Deep rows, staging pause in one deep wait | at most 26 cycles | 27 to 34 in five tests at their first failure (`staging-twelve` 34, `stage-weights` 33, `stage-cold` 27, `stage-reissue` 27, `deep-room-one` 27), and 59 to 74 in the `deep-room-wait` load on seeds 1 to 4 when the run goes on; the head's own wait within 26 in every run | miss (known failing) | `make test-top-staging-twelve`, `test-top-stage-weights`, `-stage-cold`, `-stage-reissue`, `-deep-room-one` | 1f3ace3, 82985ae |
 | Held instance records, every ray in two instances, weights 1 and 15 | at most 418 cycles (`hold_row_418`) | 472 at the first failure, and 610 when the run goes on (ten records past 511) | miss (known failing) | `make test-top-inst-pair` | a3152b3, same figures since |
 | Instance step pause | at most 276 cycles | 25 in `counters-pause` (seed 37), 35 at most in the setup tests | pass | `make test-top-counters-pause`, `test-top-inst-short` | a3152b3 |
 | Spilled blocks under AW and W backpressure, with macro models that drive a wrong word between reads | every spill write equals the ray's stack block | every block matches in both tests | pass | `make test-top-spill-backpressure`, `test-top-spill-backpressure-two` | 0083eb8 |
@@ -185,8 +188,8 @@ explains each measurement.
 | AXI master turns, fills beside node misses and spill writes with ARREADY high one cycle in three | no request passed over more than twice | at most 2 passes, longest fill wait 5 cycles, in both tests | pass | `make test-cache` (case `fill-turn`), `make test-top-fill-turn` | 82a946e |
 | Stack fill landing | in the ring within 26 cycles of the last beat, at most 16 landing gaps in one box wait | 13 cycles at most and no landing gap in any top-level test | pass | `make test-top-landing-gap`, `test-top-capzero-deep`, `test-top-enable-share`, `test-top-stage-landing` | a3152b3 |
 | Seed sweep, part | every run passes its stated bounds | 116 of 128 runs pass: every top-level test in its long form on seeds 101 and 102, largest wait among the passing runs 350 (`enable-share`, seed 102). Ten failures are the staging pause (`deep_row_pause_26`): `deep-room-one`, `deep-room-wait`, `stage-weights` and `stage-cold` on both seeds, and `stage-reissue` and `enable-share` (37 cycles) on seed 101. `inst-pair` fails on seed 102 (a held record waits 668 cycles), and `stage-change` on seed 101, where the bench finds a command refused in a context it believes DRAINING. Seeds 103 to 130 were not run on this RTL | miss on twelve runs | `make test-top-sweep SWEEP_SEEDS="101 102"` | 0083eb8 |
-| Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +118.8 ps to every flip-flop (`rst_n` into the divider pool), +44.3 ps on the path from the reset to an output port (`rst_n` to `s_ray_ready[0]`), TNS 0, 2,022,767 cells, 209,949 flip-flops, 188 macros, 303,811 um^2, 113 minutes on a loaded machine | pass | `make synth` | 6a040e4 |
-| Layout, every row of `make pnr` (`syn/layouts.tsv`, 34 rows) | every net routed, no router DRC or antenna violation, no negative setup or hold slack at WC and BC with the tree padded to the target, tree within target, spread within skew | 16 rows have a layout or a run: 7 pass (`jrt_box_lists`, `jrt_setup_lists`, `jrt_slot_queue`, `jrt_pop_ctrl`, `jrt_box_slab`, `jrt_box_child`, and `jrt_mshr` on its layout of RTL 364f196), 6 miss (`jrt_sched` setup -121.9 ps at WC, `jrt_regs` setup -11.5 ps at WC, `jrt_fp_add`, `jrt_fp_mul` and `jrt_setup_ctrl` hold -22.6, -23.1 and -4.7 ps at WC, `jrt_node_cache_port` hold -2.5 ps and spread 31.6 ps at BC), all with 0 DRC and 0 antenna violations, and 3 stop (`jrt_box_sort` and `jrt_inst_ctrl` at the flow's buffer limit in clock tree synthesis, `jrt_counters` in the sign-off timing, which needs a clock). The other 18 rows were not laid out, and only `jrt_fp_add`, `jrt_setup_ctrl`, `jrt_sched` and `jrt_inst_ctrl` ran with the RTL and flow settings of this release (figures per row in `doc/arch/measure.rst`) | miss (`make pnr` exits 1) | `make pnr`, `make pnr UNIT=<row>` | per row, from 48f916c to a92ff30 (`doc/arch/measure.rst`) |
+| Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +112.5 ps to every flip-flop (`rst_n` into the divider pool), +36.3 ps on the path from the reset to an output port (`rst_n` to `s_ray_ready[0]`), TNS 0, 2,021,922 cells, 209,949 flip-flops, 188 macros, 303,801 um^2, 72 minutes | pass | `make synth` | 1f3ace3 |
+| Layout, every row of `make pnr` (`syn/layouts.tsv`, 34 rows) | every net routed, no router DRC or antenna violation, no negative setup or hold slack at WC and BC with the tree padded to the target, tree within target, spread within skew | 20 rows have a layout or a run: 8 pass (`jrt_box_lists`, `jrt_setup_lists`, `jrt_slot_queue`, `jrt_pop_ctrl`, `jrt_box_slab`, `jrt_box_child`, `jrt_finish_ctrl`, and `jrt_mshr` on its layout of RTL 364f196), 8 miss (`jrt_sched` setup -145.2 ps at WC on the RTL of this release, `jrt_resume_ctrl_s64` setup -206.8 ps at WC, `jrt_regs` setup -11.5 ps at WC, `jrt_node_cache_lines` setup -0.6 ps at WC, `jrt_fp_add`, `jrt_fp_mul` and `jrt_setup_ctrl` hold -22.6, -23.1 and -4.7 ps at WC, `jrt_node_cache_port` hold -2.5 ps and spread 31.6 ps at BC), all with 0 DRC and 0 antenna violations, and 4 stop (`jrt_box_sort` and `jrt_inst_ctrl` at the flow's buffer limit in clock tree synthesis, `jrt_counters` in the sign-off timing, which needs a clock, `jrt_div_pool` ended in detailed routing). The other 14 rows were not laid out. Of the rows whose RTL changed in this release, `jrt_sched` was laid out again and `jrt_deep_lists`, `jrt_box_ctrl` and `jrt_axi_master` were not (figures per row in `doc/arch/measure.rst`) | miss (`make pnr` exits 1) | `make pnr`, `make pnr UNIT=<row>` | per row, from 48f916c to 1f3ace3 (`doc/arch/measure.rst`) |
 | Synthesized netlist from X in Icarus, one top-level run | passes | not run on the whole netlist, which needs about 22 GB to compile in Icarus; 402 of 402 checks on the divider pool's netlist joined with the RTL of the other units | miss (not run) | `make gate` | 9744174 |
 | Line and branch coverage, cover points | 90% each, every point hit | lines 1,153 of 1,153, branches 1,499 of 1,500 (99.93%), 38 of 39 cover points (`cover_fill_landing_20_cycles` missed), 76 tests passing, the known failing ones apart | miss on one cover point (known failing) | `make coverage` | 6a040e4 |
 | Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded). The leaf order proof took 502 s of process time, against 199 s before the scheduler's pick became a module of its own | pass | `make formal` | 6a040e4 |
@@ -205,9 +208,9 @@ reason.
   most windows (170 cycles for the weight-5 context of sixteen, which holds
   8 slots and one block) and sum to 656, 656 and 680 against 511, a miss of
   the specification's own rows that no escalation age closes.
-  `test-top-staging-twelve` (30), `test-top-stage-weights` (34),
-  `test-top-stage-cold` (28), `test-top-stage-reissue` (27) and
-  `test-top-deep-room-one` (28 at the first failure, 117 to 124 when the
+  `test-top-staging-twelve` (34), `test-top-stage-weights` (33),
+  `test-top-stage-cold` (27), `test-top-stage-reissue` (27) and
+  `test-top-deep-room-one` (27 at the first failure, 59 to 74 when the
   run goes on) fail `deep_row_pause_26` and are known failing. In the sweep
   `enable-share` fails it on seed 101 (37), `stage-capone` on seed 101 (46,
   on the RTL of 3b20201) and `staging-one` on seed 103 (49), and
@@ -234,12 +237,23 @@ reason.
 - Held instance records of a lone weight-1 context wait past the held-record
   rows, which allow 15 records ahead of a held one. The setup limit stops new
   admissions only, so the rays that are already admitted (up to 224) reach
-  their instance leaves together. On the RTL of 6a040e4 a held record waits
-  421 cycles against `hold_row_418` in `test-top-inst-alone` (seed 71), 422
+  their instance leaves together. On the RTL of 1f3ace3 a held record waits
+  421 cycles against `hold_row_418` in `test-top-inst-alone` (seed 71), 424
   in `test-top-inst-alone-deep` (seed 72) and 421 in `test-top-inst-mix`
   (seed 6, a weight-1 and a weight-15 context on instanced chains), and when
-  the runs go on the longest waits are 956, 550 and 850 cycles. The three
-  tests are known failing.
+  the runs go on the longest waits are about 945, 564 and 851 cycles. The
+  three tests are known failing. Counting every slot of a context against
+  its setup limit once one of its instance records has returned does not
+  close them, because the first wave of rays is admitted before any record
+  returns. Counting every slot also until the context's first release does
+  (longest held waits 66, 56 and 55 cycles), but it holds every context to
+  its setup share of slots until a ray of it finishes, which breaks
+  `test-top-resume-all`, `test-top-resume-burst`, the setup escalation of
+  `counters` and four `inst-*` setup tests, and it cuts the throughput of
+  `test-top-instances` from 83.5 to 28.1 rays per 1,000 cycles. Neither is
+  in the RTL. Meeting these rows needs the block to keep an instanced
+  context's rays in flight near its setup share from its first admission,
+  which the specification does not describe.
 - Nothing limits how often stack fills return. A returned block takes a
   landing gap when the rays in the box pipe may push one of its banks in
   each of the next 12 writebacks, so a load that keeps that up can pass 16
@@ -302,8 +316,8 @@ reason.
   `jrt_axi_master` `s_ctx_staged` to `m_ctx_room`, `jrt_mshr` `s_rd_room`
   into its `m_rd_*` registers) took about 4,000 ps against 3,000, and a
   register at `m_ctx_room` or `m_ctx_staged` would split it.
-- `make pnr` fails. Of its 34 rows, 7 pass, 6 miss sign-off, 3 stop in the
-  flow and 18 were not run, and most of the rows that ran used the RTL and
+- `make pnr` fails. Of its 34 rows, 8 pass, 8 miss sign-off, 4 stop in the
+  flow and 14 were not run, and most of the rows that ran used the RTL and
   flow settings of their own branch rather than those of this release (the
   release table and `doc/arch/measure.rst` give each row's state and
   commit). The runs shared eight cores and 24 GB with synthesis and CI, a
@@ -323,11 +337,16 @@ reason.
   behaviour (`s_esc_age` to `s_pick_ready` from -110.3 to +188.2 ps), and
   so were the scheduler's (from -734.3 ps), both proved equal cycle for
   cycle to the RTL before them.
-- The scheduler's layout (RTL and settings of this release) misses setup at
-  WC by 121.9 ps (TNS -1,735.9 ps) with the tree padded, on the same-cycle
+- The scheduler's layout (RTL 1f3ace3, settings of this release) misses
+  setup at WC by 145.2 ps (TNS -1,793.0 ps) with the tree padded, on the same-cycle
   pick from `s_ready` and `s_eligible` to `m_pick_ctx` and from
   `s_head_age` to `m_oldest_age`. Paths into flip-flops meet setup with
-  +28.4 ps.
+  +86.0 ps. Its layout of 6a040e4 missed by 121.9 ps.
+- Resume control at 64 slots misses setup at WC by 206.8 ps (TNS -1,324.4
+  ps) on the port-to-port path from `s_ctx_state` to `m_abort_slot`, and the
+  cache lines at 16 sets by 0.6 ps from `s_fill_set_hot` to
+  `m_fill_install`. Both rows ran on the RTL of 1798ec4, which these units
+  still have.
 - The register block's layout at 4 contexts misses setup at WC by 11.5 ps
   on the same-cycle read from `held_count` to `s_apb_prdata`. An AND-OR read
   select that gains 49 ps before placement was written and proved equal, but
