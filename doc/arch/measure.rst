@@ -336,6 +336,20 @@ again in 35 minutes. Its same-cycle paths miss by up to 524.2 ps (TNS
 DRC and antenna are clean, and the tree is 88.8 to 112.9 ps at WC and 47.9
 to 66.7 ps at BC.
 
+Whole-design synthesis of commit 1f3ace3
+""""""""""""""""""""""""""""""""""""""""
+
+``make synth`` of the RTL of release 1.7 passes in 72 minutes. Every
+flip-flop meets setup with +112.5 ps at worst (``rst_n`` into the divider
+pool), the path from the reset to an output port has +36.3 ps (``rst_n`` to
+``s_ray_ready[0]``), and the TNS is 0. Hold reads -143.8 ps before
+placement, at inputs fed from ports. The design has 2,021,922 cells, 209,949
+flip-flops and 188 macros in 303,801 um^2. The scheduler's layout of the
+same commit misses setup at WC by 145.2 ps (TNS -1,793.0 ps) on its
+same-cycle paths from the inputs to ``m_pick_ctx`` and ``m_oldest_age``,
+while every path into a flip-flop meets setup with +86.0 ps, and it has 0 DRC
+and 0 antenna violations.
+
 Whole-design synthesis of commit 6a040e4
 """"""""""""""""""""""""""""""""""""""""
 
@@ -1778,7 +1792,14 @@ the whole design) and from ``make synth UNIT=<row>`` for the reduced rows.
      - 139.9-164.9 / 72.4-88.6
      - pass, 199
    * - ``jrt_sched``
-     - a92ff30 (RTL 6a040e4), this release
+     - 1f3ace3, this release
+     - 13,621
+     - 145.9, -145.2 / +36.5
+     - 66.1, +257.0 / +29.2
+     - 82.8-104.1 / 43.6-58.9
+     - miss (setup at WC, port to port), 94
+   * - ``jrt_sched``
+     - a92ff30 (RTL 6a040e4), release 1.6
      - 14,005
      - 149.4, -121.9 / +69.0
      - 71.0, +261.3 / +44.3

@@ -181,7 +181,7 @@ measurement.
 | Wait, rays already traversing that finish together | at most 511 cycles | 1,317 cycles, 196 jobs (a miss by capacity) | miss (known failing) | `make test-commit-bounds` | b4d8fee, commit RTL unchanged since |
 | Wait, a busy context's weight lowered | at most 511 cycles | 252 (`stage-lower`, seed 67) and 265 (`stage-change`, seed 65) with the stated bounds on. On the RTL of 3b20201, which has the same staging limits, seeds 1 to 5 gave 238 to 284 and 186 to 248 | pass | `make test-top-stage-lower`, `test-top-stage-change` | 0083eb8 |
 | Deep rows, staging pause in one deep wait | at most 26 cycles | 27 to 34 in five tests at their first failure (`staging-twelve` 34, `stage-weights` 33, `stage-cold` 27, `stage-reissue` 27, `deep-room-one` 27), and 59 to 74 in the `deep-room-wait` load on seeds 1 to 4 when the run goes on; the head's own wait within 26 in every run | miss (known failing) | `make test-top-staging-twelve`, `test-top-stage-weights`, `-stage-cold`, `-stage-reissue`, `-deep-room-one` | 1f3ace3, 82985ae |
-| Held instance records, every ray in two instances, weights 1 and 15 | at most 418 cycles (`hold_row_418`) | 472 at the first failure, and 610 when the run goes on (ten records past 511) | miss (known failing) | `make test-top-inst-pair` | a3152b3, same figures since |
+| Held instance records, every ray in two instances, weights 1 and 15 | at most 418 cycles (`hold_row_418`) | 472 at the first failure, and 610 when the run goes on (ten records past 511) | miss (known failing) | `make test-top-inst-pair` | a3152b3, same figures on 1f3ace3 |
 | Instance step pause | at most 276 cycles | 25 in `counters-pause` (seed 37), 35 at most in the setup tests | pass | `make test-top-counters-pause`, `test-top-inst-short` | a3152b3 |
 | Spilled blocks under AW and W backpressure, with macro models that drive a wrong word between reads | every spill write equals the ray's stack block | every block matches in both tests | pass | `make test-top-spill-backpressure`, `test-top-spill-backpressure-two` | 0083eb8 |
 | Spill order | a context's blocks leave in staging order | in order, with write responses 40 to 200 cycles late | pass | `make test-top-spill-order` | 0083eb8 |
