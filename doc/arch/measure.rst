@@ -346,8 +346,8 @@ pool), the path from the reset to an output port has +36.3 ps (``rst_n`` to
 placement, at inputs fed from ports. The design has 2,021,922 cells, 209,949
 flip-flops and 188 macros in 303,801 um^2. The scheduler's layout of the
 same commit misses setup at WC by 145.2 ps (TNS -1,793.0 ps) on its
-same-cycle paths from the inputs to ``m_pick_ctx`` and ``m_oldest_age``,
-while every path into a flip-flop meets setup with +86.0 ps, and it has 0 DRC
+same-cycle paths from the inputs to the pick outputs (``m_pick_ctx[2]`` is the
+worst endpoint in the flow's repair, and sign-off prints no path), while every path into a flip-flop meets setup with +86.0 ps, and it has 0 DRC
 and 0 antenna violations.
 
 Whole-design synthesis of commit 6a040e4

@@ -338,9 +338,9 @@ reason.
   so were the scheduler's (from -734.3 ps), both proved equal cycle for
   cycle to the RTL before them.
 - The scheduler's layout (RTL 1f3ace3, settings of this release) misses
-  setup at WC by 145.2 ps (TNS -1,793.0 ps) with the tree padded, on the same-cycle
-  pick from `s_ready` and `s_eligible` to `m_pick_ctx` and from
-  `s_head_age` to `m_oldest_age`. Paths into flip-flops meet setup with
+  setup at WC by 145.2 ps (TNS -1,793.0 ps) with the tree padded, on the
+  same-cycle paths from its inputs to the pick outputs (worst endpoint
+  `m_pick_ctx[2]` in the flow's repair). Paths into flip-flops meet setup with
   +86.0 ps. Its layout of 6a040e4 missed by 121.9 ps.
 - Resume control at 64 slots misses setup at WC by 206.8 ps (TNS -1,324.4
   ps) on the port-to-port path from `s_ctx_state` to `m_abort_slot`, and the
