@@ -1496,9 +1496,12 @@ starts. Held records wait in lists per context and are picked by a deficit
 round-robin scheduler with the context weights whenever the instance queue
 has room, with ``ESC_AGE_LEAF`` as the backstop. A held record is
 looked up again when it is picked. A ray counts against its context's setup
-limit from the return of its instance record to its object-space setup, so
-the records that can be ahead of a held record are those of the setup rows
-(15 and 23). Object-space setups go ahead of world setups and take 6 cycles
+limit from the return of its instance record to its object-space setup, and
+the held-record rows take the records ahead of a held record to be those of
+the setup rows (15 and 23). The count stops only admission, though. Rays that
+were admitted before the instance path filled still reach their instance
+leaves, so a context that holds many slots can have far more records held
+at once (``make test-top-inst-alone``, a known miss). Object-space setups go ahead of world setups and take 6 cycles
 each, and the instance step passes one record per object-space setup.
 
 The instance step pause is a run of cycles in which a record is held and the
@@ -1600,9 +1603,10 @@ test-top-resume-all`` parks every held slot and then sends all 224 resumes on
 consecutive cycles.
 
 A minimum slot quota above the weighted share adds its extra rays to the
-older rays of every row. The held record rows hold only while admission
-counts the rays on the instance path against the setup limits. Without that,
-a context can have every ray it holds on the instance path at once.
+older rays of every row. The held record rows hold only while no more rays
+of a context are on the instance path than its setup limit allows, and
+admission alone does not keep them there, because a context can have every
+ray it holds on the instance path at once.
 
 Node cache and memory traffic
 -----------------------------
