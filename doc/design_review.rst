@@ -658,15 +658,17 @@ specification, not by a review. The rows follow the same form.
        scheduler drops it from the escalation candidate in each cycle it is
        offered, so deep heads wait up to 712 cycles
      - Serious
-     - A head kept out by the reissued ray alone is shown to the
-       oldest-head tree (``s_shown``), so it escalates in the next cycle,
-       and its context is not escalated in the held cycle. Below the
-       escalation age its normal picks can still be lost on the reissue
-       path's turns (listed): a yield to such a pick missed whole-design
-       timing by 707.8 ps, and a registered yield broke
-       ``test-top-staging-one``
-     - ``make test-top-deep-room-wait`` (seed 3) waited 523 cycles before
-       the fix and 417 after it, and seeds 1 to 10 give 412 to 420
+     - A reissued ray reserves only for a context with no deep ray waiting,
+       so it never takes the block of a head offered beside it, and the deep
+       lists no longer keep heads out while a reissued ray is at box issue.
+       A head with room for one block is offered in every cycle, and a pick
+       refused on the reissue path's turn is made again on the scheduler's
+       turn, so it loses at most one cycle in two at every age
+       (``deep_reissue_pause_1``)
+     - ``make test-top-deep-room-wait`` (seed 3) stops on
+       ``deep_reissue_pause_1`` on the RTL before the fix (runs of 14 to 22
+       lost cycles on seeds 1 to 4) and passes on 1f3ace3 with runs of 1
+       and waits of at most 342 cycles
    * - RV21
      - The deep rows counted the staging windows of the weight-1 context
        only. A context with more slots per staging block counts more: with
