@@ -167,6 +167,20 @@ slots, the weight-1 and weight-2 contexts held no slot for 2,193 and 2,274
 cycles before that window, and their make-up gave 89 box issues against 74.1
 (+20.17%) and 157 against 148.1 (+6.00%) in it.
 
+Release 1.7 (commit 1f3ace3)
+""""""""""""""""""""""""""""
+
+The RTL of release 1.7 offers deep heads beside reissued rays and keeps the
+AXI master's turn while reads wait for ``ARREADY``, which changes cycles.
+``make measure-throughput``, ``measure-fairness``, ``measure-isolation`` and
+``measure-wait`` were run on it and gave the figures of the tables below to
+the digit: 0.992 box-node tests per cycle with the divider 0.89 busy (0.962
+on the grid), fairness deviations of 0.05%, 0.00% and 0.28% and 1.34% for
+the one sixteen-context seed of ``measure-fairness``, 98.0% to 100.5% of the
+solo rate in the judged isolation cases, and largest waits of 261 (setup),
+272 (box), 18 (leaf) and 188 (divide list) with weights 15, 15, 15 and 1.
+The 24 seeds of ``measure-fairness-sixteen`` and the sweep were not run on it.
+
 Fitted slot limits and a box escalation age of 271
 """"""""""""""""""""""""""""""""""""""""""""""""""
 
