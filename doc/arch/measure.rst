@@ -172,13 +172,15 @@ Release 1.7 (commit 1f3ace3)
 
 The RTL of release 1.7 offers deep heads beside reissued rays and keeps the
 AXI master's turn while reads wait for ``ARREADY``, which changes cycles.
-``make measure-throughput``, ``measure-fairness``, ``measure-isolation`` and
-``measure-wait`` were run on it and gave the figures of the tables below to
+``make measure-throughput``, ``measure-fairness``, ``measure-isolation``,
+``measure-wait``, ``measure-parked`` and ``measure-instances`` were run on it and gave the figures of the tables below to
 the digit: 0.992 box-node tests per cycle with the divider 0.89 busy (0.962
 on the grid), fairness deviations of 0.05%, 0.00% and 0.28% and 1.34% for
 the one sixteen-context seed of ``measure-fairness``, 98.0% to 100.5% of the
 solo rate in the judged isolation cases, and largest waits of 261 (setup),
-272 (box), 18 (leaf) and 188 (divide list) with weights 15, 15, 15 and 1.
+272 (box), 18 (leaf) and 188 (divide list) with weights 15, 15, 15 and 1,
+leaf 283 and box 146 with every hit parked, and held records 362 and setup
+264 with every ray in two instances.
 The 24 seeds of ``measure-fairness-sixteen`` and the sweep were not run on it.
 
 Fitted slot limits and a box escalation age of 271

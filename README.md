@@ -157,8 +157,9 @@ issue no longer keeps a deep head out while a reissued ray is at box issue,
 so a head whose context has room for one staging block is offered in every
 cycle. The AXI master keeps its turn when a write is taken while the read
 address register is busy, so a stack fill is never passed over more than
-twice. `make measure-throughput`, `measure-fairness`, `measure-isolation` and
-`measure-wait` were run again on it and gave the figures of 0083eb8. The
+twice. `make measure-throughput`, `measure-fairness`, `measure-isolation`,
+`measure-wait`, `measure-parked` and `measure-instances` were run again on it
+and gave the figures of 0083eb8. The
 sixteen-context fairness seeds, the resume, stage-weight and landing rows and
 the sweep were not run again, so each of those rows is older than the RTL it
 describes. `doc/arch/measure.rst` explains each
@@ -173,8 +174,8 @@ measurement.
 | Isolation, victim on disjoint ways | at least 90% of its solo rate | 98.0% to 100.5% in the five judged cases, 96.7% against aggressors that miss | pass | `make measure-isolation` | 1f3ace3 |
 | Wait, weights 15, 15, 15, 1 | at most 511 cycles on every path | setup 261, box 272, leaf 18, divide list 188 | pass | `make measure-wait` | 1f3ace3 |
 | Wait, fifteen contexts at 1 to 15 / sixteen at 1 to 15 and 15 | at most 511 cycles | 272 / 65 | pass | `make measure-wait` | 1f3ace3 |
-| Wait, every hit parked | at most 511 cycles | leaf 283, box 146, divide list 4 | pass | `make measure-parked` | 0083eb8 |
-| Wait, every ray enters two instances | at most 511 cycles | held records 362, setup 264 | pass | `make measure-instances` | 0083eb8 |
+| Wait, every hit parked | at most 511 cycles | leaf 283, box 146, divide list 4 | pass | `make measure-parked` | 1f3ace3 |
+| Wait, every ray enters two instances | at most 511 cycles | held records 362, setup 264 | pass | `make measure-instances` | 1f3ace3 |
 | Wait, divide list on the throughput scenes | at most 511 cycles | 110 (sphere), 79 (grid) | pass | `make measure-throughput` | 1f3ace3 |
 | Wait, sixteen contexts of deep chains on saturated ports with reads 300 to 500 cycles late | at most 511 cycles, and no deep head losing two cycles in a row to reissues | 342 on the CI seed 3 (1f3ace3), 361, 358, 342 and 363 on seeds 1 to 4 (82985ae), at most 1 cycle lost in a row and 3 refused picks in one deep wait | pass | `make test-top-deep-room-wait` | 1f3ace3, 82985ae |
 | Wait, 224 resumes at once | at most 511 cycles, asserted | passes with the stated bounds on | pass | `make test-top-resume-all`, `test-top-resume-burst` | 0083eb8 |
