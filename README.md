@@ -192,10 +192,10 @@ measurement.
 | Whole-design synthesis at 3.0 ns, slow corner | no negative setup slack | +112.5 ps to every flip-flop (`rst_n` into the divider pool), +36.3 ps on the path from the reset to an output port (`rst_n` to `s_ray_ready[0]`), TNS 0, 2,021,922 cells, 209,949 flip-flops, 188 macros, 303,801 um^2, 72 minutes | pass | `make synth` | 1f3ace3 |
 | Layout, every row of `make pnr` (`syn/layouts.tsv`, 34 rows) | every net routed, no router DRC or antenna violation, no negative setup or hold slack at WC and BC with the tree padded to the target, tree within target, spread within skew | 20 rows have a layout or a run: 8 pass (`jrt_box_lists`, `jrt_setup_lists`, `jrt_slot_queue`, `jrt_pop_ctrl`, `jrt_box_slab`, `jrt_box_child`, `jrt_finish_ctrl`, and `jrt_mshr` on its layout of RTL 364f196), 8 miss (`jrt_sched` setup -145.2 ps at WC on the RTL of this release, `jrt_resume_ctrl_s64` setup -206.8 ps at WC, `jrt_regs` setup -11.5 ps at WC, `jrt_node_cache_lines` setup -0.6 ps at WC, `jrt_fp_add`, `jrt_fp_mul` and `jrt_setup_ctrl` hold -22.6, -23.1 and -4.7 ps at WC, `jrt_node_cache_port` hold -2.5 ps and spread 31.6 ps at BC), all with 0 DRC and 0 antenna violations, and 4 stop (`jrt_box_sort` and `jrt_inst_ctrl` at the flow's buffer limit in clock tree synthesis, `jrt_counters` in the sign-off timing, which needs a clock, `jrt_div_pool` ended in detailed routing). The other 14 rows were not laid out. Of the rows whose RTL changed in this release, `jrt_sched` was laid out again and `jrt_deep_lists`, `jrt_box_ctrl` and `jrt_axi_master` were not (figures per row in `doc/arch/measure.rst`) | miss (`make pnr` exits 1) | `make pnr`, `make pnr UNIT=<row>` | per row, from 48f916c to 1f3ace3 (`doc/arch/measure.rst`) |
 | Synthesized netlist from X in Icarus, one top-level run | passes | not run on the whole netlist, which needs about 22 GB to compile in Icarus; 402 of 402 checks on the divider pool's netlist joined with the RTL of the other units | miss (not run) | `make gate` | 9744174 |
-| Line and branch coverage, cover points | 90% each, every point hit | lines 1,153 of 1,153, branches 1,499 of 1,500 (99.93%), 38 of 39 cover points (`cover_fill_landing_20_cycles` missed), 76 tests passing, the known failing ones apart | miss on one cover point (known failing) | `make coverage` | 6a040e4 |
-| Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded). The leaf order proof took 502 s of process time, against 199 s before the scheduler's pick became a module of its own | pass | `make formal` | 6a040e4 |
-| Deliberate test bugs | every row killed or proved equivalent, at most two waived | 128 killed, 14 proved equivalent, 2 waived, 1 known survivor (M103) of 145 | miss (one known survivor) | `make mutants` | 6a040e4 |
-| CI on two cores | under an hour | 5,005 s on two cores (`taskset -c 0,1`) from a clean clone with an empty HOME, while layouts and whole-design synthesis ran on the other cores: lint and elab on 42 builds, xreset 426 and 444 checks, formal 6 of 6 (the leaf order proof 642 s of process time), coverage with 76 tests passing, and all 145 mutant rows in 2,426 s. An earlier run on 6a040e4, with a layout on the same two cores, took 5,402 s and passed | miss (passes in 83 minutes) | `.ci/run` | a92ff30 (RTL 6a040e4) |
+| Line and branch coverage, cover points | 90% each, every point hit | lines 1,153 of 1,153, branches 1,497 of 1,498 (99.93%), 38 of 39 cover points (`cover_fill_landing_20_cycles` missed), 76 tests passing, the known failing ones apart | miss on one cover point (known failing) | `make coverage` | 19f34c2 (RTL 1f3ace3) |
+| Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded) | pass | `make formal` | 19f34c2 (RTL 1f3ace3) |
+| Deliberate test bugs | every row killed or proved equivalent, at most two waived | 128 killed, 14 proved equivalent, 2 waived, 1 known survivor (M103) of 145 | miss (one known survivor) | `make mutants` | 6a040e4, not run again on the whole table for this RTL (the rows on box control, the deep lists, the scheduler and the AXI master were run on the changed RTL) |
+| CI on two cores | under an hour | a run on two cores (`taskset -c 0,1`) from a clean clone of 19f34c2 (RTL 1f3ace3) with an empty HOME passed lint and elab on 42 builds, xreset (426 and 444 checks), formal 6 of 6 and coverage in about 50 minutes; its mutant step had not finished when this table was written, so no pass or time of the whole run is given. The last whole run, on a92ff30 (RTL 6a040e4), passed in 5,005 s | miss (not measured on this RTL) | `.ci/run` | 19f34c2, a92ff30 |
 
 ## Known issues
 
