@@ -194,8 +194,8 @@ measurement.
 | Synthesized netlist from X in Icarus, one top-level run | passes | not run on the whole netlist, which needs about 22 GB to compile in Icarus; 402 of 402 checks on the divider pool's netlist joined with the RTL of the other units | miss (not run) | `make gate` | 9744174 |
 | Line and branch coverage, cover points | 90% each, every point hit | lines 1,153 of 1,153, branches 1,497 of 1,498 (99.93%), 38 of 39 cover points (`cover_fill_landing_20_cycles` missed), 76 tests passing, the known failing ones apart | miss on one cover point (known failing) | `make coverage` | 19f34c2 (RTL 1f3ace3) |
 | Proofs | every proof passes, a bounded one to its depth | 6 of 6: slot, MSHR and scheduler unbounded, scheduler cover to 12, leaf order to 13 and setup order to 20 (bounded) | pass | `make formal` | 19f34c2 (RTL 1f3ace3) |
-| Deliberate test bugs | every row killed or proved equivalent, at most two waived | 128 killed, 14 proved equivalent, 2 waived, 1 known survivor (M103) of 145 | miss (one known survivor) | `make mutants` | 6a040e4, not run again on the whole table for this RTL (the rows on box control, the deep lists, the scheduler and the AXI master were run on the changed RTL) |
-| CI on two cores | under an hour | a run on two cores (`taskset -c 0,1`) from a clean clone of 19f34c2 (RTL 1f3ace3) with an empty HOME passed lint and elab on 42 builds, xreset (426 and 444 checks), formal 6 of 6 and coverage in about 50 minutes; its mutant step had not finished when this table was written, so no pass or time of the whole run is given. The last whole run, on a92ff30 (RTL 6a040e4), passed in 5,005 s | miss (not measured on this RTL) | `.ci/run` | 19f34c2, a92ff30 |
+| Deliberate test bugs | every row killed or proved equivalent, at most two waived | 128 killed, 14 proved equivalent, 2 waived, 1 known survivor (M103) of 145 | miss (one known survivor) | `make mutants` | 19f34c2 (RTL 1f3ace3) |
+| CI on two cores | under an hour | 4,520 s on two cores (`taskset -c 0,1`) from a clean clone of 19f34c2 (RTL 1f3ace3) with an empty HOME, while layouts and measurements ran on the other cores: lint and elab on 42 builds, xreset 426 and 444 checks, formal 6 of 6, coverage with 76 tests passing, and all 145 mutant rows in 2,155 s | miss (passes in 75 minutes) | `.ci/run` | 19f34c2 (RTL 1f3ace3) |
 
 ## Known issues
 
